@@ -1,0 +1,17 @@
+rtl/wry_pkg.sv
+rtl/wry_rst_sync.sv
+rtl/wry_clk_gate.sv
+rtl/wry_ram_1p.sv
+rtl/wry_ram_1r1w.sv
+rtl/wry_evin.sv
+rtl/wry_pctab.sv
+rtl/wry_keyflt.sv
+rtl/wry_mdc.sv
+rtl/wry_rowupd.sv
+rtl/wry_mdmem.sv
+rtl/wry_combine.sv
+rtl/wry_rank.sv
+rtl/wry_pfq.sv
+rtl/wry_thr.sv
+rtl/wry_csr.sv
+rtl/wry_top.sv

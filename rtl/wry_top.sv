@@ -1,0 +1,571 @@
+// =============================================================================
+// wry_top.sv : Wryneck-PF temporal prefetcher top level
+// =============================================================================
+
+module wry_top
+  import wry_pkg::*;
+#(
+  parameter bit MDPF_EN  = 1'b1,
+  parameter bit THIN_EN  = 1'b1,
+  parameter bit DECAY_EN = 1'b1,
+  parameter bit PROBE_EN = 1'b1,
+  parameter bit VOTE_EN  = 1'b1
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+
+  // L2 events
+  input  logic                     ev_valid_i,
+  output logic                     ev_ready_o,
+  input  wry_l2_event_t            ev_i,
+
+  // Prefetch requests
+  output logic                     pf_valid_o,
+  input  logic                     pf_ready_i,
+  output wry_pf_t                  pf_o,
+  input  logic                     pf_credit_i,
+
+  // L2 tag probe
+  output logic                     probe_req_valid_o,
+  input  logic                     probe_req_ready_i,
+  output wry_pf_t                  probe_req_o,
+  input  logic                     probe_rsp_valid_i,
+  input  logic                     probe_rsp_hit_i,
+
+  // Metadata AXI4 manager
+  output logic                     m_axi_awvalid_o,
+  input  logic                     m_axi_awready_i,
+  output logic [AXI_ID_W-1:0]      m_axi_awid_o,
+  output logic [AXI_ADDR_W-1:0]    m_axi_awaddr_o,
+  output logic [7:0]               m_axi_awlen_o,
+  output logic [2:0]               m_axi_awsize_o,
+  output logic [1:0]               m_axi_awburst_o,
+  output logic [3:0]               m_axi_awcache_o,
+  output logic [2:0]               m_axi_awprot_o,
+  output logic                     m_axi_wvalid_o,
+  input  logic                     m_axi_wready_i,
+  output logic [AXI_DATA_W-1:0]    m_axi_wdata_o,
+  output logic [AXI_STRB_W-1:0]    m_axi_wstrb_o,
+  output logic                     m_axi_wlast_o,
+  input  logic                     m_axi_bvalid_i,
+  output logic                     m_axi_bready_o,
+  input  logic [AXI_ID_W-1:0]      m_axi_bid_i,
+  input  logic [1:0]               m_axi_bresp_i,
+  output logic                     m_axi_arvalid_o,
+  input  logic                     m_axi_arready_i,
+  output logic [AXI_ID_W-1:0]      m_axi_arid_o,
+  output logic [AXI_ADDR_W-1:0]    m_axi_araddr_o,
+  output logic [7:0]               m_axi_arlen_o,
+  output logic [2:0]               m_axi_arsize_o,
+  output logic [1:0]               m_axi_arburst_o,
+  output logic [3:0]               m_axi_arcache_o,
+  output logic [2:0]               m_axi_arprot_o,
+  input  logic                     m_axi_rvalid_i,
+  output logic                     m_axi_rready_o,
+  input  logic [AXI_ID_W-1:0]      m_axi_rid_i,
+  input  logic [AXI_DATA_W-1:0]    m_axi_rdata_i,
+  input  logic [1:0]               m_axi_rresp_i,
+  input  logic                     m_axi_rlast_i,
+
+  // APB4 completer
+  input  logic                     psel_i,
+  input  logic                     penable_i,
+  input  logic                     pwrite_i,
+  input  logic [11:0]              paddr_i,
+  input  logic [31:0]              pwdata_i,
+  input  logic [3:0]               pstrb_i,
+  input  logic [2:0]               pprot_i,
+  output logic                     pready_o,
+  output logic [31:0]              prdata_o,
+  output logic                     pslverr_o,
+
+  output logic                     irq_o,
+
+  // Observation
+  output logic                     obs_merge_valid_o,
+  output wry_obs_merge_t           obs_merge_o,
+  output logic                     obs_batch_valid_o,
+  output wry_batch_t               obs_batch_o,
+  output logic                     obs_pf_valid_o,
+  output wry_obs_pf_t              obs_pf_o,
+  output logic                     obs_upd_valid_o,
+  output wry_obs_upd_t             obs_upd_o,
+  output logic                     obs_sampled_o,
+  output logic [2:0]               obs_degree_o
+);
+
+  // ===========================================================================
+  // Reset and clocks
+  // ===========================================================================
+  logic rst_n;
+  logic clk_pred;
+  logic clk_pfq;
+  logic cg_pred_en;
+  logic cg_pfq_en;
+
+  wry_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  wry_clk_gate u_cg_pred (
+    .clk_i     (clk_i),
+    .en_i      (cg_pred_en),
+    .test_en_i (1'b0),
+    .clk_o     (clk_pred)
+  );
+
+  wry_clk_gate u_cg_pfq (
+    .clk_i     (clk_i),
+    .en_i      (cg_pfq_en),
+    .test_en_i (1'b0),
+    .clk_o     (clk_pfq)
+  );
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+  wry_cfg_t                         cfg;
+  logic [NUM_PART-1:0]              part_fence;
+  logic [NUM_PART-1:0]              busy_evin;
+  logic [NUM_PART-1:0]              busy_pctab;
+  logic [NUM_PART-1:0]              busy_mdc;
+  logic                             flt_clear;
+
+  logic                             walk_valid;
+  wry_walk_cmd_t                    walk_cmd;
+  logic                             walk_done;
+  logic                             bus_err_valid;
+  logic [PART_W-1:0]                bus_err_part;
+
+  logic                             sampled;
+  logic                             sample_skip;
+  logic [EPOCH_W-1:0]               decay_epoch;
+  logic [2:0]                       degree;
+  logic                             ls_allow;
+
+  logic                             ev_acc_valid;
+  wry_ev_type_e                     ev_acc_type;
+  logic                             ev_acc_late;
+
+  logic                             pev_valid;
+  logic                             pev_ready;
+  wry_event_t                       pev;
+
+  logic                             fq_valid;
+  wry_flt_hash_t                    fq_hash;
+  logic                             fq_member;
+  logic                             fi_valid;
+  wry_flt_hash_t                    fi_hash;
+  logic                             pq_valid;
+  logic                             pq_ready;
+  wry_flt_hash_t                    pq_hash;
+  logic                             pq_member_valid;
+  logic                             pq_member;
+
+  logic                             mreq_valid;
+  logic                             mreq_ready;
+  wry_md_req_t                      mreq;
+  logic                             mdpf_valid;
+  logic                             mdpf_ready;
+  wry_md_req_t                      mdpf;
+
+  wry_pc_state_t [PC_ENTRIES-1:0]   pc_state;
+  logic [PC_IDX_W-1:0]              keys_rd_idx;
+  wry_key_slot_t [KEY_SLOTS-1:0]    keys_rd_data;
+  logic                             swr_valid;
+  wry_stream_wr_t                   swr;
+  logic                             trig_valid;
+  wry_batch_trig_t                  trig;
+  logic                             bdone_valid;
+  logic [PC_IDX_W-1:0]              bdone_idx;
+
+  logic                             pred_valid;
+  wry_pred_rsp_t                    pred;
+  logic                             pool_valid;
+  wry_pool_in_t                     pool;
+  logic                             batch_valid;
+  wry_batch_t                       batch;
+
+  logic                             upd_valid;
+  logic                             upd_ready;
+  wry_upd_cmd_t                     upd_cmd;
+  wry_row_t                         upd_row;
+  logic                             upd_res_valid;
+  wry_upd_res_t                     upd_res;
+
+  logic                             fill_req_valid;
+  logic                             fill_req_ready;
+  wry_fill_req_t                    fill_req;
+  logic                             fill_rsp_valid;
+  logic                             fill_rsp_ready;
+  wry_fill_rsp_t                    fill_rsp;
+  logic                             wb_req_valid;
+  logic                             wb_req_ready;
+  wry_wb_req_t                      wb_req;
+  logic                             wb_rsp_valid;
+  wry_wb_rsp_t                      wb_rsp;
+
+  logic                             combine_idle;
+  logic                             rank_idle;
+  logic                             pfq_idle;
+  logic                             probe_idle;
+
+  wry_pmu_evin_t                    pmu_evin;
+  wry_pmu_pctab_t                   pmu_pctab;
+  wry_pmu_mdc_t                     pmu_mdc;
+  wry_pmu_upd_t                     pmu_upd;
+  wry_pmu_pred_t                    pmu_pred;
+  wry_pmu_pfq_t                     pmu_pfq;
+  wry_pmu_mem_t                     pmu_mem;
+  wry_pmu_thr_t                     pmu_thr;
+
+  // ===========================================================================
+  // Event intake
+  // ===========================================================================
+  wry_evin u_evin (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cfg_i          (cfg),
+    .part_fence_i   (part_fence),
+    .sample_skip_i  (sample_skip),
+    .decay_epoch_i  (decay_epoch),
+    .ev_valid_i     (ev_valid_i),
+    .ev_ready_o     (ev_ready_o),
+    .ev_i           (ev_i),
+    .ev_valid_o     (pev_valid),
+    .ev_ready_i     (pev_ready),
+    .ev_o           (pev),
+    .acc_valid_o    (ev_acc_valid),
+    .acc_type_o     (ev_acc_type),
+    .acc_late_o     (ev_acc_late),
+    .part_busy_o    (busy_evin),
+    .pmu_o          (pmu_evin)
+  );
+
+  // ===========================================================================
+  // PC table and key filter
+  // ===========================================================================
+  wry_pctab u_pctab (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .cfg_i              (cfg),
+    .sampled_i          (sampled),
+    .ev_valid_i         (pev_valid),
+    .ev_ready_o         (pev_ready),
+    .ev_i               (pev),
+    .flt_query_valid_o  (fq_valid),
+    .flt_query_o        (fq_hash),
+    .flt_member_i       (fq_member),
+    .flt_insert_valid_o (fi_valid),
+    .flt_insert_o       (fi_hash),
+    .md_req_valid_o     (mreq_valid),
+    .md_req_ready_i     (mreq_ready),
+    .md_req_o           (mreq),
+    .pc_state_o         (pc_state),
+    .keys_rd_idx_i      (keys_rd_idx),
+    .keys_rd_data_o     (keys_rd_data),
+    .stream_wr_valid_i  (swr_valid),
+    .stream_wr_i        (swr),
+    .trig_valid_o       (trig_valid),
+    .trig_o             (trig),
+    .batch_done_valid_i (bdone_valid),
+    .batch_done_idx_i   (bdone_idx),
+    .part_busy_o        (busy_pctab),
+    .pmu_o              (pmu_pctab)
+  );
+
+  wry_keyflt u_keyflt (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .cfg_i             (cfg),
+    .clear_i           (flt_clear),
+    .query_valid_i     (fq_valid),
+    .query_i           (fq_hash),
+    .member_o          (fq_member),
+    .insert_valid_i    (fi_valid),
+    .insert_i          (fi_hash),
+    .pf_query_valid_i  (pq_valid),
+    .pf_query_ready_o  (pq_ready),
+    .pf_query_i        (pq_hash),
+    .pf_member_valid_o (pq_member_valid),
+    .pf_member_o       (pq_member)
+  );
+
+  // ===========================================================================
+  // Metadata cache, row update and DRAM port
+  // ===========================================================================
+  wry_mdc u_mdc (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .part_fence_i     (part_fence),
+    .ls_allow_i       (ls_allow),
+    .req_valid_i      (mreq_valid),
+    .req_ready_o      (mreq_ready),
+    .req_i            (mreq),
+    .mdpf_valid_i     (mdpf_valid),
+    .mdpf_ready_o     (mdpf_ready),
+    .mdpf_i           (mdpf),
+    .pred_valid_o     (pred_valid),
+    .pred_o           (pred),
+    .upd_valid_o      (upd_valid),
+    .upd_ready_i      (upd_ready),
+    .upd_cmd_o        (upd_cmd),
+    .upd_row_o        (upd_row),
+    .upd_res_valid_i  (upd_res_valid),
+    .upd_res_i        (upd_res),
+    .fill_req_valid_o (fill_req_valid),
+    .fill_req_ready_i (fill_req_ready),
+    .fill_req_o       (fill_req),
+    .fill_rsp_valid_i (fill_rsp_valid),
+    .fill_rsp_ready_o (fill_rsp_ready),
+    .fill_rsp_i       (fill_rsp),
+    .wb_req_valid_o   (wb_req_valid),
+    .wb_req_ready_i   (wb_req_ready),
+    .wb_req_o         (wb_req),
+    .wb_rsp_valid_i   (wb_rsp_valid),
+    .wb_rsp_i         (wb_rsp),
+    .walk_valid_i     (walk_valid),
+    .walk_cmd_i       (walk_cmd),
+    .walk_done_o      (walk_done),
+    .part_busy_o      (busy_mdc),
+    .pmu_o            (pmu_mdc)
+  );
+
+  wry_rowupd #(
+    .THIN_EN  (THIN_EN),
+    .DECAY_EN (DECAY_EN)
+  ) u_rowupd (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .cfg_i       (cfg),
+    .in_valid_i  (upd_valid),
+    .in_ready_o  (upd_ready),
+    .in_cmd_i    (upd_cmd),
+    .in_row_i    (upd_row),
+    .out_valid_o (upd_res_valid),
+    .out_o       (upd_res),
+    .pmu_o       (pmu_upd)
+  );
+
+  wry_mdmem u_mdmem (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .fill_req_valid_i (fill_req_valid),
+    .fill_req_ready_o (fill_req_ready),
+    .fill_req_i       (fill_req),
+    .fill_rsp_valid_o (fill_rsp_valid),
+    .fill_rsp_ready_i (fill_rsp_ready),
+    .fill_rsp_o       (fill_rsp),
+    .wb_req_valid_i   (wb_req_valid),
+    .wb_req_ready_o   (wb_req_ready),
+    .wb_req_i         (wb_req),
+    .wb_rsp_valid_o   (wb_rsp_valid),
+    .wb_rsp_o         (wb_rsp),
+    .err_valid_o      (bus_err_valid),
+    .err_part_o       (bus_err_part),
+    .m_axi_awvalid_o  (m_axi_awvalid_o),
+    .m_axi_awready_i  (m_axi_awready_i),
+    .m_axi_awid_o     (m_axi_awid_o),
+    .m_axi_awaddr_o   (m_axi_awaddr_o),
+    .m_axi_awlen_o    (m_axi_awlen_o),
+    .m_axi_awsize_o   (m_axi_awsize_o),
+    .m_axi_awburst_o  (m_axi_awburst_o),
+    .m_axi_awcache_o  (m_axi_awcache_o),
+    .m_axi_awprot_o   (m_axi_awprot_o),
+    .m_axi_wvalid_o   (m_axi_wvalid_o),
+    .m_axi_wready_i   (m_axi_wready_i),
+    .m_axi_wdata_o    (m_axi_wdata_o),
+    .m_axi_wstrb_o    (m_axi_wstrb_o),
+    .m_axi_wlast_o    (m_axi_wlast_o),
+    .m_axi_bvalid_i   (m_axi_bvalid_i),
+    .m_axi_bready_o   (m_axi_bready_o),
+    .m_axi_bid_i      (m_axi_bid_i),
+    .m_axi_bresp_i    (m_axi_bresp_i),
+    .m_axi_arvalid_o  (m_axi_arvalid_o),
+    .m_axi_arready_i  (m_axi_arready_i),
+    .m_axi_arid_o     (m_axi_arid_o),
+    .m_axi_araddr_o   (m_axi_araddr_o),
+    .m_axi_arlen_o    (m_axi_arlen_o),
+    .m_axi_arsize_o   (m_axi_arsize_o),
+    .m_axi_arburst_o  (m_axi_arburst_o),
+    .m_axi_arcache_o  (m_axi_arcache_o),
+    .m_axi_arprot_o   (m_axi_arprot_o),
+    .m_axi_rvalid_i   (m_axi_rvalid_i),
+    .m_axi_rready_o   (m_axi_rready_o),
+    .m_axi_rid_i      (m_axi_rid_i),
+    .m_axi_rdata_i    (m_axi_rdata_i),
+    .m_axi_rresp_i    (m_axi_rresp_i),
+    .m_axi_rlast_i    (m_axi_rlast_i),
+    .pmu_o            (pmu_mem)
+  );
+
+  // ===========================================================================
+  // Prediction path
+  // ===========================================================================
+  logic pred_deliver;
+
+  // Rows returning during sampled mode are not delivered, so nothing drives
+  // the combiner while its clock may be stopped.
+  assign pred_deliver = pred_valid & ~sampled;
+
+  wry_combine #(
+    .VOTE_EN (VOTE_EN)
+  ) u_combine (
+    .clk_i              (clk_pred),
+    .rst_ni             (rst_n),
+    .cfg_i              (cfg),
+    .sampled_i          (sampled),
+    .pred_valid_i       (pred_deliver),
+    .pred_i             (pred),
+    .trig_valid_i       (trig_valid),
+    .trig_i             (trig),
+    .pc_state_i         (pc_state),
+    .keys_rd_idx_o      (keys_rd_idx),
+    .keys_rd_data_i     (keys_rd_data),
+    .stream_wr_valid_o  (swr_valid),
+    .stream_wr_o        (swr),
+    .batch_done_valid_o (bdone_valid),
+    .batch_done_idx_o   (bdone_idx),
+    .pool_valid_o       (pool_valid),
+    .pool_o             (pool),
+    .idle_o             (combine_idle),
+    .obs_valid_o        (obs_merge_valid_o),
+    .obs_o              (obs_merge_o),
+    .pmu_o              (pmu_pred)
+  );
+
+  wry_rank u_rank (
+    .clk_i         (clk_pred),
+    .rst_ni        (rst_n),
+    .cfg_i         (cfg),
+    .degree_i      (degree),
+    .sampled_i     (sampled),
+    .pool_valid_i  (pool_valid),
+    .pool_i        (pool),
+    .batch_valid_o (batch_valid),
+    .batch_o       (batch),
+    .idle_o        (rank_idle)
+  );
+
+  assign obs_batch_valid_o = batch_valid;
+  assign obs_batch_o       = batch;
+
+  wry_pfq #(
+    .MDPF_EN  (MDPF_EN),
+    .PROBE_EN (PROBE_EN)
+  ) u_pfq (
+    .clk_i               (clk_i),
+    .clk_gated_i         (clk_pfq),
+    .rst_ni              (rst_n),
+    .cfg_i               (cfg),
+    .sampled_i           (sampled),
+    .part_fence_i        (part_fence),
+    .batch_valid_i       (batch_valid),
+    .batch_i             (batch),
+    .pf_valid_o          (pf_valid_o),
+    .pf_ready_i          (pf_ready_i),
+    .pf_o                (pf_o),
+    .pf_credit_i         (pf_credit_i),
+    .probe_req_valid_o   (probe_req_valid_o),
+    .probe_req_ready_i   (probe_req_ready_i),
+    .probe_req_o         (probe_req_o),
+    .probe_rsp_valid_i   (probe_rsp_valid_i),
+    .probe_rsp_hit_i     (probe_rsp_hit_i),
+    .flt_query_valid_o   (pq_valid),
+    .flt_query_ready_i   (pq_ready),
+    .flt_query_o         (pq_hash),
+    .flt_member_valid_i  (pq_member_valid),
+    .flt_member_i        (pq_member),
+    .mdpf_valid_o        (mdpf_valid),
+    .mdpf_ready_i        (mdpf_ready),
+    .mdpf_o              (mdpf),
+    .idle_o              (pfq_idle),
+    .probe_idle_o        (probe_idle),
+    .obs_valid_o         (obs_pf_valid_o),
+    .obs_o               (obs_pf_o),
+    .pmu_o               (pmu_pfq)
+  );
+
+  // ===========================================================================
+  // Throttle and registers
+  // ===========================================================================
+  wry_thr u_thr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cfg_i          (cfg),
+    .acc_valid_i    (ev_acc_valid),
+    .acc_type_i     (ev_acc_type),
+    .acc_late_i     (ev_acc_late),
+    .pf_issued_i    (pmu_pfq.issued),
+    .upd_valid_i    (upd_res_valid),
+    .upd_res_i      (upd_res),
+    .combine_idle_i (combine_idle),
+    .rank_idle_i    (rank_idle),
+    .pfq_idle_i     (pfq_idle),
+    .probe_idle_i   (probe_idle),
+    .decay_epoch_o  (decay_epoch),
+    .sample_skip_o  (sample_skip),
+    .sampled_o      (sampled),
+    .degree_o       (degree),
+    .cg_pred_en_o   (cg_pred_en),
+    .cg_pfq_en_o    (cg_pfq_en),
+    .ls_allow_o     (ls_allow),
+    .pmu_o          (pmu_thr)
+  );
+
+  wry_csr #(
+    .MDPF_EN  (MDPF_EN),
+    .THIN_EN  (THIN_EN),
+    .DECAY_EN (DECAY_EN),
+    .PROBE_EN (PROBE_EN),
+    .VOTE_EN  (VOTE_EN)
+  ) u_csr (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .psel_i        (psel_i),
+    .penable_i     (penable_i),
+    .pwrite_i      (pwrite_i),
+    .paddr_i       (paddr_i),
+    .pwdata_i      (pwdata_i),
+    .pstrb_i       (pstrb_i),
+    .pprot_i       (pprot_i),
+    .pready_o      (pready_o),
+    .prdata_o      (prdata_o),
+    .pslverr_o     (pslverr_o),
+    .irq_o         (irq_o),
+    .cfg_o         (cfg),
+    .sampled_i     (sampled),
+    .degree_i      (degree),
+    .part_fence_o  (part_fence),
+    .part_busy_i   (busy_evin | busy_pctab | busy_mdc),
+    .flt_clear_o   (flt_clear),
+    .walk_valid_o  (walk_valid),
+    .walk_cmd_o    (walk_cmd),
+    .walk_done_i   (walk_done),
+    .bus_err_valid_i (bus_err_valid),
+    .bus_err_part_i  (bus_err_part),
+    .pmu_evin_i    (pmu_evin),
+    .pmu_pctab_i   (pmu_pctab),
+    .pmu_mdc_i     (pmu_mdc),
+    .pmu_upd_i     (pmu_upd),
+    .pmu_pred_i    (pmu_pred),
+    .pmu_pfq_i     (pmu_pfq),
+    .pmu_mem_i     (pmu_mem),
+    .pmu_thr_i     (pmu_thr)
+  );
+
+  // ===========================================================================
+  // Training observation
+  // ===========================================================================
+  assign obs_upd_valid_o   = upd_res_valid;
+  assign obs_upd_o.seq     = upd_res.seq;
+  assign obs_upd_o.part    = upd_res.part;
+  assign obs_upd_o.outcome = upd_res.outcome;
+  assign obs_sampled_o     = sampled;
+  assign obs_degree_o      = degree;
+
+endmodule
