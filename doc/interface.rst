@@ -1,0 +1,732 @@
+==========================================
+Wryneck-PF Interface and Method Datasheet
+==========================================
+
+1. Overview
+===========
+
+Wryneck-PF is a temporal prefetcher for irregular data that sits beside a
+shared 2 MB L2. It watches the L2 miss stream, learns per PC which lines follow
+sampled key lines, keeps one 64-byte row per key in a metadata table in DRAM
+behind a 64 KB on-chip cache, and issues prefetches for the lines that the
+recent keys of a PC agree on. The method follows *Exploiting Historical
+Context in Irregular Data Prefetching* (sections 5 to 7): sparse key sampling,
+fuzzy historical streams, pruning and thinning, and voting by historical
+context.
+
+This document specifies what is seen at the ports and registers. Every rule
+that decides a prefetch, a row written to memory or a counter is given here,
+and the reference model is written from it alone. Where two requests meet on
+one resource the outcome is given, or the order is stated to be free.
+
+1.1 Clock and reset
+-------------------
+
+The block has one clock, ``clk_i``, shared by every port. The reset ``rst_ni``
+is active low and asynchronous. Its release is synchronized inside the block,
+so the block leaves reset two rising edges after ``rst_ni`` rises. While the
+block is in reset:
+
+* ``ev_ready_o`` is low, so no event is accepted;
+* ``pf_valid_o``, ``probe_req_valid_o`` and every AXI valid output are low,
+  and ``m_axi_bready_o`` and ``m_axi_rready_o`` are low;
+* ``pready_o`` is high and the APB port answers every access with
+  ``pslverr_o`` high and read data zero;
+* ``irq_o`` is low.
+
+The reset also serves as ARESETn of the metadata AXI port. Integration rules:
+
+* The AXI subordinate must be reset together with the block. Transactions
+  outstanding at reset are abandoned by both sides. A memory must apply a
+  write only once all of its beats have arrived, so a row in DRAM is never
+  torn.
+* The L2's prefetch and probe port logic must be reset together with the
+  block, discarding credit returns and probe answers that are pending. A
+  credit pulse or probe answer that arrives in reset is ignored.
+
+1.2 Build options
+-----------------
+
+Five features can be left out at build time through parameters of
+``wry_top``. Ports and registers are identical in every build, and the
+``BUILD`` register reports which features are present.
+
+The build options are listed below.
+
+============  ==========  ================================================
+Parameter     BUILD name  Behaviour when the parameter is 0
+============  ==========  ================================================
+``MDPF_EN``   no_mdpf     no metadata prefetch requests are made
+``THIN_EN``   no_thin     no thinning; an over-limit position is pruned
+``DECAY_EN``  no_decay    no decay; the row epoch field is written as 0
+``PROBE_EN``  no_probe    ``probe_req_valid_o`` is held low
+``VOTE_EN``   no_vote     the stream holds the latest merged row only
+============  ==========  ================================================
+
+2. Ports
+========
+
+All ports are synchronous to ``clk_i``. Valid/ready ports transfer when both
+are high at a rising edge. A valid, once raised, is held with stable payload
+until the transfer, except where this section says otherwise.
+
+2.1 L2 events
+-------------
+
+The L2 sends one event per transfer on the port below.
+
+===============  =====  ===  ==============================================
+Signal           Width  Dir  Meaning
+===============  =====  ===  ==============================================
+``ev_valid_i``   1      in   event valid
+``ev_ready_o``   1      out  high whenever the block is out of reset
+``ev_i.ev_type`` 2      in   0 demand miss, 1 hit on a prefetched line,
+                             2 prefetched line evicted unused, 3 reserved
+``ev_i.late``    1      in   with type 1, the demand found the prefetch in
+                             flight
+``ev_i.line``    38     in   line address (physical address bits 43:6)
+``ev_i.pc_hash`` 16     in   hash of the load PC
+``ev_i.part``    2      in   metadata partition
+``ev_i.ns``      1      in   1 non-secure, 0 secure
+===============  =====  ===  ==============================================
+
+Every transfer is an accepted event. Accepted events are numbered from 0 after
+reset, and the low 16 bits of that number are the event's sequence number
+``seq``. Every observation record of section 7 that an event causes carries
+its ``seq``.
+
+2.2 Prefetch requests
+---------------------
+
+============== ===== === ================================================
+Signal         Width Dir Meaning
+============== ===== === ================================================
+``pf_valid_o`` 1     out prefetch request valid
+``pf_ready_i`` 1     in  L2 accepts the request
+``pf_o.line``  38    out line to prefetch
+``pf_o.part``  2     out partition of the PC that predicted it
+``pf_o.ns``    1     out security state of that PC
+``pf_credit_i``1     in  one pulse returns one credit
+============== ===== === ================================================
+
+A request is raised only while the block holds a credit, and each transfer
+consumes one. ``pf_valid_o`` may fall without a transfer when the queued line
+becomes stale or is dropped by a partition fence or by sampled mode.
+
+2.3 Tag probe
+-------------
+
+With the probe built in and enabled (``CTRL.PROBE_EN``), every queued line is
+probed once at the L2 before it is issued.
+
+===================== ===== === ==========================================
+Signal                Width Dir Meaning
+===================== ===== === ==========================================
+``probe_req_valid_o`` 1     out probe request valid
+``probe_req_ready_i`` 1     in  L2 accepts the probe
+``probe_req_o``       41    out line, partition and NS, as ``pf_o``
+``probe_rsp_valid_i`` 1     in  probe answer valid, one cycle pulse
+``probe_rsp_hit_i``   1     in  the line is present or in flight in the L2
+===================== ===== === ==========================================
+
+Answers return in request order, any number of cycles after the request. At
+most four probes are outstanding. An answer with no probe outstanding is
+ignored.
+
+2.4 Metadata AXI4 manager
+-------------------------
+
+The metadata table is read and written through an AXI4 manager with 44-bit
+addresses, 128-bit data and 4-bit IDs. Every transaction is one row: a 4-beat
+INCR burst of 16 bytes (``AxLEN`` 3, ``AxSIZE`` 4, ``AxBURST`` 1) at a
+64-byte aligned address, with ``AxCACHE`` 0011 and ``AxPROT`` 010. Write
+strobes are all ones. ``ARID`` is the miss-handling register index and
+``AWID`` is the writeback buffer index. Read beats of different IDs may be
+interleaved. ``RRESP`` or ``BRESP`` other than OKAY is a bus error (6.3).
+
+A row occupies 64 bytes in little-endian order: bit *i* of the row is bit
+*i* mod 8 of byte *i*/8, and beat *b* carries row bits 128 *b* + 127 down to
+128 *b*. The block guarantees:
+
+* at most 16 reads and 8 writes are outstanding;
+* at most one read and at most one write of one row are outstanding;
+* a read of a row is never issued while a write of that row is outstanding
+  (issued on AW and not yet answered on B);
+* the address of a row of partition *p* with index *r* is
+  ``PART_BASE[p] + 64 * r``.
+
+2.5 APB4 completer
+------------------
+
+The registers of section 8 are reached through an APB4 completer with a
+12-bit byte address and 32-bit data. ``pready_o`` is high in every access
+phase, so transfers complete without wait states. ``pstrb_i`` and ``pprot_i``
+are ignored, and writes always update whole registers. An access to an
+unmapped address, a write to a read-only register, or a write that a register
+refuses in its current state completes with ``pslverr_o`` high and changes
+nothing.
+
+2.6 Interrupt
+-------------
+
+``irq_o`` is a level output, high while any bit of ``IRQ_STATUS`` and the
+same bit of ``IRQ_ENABLE`` are both set.
+
+2.7 Observation
+---------------
+
+The observation outputs exist for verification and may be left unconnected.
+Each record is valid for one cycle. Section 7 gives their use.
+
+===================== ======================================================
+Output                Record
+===================== ======================================================
+``obs_merge_*``       a row returned for a predict was merged or discarded
+``obs_batch_*``       a batch left the ranking stage
+``obs_pf_*``          the outcome of one line of a batch
+``obs_upd_*``         the outcome of one training
+``obs_sampled_o``     the block is in sampled mode
+``obs_degree_o``      the degree in force
+===================== ======================================================
+
+3. Event intake
+===============
+
+Each accepted event is classified by the first rule that applies, in the order
+of the table below. Every class has its own PMU counter.
+
+==== ============================================= =========================
+Rule Condition                                     Outcome
+==== ============================================= =========================
+1    type 3                                        filtered, reserved type
+2    type 2                                        feedback only
+3    ``CTRL.ENABLE`` clear, partition disabled,    filtered, disabled
+     or partition fenced (6.2)
+4    ``ns`` is 0 and ``CTRL.SECURE_TRAIN`` clear   filtered, secure
+5    sampled mode skips the event (5.3)            filtered, sampled
+6    skid buffer full                              dropped
+7    otherwise                                     access, queued for the PC
+                                                   table
+==== ============================================= =========================
+
+Types 1 and 2 count towards the throttle (5.1) whatever their class. The skid
+buffer holds 16 accesses. The block never stalls the L2, so an access that
+finds it full is dropped.
+
+Accounting holds at every cycle: accepted events equal trained accesses plus
+feedback-only events plus filtered and dropped events plus accesses in flight,
+where accesses in flight never exceed 24 (the skid buffer and the event
+pipeline).
+
+4. Method
+=========
+
+4.1 Hashes
+----------
+
+Every hash below is a fixed function of its inputs. ``L`` is the 38-bit line
+address, ``n`` the NS bit and ``p`` the 2-bit partition, and ``^`` is
+bitwise XOR.
+
+======================= ==================================================
+Hash                    Definition
+======================= ==================================================
+Row hash (18 bits)      ``L[17:0] ^ {L[26:18], L[35:27]} ^ {15'b0, n, L[37:36]}``
+Row index               the low ``PART_CFG.SIZE`` bits of the row hash, upper
+                        bits zero
+Key tag (20 bits)       ``L[37:18] ^ {L[7:0], L[17:8], n, 1'b1}``
+Filter input (41 bits)  ``x = {p, n, L}``
+Filter word (9 bits)    ``x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {4'b0, x[40:36]}``
+Filter bit 0 (6 bits)   ``x[5:0] ^ x[23:18] ^ x[40:35]``
+Filter bit 1 (6 bits)   ``x[11:6] ^ x[29:24] ^ {x[34:30], x[17]}``
+Filter bit 2 (6 bits)   ``x[17:12] ^ x[35:30] ^ x[10:5]``
+PC set (4 bits)         ``pc_hash[3:0]``
+PC tag (15 bits)        ``{pc_hash[15:4], p, n}``
+======================= ==================================================
+
+4.2 PC table
+------------
+
+The PC table has 16 sets of 4 ways. An access looks up its set with its PC
+tag. On a miss, the first invalid way (lowest index) is allocated, or else the
+tree pseudo-LRU victim. The tree has a root bit *b0* and leaf bits *b1* (ways
+0 and 1) and *b2* (ways 2 and 3), all zero after reset. The victim is way
+*b1* when *b0* is 0 and way 2 + *b2* when *b0* is 1. Every access, hit or
+allocation, to way *w* sets *b0* to 1 and *b1* to the inverse of bit 0 of *w*
+when *w* < 2, and sets *b0* to 0 and *b2* to the inverse of bit 0 of *w*
+otherwise. Allocation empties the entry's history, key list and stream, and
+sets its access counter, sparsity counter and batch counter to zero. Entry
+valid bits are cleared by reset.
+
+Each entry counts its accesses. The access being processed has the index
+*i* equal to the number of earlier accesses of the entry since allocation.
+After the access, the counter *A* is *i* + 1. Access indices are compared
+modulo 256.
+
+An access of line ``L`` to an entry is processed in these steps:
+
+1. **Key decision.** ``L`` is a member when the key filter (4.3) holds it. A
+   member is a key and resets the sparsity counter to 0. Otherwise the
+   counter advances by one, and when it reaches S, ``L`` becomes a new key, is
+   inserted into the filter and the counter resets to 0. A member key is not
+   new.
+2. **History.** ``L``, its key flag and its new flag are recorded at index
+   *i*. A key is also recorded in the entry's key list, which holds the last
+   8 keys as (line, index) pairs.
+3. **Predict.** Outside sampled mode, a key issues a predict of its row.
+4. **Training.** If *i* ≥ H and the access at index *i* − H was a key, that
+   key issues a training with successors ``s[1..H]``, the lines at indices
+   *i* − H + 1 to *i*. It carries the new flag that the key was given at its
+   own decision.
+5. **Batch trigger.** Outside sampled mode, the batch counter advances by one,
+   and when it reaches k a batch is triggered (4.8) and the counter resets.
+
+The predict of an access is ordered before its training. Every request
+carries the ``seq`` and the stamped decay epoch of the access that issued it.
+
+4.3 Key filter
+--------------
+
+The filter has two banks of 512 words of 64 bits. A line is a member when the
+three filter bits of its hash are set in its filter word in either bank. An
+insertion sets the three bits in the active bank. Each word has a valid flag,
+and an invalid word reads as zero. After an insertion that brings the active
+bank's insertion count to ``FILTER.ROTATE``, the other bank is cleared, made
+active, and its count starts at zero. Reset, the re-enabling of a partition
+and the completion of an invalidate command clear both banks and make bank 0
+active. A query sees every insertion made by earlier accesses.
+
+4.4 Rows
+--------
+
+A row is one 64-byte line, laid out from bit 0 upward as below.
+
+================== ======= =============================================
+Field              Bits    Meaning
+================== ======= =============================================
+entry[j].line      38      successor line, entry *j* = 0 to 10
+entry[j].pos       3       relative position minus one
+entry[j].conf      3       confidence, 0 marks an empty entry
+key_tag            20      key tag of the row's key
+epoch              4       low 4 bits of the decay epoch of the last write
+reserved           4       written as 0, ignored on read
+================== ======= =============================================
+
+Entry *j* occupies bits 44 *j* to 44 *j* + 43, with ``line`` in the low 38
+bits, then ``pos``, then ``conf``. ``key_tag`` starts at bit 484, ``epoch`` at
+bit 504 and ``reserved`` at bit 508.
+
+A key's row is identified by its partition and row index. Keys that hash to
+the same row share it, and the key tag tells them apart. Software must fill a
+partition's region with zeros before enabling it.
+
+Every request to a row is applied in event order. A predict sees exactly the
+trainings issued by earlier accesses, whatever the cache state or memory
+timing.
+
+4.5 Decay
+---------
+
+Let *e* be the stamped decay epoch of a request and *r* the epoch field of the
+stored row. The elapsed count is (*e* − *r*) mod 16, and every confidence of
+the row is shifted right by the elapsed count (to zero from 3 on). A row
+untouched for a multiple of 16 decay epochs therefore looks fresh. Without
+decay the elapsed count is always 0.
+
+4.6 Training
+------------
+
+A training of key ``K`` (tag *t*, new flag, stamped epoch *e*, successors
+``s[1..H]``) is applied to the stored row *R* in these steps:
+
+1. **Decay.** *D* is *R* decayed to *e*.
+2. **Tag check.** For a new key whose tag differs from *R*'s, *D* becomes an
+   empty row with key tag *t*. For a member key, a row whose tag differs, or
+   whose stored entries (before decay) all have confidence 0, is left
+   unchanged and the training is discarded.
+3. **Insert or increment.** For each position *q* = 1 to H in order, with
+   line ``s[q]``: if an entry holds that line at that position with nonzero
+   confidence, its confidence rises by one, saturating at 7. Otherwise the
+   line is inserted at confidence 1, as follows.
+4. **Thin.** An insertion is over the limit when its position already holds
+   ``METHOD.PRUNE_LIMIT`` or more entries, and finds no room when every entry
+   is in use. In either case, with thinning built in, every entry of the row
+   whose confidence *c* satisfies 8 *c* < ``METHOD.THIN_FRAC`` × *peak* is
+   emptied first, where *peak* is the largest confidence in the row at that
+   moment.
+5. **Prune.** If the position still holds ``PRUNE_LIMIT`` or more entries,
+   all of them are emptied and the line is not inserted. Otherwise, if no
+   entry is empty, the insertion is dropped and counted. Otherwise the line
+   takes the empty entry with the lowest index.
+
+The result takes epoch *e* (0 without decay). It is written back, and the row
+becomes dirty, exactly when it differs from the stored row in any bit. A
+training that was not discarded is a *match* when every successor was found
+at its position in step 3.
+
+4.7 Vote
+--------
+
+Each PC entry holds a running stream of up to 24 candidates. A candidate has a
+line, a current position, a summed confidence (6 bits, saturating at 63) and a
+context count (4 bits, saturating at 15). The current position of every
+candidate falls by one with each access of the PC, and a candidate whose
+position falls below 1 is removed. Sampled mode entry empties every stream.
+
+A predict returns the decayed row to the PC entry that issued it. The row is
+merged only if the entry has not been reallocated since and its key list
+still holds the key with the same index; otherwise it is stale. A row whose
+key tag differs from the key's is not merged (tag miss). When the merge
+happens the key's age *a* is *A* − 1 − *i*, where *i* is the key's index and
+*A* the entry's counter at that moment. A row that hits in the metadata cache
+merges at age 0. A row that comes from DRAM merges at the age reached when it
+returns.
+
+Row entries are applied in index order. An entry with confidence *c* > 0 and
+position *p* (the ``pos`` field plus one) contributes when *p* ≤ H and
+*q* = *p* − *a* ≥ 1. If a candidate with the same line has current position
+*q*, its confidence rises by *c* and its context by one. Otherwise a new
+candidate with confidence *c* and context 1 is created at position *q*.
+Without voting, the stream is first emptied, so it holds only this row's
+contributions.
+
+When more than 24 candidates remain, only the 24 first in the active ordering
+(4.8) are kept.
+
+4.8 Batch selection
+-------------------
+
+A batch is formed after every merge that was not stale or a tag miss, and
+when the batch counter of 4.2 reaches k. A merge batch resets the PC's batch
+counter to zero. A batch pools the candidates at current positions 1 to k.
+Candidates of one line are combined into one, with their confidences summed
+(saturating at 63), the largest context and the nearest position. The pool is
+ordered by these keys, first to last:
+
+* ``CTRL.ORDER_CTX`` = 0: higher confidence, then higher context;
+* ``CTRL.ORDER_CTX`` = 1: higher context, then higher confidence;
+* then nearer position, then lower line address.
+
+The first k × l lines of the ordering form the batch, where l is the degree in
+force (5.1). A merge batch pools from the stream as merged, before the cut to
+24 candidates. A batch is emitted even when it is empty.
+
+4.9 Issue
+---------
+
+The lines of a batch are handled in batch order. A line is dropped as recent
+when the same line, partition and NS are held in the 64-entry recent filter or
+in the issue queue. Otherwise it enters the 16-entry issue queue, or is
+dropped when the queue is full.
+
+With the probe in use, queued lines are probed in queue order. A hit drops the
+line. A line is issued from the head of the queue once its probe has missed,
+or at once without the probe, and only while the block holds a credit. The
+credit count starts at ``ISSUE.CREDITS`` and is reloaded whenever ``ISSUE`` is
+written. Each issue takes a credit, each ``pf_credit_i`` pulse returns one,
+and the count saturates at 31. An issued line enters the recent filter, whose
+oldest entry is replaced. A line that has waited ``ISSUE.STALE_LIMIT`` cycles
+or more in the queue is dropped as stale (0 disables the limit). Sampled mode
+entry drops every queued line. A line of a fenced partition is dropped when it
+reaches the head.
+
+With metadata prefetching built in and enabled (``CTRL.MDPF_EN``), every
+issued line is looked up in the key filter in the filter's idle cycles. A
+member issues a metadata prefetch of its row, which reads the row into the
+metadata cache without merging it. A lookup that waits ``ISSUE.MDPF_WAIT``
+cycles, or a metadata prefetch that finds fewer than four free miss registers,
+is dropped and counted.
+
+5. Throttling and power
+=======================
+
+5.1 Epochs and degree
+---------------------
+
+An epoch is ``EPOCH_LEN`` accepted events. During an epoch the block counts
+issued prefetches, useful prefetches (type 1 events), late prefetches (type 1
+events with ``late``), unused prefetches (type 2 events), trainings that were
+not discarded, and matches among them. At the end of each epoch, with
+``CTRL.THROTTLE_EN`` set, it applies the first rule that holds:
+
+====== ===================================================== =================
+Mode   Condition                                             Action
+====== ===================================================== =================
+full   trainings > 0 and 8 × matches < MATCH_LOW × trainings  enter sampled mode
+full   useful + unused > 0, 8 × useful < ACC_LOW ×            enter sampled mode
+       (useful + unused) and degree is 1
+full   useful + unused > 0 and 8 × useful < ACC_LOW ×         halve the degree
+       (useful + unused)
+full   otherwise                                             double the degree,
+                                                             up to
+                                                             ``METHOD.DEGREE``
+sampled trainings > 0 and 8 × matches ≥ MATCH_HIGH ×          full mode at
+       trainings                                             degree 1
+====== ===================================================== =================
+
+The degree in force starts at ``METHOD.DEGREE`` and is reloaded when
+``METHOD`` is written. The decay epoch is the number of completed epochs
+shifted right by ``DECAY.SHIFT``, and its low four bits are stamped on every
+accepted event.
+
+5.2 Sampled mode
+----------------
+
+In sampled mode accesses are still trained, but no predict is issued, no
+batch is formed and no prefetch is issued. Entering it drops every queued
+prefetch and empties every stream, and rows that return for predicts are
+discarded without an observation record. Merges and batches in flight are
+discarded. The clocks of the prediction units stop once their pipelines are
+empty, the clock of the issue queue once no probe is outstanding, and the
+metadata data arrays are held in light sleep while idle.
+
+5.3 Event sampling
+------------------
+
+In sampled mode an accepted event with number *m* (2.1) is processed only
+when bits 10 to 8 of *m* are zero, so one window of 256 events in eight is
+trained. The other accesses are filtered as sampled.
+
+6. Metadata memory
+==================
+
+6.1 Cache
+---------
+
+The metadata cache holds 1,024 rows in 128 sets of 8 ways. Its set index is
+the low 7 bits of the row index, and a way holds the partition and the upper
+row-index bits. Misses allocate a way chosen by pseudo-LRU. A dirty victim is
+written back, and a clean one is dropped. Sixteen misses can be outstanding,
+at most one per row. A miss on a row that is still waiting in the writeback
+buffer is served from the buffer without a DRAM read. Which rows are cached at
+a given time is not specified, and neither is the order of reads and writes
+of different rows on the AXI port.
+
+6.2 Partitions, flush and invalidate
+------------------------------------
+
+Each partition has a base, a size and an enable. A flush command writes back
+every dirty row of the partition and invalidates its rows. An invalidate
+command drops them without writeback. From the command on the partition is
+fenced: its new events are filtered, and its requests already in flight are
+discarded and counted. The command completes once no request of the
+partition remains, every row of the partition has been written back or
+dropped, and no read or write of the partition is outstanding. Completion
+sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence. The
+completion of an invalidate also clears the key filter.
+
+6.3 Bus errors
+--------------
+
+A read or write response other than OKAY disables the partition of that
+transaction, sets ``IRQ_STATUS.BUS_ERR`` and ``STATUS.ERROR`` for it and
+starts an invalidate of that partition, which fences it as in 6.2. The
+partition stays disabled until software enables it again.
+
+6.4 Register writes that meet activity
+--------------------------------------
+
+``PART_BASE`` and the size field of ``PART_CFG`` are writable only while the
+partition is disabled and idle. A command is refused while another command is
+in progress. Enabling a partition clears the key filter. ``METHOD``,
+``ISSUE`` and the throttle registers take effect for events accepted after the
+write. Writing them while events are in flight is allowed, but which in-flight
+events see the old value is free.
+
+7. Verification view
+====================
+
+The outcome of the block depends on memory and port timing only at the
+points below. Each is reported on an observation output, and the reference
+model takes it from there after checking that it is legal.
+
+================================ =================== =========================
+Decision                         Observation         Legal values
+================================ =================== =========================
+age at which a predict row       ``obs_merge``       age at least that of a
+merges, or that it is stale                          hit; stale only if the
+                                                     entry changed
+the access count at which a      ``obs_batch``       between the trigger and
+trigger batch pools              ``hdr.acc``         the current count
+prefetch line dropped as queue   ``obs_pf``          per the rules of 4.9
+full, probe hit, stale or
+flushed
+the order of trainings and       ``obs_upd``         event order per row
+their outcome
+mode and degree changes          ``obs_sampled_o``,  per 5.1
+                                 ``obs_degree_o``
+================================ =================== =========================
+
+The ``obs_merge`` record holds the PC entry index, the ``seq`` of the key
+access, the age, a hit flag and the outcome (0 merged, 1 stale, 2 tag miss).
+The ``obs_batch`` record holds the PC entry index, the access count *A* at
+which it pooled, the ``seq`` of the access or key that caused it, partition,
+NS, a merge flag, the number of lines and the lines in order. The ``obs_pf``
+record holds the line, partition, NS, the batch's ``seq`` and the outcome
+(0 issued, 1 recent, 2 queue full, 3 probe hit, 4 stale, 5 flushed). The
+``obs_upd`` record holds the training's ``seq``, partition and outcome
+(0 written, 1 unchanged, 2 discarded, 3 fenced).
+
+The invariants below hold at every cycle:
+
+* every prefetch line appears in a row of a key in the history of the PC
+  whose batch produced it;
+* no metadata read returns a row older than a write issued before it;
+* the accounting of section 3.
+
+8. Registers
+============
+
+8.1 Map
+-------
+
+All registers are 32 bits wide. Fields not listed read as zero. The registers
+are listed below with their reset values.
+
+====== ================ ==== ============ ================================
+Offset Name             Type Reset        Fields
+====== ================ ==== ============ ================================
+0x000  ID               RO   0x57525950   identification
+0x004  CTRL             RW   0x00000038   see 8.2
+0x008  METHOD           RW   0x00422244   see 8.3
+0x00C  FILTER           RW   0x00002000   [15:0] ROTATE
+0x010  EPOCH_LEN        RW   0x00004000   [23:0] accepted events per epoch
+0x014  DECAY            RW   0x00000006   [4:0] SHIFT
+0x018  ISSUE            RW   0x00104010   see 8.4
+0x01C  THROTTLE         RW   0x00000312   [3:0] ACC_LOW, [7:4] MATCH_LOW,
+                                          [11:8] MATCH_HIGH, in eighths
+0x020  STATUS           RO   0x00000000   see 8.5
+0x024  IRQ_STATUS       W1C  0x00000000   [3:0] WALK_DONE per partition,
+                                          [7:4] BUS_ERR per partition
+0x028  IRQ_ENABLE       RW   0x00000000   same bits as IRQ_STATUS
+0x02C  CMD              WO   0x00000000   [1:0] PART, [3:2] KIND
+                                          (1 flush, 2 invalidate)
+0x030  BUILD            RO   build        [0] MDPF, [1] THIN, [2] DECAY,
+                                          [3] PROBE, [4] VOTE
+0x040  PART_BASE_LO[0]  RW   0x00000000   [31:6] base address bits 31:6
+0x044  PART_BASE_HI[0]  RW   0x00000000   [11:0] base address bits 43:32
+0x048  PART_CFG[0]      RW   0x00001200   [0] ENABLE, [12:8] SIZE
+0x050  partition 1      RW                as partition 0, stride 0x10
+0x060  partition 2      RW                as partition 0
+0x070  partition 3      RW                as partition 0
+0x100  PMU[0..47]       RO   0            counters, see 8.6
+0x1FC  PMU_CTRL         WO   0            [0] clear every counter
+====== ================ ==== ============ ================================
+
+A write of a field outside its legal range stores the nearest legal value.
+
+8.2 CTRL
+--------
+
+=== ============== ===== ==============================================
+Bit Field          Reset Meaning
+=== ============== ===== ==============================================
+0   ENABLE         0     the block trains and predicts
+1   SECURE_TRAIN   0     secure (NS 0) events are trained
+2   ORDER_CTX      0     0 confidence then context, 1 context then
+                         confidence
+3   MDPF_EN        1     metadata prefetching in use
+4   PROBE_EN       1     tag probe in use
+5   THROTTLE_EN    1     epoch rules of 5.1 in use
+=== ============== ===== ==============================================
+
+8.3 METHOD
+----------
+
+======= ============ ===== ======= ======================================
+Bits    Field        Reset Range   Meaning
+======= ============ ===== ======= ======================================
+3:0     HIST         4     1 to 8  history length H
+7:4     SPARSITY     4     1 to 15 sparsity S
+10:8    BATCH        2     1 to 4  batch size k
+14:12   DEGREE       2     1 to 4  degree l
+18:16   THIN_FRAC    2     0 to 7  thinning threshold in eighths of the
+                                   row's peak
+23:20   PRUNE_LIMIT  4     1 to 11 entries allowed per position
+======= ============ ===== ======= ======================================
+
+8.4 ISSUE
+---------
+
+====== ============ ===== ======= ========================================
+Bits   Field        Reset Range   Meaning
+====== ============ ===== ======= ========================================
+4:0    CREDITS      16    1 to 31 credit count loaded on write and reset
+15:8   STALE_LIMIT  64    0 to 255 cycles a queued line may wait, 0 none
+23:16  MDPF_WAIT    16    1 to 255 cycles a filter lookup may wait
+====== ============ ===== ======= ========================================
+
+8.5 STATUS
+----------
+
+======= ============ ================================================
+Bits    Field        Meaning
+======= ============ ================================================
+0       SAMPLED      sampled mode
+3:1     DEGREE       degree in force
+7:4     ENABLED      partition enable per partition
+11:8    BUSY         partition fenced or command in progress
+15:12   ERROR        bus error recorded per partition
+16      CMD_BUSY     a command is in progress
+======= ============ ================================================
+
+``ERROR`` of a partition is cleared when software enables the partition.
+
+8.6 PMU counters
+----------------
+
+Each counter is 32 bits, counts up and wraps. Counter *n* is at offset
+0x100 + 4 *n*.
+
+=== ===================== =====================================================
+n   Name                  Counts
+=== ===================== =====================================================
+0   EV_ACCEPTED           accepted events
+1   EV_DROP_FULL          accesses dropped at a full skid buffer
+2   EV_FILT_DISABLED      events filtered by rule 3
+3   EV_FILT_SECURE        events filtered by rule 4
+4   EV_FILT_SAMPLED       events filtered by rule 5
+5   EV_FILT_RESERVED      events filtered by rule 1
+6   EV_FEEDBACK           feedback-only events
+7   EV_TRAINED            accesses processed by the PC table
+8   KEYS                  keys
+9   KEYS_NEW              new keys
+10  PREDICTS              predicts issued
+11  TRAININGS             trainings issued
+12  PC_ALLOC              PC table allocations
+13  PREDICT_HIT           predicts that hit in the metadata cache
+14  PREDICT_MISS          predicts that missed
+15  TRAIN_HIT             trainings that hit
+16  TRAIN_MISS            trainings that missed
+17  MDPF_HIT              metadata prefetches that hit
+18  MDPF_MISS             metadata prefetches that read DRAM
+19  MDPF_DROP_MSHR        metadata prefetches dropped for want of MSHRs
+20  FILLS                 rows read from DRAM
+21  WRITEBACKS            rows written to DRAM
+22  DATA_ACCESS           data-array row reads and writes
+23  FENCED_DISCARD        requests discarded by a fence
+24  UPD_CHANGED           trainings that wrote their row
+25  UPD_UNCHANGED         trainings that left the row unchanged
+26  UPD_DISCARDED         trainings discarded by the tag check
+27  UPD_INS_DROPPED       trainings that dropped an insertion for want of room
+28  UPD_THINNED           trainings that thinned
+29  UPD_PRUNED            trainings that pruned a position
+30  MERGE_DONE            rows merged into a stream
+31  MERGE_STALE           rows discarded as stale or tag miss
+32  BATCHES               batches formed
+33  PF_CANDIDATES         lines offered by batches
+34  PF_RECENT             lines dropped as recent
+35  PF_DROP_FULL          lines dropped at a full queue
+36  PF_DROP_PROBE         lines dropped by a probe hit
+37  PF_DROP_STALE         lines dropped as stale, flushed or fenced
+38  PF_ISSUED             prefetches issued
+39  MDPF_SENT             metadata prefetches sent
+40  MDPF_DROP_WAIT        metadata prefetch lookups dropped
+41  DRAM_READ_BYTES       bytes read from DRAM (64 per row)
+42  DRAM_WRITE_BYTES      bytes written to DRAM (64 per row)
+43  BUS_ERRORS            error responses
+44  PF_USEFUL             type 1 events
+45  PF_LATE               type 1 events with the late flag
+46  PF_UNUSED             type 2 events
+47  MODE_CHANGES          entries into and exits from sampled mode
+=== ===================== =====================================================
