@@ -185,6 +185,7 @@ Output                Record
 ``obs_batch_*``       a batch left the ranking stage
 ``obs_pf_*``          the outcome of one line of a batch
 ``obs_upd_*``         the outcome of one training
+``obs_drop_o``        an access was dropped at a full skid buffer
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
 ===================== ======================================================
@@ -553,11 +554,15 @@ full, probe hit, stale or
 flushed
 the order of trainings and       ``obs_upd``         event order per row
 their outcome
+accesses dropped at a full skid  ``obs_drop_o``       only while the skid
+buffer                                               buffer holds 16
 mode and degree changes          ``obs_sampled_o``,  per 5.1
                                  ``obs_degree_o``
 ================================ =================== =========================
 
-The ``obs_merge`` record holds the PC entry index, the ``seq`` of the key
+``obs_drop_o`` pulses once per dropped access, two cycles after its
+handshake, so the dropped events are known in acceptance order. The
+``obs_merge`` record holds the PC entry index, the ``seq`` of the key
 access, the age, a hit flag and the outcome (0 merged, 1 stale, 2 tag miss).
 The ``obs_batch`` record holds the PC entry index, the access count *A* at
 which it pooled, the ``seq`` of the access or key that caused it, partition,

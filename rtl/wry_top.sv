@@ -90,6 +90,7 @@ module wry_top
   output wry_obs_pf_t              obs_pf_o,
   output logic                     obs_upd_valid_o,
   output wry_obs_upd_t             obs_upd_o,
+  output logic                     obs_drop_o,
   output logic                     obs_sampled_o,
   output logic [2:0]               obs_degree_o
 );
@@ -230,7 +231,7 @@ module wry_top
     .cfg_i          (cfg),
     .part_fence_i   (part_fence),
     .sample_skip_i  (sample_skip),
-    .decay_epoch_i  (decay_epoch),
+    .decay_epoch_i  (DECAY_EN ? decay_epoch : '0),
     .ev_valid_i     (ev_valid_i),
     .ev_ready_o     (ev_ready_o),
     .ev_i           (ev_i),
@@ -565,6 +566,7 @@ module wry_top
   assign obs_upd_o.seq     = upd_res.seq;
   assign obs_upd_o.part    = upd_res.part;
   assign obs_upd_o.outcome = upd_res.outcome;
+  assign obs_drop_o        = pmu_evin.drop_full;
   assign obs_sampled_o     = sampled;
   assign obs_degree_o      = degree;
 
