@@ -11,7 +11,10 @@ module wry_combine
   input  logic                            rst_ni,
   input  wry_cfg_t                        cfg_i,
   input  logic                            sampled_i,
+  input  logic                            pred_next_valid_i,
+  input  logic [PC_IDX_W-1:0]             pred_next_idx_i,
   input  logic                            pred_valid_i,
+  output logic                            pred_ready_o,
   input  wry_pred_rsp_t                   pred_i,
   input  logic                            trig_valid_i,
   input  wry_batch_trig_t                 trig_i,
@@ -30,6 +33,7 @@ module wry_combine
   output wry_pmu_pred_t                   pmu_o
 );
 
+  assign pred_ready_o       = 1'b1;
   assign keys_rd_idx_o      = '0;
   assign stream_wr_valid_o  = 1'b0;
   assign stream_wr_o        = '0;

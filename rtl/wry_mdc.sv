@@ -16,7 +16,10 @@ module wry_mdc
   input  logic                mdpf_valid_i,
   output logic                mdpf_ready_o,
   input  wry_md_req_t         mdpf_i,
+  output logic                pred_next_valid_o,
+  output logic [PC_IDX_W-1:0] pred_next_idx_o,
   output logic                pred_valid_o,
+  input  logic                pred_ready_i,
   output wry_pred_rsp_t       pred_o,
   output logic                upd_valid_o,
   input  logic                upd_ready_i,
@@ -44,6 +47,8 @@ module wry_mdc
 
   assign req_ready_o      = 1'b0;
   assign mdpf_ready_o     = 1'b0;
+  assign pred_next_valid_o = 1'b0;
+  assign pred_next_idx_o  = '0;
   assign pred_valid_o     = 1'b0;
   assign pred_o           = '0;
   assign upd_valid_o      = 1'b0;

@@ -182,7 +182,11 @@ module wry_top
   logic                             bdone_valid;
   logic [PC_IDX_W-1:0]              bdone_idx;
 
+  logic                             pred_next_valid;
+  logic [PC_IDX_W-1:0]              pred_next_idx;
   logic                             pred_valid;
+  logic                             pred_ready;
+  logic                             pred_accept;
   wry_pred_rsp_t                    pred;
   logic                             pool_valid;
   wry_pool_in_t                     pool;
@@ -309,7 +313,10 @@ module wry_top
     .mdpf_valid_i     (mdpf_valid),
     .mdpf_ready_o     (mdpf_ready),
     .mdpf_i           (mdpf),
+    .pred_next_valid_o(pred_next_valid),
+    .pred_next_idx_o  (pred_next_idx),
     .pred_valid_o     (pred_valid),
+    .pred_ready_i     (pred_ready),
     .pred_o           (pred),
     .upd_valid_o      (upd_valid),
     .upd_ready_i      (upd_ready),
@@ -412,6 +419,7 @@ module wry_top
   // Rows returning during sampled mode are not delivered, so nothing drives
   // the combiner while its clock may be stopped.
   assign pred_deliver = pred_valid & ~sampled;
+  assign pred_ready   = sampled | pred_accept;
 
   wry_combine #(
     .VOTE_EN (VOTE_EN)
@@ -420,7 +428,10 @@ module wry_top
     .rst_ni             (rst_n),
     .cfg_i              (cfg),
     .sampled_i          (sampled),
+    .pred_next_valid_i  (pred_next_valid & ~sampled),
+    .pred_next_idx_i    (pred_next_idx),
     .pred_valid_i       (pred_deliver),
+    .pred_ready_o       (pred_accept),
     .pred_i             (pred),
     .trig_valid_i       (trig_valid),
     .trig_i             (trig),

@@ -1,0 +1,77 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests of Wryneck-PF
+# =============================================================================
+
+SHELL    := /bin/bash
+BUILD    ?= full
+BUILDS   := full no_mdpf no_thin no_decay no_probe no_vote
+OUT      := build
+export TMPDIR := /tmp
+
+RTL_F    := rtl/wry.f
+TOP      := wry_top
+
+# Build option parameters
+PARAMS_full     :=
+PARAMS_no_mdpf  := -GMDPF_EN=0
+PARAMS_no_thin  := -GTHIN_EN=0
+PARAMS_no_decay := -GDECAY_EN=0
+PARAMS_no_probe := -GPROBE_EN=0
+PARAMS_no_vote  := -GVOTE_EN=0
+PARAMS          := $(PARAMS_$(BUILD))
+
+ifeq ($(filter $(BUILD),$(BUILDS)),)
+$(error BUILD must be one of $(BUILDS))
+endif
+
+.PHONY: all lint elab test unit top model clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every build
+# -----------------------------------------------------------------------------
+lint:
+	@for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory lint-one BUILD=$$b || exit 1; \
+	done
+
+lint-one:
+	@echo "lint: $(BUILD)"
+	verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP) $(PARAMS)
+	slang -q -Irtl -f $(RTL_F) --top $(TOP) $(subst -G,-G ,$(PARAMS))
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys reads the design and rejects latches, loops and bad nets
+# -----------------------------------------------------------------------------
+elab:
+	@for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory elab-one BUILD=$$b || exit 1; \
+	done
+
+elab-one:
+	@mkdir -p $(OUT)/elab
+	scripts/elab.sh $(BUILD) $(OUT)/elab "$(subst -G,,$(PARAMS))"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+UNIT_TESTS :=
+TOP_TESTS  :=
+-include dv/unit/*/unit.mk
+-include dv/tb/tb.mk
+
+test: unit top
+
+unit: $(UNIT_TESTS)
+
+top: $(TOP_TESTS)
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	scripts/model.sh $(OUT)/model
+
+clean:
+	rm -rf $(OUT) obj_dir
