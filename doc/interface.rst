@@ -570,7 +570,8 @@ NS, a merge flag, the number of lines and the lines in order. The ``obs_pf``
 record holds the line, partition, NS, the batch's ``seq`` and the outcome
 (0 issued, 1 recent, 2 queue full, 3 probe hit, 4 stale, 5 flushed). The
 ``obs_upd`` record holds the training's ``seq``, partition and outcome
-(0 written, 1 unchanged, 2 discarded, 3 fenced).
+(0 written, 1 unchanged, 2 discarded). A training discarded by a partition
+fence never reaches the row update and has no record.
 
 The invariants below hold at every cycle:
 

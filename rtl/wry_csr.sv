@@ -29,6 +29,7 @@ module wry_csr
   input  logic [2:0]          degree_i,
   output logic [NUM_PART-1:0] part_fence_o,
   input  logic [NUM_PART-1:0] part_busy_i,
+  input  logic [NUM_PART-1:0] mdc_busy_i,
   output logic                flt_clear_o,
   output logic                walk_valid_o,
   output wry_walk_cmd_t       walk_cmd_o,
