@@ -75,20 +75,20 @@ until the transfer, except where this section says otherwise.
 
 The L2 sends one event per transfer on the port below.
 
-===============  =====  ===  ==============================================
-Signal           Width  Dir  Meaning
-===============  =====  ===  ==============================================
-``ev_valid_i``   1      in   event valid
-``ev_ready_o``   1      out  high whenever the block is out of reset
-``ev_i.ev_type`` 2      in   0 demand miss, 1 hit on a prefetched line,
-                             2 prefetched line evicted unused, 3 reserved
-``ev_i.late``    1      in   with type 1, the demand found the prefetch in
-                             flight
-``ev_i.line``    38     in   line address (physical address bits 43:6)
-``ev_i.pc_hash`` 16     in   hash of the load PC
-``ev_i.part``    2      in   metadata partition
-``ev_i.ns``      1      in   1 non-secure, 0 secure
-===============  =====  ===  ==============================================
+=================  =====  ===  ==============================================
+Signal             Width  Dir  Meaning
+=================  =====  ===  ==============================================
+``ev_valid_i``     1      in   event valid
+``ev_ready_o``     1      out  high whenever the block is out of reset
+``ev_i.ev_type``   2      in   0 demand miss, 1 hit on a prefetched line,
+                               2 prefetched line evicted unused, 3 reserved
+``ev_i.late``      1      in   with type 1, the demand found the prefetch in
+                               flight
+``ev_i.line``      38     in   line address (physical address bits 43:6)
+``ev_i.pc_hash``   16     in   hash of the load PC
+``ev_i.part``      2      in   metadata partition
+``ev_i.ns``        1      in   1 non-secure, 0 secure
+=================  =====  ===  ==============================================
 
 Every transfer is an accepted event. Accepted events are numbered from 0 after
 reset, and the low 16 bits of that number are the event's sequence number
@@ -98,16 +98,16 @@ its ``seq``.
 2.2 Prefetch requests
 ---------------------
 
-============== ===== === ================================================
-Signal         Width Dir Meaning
-============== ===== === ================================================
-``pf_valid_o`` 1     out prefetch request valid
-``pf_ready_i`` 1     in  L2 accepts the request
-``pf_o.line``  38    out line to prefetch
-``pf_o.part``  2     out partition of the PC that predicted it
-``pf_o.ns``    1     out security state of that PC
-``pf_credit_i``1     in  one pulse returns one credit
-============== ===== === ================================================
+================ ===== === ================================================
+Signal           Width Dir Meaning
+================ ===== === ================================================
+``pf_valid_o``   1     out prefetch request valid
+``pf_ready_i``   1     in  L2 accepts the request
+``pf_o.line``    38    out line to prefetch
+``pf_o.part``    2     out partition of the PC that predicted it
+``pf_o.ns``      1     out security state of that PC
+``pf_credit_i``  1     in  one pulse returns one credit
+================ ===== === ================================================
 
 A request is raised only while the block holds a credit, and each transfer
 consumes one. ``pf_valid_o`` may fall without a transfer when the queued line
@@ -450,20 +450,20 @@ events with ``late``), unused prefetches (type 2 events), trainings that were
 not discarded, and matches among them. At the end of each epoch, with
 ``CTRL.THROTTLE_EN`` set, it applies the first rule that holds:
 
-====== ===================================================== =================
-Mode   Condition                                             Action
-====== ===================================================== =================
-full   trainings > 0 and 8 × matches < MATCH_LOW × trainings  enter sampled mode
-full   useful + unused > 0, 8 × useful < ACC_LOW ×            enter sampled mode
-       (useful + unused) and degree is 1
-full   useful + unused > 0 and 8 × useful < ACC_LOW ×         halve the degree
-       (useful + unused)
-full   otherwise                                             double the degree,
-                                                             up to
-                                                             ``METHOD.DEGREE``
+======= ===================================================== =================
+Mode    Condition                                             Action
+======= ===================================================== =================
+full    trainings > 0 and 8 × matches < MATCH_LOW × trainings enter sampled mode
+full    useful + unused > 0, 8 × useful < ACC_LOW ×           enter sampled mode
+        (useful + unused) and degree is 1
+full    useful + unused > 0 and 8 × useful < ACC_LOW ×        halve the degree
+        (useful + unused)
+full    otherwise                                             double the degree,
+                                                              up to
+                                                              ``METHOD.DEGREE``
 sampled trainings > 0 and 8 × matches ≥ MATCH_HIGH ×          full mode at
-       trainings                                             degree 1
-====== ===================================================== =================
+        trainings                                             degree 1
+======= ===================================================== =================
 
 The degree in force starts at ``METHOD.DEGREE`` and is reloaded when
 ``METHOD`` is written. The decay epoch is the number of completed epochs
@@ -654,13 +654,13 @@ Bits    Field        Reset Range   Meaning
 8.4 ISSUE
 ---------
 
-====== ============ ===== ======= ========================================
-Bits   Field        Reset Range   Meaning
-====== ============ ===== ======= ========================================
-4:0    CREDITS      16    1 to 31 credit count loaded on write and reset
-15:8   STALE_LIMIT  64    0 to 255 cycles a queued line may wait, 0 none
-23:16  MDPF_WAIT    16    1 to 255 cycles a filter lookup may wait
-====== ============ ===== ======= ========================================
+====== ============ ===== ========== ========================================
+Bits   Field        Reset Range      Meaning
+====== ============ ===== ========== ========================================
+4:0    CREDITS      16    1 to 31    credit count loaded on write and reset
+15:8   STALE_LIMIT  64    0 to 255   cycles a queued line may wait, 0 none
+23:16  MDPF_WAIT    16    1 to 255   cycles a filter lookup may wait
+====== ============ ===== ========== ========================================
 
 8.5 STATUS
 ----------

@@ -9,25 +9,53 @@ out="$2"
 params="$3"
 log="$out/$build.log"
 
-chparam=""
+gopts=""
 for p in $params; do
-  chparam+=" -set ${p#*=} ${p%%=*}"
+  gopts+=" -G $p"
 done
 
-yosys -q -l "$log" -p "
-  read_slang -D SYNTHESIS -Irtl -f rtl/wry.f --top wry_top ${params:+$(for p in $params; do printf -- '-G %s ' "$p"; done)}
+# Elaborate and run the structural checks. The only intended latch is the
+# enable latch inside the clock-gate wrapper.
+if ! yosys -l "$log" -p "
+  read_slang -D SYNTHESIS -Irtl -f rtl/wry.f --top wry_top $gopts
   hierarchy -check -top wry_top
   proc
+  flatten
   opt_clean
-  check -assert
-  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %% wry_clk_gate %n %i
-" >/dev/null || { echo "elab: $build failed, see $log"; tail -20 "$log"; exit 1; }
-
-if grep -Eiq "found (a )?logic loop|multiple conflicting drivers|is used but has no driver|latch" "$log"; then
-  grep -Ei "logic loop|conflicting drivers|no driver|latch" "$log" | grep -v wry_clk_gate || true
-  if grep -Ei "logic loop|conflicting drivers|no driver|latch" "$log" | grep -vq wry_clk_gate; then
-    echo "elab: $build has unintended structures"
-    exit 1
-  fi
+  check
+  tee -o $out/$build.latches select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
+" >/dev/null 2>&1; then
+  echo "elab: $build: yosys failed, see $log"
+  tail -20 "$log"
+  exit 1
 fi
-echo "elab: $build clean"
+
+status=0
+
+latches=$(grep -v 'u_cg_' "$out/$build.latches" | grep -c '\$' || true)
+if [ "$latches" -ne 0 ]; then
+  echo "elab: $build: unintended latches"
+  grep -v 'u_cg_' "$out/$build.latches"
+  status=1
+fi
+
+if grep -Eq "found logic loop|Found logic loop" "$log"; then
+  echo "elab: $build: combinational loop"
+  grep -E -A3 "logic loop" "$log" | head -20
+  status=1
+fi
+
+if grep -Eq "multiple conflicting drivers|is used but has no driver|Drivers conflicting" "$log"; then
+  echo "elab: $build: undriven or multiply driven nets"
+  grep -E "conflicting drivers|has no driver" "$log" | head -20
+  status=1
+fi
+
+if ! grep -q "Found and reported 0 problems" "$log"; then
+  echo "elab: $build: yosys check reported problems"
+  grep -E "^Warning|problem" "$log" | head -20
+  status=1
+fi
+
+[ "$status" -eq 0 ] && echo "elab: $build clean"
+exit "$status"
