@@ -24,7 +24,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
-.PHONY: all lint elab test unit top model clean
+.PHONY: all lint elab test unit top model synth clean
 
 all: lint elab test
 
@@ -72,6 +72,14 @@ top: $(TOP_TESTS)
 # -----------------------------------------------------------------------------
 model:
 	scripts/model.sh $(OUT)/model
+
+# -----------------------------------------------------------------------------
+# ASAP7 synthesis and timing, outside CI (DESIGN selects a unit)
+# -----------------------------------------------------------------------------
+DESIGN ?= wry_top
+
+synth:
+	scripts/synth.sh $(DESIGN) $(OUT)/syn
 
 clean:
 	rm -rf $(OUT) obj_dir

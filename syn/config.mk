@@ -1,0 +1,34 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for ASAP7
+# =============================================================================
+
+export WRY_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= wry_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export VERILOG_FILES        = $(addprefix $(WRY_ROOT)/,$(shell cat $(WRY_ROOT)/rtl/wry.f))
+export VERILOG_INCLUDE_DIRS = $(WRY_ROOT)/rtl
+export VERILOG_DEFINES      = -D SYNTHESIS -D WRY_ASAP7_MACROS -D WRY_ASAP7_CELLS
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export SDC_FILE             = $(WRY_ROOT)/syn/constraints.sdc
+
+# Macros
+export WRY_MACROS      = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(WRY_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(WRY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ADDER_MAP_FILE :=
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.55

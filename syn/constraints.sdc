@@ -1,0 +1,22 @@
+# =============================================================================
+# constraints.sdc : clock and port timing, 400 MHz
+# =============================================================================
+
+set clk_period   2500
+set in_max       625
+set in_min       50
+set out_max      625
+set out_min      50
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
+
+set_input_delay  -max $in_max  -clock clk $data_inputs
+set_input_delay  -min $in_min  -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# The reset is asynchronous and released through the internal synchronizer.
+set_false_path -from [get_ports rst_ni]
