@@ -380,7 +380,8 @@ still holds the key with the same index; otherwise it is stale. A row whose
 key tag differs from the key's is not merged (tag miss). When the merge
 happens the key's age *a* is *A* − 1 − *i*, where *i* is the key's index and
 *A* the entry's counter at that moment. A row that hits in the metadata cache
-merges at age 0. A row that comes from DRAM merges at the age reached when it
+merges at age 0 unless later accesses of the same PC have already passed the
+PC table. A row that comes from DRAM merges at the age reached when it
 returns.
 
 Row entries are applied in index order. An entry with confidence *c* > 0 and
