@@ -268,9 +268,9 @@ An access of line ``L`` to an entry is processed in these steps:
 
 1. **Key decision.** ``L`` is a member when the key filter (4.3) holds it. A
    member is a key and resets the sparsity counter to 0. Otherwise the
-   counter advances by one, and when it reaches S, ``L`` becomes a new key, is
-   inserted into the filter and the counter resets to 0. A member key is not
-   new.
+   counter advances by one, and when it is S or more, ``L`` becomes a new
+   key, is inserted into the filter and the counter resets to 0. A member key
+   is not new.
 2. **History.** ``L``, its key flag and its new flag are recorded at index
    *i*. A key is also recorded in the entry's key list, which holds the last
    8 keys as (line, index) pairs.
@@ -280,10 +280,14 @@ An access of line ``L`` to an entry is processed in these steps:
    *i* − H + 1 to *i*. It carries the new flag that the key was given at its
    own decision.
 5. **Batch trigger.** Outside sampled mode, the batch counter advances by one,
-   and when it reaches k a batch is triggered (4.8) and the counter resets.
+   and when it is k or more a batch is triggered (4.8) and the counter
+   resets.
 
 The predict of an access is ordered before its training. Every request
 carries the ``seq`` and the stamped decay epoch of the access that issued it.
+The PC entry index reported in observation records is the set times 4 plus
+the way. Sampled mode is judged when the PC table processes the access, not
+when the event is accepted.
 
 4.3 Key filter
 --------------
@@ -292,7 +296,7 @@ The filter has two banks of 512 words of 64 bits. A line is a member when the
 three filter bits of its hash are set in its filter word in either bank. An
 insertion sets the three bits in the active bank. Each word has a valid flag,
 and an invalid word reads as zero. After an insertion that brings the active
-bank's insertion count to ``FILTER.ROTATE``, the other bank is cleared, made
+bank's insertion count to ``FILTER.ROTATE`` or more, the other bank is cleared, made
 active, and its count starts at zero. Reset, the re-enabling of a partition
 and the completion of an invalidate command clear both banks and make bank 0
 active. A query sees every insertion made by earlier accesses.
@@ -341,8 +345,8 @@ A training of key ``K`` (tag *t*, new flag, stamped epoch *e*, successors
 ``s[1..H]``) is applied to the stored row *R* in these steps:
 
 1. **Decay.** *D* is *R* decayed to *e*.
-2. **Tag check.** For a new key whose tag differs from *R*'s, *D* becomes an
-   empty row with key tag *t*. For a member key, a row whose tag differs, or
+2. **Tag check.** For a new key whose tag differs from *R*'s, *D* becomes a
+   row whose entries are all zero, with key tag *t*. For a member key, a row whose tag differs, or
    whose stored entries (before decay) all have confidence 0, is left
    unchanged and the training is discarded.
 3. **Insert or increment.** For each position *q* = 1 to H in order, with
@@ -354,7 +358,8 @@ A training of key ``K`` (tag *t*, new flag, stamped epoch *e*, successors
    is in use. In either case, with thinning built in, every entry of the row
    whose confidence *c* satisfies 8 *c* < ``METHOD.THIN_FRAC`` × *peak* is
    emptied first, where *peak* is the largest confidence in the row at that
-   moment.
+   moment. Emptying an entry clears its confidence only, and its line and
+   position bits stay as they were.
 5. **Prune.** If the position still holds ``PRUNE_LIMIT`` or more entries,
    all of them are emptied and the line is not inserted. Otherwise, if no
    entry is empty, the insertion is dropped and counted. Otherwise the line
@@ -390,7 +395,8 @@ position *p* (the ``pos`` field plus one) contributes when *p* ≤ H and
 *q*, its confidence rises by *c* and its context by one. Otherwise a new
 candidate with confidence *c* and context 1 is created at position *q*.
 Without voting, the stream is first emptied, so it holds only this row's
-contributions.
+contributions. The parameters H, k, the ordering and the degree in force when
+a merge or a batch is computed are the ones that apply to it.
 
 When more than 24 candidates remain, only the 24 first in the active ordering
 (4.8) are kept.
@@ -411,7 +417,8 @@ ordered by these keys, first to last:
 
 The first k × l lines of the ordering form the batch, where l is the degree in
 force (5.1). A merge batch pools from the stream as merged, before the cut to
-24 candidates. A batch is emitted even when it is empty.
+24 candidates. A batch is emitted even when it is empty. Its first line is
+``line[0]`` of the record.
 
 4.9 Issue
 ---------
@@ -429,7 +436,8 @@ written. Each issue takes a credit, each ``pf_credit_i`` pulse returns one,
 and the count saturates at 31. An issued line enters the recent filter, whose
 oldest entry is replaced. A line that has waited ``ISSUE.STALE_LIMIT`` cycles
 or more in the queue is dropped as stale (0 disables the limit). Sampled mode
-entry drops every queued line. A line of a fenced partition is dropped when it
+entry drops every queued line, and the lines of batches that reach the queue
+in sampled mode are dropped too, all with the outcome flushed. A line of a fenced partition is dropped when it
 reaches the head.
 
 With metadata prefetching built in and enabled (``CTRL.MDPF_EN``), every
@@ -469,7 +477,8 @@ sampled trainings > 0 and 8 × matches ≥ MATCH_HIGH ×          full mode at
 The degree in force starts at ``METHOD.DEGREE`` and is reloaded when
 ``METHOD`` is written. The decay epoch is the number of completed epochs
 shifted right by ``DECAY.SHIFT``, and its low four bits are stamped on every
-accepted event.
+accepted event. The event that completes an epoch is stamped with the epoch
+it completes.
 
 5.2 Sampled mode
 ----------------
@@ -528,12 +537,18 @@ partition stays disabled until software enables it again.
 6.4 Register writes that meet activity
 --------------------------------------
 
-``PART_BASE`` and the size field of ``PART_CFG`` are writable only while the
+``PART_BASE`` is writable only while the partition is disabled and idle, and
+a ``PART_CFG`` write that changes ``SIZE`` is refused as a whole unless the
 partition is disabled and idle. A command is refused while another command is
-in progress. Enabling a partition clears the key filter. ``METHOD``,
-``ISSUE`` and the throttle registers take effect for events accepted after the
-write. Writing them while events are in flight is allowed, but which in-flight
-events see the old value is free.
+in progress. A bus error during a command starts its invalidate once that
+command completes. Enabling a partition clears the key filter.
+
+``CTRL``, ``METHOD``, ``FILTER``, ``ISSUE`` and the throttle registers take
+effect for events accepted after the write. Writing them, enabling a
+partition or completing an invalidate while events are in flight is allowed,
+but which in-flight events see the old value or the old filter is free.
+Accesses already in the skid buffer when a partition is fenced still update
+the PC table and the filter, and their requests are discarded.
 
 7. Verification view
 ====================
@@ -562,8 +577,10 @@ mode and degree changes          ``obs_sampled_o``,  per 5.1
 ================================ =================== =========================
 
 ``obs_drop_o`` pulses once per dropped access, two cycles after its
-handshake, so the dropped events are known in acceptance order. The
-``obs_merge`` record holds the PC entry index, the ``seq`` of the key
+handshake, so the dropped events are known in acceptance order. When a merge
+and a batch of one PC entry fall on the same access count, and when a
+queue-full decision meets an issue or drop in the same cycle, the order is
+free. The ``obs_merge`` record holds the PC entry index, the ``seq`` of the key
 access, the age, a hit flag and the outcome (0 merged, 1 stale, 2 tag miss).
 The ``obs_batch`` record holds the PC entry index, the access count *A* at
 which it pooled, the ``seq`` of the access or key that caused it, partition,
@@ -621,6 +638,8 @@ Offset Name             Type Reset        Fields
 ====== ================ ==== ============ ================================
 
 A write of a field outside its legal range stores the nearest legal value.
+``FILTER.ROTATE`` ranges from 1 to 65,535, ``EPOCH_LEN`` from 1 to
+2^24 − 1 and ``PART_CFG.SIZE`` from 0 to 18.
 
 8.2 CTRL
 --------
@@ -716,7 +735,7 @@ n   Name                  Counts
 25  UPD_UNCHANGED         trainings that left the row unchanged
 26  UPD_DISCARDED         trainings discarded by the tag check
 27  UPD_INS_DROPPED       trainings that dropped an insertion for want of room
-28  UPD_THINNED           trainings that thinned
+28  UPD_THINNED           trainings in which thinning emptied an entry
 29  UPD_PRUNED            trainings that pruned a position
 30  MERGE_DONE            rows merged into a stream
 31  MERGE_STALE           rows discarded as stale or tag miss
