@@ -1,0 +1,1388 @@
+// =============================================================================
+// wry_model.cpp : event-order lockstep model and record checks
+// =============================================================================
+
+#include "wry_model.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <deque>
+#include <limits>
+#include <map>
+
+namespace wry {
+
+namespace {
+
+constexpr int64_t kNever = std::numeric_limits<int64_t>::max();
+
+std::string format(const char* fmt, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  return buffer;
+}
+
+const char* upd_name(unsigned outcome) {
+  static const char* names[] = {"written", "unchanged", "discarded", "fenced"};
+  return outcome < 4 ? names[outcome] : "invalid";
+}
+
+const char* merge_name(unsigned outcome) {
+  static const char* names[] = {"merged", "stale", "tag miss", "sampled"};
+  return outcome < 4 ? names[outcome] : "invalid";
+}
+
+const char* pf_name(unsigned outcome) {
+  static const char* names[] = {"issued", "recent", "queue full", "probe hit", "stale", "flushed"};
+  return outcome < 6 ? names[outcome] : "invalid";
+}
+
+std::string lines_str(const std::vector<uint64_t>& lines) {
+  std::string text = "[";
+  for (size_t j = 0; j < lines.size(); ++j) {
+    text += format("%s0x%llx", j ? " " : "", static_cast<unsigned long long>(lines[j]));
+  }
+  return text + "]";
+}
+
+// PMU counter numbers of interface 8.6
+enum Pmu : unsigned {
+  kPmuEvAccepted     = 0,
+  kPmuEvDropFull     = 1,
+  kPmuEvFiltDisabled = 2,
+  kPmuEvFiltSecure   = 3,
+  kPmuEvFiltSampled  = 4,
+  kPmuEvFiltReserved = 5,
+  kPmuEvFeedback     = 6,
+  kPmuEvTrained      = 7,
+  kPmuKeys           = 8,
+  kPmuKeysNew        = 9,
+  kPmuPredicts       = 10,
+  kPmuTrainings      = 11,
+  kPmuPcAlloc        = 12,
+  kPmuUpdChanged     = 24,
+  kPmuUpdUnchanged   = 25,
+  kPmuUpdDiscarded   = 26,
+  kPmuUpdInsDropped  = 27,
+  kPmuUpdThinned     = 28,
+  kPmuUpdPruned      = 29,
+  kPmuMergeDone      = 30,
+  kPmuMergeStale     = 31,
+  kPmuBatches        = 32,
+  kPmuPfCandidates   = 33,
+  kPmuPfRecent       = 34,
+  kPmuPfDropFull     = 35,
+  kPmuPfDropProbe    = 36,
+  kPmuPfDropStale    = 37,
+  kPmuPfIssued       = 38,
+  kPmuPfUseful       = 44,
+  kPmuPfLate         = 45,
+  kPmuPfUnused       = 46,
+  kPmuModeChanges    = 47
+};
+
+enum Walk : uint8_t { kWalkNone = 0, kWalkFlush = 1, kWalkInvalidate = 2 };
+
+}  // namespace
+
+// =============================================================================
+// Model state
+// =============================================================================
+struct Model::Impl {
+  // ---------------------------------------------------------------------------
+  // PC table
+  // ---------------------------------------------------------------------------
+  struct AccessRec {
+    uint64_t line;
+    uint16_t seq;
+    bool     key;
+    bool     new_key;
+    bool     sampled;
+    unsigned batch;
+  };
+
+  struct Snapshot {
+    int64_t                count;
+    std::vector<Candidate> stream;
+  };
+
+  struct MergeBatch {
+    int64_t                count;
+    uint16_t               seq;
+    std::vector<Candidate> pool;
+    unsigned               batch;
+    bool                   order_ctx;
+  };
+
+  struct Trigger {
+    int64_t  count;
+    uint16_t seq;
+    unsigned batch;
+    bool     order_ctx;
+  };
+
+  struct Alloc {
+    uint64_t serial = 0;
+    unsigned set = 0, way = 0;
+    uint8_t  part = 0;
+    bool     ns = true;
+    uint32_t tag = 0;
+    bool     live = true;
+
+    int64_t  count = 0;
+    unsigned sparsity = 0;
+    std::deque<AccessRec> access;
+    int64_t  access_base = 0;
+    std::deque<int64_t> keys;
+    std::map<int64_t, bool> order_ctx_at;      // order in force per access, sparse
+
+    // Stream timeline, advanced only by merge and batch records
+    std::vector<Candidate>  stream;
+    std::deque<Snapshot>    snaps;
+    int64_t                 last_merge = 0;
+    int64_t                 last_pool = 0;
+    std::deque<MergeBatch>  merge_batches;
+    std::deque<std::pair<int64_t, std::vector<Row>>> merged_rows;
+
+    // Batch counter, evaluated lazily on the stream timeline
+    int64_t                 counter_count = 0;
+    unsigned                counter = 0;
+    std::deque<int64_t>     resets;
+
+    unsigned outstanding = 0;
+
+    const AccessRec& at(int64_t index) const { return access[size_t(index - access_base)]; }
+
+    // The entry index is read as {set, way}, set times four plus way
+    unsigned idx() const { return set * kPcWays + way; }
+
+    int64_t leave_count(int64_t index) const {
+      auto it = std::lower_bound(keys.begin(), keys.end(), index);
+      if (it == keys.end() || *it != index) return std::numeric_limits<int64_t>::min();
+      size_t rank = size_t(it - keys.begin());
+      if (rank + kKeySlots < keys.size()) return keys[rank + kKeySlots] + 1;
+      return kNever;
+    }
+  };
+
+  struct Way {
+    bool     valid = false;
+    uint32_t tag = 0;
+    std::shared_ptr<Alloc> alloc;
+  };
+
+  struct PcSet {
+    std::array<Way, kPcWays> way{};
+    PcPlru plru;
+  };
+
+  struct Predict {
+    std::shared_ptr<Alloc> alloc;
+    int64_t  index;
+    uint16_t seq;
+    uint8_t  part;
+    uint32_t row_index;
+    uint32_t key_tag;
+    Row      row;
+    unsigned hist;
+    unsigned batch;
+    bool     order_ctx;
+  };
+
+  // ---------------------------------------------------------------------------
+  // Rows
+  // ---------------------------------------------------------------------------
+  struct PendingTrain {
+    uint16_t    seq;
+    uint8_t     part;
+    TrainInput  input;
+    unsigned    prune_limit;
+    unsigned    thin_frac;
+    TrainResult result;
+  };
+
+  struct RowState {
+    Row committed;
+    std::deque<PendingTrain> pending;
+    const Row& latest() const { return pending.empty() ? committed : pending.back().result.row; }
+  };
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  struct PfLine {
+    uint64_t line;
+    uint8_t  part;
+    bool     ns;
+    uint16_t seq;
+    bool     doomed;
+  };
+
+  Build  build;
+  Config cfg;
+  bool   trace = false;
+  std::string first_divergence;
+
+  uint64_t accepted = 0;
+  uint64_t epoch_events = 0;
+  uint64_t completed_epochs = 0;
+  EventClass last_class = kClassAccess;
+  bool     sampled = false;
+  unsigned degree = 2;
+
+  std::array<PcSet, kPcSets> sets{};
+  uint64_t alloc_serial = 0;
+  std::array<std::deque<std::shared_ptr<Alloc>>, kPcSets * kPcWays> by_idx{};
+  KeyFilter filter;
+
+  std::deque<Predict> predicts;
+  std::map<uint64_t, RowState> rows;
+  std::map<uint32_t, std::deque<uint64_t>> train_index;
+  std::map<uint64_t, Row> dram;
+
+  std::deque<PfLine> pending_lines;
+  std::deque<PfLine> queue;
+  std::deque<PfLine> limbo;
+  std::deque<PfLine> recent;
+
+  std::array<uint8_t, 4> walk{};
+  std::array<bool, 4>    error{};
+
+  std::array<uint64_t, kPmuCounters> pmu{};
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  Verdict note(Verdict verdict) {
+    if (!verdict.ok && first_divergence.empty()) first_divergence = verdict.what;
+    if (!verdict.ok && trace) std::fprintf(stderr, "model: DIVERGENCE %s\n", verdict.what.c_str());
+    return verdict;
+  }
+
+  bool fenced(uint8_t part) const { return walk[part & 3u] != kWalkNone; }
+
+  uint8_t stamp() const {
+    unsigned shift = cfg.decay_shift;
+    uint64_t value = shift >= 64 ? 0 : (completed_epochs >> shift);
+    return static_cast<uint8_t>(value & 0xFu);
+  }
+
+  static uint64_t row_key(uint8_t part, uint32_t index) {
+    return uint64_t(part & 3u) << 32 | index;
+  }
+
+  static uint32_t train_key(uint8_t part, uint16_t seq) {
+    return uint32_t(part & 3u) << 16 | seq;
+  }
+
+  uint64_t row_addr(uint8_t part, uint32_t index) const {
+    return cfg.part_base[part & 3u] + uint64_t(index) * 64u;
+  }
+
+  RowState& row_state(uint8_t part, uint32_t index) {
+    uint64_t key = row_key(part, index);
+    auto it = rows.find(key);
+    if (it != rows.end()) return it->second;
+    RowState& state = rows[key];
+    auto mem = dram.find(row_addr(part, index));
+    if (mem != dram.end()) state.committed = mem->second;
+    return state;
+  }
+
+  // Drop every row state of a partition, so rows reload from the DRAM image
+  void forget_rows(uint8_t part) {
+    for (auto it = rows.begin(); it != rows.end();) {
+      if ((it->first >> 32) == part) {
+        for (const PendingTrain& t : it->second.pending) unindex(t.part, t.seq, it->first);
+        it = rows.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
+  void unindex(uint8_t part, uint16_t seq, uint64_t key) {
+    auto it = train_index.find(train_key(part, seq));
+    if (it == train_index.end()) return;
+    auto pos = std::find(it->second.begin(), it->second.end(), key);
+    if (pos != it->second.end()) it->second.erase(pos);
+    if (it->second.empty()) train_index.erase(it);
+  }
+
+  void recompute(RowState& state) {
+    Row base = state.committed;
+    for (PendingTrain& t : state.pending) {
+      t.result = train_row(base, t.input, t.prune_limit, t.thin_frac, build);
+      base = t.result.row;
+    }
+  }
+
+  // ===========================================================================
+  // Event intake
+  // ===========================================================================
+  Verdict event(const Event& ev, bool dropped, bool sampled_at_accept) {
+    uint64_t number = accepted++;
+    uint16_t seq = static_cast<uint16_t>(number & 0xFFFFu);
+    uint8_t epoch = stamp();
+
+    // The event that completes an epoch is stamped with the epoch it ends,
+    // and EPOCH_LEN is compared as at least so that a lowered value takes
+    // effect at once. The specification leaves both open.
+    if (++epoch_events >= std::max(cfg.epoch_len, 1u)) {
+      epoch_events = 0;
+      ++completed_epochs;
+    }
+
+    ++pmu[kPmuEvAccepted];
+    if (ev.type == kPrefetchHit) {
+      ++pmu[kPmuPfUseful];
+      if (ev.late) ++pmu[kPmuPfLate];
+    }
+    if (ev.type == kUnused) ++pmu[kPmuPfUnused];
+
+    uint8_t part = ev.part & 3u;
+    EventClass cls;
+    if (ev.type == kReserved) {
+      cls = kClassReserved;
+    } else if (ev.type == kUnused) {
+      cls = kClassFeedback;
+    } else if (!cfg.enable || !cfg.part_enable[part] || fenced(part)) {
+      cls = kClassDisabled;
+    } else if (!ev.ns && !cfg.secure_train) {
+      cls = kClassSecure;
+    } else if (sampled_at_accept && ((number >> 8) & 7u) != 0) {
+      cls = kClassSampled;
+    } else if (dropped) {
+      cls = kClassDropped;
+    } else {
+      cls = kClassAccess;
+    }
+    last_class = cls;
+
+    static const unsigned counter_of[] = {kPmuEvFiltReserved, kPmuEvFeedback, kPmuEvFiltDisabled,
+                                          kPmuEvFiltSecure,   kPmuEvFiltSampled, kPmuEvDropFull,
+                                          kPmuEvTrained};
+    ++pmu[counter_of[cls]];
+
+    if (dropped && cls != kClassDropped) {
+      return note(Verdict::fail(format(
+          "seq %u: obs_drop_o reported a drop, model classifies the event as filtered (class %u)",
+          seq, unsigned(cls))));
+    }
+    if (cls == kClassAccess) access(ev, seq, epoch, sampled_at_accept);
+    return Verdict::pass();
+  }
+
+  std::shared_ptr<Alloc> lookup(const Event& ev) {
+    unsigned set = pc_set(ev.pc_hash);
+    uint32_t tag = pc_tag(ev.pc_hash, ev.part, ev.ns);
+    PcSet& pcset = sets[set];
+
+    int hit = -1;
+    for (unsigned w = 0; w < kPcWays; ++w) {
+      if (pcset.way[w].valid && pcset.way[w].tag == tag) hit = int(w);
+    }
+
+    // Allocate the first invalid way, else the pseudo-LRU victim
+    if (hit < 0) {
+      for (unsigned w = 0; w < kPcWays && hit < 0; ++w) {
+        if (!pcset.way[w].valid) hit = int(w);
+      }
+      if (hit < 0) hit = int(pcset.plru.victim());
+      Way& way = pcset.way[unsigned(hit)];
+      if (way.valid) way.alloc->live = false;
+      auto alloc = std::make_shared<Alloc>();
+      alloc->serial = ++alloc_serial;
+      alloc->set = set;
+      alloc->way = unsigned(hit);
+      alloc->part = ev.part & 3u;
+      alloc->ns = ev.ns;
+      alloc->tag = tag;
+      way.valid = true;
+      way.tag = tag;
+      way.alloc = alloc;
+      auto& list = by_idx[alloc->idx()];
+      list.push_back(alloc);
+      while (list.size() > 4 && list.front()->outstanding == 0) list.pop_front();
+      ++pmu[kPmuPcAlloc];
+      if (trace) std::fprintf(stderr, "model: alloc pc entry %u serial %llu\n", alloc->idx(),
+                              static_cast<unsigned long long>(alloc->serial));
+    }
+    pcset.plru.touch(unsigned(hit));
+    return pcset.way[unsigned(hit)].alloc;
+  }
+
+  void access(const Event& ev, uint16_t seq, uint8_t epoch, bool sampled_at_accept) {
+    std::shared_ptr<Alloc> alloc = lookup(ev);
+    Alloc& a = *alloc;
+    int64_t index = a.count;
+    uint64_t line = ev.line & kLineMask;
+    uint8_t part = ev.part & 3u;
+
+    // Key decision. The counter test is "at least S" so that a lowered
+    // SPARSITY takes effect at once; the specification says "reaches".
+    bool key = false, new_key = false;
+    if (filter.query(line, part, ev.ns)) {
+      key = true;
+      a.sparsity = 0;
+    } else if (++a.sparsity >= cfg.sparsity) {
+      key = true;
+      new_key = true;
+      filter.insert(line, part, ev.ns, cfg.rotate);
+      a.sparsity = 0;
+    }
+    if (key) ++pmu[kPmuKeys];
+    if (new_key) ++pmu[kPmuKeysNew];
+
+    // History. BATCH, HIST and ORDER_CTX are taken from the access that
+    // triggers, predicts or trains, since METHOD applies per accepted event.
+    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_at_accept, cfg.batch});
+    if (a.order_ctx_at.empty() || a.order_ctx_at.rbegin()->second != cfg.order_ctx) {
+      a.order_ctx_at[index] = cfg.order_ctx;
+    }
+    if (key) a.keys.push_back(index);
+
+    // Predict, before the training of the same access
+    if (key && !sampled_at_accept) {
+      uint32_t ri = row_index(line, ev.ns, cfg.part_size[part]);
+      Predict p;
+      p.alloc = alloc;
+      p.index = index;
+      p.seq = seq;
+      p.part = part;
+      p.row_index = ri;
+      p.key_tag = key_tag(line, ev.ns);
+      p.row = decay_row(row_state(part, ri).latest(), epoch, build.decay);
+      p.hist = cfg.hist;
+      p.batch = cfg.batch;
+      p.order_ctx = cfg.order_ctx;
+      predicts.push_back(p);
+      ++a.outstanding;
+      ++pmu[kPmuPredicts];
+      if (trace) std::fprintf(stderr, "model: seq %u predict row %u:0x%x %s\n", seq, part, ri,
+                              p.row.str().c_str());
+    }
+
+    // Training of the key H accesses back
+    unsigned hist = cfg.hist;
+    if (index >= int64_t(hist) && index - int64_t(hist) >= a.access_base &&
+        a.at(index - hist).key) {
+      const AccessRec& k = a.at(index - hist);
+      PendingTrain t;
+      t.seq = seq;
+      t.part = part;
+      t.input.key_tag = key_tag(k.line, ev.ns);
+      t.input.new_key = k.new_key;
+      t.input.epoch = epoch;
+      for (int64_t j = index - hist + 1; j <= index; ++j) t.input.succ.push_back(a.at(j).line);
+      t.prune_limit = cfg.prune_limit;
+      t.thin_frac = cfg.thin_frac;
+      uint32_t ri = row_index(k.line, ev.ns, cfg.part_size[part]);
+      RowState& state = row_state(part, ri);
+      t.result = train_row(state.latest(), t.input, t.prune_limit, t.thin_frac, build);
+      state.pending.push_back(t);
+      train_index[train_key(part, seq)].push_back(row_key(part, ri));
+      ++pmu[kPmuTrainings];
+      if (trace) std::fprintf(stderr, "model: seq %u train row %u:0x%x %s -> %s\n", seq, part, ri,
+                              upd_name(t.result.outcome), t.result.row.str().c_str());
+    }
+
+    a.count = index + 1;
+    trim(a);
+  }
+
+  // Keep the history the stream timeline and outstanding predicts still need
+  void trim(Alloc& a) {
+    int64_t keep = std::min<int64_t>(a.counter_count, a.count - 2 * int64_t(RING_KEEP));
+    for (const Predict& p : predicts) {
+      if (p.alloc.get() == &a) keep = std::min(keep, p.index);
+    }
+    while (a.access_base < keep && a.access.size() > RING_KEEP) {
+      a.access.pop_front();
+      ++a.access_base;
+    }
+    while (a.keys.size() > 4 * kKeySlots && a.keys[kKeySlots] < keep) a.keys.pop_front();
+  }
+
+  static constexpr unsigned RING_KEEP = 16;
+
+  // ===========================================================================
+  // Batch counter on the stream timeline
+  // ===========================================================================
+  // Advances the counter access by access until a trigger fires or limit is
+  // reached. A merge at count A resets the counter before access A.
+  bool next_trigger(Alloc& a, int64_t limit, Trigger* out) {
+    while (a.counter_count < limit && a.counter_count < a.count) {
+      int64_t index = a.counter_count;
+      while (!a.resets.empty() && a.resets.front() <= index) {
+        a.counter = 0;
+        a.resets.pop_front();
+      }
+      const AccessRec& rec = a.at(index);
+      a.counter_count = index + 1;
+      if (rec.sampled) continue;
+
+      // "At least k", so that a lowered BATCH takes effect at once
+      if (++a.counter >= rec.batch) {
+        a.counter = 0;
+        out->count = index + 1;
+        out->seq = rec.seq;
+        out->batch = rec.batch;
+        auto it = a.order_ctx_at.upper_bound(index);
+        out->order_ctx = it == a.order_ctx_at.begin() ? cfg.order_ctx : std::prev(it)->second;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // ===========================================================================
+  // Training records
+  // ===========================================================================
+  Verdict on_upd(const UpdRecord& record) {
+    uint8_t part = record.part & 3u;
+    auto idx = train_index.find(train_key(part, record.seq));
+    if (idx == train_index.end()) {
+      return note(Verdict::fail(format(
+          "seq %u: obs_upd record (part %u, outcome %s) for a training the model has not issued",
+          record.seq, part, upd_name(record.outcome))));
+    }
+    uint64_t key = idx->second.front();
+    RowState& state = rows[key];
+    uint32_t ri = static_cast<uint32_t>(key & 0xFFFFFFFFu);
+
+    auto pos = std::find_if(state.pending.begin(), state.pending.end(),
+                            [&](const PendingTrain& t) { return t.seq == record.seq; });
+    if (pos == state.pending.end()) {
+      return note(Verdict::fail(format("seq %u: training index lost for row %u:0x%x", record.seq,
+                                       part, ri)));
+    }
+
+    // Earlier trainings of the row without a record were discarded by the
+    // fence, which is legal only while the partition is fenced
+    if (pos != state.pending.begin()) {
+      if (!fenced(part)) {
+        return note(Verdict::fail(format(
+            "seq %u: obs_upd record for row %u:0x%x arrived before the training of seq %u, "
+            "which comes first in event order",
+            record.seq, part, ri, state.pending.front().seq)));
+      }
+      while (state.pending.begin() != pos) {
+        unindex(part, state.pending.front().seq, key);
+        state.pending.pop_front();
+      }
+      recompute(state);
+      pos = state.pending.begin();
+    }
+
+    // A fenced training has no record; outcome 3 is still accepted under a fence
+    if (record.outcome == kUpdFenced) {
+      if (!fenced(part)) {
+        return note(Verdict::fail(format(
+            "seq %u: training of row %u:0x%x reported fenced, partition %u is not fenced",
+            record.seq, part, ri, part)));
+      }
+      unindex(part, record.seq, key);
+      state.pending.pop_front();
+      recompute(state);
+      return Verdict::pass();
+    }
+
+    PendingTrain t = state.pending.front();
+    unindex(part, record.seq, key);
+    state.pending.pop_front();
+    state.committed = t.result.row;
+
+    switch (t.result.outcome) {
+      case kUpdWritten:   ++pmu[kPmuUpdChanged]; break;
+      case kUpdUnchanged: ++pmu[kPmuUpdUnchanged]; break;
+      default:            ++pmu[kPmuUpdDiscarded]; break;
+    }
+    if (t.result.ins_dropped) ++pmu[kPmuUpdInsDropped];
+    if (t.result.thinned) ++pmu[kPmuUpdThinned];
+    if (t.result.pruned) ++pmu[kPmuUpdPruned];
+
+    if (record.outcome != t.result.outcome) {
+      return note(Verdict::fail(format(
+          "seq %u: training of row %u:0x%x expected %s, seen %s; row after training %s", record.seq,
+          part, ri, upd_name(t.result.outcome), upd_name(record.outcome),
+          t.result.row.str().c_str())));
+    }
+    return Verdict::pass();
+  }
+
+  // ===========================================================================
+  // Merge records
+  // ===========================================================================
+  Verdict on_merge(const MergeRecord& record) {
+    auto it = std::find_if(predicts.begin(), predicts.end(),
+                           [&](const Predict& p) { return p.seq == record.seq; });
+    if (it == predicts.end()) {
+      return note(Verdict::fail(format(
+          "seq %u: obs_merge record (entry %u, outcome %s) for no outstanding predict", record.seq,
+          record.idx, merge_name(record.outcome))));
+    }
+    Predict p = *it;
+    predicts.erase(it);
+    Alloc& a = *p.alloc;
+    --a.outstanding;
+
+    if (record.idx != a.idx()) {
+      return note(Verdict::fail(format("seq %u: obs_merge entry index expected %u, seen %u",
+                                       record.seq, a.idx(), record.idx)));
+    }
+
+    int64_t count = p.index + 1 + record.age;
+    int64_t leave = a.leave_count(p.index);
+    bool key_gone = leave <= std::min(count, a.count);
+    bool tag_miss = p.row.key_tag != p.key_tag;
+
+    if (record.outcome == kMergeStale) {
+      ++pmu[kPmuMergeStale];
+      if (a.live && !key_gone) {
+        return note(Verdict::fail(format(
+            "seq %u: merge reported stale at age %u, but entry %u is not reallocated and still "
+            "lists the key (index %lld, access count %lld)",
+            record.seq, record.age, a.idx(), static_cast<long long>(p.index),
+            static_cast<long long>(a.count))));
+      }
+      return Verdict::pass();
+    }
+
+    if (record.outcome == kMergeTagMiss) {
+      ++pmu[kPmuMergeStale];
+      if (!tag_miss) {
+        return note(Verdict::fail(format(
+            "seq %u: merge reported tag miss, row %u:0x%x holds the key's tag 0x%05x", record.seq,
+            p.part, p.row_index, p.key_tag)));
+      }
+      return Verdict::pass();
+    }
+
+    // Outcome 3 exists in the package, but sampled mode discards rows
+    // without a record, so any record other than the three above diverges
+    if (record.outcome != kMergeDone) {
+      return note(Verdict::fail(format("seq %u: merge outcome %s is not allowed here", record.seq,
+                                       merge_name(record.outcome))));
+    }
+
+    // Legality of a merge
+    ++pmu[kPmuMergeDone];
+    if (tag_miss) {
+      return note(Verdict::fail(format(
+          "seq %u: row %u:0x%x merged, but its tag 0x%05x differs from the key's 0x%05x (tag miss "
+          "expected)",
+          record.seq, p.part, p.row_index, p.row.key_tag, p.key_tag)));
+    }
+    if (record.hit && record.age != 0) {
+      return note(Verdict::fail(format("seq %u: merge of a hit at age %u, expected age 0",
+                                       record.seq, record.age)));
+    }
+    if (count > a.count) {
+      return note(Verdict::fail(format(
+          "seq %u: merge at age %u means access count %lld, entry %u has only reached %lld",
+          record.seq, record.age, static_cast<long long>(count), a.idx(),
+          static_cast<long long>(a.count))));
+    }
+    if (leave <= count) {
+      return note(Verdict::fail(format(
+          "seq %u: merge at age %u, but the key left the key list of entry %u at access count "
+          "%lld (stale expected)",
+          record.seq, record.age, a.idx(), static_cast<long long>(leave))));
+    }
+    if (count < a.last_merge || count < a.last_pool || count < a.counter_count) {
+      return note(Verdict::fail(format(
+          "seq %u: merge at access count %lld of entry %u arrived after stream work at count %lld",
+          record.seq, static_cast<long long>(count), a.idx(),
+          static_cast<long long>(std::max({a.last_merge, a.last_pool, a.counter_count})))));
+    }
+
+    // Merge, keep the uncut stream for the merge batch, then cut
+    merge_row(a.stream, p.row, count, record.age, p.hist, build.vote);
+    a.merge_batches.push_back(MergeBatch{count, p.seq, a.stream, p.batch, p.order_ctx});
+    cut_stream(a.stream, count, p.order_ctx);
+    a.snaps.push_back(Snapshot{count, a.stream});
+    a.last_merge = count;
+    a.resets.push_back(count);
+    a.merged_rows.push_back({p.index, {p.row}});
+    while (a.merged_rows.size() > 2 * RING_KEEP) a.merged_rows.pop_front();
+    ++a.outstanding;
+    if (trace) std::fprintf(stderr, "model: seq %u merged into entry %u at count %lld\n",
+                            record.seq, a.idx(), static_cast<long long>(count));
+    return Verdict::pass();
+  }
+
+  // ===========================================================================
+  // Batch records
+  // ===========================================================================
+  Verdict on_batch(const BatchRecord& record, std::vector<uint64_t>* expected) {
+    if (expected) expected->clear();
+    if (record.idx >= kPcSets * kPcWays) {
+      return note(Verdict::fail(format("seq %u: batch entry index %u out of range", record.seq,
+                                       record.idx)));
+    }
+    auto& candidates = by_idx[record.idx];
+    std::vector<uint64_t> lines;
+    std::shared_ptr<Alloc> owner;
+    int64_t count = 0;
+
+    if (record.after_merge) {
+      for (auto it = candidates.rbegin(); it != candidates.rend() && !owner; ++it) {
+        Alloc& a = **it;
+        if (!a.merge_batches.empty() && a.merge_batches.front().seq == record.seq) owner = *it;
+      }
+      if (!owner) {
+        return note(Verdict::fail(format(
+            "seq %u: merge batch of entry %u with no merge outstanding in the model", record.seq,
+            record.idx)));
+      }
+      MergeBatch mb = owner->merge_batches.front();
+      owner->merge_batches.pop_front();
+      --owner->outstanding;
+      count = mb.count;
+      lines = select_batch(mb.pool, count, mb.batch, degree, mb.order_ctx);
+      if ((count & 0xFF) != record.acc) {
+        note(Verdict::fail(format("seq %u: merge batch pooled at count %u, expected %lld mod 256",
+                                  record.seq, record.acc, static_cast<long long>(count & 0xFF))));
+      }
+    } else {
+      Verdict verdict = trigger_batch(record, candidates, &owner, &count, &lines);
+      if (!verdict.ok) return verdict;
+    }
+
+    Alloc& a = *owner;
+    if (expected) *expected = lines;
+    ++pmu[kPmuBatches];
+    pmu[kPmuPfCandidates] += lines.size();
+
+    // First invariant: every line sits in a merged row of a recent key
+    for (uint64_t line : lines) {
+      bool seen = false;
+      for (const auto& merged : a.merged_rows) {
+        if (count - merged.first > int64_t(RING_KEEP)) continue;
+        for (const Row& row : merged.second) {
+          for (const RowEntry& e : row.entry) seen |= e.conf != 0 && e.line == line;
+        }
+      }
+      if (!seen) {
+        note(Verdict::fail(format("seq %u: batch line 0x%llx is in no row of a recent key of "
+                                  "entry %u (model invariant)",
+                                  record.seq, static_cast<unsigned long long>(line), a.idx())));
+      }
+    }
+
+    for (uint64_t line : lines) pending_lines.push_back(PfLine{line, a.part, a.ns, record.seq, false});
+
+    if (record.part != a.part || record.ns != a.ns) {
+      return note(Verdict::fail(format(
+          "seq %u: batch of entry %u carries part %u ns %u, expected part %u ns %u", record.seq,
+          record.idx, record.part, record.ns, a.part, a.ns)));
+    }
+    if (record.lines != lines) {
+      return note(Verdict::fail(format(
+          "seq %u: batch of entry %u at count %lld (%s) expected %s, seen %s", record.seq,
+          record.idx, static_cast<long long>(count), record.after_merge ? "merge" : "trigger",
+          lines_str(lines).c_str(), lines_str(record.lines).c_str())));
+    }
+    return Verdict::pass();
+  }
+
+  Verdict trigger_batch(const BatchRecord& record,
+                        const std::deque<std::shared_ptr<Alloc>>& candidates,
+                        std::shared_ptr<Alloc>* owner, int64_t* count,
+                        std::vector<uint64_t>* lines) {
+    // The newest allocation of the entry first, then older ones that may
+    // still owe a batch pooled before their reallocation
+    std::string reason;
+    for (auto it = candidates.rbegin(); it != candidates.rend(); ++it) {
+      Alloc& a = **it;
+      int64_t pooled = a.count - ((a.count - record.acc) & 0xFF);
+      if (pooled < a.last_pool) continue;
+
+      int64_t saved_count = a.counter_count;
+      unsigned saved_counter = a.counter;
+      std::deque<int64_t> saved_resets = a.resets;
+
+      Trigger trigger;
+      if (!next_trigger(a, pooled, &trigger) || trigger.seq != record.seq) {
+        if (reason.empty()) {
+          reason = format("no trigger of seq %u due by access count %lld of entry %u", record.seq,
+                          static_cast<long long>(pooled), a.idx());
+        }
+        a.counter_count = saved_count;
+        a.counter = saved_counter;
+        a.resets = saved_resets;
+        continue;
+      }
+
+      // Pool from the stream after the merges before this count. A merge at
+      // the same count may or may not have been seen; either is accepted.
+      const std::vector<Candidate>* before = nullptr;
+      const std::vector<Candidate>* same = nullptr;
+      static const std::vector<Candidate> empty;
+      for (const Snapshot& s : a.snaps) {
+        if (s.count < pooled) before = &s.stream;
+        if (s.count <= pooled) same = &s.stream;
+      }
+      if (!before) before = &empty;
+      if (!same) same = &empty;
+      std::vector<uint64_t> first = select_batch(*same, pooled, trigger.batch, degree,
+                                                 trigger.order_ctx);
+      std::vector<uint64_t> second = select_batch(*before, pooled, trigger.batch, degree,
+                                                  trigger.order_ctx);
+      *lines = (record.lines == second && record.lines != first) ? second : first;
+
+      // Snapshots older than the last one before this pool are no longer needed
+      while (a.snaps.size() > 1 && a.snaps[1].count < pooled) a.snaps.pop_front();
+      a.last_pool = pooled;
+      *owner = *it;
+      *count = pooled;
+      return Verdict::pass();
+    }
+    return note(Verdict::fail(format("seq %u: trigger batch of entry %u pooled at count %u mod "
+                                     "256 is not legal: %s",
+                                     record.seq, record.idx, record.acc,
+                                     reason.empty() ? "no allocation owes a batch" : reason.c_str())));
+  }
+
+  // ===========================================================================
+  // Prefetch records
+  // ===========================================================================
+  static bool same_line(const PfLine& a, uint64_t line, uint8_t part, bool ns) {
+    return a.line == line && a.part == part && a.ns == ns;
+  }
+
+  bool is_recent(uint64_t line, uint8_t part, bool ns) const {
+    for (const PfLine& r : recent) {
+      if (same_line(r, line, part, ns)) return true;
+    }
+    for (const PfLine& q : queue) {
+      if (same_line(q, line, part, ns)) return true;
+    }
+    return false;
+  }
+
+  // Pending lines ahead of the record were enqueued without a record
+  Verdict enqueue_silent(const PfLine& l) {
+    if (is_recent(l.line, l.part, l.ns)) {
+      return note(Verdict::fail(format(
+          "seq %u: line 0x%llx was enqueued, expected a drop as recent", l.seq,
+          static_cast<unsigned long long>(l.line))));
+    }
+    if (queue.size() >= kQueueDepth) {
+      return note(Verdict::fail(format(
+          "seq %u: line 0x%llx was enqueued into a full queue, expected a drop as queue full",
+          l.seq, static_cast<unsigned long long>(l.line))));
+    }
+    queue.push_back(l);
+    return Verdict::pass();
+  }
+
+  Verdict on_pf(const PfRecord& record) {
+    uint8_t part = record.part & 3u;
+    uint64_t line = record.line & kLineMask;
+    auto matches = [&](const PfLine& l) {
+      return same_line(l, line, part, record.ns) && l.seq == record.seq;
+    };
+    std::string tag = format("seq %u: line 0x%llx part %u ns %u %s", record.seq,
+                             static_cast<unsigned long long>(line), part, record.ns,
+                             pf_name(record.outcome));
+
+    if (record.outcome == kPfRecent || record.outcome == kPfQueueFull) {
+      auto it = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
+      if (it == pending_lines.end()) return from_limbo(matches, record, tag);
+      Verdict verdict = Verdict::pass();
+      while (pending_lines.begin() != it) {
+        PfLine l = pending_lines.front();
+        pending_lines.pop_front();
+        Verdict v = enqueue_silent(l);
+        if (verdict.ok && !v.ok) verdict = v;
+        it = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
+      }
+      pending_lines.pop_front();
+      if (record.outcome == kPfRecent) {
+        ++pmu[kPmuPfRecent];
+        if (!is_recent(line, part, record.ns)) {
+          return note(Verdict::fail(tag + ": the line is neither in the recent filter nor queued"));
+        }
+      } else {
+        ++pmu[kPmuPfDropFull];
+        if (is_recent(line, part, record.ns)) {
+          return note(Verdict::fail(tag + ": expected a drop as recent"));
+        }
+        // The queue may have freed a slot in the cycle of the decision
+        if (queue.size() + 1 < kQueueDepth) {
+          return note(Verdict::fail(tag + format(": the queue holds %zu lines", queue.size())));
+        }
+      }
+      return verdict;
+    }
+
+    // Outcomes of queued lines
+    auto it = std::find_if(queue.begin(), queue.end(), matches);
+    Verdict verdict = Verdict::pass();
+    if (it == queue.end()) {
+      auto pend = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
+      if (pend == pending_lines.end()) return from_limbo(matches, record, tag);
+      bool done = false;
+      while (!done) {
+        PfLine l = pending_lines.front();
+        pending_lines.pop_front();
+        done = matches(l);
+        Verdict v = enqueue_silent(l);
+        if (verdict.ok && !v.ok) verdict = v;
+      }
+      it = std::find_if(queue.begin(), queue.end(), matches);
+      if (it == queue.end()) return verdict;
+    }
+    PfLine l = *it;
+    bool at_head = it == queue.begin();
+    queue.erase(it);
+
+    switch (record.outcome) {
+      case kPfIssued:
+        ++pmu[kPmuPfIssued];
+        recent.push_back(l);
+        if (recent.size() > kRecentDepth) recent.pop_front();
+        if (!at_head) {
+          return note(Verdict::fail(tag + format(": issued ahead of line 0x%llx of seq %u",
+                                                 static_cast<unsigned long long>(queue.front().line),
+                                                 queue.front().seq)));
+        }
+        if (l.doomed) return note(Verdict::fail(tag + ": issued after sampled mode was entered"));
+        if (fenced(part)) return note(Verdict::fail(tag + ": issued while the partition is fenced"));
+        break;
+      case kPfProbeHit:
+        ++pmu[kPmuPfDropProbe];
+        if (!build.probe) return note(Verdict::fail(tag + ": probe hit without the probe built in"));
+        break;
+      case kPfStale:
+        ++pmu[kPmuPfDropStale];
+        if (cfg.stale_limit == 0 && !l.doomed) {
+          return note(Verdict::fail(tag + ": stale drop with STALE_LIMIT 0"));
+        }
+        break;
+      case kPfFlushed:
+        ++pmu[kPmuPfDropStale];
+        if (!fenced(part) && !l.doomed) {
+          return note(Verdict::fail(tag + ": flushed drop, partition not fenced"));
+        }
+        break;
+      default:
+        return note(Verdict::fail(tag + ": unknown outcome"));
+    }
+    return verdict;
+  }
+
+  template <typename Match>
+  Verdict from_limbo(Match matches, const PfRecord& record, const std::string& tag) {
+    auto it = std::find_if(limbo.begin(), limbo.end(), matches);
+    if (it == limbo.end()) {
+      return note(Verdict::fail(tag + ": no such line is expected from a batch"));
+    }
+    limbo.erase(it);
+    switch (record.outcome) {
+      case kPfRecent:    ++pmu[kPmuPfRecent]; break;
+      case kPfQueueFull: ++pmu[kPmuPfDropFull]; break;
+      case kPfProbeHit:  ++pmu[kPmuPfDropProbe]; break;
+      case kPfStale:
+      case kPfFlushed:   ++pmu[kPmuPfDropStale]; break;
+      default:
+        ++pmu[kPmuPfIssued];
+        return note(Verdict::fail(tag + ": issued although its batch was discarded by sampled mode"));
+    }
+    return Verdict::pass();
+  }
+
+  // ===========================================================================
+  // Mode
+  // ===========================================================================
+  void set_sampled(bool on) {
+    if (on == sampled) return;
+    sampled = on;
+    ++pmu[kPmuModeChanges];
+    if (!on) return;
+
+    // Entry discards predicts, merges and batches in flight and empties streams
+    for (Predict& p : predicts) --p.alloc->outstanding;
+    predicts.clear();
+    for (auto& list : by_idx) {
+      for (auto& alloc : list) {
+        Alloc& a = *alloc;
+        a.outstanding -= unsigned(a.merge_batches.size());
+        a.merge_batches.clear();
+        Trigger ignored;
+        while (next_trigger(a, a.count, &ignored)) {
+        }
+        a.resets.clear();
+        a.counter_count = a.count;
+        a.stream.clear();
+        a.snaps.clear();
+        a.snaps.push_back(Snapshot{a.count, {}});
+        a.last_merge = a.count;
+        a.last_pool = a.count;
+      }
+    }
+
+    // Lines not yet enqueued may be enqueued or lost; queued lines must drop
+    for (PfLine& l : pending_lines) limbo.push_back(l);
+    pending_lines.clear();
+    for (PfLine& l : queue) l.doomed = true;
+  }
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  static unsigned clamp(unsigned value, unsigned low, unsigned high) {
+    return std::min(std::max(value, low), high);
+  }
+
+  bool write_reg(uint32_t offset, uint32_t value) {
+    switch (offset) {
+      case 0x004:
+        cfg.enable       = value & 1u;
+        cfg.secure_train = (value >> 1) & 1u;
+        cfg.order_ctx    = (value >> 2) & 1u;
+        cfg.mdpf_en      = (value >> 3) & 1u;
+        cfg.probe_en     = (value >> 4) & 1u;
+        cfg.throttle_en  = (value >> 5) & 1u;
+        return true;
+      case 0x008:
+        cfg.hist        = clamp(value & 0xFu, 1, 8);
+        cfg.sparsity    = clamp((value >> 4) & 0xFu, 1, 15);
+        cfg.batch       = clamp((value >> 8) & 0x7u, 1, 4);
+        cfg.degree      = clamp((value >> 12) & 0x7u, 1, 4);
+        cfg.thin_frac   = (value >> 16) & 0x7u;
+        cfg.prune_limit = clamp((value >> 20) & 0xFu, 1, 11);
+        degree = cfg.degree;
+        return true;
+      case 0x00C:
+        cfg.rotate = value & 0xFFFFu;
+        return true;
+      case 0x010:
+        // EPOCH_LEN 0 is stored as 1, the nearest count that ends an epoch
+        cfg.epoch_len = std::max(value & 0xFFFFFFu, 1u);
+        return true;
+      case 0x014:
+        cfg.decay_shift = value & 0x1Fu;
+        return true;
+      case 0x018:
+        cfg.credits     = clamp(value & 0x1Fu, 1, 31);
+        cfg.stale_limit = (value >> 8) & 0xFFu;
+        cfg.mdpf_wait   = clamp((value >> 16) & 0xFFu, 1, 255);
+        return true;
+      case 0x01C:
+        cfg.acc_low    = value & 0xFu;
+        cfg.match_low  = (value >> 4) & 0xFu;
+        cfg.match_high = (value >> 8) & 0xFu;
+        return true;
+      case 0x024:
+      case 0x028:
+        return true;
+      case 0x02C: {
+        uint8_t part = value & 3u;
+        uint8_t kind = (value >> 2) & 3u;
+        if (kind != kWalkFlush && kind != kWalkInvalidate) return false;
+        for (uint8_t w : walk) {
+          if (w != kWalkNone) return false;
+        }
+        walk[part] = kind;
+        return true;
+      }
+      case 0x1FC:
+        if (value & 1u) pmu.fill(0);
+        return true;
+      default:
+        break;
+    }
+
+    if (offset >= 0x040 && offset < 0x080) {
+      uint8_t part = (offset - 0x040) / 0x10;
+      unsigned reg = (offset - 0x040) % 0x10;
+      bool idle = !cfg.part_enable[part] && !fenced(part);
+      if (reg == 0x0) {
+        if (!idle) return false;
+        cfg.part_base[part] = (cfg.part_base[part] & ~uint64_t(0xFFFFFFFFu)) | (value & ~0x3Fu);
+        forget_rows(part);
+        return true;
+      }
+      if (reg == 0x4) {
+        if (!idle) return false;
+        cfg.part_base[part] = (cfg.part_base[part] & 0xFFFFFFFFu) | uint64_t(value & 0xFFFu) << 32;
+        forget_rows(part);
+        return true;
+      }
+      if (reg == 0x8) {
+        unsigned size = clamp((value >> 8) & 0x1Fu, 0, 18);
+        bool enable = value & 1u;
+        // A write that keeps SIZE is accepted in any state; only a change
+        // of SIZE needs the partition disabled and idle
+        if (size != cfg.part_size[part] && !idle) return false;
+        if (size != cfg.part_size[part]) forget_rows(part);
+        cfg.part_size[part] = size;
+        if (enable && !cfg.part_enable[part]) {
+          filter.clear();
+          error[part] = false;
+          forget_rows(part);
+        }
+        cfg.part_enable[part] = enable;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // ===========================================================================
+  // Memory and partitions
+  // ===========================================================================
+  bool decode(uint64_t addr, uint8_t* part, uint32_t* index) const {
+    for (uint8_t p = 0; p < 4; ++p) {
+      uint64_t base = cfg.part_base[p];
+      uint64_t span = uint64_t(64) << cfg.part_size[p];
+      if (addr >= base && addr < base + span && ((addr - base) & 63u) == 0) {
+        *part = p;
+        *index = static_cast<uint32_t>((addr - base) / 64u);
+        return true;
+      }
+    }
+    return false;
+  }
+
+  Verdict on_row_write(uint64_t addr, const Row& data, bool applied) {
+    uint8_t part = 0;
+    uint32_t index = 0;
+    if (!decode(addr, &part, &index)) {
+      return note(Verdict::fail(format("row write at 0x%llx falls in no partition region",
+                                       static_cast<unsigned long long>(addr))));
+    }
+    RowState& state = row_state(part, index);
+    Verdict verdict = Verdict::pass();
+    if (!(data == state.committed)) {
+      verdict = note(Verdict::fail(format(
+          "row write %u:0x%x expected %s, seen %s", part, index, state.committed.str().c_str(),
+          data.str().c_str())));
+    }
+    if (applied) dram[addr] = data;
+    return verdict;
+  }
+
+  Verdict walk_done(uint8_t part) {
+    part &= 3u;
+    uint8_t kind = walk[part];
+    if (kind == kWalkNone) {
+      return note(Verdict::fail(format("walk completion on partition %u with no command", part)));
+    }
+    walk[part] = kWalkNone;
+
+    // Unreported trainings and predicts of the partition were fenced
+    Verdict verdict = Verdict::pass();
+    for (auto& entry : rows) {
+      if ((entry.first >> 32) != part) continue;
+      RowState& state = entry.second;
+      for (const PendingTrain& t : state.pending) unindex(t.part, t.seq, entry.first);
+      state.pending.clear();
+      if (kind == kWalkFlush) {
+        uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
+        auto mem = dram.find(row_addr(part, index));
+        Row stored = mem == dram.end() ? Row() : mem->second;
+        if (stored != state.committed && verdict.ok) {
+          verdict = note(Verdict::fail(format(
+              "flush of partition %u completed, row 0x%x holds %s in DRAM, expected %s", part,
+              index, stored.str().c_str(), state.committed.str().c_str())));
+        }
+      }
+    }
+    forget_rows(part);
+    for (auto it = predicts.begin(); it != predicts.end();) {
+      if (it->part == part) {
+        --it->alloc->outstanding;
+        it = predicts.erase(it);
+      } else {
+        ++it;
+      }
+    }
+    if (kind == kWalkInvalidate) filter.clear();
+    return verdict;
+  }
+
+  void bus_error(uint8_t part) {
+    part &= 3u;
+    cfg.part_enable[part] = false;
+    error[part] = true;
+    walk[part] = kWalkInvalidate;
+  }
+
+  // ===========================================================================
+  // End of run
+  // ===========================================================================
+  Verdict finish() {
+    for (const auto& entry : rows) {
+      if (!entry.second.pending.empty()) {
+        const PendingTrain& t = entry.second.pending.front();
+        return note(Verdict::fail(format("seq %u: training of row %u:0x%x never reported", t.seq,
+                                         t.part, unsigned(entry.first & 0xFFFFFFFFu))));
+      }
+    }
+    if (!predicts.empty()) {
+      return note(Verdict::fail(format("seq %u: predict of entry %u never merged",
+                                       predicts.front().seq, predicts.front().alloc->idx())));
+    }
+    for (auto& list : by_idx) {
+      for (auto& alloc : list) {
+        Alloc& a = *alloc;
+        if (!a.merge_batches.empty()) {
+          return note(Verdict::fail(format("seq %u: merge batch of entry %u never seen",
+                                           a.merge_batches.front().seq, a.idx())));
+        }
+        int64_t saved_count = a.counter_count;
+        unsigned saved_counter = a.counter;
+        std::deque<int64_t> saved_resets = a.resets;
+        Trigger trigger;
+        bool owed = a.live && next_trigger(a, a.count, &trigger);
+        a.counter_count = saved_count;
+        a.counter = saved_counter;
+        a.resets = saved_resets;
+        if (owed) {
+          return note(Verdict::fail(format("seq %u: trigger batch of entry %u never seen",
+                                           trigger.seq, a.idx())));
+        }
+      }
+    }
+    if (!pending_lines.empty()) {
+      return note(Verdict::fail(format("seq %u: line 0x%llx of a batch has no outcome",
+                                       pending_lines.front().seq,
+                                       static_cast<unsigned long long>(pending_lines.front().line))));
+    }
+    if (!queue.empty()) {
+      return note(Verdict::fail(format("seq %u: line 0x%llx still queued at the end",
+                                       queue.front().seq,
+                                       static_cast<unsigned long long>(queue.front().line))));
+    }
+    return Verdict::pass();
+  }
+
+  void reset() {
+    Build keep_build = build;
+    bool keep_trace = trace;
+    std::map<uint64_t, Row> keep_dram;
+    keep_dram.swap(dram);
+
+    build = keep_build;
+    cfg = Config();
+    trace = keep_trace;
+    accepted = 0;
+    epoch_events = 0;
+    completed_epochs = 0;
+    last_class = kClassAccess;
+    sampled = false;
+    degree = cfg.degree;
+    sets = {};
+    alloc_serial = 0;
+    for (auto& list : by_idx) list.clear();
+    filter.clear();
+    predicts.clear();
+    rows.clear();
+    train_index.clear();
+    pending_lines.clear();
+    queue.clear();
+    limbo.clear();
+    recent.clear();
+    walk = {};
+    error = {};
+    pmu.fill(0);
+    dram.swap(keep_dram);
+  }
+};
+
+// =============================================================================
+// Public interface
+// =============================================================================
+Model::Model(const Build& build) : impl_(new Impl) {
+  impl_->build = build;
+  impl_->reset();
+}
+
+Model::~Model() = default;
+
+void Model::reset() { impl_->reset(); }
+
+const Build& Model::build() const { return impl_->build; }
+const Config& Model::config() const { return impl_->cfg; }
+
+bool Model::write_reg(uint32_t offset, uint32_t value) { return impl_->write_reg(offset, value); }
+
+void Model::set_config(const Config& config) {
+  impl_->cfg = config;
+  impl_->degree = config.degree;
+}
+
+Verdict Model::event(const Event& ev, bool dropped, bool sampled) {
+  return impl_->event(ev, dropped, sampled);
+}
+
+EventClass Model::last_class() const { return impl_->last_class; }
+
+void Model::set_sampled(bool sampled) { impl_->set_sampled(sampled); }
+void Model::set_degree(unsigned degree) { impl_->degree = degree; }
+
+Verdict Model::on_upd(const UpdRecord& record) { return impl_->on_upd(record); }
+Verdict Model::on_merge(const MergeRecord& record) { return impl_->on_merge(record); }
+
+Verdict Model::on_batch(const BatchRecord& record, std::vector<uint64_t>* expected) {
+  return impl_->on_batch(record, expected);
+}
+
+Verdict Model::on_pf(const PfRecord& record) { return impl_->on_pf(record); }
+
+Verdict Model::on_row_write(uint64_t addr, const Row& data, bool applied) {
+  return impl_->on_row_write(addr, data, applied);
+}
+
+void Model::dram_write(uint64_t addr, const Row& data) { impl_->dram[addr] = data; }
+
+Row Model::dram_read(uint64_t addr) const {
+  auto it = impl_->dram.find(addr);
+  return it == impl_->dram.end() ? Row() : it->second;
+}
+
+bool Model::decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const {
+  return impl_->decode(addr, part, row);
+}
+
+Verdict Model::walk_done(uint8_t part) { return impl_->walk_done(part); }
+void Model::bus_error(uint8_t part) { impl_->bus_error(part); }
+
+Verdict Model::finish() { return impl_->finish(); }
+
+const std::string& Model::divergence() const { return impl_->first_divergence; }
+
+bool Model::pmu_known(unsigned n) {
+  return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
+         (n >= kPmuPfUseful && n <= kPmuModeChanges);
+}
+
+uint32_t Model::pmu(unsigned n) const {
+  if (n >= kPmuCounters || !pmu_known(n)) return 0;
+  return static_cast<uint32_t>(impl_->pmu[n]);
+}
+
+Row Model::row(uint8_t part, uint32_t index) const {
+  auto it = impl_->rows.find(Impl::row_key(part, index));
+  if (it != impl_->rows.end()) return it->second.latest();
+  return dram_read(impl_->row_addr(part, index));
+}
+
+uint64_t Model::accepted() const { return impl_->accepted; }
+uint8_t Model::stamped_epoch() const { return impl_->stamp(); }
+
+bool Model::filter_member(uint64_t line, uint8_t part, bool ns) const {
+  return impl_->filter.query(line, part, ns);
+}
+
+void Model::set_trace(bool on) { impl_->trace = on; }
+
+}  // namespace wry

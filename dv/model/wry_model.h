@@ -1,0 +1,416 @@
+// =============================================================================
+// wry_model.h : transaction-level reference model of Wryneck-PF
+// =============================================================================
+
+#ifndef WRY_MODEL_H
+#define WRY_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace wry {
+
+// =============================================================================
+// Sizes
+// =============================================================================
+constexpr unsigned kLineBits      = 38;
+constexpr unsigned kRowEntries    = 11;
+constexpr unsigned kConfMax       = 7;
+constexpr unsigned kPcSets        = 16;
+constexpr unsigned kPcWays        = 4;
+constexpr unsigned kKeySlots      = 8;
+constexpr unsigned kStreamCands   = 24;
+constexpr unsigned kSumConfMax    = 63;
+constexpr unsigned kContextMax    = 15;
+constexpr unsigned kMaxPick       = 16;
+constexpr unsigned kQueueDepth    = 16;
+constexpr unsigned kRecentDepth   = 64;
+constexpr unsigned kFilterWords   = 512;
+constexpr unsigned kSkidDepth     = 16;
+constexpr unsigned kPmuCounters   = 48;
+
+constexpr uint64_t kLineMask = (uint64_t(1) << kLineBits) - 1;
+
+// =============================================================================
+// L2 event as seen on ev_i
+// =============================================================================
+enum EventType : uint8_t { kDemandMiss = 0, kPrefetchHit = 1, kUnused = 2, kReserved = 3 };
+
+struct Event {
+  uint8_t  type    = kDemandMiss;
+  bool     late    = false;
+  uint64_t line    = 0;
+  uint16_t pc_hash = 0;
+  uint8_t  part    = 0;
+  bool     ns      = true;
+
+  // Decode the packed wry_l2_event_t (60 bits, ns in bit 0)
+  static Event from_bits(uint64_t bits);
+};
+
+// Classification of an accepted event, interface section 3
+enum EventClass : uint8_t {
+  kClassReserved = 0,
+  kClassFeedback,
+  kClassDisabled,
+  kClassSecure,
+  kClassSampled,
+  kClassDropped,
+  kClassAccess
+};
+
+// =============================================================================
+// Metadata row
+// =============================================================================
+struct RowEntry {
+  uint64_t line = 0;
+  uint8_t  pos  = 0;                   // stored field, position minus one
+  uint8_t  conf = 0;                   // 0 marks an empty entry
+
+  bool operator==(const RowEntry& other) const {
+    return line == other.line && pos == other.pos && conf == other.conf;
+  }
+};
+
+struct Row {
+  std::array<RowEntry, kRowEntries> entry{};
+  uint32_t key_tag = 0;
+  uint8_t  epoch   = 0;
+
+  // Reserved bits are ignored, as on read
+  bool operator==(const Row& other) const;
+  bool operator!=(const Row& other) const { return !(*this == other); }
+  bool has_entries() const;
+
+  // 16 words of 32 bits, word 0 holds row bits 31:0 (Verilator VlWide order)
+  static Row from_words(const uint32_t* words);
+  void to_words(uint32_t* words) const;
+
+  // 64 bytes, little endian as on the AXI port
+  static Row from_bytes(const uint8_t* bytes);
+  void to_bytes(uint8_t* bytes) const;
+
+  std::string str() const;
+};
+
+// =============================================================================
+// Hashes of interface section 4.1, bit exact
+// =============================================================================
+uint32_t row_hash(uint64_t line, bool ns);
+uint32_t row_index(uint64_t line, bool ns, unsigned size);
+uint32_t key_tag(uint64_t line, bool ns);
+
+struct FilterHash {
+  uint32_t word = 0;
+  std::array<uint8_t, 3> bitpos{};
+};
+FilterHash filter_hash(uint64_t line, uint8_t part, bool ns);
+
+uint32_t pc_set(uint16_t pc_hash);
+uint32_t pc_tag(uint16_t pc_hash, uint8_t part, bool ns);
+
+// Row decayed by (stamp - row.epoch) mod 16 halvings
+Row decay_row(const Row& row, uint8_t stamp, bool decay_enabled);
+
+// =============================================================================
+// Build features (interface 1.2) and run-time configuration (section 8)
+// =============================================================================
+struct Build {
+  bool mdpf  = true;
+  bool thin  = true;
+  bool decay = true;
+  bool probe = true;
+  bool vote  = true;
+
+  // "full", "no_mdpf", "no_thin", "no_decay", "no_probe" or "no_vote"
+  static Build from_name(const std::string& name);
+  uint32_t reg() const;                // value of the BUILD register
+};
+
+// Every field defaults to its register reset value
+struct Config {
+  // CTRL
+  bool     enable       = false;
+  bool     secure_train = false;
+  bool     order_ctx    = false;
+  bool     mdpf_en      = true;
+  bool     probe_en     = true;
+  bool     throttle_en  = true;
+
+  // METHOD
+  unsigned hist         = 4;
+  unsigned sparsity     = 4;
+  unsigned batch        = 2;
+  unsigned degree       = 2;
+  unsigned thin_frac    = 2;
+  unsigned prune_limit  = 4;
+
+  unsigned rotate       = 0x2000;      // FILTER.ROTATE
+  unsigned epoch_len    = 0x4000;      // EPOCH_LEN
+  unsigned decay_shift  = 6;           // DECAY.SHIFT
+
+  // ISSUE
+  unsigned credits      = 16;
+  unsigned stale_limit  = 64;
+  unsigned mdpf_wait    = 16;
+
+  // THROTTLE
+  unsigned acc_low      = 2;
+  unsigned match_low    = 1;
+  unsigned match_high   = 3;
+
+  // PART_BASE and PART_CFG
+  std::array<uint64_t, 4> part_base{};     // byte address, 64-byte aligned
+  std::array<unsigned, 4> part_size{{18, 18, 18, 18}};
+  std::array<bool, 4>     part_enable{};
+};
+
+// =============================================================================
+// Observation records (interface section 7), decoded from wry_pkg layouts
+// =============================================================================
+enum MergeOutcome : uint8_t { kMergeDone = 0, kMergeStale = 1, kMergeTagMiss = 2, kMergeSampled = 3 };
+enum UpdOutcome   : uint8_t { kUpdWritten = 0, kUpdUnchanged = 1, kUpdDiscarded = 2, kUpdFenced = 3 };
+enum PfOutcome    : uint8_t {
+  kPfIssued = 0, kPfRecent = 1, kPfQueueFull = 2, kPfProbeHit = 3, kPfStale = 4, kPfFlushed = 5
+};
+
+struct MergeRecord {
+  uint8_t  idx     = 0;                // PC entry index, {set, way}
+  uint16_t seq     = 0;                // seq of the key access
+  uint8_t  age     = 0;
+  bool     hit     = false;
+  uint8_t  outcome = kMergeDone;
+
+  static MergeRecord from_bits(uint64_t bits);       // wry_obs_merge_t
+};
+
+struct BatchRecord {
+  uint8_t  idx         = 0;
+  uint8_t  acc         = 0;            // access count A at pooling, mod 256
+  uint16_t seq         = 0;
+  uint8_t  part        = 0;
+  bool     ns          = true;
+  bool     after_merge = false;
+  std::vector<uint64_t> lines;         // first line of the batch first
+
+  static BatchRecord from_words(const uint32_t* words);  // wry_batch_t, 647 bits
+};
+
+struct PfRecord {
+  uint64_t line    = 0;
+  uint8_t  part    = 0;
+  bool     ns      = true;
+  uint16_t seq     = 0;                // seq of the batch
+  uint8_t  outcome = kPfIssued;
+
+  static PfRecord from_bits(uint64_t bits);           // wry_obs_pf_t
+};
+
+struct UpdRecord {
+  uint16_t seq     = 0;
+  uint8_t  part    = 0;
+  uint8_t  outcome = kUpdWritten;
+
+  static UpdRecord from_bits(uint64_t bits);          // wry_obs_upd_t
+};
+
+// Result of one check. ok is false on the first mismatch it found, and what
+// says what was expected, what was seen and the seq concerned.
+struct Verdict {
+  bool        ok = true;
+  std::string what;
+
+  static Verdict pass() { return Verdict(); }
+  static Verdict fail(const std::string& text) { return Verdict{false, text}; }
+};
+
+// =============================================================================
+// Pure pieces of the method, exposed for the self-test
+// =============================================================================
+struct TrainInput {
+  uint32_t key_tag = 0;
+  bool     new_key = false;
+  uint8_t  epoch   = 0;
+  std::vector<uint64_t> succ;          // s[1..H], succ[0] is position 1
+};
+
+struct TrainResult {
+  Row     row;                         // row after the training (equal to stored when not written)
+  uint8_t outcome     = kUpdWritten;
+  bool    match       = false;
+  bool    thinned     = false;
+  bool    pruned      = false;
+  bool    ins_dropped = false;
+};
+
+TrainResult train_row(const Row& stored, const TrainInput& in, unsigned prune_limit,
+                      unsigned thin_frac, const Build& build);
+
+struct Candidate {
+  uint64_t line = 0;
+  int64_t  due  = 0;                   // current position is due minus the access count
+  unsigned conf = 0;
+  unsigned ctx  = 0;
+};
+
+// Merge a decayed row of a key at age into the stream at access count count,
+// leaving the stream uncut (interface 4.7)
+void merge_row(std::vector<Candidate>& stream, const Row& row, int64_t count, int64_t age,
+               unsigned hist, bool vote);
+
+// Cut a stream to its 24 first candidates in the active ordering
+void cut_stream(std::vector<Candidate>& stream, int64_t count, bool order_ctx);
+
+// Pool positions 1..batch, combine duplicates, order, keep batch x degree lines
+std::vector<uint64_t> select_batch(const std::vector<Candidate>& stream, int64_t count,
+                                   unsigned batch, unsigned degree, bool order_ctx);
+
+// Tree pseudo-LRU of one PC set (interface 4.2)
+struct PcPlru {
+  bool b0 = false, b1 = false, b2 = false;
+  unsigned victim() const;
+  void touch(unsigned way);
+};
+
+// Two-bank key filter with word-valid flags (interface 4.3)
+class KeyFilter {
+ public:
+  KeyFilter();
+  bool query(uint64_t line, uint8_t part, bool ns) const;
+  void insert(uint64_t line, uint8_t part, bool ns, unsigned rotate);
+  void clear();
+  unsigned active() const { return active_; }
+  unsigned count() const { return count_; }
+
+ private:
+  std::array<std::array<uint64_t, kFilterWords>, 2> word_{};
+  std::array<std::array<bool, kFilterWords>, 2>     valid_{};
+  unsigned active_ = 0;
+  unsigned count_  = 0;
+};
+
+// =============================================================================
+// Lockstep model
+// =============================================================================
+//
+// Call order within one clock cycle, as the harness sees the ports:
+//   1. event() for each event accepted two cycles earlier, in acceptance order,
+//      with the drop flag taken from obs_drop_o;
+//   2. the observation records of the cycle (on_upd, on_merge, on_batch, on_pf);
+//   3. set_sampled() and set_degree() when obs_sampled_o or obs_degree_o changed;
+//   4. register writes, commands, walk completion, bus errors and AXI writes.
+// Every check returns a Verdict. The first failing Verdict is also kept and
+// returned by divergence().
+class Model {
+ public:
+  explicit Model(const Build& build = Build());
+  ~Model();
+  Model(const Model&) = delete;
+  Model& operator=(const Model&) = delete;
+
+  // Reset of the block: registers, PC table, filter, streams, queue and
+  // counters return to reset values. Rows return to the DRAM image, because
+  // rows cached and not yet written back are lost.
+  void reset();
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  const Build&  build() const;
+  const Config& config() const;
+
+  // Mirror an APB write. Fields are clamped to their legal range as the
+  // registers do. Returns false when the write is expected to be refused
+  // (pslverr), in which case nothing changes. CMD starts a command.
+  bool write_reg(uint32_t offset, uint32_t value);
+
+  // Set a whole configuration directly, as for a test that programs the
+  // registers before the first event. Does not clear the filter.
+  void set_config(const Config& config);
+
+  // ---------------------------------------------------------------------------
+  // Events and mode
+  // ---------------------------------------------------------------------------
+  // One accepted event. dropped is true when obs_drop_o reported it, sampled
+  // is obs_sampled_o in its acceptance cycle. Returns a failing Verdict when
+  // the drop flag is impossible (a drop of an event the model filters).
+  Verdict event(const Event& ev, bool dropped, bool sampled);
+
+  // Class the model gave to the last event
+  EventClass last_class() const;
+
+  // obs_sampled_o changed. Entry empties every stream and discards every
+  // predict, merge and batch in flight.
+  void set_sampled(bool sampled);
+
+  // obs_degree_o changed; used by batches pooled from now on
+  void set_degree(unsigned degree);
+
+  // ---------------------------------------------------------------------------
+  // Observation records
+  // ---------------------------------------------------------------------------
+  Verdict on_upd(const UpdRecord& record);
+  Verdict on_merge(const MergeRecord& record);
+
+  // expected receives the model's batch lines (compared with record.lines)
+  Verdict on_batch(const BatchRecord& record, std::vector<uint64_t>* expected = nullptr);
+
+  Verdict on_pf(const PfRecord& record);
+
+  // ---------------------------------------------------------------------------
+  // Metadata memory and partitions
+  // ---------------------------------------------------------------------------
+  // A row write on the AXI port (address and full data). Compared with the
+  // model's row after the trainings reported so far. With applied set, the
+  // DRAM image takes the data.
+  Verdict on_row_write(uint64_t addr, const Row& data, bool applied = true);
+
+  // Backdoor write of the testbench memory (zero-fill of a region, for one)
+  void dram_write(uint64_t addr, const Row& data);
+  Row dram_read(uint64_t addr) const;
+
+  // Partition and row index of a DRAM address under the current bases
+  bool decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const;
+
+  // Completion of the command in progress on part (IRQ_STATUS.WALK_DONE).
+  // Work of the partition still unreported is taken as discarded by the fence.
+  Verdict walk_done(uint8_t part);
+
+  // An error response on a transaction of part: the partition is disabled
+  // and an invalidate starts, fencing it until walk_done(part)
+  void bus_error(uint8_t part);
+
+  // ---------------------------------------------------------------------------
+  // End of run and inspection
+  // ---------------------------------------------------------------------------
+  // Checks that nothing the model expects is still unreported
+  Verdict finish();
+
+  // First failing Verdict of any call, empty when none failed
+  const std::string& divergence() const;
+
+  // PMU counter n (interface 8.6), low 32 bits. pmu_known(n) tells whether
+  // the model knows it exactly; the others return 0.
+  uint32_t pmu(unsigned n) const;
+  static bool pmu_known(unsigned n);
+
+  // Current row of (part, index) after every training issued so far
+  Row row(uint8_t part, uint32_t index) const;
+  uint64_t accepted() const;
+  uint8_t  stamped_epoch() const;      // decay epoch the next event will carry
+  bool     filter_member(uint64_t line, uint8_t part, bool ns) const;
+
+  // Optional trace of every model step to stderr
+  void set_trace(bool on);
+
+ private:
+  struct Impl;
+  std::unique_ptr<Impl> impl_;
+};
+
+}  // namespace wry
+
+#endif
