@@ -5,12 +5,23 @@ rtl/wry_ram_1p.sv
 rtl/wry_ram_1r1w.sv
 rtl/wry_evin.sv
 rtl/wry_pctab.sv
+rtl/wry_pctab_reqbuf.sv
 rtl/wry_keyflt.sv
+rtl/wry_mdc_data.sv
+rtl/wry_mdc_wb.sv
+rtl/wry_mdc_miss.sv
+rtl/wry_mdc_walk.sv
 rtl/wry_mdc.sv
 rtl/wry_rowupd.sv
 rtl/wry_mdmem.sv
+rtl/wry_combine_merge.sv
+rtl/wry_combine_cut.sv
 rtl/wry_combine.sv
+rtl/wry_rank_matrix.sv
+rtl/wry_rank_place.sv
 rtl/wry_rank.sv
+rtl/wry_pfq_lbuf.sv
+rtl/wry_pfq_mdpf.sv
 rtl/wry_pfq.sv
 rtl/wry_thr.sv
 rtl/wry_csr.sv

@@ -45,7 +45,6 @@ package wry_pkg;
   localparam int unsigned KEY_TAG_W   = 20;
   localparam int unsigned ROW_IDX_W   = 18;
   localparam int unsigned ROW_BITS    = 512;
-  localparam int unsigned ROW_BYTES   = 64;
 
   // ===========================================================================
   // Metadata cache and memory port
@@ -90,7 +89,6 @@ package wry_pkg;
   // Throttle and sampling
   // ===========================================================================
   localparam int unsigned EPOCH_CNT_W     = 24;
-  localparam int unsigned SAMPLE_WINDOW_W = 8;
 
   // ===========================================================================
   // L2 events
@@ -507,6 +505,9 @@ package wry_pkg;
     wry_flt_hash.bitpos[2] = x[17:12] ^ x[35:30] ^ x[10:5];
   endfunction
 
+  // The PC hash is split between set and tag, and the row check reads the
+  // entries only, so these helpers leave some input bits unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PC_SET_W-1:0] wry_pc_set(input logic [PC_HASH_W-1:0] pc_hash);
     wry_pc_set = pc_hash[PC_SET_W-1:0];
   endfunction
@@ -516,6 +517,7 @@ package wry_pkg;
                                                      input logic                 ns);
     wry_pc_tag = {pc_hash[PC_HASH_W-1:PC_SET_W], part, ns};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Lazy decay: confidences halve once per elapsed epoch, modulo 16
@@ -532,12 +534,14 @@ package wry_pkg;
     end
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic wry_row_has_entries(input wry_row_t row);
     wry_row_has_entries = 1'b0;
     for (int i = 0; i < ROW_ENTRIES; i++) begin
       if (row.entry[i].conf != '0) wry_row_has_entries = 1'b1;
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // DRAM address of a row

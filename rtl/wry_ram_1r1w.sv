@@ -106,7 +106,7 @@ module wry_ram_1r1w #(
     if (re_i) begin
       if (we_i && (waddr_i == raddr_i)) begin
 `ifdef VERILATOR
-        rdata_o <= {(WIDTH + 31) / 32{$urandom()}};
+        rdata_o <= WIDTH'({(WIDTH + 31) / 32{$urandom()}});
 `else
         rdata_o <= 'x;
 `endif

@@ -1,0 +1,248 @@
+=====================================
+Metadata Cache (wry_mdc) Design Notes
+=====================================
+
+1. Design
+=========
+
+The metadata cache holds 1,024 rows in 128 sets of 8 ways. Every request,
+fill, replay and walker step passes one in-order lookup pipeline of three
+stages. Requests from the PC table and metadata prefetches enter at the
+admission point. Fills, replays and walker steps enter through a priority
+input ahead of it, so they never wait behind a request held there.
+
+The unit is split into the files below.
+
+==================== ========================================================
+File                 Contents
+==================== ========================================================
+``wry_mdc.sv``       admission, lookup stages, tags, state flops, queues
+``wry_mdc_miss.sv``  miss registers, waiter lists, fill register, replay
+``wry_mdc_wb.sv``    writeback buffer and the write port
+``wry_mdc_data.sv``  data array of four banks
+``wry_mdc_walk.sv``  flush and invalidate walker
+==================== ========================================================
+
+2. Pipeline
+===========
+
+A request handshaken in cycle 2 moves through the stages below. A predict
+that hits is valid on ``pred_o`` in cycle 5.
+
+===== ========= ===============================================================
+Cycle Stage     Work
+===== ========= ===============================================================
+2     S0        source select, tag read of the set
+3     S1        tag compare, MSHR and buffer lookup, decision, one data access
+4     S2        row out, decay with the request's epoch, key-tag check
+5     queue     ``pred_o`` or ``upd_cmd_o`` from a two-entry output queue
+===== ========= ===============================================================
+
+S0 takes, in this order: a replay, a fill, a walker step, the hold register,
+a new request. A request accepted while S1 cannot take it goes into the hold
+register, and ``req_ready_o`` is low while the hold register is full.
+``req_ready_o`` is a function of flops only. ``mdpf_ready_o`` is
+``req_ready_o`` while ``req_valid_i`` is low.
+
+S1 keeps its operation while it stalls and holds a copy of the tag word it
+read. ``pred_next_valid_o`` is raised in S2 when the response queue holds at
+most one entry, so it names the next response whenever ``pred_ready_i`` is
+high.
+
+3. Storage
+==========
+
+The storage of the unit is listed below.
+
+=================== ================= =========================================
+Item                Size              Kind
+=================== ================= =========================================
+Data array          1,024 x 512       4 banks, each 2 x ``wry_ram_1p`` 256 x 256
+Tags                128 x (8 x 13)    ``wry_ram_1r1w``
+Waiter requests     16 x 428          ``wry_ram_1r1w``
+Valid, dirty        1,024 each        flops
+Pseudo-LRU          128 x 7           flops
+MSHRs               16                flops
+Writeback buffer    8 x 512           flops
+Fill register       1 x 512           flops
+Updates in flight   8 slots           flops
+=================== ================= =========================================
+
+A slot is ``{set, way}``. Ways 2b and 2b+1 share bank b, and the address in a
+bank is ``{way[0], set}``. A bank not accessed in a cycle is in light sleep
+while ``ls_allow_i`` is high.
+
+4. Requests
+===========
+
+4.1 Lookup
+----------
+
+S1 resolves a request by the first rule that applies.
+
+==== ===================================== ====================================
+Rule Condition                             Action
+==== ===================================== ====================================
+1    partition fenced                      discarded, ``fenced_discard``
+2    an MSHR holds the row                 appended to its waiter list
+                                           (metadata prefetch: counted hit)
+3    tag hit                               predict: read, respond; training:
+                                           read, send to ``wry_rowupd``;
+                                           metadata prefetch: counted hit
+4    miss                                  allocate an MSHR, predict and
+                                           training become its first waiter
+==== ===================================== ====================================
+
+A metadata prefetch that misses while fewer than ``MDPF_MIN_FREE_MSHR`` MSHRs
+are free is dropped and counted. A miss on a row held in the writeback buffer
+allocates an MSHR that is filled from the buffer, and no DRAM read is made.
+Such a miss counts as a metadata prefetch hit.
+
+4.2 Admission
+-------------
+
+Every request in the hold register or in S1 has one MSHR and one waiter slot
+reserved. A request is accepted only when the free MSHR count and the free
+waiter count both exceed the number of such requests. The victim and its
+writeback slot are chosen at fill time, where the fill waits at S1 until a way
+and a buffer entry are available. Both become available without the lookup
+pipeline, so the wait always ends.
+
+4.3 Fills and replays
+---------------------
+
+One fill is handled at a time. The fill register takes a fill from the
+writeback buffer first, then one from ``fill_rsp_i``, and holds the row until
+all waiters of its MSHR have been replayed. The fill operation chooses the
+victim, evicts a dirty victim into the writeback buffer (one read), and then
+writes the row, its tag and its valid bit (one write).
+
+The replay engine then pops the MSHR's waiter list in order, one per cycle,
+through the priority input. Requests that reach S1 while the list drains are
+appended to it. The MSHR and the fill register are freed when the list is
+empty and no bypassed replay is still in S1.
+
+Until the first training of the list, replays take the row from the fill
+register and make no data-array access. A predict after a training reads the
+array, and waits there until the training's result is written.
+
+A fill with ``err`` set, or of a fenced partition, is not written. Its waiters
+are dropped and counted as fenced discards, and the MSHR is freed.
+
+5. Ordering rules
+=================
+
+The rules below give every read all earlier trainings of its row.
+
+* Requests to one row are resolved in S1 in event order. While an MSHR holds
+  the row, every request joins its list, so none overtakes a waiter.
+* A training that hits is sent to ``wry_rowupd`` without a wait. The engine
+  forwards between its own updates and from results on its output in this
+  cycle and the last one. ``upd_row_o`` carries every earlier result, because
+  S2 and the update queue take each changed result of their slot as it
+  arrives. A waiting ``upd_row_o`` can therefore change before the handshake.
+* A predict, an eviction or a walker read of a slot with an update in flight
+  waits in S1 until its result has been written.
+* The victim is never a way with an update in flight. A way filled by a fill
+  cannot be chosen again before its waiters are replayed, because fills are
+  handled one at a time.
+* A changed row from ``wry_rowupd`` is written in the cycle it arrives and
+  sets the dirty bit. It has the data array that cycle, and an S1 access
+  waits.
+
+6. Writeback buffer
+===================
+
+An entry goes from pending to issued when it is copied to the write port, and
+is freed by its write response. An eviction of a row that is still pending
+replaces its data. An eviction of a row whose write is issued waits. Two
+writes of one row are therefore never outstanding, and no fill is requested
+for a row in the buffer.
+
+An entry that serves a miss is pinned until the fill register copies it. A
+write response for a pinned entry leaves it in a done state until then. A
+fill from the buffer is taken ahead of one from DRAM, because a DRAM fill that
+waits for a buffer entry would otherwise wait for the pinned ones forever.
+
+7. Partition walk
+=================
+
+``walk_valid_i`` starts the walker. It waits until nothing of the partition
+is in S1 as a fill, in S2, in the update queue, in flight in ``wry_rowupd`` or
+in the fill register, then issues one step per set. A flush step reads one
+dirty way of the partition per cycle into the writeback buffer, then clears
+the valid bits of the partition's ways. An invalidate step only clears them.
+``walk_done_o`` pulses once the last step has left S1 and ``part_busy_o`` of
+the partition is low.
+
+``part_busy_o`` covers the hold register, S1, S2, the response and update
+queues, updates in flight, the replay register, MSHRs, waiters, the fill
+register and writeback entries.
+
+8. Assertions
+=============
+
+The concurrent assertions are listed below.
+
+=============================== ===============================================
+Assertion                       Property
+=============================== ===============================================
+``a_mshr_one_per_row``          no two valid MSHRs for one row
+``a_wb_one_per_row``            no two buffered writes of one row
+``a_fill_not_behind_write``     no DRAM fill for a row in the writeback buffer
+``a_*_stable``                  ``pred``, ``upd``, ``fill_req``, ``wb_req``
+                                hold while not ready (``upd_row_o`` excepted
+                                as in section 5)
+``a_*_no_overflow``             response, update and in-flight queues, waiter
+                                slots, discard backlog
+``a_ifq_in_order``              results return in update order
+``a_array_one_access``          one data-array access per cycle
+``a_hold_progress``             the hold register empties within 1,024 cycles
+=============================== ===============================================
+
+The first three are also written, under ``FORMAL``, as clocked assertions of
+one expression each.
+
+9. Verification
+===============
+
+``make unit-mdc`` runs a Verilator testbench with a flat reference store that
+applies trainings in request order. A stand-in update engine sets a counter
+and the ``seq`` in the row, with the forwarding rule of section 5. The memory
+model answers after 40 to 400 cycles with random backpressure. Every predict
+response is compared with the decayed reference row, every training's input
+row with the reference row before it, and every row written to memory with a
+version of that row no older than the last one written. Each random run ends
+with a flush walk of every partition, after which memory must equal the
+reference. A run with no progress for 20,000 cycles fails. Seeds are fixed.
+
+The cases run are listed below, and all of them pass.
+
+=================================== ==========================================
+Case                                Checks
+=================================== ==========================================
+random, three sets                  conflicts, evictions, 6,000 requests
+random, heavy backpressure          stalls on every port
+random, one set, fast memory        victim pressure, writeback buffer reuse
+replay queue full, 400-cycle fills  no hang
+predict after its training          forwarding, a key that is its own
+                                    successor
+training during an outstanding fill one fill, replays in order
+miss on a buffered row              no DRAM read, later flush correct
+metadata prefetch drop              dropped with 13 MSHRs in use
+fenced partition                    discards, invalidate walk completes
+hit latency                         3 cycles after the handshake, one per
+                                    cycle
+fill error                          waiters dropped and counted
+=================================== ==========================================
+
+10. Limitations
+===============
+
+* A changed row written by ``wry_rowupd`` stalls any S1 data access in that
+  cycle, not only one to the same bank.
+* Fills are handled one at a time, and ``fill_rsp_ready_o`` is low while a
+  fill's waiters are replayed.
+* A dirty row of a partition being invalidated can still be evicted, and so
+  written, by another partition's fill before the walker reaches its set.
+* The formal properties have not yet been run in a proof.

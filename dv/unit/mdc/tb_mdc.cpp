@@ -1,0 +1,854 @@
+// =============================================================================
+// tb_mdc.cpp : wry_mdc unit test against a flat reference store
+// =============================================================================
+
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_mdc.h"
+#include "verilated.h"
+
+// =============================================================================
+// Row helpers (layout of the interface specification, section 4.4)
+// =============================================================================
+static constexpr int ROW_WORDS   = 16;
+static constexpr int ENTRY_BITS  = 44;
+static constexpr int LINE_BITS   = 38;
+static constexpr int KEY_TAG_LSB = 484;
+static constexpr int EPOCH_LSB   = 504;
+static constexpr int NUM_WAYS    = 8;
+static constexpr int NUM_SETS    = 128;
+
+typedef std::array<uint32_t, ROW_WORDS> Row;
+
+static uint64_t get_bits(const Row &r, int lo, int w) {
+    uint64_t v = 0;
+    for (int i = 0; i < w; i++) {
+        int b = lo + i;
+        v |= (uint64_t)((r[b / 32] >> (b % 32)) & 1u) << i;
+    }
+    return v;
+}
+
+static void set_bits(Row &r, int lo, int w, uint64_t v) {
+    for (int i = 0; i < w; i++) {
+        int b = lo + i;
+        uint32_t m = 1u << (b % 32);
+        if ((v >> i) & 1u) r[b / 32] |= m;
+        else r[b / 32] &= ~m;
+    }
+}
+
+static uint64_t entry_line(const Row &r, int j) { return get_bits(r, ENTRY_BITS * j, LINE_BITS); }
+static unsigned entry_conf(const Row &r, int j) { return (unsigned)get_bits(r, ENTRY_BITS * j + 41, 3); }
+static unsigned row_tag(const Row &r) { return (unsigned)get_bits(r, KEY_TAG_LSB, 20); }
+static unsigned row_epoch(const Row &r) { return (unsigned)get_bits(r, EPOCH_LSB, 4); }
+
+// Confidences halve once per elapsed epoch, to zero from three on
+static Row decay(const Row &r, unsigned epoch) {
+    Row d = r;
+    unsigned elapsed = (epoch - row_epoch(r)) & 15u;
+    unsigned shift = elapsed > 3 ? 3 : elapsed;
+    for (int j = 0; j < 11; j++) set_bits(d, ENTRY_BITS * j + 41, 3, entry_conf(r, j) >> shift);
+    return d;
+}
+
+static Row wide_to_row(const VlWide<ROW_WORDS> &w) {
+    Row r;
+    for (int i = 0; i < ROW_WORDS; i++) r[i] = w[i];
+    return r;
+}
+
+static void row_to_wide(const Row &r, VlWide<ROW_WORDS> &w) {
+    for (int i = 0; i < ROW_WORDS; i++) w[i] = r[i];
+}
+
+static std::string row_str(const Row &r) {
+    char buf[160];
+    snprintf(buf, sizeof buf, "cnt=%llu seq=%llu tag=%05x ep=%u c0=%u",
+             (unsigned long long)entry_line(r, 0), (unsigned long long)entry_line(r, 1), row_tag(r),
+             row_epoch(r), entry_conf(r, 0));
+    return buf;
+}
+
+// =============================================================================
+// Stand-in training rule: a counter in entry 0, the seq in entry 1
+// =============================================================================
+enum Outcome { CHANGED = 0, UNCHANGED = 1, DISCARDED = 2 };
+
+static Outcome train_outcome(unsigned seq) {
+    if (seq % 9 == 4) return UNCHANGED;
+    if (seq % 13 == 7) return DISCARDED;
+    return CHANGED;
+}
+
+static Row train_apply(const Row &r, unsigned seq, unsigned epoch, unsigned tag, uint64_t succ) {
+    Row n = r;
+    uint64_t count = (entry_line(r, 0) + 1) & ((1ull << LINE_BITS) - 1);
+    set_bits(n, 0, LINE_BITS, count);
+    set_bits(n, 41, 3, 1 + count % 7);
+    set_bits(n, ENTRY_BITS, LINE_BITS, seq);
+    set_bits(n, ENTRY_BITS + 41, 3, 1 + seq % 7);
+    set_bits(n, 2 * ENTRY_BITS, LINE_BITS, succ);
+    set_bits(n, 2 * ENTRY_BITS + 41, 3, 3);
+    set_bits(n, KEY_TAG_LSB, 20, tag);
+    set_bits(n, EPOCH_LSB, 4, epoch);
+    return n;
+}
+
+// =============================================================================
+// Test environment
+// =============================================================================
+enum Op { OP_PREDICT = 0, OP_TRAIN = 1, OP_MDPF = 2 };
+
+struct Stim {
+    int op;
+    unsigned part;
+    unsigned row;
+    unsigned tag;
+    unsigned epoch;
+    int gap;
+};
+
+struct Knobs {
+    int mem_lat_min = 40;
+    int mem_lat_max = 400;
+    int fill_req_ready_pct = 80;
+    int fill_rsp_ready_hold = 0;
+    int wb_req_ready_pct = 80;
+    int pred_ready_pct = 90;
+    int upd_ready_pct = 85;
+    int upd_lat = 5;
+    bool wb_block = false;
+};
+
+struct PredExp {
+    Row row;
+    bool tag_ok;
+    unsigned part;
+    unsigned pc_idx;
+    bool fence_ok;
+};
+
+struct UpdRec {
+    unsigned slot;
+    unsigned seq;
+    Outcome out;
+    Row result;
+    uint64_t out_cycle;
+    bool presented;
+};
+
+struct FillPend {
+    uint64_t due;
+    unsigned id;
+    unsigned part;
+    unsigned row;
+};
+
+struct WbPend {
+    uint64_t due;
+    unsigned id;
+};
+
+static unsigned key_of(unsigned part, unsigned row) { return (part << 18) | row; }
+
+static unsigned default_tag(unsigned part, unsigned row) { return (row * 2654435761u ^ part * 97u) & 0xfffffu; }
+
+static Row initial_row(unsigned part, unsigned row) {
+    Row r{};
+    std::mt19937 g(key_of(part, row) * 7919u + 13u);
+    for (int i = 0; i < ROW_WORDS; i++) r[i] = g();
+    set_bits(r, 0, LINE_BITS, 0);
+    set_bits(r, KEY_TAG_LSB, 20, default_tag(part, row));
+    set_bits(r, EPOCH_LSB, 4, 0);
+    set_bits(r, 508, 4, 0);
+    return r;
+}
+
+class Env {
+  public:
+    std::unique_ptr<VerilatedContext> ctx;
+    std::unique_ptr<Vtb_mdc> dut;
+    std::mt19937 rng;
+    Knobs k;
+    uint64_t cycle = 0;
+    int errors = 0;
+    int assert_count = 0;
+    std::string name;
+
+    // Reference
+    std::map<unsigned, Row> ref;
+    std::map<unsigned, std::vector<Row>> versions;
+    std::map<unsigned, size_t> written_ver;
+    std::map<unsigned, PredExp> pred_exp;
+    std::map<unsigned, Row> train_before;
+    std::map<unsigned, unsigned> train_key;
+    std::map<unsigned, std::pair<unsigned, uint64_t>> train_cmd;
+    unsigned seq = 1;
+    unsigned preds_out = 0;
+    unsigned trains_out = 0;
+    uint64_t last_progress = 0;
+    std::map<unsigned, uint64_t> accept_cycle;
+    std::vector<uint64_t> hit_latency;
+
+    // Memory model
+    std::map<unsigned, Row> mem;
+    std::deque<FillPend> fills;
+    std::vector<WbPend> wbs;
+    std::map<unsigned, unsigned> rd_out;
+    std::map<unsigned, unsigned> wr_out;
+    std::map<unsigned, unsigned> wr_id_key;
+    bool fill_rsp_active = false;
+    FillPend fill_rsp_cur{};
+    bool fill_err_next = false;
+    unsigned fills_seen = 0;
+    unsigned writes_seen = 0;
+
+    // Stand-in row update
+    std::vector<UpdRec> upd_hist;
+    std::deque<size_t> upd_pipe;
+    uint64_t upd_last_out = 0;
+
+    // Driver
+    std::deque<Stim> stim;
+    bool stim_active = false;
+    Stim cur{};
+    int gap_left = 0;
+    std::deque<std::pair<unsigned, unsigned>> mdpf_q;
+    bool mdpf_active = false;
+    std::pair<unsigned, unsigned> mdpf_cur{};
+    unsigned fence = 0;
+    bool walk_pulse = false;
+    unsigned walk_kind = 0;
+    unsigned walk_part = 0;
+    unsigned walk_done_count = 0;
+    std::array<unsigned, 11> pmu{};
+
+    Env(const std::string &n, uint32_t seed, const Knobs &kn) : rng(seed), k(kn), name(n) {
+        ctx = std::make_unique<VerilatedContext>();
+        ctx->randReset(2);
+        ctx->randSeed((int)seed);
+        ctx->fatalOnError(false);
+        ctx->errorLimit(1000000);
+        dut = std::make_unique<Vtb_mdc>(ctx.get());
+        reset();
+    }
+
+    int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+    bool pct(int p) { return rnd(0, 99) < p; }
+
+    void fail(const char *fmt, const std::string &detail) {
+        if (errors < 10) printf("  [%s] cycle %llu: %s %s\n", name.c_str(), (unsigned long long)cycle, fmt, detail.c_str());
+        errors++;
+    }
+
+    Row &ref_row(unsigned key) {
+        auto it = ref.find(key);
+        if (it == ref.end()) {
+            Row r = initial_row(key >> 18, key & 0x3ffff);
+            ref[key] = r;
+            versions[key].push_back(r);
+            mem[key] = r;
+            return ref[key];
+        }
+        return it->second;
+    }
+
+    void reset() {
+        dut->clk_i = 0;
+        dut->rst_ni = 0;
+        dut->eval();
+        for (int i = 0; i < 4; i++) { dut->clk_i = !dut->clk_i; dut->eval(); }
+        dut->rst_ni = 1;
+        dut->eval();
+    }
+
+    // -------------------------------------------------------------------------
+    // Drive inputs for the cycle before the rising edge
+    // -------------------------------------------------------------------------
+    void drive() {
+        Vtb_mdc &d = *dut;
+        d.fence_i = fence;
+        d.ls_allow_i = 1;
+
+        if (!stim_active && !stim.empty()) {
+            cur = stim.front();
+            stim.pop_front();
+            stim_active = true;
+            gap_left = cur.gap;
+        }
+        bool present = stim_active && gap_left == 0;
+        d.req_valid_i = present;
+        d.req_op_i = present ? cur.op : 0;
+        d.req_part_i = cur.part;
+        d.req_row_i = cur.row;
+        d.req_key_tag_i = cur.tag;
+        d.req_new_key_i = (seq % 5) == 0;
+        d.req_epoch_i = cur.epoch;
+        d.req_seq_i = seq & 0xffff;
+        d.req_pc_idx_i = seq & 63;
+        d.req_succ_i = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+
+        if (!mdpf_active && !mdpf_q.empty()) {
+            mdpf_cur = mdpf_q.front();
+            mdpf_q.pop_front();
+            mdpf_active = true;
+        }
+        d.mdpf_valid_i = mdpf_active;
+        d.mdpf_part_i = mdpf_cur.first;
+        d.mdpf_row_i = mdpf_cur.second;
+        d.mdpf_seq_i = 0;
+
+        d.pred_ready_i = pct(k.pred_ready_pct);
+        d.upd_ready_i = pct(k.upd_ready_pct);
+        d.fill_req_ready_i = pct(k.fill_req_ready_pct);
+        d.wb_req_ready_i = k.wb_block ? 0 : pct(k.wb_req_ready_pct);
+
+        // Stand-in update result, one per cycle in order
+        d.upd_res_valid_i = 0;
+        if (!upd_pipe.empty()) {
+            UpdRec &u = upd_hist[upd_pipe.front()];
+            if (u.out_cycle <= cycle) {
+                u.presented = true;
+                u.out_cycle = cycle;
+                d.upd_res_valid_i = 1;
+                d.upd_res_slot_i = u.slot;
+                d.upd_res_outcome_i = u.out;
+                row_to_wide(u.result, d.upd_res_row_i);
+                upd_pipe.pop_front();
+                upd_last_out = cycle;
+            }
+        }
+
+        // Fill responses in due order
+        if (!fill_rsp_active) {
+            for (auto it = fills.begin(); it != fills.end(); ++it) {
+                if (it->due <= cycle) {
+                    fill_rsp_cur = *it;
+                    fills.erase(it);
+                    fill_rsp_active = true;
+                    break;
+                }
+            }
+        }
+        d.fill_rsp_valid_i = fill_rsp_active;
+        if (fill_rsp_active) {
+            unsigned key = key_of(fill_rsp_cur.part, fill_rsp_cur.row);
+            d.fill_rsp_id_i = fill_rsp_cur.id;
+            d.fill_rsp_err_i = fill_err_next;
+            row_to_wide(mem[key], d.fill_rsp_row_i);
+        }
+
+        // Write responses, one per cycle
+        d.wb_rsp_valid_i = 0;
+        for (size_t i = 0; i < wbs.size(); i++) {
+            if (wbs[i].due <= cycle) {
+                d.wb_rsp_valid_i = 1;
+                d.wb_rsp_id_i = wbs[i].id;
+                d.wb_rsp_err_i = 0;
+                unsigned key = wr_id_key[wbs[i].id];
+                wr_out[key]--;
+                wbs.erase(wbs.begin() + (long)i);
+                break;
+            }
+        }
+
+        d.walk_valid_i = walk_pulse;
+        d.walk_kind_i = walk_kind;
+        d.walk_part_i = walk_part;
+        walk_pulse = false;
+    }
+
+    // -------------------------------------------------------------------------
+    // Sample handshakes at the rising edge
+    // -------------------------------------------------------------------------
+    void sample() {
+        Vtb_mdc &d = *dut;
+
+        if (d.req_valid_i && d.req_ready_o) {
+            unsigned key = key_of(cur.part, cur.row);
+            unsigned s = seq & 0xffff;
+            Row &r = ref_row(key);
+            bool fenced = (fence >> cur.part) & 1;
+            if (cur.op == OP_PREDICT) {
+                PredExp e;
+                e.row = decay(r, cur.epoch);
+                e.tag_ok = row_tag(r) == cur.tag;
+                e.part = cur.part;
+                e.pc_idx = seq & 63;
+                e.fence_ok = fenced;
+                if (!fenced) pred_exp[s] = e;
+                if (!fenced) preds_out++;
+                accept_cycle[s] = cycle;
+            } else if (!fenced) {
+                train_before[s] = r;
+                train_key[s] = key;
+                trains_out++;
+                if (train_outcome(s) == CHANGED) {
+                    uint64_t succ = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+                    r = train_apply(r, s, cur.epoch, cur.tag, succ);
+                    versions[key].push_back(r);
+                }
+            }
+            seq++;
+            stim_active = false;
+            last_progress = cycle;
+        } else if (stim_active && gap_left > 0) {
+            gap_left--;
+        }
+
+        if (d.mdpf_valid_i && d.mdpf_ready_o) {
+            ref_row(key_of(mdpf_cur.first, mdpf_cur.second));
+            mdpf_active = false;
+        }
+
+        if (d.pred_valid_o && d.pred_ready_i) {
+            unsigned s = d.pred_seq_o;
+            auto it = pred_exp.find(s);
+            if (it == pred_exp.end()) {
+                fail("unexpected predict response seq", std::to_string(s));
+            } else {
+                const PredExp &e = it->second;
+                Row got = wide_to_row(d.pred_row_o);
+                if (got != e.row) fail("predict row mismatch", "seq " + std::to_string(s) + " got " + row_str(got) + " exp " + row_str(e.row));
+                if ((bool)d.pred_tag_ok_o != e.tag_ok) fail("predict tag_ok mismatch", std::to_string(s));
+                if (d.pred_part_o != e.part || d.pred_pc_idx_o != e.pc_idx) fail("predict header mismatch", std::to_string(s));
+                if (d.pred_hit_o) hit_latency.push_back(cycle - accept_cycle[s]);
+                pred_exp.erase(it);
+                preds_out--;
+            }
+            last_progress = cycle;
+        }
+
+        // Stand-in row update takes a command
+        if (d.upd_valid_o && d.upd_ready_i) {
+            unsigned s = d.upd_seq_o;
+            unsigned slot = d.upd_slot_o;
+            Row in = wide_to_row(d.upd_row_o);
+            Row base = in;
+            // Same forwarding rule as the row update engine: an older update
+            // of the slot still inside, or on its output this cycle or the
+            // last one, supplies the row
+            for (auto it = upd_hist.rbegin(); it != upd_hist.rend(); ++it) {
+                if (it->slot != slot) continue;
+                if (!it->presented || it->out_cycle + 1 >= cycle) base = it->result;
+                break;
+            }
+            auto tb = train_before.find(s);
+            if (tb == train_before.end()) {
+                fail("unexpected training seq", std::to_string(s));
+            } else {
+                if (base != tb->second) fail("training saw a stale row", "seq " + std::to_string(s) + " got " + row_str(base) + " exp " + row_str(tb->second));
+                train_before.erase(tb);
+                trains_out--;
+            }
+            UpdRec u;
+            u.slot = slot;
+            u.seq = s;
+            u.out = train_outcome(s);
+            u.result = u.out == CHANGED ? train_apply(base, s, d.upd_epoch_o, d.upd_key_tag_o, d.upd_succ_o) : base;
+            u.out_cycle = std::max(cycle + (uint64_t)k.upd_lat, upd_last_out + 1);
+            if (!upd_pipe.empty()) u.out_cycle = std::max(u.out_cycle, upd_hist[upd_pipe.back()].out_cycle + 1);
+            u.presented = false;
+            upd_hist.push_back(u);
+            upd_pipe.push_back(upd_hist.size() - 1);
+            last_progress = cycle;
+        }
+
+        // Memory
+        if (d.fill_req_valid_o && d.fill_req_ready_i) {
+            unsigned key = key_of(d.fill_req_part_o, d.fill_req_row_o);
+            if (wr_out[key]) fail("fill requested while a write of the row is outstanding", std::to_string(key));
+            if (rd_out[key]) fail("two reads of one row outstanding", std::to_string(key));
+            rd_out[key]++;
+            ref_row(key);
+            FillPend f{cycle + (uint64_t)rnd(k.mem_lat_min, k.mem_lat_max), d.fill_req_id_o, d.fill_req_part_o, d.fill_req_row_o};
+            fills.push_back(f);
+            fills_seen++;
+        }
+        if (d.fill_rsp_valid_i && d.fill_rsp_ready_o) {
+            rd_out[key_of(fill_rsp_cur.part, fill_rsp_cur.row)]--;
+            fill_rsp_active = false;
+            last_progress = cycle;
+        }
+        if (d.wb_req_valid_o && d.wb_req_ready_i) {
+            unsigned key = key_of(d.wb_req_part_o, d.wb_req_row_o);
+            if (wr_out[key]) fail("two writes of one row outstanding", std::to_string(key));
+            if (rd_out[key]) fail("write issued while a read of the row is outstanding", std::to_string(key));
+            wr_out[key]++;
+            wr_id_key[d.wb_req_id_o] = key;
+            Row data = wide_to_row(d.wb_req_data_o);
+            auto &vs = versions[key];
+            size_t from = written_ver[key];
+            size_t found = vs.size();
+            for (size_t i = from; i < vs.size(); i++) {
+                if (vs[i] == data) { found = i; }
+            }
+            if (found == vs.size()) fail("row written to memory matches no version", std::to_string(key) + " " + row_str(data));
+            else written_ver[key] = found;
+            mem[key] = data;
+            wbs.push_back(WbPend{cycle + (uint64_t)rnd(k.mem_lat_min, k.mem_lat_max), d.wb_req_id_o});
+            writes_seen++;
+            last_progress = cycle;
+        }
+
+        if (d.walk_done_o) walk_done_count++;
+        for (int i = 0; i < 11; i++) pmu[i] += (d.pmu_o >> i) & 1u;
+    }
+
+    void step() {
+        drive();
+        dut->eval();
+        sample();
+        dut->clk_i = 1;
+        dut->eval();
+        dut->clk_i = 0;
+        dut->eval();
+        cycle++;
+        if (ctx->errorCount() != assert_count) {
+            assert_count = ctx->errorCount();
+            fail("assertion failed in the design", "");
+        }
+    }
+
+
+    bool idle() {
+        return stim.empty() && !stim_active && mdpf_q.empty() && !mdpf_active && preds_out == 0 && trains_out == 0 &&
+               upd_pipe.empty() && fills.empty() && !fill_rsp_active;
+    }
+
+    // Run until idle; a stall longer than the watchdog is a hang
+    bool run(uint64_t watchdog = 20000, uint64_t limit = 2000000) {
+        last_progress = cycle;
+        uint64_t start = cycle;
+        while (!idle()) {
+            step();
+            if (cycle - last_progress > watchdog) {
+                fail("hang: no progress", "preds " + std::to_string(preds_out) + " trains " + std::to_string(trains_out));
+                return false;
+            }
+            if (cycle - start > limit) {
+                fail("run limit reached", "");
+                return false;
+            }
+        }
+        for (int i = 0; i < 50; i++) step();
+        return true;
+    }
+
+    // Flush every partition through the walker and compare memory
+    bool flush_and_compare(unsigned parts) {
+        for (unsigned p = 0; p < parts; p++) {
+            walk_kind = 1;
+            walk_part = p;
+            walk_pulse = true;
+            unsigned before = walk_done_count;
+            uint64_t start = cycle;
+            while (walk_done_count == before) {
+                step();
+                if (cycle - start > 50000) {
+                    fail("walk did not complete", std::to_string(p));
+                    return false;
+                }
+            }
+        }
+        uint64_t start = cycle;
+        while (!wbs.empty() && cycle - start < 5000) step();
+        for (auto &kv : ref) {
+            if (mem[kv.first] != kv.second) fail("memory differs from reference after flush", std::to_string(kv.first) + " mem " + row_str(mem[kv.first]) + " ref " + row_str(kv.second));
+        }
+        if (dut->part_busy_o != 0) fail("partition busy after flush", std::to_string(dut->part_busy_o));
+        return true;
+    }
+};
+
+// =============================================================================
+// Stimulus
+// =============================================================================
+// Rows sharing a few sets force set conflicts and evictions
+static unsigned pick_row(std::mt19937 &g, int rows, int sets) {
+    unsigned i = g() % rows;
+    unsigned set = 5 + 17 * (i % sets);
+    return ((i / sets + 1) << 7) | (set & 127);
+}
+
+static void random_stim(Env &e, int n, int rows, int sets, int parts, int op_mdpf_pct, int max_gap) {
+    unsigned epoch = 0;
+    for (int i = 0; i < n; i++) {
+        Stim s;
+        s.op = e.pct(55) ? OP_PREDICT : OP_TRAIN;
+        s.part = e.rng() % parts;
+        s.row = pick_row(e.rng, rows, sets);
+        s.tag = e.pct(90) ? default_tag(s.part, s.row) : (e.rng() & 0xfffff);
+        if (i % 97 == 96) epoch = (epoch + 1) & 15;
+        s.epoch = epoch;
+        s.gap = max_gap ? e.rnd(0, max_gap) : 0;
+        e.stim.push_back(s);
+        if (e.pct(op_mdpf_pct)) e.mdpf_q.push_back({(unsigned)(e.rng() % parts), pick_row(e.rng, rows, sets)});
+    }
+}
+
+// =============================================================================
+// Tests
+// =============================================================================
+struct Result {
+    int passed = 0;
+    int failed = 0;
+};
+
+static void report(Result &res, Env &e, bool ok) {
+    bool pass = ok && e.errors == 0;
+    printf("%s %s (cycles %llu, fills %u, writes %u, errors %d)\n", pass ? "PASS" : "FAIL", e.name.c_str(),
+           (unsigned long long)e.cycle, e.fills_seen, e.writes_seen, e.errors);
+    if (pass) res.passed++;
+    else res.failed++;
+}
+
+static void test_random(Result &res, const char *name, uint32_t seed, int rows, int sets, Knobs k) {
+    Env e(name, seed, k);
+    random_stim(e, 6000, rows, sets, 2, 8, 2);
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
+// Replay queue held full with 400-cycle fills
+static void test_replay_full(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 400;
+    k.mem_lat_max = 400;
+    Env e("replay_full_slow_fills", 11, k);
+    for (int i = 0; i < 600; i++) {
+        Stim s{e.pct(30) ? OP_PREDICT : OP_TRAIN, 0, (unsigned)(((i % 24) + 1) << 7 | (i % 24)), 0, 0, 0};
+        s.tag = default_tag(0, s.row);
+        e.stim.push_back(s);
+    }
+    bool ok = e.run(3000);
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
+// A predict on the cycle after its training, and a key that is its own
+// successor (predict and training of one row back to back)
+static void test_forwarding(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    Env e("train_then_predict_forwarding", 12, k);
+    unsigned row = (3 << 7) | 9;
+    unsigned tag = default_tag(0, row);
+    e.stim.push_back({OP_PREDICT, 0, row, tag, 0, 0});
+    bool ok = e.run();
+    for (int i = 0; i < 40 && ok; i++) {
+        e.stim.push_back({OP_TRAIN, 0, row, tag, 0, 0});
+        e.stim.push_back({OP_PREDICT, 0, row, tag, 0, 0});
+        e.stim.push_back({OP_PREDICT, 0, row, tag, 0, 0});
+        e.stim.push_back({OP_TRAIN, 0, row, tag, 0, 0});
+    }
+    if (ok) ok = e.run();
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
+// Repeated training of a row whose fill is outstanding
+static void test_train_during_fill(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 300;
+    k.mem_lat_max = 300;
+    Env e("repeated_training_during_fill", 13, k);
+    unsigned row = (7 << 7) | 33;
+    unsigned tag = default_tag(1, row);
+    e.stim.push_back({OP_PREDICT, 1, row, tag, 2, 0});
+    for (int i = 0; i < 12; i++) e.stim.push_back({OP_TRAIN, 1, row, tag, 2, 0});
+    e.stim.push_back({OP_PREDICT, 1, row, tag, 3, 0});
+    e.stim.push_back({OP_TRAIN, 1, row, tag, 3, 0});
+    e.stim.push_back({OP_PREDICT, 1, row, tag, 3, 0});
+    bool ok = e.run();
+    if (ok && e.fills_seen != 1) e.fail("expected exactly one fill", std::to_string(e.fills_seen));
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
+// A miss to a row still in the writeback buffer never reads memory
+static void test_wb_forward(Result &res) {
+    Knobs k;
+    k.wb_block = true;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 60;
+    Env e("miss_served_from_writeback_buffer", 14, k);
+    unsigned set = 21;
+    unsigned x = (1 << 7) | set;
+    e.stim.push_back({OP_TRAIN, 0, x, default_tag(0, x), 0, 0});
+    for (unsigned i = 2; i < 12; i++) {
+        unsigned r = (i << 7) | set;
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    bool ok = e.run();
+    unsigned fills_before = e.fills_seen;
+    e.stim.push_back({OP_PREDICT, 0, x, default_tag(0, x), 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, x, default_tag(0, x), 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, x, default_tag(0, x), 0, 0});
+    if (ok) ok = e.run();
+    if (ok && e.fills_seen != fills_before) e.fail("miss on a buffered row read memory", "");
+    if (ok && e.writes_seen != 0) e.fail("write left the buffer while blocked", "");
+    e.k.wb_block = false;
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
+// Metadata prefetches are dropped when fewer than four MSHRs are free
+static void test_mdpf_drop(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 2000;
+    k.mem_lat_max = 2000;
+    k.fill_req_ready_pct = 100;
+    Env e("mdpf_drop_few_mshrs", 15, k);
+    for (unsigned i = 0; i < 13; i++) {
+        unsigned r = ((i + 1) << 7) | (40 + i);
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    for (int i = 0; i < 30; i++) e.step();
+    for (unsigned i = 0; i < 3; i++) e.mdpf_q.push_back({0, ((i + 1) << 7) | (90 + i)});
+    for (int i = 0; i < 30; i++) e.step();
+    if (e.pmu[4] != 3) e.fail("mdpf_drop count", std::to_string(e.pmu[4]));
+    if (e.pmu[5] != 0) e.fail("mdpf_miss count", std::to_string(e.pmu[5]));
+    bool ok = e.run(5000);
+    e.mdpf_q.push_back({0, (5 << 7) | 90});
+    if (ok) ok = e.run(5000);
+    if (e.pmu[5] != 1) e.fail("mdpf_miss count after the fills", std::to_string(e.pmu[5]));
+    report(res, e, ok);
+}
+
+// Fenced partition: requests and fills are discarded, then an invalidate walk
+static void test_fence(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 200;
+    k.mem_lat_max = 200;
+    Env e("fenced_requests_and_invalidate", 16, k);
+    for (unsigned i = 0; i < 6; i++) {
+        unsigned r = ((i + 1) << 7) | 60;
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+        e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0});
+    }
+    bool ok = e.run();
+    // Partition 1 rows miss; fence them while their fills are outstanding
+    std::vector<unsigned> p1;
+    for (unsigned i = 0; i < 4; i++) p1.push_back(((i + 1) << 7) | 61);
+    for (unsigned r : p1) e.stim.push_back({OP_TRAIN, 1, r, default_tag(1, r), 0, 0});
+    for (int i = 0; i < 40; i++) e.step();
+    e.fence = 2;
+    e.trains_out = 0;
+    e.train_before.clear();
+    unsigned disc_before = e.pmu[0];
+    for (unsigned r : p1) e.stim.push_back({OP_PREDICT, 1, r, default_tag(1, r), 0, 0});
+    for (int i = 0; i < 30; i++) e.step();
+    e.walk_kind = 2;
+    e.walk_part = 1;
+    e.walk_pulse = true;
+    uint64_t start = e.cycle;
+    while (e.walk_done_count == 0 && e.cycle - start < 5000) e.step();
+    if (e.walk_done_count != 1) e.fail("invalidate walk did not complete", "");
+    if (e.dut->part_busy_o & 2) e.fail("partition 1 busy after the walk", "");
+    unsigned disc = e.pmu[0] - disc_before;
+    if (disc != 8) e.fail("fenced discards", std::to_string(disc));
+    e.fence = 0;
+    // Rows of partition 1 were dropped, so the reference forgets them
+    for (unsigned r : p1) {
+        unsigned key = key_of(1, r);
+        e.ref[key] = e.mem[key];
+        e.versions[key].push_back(e.mem[key]);
+    }
+    for (unsigned r : p1) e.stim.push_back({OP_PREDICT, 1, r, default_tag(1, r), 0, 0});
+    if (ok) ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
+// A predict that hits answers three cycles after its handshake
+static void test_hit_latency(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    Env e("hit_latency_and_throughput", 17, k);
+    std::vector<unsigned> rows;
+    for (unsigned i = 0; i < 8; i++) rows.push_back(((i + 1) << 7) | (70 + i));
+    for (unsigned r : rows) e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    bool ok = e.run();
+    e.hit_latency.clear();
+    uint64_t start = e.cycle;
+    for (int i = 0; i < 64; i++) {
+        unsigned r = rows[i % 8];
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    if (ok) ok = e.run();
+    if (e.hit_latency.size() != 64) e.fail("hits", std::to_string(e.hit_latency.size()));
+    for (uint64_t l : e.hit_latency) {
+        if (l != 3) { e.fail("hit latency", std::to_string(l)); break; }
+    }
+    if (e.cycle - start > 64 + 60) e.fail("hits not one per cycle", std::to_string(e.cycle - start));
+    report(res, e, ok);
+}
+
+// Fill error: data discarded, waiters dropped as fenced discards
+static void test_fill_error(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 100;
+    k.mem_lat_max = 100;
+    Env e("fill_error_drops_waiters", 18, k);
+    unsigned r = (2 << 7) | 80;
+    e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0});
+    for (int i = 0; i < 20; i++) e.step();
+    e.fill_err_next = true;
+    uint64_t start = e.cycle;
+    while (e.fill_rsp_active || !e.fills.empty()) {
+        e.step();
+        if (e.cycle - start > 1000) break;
+    }
+    e.fill_err_next = false;
+    for (int i = 0; i < 20; i++) e.step();
+    if (e.pmu[0] != 2) e.fail("fenced discards after a fill error", std::to_string(e.pmu[0]));
+    if (e.dut->part_busy_o != 0) e.fail("busy after a fill error", "");
+    report(res, e, true);
+}
+
+static std::string g_filter;
+
+int main(int argc, char **argv) {
+    Verilated::commandArgs(argc, argv);
+    if (argc > 1 && argv[1][0] != '+') g_filter = argv[1];
+    Result res;
+    auto want = [](const char *n) { return g_filter.empty() || std::string(n).find(g_filter) != std::string::npos; };
+    Knobs k;
+    if (want("random_conflicts")) test_random(res, "random_conflicts", 1, 40, 3, k);
+    Knobs tight = k;
+    tight.pred_ready_pct = 60;
+    tight.upd_ready_pct = 50;
+    tight.wb_req_ready_pct = 30;
+    tight.fill_req_ready_pct = 40;
+    if (want("random_backpressure")) test_random(res, "random_backpressure", 2, 60, 2, tight);
+    Knobs fast = k;
+    fast.mem_lat_min = 40;
+    fast.mem_lat_max = 60;
+    fast.upd_lat = 2;
+    if (want("random_fast_memory")) test_random(res, "random_fast_memory", 3, 24, 1, fast);
+    if (want("replay_full")) test_replay_full(res);
+    if (want("forwarding")) test_forwarding(res);
+    if (want("training_during_fill")) test_train_during_fill(res);
+    if (want("writeback_buffer")) test_wb_forward(res);
+    if (want("mdpf_drop")) test_mdpf_drop(res);
+    if (want("fence")) test_fence(res);
+    if (want("hit_latency")) test_hit_latency(res);
+    if (want("fill_error")) test_fill_error(res);
+    printf("%d passed, %d failed\n", res.passed, res.failed);
+    return res.failed ? 1 : 0;
+}

@@ -1,0 +1,88 @@
+// =============================================================================
+// wry_mdc_walk.sv : partition flush and invalidate walker
+// =============================================================================
+
+module wry_mdc_walk
+  import wry_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          walk_valid_i,
+  input  wry_walk_cmd_t                 walk_cmd_i,
+  input  logic          [ NUM_PART-1:0] drain_busy_i,
+  input  logic          [ NUM_PART-1:0] part_busy_i,
+  input  logic                          step_in_pipe_i,
+  output logic                          step_valid_o,
+  output logic          [MDC_SET_W-1:0] step_set_o,
+  input  logic                          step_take_i,
+  output wry_walk_cmd_t                 cmd_o,
+  output logic                          walk_done_o
+);
+
+  `include "wry_assert.svh"
+
+  typedef enum logic [1:0] {
+    W_IDLE   = 2'd0,
+    W_DRAIN  = 2'd1,
+    W_SETS   = 2'd2,
+    W_FINISH = 2'd3
+  } walk_state_e;
+
+  walk_state_e                   state_q;
+  wry_walk_cmd_t                 cmd_q;
+  logic          [MDC_SET_W-1:0] set_q;
+  logic                          done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= W_IDLE;
+      cmd_q   <= '0;
+      set_q   <= '0;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      unique case (state_q)
+        W_IDLE: begin
+          if (walk_valid_i && walk_cmd_i.kind != WALK_NONE) begin
+            cmd_q   <= walk_cmd_i;
+            state_q <= W_DRAIN;
+          end
+        end
+
+        // Work of the partition already past admission must land first
+        W_DRAIN: begin
+          if (!drain_busy_i[cmd_q.part]) begin
+            set_q   <= '0;
+            state_q <= W_SETS;
+          end
+        end
+
+        W_SETS: begin
+          if (step_take_i) begin
+            set_q <= set_q + MDC_SET_W'(1);
+            if (set_q == MDC_SET_W'(MDC_SETS - 1)) begin
+              state_q <= W_FINISH;
+            end
+          end
+        end
+
+        W_FINISH: begin
+          if (!step_in_pipe_i && !part_busy_i[cmd_q.part]) begin
+            done_q  <= 1'b1;
+            state_q <= W_IDLE;
+          end
+        end
+
+        default: state_q <= W_IDLE;
+      endcase
+    end
+  end
+
+  assign step_valid_o = (state_q == W_SETS);
+  assign step_set_o   = set_q;
+  assign cmd_o        = cmd_q;
+  assign walk_done_o  = done_q;
+
+  `WRY_ASSERT(a_walk_one_at_a_time, walk_valid_i |-> state_q == W_IDLE)
+
+endmodule
