@@ -5,32 +5,205 @@
 module wry_evin
   import wry_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  wry_cfg_t            cfg_i,
-  input  logic [NUM_PART-1:0] part_fence_i,
-  input  logic                sample_skip_i,
-  input  logic [EPOCH_W-1:0]  decay_epoch_i,
-  input  logic                ev_valid_i,
-  output logic                ev_ready_o,
-  input  wry_l2_event_t       ev_i,
-  output logic                ev_valid_o,
-  input  logic                ev_ready_i,
-  output wry_event_t          ev_o,
-  output logic                acc_valid_o,
-  output wry_ev_type_e        acc_type_o,
-  output logic                acc_late_o,
-  output logic [NUM_PART-1:0] part_busy_o,
-  output wry_pmu_evin_t       pmu_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // The unit reads only its own configuration fields.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wry_cfg_t                     cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [NUM_PART-1:0] part_fence_i,
+    input  logic                         sample_skip_i,
+    input  logic          [ EPOCH_W-1:0] decay_epoch_i,
+    input  logic                         ev_valid_i,
+    output logic                         ev_ready_o,
+    input  wry_l2_event_t                ev_i,
+    output logic                         ev_valid_o,
+    input  logic                         ev_ready_i,
+    output wry_event_t                   ev_o,
+    output logic                         acc_valid_o,
+    output wry_ev_type_e                 acc_type_o,
+    output logic                         acc_late_o,
+    output logic          [NUM_PART-1:0] part_busy_o,
+    output wry_pmu_evin_t                pmu_o
 );
 
-  assign ev_ready_o  = 1'b0;
-  assign ev_valid_o  = 1'b0;
-  assign ev_o        = '0;
-  assign acc_valid_o = 1'b0;
-  assign acc_type_o  = EV_DEMAND_MISS;
-  assign acc_late_o  = 1'b0;
-  assign part_busy_o = '0;
-  assign pmu_o       = '0;
+  `include "wry_assert.svh"
+
+  localparam int unsigned SKID_DEPTH = 16;
+  localparam int unsigned SKID_PTR_W = $clog2(SKID_DEPTH);
+  localparam int unsigned SKID_CNT_W = SKID_PTR_W + 1;
+
+  // ===========================================================================
+  // Handshake and classification
+  // ===========================================================================
+  logic ready_q;
+  logic accept;
+  logic is_reserved;
+  logic is_feedback;
+  logic is_disabled;
+  logic is_secure;
+  logic class_reserved;
+  logic class_feedback;
+  logic class_disabled;
+  logic class_secure;
+  logic class_sampled;
+  logic class_access;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign ev_ready_o = ready_q;
+  assign accept = ev_valid_i & ready_q;
+
+  assign is_reserved = ev_i.ev_type == EV_RESERVED;
+  assign is_feedback = ev_i.ev_type == EV_PF_UNUSED;
+  assign is_disabled = ~cfg_i.enable | ~cfg_i.part_en[ev_i.part] | part_fence_i[ev_i.part];
+  assign is_secure = ~ev_i.ns & ~cfg_i.secure_train;
+
+  // First matching rule
+  assign class_reserved = accept & is_reserved;
+  assign class_feedback = accept & ~is_reserved & is_feedback;
+  assign class_disabled = accept & ~is_reserved & ~is_feedback & is_disabled;
+  assign class_secure = accept & ~is_reserved & ~is_feedback & ~is_disabled & is_secure;
+  assign class_sampled  = accept & ~is_reserved & ~is_feedback & ~is_disabled & ~is_secure &
+                          sample_skip_i;
+  assign class_access   = accept & ~is_reserved & ~is_feedback & ~is_disabled & ~is_secure &
+                          ~sample_skip_i;
+
+  assign acc_valid_o = accept;
+  assign acc_type_o = ev_i.ev_type;
+  assign acc_late_o = ev_i.late;
+
+  // ===========================================================================
+  // Sequence number and input stage
+  // ===========================================================================
+  logic       [SEQ_W-1:0] seq_q;
+  logic                   in_valid_q;
+  wry_event_t             in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q      <= '0;
+      in_valid_q <= 1'b0;
+      in_q       <= '0;
+    end else begin
+      in_valid_q <= class_access;
+      if (accept) begin
+        seq_q <= seq_q + 1'b1;
+      end
+      if (class_access) begin
+        in_q.ev    <= ev_i;
+        in_q.seq   <= seq_q;
+        in_q.epoch <= decay_epoch_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Skid buffer
+  // ===========================================================================
+  wry_event_t [SKID_DEPTH-1:0] skid_q;
+  logic       [SKID_DEPTH-1:0] skid_valid_q;
+  logic       [SKID_PTR_W-1:0] rd_ptr_q;
+  logic       [SKID_PTR_W-1:0] wr_ptr_q;
+  logic       [SKID_CNT_W-1:0] count_q;
+  logic                        skid_empty;
+  logic                        skid_full;
+  logic                        out_fire;
+  logic                        bypass;
+  logic                        pop;
+  logic                        push;
+  logic                        drop;
+
+  assign skid_empty = count_q == '0;
+  assign skid_full  = count_q == SKID_CNT_W'(SKID_DEPTH);
+
+  // The input stage goes straight out while the buffer is empty
+  assign ev_valid_o = ~skid_empty | in_valid_q;
+  assign ev_o       = skid_empty ? in_q : skid_q[rd_ptr_q];
+  assign out_fire   = ev_valid_o & ev_ready_i;
+  assign bypass     = out_fire & skid_empty;
+  assign pop        = out_fire & ~skid_empty;
+  assign push       = in_valid_q & ~bypass & (~skid_full | pop);
+  assign drop       = in_valid_q & ~bypass & skid_full & ~pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_q       <= '0;
+      skid_valid_q <= '0;
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      count_q      <= '0;
+    end else begin
+      if (push) begin
+        skid_q[wr_ptr_q]       <= in_q;
+        skid_valid_q[wr_ptr_q] <= 1'b1;
+        wr_ptr_q               <= wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        skid_valid_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q               <= rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + SKID_CNT_W'(push) - SKID_CNT_W'(pop);
+    end
+  end
+
+  // ===========================================================================
+  // Partition busy
+  // ===========================================================================
+  always_comb begin
+    part_busy_o = '0;
+    if (in_valid_q) begin
+      part_busy_o[in_q.ev.part] = 1'b1;
+    end
+    for (int i = 0; i < SKID_DEPTH; i++) begin
+      if (skid_valid_q[i]) begin
+        part_busy_o[skid_q[i].ev.part] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // PMU pulses
+  // ===========================================================================
+  // Class pulses follow the handshake by one cycle. A drop is known one cycle
+  // later and pulses two cycles after its handshake, as the drop observation
+  // requires.
+  wry_pmu_evin_t pmu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmu_q <= '0;
+    end else begin
+      pmu_q.accepted      <= accept;
+      pmu_q.filt_reserved <= class_reserved;
+      pmu_q.feedback      <= class_feedback;
+      pmu_q.filt_disabled <= class_disabled;
+      pmu_q.filt_secure   <= class_secure;
+      pmu_q.filt_sampled  <= class_sampled;
+      pmu_q.drop_full     <= drop;
+    end
+  end
+
+  assign pmu_o = pmu_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `WRY_ASSERT(a_skid_bound, count_q <= SKID_CNT_W'(SKID_DEPTH))
+  `WRY_ASSERT(a_skid_no_overflow, !(push && skid_full && !pop))
+  `WRY_ASSERT(a_skid_no_underflow, !(pop && skid_empty))
+  `WRY_ASSERT(a_skid_count, $countones(skid_valid_q) == 32'(count_q))
+  `WRY_ASSERT(a_drop_only_full, drop |-> skid_full)
+  `WRY_ASSERT(a_in_flight_bound, (32'(count_q) + 32'(in_valid_q)) <= SKID_DEPTH + 1)
+  `WRY_ASSERT(a_one_class, accept |-> $onehot({class_reserved, class_feedback, class_disabled,
+                                               class_secure, class_sampled, class_access}))
+  `WRY_ASSUME_STABLE(a_out_stable, ev_valid_o, ev_ready_i, ev_o)
+  `WRY_ASSERT_KNOWN(a_out_valid_known, ev_valid_o)
 
 endmodule

@@ -1,0 +1,472 @@
+// =============================================================================
+// tb_keyflt.sv : key filter testbench against the reference model
+// =============================================================================
+
+module tb_keyflt;
+  import wry_pkg::*;
+
+  `include "flt_model.svh"
+
+  localparam int unsigned SEED = 11;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+  localparam int unsigned POOL_SIZE = 96;
+  localparam int unsigned POOL_WORDS = 12;
+  localparam int unsigned TIMEOUT_NS = 2000000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic          clk_i;
+  logic          rst_ni;
+  wry_cfg_t      cfg;
+  logic          clear;
+  logic          query_valid;
+  wry_flt_hash_t query;
+  logic          member;
+  logic          insert_valid;
+  wry_flt_hash_t insert;
+  logic          pf_query_valid;
+  logic          pf_query_ready;
+  wry_flt_hash_t pf_query;
+  logic          pf_member_valid;
+  logic          pf_member;
+
+  wry_keyflt u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg),
+      .clear_i          (clear),
+      .query_valid_i    (query_valid),
+      .query_i          (query),
+      .member_o         (member),
+      .insert_valid_i   (insert_valid),
+      .insert_i         (insert),
+      .pf_query_valid_i (pf_query_valid),
+      .pf_query_ready_o (pf_query_ready),
+      .pf_query_i       (pf_query),
+      .pf_member_valid_o(pf_member_valid),
+      .pf_member_o      (pf_member)
+  );
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  initial begin
+    #(TIMEOUT_NS);
+    $display("tb_keyflt: time-out");
+    $display("0 passed, 1 failed");
+    $fatal(1);
+  end
+
+  // ===========================================================================
+  // Checking state
+  // ===========================================================================
+  flt_model      model;
+  int            errors;
+  int            checks;
+  logic          exp_ev_valid;
+  logic          exp_ev_member;
+  logic          exp_pf_valid;
+  logic          exp_pf_member;
+  logic          prev_read_valid;
+  wry_flt_hash_t prev_read_hash;
+  logic          pf_pending;
+  wry_flt_hash_t pf_pending_hash;
+  wry_flt_hash_t pool            [POOL_SIZE];
+  int            ev_members;
+  int            pf_accepted;
+  int            collisions;
+  int            merged_hits;
+  int            rotations;
+
+  function automatic wry_flt_hash_t random_hash();
+    wry_flt_hash_t h;
+    h = wry_flt_hash_t'({$urandom(), $urandom()});
+    return h;
+  endfunction
+
+  function automatic wry_flt_hash_t pick_hash();
+    if ($urandom_range(99) < 70) return pool[$urandom_range(POOL_SIZE-1)];
+    return random_hash();
+  endfunction
+
+  function automatic wry_flt_hash_t make_hash(int word, int b0, int b1, int b2);
+    wry_flt_hash_t h;
+    h.word      = FLT_WORD_W'(word);
+    h.bitpos[0] = FLT_BIT_W'(b0);
+    h.bitpos[1] = FLT_BIT_W'(b1);
+    h.bitpos[2] = FLT_BIT_W'(b2);
+    return h;
+  endfunction
+
+  // One clock cycle: check the answers of the previous cycle, drive this
+  // cycle's inputs and advance the model as the filter will at the edge.
+  task automatic step(input logic qv, input wry_flt_hash_t qh, input logic iv,
+                      input wry_flt_hash_t ih, input logic clr, input logic pf_new,
+                      input wry_flt_hash_t pf_h);
+    logic          pf_fire;
+    logic          read_valid;
+    wry_flt_hash_t read_hash;
+
+    @(negedge clk_i);
+    if (exp_ev_valid) begin
+      checks++;
+      if (member !== exp_ev_member) begin
+        errors++;
+        $display("%0t: member %b, expected %b", $time, member, exp_ev_member);
+      end
+    end
+    checks++;
+    if (pf_member_valid !== exp_pf_valid || (exp_pf_valid && pf_member !== exp_pf_member)) begin
+      errors++;
+      $display("%0t: pf member valid %b value %b, expected %b %b", $time, pf_member_valid,
+               pf_member, exp_pf_valid, exp_pf_member);
+    end
+
+    if (pf_new && !pf_pending) begin
+      pf_pending      = 1'b1;
+      pf_pending_hash = pf_h;
+    end
+
+    query_valid    = qv;
+    query          = qh;
+    insert_valid   = iv;
+    insert         = ih;
+    clear          = clr;
+    pf_query_valid = pf_pending;
+    pf_query       = pf_pending_hash;
+    #1;
+
+    checks++;
+    if (pf_query_ready !== !qv) begin
+      errors++;
+      $display("%0t: pf ready %b with event query %b", $time, pf_query_ready, qv);
+    end
+    pf_fire    = pf_pending && !qv;
+    read_valid = qv || pf_fire;
+    read_hash  = qv ? qh : pf_pending_hash;
+    if (iv && read_valid && ih.word == read_hash.word) collisions++;
+
+    if (iv && !clr) begin
+      int active_before;
+      active_before = model.active;
+      model.insert(ih);
+      if (model.active != active_before) rotations++;
+    end
+    if (clr) model.clear();
+
+    exp_ev_valid  = qv;
+    exp_ev_member = qv ? model.query(qh) : 1'b0;
+    exp_pf_valid  = pf_fire;
+    exp_pf_member = pf_fire ? model.query(pf_pending_hash) : 1'b0;
+    if (qv && exp_ev_member) ev_members++;
+    if (pf_fire) begin
+      pf_accepted++;
+      pf_pending = 1'b0;
+    end
+    prev_read_valid = read_valid;
+    prev_read_hash  = read_hash;
+  endtask
+
+  // Masked insertions that met the read of their own word
+  always @(posedge clk_i) begin
+    if (rst_ni && (|u_dut.fwd_hit_q) && !u_dut.fwd_full_q) merged_hits++;
+  end
+
+  task automatic idle();
+    step(1'b0, '0, 1'b0, '0, 1'b0, 1'b0, '0);
+  endtask
+
+  task automatic flush_checks();
+    idle();
+    idle();
+  endtask
+
+  // Query one hash and compare the answer with a stated expectation as well
+  task automatic expect_member(input wry_flt_hash_t h, input logic expected, input string what);
+    step(1'b1, h, 1'b0, '0, 1'b0, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== expected) begin
+      errors++;
+      $display("%0t: %s: model says %b, expected %b", $time, what, exp_ev_member, expected);
+    end
+    idle();
+  endtask
+
+  task automatic reset_dut(input int unsigned rotate_count);
+    rst_ni           = 1'b0;
+    query_valid      = 1'b0;
+    insert_valid     = 1'b0;
+    clear            = 1'b0;
+    pf_query_valid   = 1'b0;
+    query            = '0;
+    insert           = '0;
+    pf_query         = '0;
+    cfg              = '0;
+    cfg.rotate_count = 16'(rotate_count);
+    exp_ev_valid     = 1'b0;
+    exp_pf_valid     = 1'b0;
+    prev_read_valid  = 1'b0;
+    pf_pending       = 1'b0;
+    model            = new(rotate_count);
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+  // Random traffic. An insertion is either the hash queried in the previous
+  // cycle, as the PC table makes it, or a hash whose word this cycle's read
+  // does not touch.
+  task automatic run_random(input int unsigned cycles, input int unsigned rotate_count);
+    reset_dut(rotate_count);
+    for (int unsigned c = 0; c < cycles; c++) begin
+      logic          qv;
+      logic          iv;
+      logic          clr;
+      logic          pf_new;
+      wry_flt_hash_t qh;
+      wry_flt_hash_t ih;
+      wry_flt_hash_t pf_h;
+      wry_flt_hash_t read_hash;
+      logic          read_valid;
+
+      qv         = $urandom_range(99) < 60;
+      qh         = pick_hash();
+      pf_new     = $urandom_range(99) < 40;
+      pf_h       = pick_hash();
+      clr        = $urandom_range(4999) == 0;
+
+      read_valid = qv || pf_pending || (pf_new && !pf_pending);
+      read_hash  = qv ? qh : (pf_pending ? pf_pending_hash : pf_h);
+
+      iv         = 1'b0;
+      ih         = '0;
+      if (prev_read_valid && $urandom_range(99) < 45) begin
+        iv = 1'b1;
+        ih = prev_read_hash;
+      end else if ($urandom_range(99) < 25) begin
+        ih = pick_hash();
+        iv = !read_valid || (ih.word != read_hash.word);
+      end
+      step(qv, qh, iv, ih, clr, pf_new, pf_h);
+    end
+    flush_checks();
+  endtask
+
+  // A word filled in bank 0 before the bank was cleared by rotation must not
+  // revive its old bits when a new insertion makes it valid again.
+  task automatic run_stale_word();
+    wry_flt_hash_t old_a;
+    wry_flt_hash_t old_b;
+    wry_flt_hash_t fresh;
+    wry_flt_hash_t fresh2;
+
+    reset_dut(4);
+    old_a  = make_hash(77, 1, 2, 3);
+    old_b  = make_hash(77, 10, 11, 12);
+    fresh  = make_hash(77, 40, 41, 42);
+    fresh2 = make_hash(77, 50, 51, 52);
+
+    // Bank 0: two insertions into word 77, two elsewhere, then rotation
+    step(1'b0, '0, 1'b1, old_a, 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, old_b, 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(5, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(6, 1, 2, 3), 1'b0, 1'b0, '0);
+    expect_member(old_a, 1'b1, "old line after first rotation");
+
+    // Bank 1 takes four more, clearing bank 0 and making it active
+    for (int i = 0; i < 4; i++) begin
+      step(1'b0, '0, 1'b1, make_hash(100 + i, 7, 8, 9), 1'b0, 1'b0, '0);
+    end
+    expect_member(old_a, 1'b0, "old line after second rotation");
+
+    // A new line in the same word, queried the cycle before as a key would be
+    step(1'b1, fresh, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, old_a, 1'b1, fresh, 1'b0, 1'b0, '0);
+    idle();
+    expect_member(old_a, 1'b0, "old line after new insertion");
+    expect_member(old_b, 1'b0, "second old line after new insertion");
+    expect_member(fresh, 1'b1, "new line");
+
+    // A second insertion into the now valid word merges with the first
+    step(1'b1, fresh2, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, fresh2, 1'b0, 1'b0, '0);
+    expect_member(fresh, 1'b1, "first new line after merge");
+    expect_member(fresh2, 1'b1, "second new line after merge");
+    expect_member(old_b, 1'b0, "old line after merge");
+    flush_checks();
+  endtask
+
+  // A key that is its own successor: its insertion meets the next query of
+  // the same word, in the same cycle and the cycle after.
+  task automatic run_own_successor();
+    wry_flt_hash_t key;
+    wry_flt_hash_t other;
+
+    reset_dut(1000);
+    key   = make_hash(300, 4, 5, 6);
+    other = make_hash(300, 20, 21, 22);
+
+    // Into an invalid word
+    step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, key, 1'b1, key, 1'b0, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b1) errors++;
+    step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b1) errors++;
+
+    // Into a valid word, so the masked write meets the read
+    step(1'b1, other, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, other, 1'b1, other, 1'b0, 1'b0, '0);
+    step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, other, 1'b0, '0, 1'b0, 1'b0, '0);
+    flush_checks();
+    expect_member(key, 1'b1, "first key kept");
+    expect_member(other, 1'b1, "second key");
+
+    // Back to back on every cycle
+    for (int i = 0; i < 8; i++) begin
+      wry_flt_hash_t h;
+      h = make_hash(301, i, i + 8, i + 16);
+      step(1'b1, h, 1'b1, (i == 0) ? make_hash(302, 0, 0, 0) : make_hash(301, i - 1, i + 7, i + 15),
+           1'b0, 1'b0, '0);
+    end
+    flush_checks();
+  endtask
+
+  // Clear drops an insertion of the same cycle and answers a same-cycle query
+  // from the cleared filter.
+  task automatic run_clear();
+    wry_flt_hash_t a;
+    wry_flt_hash_t b;
+
+    reset_dut(3);
+    a = make_hash(9, 1, 2, 3);
+    b = make_hash(10, 1, 2, 3);
+    step(1'b0, '0, 1'b1, a, 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(11, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(12, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(13, 1, 2, 3), 1'b0, 1'b0, '0);
+    expect_member(a, 1'b1, "line in the inactive bank");
+    step(1'b1, a, 1'b1, b, 1'b1, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b0) errors++;
+    expect_member(a, 1'b0, "line after clear");
+    expect_member(b, 1'b0, "line inserted with clear");
+
+    // Count restarts at zero in bank 0
+    step(1'b0, '0, 1'b1, a, 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, b, 1'b0, 1'b0, '0);
+    expect_member(a, 1'b1, "line after clear and insertion");
+    expect_member(b, 1'b1, "second line after clear and insertion");
+    flush_checks();
+  endtask
+
+  // Filter lookups of the issue queue wait while event queries use the port
+  task automatic run_pf_priority();
+    wry_flt_hash_t a;
+    wry_flt_hash_t b;
+    int            errors_start;
+
+    reset_dut(1000);
+    a = make_hash(20, 1, 2, 3);
+    b = make_hash(21, 4, 5, 6);
+    step(1'b0, '0, 1'b1, a, 1'b0, 1'b0, '0);
+    errors_start = pf_accepted;
+    step(1'b1, b, 1'b0, '0, 1'b0, 1'b1, a);
+    step(1'b1, b, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, a, 1'b0, '0, 1'b0, 1'b0, '0);
+    checks++;
+    if (pf_accepted != errors_start || !pf_pending) errors++;
+    step(1'b0, '0, 1'b0, '0, 1'b0, 1'b0, '0);
+    checks++;
+    if (pf_accepted != errors_start + 1 || exp_pf_member !== 1'b1) errors++;
+    step(1'b0, '0, 1'b0, '0, 1'b0, 1'b1, b);
+    checks++;
+    if (exp_pf_member !== 1'b0) errors++;
+    flush_checks();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int passed;
+    int failed;
+    int errors_start;
+
+    void'($urandom(SEED));
+    for (int i = 0; i < POOL_SIZE; i++) begin
+      pool[i]      = random_hash();
+      pool[i].word = FLT_WORD_W'(($urandom_range(POOL_WORDS - 1) * 37) % FLT_WORDS);
+    end
+    errors       = 0;
+    checks       = 0;
+    ev_members   = 0;
+    pf_accepted  = 0;
+    collisions   = 0;
+    merged_hits  = 0;
+    rotations    = 0;
+    passed       = 0;
+    failed       = 0;
+
+    errors_start = errors;
+    run_random(RANDOM_CYCLES, 37);
+    run_random(RANDOM_CYCLES / 4, 1);
+    run_random(RANDOM_CYCLES / 4, 400);
+    if (errors == errors_start && ev_members > 1000 && collisions > 500 && merged_hits > 100 &&
+        rotations > 100) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("random: %0d errors, %0d members, %0d collisions, %0d merged, %0d rotations",
+               errors - errors_start, ev_members, collisions, merged_hits, rotations);
+    end
+
+    errors_start = errors;
+    run_stale_word();
+    if (errors == errors_start) passed++;
+    else begin
+      failed++;
+      $display("stale word: %0d errors", errors - errors_start);
+    end
+
+    errors_start = errors;
+    run_own_successor();
+    if (errors == errors_start) passed++;
+    else begin
+      failed++;
+      $display("own successor: %0d errors", errors - errors_start);
+    end
+
+    errors_start = errors;
+    run_clear();
+    if (errors == errors_start) passed++;
+    else begin
+      failed++;
+      $display("clear: %0d errors", errors - errors_start);
+    end
+
+    errors_start = errors;
+    run_pf_priority();
+    if (errors == errors_start) passed++;
+    else begin
+      failed++;
+      $display("pf priority: %0d errors", errors - errors_start);
+    end
+
+    $display("tb_keyflt: %0d checks, %0d event members, %0d pf lookups, %0d collisions", checks,
+             ev_members, pf_accepted, collisions);
+    $display("tb_keyflt: %0d merged collisions, %0d rotations", merged_hits, rotations);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule
