@@ -24,5 +24,6 @@ rtl/wry_pfq_lbuf.sv
 rtl/wry_pfq_mdpf.sv
 rtl/wry_pfq.sv
 rtl/wry_thr.sv
+rtl/wry_csr_pmu.sv
 rtl/wry_csr.sv
 rtl/wry_top.sv

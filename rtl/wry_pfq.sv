@@ -5,53 +5,523 @@
 module wry_pfq
   import wry_pkg::*;
 #(
-  parameter bit MDPF_EN  = 1'b1,
-  parameter bit PROBE_EN = 1'b1
+    parameter bit MDPF_EN  = 1'b1,
+    parameter bit PROBE_EN = 1'b1
 ) (
-  input  logic                clk_i,
-  input  logic                clk_gated_i,
-  input  logic                rst_ni,
-  input  wry_cfg_t            cfg_i,
-  input  logic                sampled_i,
-  input  logic [NUM_PART-1:0] part_fence_i,
-  input  logic                batch_valid_i,
-  input  wry_batch_t          batch_i,
-  output logic                pf_valid_o,
-  input  logic                pf_ready_i,
-  output wry_pf_t             pf_o,
-  input  logic                pf_credit_i,
-  output logic                probe_req_valid_o,
-  input  logic                probe_req_ready_i,
-  output wry_pf_t             probe_req_o,
-  input  logic                probe_rsp_valid_i,
-  input  logic                probe_rsp_hit_i,
-  output logic                flt_query_valid_o,
-  input  logic                flt_query_ready_i,
-  output wry_flt_hash_t       flt_query_o,
-  input  logic                flt_member_valid_i,
-  input  logic                flt_member_i,
-  output logic                mdpf_valid_o,
-  input  logic                mdpf_ready_i,
-  output wry_md_req_t         mdpf_o,
-  output logic                idle_o,
-  output logic                probe_idle_o,
-  output logic                obs_valid_o,
-  output wry_obs_pf_t         obs_o,
-  output wry_pmu_pfq_t        pmu_o
+    input  logic                         clk_i,
+    input  logic                         clk_gated_i,
+    input  logic                         rst_ni,
+    input  wry_cfg_t                     cfg_i,
+    input  logic                         sampled_i,
+    input  logic          [NUM_PART-1:0] part_fence_i,
+    input  logic                         batch_valid_i,
+    input  wry_batch_t                   batch_i,
+    output logic                         pf_valid_o,
+    input  logic                         pf_ready_i,
+    output wry_pf_t                      pf_o,
+    input  logic                         pf_credit_i,
+    output logic                         probe_req_valid_o,
+    input  logic                         probe_req_ready_i,
+    output wry_pf_t                      probe_req_o,
+    input  logic                         probe_rsp_valid_i,
+    input  logic                         probe_rsp_hit_i,
+    output logic                         flt_query_valid_o,
+    input  logic                         flt_query_ready_i,
+    output wry_flt_hash_t                flt_query_o,
+    input  logic                         flt_member_valid_i,
+    input  logic                         flt_member_i,
+    output logic                         mdpf_valid_o,
+    input  logic                         mdpf_ready_i,
+    output wry_md_req_t                  mdpf_o,
+    output logic                         idle_o,
+    output logic                         probe_idle_o,
+    output logic                         obs_valid_o,
+    output wry_obs_pf_t                  obs_o,
+    output wry_pmu_pfq_t                 pmu_o
 );
 
-  assign pf_valid_o        = 1'b0;
-  assign pf_o              = '0;
-  assign probe_req_valid_o = 1'b0;
-  assign probe_req_o       = '0;
-  assign flt_query_valid_o = 1'b0;
-  assign flt_query_o       = '0;
-  assign mdpf_valid_o      = 1'b0;
-  assign mdpf_o            = '0;
-  assign idle_o            = 1'b1;
-  assign probe_idle_o      = 1'b1;
-  assign obs_valid_o       = 1'b0;
-  assign obs_o             = '0;
-  assign pmu_o             = '0;
+  `include "wry_assert.svh"
+
+  localparam int unsigned SLOT_W = $clog2(PFQ_DEPTH);
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned RECENT_W = $clog2(RECENT_DEPTH);
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned PROBE_ID_W = $clog2(MAX_PROBES);
+  localparam int unsigned PROBE_CNT_W = PROBE_ID_W + 1;
+  localparam int unsigned CREDIT_SUM_W = CREDIT_W + 1;
+
+  localparam logic [CREDIT_W-1:0] CREDIT_MAX = '1;
+
+  typedef enum logic [2:0] {
+    ENT_UNPROBED  = 3'd0,
+    ENT_REQUESTED = 3'd1,
+    ENT_PROBING   = 3'd2,
+    ENT_READY     = 3'd3,
+    ENT_HIT       = 3'd4
+  } ent_state_e;
+
+  typedef struct packed {
+    wry_pf_t          pf;
+    logic [SEQ_W-1:0] seq;
+  } ent_t;
+
+  logic probe_active;
+
+  assign probe_active = PROBE_EN && cfg_i.probe_en;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+  // Queue, on the gated clock
+  ent_t       [   PFQ_DEPTH-1:0]                 ent_q;
+  logic       [   PFQ_DEPTH-1:0]                 ent_valid_q;
+  ent_state_e [   PFQ_DEPTH-1:0]                 ent_state_q;
+  logic       [   PFQ_DEPTH-1:0][PROBE_ID_W-1:0] ent_probe_id_q;
+  logic       [   PFQ_DEPTH-1:0][     AGE_W-1:0] ent_age_q;
+  logic       [   PFQ_DEPTH-1:0]                 ent_flush_q;
+  logic       [      SLOT_W-1:0]                 head_q;
+  logic       [      SLOT_W-1:0]                 tail_q;
+  logic       [     COUNT_W-1:0]                 count_q;
+  logic       [     COUNT_W-1:0]                 count_d;
+  logic       [      SLOT_W-1:0]                 probe_ptr_q;
+
+  // Recent filter, on the gated clock
+  wry_pf_t    [RECENT_DEPTH-1:0]                 recent_q;
+  logic       [RECENT_DEPTH-1:0]                 recent_valid_q;
+  logic       [    RECENT_W-1:0]                 recent_wr_q;
+
+  // Issue, credits and probe tracking, on the free-running clock
+  logic                                          pf_valid_q;
+  wry_pf_t                                       pf_q;
+  logic       [    CREDIT_W-1:0]                 credit_q;
+  logic       [    CREDIT_W-1:0]                 credit_d;
+  logic       [    CREDIT_W-1:0]                 cfg_credits_q;
+  logic                                          probe_req_valid_q;
+  wry_pf_t                                       probe_req_q;
+  logic       [      SLOT_W-1:0]                 probe_req_slot_q;
+  logic       [  MAX_PROBES-1:0][    SLOT_W-1:0] probe_slot_q;
+  logic       [  PROBE_ID_W-1:0]                 probe_rd_q;
+  logic       [  PROBE_ID_W-1:0]                 probe_wr_q;
+  logic       [ PROBE_CNT_W-1:0]                 probe_count_q;
+  logic       [ PROBE_CNT_W-1:0]                 probe_count_d;
+
+  // ===========================================================================
+  // Line buffer
+  // ===========================================================================
+  logic                                          line_valid;
+  wry_pf_t                                       line_pf;
+  logic       [       SEQ_W-1:0]                 line_seq;
+  logic                                          line_flush;
+  logic                                          line_advance;
+  logic                                          lbuf_empty_next;
+
+  wry_pfq_lbuf u_lbuf (
+      .clk_i        (clk_gated_i),
+      .rst_ni       (rst_ni),
+      .sampled_i    (sampled_i),
+      .batch_valid_i(batch_valid_i),
+      .batch_i      (batch_i),
+      .pop_i        (line_advance),
+      .line_valid_o (line_valid),
+      .line_pf_o    (line_pf),
+      .line_seq_o   (line_seq),
+      .line_flush_o (line_flush),
+      .empty_next_o (lbuf_empty_next)
+  );
+
+  // ===========================================================================
+  // Head of queue
+  // ===========================================================================
+  logic            head_valid;
+  ent_state_e      head_state;
+  logic            head_stale;
+  logic            head_drop;
+  wry_pf_outcome_e head_outcome;
+  logic            issue;
+  logic            pop;
+
+  assign head_valid = ent_valid_q[head_q];
+  assign head_state = ent_state_q[head_q];
+  assign head_stale = (cfg_i.stale_limit != '0) && (ent_age_q[head_q] >= cfg_i.stale_limit);
+  assign issue = pf_valid_q && pf_ready_i;
+
+  assign head_drop = head_valid && !issue &&
+                     ((head_state == ENT_HIT) || ent_flush_q[head_q] || head_stale);
+
+  always_comb begin
+    if (head_state == ENT_HIT) begin
+      head_outcome = PF_PROBE_HIT;
+    end else if (ent_flush_q[head_q]) begin
+      head_outcome = PF_FLUSHED;
+    end else begin
+      head_outcome = PF_STALE;
+    end
+  end
+
+  assign pop = issue || head_drop;
+
+  // ===========================================================================
+  // Line check against the recent filter and the queue
+  // ===========================================================================
+  logic            line_recent;
+  logic            line_full;
+  logic            line_drop;
+  logic            enqueue;
+  wry_pf_outcome_e line_outcome;
+
+  always_comb begin
+    line_recent = 1'b0;
+    for (int i = 0; i < RECENT_DEPTH; i++) begin
+      if (recent_valid_q[i] && (recent_q[i] == line_pf)) begin
+        line_recent = 1'b1;
+      end
+    end
+    for (int i = 0; i < PFQ_DEPTH; i++) begin
+      if (ent_valid_q[i] && (ent_state_q[i] != ENT_HIT) && (ent_q[i].pf == line_pf)) begin
+        line_recent = 1'b1;
+      end
+    end
+  end
+
+  assign line_full = count_q == COUNT_W'(PFQ_DEPTH);
+  assign line_drop = line_flush || line_recent || line_full;
+
+  always_comb begin
+    if (line_flush) begin
+      line_outcome = PF_FLUSHED;
+    end else if (line_recent) begin
+      line_outcome = PF_RECENT;
+    end else begin
+      line_outcome = PF_QUEUE_FULL;
+    end
+  end
+
+  // One record leaves per cycle, so a line that is dropped waits while the
+  // head retires a line.
+  assign line_advance = line_valid && (!line_drop || !pop);
+  assign enqueue      = line_advance && !line_drop;
+
+  // ===========================================================================
+  // Probe answers and requests
+  // ===========================================================================
+  logic                    rsp_take;
+  logic       [SLOT_W-1:0] rsp_slot;
+  logic                    rsp_apply;
+  logic                    req_fire;
+  logic                    req_free;
+  logic                    req_room;
+  logic                    ptr_valid;
+  ent_state_e              ptr_state;
+  logic                    ptr_popped;
+  logic                    ptr_skip;
+  logic                    load_old;
+  logic                    load_new;
+  logic                    req_load;
+  logic                    ptr_advance;
+
+  assign rsp_take = probe_rsp_valid_i && (probe_count_q != '0);
+  assign rsp_slot = probe_slot_q[probe_rd_q];
+  assign rsp_apply = rsp_take && ent_valid_q[rsp_slot] && (ent_state_q[rsp_slot] == ENT_PROBING) &&
+                     (ent_probe_id_q[rsp_slot] == probe_rd_q);
+
+  assign req_fire = probe_req_valid_q && probe_req_ready_i;
+  assign probe_count_d = probe_count_q + PROBE_CNT_W'(req_fire) - PROBE_CNT_W'(rsp_take);
+  assign req_free = !probe_req_valid_q || req_fire;
+  assign req_room = probe_count_d < PROBE_CNT_W'(MAX_PROBES);
+
+  // The pointer walks the queue in order. It skips lines already past the
+  // probe and follows the head when the head is dropped unprobed.
+  assign ptr_valid = ent_valid_q[probe_ptr_q];
+  assign ptr_state = ent_state_q[probe_ptr_q];
+  assign ptr_popped = pop && (probe_ptr_q == head_q) && ptr_valid;
+  assign ptr_skip = ptr_valid && (ptr_state != ENT_UNPROBED);
+  assign load_old    = probe_active && req_free && req_room && ptr_valid &&
+                       (ptr_state == ENT_UNPROBED) && !ptr_popped;
+  assign load_new    = probe_active && req_free && req_room && !ptr_valid && enqueue &&
+                       (probe_ptr_q == tail_q);
+  assign req_load = load_old || load_new;
+  assign ptr_advance = req_load || ptr_skip || ptr_popped;
+
+  // ===========================================================================
+  // Queue update
+  // ===========================================================================
+  assign count_d = count_q + COUNT_W'(enqueue) - COUNT_W'(pop);
+
+  always_ff @(posedge clk_gated_i) begin
+    if (enqueue) begin
+      ent_q[tail_q] <= '{pf: line_pf, seq: line_seq};
+    end
+  end
+
+  always_ff @(posedge clk_gated_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_valid_q    <= '0;
+      ent_state_q    <= {PFQ_DEPTH{ENT_UNPROBED}};
+      ent_probe_id_q <= '0;
+      ent_age_q      <= '0;
+      ent_flush_q    <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      count_q        <= '0;
+      probe_ptr_q    <= '0;
+    end else begin
+      // Ageing and flush marks
+      for (int i = 0; i < PFQ_DEPTH; i++) begin
+        if (ent_age_q[i] != '1) begin
+          ent_age_q[i] <= ent_age_q[i] + 1'b1;
+        end
+        if (ent_valid_q[i] && (sampled_i || part_fence_i[ent_q[i].pf.part])) begin
+          ent_flush_q[i] <= 1'b1;
+        end
+      end
+
+      // Probe progress
+      if (rsp_apply) begin
+        ent_state_q[rsp_slot] <= probe_rsp_hit_i ? ENT_HIT : ENT_READY;
+      end
+      if (req_fire && ent_valid_q[probe_req_slot_q] &&
+          (ent_state_q[probe_req_slot_q] == ENT_REQUESTED)) begin
+        ent_state_q[probe_req_slot_q]    <= ENT_PROBING;
+        ent_probe_id_q[probe_req_slot_q] <= probe_wr_q;
+      end
+
+      // Retire and enqueue
+      if (pop) begin
+        ent_valid_q[head_q] <= 1'b0;
+      end
+      if (enqueue) begin
+        ent_valid_q[tail_q] <= 1'b1;
+        ent_state_q[tail_q] <= probe_active ? ENT_UNPROBED : ENT_READY;
+        ent_age_q[tail_q]   <= '0;
+        ent_flush_q[tail_q] <= sampled_i || part_fence_i[line_pf.part];
+      end
+      if (req_load) begin
+        ent_state_q[probe_ptr_q] <= ENT_REQUESTED;
+      end
+
+      head_q      <= head_q + SLOT_W'(pop);
+      tail_q      <= tail_q + SLOT_W'(enqueue);
+      count_q     <= count_d;
+      probe_ptr_q <= probe_ptr_q + SLOT_W'(ptr_advance);
+    end
+  end
+
+  // ===========================================================================
+  // Recent filter
+  // ===========================================================================
+  always_ff @(posedge clk_gated_i) begin
+    if (issue) begin
+      recent_q[recent_wr_q] <= pf_q;
+    end
+  end
+
+  always_ff @(posedge clk_gated_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+      recent_wr_q    <= '0;
+    end else if (issue) begin
+      recent_valid_q[recent_wr_q] <= 1'b1;
+      recent_wr_q                 <= recent_wr_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+  logic [CREDIT_SUM_W-1:0] credit_sum;
+
+  assign credit_sum = CREDIT_SUM_W'(credit_q) + CREDIT_SUM_W'(pf_credit_i) - CREDIT_SUM_W'(issue);
+
+  // The count restarts whenever the programmed value changes. Its register
+  // resets to zero, so the first cycle after reset loads the count as well.
+  always_comb begin
+    if (cfg_i.credits != cfg_credits_q) begin
+      credit_d = cfg_i.credits;
+    end else if (credit_sum > CREDIT_SUM_W'(CREDIT_MAX)) begin
+      credit_d = CREDIT_MAX;
+    end else begin
+      credit_d = credit_sum[CREDIT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q      <= '0;
+      cfg_credits_q <= '0;
+    end else begin
+      credit_q      <= credit_d;
+      cfg_credits_q <= cfg_i.credits;
+    end
+  end
+
+  // ===========================================================================
+  // Prefetch request register
+  // ===========================================================================
+  // The request is registered from the line that heads the queue after this
+  // edge, which is the enqueued line itself when the queue runs empty.
+  logic    [SLOT_W-1:0] next_head;
+  logic                 next_is_new;
+  logic                 next_ready;
+  logic                 next_flush;
+  logic    [ AGE_W-1:0] next_age;
+  logic                 next_stale;
+  wry_pf_t              next_pf;
+
+  assign next_head   = head_q + SLOT_W'(pop);
+  assign next_is_new = (count_q - COUNT_W'(pop)) == '0;
+
+  always_comb begin
+    if (next_is_new) begin
+      next_pf    = line_pf;
+      next_ready = !probe_active;
+      next_flush = sampled_i || part_fence_i[line_pf.part];
+      next_age   = '0;
+    end else begin
+      next_pf = ent_q[next_head].pf;
+      next_ready = (ent_state_q[next_head] == ENT_READY) ||
+                   ((ent_state_q[next_head] == ENT_UNPROBED) && !probe_active) ||
+                   (rsp_apply && (rsp_slot == next_head) && !probe_rsp_hit_i);
+      next_flush = ent_flush_q[next_head] || sampled_i || part_fence_i[next_pf.part];
+      next_age = (ent_age_q[next_head] == '1) ? ent_age_q[next_head] : ent_age_q[next_head] + 1'b1;
+    end
+  end
+
+  assign next_stale = (cfg_i.stale_limit != '0) && (next_age >= cfg_i.stale_limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_valid_q <= 1'b0;
+      pf_q       <= '0;
+    end else begin
+      pf_valid_q <= (count_d != '0) && next_ready && !next_flush && !next_stale && (credit_d != '0);
+      pf_q <= next_pf;
+    end
+  end
+
+  assign pf_valid_o = pf_valid_q;
+  assign pf_o       = pf_q;
+
+  // ===========================================================================
+  // Probe request register and outstanding probes
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_req_valid_q <= 1'b0;
+      probe_req_q       <= '0;
+      probe_req_slot_q  <= '0;
+      probe_slot_q      <= '0;
+      probe_rd_q        <= '0;
+      probe_wr_q        <= '0;
+      probe_count_q     <= '0;
+    end else begin
+      if (req_load) begin
+        probe_req_valid_q <= 1'b1;
+        probe_req_q       <= load_old ? ent_q[probe_ptr_q].pf : line_pf;
+        probe_req_slot_q  <= probe_ptr_q;
+      end else if (req_fire) begin
+        probe_req_valid_q <= 1'b0;
+      end
+      if (req_fire) begin
+        probe_slot_q[probe_wr_q] <= probe_req_slot_q;
+        probe_wr_q               <= probe_wr_q + 1'b1;
+      end
+      if (rsp_take) begin
+        probe_rd_q <= probe_rd_q + 1'b1;
+      end
+      probe_count_q <= probe_count_d;
+    end
+  end
+
+  assign probe_req_valid_o = probe_req_valid_q;
+  assign probe_req_o       = probe_req_q;
+
+  // ===========================================================================
+  // Metadata prefetch lookups
+  // ===========================================================================
+  logic mdpf_sent;
+  logic mdpf_drop;
+
+  wry_pfq_mdpf #(
+      .MDPF_EN(MDPF_EN)
+  ) u_mdpf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .issue_valid_i     (issue),
+      .issue_pf_i        (pf_q),
+      .issue_seq_i       (ent_q[head_q].seq),
+      .flt_query_valid_o (flt_query_valid_o),
+      .flt_query_ready_i (flt_query_ready_i),
+      .flt_query_o       (flt_query_o),
+      .flt_member_valid_i(flt_member_valid_i),
+      .flt_member_i      (flt_member_i),
+      .mdpf_valid_o      (mdpf_valid_o),
+      .mdpf_ready_i      (mdpf_ready_i),
+      .mdpf_o            (mdpf_o),
+      .sent_o            (mdpf_sent),
+      .drop_o            (mdpf_drop)
+  );
+
+  // ===========================================================================
+  // Observation, counters and idle flags
+  // ===========================================================================
+  logic         line_dropped;
+  wry_pmu_pfq_t pmu_d;
+
+  assign line_dropped = line_advance && line_drop;
+
+  always_comb begin
+    pmu_d = '0;
+    pmu_d.candidate = line_advance;
+    pmu_d.filt_recent = line_dropped && (line_outcome == PF_RECENT);
+    pmu_d.drop_full = line_dropped && (line_outcome == PF_QUEUE_FULL);
+    pmu_d.drop_probe = head_drop && (head_outcome == PF_PROBE_HIT);
+    pmu_d.drop_stale  = (head_drop && (head_outcome != PF_PROBE_HIT)) ||
+                        (line_dropped && (line_outcome == PF_FLUSHED));
+    pmu_d.issued = issue;
+    pmu_d.mdpf_sent = mdpf_sent;
+    pmu_d.mdpf_drop = mdpf_drop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_valid_o  <= 1'b0;
+      obs_o        <= '0;
+      pmu_o        <= '0;
+      idle_o       <= 1'b1;
+      probe_idle_o <= 1'b1;
+    end else begin
+      obs_valid_o <= issue || head_drop || line_dropped;
+      if (issue) begin
+        obs_o <= '{pf: pf_q, seq: ent_q[head_q].seq, outcome: PF_ISSUED};
+      end else if (head_drop) begin
+        obs_o <= '{pf: ent_q[head_q].pf, seq: ent_q[head_q].seq, outcome: head_outcome};
+      end else if (line_dropped) begin
+        obs_o <= '{pf: line_pf, seq: line_seq, outcome: line_outcome};
+      end
+      pmu_o        <= pmu_d;
+      idle_o       <= (count_d == '0) && lbuf_empty_next;
+      probe_idle_o <= (probe_count_d == '0) && !(req_load || (probe_req_valid_q && !req_fire));
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `WRY_ASSERT(pfq_credit_held, pf_valid_o |-> (credit_q != '0))
+  `WRY_ASSERT(
+      pfq_head_matches,
+      pf_valid_o |-> (head_valid && (ent_q[head_q].pf == pf_o) && (head_state == ENT_READY || head_state == ENT_UNPROBED)))
+  `WRY_ASSERT(pfq_pf_stable, (pf_valid_o && !pf_ready_i) |=> (!pf_valid_o || $stable(pf_o)))
+  `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop))
+  `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
+  `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
+  `WRY_ASSERT(pfq_probe_off, !probe_active |-> !req_load)
+  `WRY_ASSERT(pfq_count_match, count_q == COUNT_W'($countones(ent_valid_q)))
+  `WRY_ASSERT(pfq_enqueue_room, enqueue |-> !ent_valid_q[tail_q])
+  `WRY_ASSERT(pfq_no_batch_gated,
+              (sampled_i && idle_o && probe_idle_o) |=> (!sampled_i || !batch_valid_i))
+  `WRY_ASSERT_KNOWN(pfq_pf_valid_known, pf_valid_o)
+  `WRY_ASSERT_KNOWN(pfq_obs_valid_known, obs_valid_o)
 
 endmodule

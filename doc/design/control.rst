@@ -1,0 +1,198 @@
+===============================================
+Issue, Throttle and Register Units Design Notes
+===============================================
+
+1. Design
+=========
+
+Three units close the prediction path and control the block. ``wry_pfq``
+turns batches into prefetch requests, ``wry_thr`` counts epochs and drives
+the degree, sampled mode and the clock enables, and ``wry_csr`` holds the
+registers, counters, partition commands and interrupts.
+
+The units are split into the files below.
+
+===================== =====================================================
+File                  Contents
+===================== =====================================================
+``wry_pfq.sv``        line check, issue queue, probe tracking, credits
+``wry_pfq_lbuf.sv``   32-line buffer between the ranking stage and the queue
+``wry_pfq_mdpf.sv``   key lookups and metadata prefetch requests
+``wry_thr.sv``        epoch counts, rule pipeline, sampling, clock enables
+``wry_csr.sv``        APB decode, registers, commands, interrupts
+``wry_csr_pmu.sv``    48 counters of 32 bits
+===================== =====================================================
+
+2. Issue queue
+==============
+
+2.1 Line handling
+-----------------
+
+Each batch is written whole into a 32-line buffer in one cycle. A rotator
+places line *j* on a lane congruent to its slot, so a slot always takes the
+same lane. When the buffer is empty the first line is checked in the cycle
+the batch arrives. One line is checked per cycle, in batch order, against
+the 64-entry recent filter and the 16 queue entries. Entries already dropped
+by a probe hit do not match.
+
+A checked line is dropped as flushed while sampled mode is active or was
+active since the line arrived, as recent when it matches, and as queue full
+when the queue holds 16 entries. Otherwise it is enqueued. The buffer is
+sized for bursts. A batch that finds too little room is lost, and the
+assertion ``lbuf_no_overflow`` fires. Upstream must keep the average rate
+under one line per cycle.
+
+2.2 Queue and retirement
+------------------------
+
+Lines leave the queue only from its head, in enqueue order. A probe hit
+marks its entry, and the entry is retired as a probe hit when it reaches the
+head. The head is dropped when it is marked by a probe hit, when it is
+marked flushed, or when it has waited ``ISSUE.STALE_LIMIT`` cycles or more.
+An entry is marked flushed in every cycle in which sampled mode is active or
+its partition is fenced, starting with the cycle it is enqueued. Each entry
+counts the edges since its enqueue, saturating at 255.
+
+``pf_valid_o`` and ``pf_o`` are registered from the entry that heads the
+queue after the edge, so a request never names a line that is marked or
+stale. A request falls without a transfer only when its line is dropped in
+the next cycle.
+
+One observation record leaves per cycle. An issue takes precedence, then a
+head drop, then a line dropped by the check, which waits a cycle when the
+slot is taken. Records are registered, one cycle after the decision.
+
+2.3 Probe
+---------
+
+A pointer walks the queue in order and loads the probe request register,
+which is held until ``probe_req_ready_i``. Up to four probes are
+outstanding, counting the pending request. The slot of every accepted probe
+is pushed into a four-entry FIFO, and its entry stores the FIFO position. An
+answer applies only to an entry still waiting with that position, so an
+answer for a dropped line is consumed without effect. The probe request
+register, the FIFO and its count are clocked by ``clk_i``.
+
+2.4 Credits
+-----------
+
+The credit count is reloaded from ``ISSUE.CREDITS`` whenever that field
+differs from a registered copy, so a write of ``ISSUE`` that keeps the same
+credit count does not reload it. The copy resets to zero, which loads the
+count in the first cycle after reset. A reload takes precedence over an
+issue or a returned credit in the same cycle.
+
+2.5 Metadata prefetch
+---------------------
+
+An issued line enters a four-entry lookup queue. The head queries the key
+filter when the two-entry request queue towards the metadata cache has room
+for the answer. A lookup that has waited ``ISSUE.MDPF_WAIT`` cycles, or that
+finds the lookup queue full, is dropped and counted. A member answer builds
+the request with the row index of the partition size in force at that time.
+
+2.6 Clocks and latency
+----------------------
+
+The line buffer, the queue entries and the recent filter run on the gated
+clock. Credits, probe tracking, the request registers, metadata prefetch,
+observation and counters run on ``clk_i``. ``idle_o`` is high when the
+queue and the buffer are empty after the edge, and ``probe_idle_o`` when no
+probe is pending or outstanding.
+
+The first prefetch of a batch that meets an empty queue follows the cycles
+below, counted from the cycle in which ``batch_valid_i`` is high.
+
+===== ==============================================================
+Cycle Step
+===== ==============================================================
+0     line check and enqueue, probe request registered at the edge
+1     ``probe_req_valid_o`` high
+2     probe answer, entry marked ready at the edge
+3     ``pf_valid_o`` high
+===== ==============================================================
+
+Without the probe, ``pf_valid_o`` is high in cycle 1.
+
+3. Throttle
+===========
+
+Accepted events are numbered from reset by an 11-bit counter, and
+``sample_skip_o`` is decoded from its registered value. Useful, unused,
+training and match counts saturate at 24 bits and are cleared at each epoch
+end, which counts the event that ends it.
+
+The rules of the epoch table are evaluated in four pipelined stages after
+the epoch end, using shifts and adds for the ratios. The decision is applied
+in the fifth cycle with the mode and degree in force at that time. A change
+of ``METHOD.DEGREE`` reloads the degree and takes precedence over a
+decision in the same cycle.
+
+A clock enable falls only when its units report idle, sampled mode has been
+active for a cycle and stays active. It rises at the edge that leaves
+sampled mode. Both enables are registered, and the gate cell latches them.
+
+4. Registers
+============
+
+4.1 APB timing
+--------------
+
+Read data is registered in the setup phase, so the read multiplexer never
+follows a counter add in one cycle. ``pslverr_o`` is decoded in the access
+phase from the current state. Counter pulses are registered before the add,
+so a counter shows an event two cycles after its pulse.
+
+4.2 Choices within the register map
+-----------------------------------
+
+The points below are not fixed by the register map and were chosen as
+stated.
+
+* An address with bits 1 to 0 nonzero is unmapped.
+* Reads of ``CMD`` and ``PMU_CTRL`` return zero without an error.
+* A ``CMD`` write with kind 0 or 3 is refused.
+* ``FILTER.ROTATE`` and ``EPOCH_LEN`` written as zero are stored as one.
+* ``PART_CFG`` is refused when it changes the size of an enabled or busy
+  partition, or enables a busy one. Disabling is always accepted.
+* A queued bus-error invalidate counts as a command in progress.
+
+4.3 Commands
+------------
+
+A command fences its partition at the write. Its walk is sent once two
+cycles have passed and the event path of the partition is idle, so that
+events accepted before the fence was visible are counted as busy. Completion
+clears the fence, sets ``WALK_DONE`` and, after an invalidate, clears the
+key filter.
+
+A bus error disables and fences its partition at once and queues an
+invalidate, unless an invalidate of that partition is waiting for its walk.
+Queued invalidates start, lowest partition first, when no command is in
+progress. A partition with a queued invalidate stays fenced when an earlier
+command on it completes.
+
+5. Verification
+===============
+
+Each unit has a self-checking testbench with a fixed seed, run with
+assertions on.
+
+=========== ===============================================================
+Test        Checks
+=========== ===============================================================
+unit-pfq    every line of every batch against an issue model of the
+            interface rules, in phases for credits, slow probes with hits,
+            staleness, recent hits, full queue, sampled periods, fences,
+            lookups against a busy filter and the probe switched off, plus
+            the three-cycle latency case
+unit-thr    400 epochs against the epoch rule table, sample skip, decay
+            epoch, clock enables and counter pulses
+unit-csr    reset values, access in reset, clamping, error responses, W1C,
+            commands with a busy event path, bus errors, counters
+=========== ===============================================================
+
+The issue model takes the cycle of each line check from the design and
+decides the outcome itself. It checks queue retirement, probe order,
+credits and the fields of every metadata prefetch.

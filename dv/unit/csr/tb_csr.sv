@@ -1,0 +1,430 @@
+// =============================================================================
+// tb_csr.sv : register map testbench
+// =============================================================================
+
+module tb_csr;
+  import wry_pkg::*;
+
+  localparam int unsigned TIMEOUT_NS = 2000000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                         clk;
+  logic                         rst_n;
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic          [        11:0] paddr;
+  logic          [        31:0] pwdata;
+  logic                         pready;
+  logic          [        31:0] prdata;
+  logic                         pslverr;
+  logic                         irq;
+  wry_cfg_t                     cfg;
+  logic                         sampled;
+  logic          [         2:0] degree;
+  logic          [NUM_PART-1:0] fence;
+  logic          [NUM_PART-1:0] part_busy;
+  logic          [NUM_PART-1:0] mdc_busy;
+  logic                         flt_clear;
+  logic                         walk_valid;
+  wry_walk_cmd_t                walk_cmd;
+  logic                         walk_done;
+  logic                         bus_err_valid;
+  logic          [  PART_W-1:0] bus_err_part;
+  wry_pmu_evin_t                pmu_evin;
+  wry_pmu_pfq_t                 pmu_pfq;
+  wry_pmu_mem_t                 pmu_mem;
+  wry_pmu_thr_t                 pmu_thr;
+
+  wry_csr #(
+      .MDPF_EN (1'b1),
+      .THIN_EN (1'b0),
+      .DECAY_EN(1'b1),
+      .PROBE_EN(1'b0),
+      .VOTE_EN (1'b1)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (4'hF),
+      .pprot_i        (3'd0),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .irq_o          (irq),
+      .cfg_o          (cfg),
+      .sampled_i      (sampled),
+      .degree_i       (degree),
+      .part_fence_o   (fence),
+      .part_busy_i    (part_busy),
+      .mdc_busy_i     (mdc_busy),
+      .flt_clear_o    (flt_clear),
+      .walk_valid_o   (walk_valid),
+      .walk_cmd_o     (walk_cmd),
+      .walk_done_i    (walk_done),
+      .bus_err_valid_i(bus_err_valid),
+      .bus_err_part_i (bus_err_part),
+      .pmu_evin_i     (pmu_evin),
+      .pmu_pctab_i    ('0),
+      .pmu_mdc_i      ('0),
+      .pmu_upd_i      ('0),
+      .pmu_pred_i     ('0),
+      .pmu_pfq_i      (pmu_pfq),
+      .pmu_mem_i      (pmu_mem),
+      .pmu_thr_i      (pmu_thr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    #(TIMEOUT_NS);
+    $display("tb_csr: time-out");
+    $display("0 passed, 1 failed");
+    $fatal(1);
+  end
+
+  int passed;
+  logic [31:0] clamp_words[4] = '{32'h0, 32'hFFFF_FFFF, 32'h0095_9F90, 32'h00C0_5A3C};
+  int failed;
+  int walks;
+  int clears;
+
+  always @(posedge clk) begin
+    if (walk_valid) walks++;
+    if (flt_clear) clears++;
+  end
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_csr: FAIL %s", what);
+    end
+  endfunction
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    while (!pready) @(posedge clk);
+    rdata = prdata;
+    err   = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err,
+                    input string what);
+    logic [31:0] rdata;
+    bit          err;
+    apb(1'b1, addr, data, rdata, err);
+    check(err == exp_err, $sformatf(
+          "%s: write 0x%03h error %0d, expected %0d", what, addr, err, exp_err));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, input logic [31:0] exp, input bit exp_err,
+                    input string what);
+    logic [31:0] rdata;
+    bit          err;
+    apb(1'b0, addr, '0, rdata, err);
+    check(err == exp_err && rdata == exp, $sformatf(
+          "%s: read 0x%03h = 0x%08h error %0d, expected 0x%08h error %0d",
+          what,
+          addr,
+          rdata,
+          err,
+          exp,
+          exp_err
+          ));
+  endtask
+
+  task automatic rd_value(input logic [11:0] addr, output logic [31:0] value);
+    bit err;
+    apb(1'b0, addr, '0, value, err);
+  endtask
+
+  // ===========================================================================
+  // Expected values, written from the register tables
+  // ===========================================================================
+  function automatic int unsigned lim(int unsigned v, int unsigned lo, int unsigned hi);
+    return (v < lo) ? lo : (v > hi) ? hi : v;
+  endfunction
+
+  function automatic logic [31:0] method_stored(logic [31:0] w);
+    return (lim(w[3:0], 1, 8)) | (lim(w[7:4], 1, 15) << 4) | (lim(w[10:8], 1, 4) << 8) |
+        (lim(w[14:12], 1, 4) << 12) | (32'(w[18:16]) << 16) | (lim(w[23:20], 1, 11) << 20);
+  endfunction
+
+  function automatic logic [31:0] issue_stored(logic [31:0] w);
+    return lim(w[4:0], 1, 31) | (32'(w[15:8]) << 8) | (lim(w[23:16], 1, 255) << 16);
+  endfunction
+
+  task automatic pulse_walk_done();
+    @(posedge clk);
+    walk_done <= 1'b1;
+    @(posedge clk);
+    walk_done <= 1'b0;
+  endtask
+
+  task automatic pulse_bus_err(input int p);
+    @(posedge clk);
+    bus_err_valid <= 1'b1;
+    bus_err_part  <= PART_W'(p);
+    @(posedge clk);
+    bus_err_valid <= 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit          err;
+    int          walks_before;
+    int          clears_before;
+
+    passed        = 0;
+    failed        = 0;
+    walks         = 0;
+    clears        = 0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    sampled       = 1'b0;
+    degree        = 3'd2;
+    part_busy     = '0;
+    mdc_busy      = '0;
+    walk_done     = 1'b0;
+    bus_err_valid = 1'b0;
+    bus_err_part  = '0;
+    pmu_evin      = '0;
+    pmu_pfq       = '0;
+    pmu_mem       = '0;
+    pmu_thr       = '0;
+    rst_n         = 1'b0;
+
+    // Access in reset
+    apb(1'b0, 12'h000, '0, rdata, err);
+    check(err && rdata == '0, "read in reset answers with an error and zero");
+    apb(1'b1, 12'h004, 32'h1, rdata, err);
+    check(err, "write in reset answers with an error");
+    @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset values
+    rd(12'h000, 32'h5752_5950, 0, "ID");
+    rd(12'h004, 32'h0000_0038, 0, "CTRL reset");
+    rd(12'h008, 32'h0042_2244, 0, "METHOD reset");
+    rd(12'h00C, 32'h0000_2000, 0, "FILTER reset");
+    rd(12'h010, 32'h0000_4000, 0, "EPOCH_LEN reset");
+    rd(12'h014, 32'h0000_0006, 0, "DECAY reset");
+    rd(12'h018, 32'h0010_4010, 0, "ISSUE reset");
+    rd(12'h01C, 32'h0000_0312, 0, "THROTTLE reset");
+    rd(12'h020, 32'h0000_0004, 0, "STATUS reset with degree 2");
+    rd(12'h024, 32'h0, 0, "IRQ_STATUS reset");
+    rd(12'h028, 32'h0, 0, "IRQ_ENABLE reset");
+    rd(12'h030, 32'h0000_0015, 0, "BUILD");
+    for (int p = 0; p < NUM_PART; p++) begin
+      rd(12'(12'h040 + 16 * p), 32'h0, 0, "PART_BASE_LO reset");
+      rd(12'(12'h044 + 16 * p), 32'h0, 0, "PART_BASE_HI reset");
+      rd(12'(12'h048 + 16 * p), 32'h0000_1200, 0, "PART_CFG reset");
+    end
+    for (int n = 0; n < 48; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
+    check(
+        cfg.credits == 5'd16 && cfg.mdpf_en && cfg.probe_en && cfg.throttle_en &&
+          cfg.epoch_len == 24'h4000 && cfg.part_size[3] == 5'd18,
+        "cfg after reset");
+
+    // Clamping
+    foreach (clamp_words[i]) begin
+      logic [31:0] w;
+      w = clamp_words[i];
+      wr(12'h008, w, 0, "METHOD write");
+      rd(12'h008, method_stored(w), 0, "METHOD clamped");
+      wr(12'h018, w, 0, "ISSUE write");
+      rd(12'h018, issue_stored(w), 0, "ISSUE clamped");
+    end
+    check(cfg.prune_limit == 4'd11 && cfg.credits == 5'd28, "cfg follows the clamped fields");
+    wr(12'h008, 32'h0042_2244, 0, "METHOD restore");
+    wr(12'h018, 32'h0010_4010, 0, "ISSUE restore");
+    wr(12'h00C, 32'h0, 0, "FILTER zero");
+    rd(12'h00C, 32'h1, 0, "FILTER zero stored as one");
+    wr(12'h010, 32'hFF00_0000, 0, "EPOCH_LEN zero");
+    rd(12'h010, 32'h1, 0, "EPOCH_LEN zero stored as one");
+    wr(12'h014, 32'hFFFF_FFFF, 0, "DECAY");
+    rd(12'h014, 32'h1F, 0, "DECAY keeps its field");
+    wr(12'h01C, 32'hFFFF_FABC, 0, "THROTTLE");
+    rd(12'h01C, 32'h0000_0ABC, 0, "THROTTLE keeps its fields");
+    check(cfg.acc_low == 4'hC && cfg.match_low == 4'hB && cfg.match_high == 4'hA,
+          "cfg throttle fields");
+    wr(12'h048, 32'h0000_1F00, 0, "PART_CFG size 31");
+    rd(12'h048, 32'h0000_1200, 0, "PART_CFG size clamped to 18");
+    wr(12'h058, 32'h0000_0900, 0, "PART_CFG size 9");
+    rd(12'h058, 32'h0000_0900, 0, "PART_CFG size 9 kept");
+
+    // Error responses
+    wr(12'h000, 32'h1, 1, "ID is read-only");
+    wr(12'h020, 32'h1, 1, "STATUS is read-only");
+    wr(12'h030, 32'h0, 1, "BUILD is read-only");
+    wr(12'h104, 32'h5, 1, "PMU is read-only");
+    rd(12'h034, 32'h0, 1, "unmapped 0x034");
+    rd(12'h04C, 32'h0, 1, "unmapped 0x04C");
+    rd(12'h1C0, 32'h0, 1, "unmapped 0x1C0");
+    rd(12'h800, 32'h0, 1, "unmapped 0x800");
+    rd(12'h005, 32'h0, 1, "unaligned 0x005");
+    wr(12'h034, 32'h1, 1, "unmapped write");
+    rd(12'h02C, 32'h0, 0, "CMD reads zero");
+    rd(12'h1FC, 32'h0, 0, "PMU_CTRL reads zero");
+    wr(12'h02C, 32'h0000_0000, 1, "CMD kind 0 refused");
+    wr(12'h02C, 32'h0000_000C, 1, "CMD kind 3 refused");
+
+    // Partition programming
+    wr(12'h040, 32'hDEAD_BEFF, 0, "PART_BASE_LO[0]");
+    wr(12'h044, 32'hFFFF_FABC, 0, "PART_BASE_HI[0]");
+    rd(12'h040, 32'hDEAD_BEC0, 0, "PART_BASE_LO[0] low bits read zero");
+    rd(12'h044, 32'h0000_0ABC, 0, "PART_BASE_HI[0]");
+    check(cfg.part_base[0] == 38'({12'hABC, 32'hDEAD_BEC0} >> 6), "cfg part base is base >> 6");
+    clears_before = clears;
+    wr(12'h048, 32'h0000_1201, 0, "enable partition 0");
+    repeat (2) @(posedge clk);
+    check(clears == clears_before + 1, "enabling pulses the filter clear");
+    check(cfg.part_en[0], "cfg enable");
+    wr(12'h040, 32'h0, 1, "base write refused while enabled");
+    wr(12'h044, 32'h0, 1, "base high write refused while enabled");
+    wr(12'h048, 32'h0000_0A01, 1, "size change refused while enabled");
+    rd(12'h048, 32'h0000_1201, 0, "PART_CFG unchanged");
+    wr(12'h048, 32'h0000_1200, 0, "disable allowed");
+    wr(12'h048, 32'h0000_1201, 0, "enable again");
+
+    // Flush command with the event path busy
+    part_busy <= 4'b0010;
+    walks_before = walks;
+    wr(12'h02C, 32'h0000_0005, 0, "flush partition 1");
+    #1;
+    check(fence == 4'b0010, "fence rises with the command");
+    rd(12'h020, 32'h0001_0214, 0, "STATUS busy and command busy");
+    repeat (10) @(posedge clk);
+    check(walks == walks_before, "no walk while the event path is busy");
+    wr(12'h02C, 32'h0000_0006, 1, "second command refused");
+    wr(12'h050, 32'h1000, 1, "base of a fenced partition refused");
+    part_busy <= '0;
+    repeat (6) @(posedge clk);
+    check(walks == walks_before + 1, "one walk once the event path drains");
+    check(walk_cmd.kind == WALK_FLUSH && walk_cmd.part == 2'd1, "walk command");
+    clears_before = clears;
+    pulse_walk_done();
+    @(posedge clk);
+    check(fence == 4'b0000, "fence clears at completion");
+    check(clears == clears_before, "flush completion leaves the filter");
+    rd(12'h024, 32'h0000_0002, 0, "WALK_DONE[1] set");
+    check(!irq, "interrupt masked");
+    wr(12'h028, 32'h0000_00FF, 0, "IRQ_ENABLE");
+    @(posedge clk);
+    check(irq, "interrupt raised when enabled");
+    wr(12'h024, 32'h0000_0001, 0, "W1C of another bit");
+    rd(12'h024, 32'h0000_0002, 0, "WALK_DONE[1] kept");
+    wr(12'h024, 32'h0000_0002, 0, "W1C");
+    rd(12'h024, 32'h0000_0000, 0, "WALK_DONE[1] cleared");
+    check(!irq, "interrupt falls");
+
+    // Invalidate clears the filter at completion
+    wr(12'h02C, 32'h0000_000B, 0, "invalidate partition 3");
+    repeat (6) @(posedge clk);
+    check(walk_cmd.kind == WALK_INVALIDATE && walk_cmd.part == 2'd3, "invalidate walk");
+    clears_before = clears;
+    pulse_walk_done();
+    repeat (2) @(posedge clk);
+    check(clears == clears_before + 1, "invalidate completion clears the filter");
+    wr(12'h024, 32'hFF, 0, "clear all");
+
+    // Bus error on an enabled partition, behind a command in progress
+    walks_before = walks;
+    wr(12'h02C, 32'h0000_0004, 0, "flush partition 0");
+    repeat (6) @(posedge clk);
+    pulse_bus_err(0);
+    @(posedge clk);
+    check(!cfg.part_en[0], "bus error disables the partition");
+    rd(12'h020, 32'h0001_1104, 0, "STATUS error, busy, command busy");
+    rd(12'h024, 32'h0000_0010, 0, "BUS_ERR[0] set");
+    pulse_walk_done();
+    repeat (8) @(posedge clk);
+    check(walks == walks_before + 2, "queued invalidate walks after the flush");
+    check(walk_cmd.kind == WALK_INVALIDATE && walk_cmd.part == 2'd0, "error invalidate");
+    check(fence[0], "partition stays fenced until the invalidate ends");
+    wr(12'h048, 32'h0000_1201, 1, "enable refused while fenced");
+    pulse_walk_done();
+    @(posedge clk);
+    check(fence == '0, "fence clears after the invalidate");
+    rd(12'h024, 32'h0000_0011, 0, "WALK_DONE[0] and BUS_ERR[0]");
+    rd(12'h020, 32'h0000_1004, 0, "error recorded, partition disabled");
+    wr(12'h040, 32'h0000_1000, 0, "base writable once disabled and idle");
+    clears_before = clears;
+    wr(12'h048, 32'h0000_1201, 0, "re-enable");
+    rd(12'h020, 32'h0000_0014, 0, "error cleared on enable");
+    @(posedge clk);
+    check(clears == clears_before + 1, "re-enable clears the filter");
+    wr(12'h024, 32'hFF, 0, "clear all");
+
+    // Busy from the metadata cache, sampled mode and degree in STATUS
+    mdc_busy <= 4'b0100;
+    sampled  <= 1'b1;
+    degree   <= 3'd1;
+    rd(12'h020, 32'h0000_0413, 0, "STATUS with cache busy and sampled mode");
+    mdc_busy <= '0;
+    sampled  <= 1'b0;
+    degree   <= 3'd2;
+
+    // Counters
+    @(posedge clk);
+    for (int i = 0; i < 7; i++) begin
+      pmu_pfq.issued <= 1'b1;
+      pmu_mem.dram_rd_row <= (i % 2) == 0;
+      pmu_thr.mode_change <= i == 3;
+      pmu_evin.accepted <= 1'b1;
+      @(posedge clk);
+    end
+    pmu_pfq  <= '0;
+    pmu_mem  <= '0;
+    pmu_thr  <= '0;
+    pmu_evin <= '0;
+    repeat (3) @(posedge clk);
+    rd(12'h100, 32'd7, 0, "EV_ACCEPTED");
+    rd(12'h198, 32'd7, 0, "PF_ISSUED");
+    rd(12'h1A4, 32'd256, 0, "DRAM_READ_BYTES counts 64 per row");
+    rd(12'h1BC, 32'd1, 0, "MODE_CHANGES");
+    rd(12'h1A8, 32'd0, 0, "DRAM_WRITE_BYTES untouched");
+    wr(12'h1FC, 32'h0, 0, "PMU_CTRL without clear");
+    rd(12'h198, 32'd7, 0, "PF_ISSUED kept");
+    wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear");
+    rd(12'h198, 32'd0, 0, "PF_ISSUED cleared");
+    rd(12'h1A4, 32'd0, 0, "DRAM_READ_BYTES cleared");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,886 @@
+// =============================================================================
+// tb_pfq.sv : issue queue testbench with an issue-rule model
+// =============================================================================
+
+module tb_pfq;
+  import wry_pkg::*;
+
+  localparam int unsigned SEED = 5;
+  localparam int unsigned LBUF_LINES = 32;
+  localparam int unsigned TIMEOUT_NS = 20000000;
+  localparam int unsigned DRAIN_MAX = 3000;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                         clk;
+  logic                         clk_gated;
+  logic                         rst_n;
+  wry_cfg_t                     cfg;
+  logic                         sampled;
+  logic          [NUM_PART-1:0] fence;
+  logic                         batch_valid;
+  wry_batch_t                   batch;
+  logic                         pf_valid;
+  logic                         pf_ready;
+  wry_pf_t                      pf;
+  logic                         pf_credit;
+  logic                         probe_req_valid;
+  logic                         probe_req_ready;
+  wry_pf_t                      probe_req;
+  logic                         probe_rsp_valid;
+  logic                         probe_rsp_hit;
+  logic                         flt_valid;
+  logic                         flt_ready;
+  wry_flt_hash_t                flt_query;
+  logic                         flt_member_valid;
+  logic                         flt_member;
+  logic                         mdpf_valid;
+  logic                         mdpf_ready;
+  wry_md_req_t                  mdpf;
+  logic                         idle;
+  logic                         probe_idle;
+  logic                         obs_valid;
+  wry_obs_pf_t                  obs;
+  wry_pmu_pfq_t                 pmu;
+
+  wry_pfq #(
+      .MDPF_EN (1'b1),
+      .PROBE_EN(1'b1)
+  ) u_dut (
+      .clk_i             (clk),
+      .clk_gated_i       (clk_gated),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .sampled_i         (sampled),
+      .part_fence_i      (fence),
+      .batch_valid_i     (batch_valid),
+      .batch_i           (batch),
+      .pf_valid_o        (pf_valid),
+      .pf_ready_i        (pf_ready),
+      .pf_o              (pf),
+      .pf_credit_i       (pf_credit),
+      .probe_req_valid_o (probe_req_valid),
+      .probe_req_ready_i (probe_req_ready),
+      .probe_req_o       (probe_req),
+      .probe_rsp_valid_i (probe_rsp_valid),
+      .probe_rsp_hit_i   (probe_rsp_hit),
+      .flt_query_valid_o (flt_valid),
+      .flt_query_ready_i (flt_ready),
+      .flt_query_o       (flt_query),
+      .flt_member_valid_i(flt_member_valid),
+      .flt_member_i      (flt_member),
+      .mdpf_valid_o      (mdpf_valid),
+      .mdpf_ready_i      (mdpf_ready),
+      .mdpf_o            (mdpf),
+      .idle_o            (idle),
+      .probe_idle_o      (probe_idle),
+      .obs_valid_o       (obs_valid),
+      .obs_o             (obs),
+      .pmu_o             (pmu)
+  );
+
+  // ===========================================================================
+  // Clocks, with the gate rule of the throttle unit
+  // ===========================================================================
+  logic sampled_next;
+  logic gate_en_q;
+  logic gate_latch;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_en_q <= 1'b1;
+    end else begin
+      gate_en_q <= !(sampled && sampled_next && idle && probe_idle);
+    end
+  end
+
+  always @(negedge clk) gate_latch <= gate_en_q;
+  assign clk_gated = clk & gate_latch;
+
+  initial begin
+    #(TIMEOUT_NS);
+    $display("tb_pfq: time-out");
+    $display("0 passed, 1 failed");
+    $fatal(1);
+  end
+
+  // ===========================================================================
+  // Independent hashes
+  // ===========================================================================
+  function automatic wry_flt_hash_t ref_flt_hash(wry_pf_t p);
+    logic [40:0] x;
+    x                      = {p.part, p.ns, p.line};
+    ref_flt_hash.word      = x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {4'd0, x[40:36]};
+    ref_flt_hash.bitpos[0] = x[5:0] ^ x[23:18] ^ x[40:35];
+    ref_flt_hash.bitpos[1] = x[11:6] ^ x[29:24] ^ {x[34:30], x[17]};
+    ref_flt_hash.bitpos[2] = x[17:12] ^ x[35:30] ^ x[10:5];
+  endfunction
+
+  function automatic logic [17:0] ref_row(wry_pf_t p, int size);
+    logic [17:0] h;
+    logic [37:0] l;
+    l = p.line;
+    h = l[17:0] ^ {l[26:18], l[35:27]} ^ {15'd0, p.ns, l[37:36]};
+    for (int b = 0; b < 18; b++) begin
+      if (b >= size) h[b] = 1'b0;
+    end
+    return h;
+  endfunction
+
+  function automatic logic [19:0] ref_key_tag(wry_pf_t p);
+    logic [37:0] l;
+    l = p.line;
+    return l[37:18] ^ {l[7:0], l[17:8], p.ns, 1'b1};
+  endfunction
+
+  // The filter model calls a line a key when this parity bit is set.
+  function automatic bit ref_member(wry_flt_hash_t h);
+    return ^{h.word, h.bitpos[0]};
+  endfunction
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+  typedef struct {
+    wry_pf_t          pf;
+    logic [SEQ_W-1:0] seq;
+    int               offered;
+  } line_t;
+
+  // Probe state: 0 none, 1 requested, 2 outstanding, 3 missed, 4 hit
+  typedef struct {
+    int               id;
+    wry_pf_t          pf;
+    logic [SEQ_W-1:0] seq;
+    int               enq;
+    bit               flushed;
+    int               probe;
+  } entry_t;
+
+  typedef struct {
+    int id;
+    int due;
+    bit hit;
+  } probe_t;
+
+  typedef struct {
+    bit               valid;
+    wry_pf_t          pf;
+    logic [SEQ_W-1:0] seq;
+    wry_pf_outcome_e  outcome;
+  } rec_t;
+
+  line_t   offered_q          [$];
+  entry_t  queue_q            [$];
+  wry_pf_t recent_q           [$];
+  probe_t  l2_probe_q         [$];
+  wry_pf_t lookup_q           [$];
+  int      lookup_at_q        [$];
+  wry_pf_t mdpf_exp_q         [$];
+  bit      flt_answer_pending;
+  wry_pf_t flt_answer_pf;
+
+  int      cycle;
+  int      errors;
+  int      checks;
+  int      next_id;
+  int      model_credit;
+  int      cfg_credit_seen;
+  rec_t    expect_rec;
+  int      must_retire_id;
+  bit      prev_pf_valid;
+  wry_pf_t prev_pf;
+  bit      prev_pf_ready;
+  int      eligible_run;
+  int      outstanding;
+  bit      req_seen;
+  int      req_id;
+  int      lookups_taken;
+  int      mdpf_drops_seen;
+  int      count_by_outcome   [6];
+  int      pmu_count          [8];
+  int      lines_offered;
+  int      lines_handled;
+
+  // Stimulus knobs
+  int      k_batch_pct;
+  int      k_batch_max;
+  int      k_addr_range;
+  int      k_ready_pct;
+  int      k_credit_pct;
+  int      k_probe_min;
+  int      k_probe_max;
+  int      k_hit_pct;
+  int      k_probe_ready_pct;
+  int      k_flt_ready_pct;
+  int      k_mdpf_ready_pct;
+  bit      k_batches_on;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("tb_pfq: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic string pf_str(wry_pf_t p);
+    return $sformatf("%0h/%0d/%0d", p.line, p.part, p.ns);
+  endfunction
+
+  function automatic int find_entry(int id);
+    foreach (queue_q[i]) begin
+      if (queue_q[i].id == id) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit is_recent(wry_pf_t p);
+    foreach (recent_q[i]) begin
+      if (recent_q[i] == p) return 1'b1;
+    end
+    foreach (queue_q[i]) begin
+      if (queue_q[i].pf == p && queue_q[i].probe != 4) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_stale(entry_t e);
+    return cfg.stale_limit != 0 && (cycle - e.enq - 1) >= int'(cfg.stale_limit);
+  endfunction
+
+  function automatic bit probe_on();
+    return cfg.probe_en;
+  endfunction
+
+  // ===========================================================================
+  // Per-cycle check, run on the values before each rising edge
+  // ===========================================================================
+  function automatic void check_cycle();
+    rec_t next_rec;
+    bit   issue;
+    int   idx;
+
+    next_rec = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    issue    = pf_valid && pf_ready;
+
+    // Record of the previous cycle's decision
+    if (expect_rec.valid) begin
+      checks++;
+      if (!obs_valid || obs.pf != expect_rec.pf || obs.seq != expect_rec.seq ||
+          obs.outcome != expect_rec.outcome) begin
+        fail($sformatf(
+             "expected record %s seq %0d outcome %0d, got valid %0d %s outcome %0d",
+             pf_str(
+                 expect_rec.pf
+             ),
+             expect_rec.seq,
+             expect_rec.outcome,
+             obs_valid,
+             pf_str(
+                 obs.pf
+             ),
+             obs.outcome
+             ));
+      end
+      if (must_retire_id >= 0) fail("head retire and another record in one cycle");
+    end else if (obs_valid) begin
+      idx = -1;
+      foreach (queue_q[i]) begin
+        if (idx < 0 && queue_q[i].pf == obs.pf && queue_q[i].seq == obs.seq) idx = i;
+      end
+      checks++;
+      if (idx < 0) begin
+        fail($sformatf("record %s outcome %0d for no queued line", pf_str(obs.pf), obs.outcome));
+      end else begin
+        if (idx != 0) fail("queue line retired out of order");
+        case (obs.outcome)
+          PF_PROBE_HIT: if (queue_q[idx].probe != 4) fail("probe-hit drop without a hit");
+          PF_FLUSHED: if (!queue_q[idx].flushed) fail("flush drop of an unmarked line");
+          PF_STALE: begin
+            cycle--;
+            if (!is_stale(queue_q[idx])) fail("stale drop of a fresh line");
+            cycle++;
+          end
+          default: fail($sformatf("unexpected queue outcome %0d", obs.outcome));
+        endcase
+        if (must_retire_id >= 0 && queue_q[idx].id != must_retire_id) begin
+          fail("head that had to retire was kept");
+        end
+        count_by_outcome[obs.outcome]++;
+        queue_q.delete(idx);
+      end
+    end else if (must_retire_id >= 0) begin
+      fail("head that had to retire was kept");
+    end
+    expect_rec     = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    must_retire_id = -1;
+
+    // Request stability
+    if (prev_pf_valid && !prev_pf_ready && pf_valid && pf != prev_pf) begin
+      fail("prefetch request changed while waiting");
+    end
+
+    // Credits
+    if (pf_valid && model_credit == 0) fail("prefetch request without a credit");
+
+    // Line handling
+    if (u_dut.line_advance) begin
+      line_t l;
+      bit    flush;
+      checks++;
+      if (offered_q.size() == 0) begin
+        fail("line handled that was never offered");
+      end else begin
+        l = offered_q.pop_front();
+        lines_handled++;
+        if (l.pf != u_dut.line_pf || l.seq != u_dut.line_seq) begin
+          fail($sformatf("line out of order: %s, expected %s", pf_str(u_dut.line_pf), pf_str(l.pf)
+               ));
+        end
+        flush = sampled_since(l.offered);
+        if (flush) begin
+          next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED};
+        end else if (is_recent(l.pf)) begin
+          next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT};
+        end else if (queue_q.size() >= PFQ_DEPTH) begin
+          next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL};
+        end else begin
+          entry_t e;
+          e.id      = next_id++;
+          e.pf      = l.pf;
+          e.seq     = l.seq;
+          e.enq     = cycle;
+          e.flushed = 1'b0;
+          e.probe   = 0;
+          queue_q.push_back(e);
+        end
+        if (next_rec.valid) count_by_outcome[next_rec.outcome]++;
+      end
+    end
+
+    // Head that must retire now
+    if (queue_q.size() != 0 && !issue && (queue_q[0].probe == 4 || queue_q[0].flushed || is_stale(
+            queue_q[0]
+        ))) begin
+      must_retire_id = queue_q[0].id;
+      if (next_rec.valid) fail("line drop recorded while the head retires");
+    end
+
+    // A request withdrawn without a transfer must be dropped at once
+    if (prev_pf_valid && !prev_pf_ready && !pf_valid &&
+        (must_retire_id < 0 || queue_q[0].pf != prev_pf)) begin
+      fail("prefetch request withdrawn without a drop");
+    end
+
+    // Issue
+    if (issue) begin
+      checks++;
+      if (queue_q.size() == 0) begin
+        fail($sformatf("issue of %s with an empty queue", pf_str(pf)));
+      end else begin
+        entry_t e;
+        e = queue_q.pop_front();
+        if (e.pf != pf) fail($sformatf("issued %s, head is %s", pf_str(pf), pf_str(e.pf)));
+        if (probe_on() && e.probe != 3) fail("line issued before its probe missed");
+        if (e.flushed) fail("flushed line issued");
+        if (is_stale(e)) fail("stale line issued");
+        if (next_rec.valid) fail("line drop recorded in an issue cycle");
+        next_rec = '{valid: 1'b1, pf: e.pf, seq: e.seq, outcome: PF_ISSUED};
+        count_by_outcome[PF_ISSUED]++;
+        recent_q.push_back(e.pf);
+        if (recent_q.size() > RECENT_DEPTH) void'(recent_q.pop_front());
+        if (cfg.mdpf_en) begin
+          lookup_q.push_back(e.pf);
+          lookup_at_q.push_back(cycle);
+        end
+      end
+    end
+    expect_rec = next_rec;
+
+    // Issue progress: an eligible head with a credit is offered within a cycle
+    if (queue_q.size() != 0 && model_credit != 0 && !queue_q[0].flushed && !is_stale(
+            queue_q[0]
+        ) && (!probe_on() || queue_q[0].probe == 3) && !sampled && fence == '0) begin
+      eligible_run++;
+      if (eligible_run > 2 && !pf_valid) fail("eligible head not offered");
+    end else begin
+      eligible_run = 0;
+    end
+
+    // Probe requests
+    if (probe_req_valid && !req_seen) begin
+      int first;
+      first = -1;
+      foreach (queue_q[i]) begin
+        if (first < 0 && queue_q[i].probe == 0) first = i;
+      end
+      checks++;
+      if (!probe_on()) fail("probe request while the probe is off");
+      if (first < 0) begin
+        fail($sformatf("probe request %s with no line to probe", pf_str(probe_req)));
+        req_id = -1;
+      end else begin
+        if (queue_q[first].pf != probe_req) begin
+          fail($sformatf("probe of %s, expected %s", pf_str(probe_req), pf_str(queue_q[first].pf)));
+        end
+        queue_q[first].probe = 1;
+        req_id = queue_q[first].id;
+      end
+      req_seen = 1'b1;
+    end
+    if (probe_req_valid && probe_req_ready) begin
+      int due;
+      idx = find_entry(req_id);
+      if (idx >= 0) queue_q[idx].probe = 2;
+      due = cycle + k_probe_min + ($urandom % (k_probe_max - k_probe_min + 1));
+      if (l2_probe_q.size() != 0 && due <= l2_probe_q[$].due) due = l2_probe_q[$].due + 1;
+      l2_probe_q.push_back('{id: req_id, due: due, hit: ($urandom % 100) < k_hit_pct});
+      outstanding++;
+      if (outstanding > MAX_PROBES) fail("more than four probes outstanding");
+      req_seen = 1'b0;
+    end
+    if (probe_rsp_valid) begin
+      probe_t p;
+      p = l2_probe_q.pop_front();
+      outstanding--;
+      idx = find_entry(p.id);
+      if (idx >= 0) queue_q[idx].probe = p.hit ? 4 : 3;
+    end
+
+    // Flush marks
+    foreach (queue_q[i]) begin
+      if (sampled || fence[queue_q[i].pf.part]) queue_q[i].flushed = 1'b1;
+    end
+
+    // Credits for the next cycle
+    if (cfg.credits != cfg_credit_seen) begin
+      model_credit = cfg.credits;
+    end else begin
+      model_credit = model_credit + int'(pf_credit) - int'(issue);
+      if (model_credit > 31) model_credit = 31;
+    end
+    cfg_credit_seen = cfg.credits;
+
+    // Key lookups and metadata prefetches
+    if (flt_answer_pending) begin
+      if (ref_member(ref_flt_hash(flt_answer_pf))) mdpf_exp_q.push_back(flt_answer_pf);
+      flt_answer_pending = 1'b0;
+    end
+    if (flt_valid && flt_ready) begin
+      int skip;
+      skip = -1;
+      foreach (lookup_q[i]) begin
+        if (skip < 0 && ref_flt_hash(lookup_q[i]) == flt_query) skip = i;
+      end
+      checks++;
+      if (skip < 0) begin
+        fail("filter query for no issued line");
+      end else begin
+        mdpf_drops_seen += skip;
+        flt_answer_pf = lookup_q[skip];
+        if (cycle - lookup_at_q[skip] - 1 >= int'(cfg.mdpf_wait))
+          fail("lookup granted after its wait");
+        for (int i = 0; i <= skip; i++) begin
+          void'(lookup_q.pop_front());
+          void'(lookup_at_q.pop_front());
+        end
+        flt_answer_pending = 1'b1;
+        lookups_taken++;
+      end
+    end
+    if (mdpf_valid && mdpf_ready) begin
+      checks++;
+      if (mdpf_exp_q.size() == 0) begin
+        fail("metadata prefetch with no member lookup");
+      end else begin
+        wry_pf_t p;
+        p = mdpf_exp_q.pop_front();
+        if (mdpf.op != MD_MDPF || mdpf.part != p.part || mdpf.ns != p.ns || mdpf.row != ref_row(
+                p, int'(cfg.part_size[p.part])
+            ) || mdpf.key_tag != ref_key_tag(
+                p
+            )) begin
+          fail($sformatf("metadata prefetch fields wrong for %s", pf_str(p)));
+        end
+      end
+    end
+
+    // Counter pulses
+    pmu_count[0] += int'(pmu.candidate);
+    pmu_count[1] += int'(pmu.filt_recent);
+    pmu_count[2] += int'(pmu.drop_full);
+    pmu_count[3] += int'(pmu.drop_probe);
+    pmu_count[4] += int'(pmu.drop_stale);
+    pmu_count[5] += int'(pmu.issued);
+    pmu_count[6] += int'(pmu.mdpf_sent);
+    pmu_count[7] += int'(pmu.mdpf_drop);
+
+    prev_pf_ready = pf_ready;
+    prev_pf_valid = pf_valid;
+    prev_pf       = pf;
+  endfunction
+
+  // Sampled history, for lines waiting in the buffer
+  int sampled_cycles[$];
+
+  function automatic bit sampled_since(int from);
+    foreach (sampled_cycles[i]) begin
+      if (sampled_cycles[i] >= from) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  logic [SEQ_W-1:0] seq_q;
+  int               pending_lines;
+
+  function automatic wry_pf_t random_pf();
+    wry_pf_t p;
+    p.line = LINE_W'(32'h1000 + ($urandom % k_addr_range));
+    p.part = PART_W'($urandom % NUM_PART);
+    p.ns   = 1'b1;
+    return p;
+  endfunction
+
+  task automatic drive_cycle();
+    int      n;
+    wry_pf_t lines[$];
+
+    // Batches, kept within the line buffer
+    batch_valid <= 1'b0;
+    pending_lines = offered_q.size();
+    if (k_batches_on && !sampled && ($urandom % 100) < k_batch_pct) begin
+      n = 1 + ($urandom % k_batch_max);
+      if (pending_lines + n <= LBUF_LINES) begin
+        wry_batch_t b;
+        b = '0;
+        while (lines.size() < n) begin
+          wry_pf_t p;
+          bit      dup;
+          p   = random_pf();
+          dup = 1'b0;
+          if (lines.size() != 0) p.part = lines[0].part;
+          foreach (lines[i]) if (lines[i] == p) dup = 1'b1;
+          if (!dup) lines.push_back(p);
+        end
+        b.hdr.seq  = seq_q;
+        b.hdr.part = lines[0].part;
+        b.hdr.ns   = lines[0].ns;
+        b.count    = PICK_CNT_W'(n);
+        foreach (lines[i]) begin
+          b.line[i] = lines[i].line;
+          offered_q.push_back('{pf: '{line: lines[i].line, part: b.hdr.part, ns: b.hdr.ns},
+                              seq: seq_q, offered: cycle + 1});
+          lines_offered++;
+        end
+        seq_q++;
+        batch_valid <= 1'b1;
+        batch       <= b;
+      end
+    end
+
+    pf_ready        <= ($urandom % 100) < k_ready_pct;
+    pf_credit       <= ($urandom % 100) < k_credit_pct;
+    probe_req_ready <= ($urandom % 100) < k_probe_ready_pct;
+    flt_ready       <= ($urandom % 100) < k_flt_ready_pct;
+    mdpf_ready      <= ($urandom % 100) < k_mdpf_ready_pct;
+
+    // Probe answers in order, one per cycle
+    if (l2_probe_q.size() != 0 && l2_probe_q[0].due <= cycle + 1) begin
+      probe_rsp_valid <= 1'b1;
+      probe_rsp_hit   <= l2_probe_q[0].hit;
+    end else begin
+      probe_rsp_valid <= 1'b0;
+      probe_rsp_hit   <= 1'b0;
+    end
+
+    // Filter answer one cycle after a grant
+    flt_member_valid <= flt_valid && flt_ready;
+    flt_member       <= ref_member(flt_query);
+  endtask
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+  task automatic step();
+    @(posedge clk);
+    if (sampled) sampled_cycles.push_back(cycle);
+    check_cycle();
+    sampled <= sampled_next;
+    drive_cycle();
+    cycle++;
+  endtask
+
+  task automatic set_defaults();
+    k_batch_pct       = 30;
+    k_batch_max       = 4;
+    k_addr_range      = 4096;
+    k_ready_pct       = 80;
+    k_credit_pct      = 30;
+    k_probe_min       = 1;
+    k_probe_max       = 3;
+    k_hit_pct         = 10;
+    k_probe_ready_pct = 90;
+    k_flt_ready_pct   = 70;
+    k_mdpf_ready_pct  = 80;
+    k_batches_on      = 1'b1;
+  endtask
+
+  task automatic drain(string name);
+    int n;
+    k_batches_on      = 1'b0;
+    k_ready_pct       = 100;
+    k_credit_pct      = 50;
+    k_probe_ready_pct = 100;
+    k_flt_ready_pct   = 100;
+    k_mdpf_ready_pct  = 100;
+    sampled_next      = 1'b0;
+    fence <= '0;
+    n = 0;
+    while ((offered_q.size() != 0 || queue_q.size() != 0 || l2_probe_q.size() != 0 ||
+            mdpf_exp_q.size() != 0 || !idle || !probe_idle) && n < DRAIN_MAX) begin
+      step();
+      n++;
+    end
+    repeat (8) step();
+    checks++;
+    if (n >= DRAIN_MAX) begin
+      fail($sformatf(
+           "%s: did not drain (%0d offered, %0d queued)", name, offered_q.size(), queue_q.size()));
+      offered_q.delete();
+      queue_q.delete();
+    end
+    set_defaults();
+  endtask
+
+  task automatic run_phase(string name, int cycles);
+    int errors_before;
+    errors_before = errors;
+    repeat (cycles) step();
+    drain(name);
+    $display("tb_pfq: %-14s %0d lines, %0d errors", name, lines_offered, errors - errors_before);
+  endtask
+
+  // ===========================================================================
+  // Directed latency case
+  // ===========================================================================
+  task automatic latency_case();
+    wry_batch_t b;
+    int         start;
+    int         rise_probe;
+    int         rise_pf;
+
+    k_batches_on = 1'b0;
+    k_ready_pct  = 100;
+    k_probe_min  = 1;
+    k_probe_max  = 1;
+    k_hit_pct    = 0;
+    k_credit_pct = 0;
+    k_probe_ready_pct = 100;
+    repeat (4) step();
+
+    b          = '0;
+    b.hdr.seq  = 16'h77;
+    b.hdr.part = 2'd1;
+    b.hdr.ns   = 1'b1;
+    b.count    = 5'd2;
+    b.line[0]  = 38'h5_0000;
+    b.line[1]  = 38'h5_0040;
+    @(posedge clk);
+    check_cycle();
+    drive_cycle();
+    batch_valid <= 1'b1;
+    batch       <= b;
+    offered_q.push_back('{pf: '{line: b.line[0], part: 2'd1, ns: 1'b1}, seq: 16'h77,
+                        offered: cycle + 1});
+    offered_q.push_back('{pf: '{line: b.line[1], part: 2'd1, ns: 1'b1}, seq: 16'h77,
+                        offered: cycle + 1});
+    lines_offered += 2;
+    cycle++;
+    start      = cycle;
+    rise_probe = -1;
+    rise_pf    = -1;
+    repeat (10) begin
+      step();
+      if (probe_req_valid && rise_probe < 0) rise_probe = cycle - 1 - start;
+      if (pf_valid && rise_pf < 0) rise_pf = cycle - 1 - start;
+    end
+    checks++;
+    if (rise_probe != 1 || rise_pf != 3) begin
+      fail($sformatf(
+           "latency: probe request after %0d cycles, prefetch after %0d", rise_probe, rise_pf));
+    end
+    drain("latency");
+    $display("tb_pfq: %-14s probe after %0d, prefetch after %0d cycles", "latency", rise_probe,
+             rise_pf);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    void'($urandom(SEED));
+    set_defaults();
+    cfg              = '0;
+    cfg.credits      = 5'd16;
+    cfg.stale_limit  = 8'd0;
+    cfg.mdpf_wait    = 8'd16;
+    cfg.mdpf_en      = 1'b1;
+    cfg.probe_en     = 1'b1;
+    cfg.part_size    = {5'd18, 5'd12, 5'd7, 5'd18};
+    sampled          = 1'b0;
+    sampled_next     = 1'b0;
+    fence            = '0;
+    batch_valid      = 1'b0;
+    batch            = '0;
+    pf_ready         = 1'b0;
+    pf_credit        = 1'b0;
+    probe_req_ready  = 1'b0;
+    probe_rsp_valid  = 1'b0;
+    probe_rsp_hit    = 1'b0;
+    flt_ready        = 1'b0;
+    flt_member_valid = 1'b0;
+    flt_member       = 1'b0;
+    mdpf_ready       = 1'b0;
+    seq_q            = '0;
+    cycle            = 0;
+    errors           = 0;
+    checks           = 0;
+    next_id          = 0;
+    model_credit     = 0;
+    cfg_credit_seen  = 0;
+    expect_rec       = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    must_retire_id   = -1;
+    prev_pf_valid    = 1'b0;
+    prev_pf_ready    = 1'b0;
+    eligible_run     = 0;
+    outstanding      = 0;
+    req_seen         = 1'b0;
+    req_id           = -1;
+    rst_n            = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    latency_case();
+
+    run_phase("mixed", 3000);
+
+    // Credits withheld, then returned
+    cfg.credits <= 5'd3;
+    k_credit_pct = 0;
+    k_batch_pct  = 20;
+    repeat (400) step();
+    k_credit_pct = 60;
+    run_phase("credits", 400);
+    cfg.credits <= 5'd16;
+
+    // Slow probe answers with many hits
+    k_probe_min       = 2;
+    k_probe_max       = 40;
+    k_hit_pct         = 40;
+    k_probe_ready_pct = 50;
+    run_phase("slow probes", 4000);
+
+    // Staleness behind a stalled port
+    cfg.stale_limit <= 8'd12;
+    k_ready_pct = 10;
+    k_batch_pct = 40;
+    run_phase("stale", 3000);
+    cfg.stale_limit <= 8'd200;
+    k_ready_pct = 30;
+    run_phase("stale long", 3000);
+    cfg.stale_limit <= 8'd0;
+
+    // Recent filter: few distinct lines
+    k_addr_range = 48;
+    k_batch_pct  = 60;
+    k_credit_pct = 60;
+    run_phase("recent", 4000);
+
+    // Full queue
+    k_ready_pct  = 5;
+    k_batch_pct  = 70;
+    k_batch_max  = 16;
+    k_credit_pct = 90;
+    run_phase("queue full", 3000);
+
+    // Sampled periods with lines queued
+    for (int i = 0; i < 6; i++) begin
+      k_ready_pct = 20;
+      k_batch_max = 8;
+      k_batch_pct = 70;
+      repeat (150) step();
+      sampled_next = 1'b1;
+      repeat (20 + 30 * i) step();
+      sampled_next = 1'b0;
+    end
+    run_phase("sampled", 200);
+
+    // Fenced partitions
+    for (int i = 0; i < 8; i++) begin
+      k_ready_pct = 30;
+      repeat (200) step();
+      fence <= NUM_PART'(1 << (i % NUM_PART));
+      repeat (40) step();
+      fence <= '0;
+    end
+    run_phase("fence", 200);
+
+    // Metadata prefetch lookups against a busy filter
+    cfg.mdpf_wait <= 8'd3;
+    k_flt_ready_pct  = 15;
+    k_mdpf_ready_pct = 30;
+    k_ready_pct      = 90;
+    k_credit_pct     = 90;
+    k_batch_pct      = 60;
+    run_phase("mdpf", 4000);
+    cfg.mdpf_wait <= 8'd16;
+
+    // Probe off, switched while the queue is empty
+    k_batches_on = 1'b0;
+    repeat (4) step();
+    cfg.probe_en <= 1'b0;
+    k_batches_on = 1'b1;
+    run_phase("probe off", 3000);
+    cfg.probe_en <= 1'b1;
+
+    // Checks at the end
+    checks++;
+    if (pmu_count[0] != lines_handled) fail("candidate count differs");
+    checks++;
+    if (pmu_count[1] != count_by_outcome[PF_RECENT]) fail("recent count differs");
+    checks++;
+    if (pmu_count[2] != count_by_outcome[PF_QUEUE_FULL]) fail("queue-full count differs");
+    checks++;
+    if (pmu_count[3] != count_by_outcome[PF_PROBE_HIT]) fail("probe-hit count differs");
+    checks++;
+    if (pmu_count[4] != count_by_outcome[PF_STALE] + count_by_outcome[PF_FLUSHED]) begin
+      fail("stale count differs");
+    end
+    checks++;
+    if (pmu_count[5] != count_by_outcome[PF_ISSUED]) fail("issued count differs");
+    checks++;
+    if (pmu_count[7] != mdpf_drops_seen + lookup_q.size()) begin
+      fail($sformatf(
+           "lookup drops %0d, expected %0d", pmu_count[7], mdpf_drops_seen + lookup_q.size()));
+    end
+    checks++;
+    if (lines_handled != lines_offered) fail("lines offered and handled differ");
+    $display("tb_pfq: outcomes issued %0d recent %0d full %0d probe %0d stale %0d flushed %0d",
+             count_by_outcome[PF_ISSUED], count_by_outcome[PF_RECENT],
+             count_by_outcome[PF_QUEUE_FULL], count_by_outcome[PF_PROBE_HIT],
+             count_by_outcome[PF_STALE], count_by_outcome[PF_FLUSHED]);
+    $display("tb_pfq: lookups %0d, metadata prefetches %0d, lookup drops %0d", lookups_taken,
+             pmu_count[6], pmu_count[7]);
+    $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
+    if (errors != 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,198 @@
+// =============================================================================
+// wry_pfq_mdpf.sv : key lookups and metadata prefetch requests
+// =============================================================================
+
+module wry_pfq_mdpf
+  import wry_pkg::*;
+#(
+    parameter bit MDPF_EN = 1'b1
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // The unit reads only its own configuration fields.
+    // verilator lint_off UNUSEDSIGNAL
+    input  wry_cfg_t                  cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                      issue_valid_i,
+    input  wry_pf_t                   issue_pf_i,
+    input  logic          [SEQ_W-1:0] issue_seq_i,
+    output logic                      flt_query_valid_o,
+    input  logic                      flt_query_ready_i,
+    output wry_flt_hash_t             flt_query_o,
+    input  logic                      flt_member_valid_i,
+    input  logic                      flt_member_i,
+    output logic                      mdpf_valid_o,
+    input  logic                      mdpf_ready_i,
+    output wry_md_req_t               mdpf_o,
+    output logic                      sent_o,
+    output logic                      drop_o
+);
+
+  `include "wry_assert.svh"
+
+  localparam int unsigned LOOKUP_DEPTH = 4;
+  localparam int unsigned LOOKUP_IDX_W = $clog2(LOOKUP_DEPTH);
+  localparam int unsigned LOOKUP_CNT_W = LOOKUP_IDX_W + 1;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned WAIT_W = 8;
+
+  typedef struct packed {
+    wry_pf_t          pf;
+    logic [SEQ_W-1:0] seq;
+  } lookup_t;
+
+  typedef struct packed {
+    logic [PART_W-1:0]    part;
+    logic                 ns;
+    logic [ROW_IDX_W-1:0] row;
+    logic [KEY_TAG_W-1:0] key_tag;
+    logic [SEQ_W-1:0]     seq;
+  } out_t;
+
+  // ===========================================================================
+  // Pending lookups
+  // ===========================================================================
+  lookup_t [LOOKUP_DEPTH-1:0]             lookup_q;
+  logic    [LOOKUP_DEPTH-1:0][WAIT_W-1:0] wait_q;
+  logic    [LOOKUP_IDX_W-1:0]             lookup_rd_q;
+  logic    [LOOKUP_IDX_W-1:0]             lookup_wr_q;
+  logic    [LOOKUP_CNT_W-1:0]             lookup_count_q;
+
+  logic                                   push;
+  logic                                   push_ok;
+  logic                                   head_valid;
+  logic                                   head_expired;
+  logic                                   grant;
+  logic                                   expire;
+  logic                                   pop;
+  logic                                   room;
+
+  logic                                   inflight_q;
+  lookup_t                                inflight_line_q;
+
+  out_t    [   OUT_DEPTH-1:0]             out_q;
+  logic                                   out_rd_q;
+  logic                                   out_wr_q;
+  logic    [   OUT_CNT_W-1:0]             out_count_q;
+  logic                                   out_push;
+  logic                                   out_pop;
+
+  assign push = MDPF_EN && cfg_i.mdpf_en && issue_valid_i;
+  assign head_valid = lookup_count_q != '0;
+  assign head_expired = wait_q[lookup_rd_q] >= cfg_i.mdpf_wait;
+  assign room = (OUT_CNT_W'(out_count_q) + OUT_CNT_W'(inflight_q)) < OUT_CNT_W'(OUT_DEPTH);
+
+  assign flt_query_valid_o = head_valid && !head_expired && room;
+  assign flt_query_o = wry_flt_hash(
+      lookup_q[lookup_rd_q].pf.line, lookup_q[lookup_rd_q].pf.part, lookup_q[lookup_rd_q].pf.ns
+  );
+
+  assign grant = flt_query_valid_o && flt_query_ready_i;
+  assign expire = head_valid && head_expired;
+  assign pop = grant || expire;
+  assign push_ok = (lookup_count_q != LOOKUP_CNT_W'(LOOKUP_DEPTH)) || pop;
+
+  always_ff @(posedge clk_i) begin
+    if (push && push_ok) begin
+      lookup_q[lookup_wr_q] <= '{pf: issue_pf_i, seq: issue_seq_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q         <= '0;
+      lookup_rd_q    <= '0;
+      lookup_wr_q    <= '0;
+      lookup_count_q <= '0;
+    end else begin
+      for (int i = 0; i < LOOKUP_DEPTH; i++) begin
+        if (wait_q[i] != '1) begin
+          wait_q[i] <= wait_q[i] + 1'b1;
+        end
+      end
+      if (push && push_ok) begin
+        wait_q[lookup_wr_q] <= '0;
+      end
+      lookup_rd_q    <= lookup_rd_q + LOOKUP_IDX_W'(pop);
+      lookup_wr_q    <= lookup_wr_q + LOOKUP_IDX_W'(push && push_ok);
+      lookup_count_q <= lookup_count_q + LOOKUP_CNT_W'(push && push_ok) - LOOKUP_CNT_W'(pop);
+    end
+  end
+
+  // ===========================================================================
+  // Filter answer, one cycle after the grant
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      inflight_line_q <= lookup_q[lookup_rd_q];
+    end
+  end
+
+  assign out_push = inflight_q && flt_member_valid_i && flt_member_i;
+
+  // ===========================================================================
+  // Request queue towards the metadata cache
+  // ===========================================================================
+  out_t out_new;
+
+  assign out_new.part = inflight_line_q.pf.part;
+  assign out_new.ns = inflight_line_q.pf.ns;
+  assign out_new.row = wry_row_index(
+      inflight_line_q.pf.line, inflight_line_q.pf.ns, cfg_i.part_size[inflight_line_q.pf.part]
+  );
+  assign out_new.key_tag = wry_key_tag(inflight_line_q.pf.line, inflight_line_q.pf.ns);
+  assign out_new.seq = inflight_line_q.seq;
+
+  assign out_pop = mdpf_valid_o && mdpf_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (out_push) begin
+      out_q[out_wr_q] <= out_new;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_rd_q    <= 1'b0;
+      out_wr_q    <= 1'b0;
+      out_count_q <= '0;
+    end else begin
+      out_rd_q    <= out_rd_q ^ out_pop;
+      out_wr_q    <= out_wr_q ^ out_push;
+      out_count_q <= out_count_q + OUT_CNT_W'(out_push) - OUT_CNT_W'(out_pop);
+    end
+  end
+
+  always_comb begin
+    mdpf_o         = '0;
+    mdpf_o.op      = MD_MDPF;
+    mdpf_o.part    = out_q[out_rd_q].part;
+    mdpf_o.ns      = out_q[out_rd_q].ns;
+    mdpf_o.row     = out_q[out_rd_q].row;
+    mdpf_o.key_tag = out_q[out_rd_q].key_tag;
+    mdpf_o.seq     = out_q[out_rd_q].seq;
+  end
+
+  assign mdpf_valid_o = out_count_q != '0;
+  assign sent_o       = out_pop;
+  assign drop_o       = expire || (push && !push_ok);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `WRY_ASSERT(mdpf_answer_expected, flt_member_valid_i |-> inflight_q)
+  `WRY_ASSERT(mdpf_answer_in_time, inflight_q |-> flt_member_valid_i)
+  `WRY_ASSERT(mdpf_out_room, out_push |-> (out_count_q < OUT_CNT_W'(OUT_DEPTH)) || out_pop)
+  `WRY_ASSERT(mdpf_single_drop, !(expire && push && !push_ok))
+  `WRY_ASSUME_STABLE(mdpf_req_stable, mdpf_valid_o, mdpf_ready_i, mdpf_o)
+
+endmodule
