@@ -513,6 +513,23 @@ buffer is served from the buffer without a DRAM read. Which rows are cached at
 a given time is not specified, and neither is the order of reads and writes
 of different rows on the AXI port.
 
+The ordering rules below keep every read of a row behind the trainings that
+entered before it, and were found necessary by model checking:
+
+* Only the request that allocated a miss register takes the fill data
+  directly, together with predicts that arrived before any training of the
+  row. Every later request of that row waits for the fill and is replayed in
+  order.
+* A request whose row has a replay pending or in the lookup stages waits
+  behind it, and a metadata prefetch in that case is dropped.
+* A training entering the row update takes the result of an update of the
+  same row that is still being written, not only of one in flight.
+* A row with a request waiting on it is never chosen as a victim and is left
+  by the flush walker until the request is served.
+* A row filled from the writeback buffer is installed clean, and a newer
+  eviction of a row whose write is already issued waits for that write's
+  response before its own write is issued.
+
 6.2 Partitions, flush and invalidate
 ------------------------------------
 

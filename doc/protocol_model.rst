@@ -1,0 +1,345 @@
+=========================================
+Wryneck-PF Metadata Ordering Model Checks
+=========================================
+
+1. Design
+=========
+
+The ordering of the metadata cache (``wry_mdc``) and its DRAM port
+(``wry_mdmem``) is checked with two Murphi models in ``model/``. The first,
+``mdc_mem.m``, exchanges messages between the cache, the DRAM port and the
+memory, and treats each lookup as one atomic step. The second,
+``mdc_pipe.m``, steps the lookup pipeline one clock at a time with its
+tables. Both are explicit-state models checked by Rumur at the smallest sizes
+at which requests collide on one row, one set and one table slot.
+
+Row contents are abstracted to a version number, the count of trainings
+applied to the row. Each request is stamped at admission with the count of
+trainings that entered before it, so every read can be compared with exactly
+the version it must see. Data fields of empty slots are left undefined, so
+that an idle slot has a single state.
+
+Deadlock is checked in two ways. The generated checker fails in any state
+with no enabled rule. A liveness property requires that from every reachable
+state a quiet state (no request, fill, write or command in flight) can still
+be reached, with memory returning fills and write responses as late as it
+likes. A state from which the block can never drain, however fills arrive,
+therefore fails.
+
+2. Message model
+================
+
+2.1 Contents
+------------
+
+Requests (predict reads and trainings) are served by ``wry_mdc`` in one step.
+A hit is served at once. A request to a row with a fill outstanding is
+queued on that row's MSHR and is applied, in admission order, when the fill
+is written. A miss takes a victim way that is not awaiting a fill, moves a
+dirty victim into the writeback buffer and either takes the row from the
+buffer or allocates an MSHR and sends a fill request. Rules that enable a
+request only when the MSHR, waiter and writeback slots it needs are free
+stand for the reservation at admission.
+
+``wry_mdmem`` holds a fill read while a write of its row is outstanding on
+AXI, then issues it. The memory serves reads and writes of different IDs in
+any order, takes the read data from its current contents and may answer one
+transaction with an error. A write answered with an error is not applied.
+
+A flush or invalidate command fences its partition. Walker steps visit each
+way, write back dirty rows of the partition for a flush and invalidate them.
+The command completes when the walk is done and no MSHR or writeback entry
+of the partition remains. A bus error disables the partition, drops its
+unsent writeback entries and starts an invalidate. Software may enable the
+partition again after the invalidate completes.
+
+Each message is held in a slot of its ID (MSHR index for reads, writeback
+index for writes). A receiver that finds its own state not expecting the
+message fails an assertion.
+
+2.2 Sizes
+---------
+
+The sizes of the message model are listed below.
+
+==================== ====== ===============================================
+Parameter            Value  Note
+==================== ====== ===============================================
+Rows                 3      rows 0 and 1 in partition 0, row 2 in partition 1
+Sets and ways        1, 2   every row maps to the one set
+MSHRs                2
+Waiting requests     2      per MSHR
+Writeback entries    2
+Partitions           2
+Trainings            2      in the whole run, so versions are 0 to 2
+Bus errors           1      on any read or write response
+==================== ====== ===============================================
+
+Predict reads, commands and re-enables are unbounded.
+
+2.3 Checks
+----------
+
+The checks of the message model are listed below.
+
+================================ ==========================================
+Check                            Form
+================================ ==========================================
+One MSHR per row                 invariant
+A row cached in one way at most  invariant
+One write of a row in flight     invariant over sent writeback entries, and
+                                 assertion when ``wry_mdmem`` accepts a write
+One unsent copy of a row         invariant
+No read and write of a row out   assertions when a read or write is issued
+together
+No buffered copy of a row with   invariant
+a fill outstanding
+Fill data is the newest version  assertion when the fill is written
+Every read sees the newest       assertion on every hit, forward and waiting
+version                          request
+No lost update                   every training finds the version it expects
+Completed flush                  no way of the partition valid or pending,
+                                 and memory holds every applied training
+Completed invalidate or error    no way of the partition valid or pending
+Unexpected message               assertion in every receiving rule
+Deadlock                         no stuck state, and a quiet state is always
+                                 reachable
+================================ ==========================================
+
+2.4 What it leaves out
+----------------------
+
+The message model leaves out the following:
+
+* pipeline timing, the replay queue and ``wry_rowupd``, which the pipeline
+  model covers;
+* pseudo-LRU (any way without a pending fill may be the victim);
+* AXI beats, interleaving of beats and ID reuse, so a read or write is one
+  message;
+* the partition base, size and address decode, row tags, decay and merging;
+* metadata prefetches and reset.
+
+3. Pipeline model
+=================
+
+3.1 Contents
+------------
+
+Each firing of the ``clock`` rule is one cycle. The environment places one
+request (predict, training or metadata prefetch of either row) at the
+admission point, returns fills, completes writes and asks for walker steps
+between cycles.
+
+The pipeline has a tag read stage (``s0``) and a tag compare stage (``s1``)
+that reads the data array. One request enters ``s0`` per cycle, chosen from
+the priority input in this order: a returned fill, a write response, the
+head of the replay queue once its row has no MSHR, a walker step (only while
+a writeback slot is free and unreserved). Admission is served only when none
+of these is offered. A request is admitted only while an MSHR, and for a
+predict or training a replay slot, are free beyond those reserved by
+requests already in the pipeline. The reservation is released or turned into
+the real entry at ``s1``.
+
+At ``s1`` a predict hit reads the row, a training hit enters ``wry_rowupd``,
+and a miss allocates an MSHR and a way, or takes the row from the writeback
+buffer. The predict that allocated an MSHR is answered from the fill data.
+Every other predict or training to a row with a fill outstanding, or with a
+request held before it, is placed in the replay queue. A metadata prefetch
+that would be held, or that misses while not every MSHR is free, is dropped.
+A predict or walker step whose row is in ``wry_rowupd`` holds ``s1`` until
+the update is written. Fills write the array at ``s1``.
+
+``wry_rowupd`` has a modify stage and a write stage and accepts one training
+per cycle. A training takes the result of a same-row update in the write
+stage when it enters, and again when it moves to the write stage. The data
+array is read before it is written in the same cycle.
+
+A walker step reads one way, moves a dirty row into the writeback buffer and
+invalidates the way. It stands for any eviction. Fills return the memory's
+current contents, and a completed write updates memory before its response
+enters the priority input.
+
+3.2 Sizes
+---------
+
+The sizes of the pipeline model are listed below.
+
+==================== ====== ===============================================
+Parameter            Value  Note
+==================== ====== ===============================================
+Rows                 2
+Sets and ways        1, 2
+MSHRs                2
+Replay slots         2
+Writeback entries    1
+Updates in flight    2      ``wry_rowupd`` modify and write stages
+Requests waiting     1      at the admission point
+Trainings            2      in the whole run, so versions are 0 to 2
+==================== ====== ===============================================
+
+The metadata prefetch threshold of four free MSHRs out of sixteen is scaled
+to both MSHRs free.
+
+3.3 Checks
+----------
+
+The checks of the pipeline model are listed below.
+
+================================ ==========================================
+Check                            Form
+================================ ==========================================
+Order                            every predict read, from the array or from
+                                 the fill, and every training entering the
+                                 write stage sees exactly the trainings
+                                 admitted before it
+Fill data is the newest version  assertion when the fill is written
+One MSHR per row                 invariant
+A row cached in one way at most  invariant
+An updated row stays in its way  invariant
+No overflow                      assertions on the replay queue, MSHRs,
+                                 ways and writeback entries
+Deadlock                         a quiet state is always reachable, with the
+                                 replay queue full and fills as slow as the
+                                 memory likes
+================================ ==========================================
+
+3.4 What it leaves out
+----------------------
+
+The pipeline model leaves out the following:
+
+* partitions, fences, flush and invalidate commands and bus errors, which
+  the message model covers;
+* conflict evictions, because two rows in two ways never compete for a way
+  (the walker step stands for them);
+* the read hold of ``wry_mdmem`` and AXI ordering;
+* the single data-array port, whose read and write in one cycle are
+  modelled as read before write;
+* the event pipeline above the admission point, and sampled mode.
+
+4. Results
+==========
+
+``make model`` runs ``scripts/model.sh``. It generates each checker with
+Rumur (two threads, deadlock detection on stuck states), compiles it with
+``cc -O2 -mcx16``, and runs it with a limit of 300 s. The target fails when
+Rumur is missing, when a checker reports an error, or when it runs past the
+limit.
+
+The results of ``make model`` are listed below.
+
+=========== =========== ============= ======== =========
+Model       States      Rules fired   Time     Result
+=========== =========== ============= ======== =========
+mdc_mem     2,408,448   11,757,560    112 s    no error
+mdc_pipe    2,349,702   6,923,766     54 s     no error
+=========== =========== ============= ======== =========
+
+The pipeline model was also run once with three trainings, outside
+``make model``. It explored 6,166,794 states in 128 s with no error.
+
+The checks themselves were exercised on altered copies. Fills that enter
+through the admission point instead of the priority input violate the
+liveness property, which is the replay-queue deadlock of the design review.
+A miss that reads DRAM instead of the writeback buffer fails the invariant
+on buffered copies.
+
+5. Findings and decisions
+=========================
+
+5.1 Counterexamples
+-------------------
+
+Each rule below was added after the pipeline model produced the trace given
+with it. Rows are A and B, *P* is a predict, *T* a training, *M* a metadata
+prefetch, and each trace is listed in clock order. Each trace is to become a
+directed test.
+
+=== ============================================== =========================
+No. Trace                                          Rule added
+=== ============================================== =========================
+1   T(A) misses, allocates the MSHR and is held.   Only the predict that
+    P(A) is admitted in the next cycle and joins   allocated an MSHR takes
+    the MSHR. The fill returns version 0 and P(A)  the fill data. Every later
+    is answered from it, although T(A) entered     predict or training of
+    first (version 1 expected).                    the row is held in the
+                                                   replay queue in order, so
+                                                   predicts reserve a replay
+                                                   slot at admission too.
+2   Three predicts of A are admitted while A's     Covered by rule 1. An
+    fill is outstanding and overflow the two       MSHR holds one reader and
+    waiter places of the MSHR.                     no waiter list.
+3   M(B) allocates B's MSHR. T(B) reaches ``s1``   At ``s1``, a new request
+    and is held as the fill enters ``s0``. P(B)    whose row has a request
+    is admitted while the fill is in ``s1``. The   in the replay queue, or a
+    fill is written and T(B)'s replay enters       replay of that row in
+    ``s0``, but P(B) is already in ``s1``, hits    ``s0``, is held as well.
+    and reads version 0 (version 1 expected).      The replay queue rows are
+                                                   compared at ``s1``.
+4   T1(A) and T2(A) hit one cycle apart. T2 reads  A training entering
+    the array while T1 is in the write stage. One  ``wry_rowupd`` takes the
+    cycle later T1 has retired, nothing is         result of a same-row
+    forwarded, and T2 applies to version 0, so     update in the write stage.
+    T1 is lost.                                    Forwarding between the two
+                                                   stages alone is not
+                                                   enough.
+5   T(B) is held behind B's fill. After the fill   Covered by rule 3. A
+    and a walker step evict B, M(B) misses,        metadata prefetch to a
+    bypasses the held T(B) and allocates a fill    row with a held request
+    whose version is older than the one M(B) must  is dropped.
+    see.
+6   T(A) is held behind A's fill. The fill is      A row with a request in
+    written and a walker step evicts A (clean)     the replay queue, or a
+    before T(A) replays. T(A) misses and is        replay in ``s0``, is
+    queued again behind P(A), which was held       never evicted. The victim
+    meanwhile. After the second fill P(A) replays  choice skips it, and the
+    first and reads version 0.                     walker leaves it.
+=== ============================================== =========================
+
+Rule 6 also means that a replay always hits, so it never needs an MSHR that
+was not reserved. The walker of a flush or invalidate meets no held request
+of its partition in the complete design, because the walk starts only once no
+request of the partition remains before ``wry_rowupd``, and the replay queue
+counts as such a place.
+
+5.2 Decisions
+-------------
+
+The points below were left open by the architecture and were fixed to build
+the models:
+
+* The victim way is allocated when the miss passes ``s1``, and a dirty
+  victim is read in that pass. The way waits for its fill, so a fill needs
+  no resource when it enters the priority input.
+* A miss that finds its row in the writeback buffer installs it clean, from
+  the newest entry of that row.
+* A newer eviction of a row whose write is already sent takes a writeback
+  entry of its own, which is not sent until the older write's response
+  returns. The lookup pipeline does not stall for it. A newer eviction of a
+  row whose entry is unsent replaces that entry's data.
+* On a bus error, unsent writeback entries of the partition are dropped and
+  sent ones complete. A fill with an error installs nothing, and the
+  requests waiting on it are discarded. An error during a flush of the same
+  partition turns the rest of the walk into an invalidate.
+* Requests discarded by a fence are taken out of the reference, so a
+  completed flush is compared with the trainings actually applied.
+* A bus error may start an invalidate while a command of another partition
+  is in progress. Software commands still run one at a time.
+
+5.3 Other findings
+------------------
+
+The read hold in ``wry_mdmem`` never engages. The writeback buffer keeps an
+entry until its write response returns, and a miss to a buffered row is
+served from the buffer, so no fill read of a row with a write outstanding
+reaches ``wry_mdmem``. With the hold removed, the message model explored the
+same number of states with no error. The hold is kept, because the port
+guarantees it on its own and it covers any later change to when buffer
+entries are freed.
+
+A miss whose set has every way awaiting a fill has no victim. The message
+model lets such a request wait at admission, which requires the admission
+point to know the count of pending ways per set. The pipeline model cannot
+reach this case with two rows in two ways. The architecture does not yet
+state the rule, and the full-size cache can reach it when nine rows of one
+set miss together.
