@@ -184,6 +184,7 @@ Output                Record
 ``obs_merge_*``       a row returned for a predict was merged or discarded
 ``obs_batch_*``       a batch left the ranking stage
 ``obs_pf_*``          the outcome of one line of a batch
+``obs_pfdrop_*``      lines of a batch lost at a full input buffer
 ``obs_upd_*``         the outcome of one training
 ``obs_drop_o``        an access was dropped at a full skid buffer
 ``obs_sampled_o``     the block is in sampled mode
@@ -423,10 +424,14 @@ force (5.1). A merge batch pools from the stream as merged, before the cut to
 4.9 Issue
 ---------
 
-The lines of a batch are handled in batch order. A line is dropped as recent
-when the same line, partition and NS are held in the 64-entry recent filter or
-in the issue queue. Otherwise it enters the 16-entry issue queue, or is
-dropped when the queue is full.
+The lines of a batch enter an input buffer of 32 lines and are then handled
+one per cycle in batch order. A batch that finds too little room in the input
+buffer loses its lowest-ranked lines as queue full, and ``obs_pfdrop_*``
+reports how many in the cycle the batch appears on ``obs_batch_*``; those
+lines have no ``obs_pf`` record. A line is dropped as recent when the same
+line, partition and NS are held in the 64-entry recent filter or in the issue
+queue. Otherwise it enters the 16-entry issue queue, or is dropped when the
+queue is full.
 
 With the probe in use, queued lines are probed in queue order. A hit drops the
 line. A line is issued from the head of the queue once its probe has missed,

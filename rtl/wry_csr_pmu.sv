@@ -77,6 +77,7 @@ module wry_csr_pmu
   // ===========================================================================
   logic [NUM_COUNTERS-1:0] inc_d;
   logic [NUM_COUNTERS-1:0] inc_q;
+  logic [  PICK_CNT_W-1:0] overflow_q;
 
   always_comb begin
     inc_d                       = '0;
@@ -137,20 +138,27 @@ module wry_csr_pmu
   // from another unit's logic.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inc_q   <= '0;
-      count_o <= '0;
+      inc_q      <= '0;
+      overflow_q <= '0;
+      count_o    <= '0;
     end else if (clear_i) begin
-      inc_q   <= '0;
-      count_o <= '0;
+      inc_q      <= '0;
+      overflow_q <= '0;
+      count_o    <= '0;
     end else begin
-      inc_q <= inc_d;
+      inc_q      <= inc_d;
+      overflow_q <= pmu_pfq_i.drop_overflow;
       for (int n = 0; n < NUM_COUNTERS; n++) begin
         if (inc_q[n]) begin
           if (n == CNT_DRAM_READ_BYTES || n == CNT_DRAM_WRITE_BYTES) begin
             count_o[n] <= count_o[n] + COUNTER_W'(ROW_BITS / 8);
+          end else if (n == CNT_PF_DROP_FULL) begin
+            count_o[n] <= count_o[n] + 1'b1 + COUNTER_W'(overflow_q);
           end else begin
             count_o[n] <= count_o[n] + 1'b1;
           end
+        end else if (n == CNT_PF_DROP_FULL) begin
+          count_o[n] <= count_o[n] + COUNTER_W'(overflow_q);
         end
       end
     end

@@ -37,6 +37,8 @@ module wry_pfq
     output logic                         probe_idle_o,
     output logic                         obs_valid_o,
     output wry_obs_pf_t                  obs_o,
+    output logic                         obs_drop_valid_o,
+    output logic        [PICK_CNT_W-1:0] obs_drop_count_o,
     output wry_pmu_pfq_t                 pmu_o
 );
 
@@ -114,6 +116,7 @@ module wry_pfq
   logic                                          line_flush;
   logic                                          line_advance;
   logic                                          lbuf_empty_next;
+  logic       [  PICK_CNT_W-1:0]                 lbuf_overflow;
 
   wry_pfq_lbuf u_lbuf (
       .clk_i        (clk_gated_i),
@@ -126,8 +129,12 @@ module wry_pfq
       .line_pf_o    (line_pf),
       .line_seq_o   (line_seq),
       .line_flush_o (line_flush),
-      .empty_next_o (lbuf_empty_next)
+      .empty_next_o (lbuf_empty_next),
+      .overflow_o   (lbuf_overflow)
   );
+
+  assign obs_drop_valid_o = lbuf_overflow != '0;
+  assign obs_drop_count_o = lbuf_overflow;
 
   // ===========================================================================
   // Head of queue
@@ -481,6 +488,7 @@ module wry_pfq
     pmu_d.issued = issue;
     pmu_d.mdpf_sent = mdpf_sent;
     pmu_d.mdpf_drop = mdpf_drop;
+    pmu_d.drop_overflow = lbuf_overflow;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,7 +15,8 @@ module wry_pfq_lbuf
     output wry_pf_t                line_pf_o,
     output logic       [SEQ_W-1:0] line_seq_o,
     output logic                   line_flush_o,
-    output logic                   empty_next_o
+    output logic                   empty_next_o,
+    output logic  [PICK_CNT_W-1:0] overflow_o
 );
 
   `include "wry_assert.svh"
@@ -40,12 +41,17 @@ module wry_pfq_lbuf
   logic              batch_lines;
   logic              batch_take;
   logic  [CNT_W-1:0] batch_count;
+  logic  [CNT_W-1:0] offered;
   logic  [CNT_W-1:0] free;
 
-  assign batch_count = CNT_W'(batch_i.count);
+  // A batch that does not fit keeps its first lines and loses the
+  // lowest-ranked ones, which are reported as queue full in the batch cycle.
+  assign offered     = CNT_W'(batch_i.count);
   assign free        = CNT_W'(DEPTH) - count_q;
+  assign batch_count = (offered <= free) ? offered : free;
   assign batch_lines = batch_valid_i && (batch_i.count != '0);
-  assign batch_take  = batch_lines && (batch_count <= free);
+  assign batch_take  = batch_lines && (batch_count != '0);
+  assign overflow_o  = batch_lines ? PICK_CNT_W'(offered - batch_count) : '0;
 
   // ===========================================================================
   // Lane rotation
@@ -110,7 +116,7 @@ module wry_pfq_lbuf
       count_q <= '0;
     end else begin
       head_q  <= head_q + IDX_W'(pop_i);
-      tail_q  <= tail_q + (batch_take ? IDX_W'(batch_i.count) : '0);
+      tail_q  <= tail_q + (batch_take ? IDX_W'(batch_count) : '0);
       count_q <= count_d;
     end
   end
@@ -138,7 +144,7 @@ module wry_pfq_lbuf
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(lbuf_batch_count, batch_valid_i |-> (batch_i.count <= PICK_CNT_W'(MAX_PICK)))
-  `WRY_ASSERT(lbuf_no_overflow, batch_lines |-> batch_take)
+  `WRY_ASSERT(lbuf_take_bound, batch_take |-> (batch_count <= free))
   `WRY_ASSERT(lbuf_pop_valid, pop_i |-> line_valid_o)
   `WRY_ASSERT(lbuf_count_range, count_q <= CNT_W'(DEPTH))
 

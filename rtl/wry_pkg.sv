@@ -445,6 +445,7 @@ package wry_pkg;
     logic issued;
     logic mdpf_sent;
     logic mdpf_drop;
+    logic [PICK_CNT_W-1:0] drop_overflow;
   } wry_pmu_pfq_t;
 
   typedef struct packed {

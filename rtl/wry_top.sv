@@ -88,6 +88,8 @@ module wry_top
   output wry_batch_t               obs_batch_o,
   output logic                     obs_pf_valid_o,
   output wry_obs_pf_t              obs_pf_o,
+  output logic                     obs_pfdrop_valid_o,
+  output logic [PICK_CNT_W-1:0]    obs_pfdrop_count_o,
   output logic                     obs_upd_valid_o,
   output wry_obs_upd_t             obs_upd_o,
   output logic                     obs_drop_o,
@@ -499,6 +501,8 @@ module wry_top
     .probe_idle_o        (probe_idle),
     .obs_valid_o         (obs_pf_valid_o),
     .obs_o               (obs_pf_o),
+    .obs_drop_valid_o    (obs_pfdrop_valid_o),
+    .obs_drop_count_o    (obs_pfdrop_count_o),
     .pmu_o               (pmu_pfq)
   );
 
