@@ -5,45 +5,438 @@
 module wry_combine
   import wry_pkg::*;
 #(
-  parameter bit VOTE_EN = 1'b1
+    parameter bit VOTE_EN = 1'b1
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  wry_cfg_t                        cfg_i,
-  input  logic                            sampled_i,
-  input  logic                            pred_next_valid_i,
-  input  logic [PC_IDX_W-1:0]             pred_next_idx_i,
-  input  logic                            pred_valid_i,
-  output logic                            pred_ready_o,
-  input  wry_pred_rsp_t                   pred_i,
-  input  logic                            trig_valid_i,
-  input  wry_batch_trig_t                 trig_i,
-  input  wry_pc_state_t [PC_ENTRIES-1:0]  pc_state_i,
-  output logic [PC_IDX_W-1:0]             keys_rd_idx_o,
-  input  wry_key_slot_t [KEY_SLOTS-1:0]   keys_rd_data_i,
-  output logic                            stream_wr_valid_o,
-  output wry_stream_wr_t                  stream_wr_o,
-  output logic                            batch_done_valid_o,
-  output logic [PC_IDX_W-1:0]             batch_done_idx_o,
-  output logic                            pool_valid_o,
-  output wry_pool_in_t                    pool_o,
-  output logic                            idle_o,
-  output logic                            obs_valid_o,
-  output wry_obs_merge_t                  obs_o,
-  output wry_pmu_pred_t                   pmu_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Only the history length and the ordering are taken from the configuration.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wry_cfg_t                         cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             sampled_i,
+    input  logic                             pred_next_valid_i,
+    input  logic            [  PC_IDX_W-1:0] pred_next_idx_i,
+    input  logic                             pred_valid_i,
+    output logic                             pred_ready_o,
+    input  wry_pred_rsp_t                    pred_i,
+    input  logic                             trig_valid_i,
+    input  wry_batch_trig_t                  trig_i,
+    input  wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_i,
+    output logic            [  PC_IDX_W-1:0] keys_rd_idx_o,
+    input  wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data_i,
+    output logic                             stream_wr_valid_o,
+    output wry_stream_wr_t                   stream_wr_o,
+    output logic                             batch_done_valid_o,
+    output logic            [  PC_IDX_W-1:0] batch_done_idx_o,
+    output logic                             pool_valid_o,
+    output wry_pool_in_t                     pool_o,
+    output logic                             idle_o,
+    output logic                             obs_valid_o,
+    output wry_obs_merge_t                   obs_o,
+    output wry_pmu_pred_t                    pmu_o
 );
 
-  assign pred_ready_o       = 1'b1;
-  assign keys_rd_idx_o      = '0;
-  assign stream_wr_valid_o  = 1'b0;
-  assign stream_wr_o        = '0;
-  assign batch_done_valid_o = 1'b0;
-  assign batch_done_idx_o   = '0;
-  assign pool_valid_o       = 1'b0;
-  assign pool_o             = '0;
-  assign idle_o             = 1'b1;
-  assign obs_valid_o        = 1'b0;
-  assign obs_o              = '0;
-  assign pmu_o              = '0;
+  `include "wry_assert.svh"
+
+  localparam int unsigned STREAM_W = STREAM_CANDS * $bits(wry_cand_t);
+  localparam int unsigned TRIG_DEPTH = 16;
+  localparam int unsigned TRIG_PTR_W = $clog2(TRIG_DEPTH);
+  localparam int unsigned TRIG_CNT_W = TRIG_PTR_W + 1;
+  localparam int unsigned TRIG_URGENT = 4;
+  localparam int unsigned TRIG_WAIT_MAX = 8;
+  localparam int unsigned TRIG_WAIT_W = $clog2(TRIG_WAIT_MAX + 1);
+
+  typedef enum logic [1:0] {
+    READ_IDLE = 2'd0,
+    READ_ROW  = 2'd1,
+    READ_HOLD = 2'd2,
+    READ_TRIG = 2'd3
+  } read_kind_e;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  read_kind_e                         read_kind_q;
+  logic            [    PC_IDX_W-1:0] read_idx_q;
+  logic                               hold_valid_q;
+  wry_pred_rsp_t                      hold_q;
+  wry_batch_trig_t [  TRIG_DEPTH-1:0] trig_mem_q;
+  logic            [  TRIG_PTR_W-1:0] trig_rd_ptr_q;
+  logic            [  TRIG_PTR_W-1:0] trig_wr_ptr_q;
+  logic            [  TRIG_CNT_W-1:0] trig_count_q;
+  logic            [ TRIG_WAIT_W-1:0] trig_wait_q;
+  logic                               pool_valid_q;
+  logic                               pool_write_q;
+  logic            [       GEN_W-1:0] pool_gen_q;
+  wry_pool_in_t                       pool_q;
+  logic                               obs_valid_q;
+  wry_obs_merge_t                     obs_q;
+  logic                               wprev_valid_q;
+  logic            [    PC_IDX_W-1:0] wprev_idx_q;
+
+  // Cut pipeline
+  logic                               order_valid;
+  logic            [    PC_IDX_W-1:0] order_idx;
+  logic                               wr_valid;
+  logic            [    PC_IDX_W-1:0] wr_idx;
+  logic            [       ACC_W-1:0] wr_base;
+  logic            [       GEN_W-1:0] wr_gen;
+  wry_cand_t       [STREAM_CANDS-1:0] wr_stream;
+  logic                               wr_en;
+
+  // ===========================================================================
+  // Stream as seen by this cycle's consumer
+  // ===========================================================================
+  wry_pc_state_t                      state;
+  logic            [    STREAM_W-1:0] ram_rdata;
+  wry_cand_t       [STREAM_CANDS-1:0] ram_stream;
+  logic                               forward;
+  logic                               hazard;
+  wry_cand_t       [STREAM_CANDS-1:0] stream;
+  logic                               stream_live;
+  logic            [       ACC_W-1:0] stream_base;
+
+  assign state = pc_state_i[read_idx_q];
+
+  // The newest write is forwarded whole. The write before it met this read in
+  // the array, so a read of that entry is retried instead.
+  assign forward = wr_valid && wr_idx == read_idx_q && wr_gen == state.gen && state.valid;
+  assign hazard  = (pool_valid_q && pool_write_q && pool_q.hdr.idx == read_idx_q) ||
+                   (order_valid && order_idx == read_idx_q) ||
+                   (wprev_valid_q && wprev_idx_q == read_idx_q && !forward);
+
+  assign ram_stream = ram_rdata;
+  assign stream = forward ? wr_stream : ram_stream;
+  assign stream_live = forward || state.stream_live;
+  assign stream_base = forward ? wr_base : state.stream_base;
+
+  // ===========================================================================
+  // Consumers
+  // ===========================================================================
+  logic            trig_urgent;
+  logic            row_in;
+  logic            take_row;
+  logic            take_hold;
+  logic            take_trig;
+  logic            to_hold;
+  logic            merge_go;
+  wry_pred_rsp_t   rsp;
+  wry_batch_trig_t trig_head;
+
+  assign trig_urgent  = trig_count_q >= TRIG_CNT_W'(TRIG_URGENT) ||
+                        trig_wait_q == TRIG_WAIT_W'(TRIG_WAIT_MAX);
+  assign pred_ready_o = !hold_valid_q && !trig_urgent && !(read_kind_q == READ_ROW && hazard);
+
+  assign row_in = pred_valid_i && pred_ready_o;
+  assign take_row = row_in && read_kind_q == READ_ROW && pred_i.pc.idx == read_idx_q;
+  assign take_hold = read_kind_q == READ_HOLD && hold_valid_q && !hazard;
+  assign take_trig = read_kind_q == READ_TRIG && trig_count_q != '0 && !hazard;
+  assign to_hold = row_in && !take_row;
+  assign merge_go = take_row || take_hold;
+  assign rsp = take_hold ? hold_q : pred_i;
+  assign trig_head = trig_mem_q[trig_rd_ptr_q];
+
+  // ===========================================================================
+  // Merge checks and shifts
+  // ===========================================================================
+  logic                           key_listed;
+  logic                           stale;
+  logic                           tag_miss;
+  logic                           merge_ok;
+  logic               [ACC_W-1:0] age;
+  logic               [ACC_W-1:0] since_base;
+  logic               [ACC_W-1:0] since_trig;
+  logic                           base_later;
+  logic               [ACC_W-1:0] trig_acc;
+  logic               [ACC_W-1:0] shift;
+  wry_merge_outcome_e             outcome;
+
+  always_comb begin
+    key_listed = 1'b0;
+    for (int s = 0; s < KEY_SLOTS; s++) begin
+      if (keys_rd_data_i[s].valid && keys_rd_data_i[s].line == rsp.pc.key_line &&
+          keys_rd_data_i[s].acc == rsp.pc.key_acc) begin
+        key_listed = 1'b1;
+      end
+    end
+  end
+
+  assign stale      = !state.valid || state.gen != rsp.pc.gen || !key_listed;
+  assign tag_miss   = !rsp.tag_ok;
+  assign merge_ok   = merge_go && !stale && !tag_miss;
+  assign age        = state.acc - ACC_W'(1) - rsp.pc.key_acc;
+  assign outcome    = stale ? MERGE_STALE : (tag_miss ? MERGE_TAG_MISS : MERGE_DONE);
+
+  // A trigger that finds the stream written after its own count pools at the
+  // stream's base, because positions before the base are no longer known.
+  assign since_base = state.acc - stream_base;
+  assign since_trig = state.acc - trig_head.acc;
+  assign base_later = stream_live && since_base < since_trig;
+  assign trig_acc   = base_later ? stream_base : trig_head.acc;
+  assign shift      = merge_go ? since_base : trig_acc - stream_base;
+
+  wry_cand_t [MERGE_CANDS-1:0] merged;
+
+  wry_combine_merge #(
+      .VOTE_EN(VOTE_EN)
+  ) u_merge (
+      .stream_i     (stream),
+      .stream_live_i(stream_live),
+      .shift_i      (shift),
+      .row_en_i     (merge_go),
+      .entry_i      (rsp.row.entry),
+      .age_i        (age),
+      .hist_i       (cfg_i.hist),
+      .cand_o       (merged)
+  );
+
+  // ===========================================================================
+  // Pool and observation registers
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_valid_q <= 1'b0;
+      pool_write_q <= 1'b0;
+      obs_valid_q  <= 1'b0;
+    end else begin
+      pool_valid_q <= (merge_ok || take_trig) && !sampled_i;
+      pool_write_q <= merge_ok;
+      obs_valid_q  <= merge_go && !sampled_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_go || take_trig) begin
+      pool_q.hdr.idx         <= read_idx_q;
+      pool_q.hdr.acc         <= merge_go ? state.acc : trig_acc;
+      pool_q.hdr.seq         <= merge_go ? rsp.seq : trig_head.seq;
+      pool_q.hdr.part        <= merge_go ? rsp.part : state.part;
+      pool_q.hdr.ns          <= merge_go ? rsp.ns : state.ns;
+      pool_q.hdr.after_merge <= merge_go;
+      pool_q.cand            <= merged;
+      pool_gen_q             <= state.gen;
+    end
+    if (merge_go) begin
+      obs_q.idx     <= read_idx_q;
+      obs_q.seq     <= rsp.seq;
+      obs_q.age     <= age;
+      obs_q.hit     <= rsp.hit;
+      obs_q.outcome <= outcome;
+    end
+  end
+
+  // ===========================================================================
+  // Hold register for a row that arrived without its stream read
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else if (sampled_i) begin
+      hold_valid_q <= 1'b0;
+    end else if (to_hold) begin
+      hold_valid_q <= 1'b1;
+    end else if (take_hold) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (to_hold) hold_q <= pred_i;
+  end
+
+  // ===========================================================================
+  // Trigger queue
+  // ===========================================================================
+  logic trig_push;
+
+  assign trig_push = trig_valid_i && !sampled_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_rd_ptr_q <= '0;
+      trig_wr_ptr_q <= '0;
+      trig_count_q  <= '0;
+      trig_wait_q   <= '0;
+    end else if (sampled_i) begin
+      trig_rd_ptr_q <= '0;
+      trig_wr_ptr_q <= '0;
+      trig_count_q  <= '0;
+      trig_wait_q   <= '0;
+    end else begin
+      if (trig_push) trig_wr_ptr_q <= trig_wr_ptr_q + TRIG_PTR_W'(1);
+      if (take_trig) trig_rd_ptr_q <= trig_rd_ptr_q + TRIG_PTR_W'(1);
+      trig_count_q <= trig_count_q + TRIG_CNT_W'(trig_push) - TRIG_CNT_W'(take_trig);
+      if (take_trig || trig_count_q == '0) begin
+        trig_wait_q <= '0;
+      end else if (trig_wait_q != TRIG_WAIT_W'(TRIG_WAIT_MAX)) begin
+        trig_wait_q <= trig_wait_q + TRIG_WAIT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trig_push) trig_mem_q[trig_wr_ptr_q] <= trig_i;
+  end
+
+  // ===========================================================================
+  // Next stream read
+  // ===========================================================================
+  read_kind_e                read_kind_d;
+  logic       [PC_IDX_W-1:0] read_idx_d;
+  logic                      hold_next;
+  logic                      trig_next;
+  logic       [PC_IDX_W-1:0] trig_next_idx;
+
+  assign hold_next     = (hold_valid_q && !take_hold) || to_hold;
+  assign trig_next     = take_trig ? trig_count_q > TRIG_CNT_W'(1) : trig_count_q != '0;
+  assign trig_next_idx = take_trig ? trig_mem_q[trig_rd_ptr_q+TRIG_PTR_W'(1)].idx : trig_head.idx;
+
+  always_comb begin
+    read_kind_d = READ_IDLE;
+    read_idx_d  = read_idx_q;
+    if (hold_next) begin
+      read_kind_d = READ_HOLD;
+      read_idx_d  = to_hold ? pred_i.pc.idx : hold_q.pc.idx;
+    end else if (trig_urgent && trig_next) begin
+      read_kind_d = READ_TRIG;
+      read_idx_d  = trig_next_idx;
+    end else if (pred_valid_i && !pred_ready_o) begin
+      read_kind_d = READ_ROW;
+      read_idx_d  = pred_i.pc.idx;
+    end else if (pred_next_valid_i) begin
+      read_kind_d = READ_ROW;
+      read_idx_d  = pred_next_idx_i;
+    end else if (trig_next) begin
+      read_kind_d = READ_TRIG;
+      read_idx_d  = trig_next_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_kind_q <= READ_IDLE;
+      read_idx_q  <= '0;
+    end else if (sampled_i) begin
+      read_kind_q <= READ_IDLE;
+    end else begin
+      read_kind_q <= read_kind_d;
+      read_idx_q  <= read_idx_d;
+    end
+  end
+
+  assign keys_rd_idx_o = read_idx_d;
+
+  // ===========================================================================
+  // Cut and stream array
+  // ===========================================================================
+  wry_combine_cut u_cut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (sampled_i),
+      .start_i      (pool_valid_q && pool_write_q && !sampled_i),
+      .idx_i        (pool_q.hdr.idx),
+      .base_i       (pool_q.hdr.acc),
+      .gen_i        (pool_gen_q),
+      .order_ctx_i  (cfg_i.order_ctx),
+      .cand_i       (pool_q.cand),
+      .order_valid_o(order_valid),
+      .order_idx_o  (order_idx),
+      .wr_valid_o   (wr_valid),
+      .wr_idx_o     (wr_idx),
+      .wr_base_o    (wr_base),
+      .wr_gen_o     (wr_gen),
+      .wr_stream_o  (wr_stream)
+  );
+
+  // A write whose entry was reallocated since its merge is dropped, so the
+  // old stream never reaches the new owner.
+  assign wr_en = wr_valid && pc_state_i[wr_idx].valid && pc_state_i[wr_idx].gen == wr_gen &&
+                 !sampled_i;
+
+  wry_ram_1r1w #(
+      .DEPTH(PC_ENTRIES),
+      .WIDTH(STREAM_W)
+  ) u_stream (
+      .clk_i  (clk_i),
+      .re_i   (read_kind_d != READ_IDLE),
+      .raddr_i(read_idx_d),
+      .rdata_o(ram_rdata),
+      .we_i   (wr_en),
+      .waddr_i(wr_idx),
+      .wmask_i({STREAM_W{1'b1}}),
+      .wdata_i(wr_stream)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wprev_valid_q <= 1'b0;
+      wprev_idx_q   <= '0;
+    end else begin
+      wprev_valid_q <= wr_en;
+      wprev_idx_q   <= wr_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign stream_wr_valid_o = wr_en;
+  assign stream_wr_o.idx = wr_idx;
+  assign stream_wr_o.base = wr_base;
+  assign batch_done_valid_o = pool_valid_q && pool_write_q && !sampled_i;
+  assign batch_done_idx_o = pool_q.hdr.idx;
+  assign pool_valid_o = pool_valid_q && !sampled_i;
+  assign pool_o = pool_q;
+  assign obs_valid_o = obs_valid_q && !sampled_i;
+  assign obs_o = obs_q;
+  assign pmu_o.merge_done = obs_valid_o && obs_q.outcome == MERGE_DONE;
+  assign pmu_o.merge_stale = obs_valid_o && obs_q.outcome != MERGE_DONE;
+  assign pmu_o.batch = pool_valid_o;
+  assign idle_o = !(hold_valid_q || trig_count_q != '0 || pool_valid_q || obs_valid_q ||
+                    order_valid || wr_valid);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  function automatic logic row_unique(input wry_row_entry_t [ROW_ENTRIES-1:0] entry);
+    row_unique = 1'b1;
+    for (int i = 0; i < ROW_ENTRIES; i++) begin
+      for (int j = i + 1; j < ROW_ENTRIES; j++) begin
+        if (entry[i].conf != '0 && entry[j].conf != '0 && entry[i].line == entry[j].line &&
+            entry[i].pos == entry[j].pos) begin
+          row_unique = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic stream_sane(input wry_cand_t [STREAM_CANDS-1:0] cands);
+    stream_sane = 1'b1;
+    for (int i = 0; i < STREAM_CANDS; i++) begin
+      if (cands[i].valid && (cands[i].pos == '0 || cands[i].pos > CPOS_W'(MAX_HIST))) begin
+        stream_sane = 1'b0;
+      end
+      for (int j = i + 1; j < STREAM_CANDS; j++) begin
+        if (cands[i].valid && cands[j].valid && cands[i].line == cands[j].line &&
+            cands[i].pos == cands[j].pos) begin
+          stream_sane = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // A row that waits is held stable, except that sampled mode withdraws it.
+  `WRY_ASSERT(a_pred_stable,
+              (pred_valid_i && !pred_ready_o) |=> (sampled_i || (pred_valid_i && $stable(pred_i))))
+  `WRY_ASSERT(a_pred_row_unique, (pred_valid_i && pred_i.tag_ok) |-> row_unique(pred_i.row.entry))
+  `WRY_ASSERT(a_trig_no_overflow,
+              trig_push |-> (trig_count_q < TRIG_CNT_W'(TRIG_DEPTH) || take_trig))
+  `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
+  `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
+  `WRY_ASSERT(a_one_consumer, $onehot0({take_row, take_hold, take_trig}))
+  `WRY_ASSERT(a_stream_write_sane, wr_en |-> stream_sane(wr_stream))
+  `WRY_ASSERT(a_no_output_sampled, sampled_i |-> !(pool_valid_o || obs_valid_o || wr_en))
+  `WRY_ASSERT_KNOWN(a_ready_known, pred_ready_o)
+  `WRY_ASSERT_KNOWN(a_pool_valid_known, pool_valid_o)
 
 endmodule

@@ -1,0 +1,168 @@
+=======================================
+Wryneck-PF Prediction Path Design Notes
+=======================================
+
+1. Design
+=========
+
+The prediction path is two units on the gated prediction clock. ``wry_combine``
+merges each returning key row into the running stream of its PC entry, writes
+the stream back after cutting it to 24 candidates, and forms the pools of
+merge and trigger batches. ``wry_rank`` turns a pool into a batch of at most
+k × l lines with a comparison-matrix sorter. Both take one pool per cycle and
+neither can stall the other.
+
+The stream array has one row per PC entry, 24 candidates of 53 bits
+(``wry_cand_t``), in a 64 x 1,272 ``wry_ram_1r1w``. A candidate's position is
+stored as of the stream's last write. The access count of that write (the
+base) and a live flag are held by ``wry_pctab``, so the current position is
+the stored position minus (*A* − base), and an access never writes the array.
+
+2. Merge pipeline
+=================
+
+The cycles below count edges after the key event's handshake, for a row that
+hits with a correct early index.
+
+===== ==================== ===============================================
+Cycle Unit                 Step
+===== ==================== ===============================================
+4     ``wry_combine``      stream and key-list reads issued from the hint
+5     ``wry_combine``      row arrives, stale and tag checks, shift, merge
+6     ``wry_combine``      pool out, comparison matrix of the cut
+6     ``wry_rank``         pool filter and duplicate merge
+7     ``wry_combine``      win count and placement of the cut
+7     ``wry_rank``         comparison matrix
+8     ``wry_combine``      stream write and base announcement
+8     ``wry_rank``         win count and placement
+9     ``wry_rank``         batch out
+===== ==================== ===============================================
+
+The merge itself is one cycle. Stream candidates are shifted to the current
+count and their expired entries dropped. Each row entry is compared with
+every candidate (264 line compares), and its target position with the
+candidate's current position. A training never leaves two nonzero entries with one line and
+position in a row, so a candidate meets at most one entry and the added
+confidence is an OR of the matching entries. This is checked by an assertion
+on every row response. The 11 unmatched entries become new candidates in
+slots 24 to 34 of the pool.
+
+The cut keeps the 24 first candidates of the active ordering. It reuses the
+sorter of ``wry_rank``, with every pair compared in one cycle and the win
+count placing each kept candidate in its slot in the next, so the stream is
+stored in order.
+
+3. Stream read port
+===================
+
+A consumer uses the stream in the cycle after its read. The read address of
+each cycle is chosen in this order:
+
+1. the held row, when one is waiting;
+2. the head of the trigger queue, when the queue is urgent;
+3. a row that is presented but not yet accepted;
+4. the early index (``pred_next_idx_i``);
+5. the head of the trigger queue.
+
+A row that arrives without a read of its own entry is accepted into a hold
+register and merged two cycles later. ``pred_ready_o`` is low while the hold
+register is full, while the trigger queue is urgent, and when the row that was
+read for would meet a hazard.
+
+A read of entry *x* meets a hazard when a merge of *x* is in the pool or cut
+stage, or when the array was written for *x* in the cycle of the read. The
+consumer then re-reads. The write in progress is forwarded whole, together
+with its base, when its entry still has the generation it was merged under.
+Two merges of one PC are therefore at least three cycles apart.
+
+A write whose entry was reallocated since its merge is dropped. The same rule
+is expected of ``wry_pctab``: a base announcement that meets an allocation of
+the same entry in one cycle must lose, and ``stream_live`` must be cleared
+before *A* − base can wrap.
+
+4. Trigger batches
+==================
+
+Triggers are queued in a 16-entry FIFO. The queue becomes urgent at four
+entries or when its head has waited eight cycles. An urgent queue takes the
+read port and holds ``pred_ready_o`` low, so triggers drain at one per cycle
+and the queue never overflows, which an assertion checks.
+
+A trigger pools at its own count (``hdr.acc`` = ``trig_i.acc``). When a merge
+of the entry was written after the trigger was raised, the stream no longer
+holds positions for the earlier count, and the pool is taken at the stream's
+base instead. Both counts lie between the trigger and the current count.
+
+A trigger carries no generation. A trigger whose entry is reallocated before
+it pools takes the stream of the new owner, which is usually empty.
+
+5. Ordering rules seen by the model
+===================================
+
+A pool sees every merge whose pool left ``wry_combine`` before it, and none
+after. Merge records (``obs_merge``) leave one cycle after the merge, together
+with the merge's pool and ``batch_done``. A merge batch reports *A* of its
+merge in ``hdr.acc``, and the record's age is *A* − 1 − the key's index at
+that moment.
+
+When ``sampled_i`` is high, every record, pool and stream write of that cycle
+is suppressed, and the held row, the trigger queue and both pipelines are
+cleared. A merge whose record was already out can still lose its batch inside
+``wry_rank``, which also clears its stages in sampled mode. ``idle_o`` is high
+once nothing is held, queued or in flight.
+
+6. Batch selection
+==================
+
+``wry_rank`` has three stages. The first pools the candidates at positions 1
+to k and merges the copies of a line. Copies of a line sit at distinct
+positions, so the sum takes one term per position (four at most), and the
+copy at the nearest position represents the line. The second compares every
+pair of the 35 slots on the key {confidence, context} or {context,
+confidence}, then nearer position, then lower line. The third counts each
+candidate's losses with a balanced adder tree, places it in that slot, and
+keeps the first min(k × l, pool size) slots.
+
+The data registers of the two units are listed below.
+
+=================== ====== ===========================================
+Stage               Bits   Contents
+=================== ====== ===========================================
+combine pool        1,893  header, 35 merged candidates, generation
+combine hold        589    one row response
+combine cut order   2,468  595 pair bits, 35 candidates, entry, base,
+                           generation
+combine write       1,290  24 candidates, entry, base, generation
+combine triggers    480    16 queued triggers
+rank stage 1        1,895  header, ordering, pick count, 35 candidates
+rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
+                           valid flags
+rank stage 3        647    batch
+=================== ====== ===========================================
+
+7. Verification
+===============
+
+The unit testbenches take their expected values from models written from the
+method description alone.
+
+================== ========================================================
+Test               Coverage
+================== ========================================================
+``unit-rank``      6,000 random pools with duplicates and ties, both
+                   orderings, every k and l, back-to-back pools, empty and
+                   full batches, sampled mode in flight, latency and
+                   ``idle_o``
+``unit-combine``   hit at age 0 merged on arrival, late rows, a stale row
+                   after 16 reallocations (generation wrapped, key list
+                   emptied), a key that left the list, tag miss, the cut at
+                   24 with ties in both orderings, back-to-back merges of
+                   one PC, triggers under merge traffic, sampled-mode
+                   discard, wrong and missing early indexes; run with and
+                   without voting
+================== ========================================================
+
+The combine testbench models ``wry_pctab`` and the row source, checks every
+merge record, pool, ``batch_done`` and base announcement, and requires each
+case above to be reached. Timing of the merge cycle and of the cut placement
+has not yet been checked by synthesis.

@@ -1,0 +1,796 @@
+// =============================================================================
+// tb_combine.sv : wry_combine testbench against a stream model
+// =============================================================================
+
+module tb_combine;
+  import wry_pkg::*;
+
+`ifdef NO_VOTE
+  localparam bit VOTE_EN = 1'b0;
+`else
+  localparam bit VOTE_EN = 1'b1;
+`endif
+
+  localparam int NUM_PCS = 6;
+  localparam int SUMCONF_MAX = (1 << SUMCONF_W) - 1;
+  localparam int CTX_MAX = (1 << CTX_W) - 1;
+  localparam int GEN_MOD = 1 << GEN_W;
+  localparam int ACC_MOD = 1 << ACC_W;
+  localparam int LIVE_SPAN = 64;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic                             clk = 1'b0;
+  logic                             rst_n = 1'b0;
+  wry_cfg_t                         cfg;
+  logic                             sampled;
+  logic                             pred_next_valid;
+  logic            [  PC_IDX_W-1:0] pred_next_idx;
+  logic                             pred_valid;
+  logic                             pred_ready;
+  wry_pred_rsp_t                    pred;
+  logic                             trig_valid;
+  wry_batch_trig_t                  trig;
+  wry_pc_state_t   [PC_ENTRIES-1:0] pc_state;
+  logic            [  PC_IDX_W-1:0] keys_rd_idx;
+  wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data;
+  logic                             stream_wr_valid;
+  wry_stream_wr_t                   stream_wr;
+  logic                             batch_done_valid;
+  logic            [  PC_IDX_W-1:0] batch_done_idx;
+  logic                             pool_valid;
+  wry_pool_in_t                     pool;
+  logic                             idle;
+  logic                             obs_valid;
+  wry_obs_merge_t                   obs;
+  wry_pmu_pred_t                    pmu;
+
+  always #5 clk = ~clk;
+
+  wry_combine #(
+      .VOTE_EN(VOTE_EN)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .sampled_i         (sampled),
+      .pred_next_valid_i (pred_next_valid),
+      .pred_next_idx_i   (pred_next_idx),
+      .pred_valid_i      (pred_valid),
+      .pred_ready_o      (pred_ready),
+      .pred_i            (pred),
+      .trig_valid_i      (trig_valid),
+      .trig_i            (trig),
+      .pc_state_i        (pc_state),
+      .keys_rd_idx_o     (keys_rd_idx),
+      .keys_rd_data_i    (keys_rd_data),
+      .stream_wr_valid_o (stream_wr_valid),
+      .stream_wr_o       (stream_wr),
+      .batch_done_valid_o(batch_done_valid),
+      .batch_done_idx_o  (batch_done_idx),
+      .pool_valid_o      (pool_valid),
+      .pool_o            (pool),
+      .idle_o            (idle),
+      .obs_valid_o       (obs_valid),
+      .obs_o             (obs),
+      .pmu_o             (pmu)
+  );
+
+  // ===========================================================================
+  // Random numbers, fixed seed
+  // ===========================================================================
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic int rnd(input int range);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return int'(rng_state[47:16] % 64'(range));
+  endfunction
+
+  // ===========================================================================
+  // PC table model: entry state, key lists, stream base
+  // ===========================================================================
+  typedef struct {
+    bit                valid;
+    logic [LINE_W-1:0] line;
+    longint            acc;
+  } key_t;
+
+  typedef struct {
+    bit                valid;
+    int                gen;
+    longint            acc;
+    longint            base;
+    bit                live;
+    logic [PART_W-1:0] part;
+    bit                ns;
+    key_t              keys[KEY_SLOTS];
+    int                key_next;
+  } entry_t;
+
+  entry_t ent[PC_ENTRIES];
+  entry_t ent_prev[PC_ENTRIES];
+
+  function automatic int pc_of(input int n);
+    return n * 11 + 3;
+  endfunction
+
+  // ===========================================================================
+  // Stream model: candidates keep the access count at which they fall due
+  // ===========================================================================
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    longint            due;
+    int                conf;
+    int                ctx;
+  } cand_t;
+
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    int                pos;
+    int                conf;
+    int                ctx;
+  } view_t;
+
+  cand_t  stream_model[PC_ENTRIES] [$];
+  longint model_base  [PC_ENTRIES];
+
+  // An allocation empties the stream at the edge, after the merge records of
+  // the cycle that are still on their way out.
+  int     clear_next  [         $];
+
+  function automatic bit goes_first(input view_t a, input view_t b, input bit order_ctx);
+    int a_major = order_ctx ? a.ctx : a.conf;
+    int b_major = order_ctx ? b.ctx : b.conf;
+    int a_minor = order_ctx ? a.conf : a.ctx;
+    int b_minor = order_ctx ? b.conf : b.ctx;
+    if (a_major != b_major) return a_major > b_major;
+    if (a_minor != b_minor) return a_minor > b_minor;
+    if (a.pos != b.pos) return a.pos < b.pos;
+    return a.line < b.line;
+  endfunction
+
+  function automatic void view_at(input int idx, input longint count, output view_t list[$]);
+    list = {};
+    foreach (stream_model[idx][n]) begin
+      cand_t c = stream_model[idx][n];
+      if (c.due - count >= 1)
+        list.push_back('{line: c.line, pos: int'(c.due - count), conf: c.conf, ctx: c.ctx});
+    end
+  endfunction
+
+  // Vote of one row into the stream, returns the pool before the cut
+  function automatic void model_merge(input int idx, input longint count, input int age,
+                                      input wry_row_t row, output view_t pool_list[$]);
+    view_t list[$];
+    view_t held;
+    int    keep;
+    if (VOTE_EN) view_at(idx, count, list);
+    else list = {};
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      int p = int'(row.entry[j].pos) + 1;
+      int c = int'(row.entry[j].conf);
+      int q = p - age;
+      bit found = 0;
+      if (c == 0 || p > int'(cfg.hist) || q < 1) continue;
+      foreach (list[n]) begin
+        if (!found && list[n].line == row.entry[j].line && list[n].pos == q) begin
+          list[n].conf = (list[n].conf + c > SUMCONF_MAX) ? SUMCONF_MAX : list[n].conf + c;
+          list[n].ctx = (list[n].ctx + 1 > CTX_MAX) ? CTX_MAX : list[n].ctx + 1;
+          found = 1;
+        end
+      end
+      if (!found) list.push_back('{line: row.entry[j].line, pos: q, conf: c, ctx: 1});
+    end
+    pool_list = list;
+
+    // Cut to the array size in the active ordering
+    for (int a = 0; a < list.size(); a++) begin
+      int best = a;
+      for (int b = a + 1; b < list.size(); b++) begin
+        if (goes_first(list[b], list[best], cfg.order_ctx)) best = b;
+      end
+      held       = list[a];
+      list[a]    = list[best];
+      list[best] = held;
+    end
+    keep = (list.size() > STREAM_CANDS) ? STREAM_CANDS : list.size();
+    model_base[idx] = count;
+    stream_model[idx] = {};
+    for (int n = 0; n < keep; n++) begin
+      stream_model[idx].push_back('{line: list[n].line, due: count + list[n].pos,
+                                  conf: list[n].conf, ctx: list[n].ctx});
+    end
+  endfunction
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  typedef struct {
+    wry_pred_rsp_t rsp;
+    int            due;
+    int            hint_mode;
+  } row_req_t;
+
+  typedef struct {
+    wry_batch_trig_t trig;
+    longint          acc;
+    int              gen;
+  } trig_req_t;
+
+  typedef struct {
+    int     idx;
+    longint base;
+    int     gen;
+  } write_req_t;
+
+  row_req_t      row_queue              [$];
+  row_req_t      row_now;
+  bit            row_now_valid = 0;
+  wry_pred_rsp_t rows_open              [int];
+  trig_req_t     trigs_open             [int];
+  trig_req_t     trig_next_q            [$];
+  write_req_t    writes_open            [$];
+  int            seq_next = 1;
+  bit            sampled_next = 0;
+  int            cycle = 0;
+  int            passed = 0;
+  int            failed = 0;
+  int            handshake_cycle        [int];
+
+  // Coverage of the cases the test must reach
+  int            cov_hit_age0 = 0;
+  int            cov_late = 0;
+  int            cov_stale_gen_wrap = 0;
+  int            cov_stale_key = 0;
+  int            cov_tag_miss = 0;
+  int            cov_cut = 0;
+  int            cov_cut_tie = 0;
+  int            cov_back_to_back = 0;
+  int            cov_trig = 0;
+  int            cov_trig_late_base = 0;
+  int            cov_trig_realloc = 0;
+  int            cov_sampled_drop = 0;
+  int            cov_fast_merge = 0;
+  int            last_merge_idx = -1;
+  int            last_merge_cycle = -10;
+
+  task automatic fail(input string msg);
+    failed++;
+    $display("FAIL cycle %0d: %s", cycle, msg);
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+  logic [LINE_W-1:0] wrap_key_line[int];
+
+  function automatic wry_row_t make_row(input int idx, input int style);
+    wry_row_t row;
+    int       fill;
+    row  = '0;
+    fill = (style == 1) ? ROW_ENTRIES : rnd(ROW_ENTRIES + 1);
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      bit clash;
+      if (j >= fill) continue;
+      do begin
+        clash = 0;
+        row.entry[j].line = LINE_W'(idx * 256 + (style == 1 ? rnd(64) : rnd(40)));
+        row.entry[j].pos = POS_W'(rnd(MAX_HIST));
+        row.entry[j].conf = (style == 1) ? CONF_W'(2) : CONF_W'(rnd(8));
+        for (int i = 0; i < j; i++) begin
+          if (row.entry[i].conf != 0 && row.entry[i].line == row.entry[j].line &&
+              row.entry[i].pos == row.entry[j].pos)
+            clash = 1;
+        end
+      end while (clash && row.entry[j].conf != 0);
+    end
+    return row;
+  endfunction
+
+  // One access of a PC entry, optionally a key that sends a row back
+  task automatic access (input int idx, input bit key, input int latency, input int style,
+                         input bit tag_ok);
+    longint index = ent[idx].acc;
+    if (key) begin
+      row_req_t r;
+      logic [LINE_W-1:0] line = LINE_W'(rnd(1 << 30));
+      ent[idx].keys[ent[idx].key_next] = '{valid: 1, line: line, acc: index};
+      ent[idx].key_next                = (ent[idx].key_next + 1) % KEY_SLOTS;
+      r.rsp                            = '0;
+      r.rsp.pc.idx                     = PC_IDX_W'(idx);
+      r.rsp.pc.gen                     = GEN_W'(ent[idx].gen);
+      r.rsp.pc.key_line                = line;
+      r.rsp.pc.key_acc                 = ACC_W'(index);
+      r.rsp.seq                        = SEQ_W'(seq_next++);
+      r.rsp.part                       = ent[idx].part;
+      r.rsp.ns                         = ent[idx].ns;
+      r.rsp.hit                        = latency <= 1;
+      r.rsp.tag_ok                     = tag_ok;
+      r.rsp.row                        = make_row(idx, style);
+      r.due                            = cycle + latency;
+      r.hint_mode                      = rnd(10);
+      row_queue.push_back(r);
+    end
+    ent[idx].acc++;
+    if (ent[idx].live && ent[idx].acc - ent[idx].base >= LIVE_SPAN) ent[idx].live = 0;
+  endtask
+
+  task automatic allocate(input int idx);
+    ent[idx].valid    = 1;
+    ent[idx].gen      = (ent[idx].gen + 1) % GEN_MOD;
+    ent[idx].acc      = 0;
+    ent[idx].live     = 0;
+    ent[idx].key_next = 0;
+    foreach (ent[idx].keys[s]) ent[idx].keys[s].valid = 0;
+    clear_next.push_back(idx);
+  endtask
+
+  task automatic trigger(input int idx);
+    trig_req_t t;
+    t.trig.idx = PC_IDX_W'(idx);
+    t.trig.acc = ACC_W'(ent[idx].acc);
+    t.trig.seq = SEQ_W'(seq_next++);
+    t.acc      = ent[idx].acc;
+    t.gen      = ent[idx].gen;
+    trig_next_q.push_back(t);
+  endtask
+
+  // ===========================================================================
+  // Input drive
+  // ===========================================================================
+  // Key list read one cycle after the index, with the list as it is now
+  logic [PC_IDX_W-1:0] keys_idx_q;
+  always_ff @(posedge clk) keys_idx_q <= keys_rd_idx;
+
+  task automatic drive_inputs();
+    bit next_valid;
+    int next_idx;
+
+    for (int i = 0; i < PC_ENTRIES; i++) begin
+      pc_state[i].valid       = ent[i].valid;
+      pc_state[i].gen         = GEN_W'(ent[i].gen);
+      pc_state[i].acc         = ACC_W'(ent[i].acc);
+      pc_state[i].stream_base = ACC_W'(ent[i].base);
+      pc_state[i].stream_live = ent[i].live;
+      pc_state[i].part        = ent[i].part;
+      pc_state[i].ns          = ent[i].ns;
+    end
+
+    // Present the oldest row that is due
+    if (!row_now_valid && row_queue.size() > 0 && row_queue[0].due <= cycle) begin
+      row_now       = row_queue.pop_front();
+      row_now_valid = 1;
+    end
+    pred_valid = row_now_valid && !sampled;
+    pred       = row_now_valid ? row_now.rsp : '0;
+
+    // Hint: mostly right, sometimes wrong or missing
+    next_valid = 0;
+    next_idx   = 0;
+    if (row_now_valid && !pred_ready) begin
+      next_valid = 1;
+      next_idx   = row_now.rsp.pc.idx;
+    end else if (row_queue.size() > 0 && row_queue[0].due <= cycle + 1) begin
+      next_valid = 1;
+      next_idx   = row_queue[0].rsp.pc.idx;
+      if (row_queue[0].hint_mode == 0) next_valid = 0;
+      if (row_queue[0].hint_mode == 1) next_idx = (next_idx + 1) % PC_ENTRIES;
+    end
+    pred_next_valid = next_valid && !sampled;
+    pred_next_idx   = PC_IDX_W'(next_idx);
+
+    for (int s = 0; s < KEY_SLOTS; s++) begin
+      keys_rd_data[s].valid = ent[keys_idx_q].keys[s].valid;
+      keys_rd_data[s].line  = ent[keys_idx_q].keys[s].line;
+      keys_rd_data[s].acc   = ACC_W'(ent[keys_idx_q].keys[s].acc);
+    end
+
+    trig_valid = trig_next_q.size() > 0 && !sampled;
+    trig       = trig_next_q.size() > 0 ? trig_next_q[0].trig : '0;
+  endtask
+
+
+
+  // ===========================================================================
+  // Output checks
+  // ===========================================================================
+  function automatic longint unwrap(input longint now, input logic [ACC_W-1:0] value);
+    return now - longint'((ACC_W'(now) - value) & (ACC_MOD - 1));
+  endfunction
+
+  task automatic compare_pool(input string what, input view_t expect_list[$]);
+    view_t got[$];
+    bit    used[];
+    bit    ok = 1;
+    for (int i = 0; i < MERGE_CANDS; i++) begin
+      if (pool.cand[i].valid) begin
+        got.push_back('{line: pool.cand[i].line, pos: int'(pool.cand[i].pos),
+                      conf: int'(pool.cand[i].conf), ctx: int'(pool.cand[i].ctx)});
+      end
+    end
+    if (got.size() != expect_list.size()) ok = 0;
+    used = new[got.size()];
+    foreach (expect_list[n]) begin
+      bit found = 0;
+      foreach (got[m]) begin
+        if (!found && !used[m] && got[m] == expect_list[n]) begin
+          used[m] = 1;
+          found   = 1;
+        end
+      end
+      if (!found) ok = 0;
+    end
+    if (ok) begin
+      passed++;
+    end else begin
+      fail($sformatf(
+           "%s pool of entry %0d: %0d candidates, expected %0d",
+           what,
+           pool.hdr.idx,
+           got.size(),
+           expect_list.size()
+           ));
+      foreach (expect_list[n])
+      $display(
+          "  expected line %h pos %0d conf %0d ctx %0d",
+          expect_list[n].line,
+          expect_list[n].pos,
+          expect_list[n].conf,
+          expect_list[n].ctx
+      );
+      foreach (got[m])
+      $display(
+          "  got      line %h pos %0d conf %0d ctx %0d",
+          got[m].line,
+          got[m].pos,
+          got[m].conf,
+          got[m].ctx
+      );
+    end
+  endtask
+
+  task automatic check_outputs();
+    // Records are discarded in sampled mode
+    if (sampled) begin
+      if (pool_valid || obs_valid || stream_wr_valid || batch_done_valid)
+        fail("output in sampled mode");
+      return;
+    end
+
+    // Row handshake
+    if (pred_valid && pred_ready) begin
+      handshake_cycle[int'(row_now.rsp.seq)] = cycle;
+      rows_open[int'(row_now.rsp.seq)] = row_now.rsp;
+      row_now_valid = 0;
+    end
+
+    // Stream write announcement
+    if (stream_wr_valid) begin
+      while (writes_open.size() > 0 && (ent[writes_open[0].idx].gen != writes_open[0].gen ||
+                                        !ent[writes_open[0].idx].valid)) begin
+        void'(writes_open.pop_front());
+      end
+      if (writes_open.size() == 0) begin
+        fail("stream write without a merge");
+      end else begin
+        write_req_t w = writes_open.pop_front();
+        if (int'(stream_wr.idx) != w.idx || stream_wr.base != ACC_W'(w.base)) begin
+          fail($sformatf(
+               "stream write idx %0d base %0d, expected idx %0d base %0d",
+               stream_wr.idx,
+               stream_wr.base,
+               w.idx,
+               ACC_W'(w.base)
+               ));
+        end else begin
+          passed++;
+        end
+      end
+    end
+
+    // Merge record
+    if (obs_valid) begin
+      int seq = int'(obs.seq);
+      if (!rows_open.exists(seq)) begin
+        fail($sformatf("merge record for unknown seq %0d", seq));
+      end else begin
+        wry_pred_rsp_t      r = rows_open[seq];
+        int                 idx = int'(r.pc.idx);
+        entry_t             e = ent_prev[idx];
+        bit                 listed = 0;
+        bit                 stale;
+        longint             key_acc;
+        int                 age;
+        wry_merge_outcome_e expect_outcome;
+
+        rows_open.delete(seq);
+        foreach (e.keys[s]) begin
+          if (e.keys[s].valid && e.keys[s].line == r.pc.key_line &&
+              ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
+            listed  = 1;
+            key_acc = e.keys[s].acc;
+          end
+        end
+        stale          = !e.valid || e.gen != int'(r.pc.gen) || !listed;
+        expect_outcome = stale ? MERGE_STALE : (!r.tag_ok ? MERGE_TAG_MISS : MERGE_DONE);
+        age            = int'(ACC_W'(e.acc - 1 - longint'(r.pc.key_acc)));
+
+        if (int'(obs.idx) != idx || obs.outcome != expect_outcome || obs.hit != r.hit ||
+            obs.age != ACC_W'(age)) begin
+          fail($sformatf(
+               "merge record seq %0d: idx %0d outcome %0d age %0d, expected %0d %0d %0d",
+               seq,
+               obs.idx,
+               obs.outcome,
+               obs.age,
+               idx,
+               expect_outcome,
+               age
+               ));
+        end else begin
+          passed++;
+        end
+
+        if (expect_outcome == MERGE_STALE) begin
+          if (e.valid && e.gen == int'(r.pc.gen) && wrap_key_line.exists(seq)) cov_stale_gen_wrap++;
+          else if (e.valid && e.gen == int'(r.pc.gen)) cov_stale_key++;
+        end
+        if (expect_outcome == MERGE_TAG_MISS) cov_tag_miss++;
+
+        if (expect_outcome == MERGE_DONE) begin
+          view_t expect_list[$];
+          if (age == 0 && r.hit) cov_hit_age0++;
+          if (age > 0) cov_late++;
+          if (handshake_cycle[seq] == cycle - 1) cov_fast_merge++;
+          if (last_merge_idx == idx && cycle - last_merge_cycle <= 4) cov_back_to_back++;
+          last_merge_idx   = idx;
+          last_merge_cycle = cycle;
+          if (!pool_valid || !pool.hdr.after_merge) begin
+            fail($sformatf("merge of seq %0d without its pool", seq));
+          end else begin
+            if (int'(pool.hdr.idx) != idx || pool.hdr.acc != ACC_W'(e.acc) ||
+                pool.hdr.seq != r.seq || pool.hdr.part != r.part || pool.hdr.ns != r.ns) begin
+              fail($sformatf("merge pool header of seq %0d", seq));
+            end
+            if (!batch_done_valid || int'(batch_done_idx) != idx) begin
+              fail($sformatf("merge of seq %0d without batch_done", seq));
+            end
+            model_merge(idx, e.acc, age, r.row, expect_list);
+            if (expect_list.size() > STREAM_CANDS) begin
+              cov_cut++;
+              if (r.row.entry[0].conf == CONF_W'(2)) cov_cut_tie++;
+            end
+            compare_pool("merge", expect_list);
+
+            writes_open.push_back('{idx: idx, base: e.acc, gen: e.gen});
+          end
+        end else if (pool_valid && pool.hdr.after_merge) begin
+          fail($sformatf("pool after a discarded row, seq %0d", seq));
+        end
+        if (expect_outcome != MERGE_DONE && batch_done_valid) fail("batch_done without merge");
+      end
+    end else if (batch_done_valid) begin
+      fail("batch_done without a merge record");
+    end
+
+    // Trigger pool
+    if (pool_valid && !pool.hdr.after_merge) begin
+      int seq = int'(pool.hdr.seq);
+      if (!trigs_open.exists(seq)) begin
+        fail($sformatf("trigger pool for unknown seq %0d", seq));
+      end else begin
+        trig_req_t t = trigs_open[seq];
+        int        idx = int'(t.trig.idx);
+        entry_t    e = ent_prev[idx];
+        longint    at = unwrap(e.acc, pool.hdr.acc);
+        view_t     expect_list                      [$];
+        trigs_open.delete(seq);
+        cov_trig++;
+        if (int'(pool.hdr.idx) != idx || pool.hdr.part != e.part || pool.hdr.ns != e.ns) begin
+          fail($sformatf("trigger pool header of seq %0d", seq));
+        end else if (e.gen != t.gen) begin
+          // The entry was reallocated after the trigger; its pool is that of
+          // the new owner, or empty when it names a count not yet reached.
+          cov_trig_realloc++;
+          if (at >= 0) view_at(idx, at, expect_list);
+          compare_pool("reallocated trigger", expect_list);
+        end else if (at != t.acc && !(at == model_base[idx] && model_base[idx] > t.acc)) begin
+          fail($sformatf(
+               "trigger seq %0d pooled at %0d, trigger at %0d, base %0d",
+               seq,
+               at,
+               t.acc,
+               model_base[idx]
+               ));
+        end else begin
+          if (at != t.acc) cov_trig_late_base++;
+          view_at(idx, at, expect_list);
+          compare_pool("trigger", expect_list);
+        end
+      end
+    end
+  endtask
+
+  // State changes that take effect at the coming edge
+  task automatic commit_edge();
+    if (!sampled && stream_wr_valid && ent[stream_wr.idx].gen == ent_prev[stream_wr.idx].gen) begin
+      ent[stream_wr.idx].base = unwrap(ent[stream_wr.idx].acc, stream_wr.base);
+      ent[stream_wr.idx].live = 1;
+    end
+    if (trig_valid) begin
+      trig_req_t t = trig_next_q.pop_front();
+      trigs_open[int'(t.trig.seq)] = t;
+    end
+  endtask
+
+  task automatic enter_sampled();
+    int dropped = rows_open.size() + trigs_open.size() + writes_open.size();
+    if (dropped > 0) cov_sampled_drop++;
+    rows_open.delete();
+    trigs_open.delete();
+    writes_open = {};
+    for (int i = 0; i < PC_ENTRIES; i++) begin
+      ent[i].live = 0;
+      stream_model[i] = {};
+    end
+    trig_next_q = {};
+    row_queue = {};
+    row_now_valid = 0;
+  endtask
+
+  // ===========================================================================
+  // One cycle
+  // ===========================================================================
+  task automatic step(input int access_pct, input int key_pct, input int trig_pct,
+                      input int alloc_pct, input int miss_pct, input int tagmiss_pct,
+                      input int style, input int pcs);
+    @(negedge clk);
+    cycle++;
+    sampled = sampled_next;
+    drive_inputs();
+    #1;
+    check_outputs();
+    foreach (clear_next[n]) begin
+      stream_model[clear_next[n]] = {};
+      model_base[clear_next[n]]   = -1000;
+    end
+    clear_next = {};
+    ent_prev   = ent;
+    if (sampled) enter_sampled();
+
+    if (!sampled && rnd(100) < access_pct) begin
+      int idx = pc_of(rnd(pcs));
+      int latency = rnd(100) < miss_pct ? 2 + rnd(30) : 0;
+      access (idx, rnd(100) < key_pct, latency, style, rnd(100) >= tagmiss_pct);
+      if (rnd(100) < trig_pct) trigger(idx);
+    end
+    if (!sampled && rnd(1000) < alloc_pct) allocate(pc_of(rnd(pcs)));
+    commit_edge();
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    while ((row_queue.size() > 0 || row_now_valid || rows_open.size() > 0 ||
+            trigs_open.size() > 0 || trig_next_q.size() > 0 || !idle) && guard < 4000) begin
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+      guard++;
+    end
+    if (guard == 4000) fail("drain timed out");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    cfg             = '0;
+    cfg.hist        = 4'd4;
+    cfg.batch       = 3'd2;
+    sampled         = 1'b0;
+    pred_valid      = 1'b0;
+    pred_next_valid = 1'b0;
+    pred_next_idx   = '0;
+    pred            = '0;
+    trig_valid      = 1'b0;
+    trig            = '0;
+    for (int i = 0; i < PC_ENTRIES; i++) begin
+      ent[i].valid = 0;
+      ent[i].gen   = 0;
+      ent[i].acc   = 0;
+      ent[i].base  = 0;
+      ent[i].live  = 0;
+      ent[i].part  = PART_W'(i % 4);
+      ent[i].ns    = i[0];
+      foreach (ent[i].keys[s]) ent[i].keys[s] = '{valid: 0, line: '0, acc: 0};
+      ent[i].key_next = 0;
+    end
+    for (int n = 0; n < NUM_PCS; n++) allocate(pc_of(n));
+    drive_inputs();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Hit at age 0 with the hint, merged in the cycle the row arrives
+    access (pc_of(0), 1, 0, 0, 1);
+    repeat (4) step(0, 0, 0, 0, 0, 0, 0, 1);
+
+    // Late row: three more accesses before it returns
+    access (pc_of(1), 1, 12, 0, 1);
+    repeat (3) step(100, 0, 0, 0, 0, 0, 0, 1);
+    drain();
+
+    // Stale: generation wraps during the fill, key list emptied
+    access (pc_of(2), 1, 40, 0, 1);
+    wrap_key_line[seq_next-1] = '1;
+    for (int n = 0; n < GEN_MOD; n++) begin
+      allocate(pc_of(2));
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+    end
+    drain();
+
+    // Stale: the key left the list
+    access (pc_of(3), 1, 30, 0, 1);
+    for (int n = 0; n < KEY_SLOTS; n++) begin
+      access (pc_of(3), 1, 60, 0, 1);
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+    end
+    drain();
+
+    // Tag miss
+    access (pc_of(4), 1, 0, 0, 0);
+    drain();
+
+    // Cut with ties, full rows merged back to back on one PC
+    for (int order = 0; order < 2; order++) begin
+      cfg.order_ctx = order[0];
+      cfg.hist      = 4'd8;
+      for (int n = 0; n < 12; n++) begin
+        access (pc_of(5), 1, 0, 1, 1);
+        step(0, 0, 0, 0, 0, 0, 1, 1);
+      end
+      drain();
+    end
+
+    // Random traffic over several settings
+    for (int phase = 0; phase < 8; phase++) begin
+      cfg.hist      = 4'(1 + rnd(MAX_HIST));
+      cfg.order_ctx = rnd(2) == 1;
+      for (int n = 0; n < 1500; n++) begin
+        sampled_next = (phase % 4 == 3) && rnd(200) == 0;
+        step(70, 40, 30, 3, 30, 5, rnd(4) == 0, NUM_PCS);
+      end
+      sampled_next = 1'b0;
+      drain();
+    end
+
+    // Trigger bursts against a steady row stream
+    cfg.hist = 4'd4;
+    for (int n = 0; n < 600; n++) step(100, 60, 100, 0, 10, 0, 0, 2);
+    drain();
+
+    // Closing checks
+    if (rows_open.size() != 0) fail($sformatf("%0d rows never merged", rows_open.size()));
+    foreach (rows_open[q]) begin
+      $display("  seq %0d of entry %0d accepted in cycle %0d", q, rows_open[q].pc.idx,
+               handshake_cycle[q]);
+    end
+    if (trigs_open.size() != 0) fail($sformatf("%0d triggers never pooled", trigs_open.size()));
+    if (!idle) fail("not idle at the end");
+    $display("tb_combine: hits at age 0 %0d, late %0d, gen-wrap stale %0d, key stale %0d,",
+             cov_hit_age0, cov_late, cov_stale_gen_wrap, cov_stale_key);
+    $display("  tag miss %0d, cuts %0d (ties %0d), back to back %0d, triggers %0d (late base %0d),",
+             cov_tag_miss, cov_cut, cov_cut_tie, cov_back_to_back, cov_trig, cov_trig_late_base);
+    $display("  sampled drops %0d, merged on arrival %0d", cov_sampled_drop, cov_fast_merge);
+    if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
+        cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 ||
+        cov_sampled_drop == 0 || cov_fast_merge == 0 || (VOTE_EN && cov_cut_tie == 0)) begin
+      fail("a required case was not reached");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_combine failed");
+    $finish;
+  end
+
+endmodule
