@@ -352,7 +352,8 @@ A training of key ``K`` (tag *t*, new flag, stamped epoch *e*, successors
    unchanged and the training is discarded.
 3. **Insert or increment.** For each position *q* = 1 to H in order, with
    line ``s[q]``: if an entry holds that line at that position with nonzero
-   confidence, its confidence rises by one, saturating at 7. Otherwise the
+   confidence, its confidence rises by one, saturating at 7 (the entry with
+   the lowest index, should a row read from memory hold two). Otherwise the
    line is inserted at confidence 1, as follows.
 4. **Thin.** An insertion is over the limit when its position already holds
    ``METHOD.PRUNE_LIMIT`` or more entries, and finds no room when every entry

@@ -2,6 +2,8 @@
 // wry_rowupd.sv : pipelined row read-modify-write engine
 // =============================================================================
 
+`include "wry_assert.svh"
+
 module wry_rowupd
   import wry_pkg::*;
 #(
@@ -10,7 +12,10 @@ module wry_rowupd
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
+  // Only the method fields of the configuration are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   input  wry_cfg_t     cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic         in_valid_i,
   output logic         in_ready_o,
   input  wry_upd_cmd_t in_cmd_i,
@@ -20,9 +25,462 @@ module wry_rowupd
   output wry_pmu_upd_t pmu_o
 );
 
-  assign in_ready_o  = 1'b1;
-  assign out_valid_o = 1'b0;
-  assign out_o       = '0;
-  assign pmu_o       = '0;
+  // ===========================================================================
+  // Pipeline shape
+  // ===========================================================================
+  // Stage 0 prepares the row and runs step 1, stages 1 to 3 run two steps
+  // each, and the last stage runs step 8 and judges the result.
+  // verilog_format: off
+  localparam int unsigned NUM_STAGES      = 5;
+  localparam int unsigned LAST_STAGE      = NUM_STAGES - 1;
+  localparam int unsigned STEPS_PER_STAGE = 2;
+  localparam int unsigned HIST_W          = 4;
+  localparam int unsigned LIMIT_W         = 4;
+  localparam int unsigned FRAC_W          = 3;
+  localparam int unsigned DROP_W          = 4;
+  localparam int unsigned RSVD_W          = 4;
+  localparam int unsigned EIGHTHS_SHIFT   = 3;
+  localparam int unsigned NUM_CONF        = 1 << CONF_W;
+  // verilog_format: on
+
+  typedef logic [ROW_ENTRIES-1:0] entry_mask_t;
+
+  // Per-update step inputs, fixed after stage 0
+  typedef struct packed {
+    logic [HIST_W-1:0]                 hist;
+    logic [LIMIT_W-1:0]                limit;
+    logic [FRAC_W-1:0]                 thin_frac;
+    logic                              discard;
+    logic [MAX_HIST-1:0][LINE_W-1:0]   succ;
+    entry_mask_t [MAX_HIST-1:0]        line_eq;
+    logic [ROW_ENTRIES-1:0][POS_W-1:0] stored_pos;
+  } upd_ctx_t;
+
+  // Identity and stored confidences, carried to the outcome
+  typedef struct packed {
+    logic [MDC_SLOT_W-1:0]              slot;
+    logic [PART_W-1:0]                  part;
+    logic [SEQ_W-1:0]                   seq;
+    logic [ROW_ENTRIES-1:0][CONF_W-1:0] stored_conf;
+  } upd_tag_t;
+
+  // Working row and what the steps so far did to it
+  typedef struct packed {
+    wry_row_t          row;
+    entry_mask_t       line_pos_diff;
+    logic              header_diff;
+    logic              all_found;
+    logic              thinned;
+    logic              pruned;
+    logic [DROP_W-1:0] dropped;
+    logic [CONF_W-1:0] peak;
+  } upd_state_t;
+
+  // ===========================================================================
+  // Update steps
+  // ===========================================================================
+  // Largest confidence among the masked entries
+  function automatic logic [CONF_W-1:0] peak_of;
+    input wry_row_entry_t [ROW_ENTRIES-1:0] entry;
+    input entry_mask_t mask;
+    peak_of = '0;
+    for (int v = 1; v < NUM_CONF; v++) begin
+      for (int j = 0; j < ROW_ENTRIES; j++) begin
+        if (mask[j] && (entry[j].conf >= CONF_W'(v))) peak_of = CONF_W'(v);
+      end
+    end
+  endfunction
+
+  function automatic upd_state_t prepare;
+    input wry_row_t stored;
+    input logic [KEY_TAG_W-1:0] key_tag;
+    input logic new_key;
+    input logic [EPOCH_W-1:0] epoch;
+    input logic discard;
+    logic                   tag_differs;
+    logic                   clear;
+    logic     [EPOCH_W-1:0] epoch_written;
+    wry_row_t               decayed;
+
+    tag_differs         = stored.key_tag != key_tag;
+    clear               = new_key && tag_differs;
+    epoch_written       = DECAY_EN ? epoch : '0;
+    decayed             = DECAY_EN ? wry_decay(stored, epoch) : stored;
+
+    prepare.row         = decayed;
+    prepare.row.rsvd    = '0;
+    prepare.row.epoch   = epoch_written;
+    prepare.row.key_tag = key_tag;
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      if (clear) begin
+        prepare.row.entry[j] = '0;
+      end
+      prepare.line_pos_diff[j] = clear && ({stored.entry[j].pos, stored.entry[j].line} != '0);
+    end
+    // Reserved bits read as zero, so they alone never make a row differ
+    prepare.header_diff = tag_differs || (stored.epoch != epoch_written);
+    prepare.all_found   = !discard;
+    prepare.thinned     = 1'b0;
+    prepare.pruned      = 1'b0;
+    prepare.dropped     = '0;
+    prepare.peak        = peak_of(prepare.row.entry, '1);
+
+    // A discarded training carries the stored row through untouched
+    if (discard) begin
+      prepare.row = stored;
+    end
+  endfunction
+
+  // One insertion or increment. Lines were compared once against the stored
+  // row, which stays valid because an entry only changes line when it is
+  // refilled at an earlier position, and the position check rejects it. The
+  // peak is carried from step to step to keep the maximum off the thinning
+  // path. Thinning never removes the peak entry, so only a prune recounts it.
+  function automatic upd_state_t apply_step;
+    input upd_state_t state;
+    input upd_ctx_t ctx;
+    input int unsigned step;
+    logic        [   POS_W-1:0]               pos;
+    entry_mask_t                              alive;
+    entry_mask_t                              at_pos;
+    entry_mask_t                              found;
+    entry_mask_t                              thin;
+    logic        [NUM_CONF-1:0][NUM_CONF-1:0] below;
+    logic                                     over;
+    logic                                     full;
+    logic                                     done;
+
+    apply_step = state;
+    pos        = POS_W'(step);
+
+    // Thinning threshold per peak and confidence
+    for (int p = 0; p < NUM_CONF; p++) begin
+      for (int c = 0; c < NUM_CONF; c++) begin
+        below[p][c] = (c << EIGHTHS_SHIFT) < (int'(ctx.thin_frac) * p);
+      end
+    end
+
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      alive[j]  = state.row.entry[j].conf != '0;
+      at_pos[j] = alive[j] && (state.row.entry[j].pos == pos);
+    end
+    found = at_pos & ctx.line_eq[step];
+
+    if (!ctx.discard && (step < int'(ctx.hist))) begin
+      if (found != '0) begin
+        // Increment the lowest matching entry
+        done = 1'b0;
+        for (int j = 0; j < ROW_ENTRIES; j++) begin
+          if (found[j] && !done) begin
+            done = 1'b1;
+            if (state.row.entry[j].conf != CONF_W'(CONF_MAX)) begin
+              apply_step.row.entry[j].conf = state.row.entry[j].conf + 1'b1;
+              if (state.row.entry[j].conf == state.peak) apply_step.peak = state.peak + 1'b1;
+            end
+          end
+        end
+      end else begin
+        apply_step.all_found = 1'b0;
+        over = $countones(at_pos) >= int'(ctx.limit);
+        full = &alive;
+
+        // Thin
+        if (THIN_EN && (over || full)) begin
+          for (int j = 0; j < ROW_ENTRIES; j++) begin
+            thin[j] = alive[j] && below[state.peak][state.row.entry[j].conf];
+            if (thin[j]) apply_step.row.entry[j].conf = '0;
+          end
+          apply_step.thinned = 1'b1;
+          alive = alive & ~thin;
+          at_pos = at_pos & ~thin;
+          over = $countones(at_pos) >= int'(ctx.limit);
+          full = &alive;
+        end
+
+        // Prune, drop or insert
+        if (over) begin
+          apply_step.pruned = 1'b1;
+          apply_step.peak   = peak_of(state.row.entry, alive & ~at_pos);
+          for (int j = 0; j < ROW_ENTRIES; j++) begin
+            if (at_pos[j]) apply_step.row.entry[j].conf = '0;
+          end
+        end else if (full) begin
+          apply_step.dropped = state.dropped + 1'b1;
+        end else begin
+          done = 1'b0;
+          for (int j = 0; j < ROW_ENTRIES; j++) begin
+            if (!alive[j] && !done) begin
+              done                         = 1'b1;
+              apply_step.row.entry[j].line = ctx.succ[step];
+              apply_step.row.entry[j].pos  = pos;
+              apply_step.row.entry[j].conf = CONF_W'(1);
+              if (state.peak == '0) apply_step.peak = CONF_W'(1);
+              apply_step.line_pos_diff[j] = !(ctx.line_eq[step][j] && (ctx.stored_pos[j] == pos));
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic row_differs;
+    input wry_row_entry_t [ROW_ENTRIES-1:0] entry;
+    input entry_mask_t line_pos_diff;
+    input logic header_diff;
+    input logic [ROW_ENTRIES-1:0][CONF_W-1:0] stored_conf;
+    row_differs = header_diff || (line_pos_diff != '0);
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      if (entry[j].conf != stored_conf[j]) row_differs = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Stage 0 input register
+  // ===========================================================================
+  logic                          a_valid_q;
+  wry_upd_cmd_t                  a_cmd_q;
+  wry_row_t                      a_row_q;
+  logic         [   LIMIT_W-1:0] a_limit_q;
+  logic         [    FRAC_W-1:0] a_frac_q;
+  wry_row_t                      a_row_d;
+  wry_row_t                      a_stored;
+  logic                          a_hazard;
+  logic                          a_advance;
+  logic                          in_take;
+
+  logic         [  LAST_STAGE:1] pipe_valid_q;
+  upd_tag_t     [  LAST_STAGE:1] pipe_tag_q;
+  upd_ctx_t     [  LAST_STAGE:1] pipe_ctx_q;
+  upd_state_t   [  LAST_STAGE:1] pipe_state_q;
+  upd_tag_t     [  LAST_STAGE:1] pipe_tag_d;
+  upd_ctx_t     [  LAST_STAGE:1] pipe_ctx_d;
+  upd_state_t   [  LAST_STAGE:1] pipe_state_d;
+
+  logic         [    CONF_W-1:0] last_peak;
+  logic                          out_valid_q;
+  wry_upd_res_t                  out_q;
+  wry_pmu_upd_t                  out_pmu_q;
+  wry_upd_res_t                  out_d;
+  wry_pmu_upd_t                  out_pmu_d;
+
+  logic                          prev_valid_q;
+  logic         [MDC_SLOT_W-1:0] prev_slot_q;
+  wry_row_t                      prev_row_q;
+
+  // An update waits in stage 0 while an older update of its slot is still in
+  // stages 1 to 4, and takes that update's result once it reaches the output.
+  always_comb begin
+    a_hazard = 1'b0;
+    for (int k = 1; k <= LAST_STAGE; k++) begin
+      if (pipe_valid_q[k] && (pipe_tag_q[k].slot == a_cmd_q.slot)) a_hazard = 1'b1;
+    end
+  end
+
+  assign a_advance  = a_valid_q && !a_hazard;
+  assign in_ready_o = !a_valid_q || !a_hazard;
+  assign in_take    = in_valid_i && in_ready_o;
+
+  // Results on the output this cycle or the last one are not yet in the
+  // stored row that comes with the command, so they are taken instead.
+  always_comb begin
+    if (out_valid_q && (out_q.slot == in_cmd_i.slot)) begin
+      a_row_d = out_q.row;
+    end else if (prev_valid_q && (prev_slot_q == in_cmd_i.slot)) begin
+      a_row_d = prev_row_q;
+    end else begin
+      a_row_d = in_row_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (in_take) begin
+      a_valid_q <= 1'b1;
+    end else if (a_advance) begin
+      a_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) begin
+      a_cmd_q   <= in_cmd_i;
+      a_row_q   <= a_row_d;
+      a_limit_q <= cfg_i.prune_limit;
+      a_frac_q  <= THIN_EN ? cfg_i.thin_frac : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 0: forward, decay, tag check, compare, step 1
+  // ===========================================================================
+  assign a_stored = (out_valid_q && (out_q.slot == a_cmd_q.slot)) ? out_q.row : a_row_q;
+
+  always_comb begin
+    upd_ctx_t   ctx;
+    upd_tag_t   tag;
+    upd_state_t state;
+    logic       discard;
+
+    discard = !a_cmd_q.new_key &&
+        ((a_stored.key_tag != a_cmd_q.key_tag) || !wry_row_has_entries(a_stored));
+
+    ctx.hist = a_cmd_q.hist;
+    ctx.limit = a_limit_q;
+    ctx.thin_frac = a_frac_q;
+    ctx.discard = discard;
+    ctx.succ = a_cmd_q.succ;
+    for (int q = 0; q < MAX_HIST; q++) begin
+      for (int j = 0; j < ROW_ENTRIES; j++) begin
+        ctx.line_eq[q][j] = a_stored.entry[j].line == a_cmd_q.succ[q];
+      end
+    end
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      ctx.stored_pos[j]  = a_stored.entry[j].pos;
+      tag.stored_conf[j] = a_stored.entry[j].conf;
+    end
+    tag.slot = a_cmd_q.slot;
+    tag.part = a_cmd_q.part;
+    tag.seq = a_cmd_q.seq;
+
+    state = prepare(a_stored, a_cmd_q.key_tag, a_cmd_q.new_key, a_cmd_q.epoch, discard);
+
+    pipe_tag_d[1] = tag;
+    pipe_ctx_d[1] = ctx;
+    pipe_state_d[1] = apply_step(state, ctx, 0);
+  end
+
+  // ===========================================================================
+  // Stages 1 to 3: two steps each
+  // ===========================================================================
+  for (genvar k = 1; k < LAST_STAGE; k++) begin : g_stage
+    always_comb begin
+      upd_state_t state;
+      state = pipe_state_q[k];
+      for (int s = 0; s < STEPS_PER_STAGE; s++) begin
+        state = apply_step(state, pipe_ctx_q[k], STEPS_PER_STAGE * k - 1 + s);
+      end
+      pipe_tag_d[k+1]   = pipe_tag_q[k];
+      pipe_ctx_d[k+1]   = pipe_ctx_q[k];
+      pipe_state_d[k+1] = state;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[LAST_STAGE-1:1], a_advance};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_advance) begin
+      pipe_tag_q[1]   <= pipe_tag_d[1];
+      pipe_ctx_q[1]   <= pipe_ctx_d[1];
+      pipe_state_q[1] <= pipe_state_d[1];
+    end
+    for (int k = 2; k <= LAST_STAGE; k++) begin
+      if (pipe_valid_q[k-1]) begin
+        pipe_tag_q[k]   <= pipe_tag_d[k];
+        pipe_ctx_q[k]   <= pipe_ctx_d[k];
+        pipe_state_q[k] <= pipe_state_d[k];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Last stage: step 8 and outcome
+  // ===========================================================================
+  always_comb begin
+    upd_state_t state;
+    upd_tag_t   tag;
+    logic       differs;
+
+    tag = pipe_tag_q[LAST_STAGE];
+    state = apply_step(pipe_state_q[LAST_STAGE], pipe_ctx_q[LAST_STAGE], MAX_HIST - 1);
+    last_peak = state.peak;
+
+    differs = row_differs(state.row.entry, state.line_pos_diff, state.header_diff, tag.stored_conf);
+
+    out_d.slot = tag.slot;
+    out_d.part = tag.part;
+    out_d.seq = tag.seq;
+    out_d.all_present = state.all_found;
+    out_d.ins_dropped = state.dropped;
+    out_d.row = state.row;
+    if (pipe_ctx_q[LAST_STAGE].discard) begin
+      out_d.outcome = UPD_DISCARDED;
+    end else if (differs) begin
+      out_d.outcome = UPD_CHANGED;
+    end else begin
+      out_d.outcome = UPD_UNCHANGED;
+    end
+
+    out_pmu_d.changed     = out_d.outcome == UPD_CHANGED;
+    out_pmu_d.unchanged   = out_d.outcome == UPD_UNCHANGED;
+    out_pmu_d.discarded   = out_d.outcome == UPD_DISCARDED;
+    out_pmu_d.ins_dropped = state.dropped != '0;
+    out_pmu_d.thinned     = state.thinned;
+    out_pmu_d.pruned      = state.pruned;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      prev_valid_q <= 1'b0;
+    end else begin
+      out_valid_q  <= pipe_valid_q[LAST_STAGE];
+      prev_valid_q <= out_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_valid_q[LAST_STAGE]) begin
+      out_q     <= out_d;
+      out_pmu_q <= out_pmu_d;
+    end
+    if (out_valid_q) begin
+      prev_slot_q <= out_q.slot;
+      prev_row_q  <= out_q.row;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_o       = out_q;
+  assign pmu_o       = out_valid_q ? out_pmu_q : '0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `WRY_ASSERT_KNOWN(a_ready_known, in_ready_o)
+  `WRY_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+  `WRY_ASSERT(a_advance_no_hazard, a_advance |-> !a_hazard)
+  `WRY_ASSERT(a_outcome_legal,
+              out_valid_o |-> (out_o.outcome inside {UPD_CHANGED, UPD_UNCHANGED, UPD_DISCARDED}))
+  `WRY_ASSERT(a_discard_no_match,
+              (out_valid_o && (out_o.outcome == UPD_DISCARDED)) |-> !out_o.all_present)
+  `WRY_ASSERT(a_discard_no_drop,
+              (out_valid_o && (out_o.outcome == UPD_DISCARDED)) |-> (out_o.ins_dropped == '0))
+  `WRY_ASSERT(a_match_no_drop, (out_valid_o && out_o.all_present) |-> (out_o.ins_dropped == '0))
+  `WRY_ASSERT(a_drop_bound, out_valid_o |-> (out_o.ins_dropped <= DROP_W'(MAX_HIST)))
+  `WRY_ASSERT(a_rsvd_zero,
+              (out_valid_o && (out_o.outcome != UPD_DISCARDED)) |-> (out_o.row.rsvd == RSVD_W'(0)))
+
+  `WRY_ASSERT(
+      a_peak_carried,
+      (pipe_valid_q[LAST_STAGE] && !pipe_ctx_q[LAST_STAGE].discard) |-> (last_peak == peak_of(
+      out_d.row.entry, '1)))
+
+  // At most one update of a slot between stage 1 and the output
+  for (genvar k = 1; k <= LAST_STAGE; k++) begin : g_assert_order
+    for (genvar m = k + 1; m <= LAST_STAGE; m++) begin : g_pair
+      `WRY_ASSERT(
+          a_one_per_slot,
+          (pipe_valid_q[k] && pipe_valid_q[m]) |-> (pipe_tag_q[k].slot != pipe_tag_q[m].slot))
+    end
+    `WRY_ASSERT(a_one_per_slot_out,
+                (pipe_valid_q[k] && out_valid_q) |-> (pipe_tag_q[k].slot != out_q.slot))
+  end
 
 endmodule

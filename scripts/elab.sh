@@ -23,7 +23,7 @@ if ! yosys -l "$log" -p "
   flatten
   opt_clean
   check
-  tee -o $out/$build.latches select -list t:\$dlatch t:\$adlatch t:\$dlatchsr
+  tee -o $out/$build.latches select -list t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u a:src=*wry_clk_gate.sv* %d
 " >/dev/null 2>&1; then
   echo "elab: $build: yosys failed, see $log"
   tail -20 "$log"
@@ -32,10 +32,10 @@ fi
 
 status=0
 
-latches=$(grep -v 'u_cg_' "$out/$build.latches" | grep -c '\$' || true)
+latches=$(grep -c '\$' "$out/$build.latches" || true)
 if [ "$latches" -ne 0 ]; then
   echo "elab: $build: unintended latches"
-  grep -v 'u_cg_' "$out/$build.latches"
+  cat "$out/$build.latches"
   status=1
 fi
 

@@ -1,0 +1,206 @@
+=============================================
+Row Update and Metadata Memory Design Notes
+=============================================
+
+1. Row update engine
+====================
+
+1.1 Pipeline
+------------
+
+wry_rowupd applies one training to one stored row (interface section 4.6)
+and returns the result to wry_mdc. It accepts one update per cycle and has
+no output backpressure. The insertion steps depend on each other through the
+free entries, the per-position counts and the peak, so they are spread over
+five stages. Line and position matches do not depend on earlier steps and are
+computed once, in stage 0, against the stored row.
+
+The stages are listed below.
+
+===== ============================================================
+Stage Work
+===== ============================================================
+in    command and stored row registered, forwarding applied
+0     forwarding from the output, decay, tag check, line compares,
+      step 1
+1     steps 2 and 3
+2     steps 4 and 5
+3     steps 6 and 7
+4     step 8, compare against the stored row, outcome
+out   result registered on ``out_o``
+===== ============================================================
+
+A result leaves five cycles after its handshake. The peak confidence is
+carried from step to step. Thinning never removes the peak entry, so only a
+prune has to recount it. After synthesis for ASAP7 the worst stage has about
+390 ps of slack at 2.5 ns in the slow corner, before layout. The engine
+takes about 41,000 cells, 5,300 of them flops.
+
+``in_ready_o`` depends on registered state only. It is low while stage 0
+holds an update that waits for an older update of its slot.
+
+1.2 Forwarding
+--------------
+
+An update starts from the result of the latest earlier update of the same
+slot that is still in the engine. The engine covers these cases:
+
+* an older update in stages 1 to 4 holds the newer one in stage 0 until its
+  result reaches the output register, which stage 0 then reads directly;
+* a result on ``out_o`` in the handshake cycle or the cycle before it
+  replaces ``in_row_i`` when the command is registered.
+
+``in_row_i`` must therefore include every result presented on ``out_o`` two
+or more cycles before the handshake. Two trainings of one slot sent back to
+back complete five cycles apart. Updates of different slots are not delayed.
+
+1.3 Outputs
+-----------
+
+The fields of ``out_o`` are listed below.
+
+================= ==========================================================
+Field             Value
+================= ==========================================================
+``slot``          slot of the command
+``part``, ``seq`` copied from the command
+``outcome``       ``UPD_CHANGED``, ``UPD_UNCHANGED`` or ``UPD_DISCARDED``
+``all_present``   every successor was found at its position (a match)
+``ins_dropped``   number of insertions dropped for want of an empty entry
+``row``           the result, or the stored row when discarded
+================= ==========================================================
+
+``pmu_o`` pulses with ``out_valid_o``. ``thinned`` is set when the thinning
+step ran for at least one insertion, even if it emptied nothing. ``pruned``
+is set when a position was emptied. ``ins_dropped`` is set when
+``out_o.ins_dropped`` is not zero.
+
+1.4 Interpretations
+-------------------
+
+The interface leaves a few bit-level details open. The engine resolves them
+as the reference model does:
+
+* emptying an entry by thinning or pruning clears its confidence only, and
+  its line and position bits are kept, as for an entry that decayed to zero;
+* a new key that takes over another key's row starts from an all-zero row;
+* if two entries hold one line at one position, the lower index is
+  incremented;
+* reserved bits read as zero, so a stored row that differs from the result
+  only there is unchanged, and a written row carries zeros.
+
+Without thinning the fraction is ignored and an over-limit position is pruned
+at once. Without decay the stored confidences are used as read and the result
+carries epoch 0.
+
+2. Metadata memory port
+=======================
+
+2.1 Reads
+---------
+
+wry_mdmem keeps one read slot per miss register, so ``fill_req_ready_o`` is
+high whenever the block is out of reset. A slot holds the partition and row,
+a mask of the writes it waits for, a beat count and an error flag. Ready
+slots are loaded into the AR register lowest index first, and the address is
+formed there as ``PART_BASE[part] + 64 * row``. ARVALID rises two cycles
+after the request at the earliest.
+
+R beats of different IDs may interleave. Each beat is written into the beat
+buffer, a 64 x 128 1R1W RAM addressed by ID and beat. ``m_axi_rready_o`` is
+high except in reset and while the error queue is nearly full. The beat count,
+not RLAST, marks the end of a row, and an assertion checks that the two agree.
+A finished row joins a 16-entry queue. Its four beats are read into the
+response register one per cycle, and ``fill_rsp_valid_o`` rises once the last
+one lands. A new row starts in the cycle the previous one is taken, so fill
+responses leave at most once every five cycles. The slot is freed by the
+response handshake.
+
+2.2 Writes and ordering
+-----------------------
+
+A writeback request loads the AW register and a 512-bit data register. W
+beats are shifted out after AWVALID has risen, with all strobes set and WLAST
+on the fourth. The next request is accepted once the AW has been taken and
+the last W beat has left, which is at most once every five cycles. A write is
+tracked from its request until its B response, and ``wb_rsp_valid_o`` pulses
+in the cycle after B.
+
+The ordering rules are these:
+
+* a read waits while a write of its row is tracked, including a write
+  requested in the same cycle;
+* a write requested while a read of its row waits in its slot makes that read
+  wait too;
+* an AW is held back while the AR register carries a read of its row, so that
+  read is issued first, and once raised the AW stays up until taken.
+
+A read is therefore never issued while a write of its row is outstanding.
+wry_mdc must not request a second write of a row whose write is tracked,
+and an assertion checks this.
+
+2.3 Errors and counters
+-----------------------
+
+A read with any beat other than OKAY completes with ``err`` set on its fill
+response, and a B other than OKAY sets ``err`` on its write response. Each
+failed transaction also queues its partition, taken from the slot of its ID.
+The queue holds four entries and emits one per cycle on ``err_valid_o`` and
+``err_part_o``, because a read and a write can fail in the same cycle. R and B
+are stalled while it holds more than two.
+
+The PMU pulses are listed below.
+
+=============== ==========================================================
+Pulse           Event
+=============== ==========================================================
+``dram_rd_row`` the last beat of a read arrived, one cycle later
+``dram_wr_row`` a B response arrived, one cycle later
+``bus_error``   an error leaves the error queue, with ``err_valid_o``
+=============== ==========================================================
+
+In reset every valid and both ``m_axi_rready_o`` and ``m_axi_bready_o`` are
+low, and every slot, queue and tracking bit is cleared.
+
+3. Verification
+===============
+
+Both units have C++ testbenches on Verilator with assertions on. The row
+update test runs in the full, no_thin and no_decay builds against its own
+implementation of the training rule. It acts as the metadata cache and
+offers each command with the stored row as read one cycle earlier, so
+forwarding is needed whenever a result is less than two cycles old.
+
+The row update cases are listed below.
+
+================================== ==========================================
+Case                               Check
+================================== ==========================================
+thin before prune                  B at 7 and C, D, E at 1 on one position,
+                                   limit 4, F arrives. B and F remain. Without
+                                   thinning all four are pruned
+member key on a decayed row        the training applies and inserts
+restored confidences               written, because the epoch changed
+saturation                         two hits at 7 leave the row unchanged
+full row                           the insertion is dropped and counted
+prune after thinning               two strong entries over a limit of 2
+key that is its own successor      three positions, then all found again
+member key, foreign or empty row   discarded, stored row returned
+reserved bits                      ignored in the compare
+back-to-back trainings             eight of one slot, then two alternating
+distinct rows                      64 updates in 64 cycles
+random                             70,000 trainings on 4 hot rows, all 1,024
+                                   slots, one slot and two alternating slots,
+                                   random limits, fractions and epochs, and a
+                                   reset now and then
+================================== ==========================================
+
+The DRAM port test drives the cache side and models the memory, with random
+latency from 40 to 400 cycles, interleaved R beats, backpressure on every
+channel and injected SLVERR. A write takes effect in memory when its B is
+taken and a read samples memory when its AR is taken, so a read issued over a
+write returns old data. The test checks data, burst shape and addresses, the
+outstanding bounds, that no read is issued over an outstanding write of its
+row, that a held read leaves within 200 cycles of its write response, error
+reports and PMU counts. It also resets the block in mid-traffic and offers a
+fill in the first cycle after reset.

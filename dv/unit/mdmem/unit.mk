@@ -1,0 +1,28 @@
+# =============================================================================
+# unit.mk : wry_mdmem unit test
+# =============================================================================
+
+MDMEM_DIR  := dv/unit/mdmem
+MDMEM_OUT  := $(OUT)/unit/mdmem
+MDMEM_RTL  := rtl/wry_pkg.sv rtl/wry_ram_1r1w.sv rtl/wry_mdmem.sv
+MDMEM_DEPS := $(MDMEM_RTL) rtl/wry_assert.svh $(wildcard $(MDMEM_DIR)/*.cpp)
+MDMEM_SEED := 11
+
+$(MDMEM_OUT)/Vwry_mdmem: $(MDMEM_DEPS)
+	@mkdir -p $(MDMEM_OUT)
+	verilator --cc --exe --build -j 2 --assert -O2 -Irtl \
+	  --top-module wry_mdmem --Mdir $(MDMEM_OUT) -o Vwry_mdmem -CFLAGS -O2 \
+	  $(MDMEM_RTL) $(abspath $(MDMEM_DIR)/tb_mdmem.cpp) > $(MDMEM_OUT)/build.log 2>&1 \
+	  || { tail -30 $(MDMEM_OUT)/build.log; exit 1; }
+
+.PHONY: unit-mdmem
+unit-mdmem: $(MDMEM_OUT)/Vwry_mdmem
+	@if timeout 300 $(MDMEM_OUT)/Vwry_mdmem --seed=$(MDMEM_SEED) > $(MDMEM_OUT)/run.log 2>&1; then \
+	  echo "unit-mdmem: $$(tail -1 $(MDMEM_OUT)/run.log)"; \
+	else \
+	  echo "unit-mdmem: FAILED"; \
+	  tail -40 $(MDMEM_OUT)/run.log; \
+	  exit 1; \
+	fi
+
+UNIT_TESTS += unit-mdmem
