@@ -24,7 +24,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
-.PHONY: all lint elab test unit top model synth clean
+.PHONY: all lint elab test unit top model synth mutants clean
 
 all: lint elab test
 
@@ -72,6 +72,12 @@ top: $(TOP_TESTS)
 # -----------------------------------------------------------------------------
 model:
 	scripts/model.sh $(OUT)/model
+
+# -----------------------------------------------------------------------------
+# Planted faults, each applied to a copy of the tree
+# -----------------------------------------------------------------------------
+mutants:
+	scripts/mutants.sh $(OUT)/mutants
 
 # -----------------------------------------------------------------------------
 # ASAP7 synthesis and timing, outside CI (DESIGN selects a unit)

@@ -6,15 +6,13 @@ set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 table="$root/dv/mutants/mutants.tsv"
-out="$(realpath -m "${1:-$root/build/mutants}")"
 waived="$root/dv/mutants/waived.tsv"
+out="$(realpath -m "${1:-$root/build/mutants}")"
+jobs="${MUTANT_JOBS:-4}"
+limit="${MUTANT_TIMEOUT:-1200}"
 mkdir -p "$out"
 
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
-
-killed=0
-survived=0
-failed_ids=()
 
 run_one() {
   local id="$1" file="$2" line="$3" test="$4" old="$5" new="$6"
@@ -24,10 +22,10 @@ run_one() {
   (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' |
     tar -cf - -T -) | tar -xf - -C "$work"
 
-  # The fault is applied to the copy, and the line must still hold the old text.
+  # The fault goes into the copy only, and its line must still hold the old text.
   if ! sed -n "${line}p" "$work/$file" | grep -qF -- "$old"; then
-    echo "$id GONE"
-    return 2
+    echo "$id GONE" > "$work/result"
+    return
   fi
   python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -37,31 +35,45 @@ lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
   if ! make -C "$work" --no-print-directory lint-one >"$work/build.log" 2>&1; then
-    echo "$id NOBUILD"
-    return 3
+    echo "$id NOBUILD" > "$work/result"
+    return
   fi
-  if make -C "$work" --no-print-directory "$test" >"$work/test.log" 2>&1; then
-    echo "$id SURVIVED ($test)"
-    return 1
+
+  # A wall-clock time-out is not a kill; the test's own watchdog is.
+  timeout "$limit" make -C "$work" --no-print-directory "$test" >"$work/test.log" 2>&1
+  local rc=$?
+  if [ "$rc" -eq 124 ]; then
+    echo "$id TIMEOUT" > "$work/result"
+  elif [ "$rc" -eq 0 ]; then
+    echo "$id SURVIVED" > "$work/result"
+  else
+    echo "$id KILLED" > "$work/result"
   fi
-  echo "$id KILLED ($test)"
-  return 0
 }
 
 while IFS=$'\t' read -r id file line op kind test old new; do
   [[ "$id" == \#* || -z "$id" ]] && continue
-  run_one "$id" "$file" "$line" "$test" "$old" "$new"
-  case $? in
-    0) killed=$((killed + 1)) ;;
-    1) if grep -q "^$id	" "$waived" 2>/dev/null; then
-         echo "$id waived: $(grep "^$id	" "$waived" | cut -f2)"
-       else
-         survived=$((survived + 1)); failed_ids+=("$id")
-       fi ;;
-    *) survived=$((survived + 1)); failed_ids+=("$id") ;;
-  esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+  run_one "$id" "$file" "$line" "$test" "$old" "$new" &
+done < "$table"
+wait
+
+killed=0
+failed=0
+while IFS=$'\t' read -r id file line op kind test old new; do
+  [[ "$id" == \#* || -z "$id" ]] && continue
+  result=$(cat "$out/$id/result" 2>/dev/null || echo "$id NORESULT")
+  status=${result#* }
+  if [ "$status" = KILLED ]; then
+    killed=$((killed + 1))
+  elif [ "$status" = SURVIVED ] && grep -q "^$id	" "$waived" 2>/dev/null; then
+    status="SURVIVED, waived: $(grep "^$id	" "$waived" | cut -f2)"
+    killed=$((killed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-4s %-28s %-6s %-14s %s\n' "$id" "$file:$line" "$kind" "$test" "$status"
 done < "$table"
 
-echo "mutants: ${failed_ids[*]:-none} not killed"
-echo "$killed passed, $survived failed"
-[ "$survived" -eq 0 ]
+echo "$killed passed, $failed failed"
+[ "$failed" -eq 0 ]
