@@ -31,10 +31,10 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every build
 # -----------------------------------------------------------------------------
-lint:
-	@for b in $(BUILDS); do \
-	  $(MAKE) --no-print-directory lint-one BUILD=$$b || exit 1; \
-	done
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@$(MAKE) --no-print-directory lint-one BUILD=$*
 
 lint-one:
 	@echo "lint: $(BUILD)"
@@ -44,10 +44,10 @@ lint-one:
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the design and rejects latches, loops and bad nets
 # -----------------------------------------------------------------------------
-elab:
-	@for b in $(BUILDS); do \
-	  $(MAKE) --no-print-directory elab-one BUILD=$$b || exit 1; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@$(MAKE) --no-print-directory elab-one BUILD=$*
 
 elab-one:
 	@mkdir -p $(OUT)/elab
@@ -66,6 +66,14 @@ test: unit top
 unit: $(UNIT_TESTS)
 
 top: $(TOP_TESTS)
+
+# -----------------------------------------------------------------------------
+# Formal proofs of the metadata cache
+# -----------------------------------------------------------------------------
+.PHONY: formal
+
+formal:
+	scripts/formal.sh
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
