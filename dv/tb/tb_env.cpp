@@ -1,0 +1,830 @@
+// =============================================================================
+// tb_env.cpp : top-level testbench around wry_top
+// =============================================================================
+#include "tb_env.h"
+
+#include <algorithm>
+#include <cstdlib>
+#include <cstring>
+
+#include "Vwry_top.h"
+#include "verilated.h"
+
+namespace pmu {
+const char* const kNames[kCount] = {
+  "EV_ACCEPTED", "EV_DROP_FULL", "EV_FILT_DISABLED", "EV_FILT_SECURE", "EV_FILT_SAMPLED",
+  "EV_FILT_RESERVED", "EV_FEEDBACK", "EV_TRAINED", "KEYS", "KEYS_NEW", "PREDICTS",
+  "TRAININGS", "PC_ALLOC", "PREDICT_HIT", "PREDICT_MISS", "TRAIN_HIT", "TRAIN_MISS",
+  "MDPF_HIT", "MDPF_MISS", "MDPF_DROP_MSHR", "FILLS", "WRITEBACKS", "DATA_ACCESS",
+  "FENCED_DISCARD", "UPD_CHANGED", "UPD_UNCHANGED", "UPD_DISCARDED", "UPD_INS_DROPPED",
+  "UPD_THINNED", "UPD_PRUNED", "MERGE_DONE", "MERGE_STALE", "BATCHES", "PF_CANDIDATES",
+  "PF_RECENT", "PF_DROP_FULL", "PF_DROP_PROBE", "PF_DROP_STALE", "PF_ISSUED", "MDPF_SENT",
+  "MDPF_DROP_WAIT", "DRAM_READ_BYTES", "DRAM_WRITE_BYTES", "BUS_ERRORS", "PF_USEFUL",
+  "PF_LATE", "PF_UNUSED", "MODE_CHANGES",
+};
+}  // namespace pmu
+
+std::string strf(const char* format, ...) {
+  char    buffer[1024];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(buffer, sizeof(buffer), format, args);
+  va_end(args);
+  return buffer;
+}
+
+std::string row_text(const RowBytes& row) {
+  std::string text = strf("tag %05llx epoch %llu:", (unsigned long long)row_field(row, 484, 20),
+                          (unsigned long long)row_field(row, 504, 4));
+  for (unsigned j = 0; j < 11; j++) {
+    uint64_t conf = row_field(row, 44 * j + 41, 3);
+    if (!conf) continue;
+    text += strf(" %010llx@%llu/%llu", (unsigned long long)row_field(row, 44 * j, 38),
+                 (unsigned long long)row_field(row, 44 * j + 38, 3) + 1, (unsigned long long)conf);
+  }
+  return text;
+}
+
+// =============================================================================
+// Port layouts of the packed structs (first member in the upper bits)
+// =============================================================================
+namespace {
+
+uint64_t pack_event_bits(const L2Event& event) {
+  uint64_t bits = 0;
+  set_bits(bits, 0, 1, event.ns);
+  set_bits(bits, 1, 2, event.part);
+  set_bits(bits, 3, 16, event.pc);
+  set_bits(bits, 19, 38, event.line);
+  set_bits(bits, 57, 1, event.late);
+  set_bits(bits, 58, 2, event.type);
+  return bits;
+}
+
+struct PfFields {
+  uint64_t line;
+  unsigned part;
+  unsigned ns;
+};
+
+PfFields pf_fields(uint64_t bits) {
+  return {get_bits(bits, 3, 38), unsigned(get_bits(bits, 1, 2)), unsigned(get_bits(bits, 0, 1))};
+}
+
+// obs_pf: outcome [2:0], seq [18:3], pf [59:19]
+constexpr unsigned kObsPfOutcomeLsb = 0;
+constexpr unsigned kObsPfPfLsb      = 19;
+
+}  // namespace
+
+// =============================================================================
+// Construction
+// =============================================================================
+
+struct Tb::Sample {
+  bool     ev_valid    = false;
+  bool     ev_ready    = false;
+  bool     pf_valid    = false;
+  bool     pf_ready    = false;
+  uint64_t pf          = 0;
+  bool     credit      = false;
+  bool     probe_valid = false;
+  bool     probe_ready = false;
+  uint64_t probe       = 0;
+  bool     probe_rsp   = false;
+  AxiPins  axi;
+  bool     axi_any_valid = false;
+  bool     psel = false, penable = false, pready = false, pslverr = false;
+  uint32_t prdata = 0;
+  bool     irq = false;
+  ObsCycle obs;
+};
+
+Tb::Tb(const Options& options, int argc, char** argv) : options_(options), rng_(options.seed) {
+  context_.reset(new VerilatedContext);
+  std::vector<std::string> args(argv, argv + argc);
+  bool have_reset = false, have_seed = false;
+  for (const auto& arg : args) {
+    have_reset |= arg.rfind("+verilator+rand+reset+", 0) == 0;
+    have_seed |= arg.rfind("+verilator+seed+", 0) == 0;
+  }
+
+  // Random initial state by default, on a seed fixed by --seed
+  if (!have_reset) args.push_back("+verilator+rand+reset+2");
+  if (!have_seed) args.push_back(strf("+verilator+seed+%llu", (unsigned long long)(options.seed % 1000000 + 1)));
+  std::vector<const char*> pointers;
+  for (const auto& arg : args) pointers.push_back(arg.c_str());
+  context_->commandArgs(int(pointers.size()), pointers.data());
+  context_->fatalOnError(false);
+  context_->fatalOnVpiError(false);
+  top_ = new Vwry_top(context_.get(), "wry_top");
+
+  l2_.configure(options.l2, options.seed);
+  mem_.configure(options.axi, options.seed);
+  mem_.on_read = [this](uint64_t, uint64_t) { counts_.ar++; };
+  mem_.on_write = [this](uint64_t address, const RowBytes& data, bool applied, uint64_t) {
+    rows_written_.push_back({address, data, applied});
+  };
+  mem_.on_error = [this](uint64_t address, bool, uint64_t) {
+    counts_.bus_errors++;
+    hit("bus error response");
+    int part = mem_.part_of(address);
+    if (part < 0) fail(strf("axi: error response for %011llx outside every region", (unsigned long long)address));
+    else errors_pending_.push_back(unsigned(part));
+  };
+  set_pace(options.pace);
+  lockstep_.start(options.build);
+  lockstep_.enable(options.model);
+  lockstep_.trace(options.model_trace);
+
+  // Inputs idle, then a falling reset edge so that the asynchronous reset
+  // acts from the first cycle whatever the random initial value of rst_ni
+  top_->clk_i = 0;
+  apply_pins();
+  top_->rst_ni = 1;
+  top_->eval();
+  top_->rst_ni = 0;
+  top_->eval();
+}
+
+Tb::~Tb() {
+  if (top_) top_->final();
+  delete top_;
+}
+
+void Tb::log(const std::string& text) const {
+  if (options_.verbose) printf("[%8llu] %s\n", (unsigned long long)edge_, text.c_str());
+}
+
+void Tb::fail(const std::string& text) {
+  if (failure_.empty()) failure_ = strf("cycle %llu: ", (unsigned long long)edge_) + text;
+}
+
+void Tb::flag(const std::string& text) {
+  flags_.push_back(strf("cycle %llu: ", (unsigned long long)edge_) + text);
+}
+
+std::string Tb::failure() const {
+  if (!failure_.empty()) return failure_;
+  if (!flags_.empty()) return flags_.front();
+  if (!lockstep_.divergence().empty()) return "model divergence: " + lockstep_.divergence();
+  return "";
+}
+
+void Tb::require_model() {
+  if (!lockstep_.linked()) flag("model: not linked");
+  else if (!lockstep_.enabled()) flag("model: disabled but required by this test");
+}
+
+// =============================================================================
+// Pacing
+// =============================================================================
+
+void Tb::set_pace(const std::string& pace) {
+  unsigned a = 0, b = 0;
+  double   p = 0;
+  if (sscanf(pace.c_str(), "every:%u", &a) == 1 && a >= 1) {
+    pace_kind_ = Pace::Every;
+    pace_a_    = a;
+  } else if (sscanf(pace.c_str(), "burst:%u:%u", &a, &b) == 2 && a >= 1) {
+    pace_kind_ = Pace::Burst;
+    pace_a_    = a;
+    pace_b_    = b;
+  } else if (sscanf(pace.c_str(), "random:%lf", &p) == 1 && p > 0) {
+    pace_kind_ = Pace::Random;
+    pace_p_    = p;
+  } else {
+    fail("bad pacing '" + pace + "' (every:N, burst:N:GAP or random:P)");
+    pace_kind_ = Pace::Every;
+    pace_a_    = 1;
+  }
+  pace_count_ = 0;
+}
+
+bool Tb::pace_allows() {
+  uint64_t slot = pace_count_++;
+  switch (pace_kind_) {
+    case Pace::Every: return slot % pace_a_ == 0;
+    case Pace::Burst: return slot % (pace_a_ + pace_b_) < pace_a_;
+    case Pace::Random: return rng_.chance(pace_p_);
+  }
+  return true;
+}
+
+// =============================================================================
+// Event source
+// =============================================================================
+
+bool Tb::next_event(L2Event& event) {
+  if (!direct_.empty()) {
+    event = direct_.front();
+    direct_.pop_front();
+    return true;
+  }
+  if (paused_) return false;
+  for (;;) {
+    while (pending_.empty()) {
+      if (!trace_ || exhausted_) return false;
+      if (!have_ahead_) {
+        if (!trace_->next(ahead_)) {
+          exhausted_ = true;
+          return false;
+        }
+        have_ahead_  = true;
+        ahead_pass_  = trace_->pass();
+        ahead_phase_ = trace_->phase();
+      }
+      if ((stop_pass_ && ahead_pass_ >= stop_pass_) || (stop_phase_ && ahead_phase_ >= stop_phase_)) {
+        at_stop_ = true;
+        return false;
+      }
+      have_ahead_ = false;
+      l2_.demand(ahead_, edge_, pending_);
+    }
+    event = pending_.front();
+    pending_.pop_front();
+    if (!((held_parts_ >> event.part) & 1)) return true;
+  }
+}
+
+void Tb::stop_at(unsigned pass, unsigned phase) {
+  stop_pass_  = pass;
+  stop_phase_ = phase;
+  at_stop_    = false;
+}
+
+bool Tb::traffic_done() const {
+  return direct_.empty() && !ev_valid_ && (at_stop_ || paused_ || (pending_.empty() && (exhausted_ || !trace_)));
+}
+
+bool Tb::quiet() const {
+  return !ev_valid_ && direct_.empty() && accepted_.empty() && mem_.idle() && probes_out_ == 0 &&
+         !pf_valid_seen_ && edge_ - last_activity_ >= 1;
+}
+
+bool Tb::drain(unsigned quiet_cycles) {
+  uint64_t start = edge_;
+  uint64_t limit = std::max<uint64_t>(200000, options_.watchdog * 4ull);
+  while (!failed()) {
+    if (quiet() && edge_ - last_activity_ >= quiet_cycles) return true;
+    if (edge_ - start > limit) {
+      fail(strf("drain: no quiet point within %llu cycles (%u reads, %u writes, %u probes outstanding)",
+                (unsigned long long)limit, mem_.reads_outstanding(), mem_.writes_outstanding(),
+                probes_out_));
+      return false;
+    }
+    step();
+  }
+  return false;
+}
+
+// =============================================================================
+// Clock
+// =============================================================================
+
+void Tb::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !failed(); i++) step();
+}
+
+void Tb::sample(Sample& s) {
+  Vwry_top& t = *top_;
+  s.ev_valid    = t.ev_valid_i;
+  s.ev_ready    = t.ev_ready_o;
+  s.pf_valid    = t.pf_valid_o;
+  s.pf_ready    = t.pf_ready_i;
+  s.pf          = t.pf_o;
+  s.credit      = t.pf_credit_i;
+  s.probe_valid = t.probe_req_valid_o;
+  s.probe_ready = t.probe_req_ready_i;
+  s.probe       = t.probe_req_o;
+  s.probe_rsp   = t.probe_rsp_valid_i;
+
+  AxiPins& a = s.axi;
+  a.arvalid = t.m_axi_arvalid_o;
+  a.arid    = t.m_axi_arid_o;
+  a.araddr  = t.m_axi_araddr_o;
+  a.arlen   = t.m_axi_arlen_o;
+  a.arsize  = t.m_axi_arsize_o;
+  a.arburst = t.m_axi_arburst_o;
+  a.arcache = t.m_axi_arcache_o;
+  a.arprot  = t.m_axi_arprot_o;
+  a.awvalid = t.m_axi_awvalid_o;
+  a.awid    = t.m_axi_awid_o;
+  a.awaddr  = t.m_axi_awaddr_o;
+  a.awlen   = t.m_axi_awlen_o;
+  a.awsize  = t.m_axi_awsize_o;
+  a.awburst = t.m_axi_awburst_o;
+  a.awcache = t.m_axi_awcache_o;
+  a.awprot  = t.m_axi_awprot_o;
+  a.wvalid  = t.m_axi_wvalid_o;
+  for (unsigned w = 0; w < 4; w++) a.wdata[w] = t.m_axi_wdata_o[w];
+  a.wstrb   = t.m_axi_wstrb_o;
+  a.wlast   = t.m_axi_wlast_o;
+  a.bready  = t.m_axi_bready_o;
+  a.rready  = t.m_axi_rready_o;
+  s.axi_any_valid = a.arvalid || a.awvalid || a.wvalid || a.bready || a.rready;
+
+  s.psel    = t.psel_i;
+  s.penable = t.penable_i;
+  s.pready  = t.pready_o;
+  s.pslverr = t.pslverr_o;
+  s.prdata  = t.prdata_o;
+  s.irq     = t.irq_o;
+
+  ObsCycle& o = s.obs;
+  o.drop        = t.obs_drop_o;
+  o.upd_valid   = t.obs_upd_valid_o;
+  o.upd         = t.obs_upd_o;
+  o.merge_valid = t.obs_merge_valid_o;
+  o.merge       = t.obs_merge_o;
+  o.batch_valid = t.obs_batch_valid_o;
+  for (unsigned w = 0; w < o.batch.size(); w++) o.batch[w] = t.obs_batch_o[w];
+  o.pf_valid    = t.obs_pf_valid_o;
+  o.pf          = t.obs_pf_o;
+  o.sampled     = t.obs_sampled_o;
+  o.degree      = t.obs_degree_o;
+}
+
+void Tb::step() {
+  Sample s;
+  top_->clk_i = 0;
+  top_->eval();
+  context_->timeInc(1);
+  sample(s);
+
+  top_->clk_i = 1;
+  top_->eval();
+  context_->timeInc(1);
+  edge_++;
+
+  process(s);
+  drive();
+
+  if (context_->gotError() && !assert_reported_) {
+    assert_reported_ = true;
+    if (options_.keep_going) flag("assertion failed in the design");
+    else fail("assertion failed in the design");
+  }
+  if (options_.max_cycles && edge_ > options_.max_cycles) fail("cycle limit reached");
+}
+
+// =============================================================================
+// Handshakes and checks at one edge
+// =============================================================================
+
+void Tb::process(const Sample& s) {
+  bool in_rst = rst_low_ || reset_edges_ < 2;
+  if (!rst_low_ && reset_edges_ < 2) reset_edges_++;
+
+  // APB completion
+  if (s.psel && s.penable) {
+    if (s.pready) {
+      apb_done_   = true;
+      apb_result_ = {s.prdata, s.pslverr};
+      if (in_rst && (!s.pslverr || s.prdata != 0)) {
+        flag("apb: access in reset did not answer pslverr with zero data");
+      }
+    } else if (++apb_wait_ > 16) {
+      fail("apb: pready low in the access phase");
+    }
+  }
+
+  // Reset: every output quiet, each fault reported once. The sample before
+  // the first edge after power-up is skipped, because a reset whose
+  // synchronized copy starts low is only seen by the flops at a clock edge.
+  if (in_rst && edge_ > 1) {
+    const std::pair<bool, const char*> quiet_outputs[] = {
+      {s.ev_ready, "ev_ready_o high"},
+      {s.pf_valid, "pf_valid_o high"},
+      {s.probe_valid, "probe_req_valid_o high"},
+      {s.axi.arvalid, "m_axi_arvalid_o high"},
+      {s.axi.awvalid, "m_axi_awvalid_o high"},
+      {s.axi.wvalid, "m_axi_wvalid_o high"},
+      {s.axi.bready, "m_axi_bready_o high"},
+      {s.axi.rready, "m_axi_rready_o high"},
+      {s.irq, "irq_o high"},
+      {s.psel && !s.pready, "pready_o low"},
+    };
+    for (const auto& output : quiet_outputs) {
+      if (output.first && reset_reported_.insert(output.second).second) {
+        flag(strf("%s while the block is in reset (%u edges after rst_ni rose)", output.second,
+                  rst_low_ ? 0 : reset_edges_));
+      }
+    }
+  }
+  if (in_rst) {
+    pf_valid_seen_ = false;
+    return;
+  }
+
+  // Events
+  if (!s.ev_ready && !ready_reported_) {
+    ready_reported_ = true;
+    flag("ev_ready_o low while the block is out of reset");
+  }
+  bool sampled_changed = s.obs.sampled != sampled_;
+  bool degree_changed  = s.obs.degree != degree_;
+  if (sampled_changed) {
+    counts_.mode_changes++;
+    log(strf("mode %s", s.obs.sampled ? "sampled" : "full"));
+  }
+  bool drop_matched = false;
+  while (!accepted_.empty() && accepted_.front().edge + 2 <= edge_) {
+    Accepted entry = accepted_.front();
+    accepted_.pop_front();
+    bool dropped = s.obs.drop && entry.edge + 2 == edge_;
+    lockstep_.event(entry.bits, dropped, entry.sampled);
+    if (dropped) {
+      counts_.drops++;
+      drop_matched = true;
+    }
+  }
+  if (s.obs.drop && !drop_matched) fail("obs_drop_o without an event accepted two cycles earlier");
+  if (s.ev_valid && s.ev_ready) {
+    accepted_.push_back({edge_, ev_bits_, s.obs.sampled});
+    counts_.accepted++;
+    counts_.by_type[ev_current_.type & 3]++;
+    if (ev_current_.type == 1 && ev_current_.late) counts_.late++;
+    last_event_edge_ = edge_;
+    last_activity_   = edge_;
+    ev_valid_        = false;
+    if (ev_current_.type <= 1) {
+      unsigned size = part_size_[ev_current_.part & 3];
+      uint64_t line = ev_current_.line;
+      uint64_t hash = (line & 0x3ffff) ^ ((((line >> 18) & 0x1ff) << 9) | ((line >> 27) & 0x1ff)) ^
+                      ((uint64_t(ev_current_.ns & 1) << 2) | ((line >> 36) & 3));
+      rows_touched_[ev_current_.part & 3].insert(uint32_t(hash & ((1u << size) - 1)));
+    }
+  }
+
+  // Observation records, then mode and degree
+  lockstep_.observe(s.obs, sampled_changed, degree_changed);
+  if (sampled_changed) hit(s.obs.sampled ? "sampled mode entered" : "full mode resumed");
+  if (degree_changed && degree_ != 0) hit(s.obs.degree < degree_ ? "degree halved" : "degree raised");
+  sampled_ = s.obs.sampled;
+  degree_  = s.obs.degree;
+  if (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid || s.obs.drop) {
+    last_activity_ = edge_;
+  }
+  if (s.obs.batch_valid) {
+    counts_.batches++;
+    unsigned count = unsigned(get_wide_bits(s.obs.batch, 608, 5));
+    bool     merge = get_wide_bits(s.obs.batch, 613, 1);
+    hit(merge ? "batch after a merge" : "batch on the access count");
+    if (count == 0) hit("batch empty");
+    if (count >= 16) hit("batch of 16 lines");
+  }
+  if (s.obs.merge_valid) {
+    static const char* const outcomes[] = {"merge done", "merge stale", "merge tag miss", "merge outcome 3"};
+    hit(outcomes[get_bits(s.obs.merge, 0, 2)]);
+    if (!get_bits(s.obs.merge, 2, 1) && get_bits(s.obs.merge, 3, 8)) hit("merge of a filled row at age above 0");
+  }
+  if (s.obs.upd_valid) {
+    static const char* const outcomes[] = {"training written", "training unchanged", "training discarded",
+                                           "training outcome 3", "training outcome 4", "training outcome 5",
+                                           "training outcome 6", "training outcome 7"};
+    hit(outcomes[get_bits(s.obs.upd, 0, 3)]);
+  }
+  if (s.obs.pf_valid) {
+    static const char* const outcomes[] = {"line issued", "line recent", "line queue full", "line probe hit",
+                                           "line stale", "line flushed", "line outcome 6", "line outcome 7"};
+    hit(outcomes[get_bits(s.obs.pf, kObsPfOutcomeLsb, 3)]);
+  }
+  if (s.obs.drop) hit("access dropped at a full skid buffer");
+  if (s.obs.pf_valid && get_bits(s.obs.pf, kObsPfOutcomeLsb, 3) == 0) {
+    issued_obs_.push_back({edge_, get_bits(s.obs.pf, kObsPfPfLsb, 41)});
+  }
+
+  // Prefetch port and credits
+  if (s.pf_valid && credits_ <= 0) fail("pf_valid_o raised with no credit held");
+  if (credits_ <= 0) hit("credits exhausted");
+  if (s.pf_valid && !s.pf_ready) hit("prefetch held by pf_ready_i");
+  if (s.pf_valid && s.pf_ready) {
+    PfFields pf = pf_fields(s.pf);
+    credits_--;
+    counts_.pf_issued++;
+    issued_port_.push_back({edge_, s.pf & ((1ull << 41) - 1)});
+    l2_.prefetch(pf.line, uint8_t(pf.part), uint8_t(pf.ns), edge_, pending_);
+    last_pf_edge_  = edge_;
+    last_activity_ = edge_;
+    pf_edges_.push_back(edge_);
+    if (pf_edges_.size() > 256) pf_edges_.pop_front();
+  }
+  pf_valid_seen_ = s.pf_valid;
+  if (s.credit) credits_ = std::min(31, credits_ + 1);
+  while (!issued_obs_.empty() && !issued_port_.empty()) {
+    if (issued_obs_.front().second != issued_port_.front().second) {
+      PfFields seen = pf_fields(issued_port_.front().second);
+      PfFields told = pf_fields(issued_obs_.front().second);
+      fail(strf("prefetch %010llx on pf_o, but obs_pf reported %010llx as the next issue",
+                (unsigned long long)seen.line, (unsigned long long)told.line));
+    }
+    issued_obs_.pop_front();
+    issued_port_.pop_front();
+  }
+  if (!issued_obs_.empty() && edge_ - issued_obs_.front().first > 64) {
+    fail("obs_pf reported an issue that never appeared on pf_o");
+  }
+  if (!issued_port_.empty() && edge_ - issued_port_.front().first > 64) {
+    fail("prefetch on pf_o with no obs_pf issue record");
+  }
+
+  // Probe port
+  if (s.probe_valid && !probe_on_) fail("probe_req_valid_o raised with the probe left out or disabled");
+  if (probe_wait_ && (!s.probe_valid || s.probe != probe_last_)) {
+    fail("probe request withdrawn or changed before probe_req_ready_i");
+  }
+  probe_wait_ = s.probe_valid && !s.probe_ready;
+  probe_last_ = s.probe;
+  if (s.probe_rsp && probes_out_ > 0) probes_out_--;
+  if (s.probe_valid && s.probe_ready) {
+    if (++probes_out_ > 4) fail("more than four probes outstanding");
+    if (probes_out_ == 4) hit("four probes outstanding");
+    counts_.probes++;
+    l2_.probe(pf_fields(s.probe).line, edge_);
+    last_activity_ = edge_;
+  }
+
+  // Metadata memory
+  uint64_t writes = mem_.stats().writes, handshakes = mem_.stats().handshakes;
+  mem_.edge(s.axi, edge_);
+  if (mem_.stats().writes != writes) counts_.aw++;
+  if (mem_.stats().handshakes != handshakes) last_activity_ = edge_;
+  if (mem_.reads_outstanding() == 16) hit("16 reads outstanding");
+  if (mem_.writes_outstanding() >= 8) hit("8 writes outstanding");
+  if (mem_.reads_outstanding() && mem_.writes_outstanding()) hit("reads and writes outstanding together");
+  if (!mem_.error().empty() && !axi_reported_) {
+    axi_reported_ = true;
+    fail(mem_.error());
+  }
+  for (const auto& written : rows_written_) lockstep_.row_write(written.address, written.data, written.applied);
+  rows_written_.clear();
+  for (unsigned part : errors_pending_) {
+    lockstep_.bus_error(part);
+    log(strf("bus error, partition %u", part));
+  }
+  errors_pending_.clear();
+
+  // Walk completion on a rising interrupt
+  if (s.irq && !irq_) {
+    unsigned pending = walks_pending_;
+    if (pending && !(pending & (pending - 1))) complete_walk(unsigned(__builtin_ctz(pending)));
+  }
+  irq_ = s.irq;
+
+  // Watchdog
+  bool waiting = ev_valid_ || !mem_.idle() || probes_out_ > 0 || !accepted_.empty();
+  if (!waiting || last_activity_ == edge_) last_progress_ = edge_;
+  if (edge_ - last_progress_ > options_.watchdog && !watchdog_reported_) {
+    watchdog_reported_ = true;
+    fail(strf("watchdog: no progress for %u cycles (event %s, %u reads, %u writes, %u probes outstanding)",
+              options_.watchdog, ev_valid_ ? "waiting" : "idle", mem_.reads_outstanding(),
+              mem_.writes_outstanding(), probes_out_));
+  }
+}
+
+void Tb::complete_walk(unsigned part) {
+  lockstep_.walk_done(part);
+  walks_pending_ &= ~(1u << part);
+  walks_done_ |= 1u << part;
+  hit("partition command completed");
+  log(strf("walk done, partition %u", part));
+}
+
+uint64_t Tb::first_pf_after(uint64_t edge) const {
+  for (uint64_t pf_edge : pf_edges_) {
+    if (pf_edge > edge) return pf_edge;
+  }
+  return 0;
+}
+
+// =============================================================================
+// Inputs for the next cycle
+// =============================================================================
+
+void Tb::pack_event(const L2Event& event) {
+  ev_current_ = event;
+  ev_bits_    = pack_event_bits(event);
+}
+
+void Tb::drive() {
+  bool out_of_reset = !rst_low_ && reset_edges_ >= 2;
+
+  // Events, offered from the first cycle out of reset
+  if (out_of_reset && !ev_valid_ && pace_allows()) {
+    L2Event event;
+    if (next_event(event)) {
+      pack_event(event);
+      ev_valid_ = true;
+    }
+  }
+  if (!out_of_reset) ev_valid_ = false;
+  ev_noise_ = rng_.next() & ((1ull << 60) - 1);
+
+  // L2 ports, with noise on credit and probe answers in reset when asked
+  l2_.drive(edge_ + 1);
+  if (out_of_reset) {
+    credit_in_    = l2_.credit_pulse();
+    probe_rsp_in_ = l2_.probe_valid();
+    probe_hit_in_ = l2_.probe_hit();
+  } else {
+    credit_in_    = reset_noise_ && rng_.chance(0.5);
+    probe_rsp_in_ = reset_noise_ && rng_.chance(0.5);
+    probe_hit_in_ = rng_.chance(0.5);
+  }
+
+  // Metadata memory
+  if (!rst_low_) mem_.drive(edge_);
+  apply_pins();
+}
+
+// Pins from the current state, without advancing any model
+void Tb::apply_pins() {
+  Vwry_top& t = *top_;
+  t.ev_valid_i = ev_valid_;
+  t.ev_i       = ev_valid_ ? ev_bits_ : ev_noise_;
+
+  t.pf_ready_i        = l2_.pf_ready();
+  t.probe_req_ready_i = l2_.probe_ready();
+  t.pf_credit_i       = credit_in_;
+  t.probe_rsp_valid_i = probe_rsp_in_;
+  t.probe_rsp_hit_i   = probe_hit_in_;
+
+  const AxiDrive& m = mem_.out();
+  t.m_axi_arready_i = m.arready;
+  t.m_axi_awready_i = m.awready;
+  t.m_axi_wready_i  = m.wready;
+  t.m_axi_rvalid_i  = m.rvalid;
+  t.m_axi_rid_i     = m.rid;
+  for (unsigned w = 0; w < 4; w++) t.m_axi_rdata_i[w] = m.rdata[w];
+  t.m_axi_rresp_i   = m.rresp;
+  t.m_axi_rlast_i   = m.rlast;
+  t.m_axi_bvalid_i  = m.bvalid;
+  t.m_axi_bid_i     = m.bid;
+  t.m_axi_bresp_i   = m.bresp;
+
+  t.psel_i    = psel_;
+  t.penable_i = penable_;
+  t.pwrite_i  = pwrite_;
+  t.paddr_i   = paddr_;
+  t.pwdata_i  = pwdata_;
+  t.pstrb_i   = 0xf;
+  t.pprot_i   = 0;
+
+  t.rst_ni = rst_low_ ? 0 : 1;
+}
+
+// =============================================================================
+// Reset
+// =============================================================================
+
+void Tb::reset_assert() {
+  rst_low_     = true;
+  reset_edges_ = 0;
+  ev_valid_    = false;
+  accepted_.clear();
+  issued_obs_.clear();
+  issued_port_.clear();
+  probes_out_  = 0;
+  probe_wait_  = false;
+  mem_.reset();
+  l2_.reset_ports();
+  lockstep_.reset();
+  counts_      = Counts();
+  credits_     = int(credit_reload_ = 16);
+  sampled_     = false;
+  degree_      = 0;
+  walks_pending_ = 0;
+  credit_in_    = false;
+  probe_rsp_in_ = false;
+  apply_pins();
+  top_->eval();
+}
+
+void Tb::reset_release() {
+  rst_low_     = false;
+  reset_edges_ = 0;
+  top_->rst_ni = 1;
+}
+
+void Tb::reset(unsigned cycles) {
+  reset_assert();
+  run(cycles);
+  reset_release();
+  while (in_reset() && !failed()) step();
+  part_base_ = {};
+  part_size_ = {{18, 18, 18, 18}};
+  probe_on_  = true;
+  probe_on_  = build_reg_ == 0 || feature(3);
+  last_activity_ = edge_;
+  last_progress_ = edge_;
+}
+
+// =============================================================================
+// APB
+// =============================================================================
+
+Tb::ApbResult Tb::apb(bool write, uint32_t address, uint32_t data) {
+  psel_     = true;
+  penable_  = false;
+  pwrite_   = write;
+  paddr_    = address & 0xfff;
+  pwdata_   = data;
+  apb_done_ = false;
+  apb_wait_ = 0;
+  apply_pins();
+  step();
+  penable_ = true;
+  apply_pins();
+  while (!apb_done_ && !failed()) step();
+  psel_    = false;
+  penable_ = false;
+  apply_pins();
+  return apb_result_;
+}
+
+uint32_t Tb::read(uint32_t address) {
+  ApbResult result = apb(false, address, 0);
+  if (result.error) flag(strf("apb: read of 0x%03x answered pslverr", address));
+  return result.data;
+}
+
+void Tb::write(uint32_t address, uint32_t value) {
+  ApbResult result = apb(true, address, value);
+  bool refused_expected = false;
+  if (lockstep_.write_reg(address, value, &refused_expected) && refused_expected != result.error) {
+    flag(strf("apb: write of 0x%08x to 0x%03x %s, the model expected %s", value, address,
+              result.error ? "refused" : "accepted", refused_expected ? "a refusal" : "acceptance"));
+  } else if (result.error && !lockstep_.enabled()) {
+    flag(strf("apb: write of 0x%08x to 0x%03x answered pslverr", value, address));
+  }
+  if (address == reg::kIssue && !result.error) {
+    unsigned credits = std::clamp<unsigned>(value & 31, 1, 31);
+    credit_reload_ = credits;
+    credits_       = int(credits);
+  }
+  if (address == reg::kCtrl && !result.error) probe_on_ = feature(3) && ((value >> 4) & 1);
+}
+
+PmuSnapshot Tb::read_pmu() {
+  PmuSnapshot counters{};
+  for (unsigned n = 0; n < pmu::kCount; n++) counters[n] = read(reg::kPmu + 4 * n);
+  return counters;
+}
+
+// =============================================================================
+// Configuration from the options
+// =============================================================================
+
+void Tb::configure() {
+  static const std::pair<const char*, uint32_t> builds[] = {
+    {"full", 0x1f}, {"no_mdpf", 0x1e}, {"no_thin", 0x1d},
+    {"no_decay", 0x1b}, {"no_probe", 0x17}, {"no_vote", 0x0f},
+  };
+  build_reg_ = read(reg::kBuild);
+  for (const auto& build : builds) {
+    if (options_.build == build.first && build_reg_ != build.second) {
+      flag(strf("BUILD register 0x%02x, expected 0x%02x for build %s", build_reg_, build.second,
+                build.first));
+    }
+  }
+  // Features follow the build when the register cannot be trusted
+  for (const auto& build : builds) {
+    if (options_.build == build.first) build_reg_ = build.second;
+  }
+
+  // Partition regions, 4 GB apart, programmed while disabled
+  unsigned size = options_.part_size >= 0 ? unsigned(options_.part_size) : 18;
+  for (unsigned p = 0; p < 4; p++) {
+    uint64_t base    = uint64_t(p + 1) << 32;
+    uint32_t offset  = reg::kPartBaseLo + p * reg::kPartStride;
+    part_base_[p] = base;
+    part_size_[p] = size;
+    write(offset, uint32_t(base & 0xffffffc0u));
+    write(offset + 4, uint32_t(base >> 32) & 0xfff);
+    write(offset + 8, size << 8);
+    mem_.set_region(p, base, size);
+  }
+
+  const Options& o = options_;
+  uint32_t method = (o.hist & 15) | (o.sparsity & 15) << 4 | (o.batch & 7) << 8 | (o.degree & 7) << 12 |
+                    uint32_t(o.thin_frac >= 0 ? o.thin_frac : 2) << 16 |
+                    uint32_t(o.prune_limit >= 0 ? o.prune_limit : 4) << 20;
+  write(reg::kMethod, method);
+  if (o.rotate >= 0) write(reg::kFilter, uint32_t(o.rotate));
+  if (o.epoch_len >= 0) write(reg::kEpochLen, uint32_t(o.epoch_len));
+  if (o.decay_shift >= 0) write(reg::kDecay, uint32_t(o.decay_shift));
+  if (o.credits >= 0 || o.stale >= 0 || o.mdpf_wait >= 0) {
+    uint32_t issue = uint32_t(o.credits >= 0 ? o.credits : 16) |
+                     uint32_t(o.stale >= 0 ? o.stale : 64) << 8 |
+                     uint32_t(o.mdpf_wait >= 0 ? o.mdpf_wait : 16) << 16;
+    write(reg::kIssue, issue);
+  }
+  for (unsigned p = 0; p < 4; p++) write(reg::kPartCfg + p * reg::kPartStride, size << 8 | 1);
+
+  uint32_t ctrl = 1u | uint32_t(o.secure > 0) << 1 | uint32_t(o.order_ctx) << 2 |
+                  uint32_t(o.mdpf != 0) << 3 | uint32_t(o.probe != 0) << 4 |
+                  uint32_t(o.throttle != 0) << 5;
+  write(reg::kCtrl, ctrl);
+  log(strf("configured: METHOD %08x CTRL %02x BUILD %02x", method, ctrl, build_reg_));
+}

@@ -1,0 +1,143 @@
+// =============================================================================
+// wry_tb.cpp : command line of the top-level testbench
+// =============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "tb_env.h"
+
+#ifndef TB_BUILD
+#define TB_BUILD "full"
+#endif
+
+namespace {
+
+void usage() {
+  printf(
+    "usage: wry_tb [options] [+verilator+...]\n"
+    "  --test NAME          run (default), efficiency, throughput, latency, throttle,\n"
+    "                       reset, reset_axi, bus_error, walk, registers\n"
+    "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
+    "                       generators: listwalk interleave tree hash alias selfloop\n"
+    "                       shared random phase\n"
+    "  --seed N             seed of the trace and every port model\n"
+    "  --hist N --sparsity N --batch N --degree N --order conf|context\n"
+    "  --thin-frac N --prune-limit N\n"
+    "  --throttle 0|1 --mdpf 0|1 --probe 0|1 --secure 0|1   CTRL bits\n"
+    "  --credits N --stale N --mdpf-wait N                  ISSUE fields\n"
+    "  --epoch-len N --rotate N --decay-shift N --part-size N\n"
+    "  --pace SPEC          every:N, burst:N:GAP or random:P (default every:2)\n"
+    "  --axi-lat MIN:MAX    memory latency in cycles (default 40:400)\n"
+    "  --axi-ready P        AR, AW and W ready probability (default 0.7)\n"
+    "  --axi-valid P        R and B valid probability when due (default 0.8)\n"
+    "  --axi-err KIND:N     read:N or write:N answers the Nth with SLVERR, rate:P\n"
+    "  --l2-kb N            L2 size (default 2048)\n"
+    "  --l2-bypass          every demand is a miss event\n"
+    "  --pf-lat MIN:MAX     prefetch fill latency (default 80:200)\n"
+    "  --probe-lat N        probe answer latency (default 1)\n"
+    "  --pf-ready P --probe-ready P\n"
+    "  --model on|auto|off  lockstep with the reference model (default on)\n"
+    "  --window N           passes counted as steady state (default 8)\n"
+    "  --watchdog N         cycles without progress that fail a run (default 5000)\n"
+    "  --max-cycles N       cycle limit\n"
+    "  --target NAME        make target named beside every figure\n"
+    "  --keep-going         record a design assertion and run on\n"
+    "  --verbose --model-trace\n");
+}
+
+bool parse_pair(const char* text, unsigned& low, unsigned& high) {
+  return sscanf(text, "%u:%u", &low, &high) == 2 && low <= high;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options     options;
+  std::string model = "on";
+  options.build = TB_BUILD;
+  bool bad = false;
+
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+", 0) == 0) continue;
+    if (arg == "--help" || arg == "-h") {
+      usage();
+      return 0;
+    }
+    if (arg == "--verbose") { options.verbose = true; continue; }
+    if (arg == "--keep-going") { options.keep_going = true; continue; }
+    if (arg == "--model-trace") { options.model_trace = true; continue; }
+    if (arg == "--l2-bypass") { options.l2.bypass = true; continue; }
+    if (i + 1 >= argc) {
+      fprintf(stderr, "wry_tb: %s needs a value\n", arg.c_str());
+      bad = true;
+      break;
+    }
+    const char* value = argv[++i];
+    long        number = strtol(value, nullptr, 0);
+    if (arg == "--test") options.test = value;
+    else if (arg == "--gen") options.gen = value;
+    else if (arg == "--seed") options.seed = strtoull(value, nullptr, 0);
+    else if (arg == "--hist") options.hist = unsigned(number);
+    else if (arg == "--sparsity") options.sparsity = unsigned(number);
+    else if (arg == "--batch") options.batch = unsigned(number);
+    else if (arg == "--degree") options.degree = unsigned(number);
+    else if (arg == "--order") {
+      if (!strcmp(value, "context")) options.order_ctx = true;
+      else if (!strcmp(value, "conf") || !strcmp(value, "confidence")) options.order_ctx = false;
+      else bad = true;
+    }
+    else if (arg == "--thin-frac") options.thin_frac = number;
+    else if (arg == "--prune-limit") options.prune_limit = number;
+    else if (arg == "--throttle") options.throttle = int(number);
+    else if (arg == "--mdpf") options.mdpf = int(number);
+    else if (arg == "--probe") options.probe = int(number);
+    else if (arg == "--secure") options.secure = int(number);
+    else if (arg == "--credits") options.credits = number;
+    else if (arg == "--stale") options.stale = number;
+    else if (arg == "--mdpf-wait") options.mdpf_wait = number;
+    else if (arg == "--epoch-len") options.epoch_len = number;
+    else if (arg == "--rotate") options.rotate = number;
+    else if (arg == "--decay-shift") options.decay_shift = number;
+    else if (arg == "--part-size") options.part_size = number;
+    else if (arg == "--pace") options.pace = value;
+    else if (arg == "--axi-lat") bad |= !parse_pair(value, options.axi.latency_min, options.axi.latency_max);
+    else if (arg == "--axi-ready") options.axi.ready = atof(value);
+    else if (arg == "--axi-valid") options.axi.valid = atof(value);
+    else if (arg == "--axi-err") {
+      long n = 0;
+      double p = 0;
+      if (sscanf(value, "read:%ld", &n) == 1) options.axi.error_read = n;
+      else if (sscanf(value, "write:%ld", &n) == 1) options.axi.error_write = n;
+      else if (sscanf(value, "rate:%lf", &p) == 1) options.axi.error_rate = p;
+      else bad = true;
+    }
+    else if (arg == "--l2-kb") options.l2.kbytes = unsigned(number);
+    else if (arg == "--pf-lat") bad |= !parse_pair(value, options.l2.fill_min, options.l2.fill_max);
+    else if (arg == "--probe-lat") options.l2.probe_latency = unsigned(number);
+    else if (arg == "--pf-ready") options.l2.pf_ready = atof(value);
+    else if (arg == "--probe-ready") options.l2.probe_ready = atof(value);
+    else if (arg == "--model") model = value;
+    else if (arg == "--window") options.window = unsigned(number);
+    else if (arg == "--watchdog") options.watchdog = unsigned(number);
+    else if (arg == "--max-cycles") options.max_cycles = uint64_t(number);
+    else if (arg == "--target") options.target = value;
+    else {
+      fprintf(stderr, "wry_tb: unknown option %s\n", arg.c_str());
+      bad = true;
+    }
+  }
+  if (model != "on" && model != "auto" && model != "off") bad = true;
+  if (bad) {
+    usage();
+    printf("result FAIL: bad command line\n");
+    return 2;
+  }
+
+  options.model = model != "off";
+  Tb tb(options, argc, argv);
+  if (model == "on") tb.require_model();
+  return run_test(tb, options);
+}
