@@ -24,7 +24,8 @@ one resource the outcome is given, or the order is stated to be free.
 
 The block has one clock, ``clk_i``, shared by every port. The reset ``rst_ni``
 is active low and asynchronous. Its release is synchronized inside the block,
-so the block leaves reset two rising edges after ``rst_ni`` rises. While the
+so the block leaves reset at the third rising edge after ``rst_ni`` rises,
+and from that edge on every port behaves as out of reset. While the
 block is in reset:
 
 * ``ev_ready_o`` is low, so no event is accepted;
@@ -407,8 +408,9 @@ When more than 24 candidates remain, only the 24 first in the active ordering
 -------------------
 
 A batch is formed after every merge that was not stale or a tag miss, and
-when the batch counter of 4.2 reaches k. A merge batch resets the PC's batch
-counter to zero. A batch pools the candidates at current positions 1 to k.
+when the batch counter of 4.2 reaches k. A merge batch leaves the batch
+counter as it is, so trigger batches fall on every k-th access of the PC, as
+in the thesis (section 7.2). A batch pools the candidates at current positions 1 to k.
 Candidates of one line are combined into one, with their confidences summed
 (saturating at 63), the largest context and the nearest position. The pool is
 ordered by these keys, first to last:

@@ -26,8 +26,6 @@ module wry_combine
     input  wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data_i,
     output logic                             stream_wr_valid_o,
     output wry_stream_wr_t                   stream_wr_o,
-    output logic                             batch_done_valid_o,
-    output logic            [  PC_IDX_W-1:0] batch_done_idx_o,
     output logic                             pool_valid_o,
     output wry_pool_in_t                     pool_o,
     output logic                             idle_o,
@@ -383,8 +381,6 @@ module wry_combine
   assign stream_wr_valid_o = wr_en;
   assign stream_wr_o.idx = wr_idx;
   assign stream_wr_o.base = wr_base;
-  assign batch_done_valid_o = pool_valid_q && pool_write_q && !sampled_i;
-  assign batch_done_idx_o = pool_q.hdr.idx;
   assign pool_valid_o = pool_valid_q && !sampled_i;
   assign pool_o = pool_q;
   assign obs_valid_o = obs_valid_q && !sampled_i;

@@ -140,14 +140,16 @@ module wry_evin
       wr_ptr_q     <= '0;
       count_q      <= '0;
     end else begin
+      // A push into a full buffer lands in the slot being popped, so the
+      // push is applied last and keeps that slot valid.
+      if (pop) begin
+        skid_valid_q[rd_ptr_q] <= 1'b0;
+        rd_ptr_q               <= rd_ptr_q + 1'b1;
+      end
       if (push) begin
         skid_q[wr_ptr_q]       <= in_q;
         skid_valid_q[wr_ptr_q] <= 1'b1;
         wr_ptr_q               <= wr_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        skid_valid_q[rd_ptr_q] <= 1'b0;
-        rd_ptr_q               <= rd_ptr_q + 1'b1;
       end
       count_q <= count_q + SKID_CNT_W'(push) - SKID_CNT_W'(pop);
     end

@@ -30,8 +30,6 @@ module wry_pctab
     input  wry_stream_wr_t                   stream_wr_i,
     output logic                             trig_valid_o,
     output wry_batch_trig_t                  trig_o,
-    input  logic                             batch_done_valid_i,
-    input  logic            [  PC_IDX_W-1:0] batch_done_idx_i,
     output logic            [  NUM_PART-1:0] part_busy_o,
     output wry_pmu_pctab_t                   pmu_o
 );
@@ -430,10 +428,6 @@ module wry_pctab
           key_ptr_q[s2_idx_q]              <= e_key_ptr + 1'b1;
           key_valid_q[s2_idx_q][e_key_ptr] <= 1'b1;
         end
-      end
-
-      if (batch_done_valid_i) begin
-        batch_q[batch_done_idx_i] <= '0;
       end
 
       if (s1_fire) begin

@@ -181,8 +181,6 @@ module wry_top
   wry_stream_wr_t                   swr;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
-  logic                             bdone_valid;
-  logic [PC_IDX_W-1:0]              bdone_idx;
 
   logic                             pred_next_valid;
   logic [PC_IDX_W-1:0]              pred_next_idx;
@@ -277,8 +275,6 @@ module wry_top
     .stream_wr_i        (swr),
     .trig_valid_o       (trig_valid),
     .trig_o             (trig),
-    .batch_done_valid_i (bdone_valid),
-    .batch_done_idx_i   (bdone_idx),
     .part_busy_o        (busy_pctab),
     .pmu_o              (pmu_pctab)
   );
@@ -442,8 +438,6 @@ module wry_top
     .keys_rd_data_i     (keys_rd_data),
     .stream_wr_valid_o  (swr_valid),
     .stream_wr_o        (swr),
-    .batch_done_valid_o (bdone_valid),
-    .batch_done_idx_o   (bdone_idx),
     .pool_valid_o       (pool_valid),
     .pool_o             (pool),
     .idle_o             (combine_idle),

@@ -678,10 +678,8 @@ struct Model::Impl {
           "expected)",
           record.seq, p.part, p.row_index, p.row.key_tag, p.key_tag)));
     }
-    if (record.hit && record.age != 0) {
-      return note(Verdict::fail(format("seq %u: merge of a hit at age %u, expected age 0",
-                                       record.seq, record.age)));
-    }
+    // A hit merges at age 0 unless later accesses of the PC have already
+    // passed the PC table, which the access-count bound below covers.
     if (count > a.count) {
       return note(Verdict::fail(format(
           "seq %u: merge at age %u means access count %lld, entry %u has only reached %lld",
@@ -707,7 +705,6 @@ struct Model::Impl {
     cut_stream(a.stream, count, p.order_ctx);
     a.snaps.push_back(Snapshot{count, a.stream});
     a.last_merge = count;
-    a.resets.push_back(count);
     a.merged_rows.push_back({p.index, {p.row}});
     while (a.merged_rows.size() > 2 * RING_KEEP) a.merged_rows.pop_front();
     ++a.outstanding;

@@ -373,8 +373,8 @@ void Tb::step() {
 // =============================================================================
 
 void Tb::process(const Sample& s) {
-  bool in_rst = rst_low_ || reset_edges_ < 2;
-  if (!rst_low_ && reset_edges_ < 2) reset_edges_++;
+  bool in_rst = rst_low_ || reset_edges_ < 3;
+  if (!rst_low_ && reset_edges_ < 3) reset_edges_++;
 
   // APB completion
   if (s.psel && s.penable) {
@@ -608,7 +608,7 @@ void Tb::pack_event(const L2Event& event) {
 }
 
 void Tb::drive() {
-  bool out_of_reset = !rst_low_ && reset_edges_ >= 2;
+  bool out_of_reset = !rst_low_ && reset_edges_ >= 3;
 
   // Events, offered from the first cycle out of reset
   if (out_of_reset && !ev_valid_ && pace_allows()) {

@@ -37,8 +37,6 @@ module tb_combine;
   wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data;
   logic                             stream_wr_valid;
   wry_stream_wr_t                   stream_wr;
-  logic                             batch_done_valid;
-  logic            [  PC_IDX_W-1:0] batch_done_idx;
   logic                             pool_valid;
   wry_pool_in_t                     pool;
   logic                             idle;
@@ -67,8 +65,6 @@ module tb_combine;
       .keys_rd_data_i    (keys_rd_data),
       .stream_wr_valid_o (stream_wr_valid),
       .stream_wr_o       (stream_wr),
-      .batch_done_valid_o(batch_done_valid),
-      .batch_done_idx_o  (batch_done_idx),
       .pool_valid_o      (pool_valid),
       .pool_o            (pool),
       .idle_o            (idle),
@@ -455,7 +451,7 @@ module tb_combine;
   task automatic check_outputs();
     // Records are discarded in sampled mode
     if (sampled) begin
-      if (pool_valid || obs_valid || stream_wr_valid || batch_done_valid)
+      if (pool_valid || obs_valid || stream_wr_valid)
         fail("output in sampled mode");
       return;
     end
@@ -555,9 +551,6 @@ module tb_combine;
                 pool.hdr.seq != r.seq || pool.hdr.part != r.part || pool.hdr.ns != r.ns) begin
               fail($sformatf("merge pool header of seq %0d", seq));
             end
-            if (!batch_done_valid || int'(batch_done_idx) != idx) begin
-              fail($sformatf("merge of seq %0d without batch_done", seq));
-            end
             model_merge(idx, e.acc, age, r.row, expect_list);
             if (expect_list.size() > STREAM_CANDS) begin
               cov_cut++;
@@ -570,10 +563,7 @@ module tb_combine;
         end else if (pool_valid && pool.hdr.after_merge) begin
           fail($sformatf("pool after a discarded row, seq %0d", seq));
         end
-        if (expect_outcome != MERGE_DONE && batch_done_valid) fail("batch_done without merge");
       end
-    end else if (batch_done_valid) begin
-      fail("batch_done without a merge record");
     end
 
     // Trigger pool

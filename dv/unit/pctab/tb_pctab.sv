@@ -38,8 +38,6 @@ module tb_pctab;
   wry_stream_wr_t                   swr;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
-  logic                             bdone_valid;
-  logic            [  PC_IDX_W-1:0] bdone_idx;
   logic            [  NUM_PART-1:0] part_busy;
   wry_pmu_pctab_t                   pmu;
   logic                             pq_ready;
@@ -69,8 +67,6 @@ module tb_pctab;
       .stream_wr_i       (swr),
       .trig_valid_o      (trig_valid),
       .trig_o            (trig),
-      .batch_done_valid_i(bdone_valid),
-      .batch_done_idx_i  (bdone_idx),
       .part_busy_o       (part_busy),
       .pmu_o             (pmu)
   );
@@ -352,8 +348,6 @@ module tb_pctab;
     keys_idx         = '0;
     swr_valid        = 1'b0;
     swr              = '0;
-    bdone_valid      = 1'b0;
-    bdone_idx        = '0;
     sampled          = 1'b0;
     cfg              = '0;
     cfg.hist         = 4'(hist);
@@ -426,9 +420,6 @@ module tb_pctab;
     if (pending_valid && $urandom_range(1) == 0) swr.idx = PC_IDX_W'(pending_idx);
     swr.base = pending_valid ? ACC_W'(m_count[pending_idx] - $urandom_range(3)) :
         ACC_W'($urandom());
-    bdone_valid = $urandom_range(99) < 8;
-    bdone_idx = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
-    if (pending_valid && $urandom_range(1) == 0) bdone_idx = PC_IDX_W'(pending_idx);
     if ($urandom_range(999) < 5) sampled = $urandom_range(99) < sampled_pct;
     #1;
 
@@ -453,7 +444,6 @@ module tb_pctab;
       end
     end
 
-    if (bdone_valid) m_batch[bdone_idx] = 0;
     for (int e = 0; e < PC_ENTRIES; e++) begin
       if (swr_valid && swr.idx == PC_IDX_W'(e)) begin
         m_base[e] = swr.base;
