@@ -1,0 +1,222 @@
+============================
+Metadata Cache Formal Proofs
+============================
+
+1. Design
+=========
+
+The ordering of the metadata cache is proved with SymbiYosys on the unit
+``wry_mdc`` as written, at its full sizes (16 MSHRs, 8 writeback entries,
+128 sets of 8 ways). The harness ``formal/wry_mdc_formal.sv`` instantiates the
+unit, constrains its inputs, models the update engine and the memory port,
+and states the properties. It reads internal state by hierarchical reference,
+and the RTL is not changed for the proof. The properties already written in
+the RTL under ``FORMAL`` are proved with it.
+
+``make formal`` runs every task of every ``.sby`` file in ``formal/`` under
+``build/formal/`` and prints one line per property, with the copies made by a generate loop
+reported together. A task that ends in a
+counterexample, an undecided result, an error or a time-out fails the target.
+``FORMAL_TASK_LIMIT`` sets the time limit of one task in seconds (600 by
+default).
+
+2. Environment
+==============
+
+The harness drives every input of the unit from free values under the
+assumptions below.
+
+======================= =========================================================
+Input                   Assumption
+======================= =========================================================
+``rst_ni``              low in the first cycle and high from then on
+``req_i``               ``op`` is a predict or a training, ``row`` as in 3
+``mdpf_i``              ``op`` is a metadata prefetch, ``row`` as in 3
+``walk_valid_i``        only while no walk is in progress, never with kind 3
+``part_fence_i``        free in every cycle
+``upd_ready_i``         low while the engine model holds two updates
+``upd_res_valid_i``     only while the engine model holds an update, with the
+                        ``slot`` of the oldest one and a free ``outcome``
+``fill_rsp_valid_i``    only for an ``id`` whose read was handshaken and not yet
+                        answered
+``wb_rsp_valid_i``      only for an ``id`` whose write was handshaken and not yet
+                        answered
+other inputs            free in every cycle, including every ready, ``err`` and
+                        all row data
+======================= =========================================================
+
+The update engine model is a two-entry queue of the slots handed over on
+``upd_cmd_o``, as ``wry_rowupd`` holds two updates in flight. The memory port
+model records the key (partition and row) of every read and write between its
+request handshake and its response. Responses may come in any order and after
+any delay.
+
+3. Reductions
+=============
+
+The solver sees the whole unit except for the reductions listed below.
+
+=========================== ====================================================
+Reduction                   Effect
+=========================== ====================================================
+Data array cut              ``wry_mdc_data`` is a black box and its read data is
+                            a free value in every cycle
+Request rows                only row bits 7 and 8 may be set, so every request
+                            falls into set 0 and 16 keys (4 rows in each of 4
+                            partitions) compete for its 8 ways
+Eviction versions           each eviction of one tracked key, chosen freely at
+                            reset, reads the next version number in the low 4
+                            data bits
+=========================== ====================================================
+
+The walker still visits all 128 sets, and the induction starts from any state
+that satisfies the properties, so the reduction of the request rows does not
+limit the states the induction step covers.
+
+4. Properties
+=============
+
+The properties are clocked assertions of one expression each. Those named
+``f_`` are in the RTL, and the others are in the harness. A name followed by
+``[*]`` stands for one copy per MSHR, writeback entry or pair of them.
+
+4.1 MSHR uniqueness
+-------------------
+
+The properties of MSHR uniqueness are listed below.
+
+=============================== ===============================================
+Property                        Meaning
+=============================== ===============================================
+``f_mshr_one_per_row``          no two valid MSHRs hold the same partition and
+                                row
+``a_mshr_rd_one_per_row``       no read is requested for a row while a read of
+                                that row is outstanding on the memory port
+``a_mshr_rd_id_free``           no read is requested with the ``id`` of an
+                                outstanding read
+=============================== ===============================================
+
+4.2 Writeback ordering
+----------------------
+
+The properties of writeback ordering are listed below.
+
+=============================== ===============================================
+Property                        Meaning
+=============================== ===============================================
+``f_wb_one_per_row``            no two busy writeback entries hold the same row
+``a_wb_wr_one_per_row``         no write is requested for a row while a write
+                                of that row is outstanding
+``a_wb_wr_id_free``             no write is requested with the ``id`` of an
+                                outstanding write
+``a_wb_wr_newest``              a write of the tracked row carries the data of
+                                its newest eviction, so no buffered write is
+                                overtaken by an older one
+``f_fill_not_behind_write``     an MSHR allocated while the row is in the
+                                writeback buffer is filled from the buffer
+``a_fill_not_buffered``         no read is requested for a row held in any
+                                writeback entry (pending, issued or done)
+``a_fill_rd_not_behind_wr``     no read is requested for a row while a write
+                                of that row is outstanding
+``a_fill_wr_not_behind_rd``     no write is requested for a row while a read of
+                                that row is outstanding
+``a_fill_buf_newest``           a miss served from the buffer takes the data of
+                                the newest eviction of its row
+=============================== ===============================================
+
+4.3 Helper invariants
+---------------------
+
+The induction needs the invariants below. They are proved together with the
+properties.
+
+=============================== ===============================================
+Invariant                       Meaning
+=============================== ===============================================
+``h_mshr_rd_state``             an outstanding read belongs to a valid MSHR that
+                                waits for DRAM, under the same key
+``h_mshr_rd_or_freq``           such an MSHR has its read either in the request
+                                register or outstanding, never both
+``h_mshr_need_req``             an MSHR that still needs its request is valid
+                                and unfilled
+``h_mshr_freq``                 the request register holds a valid unfilled
+                                MSHR and its key
+``h_mshr_loaded``               a valid filled MSHR is the one in the fill
+                                register
+``h_mshr_fill_reg``             the fill register holds a valid filled MSHR
+``h_mshr_reserved``             free MSHRs cover the requests in the hold
+                                register and in S1
+``h_wb_wr_state``               an outstanding write belongs to an issued entry
+                                with the same key
+``h_wb_issued``                 an issued entry is either in the write register
+                                or outstanding, never both
+``h_wb_out``                    the write register holds an issued entry and its
+                                key, with the newest data of the tracked row
+``h_wb_pinned``                 a done entry is pinned and a free one is not
+``h_wb_data_ok``                an issued or done entry holds its data
+``h_wb_no_data``                a pending entry without data is captured in this
+                                cycle
+``h_wb_capture``                a capture goes to a pending entry without data
+                                while its fill or walker step is still in S1
+``h_wb_ver``                    a busy entry of the tracked row holds its newest
+                                version
+``h_fill_s1_tags``              the tag word used in S1 equals the tag array
+``h_fill_s1_set``               the set of a request or fill in S1 matches its
+                                key
+``h_fill_s1_fill``              a fill in S1 is the fill register's row, issued
+                                and not yet written
+``h_fill_fr_order``             the fill register is written only after it was
+                                issued, and a discarded fill is never issued
+``h_fill_not_cached``           the row of an unfilled MSHR is in no valid way
+``h_fill_not_buffered``         the row of an unfilled MSHR served from DRAM is in
+                                no writeback entry
+``h_fill_from_buffer``          an unfilled MSHR served from the buffer points
+                                to a busy, pinned entry of its row with data
+=============================== ===============================================
+
+5. Results
+==========
+
+The tasks of ``formal/mdc_order.sby`` all use the ``smtbmc`` engine with
+Bitwuzla. Their results from ``make formal`` are listed below, with rounded run times
+on one core.
+
+========= ===================================== ======================= ========
+Task      Properties                            Result                  Run time
+========= ===================================== ======================= ========
+``mshr``  4.1 and the ``h_mshr_`` invariants    proved, k-induction     50 s
+                                                at depth 2
+``wb``    4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction     20 s
+          ``h_wb_`` invariants                  at depth 2
+``fill``  every property and invariant          bounded to depth 16     220 s
+========= ===================================== ======================= ========
+
+MSHR uniqueness, a single outstanding read and a single outstanding write per
+row, and the order of buffered writes are therefore proved for every
+reachable state. The properties that relate fills to the writeback buffer
+(``f_fill_not_behind_write`` and the ``a_fill_`` properties) are proved only
+for the first 16 cycles, the reset cycle included. A bounded run of the ``fill`` task at
+depth 20 also passed, in 13 minutes, and is kept out of ``make formal`` for
+its run time. A k-induction at depth 2 of the ``h_fill_`` invariants, with
+the invariants of the other two tasks assumed, gave no answer within 10
+minutes.
+
+6. Not covered
+==============
+
+The following are not covered by these proofs:
+
+* progress, that is an admission or a fill within a bound of cycles;
+* the content of rows, because the data array is cut (forwarding, replay
+  order and the update merge are left to the unit testbench);
+* reset after the first cycle, so reset with fills or writes in flight;
+* states beyond 16 cycles from reset for the properties of the ``fill`` task;
+* an update engine with more than two updates in flight or with results out of
+  order;
+* versions of the tracked row more than 15 evictions apart, because the
+  version number has 4 bits.
+
+Only the three ``f_`` properties have a concurrent twin in the RTL
+(``a_mshr_one_per_row``, ``a_wb_one_per_row``, ``a_fill_not_behind_write``)
+that runs in Verilator. The ``a_`` and ``h_`` properties of the harness run
+only in these proofs.

@@ -1,0 +1,35 @@
+[tasks]
+mshr
+wb
+fill
+
+[options]
+mshr: mode prove
+mshr: depth 2
+wb: mode prove
+wb: depth 2
+fill: mode bmc
+fill: depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --blackboxed-module wry_mdc_data --top wry_mdc_formal wry_pkg.sv wry_ram_1r1w.sv wry_ram_1p.sv wry_mdc_data.sv wry_mdc_wb.sv wry_mdc_miss.sv wry_mdc_walk.sv wry_mdc.sv wry_mdc_formal.sv
+hierarchy -top wry_mdc_formal
+cutpoint -blackbox
+mshr: chformal -remove c:*f_wb_one_per_row c:*f_fill_not_behind_write c:*a_wb_* c:*h_wb_* c:*a_fill_* c:*h_fill_*
+wb: chformal -remove c:*f_mshr_one_per_row c:*f_fill_not_behind_write c:*a_mshr_* c:*h_mshr_* c:*a_fill_* c:*h_fill_*
+prep -top wry_mdc_formal
+
+[files]
+../rtl/wry_pkg.sv
+../rtl/wry_assert.svh
+../rtl/wry_ram_1r1w.sv
+../rtl/wry_ram_1p.sv
+../rtl/wry_mdc_data.sv
+../rtl/wry_mdc_wb.sv
+../rtl/wry_mdc_miss.sv
+../rtl/wry_mdc_walk.sv
+../rtl/wry_mdc.sv
+wry_mdc_formal.sv

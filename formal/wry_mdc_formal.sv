@@ -1,0 +1,445 @@
+// =============================================================================
+// wry_mdc_formal.sv : formal harness of the metadata cache
+// =============================================================================
+
+module wry_mdc_formal
+  import wry_pkg::*;
+#(
+  parameter logic [ROW_IDX_W-1:0] ROW_FREE = 18'h00180
+) (
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input wry_cfg_t                       cfg_i,
+  input logic          [NUM_PART-1:0]   part_fence_i,
+  input logic                           ls_allow_i,
+  input logic                           req_valid_i,
+  input wry_md_req_t                    req_i,
+  input logic                           mdpf_valid_i,
+  input wry_md_req_t                    mdpf_i,
+  input logic                           pred_ready_i,
+  input logic                           upd_ready_i,
+  input logic                           upd_res_valid_i,
+  input wry_upd_res_t                   upd_res_i,
+  input logic                           fill_req_ready_i,
+  input logic                           fill_rsp_valid_i,
+  input wry_fill_rsp_t                  fill_rsp_i,
+  input logic                           wb_req_ready_i,
+  input logic                           wb_rsp_valid_i,
+  input wry_wb_rsp_t                    wb_rsp_i,
+  input logic                           walk_valid_i,
+  input wry_walk_cmd_t                  walk_cmd_i,
+  input logic          [ROW_IDX_W+1:0]  track_key_i
+);
+
+  localparam int unsigned KEY_W     = PART_W + ROW_IDX_W;
+  localparam int unsigned ENG_DEPTH = 2;
+  localparam int unsigned VER_W     = 4;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                         req_ready;
+  logic                         mdpf_ready;
+  logic                         pred_next_valid;
+  logic          [PC_IDX_W-1:0] pred_next_idx;
+  logic                         pred_valid;
+  wry_pred_rsp_t                pred;
+  logic                         upd_valid;
+  wry_upd_cmd_t                 upd_cmd;
+  wry_row_t                     upd_row;
+  logic                         fill_req_valid;
+  wry_fill_req_t                fill_req;
+  logic                         fill_rsp_ready;
+  logic                         wb_req_valid;
+  wry_wb_req_t                  wb_req;
+  logic                         walk_done;
+  logic          [NUM_PART-1:0] part_busy;
+  wry_pmu_mdc_t                 pmu;
+
+  wry_mdc u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .part_fence_i     (part_fence_i),
+      .ls_allow_i       (ls_allow_i),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready),
+      .req_i            (req_i),
+      .mdpf_valid_i     (mdpf_valid_i),
+      .mdpf_ready_o     (mdpf_ready),
+      .mdpf_i           (mdpf_i),
+      .pred_next_valid_o(pred_next_valid),
+      .pred_next_idx_o  (pred_next_idx),
+      .pred_valid_o     (pred_valid),
+      .pred_ready_i     (pred_ready_i),
+      .pred_o           (pred),
+      .upd_valid_o      (upd_valid),
+      .upd_ready_i      (upd_ready_i),
+      .upd_cmd_o        (upd_cmd),
+      .upd_row_o        (upd_row),
+      .upd_res_valid_i  (upd_res_valid_i),
+      .upd_res_i        (upd_res_i),
+      .fill_req_valid_o (fill_req_valid),
+      .fill_req_ready_i (fill_req_ready_i),
+      .fill_req_o       (fill_req),
+      .fill_rsp_valid_i (fill_rsp_valid_i),
+      .fill_rsp_ready_o (fill_rsp_ready),
+      .fill_rsp_i       (fill_rsp_i),
+      .wb_req_valid_o   (wb_req_valid),
+      .wb_req_ready_i   (wb_req_ready_i),
+      .wb_req_o         (wb_req),
+      .wb_rsp_valid_i   (wb_rsp_valid_i),
+      .wb_rsp_i         (wb_rsp_i),
+      .walk_valid_i     (walk_valid_i),
+      .walk_cmd_i       (walk_cmd_i),
+      .walk_done_o      (walk_done),
+      .part_busy_o      (part_busy),
+      .pmu_o            (pmu)
+  );
+
+  // ===========================================================================
+  // Reset and request shape
+  // ===========================================================================
+  // Only the harness relies on an initial value, to place reset in the first
+  // cycle.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  am_reset_first : assume property (@(posedge clk_i) started_q || !rst_ni);
+  am_reset_once : assume property (@(posedge clk_i) !started_q || rst_ni);
+
+  // Rows are limited to the bits in ROW_FREE, so every request falls in the
+  // few sets those bits select.
+  am_req_row : assume property (@(posedge clk_i) (req_i.row & ~ROW_FREE) == '0);
+  am_mdpf_row : assume property (@(posedge clk_i) (mdpf_i.row & ~ROW_FREE) == '0);
+  am_req_op : assume property (@(posedge clk_i) req_i.op == MD_PREDICT || req_i.op == MD_TRAIN);
+  am_mdpf_op : assume property (@(posedge clk_i) mdpf_i.op == MD_MDPF);
+
+  // Handshakes
+  logic upd_take;
+  logic fill_req_take;
+  logic fill_rsp_take;
+  logic wb_req_take;
+
+  assign upd_take      = upd_valid && upd_ready_i;
+  assign fill_req_take = fill_req_valid && fill_req_ready_i;
+  assign fill_rsp_take = fill_rsp_valid_i && fill_rsp_ready;
+  assign wb_req_take   = wb_req_valid && wb_req_ready_i;
+
+  // ===========================================================================
+  // Walker
+  // ===========================================================================
+  logic walk_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_busy_q <= 1'b0;
+    end else if (walk_valid_i && walk_cmd_i.kind != WALK_NONE) begin
+      walk_busy_q <= 1'b1;
+    end else if (walk_done) begin
+      walk_busy_q <= 1'b0;
+    end
+  end
+
+  am_walk_idle : assume property (@(posedge clk_i) !walk_valid_i || !walk_busy_q);
+  am_walk_kind : assume property (@(posedge clk_i) walk_cmd_i.kind != wry_walk_e'(2'd3));
+
+  // ===========================================================================
+  // Update engine: two updates in flight, results in order
+  // ===========================================================================
+  logic [ENG_DEPTH-1:0][MDC_SLOT_W-1:0] eng_slot_q;
+  logic [          1:0]                 eng_cnt_q;
+  logic                                 eng_rptr_q;
+  logic                                 eng_wptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_slot_q <= '0;
+      eng_cnt_q  <= '0;
+      eng_rptr_q <= 1'b0;
+      eng_wptr_q <= 1'b0;
+    end else begin
+      eng_cnt_q <= eng_cnt_q + 2'(upd_take) - 2'(upd_res_valid_i);
+      if (upd_take) begin
+        eng_slot_q[eng_wptr_q] <= upd_cmd.slot;
+        eng_wptr_q             <= !eng_wptr_q;
+      end
+      if (upd_res_valid_i) begin
+        eng_rptr_q <= !eng_rptr_q;
+      end
+    end
+  end
+
+  am_eng_space : assume property (@(posedge clk_i) !upd_ready_i || eng_cnt_q < 2'(ENG_DEPTH));
+  am_eng_res_held : assume property (@(posedge clk_i) !upd_res_valid_i || eng_cnt_q != '0);
+  am_eng_res_slot : assume property (@(posedge clk_i)
+      !upd_res_valid_i || upd_res_i.slot == eng_slot_q[eng_rptr_q]);
+
+  // ===========================================================================
+  // Reads and writes outstanding at the memory port
+  // ===========================================================================
+  logic [NUM_MSHR-1:0]            rd_out_q;
+  logic [NUM_MSHR-1:0][KEY_W-1:0] rd_key_q;
+  logic [  NUM_WB-1:0]            wr_out_q;
+  logic [  NUM_WB-1:0][KEY_W-1:0] wr_key_q;
+  logic [   KEY_W-1:0]            fill_key;
+  logic [   KEY_W-1:0]            wb_key;
+
+  assign fill_key = {fill_req.part, fill_req.row};
+  assign wb_key   = {wb_req.part, wb_req.row};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_q <= '0;
+      rd_key_q <= '0;
+      wr_out_q <= '0;
+      wr_key_q <= '0;
+    end else begin
+      if (fill_rsp_take) begin
+        rd_out_q[fill_rsp_i.id] <= 1'b0;
+      end
+      if (fill_req_take) begin
+        rd_out_q[fill_req.id] <= 1'b1;
+        rd_key_q[fill_req.id] <= fill_key;
+      end
+      if (wb_rsp_valid_i) begin
+        wr_out_q[wb_rsp_i.id] <= 1'b0;
+      end
+      if (wb_req_take) begin
+        wr_out_q[wb_req.id] <= 1'b1;
+        wr_key_q[wb_req.id] <= wb_key;
+      end
+    end
+  end
+
+  am_fill_rsp_id : assume property (@(posedge clk_i) !fill_rsp_valid_i || rd_out_q[fill_rsp_i.id]);
+  am_wb_rsp_id : assume property (@(posedge clk_i) !wb_rsp_valid_i || wr_out_q[wb_rsp_i.id]);
+
+  // ===========================================================================
+  // Eviction versions of one tracked row
+  // ===========================================================================
+  // The data array is cut, so its read data is free. Each eviction of the
+  // tracked row is made to read the next version number in the low data
+  // bits, and the buffer must then carry only the newest one.
+  logic [KEY_W-1:0] track_key;
+
+  always_ff @(posedge clk_i) begin
+    if (!started_q) begin
+      track_key <= track_key_i;
+    end
+  end
+
+  logic             cap_valid;
+  logic [ WB_W-1:0] cap_idx;
+  logic             cap_tracked;
+  logic [VER_W-1:0] cap_ver;
+  logic [VER_W-1:0] ver_q;
+
+  assign cap_valid   = u_dut.s2_valid_q && u_dut.s2_kind_q == 2'd2;
+  assign cap_idx     = u_dut.s2_wb_idx_q;
+  assign cap_tracked = cap_valid && u_dut.u_wb.key_q[cap_idx] == track_key;
+  assign cap_ver     = u_dut.arr_rdata[VER_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ver_q <= '0;
+    end else if (cap_tracked) begin
+      ver_q <= ver_q + VER_W'(1);
+    end
+  end
+
+  am_track_row : assume property (@(posedge clk_i) (track_key[ROW_IDX_W-1:0] & ~ROW_FREE) == '0);
+  am_cap_ver : assume property (@(posedge clk_i) !cap_tracked || cap_ver == ver_q + VER_W'(1));
+
+  // ===========================================================================
+  // Internal state used by the properties
+  // ===========================================================================
+  localparam int unsigned TAG_WORD_W = MDC_WAYS * MDC_TAG_W;
+
+  logic [NUM_MSHR-1:0]                 mshr_valid;
+  logic [NUM_MSHR-1:0][     KEY_W-1:0] mshr_key;
+  logic [NUM_MSHR-1:0]                 mshr_from_wb;
+  logic [NUM_MSHR-1:0]                 mshr_need_req;
+  logic [NUM_MSHR-1:0]                 mshr_loaded;
+  logic [NUM_MSHR-1:0][      WB_W-1:0] mshr_wb_idx;
+  logic                                freq_valid;
+  wry_fill_req_t                       freq;
+  logic [  NUM_WB-1:0][           1:0] wb_state;
+  logic [  NUM_WB-1:0][     KEY_W-1:0] wb_entry_key;
+  logic [  NUM_WB-1:0]                 wb_pinned;
+  logic [  NUM_WB-1:0]                 wb_data_ok;
+  logic [  NUM_WB-1:0][     VER_W-1:0] wb_ver;
+  logic                                out_valid;
+  wry_wb_req_t                         out;
+  logic                                fr_valid;
+  logic [  MSHR_W-1:0]                 fr_mshr;
+
+  assign mshr_valid    = u_dut.u_miss.mshr_valid_q;
+  assign mshr_key      = u_dut.u_miss.mshr_key_q;
+  assign mshr_from_wb  = u_dut.u_miss.mshr_from_wb_q;
+  assign mshr_need_req = u_dut.u_miss.mshr_need_req_q;
+  assign mshr_loaded   = u_dut.u_miss.mshr_loaded_q;
+  assign mshr_wb_idx   = u_dut.u_miss.mshr_wb_idx_q;
+  assign freq_valid    = u_dut.u_miss.freq_valid_q;
+  assign freq          = u_dut.u_miss.freq_q;
+  assign wb_pinned     = u_dut.u_wb.pinned_q;
+  assign wb_data_ok    = u_dut.u_wb.data_ok_q;
+  assign out_valid     = u_dut.u_wb.out_valid_q;
+  assign out           = u_dut.u_wb.out_q;
+  assign fr_valid      = u_dut.u_miss.fr_valid_q;
+  assign fr_mshr       = u_dut.u_miss.fr_mshr_q;
+
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_wb_view
+    assign wb_state[i]     = u_dut.u_wb.state_q[i];
+    assign wb_entry_key[i] = u_dut.u_wb.key_q[i];
+    assign wb_ver[i]       = u_dut.u_wb.data_q[i][VER_W-1:0];
+  end
+
+  // ===========================================================================
+  // MSHR uniqueness
+  // ===========================================================================
+  a_mshr_rd_id_free : assert property (@(posedge clk_i) !rst_ni || !(fill_req_valid && rd_out_q[fill_req.id]));
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_mshr
+    a_mshr_rd_one_per_row : assert property (@(posedge clk_i)
+        !rst_ni || !(fill_req_valid && rd_out_q[i] && rd_key_q[i] == fill_key));
+
+    // Outstanding reads and the fill request register against the MSHRs
+    h_mshr_rd_state : assert property (@(posedge clk_i)
+        !rst_ni || !rd_out_q[i] || (mshr_valid[i] && !mshr_from_wb[i] && !mshr_need_req[i]
+                                    && !mshr_loaded[i] && rd_key_q[i] == mshr_key[i]));
+    h_mshr_rd_or_freq : assert property (@(posedge clk_i)
+        !rst_ni || !(mshr_valid[i] && !mshr_from_wb[i] && !mshr_need_req[i] && !mshr_loaded[i])
+        || (rd_out_q[i] != (freq_valid && freq.id == MSHR_W'(i))));
+    h_mshr_need_req : assert property (@(posedge clk_i)
+        !rst_ni || !mshr_need_req[i] || (mshr_valid[i] && !mshr_from_wb[i] && !mshr_loaded[i]));
+    h_mshr_loaded : assert property (@(posedge clk_i)
+        !rst_ni || !(mshr_valid[i] && mshr_loaded[i]) || (fr_valid && fr_mshr == MSHR_W'(i)));
+  end
+
+  h_mshr_freq : assert property (@(posedge clk_i)
+      !rst_ni || !freq_valid || (mshr_valid[freq.id] && !mshr_from_wb[freq.id] && !mshr_need_req[freq.id]
+                                 && !mshr_loaded[freq.id] && {freq.part, freq.row} == mshr_key[freq.id]));
+  h_mshr_fill_reg : assert property (@(posedge clk_i)
+      !rst_ni || !fr_valid || (mshr_valid[fr_mshr] && mshr_loaded[fr_mshr]));
+  h_mshr_reserved : assert property (@(posedge clk_i) !rst_ni || u_dut.mh_free_cnt >= u_dut.unresolved);
+
+  // ===========================================================================
+  // Writeback ordering
+  // ===========================================================================
+  a_wb_wr_id_free : assert property (@(posedge clk_i) !rst_ni || !(wb_req_valid && wr_out_q[wb_req.id]));
+  a_wb_wr_newest : assert property (@(posedge clk_i)
+      !rst_ni || !(wb_req_valid && wb_key == track_key && wb_req.data[VER_W-1:0] != ver_q));
+
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_wb
+    a_wb_wr_one_per_row : assert property (@(posedge clk_i)
+        !rst_ni || !(wb_req_valid && wr_out_q[i] && wr_key_q[i] == wb_key));
+
+    // Outstanding writes and the write register against the buffer entries
+    h_wb_wr_state : assert property (@(posedge clk_i)
+        !rst_ni || !wr_out_q[i] || (wb_state[i] == 2'd2 && wr_key_q[i] == wb_entry_key[i]
+                                    && !(out_valid && out.id == WB_W'(i))));
+    h_wb_issued : assert property (@(posedge clk_i)
+        !rst_ni || wb_state[i] != 2'd2 || (wr_out_q[i] != (out_valid && out.id == WB_W'(i))));
+    h_wb_pinned : assert property (@(posedge clk_i)
+        !rst_ni || (wb_state[i] != 2'd3 || wb_pinned[i]) && (wb_state[i] != 2'd0 || !wb_pinned[i]));
+    h_wb_data_ok : assert property (@(posedge clk_i)
+        !rst_ni || wb_state[i] == 2'd0 || wb_state[i] == 2'd1 || wb_data_ok[i]);
+    h_wb_ver : assert property (@(posedge clk_i)
+        !rst_ni || !(wb_state[i] != 2'd0 && wb_data_ok[i] && wb_entry_key[i] == track_key
+                     && wb_ver[i] != ver_q));
+  end
+
+  h_wb_out : assert property (@(posedge clk_i)
+      !rst_ni || !out_valid || (wb_state[out.id] == 2'd2 && {out.part, out.row} == wb_entry_key[out.id]
+                                && !(out.part == track_key[KEY_W-1:ROW_IDX_W]
+                                     && out.row == track_key[ROW_IDX_W-1:0]
+                                     && out.data[VER_W-1:0] != ver_q)));
+  h_wb_capture : assert property (@(posedge clk_i)
+      !rst_ni || !cap_valid || (wb_state[cap_idx] == 2'd1 && !wb_data_ok[cap_idx]
+                                && u_dut.s1_valid_q && u_dut.s1_q.kind[1]));
+
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_wb_capture
+    h_wb_no_data : assert property (@(posedge clk_i)
+        !rst_ni || wb_state[i] != 2'd1 || wb_data_ok[i] || (cap_valid && cap_idx == WB_W'(i)));
+  end
+
+  // ===========================================================================
+  // Fills against the writeback buffer
+  // ===========================================================================
+  logic [NUM_WB-1:0] wb_entry_fill;
+
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_fill
+    assign wb_entry_fill[i] = wb_state[i] != 2'd0 && wb_entry_key[i] == fill_key;
+
+    a_fill_rd_not_behind_wr : assert property (@(posedge clk_i)
+        !rst_ni || !(fill_req_valid && wr_out_q[i] && wr_key_q[i] == fill_key));
+    a_fill_not_buffered : assert property (@(posedge clk_i) !rst_ni || !(fill_req_valid && wb_entry_fill[i]));
+  end
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_fill_wr
+    a_fill_wr_not_behind_rd : assert property (@(posedge clk_i)
+        !rst_ni || !(wb_req_valid && rd_out_q[i] && rd_key_q[i] == wb_key));
+  end
+
+  a_fill_buf_newest : assert property (@(posedge clk_i)
+      !rst_ni || !(u_dut.u_miss.fr_load_wb && mshr_key[u_dut.u_miss.wbf_mshr] == track_key
+                   && u_dut.u_miss.wbf_data_i[VER_W-1:0] != ver_q));
+
+  // An unfilled row is neither cached nor, unless it is served from there,
+  // in the buffer. The tag word in S1 always equals the tag array.
+  logic [TAG_WORD_W-1:0] s1_tag_word;
+
+  assign s1_tag_word = u_dut.u_tags.mem[u_dut.s1_q.set];
+
+  h_fill_s1_tags : assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.s1_valid_q || u_dut.tags_now == s1_tag_word);
+  h_fill_s1_set : assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.s1_valid_q || u_dut.s1_q.kind == 2'd1 || u_dut.s1_q.kind == 2'd3
+      || u_dut.s1_q.set == u_dut.s1_q.key[MDC_SET_W-1:0]);
+  h_fill_fr_order : assert property (@(posedge clk_i)
+      !rst_ni || !fr_valid || ((!u_dut.u_miss.fr_filled_q || u_dut.u_miss.fr_issued_q)
+                               && (!u_dut.u_miss.fr_discard_q || !u_dut.u_miss.fr_issued_q)));
+  h_fill_s1_fill : assert property (@(posedge clk_i)
+      !rst_ni || !u_dut.s1_valid_q || u_dut.s1_q.kind != 2'd2
+      || (fr_valid && mshr_key[fr_mshr] == u_dut.s1_q.key && u_dut.u_miss.fr_issued_q
+          && !u_dut.u_miss.fr_filled_q && !u_dut.u_miss.fr_discard_q));
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unfilled
+    logic [ MDC_SET_W-1:0] set;
+    logic [ MDC_TAG_W-1:0] tag;
+    logic [TAG_WORD_W-1:0] word;
+    logic [  MDC_WAYS-1:0] cached;
+    logic [    NUM_WB-1:0] buffered;
+
+    assign set  = mshr_key[i][MDC_SET_W-1:0];
+    assign tag  = {mshr_key[i][KEY_W-1:ROW_IDX_W], mshr_key[i][ROW_IDX_W-1:MDC_SET_W]};
+    assign word = u_dut.u_tags.mem[set];
+
+    for (genvar w = 0; w < MDC_WAYS; w++) begin : g_way
+      assign cached[w] = u_dut.valid_q[set][w] && word[w*MDC_TAG_W+:MDC_TAG_W] == tag;
+    end
+    for (genvar j = 0; j < NUM_WB; j++) begin : g_buf
+      assign buffered[j] = wb_state[j] != 2'd0 && wb_entry_key[j] == mshr_key[i];
+    end
+
+    h_fill_not_cached : assert property (@(posedge clk_i)
+        !rst_ni || !(mshr_valid[i] && !mshr_loaded[i] && cached != '0));
+    h_fill_not_buffered : assert property (@(posedge clk_i)
+        !rst_ni || !(mshr_valid[i] && !mshr_loaded[i] && !mshr_from_wb[i] && buffered != '0));
+    h_fill_from_buffer : assert property (@(posedge clk_i)
+        !rst_ni || !(mshr_valid[i] && !mshr_loaded[i] && mshr_from_wb[i])
+        || (wb_state[mshr_wb_idx[i]] != 2'd0 && wb_pinned[mshr_wb_idx[i]] && wb_data_ok[mshr_wb_idx[i]]
+            && wb_entry_key[mshr_wb_idx[i]] == mshr_key[i]));
+  end
+
+  // Outputs the properties do not use
+  logic unused;
+
+  assign unused = ^{mdpf_ready, pred_next_valid, pred_next_idx, pred_valid, pred, upd_row,
+                    part_busy, pmu, ls_allow_i};
+
+endmodule
