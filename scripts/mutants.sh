@@ -22,18 +22,23 @@ run_one() {
   (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' |
     tar -cf - -T -) | tar -xf - -C "$work"
 
-  # The fault goes into the copy only, and its line must still hold the old text.
-  if ! sed -n "${line}p" "$work/$file" | grep -qF -- "$old"; then
-    echo "$id GONE" > "$work/result"
-    return
-  fi
-  python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
+  # The fault goes into the copy only. Edits above the line move it, so the
+  # old text is looked up and the occurrence nearest the recorded line is used.
+  if ! python3 - "$work/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
+hits = [n for n, text in enumerate(lines) if old in text]
+if not hits:
+    sys.exit(1)
+n = min(hits, key=lambda h: abs(h - (line - 1)))
+lines[n] = lines[n].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
+  then
+    echo "$id GONE" > "$work/result"
+    return
+  fi
   if ! make -C "$work" --no-print-directory lint-one >"$work/build.log" 2>&1; then
     echo "$id NOBUILD" > "$work/result"
     return
