@@ -102,11 +102,15 @@ module wry_pctab
   logic    [    PLRU_W-1:0] s1_plru_next;
   logic    [ REQ_CNT_W-1:0] req_count;
   logic                     s2_valid_q;
+  logic                     req_leaving;
 
   // Every access of the pipeline can leave two requests, so an event enters
-  // only when the buffer holds room for it and for the access ahead of it.
+  // only when the buffer holds room for it and for the access ahead of it. A
+  // request leaving the buffer in this cycle counts as room, which keeps a key
+  // event with two requests from costing a bubble.
+  assign req_leaving = md_req_ready_i && (req_count != '0);
   assign ev_ready_o = (32'(req_count) + (s2_valid_q ? REQS_PER_EVENT : 0) + REQS_PER_EVENT)
-                      <= REQ_DEPTH;
+                      <= (REQ_DEPTH + 32'(req_leaving));
   assign s1_fire = ev_valid_i & ev_ready_o;
 
   assign s1_set = wry_pc_set(ev_i.ev.pc_hash);
@@ -595,7 +599,7 @@ module wry_pctab
   `WRY_ASSERT(a_member_known, s2_valid_q |-> !$isunknown(flt_member_i))
   `WRY_ASSERT(
       a_ready_has_room,
-      ev_ready_o |-> ((32'(req_count) + 32'(s2_valid_q) * REQS_PER_EVENT) <= (REQ_DEPTH - REQS_PER_EVENT)))
+      ev_ready_o |-> ((32'(req_count) + 32'(s2_valid_q) * REQS_PER_EVENT - 32'(req_leaving)) <= (REQ_DEPTH - REQS_PER_EVENT)))
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
   `WRY_ASSERT(a_insert_after_query, flt_insert_valid_o |-> $past(flt_query_valid_o))
   `WRY_ASSERT_KNOWN(a_ready_known, ev_ready_o)

@@ -99,7 +99,9 @@ An access leaves up to two requests, the predict first and then the training.
 The first goes straight to ``md_req_o`` when the request buffer is empty, and
 the rest wait in the 4-entry buffer, which issues in order. An access is
 accepted in stage 1 only while the buffer count plus two for the access in
-stage 2 plus two for the new one is at most 4. Stage 2 never stalls, so a
+stage 2 plus two for the new one is at most 4, or at most 5 when a buffered
+request leaves in that cycle. A key event with two requests therefore costs
+no bubble while the metadata cache is ready. Stage 2 never stalls, so a
 filter answer is always used in the cycle it arrives.
 
 ``stream_live`` is set by ``stream_wr_valid_i`` and cleared on any access
