@@ -422,7 +422,9 @@ ordered by these keys, first to last:
 The first k × l lines of the ordering form the batch, where l is the degree in
 force (5.1). A merge batch pools from the stream as merged, before the cut to
 24 candidates. A batch is emitted even when it is empty. Its first line is
-``line[0]`` of the record.
+``line[0]`` of the record. A trigger batch whose PC entry has been
+reallocated before it pools is dropped without a record, because the
+allocation emptied the stream.
 
 4.9 Issue
 ---------

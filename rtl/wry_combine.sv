@@ -72,6 +72,11 @@ module wry_combine
   logic                               wprev_valid_q;
   logic            [    PC_IDX_W-1:0] wprev_idx_q;
 
+  // Trigger owners
+  logic            [       GEN_W-1:0] trig_gen_q    [TRIG_DEPTH];
+  logic            [  TRIG_DEPTH-1:0] trig_live_q;
+  logic            [  PC_ENTRIES-1:0] gen_low_q;
+
   // Cut pipeline
   logic                               order_valid;
   logic            [    PC_IDX_W-1:0] order_idx;
@@ -116,6 +121,7 @@ module wry_combine
   logic            take_row;
   logic            take_hold;
   logic            take_trig;
+  logic            trig_owned;
   logic            to_hold;
   logic            merge_go;
   wry_pred_rsp_t   rsp;
@@ -133,6 +139,7 @@ module wry_combine
   assign merge_go = take_row || take_hold;
   assign rsp = take_hold ? hold_q : pred_i;
   assign trig_head = trig_mem_q[trig_rd_ptr_q];
+  assign trig_owned = state.valid && state.gen == trig_gen_q[trig_rd_ptr_q];
 
   // ===========================================================================
   // Merge checks and shifts
@@ -146,6 +153,7 @@ module wry_combine
   logic               [ACC_W-1:0] since_trig;
   logic                           base_later;
   logic               [ACC_W-1:0] trig_acc;
+  logic                           pool_live;
   logic               [ACC_W-1:0] shift;
   wry_merge_outcome_e             outcome;
 
@@ -169,7 +177,12 @@ module wry_combine
   // stream's base, because positions before the base are no longer known.
   assign since_base = state.acc - stream_base;
   assign since_trig = state.acc - trig_head.acc;
-  assign base_later = stream_live && since_base < since_trig;
+  assign base_later = pool_live && since_base < since_trig;
+
+  // A stream that dies of age after a trigger was queued still holds the
+  // candidates due at the trigger's count, and its base is unchanged, so the
+  // trigger keeps the liveness it saw when it was queued.
+  assign pool_live  = stream_live || (!merge_go && trig_live_q[trig_rd_ptr_q]);
   assign trig_acc   = base_later ? stream_base : trig_head.acc;
   assign shift      = merge_go ? since_base : trig_acc - stream_base;
 
@@ -179,7 +192,7 @@ module wry_combine
       .VOTE_EN(VOTE_EN)
   ) u_merge (
       .stream_i     (stream),
-      .stream_live_i(stream_live),
+      .stream_live_i(pool_live),
       .shift_i      (shift),
       .row_en_i     (merge_go),
       .entry_i      (rsp.row.entry),
@@ -197,7 +210,7 @@ module wry_combine
       pool_write_q <= 1'b0;
       obs_valid_q  <= 1'b0;
     end else begin
-      pool_valid_q <= (merge_ok || take_trig) && !sampled_i;
+      pool_valid_q <= (merge_ok || (take_trig && trig_owned)) && !sampled_i;
       pool_write_q <= merge_ok;
       obs_valid_q  <= merge_go && !sampled_i;
     end
@@ -245,9 +258,28 @@ module wry_combine
   // ===========================================================================
   // Trigger queue
   // ===========================================================================
-  logic trig_push;
+  logic             trig_push;
+  logic             trig_realloc;
+  logic [GEN_W-1:0] trig_gen;
 
-  assign trig_push = trig_valid_i && !sampled_i;
+  assign trig_push    = trig_valid_i && !sampled_i;
+
+  // A trigger leaves the PC table one cycle after its access, and an
+  // allocation of the same entry in that cycle is already visible. Every
+  // allocation steps the generation by one, so a flip of its low bit since
+  // the last cycle marks it, and the owner's generation is one less.
+  assign trig_realloc = pc_state_i[trig_i.idx].gen[0] != gen_low_q[trig_i.idx];
+  assign trig_gen     = pc_state_i[trig_i.idx].gen - GEN_W'(trig_realloc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_low_q <= '0;
+    end else begin
+      for (int e = 0; e < PC_ENTRIES; e++) begin
+        gen_low_q[e] <= pc_state_i[e].gen[0];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,7 +305,11 @@ module wry_combine
   end
 
   always_ff @(posedge clk_i) begin
-    if (trig_push) trig_mem_q[trig_wr_ptr_q] <= trig_i;
+    if (trig_push) begin
+      trig_mem_q[trig_wr_ptr_q]  <= trig_i;
+      trig_gen_q[trig_wr_ptr_q]  <= trig_gen;
+      trig_live_q[trig_wr_ptr_q] <= pc_state_i[trig_i.idx].stream_live;
+    end
   end
 
   // ===========================================================================

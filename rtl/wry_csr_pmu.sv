@@ -135,7 +135,8 @@ module wry_csr_pmu
   // Counters
   // ===========================================================================
   // Pulses are registered first, so the 32-bit add starts from a flop and not
-  // from another unit's logic.
+  // from another unit's logic. Lines lost at the issue input buffer were
+  // offered and dropped as queue full, so both counters take their count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_q      <= '0;
@@ -152,12 +153,12 @@ module wry_csr_pmu
         if (inc_q[n]) begin
           if (n == CNT_DRAM_READ_BYTES || n == CNT_DRAM_WRITE_BYTES) begin
             count_o[n] <= count_o[n] + COUNTER_W'(ROW_BITS / 8);
-          end else if (n == CNT_PF_DROP_FULL) begin
+          end else if (n == CNT_PF_CANDIDATES || n == CNT_PF_DROP_FULL) begin
             count_o[n] <= count_o[n] + 1'b1 + COUNTER_W'(overflow_q);
           end else begin
             count_o[n] <= count_o[n] + 1'b1;
           end
-        end else if (n == CNT_PF_DROP_FULL) begin
+        end else if (n == CNT_PF_CANDIDATES || n == CNT_PF_DROP_FULL) begin
           count_o[n] <= count_o[n] + COUNTER_W'(overflow_q);
         end
       end

@@ -8,38 +8,38 @@ module wry_pfq
     parameter bit MDPF_EN  = 1'b1,
     parameter bit PROBE_EN = 1'b1
 ) (
-    input  logic                         clk_i,
-    input  logic                         clk_gated_i,
-    input  logic                         rst_ni,
-    input  wry_cfg_t                     cfg_i,
-    input  logic                         sampled_i,
-    input  logic          [NUM_PART-1:0] part_fence_i,
-    input  logic                         batch_valid_i,
-    input  wry_batch_t                   batch_i,
-    output logic                         pf_valid_o,
-    input  logic                         pf_ready_i,
-    output wry_pf_t                      pf_o,
-    input  logic                         pf_credit_i,
-    output logic                         probe_req_valid_o,
-    input  logic                         probe_req_ready_i,
-    output wry_pf_t                      probe_req_o,
-    input  logic                         probe_rsp_valid_i,
-    input  logic                         probe_rsp_hit_i,
-    output logic                         flt_query_valid_o,
-    input  logic                         flt_query_ready_i,
-    output wry_flt_hash_t                flt_query_o,
-    input  logic                         flt_member_valid_i,
-    input  logic                         flt_member_i,
-    output logic                         mdpf_valid_o,
-    input  logic                         mdpf_ready_i,
-    output wry_md_req_t                  mdpf_o,
-    output logic                         idle_o,
-    output logic                         probe_idle_o,
-    output logic                         obs_valid_o,
-    output wry_obs_pf_t                  obs_o,
-    output logic                         obs_drop_valid_o,
-    output logic        [PICK_CNT_W-1:0] obs_drop_count_o,
-    output wry_pmu_pfq_t                 pmu_o
+    input  logic                           clk_i,
+    input  logic                           clk_gated_i,
+    input  logic                           rst_ni,
+    input  wry_cfg_t                       cfg_i,
+    input  logic                           sampled_i,
+    input  logic          [  NUM_PART-1:0] part_fence_i,
+    input  logic                           batch_valid_i,
+    input  wry_batch_t                     batch_i,
+    output logic                           pf_valid_o,
+    input  logic                           pf_ready_i,
+    output wry_pf_t                        pf_o,
+    input  logic                           pf_credit_i,
+    output logic                           probe_req_valid_o,
+    input  logic                           probe_req_ready_i,
+    output wry_pf_t                        probe_req_o,
+    input  logic                           probe_rsp_valid_i,
+    input  logic                           probe_rsp_hit_i,
+    output logic                           flt_query_valid_o,
+    input  logic                           flt_query_ready_i,
+    output wry_flt_hash_t                  flt_query_o,
+    input  logic                           flt_member_valid_i,
+    input  logic                           flt_member_i,
+    output logic                           mdpf_valid_o,
+    input  logic                           mdpf_ready_i,
+    output wry_md_req_t                    mdpf_o,
+    output logic                           idle_o,
+    output logic                           probe_idle_o,
+    output logic                           obs_valid_o,
+    output wry_obs_pf_t                    obs_o,
+    output logic                           obs_drop_valid_o,
+    output logic          [PICK_CNT_W-1:0] obs_drop_count_o,
+    output wry_pmu_pfq_t                   pmu_o
 );
 
   `include "wry_assert.svh"
@@ -183,8 +183,10 @@ module wry_pfq
         line_recent = 1'b1;
       end
     end
+    // Queued lines count whatever their probe state, because a line whose
+    // probe hit stays in the queue until the head drops it.
     for (int i = 0; i < PFQ_DEPTH; i++) begin
-      if (ent_valid_q[i] && (ent_state_q[i] != ENT_HIT) && (ent_q[i].pf == line_pf)) begin
+      if (ent_valid_q[i] && (ent_q[i].pf == line_pf)) begin
         line_recent = 1'b1;
       end
     end

@@ -59,7 +59,7 @@ package wry_pkg;
   localparam int unsigned MSHR_W       = 4;
   localparam int unsigned NUM_WB       = 8;
   localparam int unsigned WB_W         = 3;
-  localparam int unsigned REPLAY_DEPTH = 16;
+  localparam int unsigned REPLAY_DEPTH = 32;
   localparam int unsigned MDPF_MIN_FREE_MSHR = 4;
 
   localparam int unsigned AXI_ADDR_W  = PADDR_W;

@@ -222,6 +222,7 @@ module wry_top
   wry_pmu_mdc_t                     pmu_mdc;
   wry_pmu_upd_t                     pmu_upd;
   wry_pmu_pred_t                    pmu_pred;
+  wry_pmu_pred_t                    pmu_pred_batch;
   wry_pmu_pfq_t                     pmu_pfq;
   wry_pmu_mem_t                     pmu_mem;
   wry_pmu_thr_t                     pmu_thr;
@@ -459,6 +460,13 @@ module wry_top
     .idle_o        (rank_idle)
   );
 
+  // Batches are counted as they leave the ranking stage, so one discarded
+  // there at sampled-mode entry is not counted.
+  always_comb begin
+    pmu_pred_batch       = pmu_pred;
+    pmu_pred_batch.batch = batch_valid;
+  end
+
   assign obs_batch_valid_o = batch_valid;
   assign obs_batch_o       = batch;
 
@@ -563,7 +571,7 @@ module wry_top
     .pmu_pctab_i   (pmu_pctab),
     .pmu_mdc_i     (pmu_mdc),
     .pmu_upd_i     (pmu_upd),
-    .pmu_pred_i    (pmu_pred),
+    .pmu_pred_i    (pmu_pred_batch),
     .pmu_pfq_i     (pmu_pfq),
     .pmu_mem_i     (pmu_mem),
     .pmu_thr_i     (pmu_thr)

@@ -33,15 +33,18 @@ Each batch is written whole into a 32-line buffer in one cycle. A rotator
 places line *j* on a lane congruent to its slot, so a slot always takes the
 same lane. When the buffer is empty the first line is checked in the cycle
 the batch arrives. One line is checked per cycle, in batch order, against
-the 64-entry recent filter and the 16 queue entries. Entries already dropped
-by a probe hit do not match.
+the 64-entry recent filter and the 16 queue entries. An entry whose probe hit
+still matches until the head drops it.
 
 A checked line is dropped as flushed while sampled mode is active or was
 active since the line arrived, as recent when it matches, and as queue full
-when the queue holds 16 entries. Otherwise it is enqueued. The buffer is
-sized for bursts. A batch that finds too little room is lost, and the
-assertion ``lbuf_no_overflow`` fires. Upstream must keep the average rate
-under one line per cycle.
+when the queue holds 16 entries. Otherwise it is enqueued.
+
+The buffer is sized for bursts. Its room is taken as 32 less the lines held
+at the start of the cycle, so a line that leaves in the batch cycle still
+takes room. A batch that finds too little room keeps its first lines and loses
+the rest, and ``obs_drop_count_o`` gives their number in the batch cycle.
+The lost lines are added to ``PF_CANDIDATES`` and ``PF_DROP_FULL``.
 
 2.2 Queue and retirement
 ------------------------
@@ -184,13 +187,15 @@ Test        Checks
 =========== ===============================================================
 unit-pfq    every line of every batch against an issue model of the
             interface rules, in phases for credits, slow probes with hits,
-            staleness, recent hits, full queue, sampled periods, fences,
-            lookups against a busy filter and the probe switched off, plus
-            the three-cycle latency case
+            staleness, recent hits, repeats of queued probe hits, full
+            queue, batches larger than the free buffer, sampled periods,
+            fences, lookups against a busy filter and the probe switched
+            off, plus the three-cycle latency case
 unit-thr    400 epochs against the epoch rule table, sample skip, decay
             epoch, clock enables and counter pulses
 unit-csr    reset values, access in reset, clamping, error responses, W1C,
-            commands with a busy event path, bus errors, counters
+            commands with a busy event path, bus errors, counters with
+            lost lines
 =========== ===============================================================
 
 The issue model takes the cycle of each line check from the design and

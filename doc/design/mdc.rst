@@ -245,4 +245,4 @@ fill error                          waiters dropped and counted
   fill's waiters are replayed.
 * A dirty row of a partition being invalidated can still be evicted, and so
   written, by another partition's fill before the walker reaches its set.
-* The formal properties have not yet been run in a proof.
+* The MSHR-uniqueness and writeback-ordering properties are proved by ``make formal``.

@@ -93,15 +93,30 @@ of the entry was written after the trigger was raised, the stream no longer
 holds positions for the earlier count, and the pool is taken at the stream's
 base instead. Both counts lie between the trigger and the current count.
 
-A trigger carries no generation. A trigger whose entry is reallocated before
-it pools takes the stream of the new owner, which is usually empty.
+``wry_pctab`` clears the live flag of a stream once its entry is 8 accesses
+past the base, when every candidate has expired. A trigger that waits can
+see that happen, although its own count is within the span. Each queued
+trigger therefore also keeps the live flag seen when it was queued, and the
+pool uses it together with the current flag. The base is unchanged until the
+next write, so the trigger still finds its candidates.
+
+Each queued trigger keeps the generation of the owner that raised it. The
+trigger reaches ``wry_combine`` one cycle after its access, when an allocation
+of the entry in that cycle is already visible in ``pc_state_i``. Every
+allocation steps the generation by one, so a low bit that differs from the
+previous cycle's marks such an allocation, and the owner's generation is then
+one less. A trigger whose entry has another generation when it reaches the
+head is dropped without a pool, because the allocation emptied the stream it
+was raised for. A trigger waits a few tens of cycles at most, while 16
+allocations of one way take more than 40 accesses of its set under the tree
+pseudo-LRU, so the 4-bit generation cannot wrap under a waiting trigger.
 
 5. Ordering rules seen by the model
 ===================================
 
 A pool sees every merge whose pool left ``wry_combine`` before it, and none
 after. Merge records (``obs_merge``) leave one cycle after the merge, together
-with the merge's pool and ``batch_done``. A merge batch reports *A* of its
+with the merge's pool. A merge batch reports *A* of its
 merge in ``hdr.acc``, and the record's age is *A* − 1 − the key's index at
 that moment.
 
@@ -133,7 +148,8 @@ combine hold        589    one row response
 combine cut order   2,468  595 pair bits, 35 candidates, entry, base,
                            generation
 combine write       1,290  24 candidates, entry, base, generation
-combine triggers    480    16 queued triggers
+combine triggers    560    16 queued triggers, generations and live flags
+combine owner bits  64     low generation bit of every entry
 rank stage 1        1,895  header, ordering, pick count, 35 candidates
 rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
                            valid flags
@@ -157,12 +173,14 @@ Test               Coverage
                    after 16 reallocations (generation wrapped, key list
                    emptied), a key that left the list, tag miss, the cut at
                    24 with ties in both orderings, back-to-back merges of
-                   one PC, triggers under merge traffic, sampled-mode
-                   discard, wrong and missing early indexes; run with and
-                   without voting
+                   one PC, triggers under merge traffic, triggers whose
+                   entry is reallocated in the trigger cycle or while
+                   queued, triggers whose stream dies while they wait,
+                   sampled-mode discard, wrong and missing early indexes;
+                   run with and without voting
 ================== ========================================================
 
 The combine testbench models ``wry_pctab`` and the row source, checks every
-merge record, pool, ``batch_done`` and base announcement, and requires each
+merge record, pool and base announcement, and requires each
 case above to be reached. Timing of the merge cycle and of the cut placement
 has not yet been checked by synthesis.

@@ -16,7 +16,7 @@ module tb_combine;
   localparam int CTX_MAX = (1 << CTX_W) - 1;
   localparam int GEN_MOD = 1 << GEN_W;
   localparam int ACC_MOD = 1 << ACC_W;
-  localparam int LIVE_SPAN = 64;
+  localparam int LIVE_SPAN = MAX_HIST;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -49,28 +49,28 @@ module tb_combine;
   wry_combine #(
       .VOTE_EN(VOTE_EN)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .sampled_i         (sampled),
-      .pred_next_valid_i (pred_next_valid),
-      .pred_next_idx_i   (pred_next_idx),
-      .pred_valid_i      (pred_valid),
-      .pred_ready_o      (pred_ready),
-      .pred_i            (pred),
-      .trig_valid_i      (trig_valid),
-      .trig_i            (trig),
-      .pc_state_i        (pc_state),
-      .keys_rd_idx_o     (keys_rd_idx),
-      .keys_rd_data_i    (keys_rd_data),
-      .stream_wr_valid_o (stream_wr_valid),
-      .stream_wr_o       (stream_wr),
-      .pool_valid_o      (pool_valid),
-      .pool_o            (pool),
-      .idle_o            (idle),
-      .obs_valid_o       (obs_valid),
-      .obs_o             (obs),
-      .pmu_o             (pmu)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .sampled_i        (sampled),
+      .pred_next_valid_i(pred_next_valid),
+      .pred_next_idx_i  (pred_next_idx),
+      .pred_valid_i     (pred_valid),
+      .pred_ready_o     (pred_ready),
+      .pred_i           (pred),
+      .trig_valid_i     (trig_valid),
+      .trig_i           (trig),
+      .pc_state_i       (pc_state),
+      .keys_rd_idx_o    (keys_rd_idx),
+      .keys_rd_data_i   (keys_rd_data),
+      .stream_wr_valid_o(stream_wr_valid),
+      .stream_wr_o      (stream_wr),
+      .pool_valid_o     (pool_valid),
+      .pool_o           (pool),
+      .idle_o           (idle),
+      .obs_valid_o      (obs_valid),
+      .obs_o            (obs),
+      .pmu_o            (pmu)
   );
 
   // ===========================================================================
@@ -248,6 +248,7 @@ module tb_combine;
   int            cov_trig = 0;
   int            cov_trig_late_base = 0;
   int            cov_trig_realloc = 0;
+  int            cov_trig_dead = 0;
   int            cov_sampled_drop = 0;
   int            cov_fast_merge = 0;
   int            last_merge_idx = -1;
@@ -451,8 +452,7 @@ module tb_combine;
   task automatic check_outputs();
     // Records are discarded in sampled mode
     if (sampled) begin
-      if (pool_valid || obs_valid || stream_wr_valid)
-        fail("output in sampled mode");
+      if (pool_valid || obs_valid || stream_wr_valid) fail("output in sampled mode");
       return;
     end
 
@@ -581,12 +581,8 @@ module tb_combine;
         cov_trig++;
         if (int'(pool.hdr.idx) != idx || pool.hdr.part != e.part || pool.hdr.ns != e.ns) begin
           fail($sformatf("trigger pool header of seq %0d", seq));
-        end else if (e.gen != t.gen) begin
-          // The entry was reallocated after the trigger; its pool is that of
-          // the new owner, or empty when it names a count not yet reached.
-          cov_trig_realloc++;
-          if (at >= 0) view_at(idx, at, expect_list);
-          compare_pool("reallocated trigger", expect_list);
+        end else if (!e.valid || e.gen != t.gen) begin
+          fail($sformatf("trigger seq %0d pooled after its entry was reallocated", seq));
         end else if (at != t.acc && !(at == model_base[idx] && model_base[idx] > t.acc)) begin
           fail($sformatf(
                "trigger seq %0d pooled at %0d, trigger at %0d, base %0d",
@@ -598,9 +594,24 @@ module tb_combine;
         end else begin
           if (at != t.acc) cov_trig_late_base++;
           view_at(idx, at, expect_list);
+          if (!e.live && expect_list.size() > 0) cov_trig_dead++;
           compare_pool("trigger", expect_list);
         end
       end
+    end
+  endtask
+
+  // A trigger whose entry has a new owner in this cycle never pools, since
+  // the stream it was raised for is gone.
+  task automatic retire_orphans();
+    int orphans[$];
+    foreach (trigs_open[q]) begin
+      int idx = int'(trigs_open[q].trig.idx);
+      if (!ent[idx].valid || ent[idx].gen != trigs_open[q].gen) orphans.push_back(q);
+    end
+    foreach (orphans[n]) begin
+      trigs_open.delete(orphans[n]);
+      cov_trig_realloc++;
     end
   endtask
 
@@ -643,6 +654,7 @@ module tb_combine;
     drive_inputs();
     #1;
     check_outputs();
+    if (!sampled) retire_orphans();
     foreach (clear_next[n]) begin
       stream_model[clear_next[n]] = {};
       model_base[clear_next[n]]   = -1000;
@@ -732,6 +744,21 @@ module tb_combine;
     access (pc_of(4), 1, 0, 0, 0);
     drain();
 
+    // Triggers whose entry is reallocated in the trigger cycle and while
+    // queued behind a row stream
+    access (pc_of(4), 0, 0, 0, 1);
+    trigger(pc_of(4));
+    allocate(pc_of(4));
+    step(0, 0, 0, 0, 0, 0, 0, 1);
+    for (int n = 0; n < 6; n++) begin
+      access (pc_of(0), 1, 0, 0, 1);
+      if (n == 0) trigger(pc_of(4));
+      if (n == 2) allocate(pc_of(4));
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+    end
+    drain();
+    if (cov_trig_realloc < 2) fail("reallocated triggers not reached");
+
     // Cut with ties, full rows merged back to back on one PC
     for (int order = 0; order < 2; order++) begin
       cfg.order_ctx = order[0];
@@ -772,9 +799,11 @@ module tb_combine;
              cov_hit_age0, cov_late, cov_stale_gen_wrap, cov_stale_key);
     $display("  tag miss %0d, cuts %0d (ties %0d), back to back %0d, triggers %0d (late base %0d),",
              cov_tag_miss, cov_cut, cov_cut_tie, cov_back_to_back, cov_trig, cov_trig_late_base);
+    $display("  reallocated triggers %0d, triggers behind a dead stream %0d,", cov_trig_realloc,
+             cov_trig_dead);
     $display("  sampled drops %0d, merged on arrival %0d", cov_sampled_drop, cov_fast_merge);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
-        cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 ||
+        cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_sampled_drop == 0 || cov_fast_merge == 0 || (VOTE_EN && cov_cut_tie == 0)) begin
       fail("a required case was not reached");
     end

@@ -422,6 +422,20 @@ module tb_csr;
     rd(12'h198, 32'd0, 0, "PF_ISSUED cleared");
     rd(12'h1A4, 32'd0, 0, "DRAM_READ_BYTES cleared");
 
+    // Lines lost at the issue input buffer count as offered and as queue full
+    @(posedge clk);
+    pmu_pfq.candidate     <= 1'b1;
+    pmu_pfq.drop_overflow <= 5'd6;
+    @(posedge clk);
+    pmu_pfq.candidate     <= 1'b0;
+    pmu_pfq.drop_full     <= 1'b1;
+    pmu_pfq.drop_overflow <= 5'd16;
+    @(posedge clk);
+    pmu_pfq <= '0;
+    repeat (3) @(posedge clk);
+    rd(12'h184, 32'd23, 0, "PF_CANDIDATES with lost lines");
+    rd(12'h18C, 32'd23, 0, "PF_DROP_FULL with lost lines");
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -13,36 +13,38 @@ module tb_pfq;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                         clk;
-  logic                         clk_gated;
-  logic                         rst_n;
-  wry_cfg_t                     cfg;
-  logic                         sampled;
-  logic          [NUM_PART-1:0] fence;
-  logic                         batch_valid;
-  wry_batch_t                   batch;
-  logic                         pf_valid;
-  logic                         pf_ready;
-  wry_pf_t                      pf;
-  logic                         pf_credit;
-  logic                         probe_req_valid;
-  logic                         probe_req_ready;
-  wry_pf_t                      probe_req;
-  logic                         probe_rsp_valid;
-  logic                         probe_rsp_hit;
-  logic                         flt_valid;
-  logic                         flt_ready;
-  wry_flt_hash_t                flt_query;
-  logic                         flt_member_valid;
-  logic                         flt_member;
-  logic                         mdpf_valid;
-  logic                         mdpf_ready;
-  wry_md_req_t                  mdpf;
-  logic                         idle;
-  logic                         probe_idle;
-  logic                         obs_valid;
-  wry_obs_pf_t                  obs;
-  wry_pmu_pfq_t                 pmu;
+  logic                           clk;
+  logic                           clk_gated;
+  logic                           rst_n;
+  wry_cfg_t                       cfg;
+  logic                           sampled;
+  logic          [  NUM_PART-1:0] fence;
+  logic                           batch_valid;
+  wry_batch_t                     batch;
+  logic                           pf_valid;
+  logic                           pf_ready;
+  wry_pf_t                        pf;
+  logic                           pf_credit;
+  logic                           probe_req_valid;
+  logic                           probe_req_ready;
+  wry_pf_t                        probe_req;
+  logic                           probe_rsp_valid;
+  logic                           probe_rsp_hit;
+  logic                           flt_valid;
+  logic                           flt_ready;
+  wry_flt_hash_t                  flt_query;
+  logic                           flt_member_valid;
+  logic                           flt_member;
+  logic                           mdpf_valid;
+  logic                           mdpf_ready;
+  wry_md_req_t                    mdpf;
+  logic                           idle;
+  logic                           probe_idle;
+  logic                           obs_valid;
+  wry_obs_pf_t                    obs;
+  logic                           obs_drop_valid;
+  logic          [PICK_CNT_W-1:0] obs_drop_count;
+  wry_pmu_pfq_t                   pmu;
 
   wry_pfq #(
       .MDPF_EN (1'b1),
@@ -77,6 +79,8 @@ module tb_pfq;
       .probe_idle_o      (probe_idle),
       .obs_valid_o       (obs_valid),
       .obs_o             (obs),
+      .obs_drop_valid_o  (obs_drop_valid),
+      .obs_drop_count_o  (obs_drop_count),
       .pmu_o             (pmu)
   );
 
@@ -207,6 +211,10 @@ module tb_pfq;
   int      pmu_count          [8];
   int      lines_offered;
   int      lines_handled;
+  int      lines_lost;
+  int      recent_behind_hit;
+  int      lost_expect;
+  int      lost_pmu;
 
   // Stimulus knobs
   int      k_batch_pct;
@@ -221,6 +229,7 @@ module tb_pfq;
   int      k_flt_ready_pct;
   int      k_mdpf_ready_pct;
   bit      k_batches_on;
+  bit      k_overflow;
 
   function automatic void fail(string msg);
     errors++;
@@ -243,9 +252,25 @@ module tb_pfq;
       if (recent_q[i] == p) return 1'b1;
     end
     foreach (queue_q[i]) begin
-      if (queue_q[i].pf == p && queue_q[i].probe != 4) return 1'b1;
+      if (queue_q[i].pf == p) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // A line that is recent only because of a queued line whose probe hit
+  function automatic bit behind_hit(wry_pf_t p);
+    bit hit_copy;
+    foreach (recent_q[i]) begin
+      if (recent_q[i] == p) return 1'b0;
+    end
+    hit_copy = 1'b0;
+    foreach (queue_q[i]) begin
+      if (queue_q[i].pf == p) begin
+        if (queue_q[i].probe != 4) return 1'b0;
+        hit_copy = 1'b1;
+      end
+    end
+    return hit_copy;
   endfunction
 
   function automatic bit is_stale(entry_t e);
@@ -319,6 +344,20 @@ module tb_pfq;
     expect_rec     = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     must_retire_id = -1;
 
+    // Lines lost at the input buffer, reported in the batch cycle
+    if (lost_expect != 0 || obs_drop_valid) begin
+      checks++;
+      if (!obs_drop_valid || int'(obs_drop_count) != lost_expect) begin
+        fail($sformatf(
+             "expected %0d lines lost at the buffer, got valid %0d count %0d",
+             lost_expect,
+             obs_drop_valid,
+             obs_drop_count
+             ));
+      end
+    end
+    lost_expect = 0;
+
     // Request stability
     if (prev_pf_valid && !prev_pf_ready && pf_valid && pf != prev_pf) begin
       fail("prefetch request changed while waiting");
@@ -346,6 +385,7 @@ module tb_pfq;
           next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED};
         end else if (is_recent(l.pf)) begin
           next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT};
+          recent_behind_hit += int'(behind_hit(l.pf));
         end else if (queue_q.size() >= PFQ_DEPTH) begin
           next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL};
         end else begin
@@ -472,7 +512,17 @@ module tb_pfq;
     end
     if (flt_valid && flt_ready) begin
       int skip;
+      // An older lookup of the same line may have been dropped by the unit
+      // and still be listed here, so the first one still within its wait is
+      // taken.
       skip = -1;
+      foreach (lookup_q[i]) begin
+        if (skip < 0 && ref_flt_hash(
+                lookup_q[i]
+            ) == flt_query && cycle - lookup_at_q[i] - 1 < int'(cfg.mdpf_wait)) begin
+          skip = i;
+        end
+      end
       foreach (lookup_q[i]) begin
         if (skip < 0 && ref_flt_hash(lookup_q[i]) == flt_query) skip = i;
       end
@@ -518,6 +568,7 @@ module tb_pfq;
     pmu_count[5] += int'(pmu.issued);
     pmu_count[6] += int'(pmu.mdpf_sent);
     pmu_count[7] += int'(pmu.mdpf_drop);
+    lost_pmu += int'(pmu.drop_overflow);
 
     prev_pf_ready = pf_ready;
     prev_pf_valid = pf_valid;
@@ -552,13 +603,15 @@ module tb_pfq;
     int      n;
     wry_pf_t lines[$];
 
-    // Batches, kept within the line buffer
+    // Batches, kept within the line buffer unless overflow is allowed. A
+    // batch that does not fit keeps its first lines.
     batch_valid <= 1'b0;
     pending_lines = offered_q.size();
     if (k_batches_on && !sampled && ($urandom % 100) < k_batch_pct) begin
       n = 1 + ($urandom % k_batch_max);
-      if (pending_lines + n <= LBUF_LINES) begin
+      if (pending_lines + n <= LBUF_LINES || k_overflow) begin
         wry_batch_t b;
+        int         kept;
         b = '0;
         while (lines.size() < n) begin
           wry_pf_t p;
@@ -573,11 +626,17 @@ module tb_pfq;
         b.hdr.part = lines[0].part;
         b.hdr.ns   = lines[0].ns;
         b.count    = PICK_CNT_W'(n);
+        kept = (pending_lines + n <= LBUF_LINES) ? n : LBUF_LINES - pending_lines;
+        if (kept < 0) kept = 0;
+        lost_expect = n - kept;
+        lines_lost += n - kept;
         foreach (lines[i]) begin
           b.line[i] = lines[i].line;
-          offered_q.push_back('{pf: '{line: lines[i].line, part: b.hdr.part, ns: b.hdr.ns},
-                              seq: seq_q, offered: cycle + 1});
-          lines_offered++;
+          if (i < kept) begin
+            offered_q.push_back('{pf: '{line: lines[i].line, part: b.hdr.part, ns: b.hdr.ns},
+                                seq: seq_q, offered: cycle + 1});
+            lines_offered++;
+          end
         end
         seq_q++;
         batch_valid <= 1'b1;
@@ -630,6 +689,7 @@ module tb_pfq;
     k_flt_ready_pct   = 70;
     k_mdpf_ready_pct  = 80;
     k_batches_on      = 1'b1;
+    k_overflow        = 1'b0;
   endtask
 
   task automatic drain(string name);
@@ -727,43 +787,47 @@ module tb_pfq;
   initial begin
     void'($urandom(SEED));
     set_defaults();
-    cfg              = '0;
-    cfg.credits      = 5'd16;
-    cfg.stale_limit  = 8'd0;
-    cfg.mdpf_wait    = 8'd16;
-    cfg.mdpf_en      = 1'b1;
-    cfg.probe_en     = 1'b1;
-    cfg.part_size    = {5'd18, 5'd12, 5'd7, 5'd18};
-    sampled          = 1'b0;
-    sampled_next     = 1'b0;
-    fence            = '0;
-    batch_valid      = 1'b0;
-    batch            = '0;
-    pf_ready         = 1'b0;
-    pf_credit        = 1'b0;
-    probe_req_ready  = 1'b0;
-    probe_rsp_valid  = 1'b0;
-    probe_rsp_hit    = 1'b0;
-    flt_ready        = 1'b0;
-    flt_member_valid = 1'b0;
-    flt_member       = 1'b0;
-    mdpf_ready       = 1'b0;
-    seq_q            = '0;
-    cycle            = 0;
-    errors           = 0;
-    checks           = 0;
-    next_id          = 0;
-    model_credit     = 0;
-    cfg_credit_seen  = 0;
-    expect_rec       = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
-    must_retire_id   = -1;
-    prev_pf_valid    = 1'b0;
-    prev_pf_ready    = 1'b0;
-    eligible_run     = 0;
-    outstanding      = 0;
-    req_seen         = 1'b0;
-    req_id           = -1;
-    rst_n            = 1'b0;
+    cfg               = '0;
+    cfg.credits       = 5'd16;
+    cfg.stale_limit   = 8'd0;
+    cfg.mdpf_wait     = 8'd16;
+    cfg.mdpf_en       = 1'b1;
+    cfg.probe_en      = 1'b1;
+    cfg.part_size     = {5'd18, 5'd12, 5'd7, 5'd18};
+    sampled           = 1'b0;
+    sampled_next      = 1'b0;
+    fence             = '0;
+    batch_valid       = 1'b0;
+    batch             = '0;
+    pf_ready          = 1'b0;
+    pf_credit         = 1'b0;
+    probe_req_ready   = 1'b0;
+    probe_rsp_valid   = 1'b0;
+    probe_rsp_hit     = 1'b0;
+    flt_ready         = 1'b0;
+    flt_member_valid  = 1'b0;
+    flt_member        = 1'b0;
+    mdpf_ready        = 1'b0;
+    seq_q             = '0;
+    lines_lost        = 0;
+    recent_behind_hit = 0;
+    lost_expect       = 0;
+    lost_pmu          = 0;
+    cycle             = 0;
+    errors            = 0;
+    checks            = 0;
+    next_id           = 0;
+    model_credit      = 0;
+    cfg_credit_seen   = 0;
+    expect_rec        = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    must_retire_id    = -1;
+    prev_pf_valid     = 1'b0;
+    prev_pf_ready     = 1'b0;
+    eligible_run      = 0;
+    outstanding       = 0;
+    req_seen          = 1'b0;
+    req_id            = -1;
+    rst_n             = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -803,12 +867,35 @@ module tb_pfq;
     k_credit_pct = 60;
     run_phase("recent", 4000);
 
+    // Repeats of lines whose probe hit while they wait behind the head
+    k_addr_range = 48;
+    k_batch_pct  = 60;
+    k_credit_pct = 60;
+    k_ready_pct  = 30;
+    k_hit_pct    = 50;
+    run_phase("recent hit", 3000);
+
     // Full queue
     k_ready_pct  = 5;
     k_batch_pct  = 70;
     k_batch_max  = 16;
     k_credit_pct = 90;
     run_phase("queue full", 3000);
+
+    // Batches larger than the room left in the line buffer
+    begin
+      int lost_before;
+      lost_before  = lines_lost;
+      k_overflow   = 1'b1;
+      k_ready_pct  = 10;
+      k_batch_pct  = 80;
+      k_batch_max  = 16;
+      k_credit_pct = 90;
+      run_phase("overflow", 3000);
+      checks++;
+      if (lines_lost == lost_before) fail("overflow: no batch lost lines");
+      $display("tb_pfq: %-14s %0d lines lost", "overflow", lines_lost - lost_before);
+    end
 
     // Sampled periods with lines queued
     for (int i = 0; i < 6; i++) begin
@@ -872,10 +959,17 @@ module tb_pfq;
     end
     checks++;
     if (lines_handled != lines_offered) fail("lines offered and handled differ");
+    checks++;
+    if (recent_behind_hit < 20) fail("too few lines recent behind a queued probe hit");
+    checks++;
+    if (lost_pmu != lines_lost) begin
+      fail($sformatf("lost-line count %0d, expected %0d", lost_pmu, lines_lost));
+    end
     $display("tb_pfq: outcomes issued %0d recent %0d full %0d probe %0d stale %0d flushed %0d",
              count_by_outcome[PF_ISSUED], count_by_outcome[PF_RECENT],
              count_by_outcome[PF_QUEUE_FULL], count_by_outcome[PF_PROBE_HIT],
              count_by_outcome[PF_STALE], count_by_outcome[PF_FLUSHED]);
+    $display("tb_pfq: recent behind a queued probe hit %0d", recent_behind_hit);
     $display("tb_pfq: lookups %0d, metadata prefetches %0d, lookup drops %0d", lookups_taken,
              pmu_count[6], pmu_count[7]);
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
