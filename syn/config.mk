@@ -13,6 +13,8 @@ export VERILOG_INCLUDE_DIRS = $(WRY_ROOT)/rtl
 export VERILOG_DEFINES      = -D SYNTHESIS -D WRY_ASAP7_MACROS -D WRY_ASAP7_CELLS
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
+# The sorting and merge loops unroll past the front end's default limit of 4,000.
+export SYNTH_SLANG_ARGS     = --unroll-limit=100000
 export SDC_FILE             = $(WRY_ROOT)/syn/constraints.sdc
 
 # Macros

@@ -11,12 +11,13 @@ set out_min      50
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_ni]]
-
-set_input_delay  -max $in_max  -clock clk $data_inputs
-set_input_delay  -min $in_min  -clock clk $data_inputs
+set_input_delay  -max $in_max  -clock clk [all_inputs -no_clocks]
+set_input_delay  -min $in_min  -clock clk [all_inputs -no_clocks]
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # The reset is asynchronous and released through the internal synchronizer.
-set_false_path -from [get_ports rst_ni]
+set reset_port [get_ports -quiet rst_ni]
+if {[llength $reset_port]} {
+  set_false_path -from $reset_port
+}

@@ -1,5 +1,5 @@
 # =============================================================================
-# sta.tcl : post-synthesis timing at the slow and fast corners
+# sta.tcl : post-synthesis timing of one corner
 # =============================================================================
 
 foreach lib $::env(WRY_STA_LIBS) {
@@ -9,12 +9,143 @@ read_verilog $::env(WRY_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# Resets are not buffered before placement, so only data pins are timed.
-set_false_path -through [get_nets -hierarchical *rst_n*]
+# -----------------------------------------------------------------------------
+# Reset exceptions
+# -----------------------------------------------------------------------------
+# Reset nets are not buffered before placement, so their recovery and removal
+# checks, and any path through them, are left to the layout flow.
+set reset_nets [get_nets -quiet -hierarchical *rst_n*]
+if {[llength $reset_nets]} {
+  set_false_path -through $reset_nets
+}
+set async_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN"]
+if {[llength $async_pins]} {
+  set_false_path -to $async_pins
+}
 
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
+# -----------------------------------------------------------------------------
+# Path helpers
+# -----------------------------------------------------------------------------
+proc is_port {pin} {
+  return [get_property $pin is_port]
+}
+
+# Flops are named by instance, macros and ports by pin.
+proc point_name {pin} {
+  set name [get_full_name $pin]
+  if {![is_port $pin]} {
+    set cell [get_cells -of_objects $pin]
+    if {![string match fake* [get_property $cell ref_name]]} {
+      regsub {/[A-Za-z_]+$} $name "" name
+    }
+  }
+  return $name
+}
+
+# Cells between the launching and the capturing element, and the largest
+# fanout driven along the way.
+proc path_depth {path_end} {
+  set levels -1
+  set fanout 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[is_port $pin] || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    incr levels
+    set loads [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+      -filter "direction == input"]
+    set fanout [expr {max($fanout, [llength $loads])}]
+  }
+  return [list [expr {max($levels, 0)}] $fanout]
+}
+
+# Startpoints and endpoints inside the design: flops, latches, clock gates
+# and the clocked pins of the RAM macros.
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"]
+set macro_clocks [get_pins -quiet -of_objects $macros \
+  -filter "name == clk || name == rclk || name == wclk"]
+set macro_inputs [get_pins -quiet -of_objects $macros \
+  -filter "direction == input && name != clk && name != rclk && name != wclk"]
+set clock_gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
+
+set internal_from [concat [all_registers -clock_pins] $macro_clocks]
+set internal_to [concat [all_registers -data_pins] $macro_inputs \
+  [get_pins -quiet -of_objects $clock_gates -filter "name == ENA"]]
+
+proc class_args {class} {
+  global internal_from internal_to
+  switch $class {
+    internal    { return [list -from $internal_from -to $internal_to] }
+    input       { return [list -from [all_inputs -no_clocks] -to $internal_to] }
+    output      { return [list -from $internal_from -to [all_outputs]] }
+    feedthrough { return [list -from [all_inputs -no_clocks] -to [all_outputs]] }
+  }
+}
+
+# Worst paths of each class, one per endpoint, then the worst slack and the
+# number of failing endpoints of each class.
+proc report_class_paths {delay count} {
+  set kind [expr {$delay eq "max" ? "setup" : "hold"}]
+
+  puts ""
+  puts [format "%-6s %-11s %10s %6s %6s  %s" $kind class slack levels fanout path]
+  foreach class {internal input output feedthrough} {
+    set args [class_args $class]
+    if {[llength [lindex $args 1]] == 0 || [llength [lindex $args 3]] == 0} {
+      set worst($class) none
+      set failing($class) 0
+      continue
+    }
+
+    set path_ends [find_timing_paths -path_delay $delay {*}$args -sort_by_slack \
+      -group_path_count [expr {$count * 50}] -endpoint_path_count 1 \
+      -unique_paths_to_endpoint]
+    set worst($class) none
+    set shown {}
+    foreach path_end $path_ends {
+      set slack [get_property $path_end slack]
+      if {$worst($class) eq "none"} {
+        set worst($class) [format %.1f $slack]
+      }
+
+      # One line per pair of registers or buses
+      set from [point_name [get_property $path_end startpoint]]
+      set to [point_name [get_property $path_end endpoint]]
+      set pair [regsub -all {\[[0-9]+\]} "$from $to" {[*]}]
+      if {[lsearch -exact $shown $pair] >= 0 || [llength $shown] >= $count} {
+        continue
+      }
+      lappend shown $pair
+      lassign [path_depth $path_end] levels fanout
+      puts [format "%-6s %-11s %10.1f %6d %6d  %s -> %s" $kind $class $slack \
+        $levels $fanout $from $to]
+    }
+
+    set failing($class) [llength [find_timing_paths -path_delay $delay {*}$args \
+      -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1 \
+      -unique_paths_to_endpoint]]
+  }
+
+  foreach class {internal input output feedthrough} {
+    puts "wry_result ${kind}_${class}_slack $worst($class)"
+    puts "wry_result ${kind}_${class}_failing $failing($class)"
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+check_setup -verbose
+
+report_checks -path_delay max -group_path_count 3 -fields {fanout cap slew}
 report_checks -path_delay min -group_path_count 3
-report_wns
-report_tns
-report_worst_slack -max
-report_worst_slack -min
+
+report_class_paths max 15
+report_class_paths min 5
+
+puts ""
+puts [format "wry_result setup_slack %.1f" [sta::worst_slack -max]]
+puts [format "wry_result setup_tns %.1f" [sta::total_negative_slack -max]]
+puts [format "wry_result hold_slack %.1f" [sta::worst_slack -min]]
+puts [format "wry_result hold_tns %.1f" [sta::total_negative_slack -min]]
