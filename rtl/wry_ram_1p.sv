@@ -20,7 +20,7 @@ module wry_ram_1p #(
   if (DEPTH == 256 && WIDTH == 256) begin : g_macro
     fakeram7_256x256 u_macro (
       .clk     (clk_i),
-      .ce_in   (ce_i),
+      .ce_in   (ce_i && !ls_i),
       .we_in   (we_i),
       .addr_in (addr_i),
       .wd_in   (wdata_i),
