@@ -188,6 +188,8 @@ Output                Record
 ``obs_pfdrop_*``      lines of a batch lost at a full input buffer
 ``obs_upd_*``         the outcome of one training
 ``obs_drop_o``        an access was dropped at a full skid buffer
+``obs_part_off_o``    per partition, events accepted now are filtered by
+                      rule 3 of section 3
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
 ===================== ======================================================
@@ -599,6 +601,8 @@ the order of trainings and       ``obs_upd``         event order per row
 their outcome
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
+the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
+or command fences a partition                        response or write
 mode and degree changes          ``obs_sampled_o``,  per 5.1
                                  ``obs_degree_o``
 ================================ =================== =========================

@@ -93,6 +93,7 @@ module wry_top
   output logic                     obs_upd_valid_o,
   output wry_obs_upd_t             obs_upd_o,
   output logic                     obs_drop_o,
+  output logic [NUM_PART-1:0]      obs_part_off_o,
   output logic                     obs_sampled_o,
   output logic [2:0]               obs_degree_o
 );
@@ -585,6 +586,7 @@ module wry_top
   assign obs_upd_o.part    = upd_res.part;
   assign obs_upd_o.outcome = upd_res.outcome;
   assign obs_drop_o        = pmu_evin.drop_full;
+  assign obs_part_off_o    = ~cfg.part_en | part_fence | {NUM_PART{~cfg.enable}};
   assign obs_sampled_o     = sampled;
   assign obs_degree_o      = degree;
 
