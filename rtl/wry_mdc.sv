@@ -457,6 +457,7 @@ module wry_mdc
   logic                          s1_evict;
   logic                          s1_fill_write;
   logic                          s1_walk_clear;
+  logic                          walk_retry;
   logic                          s1_touch;
   logic         [ MDC_WAY_W-1:0] s1_touch_way;
   logic                          s1_discard;
@@ -474,6 +475,7 @@ module wry_mdc
     s1_evict         = 1'b0;
     s1_fill_write    = 1'b0;
     s1_walk_clear    = 1'b0;
+    walk_retry       = 1'b0;
     s1_touch         = 1'b0;
     s1_touch_way     = hit_way;
     s1_discard       = 1'b0;
@@ -606,11 +608,16 @@ module wry_mdc
           end
         end
 
-        // Walker: one dirty row per cycle, then clear the partition's ways
+        // Walker: one dirty row per cycle, then clear the partition's ways.
+        // A step with no writeback entry leaves the stage and is issued again,
+        // because the writes that free entries can take hundreds of cycles.
         default: begin
           s1_slot = {s1_q.set, walk_way};
           if (walk_cmd.kind == WALK_FLUSH && |walk_dirty) begin
-            if (wb_ok && !res_write) begin
+            if (!wb_ok) begin
+              s1_adv     = 1'b1;
+              walk_retry = 1'b1;
+            end else if (!res_write) begin
               s1_rd     = 1'b1;
               s1_evict  = 1'b1;
               s2_load   = 1'b1;
@@ -1029,6 +1036,9 @@ module wry_mdc
       .step_valid_o  (walk_step_valid),
       .step_set_o    (walk_step_set),
       .step_take_i   (walk_take),
+      .step_done_i   (s1_walk_clear),
+      .step_retry_i  (walk_retry),
+      .wb_free_i     (wb_free_valid),
       .cmd_o         (walk_cmd),
       .walk_done_o   (walk_done_o)
   );

@@ -15,6 +15,9 @@ module wry_mdc_walk
   output logic                          step_valid_o,
   output logic          [MDC_SET_W-1:0] step_set_o,
   input  logic                          step_take_i,
+  input  logic                          step_done_i,
+  input  logic                          step_retry_i,
+  input  logic                          wb_free_i,
   output wry_walk_cmd_t                 cmd_o,
   output logic                          walk_done_o
 );
@@ -31,6 +34,7 @@ module wry_mdc_walk
   walk_state_e                   state_q;
   wry_walk_cmd_t                 cmd_q;
   logic          [MDC_SET_W-1:0] set_q;
+  logic                          wait_q;
   logic                          done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -38,6 +42,7 @@ module wry_mdc_walk
       state_q <= W_IDLE;
       cmd_q   <= '0;
       set_q   <= '0;
+      wait_q  <= 1'b0;
       done_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
@@ -53,12 +58,21 @@ module wry_mdc_walk
         W_DRAIN: begin
           if (!drain_busy_i[cmd_q.part]) begin
             set_q   <= '0;
+            wait_q  <= 1'b0;
             state_q <= W_SETS;
           end
         end
 
+        // A step that found no writeback entry has left the lookup stage with
+        // its set unfinished. It is issued again once an entry is free, so
+        // that requests, fills and replays use the stage in the meantime.
         W_SETS: begin
-          if (step_take_i) begin
+          if (step_retry_i) begin
+            wait_q <= 1'b1;
+          end else if (wait_q && wb_free_i) begin
+            wait_q <= 1'b0;
+          end
+          if (step_done_i) begin
             set_q <= set_q + MDC_SET_W'(1);
             if (set_q == MDC_SET_W'(MDC_SETS - 1)) begin
               state_q <= W_FINISH;
@@ -78,11 +92,15 @@ module wry_mdc_walk
     end
   end
 
-  assign step_valid_o = (state_q == W_SETS);
+  // One step at a time, so the cycle after each step is open to requests
+  assign step_valid_o = (state_q == W_SETS) && !wait_q && !step_in_pipe_i;
   assign step_set_o   = set_q;
   assign cmd_o        = cmd_q;
   assign walk_done_o  = done_q;
 
   `WRY_ASSERT(a_walk_one_at_a_time, walk_valid_i |-> state_q == W_IDLE)
+  `WRY_ASSERT(a_walk_step_known,
+              (step_done_i || step_retry_i) |-> (state_q == W_SETS && step_in_pipe_i))
+  `WRY_ASSERT(a_walk_step_single, step_take_i |-> !step_in_pipe_i)
 
 endmodule

@@ -175,6 +175,17 @@ the valid bits of the partition's ways. An invalidate step only clears them.
 ``walk_done_o`` pulses once the last step has left S1 and ``part_busy_o`` of
 the partition is low.
 
+Only one step is in the pipeline at a time, and a new step is issued no
+earlier than the cycle after the previous one left S1. That cycle is open to
+the hold register and to new requests, so a walk takes about two cycles per
+set plus one per dirty row.
+
+A flush step that finds no writeback entry for its next dirty row leaves S1
+with the set unfinished and is issued again once an entry is free. The entries
+are freed by write responses, which can take hundreds of cycles, and a step
+that waited in S1 would hold back every request, fill and replay for that
+long.
+
 ``part_busy_o`` covers the hold register, S1, S2, the response and update
 queues, updates in flight, the replay register, MSHRs, waiters, the fill
 register and writeback entries.
@@ -198,6 +209,7 @@ Assertion                       Property
 ``a_ifq_in_order``              results return in update order
 ``a_array_one_access``          one data-array access per cycle
 ``a_hold_progress``             the hold register empties within 1,024 cycles
+``a_walk_step_*``               one walker step in the pipeline at a time
 =============================== ===============================================
 
 The first three are also written, under ``FORMAL``, as clocked assertions of
@@ -234,6 +246,9 @@ fenced partition                    discards, invalidate walk completes
 hit latency                         3 cycles after the handshake, one per
                                     cycle
 fill error                          waiters dropped and counted
+flush under traffic                 flush of 256 dirty rows with 300 to 400
+                                    cycle writes while the other partition
+                                    hits, no request held over 1,000 cycles
 =================================== ==========================================
 
 10. Limitations

@@ -821,6 +821,65 @@ static void test_fill_error(Result &res) {
     report(res, e, true);
 }
 
+// =============================================================================
+// Flush under traffic
+// =============================================================================
+// Partition 0 holds a dirty row in every set and is flushed with slow writes
+// while partition 1 keeps hitting. The walker spends most of the flush
+// waiting for writeback entries, and requests must keep entering meanwhile.
+static void test_flush_under_traffic(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 300;
+    k.mem_lat_max = 400;
+    k.wb_req_ready_pct = 50;
+    Env e("flush_under_traffic", 19, k);
+
+    // Dirty rows of partition 0, hit rows of partition 1
+    for (unsigned i = 0; i < 2 * NUM_SETS; i++) {
+        unsigned r = ((i / NUM_SETS + 1) << 7) | (i % NUM_SETS);
+        e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0});
+    }
+    std::vector<unsigned> hot;
+    for (unsigned i = 0; i < 16; i++) hot.push_back((5u << 7) | (8 * i + 3));
+    for (unsigned r : hot) e.stim.push_back({OP_PREDICT, 1, r, default_tag(1, r), 0, 0});
+    bool ok = e.run();
+
+    // Fence, then flush with partition 1 traffic flowing
+    e.fence = 1;
+    for (int i = 0; i < 4000; i++) {
+        unsigned r = hot[e.rng() % hot.size()];
+        e.stim.push_back({e.pct(60) ? OP_PREDICT : OP_TRAIN, 1, r, default_tag(1, r), 0, e.rnd(0, 1)});
+    }
+    for (int i = 0; i < 20; i++) e.step();
+    e.walk_kind = 1;
+    e.walk_part = 0;
+    e.walk_pulse = true;
+    unsigned writes_before = e.writes_seen;
+    uint64_t start = e.cycle;
+    uint64_t last_accept = e.cycle;
+    uint64_t max_wait = 0;
+    unsigned seq_seen = e.seq;
+    while (ok && e.walk_done_count == 0) {
+        e.step();
+        if (e.seq != seq_seen || e.stim.empty()) {
+            seq_seen = e.seq;
+            last_accept = e.cycle;
+        }
+        max_wait = std::max(max_wait, e.cycle - last_accept);
+        if (e.cycle - start > 100000) {
+            e.fail("flush did not complete", "");
+            ok = false;
+        }
+    }
+    if (ok && e.writes_seen - writes_before < NUM_SETS) e.fail("flush wrote too few rows", std::to_string(e.writes_seen - writes_before));
+    if (max_wait > 1000) e.fail("request held during the flush for cycles", std::to_string(max_wait));
+    if (ok && (e.dut->part_busy_o & 1)) e.fail("partition 0 busy after the flush", "");
+    e.fence = 0;
+    if (ok) ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -849,6 +908,7 @@ int main(int argc, char **argv) {
     if (want("fence")) test_fence(res);
     if (want("hit_latency")) test_hit_latency(res);
     if (want("fill_error")) test_fill_error(res);
+    if (want("flush_under_traffic")) test_flush_under_traffic(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }
