@@ -28,12 +28,12 @@ module wry_rowupd
   // ===========================================================================
   // Pipeline shape
   // ===========================================================================
-  // Stage 0 prepares the row and runs step 1, stages 1 to 3 run two steps
-  // each, and the last stage runs step 8 and judges the result.
+  // Stage 0 prepares the row and counts its entries, and stages 1 to 4 run
+  // two steps each. The last stage also judges the result.
   // verilog_format: off
-  localparam int unsigned NUM_STAGES      = 5;
-  localparam int unsigned LAST_STAGE      = NUM_STAGES - 1;
   localparam int unsigned STEPS_PER_STAGE = 2;
+  localparam int unsigned NUM_STAGES      = 1 + MAX_HIST / STEPS_PER_STAGE;
+  localparam int unsigned LAST_STAGE      = NUM_STAGES - 1;
   localparam int unsigned HIST_W          = 4;
   localparam int unsigned LIMIT_W         = 4;
   localparam int unsigned FRAC_W          = 3;
@@ -41,19 +41,21 @@ module wry_rowupd
   localparam int unsigned RSVD_W          = 4;
   localparam int unsigned EIGHTHS_SHIFT   = 3;
   localparam int unsigned NUM_CONF        = 1 << CONF_W;
+  localparam int unsigned NUM_POS         = 1 << POS_W;
   // verilog_format: on
 
   typedef logic [ROW_ENTRIES-1:0] entry_mask_t;
+  typedef logic [NUM_CONF-1:0] level_mask_t;
 
   // Per-update step inputs, fixed after stage 0
   typedef struct packed {
     logic [HIST_W-1:0]                 hist;
-    logic [LIMIT_W-1:0]                limit;
-    logic [FRAC_W-1:0]                 thin_frac;
     logic                              discard;
     logic [MAX_HIST-1:0][LINE_W-1:0]   succ;
     entry_mask_t [MAX_HIST-1:0]        line_eq;
     logic [ROW_ENTRIES-1:0][POS_W-1:0] stored_pos;
+    logic [NUM_CONF-1:0][CONF_W-1:0]   keep_level;
+    level_mask_t [NUM_POS-1:0]         over_at_level;
   } upd_ctx_t;
 
   // Identity and stored confidences, carried to the outcome
@@ -74,6 +76,7 @@ module wry_rowupd
     logic              pruned;
     logic [DROP_W-1:0] dropped;
     logic [CONF_W-1:0] peak;
+    logic [CONF_W-1:0] floor;
   } upd_state_t;
 
   // ===========================================================================
@@ -83,12 +86,28 @@ module wry_rowupd
   function automatic logic [CONF_W-1:0] peak_of;
     input wry_row_entry_t [ROW_ENTRIES-1:0] entry;
     input entry_mask_t mask;
-    peak_of = '0;
+    level_mask_t present;
+    present = '0;
     for (int v = 1; v < NUM_CONF; v++) begin
       for (int j = 0; j < ROW_ENTRIES; j++) begin
-        if (mask[j] && (entry[j].conf >= CONF_W'(v))) peak_of = CONF_W'(v);
+        if (mask[j] && (entry[j].conf >= CONF_W'(v))) present[v] = 1'b1;
       end
     end
+    peak_of = '0;
+    for (int v = 1; v < NUM_CONF; v++) begin
+      if (present[v]) peak_of = CONF_W'(v);
+    end
+  endfunction
+
+  // Lowest set bit
+  function automatic entry_mask_t first_of;
+    input entry_mask_t mask;
+    entry_mask_t lower;
+    lower = '0;
+    for (int j = 1; j < ROW_ENTRIES; j++) begin
+      lower[j] = lower[j-1] || mask[j-1];
+    end
+    first_of = mask & ~lower;
   endfunction
 
   function automatic upd_state_t prepare;
@@ -124,6 +143,7 @@ module wry_rowupd
     prepare.pruned      = 1'b0;
     prepare.dropped     = '0;
     prepare.peak        = peak_of(prepare.row.entry, '1);
+    prepare.floor       = CONF_W'(1);
 
     // A discarded training carries the stored row through untouched
     if (discard) begin
@@ -133,91 +153,103 @@ module wry_rowupd
 
   // One insertion or increment. Lines were compared once against the stored
   // row, which stays valid because an entry only changes line when it is
-  // refilled at an earlier position, and the position check rejects it. The
-  // peak is carried from step to step to keep the maximum off the thinning
-  // path. Thinning never removes the peak entry, so only a prune recounts it.
+  // refilled at an earlier position, and the position check rejects it.
+  //
+  // The limit check reads counts made in stage 0 to keep the adders out of
+  // the step chain. Until its own step a position loses entries only to
+  // thinning, which empties every entry below a level, so its live entries
+  // are exactly those counted at the highest level thinned so far (floor).
+  // The peak is carried from step to step. Thinning never removes the peak
+  // entry, so only a prune recounts it.
   function automatic upd_state_t apply_step;
     input upd_state_t state;
     input upd_ctx_t ctx;
     input int unsigned step;
-    logic        [   POS_W-1:0]               pos;
-    entry_mask_t                              alive;
-    entry_mask_t                              at_pos;
-    entry_mask_t                              found;
-    entry_mask_t                              thin;
-    logic        [NUM_CONF-1:0][NUM_CONF-1:0] below;
-    logic                                     over;
-    logic                                     full;
-    logic                                     done;
+    logic        [ POS_W-1:0] pos;
+    logic        [CONF_W-1:0] level;
+    logic        [CONF_W-1:0] raised_floor;
+    logic        [CONF_W-1:0] others_peak;
+    entry_mask_t              alive;
+    entry_mask_t              kept;
+    entry_mask_t              at_pos;
+    entry_mask_t              at_peak;
+    entry_mask_t              found;
+    entry_mask_t              hit;
+    entry_mask_t              room;
+    entry_mask_t              target;
+    logic                     over_plain;
+    logic                     over_thin;
+    logic                     thin;
+    logic                     over;
+    logic                     full;
 
-    apply_step = state;
-    pos        = POS_W'(step);
+    apply_step   = state;
+    pos          = POS_W'(step);
 
-    // Thinning threshold per peak and confidence
-    for (int p = 0; p < NUM_CONF; p++) begin
-      for (int c = 0; c < NUM_CONF; c++) begin
-        below[p][c] = (c << EIGHTHS_SHIFT) < (int'(ctx.thin_frac) * p);
-      end
-    end
-
+    // Entry classes
+    level        = ctx.keep_level[state.peak];
+    raised_floor = (level > state.floor) ? level : state.floor;
     for (int j = 0; j < ROW_ENTRIES; j++) begin
-      alive[j]  = state.row.entry[j].conf != '0;
-      at_pos[j] = alive[j] && (state.row.entry[j].pos == pos);
+      alive[j]   = state.row.entry[j].conf != '0;
+      kept[j]    = alive[j] && (state.row.entry[j].conf >= level);
+      at_pos[j]  = alive[j] && (state.row.entry[j].pos == pos);
+      at_peak[j] = state.row.entry[j].conf == state.peak;
     end
-    found = at_pos & ctx.line_eq[step];
+    found       = at_pos & ctx.line_eq[step];
+    hit         = first_of(found);
+    others_peak = peak_of(state.row.entry, alive & ~at_pos);
+
+    // Limit and room, with and without thinning
+    over_plain  = ctx.over_at_level[step][state.floor];
+    over_thin   = ctx.over_at_level[step][raised_floor];
+    thin        = THIN_EN && (over_plain || (&alive));
+    over        = thin ? over_thin : over_plain;
+    full        = thin ? (&kept) : (&alive);
+    room        = thin ? ~kept : ~alive;
+    target      = first_of(room);
 
     if (!ctx.discard && (step < int'(ctx.hist))) begin
       if (found != '0) begin
         // Increment the lowest matching entry
-        done = 1'b0;
         for (int j = 0; j < ROW_ENTRIES; j++) begin
-          if (found[j] && !done) begin
-            done = 1'b1;
-            if (state.row.entry[j].conf != CONF_W'(CONF_MAX)) begin
-              apply_step.row.entry[j].conf = state.row.entry[j].conf + 1'b1;
-              if (state.row.entry[j].conf == state.peak) apply_step.peak = state.peak + 1'b1;
-            end
+          if (hit[j] && (state.row.entry[j].conf != CONF_W'(CONF_MAX))) begin
+            apply_step.row.entry[j].conf = state.row.entry[j].conf + 1'b1;
           end
+        end
+        if (((hit & at_peak) != '0) && (state.peak != CONF_W'(CONF_MAX))) begin
+          apply_step.peak = state.peak + 1'b1;
         end
       end else begin
         apply_step.all_found = 1'b0;
-        over = $countones(at_pos) >= int'(ctx.limit);
-        full = &alive;
 
         // Thin
-        if (THIN_EN && (over || full)) begin
+        if (thin) begin
           for (int j = 0; j < ROW_ENTRIES; j++) begin
-            thin[j] = alive[j] && below[state.peak][state.row.entry[j].conf];
-            if (thin[j]) apply_step.row.entry[j].conf = '0;
+            if (!kept[j]) apply_step.row.entry[j].conf = '0;
           end
           apply_step.thinned = 1'b1;
-          alive = alive & ~thin;
-          at_pos = at_pos & ~thin;
-          over = $countones(at_pos) >= int'(ctx.limit);
-          full = &alive;
+          apply_step.floor   = raised_floor;
         end
 
         // Prune, drop or insert
         if (over) begin
           apply_step.pruned = 1'b1;
-          apply_step.peak   = peak_of(state.row.entry, alive & ~at_pos);
+          apply_step.peak   = (thin && (others_peak < level)) ? '0 : others_peak;
           for (int j = 0; j < ROW_ENTRIES; j++) begin
             if (at_pos[j]) apply_step.row.entry[j].conf = '0;
           end
         end else if (full) begin
           apply_step.dropped = state.dropped + 1'b1;
         end else begin
-          done = 1'b0;
           for (int j = 0; j < ROW_ENTRIES; j++) begin
-            if (!alive[j] && !done) begin
-              done                         = 1'b1;
+            if (target[j]) begin
               apply_step.row.entry[j].line = ctx.succ[step];
               apply_step.row.entry[j].pos  = pos;
               apply_step.row.entry[j].conf = CONF_W'(1);
-              if (state.peak == '0) apply_step.peak = CONF_W'(1);
-              apply_step.line_pos_diff[j] = !(ctx.line_eq[step][j] && (ctx.stored_pos[j] == pos));
+              apply_step.line_pos_diff[j]  = !(ctx.line_eq[step][j] && (ctx.stored_pos[j] == pos));
             end
           end
+          if (state.peak == '0) apply_step.peak = CONF_W'(1);
         end
       end
     end
@@ -255,8 +287,9 @@ module wry_rowupd
   upd_tag_t     [  LAST_STAGE:1] pipe_tag_d;
   upd_ctx_t     [  LAST_STAGE:1] pipe_ctx_d;
   upd_state_t   [  LAST_STAGE:1] pipe_state_d;
+  upd_state_t   [  LAST_STAGE:1] stage_state;
 
-  logic         [    CONF_W-1:0] last_peak;
+  upd_state_t                    last_state;
   logic                          out_valid_q;
   wry_upd_res_t                  out_q;
   wry_pmu_upd_t                  out_pmu_q;
@@ -312,22 +345,22 @@ module wry_rowupd
   end
 
   // ===========================================================================
-  // Stage 0: forward, decay, tag check, compare, step 1
+  // Stage 0: forward, decay, tag check, compares, counts
   // ===========================================================================
   assign a_stored = (out_valid_q && (out_q.slot == a_cmd_q.slot)) ? out_q.row : a_row_q;
 
   always_comb begin
-    upd_ctx_t   ctx;
-    upd_tag_t   tag;
-    upd_state_t state;
-    logic       discard;
+    upd_ctx_t    ctx;
+    upd_tag_t    tag;
+    upd_state_t  state;
+    logic        discard;
+    entry_mask_t counted;
 
     discard = !a_cmd_q.new_key &&
         ((a_stored.key_tag != a_cmd_q.key_tag) || !wry_row_has_entries(a_stored));
+    state = prepare(a_stored, a_cmd_q.key_tag, a_cmd_q.new_key, a_cmd_q.epoch, discard);
 
     ctx.hist = a_cmd_q.hist;
-    ctx.limit = a_limit_q;
-    ctx.thin_frac = a_frac_q;
     ctx.discard = discard;
     ctx.succ = a_cmd_q.succ;
     for (int q = 0; q < MAX_HIST; q++) begin
@@ -339,30 +372,52 @@ module wry_rowupd
       ctx.stored_pos[j]  = a_stored.entry[j].pos;
       tag.stored_conf[j] = a_stored.entry[j].conf;
     end
+
+    // Lowest confidence kept by thinning, per peak
+    for (int p = 0; p < NUM_CONF; p++) begin
+      ctx.keep_level[p] = CONF_W'(CONF_MAX);
+      for (int c = CONF_MAX; c >= 0; c--) begin
+        if ((c << EIGHTHS_SHIFT) >= (int'(a_frac_q) * p)) ctx.keep_level[p] = CONF_W'(c);
+      end
+    end
+
+    // Limit reached per position and level
+    for (int q = 0; q < NUM_POS; q++) begin
+      for (int v = 0; v < NUM_CONF; v++) begin
+        for (int j = 0; j < ROW_ENTRIES; j++) begin
+          counted[j] = (state.row.entry[j].pos == POS_W'(q)) && (state.row.entry[j].conf != '0) &&
+              (state.row.entry[j].conf >= CONF_W'(v));
+        end
+        ctx.over_at_level[q][v] = $countones(counted) >= int'(a_limit_q);
+      end
+    end
+
     tag.slot = a_cmd_q.slot;
     tag.part = a_cmd_q.part;
     tag.seq = a_cmd_q.seq;
 
-    state = prepare(a_stored, a_cmd_q.key_tag, a_cmd_q.new_key, a_cmd_q.epoch, discard);
-
     pipe_tag_d[1] = tag;
     pipe_ctx_d[1] = ctx;
-    pipe_state_d[1] = apply_step(state, ctx, 0);
+    pipe_state_d[1] = state;
   end
 
   // ===========================================================================
-  // Stages 1 to 3: two steps each
+  // Stages 1 to 4: two steps each
   // ===========================================================================
-  for (genvar k = 1; k < LAST_STAGE; k++) begin : g_stage
+  for (genvar k = 1; k <= LAST_STAGE; k++) begin : g_stage
     always_comb begin
       upd_state_t state;
       state = pipe_state_q[k];
       for (int s = 0; s < STEPS_PER_STAGE; s++) begin
-        state = apply_step(state, pipe_ctx_q[k], STEPS_PER_STAGE * k - 1 + s);
+        state = apply_step(state, pipe_ctx_q[k], STEPS_PER_STAGE * (k - 1) + s);
       end
-      pipe_tag_d[k+1]   = pipe_tag_q[k];
-      pipe_ctx_d[k+1]   = pipe_ctx_q[k];
-      pipe_state_d[k+1] = state;
+      stage_state[k] = state;
+    end
+
+    if (k < LAST_STAGE) begin : g_next
+      assign pipe_tag_d[k+1]   = pipe_tag_q[k];
+      assign pipe_ctx_d[k+1]   = pipe_ctx_q[k];
+      assign pipe_state_d[k+1] = stage_state[k];
     end
   end
 
@@ -390,25 +445,24 @@ module wry_rowupd
   end
 
   // ===========================================================================
-  // Last stage: step 8 and outcome
+  // Last stage: outcome
   // ===========================================================================
+  assign last_state = stage_state[LAST_STAGE];
+
   always_comb begin
-    upd_state_t state;
-    upd_tag_t   tag;
-    logic       differs;
+    upd_tag_t tag;
+    logic     differs;
 
     tag = pipe_tag_q[LAST_STAGE];
-    state = apply_step(pipe_state_q[LAST_STAGE], pipe_ctx_q[LAST_STAGE], MAX_HIST - 1);
-    last_peak = state.peak;
-
-    differs = row_differs(state.row.entry, state.line_pos_diff, state.header_diff, tag.stored_conf);
+    differs = row_differs(last_state.row.entry, last_state.line_pos_diff, last_state.header_diff,
+                          tag.stored_conf);
 
     out_d.slot = tag.slot;
     out_d.part = tag.part;
     out_d.seq = tag.seq;
-    out_d.all_present = state.all_found;
-    out_d.ins_dropped = state.dropped;
-    out_d.row = state.row;
+    out_d.all_present = last_state.all_found;
+    out_d.ins_dropped = last_state.dropped;
+    out_d.row = last_state.row;
     if (pipe_ctx_q[LAST_STAGE].discard) begin
       out_d.outcome = UPD_DISCARDED;
     end else if (differs) begin
@@ -420,9 +474,9 @@ module wry_rowupd
     out_pmu_d.changed     = out_d.outcome == UPD_CHANGED;
     out_pmu_d.unchanged   = out_d.outcome == UPD_UNCHANGED;
     out_pmu_d.discarded   = out_d.outcome == UPD_DISCARDED;
-    out_pmu_d.ins_dropped = state.dropped != '0;
-    out_pmu_d.thinned     = state.thinned;
-    out_pmu_d.pruned      = state.pruned;
+    out_pmu_d.ins_dropped = last_state.dropped != '0;
+    out_pmu_d.thinned     = last_state.thinned;
+    out_pmu_d.pruned      = last_state.pruned;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -469,8 +523,10 @@ module wry_rowupd
 
   `WRY_ASSERT(
       a_peak_carried,
-      (pipe_valid_q[LAST_STAGE] && !pipe_ctx_q[LAST_STAGE].discard) |-> (last_peak == peak_of(
+      (pipe_valid_q[LAST_STAGE] && !pipe_ctx_q[LAST_STAGE].discard) |-> (last_state.peak == peak_of(
       out_d.row.entry, '1)))
+
+  `WRY_ASSERT(a_floor_nonzero, pipe_valid_q[LAST_STAGE] |-> (last_state.floor != '0))
 
   // At most one update of a slot between stage 1 and the output
   for (genvar k = 1; k <= LAST_STAGE; k++) begin : g_assert_order

@@ -12,8 +12,8 @@ wry_rowupd applies one training to one stored row (interface section 4.6)
 and returns the result to wry_mdc. It accepts one update per cycle and has
 no output backpressure. The insertion steps depend on each other through the
 free entries, the per-position counts and the peak, so they are spread over
-five stages. Line and position matches do not depend on earlier steps and are
-computed once, in stage 0, against the stored row.
+four stages, two steps in each. Line and position matches do not depend on
+earlier steps and are computed once, in stage 0, against the stored row.
 
 The stages are listed below.
 
@@ -22,19 +22,31 @@ Stage Work
 ===== ============================================================
 in    command and stored row registered, forwarding applied
 0     forwarding from the output, decay, tag check, line compares,
-      step 1
-1     steps 2 and 3
-2     steps 4 and 5
-3     steps 6 and 7
-4     step 8, compare against the stored row, outcome
+      limit flags per position and level
+1     steps 1 and 2
+2     steps 3 and 4
+3     steps 5 and 6
+4     steps 7 and 8, compare against the stored row, outcome
 out   result registered on ``out_o``
 ===== ============================================================
 
 A result leaves five cycles after its handshake. The peak confidence is
 carried from step to step. Thinning never removes the peak entry, so only a
-prune has to recount it. After synthesis for ASAP7 the worst stage has about
-390 ps of slack at 2.5 ns in the slow corner, before layout. The engine
-takes about 41,000 cells, 5,300 of them flops.
+prune has to recount it.
+
+The limit check of a step holds no adder. For every position and every
+confidence level, stage 0 flags whether the decayed row holds
+``PRUNE_LIMIT`` or more live entries at that position with at least that
+confidence. Until its own step, a position loses entries only to thinning,
+and thinning empties every entry below a level. Each update therefore carries
+the highest level thinned so far, and a step reads the flag of its position
+at that level, or at its own thinning level when that is higher and the step
+thins.
+
+After synthesis for ASAP7 the worst register-to-register path has about
+950 ps of slack at 2.5 ns in the slow corner, before layout. It runs through
+the limit flags of stage 0 (29 logic levels), and the steps leave about
+1,000 ps. The engine takes about 44,000 cells, 5,700 of them flops.
 
 ``in_ready_o`` depends on registered state only. It is low while stage 0
 holds an update that waits for an older update of its slot.
