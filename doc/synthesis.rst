@@ -171,7 +171,7 @@ Unit            Cells    Area (um2)  Macros  Measured by
 ``wry_pctab``    47,636      10,273      18  ``make synth DESIGN=wry_pctab``
 ``wry_keyflt``   10,887       3,577       8  ``make synth DESIGN=wry_keyflt``
 ``wry_mdc``      84,683      36,020      17  ``make synth DESIGN=wry_mdc``
-``wry_rowupd``   40,844       5,382       0  ``make synth DESIGN=wry_rowupd``
+``wry_rowupd``   44,110       5,959       0  ``make synth DESIGN=wry_rowupd``
 ``wry_mdmem``    10,775       2,003       2  ``make synth DESIGN=wry_mdmem``
 ``wry_rank``    228,375      27,568       0  ``make synth DESIGN=wry_rank``
 ``wry_pfq``      47,623       6,196       0  ``make synth DESIGN=wry_pfq``
@@ -192,7 +192,7 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
 ``wry_pctab``      1064.9      20     336.6     814.0     -50.0     -50.0
 ``wry_keyflt``     1346.7      17     731.0    1115.2     -50.0     -50.0
 ``wry_mdc``         582.7      32     170.7     830.6       8.6     -47.6
-``wry_rowupd``       60.9      52      60.9    1302.7      27.0      -0.6
+``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
 ``wry_mdmem``      1315.2      24     930.1    1397.9     -50.0     -50.0
 ``wry_rank``       1109.0      25     683.5    1197.2      -9.5      -5.5
 ``wry_pfq``        1402.5      23     751.6     990.2     -18.9     -12.7
@@ -214,8 +214,6 @@ No setup path over 2.5 ns was found. The paths below meet timing with the
 least margin before placement, so they are the first to be checked once wires
 are added.
 
-* ``wry_rowupd``, from ``pipe_state_q[593]`` to ``pipe_state_q[1505]``. The
-  path has 52 levels and a slack of 60.9 ps with no wire delay.
 * ``wry_mdc``, from ``s1_q[13]`` to the output ``pmu_o[1]``. The path has 34
   levels inside the unit and leaves 170.7 ps of the 625 ps output budget.
   The PMU output is not registered, so the counter logic of ``wry_csr`` adds
