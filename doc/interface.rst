@@ -766,7 +766,7 @@ n   Name                  Counts
 25  UPD_UNCHANGED         trainings that left the row unchanged
 26  UPD_DISCARDED         trainings discarded by the tag check
 27  UPD_INS_DROPPED       trainings that dropped an insertion for want of room
-28  UPD_THINNED           trainings in which thinning emptied an entry
+28  UPD_THINNED           trainings in which the thinning step ran
 29  UPD_PRUNED            trainings that pruned a position
 30  MERGE_DONE            rows merged into a stream
 31  MERGE_STALE           rows discarded as stale or tag miss

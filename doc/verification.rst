@@ -41,7 +41,7 @@ Every output is sampled before the rising edge, and a transfer happens when
 valid and ready are both high in that sample. The port models then update and
 drive their inputs for the next cycle. Reset is asserted with a falling edge
 on ``rst_ni`` so that the asynchronous reset acts from the first cycle. The
-block is taken to be out of reset from the second rising edge after
+block is taken to be out of reset from the third rising edge after
 ``rst_ni`` rises.
 
 1.2 Command line
@@ -221,7 +221,9 @@ and the answer on ``pslverr_o`` is compared with it.
 The model takes the cycles in the order below.
 
 1. Each event accepted two cycles earlier, with its drop flag from
-   ``obs_drop_o`` and ``obs_sampled_o`` of its acceptance cycle.
+   ``obs_drop_o`` and ``obs_sampled_o`` of its acceptance cycle. Register
+   writes, bus errors and walk completions are placed among the events by
+   the edge at which they happened.
 2. The observation records of the cycle (``obs_upd``, ``obs_merge``,
    ``obs_batch``, ``obs_pf``).
 3. Changes of ``obs_sampled_o`` and ``obs_degree_o``.
@@ -232,6 +234,21 @@ compared line by line, the prefetch outcomes against the model's batches less
 the drops it has checked, and every row written to memory against the row the
 model holds after the trainings reported so far. The first divergence stops
 the run and is printed with the batch or row concerned.
+
+Two batches can carry one ``seq`` (a trigger batch of a key access and the
+merge batch of the same key), so ``obs_pf`` records are matched to the lines
+in the order the batches appeared, each to the first copy whose outcome is
+legal. The lines counted by ``obs_pfdrop_count_o`` are the last lines of the
+batch of the same cycle and get no ``obs_pf`` record. Such a loss is legal
+only when the lines still waiting for an outcome and the kept lines fill the
+32-line input buffer, allowing one line to leave in the same cycle.
+
+The model judges sampled mode for predicts and the batch counter by
+``obs_sampled_o`` of the cycle in which it takes the access. The PC table
+may meet the change of mode a few accesses earlier or later, because
+accesses wait in the skid buffer, so ``PREDICTS`` may fall short of the model
+by the predicts discarded at entry into sampled mode. A trigger batch may pool
+before or after any of the merges at its own access count.
 
 4.2 Port checks
 ---------------
@@ -364,6 +381,7 @@ merged at age above 0
 training written, unchanged, discarded      ``obs_upd``
 line issued, recent, queue full, probe      ``obs_pf``
 hit, stale, flushed
+lines lost at a full input buffer           ``obs_pfdrop_*``
 access dropped at a full skid buffer        ``obs_drop_o``
 sampled mode entered, full mode resumed,    ``obs_sampled_o``, ``obs_degree_o``
 degree halved and raised

@@ -253,6 +253,7 @@ struct Model::Impl {
   std::array<bool, 4>    error{};
 
   std::array<uint64_t, kPmuCounters> pmu{};
+  uint64_t predict_slack = 0;
 
   // ===========================================================================
   // Helpers
@@ -373,7 +374,7 @@ struct Model::Impl {
           "seq %u: obs_drop_o reported a drop, model classifies the event as filtered (class %u)",
           seq, unsigned(cls))));
     }
-    if (cls == kClassAccess) access(ev, seq, epoch, sampled_at_accept);
+    if (cls == kClassAccess) access(ev, seq, epoch, sampled);
     return Verdict::pass();
   }
 
@@ -416,7 +417,7 @@ struct Model::Impl {
     return pcset.way[unsigned(hit)].alloc;
   }
 
-  void access(const Event& ev, uint16_t seq, uint8_t epoch, bool sampled_at_accept) {
+  void access(const Event& ev, uint16_t seq, uint8_t epoch, bool sampled_now) {
     std::shared_ptr<Alloc> alloc = lookup(ev);
     Alloc& a = *alloc;
     int64_t index = a.count;
@@ -437,17 +438,22 @@ struct Model::Impl {
     }
     if (key) ++pmu[kPmuKeys];
     if (new_key) ++pmu[kPmuKeysNew];
+    if (trace) {
+      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s\n", seq, a.idx(),
+                   static_cast<long long>(index), static_cast<unsigned long long>(line),
+                   key ? " key" : "", sampled_now ? " sampled" : "");
+    }
 
     // History. BATCH, HIST and ORDER_CTX are taken from the access that
     // triggers, predicts or trains, since METHOD applies per accepted event.
-    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_at_accept, cfg.batch});
+    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, cfg.batch});
     if (a.order_ctx_at.empty() || a.order_ctx_at.rbegin()->second != cfg.order_ctx) {
       a.order_ctx_at[index] = cfg.order_ctx;
     }
     if (key) a.keys.push_back(index);
 
     // Predict, before the training of the same access
-    if (key && !sampled_at_accept) {
+    if (key && !sampled_now) {
       uint32_t ri = row_index(line, ev.ns, cfg.part_size[part]);
       Predict p;
       p.alloc = alloc;
@@ -753,6 +759,11 @@ struct Model::Impl {
 
     Alloc& a = *owner;
     if (expected) *expected = lines;
+    if (trace) {
+      std::fprintf(stderr, "model: seq %u %s batch of entry %u at count %lld %s lost %u\n",
+                   record.seq, record.after_merge ? "merge" : "trigger", a.idx(),
+                   static_cast<long long>(count), lines_str(record.lines).c_str(), record.lost);
+    }
     ++pmu[kPmuBatches];
     pmu[kPmuPfCandidates] += lines.size();
 
@@ -772,7 +783,24 @@ struct Model::Impl {
       }
     }
 
-    for (uint64_t line : lines) pending_lines.push_back(PfLine{line, a.part, a.ns, record.seq, false});
+    // Lines lost at the input buffer are the lowest ranked and have no
+    // obs_pf record. The buffer holds at most the lines still pending, and
+    // one of them may leave in the cycle of the batch.
+    if (record.lost > lines.size()) {
+      return note(Verdict::fail(format("seq %u: batch of entry %u lost %u lines of %zu", record.seq,
+                                       record.idx, record.lost, lines.size())));
+    }
+    size_t kept = lines.size() - record.lost;
+    pmu[kPmuPfDropFull] += record.lost;
+    if (record.lost && pending_lines.size() + kept + 1 < kInputDepth) {
+      note(Verdict::fail(format(
+          "seq %u: batch of entry %u lost %u lines at the input buffer, which holds at most %zu "
+          "of %u lines",
+          record.seq, record.idx, record.lost, pending_lines.size(), kInputDepth)));
+    }
+    for (size_t j = 0; j < kept; ++j) {
+      pending_lines.push_back(PfLine{lines[j], a.part, a.ns, record.seq, false});
+    }
 
     if (record.part != a.part || record.ns != a.ns) {
       return note(Verdict::fail(format(
@@ -780,10 +808,13 @@ struct Model::Impl {
           record.idx, record.part, record.ns, a.part, a.ns)));
     }
     if (record.lines != lines) {
+      std::string late = count < a.last_merge ? format(", reported after a merge at count %lld",
+                                                        static_cast<long long>(a.last_merge))
+                                              : "";
       return note(Verdict::fail(format(
-          "seq %u: batch of entry %u at count %lld (%s) expected %s, seen %s", record.seq,
+          "seq %u: batch of entry %u at count %lld (%s%s) expected %s, seen %s", record.seq,
           record.idx, static_cast<long long>(count), record.after_merge ? "merge" : "trigger",
-          lines_str(lines).c_str(), lines_str(record.lines).c_str())));
+          late.c_str(), lines_str(lines).c_str(), lines_str(record.lines).c_str())));
     }
     return Verdict::pass();
   }
@@ -816,22 +847,20 @@ struct Model::Impl {
         continue;
       }
 
-      // Pool from the stream after the merges before this count. A merge at
-      // the same count may or may not have been seen; either is accepted.
-      const std::vector<Candidate>* before = nullptr;
-      const std::vector<Candidate>* same = nullptr;
+      // Pool from the stream after the merges before this count, and after
+      // any number of the merges at this count, whose order is free
       static const std::vector<Candidate> empty;
+      std::vector<const std::vector<Candidate>*> options{&empty};
       for (const Snapshot& s : a.snaps) {
-        if (s.count < pooled) before = &s.stream;
-        if (s.count <= pooled) same = &s.stream;
+        if (s.count < pooled) options.front() = &s.stream;
+        if (s.count == pooled) options.push_back(&s.stream);
       }
-      if (!before) before = &empty;
-      if (!same) same = &empty;
-      std::vector<uint64_t> first = select_batch(*same, pooled, trigger.batch, degree,
-                                                 trigger.order_ctx);
-      std::vector<uint64_t> second = select_batch(*before, pooled, trigger.batch, degree,
+      *lines = select_batch(*options.back(), pooled, trigger.batch, degree, trigger.order_ctx);
+      for (const std::vector<Candidate>* option : options) {
+        std::vector<uint64_t> pick = select_batch(*option, pooled, trigger.batch, degree,
                                                   trigger.order_ctx);
-      *lines = (record.lines == second && record.lines != first) ? second : first;
+        if (pick == record.lines) *lines = pick;
+      }
 
       // Snapshots older than the last one before this pool are no longer needed
       while (a.snaps.size() > 1 && a.snaps[1].count < pooled) a.snaps.pop_front();
@@ -851,6 +880,22 @@ struct Model::Impl {
   // ===========================================================================
   static bool same_line(const PfLine& a, uint64_t line, uint8_t part, bool ns) {
     return a.line == line && a.part == part && a.ns == ns;
+  }
+
+  bool is_recent_in(const PfLine& l, const std::deque<PfLine>& queued) const {
+    for (const PfLine& r : recent) {
+      if (same_line(r, l.line, l.part, l.ns)) return true;
+    }
+    for (const PfLine& q : queued) {
+      if (same_line(q, l.line, l.part, l.ns)) return true;
+    }
+    return false;
+  }
+
+  // The queue may have freed a slot in the cycle of a queue-full decision
+  bool input_drop_legal(uint8_t outcome, const PfLine& l, const std::deque<PfLine>& queued) const {
+    if (outcome == kPfRecent) return is_recent_in(l, queued);
+    return !is_recent_in(l, queued) && queued.size() + 1 >= kQueueDepth;
   }
 
   bool is_recent(uint64_t line, uint8_t part, bool ns) const {
@@ -888,17 +933,33 @@ struct Model::Impl {
     std::string tag = format("seq %u: line 0x%llx part %u ns %u %s", record.seq,
                              static_cast<unsigned long long>(line), part, record.ns,
                              pf_name(record.outcome));
+    if (trace) std::fprintf(stderr, "model: %s\n", tag.c_str());
 
     if (record.outcome == kPfRecent || record.outcome == kPfQueueFull) {
-      auto it = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
-      if (it == pending_lines.end()) return from_limbo(matches, record, tag);
+      auto first = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
+      if (first == pending_lines.end()) return from_limbo(matches, record, tag);
+
+      // A trigger batch and a merge batch can carry the same seq and line.
+      // The record goes to the first copy whose outcome is legal once every
+      // line ahead of it has been enqueued.
+      size_t chosen = size_t(first - pending_lines.begin());
+      std::deque<PfLine> trial = queue;
+      for (size_t j = 0; j < pending_lines.size(); ++j) {
+        const PfLine& l = pending_lines[j];
+        if (matches(l) && input_drop_legal(record.outcome, l, trial)) {
+          chosen = j;
+          break;
+        }
+        if (is_recent_in(l, trial) || trial.size() >= kQueueDepth) break;
+        trial.push_back(l);
+      }
+
       Verdict verdict = Verdict::pass();
-      while (pending_lines.begin() != it) {
+      for (size_t j = 0; j < chosen; ++j) {
         PfLine l = pending_lines.front();
         pending_lines.pop_front();
         Verdict v = enqueue_silent(l);
         if (verdict.ok && !v.ok) verdict = v;
-        it = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
       }
       pending_lines.pop_front();
       if (record.outcome == kPfRecent) {
@@ -911,8 +972,7 @@ struct Model::Impl {
         if (is_recent(line, part, record.ns)) {
           return note(Verdict::fail(tag + ": expected a drop as recent"));
         }
-        // The queue may have freed a slot in the cycle of the decision
-        if (queue.size() + 1 < kQueueDepth) {
+        if (!input_drop_legal(kPfQueueFull, PfLine{line, part, record.ns, record.seq, false}, queue)) {
           return note(Verdict::fail(tag + format(": the queue holds %zu lines", queue.size())));
         }
       }
@@ -1001,10 +1061,17 @@ struct Model::Impl {
   void set_sampled(bool on) {
     if (on == sampled) return;
     sampled = on;
+    if (trace) std::fprintf(stderr, "model: %s mode after %llu events\n", on ? "sampled" : "full",
+                            static_cast<unsigned long long>(accepted));
     ++pmu[kPmuModeChanges];
     if (!on) return;
 
     // Entry discards predicts, merges and batches in flight and empties streams
+    // A key accepted before entry but still in the skid buffer reaches the
+    // PC table in sampled mode and issues no predict, so each predict
+    // discarded here may never have been counted by the design
+    if (trace) std::fprintf(stderr, "model: sampled entry discards %zu predicts\n", predicts.size());
+    predict_slack += predicts.size();
     for (Predict& p : predicts) --p.alloc->outstanding;
     predicts.clear();
     for (auto& list : by_idx) {
@@ -1291,6 +1358,7 @@ struct Model::Impl {
     walk = {};
     error = {};
     pmu.fill(0);
+    predict_slack = 0;
     dram.swap(keep_dram);
   }
 };
@@ -1360,6 +1428,11 @@ const std::string& Model::divergence() const { return impl_->first_divergence; }
 bool Model::pmu_known(unsigned n) {
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
          (n >= kPmuPfUseful && n <= kPmuModeChanges);
+}
+
+uint32_t Model::pmu_slack(unsigned n) const {
+  if (n == kPmuPredicts) return static_cast<uint32_t>(impl_->predict_slack);
+  return 0;
 }
 
 uint32_t Model::pmu(unsigned n) const {

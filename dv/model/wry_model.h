@@ -27,6 +27,7 @@ constexpr unsigned kSumConfMax    = 63;
 constexpr unsigned kContextMax    = 15;
 constexpr unsigned kMaxPick       = 16;
 constexpr unsigned kQueueDepth    = 16;
+constexpr unsigned kInputDepth    = 32;
 constexpr unsigned kRecentDepth   = 64;
 constexpr unsigned kFilterWords   = 512;
 constexpr unsigned kSkidDepth     = 16;
@@ -195,6 +196,7 @@ struct BatchRecord {
   bool     ns          = true;
   bool     after_merge = false;
   std::vector<uint64_t> lines;         // first line of the batch first
+  unsigned lost        = 0;            // obs_pfdrop_count_o in the batch's cycle
 
   static BatchRecord from_words(const uint32_t* words);  // wry_batch_t, 647 bits
 };
@@ -396,6 +398,10 @@ class Model {
   // the model knows it exactly; the others return 0.
   uint32_t pmu(unsigned n) const;
   static bool pmu_known(unsigned n);
+
+  // How far the design's counter n may fall short of pmu(n), for a count
+  // that depends on when the PC table met a change of mode
+  uint32_t pmu_slack(unsigned n) const;
 
   // Current row of (part, index) after every training issued so far
   Row row(uint8_t part, uint32_t index) const;

@@ -258,7 +258,7 @@ bool Tb::traffic_done() const {
 }
 
 bool Tb::quiet() const {
-  return !ev_valid_ && direct_.empty() && accepted_.empty() && mem_.idle() && probes_out_ == 0 &&
+  return !ev_valid_ && direct_.empty() && accepted_.empty() && deferred_.empty() && mem_.idle() && probes_out_ == 0 &&
          !pf_valid_seen_ && edge_ - last_activity_ >= 1;
 }
 
@@ -341,6 +341,8 @@ void Tb::sample(Sample& s) {
   for (unsigned w = 0; w < o.batch.size(); w++) o.batch[w] = t.obs_batch_o[w];
   o.pf_valid    = t.obs_pf_valid_o;
   o.pf          = t.obs_pf_o;
+  o.pfdrop_valid = t.obs_pfdrop_valid_o;
+  o.pfdrop_count = t.obs_pfdrop_count_o;
   o.sampled     = t.obs_sampled_o;
   o.degree      = t.obs_degree_o;
 }
@@ -432,6 +434,7 @@ void Tb::process(const Sample& s) {
   while (!accepted_.empty() && accepted_.front().edge + 2 <= edge_) {
     Accepted entry = accepted_.front();
     accepted_.pop_front();
+    apply_deferred(entry.edge - 1);
     bool dropped = s.obs.drop && entry.edge + 2 == edge_;
     lockstep_.event(entry.bits, dropped, entry.sampled);
     if (dropped) {
@@ -439,10 +442,15 @@ void Tb::process(const Sample& s) {
       drop_matched = true;
     }
   }
+  apply_deferred(edge_ - 2);
   if (s.obs.drop && !drop_matched) fail("obs_drop_o without an event accepted two cycles earlier");
   if (s.ev_valid && s.ev_ready) {
     accepted_.push_back({edge_, ev_bits_, s.obs.sampled});
-    counts_.accepted++;
+    if (counts_.accepted++ == 0) first_event_edge_ = edge_;
+    if (options_.model_trace) {
+      fprintf(stderr, "tb: cycle %llu accepted seq %u\n", (unsigned long long)edge_,
+              unsigned((counts_.accepted - 1) & 0xffff));
+    }
     counts_.by_type[ev_current_.type & 3]++;
     if (ev_current_.type == 1 && ev_current_.late) counts_.late++;
     last_event_edge_ = edge_;
@@ -458,6 +466,9 @@ void Tb::process(const Sample& s) {
   }
 
   // Observation records, then mode and degree
+  if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid)) {
+    fprintf(stderr, "tb: cycle %llu\n", (unsigned long long)edge_);
+  }
   lockstep_.observe(s.obs, sampled_changed, degree_changed);
   if (sampled_changed) hit(s.obs.sampled ? "sampled mode entered" : "full mode resumed");
   if (degree_changed && degree_ != 0) hit(s.obs.degree < degree_ ? "degree halved" : "degree raised");
@@ -473,7 +484,12 @@ void Tb::process(const Sample& s) {
     hit(merge ? "batch after a merge" : "batch on the access count");
     if (count == 0) hit("batch empty");
     if (count >= 16) hit("batch of 16 lines");
+    if (s.obs.pfdrop_valid && s.obs.pfdrop_count > 0) hit("lines lost at a full input buffer");
+    if (s.obs.pfdrop_valid && s.obs.pfdrop_count > count) {
+      fail(strf("obs_pfdrop reports %u lines lost of a batch of %u", s.obs.pfdrop_count, count));
+    }
   }
+  if (s.obs.pfdrop_valid && !s.obs.batch_valid) fail("obs_pfdrop_valid_o without a batch on obs_batch");
   if (s.obs.merge_valid) {
     static const char* const outcomes[] = {"merge done", "merge stale", "merge tag miss", "merge outcome 3"};
     hit(outcomes[get_bits(s.obs.merge, 0, 2)]);
@@ -560,8 +576,9 @@ void Tb::process(const Sample& s) {
   for (const auto& written : rows_written_) lockstep_.row_write(written.address, written.data, written.applied);
   rows_written_.clear();
   for (unsigned part : errors_pending_) {
-    lockstep_.bus_error(part);
+    defer([this, part] { lockstep_.bus_error(part); });
     log(strf("bus error, partition %u", part));
+    if (options_.model_trace) fprintf(stderr, "tb: cycle %llu bus error, partition %u\n", (unsigned long long)edge_, part);
   }
   errors_pending_.clear();
 
@@ -583,8 +600,16 @@ void Tb::process(const Sample& s) {
   }
 }
 
+void Tb::apply_deferred(uint64_t up_to) {
+  while (!deferred_.empty() && deferred_.front().edge <= up_to) {
+    Deferred entry = std::move(deferred_.front());
+    deferred_.pop_front();
+    entry.action();
+  }
+}
+
 void Tb::complete_walk(unsigned part) {
-  lockstep_.walk_done(part);
+  defer([this, part] { lockstep_.walk_done(part); });
   walks_pending_ &= ~(1u << part);
   walks_done_ |= 1u << part;
   hit("partition command completed");
@@ -611,7 +636,8 @@ void Tb::drive() {
   bool out_of_reset = !rst_low_ && reset_edges_ >= 3;
 
   // Events, offered from the first cycle out of reset
-  if (out_of_reset && !ev_valid_ && pace_allows()) {
+  // Directed events are offered at once, outside the pacing
+  if (out_of_reset && !ev_valid_ && (!direct_.empty() || pace_allows())) {
     L2Event event;
     if (next_event(event)) {
       pack_event(event);
@@ -682,6 +708,7 @@ void Tb::reset_assert() {
   rst_low_     = true;
   reset_edges_ = 0;
   ev_valid_    = false;
+  apply_deferred(~0ull);
   accepted_.clear();
   issued_obs_.clear();
   issued_port_.clear();
@@ -751,11 +778,15 @@ uint32_t Tb::read(uint32_t address) {
 
 void Tb::write(uint32_t address, uint32_t value) {
   ApbResult result = apb(true, address, value);
-  bool refused_expected = false;
-  if (lockstep_.write_reg(address, value, &refused_expected) && refused_expected != result.error) {
-    flag(strf("apb: write of 0x%08x to 0x%03x %s, the model expected %s", value, address,
-              result.error ? "refused" : "accepted", refused_expected ? "a refusal" : "acceptance"));
-  } else if (result.error && !lockstep_.enabled()) {
+  bool refused = result.error;
+  defer([this, address, value, refused] {
+    bool refused_expected = false;
+    if (lockstep_.write_reg(address, value, &refused_expected) && refused_expected != refused) {
+      flag(strf("apb: write of 0x%08x to 0x%03x %s, the model expected %s", value, address,
+                refused ? "refused" : "accepted", refused_expected ? "a refusal" : "acceptance"));
+    }
+  });
+  if (result.error && !lockstep_.enabled()) {
     flag(strf("apb: write of 0x%08x to 0x%03x answered pslverr", value, address));
   }
   if (address == reg::kIssue && !result.error) {

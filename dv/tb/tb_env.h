@@ -6,6 +6,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -128,7 +129,7 @@ public:
   void reset_assert();
   void reset_release();
   void reset(unsigned cycles = 8);
-  bool in_reset() const { return reset_edges_ < 2; }
+  bool in_reset() const { return reset_edges_ < 3; }
 
   // ---------------------------------------------------------------------------
   // APB
@@ -211,6 +212,7 @@ public:
 
   // Edges of the last event and prefetch handshakes
   uint64_t last_event_edge() const { return last_event_edge_; }
+  uint64_t first_event_edge() const { return first_event_edge_; }
   uint64_t last_pf_edge() const { return last_pf_edge_; }
   uint64_t first_pf_after(uint64_t edge) const;
 
@@ -291,6 +293,7 @@ private:
   bool                      irq_     = false;
   unsigned                  walks_pending_ = 0;
   uint64_t                  last_event_edge_ = 0;
+  uint64_t                  first_event_edge_ = 0;
   uint64_t                  last_pf_edge_    = 0;
   uint64_t                  last_progress_   = 0;
   uint64_t                  last_activity_   = 0;
@@ -316,6 +319,17 @@ private:
   };
   std::vector<RowWrite>     rows_written_;
   std::vector<unsigned>     errors_pending_;
+
+  // Register writes, bus errors and walk completions reach the model in
+  // acceptance order: after the events accepted up to their edge, before
+  // any accepted later
+  struct Deferred {
+    uint64_t              edge;
+    std::function<void()> action;
+  };
+  std::deque<Deferred>      deferred_;
+  void defer(std::function<void()> action) { deferred_.push_back({edge_, std::move(action)}); }
+  void apply_deferred(uint64_t up_to);
 
   // APB transfer in progress
   bool                      apb_done_ = false;

@@ -67,6 +67,7 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
   if (obs.batch_valid) {
     std::vector<uint64_t> expected;
     wry::BatchRecord record = wry::BatchRecord::from_words(obs.batch.data());
+    record.lost = obs.pfdrop_valid ? obs.pfdrop_count : 0;
     wry::Verdict result = model.on_batch(record, &expected);
     batches_++;
     if (!result.ok) {
@@ -120,6 +121,10 @@ uint32_t Lockstep::pmu(unsigned index) const {
   return enabled_ ? impl_->model->pmu(index) : 0;
 }
 
+uint32_t Lockstep::pmu_slack(unsigned index) const {
+  return enabled_ ? impl_->model->pmu_slack(index) : 0;
+}
+
 bool Lockstep::row(unsigned part, uint32_t index, RowBytes& data) const {
   if (!enabled_) return false;
   impl_->model->row(uint8_t(part), index).to_bytes(data.data());
@@ -150,6 +155,7 @@ void Lockstep::bus_error(unsigned) {}
 void Lockstep::finish() {}
 bool Lockstep::pmu_known(unsigned) const { return false; }
 uint32_t Lockstep::pmu(unsigned) const { return 0; }
+uint32_t Lockstep::pmu_slack(unsigned) const { return 0; }
 bool Lockstep::row(unsigned, uint32_t, RowBytes&) const { return false; }
 
 #endif

@@ -21,6 +21,8 @@ struct ObsCycle {
   std::array<uint32_t, 21> batch{};
   bool     pf_valid    = false;
   uint64_t pf          = 0;
+  bool     pfdrop_valid = false;
+  unsigned pfdrop_count = 0;
   bool     sampled     = false;
   unsigned degree      = 0;
 };
@@ -54,6 +56,7 @@ public:
   void finish();
   bool pmu_known(unsigned index) const;
   uint32_t pmu(unsigned index) const;
+  uint32_t pmu_slack(unsigned index) const;
   bool row(unsigned part, uint32_t index, RowBytes& data) const;
 
   // First divergence, empty while in step

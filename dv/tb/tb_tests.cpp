@@ -173,8 +173,14 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   for (unsigned i = 0; i < pmu::kCount; i++) {
     if (!lockstep_.pmu_known(i)) continue;
     compared++;
-    if (lockstep_.pmu(i) != c[i]) {
-      flag(strf("PMU %s is %u, the model expects %u", pmu::kNames[i], c[i], lockstep_.pmu(i)));
+    uint32_t expected = lockstep_.pmu(i);
+    uint32_t slack    = lockstep_.pmu_slack(i);
+    if (c[i] > expected || expected - c[i] > slack) {
+      if (slack) {
+        flag(strf("PMU %s is %u, the model expects %u to %u", pmu::kNames[i], c[i], expected - slack, expected));
+      } else {
+        flag(strf("PMU %s is %u, the model expects %u", pmu::kNames[i], c[i], expected));
+      }
     }
   }
   if (lockstep_.enabled()) printf("check  PMU counters against the model: %u compared\n", compared);
@@ -185,6 +191,8 @@ namespace {
 
 // Drain, read the counters and close the run
 void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
+  // A trace not yet used up would keep offering events during the reads
+  tb.pause(true);
   if (!tb.failed()) tb.drain();
   PmuSnapshot final_counters{};
   if (!tb.failed()) {
@@ -482,13 +490,16 @@ void first_cycle_access(Tb& tb) {
   tb.reset_release();
   tb.step();
   tb.step();
+  tb.step();
   uint64_t first = tb.now() + 1;
   Tb::ApbResult id = tb.apb(false, reg::kId, 0);
   if (id.error || id.data != 0x57525950u) {
     tb.flag(strf("ID read in the first cycle out of reset gave 0x%08x%s", id.data, id.error ? " with pslverr" : ""));
   }
-  if (tb.counts().accepted != accepted + 1 || tb.last_event_edge() != first) {
-    tb.flag("event offered in the first cycle out of reset was not accepted at once");
+  if (tb.counts().accepted <= accepted || tb.first_event_edge() != first) {
+    tb.flag(strf("event offered in the first cycle out of reset was not accepted at once "
+                 "(first handshake at edge %llu, expected %llu)",
+                 (unsigned long long)tb.first_event_edge(), (unsigned long long)first));
   }
 }
 

@@ -597,7 +597,14 @@ void test_lockstep() {
   check_ok(fresh.on_batch(batch), "trigger batch seq 3 sees the merge");
 
   // L2 predict misses and merges at age 1 (count 6): only L1 at 1 survives
-  check_fails(fresh.on_merge(MergeRecord{0, 4, 1, true, kMergeDone}), "hit at age 1");
+  // A hit may merge at age 1 once a later access has passed the PC table
+  check_ok(fresh.on_merge(MergeRecord{0, 4, 1, true, kMergeDone}), "hit at age 1");
+  batch.after_merge = true;
+  batch.acc = 6;
+  batch.seq = 4;
+  batch.lines = {l1};
+  check_ok(fresh.on_batch(batch, &expected), "merge batch seq 4");
+  check(expected == std::vector<uint64_t>({l1}), "merge batch seq 4 expected lines");
   check_ok(fresh.on_merge(MergeRecord{0, 5, 0, true, kMergeDone}), "merge seq 5 at age 0");
   batch.after_merge = true;
   batch.acc = 6;
@@ -611,11 +618,11 @@ void test_lockstep() {
   check_ok(fresh.on_pf(PfRecord{l3, 0, true, 3, kPfIssued}), "L3 issued after L2");
   check_ok(fresh.on_pf(PfRecord{l2, 0, true, 3, kPfRecent}), "L2 of the trigger batch recent");
   check_ok(fresh.on_pf(PfRecord{l3, 0, true, 3, kPfRecent}), "L3 of the trigger batch recent");
-  check_fails(fresh.on_pf(PfRecord{l1, 0, true, 5, kPfRecent}), "L1 of seq 5 is not recent");
+  check_ok(fresh.on_pf(PfRecord{l1, 0, true, 5, kPfRecent}), "L1 of seq 5 recent behind seq 4");
   check_ok(fresh.on_pf(PfRecord{l2, 0, true, 5, kPfRecent}), "L2 of seq 5 is recent");
 
   // Counters follow the records, including the ones reported as divergences
-  check(fresh.pmu(24) == 4 && fresh.pmu(30) == 4 && fresh.pmu(31) == 2 && fresh.pmu(32) == 4,
+  check(fresh.pmu(24) == 4 && fresh.pmu(30) == 4 && fresh.pmu(31) == 2 && fresh.pmu(32) == 5,
         "training and merge counters");
   check(!fresh.divergence().empty(), "first divergence is kept");
 }
