@@ -221,7 +221,8 @@ and the answer on ``pslverr_o`` is compared with it.
 The model takes the cycles in the order below.
 
 1. Each event accepted two cycles earlier, with its drop flag from
-   ``obs_drop_o`` and ``obs_sampled_o`` of its acceptance cycle. Register
+   ``obs_drop_o``, and ``obs_sampled_o`` and ``obs_part_off_o`` of its
+   acceptance cycle. Register
    writes, bus errors and walk completions are placed among the events by
    the edge at which they happened.
 2. The observation records of the cycle (``obs_upd``, ``obs_merge``,
@@ -249,6 +250,12 @@ may meet the change of mode a few accesses earlier or later, because
 accesses wait in the skid buffer, so ``PREDICTS`` may fall short of the model
 by the predicts discarded at entry into sampled mode. A trigger batch may pool
 before or after any of the merges at its own access count.
+
+Rule 3 of the event intake is taken from the bit of ``obs_part_off_o`` for
+the event's partition in its handshake cycle. The bit may differ from the
+model's own view of ``CTRL.ENABLE``, ``PART_CFG.ENABLE`` and the fence only
+up to 8 cycles after the last ``CTRL``, ``CMD`` or ``PART_CFG`` write or bus
+error response of that partition. A later difference is a divergence.
 
 4.2 Port checks
 ---------------

@@ -252,6 +252,10 @@ struct Model::Impl {
   std::array<uint8_t, 4> walk{};
   std::array<bool, 4>    error{};
 
+  // Last cycle at which the rule 3 view of each partition may have changed
+  static constexpr int64_t kNoChange = INT64_MIN / 2;
+  std::array<int64_t, 4> filter_change{{kNoChange, kNoChange, kNoChange, kNoChange}};
+
   std::array<uint64_t, kPmuCounters> pmu{};
   uint64_t predict_slack = 0;
 
@@ -325,7 +329,18 @@ struct Model::Impl {
   // ===========================================================================
   // Event intake
   // ===========================================================================
-  Verdict event(const Event& ev, bool dropped, bool sampled_at_accept) {
+  bool model_off(uint8_t part) const {
+    return !cfg.enable || !cfg.part_enable[part] || fenced(part);
+  }
+
+  void mark_filter_change(unsigned mask, uint64_t cycle) {
+    for (unsigned p = 0; p < 4; ++p) {
+      if (mask & (1u << p)) filter_change[p] = static_cast<int64_t>(cycle);
+    }
+  }
+
+  Verdict event(const Event& ev, bool dropped, bool sampled_at_accept, int part_off,
+                uint64_t cycle) {
     uint64_t number = accepted++;
     uint16_t seq = static_cast<uint16_t>(number & 0xFFFFu);
     uint8_t epoch = stamp();
@@ -346,12 +361,26 @@ struct Model::Impl {
     if (ev.type == kUnused) ++pmu[kPmuPfUnused];
 
     uint8_t part = ev.part & 3u;
+    bool off = model_off(part);
+    Verdict legal = Verdict::pass();
+    if (part_off >= 0) {
+      bool seen = (unsigned(part_off) >> part) & 1u;
+      int64_t since = static_cast<int64_t>(cycle) - filter_change[part];
+      if (seen != off && since > kFilterSettle) {
+        legal = note(Verdict::fail(format(
+            "seq %u: obs_part_off_o[%u] is %u at acceptance, model expects %u "
+            "%lld cycles after the last change",
+            seq, part, unsigned(seen), unsigned(off), static_cast<long long>(since))));
+      }
+      off = seen;
+    }
+
     EventClass cls;
     if (ev.type == kReserved) {
       cls = kClassReserved;
     } else if (ev.type == kUnused) {
       cls = kClassFeedback;
-    } else if (!cfg.enable || !cfg.part_enable[part] || fenced(part)) {
+    } else if (off) {
       cls = kClassDisabled;
     } else if (!ev.ns && !cfg.secure_train) {
       cls = kClassSecure;
@@ -375,7 +404,7 @@ struct Model::Impl {
           seq, unsigned(cls))));
     }
     if (cls == kClassAccess) access(ev, seq, epoch, sampled);
-    return Verdict::pass();
+    return legal;
   }
 
   std::shared_ptr<Alloc> lookup(const Event& ev) {
@@ -1105,7 +1134,13 @@ struct Model::Impl {
     return std::min(std::max(value, low), high);
   }
 
-  bool write_reg(uint32_t offset, uint32_t value) {
+  bool write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
+    if (offset == 0x004) mark_filter_change(0xFu, cycle);
+    if (offset == 0x02C) mark_filter_change(1u << (value & 3u), cycle);
+    if (offset >= 0x040 && offset < 0x080 && (offset & 0xFu) == 0x8) {
+      mark_filter_change(1u << ((offset - 0x040) / 0x10), cycle);
+    }
+
     switch (offset) {
       case 0x004:
         cfg.enable       = value & 1u;
@@ -1273,8 +1308,9 @@ struct Model::Impl {
     return verdict;
   }
 
-  void bus_error(uint8_t part) {
+  void bus_error(uint8_t part, uint64_t cycle) {
     part &= 3u;
+    mark_filter_change(1u << part, cycle);
     cfg.part_enable[part] = false;
     error[part] = true;
     walk[part] = kWalkInvalidate;
@@ -1357,6 +1393,7 @@ struct Model::Impl {
     recent.clear();
     walk = {};
     error = {};
+    filter_change.fill(kNoChange);
     pmu.fill(0);
     predict_slack = 0;
     dram.swap(keep_dram);
@@ -1378,15 +1415,17 @@ void Model::reset() { impl_->reset(); }
 const Build& Model::build() const { return impl_->build; }
 const Config& Model::config() const { return impl_->cfg; }
 
-bool Model::write_reg(uint32_t offset, uint32_t value) { return impl_->write_reg(offset, value); }
+bool Model::write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
+  return impl_->write_reg(offset, value, cycle);
+}
 
 void Model::set_config(const Config& config) {
   impl_->cfg = config;
   impl_->degree = config.degree;
 }
 
-Verdict Model::event(const Event& ev, bool dropped, bool sampled) {
-  return impl_->event(ev, dropped, sampled);
+Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, uint64_t cycle) {
+  return impl_->event(ev, dropped, sampled, part_off, cycle);
 }
 
 EventClass Model::last_class() const { return impl_->last_class; }
@@ -1419,7 +1458,7 @@ bool Model::decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const {
 }
 
 Verdict Model::walk_done(uint8_t part) { return impl_->walk_done(part); }
-void Model::bus_error(uint8_t part) { impl_->bus_error(part); }
+void Model::bus_error(uint8_t part, uint64_t cycle) { impl_->bus_error(part, cycle); }
 
 Verdict Model::finish() { return impl_->finish(); }
 

@@ -32,6 +32,7 @@ constexpr unsigned kRecentDepth   = 64;
 constexpr unsigned kFilterWords   = 512;
 constexpr unsigned kSkidDepth     = 16;
 constexpr unsigned kPmuCounters   = 48;
+constexpr int64_t  kFilterSettle  = 8;
 
 constexpr uint64_t kLineMask = (uint64_t(1) << kLineBits) - 1;
 
@@ -326,8 +327,9 @@ class Model {
 
   // Mirror an APB write. Fields are clamped to their legal range as the
   // registers do. Returns false when the write is expected to be refused
-  // (pslverr), in which case nothing changes. CMD starts a command.
-  bool write_reg(uint32_t offset, uint32_t value);
+  // (pslverr), in which case nothing changes. CMD starts a command. cycle
+  // is the harness cycle of the write, used to time the rule 3 filter.
+  bool write_reg(uint32_t offset, uint32_t value, uint64_t cycle = 0);
 
   // Set a whole configuration directly, as for a test that programs the
   // registers before the first event. Does not clear the filter.
@@ -337,9 +339,14 @@ class Model {
   // Events and mode
   // ---------------------------------------------------------------------------
   // One accepted event. dropped is true when obs_drop_o reported it, sampled
-  // is obs_sampled_o in its acceptance cycle. Returns a failing Verdict when
-  // the drop flag is impossible (a drop of an event the model filters).
-  Verdict event(const Event& ev, bool dropped, bool sampled);
+  // is obs_sampled_o in its acceptance cycle. part_off is obs_part_off_o in
+  // the handshake cycle, or -1 to use the model's own view for rule 3.
+  // Returns a failing Verdict when the drop flag is impossible (a drop of an
+  // event the model filters) or when part_off disagrees with the model more
+  // than kFilterSettle cycles after the last CTRL, CMD or PART_CFG write or
+  // bus error of the partition.
+  Verdict event(const Event& ev, bool dropped, bool sampled, int part_off = -1,
+                uint64_t cycle = 0);
 
   // Class the model gave to the last event
   EventClass last_class() const;
@@ -383,7 +390,7 @@ class Model {
 
   // An error response on a transaction of part: the partition is disabled
   // and an invalidate starts, fencing it until walk_done(part)
-  void bus_error(uint8_t part);
+  void bus_error(uint8_t part, uint64_t cycle = 0);
 
   // ---------------------------------------------------------------------------
   // End of run and inspection

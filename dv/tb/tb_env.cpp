@@ -344,6 +344,7 @@ void Tb::sample(Sample& s) {
   o.pfdrop_valid = t.obs_pfdrop_valid_o;
   o.pfdrop_count = t.obs_pfdrop_count_o;
   o.sampled     = t.obs_sampled_o;
+  o.part_off    = t.obs_part_off_o;
   o.degree      = t.obs_degree_o;
 }
 
@@ -436,7 +437,7 @@ void Tb::process(const Sample& s) {
     accepted_.pop_front();
     apply_deferred(entry.edge - 1);
     bool dropped = s.obs.drop && entry.edge + 2 == edge_;
-    lockstep_.event(entry.bits, dropped, entry.sampled);
+    lockstep_.event(entry.bits, dropped, entry.sampled, entry.part_off, entry.edge);
     if (dropped) {
       counts_.drops++;
       drop_matched = true;
@@ -445,7 +446,7 @@ void Tb::process(const Sample& s) {
   apply_deferred(edge_ - 2);
   if (s.obs.drop && !drop_matched) fail("obs_drop_o without an event accepted two cycles earlier");
   if (s.ev_valid && s.ev_ready) {
-    accepted_.push_back({edge_, ev_bits_, s.obs.sampled});
+    accepted_.push_back({edge_, ev_bits_, s.obs.sampled, s.obs.part_off});
     if (counts_.accepted++ == 0) first_event_edge_ = edge_;
     if (options_.model_trace) {
       fprintf(stderr, "tb: cycle %llu accepted seq %u\n", (unsigned long long)edge_,
@@ -576,7 +577,8 @@ void Tb::process(const Sample& s) {
   for (const auto& written : rows_written_) lockstep_.row_write(written.address, written.data, written.applied);
   rows_written_.clear();
   for (unsigned part : errors_pending_) {
-    defer([this, part] { lockstep_.bus_error(part); });
+    uint64_t at = edge_;
+    defer([this, part, at] { lockstep_.bus_error(part, at); });
     log(strf("bus error, partition %u", part));
     if (options_.model_trace) fprintf(stderr, "tb: cycle %llu bus error, partition %u\n", (unsigned long long)edge_, part);
   }
@@ -779,9 +781,10 @@ uint32_t Tb::read(uint32_t address) {
 void Tb::write(uint32_t address, uint32_t value) {
   ApbResult result = apb(true, address, value);
   bool refused = result.error;
-  defer([this, address, value, refused] {
+  uint64_t at = edge_;
+  defer([this, address, value, refused, at] {
     bool refused_expected = false;
-    if (lockstep_.write_reg(address, value, &refused_expected) && refused_expected != refused) {
+    if (lockstep_.write_reg(address, value, &refused_expected, at) && refused_expected != refused) {
       flag(strf("apb: write of 0x%08x to 0x%03x %s, the model expected %s", value, address,
                 refused ? "refused" : "accepted", refused_expected ? "a refusal" : "acceptance"));
     }

@@ -271,6 +271,7 @@ private:
     uint64_t edge;
     uint64_t bits;
     bool     sampled;
+    unsigned part_off;
   };
   std::deque<Accepted>      accepted_;
 

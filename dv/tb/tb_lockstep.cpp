@@ -40,16 +40,17 @@ void Lockstep::verdict(bool ok, const std::string& what) {
   if (!ok && divergence_.empty()) divergence_ = what.empty() ? "model check failed" : what;
 }
 
-bool Lockstep::write_reg(uint32_t offset, uint32_t value, bool* refused_expected) {
+bool Lockstep::write_reg(uint32_t offset, uint32_t value, bool* refused_expected, uint64_t cycle) {
   if (!enabled_) return false;
-  bool accepted = impl_->model->write_reg(offset, value);
+  bool accepted = impl_->model->write_reg(offset, value, cycle);
   if (refused_expected) *refused_expected = !accepted;
   return true;
 }
 
-void Lockstep::event(uint64_t bits, bool dropped, bool sampled) {
+void Lockstep::event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle) {
   if (!enabled_) return;
-  wry::Verdict result = impl_->model->event(wry::Event::from_bits(bits), dropped, sampled);
+  wry::Verdict result = impl_->model->event(wry::Event::from_bits(bits), dropped, sampled,
+                                            int(part_off & 0xFu), cycle);
   verdict(result.ok, result.what);
 }
 
@@ -100,8 +101,8 @@ void Lockstep::walk_done(unsigned part) {
   verdict(result.ok, result.what);
 }
 
-void Lockstep::bus_error(unsigned part) {
-  if (enabled_) impl_->model->bus_error(uint8_t(part));
+void Lockstep::bus_error(unsigned part, uint64_t cycle) {
+  if (enabled_) impl_->model->bus_error(uint8_t(part), cycle);
 }
 
 void Lockstep::finish() {
@@ -146,12 +147,12 @@ void Lockstep::start(const std::string&) {}
 void Lockstep::reset() {}
 void Lockstep::trace(bool) {}
 void Lockstep::verdict(bool, const std::string&) {}
-bool Lockstep::write_reg(uint32_t, uint32_t, bool*) { return false; }
-void Lockstep::event(uint64_t, bool, bool) {}
+bool Lockstep::write_reg(uint32_t, uint32_t, bool*, uint64_t) { return false; }
+void Lockstep::event(uint64_t, bool, bool, unsigned, uint64_t) {}
 void Lockstep::observe(const ObsCycle&, bool, bool) {}
 void Lockstep::row_write(uint64_t, const RowBytes&, bool) {}
 void Lockstep::walk_done(unsigned) {}
-void Lockstep::bus_error(unsigned) {}
+void Lockstep::bus_error(unsigned, uint64_t) {}
 void Lockstep::finish() {}
 bool Lockstep::pmu_known(unsigned) const { return false; }
 uint32_t Lockstep::pmu(unsigned) const { return 0; }

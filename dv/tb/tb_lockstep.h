@@ -23,6 +23,7 @@ struct ObsCycle {
   uint64_t pf          = 0;
   bool     pfdrop_valid = false;
   unsigned pfdrop_count = 0;
+  unsigned part_off    = 0;
   bool     sampled     = false;
   unsigned degree      = 0;
 };
@@ -43,14 +44,14 @@ public:
   void trace(bool on);
 
   // Register writes, with the refusal the model expects
-  bool write_reg(uint32_t offset, uint32_t value, bool* refused_expected);
+  bool write_reg(uint32_t offset, uint32_t value, bool* refused_expected, uint64_t cycle);
 
   // One cycle, in the order the model takes it
-  void event(uint64_t bits, bool dropped, bool sampled);
+  void event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle);
   void observe(const ObsCycle& obs, bool sampled_changed, bool degree_changed);
   void row_write(uint64_t address, const RowBytes& data, bool applied);
   void walk_done(unsigned part);
-  void bus_error(unsigned part);
+  void bus_error(unsigned part, uint64_t cycle);
 
   // End of run
   void finish();

@@ -503,6 +503,37 @@ void test_intake() {
 }
 
 // =============================================================================
+// Partition filter observation
+// =============================================================================
+void test_part_off() {
+  Model model;
+  check(model.write_reg(0x004, 0x39, 100), "CTRL enables the block");
+  check(model.write_reg(0x048, 0x1201, 100), "PART_CFG[0] enables partition 0");
+
+  Event ev;
+  ev.pc_hash = 0x0005;
+  ev.line = 0x4000;
+  check_ok(model.event(ev, false, false, 0x1, 104), "partition still off 4 cycles after enable");
+  check(model.last_class() == kClassDisabled, "observed filter classifies rule 3");
+  check_ok(model.event(ev, false, false, 0x0, 108), "partition on 8 cycles after enable");
+  check(model.last_class() == kClassAccess, "observed on partition trains");
+  check_fails(model.event(ev, false, false, 0x1, 109), "partition off 9 cycles after enable");
+  check(model.last_class() == kClassDisabled, "illegal bit still classifies the event");
+
+  // Bus error fences partition 0 at once in the model
+  Model late;
+  late.write_reg(0x004, 0x39, 0);
+  late.write_reg(0x048, 0x1201, 0);
+  late.bus_error(0, 500);
+  check_ok(late.event(ev, false, false, 0x0, 503), "access accepted after a bus error");
+  check(late.last_class() == kClassAccess, "filter not yet acting 3 cycles after the error");
+  check_ok(late.event(ev, false, false, 0x1, 520), "fenced partition filtered");
+  check_fails(late.event(ev, false, false, 0x0, 521), "filter lifted without a write");
+  check_ok(late.event(ev, false, false, 0xD, 600), "other partition bits are not checked");
+  check(late.last_class() == kClassDisabled, "bit of the event's own partition is used");
+}
+
+// =============================================================================
 // Lockstep scenario
 // =============================================================================
 // PC 0x0010 walks lines L1, L2, L3 twice with H 2, S 1, k 2 and degree 1, so
@@ -823,6 +854,7 @@ int main() {
   test_plru();
   test_filter();
   test_intake();
+  test_part_off();
   test_lockstep();
   test_lockstep_clean();
   test_special();
