@@ -168,9 +168,9 @@ known weakness, with its reason.
   proved equivalent with Yosys and eqy by hand, outside the make target, and
   M10, M13 and M28 survive with an equivalence argument but no proof
   (`doc/mutants.rst`). The mutants are therefore not yet part of CI.
-* CI (`bash .ci/run`) took about 18 minutes on 8 cores while other builds
-  were running, against the ten minutes aimed at. Most of it is the
-  compilation of the six harness builds.
+* CI (`bash .ci/run`) took 12 minutes 48 seconds on 8 cores on a clean
+  clone, against the ten minutes aimed at. Most of it is the compilation of
+  the six harness builds.
 * `wry_mdc.sv` is longer than the 600 lines of logic after which a module is
   split.
 * The review case of a key filter rotating within one list-walk pass has no
