@@ -141,8 +141,10 @@ Each line below is a failing test, a missed target, an unfinished check or a
 known weakness, with its reason.
 
 * `aliased` and `no_probe_ctrl` (top-level, full build) fail: a trigger batch
-  comes out empty although the stream holds lines at positions 1 to k. The
-  cause in `wry_combine` is not yet found.
+  that waits in `wry_combine` until after a later merge of its PC pools from
+  the merged stream but reports the trigger's access count, so its lines come
+  out empty. The batch header must carry the count its positions are relative
+  to (interface section 7); the fix is not yet made.
 * `perf_throttle` misses the throttle saving: data-array accesses are cut 4.8
   times in sampled mode against the 8 required (0.251 row accesses per event
   in full mode, 0.052 in sampled mode). Part of the gap comes from full-mode
