@@ -187,6 +187,8 @@ Output                Record
 ``obs_pf_*``          the outcome of one line of a batch
 ``obs_pfdrop_*``      lines of a batch lost at a full input buffer
 ``obs_upd_*``         the outcome of one training
+``obs_acc_*``         the PC table processed an access (mode and shed
+                      requests)
 ``obs_drop_o``        an access was dropped at a full skid buffer
 ``obs_part_off_o``    per partition, events accepted now are filtered by
                       rule 3 of section 3
@@ -208,20 +210,22 @@ Rule Condition                                     Outcome
 3    ``CTRL.ENABLE`` clear, partition disabled,    filtered, disabled
      or partition fenced (6.2)
 4    ``ns`` is 0 and ``CTRL.SECURE_TRAIN`` clear   filtered, secure
-5    sampled mode skips the event (5.3)            filtered, sampled
-6    skid buffer full                              dropped
-7    otherwise                                     access, queued for the PC
+5    skid buffer full                              dropped
+6    otherwise                                     access, queued for the PC
                                                    table
 ==== ============================================= =========================
 
-Types 1 and 2 count towards the throttle (5.1) whatever their class. The skid
-buffer holds 16 accesses. The block never stalls the L2, so an access that
-finds it full is dropped.
+Types 1 and 2 count towards the throttle (5.1) whatever their class. Sampled
+mode filters no event. The skid buffer holds 16 accesses. The block never
+stalls the L2, so an access that finds it full is dropped. The skid buffer
+fills only when accesses arrive faster than the PC table takes them, which
+is one per cycle, or while a new-key training waits for queue room (4.2).
 
-Accounting holds at every cycle: accepted events equal trained accesses plus
-feedback-only events plus filtered and dropped events plus accesses in flight,
-where accesses in flight never exceed 24 (the skid buffer and the event
-pipeline).
+Accounting holds at every cycle: accepted events equal accesses processed by
+the PC table (``EV_TRAINED``) plus feedback-only events plus filtered and
+dropped events plus accesses in flight, where accesses in flight never exceed
+24 (the skid buffer and the event pipeline). A shed request (4.2) does not
+change this count, because its access is still processed.
 
 4. Method
 =========
@@ -245,6 +249,9 @@ Filter word (9 bits)    ``x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {4'b0, x[40:3
 Filter bit 0 (6 bits)   ``x[5:0] ^ x[23:18] ^ x[40:35]``
 Filter bit 1 (6 bits)   ``x[11:6] ^ x[29:24] ^ {x[34:30], x[17]}``
 Filter bit 2 (6 bits)   ``x[17:12] ^ x[35:30] ^ x[10:5]``
+Sample class (3 bits)   ``L[2:0] ^ L[5:3] ^ ... ^ L[35:33] ^ {1'b0, L[37:36]}``
+                        (the twelve 3-bit groups of ``L[35:0]`` and the top
+                        two bits); ``L`` is in the sampled class when it is 0
 PC set (4 bits)         ``pc_hash[3:0]``
 PC tag (15 bits)        ``{pc_hash[15:4], p, n}``
 ======================= ==================================================
@@ -272,26 +279,42 @@ An access of line ``L`` to an entry is processed in these steps:
 
 1. **Key decision.** ``L`` is a member when the key filter (4.3) holds it. A
    member is a key and resets the sparsity counter to 0. Otherwise the
-   counter advances by one, and when it is S or more, ``L`` becomes a new
-   key, is inserted into the filter and the counter resets to 0. A member key
-   is not new.
+   counter advances by one, and when it is S or more the counter resets to
+   0 and ``L`` becomes a new key and is inserted into the filter, except in
+   sampled mode when ``L`` is outside the sampled class (4.1). Such a line is
+   not a key. A member key is not new.
 2. **History.** ``L``, its key flag and its new flag are recorded at index
    *i*. A key is also recorded in the entry's key list, which holds the last
    8 keys as (line, index) pairs.
-3. **Predict.** Outside sampled mode, a key issues a predict of its row.
+3. **Predict.** In full mode, a key issues a predict of its row.
 4. **Training.** If *i* ≥ H and the access at index *i* − H was a key, that
    key issues a training with successors ``s[1..H]``, the lines at indices
-   *i* − H + 1 to *i*. It carries the new flag that the key was given at its
-   own decision.
-5. **Batch trigger.** Outside sampled mode, the batch counter advances by one,
-   and when it is k or more a batch is triggered (4.8) and the counter
-   resets.
+   *i* − H + 1 to *i*, when access *i* is processed in full mode, when the
+   key was new, or when the key's line is in the sampled class. It carries
+   the new flag that the key was given at its own decision. A key made new
+   in full mode is therefore trained whatever the mode is by then.
+5. **Batch trigger.** In full mode, the batch counter advances by one, and
+   when it is k or more a batch is triggered (4.8) and the counter resets.
 
 The predict of an access is ordered before its training. Every request
 carries the ``seq`` and the stamped decay epoch of the access that issued it.
 The PC entry index reported in observation records is the set times 4 plus
 the way. Sampled mode is judged when the PC table processes the access, not
-when the event is accepted.
+when the event is accepted, and the ``obs_acc`` record of the access reports
+the mode it was processed in.
+
+The PC table never waits for the metadata cache on behalf of a member.
+Requests pass to the metadata cache through a queue. A predict, or a
+training of a member key, that finds too little room in that queue is shed.
+Its access still enters the history, a shed predict gives no merge and no
+merge batch, and a shed training leaves the row as it was. A training of a
+new key is never shed, because its line is already a filter member and an
+untrained row could never be trained later. Room for such trainings is kept
+by shedding member requests while a few entries are still free, and the PC
+table waits only when a new-key training finds the queue full. Which
+requests are shed depends on memory timing and is reported in the
+``obs_acc`` record of the access. Shed predicts and trainings are counted in
+``SHED_PREDICT`` and ``SHED_TRAIN``.
 
 4.3 Key filter
 --------------
@@ -403,8 +426,13 @@ Without voting, the stream is first emptied, so it holds only this row's
 contributions. The parameters H, k, the ordering and the degree in force when
 a merge or a batch is computed are the ones that apply to it.
 
-When more than 24 candidates remain, only the 24 first in the active ordering
-(4.8) are kept.
+The stream is an ordered list of slots. Merging keeps the stream's surviving
+candidates in their slot order and appends each new candidate after them, in
+row entry order. When more than 24 candidates remain, only the 24 first in
+the active ordering (4.8) are kept, and the stream is stored in that
+ordering, so slot order after a merge is the active ordering of the merge
+output. Removing expired candidates and the fall of positions with each
+access keep the order of the rest.
 
 4.8 Batch selection
 -------------------
@@ -419,7 +447,12 @@ ordered by these keys, first to last:
 
 * ``CTRL.ORDER_CTX`` = 0: higher confidence, then higher context;
 * ``CTRL.ORDER_CTX`` = 1: higher context, then higher confidence;
-* then nearer position, then lower line address.
+* then nearer position, then earlier slot.
+
+Slot order is that of 4.7: the stream's slots first, then a merged row's new
+candidates in entry order. A combined candidate takes the slot of its copy
+at the nearest position. Every comparison is therefore over 14 bits of
+confidence, context and position, and never needs the line address.
 
 The first k × l lines of the ordering form the batch, where l is the degree in
 force (5.1). A merge batch pools from the stream as merged, before the cut to
@@ -468,15 +501,16 @@ is dropped and counted.
 An epoch is ``EPOCH_LEN`` accepted events. During an epoch the block counts
 issued prefetches, useful prefetches (type 1 events), late prefetches (type 1
 events with ``late``), unused prefetches (type 2 events), trainings that were
-not discarded, and matches among them. At the end of each epoch, with
-``CTRL.THROTTLE_EN`` set, it applies the first rule that holds:
+not discarded, and matches among them. An epoch of full mode is *low* when
+trainings > 0 and 8 × matches < MATCH_LOW × trainings, or when useful +
+unused > 0, 8 × useful < ACC_LOW × (useful + unused) and the degree in force
+is 1. An epoch of sampled mode is never low. At the end of each epoch, with
+``CTRL.THROTTLE_EN`` set, the block applies the first rule that holds:
 
 ======= ===================================================== =================
 Mode    Condition                                             Action
 ======= ===================================================== =================
-full    trainings > 0 and 8 × matches < MATCH_LOW × trainings enter sampled mode
-full    useful + unused > 0, 8 × useful < ACC_LOW ×           enter sampled mode
-        (useful + unused) and degree is 1
+full    this epoch and the one before it are low              enter sampled mode
 full    useful + unused > 0 and 8 × useful < ACC_LOW ×        halve the degree
         (useful + unused)
 full    otherwise                                             double the degree,
@@ -495,20 +529,25 @@ it completes.
 5.2 Sampled mode
 ----------------
 
-In sampled mode accesses are still trained, but no predict is issued, no
-batch is formed and no prefetch is issued. Entering it drops every queued
-prefetch and empties every stream, and rows that return for predicts are
-discarded without an observation record. Merges and batches in flight are
-discarded. The clocks of the prediction units stop once their pipelines are
-empty, the clock of the issue queue once no probe is outstanding, and the
-metadata data arrays are held in light sleep while idle.
+Sampled mode trains one key class in eight and makes no predict, batch or
+prefetch. Every access still enters its PC's history and the key decision
+(4.2), so a sampled training sees the lines that really followed its key, and
+the same keys are sampled on every pass of a loop. A sampled training costs
+no more data-array accesses than one in full mode, so data-array accesses
+fall at least eightfold on any trace.
 
-5.3 Event sampling
-------------------
+A correlated workload that starts from reset looks uncorrelated on its first
+pass, because every key is new. Its second pass shows matches and returns
+the block to full mode, and from its third pass it stays there. The epoch
+that follows an exit counts as not low, so entry after an exit again needs
+two low epochs.
 
-In sampled mode an accepted event with number *m* (2.1) is processed only
-when bits 10 to 8 of *m* are zero, so one window of 256 events in eight is
-trained. The other accesses are filtered as sampled.
+Entering sampled mode drops every queued prefetch and empties every stream,
+and rows that return for predicts are discarded without an observation
+record. Merges and batches in flight are discarded. The clocks of the
+prediction units stop once their pipelines are empty, the clock of the issue
+queue once no probe is outstanding, and the metadata data arrays are held in
+light sleep while idle.
 
 6. Metadata memory
 ==================
@@ -549,7 +588,11 @@ Each partition has a base, a size and an enable. A flush command writes back
 every dirty row of the partition and invalidates its rows. An invalidate
 command drops them without writeback. From the command on the partition is
 fenced: its new events are filtered, and its requests already in flight are
-discarded and counted. The command completes once no request of the
+discarded and counted. For an invalidate, no write of the partition is
+issued on AW from the cycle after the ``CMD`` write on. A dirty row of the
+partition that is evicted, or that waits in the writeback buffer with its
+write not yet issued, is discarded and counted in ``WB_DISCARD``. A write
+already issued completes. The command completes once no request of the
 partition remains, every row of the partition has been written back or
 dropped, and no read or write of the partition is outstanding. Completion
 sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence. The
@@ -560,7 +603,9 @@ completion of an invalidate also clears the key filter.
 
 A read or write response other than OKAY disables the partition of that
 transaction, sets ``IRQ_STATUS.BUS_ERR`` and ``STATUS.ERROR`` for it and
-starts an invalidate of that partition, which fences it as in 6.2. The
+starts an invalidate of that partition, which fences it as in 6.2. No write
+of the partition is issued on AW from the second cycle after the error
+response on. The
 partition stays disabled until software enables it again.
 
 6.4 Register writes that meet activity
@@ -599,6 +644,9 @@ full, probe hit, stale or
 flushed
 the order of trainings and       ``obs_upd``         event order per row
 their outcome
+the mode an access was processed ``obs_acc``         changes only as 5.1
+in, and its shed requests                            allows; only predicts and
+                                                     member trainings are shed
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
 the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
@@ -620,7 +668,11 @@ record holds the line, partition, NS, the batch's ``seq`` and the outcome
 (0 issued, 1 recent, 2 queue full, 3 probe hit, 4 stale, 5 flushed). The
 ``obs_upd`` record holds the training's ``seq``, partition and outcome
 (0 written, 1 unchanged, 2 discarded). A training discarded by a partition
-fence never reaches the row update and has no record.
+fence never reaches the row update and has no record. The ``obs_acc`` record
+is given in the cycle the PC table has decided the access, in event order.
+It holds the PC entry index, the ``seq``, the mode the access was processed
+in, and whether its predict and its training were shed (each flag is 0 when
+the access issued no such request).
 
 The invariants below hold at every cycle:
 
@@ -664,7 +716,7 @@ Offset Name             Type Reset        Fields
 0x050  partition 1      RW                as partition 0, stride 0x10
 0x060  partition 2      RW                as partition 0
 0x070  partition 3      RW                as partition 0
-0x100  PMU[0..47]       RO   0            counters, see 8.6
+0x100  PMU[0..49]       RO   0            counters, see 8.6
 0x1FC  PMU_CTRL         WO   0            [0] clear every counter
 ====== ================ ==== ============ ================================
 
@@ -742,7 +794,7 @@ n   Name                  Counts
 1   EV_DROP_FULL          accesses dropped at a full skid buffer
 2   EV_FILT_DISABLED      events filtered by rule 3
 3   EV_FILT_SECURE        events filtered by rule 4
-4   EV_FILT_SAMPLED       events filtered by rule 5
+4   SHED_PREDICT          predicts shed at the PC table
 5   EV_FILT_RESERVED      events filtered by rule 1
 6   EV_FEEDBACK           feedback-only events
 7   EV_TRAINED            accesses processed by the PC table
@@ -786,4 +838,6 @@ n   Name                  Counts
 45  PF_LATE               type 1 events with the late flag
 46  PF_UNUSED             type 2 events
 47  MODE_CHANGES          entries into and exits from sampled mode
+48  SHED_TRAIN            member trainings shed at the PC table
+49  WB_DISCARD            dirty rows discarded by an invalidate
 === ===================== =====================================================

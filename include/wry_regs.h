@@ -28,7 +28,7 @@
 #define WRY_PMU_CTRL              0x1FCu
 
 #define WRY_NUM_PART              4u
-#define WRY_NUM_PMU               48u
+#define WRY_NUM_PMU               50u
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -195,7 +195,7 @@
 #define WRY_PMU_EV_DROP_FULL          1u
 #define WRY_PMU_EV_FILT_DISABLED      2u
 #define WRY_PMU_EV_FILT_SECURE        3u
-#define WRY_PMU_EV_FILT_SAMPLED       4u
+#define WRY_PMU_SHED_PREDICT          4u
 #define WRY_PMU_EV_FILT_RESERVED      5u
 #define WRY_PMU_EV_FEEDBACK           6u
 #define WRY_PMU_EV_TRAINED            7u
@@ -239,5 +239,7 @@
 #define WRY_PMU_PF_LATE               45u
 #define WRY_PMU_PF_UNUSED             46u
 #define WRY_PMU_MODE_CHANGES          47u
+#define WRY_PMU_SHED_TRAIN            48u
+#define WRY_PMU_WB_DISCARD            49u
 
 #endif /* WRY_REGS_H */

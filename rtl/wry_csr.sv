@@ -31,6 +31,7 @@ module wry_csr
     input  logic                          sampled_i,
     input  logic           [         2:0] degree_i,
     output logic           [NUM_PART-1:0] part_fence_o,
+    output logic           [NUM_PART-1:0] part_drop_o,
     input  logic           [NUM_PART-1:0] part_busy_i,
     input  logic           [NUM_PART-1:0] mdc_busy_i,
     output logic                          flt_clear_o,
@@ -75,7 +76,7 @@ module wry_csr
   localparam logic [1:0] PART_BASE_HI = 2'd1;
   localparam logic [1:0] PART_CFG = 2'd2;
   localparam logic [3:0] PMU_REGION = 4'h1;
-  localparam int unsigned NUM_COUNTERS = 48;
+  localparam int unsigned NUM_COUNTERS = 50;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5752_5950;
@@ -138,6 +139,7 @@ module wry_csr
   logic      [   NUM_PART-1:0]                 part_en_q;
   logic      [   NUM_PART-1:0]                 part_err_q;
   logic      [   NUM_PART-1:0]                 fence_q;
+  logic      [   NUM_PART-1:0]                 drop_q;
 
   // Command in progress and invalidates queued behind it
   logic                                        cmd_active_q;
@@ -388,6 +390,7 @@ module wry_csr
       cmd_settle_q  <= '0;
       err_pending_q <= '0;
       fence_q       <= '0;
+      drop_q        <= '0;
       part_en_q     <= '0;
       part_err_q    <= '0;
       walk_valid_o  <= 1'b0;
@@ -409,6 +412,7 @@ module wry_csr
       if (walk_end) begin
         cmd_active_q        <= 1'b0;
         fence_q[cmd_part_q] <= err_pending_q[cmd_part_q];
+        drop_q[cmd_part_q]  <= err_pending_q[cmd_part_q];
       end
 
       // Software command, or a queued invalidate
@@ -419,6 +423,9 @@ module wry_csr
         cmd_walked_q           <= 1'b0;
         cmd_settle_q           <= '0;
         fence_q[pwdata_i[1:0]] <= 1'b1;
+        if (wry_walk_e'(pwdata_i[3:2]) == WALK_INVALIDATE) begin
+          drop_q[pwdata_i[1:0]] <= 1'b1;
+        end
       end else if (err_start) begin
         cmd_active_q            <= 1'b1;
         cmd_kind_q              <= WALK_INVALIDATE;
@@ -440,6 +447,7 @@ module wry_csr
           part_en_q[p]  <= 1'b0;
           part_err_q[p] <= 1'b1;
           fence_q[p]    <= 1'b1;
+          drop_q[p]     <= 1'b1;
           if (!err_covered) begin
             err_pending_q[p] <= 1'b1;
           end
@@ -448,7 +456,10 @@ module wry_csr
     end
   end
 
+  // Rows of a partition being invalidated are discarded rather than written
+  // back, from the cycle after the command or the error response on.
   assign part_fence_o = fence_q;
+  assign part_drop_o  = drop_q;
 
   // ===========================================================================
   // Interrupts
@@ -578,6 +589,7 @@ module wry_csr
   `WRY_ASSERT(csr_walk_pulse, walk_valid_o |=> !walk_valid_o)
   `WRY_ASSERT(csr_cmd_fenced, cmd_active_q |-> fence_q[cmd_part_q])
   `WRY_ASSERT(csr_err_fenced, (err_pending_q & ~fence_q) == '0)
+  `WRY_ASSERT(csr_drop_fenced, (drop_q & ~fence_q) == '0)
   `WRY_ASSERT(csr_cmd_kind,
               cmd_active_q |-> (cmd_kind_q == WALK_FLUSH || cmd_kind_q == WALK_INVALIDATE))
 

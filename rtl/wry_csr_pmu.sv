@@ -5,7 +5,7 @@
 module wry_csr_pmu
   import wry_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = 48,
+    parameter int unsigned NUM_COUNTERS = 50,
     parameter int unsigned COUNTER_W    = 32
 ) (
     input  logic                                             clk_i,
@@ -27,7 +27,7 @@ module wry_csr_pmu
   localparam int unsigned CNT_EV_DROP_FULL = 1;
   localparam int unsigned CNT_EV_FILT_DISABLED = 2;
   localparam int unsigned CNT_EV_FILT_SECURE = 3;
-  localparam int unsigned CNT_EV_FILT_SAMPLED = 4;
+  localparam int unsigned CNT_SHED_PREDICT = 4;
   localparam int unsigned CNT_EV_FILT_RESERVED = 5;
   localparam int unsigned CNT_EV_FEEDBACK = 6;
   localparam int unsigned CNT_EV_TRAINED = 7;
@@ -71,6 +71,8 @@ module wry_csr_pmu
   localparam int unsigned CNT_PF_LATE = 45;
   localparam int unsigned CNT_PF_UNUSED = 46;
   localparam int unsigned CNT_MODE_CHANGES = 47;
+  localparam int unsigned CNT_SHED_TRAIN = 48;
+  localparam int unsigned CNT_WB_DISCARD = 49;
 
   // ===========================================================================
   // Increment map
@@ -85,7 +87,7 @@ module wry_csr_pmu
     inc_d[CNT_EV_DROP_FULL]     = pmu_evin_i.drop_full;
     inc_d[CNT_EV_FILT_DISABLED] = pmu_evin_i.filt_disabled;
     inc_d[CNT_EV_FILT_SECURE]   = pmu_evin_i.filt_secure;
-    inc_d[CNT_EV_FILT_SAMPLED]  = pmu_evin_i.filt_sampled;
+    inc_d[CNT_SHED_PREDICT]     = pmu_pctab_i.shed_predict;
     inc_d[CNT_EV_FILT_RESERVED] = pmu_evin_i.filt_reserved;
     inc_d[CNT_EV_FEEDBACK]      = pmu_evin_i.feedback;
     inc_d[CNT_EV_TRAINED]       = pmu_pctab_i.access;
@@ -129,6 +131,8 @@ module wry_csr_pmu
     inc_d[CNT_PF_LATE]          = pmu_thr_i.late;
     inc_d[CNT_PF_UNUSED]        = pmu_thr_i.unused;
     inc_d[CNT_MODE_CHANGES]     = pmu_thr_i.mode_change;
+    inc_d[CNT_SHED_TRAIN]       = pmu_pctab_i.shed_train;
+    inc_d[CNT_WB_DISCARD]       = pmu_mdc_i.wb_discard;
   end
 
   // ===========================================================================

@@ -12,7 +12,6 @@ module wry_evin
     input  wry_cfg_t                     cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic          [NUM_PART-1:0] part_fence_i,
-    input  logic                         sample_skip_i,
     input  logic          [ EPOCH_W-1:0] decay_epoch_i,
     input  logic                         ev_valid_i,
     output logic                         ev_ready_o,
@@ -46,7 +45,6 @@ module wry_evin
   logic class_feedback;
   logic class_disabled;
   logic class_secure;
-  logic class_sampled;
   logic class_access;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -70,10 +68,7 @@ module wry_evin
   assign class_feedback = accept & ~is_reserved & is_feedback;
   assign class_disabled = accept & ~is_reserved & ~is_feedback & is_disabled;
   assign class_secure = accept & ~is_reserved & ~is_feedback & ~is_disabled & is_secure;
-  assign class_sampled  = accept & ~is_reserved & ~is_feedback & ~is_disabled & ~is_secure &
-                          sample_skip_i;
-  assign class_access   = accept & ~is_reserved & ~is_feedback & ~is_disabled & ~is_secure &
-                          ~sample_skip_i;
+  assign class_access = accept & ~is_reserved & ~is_feedback & ~is_disabled & ~is_secure;
 
   assign acc_valid_o = accept;
   assign acc_type_o = ev_i.ev_type;
@@ -187,7 +182,6 @@ module wry_evin
       pmu_q.feedback      <= class_feedback;
       pmu_q.filt_disabled <= class_disabled;
       pmu_q.filt_secure   <= class_secure;
-      pmu_q.filt_sampled  <= class_sampled;
       pmu_q.drop_full     <= drop;
     end
   end
@@ -204,7 +198,7 @@ module wry_evin
   `WRY_ASSERT(a_drop_only_full, drop |-> skid_full)
   `WRY_ASSERT(a_in_flight_bound, (32'(count_q) + 32'(in_valid_q)) <= SKID_DEPTH + 1)
   `WRY_ASSERT(a_one_class, accept |-> $onehot({class_reserved, class_feedback, class_disabled,
-                                               class_secure, class_sampled, class_access}))
+                                               class_secure, class_access}))
   `WRY_ASSUME_STABLE(a_out_stable, ev_valid_o, ev_ready_i, ev_o)
   `WRY_ASSERT_KNOWN(a_out_valid_known, ev_valid_o)
 

@@ -9,6 +9,7 @@ module wry_mdc
   input  logic                         rst_ni,
   input  wry_cfg_t                     cfg_i,
   input  logic          [NUM_PART-1:0] part_fence_i,
+  input  logic          [NUM_PART-1:0] part_drop_i,
   input  logic                         ls_allow_i,
   input  logic                         req_valid_i,
   output logic                         req_ready_o,

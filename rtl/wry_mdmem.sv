@@ -12,6 +12,7 @@ module wry_mdmem
   // Only the partition bases of the configuration are used here
   /* verilator lint_off UNUSEDSIGNAL */
   input  wry_cfg_t                       cfg_i,
+  input  logic          [      NUM_PART-1:0] part_drop_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                           fill_req_valid_i,
   output logic                           fill_req_ready_o,

@@ -31,6 +31,8 @@ module wry_pctab
     output logic                             trig_valid_o,
     output wry_batch_trig_t                  trig_o,
     output logic            [  NUM_PART-1:0] part_busy_o,
+    output logic                             obs_acc_valid_o,
+    output wry_obs_acc_t                     obs_acc_o,
     output wry_pmu_pctab_t                   pmu_o
 );
 
@@ -591,6 +593,10 @@ module wry_pctab
   end
 
   assign pmu_o = pmu_q;
+
+  // Placeholder until shedding is built: no request is shed
+  assign obs_acc_valid_o          = pmu_q.access;
+  assign obs_acc_o                = '0;
 
   // ===========================================================================
   // Assertions

@@ -311,6 +311,15 @@ package wry_pkg;
     wry_upd_outcome_e                        outcome;
   } wry_obs_upd_t;
 
+  // One record per access processed by the PC table, in event order
+  typedef struct packed {
+    logic [PC_IDX_W-1:0]                     idx;
+    logic [SEQ_W-1:0]                        seq;
+    logic                                    sampled;
+    logic                                    shed_predict;
+    logic                                    shed_train;
+  } wry_obs_acc_t;
+
   // ===========================================================================
   // PC entry state seen by the prediction path
   // ===========================================================================
@@ -393,7 +402,6 @@ package wry_pkg;
     logic drop_full;
     logic filt_disabled;
     logic filt_secure;
-    logic filt_sampled;
     logic filt_reserved;
     logic feedback;
   } wry_pmu_evin_t;
@@ -405,6 +413,8 @@ package wry_pkg;
     logic predict;
     logic train;
     logic pc_alloc;
+    logic shed_predict;
+    logic shed_train;
   } wry_pmu_pctab_t;
 
   typedef struct packed {
@@ -419,6 +429,7 @@ package wry_pkg;
     logic writeback;
     logic data_access;
     logic fenced_discard;
+    logic wb_discard;
   } wry_pmu_mdc_t;
 
   typedef struct packed {
@@ -483,6 +494,20 @@ package wry_pkg;
                                                        input logic              ns);
     wry_key_tag = line[37:18]
                 ^ {line[7:0], line[17:8], ns, 1'b1};
+  endfunction
+
+  // ===========================================================================
+  // Sampled-mode key class: a line is in the sampled class when this is 0
+  // ===========================================================================
+  localparam int unsigned SAMPLE_CLASS_W = 3;
+
+  function automatic logic [SAMPLE_CLASS_W-1:0] wry_sample_class(input logic [LINE_W-1:0] line);
+    logic [SAMPLE_CLASS_W-1:0] fold;
+    fold = {1'b0, line[37:36]};
+    for (int g = 0; g < 12; g++) begin
+      fold = fold ^ line[3*g+:3];
+    end
+    wry_sample_class = fold;
   endfunction
 
   localparam int unsigned FLT_WORDS  = 512;

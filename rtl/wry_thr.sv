@@ -27,7 +27,6 @@ module wry_thr
     input  logic                       pfq_idle_i,
     input  logic                       probe_idle_i,
     output logic         [EPOCH_W-1:0] decay_epoch_o,
-    output logic                       sample_skip_o,
     output logic                       sampled_o,
     output logic         [        2:0] degree_o,
     output logic                       cg_pred_en_o,
@@ -106,7 +105,7 @@ module wry_thr
 
   // The event in this cycle is numbered by the registered count, because the
   // intake decides in its handshake cycle.
-  assign sample_skip_o = sampled_q && (event_num_q[EVENT_NUM_W-1:WINDOW_W] != '0);
+
 
   // ===========================================================================
   // Per-epoch counts
@@ -320,7 +319,7 @@ module wry_thr
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(thr_degree_range, (degree_q >= DEGREE_MIN) && (degree_q <= DEGREE_MAX))
-  `WRY_ASSERT(thr_skip_sampled, sample_skip_o |-> sampled_q)
+
   `WRY_ASSERT(thr_clocks_full, !sampled_q |=> (cg_pred_en_o && cg_pfq_en_o))
   `WRY_ASSERT(thr_leave_at_once, (sampled_q && !sampled_d) |=> (cg_pred_en_o && cg_pfq_en_o))
 

@@ -92,6 +92,8 @@ module wry_top
   output logic [PICK_CNT_W-1:0]    obs_pfdrop_count_o,
   output logic                     obs_upd_valid_o,
   output wry_obs_upd_t             obs_upd_o,
+  output logic                     obs_acc_valid_o,
+  output wry_obs_acc_t             obs_acc_o,
   output logic                     obs_drop_o,
   output logic [NUM_PART-1:0]      obs_part_off_o,
   output logic                     obs_sampled_o,
@@ -132,6 +134,7 @@ module wry_top
   // ===========================================================================
   wry_cfg_t                         cfg;
   logic [NUM_PART-1:0]              part_fence;
+  logic [NUM_PART-1:0]              part_drop;
   logic [NUM_PART-1:0]              busy_evin;
   logic [NUM_PART-1:0]              busy_pctab;
   logic [NUM_PART-1:0]              busy_mdc;
@@ -144,7 +147,6 @@ module wry_top
   logic [PART_W-1:0]                bus_err_part;
 
   logic                             sampled;
-  logic                             sample_skip;
   logic [EPOCH_W-1:0]               decay_epoch;
   logic [2:0]                       degree;
   logic                             ls_allow;
@@ -236,7 +238,6 @@ module wry_top
     .rst_ni         (rst_n),
     .cfg_i          (cfg),
     .part_fence_i   (part_fence),
-    .sample_skip_i  (sample_skip),
     .decay_epoch_i  (DECAY_EN ? decay_epoch : '0),
     .ev_valid_i     (ev_valid_i),
     .ev_ready_o     (ev_ready_o),
@@ -277,6 +278,8 @@ module wry_top
     .stream_wr_i        (swr),
     .trig_valid_o       (trig_valid),
     .trig_o             (trig),
+    .obs_acc_valid_o    (obs_acc_valid_o),
+    .obs_acc_o          (obs_acc_o),
     .part_busy_o        (busy_pctab),
     .pmu_o              (pmu_pctab)
   );
@@ -306,6 +309,7 @@ module wry_top
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
     .part_fence_i     (part_fence),
+    .part_drop_i      (part_drop),
     .ls_allow_i       (ls_allow),
     .req_valid_i      (mreq_valid),
     .req_ready_o      (mreq_ready),
@@ -362,6 +366,7 @@ module wry_top
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
+    .part_drop_i      (part_drop),
     .fill_req_valid_i (fill_req_valid),
     .fill_req_ready_o (fill_req_ready),
     .fill_req_i       (fill_req),
@@ -527,7 +532,6 @@ module wry_top
     .pfq_idle_i     (pfq_idle),
     .probe_idle_i   (probe_idle),
     .decay_epoch_o  (decay_epoch),
-    .sample_skip_o  (sample_skip),
     .sampled_o      (sampled),
     .degree_o       (degree),
     .cg_pred_en_o   (cg_pred_en),
@@ -560,6 +564,7 @@ module wry_top
     .sampled_i     (sampled),
     .degree_i      (degree),
     .part_fence_o  (part_fence),
+    .part_drop_o   (part_drop),
     .part_busy_i   (busy_evin | busy_pctab),
     .mdc_busy_i    (busy_mdc),
     .flt_clear_o   (flt_clear),
