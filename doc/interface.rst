@@ -464,33 +464,104 @@ allocation emptied the stream.
 4.9 Issue
 ---------
 
-The lines of a batch enter an input buffer of 32 lines and are then handled
-one per cycle in batch order. A batch that finds too little room in the input
-buffer loses its lowest-ranked lines as queue full, and ``obs_pfdrop_*``
-reports how many in the cycle the batch appears on ``obs_batch_*``; those
-lines have no ``obs_pf`` record. A line is dropped as recent when the same
-line, partition and NS are held in the 64-entry recent filter or in the issue
-queue. Otherwise it enters the 16-entry issue queue, or is dropped when the
-queue is full.
+The issue stage handles up to four lines per cycle and issues at most one
+prefetch per cycle. Four lines per cycle is the largest batch at the default
+batch size and degree, and at most one batch appears per cycle, so at the
+defaults no line is ever lost at the input buffer, whatever the event rate.
 
-With the probe in use, queued lines are probed in queue order. A hit drops the
-line. A line is issued from the head of the queue once its probe has missed,
-or at once without the probe, and only while the block holds a credit. The
-credit count starts at ``ISSUE.CREDITS`` and is reloaded whenever ``ISSUE`` is
-written. Each issue takes a credit, each ``pf_credit_i`` pulse returns one,
-and the count saturates at 31. An issued line enters the recent filter, whose
-oldest entry is replaced. A line that has waited ``ISSUE.STALE_LIMIT`` cycles
-or more in the queue is dropped as stale (0 disables the limit). Sampled mode
-entry drops every queued line, and the lines of batches that reach the queue
-in sampled mode are dropped too, all with the outcome flushed. A line of a fenced partition is dropped when it
-reaches the head.
+**Input buffer.** The lines of a batch enter an input buffer of 32 lines in
+batch order. In every cycle the stage handles up to four lines, taking the
+buffered lines first and then the lines of the batch that appears on
+``obs_batch`` in that cycle. A line can therefore be handled in the cycle its
+batch appears, and one cycle can handle lines of two batches. Lines that are
+not handled wait in the buffer. Let *B* be the number of lines in the buffer at the start of a
+cycle (0 after reset) and *n* the number of lines of the batch in that cycle
+(0 when there is none). Then:
 
-With metadata prefetching built in and enabled (``CTRL.MDPF_EN``), every
-issued line is looked up in the key filter in the filter's idle cycles. A
-member issues a metadata prefetch of its row, which reads the row into the
-metadata cache without merging it. A lookup that waits ``ISSUE.MDPF_WAIT``
-cycles, or a metadata prefetch that finds fewer than four free miss registers,
-is dropped and counted.
+* max(0, *B* + *n* − 36) lines of the batch, its lowest-ranked ones, are
+  lost as queue full;
+* the buffer holds min(32, max(0, *B* + *n* − 4)) lines at the start of the
+  next cycle.
+
+The rule depends on nothing but the batches, so the loss of every batch
+follows from the cycles and sizes of the batches on ``obs_batch``.
+``obs_pfdrop_count_o`` reports the loss in the cycle the batch appears, and
+lost lines have no ``obs_pf`` record. Batches that supply more than four
+lines per cycle, which is possible only above the default batch size and
+degree, fill the buffer, and once it is full the lines above that rate are
+lost. With k = 4 and l = 4, a batch of 16 lines in every cycle loses 4 lines
+of the third batch and 12 lines of every later one.
+
+**Line check.** The lines handled in a cycle are checked in the order they
+were taken, against the recent filter and the issue queue as they were at
+the start of the cycle. A line leaving the queue in that cycle therefore
+still counts as queued, and makes no room until the next cycle. Each line
+takes the first outcome that applies:
+
+1. flushed, when the line is handled in sampled mode or waited in the input
+   buffer during a cycle of sampled mode;
+2. recent, when the same line, partition and NS are held in the recent
+   filter, in the issue queue, or in a line enqueued earlier in the same
+   cycle;
+3. queue full, when the queued lines plus the lines enqueued earlier in the
+   same cycle number 16;
+4. otherwise the line is enqueued at the tail of the 16-entry issue queue.
+
+The recent filter holds the last issued lines in the organisation below.
+
+=============== ==============================================================
+Property        Value
+=============== ==============================================================
+Entries         64, as 16 sets of 4 ways
+Set index       ``L[3:0] ^ L[7:4] ^ L[11:8] ^ L[15:12]``
+Match           line, partition and NS all equal
+Insertion       every issued line, into its set, from the cycle after issue
+Replacement     the oldest line of the set (first in, first out per set)
+Reset           empty
+=============== ==============================================================
+
+An issued line leaves the queue and enters the recent filter at the same
+clock edge, so the recent check never misses it.
+
+**Queue.** With the probe in use, queued lines are probed in queue order. A
+hit drops the line. A line is issued from the head of the queue once its
+probe has missed, or at once without the probe, and only while the block
+holds a credit. The credit count starts at ``ISSUE.CREDITS`` and is reloaded
+whenever ``ISSUE`` is written. Each issue takes a credit, each
+``pf_credit_i`` pulse returns one, and the count saturates at 31. A line that
+has waited ``ISSUE.STALE_LIMIT`` cycles or more in the queue is dropped as
+stale (0 disables the limit). Sampled mode entry drops every queued line as
+flushed. A queued line whose partition is fenced in any cycle while it waits
+is dropped as flushed when it reaches the head. A head line that is dropped
+takes the first of probe hit, flushed and stale that applies. One line at
+most leaves the head per cycle.
+
+**Observation.** ``obs_pf_o`` carries five records, each with its own valid
+bit, and ``obs_pf_valid_o`` is high when any of them is valid. The records
+of a cycle describe the work of the previous cycle and apply in record
+order, as listed below.
+
+====== ========================================================================
+Record Content
+====== ========================================================================
+0 to 3 the *j*-th line handled, valid only when it was dropped (recent, queue
+       full or flushed); an enqueued line has no record here
+4      the line that left the head of the queue (issued, probe hit, stale or
+       flushed)
+====== ========================================================================
+
+Each record is 61 bits wide, with ``outcome`` in bits 2:0, ``seq`` in bits
+18:3, the line, partition and NS in bits 59:19 as in ``pf_o``, and ``valid``
+in bit 60. Record *r* occupies bits 61 *r* to 61 *r* + 60 of ``obs_pf_o``.
+The lines of one cycle that are not dropped enter the queue in handling
+order.
+
+**Metadata prefetch.** With metadata prefetching built in and enabled
+(``CTRL.MDPF_EN``), every issued line is looked up in the key filter in the
+filter's idle cycles. A member issues a metadata prefetch of its row, which
+reads the row into the metadata cache without merging it. A lookup that
+waits ``ISSUE.MDPF_WAIT`` cycles, or a metadata prefetch that finds fewer
+than four free miss registers, is dropped and counted.
 
 5. Throttling and power
 =======================
