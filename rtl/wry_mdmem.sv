@@ -7,60 +7,60 @@
 module wry_mdmem
   import wry_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  // Only the partition bases of the configuration are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wry_cfg_t                       cfg_i,
-  input  logic          [      NUM_PART-1:0] part_drop_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                           fill_req_valid_i,
-  output logic                           fill_req_ready_o,
-  input  wry_fill_req_t                  fill_req_i,
-  output logic                           fill_rsp_valid_o,
-  input  logic                           fill_rsp_ready_i,
-  output wry_fill_rsp_t                  fill_rsp_o,
-  input  logic                           wb_req_valid_i,
-  output logic                           wb_req_ready_o,
-  input  wry_wb_req_t                    wb_req_i,
-  output logic                           wb_rsp_valid_o,
-  output wry_wb_rsp_t                    wb_rsp_o,
-  output logic                           err_valid_o,
-  output logic          [    PART_W-1:0] err_part_o,
-  output logic                           m_axi_awvalid_o,
-  input  logic                           m_axi_awready_i,
-  output logic          [  AXI_ID_W-1:0] m_axi_awid_o,
-  output logic          [AXI_ADDR_W-1:0] m_axi_awaddr_o,
-  output logic          [           7:0] m_axi_awlen_o,
-  output logic          [           2:0] m_axi_awsize_o,
-  output logic          [           1:0] m_axi_awburst_o,
-  output logic          [           3:0] m_axi_awcache_o,
-  output logic          [           2:0] m_axi_awprot_o,
-  output logic                           m_axi_wvalid_o,
-  input  logic                           m_axi_wready_i,
-  output logic          [AXI_DATA_W-1:0] m_axi_wdata_o,
-  output logic          [AXI_STRB_W-1:0] m_axi_wstrb_o,
-  output logic                           m_axi_wlast_o,
-  input  logic                           m_axi_bvalid_i,
-  output logic                           m_axi_bready_o,
-  input  logic          [  AXI_ID_W-1:0] m_axi_bid_i,
-  input  logic          [           1:0] m_axi_bresp_i,
-  output logic                           m_axi_arvalid_o,
-  input  logic                           m_axi_arready_i,
-  output logic          [  AXI_ID_W-1:0] m_axi_arid_o,
-  output logic          [AXI_ADDR_W-1:0] m_axi_araddr_o,
-  output logic          [           7:0] m_axi_arlen_o,
-  output logic          [           2:0] m_axi_arsize_o,
-  output logic          [           1:0] m_axi_arburst_o,
-  output logic          [           3:0] m_axi_arcache_o,
-  output logic          [           2:0] m_axi_arprot_o,
-  input  logic                           m_axi_rvalid_i,
-  output logic                           m_axi_rready_o,
-  input  logic          [  AXI_ID_W-1:0] m_axi_rid_i,
-  input  logic          [AXI_DATA_W-1:0] m_axi_rdata_i,
-  input  logic          [           1:0] m_axi_rresp_i,
-  input  logic                           m_axi_rlast_i,
-  output wry_pmu_mem_t                   pmu_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Only the partition bases of the configuration are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wry_cfg_t                       cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [  NUM_PART-1:0] part_drop_i,
+    input  logic                           fill_req_valid_i,
+    output logic                           fill_req_ready_o,
+    input  wry_fill_req_t                  fill_req_i,
+    output logic                           fill_rsp_valid_o,
+    input  logic                           fill_rsp_ready_i,
+    output wry_fill_rsp_t                  fill_rsp_o,
+    input  logic                           wb_req_valid_i,
+    output logic                           wb_req_ready_o,
+    input  wry_wb_req_t                    wb_req_i,
+    output logic                           wb_rsp_valid_o,
+    output wry_wb_rsp_t                    wb_rsp_o,
+    output logic                           err_valid_o,
+    output logic          [    PART_W-1:0] err_part_o,
+    output logic                           m_axi_awvalid_o,
+    input  logic                           m_axi_awready_i,
+    output logic          [  AXI_ID_W-1:0] m_axi_awid_o,
+    output logic          [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic          [           7:0] m_axi_awlen_o,
+    output logic          [           2:0] m_axi_awsize_o,
+    output logic          [           1:0] m_axi_awburst_o,
+    output logic          [           3:0] m_axi_awcache_o,
+    output logic          [           2:0] m_axi_awprot_o,
+    output logic                           m_axi_wvalid_o,
+    input  logic                           m_axi_wready_i,
+    output logic          [AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic          [AXI_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                           m_axi_wlast_o,
+    input  logic                           m_axi_bvalid_i,
+    output logic                           m_axi_bready_o,
+    input  logic          [  AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic          [           1:0] m_axi_bresp_i,
+    output logic                           m_axi_arvalid_o,
+    input  logic                           m_axi_arready_i,
+    output logic          [  AXI_ID_W-1:0] m_axi_arid_o,
+    output logic          [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic          [           7:0] m_axi_arlen_o,
+    output logic          [           2:0] m_axi_arsize_o,
+    output logic          [           1:0] m_axi_arburst_o,
+    output logic          [           3:0] m_axi_arcache_o,
+    output logic          [           2:0] m_axi_arprot_o,
+    input  logic                           m_axi_rvalid_i,
+    output logic                           m_axi_rready_o,
+    input  logic          [  AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic          [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic          [           1:0] m_axi_rresp_i,
+    input  logic                           m_axi_rlast_i,
+    output wry_pmu_mem_t                   pmu_o
 );
 
   // ===========================================================================
@@ -119,6 +119,9 @@ module wry_mdmem
   row_key_t              fill_key;
   row_key_t              wb_key;
   logic     [NUM_WB-1:0] b_clear;
+  logic     [NUM_WB-1:0] wr_clear;
+  logic                  aw_drop;
+  logic     [  WB_W-1:0] aw_id_q;
 
   assign fill_key = '{part: fill_req_i.part, row: fill_req_i.row};
   assign wb_key   = '{part: wb_req_i.part, row: wb_req_i.row};
@@ -138,6 +141,12 @@ module wry_mdmem
     if (b_take) b_clear[WB_W'(m_axi_bid_i)] = 1'b1;
   end
 
+  // A write dropped before its AW ends like one answered on B
+  always_comb begin
+    wr_clear = b_clear;
+    if (aw_drop) wr_clear[aw_id_q] = 1'b1;
+  end
+
   // ===========================================================================
   // Write tracking
   // ===========================================================================
@@ -152,7 +161,7 @@ module wry_mdmem
       wr_busy_q    <= '0;
       wr_aw_done_q <= '0;
     end else begin
-      wr_busy_q <= wr_busy_q & ~b_clear;
+      wr_busy_q <= wr_busy_q & ~wr_clear;
       if (aw_take) wr_aw_done_q[WB_W'(m_axi_awid_o)] <= 1'b1;
       if (wb_take) begin
         wr_busy_q[wb_req_i.id]    <= 1'b1;
@@ -186,7 +195,7 @@ module wry_mdmem
   // one requested in the same cycle.
   always_comb begin
     for (int w = 0; w < NUM_WB; w++) begin
-      fill_wait[w] = (wr_busy_q[w] && !b_clear[w] && (wr_key_q[w] == fill_key)) ||
+      fill_wait[w] = (wr_busy_q[w] && !wr_clear[w] && (wr_key_q[w] == fill_key)) ||
           (wb_take && (wb_req_i.id == WB_W'(w)) && (wb_key == fill_key));
     end
   end
@@ -200,7 +209,7 @@ module wry_mdmem
       rd_err_q    <= '0;
     end else begin
       for (int i = 0; i < NUM_MSHR; i++) begin
-        rd_wait_q[i] <= rd_wait_q[i] & ~b_clear;
+        rd_wait_q[i] <= rd_wait_q[i] & ~wr_clear;
 
         // A read not yet loaded for AR waits for a write of its row. The bit
         // is harmless on a read loaded in this cycle, which no longer waits.
@@ -295,17 +304,17 @@ module wry_mdmem
   assign m_axi_rready_o = live_q && err_room;
 
   wry_ram_1r1w #(
-    .DEPTH(BUF_DEPTH),
-    .WIDTH(AXI_DATA_W)
+      .DEPTH(BUF_DEPTH),
+      .WIDTH(AXI_DATA_W)
   ) u_beat_buf (
-    .clk_i  (clk_i),
-    .re_i   (buf_re),
-    .raddr_i(buf_raddr),
-    .rdata_o(buf_rdata),
-    .we_i   (r_take),
-    .waddr_i({r_id, rd_beat_q[r_id]}),
-    .wmask_i({AXI_DATA_W{1'b1}}),
-    .wdata_i(m_axi_rdata_i)
+      .clk_i  (clk_i),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr),
+      .rdata_o(buf_rdata),
+      .we_i   (r_take),
+      .waddr_i({r_id, rd_beat_q[r_id]}),
+      .wmask_i({AXI_DATA_W{1'b1}}),
+      .wdata_i(m_axi_rdata_i)
   );
 
   // ===========================================================================
@@ -403,7 +412,6 @@ module wry_mdmem
   // so the read is issued first. Once raised it stays up until taken.
   logic                   aw_pending_q;
   logic                   aw_shown_q;
-  logic     [   WB_W-1:0] aw_id_q;
   row_key_t               aw_key_q;
   logic     [PADDR_W-1:0] aw_addr_q;
   logic                   aw_conflict;
@@ -411,8 +419,12 @@ module wry_mdmem
   logic     [ BEAT_W-1:0] w_beat_q;
   wry_row_t               w_data_q;
 
+  // A write of a partition being invalidated is dropped while its AW is
+  // still down. An AW already raised cannot be withdrawn under AXI, so that
+  // write completes.
   assign aw_conflict     = ar_valid_q && (ar_key_q == aw_key_q);
-  assign m_axi_awvalid_o = aw_pending_q && (aw_shown_q || !aw_conflict);
+  assign aw_drop         = aw_pending_q && !aw_shown_q && part_drop_i[aw_key_q.part];
+  assign m_axi_awvalid_o = aw_pending_q && (aw_shown_q || (!aw_conflict && !aw_drop));
   assign wb_req_ready_o  = live_q && !aw_pending_q && !w_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,6 +436,10 @@ module wry_mdmem
     end else begin
       if (m_axi_awvalid_o) aw_shown_q <= 1'b1;
       if (aw_take) aw_pending_q <= 1'b0;
+      if (aw_drop) begin
+        aw_pending_q <= 1'b0;
+        w_active_q   <= 1'b0;
+      end
       if (w_take) begin
         w_beat_q <= w_beat_q + 1'b1;
         if (w_beat_q == BEAT_W'(LAST_BEAT)) w_active_q <= 1'b0;
@@ -465,21 +481,26 @@ module wry_mdmem
   // ===========================================================================
   // B channel and write response
   // ===========================================================================
+  // A dropped write is answered as done in place of a B response, which
+  // waits one cycle.
   logic        wb_rsp_valid_q;
   wry_wb_rsp_t wb_rsp_q;
 
-  assign m_axi_bready_o = live_q && err_room;
+  assign m_axi_bready_o = live_q && err_room && !aw_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_rsp_valid_q <= 1'b0;
     end else begin
-      wb_rsp_valid_q <= b_take;
+      wb_rsp_valid_q <= b_take || aw_drop;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_take) begin
+    if (aw_drop) begin
+      wb_rsp_q.id  <= aw_id_q;
+      wb_rsp_q.err <= 1'b0;
+    end else if (b_take) begin
       wb_rsp_q.id  <= WB_W'(m_axi_bid_i);
       wb_rsp_q.err <= b_error;
     end
@@ -574,6 +595,9 @@ module wry_mdmem
   `WRY_ASSERT(a_done_bound, done_cnt_q <= DONE_CNT_W'(NUM_MSHR))
   `WRY_ASSERT(a_err_bound, err_cnt_q <= ERR_CNT_W'(ERR_DEPTH))
   `WRY_ASSERT(a_rsp_owned, rsp_valid_q |-> rsp_owned_q)
+  `WRY_ASSERT(a_drop_no_b, aw_drop |-> !b_take)
+  `WRY_ASSERT(a_drop_no_w, aw_drop |-> !w_take)
+  `WRY_ASSERT(a_aw_not_dropped, m_axi_awvalid_o |-> (aw_shown_q || !part_drop_i[aw_key_q.part]))
 
   // One tracked write per row, and no read issued over a write of its row
   for (genvar w = 0; w < NUM_WB; w++) begin : g_assert_write

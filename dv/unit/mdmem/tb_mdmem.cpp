@@ -9,6 +9,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -136,6 +137,7 @@ struct Knobs {
   int rows_per_part = 12;
   bool wb_over_fill = false;
   int fill_on_b_pct = 0;
+  int drop_flip_per_mille = 0;
 };
 
 constexpr uint64_t kReleaseBound = 200;
@@ -209,6 +211,11 @@ class Harness {
   int read_errors = 0;
   int write_errors = 0;
   int interleaved = 0;
+  int writes_dropped = 0;
+  int shown_then_fenced = 0;
+
+  // Partitions being invalidated, as wry_csr drives part_drop_i
+  void set_drop(int mask) { drop_mask_ = mask; }
 
   bool quiet() const {
     return fills_.empty() && wbs_.empty() && reads_.empty() && writes_.empty() && !fill_offer_ &&
@@ -263,6 +270,7 @@ class Harness {
     top_->m_axi_bvalid_i = 0;
     top_->fill_req_valid_i = 0;
     top_->wb_req_valid_i = 0;
+    aw_issued_.clear();
   }
 
   // Offer a fill in this cycle whatever the knobs say
@@ -270,6 +278,15 @@ class Harness {
 
   void step(bool traffic) {
     top_->clk_i = 0;
+    top_->eval();
+
+    drop_prev_ = drop_used_;
+    if (knobs.drop_flip_per_mille > 0 &&
+        static_cast<int>(rng_() % 1000) < knobs.drop_flip_per_mille) {
+      drop_mask_ ^= 1 << (rng_() % kNumPart);
+    }
+    drop_used_ = drop_mask_;
+    top_->part_drop_i = drop_mask_;
     top_->eval();
 
     check_outputs_before();
@@ -564,7 +581,15 @@ class Harness {
         error("AW for an id with no writeback");
       } else if (addr != addr_of(it->second.part, it->second.row)) {
         error("AW address");
+      } else if ((drop_mask_ >> it->second.part) & 1) {
+        // Only an AW raised before the drop may still complete
+        if (aw_prev_valid_) {
+          shown_then_fenced++;
+        } else {
+          error("AW issued for a partition being invalidated");
+        }
       }
+      aw_issued_.insert(id);
       for (auto& w : writes_) {
         if (w.id == id) error("two writes with one AWID");
         if (w.addr == addr) error("two writes of one row outstanding");
@@ -725,7 +750,32 @@ class Harness {
     }
 
     // Write responses, one cycle after B
-    if (top_->wb_rsp_valid_o) {
+    int rsp_id = (top_->wb_rsp_o >> 1) & 7;
+    if (top_->wb_rsp_valid_o && !(top_->wb_rsp_o & 1) && wbs_.count(rsp_id) &&
+        !aw_issued_.count(rsp_id)) {
+      // A write dropped before its AW, answered as done
+      int id = (top_->wb_rsp_o >> 1) & 7;
+      const Writeback& wb = wbs_[id];
+      uint64_t addr = addr_of(wb.part, wb.row);
+      if (!((drop_prev_ >> wb.part) & 1)) {
+        snprintf(buf, sizeof buf, "write id %d of partition %d dropped without part_drop_i", id,
+                 wb.part);
+        error(buf);
+      }
+      latest_[addr] = mem_read(addr);
+      for (auto& kv : fills_) {
+        if (kv.second.held_by == id && kv.second.released_at == 0) kv.second.released_at = cycle_;
+        // The row never took the data
+        if (addr_of(kv.second.part, kv.second.row) == addr) kv.second.allowed = {latest_[addr]};
+      }
+      wbs_.erase(id);
+      writes_dropped++;
+      if (directed_stage_ == 4) directed_stage_ = 5;
+      if (!pending_b_.empty()) {
+        error("write response missing");
+        pending_b_.clear();
+      }
+    } else if (top_->wb_rsp_valid_o) {
       int id = (top_->wb_rsp_o >> 1) & 7;
       bool err = top_->wb_rsp_o & 1;
       if (pending_b_.empty() || pending_b_.front().first != id || pending_b_.front().second != err) {
@@ -737,6 +787,7 @@ class Harness {
           if (kv.second.held_by == id && kv.second.released_at == 0) kv.second.released_at = cycle_;
         }
         wbs_.erase(id);
+        aw_issued_.erase(id);
         writes_done++;
         if (directed_stage_ == 4) directed_stage_ = 5;
       }
@@ -824,6 +875,11 @@ class Harness {
 
   int64_t directed_key_ = 0;
   int directed_stage_ = 0;
+
+  int drop_mask_ = 0;
+  int drop_prev_ = 0;
+  int drop_used_ = 0;
+  std::set<int> aw_issued_;
 };
 
 struct Tally {
@@ -867,6 +923,38 @@ int main(int argc, char** argv) {
                                                            h.held_reads >= 1);
   }
 
+  // A write of a partition being invalidated is dropped and answered
+  {
+    int e0 = h.errors();
+    int dropped0 = h.writes_dropped;
+    h.knobs.aw_ready_pct = 100;
+    h.set_drop(1 << 1);
+    h.write_then_read(1, 90);
+    for (int i = 0; i < 3000 && !h.directed_done(); i++) h.step(true);
+    h.drain(2000);
+    h.set_drop(0);
+    tally.record("write of a dropped partition answered without AW",
+                 h.errors() == e0 && h.directed_done() && h.writes_dropped == dropped0 + 1);
+  }
+
+  // An AW raised before the drop cannot be withdrawn and completes
+  {
+    int e0 = h.errors();
+    int writes0 = h.writes_done;
+    int shown0 = h.shown_then_fenced;
+    h.knobs.aw_ready_pct = 0;
+    h.write_then_read(3, 17);
+    for (int i = 0; i < 30; i++) h.step(true);
+    h.set_drop(1 << 3);
+    h.knobs.aw_ready_pct = 100;
+    for (int i = 0; i < 3000 && !h.directed_done(); i++) h.step(true);
+    h.drain(2000);
+    h.set_drop(0);
+    tally.record("write with AW raised before the drop completes",
+                 h.errors() == e0 && h.directed_done() && h.writes_done == writes0 + 1 &&
+                     h.shown_then_fenced == shown0 + 1);
+  }
+
   // Random traffic under several shapes
   struct Phase {
     const char* name;
@@ -902,6 +990,9 @@ int main(int argc, char** argv) {
   Knobs errors = base;
   errors.r_err_per_mille = 60;
   errors.b_err_per_mille = 120;
+  Knobs dropping = hot;
+  dropping.drop_flip_per_mille = 10;
+  dropping.aw_ready_pct = 40;
   const Phase phases[] = {
       {"random traffic", 60000, base},
       {"saturated traffic", 40000, heavy},
@@ -909,6 +1000,7 @@ int main(int argc, char** argv) {
       {"hot rows, reads behind writes", 60000, hot},
       {"writes over fills in flight", 60000, crossing},
       {"frequent SLVERR", 40000, errors},
+      {"partitions dropped under traffic", 60000, dropping},
   };
   for (const Phase& ph : phases) {
     int e0 = h.errors();
@@ -916,6 +1008,7 @@ int main(int argc, char** argv) {
     int writes0 = h.writes_done;
     h.knobs = ph.knobs;
     for (int i = 0; i < ph.cycles; i++) h.step(true);
+    h.set_drop(0);
     h.drain(20000);
     char name[128];
     snprintf(name, sizeof name, "%s (%d fills, %d writes)", ph.name, h.fills_done - fills0,
@@ -925,10 +1018,14 @@ int main(int argc, char** argv) {
   printf("  max outstanding reads %d writes %d, held reads %d, interleaved beats %d\n", h.max_reads,
          h.max_writes, h.held_reads, h.interleaved);
   printf("  read errors %d write errors %d\n", h.read_errors, h.write_errors);
+  printf("  writes dropped %d, AW raised before a drop %d\n", h.writes_dropped,
+         h.shown_then_fenced);
   tally.record("outstanding reads reach 16 and writes reach 8",
                h.max_reads == 16 && h.max_writes == 8);
   tally.record("interleaved read beats and both error kinds seen",
                h.interleaved > 0 && h.read_errors > 0 && h.write_errors > 0);
+  tally.record("random drops both before and after AW seen",
+               h.writes_dropped > 1 && h.shown_then_fenced > 1);
 
   // Reset with traffic in flight, then a fill in the first cycle after it
   {
