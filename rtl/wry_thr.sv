@@ -38,8 +38,6 @@ module wry_thr
   `include "wry_assert.svh"
 
   localparam int unsigned EPOCHS_W = 36;
-  localparam int unsigned EVENT_NUM_W = 11;
-  localparam int unsigned WINDOW_W = 8;
   localparam int unsigned RATIO_W = 4;
   localparam int unsigned TOTAL_W = EPOCH_CNT_W + 1;
   localparam int unsigned PROD_W = TOTAL_W + RATIO_W;
@@ -71,9 +69,8 @@ module wry_thr
   endfunction
 
   // ===========================================================================
-  // Event numbering and epochs
+  // Epochs
   // ===========================================================================
-  logic [EVENT_NUM_W-1:0] event_num_q;
   logic [EPOCH_CNT_W-1:0] epoch_pos_q;
   logic [   EPOCHS_W-1:0] epochs_q;
   logic                   epoch_end;
@@ -85,11 +82,9 @@ module wry_thr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_num_q <= '0;
       epoch_pos_q <= '0;
       epochs_q    <= '0;
     end else if (acc_valid_i) begin
-      event_num_q <= event_num_q + 1'b1;
       epoch_pos_q <= epoch_end ? '0 : epoch_pos_q + 1'b1;
       epochs_q    <= epochs_q + EPOCHS_W'(epoch_end);
     end
@@ -102,10 +97,6 @@ module wry_thr
       decay_epoch_o <= EPOCH_W'(epochs_q >> cfg_i.decay_shift);
     end
   end
-
-  // The event in this cycle is numbered by the registered count, because the
-  // intake decides in its handshake cycle.
-
 
   // ===========================================================================
   // Per-epoch counts
@@ -236,22 +227,29 @@ module wry_thr
 
   // Stage 5: decision
   logic       acc_low;
+  logic       epoch_low;
   logic       apply;
+  logic       low_q;
+  logic       after_exit_q;
   logic [2:0] degree_q;
   logic [2:0] degree_d;
   logic [2:0] cfg_degree_q;
   logic [2:0] doubled;
 
-  assign acc_low = s4_feedback_q && (s4_useful8_q < s4_acc_q);
-  assign apply   = s4_valid_q && cfg_i.throttle_en;
-  assign doubled = (degree_q >= DEGREE_MAX) ? DEGREE_MAX : (degree_q << 1);
+  // The epoch in which an exit takes effect began in sampled mode, so it
+  // counts as not low and entry again needs two low epochs after it.
+  assign acc_low   = s4_feedback_q && (s4_useful8_q < s4_acc_q);
+  assign epoch_low = !sampled_q && !after_exit_q &&
+                     (s4_match_low_q || (acc_low && (degree_q == DEGREE_MIN)));
+  assign apply     = s4_valid_q && cfg_i.throttle_en;
+  assign doubled   = (degree_q >= DEGREE_MAX) ? DEGREE_MAX : (degree_q << 1);
 
   always_comb begin
     sampled_d = sampled_q;
     degree_d  = degree_q;
     if (apply) begin
       if (!sampled_q) begin
-        if (s4_match_low_q || (acc_low && (degree_q == DEGREE_MIN))) begin
+        if (epoch_low && low_q) begin
           sampled_d = 1'b1;
         end else if (acc_low) begin
           degree_d = clamp_degree(degree_q >> 1);
@@ -275,10 +273,16 @@ module wry_thr
       sampled_q    <= 1'b0;
       degree_q     <= DEGREE_RESET;
       cfg_degree_q <= DEGREE_RESET;
+      low_q        <= 1'b0;
+      after_exit_q <= 1'b0;
     end else begin
       sampled_q    <= sampled_d;
       degree_q     <= degree_d;
       cfg_degree_q <= cfg_i.degree;
+      if (s4_valid_q) begin
+        low_q        <= epoch_low;
+        after_exit_q <= sampled_q && !sampled_d;
+      end
     end
   end
 
@@ -319,7 +323,9 @@ module wry_thr
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(thr_degree_range, (degree_q >= DEGREE_MIN) && (degree_q <= DEGREE_MAX))
-
+  `WRY_ASSERT(thr_entry_two_low, (!sampled_q && sampled_d) |-> (epoch_low && low_q))
+  `WRY_ASSERT(thr_exit_degree_one,
+              (sampled_q && !sampled_d && (cfg_i.degree == cfg_degree_q)) |=> (degree_q == DEGREE_MIN))
   `WRY_ASSERT(thr_clocks_full, !sampled_q |=> (cg_pred_en_o && cg_pfq_en_o))
   `WRY_ASSERT(thr_leave_at_once, (sampled_q && !sampled_d) |=> (cg_pred_en_o && cg_pfq_en_o))
 

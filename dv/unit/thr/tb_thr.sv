@@ -27,7 +27,6 @@ module tb_thr;
   logic                       pfq_idle;
   logic                       probe_idle;
   logic         [EPOCH_W-1:0] decay_epoch;
-  logic                       sample_skip;
   logic                       sampled;
   logic         [        2:0] degree;
   logic                       cg_pred_en;
@@ -50,7 +49,6 @@ module tb_thr;
       .pfq_idle_i    (pfq_idle),
       .probe_idle_i  (probe_idle),
       .decay_epoch_o (decay_epoch),
-      .sample_skip_o (sample_skip),
       .sampled_o     (sampled),
       .degree_o      (degree),
       .cg_pred_en_o  (cg_pred_en),
@@ -84,6 +82,11 @@ module tb_thr;
   int m_late;
   int m_unused;
   int m_modes;
+  bit m_low;
+  bit m_after_exit;
+  int m_entries;
+  int m_exits;
+  int m_single_low;
   int n_useful;
   int n_late;
   int n_unused;
@@ -98,27 +101,37 @@ module tb_thr;
     end
   endfunction
 
-  // The first rule of the epoch table that holds
+  // The first rule of the epoch table that holds. An epoch is low only in
+  // full mode, and the epoch in which an exit takes effect is never low.
   function automatic void apply_rules(int useful, int unused, int trainings, int match_count);
     int mode_before;
+    bit acc_low;
+    bit low;
     mode_before = m_sampled;
-    if (!cfg.throttle_en) return;
-    if (!m_sampled) begin
-      if (trainings > 0 && 8 * match_count < int'(cfg.match_low) * trainings) begin
-        m_sampled = 1;
-      end else if (useful + unused > 0 && 8 * useful < int'(cfg.acc_low) * (useful + unused) &&
-                   m_degree == 1) begin
-        m_sampled = 1;
-      end else if (useful + unused > 0 && 8 * useful < int'(cfg.acc_low) * (useful + unused)) begin
-        m_degree = m_degree / 2;
-      end else begin
-        m_degree = (2 * m_degree > int'(cfg.degree)) ? int'(cfg.degree) : 2 * m_degree;
+    acc_low = useful + unused > 0 && 8 * useful < int'(cfg.acc_low) * (useful + unused);
+    low = !m_sampled && !m_after_exit &&
+          ((trainings > 0 && 8 * match_count < int'(cfg.match_low) * trainings) ||
+           (acc_low && m_degree == 1));
+    if (cfg.throttle_en) begin
+      if (!m_sampled) begin
+        if (low && m_low) begin
+          m_sampled = 1;
+        end else if (acc_low) begin
+          m_degree = (m_degree > 1) ? m_degree / 2 : 1;
+        end else begin
+          m_degree = (2 * m_degree > int'(cfg.degree)) ? int'(cfg.degree) : 2 * m_degree;
+        end
+      end else if (trainings > 0 && 8 * match_count >= int'(cfg.match_high) * trainings) begin
+        m_sampled = 0;
+        m_degree  = 1;
       end
-    end else if (trainings > 0 && 8 * match_count >= int'(cfg.match_high) * trainings) begin
-      m_sampled = 0;
-      m_degree  = 1;
     end
+    if (low && !m_low && !m_sampled) m_single_low++;
+    m_after_exit = mode_before && !m_sampled;
+    m_low        = low;
     if (m_sampled != mode_before) m_modes++;
+    if (m_sampled && !mode_before) m_entries++;
+    if (!m_sampled && mode_before) m_exits++;
   endfunction
 
   // ===========================================================================
@@ -137,7 +150,8 @@ module tb_thr;
     upd_valid <= 1'b0;
   endtask
 
-  task automatic run_epoch();
+  // A negative percentage is drawn at random
+  task automatic run_epoch(input int useful_pct_in = -1, input int match_pct_in = -1);
     int useful_pct;
     int match_pct;
     int useful;
@@ -145,8 +159,8 @@ module tb_thr;
     int trainings;
     int match_count;
 
-    useful_pct  = $urandom % 101;
-    match_pct   = $urandom % 101;
+    useful_pct  = (useful_pct_in < 0) ? $urandom % 101 : useful_pct_in;
+    match_pct   = (match_pct_in < 0) ? $urandom % 101 : match_pct_in;
     useful      = 0;
     unused      = 0;
     trainings   = 0;
@@ -154,11 +168,7 @@ module tb_thr;
 
     for (int e = 0; e < int'(EPOCH_LEN); e++) begin
       int r;
-      bit skip;
       @(posedge clk);
-      skip = m_sampled && ((((m_events - 1) >> 8) & 7) != 0);
-      if (acc_valid) check(sample_skip == skip, "sample skip of the accepted event");
-
       r = $urandom % 100;
       acc_valid <= 1'b1;
       acc_late  <= ($urandom % 4) == 0;
@@ -225,6 +235,11 @@ module tb_thr;
     m_late          = 0;
     m_unused        = 0;
     m_modes         = 0;
+    m_low           = 0;
+    m_after_exit    = 0;
+    m_entries       = 0;
+    m_exits         = 0;
+    m_single_low    = 0;
     n_useful        = 0;
     n_late          = 0;
     n_unused        = 0;
@@ -275,13 +290,47 @@ module tb_thr;
       end
     end
 
+    // Entry needs two low epochs running, exit on a high match rate
+    for (int i = 0; i < 6 && (m_sampled || m_low); i++) run_epoch(100, 100);
+    check(!sampled && !m_low, "full mode before the directed epochs");
+    run_epoch(100, 0);
+    check(!sampled, "one low epoch keeps full mode");
+    run_epoch(100, 100);
+    run_epoch(100, 0);
+    check(!sampled, "low epochs apart keep full mode");
+    run_epoch(100, 0);
+    check(sampled, "two low epochs running enter sampled mode");
+    run_epoch(100, 0);
+    run_epoch(0, 0);
+    check(sampled, "low match rate keeps sampled mode");
+    run_epoch(50, 100);
+    check(!sampled && degree == 3'd1, "high match rate returns to full mode at degree 1");
+    run_epoch(100, 0);
+    run_epoch(100, 0);
+    check(!sampled, "epoch after an exit is not low");
+    run_epoch(100, 0);
+    check(sampled, "entry after an exit needs two further low epochs");
+    run_epoch(100, 100);
+    check(!sampled, "exit again");
+
+    // Accuracy alone at degree 1 is low too
+    run_epoch(100, 100);
+    run_epoch(100, 100);
+    run_epoch(0, 100);
+    run_epoch(0, 100);
+    check(!sampled && degree == 3'd1, "low accuracy halves the degree to 1");
+    run_epoch(0, 100);
+    check(sampled, "two low-accuracy epochs at degree 1 enter sampled mode");
+
     repeat (4) @(posedge clk);
     check(n_useful == m_useful, $sformatf("useful count %0d, expected %0d", n_useful, m_useful));
     check(n_late == m_late, $sformatf("late count %0d, expected %0d", n_late, m_late));
     check(n_unused == m_unused, $sformatf("unused count %0d, expected %0d", n_unused, m_unused));
     check(n_modes == m_modes, $sformatf("mode changes %0d, expected %0d", n_modes, m_modes));
     check(m_modes >= 4, $sformatf("only %0d mode changes exercised", m_modes));
-    $display("tb_thr: %0d epochs, %0d mode changes", m_epochs, m_modes);
+    check(m_single_low >= 4, $sformatf("only %0d single low epochs exercised", m_single_low));
+    $display("tb_thr: %0d epochs, %0d mode changes (%0d entries, %0d exits), %0d single low",
+             m_epochs, m_modes, m_entries, m_exits, m_single_low);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
