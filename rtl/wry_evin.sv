@@ -75,29 +75,22 @@ module wry_evin
   assign acc_late_o = ev_i.late;
 
   // ===========================================================================
-  // Sequence number and input stage
+  // Sequence number and stamping
   // ===========================================================================
   logic       [SEQ_W-1:0] seq_q;
-  logic                   in_valid_q;
-  wry_event_t             in_q;
+  wry_event_t             stamped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_q      <= '0;
-      in_valid_q <= 1'b0;
-      in_q       <= '0;
-    end else begin
-      in_valid_q <= class_access;
-      if (accept) begin
-        seq_q <= seq_q + 1'b1;
-      end
-      if (class_access) begin
-        in_q.ev    <= ev_i;
-        in_q.seq   <= seq_q;
-        in_q.epoch <= decay_epoch_i;
-      end
+      seq_q <= '0;
+    end else if (accept) begin
+      seq_q <= seq_q + 1'b1;
     end
   end
+
+  assign stamped.ev    = ev_i;
+  assign stamped.seq   = seq_q;
+  assign stamped.epoch = decay_epoch_i;
 
   // ===========================================================================
   // Skid buffer
@@ -118,14 +111,16 @@ module wry_evin
   assign skid_empty = count_q == '0;
   assign skid_full  = count_q == SKID_CNT_W'(SKID_DEPTH);
 
-  // The input stage goes straight out while the buffer is empty
-  assign ev_valid_o = ~skid_empty | in_valid_q;
-  assign ev_o       = skid_empty ? in_q : skid_q[rd_ptr_q];
+  // An access in its handshake cycle flows straight through while the buffer
+  // is empty. The PC table issues its filter query in that cycle, which keeps
+  // the key decision one cycle ahead of its registered request.
+  assign ev_valid_o = ~skid_empty | class_access;
+  assign ev_o       = skid_empty ? stamped : skid_q[rd_ptr_q];
   assign out_fire   = ev_valid_o & ev_ready_i;
   assign bypass     = out_fire & skid_empty;
   assign pop        = out_fire & ~skid_empty;
-  assign push       = in_valid_q & ~bypass & (~skid_full | pop);
-  assign drop       = in_valid_q & ~bypass & skid_full & ~pop;
+  assign push       = class_access & ~bypass & (~skid_full | pop);
+  assign drop       = class_access & ~bypass & skid_full & ~pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,7 +137,7 @@ module wry_evin
         rd_ptr_q               <= rd_ptr_q + 1'b1;
       end
       if (push) begin
-        skid_q[wr_ptr_q]       <= in_q;
+        skid_q[wr_ptr_q]       <= stamped;
         skid_valid_q[wr_ptr_q] <= 1'b1;
         wr_ptr_q               <= wr_ptr_q + 1'b1;
       end
@@ -155,9 +150,6 @@ module wry_evin
   // ===========================================================================
   always_comb begin
     part_busy_o = '0;
-    if (in_valid_q) begin
-      part_busy_o[in_q.ev.part] = 1'b1;
-    end
     for (int i = 0; i < SKID_DEPTH; i++) begin
       if (skid_valid_q[i]) begin
         part_busy_o[skid_q[i].ev.part] = 1'b1;
@@ -168,21 +160,23 @@ module wry_evin
   // ===========================================================================
   // PMU pulses
   // ===========================================================================
-  // Class pulses follow the handshake by one cycle. A drop is known one cycle
-  // later and pulses two cycles after its handshake, as the drop observation
-  // requires.
+  // Class pulses follow the handshake by one cycle. The drop pulse is held
+  // one cycle more, to two cycles after its handshake.
   wry_pmu_evin_t pmu_q;
+  logic          drop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pmu_q <= '0;
+      pmu_q  <= '0;
+      drop_q <= 1'b0;
     end else begin
+      drop_q              <= drop;
       pmu_q.accepted      <= accept;
       pmu_q.filt_reserved <= class_reserved;
       pmu_q.feedback      <= class_feedback;
       pmu_q.filt_disabled <= class_disabled;
       pmu_q.filt_secure   <= class_secure;
-      pmu_q.drop_full     <= drop;
+      pmu_q.drop_full     <= drop_q;
     end
   end
 
@@ -196,7 +190,7 @@ module wry_evin
   `WRY_ASSERT(a_skid_no_underflow, !(pop && skid_empty))
   `WRY_ASSERT(a_skid_count, $countones(skid_valid_q) == 32'(count_q))
   `WRY_ASSERT(a_drop_only_full, drop |-> skid_full)
-  `WRY_ASSERT(a_in_flight_bound, (32'(count_q) + 32'(in_valid_q)) <= SKID_DEPTH + 1)
+  `WRY_ASSERT(a_bypass_access, bypass |-> class_access)
   `WRY_ASSERT(a_one_class, accept |-> $onehot({class_reserved, class_feedback, class_disabled,
                                                class_secure, class_access}))
   `WRY_ASSUME_STABLE(a_out_stable, ev_valid_o, ev_ready_i, ev_o)

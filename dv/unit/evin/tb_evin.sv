@@ -20,7 +20,6 @@ module tb_evin;
   logic                         rst_ni;
   wry_cfg_t                     cfg;
   logic          [NUM_PART-1:0] part_fence;
-  logic                         sample_skip;
   logic          [ EPOCH_W-1:0] decay_epoch;
   logic                         ev_valid_i;
   logic                         ev_ready_o;
@@ -39,7 +38,6 @@ module tb_evin;
       .rst_ni       (rst_ni),
       .cfg_i        (cfg),
       .part_fence_i (part_fence),
-      .sample_skip_i(sample_skip),
       .decay_epoch_i(decay_epoch),
       .ev_valid_i   (ev_valid_i),
       .ev_ready_o   (ev_ready_o),
@@ -77,9 +75,6 @@ module tb_evin;
     int unsigned disable_pct;
     int unsigned fence_pct;
     int unsigned secure_pct;
-    int unsigned skip_pct;
-    bit          skip_by_rule;
-    bit          sampled;
     int unsigned epoch_pct;
   } knobs_t;
 
@@ -181,11 +176,6 @@ module tb_evin;
       cfg.secure_train = 1'b1;
     end
     for (int p = 0; p < NUM_PART; p++) part_fence[p] = !access_only && chance(knobs.fence_pct);
-    if (knobs.skip_by_rule) begin
-      sample_skip = knobs.sampled && (model.next_number() >> 8) % 8 != 0;
-    end else begin
-      sample_skip = !access_only && chance(knobs.skip_pct);
-    end
     if (chance(knobs.epoch_pct)) begin
       decay_epoch = EPOCH_W'($urandom());
       epoch_changes++;
@@ -209,16 +199,37 @@ module tb_evin;
     if (ev_ready_o !== model.ready) begin
       error($sformatf("ev_ready_o %b, expected %b", ev_ready_o, model.ready));
     end
-    if (ev_valid_o !== model.out_valid()) begin
-      error($sformatf("ev_valid_o %b, expected %b", ev_valid_o, model.out_valid()));
-    end else if (model.out_valid() && ev_o !== model.out_event()) begin
-      error($sformatf("ev_o %s, expected %s", show(ev_o), show(model.out_event())));
-    end
     if (part_busy !== model.part_busy()) begin
       error($sformatf("part_busy_o %b, expected %b", part_busy, model.part_busy()));
     end
     if (pmu !== model.pmu) begin
       error($sformatf("pmu_o %b, expected %b", pmu, model.pmu));
+    end
+  endtask
+
+  // Outputs that follow the inputs of the same cycle
+  task automatic check_out();
+    bit         valid;
+    wry_event_t e;
+    checks++;
+    valid = model.out_valid(ev_valid_i, ev_i, cfg, part_fence);
+    e     = model.out_event(ev_i, decay_epoch);
+    if (ev_valid_o !== valid) begin
+      error($sformatf("ev_valid_o %b, expected %b", ev_valid_o, valid));
+    end else if (valid && ev_o !== e) begin
+      error($sformatf("ev_o %s, expected %s", show(ev_o), show(e)));
+    end
+  endtask
+
+  // An access offered and accepted now joins the scoreboard before the
+  // output is scored, because it can leave in this cycle.
+  task automatic record_access();
+    if (model.new_access(ev_valid_i, ev_i, cfg, part_fence)) begin
+      pending_t p;
+      p.ev      = model.stamp(ev_i, decay_epoch);
+      p.cycle   = cycle;
+      p.dropped = 1'b0;
+      pending.push_back(p);
     end
   endtask
 
@@ -264,13 +275,6 @@ module tb_evin;
   task automatic record_edge();
     if (model.last_accept) begin
       class_count[model.last_class]++;
-      if (model.last_class == CLASS_ACCESS) begin
-        pending_t p;
-        p.ev      = model.last_event;
-        p.cycle   = cycle;
-        p.dropped = 1'b0;
-        pending.push_back(p);
-      end
       if (model.last_event.seq == '1) seq_wraps++;
     end
     if (model.last_drop) dropped++;
@@ -286,10 +290,12 @@ module tb_evin;
     drive_random(force_valid, access_only);
     #1;
     check_acc();
+    check_out();
+    record_access();
     score_outputs();
 
     skid_before = model.skid.size();
-    full_before = skid_before == SKID_DEPTH && model.stage_valid;
+    full_before = skid_before == SKID_DEPTH && model.new_access(ev_valid_i, ev_i, cfg, part_fence);
     if (ev_valid_o && ev_ready_i) begin
       if (skid_before == 0) bypassed++;
       else buffered++;
@@ -298,7 +304,7 @@ module tb_evin;
     if (model.in_flight() > max_in_flight) max_in_flight = model.in_flight();
     if (part_busy != '0) busy_cycles++;
 
-    model.clock(ev_valid_i, ev_i, cfg, part_fence, sample_skip, decay_epoch, ev_ready_i);
+    model.clock(ev_valid_i, ev_i, cfg, part_fence, decay_epoch, ev_ready_i);
     record_edge();
     cycle++;
   endtask
@@ -331,6 +337,8 @@ module tb_evin;
       drive_random(1'b0, 1'b0);
       #1;
       check_acc();
+      check_out();
+      record_access();
       score_outputs();
     end
     if (model.in_flight() != 0) resets_busy++;
@@ -364,7 +372,7 @@ module tb_evin;
       error("ready, valid or acc high before the first edge out of reset");
     end
     #3;
-    model.clock(1'b0, '0, cfg, '0, 1'b0, '0, 1'b0);
+    model.clock(1'b0, '0, cfg, '0, '0, 1'b0);
     cycle++;
 
     // First cycle after the release
@@ -385,9 +393,6 @@ module tb_evin;
     k.disable_pct  = 8;
     k.fence_pct    = 4;
     k.secure_pct   = 25;
-    k.skip_pct     = 8;
-    k.skip_by_rule = 1'b0;
-    k.sampled      = 1'b0;
     k.epoch_pct    = 1;
     return k;
   endfunction
@@ -428,9 +433,6 @@ module tb_evin;
     k.disable_pct  = $urandom_range(20);
     k.fence_pct    = $urandom_range(10);
     k.secure_pct   = $urandom_range(50);
-    k.skip_pct     = $urandom_range(20);
-    k.skip_by_rule = $urandom_range(3) == 0;
-    k.sampled      = chance(50);
     k.epoch_pct    = chance(20) ? 100 : $urandom_range(5);
     return k;
   endfunction
@@ -439,16 +441,12 @@ module tb_evin;
   task automatic run_reset_values();
     knobs = default_knobs();
     reset_dut(4);
-    @(posedge clk_i);
-    #1;
     checks++;
-    if (ev_valid_o !== 1'b1 || ev_o !== model.last_event || ev_o.seq !== '0) begin
-      error("first event after reset not presented in the next cycle");
-    end
+    if (model.last_event.seq !== '0) error("first event after reset not numbered 0");
     repeat (10) step(1'b0, 1'b0);
   endtask
 
-  // With ev_ready_i held high every access leaves the cycle after its handshake
+  // With ev_ready_i held high every access leaves in its handshake cycle
   task automatic run_bypass();
     int unsigned buffered_before;
     int unsigned bypassed_before;
@@ -500,17 +498,6 @@ module tb_evin;
     if (pending.size() != 0 || model.in_flight() != 0) error("accesses left after draining");
   endtask
 
-  // Sampling driven by the event number as in sampled mode
-  task automatic run_sampled();
-    knobs              = default_knobs();
-    knobs.skip_by_rule = 1'b1;
-    knobs.sampled      = 1'b1;
-    knobs.valid_pct    = 90;
-    knobs.ready_pct    = 90;
-    reset_dut(2);
-    repeat (5000) step(1'b0, 1'b0);
-  endtask
-
   // Resets at random points of heavy traffic
   task automatic run_resets();
     knobs = default_knobs();
@@ -543,7 +530,7 @@ module tb_evin;
 
   tb_one_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      {pmu.filt_disabled, pmu.filt_secure, pmu.filt_sampled, pmu.filt_reserved, pmu.feedback}
+      {pmu.filt_disabled, pmu.filt_secure, pmu.filt_reserved, pmu.feedback}
   ) <= int'(pmu.accepted))
   else error("more than one class pulse for one event");
 
@@ -581,7 +568,6 @@ module tb_evin;
     ev_ready_i   = 1'b0;
     ev_i         = '0;
     part_fence   = '0;
-    sample_skip  = 1'b0;
     decay_epoch  = '0;
     knobs        = default_knobs();
     cfg          = random_cfg();
@@ -598,21 +584,17 @@ module tb_evin;
     drops_start  = dropped;
     run_fill();
     finish_test("fill and drop", errors_start,
-                dropped > drops_start + 100 && full_pushes > 50 && max_in_flight == SKID_DEPTH + 1,
+                dropped > drops_start + 100 && full_pushes > 50 && max_in_flight == SKID_DEPTH,
                 passed, failed);
 
     errors_start = errors;
     run_random(RANDOM_CYCLES);
     finish_test("random", errors_start,
-                seq_wraps > 0 && buffered > 10000 && class_count[CLASS_SAMPLED] > 1000 &&
+                seq_wraps > 0 && buffered > 10000 &&
                 class_count[CLASS_SECURE] > 1000 && class_count[CLASS_DISABLED] > 1000 &&
                 class_count[CLASS_RESERVED] > 1000 && class_count[CLASS_FEEDBACK] > 1000 &&
                 epoch_changes > 1000 && busy_cycles > 10000,
                 passed, failed);
-
-    errors_start = errors;
-    run_sampled();
-    finish_test("sampled", errors_start, class_count[CLASS_SAMPLED] > 3000, passed, failed);
 
     errors_start = errors;
     resets_start = resets_busy;
@@ -622,9 +604,9 @@ module tb_evin;
 
     $display("tb_evin: %0d cycles, %0d checks", cycle, checks);
     $display(
-        "tb_evin: classes reserved %0d feedback %0d disabled %0d secure %0d sampled %0d access %0d",
+        "tb_evin: classes reserved %0d feedback %0d disabled %0d secure %0d access %0d",
         class_count[CLASS_RESERVED], class_count[CLASS_FEEDBACK], class_count[CLASS_DISABLED],
-        class_count[CLASS_SECURE], class_count[CLASS_SAMPLED], class_count[CLASS_ACCESS]);
+        class_count[CLASS_SECURE], class_count[CLASS_ACCESS]);
     $display("tb_evin: %0d bypassed, %0d buffered, %0d dropped, %0d pushed when full", bypassed,
              buffered, dropped, full_pushes);
     $display("tb_evin: %0d resets with accesses in flight, %0d abandoned, %0d seq wraps",
