@@ -55,7 +55,7 @@ enum Pmu : unsigned {
   kPmuEvDropFull     = 1,
   kPmuEvFiltDisabled = 2,
   kPmuEvFiltSecure   = 3,
-  kPmuEvFiltSampled  = 4,
+  kPmuShedPredict    = 4,
   kPmuEvFiltReserved = 5,
   kPmuEvFeedback     = 6,
   kPmuEvTrained      = 7,
@@ -82,7 +82,9 @@ enum Pmu : unsigned {
   kPmuPfUseful       = 44,
   kPmuPfLate         = 45,
   kPmuPfUnused       = 46,
-  kPmuModeChanges    = 47
+  kPmuModeChanges    = 47,
+  kPmuShedTrain      = 48,
+  kPmuWbDiscard      = 49
 };
 
 enum Walk : uint8_t { kWalkNone = 0, kWalkFlush = 1, kWalkInvalidate = 2 };
@@ -105,9 +107,24 @@ struct Model::Impl {
     unsigned batch;
   };
 
-  struct Snapshot {
-    int64_t                count;
-    std::vector<Candidate> stream;
+  // METHOD, FILTER and PART_CFG.SIZE as the access was accepted
+  struct Method {
+    unsigned hist;
+    unsigned sparsity;
+    unsigned batch;
+    unsigned prune_limit;
+    unsigned thin_frac;
+    unsigned rotate;
+    unsigned part_size;
+    bool     order_ctx;
+  };
+
+  struct PendingAccess {
+    Event    ev;
+    uint16_t seq;
+    uint8_t  epoch;
+    uint64_t number;                   // access number since reset
+    Method   method;
   };
 
   struct MergeBatch {
@@ -138,20 +155,20 @@ struct Model::Impl {
     std::deque<AccessRec> access;
     int64_t  access_base = 0;
     std::deque<int64_t> keys;
+    std::map<int64_t, uint64_t> key_lines;
+    int64_t last_batch = -1;
     std::map<int64_t, bool> order_ctx_at;      // order in force per access, sparse
 
-    // Stream timeline, advanced only by merge and batch records
+    // Stream, advanced only by merge and batch records
     std::vector<Candidate>  stream;
-    std::deque<Snapshot>    snaps;
     int64_t                 last_merge = 0;
     int64_t                 last_pool = 0;
     std::deque<MergeBatch>  merge_batches;
-    std::deque<std::pair<int64_t, std::vector<Row>>> merged_rows;
+    std::deque<std::pair<int64_t, Row>> merged_rows;
 
-    // Batch counter, evaluated lazily on the stream timeline
+    // Batch counter, evaluated lazily up to the batch records
     int64_t                 counter_count = 0;
     unsigned                counter = 0;
-    std::deque<int64_t>     resets;
 
     unsigned outstanding = 0;
 
@@ -159,6 +176,11 @@ struct Model::Impl {
 
     // The entry index is read as {set, way}, set times four plus way
     unsigned idx() const { return set * kPcWays + way; }
+
+    const AccessRec* find(int64_t index) const {
+      if (index < access_base || index >= access_base + int64_t(access.size())) return nullptr;
+      return &access[size_t(index - access_base)];
+    }
 
     int64_t leave_count(int64_t index) const {
       auto it = std::lower_bound(keys.begin(), keys.end(), index);
@@ -257,7 +279,40 @@ struct Model::Impl {
   std::array<int64_t, 4> filter_change{{kNoChange, kNoChange, kNoChange, kNoChange}};
 
   std::array<uint64_t, kPmuCounters> pmu{};
-  uint64_t predict_slack = 0;
+
+  // Accesses waiting for their obs_acc record
+  std::deque<PendingAccess> pending_access;
+  uint64_t access_number = 0;
+
+  // Throttle view of interface 5.1, by epoch number
+  struct EpochStats {
+    uint64_t useful     = 0;
+    uint64_t unused     = 0;
+    uint64_t trainings  = 0;
+    uint64_t matches    = 0;
+    unsigned min_degree = 0;
+    uint64_t end_access = 0;           // accesses accepted when the epoch ended
+  };
+  std::map<uint64_t, EpochStats> epoch_stats;
+  bool     acc_sampled = false;        // mode of the last access processed
+  int64_t  used_end    = -1;           // epoch end of the last mode change
+  int64_t  first_low   = 0;            // first epoch that may count as low
+
+  struct ModeChange {
+    bool        open       = false;
+    bool        to_sampled = false;
+    uint16_t    seq        = 0;
+    uint64_t    number     = 0;        // access number of the first access in the new mode
+    uint64_t    deadline   = 0;        // accepted events by which an epoch end must come
+    std::string why;
+  };
+  ModeChange change;
+
+  // Invalidate in progress per partition
+  static constexpr uint64_t kNoCycle = Model::kNoCycle;
+  std::array<bool, 4>     invalidating{};
+  std::array<uint64_t, 4> write_bar{{kNoCycle, kNoCycle, kNoCycle, kNoCycle}};
+  std::array<std::map<uint32_t, Row>, 4> fence_rows;
 
   // ===========================================================================
   // Helpers
@@ -269,6 +324,12 @@ struct Model::Impl {
   }
 
   bool fenced(uint8_t part) const { return walk[part & 3u] != kWalkNone; }
+
+  void use_degree(unsigned value) {
+    degree = value;
+    EpochStats& open = epoch_stats[completed_epochs];
+    open.min_degree = std::min(open.min_degree, value);
+  }
 
   uint8_t stamp() const {
     unsigned shift = cfg.decay_shift;
@@ -339,19 +400,16 @@ struct Model::Impl {
     }
   }
 
-  Verdict event(const Event& ev, bool dropped, bool sampled_at_accept, int part_off,
+  Verdict event(const Event& ev, bool dropped, bool /*sampled_at_accept*/, int part_off,
                 uint64_t cycle) {
     uint64_t number = accepted++;
     uint16_t seq = static_cast<uint16_t>(number & 0xFFFFu);
     uint8_t epoch = stamp();
 
-    // The event that completes an epoch is stamped with the epoch it ends,
-    // and EPOCH_LEN is compared as at least so that a lowered value takes
-    // effect at once. The specification leaves both open.
-    if (++epoch_events >= std::max(cfg.epoch_len, 1u)) {
-      epoch_events = 0;
-      ++completed_epochs;
-    }
+    // Throttle counts of the open epoch
+    EpochStats& open = epoch_stats[completed_epochs];
+    if (ev.type == kPrefetchHit) ++open.useful;
+    if (ev.type == kUnused) ++open.unused;
 
     ++pmu[kPmuEvAccepted];
     if (ev.type == kPrefetchHit) {
@@ -384,8 +442,6 @@ struct Model::Impl {
       cls = kClassDisabled;
     } else if (!ev.ns && !cfg.secure_train) {
       cls = kClassSecure;
-    } else if (sampled_at_accept && ((number >> 8) & 7u) != 0) {
-      cls = kClassSampled;
     } else if (dropped) {
       cls = kClassDropped;
     } else {
@@ -393,18 +449,168 @@ struct Model::Impl {
     }
     last_class = cls;
 
+    // Accesses are counted in EV_TRAINED when the PC table processes them
     static const unsigned counter_of[] = {kPmuEvFiltReserved, kPmuEvFeedback, kPmuEvFiltDisabled,
-                                          kPmuEvFiltSecure,   kPmuEvFiltSampled, kPmuEvDropFull,
-                                          kPmuEvTrained};
-    ++pmu[counter_of[cls]];
+                                          kPmuEvFiltSecure, kPmuEvDropFull};
+    if (cls != kClassAccess) ++pmu[counter_of[cls]];
+
+    if (cls == kClassAccess) {
+      Method method{cfg.hist,      cfg.sparsity, cfg.batch,           cfg.prune_limit,
+                    cfg.thin_frac, cfg.rotate,   cfg.part_size[part], cfg.order_ctx};
+      pending_access.push_back(PendingAccess{ev, seq, epoch, access_number++, method});
+      if (pending_access.size() > kInFlightMax) {
+        PendingAccess lost = pending_access.front();
+        pending_access.pop_front();
+        legal = note(Verdict::fail(format(
+            "seq %u: more than %u accesses wait for obs_acc records, the oldest is seq %u",
+            seq, kInFlightMax, lost.seq)));
+      }
+    }
+
+    // The event that completes an epoch is stamped with the epoch it ends,
+    // and EPOCH_LEN is compared as at least so that a lowered value takes
+    // effect at once. The specification leaves both open.
+    if (++epoch_events >= std::max(cfg.epoch_len, 1u)) {
+      epoch_events = 0;
+      epoch_stats[completed_epochs].end_access = access_number;
+      ++completed_epochs;
+      EpochStats& next = epoch_stats[completed_epochs];
+      next.min_degree = degree;
+      while (epoch_stats.size() > 8) epoch_stats.erase(epoch_stats.begin());
+    }
 
     if (dropped && cls != kClassDropped) {
       return note(Verdict::fail(format(
           "seq %u: obs_drop_o reported a drop, model classifies the event as filtered (class %u)",
           seq, unsigned(cls))));
     }
-    if (cls == kClassAccess) access(ev, seq, epoch, sampled);
-    return legal;
+    Verdict mode = settle_change(false);
+    return legal.ok ? mode : legal;
+  }
+
+  // ===========================================================================
+  // Mode changes seen on obs_acc, interface 5.1
+  // ===========================================================================
+  // Counts of trainings are taken from records of epochs e - 1 and e, because
+  // a record may reach the model a few cycles away from the epoch end the
+  // design counted it in. The checks below are therefore necessary
+  // conditions of the rules, not the rules themselves.
+  void window(uint64_t end, uint64_t* trainings, uint64_t* matches) const {
+    *trainings = 0;
+    *matches = 0;
+    for (uint64_t e = end == 0 ? 0 : end - 1; e <= end; ++e) {
+      auto it = epoch_stats.find(e);
+      if (it == epoch_stats.end()) continue;
+      *trainings += it->second.trainings;
+      *matches += it->second.matches;
+    }
+  }
+
+  bool may_be_low(uint64_t e, std::string* why) const {
+    auto it = epoch_stats.find(e);
+    if (it == epoch_stats.end()) return true;
+    const EpochStats& st = it->second;
+    uint64_t feedback = st.useful + st.unused;
+    if (feedback > 0 && 8 * st.useful < cfg.acc_low * feedback && st.min_degree == 1) return true;
+    uint64_t trainings = 0, matches = 0;
+    window(e, &trainings, &matches);
+    if (cfg.match_low > 0 && trainings > 0 && (cfg.match_low > 8 || matches < trainings)) {
+      return true;
+    }
+    *why = format("epoch %llu cannot be low (useful %llu, unused %llu, least degree %u, "
+                  "trainings %llu, matches %llu)",
+                  static_cast<unsigned long long>(e), static_cast<unsigned long long>(st.useful),
+                  static_cast<unsigned long long>(st.unused), st.min_degree,
+                  static_cast<unsigned long long>(trainings),
+                  static_cast<unsigned long long>(matches));
+    return false;
+  }
+
+  bool may_be_high(uint64_t e, std::string* why) const {
+    uint64_t trainings = 0, matches = 0;
+    window(e, &trainings, &matches);
+    if (trainings > 0 && cfg.match_high <= 8 && (cfg.match_high == 0 || matches > 0)) return true;
+    *why = format("epoch %llu cannot have a high match rate (trainings %llu, matches %llu)",
+                  static_cast<unsigned long long>(e), static_cast<unsigned long long>(trainings),
+                  static_cast<unsigned long long>(matches));
+    return false;
+  }
+
+  bool change_legal(bool to_sampled, uint64_t end, uint64_t number, std::string* why) const {
+    if (int64_t(end) <= used_end) {
+      *why = format("epoch end %llu already gave a mode change", static_cast<unsigned long long>(end));
+      return false;
+    }
+    if (!cfg.throttle_en) {
+      *why = "CTRL.THROTTLE_EN is clear";
+      return false;
+    }
+    auto it = epoch_stats.find(end);
+    if (it != epoch_stats.end() && it->second.end_access > number + kInFlightMax) {
+      *why = format("access %llu was not in flight at epoch end %llu",
+                    static_cast<unsigned long long>(number), static_cast<unsigned long long>(end));
+      return false;
+    }
+    if (!to_sampled) return may_be_high(end, why);
+    if (int64_t(end) < first_low + 1) {
+      *why = format("epoch end %llu comes before two epochs that may be low (first %lld)",
+                    static_cast<unsigned long long>(end), static_cast<long long>(first_low));
+      return false;
+    }
+    return may_be_low(end, why) && may_be_low(end - 1, why);
+  }
+
+  // Tries the epoch ends not yet used, newest first. With final set, an
+  // open change that found none is reported.
+  Verdict settle_change(bool final) {
+    if (!change.open) return Verdict::pass();
+    for (uint64_t back = 1; back <= 4 && back <= completed_epochs; ++back) {
+      uint64_t end = completed_epochs - back;
+      if (int64_t(end) <= used_end) break;
+      if (change_legal(change.to_sampled, end, change.number, &change.why)) {
+        change.open = false;
+        used_end = int64_t(end);
+        if (!change.to_sampled) first_low = int64_t(end) + 2;
+        if (trace) std::fprintf(stderr, "model: mode change at seq %u follows epoch end %llu\n",
+                                change.seq, static_cast<unsigned long long>(end));
+        return Verdict::pass();
+      }
+    }
+    if (!final && accepted <= change.deadline) return Verdict::pass();
+    change.open = false;
+    return note(Verdict::fail(format("seq %u: obs_acc reports %s mode, which no epoch end allows: %s",
+                                     change.seq, change.to_sampled ? "sampled" : "full",
+                                     change.why.empty() ? "no epoch has ended" : change.why.c_str())));
+  }
+
+  // ===========================================================================
+  // PC table
+  // ===========================================================================
+  Verdict on_acc(const AccRecord& record) {
+    if (pending_access.empty()) {
+      return note(Verdict::fail(format("seq %u: obs_acc record (entry %u) with no access pending",
+                                       record.seq, record.idx)));
+    }
+    PendingAccess acc = pending_access.front();
+    if (acc.seq != record.seq) {
+      return note(Verdict::fail(format("seq %u: obs_acc record, the next access is seq %u",
+                                       record.seq, acc.seq)));
+    }
+    pending_access.pop_front();
+
+    // Mode of the record, checked against the epoch rules
+    Verdict verdict = Verdict::pass();
+    if (record.sampled != acc_sampled) {
+      if (change.open) verdict = settle_change(true);
+      acc_sampled = record.sampled;
+      change = ModeChange{true, record.sampled, record.seq, acc.number, accepted + 2, ""};
+      Verdict settled = settle_change(false);
+      if (verdict.ok) verdict = settled;
+      if (record.sampled != sampled) set_sampled(record.sampled);
+    }
+
+    Verdict processed = access(acc, record);
+    return verdict.ok ? processed : verdict;
   }
 
   std::shared_ptr<Alloc> lookup(const Event& ev) {
@@ -446,12 +652,23 @@ struct Model::Impl {
     return pcset.way[unsigned(hit)].alloc;
   }
 
-  void access(const Event& ev, uint16_t seq, uint8_t epoch, bool sampled_now) {
+  Verdict access(const PendingAccess& acc, const AccRecord& record) {
+    const Event& ev = acc.ev;
+    const Method& m = acc.method;
+    uint16_t seq = acc.seq;
+    bool sampled_now = record.sampled;
     std::shared_ptr<Alloc> alloc = lookup(ev);
     Alloc& a = *alloc;
     int64_t index = a.count;
     uint64_t line = ev.line & kLineMask;
     uint8_t part = ev.part & 3u;
+    ++pmu[kPmuEvTrained];
+
+    Verdict verdict = Verdict::pass();
+    if (record.idx != a.idx()) {
+      verdict = note(Verdict::fail(format("seq %u: obs_acc entry index expected %u, seen %u", seq,
+                                          a.idx(), record.idx)));
+    }
 
     // Key decision. The counter test is "at least S" so that a lowered
     // SPARSITY takes effect at once; the specification says "reaches".
@@ -459,31 +676,44 @@ struct Model::Impl {
     if (filter.query(line, part, ev.ns)) {
       key = true;
       a.sparsity = 0;
-    } else if (++a.sparsity >= cfg.sparsity) {
-      key = true;
-      new_key = true;
-      filter.insert(line, part, ev.ns, cfg.rotate);
+    } else if (++a.sparsity >= m.sparsity) {
       a.sparsity = 0;
+      if (!sampled_now || in_sample_class(line)) {
+        key = true;
+        new_key = true;
+        filter.insert(line, part, ev.ns, m.rotate);
+      }
     }
     if (key) ++pmu[kPmuKeys];
     if (new_key) ++pmu[kPmuKeysNew];
     if (trace) {
-      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s\n", seq, a.idx(),
-                   static_cast<long long>(index), static_cast<unsigned long long>(line),
-                   key ? " key" : "", sampled_now ? " sampled" : "");
+      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s%s%s\n", seq,
+                   a.idx(), static_cast<long long>(index), static_cast<unsigned long long>(line),
+                   key ? " key" : "", sampled_now ? " sampled" : "",
+                   record.shed_predict ? " shed-predict" : "", record.shed_train ? " shed-train" : "");
     }
 
     // History. BATCH, HIST and ORDER_CTX are taken from the access that
     // triggers, predicts or trains, since METHOD applies per accepted event.
-    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, cfg.batch});
-    if (a.order_ctx_at.empty() || a.order_ctx_at.rbegin()->second != cfg.order_ctx) {
-      a.order_ctx_at[index] = cfg.order_ctx;
+    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, m.batch});
+    if (a.order_ctx_at.empty() || a.order_ctx_at.rbegin()->second != m.order_ctx) {
+      a.order_ctx_at[index] = m.order_ctx;
     }
-    if (key) a.keys.push_back(index);
+    if (key) {
+      a.keys.push_back(index);
+      a.key_lines[index] = line;
+    }
 
     // Predict, before the training of the same access
-    if (key && !sampled_now) {
-      uint32_t ri = row_index(line, ev.ns, cfg.part_size[part]);
+    bool predicts_now = key && !sampled_now;
+    if (record.shed_predict && !predicts_now) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: obs_acc sheds a predict, but the access issues none", seq))));
+    }
+    if (predicts_now && record.shed_predict) {
+      ++pmu[kPmuShedPredict];
+    } else if (predicts_now) {
+      uint32_t ri = row_index(line, ev.ns, m.part_size);
       Predict p;
       p.alloc = alloc;
       p.index = index;
@@ -491,32 +721,48 @@ struct Model::Impl {
       p.part = part;
       p.row_index = ri;
       p.key_tag = key_tag(line, ev.ns);
-      p.row = decay_row(row_state(part, ri).latest(), epoch, build.decay);
-      p.hist = cfg.hist;
-      p.batch = cfg.batch;
-      p.order_ctx = cfg.order_ctx;
-      predicts.push_back(p);
-      ++a.outstanding;
+      p.row = decay_row(row_state(part, ri).latest(), acc.epoch, build.decay);
+      p.hist = m.hist;
+      p.batch = m.batch;
+      p.order_ctx = m.order_ctx;
       ++pmu[kPmuPredicts];
+
+      // A full-mode access reported after sampled mode began has its row
+      // returned in sampled mode, which discards it without a record
+      if (!sampled) {
+        predicts.push_back(p);
+        ++a.outstanding;
+      }
       if (trace) std::fprintf(stderr, "model: seq %u predict row %u:0x%x %s\n", seq, part, ri,
                               p.row.str().c_str());
     }
 
     // Training of the key H accesses back
-    unsigned hist = cfg.hist;
-    if (index >= int64_t(hist) && index - int64_t(hist) >= a.access_base &&
-        a.at(index - hist).key) {
-      const AccessRec& k = a.at(index - hist);
+    unsigned hist = m.hist;
+    const AccessRec* k = index >= int64_t(hist) ? a.find(index - hist) : nullptr;
+    bool trains = k && k->key && (!sampled_now || k->new_key || in_sample_class(k->line));
+    if (record.shed_train && !trains) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: obs_acc sheds a training, but the access issues none", seq))));
+    }
+    if (trains && record.shed_train) {
+      ++pmu[kPmuShedTrain];
+      if (k->new_key) {
+        verdict = pick(verdict, note(Verdict::fail(format(
+            "seq %u: obs_acc sheds the training of new key seq %u", seq, k->seq))));
+      }
+    } else if (trains) {
       PendingTrain t;
       t.seq = seq;
       t.part = part;
-      t.input.key_tag = key_tag(k.line, ev.ns);
-      t.input.new_key = k.new_key;
-      t.input.epoch = epoch;
-      for (int64_t j = index - hist + 1; j <= index; ++j) t.input.succ.push_back(a.at(j).line);
-      t.prune_limit = cfg.prune_limit;
-      t.thin_frac = cfg.thin_frac;
-      uint32_t ri = row_index(k.line, ev.ns, cfg.part_size[part]);
+      t.input.key_tag = key_tag(k->line, ev.ns);
+      t.input.new_key = k->new_key;
+      t.input.epoch = acc.epoch;
+      for (int64_t j = index - hist + 1; j < index; ++j) t.input.succ.push_back(a.at(j).line);
+      t.input.succ.push_back(line);
+      t.prune_limit = m.prune_limit;
+      t.thin_frac = m.thin_frac;
+      uint32_t ri = row_index(k->line, ev.ns, m.part_size);
       RowState& state = row_state(part, ri);
       t.result = train_row(state.latest(), t.input, t.prune_limit, t.thin_frac, build);
       state.pending.push_back(t);
@@ -527,7 +773,19 @@ struct Model::Impl {
     }
 
     a.count = index + 1;
+
+    // A trigger of an access reported after sampled mode began is discarded
+    if (sampled && !sampled_now) {
+      Trigger ignored;
+      while (next_trigger(a, a.count, &ignored)) {
+      }
+    }
     trim(a);
+    return verdict;
+  }
+
+  static Verdict pick(const Verdict& first, const Verdict& second) {
+    return first.ok ? second : first;
   }
 
   // Keep the history the stream timeline and outstanding predicts still need
@@ -540,23 +798,22 @@ struct Model::Impl {
       a.access.pop_front();
       ++a.access_base;
     }
-    while (a.keys.size() > 4 * kKeySlots && a.keys[kKeySlots] < keep) a.keys.pop_front();
+    while (a.keys.size() > 4 * kKeySlots && a.keys[kKeySlots] < keep) {
+      a.key_lines.erase(a.keys.front());
+      a.keys.pop_front();
+    }
   }
 
   static constexpr unsigned RING_KEEP = 16;
 
   // ===========================================================================
-  // Batch counter on the stream timeline
+  // Batch counter
   // ===========================================================================
   // Advances the counter access by access until a trigger fires or limit is
-  // reached. A merge at count A resets the counter before access A.
+  // reached. Sampled accesses leave it as it is.
   bool next_trigger(Alloc& a, int64_t limit, Trigger* out) {
     while (a.counter_count < limit && a.counter_count < a.count) {
       int64_t index = a.counter_count;
-      while (!a.resets.empty() && a.resets.front() <= index) {
-        a.counter = 0;
-        a.resets.pop_front();
-      }
       const AccessRec& rec = a.at(index);
       a.counter_count = index + 1;
       if (rec.sampled) continue;
@@ -630,7 +887,17 @@ struct Model::Impl {
     PendingTrain t = state.pending.front();
     unindex(part, record.seq, key);
     state.pending.pop_front();
+    if (invalidating[part] && t.result.row != state.committed) {
+      fence_rows[part].emplace(ri, state.committed);
+    }
     state.committed = t.result.row;
+
+    // Throttle counts of the open epoch
+    if (t.result.outcome != kUpdDiscarded) {
+      EpochStats& open = epoch_stats[completed_epochs];
+      ++open.trainings;
+      if (t.result.match) ++open.matches;
+    }
 
     switch (t.result.outcome) {
       case kUpdWritten:   ++pmu[kPmuUpdChanged]; break;
@@ -727,20 +994,19 @@ struct Model::Impl {
           "%lld (stale expected)",
           record.seq, record.age, a.idx(), static_cast<long long>(leave))));
     }
-    if (count < a.last_merge || count < a.last_pool || count < a.counter_count) {
+    if (count < a.last_merge || count < a.last_pool) {
       return note(Verdict::fail(format(
           "seq %u: merge at access count %lld of entry %u arrived after stream work at count %lld",
           record.seq, static_cast<long long>(count), a.idx(),
-          static_cast<long long>(std::max({a.last_merge, a.last_pool, a.counter_count})))));
+          static_cast<long long>(std::max(a.last_merge, a.last_pool)))));
     }
 
     // Merge, keep the uncut stream for the merge batch, then cut
     merge_row(a.stream, p.row, count, record.age, p.hist, build.vote);
     a.merge_batches.push_back(MergeBatch{count, p.seq, a.stream, p.batch, p.order_ctx});
     cut_stream(a.stream, count, p.order_ctx);
-    a.snaps.push_back(Snapshot{count, a.stream});
     a.last_merge = count;
-    a.merged_rows.push_back({p.index, {p.row}});
+    a.merged_rows.push_back({p.index, p.row});
     while (a.merged_rows.size() > 2 * RING_KEEP) a.merged_rows.pop_front();
     ++a.outstanding;
     if (trace) std::fprintf(stderr, "model: seq %u merged into entry %u at count %lld\n",
@@ -787,6 +1053,7 @@ struct Model::Impl {
     }
 
     Alloc& a = *owner;
+    a.last_batch = count;
     if (expected) *expected = lines;
     if (trace) {
       std::fprintf(stderr, "model: seq %u %s batch of entry %u at count %lld %s lost %u\n",
@@ -801,9 +1068,7 @@ struct Model::Impl {
       bool seen = false;
       for (const auto& merged : a.merged_rows) {
         if (count - merged.first > int64_t(RING_KEEP)) continue;
-        for (const Row& row : merged.second) {
-          for (const RowEntry& e : row.entry) seen |= e.conf != 0 && e.line == line;
-        }
+        for (const RowEntry& e : merged.second.entry) seen |= e.conf != 0 && e.line == line;
       }
       if (!seen) {
         note(Verdict::fail(format("seq %u: batch line 0x%llx is in no row of a recent key of "
@@ -862,7 +1127,6 @@ struct Model::Impl {
 
       int64_t saved_count = a.counter_count;
       unsigned saved_counter = a.counter;
-      std::deque<int64_t> saved_resets = a.resets;
 
       Trigger trigger;
       if (!next_trigger(a, pooled, &trigger) || trigger.seq != record.seq) {
@@ -872,27 +1136,11 @@ struct Model::Impl {
         }
         a.counter_count = saved_count;
         a.counter = saved_counter;
-        a.resets = saved_resets;
         continue;
       }
 
-      // Pool from the stream after the merges before this count, and after
-      // any number of the merges at this count, whose order is free
-      static const std::vector<Candidate> empty;
-      std::vector<const std::vector<Candidate>*> options{&empty};
-      for (const Snapshot& s : a.snaps) {
-        if (s.count < pooled) options.front() = &s.stream;
-        if (s.count == pooled) options.push_back(&s.stream);
-      }
-      *lines = select_batch(*options.back(), pooled, trigger.batch, degree, trigger.order_ctx);
-      for (const std::vector<Candidate>* option : options) {
-        std::vector<uint64_t> pick = select_batch(*option, pooled, trigger.batch, degree,
-                                                  trigger.order_ctx);
-        if (pick == record.lines) *lines = pick;
-      }
-
-      // Snapshots older than the last one before this pool are no longer needed
-      while (a.snaps.size() > 1 && a.snaps[1].count < pooled) a.snaps.pop_front();
+      // Pool from the stream as every merge reported so far left it
+      *lines = select_batch(a.stream, pooled, trigger.batch, degree, trigger.order_ctx);
       a.last_pool = pooled;
       *owner = *it;
       *count = pooled;
@@ -1096,11 +1344,7 @@ struct Model::Impl {
     if (!on) return;
 
     // Entry discards predicts, merges and batches in flight and empties streams
-    // A key accepted before entry but still in the skid buffer reaches the
-    // PC table in sampled mode and issues no predict, so each predict
-    // discarded here may never have been counted by the design
     if (trace) std::fprintf(stderr, "model: sampled entry discards %zu predicts\n", predicts.size());
-    predict_slack += predicts.size();
     for (Predict& p : predicts) --p.alloc->outstanding;
     predicts.clear();
     for (auto& list : by_idx) {
@@ -1111,11 +1355,7 @@ struct Model::Impl {
         Trigger ignored;
         while (next_trigger(a, a.count, &ignored)) {
         }
-        a.resets.clear();
-        a.counter_count = a.count;
         a.stream.clear();
-        a.snaps.clear();
-        a.snaps.push_back(Snapshot{a.count, {}});
         a.last_merge = a.count;
         a.last_pool = a.count;
       }
@@ -1157,7 +1397,7 @@ struct Model::Impl {
         cfg.degree      = clamp((value >> 12) & 0x7u, 1, 4);
         cfg.thin_frac   = (value >> 16) & 0x7u;
         cfg.prune_limit = clamp((value >> 20) & 0xFu, 1, 11);
-        degree = cfg.degree;
+        use_degree(cfg.degree);
         return true;
       case 0x00C:
         cfg.rotate = value & 0xFFFFu;
@@ -1190,6 +1430,7 @@ struct Model::Impl {
           if (w != kWalkNone) return false;
         }
         walk[part] = kind;
+        if (kind == kWalkInvalidate) start_invalidate(part, cycle + 1);
         return true;
       }
       case 0x1FC:
@@ -1251,7 +1492,13 @@ struct Model::Impl {
     return false;
   }
 
-  Verdict on_row_write(uint64_t addr, const Row& data, bool applied) {
+  void start_invalidate(uint8_t part, uint64_t bar) {
+    if (!invalidating[part]) fence_rows[part].clear();
+    invalidating[part] = true;
+    write_bar[part] = std::min(write_bar[part], bar);
+  }
+
+  Verdict on_row_write(uint64_t addr, const Row& data, bool applied, uint64_t aw_cycle) {
     uint8_t part = 0;
     uint32_t index = 0;
     if (!decode(addr, &part, &index)) {
@@ -1260,10 +1507,24 @@ struct Model::Impl {
     }
     RowState& state = row_state(part, index);
     Verdict verdict = Verdict::pass();
-    if (!(data == state.committed)) {
-      verdict = note(Verdict::fail(format(
-          "row write %u:0x%x expected %s, seen %s", part, index, state.committed.str().c_str(),
-          data.str().c_str())));
+
+    // Under invalidate only a write issued before the command is legal, and
+    // it can hold only the trainings reported before the command
+    const Row* expected = &state.committed;
+    if (invalidating[part]) {
+      auto before = fence_rows[part].find(index);
+      if (before != fence_rows[part].end()) expected = &before->second;
+      if (aw_cycle != kNoCycle && aw_cycle >= write_bar[part]) {
+        verdict = note(Verdict::fail(format(
+            "row write %u:0x%x issued at cycle %llu, partition %u is under invalidate and allows "
+            "no write from cycle %llu",
+            part, index, static_cast<unsigned long long>(aw_cycle), part,
+            static_cast<unsigned long long>(write_bar[part]))));
+      }
+    }
+    if (!(data == *expected) && verdict.ok) {
+      verdict = note(Verdict::fail(format("row write %u:0x%x expected %s, seen %s", part, index,
+                                          expected->str().c_str(), data.str().c_str())));
     }
     if (applied) dram[addr] = data;
     return verdict;
@@ -1276,6 +1537,9 @@ struct Model::Impl {
       return note(Verdict::fail(format("walk completion on partition %u with no command", part)));
     }
     walk[part] = kWalkNone;
+    invalidating[part] = false;
+    write_bar[part] = kNoCycle;
+    fence_rows[part].clear();
 
     // Unreported trainings and predicts of the partition were fenced
     Verdict verdict = Verdict::pass();
@@ -1314,12 +1578,59 @@ struct Model::Impl {
     cfg.part_enable[part] = false;
     error[part] = true;
     walk[part] = kWalkInvalidate;
+    start_invalidate(part, cycle + 2);
+  }
+
+  // ===========================================================================
+  // Batch invariant
+  // ===========================================================================
+  Row current_row(uint8_t part, uint32_t index) const {
+    auto it = rows.find(row_key(part, index));
+    if (it != rows.end()) return it->second.latest();
+    auto mem = dram.find(row_addr(part, index));
+    return mem == dram.end() ? Row() : mem->second;
+  }
+
+  static bool holds(const Row& row, uint64_t line) {
+    for (const RowEntry& e : row.entry) {
+      if (e.conf != 0 && e.line == line) return true;
+    }
+    return false;
+  }
+
+  bool line_in_key_rows(uint8_t pc_idx, uint64_t line) const {
+    if (pc_idx >= kPcSets * kPcWays) return false;
+    line &= kLineMask;
+    for (const auto& alloc : by_idx[pc_idx]) {
+      const Alloc& a = *alloc;
+      int64_t at = a.last_batch >= 0 ? a.last_batch : a.count;
+      for (int64_t index : a.keys) {
+        auto listed_at = [&](int64_t count) {
+          return index < count && a.leave_count(index) > count;
+        };
+        if (!listed_at(at) && !listed_at(a.count)) continue;
+        auto key = a.key_lines.find(index);
+        if (key == a.key_lines.end()) continue;
+        uint32_t ri = row_index(key->second, a.ns, cfg.part_size[a.part]);
+        if (holds(current_row(a.part, ri), line)) return true;
+        for (const auto& merged : a.merged_rows) {
+          if (merged.first == index && holds(merged.second, line)) return true;
+        }
+      }
+    }
+    return false;
   }
 
   // ===========================================================================
   // End of run
   // ===========================================================================
   Verdict finish() {
+    Verdict mode = settle_change(true);
+    if (!mode.ok) return mode;
+    if (!pending_access.empty()) {
+      return note(Verdict::fail(format("seq %u: access never reported on obs_acc",
+                                       pending_access.front().seq)));
+    }
     for (const auto& entry : rows) {
       if (!entry.second.pending.empty()) {
         const PendingTrain& t = entry.second.pending.front();
@@ -1340,12 +1651,10 @@ struct Model::Impl {
         }
         int64_t saved_count = a.counter_count;
         unsigned saved_counter = a.counter;
-        std::deque<int64_t> saved_resets = a.resets;
         Trigger trigger;
         bool owed = a.live && next_trigger(a, a.count, &trigger);
         a.counter_count = saved_count;
         a.counter = saved_counter;
-        a.resets = saved_resets;
         if (owed) {
           return note(Verdict::fail(format("seq %u: trigger batch of entry %u never seen",
                                            trigger.seq, a.idx())));
@@ -1395,7 +1704,17 @@ struct Model::Impl {
     error = {};
     filter_change.fill(kNoChange);
     pmu.fill(0);
-    predict_slack = 0;
+    pending_access.clear();
+    access_number = 0;
+    epoch_stats.clear();
+    epoch_stats[0].min_degree = degree;
+    acc_sampled = false;
+    used_end = -1;
+    first_low = 0;
+    change = ModeChange();
+    invalidating = {};
+    write_bar.fill(kNoCycle);
+    for (auto& rows_of : fence_rows) rows_of.clear();
     dram.swap(keep_dram);
   }
 };
@@ -1421,7 +1740,7 @@ bool Model::write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
 
 void Model::set_config(const Config& config) {
   impl_->cfg = config;
-  impl_->degree = config.degree;
+  impl_->use_degree(config.degree);
 }
 
 Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, uint64_t cycle) {
@@ -1431,8 +1750,9 @@ Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, 
 EventClass Model::last_class() const { return impl_->last_class; }
 
 void Model::set_sampled(bool sampled) { impl_->set_sampled(sampled); }
-void Model::set_degree(unsigned degree) { impl_->degree = degree; }
+void Model::set_degree(unsigned degree) { impl_->use_degree(degree); }
 
+Verdict Model::on_acc(const AccRecord& record) { return impl_->on_acc(record); }
 Verdict Model::on_upd(const UpdRecord& record) { return impl_->on_upd(record); }
 Verdict Model::on_merge(const MergeRecord& record) { return impl_->on_merge(record); }
 
@@ -1442,8 +1762,8 @@ Verdict Model::on_batch(const BatchRecord& record, std::vector<uint64_t>* expect
 
 Verdict Model::on_pf(const PfRecord& record) { return impl_->on_pf(record); }
 
-Verdict Model::on_row_write(uint64_t addr, const Row& data, bool applied) {
-  return impl_->on_row_write(addr, data, applied);
+Verdict Model::on_row_write(uint64_t addr, const Row& data, bool applied, uint64_t aw_cycle) {
+  return impl_->on_row_write(addr, data, applied, aw_cycle);
 }
 
 void Model::dram_write(uint64_t addr, const Row& data) { impl_->dram[addr] = data; }
@@ -1466,23 +1786,20 @@ const std::string& Model::divergence() const { return impl_->first_divergence; }
 
 bool Model::pmu_known(unsigned n) {
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
-         (n >= kPmuPfUseful && n <= kPmuModeChanges);
+         (n >= kPmuPfUseful && n <= kPmuShedTrain);
 }
 
-uint32_t Model::pmu_slack(unsigned n) const {
-  if (n == kPmuPredicts) return static_cast<uint32_t>(impl_->predict_slack);
-  return 0;
-}
+uint32_t Model::pmu_slack(unsigned) const { return 0; }
 
 uint32_t Model::pmu(unsigned n) const {
   if (n >= kPmuCounters || !pmu_known(n)) return 0;
   return static_cast<uint32_t>(impl_->pmu[n]);
 }
 
-Row Model::row(uint8_t part, uint32_t index) const {
-  auto it = impl_->rows.find(Impl::row_key(part, index));
-  if (it != impl_->rows.end()) return it->second.latest();
-  return dram_read(impl_->row_addr(part, index));
+Row Model::row(uint8_t part, uint32_t index) const { return impl_->current_row(part, index); }
+
+bool Model::line_in_key_rows(uint8_t pc_idx, uint64_t line) const {
+  return impl_->line_in_key_rows(pc_idx, line);
 }
 
 uint64_t Model::accepted() const { return impl_->accepted; }

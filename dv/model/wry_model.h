@@ -31,7 +31,8 @@ constexpr unsigned kInputDepth    = 32;
 constexpr unsigned kRecentDepth   = 64;
 constexpr unsigned kFilterWords   = 512;
 constexpr unsigned kSkidDepth     = 16;
-constexpr unsigned kPmuCounters   = 48;
+constexpr unsigned kPmuCounters   = 50;
+constexpr unsigned kInFlightMax   = 24;
 constexpr int64_t  kFilterSettle  = 8;
 
 constexpr uint64_t kLineMask = (uint64_t(1) << kLineBits) - 1;
@@ -59,7 +60,6 @@ enum EventClass : uint8_t {
   kClassFeedback,
   kClassDisabled,
   kClassSecure,
-  kClassSampled,
   kClassDropped,
   kClassAccess
 };
@@ -110,6 +110,10 @@ struct FilterHash {
   std::array<uint8_t, 3> bitpos{};
 };
 FilterHash filter_hash(uint64_t line, uint8_t part, bool ns);
+
+// Sample class of sampled mode, 0 is the sampled class
+uint32_t sample_class(uint64_t line);
+bool in_sample_class(uint64_t line);
 
 uint32_t pc_set(uint16_t pc_hash);
 uint32_t pc_tag(uint16_t pc_hash, uint8_t part, bool ns);
@@ -198,6 +202,7 @@ struct BatchRecord {
   bool     after_merge = false;
   std::vector<uint64_t> lines;         // first line of the batch first
   unsigned lost        = 0;            // obs_pfdrop_count_o in the batch's cycle
+  uint64_t cycle       = 0;            // harness cycle the record appeared
 
   static BatchRecord from_words(const uint32_t* words);  // wry_batch_t, 647 bits
 };
@@ -208,8 +213,19 @@ struct PfRecord {
   bool     ns      = true;
   uint16_t seq     = 0;                // seq of the batch
   uint8_t  outcome = kPfIssued;
+  uint64_t cycle   = 0;                // harness cycle the record appeared
 
   static PfRecord from_bits(uint64_t bits);           // wry_obs_pf_t
+};
+
+struct AccRecord {
+  uint8_t  idx          = 0;           // PC entry index, {set, way}
+  uint16_t seq          = 0;
+  bool     sampled      = false;       // mode the access was processed in
+  bool     shed_predict = false;
+  bool     shed_train   = false;
+
+  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 25 bits
 };
 
 struct UpdRecord {
@@ -259,12 +275,15 @@ struct Candidate {
   unsigned ctx  = 0;
 };
 
+// The vector index of a candidate is its slot, and ties in the active
+// ordering go to the earlier slot (interface 4.7 and 4.8).
+
 // Merge a decayed row of a key at age into the stream at access count count,
-// leaving the stream uncut (interface 4.7)
+// leaving the stream uncut and in slot order, new candidates last
 void merge_row(std::vector<Candidate>& stream, const Row& row, int64_t count, int64_t age,
                unsigned hist, bool vote);
 
-// Cut a stream to its 24 first candidates in the active ordering
+// Store a merged stream in the active ordering and keep its 24 first
 void cut_stream(std::vector<Candidate>& stream, int64_t count, bool order_ctx);
 
 // Pool positions 1..batch, combine duplicates, order, keep batch x degree lines
@@ -302,10 +321,13 @@ class KeyFilter {
 // Call order within one clock cycle, as the harness sees the ports:
 //   1. event() for each event accepted two cycles earlier, in acceptance order,
 //      with the drop flag taken from obs_drop_o;
-//   2. the observation records of the cycle (on_upd, on_merge, on_batch, on_pf);
-//   3. set_sampled() and set_degree() when obs_sampled_o or obs_degree_o changed;
-//   4. register writes, commands, walk completion, bus errors and AXI writes.
-// Every check returns a Verdict. The first failing Verdict is also kept and
+//   2. on_acc() for the obs_acc record of the cycle;
+//   3. the other observation records (on_upd, on_merge, on_batch, on_pf);
+//   4. set_sampled() and set_degree() when obs_sampled_o or obs_degree_o changed;
+//   5. register writes, commands, walk completion, bus errors and AXI writes.
+// event() classifies an event and queues an access. The access is processed
+// by on_acc(), in the mode and with the shed requests of its record. Every
+// check returns a Verdict. The first failing Verdict is also kept and
 // returned by divergence().
 class Model {
  public:
@@ -338,21 +360,31 @@ class Model {
   // ---------------------------------------------------------------------------
   // Events and mode
   // ---------------------------------------------------------------------------
-  // One accepted event. dropped is true when obs_drop_o reported it, sampled
-  // is obs_sampled_o in its acceptance cycle. part_off is obs_part_off_o in
-  // the handshake cycle, or -1 to use the model's own view for rule 3.
-  // Returns a failing Verdict when the drop flag is impossible (a drop of an
-  // event the model filters) or when part_off disagrees with the model more
-  // than kFilterSettle cycles after the last CTRL, CMD or PART_CFG write or
-  // bus error of the partition.
+  // One accepted event. dropped is true when obs_drop_o reported it.
+  // sampled is obs_sampled_o in its acceptance cycle and no longer changes
+  // the class, because sampled mode filters no event. part_off is
+  // obs_part_off_o in the handshake cycle, or -1 to use the model's own view
+  // for rule 3. Returns a failing Verdict when the drop flag is impossible (a
+  // drop of an event the model filters), when part_off disagrees with the
+  // model more than kFilterSettle cycles after the last CTRL, CMD or PART_CFG
+  // write or bus error of the partition, when more than kInFlightMax
+  // accesses wait for their obs_acc record, or when a mode change seen on
+  // obs_acc found no epoch end within the next two events.
   Verdict event(const Event& ev, bool dropped, bool sampled, int part_off = -1,
                 uint64_t cycle = 0);
 
   // Class the model gave to the last event
   EventClass last_class() const;
 
+  // The PC table processed the oldest queued access. Fails when the seq is
+  // not that access, the entry index differs, a shed flag is set on a
+  // request the model did not issue or on a new-key training, or the mode
+  // changes where the epoch rules of 5.1 do not allow it.
+  Verdict on_acc(const AccRecord& record);
+
   // obs_sampled_o changed. Entry empties every stream and discards every
-  // predict, merge and batch in flight.
+  // predict, merge and batch in flight, unless the first obs_acc record in
+  // sampled mode already did.
   void set_sampled(bool sampled);
 
   // obs_degree_o changed; used by batches pooled from now on
@@ -373,9 +405,15 @@ class Model {
   // Metadata memory and partitions
   // ---------------------------------------------------------------------------
   // A row write on the AXI port (address and full data). Compared with the
-  // model's row after the trainings reported so far. With applied set, the
-  // DRAM image takes the data.
-  Verdict on_row_write(uint64_t addr, const Row& data, bool applied = true);
+  // model's row after the trainings reported so far, or for a partition
+  // under invalidate, after those reported before the command. With applied
+  // set, the DRAM image takes the data. aw_cycle is the cycle AWVALID rose
+  // for the write. When given, a write of a partition under invalidate
+  // issued from the cycle after the CMD write, or from the second cycle
+  // after the error response, fails.
+  static constexpr uint64_t kNoCycle = ~uint64_t(0);
+  Verdict on_row_write(uint64_t addr, const Row& data, bool applied = true,
+                       uint64_t aw_cycle = kNoCycle);
 
   // Backdoor write of the testbench memory (zero-fill of a region, for one)
   void dram_write(uint64_t addr, const Row& data);
@@ -406,12 +444,18 @@ class Model {
   uint32_t pmu(unsigned n) const;
   static bool pmu_known(unsigned n);
 
-  // How far the design's counter n may fall short of pmu(n), for a count
-  // that depends on when the PC table met a change of mode
+  // How far the design's counter n may fall short of pmu(n). Every counter
+  // the model knows is now exact, so this is 0.
   uint32_t pmu_slack(unsigned n) const;
 
   // Current row of (part, index) after every training issued so far
   Row row(uint8_t part, uint32_t index) const;
+
+  // True when line is held with nonzero confidence in the current row of a
+  // key in the key list of PC entry pc_idx, or in the row as its predict
+  // read it. The list is taken at the entry's last batch, and allocations of
+  // the entry that still owe work are searched too.
+  bool line_in_key_rows(uint8_t pc_idx, uint64_t line) const;
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry
   bool     filter_member(uint64_t line, uint8_t part, bool ns) const;

@@ -92,6 +92,16 @@ PfRecord PfRecord::from_bits(uint64_t bits) {
   return record;
 }
 
+AccRecord AccRecord::from_bits(uint64_t bits) {
+  AccRecord record;
+  record.shed_train   = bits & 1u;
+  record.shed_predict = (bits >> 1) & 1u;
+  record.sampled      = (bits >> 2) & 1u;
+  record.seq          = (bits >> 3) & 0xFFFFu;
+  record.idx          = (bits >> 19) & 0x3Fu;
+  return record;
+}
+
 UpdRecord UpdRecord::from_bits(uint64_t bits) {
   UpdRecord record;
   record.outcome = bits & 7u;
@@ -205,6 +215,14 @@ FilterHash filter_hash(uint64_t line, uint8_t part, bool ns) {
   hash.bitpos[2] = field(12, 6) ^ field(30, 6) ^ field(5, 6);
   return hash;
 }
+
+uint32_t sample_class(uint64_t line) {
+  uint32_t value = static_cast<uint32_t>((line >> 36) & 3u);
+  for (unsigned group = 0; group < 12; ++group) value ^= (line >> (3 * group)) & 7u;
+  return value;
+}
+
+bool in_sample_class(uint64_t line) { return sample_class(line) == 0; }
 
 uint32_t pc_set(uint16_t pc_hash) { return pc_hash & 0xFu; }
 
@@ -355,9 +373,9 @@ TrainResult train_row(const Row& stored, const TrainInput& in, unsigned prune_li
 // =============================================================================
 namespace {
 
-// True when a ranks ahead of b in the active ordering
-bool ranks_ahead(unsigned conf_a, unsigned ctx_a, int64_t pos_a, uint64_t line_a, unsigned conf_b,
-                 unsigned ctx_b, int64_t pos_b, uint64_t line_b, bool order_ctx) {
+// True when a ranks ahead of b in the active ordering, slots breaking ties
+bool ranks_ahead(unsigned conf_a, unsigned ctx_a, int64_t pos_a, size_t slot_a, unsigned conf_b,
+                 unsigned ctx_b, int64_t pos_b, size_t slot_b, bool order_ctx) {
   unsigned first_a  = order_ctx ? ctx_a : conf_a;
   unsigned first_b  = order_ctx ? ctx_b : conf_b;
   unsigned second_a = order_ctx ? conf_a : ctx_a;
@@ -365,7 +383,7 @@ bool ranks_ahead(unsigned conf_a, unsigned ctx_a, int64_t pos_a, uint64_t line_a
   if (first_a != first_b) return first_a > first_b;
   if (second_a != second_b) return second_a > second_b;
   if (pos_a != pos_b) return pos_a < pos_b;
-  return line_a < line_b;
+  return slot_a < slot_b;
 }
 
 void drop_expired(std::vector<Candidate>& stream, int64_t count) {
@@ -403,12 +421,20 @@ void merge_row(std::vector<Candidate>& stream, const Row& row, int64_t count, in
 
 void cut_stream(std::vector<Candidate>& stream, int64_t count, bool order_ctx) {
   drop_expired(stream, count);
-  if (stream.size() <= kStreamCands) return;
-  std::stable_sort(stream.begin(), stream.end(), [&](const Candidate& a, const Candidate& b) {
-    return ranks_ahead(a.conf, a.ctx, a.due - count, a.line, b.conf, b.ctx, b.due - count, b.line,
+
+  // Sort every merge output, not only an overlong one, because the stored
+  // slot order is the active ordering
+  std::vector<size_t> order(stream.size());
+  for (size_t j = 0; j < order.size(); ++j) order[j] = j;
+  std::sort(order.begin(), order.end(), [&](size_t a, size_t b) {
+    const Candidate& x = stream[a];
+    const Candidate& y = stream[b];
+    return ranks_ahead(x.conf, x.ctx, x.due - count, a, y.conf, y.ctx, y.due - count, b,
                        order_ctx);
   });
-  stream.resize(kStreamCands);
+  std::vector<Candidate> sorted;
+  for (size_t j = 0; j < order.size() && j < kStreamCands; ++j) sorted.push_back(stream[order[j]]);
+  stream.swap(sorted);
 }
 
 std::vector<uint64_t> select_batch(const std::vector<Candidate>& stream, int64_t count,
@@ -418,27 +444,32 @@ std::vector<uint64_t> select_batch(const std::vector<Candidate>& stream, int64_t
     int64_t  pos;
     unsigned conf;
     unsigned ctx;
+    size_t   slot;
   };
 
-  // Pool and combine duplicates
+  // Pool and combine duplicates, keeping the slot of the nearest copy
   std::vector<Pooled> pool;
-  for (const Candidate& c : stream) {
+  for (size_t slot = 0; slot < stream.size(); ++slot) {
+    const Candidate& c = stream[slot];
     int64_t pos = c.due - count;
     if (pos < 1 || pos > int64_t(batch)) continue;
     auto same = std::find_if(pool.begin(), pool.end(),
                              [&](const Pooled& p) { return p.line == c.line; });
     if (same == pool.end()) {
-      pool.push_back(Pooled{c.line, pos, c.conf, c.ctx});
+      pool.push_back(Pooled{c.line, pos, c.conf, c.ctx, slot});
     } else {
       same->conf = std::min(same->conf + c.conf, kSumConfMax);
       same->ctx  = std::max(same->ctx, c.ctx);
-      same->pos  = std::min(same->pos, pos);
+      if (pos < same->pos) {
+        same->pos  = pos;
+        same->slot = slot;
+      }
     }
   }
 
   // Order and keep k x l
   std::sort(pool.begin(), pool.end(), [&](const Pooled& a, const Pooled& b) {
-    return ranks_ahead(a.conf, a.ctx, a.pos, a.line, b.conf, b.ctx, b.pos, b.line, order_ctx);
+    return ranks_ahead(a.conf, a.ctx, a.pos, a.slot, b.conf, b.ctx, b.pos, b.slot, order_ctx);
   });
   std::vector<uint64_t> lines;
   for (const Pooled& p : pool) {

@@ -47,6 +47,40 @@ Candidate cand(uint64_t line, int64_t count, int64_t position, unsigned conf, un
   return Candidate{line, count + position, conf, ctx};
 }
 
+struct Shed {
+  bool predict = false;
+  bool train   = false;
+};
+
+// One event, and for an access its obs_acc record in the given way and mode
+Verdict feed(Model& model, const Event& ev, unsigned way = 0, bool sampled = false,
+             Shed shed = Shed()) {
+  Verdict verdict = model.event(ev, false, false);
+  if (model.last_class() != kClassAccess) return verdict;
+  AccRecord record;
+  record.idx = static_cast<uint8_t>(pc_set(ev.pc_hash) * kPcWays + way);
+  record.seq = static_cast<uint16_t>((model.accepted() - 1) & 0xFFFFu);
+  record.sampled = sampled;
+  record.shed_predict = shed.predict;
+  record.shed_train = shed.train;
+  Verdict processed = model.on_acc(record);
+  return verdict.ok ? processed : verdict;
+}
+
+Event access_of(uint64_t line, uint16_t pc_hash = 0x0010) {
+  Event ev;
+  ev.line = line;
+  ev.pc_hash = pc_hash;
+  return ev;
+}
+
+Event unused_of(uint64_t line) {
+  Event ev;
+  ev.type = kUnused;
+  ev.line = line;
+  return ev;
+}
+
 // =============================================================================
 // Hashes
 // =============================================================================
@@ -305,20 +339,49 @@ void test_batch_order() {
       cand(0x08, now, 1, 2, 3), cand(0x01, now, 2, 2, 3), cand(0x30, now, 2, 4, 1),
       cand(0x05, now, 2, 4, 1), cand(0x40, now, 3, 9, 9), cand(0x50, now, 0, 9, 9)};
 
+  // 0x30 and 0x05 tie, as do 0x20 and 0x08, and the earlier slot wins
   check(select_batch(stream, now, 2, 2, false) ==
-            std::vector<uint64_t>({0x10, 0x05, 0x30, 0x08}),
-        "confidence then context, ties by position then line");
+            std::vector<uint64_t>({0x10, 0x30, 0x05, 0x20}),
+        "confidence then context, ties by position then slot");
   check(select_batch(stream, now, 2, 2, true) ==
-            std::vector<uint64_t>({0x08, 0x20, 0x01, 0x10}),
-        "context then confidence, ties by position then line");
+            std::vector<uint64_t>({0x20, 0x08, 0x01, 0x10}),
+        "context then confidence, ties by position then slot");
   check(select_batch(stream, now, 2, 4, false) ==
-            std::vector<uint64_t>({0x10, 0x05, 0x30, 0x08, 0x20, 0x01}),
+            std::vector<uint64_t>({0x10, 0x30, 0x05, 0x20, 0x08, 0x01}),
         "whole pool when k x l exceeds it");
-  check(select_batch(stream, now, 2, 1, true) == std::vector<uint64_t>({0x08, 0x20}),
+  check(select_batch(stream, now, 2, 1, true) == std::vector<uint64_t>({0x20, 0x08}),
         "degree 1 keeps k lines");
-  check(select_batch(stream, now, 3, 1, false) == std::vector<uint64_t>({0x40, 0x10, 0x05}),
+  check(select_batch(stream, now, 3, 1, false) == std::vector<uint64_t>({0x40, 0x10, 0x30}),
         "k 3 pools position 3");
   check(select_batch({}, now, 2, 2, false).empty(), "empty stream gives an empty batch");
+
+  // Line 1 is combined from slots 0 (position 2) and 2 (position 1) and takes
+  // slot 2, so line 2 in slot 1 ranks ahead of it
+  std::vector<Candidate> dup = {cand(0x1, now, 2, 1, 1), cand(0x2, now, 1, 2, 1),
+                                cand(0x1, now, 1, 1, 1)};
+  check(select_batch(dup, now, 2, 1, false) == std::vector<uint64_t>({0x2, 0x1}),
+        "combined duplicate takes the slot of its nearest copy");
+
+  // Merging appends new candidates in entry order behind the stream
+  std::vector<Candidate> merged = {cand(0x300, now, 1, 2, 1)};
+  Row row;
+  row.entry[0] = entry(0x200, 1, 2);
+  row.entry[1] = entry(0x100, 1, 2);
+  merge_row(merged, row, now, 0, 4, true);
+  check(merged.size() == 3 && merged[0].line == 0x300 && merged[1].line == 0x200 &&
+            merged[2].line == 0x100,
+        "merge output keeps the stream's slots and appends in entry order");
+  check(select_batch(merged, now, 1, 3, false) ==
+            std::vector<uint64_t>({0x300, 0x200, 0x100}),
+        "three-way tie follows slot order, not the line address");
+
+  // The stored stream is the active ordering of the merge output
+  std::vector<Candidate> small = {cand(0xA, now, 2, 1, 1), cand(0xB, now, 3, 3, 1),
+                                  cand(0xC, now, 1, 1, 1)};
+  cut_stream(small, now, false);
+  check(small.size() == 3 && small[0].line == 0xB && small[1].line == 0xC &&
+            small[2].line == 0xA,
+        "a short stream is stored in the active ordering too");
 
   // 23 strong candidates and two weak ties: the farther weak one is cut
   std::vector<Candidate> big;
@@ -333,18 +396,18 @@ void test_batch_order() {
   }
   check(big.size() == 24 && has_near && !has_far, "cut drops the farther of two ties");
 
-  // Equal position: the higher line is cut
+  // Equal position: the later slot is cut, though its line is lower
   big.clear();
   for (unsigned j = 0; j < 23; ++j) big.push_back(cand(0x1000 + j, 0, 1 + j % 8, 10 + j, 1));
-  big.push_back(cand(0x300, 0, 2, 5, 1));
   big.push_back(cand(0x301, 0, 2, 5, 1));
+  big.push_back(cand(0x300, 0, 2, 5, 1));
   cut_stream(big, 0, false);
-  has_near = has_far = false;
+  bool has_early = false, has_late = false;
   for (const Candidate& c : big) {
-    has_near |= c.line == 0x300;
-    has_far |= c.line == 0x301;
+    has_early |= c.line == 0x301;
+    has_late |= c.line == 0x300;
   }
-  check(big.size() == 24 && has_near && !has_far, "cut drops the higher line of two ties");
+  check(big.size() == 24 && has_early && !has_late, "cut drops the later slot of two ties");
 
   // Context ordering cuts by context first
   big.clear();
@@ -378,15 +441,13 @@ void test_plru() {
   const uint16_t pcs[] = {0x0010, 0x0020, 0x0030, 0x0040, 0x0050,
                           0x0010, 0x0020, 0x0030, 0x0040};
   const unsigned allocs[] = {1, 2, 3, 4, 5, 6, 6, 7, 8};
+  const unsigned ways[] = {0, 1, 2, 3, 0, 2, 1, 3, 0};
   bool ok = true;
   for (unsigned j = 0; j < 9; ++j) {
-    Event ev;
-    ev.line = 0x4000 + j;
-    ev.pc_hash = pcs[j];
-    model.event(ev, false, false);
+    ok &= feed(model, access_of(0x4000 + j, pcs[j]), ways[j]).ok;
     ok &= model.pmu(12) == allocs[j];
   }
-  check(ok, "PC table allocations follow the tree pseudo-LRU");
+  check(ok, "PC table allocations and ways follow the tree pseudo-LRU");
 }
 
 // =============================================================================
@@ -422,10 +483,7 @@ void test_filter() {
   cfg.part_enable[0] = true;
   cfg.sparsity = 1;
   model.set_config(cfg);
-  Event ev;
-  ev.line = 0x777;
-  ev.pc_hash = 0x0001;
-  model.event(ev, false, false);
+  check_ok(feed(model, access_of(0x777, 0x0001)), "access of line 0x777");
   check(model.filter_member(0x777, 0, true), "sparsity 1 makes a new key at once");
   check(model.write_reg(0x058, 0x1201), "enable partition 1");
   check(!model.filter_member(0x777, 0, true), "enabling a partition clears the filter");
@@ -452,7 +510,7 @@ void test_intake() {
   ev.pc_hash = 0x0003;
   for (unsigned j = 0; j < 5; ++j) {
     ev.line = 0x9000 + j;
-    check_ok(model.event(ev, false, false), "access " + std::to_string(j));
+    check_ok(feed(model, ev), "access " + std::to_string(j));
     if (j == 2) check(model.stamped_epoch() == 0, "decay epoch after three events");
     if (j == 3) check(model.stamped_epoch() == 1, "decay epoch after exactly one epoch");
   }
@@ -487,19 +545,17 @@ void test_intake() {
   check(model.stamped_epoch() == 2, "decay epoch after eleven events");
   check(!Model::pmu_known(20) && Model::pmu_known(33), "PMU counters the model can know");
 
-  // Sampling processes events 0..255 of every 2048
+  // Sampled mode filters no event
   Model sampler;
   Config cfg;
   cfg.enable = true;
   cfg.part_enable[0] = true;
   sampler.set_config(cfg);
-  ev = Event();
-  for (unsigned j = 0; j < 257; ++j) {
-    ev.line = j;
-    sampler.event(ev, false, true);
-    if (j == 255) check(sampler.last_class() == kClassAccess, "event 255 is in the window");
-  }
-  check(sampler.last_class() == kClassSampled, "event 256 is skipped in sampled mode");
+  sampler.set_sampled(true);
+  for (unsigned j = 0; j < 257; ++j) sampler.event(access_of(j), false, true);
+  check(sampler.last_class() == kClassAccess, "event 256 in sampled mode is an access");
+  check(sampler.pmu(4) == 0 && sampler.pmu(7) == 0,
+        "no access is processed before its obs_acc record");
 }
 
 // =============================================================================
@@ -551,12 +607,7 @@ void test_lockstep() {
   model.set_config(cfg);
 
   const uint64_t walk[] = {l1, l2, l3, l1, l2, l3};
-  for (uint64_t line : walk) {
-    Event ev;
-    ev.line = line;
-    ev.pc_hash = 0x0010;
-    check_ok(model.event(ev, false, false), "walk access");
-  }
+  for (uint64_t line : walk) check_ok(feed(model, access_of(line)), "walk access");
   check(model.pmu(8) == 6 && model.pmu(9) == 3 && model.pmu(10) == 6 && model.pmu(11) == 4,
         "keys 6, new keys 3, predicts 6, trainings 4");
 
@@ -569,24 +620,14 @@ void test_lockstep() {
   // Training records, with one wrong outcome first
   Model wrong;
   wrong.set_config(cfg);
-  for (uint64_t line : walk) {
-    Event ev;
-    ev.line = line;
-    ev.pc_hash = 0x0010;
-    wrong.event(ev, false, false);
-  }
+  for (uint64_t line : walk) feed(wrong, access_of(line));
   check_fails(wrong.on_upd(UpdRecord{2, 0, kUpdUnchanged}), "wrong training outcome");
   check_fails(wrong.on_upd(UpdRecord{9, 0, kUpdWritten}), "record of no training");
 
   check_fails(model.on_upd(UpdRecord{5, 0, kUpdWritten}), "second training of L1 before the first");
   Model fresh;
   fresh.set_config(cfg);
-  for (uint64_t line : walk) {
-    Event ev;
-    ev.line = line;
-    ev.pc_hash = 0x0010;
-    fresh.event(ev, false, false);
-  }
+  for (uint64_t line : walk) feed(fresh, access_of(line));
   check_ok(fresh.on_upd(UpdRecord{2, 0, kUpdWritten}), "training seq 2");
   check_ok(fresh.on_upd(UpdRecord{4, 0, kUpdWritten}), "training seq 4, other row first");
   check_ok(fresh.on_upd(UpdRecord{3, 0, kUpdWritten}), "training seq 3");
@@ -672,12 +713,7 @@ void test_lockstep_clean() {
   cfg.degree = 1;
   model.set_config(cfg);
   const uint64_t walk[] = {l1, l2, l3, l1, l2, l3};
-  for (uint64_t line : walk) {
-    Event ev;
-    ev.line = line;
-    ev.pc_hash = 0x0010;
-    model.event(ev, false, false);
-  }
+  for (uint64_t line : walk) feed(model, access_of(line));
   for (uint16_t seq = 2; seq <= 5; ++seq) {
     check_ok(model.on_upd(UpdRecord{seq, 0, kUpdWritten}), "training " + std::to_string(seq));
   }
@@ -731,12 +767,7 @@ void test_lockstep_clean() {
   // A merge of a key that left its list of 8 is stale
   Model stale;
   stale.set_config(cfg);
-  for (unsigned j = 0; j < 10; ++j) {
-    Event ev;
-    ev.line = 0x8000 + (j << 12);
-    ev.pc_hash = 0x0020;
-    stale.event(ev, false, false);
-  }
+  for (unsigned j = 0; j < 10; ++j) feed(stale, access_of(0x8000 + (j << 12), 0x0020));
   check_fails(stale.on_merge(MergeRecord{0, 0, 8, false, kMergeDone}),
               "merge of a zero row after the key left its list");
   check_ok(stale.on_merge(MergeRecord{0, 1, 8, false, kMergeStale}),
@@ -759,12 +790,7 @@ Model* walk_model(const std::vector<uint64_t>& lines, unsigned hist) {
   cfg.batch = 2;
   cfg.degree = 1;
   model->set_config(cfg);
-  for (uint64_t line : lines) {
-    Event ev;
-    ev.line = line;
-    ev.pc_hash = 0x0010;
-    model->event(ev, false, false);
-  }
+  for (uint64_t line : lines) feed(*model, access_of(line));
   return model;
 }
 
@@ -793,10 +819,7 @@ void test_special() {
     check_ok(model->on_upd(UpdRecord{2, 0, kUpdWritten}), "training before the flush");
     check(model->write_reg(0x02C, 0x4), "flush command");
     check(!model->write_reg(0x02C, 0x9), "second command refused while one is in progress");
-    Event ev;
-    ev.line = l1;
-    ev.pc_hash = 0x0010;
-    model->event(ev, false, false);
+    model->event(access_of(l1), false, false);
     check(model->last_class() == kClassDisabled, "fenced partition filters events");
     check_fails(model->walk_done(0), "flush completed without writing back the trained row");
   }
@@ -842,6 +865,303 @@ void test_special() {
   }
 }
 
+// =============================================================================
+// Access records
+// =============================================================================
+void test_acc_record() {
+  uint64_t bits = uint64_t(0x2A) << 19 | uint64_t(0x1234) << 3 | 1u << 2 | 1u;
+  AccRecord record = AccRecord::from_bits(bits);
+  check(record.idx == 0x2A && record.seq == 0x1234 && record.sampled && !record.shed_predict &&
+            record.shed_train,
+        "obs_acc record decode");
+  check(AccRecord::from_bits(2).shed_predict, "shed predict is bit 1");
+
+  // Sample class: XOR of the 3-bit groups and the top two bits
+  check(in_sample_class(0x0) && !in_sample_class(0x1), "lines 0 and 1");
+  check(in_sample_class(0x1001) && sample_class(0x1000) == 1, "groups 0 and 4 cancel");
+  check(sample_class(0x3000000000ULL) == 3 && in_sample_class(0x3000000003ULL),
+        "top two bits fold into the low group");
+
+  // Order and index of the records
+  Model model;
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  model.set_config(cfg);
+  check_fails(model.on_acc(AccRecord()), "obs_acc record with no access");
+  model.event(access_of(0x500, 0x0013), false, false);
+  model.event(access_of(0x600, 0x0013), false, false);
+  AccRecord second;
+  second.idx = 12;
+  second.seq = 1;
+  check_fails(model.on_acc(second), "obs_acc record ahead of the oldest access");
+  AccRecord first;
+  first.idx = 13;
+  first.seq = 0;
+  check_fails(model.on_acc(first), "obs_acc record with the wrong entry index");
+  check_ok(model.on_acc(second), "second access in set 3 way 0");
+  check(model.pmu(7) == 2 && model.pmu(12) == 1, "both accesses processed in one entry");
+  check(Model::pmu_known(4) && Model::pmu_known(48) && !Model::pmu_known(49) && kPmuCounters == 50,
+        "shed counters known, writeback discards not");
+}
+
+// =============================================================================
+// Shed requests
+// =============================================================================
+// H 2, S 1, walk L1 L2 L3 twice: the first pass makes new keys, the second
+// pass makes member keys
+void test_shed() {
+  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000, l4 = 0x4000;
+  Model model;
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = 2;
+  cfg.sparsity = 1;
+  cfg.batch = 4;
+  cfg.degree = 1;
+  model.set_config(cfg);
+
+  Shed predict;
+  predict.predict = true;
+  Shed train;
+  train.train = true;
+  check_ok(feed(model, access_of(l1), 0, false, predict), "predict of L1 shed");
+  check_ok(feed(model, access_of(l2)), "L2");
+  check_fails(feed(model, access_of(l3), 0, false, train), "training of new key L1 shed");
+  check_ok(feed(model, access_of(l1)), "L1 again, a member");
+  check_ok(feed(model, access_of(l2)), "L2 again");
+  check_ok(feed(model, access_of(l3), 0, false, train), "training of member key L1 shed");
+  check(model.pmu(4) == 1 && model.pmu(10) == 5 && model.pmu(48) == 2 && model.pmu(11) == 2,
+        "one predict and two trainings shed, five predicts and two trainings issued");
+  check_fails(model.on_merge(MergeRecord{0, 0, 0, true, kMergeTagMiss}),
+              "a shed predict has no merge record");
+  check(model.row(0, 0x1004) == Row(), "row of L1 untouched by its shed trainings");
+  check_fails(model.on_upd(UpdRecord{5, 0, kUpdDiscarded}), "a shed training has no record");
+  check_ok(model.on_upd(UpdRecord{3, 0, kUpdWritten}), "training of L2");
+
+  // Flags on requests that were never issued
+  Model idle;
+  cfg.sparsity = 2;
+  idle.set_config(cfg);
+  check_fails(feed(idle, access_of(l4), 0, false, predict), "shed predict of a non-key");
+  check_fails(feed(idle, access_of(l4), 0, false, train), "shed training before H accesses");
+}
+
+// =============================================================================
+// Sampled mode
+// =============================================================================
+// Epochs of two events at degree 1: a pair of unused evictions makes an epoch
+// low by accuracy, so two pairs allow entry at the end of the second.
+Config sampling_config(unsigned hist) {
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = hist;
+  cfg.sparsity = 1;
+  cfg.batch = 2;
+  cfg.degree = 1;
+  cfg.epoch_len = 2;
+  cfg.decay_shift = 16;
+  cfg.match_low = 0;
+  return cfg;
+}
+
+void test_sampled() {
+  // B and D are outside the sampled class, A and C inside
+  const uint64_t a = 0x1001, b = 0x1000, c = 0x2002, d = 0x3000;
+  Model model;
+  model.set_config(sampling_config(2));
+
+  // Epoch 0: B and A become new keys in full mode. Epochs 1 and 2 are low.
+  check_ok(feed(model, access_of(b)), "B new in full mode");
+  check_ok(feed(model, access_of(a)), "A new in full mode");
+  for (unsigned j = 0; j < 4; ++j) check_ok(model.event(unused_of(0x9000 + j), false, false),
+                                           "unused eviction");
+
+  check_ok(feed(model, access_of(b), 0, true), "B sampled, a member key");
+  check_ok(feed(model, access_of(d), 0, true), "D sampled, outside the class, no key");
+  check_ok(feed(model, access_of(c), 0, true), "C sampled, a new key in the class");
+  check_ok(feed(model, access_of(a), 0, true), "A sampled, a member key");
+  check_ok(feed(model, access_of(d), 0, true), "D sampled again");
+  check_ok(feed(model, access_of(b), 0, true), "B sampled, a member key");
+
+  check(model.pmu(8) == 6 && model.pmu(9) == 3, "keys B, A, B, C, A, B and new keys B, A, C");
+  check(model.pmu(10) == 2 && model.pmu(11) == 4 && model.pmu(7) == 8,
+        "predicts only in full mode, four trainings, eight accesses");
+  check(!model.filter_member(d, 0, true) && model.filter_member(c, 0, true),
+        "D never enters the filter, C does");
+  check(model.pmu(47) == 1, "entry counted once");
+
+  // Rows by hand: B (new) with A and B, A (new) with B and D, C (new) with
+  // A and D, then member A, in the class, with D and B
+  Row row_b = model.row(0, 0x1004);
+  check(row_b.key_tag == 0x43 && row_b.entry[0] == entry(a, 1, 1) &&
+            row_b.entry[1] == entry(b, 2, 1) && in_use(row_b) == 2,
+        "row of B after its new-key training in sampled mode");
+  Row row_a = model.row(0, 0x1005);
+  check(row_a.key_tag == 0x1043 && row_a.entry[0] == entry(b, 1, 1) &&
+            row_a.entry[1] == entry(d, 2, 1) && row_a.entry[2] == entry(d, 1, 1) &&
+            row_a.entry[3] == entry(b, 2, 1) && in_use(row_a) == 4,
+        "row of A after a new-key and a member training");
+  Row row_c = model.row(0, 0x2006);
+  check(row_c.key_tag == 0x2083 && row_c.entry[0] == entry(a, 1, 1) &&
+            row_c.entry[1] == entry(d, 2, 1),
+        "row of C");
+
+  // Records: member B (outside the class) issued no training at seq 8
+  check_fails(model.on_upd(UpdRecord{8, 0, kUpdWritten}), "no training of member B");
+  for (uint16_t seq : {6, 7, 10, 11}) {
+    check_ok(model.on_upd(UpdRecord{seq, 0, kUpdWritten}), "training " + std::to_string(seq));
+  }
+  check_ok(model.finish(), "entry discarded the two predicts and the trigger at count 2");
+
+  // Entry after one low epoch only
+  Model early;
+  early.set_config(sampling_config(2));
+  check_ok(feed(early, access_of(b)), "B");
+  check_ok(feed(early, access_of(a)), "A");
+  early.event(unused_of(0x9000), false, false);
+  early.event(unused_of(0x9001), false, false);
+  check_ok(feed(early, access_of(c), 0, true), "entry seen, an epoch end may still follow");
+  check_fails(early.finish(), "entry with epoch 0 not low");
+
+  // The same with throttling off
+  Model off;
+  Config no_throttle = sampling_config(2);
+  no_throttle.throttle_en = false;
+  off.set_config(no_throttle);
+  for (unsigned j = 0; j < 6; ++j) off.event(unused_of(0x9000 + j), false, false);
+  check_ok(feed(off, access_of(c), 0, true), "entry seen");
+  check_fails(off.finish(), "entry with THROTTLE_EN clear");
+
+  // A predict flagged shed in sampled mode was never issued
+  Model quiet;
+  quiet.set_config(sampling_config(2));
+  for (unsigned j = 0; j < 4; ++j) quiet.event(unused_of(0x9000 + j), false, false);
+  Shed predict;
+  predict.predict = true;
+  check_fails(feed(quiet, access_of(c), 0, true, predict), "shed predict in sampled mode");
+}
+
+// H 1 and S 1 on line A, in the class: the third access matches
+void test_exit() {
+  const uint64_t a = 0x1001;
+  auto enter = [&](Model& model) {
+    model.set_config(sampling_config(1));
+    for (unsigned j = 0; j < 4; ++j) model.event(unused_of(0x9000 + j), false, false);
+    check_ok(feed(model, access_of(a), 0, true), "A new in sampled mode");
+    check_ok(feed(model, access_of(a), 0, true), "A trains its new row");
+    check_ok(model.on_upd(UpdRecord{5, 0, kUpdWritten}), "new-key training written");
+    check_ok(feed(model, access_of(a), 0, true), "A trains again");
+  };
+
+  Model model;
+  enter(model);
+  check_ok(model.on_upd(UpdRecord{6, 0, kUpdWritten}), "member training matches");
+  check(model.row(0, 0x1005).entry[0] == entry(a, 1, 2), "A at position 1 with confidence 2");
+  check_ok(feed(model, access_of(a)), "exit after an epoch with a match");
+  check(model.pmu(47) == 2, "entry and exit counted");
+  check(model.pmu(10) == 1, "predict again in full mode");
+
+  // The epoch after the exit (epoch 4) is not low, so entry needs epochs 5 and 6
+  check_ok(model.on_merge(MergeRecord{0, 7, 0, true, kMergeDone}), "merge in full mode");
+  BatchRecord batch;
+  batch.after_merge = true;
+  batch.acc = 4;
+  batch.seq = 7;
+  batch.lines = {a};
+  check_ok(model.on_batch(batch), "merge batch holds A");
+  check_ok(model.on_pf(PfRecord{a, 0, true, 7, kPfIssued}), "A issued");
+  check_ok(model.on_upd(UpdRecord{7, 0, kUpdWritten}), "training of seq 7");
+  for (unsigned j = 0; j < 4; ++j) model.event(unused_of(0x9100 + j), false, false);
+  check_ok(feed(model, access_of(a), 0, true), "entry at the end of epoch 5 seen");
+  check_fails(model.finish(), "entry after epochs 4 and 5");
+
+  // Without the matching training reported, epoch 3 cannot be high
+  Model flat;
+  enter(flat);
+  check_ok(feed(flat, access_of(a)), "exit seen");
+  check_fails(flat.finish(), "exit after an epoch without a match");
+}
+
+// =============================================================================
+// Trigger pooling and the batch invariant
+// =============================================================================
+// The walk of test_lockstep_clean: a trigger batch pools at its header count
+// from the stream that every earlier merge record left
+void test_trigger_pool() {
+  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000;
+  std::unique_ptr<Model> model(walk_model({l1, l2, l3, l1, l2, l3}, 2));
+  for (uint16_t seq = 2; seq <= 5; ++seq) model->on_upd(UpdRecord{seq, 0, kUpdWritten});
+  for (uint16_t seq = 0; seq <= 2; ++seq) {
+    model->on_merge(MergeRecord{0, seq, 0, true, kMergeTagMiss});
+  }
+  BatchRecord batch;
+  batch.acc = 2;
+  batch.seq = 1;
+  check_ok(model->on_batch(batch), "trigger at count 2");
+
+  // Count 4: L2 at 1 and L3 at 2. Count 5: L2 expires, L3 gains the row of
+  // L2 (confidence 2, context 2) and L1 enters at position 2.
+  check_ok(model->on_merge(MergeRecord{0, 3, 0, true, kMergeDone}), "merge seq 3 at count 4");
+  batch.after_merge = true;
+  batch.acc = 4;
+  batch.seq = 3;
+  batch.lines = {l2, l3};
+  check_ok(model->on_batch(batch), "merge batch seq 3");
+  check_ok(model->on_merge(MergeRecord{0, 4, 0, true, kMergeDone}), "merge seq 4 at count 5");
+  batch.acc = 5;
+  batch.seq = 4;
+  batch.lines = {l3, l1};
+  check_ok(model->on_batch(batch), "merge batch seq 4");
+
+  BatchRecord late = batch;
+  late.after_merge = false;
+  late.acc = 7;
+  late.seq = 3;
+  check_fails(model->on_batch(late), "trigger pooled past the entry's count");
+  late.acc = 5;
+  std::vector<uint64_t> expected;
+  check_ok(model->on_batch(late, &expected), "trigger of count 4 pooled at count 5");
+  check(expected == std::vector<uint64_t>({l3, l1}), "it holds both merges");
+
+  check(model->line_in_key_rows(0, l3) && model->line_in_key_rows(0, l1),
+        "batch lines sit in rows of listed keys");
+  check(!model->line_in_key_rows(0, 0x9000) && !model->line_in_key_rows(1, l3),
+        "other lines and entries do not");
+}
+
+// =============================================================================
+// Invalidate
+// =============================================================================
+void test_invalidate() {
+  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000;
+  std::unique_ptr<Model> model(walk_model({l1, l2, l3, l1, l2, l3}, 2));
+  check_ok(model->on_upd(UpdRecord{2, 0, kUpdWritten}), "first training of L1");
+  Row once;
+  once.key_tag = 0x43;
+  once.entry[0] = entry(l2, 1, 1);
+  once.entry[1] = entry(l3, 2, 1);
+  check(model->write_reg(0x02C, 0x8, 100), "invalidate at cycle 100");
+  check_ok(model->on_upd(UpdRecord{5, 0, kUpdWritten}), "second training completes in flight");
+  check_ok(model->on_row_write(0x1004 * 64, once, true, 100), "write issued in the CMD cycle");
+  check_fails(model->on_row_write(0x1004 * 64, once, false, 101),
+              "write issued in the cycle after the CMD write");
+  check_fails(model->on_row_write(0x1004 * 64, model->row(0, 0x1004), false, 99),
+              "write holding a training reported after the command");
+  check_ok(model->walk_done(0), "invalidate completes");
+  check(model->row(0, 0x1004) == once, "row returns to the image written before the command");
+
+  std::unique_ptr<Model> error(walk_model({l1, l2, l3}, 2));
+  check_ok(error->on_upd(UpdRecord{2, 0, kUpdWritten}), "training of L1");
+  error->bus_error(0, 200);
+  Row trained = error->row(0, 0x1004);
+  check_ok(error->on_row_write(0x1004 * 64, trained, false, 201), "write one cycle after the error");
+  check_fails(error->on_row_write(0x1004 * 64, trained, false, 202),
+              "write two cycles after the error");
+}
+
 }  // namespace
 
 int main() {
@@ -858,6 +1178,12 @@ int main() {
   test_lockstep();
   test_lockstep_clean();
   test_special();
+  test_acc_record();
+  test_shed();
+  test_sampled();
+  test_exit();
+  test_trigger_pool();
+  test_invalidate();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
