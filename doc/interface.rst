@@ -249,9 +249,8 @@ Filter word (9 bits)    ``x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {4'b0, x[40:3
 Filter bit 0 (6 bits)   ``x[5:0] ^ x[23:18] ^ x[40:35]``
 Filter bit 1 (6 bits)   ``x[11:6] ^ x[29:24] ^ {x[34:30], x[17]}``
 Filter bit 2 (6 bits)   ``x[17:12] ^ x[35:30] ^ x[10:5]``
-Sample class (3 bits)   ``L[2:0] ^ L[5:3] ^ ... ^ L[35:33] ^ {1'b0, L[37:36]}``
-                        (the twelve 3-bit groups of ``L[35:0]`` and the top
-                        two bits); ``L`` is in the sampled class when it is 0
+Sample class (3 bits)   ``L[2:0] ^ L[8:6] ^ L[14:12] ^ L[20:18] ^ L[26:24] ^ L[32:30]``;
+                        ``L`` is in the sampled class when it is 0
 PC set (4 bits)         ``pc_hash[3:0]``
 PC tag (15 bits)        ``{pc_hash[15:4], p, n}``
 ======================= ==================================================
@@ -325,8 +324,10 @@ insertion sets the three bits in the active bank. Each word has a valid flag,
 and an invalid word reads as zero. After an insertion that brings the active
 bank's insertion count to ``FILTER.ROTATE`` or more, the other bank is cleared, made
 active, and its count starts at zero. Reset, the re-enabling of a partition
-and the completion of an invalidate command clear both banks and make bank 0
-active. A query sees every insertion made by earlier accesses.
+and the completion of a flush or an invalidate command clear both banks and
+make bank 0 active. The flush clears them so that a new key whose training
+its fence discarded does not stay a member with a row that can never be
+trained. A query sees every insertion made by earlier accesses.
 
 4.4 Rows
 --------
@@ -428,10 +429,10 @@ a merge or a batch is computed are the ones that apply to it.
 
 The stream is an ordered list of slots. Merging keeps the stream's surviving
 candidates in their slot order and appends each new candidate after them, in
-row entry order. When more than 24 candidates remain, only the 24 first in
-the active ordering (4.8) are kept, and the stream is stored in that
-ordering, so slot order after a merge is the active ordering of the merge
-output. Removing expired candidates and the fall of positions with each
+row entry order. After every merge the stream is
+stored in the active ordering (4.8) of the merge output, and when more than
+24 candidates remain only the 24 first are kept. Slot order after a merge is
+therefore the active ordering of the merge output, whatever its length. Removing expired candidates and the fall of positions with each
 access keep the order of the rest.
 
 4.8 Batch selection
@@ -604,8 +605,10 @@ Sampled mode trains one key class in eight and makes no predict, batch or
 prefetch. Every access still enters its PC's history and the key decision
 (4.2), so a sampled training sees the lines that really followed its key, and
 the same keys are sampled on every pass of a loop. A sampled training costs
-no more data-array accesses than one in full mode, so data-array accesses
-fall at least eightfold on any trace.
+no more data-array accesses than one in full mode, and sampled mode has no
+predict reads, so data-array accesses fall at least eightfold whenever key
+lines spread evenly over the eight classes. A trace whose lines fall mostly in
+the sampled class is cut less.
 
 A correlated workload that starts from reset looks uncorrelated on its first
 pass, because every key is new. Its second pass shows matches and returns
@@ -663,11 +666,13 @@ discarded and counted. For an invalidate, no write of the partition is
 issued on AW from the cycle after the ``CMD`` write on. A dirty row of the
 partition that is evicted, or that waits in the writeback buffer with its
 write not yet issued, is discarded and counted in ``WB_DISCARD``. A write
-already issued completes. The command completes once no request of the
+already issued completes, and a write whose ``m_axi_awvalid_o`` was already
+raised counts as issued, because AXI does not allow a raised valid to fall
+before its handshake. The command completes once no request of the
 partition remains, every row of the partition has been written back or
 dropped, and no read or write of the partition is outstanding. Completion
 sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence. The
-completion of an invalidate also clears the key filter.
+completion of either command also clears the key filter.
 
 6.3 Bus errors
 --------------
@@ -676,7 +681,9 @@ A read or write response other than OKAY disables the partition of that
 transaction, sets ``IRQ_STATUS.BUS_ERR`` and ``STATUS.ERROR`` for it and
 starts an invalidate of that partition, which fences it as in 6.2. No write
 of the partition is issued on AW from the second cycle after the error
-response on. The
+response on, with the same exception for a raised ``m_axi_awvalid_o``. A
+flush in progress on that partition then discards its remaining dirty rows
+instead of writing them, so it can complete and the invalidate can follow. The
 partition stays disabled until software enables it again.
 
 6.4 Register writes that meet activity
@@ -713,6 +720,8 @@ trigger batch pools              ``hdr.acc``         the current count
 prefetch line dropped as queue   ``obs_pf``          per the rules of 4.9
 full, probe hit, stale or
 flushed
+the order of merges of one PC    ``obs_merge``       any order of the merges
+entry, which sets slot order                         that are pending
 the order of trainings and       ``obs_upd``         event order per row
 their outcome
 the mode an access was processed ``obs_acc``         changes only as 5.1

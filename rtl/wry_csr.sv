@@ -398,7 +398,7 @@ module wry_csr
       flt_clear_o   <= 1'b0;
     end else begin
       walk_valid_o <= walk_issue;
-      flt_clear_o  <= (enable_rise != '0) || (walk_end && (cmd_kind_q == WALK_INVALIDATE));
+      flt_clear_o  <= (enable_rise != '0) || walk_end;
 
       if (cmd_active_q && (cmd_settle_q != 2'(SETTLE_CYCLES))) begin
         cmd_settle_q <= cmd_settle_q + 1'b1;

@@ -76,12 +76,20 @@ package wry_pkg;
   localparam int unsigned CPOS_W       = 4;
   localparam int unsigned SUMCONF_W    = 6;
   localparam int unsigned CTX_W        = 4;
+  localparam int unsigned STREAM_ID_W  = $clog2(STREAM_CANDS);
+  localparam int unsigned LINE_ID_W    = $clog2(MERGE_CANDS);
+  localparam int unsigned RANK_DEPTH   = 3;
   localparam int unsigned MAX_BATCH    = 4;
   localparam int unsigned MAX_DEGREE   = 4;
   localparam int unsigned MAX_PICK     = MAX_BATCH * MAX_DEGREE;
   localparam int unsigned PICK_CNT_W   = 5;
   localparam int unsigned PFQ_DEPTH    = 16;
+  localparam int unsigned PFQ_LANES    = 4;
+  localparam int unsigned PFQ_LANE_W   = 3;
+  localparam int unsigned PFQ_OBS_RECS = PFQ_LANES + 1;
   localparam int unsigned RECENT_DEPTH = 64;
+  localparam int unsigned RECENT_SETS  = 16;
+  localparam int unsigned RECENT_WAYS  = RECENT_DEPTH / RECENT_SETS;
   localparam int unsigned MAX_PROBES   = 4;
   localparam int unsigned CREDIT_W     = 5;
 
@@ -236,15 +244,51 @@ package wry_pkg;
   } wry_wb_rsp_t;
 
   // ===========================================================================
+  // Metadata cache lookup pipeline
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    MDC_OP_REQ    = 2'd0,
+    MDC_OP_REPLAY = 2'd1,
+    MDC_OP_FILL   = 2'd2,
+    MDC_OP_WALK   = 2'd3
+  } wry_mdc_op_e;
+
+  typedef struct packed {
+    wry_mdc_op_e                             kind;
+    wry_md_req_t                             req;
+    logic [PART_W+ROW_IDX_W-1:0]             key;
+    logic [MDC_SET_W-1:0]                    set;
+    logic [MDC_SLOT_W-1:0]                   slot;
+    logic                                    bypass;
+  } wry_mdc_op_t;
+
+  typedef enum logic [1:0] {
+    MDC_OUT_PRED  = 2'd0,
+    MDC_OUT_TRAIN = 2'd1,
+    MDC_OUT_EVICT = 2'd2
+  } wry_mdc_out_e;
+
+  // ===========================================================================
   // Stream candidates and batches
   // ===========================================================================
+  // Candidates of one line carry one line_id, so ranking never compares lines
   typedef struct packed {
     logic                                    valid;
     logic [LINE_W-1:0]                       line;
+    logic [LINE_ID_W-1:0]                    line_id;
     logic [CPOS_W-1:0]                       pos;
     logic [SUMCONF_W-1:0]                    conf;
     logic [CTX_W-1:0]                        ctx;
   } wry_cand_t;
+
+  typedef struct packed {
+    logic                                    valid;
+    logic [LINE_W-1:0]                       line;
+    logic [STREAM_ID_W-1:0]                  line_id;
+    logic [CPOS_W-1:0]                       pos;
+    logic [SUMCONF_W-1:0]                    conf;
+    logic [CTX_W-1:0]                        ctx;
+  } wry_stream_cand_t;
 
   typedef struct packed {
     logic [PC_IDX_W-1:0]                     idx;
@@ -285,9 +329,15 @@ package wry_pkg;
   } wry_pf_outcome_e;
 
   typedef struct packed {
+    logic                                    valid;
     wry_pf_t                                 pf;
     logic [SEQ_W-1:0]                        seq;
     wry_pf_outcome_e                         outcome;
+  } wry_obs_pf_rec_t;
+
+  // Records 0 to 3 are the lines handled in a cycle, record 4 the queue head
+  typedef struct packed {
+    wry_obs_pf_rec_t [PFQ_OBS_RECS-1:0]      rec;
   } wry_obs_pf_t;
 
   typedef enum logic [1:0] {
@@ -448,14 +498,14 @@ package wry_pkg;
   } wry_pmu_pred_t;
 
   typedef struct packed {
-    logic candidate;
-    logic filt_recent;
-    logic drop_full;
-    logic drop_probe;
-    logic drop_stale;
-    logic issued;
-    logic mdpf_sent;
-    logic mdpf_drop;
+    logic [PFQ_LANE_W-1:0] candidate;
+    logic [PFQ_LANE_W-1:0] filt_recent;
+    logic [PFQ_LANE_W-1:0] drop_full;
+    logic                  drop_probe;
+    logic [PFQ_LANE_W-1:0] drop_stale;
+    logic                  issued;
+    logic                  mdpf_sent;
+    logic                  mdpf_drop;
     logic [PICK_CNT_W-1:0] drop_overflow;
   } wry_pmu_pfq_t;
 
@@ -499,15 +549,13 @@ package wry_pkg;
   // ===========================================================================
   // Sampled-mode key class: a line is in the sampled class when this is 0
   // ===========================================================================
+  // Every other 3-bit group is folded. A fold of all groups would be a function
+  // of the filter word, so sampled keys would crowd one word in eight.
   localparam int unsigned SAMPLE_CLASS_W = 3;
 
   function automatic logic [SAMPLE_CLASS_W-1:0] wry_sample_class(input logic [LINE_W-1:0] line);
-    logic [SAMPLE_CLASS_W-1:0] fold;
-    fold = {1'b0, line[37:36]};
-    for (int g = 0; g < 12; g++) begin
-      fold = fold ^ line[3*g+:3];
-    end
-    wry_sample_class = fold;
+    wry_sample_class = line[2:0] ^ line[8:6] ^ line[14:12] ^ line[20:18] ^ line[26:24]
+                     ^ line[32:30];
   endfunction
 
   localparam int unsigned FLT_WORDS  = 512;
