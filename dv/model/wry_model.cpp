@@ -311,6 +311,7 @@ struct Model::Impl {
   // Invalidate in progress per partition
   static constexpr uint64_t kNoCycle = Model::kNoCycle;
   std::array<bool, 4>     invalidating{};
+  std::array<bool, 4>     invalidate_next{};
   std::array<uint64_t, 4> write_bar{{kNoCycle, kNoCycle, kNoCycle, kNoCycle}};
   std::array<std::map<uint32_t, Row>, 4> fence_rows;
 
@@ -1536,10 +1537,16 @@ struct Model::Impl {
     if (kind == kWalkNone) {
       return note(Verdict::fail(format("walk completion on partition %u with no command", part)));
     }
-    walk[part] = kWalkNone;
-    invalidating[part] = false;
-    write_bar[part] = kNoCycle;
-    fence_rows[part].clear();
+    // A flush that met a bus error discarded its remaining dirty rows, and
+    // the invalidate of the error follows it
+    bool follow = invalidate_next[part];
+    invalidate_next[part] = false;
+    walk[part] = follow ? uint8_t(kWalkInvalidate) : uint8_t(kWalkNone);
+    if (!follow) {
+      invalidating[part] = false;
+      write_bar[part] = kNoCycle;
+      fence_rows[part].clear();
+    }
 
     // Unreported trainings and predicts of the partition were fenced
     Verdict verdict = Verdict::pass();
@@ -1548,7 +1555,7 @@ struct Model::Impl {
       RowState& state = entry.second;
       for (const PendingTrain& t : state.pending) unindex(t.part, t.seq, entry.first);
       state.pending.clear();
-      if (kind == kWalkFlush) {
+      if (kind == kWalkFlush && !follow) {
         uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
         auto mem = dram.find(row_addr(part, index));
         Row stored = mem == dram.end() ? Row() : mem->second;
@@ -1568,7 +1575,7 @@ struct Model::Impl {
         ++it;
       }
     }
-    if (kind == kWalkInvalidate) filter.clear();
+    filter.clear();
     return verdict;
   }
 
@@ -1577,7 +1584,11 @@ struct Model::Impl {
     mark_filter_change(1u << part, cycle);
     cfg.part_enable[part] = false;
     error[part] = true;
-    walk[part] = kWalkInvalidate;
+    if (walk[part] == kWalkFlush) {
+      invalidate_next[part] = true;
+    } else {
+      walk[part] = kWalkInvalidate;
+    }
     start_invalidate(part, cycle + 2);
   }
 
@@ -1713,6 +1724,7 @@ struct Model::Impl {
     first_low = 0;
     change = ModeChange();
     invalidating = {};
+    invalidate_next = {};
     write_bar.fill(kNoCycle);
     for (auto& rows_of : fence_rows) rows_of.clear();
     dram.swap(keep_dram);

@@ -217,8 +217,8 @@ FilterHash filter_hash(uint64_t line, uint8_t part, bool ns) {
 }
 
 uint32_t sample_class(uint64_t line) {
-  uint32_t value = static_cast<uint32_t>((line >> 36) & 3u);
-  for (unsigned group = 0; group < 12; ++group) value ^= (line >> (3 * group)) & 7u;
+  uint32_t value = 0;
+  for (unsigned low = 0; low <= 30; low += 6) value ^= (line >> low) & 7u;
   return value;
 }
 

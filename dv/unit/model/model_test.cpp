@@ -831,6 +831,7 @@ void test_special() {
     check_ok(model->on_row_write(0x1004 * 64, trained), "flush writes the row");
     check_ok(model->walk_done(0), "flush completes");
     check(model->dram_read(0x1004 * 64) == trained, "DRAM image holds the flushed row");
+    check(!model->filter_member(l1, 0, true), "flush completion clears the filter");
   }
 
   // Invalidate: unreported trainings are fenced, rows return to DRAM
@@ -876,11 +877,12 @@ void test_acc_record() {
         "obs_acc record decode");
   check(AccRecord::from_bits(2).shed_predict, "shed predict is bit 1");
 
-  // Sample class: XOR of the 3-bit groups and the top two bits
+  // Sample class: XOR of every other 3-bit group of L[32:0]
   check(in_sample_class(0x0) && !in_sample_class(0x1), "lines 0 and 1");
-  check(in_sample_class(0x1001) && sample_class(0x1000) == 1, "groups 0 and 4 cancel");
-  check(sample_class(0x3000000000ULL) == 3 && in_sample_class(0x3000000003ULL),
-        "top two bits fold into the low group");
+  check(in_sample_class(0x1001) && sample_class(0x1000) == 1, "groups at bits 0 and 12 cancel");
+  check(sample_class(0x40) == 1 && in_sample_class(0x40000001ULL), "groups at bits 6 and 30");
+  check(in_sample_class(0x38) && in_sample_class(0x3000000000ULL),
+        "groups at bits 3 and 33 up are not folded");
 
   // Order and index of the records
   Model model;
@@ -1160,6 +1162,20 @@ void test_invalidate() {
   check_ok(error->on_row_write(0x1004 * 64, trained, false, 201), "write one cycle after the error");
   check_fails(error->on_row_write(0x1004 * 64, trained, false, 202),
               "write two cycles after the error");
+
+  // A bus error during a flush: the flush completes without writing the
+  // trained row back, then the invalidate runs
+  std::unique_ptr<Model> both(walk_model({l1, l2, l3}, 2));
+  check_ok(both->on_upd(UpdRecord{2, 0, kUpdWritten}), "training of L1");
+  check(both->write_reg(0x02C, 0x4, 300), "flush at cycle 300");
+  both->bus_error(0, 310);
+  check_ok(both->walk_done(0), "flush completes with the dirty row discarded");
+  both->event(access_of(l1), false, false);
+  check(both->last_class() == kClassDisabled, "the invalidate still fences the partition");
+  check_ok(both->walk_done(0), "invalidate completes");
+  check(both->row(0, 0x1004) == Row() && !both->filter_member(l1, 0, true),
+        "row as in DRAM and the filter cleared");
+  check_fails(both->walk_done(0), "a third completion");
 }
 
 }  // namespace
