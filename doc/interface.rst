@@ -294,6 +294,7 @@ An access of line ``L`` to an entry is processed in these steps:
    in full mode is therefore trained whatever the mode is by then.
 5. **Batch trigger.** In full mode, the batch counter advances by one, and
    when it is k or more a batch is triggered (4.8) and the counter resets.
+   In sampled mode the counter keeps its value.
 
 The predict of an access is ordered before its training. Every request
 carries the ``seq`` and the stamped decay epoch of the access that issued it.
@@ -313,7 +314,7 @@ by shedding member requests while a few entries are still free, and the PC
 table waits only when a new-key training finds the queue full. Which
 requests are shed depends on memory timing and is reported in the
 ``obs_acc`` record of the access. Shed predicts and trainings are counted in
-``SHED_PREDICT`` and ``SHED_TRAIN``.
+``SHED_PREDICT`` and ``SHED_TRAIN`` and not in ``PREDICTS`` or ``TRAININGS``.
 
 4.3 Key filter
 --------------
@@ -457,7 +458,10 @@ confidence, context and position, and never needs the line address.
 
 The first k × l lines of the ordering form the batch, where l is the degree in
 force (5.1). A merge batch pools from the stream as merged, before the cut to
-24 candidates. A batch is emitted even when it is empty. Its first line is
+24 candidates. A trigger batch pools at the access count of its record, from
+the stream as left by every merge of its PC entry reported on ``obs_merge``
+before the batch record and by none reported after it. A batch is emitted
+even when it is empty. Its first line is
 ``line[0]`` of the record. A trigger batch whose PC entry has been
 reallocated before it pools is dropped without a record, because the
 allocation emptied the stream.
@@ -737,9 +741,8 @@ mode and degree changes          ``obs_sampled_o``,  per 5.1
 
 ``obs_drop_o`` pulses once per dropped access, two cycles after its
 handshake, so the dropped events are known in acceptance order. When a merge
-and a batch of one PC entry fall on the same access count, and when a
-queue-full decision meets an issue or drop in the same cycle, the order is
-free. The ``obs_merge`` record holds the PC entry index, the ``seq`` of the key
+and a batch of one PC entry fall on the same access count, the order of their
+records gives the order of the two (4.8). The ``obs_merge`` record holds the PC entry index, the ``seq`` of the key
 access, the age, a hit flag and the outcome (0 merged, 1 stale, 2 tag miss).
 The ``obs_batch`` record holds the PC entry index, the access count *A* at
 which it pooled, the ``seq`` of the access or key that caused it, partition,
