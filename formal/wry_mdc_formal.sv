@@ -11,6 +11,7 @@ module wry_mdc_formal
   input logic                           rst_ni,
   input wry_cfg_t                       cfg_i,
   input logic          [NUM_PART-1:0]   part_fence_i,
+  input logic          [NUM_PART-1:0]   part_drop_i,
   input logic                           ls_allow_i,
   input logic                           req_valid_i,
   input wry_md_req_t                    req_i,
@@ -61,6 +62,7 @@ module wry_mdc_formal
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
       .part_fence_i     (part_fence_i),
+      .part_drop_i      (part_drop_i),
       .ls_allow_i       (ls_allow_i),
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready),
@@ -110,6 +112,9 @@ module wry_mdc_formal
 
   am_reset_first : assume property (@(posedge clk_i) started_q || !rst_ni);
   am_reset_once : assume property (@(posedge clk_i) !started_q || rst_ni);
+
+  // The register block drops writes only of a fenced partition
+  am_drop_fenced : assume property (@(posedge clk_i) (part_drop_i & ~part_fence_i) == '0);
 
   // Rows are limited to the bits in ROW_FREE, so every request falls in the
   // few sets those bits select.
@@ -238,8 +243,8 @@ module wry_mdc_formal
   logic [VER_W-1:0] cap_ver;
   logic [VER_W-1:0] ver_q;
 
-  assign cap_valid   = u_dut.s2_valid_q && u_dut.s2_kind_q == 2'd2;
-  assign cap_idx     = u_dut.s2_wb_idx_q;
+  assign cap_valid   = u_dut.cap_valid;
+  assign cap_idx     = u_dut.cap_idx;
   assign cap_tracked = cap_valid && u_dut.u_wb.key_q[cap_idx] == track_key;
   assign cap_ver     = u_dut.arr_rdata[VER_W-1:0];
 
@@ -360,7 +365,7 @@ module wry_mdc_formal
                                      && out.data[VER_W-1:0] != ver_q)));
   h_wb_capture : assert property (@(posedge clk_i)
       !rst_ni || !cap_valid || (wb_state[cap_idx] == 2'd1 && !wb_data_ok[cap_idx]
-                                && u_dut.s1_valid_q && u_dut.s1_q.kind[1]));
+                                && u_dut.u_lookup.s1_valid_q && u_dut.u_lookup.s1_q.kind[1]));
 
   for (genvar i = 0; i < NUM_WB; i++) begin : g_wb_capture
     h_wb_no_data : assert property (@(posedge clk_i)
@@ -393,19 +398,19 @@ module wry_mdc_formal
   // in the buffer. The tag word in S1 always equals the tag array.
   logic [TAG_WORD_W-1:0] s1_tag_word;
 
-  assign s1_tag_word = u_dut.u_tags.mem[u_dut.s1_q.set];
+  assign s1_tag_word = u_dut.u_lookup.u_tags.mem[u_dut.u_lookup.s1_q.set];
 
   h_fill_s1_tags : assert property (@(posedge clk_i)
-      !rst_ni || !u_dut.s1_valid_q || u_dut.tags_now == s1_tag_word);
+      !rst_ni || !u_dut.u_lookup.s1_valid_q || u_dut.u_lookup.tags_now == s1_tag_word);
   h_fill_s1_set : assert property (@(posedge clk_i)
-      !rst_ni || !u_dut.s1_valid_q || u_dut.s1_q.kind == 2'd1 || u_dut.s1_q.kind == 2'd3
-      || u_dut.s1_q.set == u_dut.s1_q.key[MDC_SET_W-1:0]);
+      !rst_ni || !u_dut.u_lookup.s1_valid_q || u_dut.u_lookup.s1_q.kind == 2'd1 || u_dut.u_lookup.s1_q.kind == 2'd3
+      || u_dut.u_lookup.s1_q.set == u_dut.u_lookup.s1_q.key[MDC_SET_W-1:0]);
   h_fill_fr_order : assert property (@(posedge clk_i)
       !rst_ni || !fr_valid || ((!u_dut.u_miss.fr_filled_q || u_dut.u_miss.fr_issued_q)
                                && (!u_dut.u_miss.fr_discard_q || !u_dut.u_miss.fr_issued_q)));
   h_fill_s1_fill : assert property (@(posedge clk_i)
-      !rst_ni || !u_dut.s1_valid_q || u_dut.s1_q.kind != 2'd2
-      || (fr_valid && mshr_key[fr_mshr] == u_dut.s1_q.key && u_dut.u_miss.fr_issued_q
+      !rst_ni || !u_dut.u_lookup.s1_valid_q || u_dut.u_lookup.s1_q.kind != 2'd2
+      || (fr_valid && mshr_key[fr_mshr] == u_dut.u_lookup.s1_q.key && u_dut.u_miss.fr_issued_q
           && !u_dut.u_miss.fr_filled_q && !u_dut.u_miss.fr_discard_q));
 
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unfilled
@@ -417,10 +422,10 @@ module wry_mdc_formal
 
     assign set  = mshr_key[i][MDC_SET_W-1:0];
     assign tag  = {mshr_key[i][KEY_W-1:ROW_IDX_W], mshr_key[i][ROW_IDX_W-1:MDC_SET_W]};
-    assign word = u_dut.u_tags.mem[set];
+    assign word = u_dut.u_lookup.u_tags.mem[set];
 
     for (genvar w = 0; w < MDC_WAYS; w++) begin : g_way
-      assign cached[w] = u_dut.valid_q[set][w] && word[w*MDC_TAG_W+:MDC_TAG_W] == tag;
+      assign cached[w] = u_dut.u_lookup.valid_q[set][w] && word[w*MDC_TAG_W+:MDC_TAG_W] == tag;
     end
     for (genvar j = 0; j < NUM_WB; j++) begin : g_buf
       assign buffered[j] = wb_state[j] != 2'd0 && wb_entry_key[j] == mshr_key[i];

@@ -11,6 +11,8 @@ rtl/wry_mdc_data.sv
 rtl/wry_mdc_wb.sv
 rtl/wry_mdc_miss.sv
 rtl/wry_mdc_walk.sv
+rtl/wry_mdc_lookup.sv
+rtl/wry_mdc_resp.sv
 rtl/wry_mdc.sv
 rtl/wry_rowupd.sv
 rtl/wry_mdmem.sv

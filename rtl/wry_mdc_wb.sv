@@ -7,8 +7,9 @@ module wry_mdc_wb
 #(
   localparam int unsigned KEY_W = PART_W + ROW_IDX_W
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic [NUM_PART-1:0] part_drop_i,
 
   // Lookups from the lookup stage
   input  logic [KEY_W-1:0] miss_key_i,
@@ -45,7 +46,8 @@ module wry_mdc_wb
   input  wry_wb_rsp_t wb_rsp_i,
 
   output logic [NUM_PART-1:0] part_busy_o,
-  output logic                writeback_o
+  output logic                writeback_o,
+  output logic                discard_o
 );
 
   `include "wry_assert.svh"
@@ -68,6 +70,11 @@ module wry_mdc_wb
   logic                                out_valid_q;
   wry_wb_req_t                         out_q;
   logic                                out_load;
+  logic                                out_drop;
+  logic                                out_free;
+  logic                                drop_found;
+  logic        [  WB_W-1:0]            drop_idx;
+  logic        [NUM_WB-1:0]            drop_entry;
   logic                                issue_found;
   logic        [  WB_W-1:0]            issue_idx;
 
@@ -109,7 +116,7 @@ module wry_mdc_wb
     issue_found = 1'b0;
     issue_idx   = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[i] == WB_PENDING && data_ok_q[i]
+      if (state_q[i] == WB_PENDING && data_ok_q[i] && !part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]
           && !(replace_valid_i && replace_idx_i == WB_W'(i))) begin
         issue_found = 1'b1;
         issue_idx   = WB_W'(i);
@@ -117,7 +124,37 @@ module wry_mdc_wb
     end
   end
 
-  assign out_load = issue_found && (!out_valid_q || wb_req_ready_i);
+  // ===========================================================================
+  // Discard of a dropped partition
+  // ===========================================================================
+  // A write in the request register is withdrawn in the cycle its partition
+  // is dropped, because it has not been handed over yet. Pending entries go
+  // one per cycle after it, once their data has been captured.
+  assign out_drop = out_valid_q && part_drop_i[out_q.part];
+  assign out_free = !out_valid_q || wb_req_ready_i || out_drop;
+  assign out_load = issue_found && out_free;
+
+  always_comb begin
+    drop_found = 1'b0;
+    drop_idx   = '0;
+    for (int i = NUM_WB - 1; i >= 0; i--) begin
+      if (state_q[i] == WB_PENDING && data_ok_q[i] && part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]) begin
+        drop_found = 1'b1;
+        drop_idx   = WB_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    drop_entry = '0;
+    if (out_drop) begin
+      drop_entry[out_q.id] = 1'b1;
+    end else if (drop_found) begin
+      drop_entry[drop_idx] = 1'b1;
+    end
+  end
+
+  assign discard_o = out_drop || drop_found;
 
   // ===========================================================================
   // Entry state
@@ -142,6 +179,9 @@ module wry_mdc_wb
       end
       // The data stays while a miss that was served from it has not copied it
       if (wb_rsp_valid_i && wb_rsp_i.id == WB_W'(i)) begin
+        state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
+      end
+      if (drop_entry[i]) begin
         state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
       end
       if (state_q[i] == WB_DONE && !pinned_d[i]) begin
@@ -196,14 +236,14 @@ module wry_mdc_wb
       out_q.part  <= key_q[issue_idx][KEY_W-1:ROW_IDX_W];
       out_q.row   <= key_q[issue_idx][ROW_IDX_W-1:0];
       out_q.data  <= data_q[issue_idx];
-    end else if (wb_req_ready_i) begin
+    end else if (wb_req_ready_i || out_drop) begin
       out_valid_q <= 1'b0;
     end
   end
 
-  assign wb_req_valid_o = out_valid_q;
+  assign wb_req_valid_o = out_valid_q && !out_drop;
   assign wb_req_o       = out_q;
-  assign writeback_o    = out_valid_q && wb_req_ready_i;
+  assign writeback_o    = wb_req_valid_o && wb_req_ready_i;
 
   // A failed write frees its entry like any other; the partition is disabled
   // and invalidated elsewhere.
@@ -223,8 +263,9 @@ module wry_mdc_wb
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `WRY_ASSERT(a_wb_req_stable, (wb_req_valid_o && !wb_req_ready_i) |=> (wb_req_valid_o && $stable
-                               (wb_req_o)))
+  `WRY_ASSERT(a_wb_req_stable, (wb_req_valid_o && !wb_req_ready_i) |=> ((wb_req_valid_o && $stable
+                               (wb_req_o)) || out_drop))
+  `WRY_ASSERT(a_wb_req_not_dropped, wb_req_valid_o |-> !part_drop_i[wb_req_o.part])
   `WRY_ASSERT(a_wb_alloc_free, alloc_valid_i |-> state_q[alloc_idx_i] == WB_FREE)
   `WRY_ASSERT(a_wb_replace_open, replace_valid_i |-> state_q[replace_idx_i] == WB_PENDING)
   `WRY_ASSERT(a_wb_rsp_issued, wb_rsp_valid_i |-> state_q[wb_rsp_i.id] == WB_ISSUED)

@@ -5,7 +5,7 @@
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
-out="$root/build/formal"
+out="$root/${FORMAL_OUT:-build/formal}"
 task_limit="${FORMAL_TASK_LIMIT:-600}"
 export TMPDIR=/tmp
 

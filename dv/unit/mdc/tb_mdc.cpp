@@ -26,6 +26,24 @@ static constexpr int KEY_TAG_LSB = 484;
 static constexpr int EPOCH_LSB   = 504;
 static constexpr int NUM_WAYS    = 8;
 static constexpr int NUM_SETS    = 128;
+static constexpr unsigned NUM_WB_ENTRIES = 8;
+
+// PMU increment bits, wry_pmu_mdc_t from its last field up
+enum PmuBit {
+    PMU_WB_DISCARD = 0,
+    PMU_FENCED_DISCARD,
+    PMU_DATA_ACCESS,
+    PMU_WRITEBACK,
+    PMU_FILL,
+    PMU_MDPF_DROP,
+    PMU_MDPF_MISS,
+    PMU_MDPF_HIT,
+    PMU_TRAIN_MISS,
+    PMU_TRAIN_HIT,
+    PMU_PREDICT_MISS,
+    PMU_PREDICT_HIT,
+    PMU_BITS
+};
 
 typedef std::array<uint32_t, ROW_WORDS> Row;
 
@@ -227,11 +245,12 @@ class Env {
     bool mdpf_active = false;
     std::pair<unsigned, unsigned> mdpf_cur{};
     unsigned fence = 0;
+    unsigned drop = 0;
     bool walk_pulse = false;
     unsigned walk_kind = 0;
     unsigned walk_part = 0;
     unsigned walk_done_count = 0;
-    std::array<unsigned, 11> pmu{};
+    std::array<unsigned, PMU_BITS> pmu{};
 
     Env(const std::string &n, uint32_t seed, const Knobs &kn) : rng(seed), k(kn), name(n) {
         ctx = std::make_unique<VerilatedContext>();
@@ -278,6 +297,7 @@ class Env {
     void drive() {
         Vtb_mdc &d = *dut;
         d.fence_i = fence;
+        d.drop_i = drop;
         d.ls_allow_i = 1;
 
         if (!stim_active && !stim.empty()) {
@@ -480,6 +500,9 @@ class Env {
             fill_rsp_active = false;
             last_progress = cycle;
         }
+        if (d.wb_req_valid_o && ((drop >> d.wb_req_part_o) & 1u)) {
+            fail("write of a dropped partition presented to memory", std::to_string(key_of(d.wb_req_part_o, d.wb_req_row_o)));
+        }
         if (d.wb_req_valid_o && d.wb_req_ready_i) {
             unsigned key = key_of(d.wb_req_part_o, d.wb_req_row_o);
             if (wr_out[key]) fail("two writes of one row outstanding", std::to_string(key));
@@ -502,7 +525,7 @@ class Env {
         }
 
         if (d.walk_done_o) walk_done_count++;
-        for (int i = 0; i < 11; i++) pmu[i] += (d.pmu_o >> i) & 1u;
+        for (int i = 0; i < PMU_BITS; i++) pmu[i] += (d.pmu_o >> i) & 1u;
     }
 
     void step() {
@@ -719,12 +742,12 @@ static void test_mdpf_drop(Result &res) {
     for (int i = 0; i < 30; i++) e.step();
     for (unsigned i = 0; i < 3; i++) e.mdpf_q.push_back({0, ((i + 1) << 7) | (90 + i)});
     for (int i = 0; i < 30; i++) e.step();
-    if (e.pmu[4] != 3) e.fail("mdpf_drop count", std::to_string(e.pmu[4]));
-    if (e.pmu[5] != 0) e.fail("mdpf_miss count", std::to_string(e.pmu[5]));
+    if (e.pmu[PMU_MDPF_DROP] != 3) e.fail("mdpf_drop count", std::to_string(e.pmu[PMU_MDPF_DROP]));
+    if (e.pmu[PMU_MDPF_MISS] != 0) e.fail("mdpf_miss count", std::to_string(e.pmu[PMU_MDPF_MISS]));
     bool ok = e.run(5000);
     e.mdpf_q.push_back({0, (5 << 7) | 90});
     if (ok) ok = e.run(5000);
-    if (e.pmu[5] != 1) e.fail("mdpf_miss count after the fills", std::to_string(e.pmu[5]));
+    if (e.pmu[PMU_MDPF_MISS] != 1) e.fail("mdpf_miss count after the fills", std::to_string(e.pmu[PMU_MDPF_MISS]));
     report(res, e, ok);
 }
 
@@ -748,7 +771,7 @@ static void test_fence(Result &res) {
     e.fence = 2;
     e.trains_out = 0;
     e.train_before.clear();
-    unsigned disc_before = e.pmu[0];
+    unsigned disc_before = e.pmu[PMU_FENCED_DISCARD];
     for (unsigned r : p1) e.stim.push_back({OP_PREDICT, 1, r, default_tag(1, r), 0, 0});
     for (int i = 0; i < 30; i++) e.step();
     e.walk_kind = 2;
@@ -758,7 +781,7 @@ static void test_fence(Result &res) {
     while (e.walk_done_count == 0 && e.cycle - start < 5000) e.step();
     if (e.walk_done_count != 1) e.fail("invalidate walk did not complete", "");
     if (e.dut->part_busy_o & 2) e.fail("partition 1 busy after the walk", "");
-    unsigned disc = e.pmu[0] - disc_before;
+    unsigned disc = e.pmu[PMU_FENCED_DISCARD] - disc_before;
     if (disc != 8) e.fail("fenced discards", std::to_string(disc));
     e.fence = 0;
     // Rows of partition 1 were dropped, so the reference forgets them
@@ -816,7 +839,7 @@ static void test_fill_error(Result &res) {
     }
     e.fill_err_next = false;
     for (int i = 0; i < 20; i++) e.step();
-    if (e.pmu[0] != 2) e.fail("fenced discards after a fill error", std::to_string(e.pmu[0]));
+    if (e.pmu[PMU_FENCED_DISCARD] != 2) e.fail("fenced discards after a fill error", std::to_string(e.pmu[PMU_FENCED_DISCARD]));
     if (e.dut->part_busy_o != 0) e.fail("busy after a fill error", "");
     report(res, e, true);
 }
@@ -880,6 +903,71 @@ static void test_flush_under_traffic(Result &res) {
     report(res, e, ok);
 }
 
+// =============================================================================
+// Invalidate with dirty rows
+// =============================================================================
+// Partition 0 holds a dirty row in every way of 16 sets, and the write port
+// is slowed so that its evictions queue in the writeback buffer. Partition 1
+// then misses in the same sets while partition 0 is dropped and invalidated,
+// so its fills evict partition 0's dirty rows. No write of partition 0 may
+// reach the memory port from the cycle its drop rises.
+static void test_invalidate_drop(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 200;
+    k.mem_lat_max = 300;
+    Env e("invalidate_drops_dirty_rows", 20, k);
+    const unsigned sets = 16;
+
+    for (unsigned i = 0; i < NUM_WAYS * sets; i++) {
+        unsigned r = ((i / sets + 1) << 7) | (i % sets);
+        e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0});
+    }
+    bool ok = e.run();
+
+    // Partition 1 starts evicting into a nearly stalled write port
+    e.k.wb_req_ready_pct = 3;
+    for (unsigned i = 0; i < NUM_WAYS * sets; i++) {
+        unsigned r = ((i / sets + 1) << 7) | (i % sets);
+        e.stim.push_back({i % 3 ? OP_PREDICT : OP_TRAIN, 1, r, default_tag(1, r), 0, e.rnd(0, 3)});
+    }
+    for (int i = 0; i < 300 && ok; i++) e.step();
+    unsigned writes_before = e.writes_seen;
+
+    // The walk starts late, so that most of partition 1's fills meet a
+    // dirty row of partition 0
+    e.fence = 1;
+    e.drop = 1;
+    for (int i = 0; i < 800; i++) e.step();
+    e.walk_kind = 2;
+    e.walk_part = 0;
+    e.walk_pulse = true;
+    uint64_t start = e.cycle;
+    while (ok && e.walk_done_count == 0) {
+        e.step();
+        if (e.cycle - start > 50000) {
+            e.fail("invalidate walk did not complete", "");
+            ok = false;
+        }
+    }
+    if (ok && (e.dut->part_busy_o & 1)) e.fail("partition 0 busy after the invalidate", "");
+    e.k.wb_req_ready_pct = 80;
+    if (ok) ok = e.run();
+    printf("  partition 0 writes before the drop %u, rows discarded %u\n", writes_before, e.pmu[PMU_WB_DISCARD]);
+    if (ok && e.pmu[PMU_WB_DISCARD] < 4 * NUM_WB_ENTRIES) e.fail("too few dirty rows discarded", std::to_string(e.pmu[PMU_WB_DISCARD]));
+
+    // Partition 0's rows were dropped, so the reference takes memory's copy
+    e.fence = 0;
+    e.drop = 0;
+    for (auto &kv : e.ref) {
+        if ((kv.first >> 18) != 0) continue;
+        kv.second = e.mem[kv.first];
+        e.versions[kv.first].push_back(kv.second);
+        e.written_ver[kv.first] = e.versions[kv.first].size() - 1;
+    }
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -909,6 +997,7 @@ int main(int argc, char **argv) {
     if (want("hit_latency")) test_hit_latency(res);
     if (want("fill_error")) test_fill_error(res);
     if (want("flush_under_traffic")) test_flush_under_traffic(res);
+    if (want("invalidate_drop")) test_invalidate_drop(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }

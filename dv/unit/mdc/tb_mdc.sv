@@ -8,6 +8,7 @@ module tb_mdc
   input logic                clk_i,
   input logic                rst_ni,
   input logic [NUM_PART-1:0] fence_i,
+  input logic [NUM_PART-1:0] drop_i,
   input logic                ls_allow_i,
 
   input  logic                 req_valid_i,
@@ -80,7 +81,7 @@ module tb_mdc
   input  logic [  PART_W-1:0] walk_part_i,
   output logic                walk_done_o,
   output logic [NUM_PART-1:0] part_busy_o,
-  output logic [        10:0] pmu_o
+  output wry_pmu_mdc_t        pmu_o
 );
 
   wry_md_req_t   req;
@@ -141,6 +142,7 @@ module tb_mdc
       .rst_ni           (rst_ni),
       .cfg_i            (cfg),
       .part_fence_i     (fence_i),
+      .part_drop_i      (drop_i),
       .ls_allow_i       (ls_allow_i),
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready_o),

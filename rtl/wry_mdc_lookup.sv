@@ -1,0 +1,592 @@
+// =============================================================================
+// wry_mdc_lookup.sv : metadata cache tags and lookup stage
+// =============================================================================
+
+module wry_mdc_lookup
+  import wry_pkg::*;
+#(
+  localparam int unsigned KEY_W = PART_W + ROW_IDX_W,
+  localparam int unsigned CNT_W = MSHR_W + 1
+) (
+  input logic                clk_i,
+  input logic                rst_ni,
+  input logic [NUM_PART-1:0] part_fence_i,
+  input logic [NUM_PART-1:0] part_drop_i,
+
+  // Stage 0 into stage 1
+  input  logic        s0_valid_i,
+  input  logic        s0_take_i,
+  input  wry_mdc_op_t s0_op_i,
+  output logic        valid_o,
+  output wry_mdc_op_t op_o,
+  output logic        adv_o,
+
+  // Data array and update results
+  output logic                  rd_o,
+  output logic                  wr_o,
+  output logic [MDC_SLOT_W-1:0] slot_o,
+  input  logic                  res_write_i,
+  input  logic                  res_valid_i,
+  input  logic [MDC_SLOT_W-1:0] res_slot_i,
+
+  // Row out stage
+  input  logic                    pred_space_i,
+  input  logic                    upd_space_i,
+  output logic                    out_load_o,
+  output wry_mdc_out_e            out_kind_o,
+  output logic                    out_hit_o,
+  output logic                    out_from_fr_o,
+  output logic         [WB_W-1:0] out_wb_idx_o,
+
+  // Miss handling
+  input  logic                 mh_lk_hit_i,
+  input  logic [   MSHR_W-1:0] mh_lk_idx_i,
+  input  logic [   MSHR_W-1:0] mh_free_idx_i,
+  input  logic [    CNT_W-1:0] mh_free_cnt_i,
+  output logic                 mh_alloc_o,
+  output logic                 mh_alloc_from_wb_o,
+  output logic                 mh_wait_o,
+  output logic [   MSHR_W-1:0] mh_wait_mshr_o,
+  output logic                 fill_done_o,
+  output logic [MDC_WAY_W-1:0] fill_way_o,
+
+  // Writeback buffer
+  input  logic             wb_miss_hit_i,
+  input  logic             wb_vic_hit_i,
+  input  logic [ WB_W-1:0] wb_vic_idx_i,
+  input  logic             wb_vic_open_i,
+  input  logic             wb_free_valid_i,
+  input  logic [ WB_W-1:0] wb_free_idx_i,
+  output logic [KEY_W-1:0] vic_key_o,
+  output logic             wb_alloc_o,
+  output logic             wb_replace_o,
+
+  // Walker
+  input  wry_walk_cmd_t walk_cmd_i,
+  output logic          walk_clear_o,
+  output logic          walk_retry_o,
+
+  output logic         [NUM_PART-1:0] ifq_busy_o,
+  output logic                        discard_o,
+  output logic                        wb_discard_o,
+  output wry_pmu_mdc_t                pmu_o
+);
+
+  `include "wry_assert.svh"
+
+  localparam int unsigned ROW_HI_W = ROW_IDX_W - MDC_SET_W;
+  localparam int unsigned TAG_WORD_W = MDC_WAYS * MDC_TAG_W;
+  localparam int unsigned PLRU_W = MDC_WAYS - 1;
+  localparam int unsigned IFQ_DEPTH = 8;
+  localparam int unsigned IFQ_W = $clog2(IFQ_DEPTH);
+
+  // ===========================================================================
+  // Pseudo-LRU tree: node 0 is the root, 1 and 2 the halves, 3 to 6 the pairs.
+  // A node bit points to the half that holds the next victim.
+  // ===========================================================================
+  function automatic logic [PLRU_W-1:0] plru_touch(input logic [PLRU_W-1:0] tree,
+                                                   input logic [MDC_WAY_W-1:0] way);
+    plru_touch                   = tree;
+    plru_touch[0]                = !way[2];
+    plru_touch[1+int'(way[2])]   = !way[1];
+    plru_touch[3+int'(way[2:1])] = !way[0];
+  endfunction
+
+  function automatic logic [MDC_WAY_W-1:0] plru_pick(input logic [PLRU_W-1:0] tree,
+                                                     input logic [MDC_WAYS-1:0] allowed);
+    logic [1:0] half_ok;
+    logic [3:0] pair_ok;
+    logic       upper;
+    logic       odd;
+    logic [1:0] pair;
+    for (int p = 0; p < 4; p++) begin
+      pair_ok[p] = allowed[2*p] || allowed[2*p+1];
+    end
+    half_ok[0] = pair_ok[0] || pair_ok[1];
+    half_ok[1] = pair_ok[2] || pair_ok[3];
+    upper      = half_ok[1] && (tree[0] || !half_ok[0]);
+    pair[1]    = upper;
+    pair[0]    = pair_ok[{upper, 1'b1}] && (tree[1+int'(upper)] || !pair_ok[{upper, 1'b0}]);
+    odd        = allowed[{pair, 1'b1}] && (tree[3+int'(pair)] || !allowed[{pair, 1'b0}]);
+    plru_pick  = {pair, odd};
+  endfunction
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+  logic        [  MDC_SETS-1:0][  MDC_WAYS-1:0] valid_q;
+  logic        [  MDC_SETS-1:0][  MDC_WAYS-1:0] dirty_q;
+  logic        [  MDC_SETS-1:0][    PLRU_W-1:0] plru_q;
+
+  logic                                         s1_valid_q;
+  wry_mdc_op_t                                  s1_q;
+  logic                                         s1_first_q;
+  logic                                         s1_evicted_q;
+  logic        [ MDC_WAY_W-1:0]                 s1_vway_q;
+  logic        [TAG_WORD_W-1:0]                 s1_tags_q;
+
+  logic                                         tw_valid_q;
+  logic        [ MDC_SET_W-1:0]                 tw_set_q;
+  logic        [TAG_WORD_W-1:0]                 tw_word_q;
+
+  logic        [ IFQ_DEPTH-1:0]                 ifq_valid_q;
+  logic        [ IFQ_DEPTH-1:0][MDC_SLOT_W-1:0] ifq_slot_q;
+  logic        [ IFQ_DEPTH-1:0][    PART_W-1:0] ifq_part_q;
+  logic        [     IFQ_W-1:0]                 ifq_wptr_q;
+  logic        [     IFQ_W-1:0]                 ifq_rptr_q;
+  logic                                         ifq_push;
+  logic                                         ifq_full;
+
+  logic                                         tag_we;
+  logic        [TAG_WORD_W-1:0]                 tag_rdata;
+  logic        [TAG_WORD_W-1:0]                 tag_wmask;
+  logic        [TAG_WORD_W-1:0]                 tag_wdata;
+  logic        [TAG_WORD_W-1:0]                 tag_word_new;
+
+  // ===========================================================================
+  // Tag array
+  // ===========================================================================
+  wry_ram_1r1w #(
+      .DEPTH(MDC_SETS),
+      .WIDTH(TAG_WORD_W)
+  ) u_tags (
+      .clk_i  (clk_i),
+      .re_i   (s0_valid_i),
+      .raddr_i(s0_op_i.set),
+      .rdata_o(tag_rdata),
+      .we_i   (tag_we),
+      .waddr_i(s1_q.set),
+      .wmask_i(tag_wmask),
+      .wdata_i(tag_wdata)
+  );
+
+  // ===========================================================================
+  // Tag compare
+  // ===========================================================================
+  logic [TAG_WORD_W-1:0]                tags_now;
+  logic [  MDC_WAYS-1:0][MDC_TAG_W-1:0] way_tag;
+  logic [ MDC_TAG_W-1:0]                op_tag;
+  logic [  MDC_WAYS-1:0]                set_valid;
+  logic [  MDC_WAYS-1:0]                set_dirty;
+  logic [    PLRU_W-1:0]                set_plru;
+  logic [  MDC_WAYS-1:0]                way_hit;
+  logic                                 hit;
+  logic [ MDC_WAY_W-1:0]                hit_way;
+  logic [  MDC_WAYS-1:0]                ifq_ways;
+  logic                                 ifq_slot_busy;
+  logic                                 fenced;
+
+  // A tag write meets a read of the same set in the previous cycle, whose
+  // data is undefined, so the written word is forwarded.
+  assign tags_now = !s1_first_q ? s1_tags_q
+                  : (tw_valid_q && tw_set_q == s1_q.set) ? tw_word_q
+                  : tag_rdata;
+  assign way_tag = tags_now;
+  assign op_tag = {s1_q.key[KEY_W-1:ROW_IDX_W], s1_q.key[ROW_IDX_W-1:MDC_SET_W]};
+  assign set_valid = valid_q[s1_q.set];
+  assign set_dirty = dirty_q[s1_q.set];
+  assign set_plru = plru_q[s1_q.set];
+
+  always_comb begin
+    hit     = 1'b0;
+    hit_way = '0;
+    for (int w = MDC_WAYS - 1; w >= 0; w--) begin
+      way_hit[w] = set_valid[w] && (way_tag[w] == op_tag);
+      if (way_hit[w]) begin
+        hit     = 1'b1;
+        hit_way = MDC_WAY_W'(w);
+      end
+    end
+  end
+
+  // Ways of this set with an update in flight
+  always_comb begin
+    ifq_ways      = '0;
+    ifq_slot_busy = 1'b0;
+    for (int i = 0; i < IFQ_DEPTH; i++) begin
+      if (ifq_valid_q[i] && ifq_slot_q[i][MDC_SLOT_W-1:MDC_WAY_W] == s1_q.set) begin
+        ifq_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
+      end
+      if (ifq_valid_q[i] && ifq_slot_q[i] == s1_q.slot) begin
+        ifq_slot_busy = 1'b1;
+      end
+    end
+  end
+
+  assign fenced   = part_fence_i[s1_q.key[KEY_W-1:ROW_IDX_W]];
+  assign ifq_full = &ifq_valid_q;
+
+  // ===========================================================================
+  // Victim choice
+  // ===========================================================================
+  // An invalid way goes first, then pseudo-LRU, and a way with an update in
+  // flight is never chosen.
+  logic [ MDC_WAYS-1:0] vic_allowed;
+  logic                 vic_found;
+  logic                 vic_invalid_found;
+  logic [MDC_WAY_W-1:0] vic_invalid_way;
+  logic [MDC_WAY_W-1:0] vic_way;
+  logic                 vic_dirty;
+  logic                 vic_drop;
+  logic                 walk_drop;
+  logic [ MDC_WAYS-1:0] walk_match;
+  logic [ MDC_WAYS-1:0] walk_dirty;
+  logic [MDC_WAY_W-1:0] walk_way;
+
+  always_comb begin
+    vic_allowed       = ~ifq_ways;
+    vic_found         = |vic_allowed;
+    vic_invalid_found = 1'b0;
+    vic_invalid_way   = '0;
+    walk_match        = '0;
+    walk_way          = '0;
+    for (int w = MDC_WAYS - 1; w >= 0; w--) begin
+      if (vic_allowed[w] && !set_valid[w]) begin
+        vic_invalid_found = 1'b1;
+        vic_invalid_way   = MDC_WAY_W'(w);
+      end
+      walk_match[w] = set_valid[w] && (way_tag[w][MDC_TAG_W-1:ROW_HI_W] == walk_cmd_i.part);
+    end
+    walk_dirty = walk_match & set_dirty;
+    for (int w = MDC_WAYS - 1; w >= 0; w--) begin
+      if (walk_dirty[w]) begin
+        walk_way = MDC_WAY_W'(w);
+      end
+    end
+    if (s1_q.kind == MDC_OP_WALK) begin
+      vic_way = walk_way;
+    end else if (s1_evicted_q) begin
+      vic_way = s1_vway_q;
+    end else if (vic_invalid_found) begin
+      vic_way = vic_invalid_way;
+    end else begin
+      vic_way = plru_pick(set_plru, vic_allowed);
+    end
+    vic_dirty = set_valid[vic_way] && set_dirty[vic_way];
+    vic_drop  = part_drop_i[way_tag[vic_way][MDC_TAG_W-1:ROW_HI_W]];
+    walk_drop = part_drop_i[walk_cmd_i.part];
+  end
+
+  assign vic_key_o = {way_tag[vic_way], s1_q.set};
+
+  // An eviction needs a buffer entry: a free one, or the row's own entry
+  // while its write has not been issued. Otherwise it waits.
+  logic wb_ok;
+
+  assign wb_ok        = wb_vic_hit_i ? wb_vic_open_i : wb_free_valid_i;
+  assign out_wb_idx_o = wb_vic_hit_i ? wb_vic_idx_i : wb_free_idx_i;
+
+  // ===========================================================================
+  // Stage 1 actions
+  // ===========================================================================
+  logic                  s1_adv;
+  logic                  s1_rd;
+  logic                  s1_wr;
+  logic [MDC_SLOT_W-1:0] s1_slot;
+  logic                  s1_evict;
+  logic                  s1_fill_write;
+  logic                  s1_walk_clear;
+  logic                  s1_touch;
+  logic [ MDC_WAY_W-1:0] s1_touch_way;
+
+  always_comb begin
+    s1_adv             = 1'b0;
+    s1_rd              = 1'b0;
+    s1_wr              = 1'b0;
+    s1_slot            = {s1_q.set, hit_way};
+    s1_evict           = 1'b0;
+    s1_fill_write      = 1'b0;
+    s1_walk_clear      = 1'b0;
+    walk_retry_o       = 1'b0;
+    s1_touch           = 1'b0;
+    s1_touch_way       = hit_way;
+    discard_o          = 1'b0;
+    wb_discard_o       = 1'b0;
+    out_load_o         = 1'b0;
+    out_kind_o         = MDC_OUT_PRED;
+    out_hit_o          = 1'b0;
+    out_from_fr_o      = 1'b0;
+    ifq_push           = 1'b0;
+    mh_alloc_o         = 1'b0;
+    mh_alloc_from_wb_o = 1'b0;
+    mh_wait_o          = 1'b0;
+    mh_wait_mshr_o     = mh_lk_hit_i ? mh_lk_idx_i : mh_free_idx_i;
+    fill_done_o        = 1'b0;
+    fill_way_o         = vic_way;
+    pmu_o              = '0;
+
+    if (s1_valid_q) begin
+      unique case (s1_q.kind)
+        // New requests
+        MDC_OP_REQ: begin
+          if (fenced) begin
+            s1_adv    = 1'b1;
+            discard_o = 1'b1;
+          end else if (mh_lk_hit_i) begin
+            s1_adv = 1'b1;
+            if (s1_q.req.op == MD_MDPF) begin
+              pmu_o.mdpf_hit = 1'b1;
+            end else begin
+              mh_wait_o          = 1'b1;
+              pmu_o.predict_miss = (s1_q.req.op == MD_PREDICT);
+              pmu_o.train_miss   = (s1_q.req.op == MD_TRAIN);
+            end
+          end else if (hit) begin
+            unique case (s1_q.req.op)
+              MD_PREDICT: begin
+                if (!res_write_i && !ifq_ways[hit_way] && pred_space_i) begin
+                  s1_adv            = 1'b1;
+                  s1_rd             = 1'b1;
+                  s1_touch          = 1'b1;
+                  out_load_o        = 1'b1;
+                  out_kind_o        = MDC_OUT_PRED;
+                  out_hit_o         = 1'b1;
+                  pmu_o.predict_hit = 1'b1;
+                end
+              end
+              MD_TRAIN: begin
+                if (!res_write_i && !ifq_full && upd_space_i) begin
+                  s1_adv          = 1'b1;
+                  s1_rd           = 1'b1;
+                  s1_touch        = 1'b1;
+                  out_load_o      = 1'b1;
+                  out_kind_o      = MDC_OUT_TRAIN;
+                  out_hit_o       = 1'b1;
+                  ifq_push        = 1'b1;
+                  pmu_o.train_hit = 1'b1;
+                end
+              end
+              default: begin
+                s1_adv         = 1'b1;
+                s1_touch       = 1'b1;
+                pmu_o.mdpf_hit = 1'b1;
+              end
+            endcase
+          end else begin
+            s1_adv = 1'b1;
+            if (s1_q.req.op == MD_MDPF) begin
+              if (mh_free_cnt_i < CNT_W'(MDPF_MIN_FREE_MSHR)) begin
+                pmu_o.mdpf_drop = 1'b1;
+              end else begin
+                mh_alloc_o         = 1'b1;
+                mh_alloc_from_wb_o = wb_miss_hit_i;
+                pmu_o.mdpf_miss    = !wb_miss_hit_i;
+                pmu_o.mdpf_hit     = wb_miss_hit_i;
+              end
+            end else begin
+              mh_alloc_o         = 1'b1;
+              mh_alloc_from_wb_o = wb_miss_hit_i;
+              mh_wait_o          = 1'b1;
+              pmu_o.predict_miss = (s1_q.req.op == MD_PREDICT);
+              pmu_o.train_miss   = (s1_q.req.op == MD_TRAIN);
+            end
+          end
+        end
+
+        // Waiters after their fill, whose row is in the array and locked
+        MDC_OP_REPLAY: begin
+          s1_slot = s1_q.slot;
+          if (fenced) begin
+            s1_adv    = 1'b1;
+            discard_o = 1'b1;
+          end else if (s1_q.req.op == MD_TRAIN) begin
+            if ((s1_q.bypass || !res_write_i) && !ifq_full && upd_space_i) begin
+              s1_adv        = 1'b1;
+              s1_rd         = !s1_q.bypass;
+              out_load_o    = 1'b1;
+              out_kind_o    = MDC_OUT_TRAIN;
+              out_from_fr_o = s1_q.bypass;
+              ifq_push      = 1'b1;
+            end
+          end else begin
+            if ((s1_q.bypass || (!res_write_i && !ifq_slot_busy)) && pred_space_i) begin
+              s1_adv        = 1'b1;
+              s1_rd         = !s1_q.bypass;
+              out_load_o    = 1'b1;
+              out_kind_o    = MDC_OUT_PRED;
+              out_from_fr_o = s1_q.bypass;
+            end
+          end
+        end
+
+        // Fill: evict a dirty victim, then write the row. A dirty victim of a
+        // dropped partition is overwritten and counted instead.
+        MDC_OP_FILL: begin
+          s1_slot = {s1_q.set, vic_way};
+          if (vic_found && !res_write_i) begin
+            if (!s1_evicted_q && vic_dirty && !vic_drop) begin
+              if (wb_ok) begin
+                s1_rd      = 1'b1;
+                s1_evict   = 1'b1;
+                out_load_o = 1'b1;
+                out_kind_o = MDC_OUT_EVICT;
+              end
+            end else begin
+              s1_adv        = 1'b1;
+              s1_wr         = 1'b1;
+              s1_fill_write = 1'b1;
+              s1_touch      = 1'b1;
+              s1_touch_way  = vic_way;
+              fill_done_o   = 1'b1;
+              wb_discard_o  = !s1_evicted_q && vic_dirty;
+            end
+          end
+        end
+
+        // Walker: one dirty row per cycle, then clear the partition's ways.
+        // A step with no writeback entry leaves the stage and is issued again,
+        // because the writes that free entries can take hundreds of cycles.
+        // A flush of a dropped partition only clears, as an invalidate does.
+        default: begin
+          s1_slot = {s1_q.set, walk_way};
+          if (walk_cmd_i.kind == WALK_FLUSH && !walk_drop && |walk_dirty) begin
+            if (!wb_ok) begin
+              s1_adv       = 1'b1;
+              walk_retry_o = 1'b1;
+            end else if (!res_write_i) begin
+              s1_rd      = 1'b1;
+              s1_evict   = 1'b1;
+              out_load_o = 1'b1;
+              out_kind_o = MDC_OUT_EVICT;
+            end
+          end else begin
+            s1_adv        = 1'b1;
+            s1_walk_clear = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign wb_alloc_o   = s1_evict && !wb_vic_hit_i;
+  assign wb_replace_o = s1_evict && wb_vic_hit_i;
+  assign walk_clear_o = s1_walk_clear;
+  assign rd_o         = s1_rd;
+  assign wr_o         = s1_wr;
+  assign slot_o       = s1_slot;
+  assign adv_o        = s1_adv;
+  assign valid_o      = s1_valid_q;
+  assign op_o         = s1_q;
+
+  // Tag write of a fill
+  always_comb begin
+    tag_wmask    = '0;
+    tag_wdata    = '0;
+    tag_word_new = tags_now;
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      tag_wdata[w*MDC_TAG_W+:MDC_TAG_W] = op_tag;
+      if (MDC_WAY_W'(w) == vic_way) begin
+        tag_wmask[w*MDC_TAG_W +: MDC_TAG_W]    = '1;
+        tag_word_new[w*MDC_TAG_W +: MDC_TAG_W] = op_tag;
+      end
+    end
+  end
+
+  assign tag_we = s1_fill_write;
+
+  // ===========================================================================
+  // Stage 1 registers and cache state
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q   <= 1'b0;
+      s1_q         <= '0;
+      s1_first_q   <= 1'b0;
+      s1_evicted_q <= 1'b0;
+      s1_vway_q    <= '0;
+      s1_tags_q    <= '0;
+      tw_valid_q   <= 1'b0;
+      tw_set_q     <= '0;
+      tw_word_q    <= '0;
+    end else begin
+      if (s0_take_i) begin
+        s1_valid_q   <= 1'b1;
+        s1_q         <= s0_op_i;
+        s1_first_q   <= 1'b1;
+        s1_evicted_q <= 1'b0;
+      end else begin
+        if (s1_adv) begin
+          s1_valid_q <= 1'b0;
+        end
+        s1_first_q <= 1'b0;
+        if (s1_evict && s1_q.kind == MDC_OP_FILL) begin
+          s1_evicted_q <= 1'b1;
+          s1_vway_q    <= vic_way;
+        end
+      end
+      s1_tags_q  <= tags_now;
+      tw_valid_q <= tag_we;
+      tw_set_q   <= s1_q.set;
+      tw_word_q  <= tag_word_new;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      dirty_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      if (s1_evict) begin
+        valid_q[s1_q.set][vic_way] <= 1'b0;
+        dirty_q[s1_q.set][vic_way] <= 1'b0;
+      end
+      if (s1_fill_write) begin
+        valid_q[s1_q.set][vic_way] <= 1'b1;
+        dirty_q[s1_q.set][vic_way] <= 1'b0;
+      end
+      if (s1_walk_clear) begin
+        valid_q[s1_q.set] <= set_valid & ~walk_match;
+        dirty_q[s1_q.set] <= set_dirty & ~walk_match;
+      end
+      if (s1_touch) begin
+        plru_q[s1_q.set] <= plru_touch(set_plru, s1_touch_way);
+      end
+      if (res_write_i) begin
+        dirty_q[res_slot_i[MDC_SLOT_W-1:MDC_WAY_W]][res_slot_i[MDC_WAY_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Updates in flight, from the lookup stage to the result
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ifq_valid_q <= '0;
+      ifq_slot_q  <= '0;
+      ifq_part_q  <= '0;
+      ifq_wptr_q  <= '0;
+      ifq_rptr_q  <= '0;
+    end else begin
+      if (res_valid_i) begin
+        ifq_valid_q[ifq_rptr_q] <= 1'b0;
+        ifq_rptr_q              <= ifq_rptr_q + IFQ_W'(1);
+      end
+      if (ifq_push) begin
+        ifq_valid_q[ifq_wptr_q] <= 1'b1;
+        ifq_slot_q[ifq_wptr_q]  <= s1_slot;
+        ifq_part_q[ifq_wptr_q]  <= s1_q.req.part;
+        ifq_wptr_q              <= ifq_wptr_q + IFQ_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    ifq_busy_o = '0;
+    for (int i = 0; i < IFQ_DEPTH; i++) begin
+      if (ifq_valid_q[i]) begin
+        ifq_busy_o[ifq_part_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `WRY_ASSERT(a_ifq_no_overflow, ifq_push |-> !ifq_valid_q[ifq_wptr_q] || res_valid_i)
+  `WRY_ASSERT(a_ifq_no_underflow, res_valid_i |-> ifq_valid_q[ifq_rptr_q])
+  `WRY_ASSERT(a_ifq_in_order, res_valid_i |-> res_slot_i == ifq_slot_q[ifq_rptr_q])
+  `WRY_ASSERT(a_array_one_access, !(res_write_i && (s1_rd || s1_wr)))
+
+endmodule
