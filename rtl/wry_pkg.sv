@@ -269,31 +269,6 @@ package wry_pkg;
   } wry_mdc_out_e;
 
   // ===========================================================================
-  // Metadata cache lookup pipeline
-  // ===========================================================================
-  typedef enum logic [1:0] {
-    MDC_OP_REQ    = 2'd0,
-    MDC_OP_REPLAY = 2'd1,
-    MDC_OP_FILL   = 2'd2,
-    MDC_OP_WALK   = 2'd3
-  } wry_mdc_op_e;
-
-  typedef struct packed {
-    wry_mdc_op_e                             kind;
-    wry_md_req_t                             req;
-    logic [PART_W+ROW_IDX_W-1:0]             key;
-    logic [MDC_SET_W-1:0]                    set;
-    logic [MDC_SLOT_W-1:0]                   slot;
-    logic                                    bypass;
-  } wry_mdc_op_t;
-
-  typedef enum logic [1:0] {
-    MDC_OUT_PRED  = 2'd0,
-    MDC_OUT_TRAIN = 2'd1,
-    MDC_OUT_EVICT = 2'd2
-  } wry_mdc_out_e;
-
-  // ===========================================================================
   // Stream candidates and batches
   // ===========================================================================
   // Candidates of one line carry one line_id, so ranking never compares lines
