@@ -237,12 +237,30 @@ struct Model::Impl {
   // Issue
   // ---------------------------------------------------------------------------
   struct PfLine {
-    uint64_t line;
-    uint8_t  part;
-    bool     ns;
-    uint16_t seq;
-    bool     doomed;
+    uint64_t line        = 0;
+    uint8_t  part        = 0;
+    bool     ns          = true;
+    uint16_t seq         = 0;
+    bool     doomed      = false;      // in the queue when sampled mode began
+    uint64_t batch_cycle = 0;
+    uint64_t handled     = 0;          // cycle the line was handled in
   };
+
+  struct SampledSpan {
+    uint64_t start;
+    uint64_t end;                      // first cycle of full mode after it
+    bool     exact;                    // start taken from the harness
+  };
+
+  struct FenceSpan {
+    uint64_t start;
+    uint64_t end;
+    bool     open;
+  };
+
+  static constexpr unsigned kLanes      = 4;
+  static constexpr unsigned kRecentSets = 16;
+  static constexpr unsigned kRecentWays = kRecentDepth / kRecentSets;
 
   Build  build;
   Config cfg;
@@ -266,10 +284,15 @@ struct Model::Impl {
   std::map<uint32_t, std::deque<uint64_t>> train_index;
   std::map<uint64_t, Row> dram;
 
-  std::deque<PfLine> pending_lines;
+  uint64_t now = 0;                    // latest harness cycle seen
+  std::deque<PfLine> input;
+  uint64_t input_cycle = 0;            // cycle whose start the input buffer shows
+  std::deque<PfLine> handled;          // handled lines whose outcome is not yet known
   std::deque<PfLine> queue;
-  std::deque<PfLine> limbo;
-  std::deque<PfLine> recent;
+  std::array<std::deque<PfLine>, kRecentSets> recent;
+  std::vector<SampledSpan> spans;
+  bool end_exact = true;
+  std::array<std::vector<FenceSpan>, 4> fences;
 
   std::array<uint8_t, 4> walk{};
   std::array<bool, 4>    error{};
@@ -405,6 +428,7 @@ struct Model::Impl {
                 uint64_t cycle) {
     uint64_t number = accepted++;
     uint16_t seq = static_cast<uint16_t>(number & 0xFFFFu);
+    see_cycle(cycle);
     uint8_t epoch = stamp();
 
     // Throttle counts of the open epoch
@@ -607,7 +631,7 @@ struct Model::Impl {
       change = ModeChange{true, record.sampled, record.seq, acc.number, accepted + 2, ""};
       Verdict settled = settle_change(false);
       if (verdict.ok) verdict = settled;
-      if (record.sampled != sampled) set_sampled(record.sampled);
+      if (record.sampled != sampled) set_sampled(record.sampled, kNoCycle);
     }
 
     Verdict processed = access(acc, record);
@@ -1079,23 +1103,9 @@ struct Model::Impl {
     }
 
     // Lines lost at the input buffer are the lowest ranked and have no
-    // obs_pf record. The buffer holds at most the lines still pending, and
-    // one of them may leave in the cycle of the batch.
-    if (record.lost > lines.size()) {
-      return note(Verdict::fail(format("seq %u: batch of entry %u lost %u lines of %zu", record.seq,
-                                       record.idx, record.lost, lines.size())));
-    }
-    size_t kept = lines.size() - record.lost;
-    pmu[kPmuPfDropFull] += record.lost;
-    if (record.lost && pending_lines.size() + kept + 1 < kInputDepth) {
-      note(Verdict::fail(format(
-          "seq %u: batch of entry %u lost %u lines at the input buffer, which holds at most %zu "
-          "of %u lines",
-          record.seq, record.idx, record.lost, pending_lines.size(), kInputDepth)));
-    }
-    for (size_t j = 0; j < kept; ++j) {
-      pending_lines.push_back(PfLine{lines[j], a.part, a.ns, record.seq, false});
-    }
+    // obs_pf record
+    Verdict buffered = Verdict::pass();
+    batch_lines(record, lines, a.part, a.ns, &buffered);
 
     if (record.part != a.part || record.ns != a.ns) {
       return note(Verdict::fail(format(
@@ -1111,7 +1121,7 @@ struct Model::Impl {
           record.idx, static_cast<long long>(count), record.after_merge ? "merge" : "trigger",
           late.c_str(), lines_str(lines).c_str(), lines_str(record.lines).c_str())));
     }
-    return Verdict::pass();
+    return buffered;
   }
 
   Verdict trigger_batch(const BatchRecord& record,
@@ -1154,195 +1164,288 @@ struct Model::Impl {
   }
 
   // ===========================================================================
-  // Prefetch records
+  // Issue stage, interface 4.9
   // ===========================================================================
   static bool same_line(const PfLine& a, uint64_t line, uint8_t part, bool ns) {
     return a.line == line && a.part == part && a.ns == ns;
   }
 
-  bool is_recent_in(const PfLine& l, const std::deque<PfLine>& queued) const {
-    for (const PfLine& r : recent) {
+  static unsigned recent_set(uint64_t line) {
+    return unsigned((line ^ (line >> 4) ^ (line >> 8) ^ (line >> 12)) & 0xFu);
+  }
+
+  void see_cycle(uint64_t cycle) { now = std::max(now, cycle); }
+
+  // Sampled mode covers some cycle of [first, last]. A span whose start was
+  // not given by the harness may have begun at any earlier cycle, so it can
+  // only make a flush legal, never required.
+  void sampled_during(uint64_t first, uint64_t last, bool* maybe, bool* sure) const {
+    *maybe = false;
+    *sure = false;
+    for (const SampledSpan& span : spans) {
+      if (span.end <= first) continue;
+      if (!span.exact) {
+        *maybe = true;
+      } else if (span.start <= last) {
+        *maybe = true;
+        *sure = true;
+      }
+    }
+  }
+
+  bool in_recent(const PfLine& l) const {
+    for (const PfLine& r : recent[recent_set(l.line)]) {
       if (same_line(r, l.line, l.part, l.ns)) return true;
     }
-    for (const PfLine& q : queued) {
+    for (const PfLine& q : queue) {
       if (same_line(q, l.line, l.part, l.ns)) return true;
     }
     return false;
   }
 
-  // The queue may have freed a slot in the cycle of a queue-full decision
-  bool input_drop_legal(uint8_t outcome, const PfLine& l, const std::deque<PfLine>& queued) const {
-    if (outcome == kPfRecent) return is_recent_in(l, queued);
-    return !is_recent_in(l, queued) && queued.size() + 1 >= kQueueDepth;
+  // Outcome of a line handled in its cycle, against the queue and recent
+  // filter as the lines handled before it in that cycle left them
+  uint8_t handle_outcome(const PfLine& l, bool* flush_maybe) const {
+    bool sure = false;
+    sampled_during(l.batch_cycle, l.handled, flush_maybe, &sure);
+    if (sure) return kPfFlushed;
+    if (in_recent(l)) return kPfRecent;
+    if (queue.size() >= kQueueDepth) return kPfQueueFull;
+    return kPfIssued;                  // stands for enqueued
   }
 
-  bool is_recent(uint64_t line, uint8_t part, bool ns) const {
-    for (const PfLine& r : recent) {
-      if (same_line(r, line, part, ns)) return true;
+  // Lines of the input buffer handled in cycles before cycle
+  void advance_input(uint64_t cycle) {
+    while (input_cycle < cycle) {
+      if (input.empty()) {
+        input_cycle = cycle;
+        break;
+      }
+      for (unsigned lane = 0; lane < kLanes && !input.empty(); ++lane) {
+        PfLine l = input.front();
+        input.pop_front();
+        l.handled = input_cycle;
+        handled.push_back(l);
+      }
+      ++input_cycle;
     }
-    for (const PfLine& q : queue) {
-      if (same_line(q, line, part, ns)) return true;
+  }
+
+  void batch_lines(const BatchRecord& record, const std::vector<uint64_t>& lines, uint8_t part,
+                   bool ns, Verdict* verdict) {
+    see_cycle(record.cycle);
+    if (record.cycle < input_cycle) {
+      *verdict = pick(*verdict, note(Verdict::fail(format(
+          "seq %u: batch at cycle %llu, the input buffer has already handled cycle %llu",
+          record.seq, static_cast<unsigned long long>(record.cycle),
+          static_cast<unsigned long long>(input_cycle - 1)))));
+    }
+    advance_input(record.cycle);
+
+    // Loss at the input buffer
+    size_t held = input.size();
+    size_t total = held + lines.size();
+    size_t lost = total > kInputDepth + kLanes ? total - (kInputDepth + kLanes) : 0;
+    pmu[kPmuPfDropFull] += lost;
+    if (record.lost != lost) {
+      *verdict = pick(*verdict, note(Verdict::fail(format(
+          "seq %u: batch of %zu lines meets %zu buffered lines and loses %zu, obs_pfdrop reports "
+          "%u",
+          record.seq, lines.size(), held, lost, record.lost))));
+    }
+    for (size_t j = 0; j + lost < lines.size(); ++j) {
+      PfLine l;
+      l.line = lines[j];
+      l.part = part;
+      l.ns = ns;
+      l.seq = record.seq;
+      l.batch_cycle = record.cycle;
+      input.push_back(l);
+    }
+    advance_input(record.cycle + 1);
+  }
+
+  // Lines handled before cycle that have no record were enqueued
+  Verdict settle(uint64_t cycle) {
+    Verdict verdict = Verdict::pass();
+    while (!handled.empty() && handled.front().handled < cycle) {
+      PfLine l = handled.front();
+      handled.pop_front();
+      verdict = pick(verdict, enqueue(l));
+    }
+    return verdict;
+  }
+
+  Verdict enqueue(PfLine l) {
+    bool flush_maybe = false;
+    uint8_t expected = handle_outcome(l, &flush_maybe);
+    l.doomed = false;
+    for (const SampledSpan& span : spans) l.doomed |= span.start > l.handled;
+    queue.push_back(l);
+    if (expected == kPfIssued) return Verdict::pass();
+    return note(Verdict::fail(format(
+        "seq %u: line 0x%llx handled in cycle %llu has no record, so it was enqueued; expected %s",
+        l.seq, static_cast<unsigned long long>(l.line), static_cast<unsigned long long>(l.handled),
+        pf_name(expected))));
+  }
+
+  // A fence of the partition certainly (sure) or possibly covered some
+  // cycle of [first, last]
+  bool fence_during(uint8_t part, uint64_t first, uint64_t last, bool sure) const {
+    for (const FenceSpan& span : fences[part & 3u]) {
+      uint64_t end = span.open ? ~uint64_t(0) : span.end;
+      uint64_t start = sure ? span.start + kFilterSettle : span.start;
+      if (sure) end = span.open ? end : (end > uint64_t(kFilterSettle) ? end - kFilterSettle : 0);
+      if (!sure && !span.open) end += kFilterSettle;
+      if (start <= last && end >= first && start <= end) return true;
     }
     return false;
-  }
-
-  // Pending lines ahead of the record were enqueued without a record
-  Verdict enqueue_silent(const PfLine& l) {
-    if (is_recent(l.line, l.part, l.ns)) {
-      return note(Verdict::fail(format(
-          "seq %u: line 0x%llx was enqueued, expected a drop as recent", l.seq,
-          static_cast<unsigned long long>(l.line))));
-    }
-    if (queue.size() >= kQueueDepth) {
-      return note(Verdict::fail(format(
-          "seq %u: line 0x%llx was enqueued into a full queue, expected a drop as queue full",
-          l.seq, static_cast<unsigned long long>(l.line))));
-    }
-    queue.push_back(l);
-    return Verdict::pass();
   }
 
   Verdict on_pf(const PfRecord& record) {
     uint8_t part = record.part & 3u;
     uint64_t line = record.line & kLineMask;
+    see_cycle(record.cycle);
+    uint64_t work = record.cycle == 0 ? 0 : record.cycle - 1;
+    std::string tag = format("seq %u: line 0x%llx part %u ns %u %s in cycle %llu", record.seq,
+                             static_cast<unsigned long long>(line), part, record.ns,
+                             pf_name(record.outcome), static_cast<unsigned long long>(work));
+    if (trace) std::fprintf(stderr, "model: %s\n", tag.c_str());
     auto matches = [&](const PfLine& l) {
       return same_line(l, line, part, record.ns) && l.seq == record.seq;
     };
-    std::string tag = format("seq %u: line 0x%llx part %u ns %u %s", record.seq,
-                             static_cast<unsigned long long>(line), part, record.ns,
-                             pf_name(record.outcome));
-    if (trace) std::fprintf(stderr, "model: %s\n", tag.c_str());
 
-    if (record.outcome == kPfRecent || record.outcome == kPfQueueFull) {
-      auto first = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
-      if (first == pending_lines.end()) return from_limbo(matches, record, tag);
+    advance_input(record.cycle);
+    Verdict verdict = settle(work);
 
-      // A trigger batch and a merge batch can carry the same seq and line.
-      // The record goes to the first copy whose outcome is legal once every
-      // line ahead of it has been enqueued.
-      size_t chosen = size_t(first - pending_lines.begin());
-      std::deque<PfLine> trial = queue;
-      for (size_t j = 0; j < pending_lines.size(); ++j) {
-        const PfLine& l = pending_lines[j];
-        if (matches(l) && input_drop_legal(record.outcome, l, trial)) {
-          chosen = j;
-          break;
-        }
-        if (is_recent_in(l, trial) || trial.size() >= kQueueDepth) break;
-        trial.push_back(l);
+    // A drop of a line handled in that cycle
+    auto it = std::find_if(handled.begin(), handled.end(), matches);
+    bool handled_drop = record.outcome == kPfRecent || record.outcome == kPfQueueFull ||
+                        (record.outcome == kPfFlushed && it != handled.end() && it->handled == work);
+    if (handled_drop) {
+      if (it == handled.end() || it->handled != work) {
+        return note(Verdict::fail(tag + ": no line of that batch was handled in that cycle"));
       }
-
-      Verdict verdict = Verdict::pass();
-      for (size_t j = 0; j < chosen; ++j) {
-        PfLine l = pending_lines.front();
-        pending_lines.pop_front();
-        Verdict v = enqueue_silent(l);
-        if (verdict.ok && !v.ok) verdict = v;
+      while (handled.front().handled == work && !matches(handled.front())) {
+        PfLine l = handled.front();
+        handled.pop_front();
+        verdict = pick(verdict, enqueue(l));
       }
-      pending_lines.pop_front();
-      if (record.outcome == kPfRecent) {
-        ++pmu[kPmuPfRecent];
-        if (!is_recent(line, part, record.ns)) {
-          return note(Verdict::fail(tag + ": the line is neither in the recent filter nor queued"));
-        }
-      } else {
-        ++pmu[kPmuPfDropFull];
-        if (is_recent(line, part, record.ns)) {
-          return note(Verdict::fail(tag + ": expected a drop as recent"));
-        }
-        if (!input_drop_legal(kPfQueueFull, PfLine{line, part, record.ns, record.seq, false}, queue)) {
-          return note(Verdict::fail(tag + format(": the queue holds %zu lines", queue.size())));
-        }
+      PfLine l = handled.front();
+      handled.pop_front();
+      bool flush_maybe = false;
+      uint8_t expected = handle_outcome(l, &flush_maybe);
+      switch (record.outcome) {
+        case kPfRecent:    ++pmu[kPmuPfRecent]; break;
+        case kPfQueueFull: ++pmu[kPmuPfDropFull]; break;
+        default:           ++pmu[kPmuPfDropStale]; break;
+      }
+      bool legal = expected == record.outcome || (record.outcome == kPfFlushed && flush_maybe);
+      if (!legal) {
+        std::string want = expected == kPfIssued ? "an enqueue" : pf_name(expected);
+        verdict = pick(verdict, note(Verdict::fail(tag + format(": expected %s, the queue holds "
+                                                                "%zu lines",
+                                                                want.c_str(), queue.size()))));
       }
       return verdict;
     }
 
-    // Outcomes of queued lines
-    auto it = std::find_if(queue.begin(), queue.end(), matches);
-    Verdict verdict = Verdict::pass();
-    if (it == queue.end()) {
-      auto pend = std::find_if(pending_lines.begin(), pending_lines.end(), matches);
-      if (pend == pending_lines.end()) return from_limbo(matches, record, tag);
-      bool done = false;
-      while (!done) {
-        PfLine l = pending_lines.front();
-        pending_lines.pop_front();
-        done = matches(l);
-        Verdict v = enqueue_silent(l);
-        if (verdict.ok && !v.ok) verdict = v;
-      }
-      it = std::find_if(queue.begin(), queue.end(), matches);
-      if (it == queue.end()) return verdict;
+    // The line that left the head of the queue, after the lines handled in
+    // that cycle have entered it
+    verdict = pick(verdict, settle(work + 1));
+    auto head = std::find_if(queue.begin(), queue.end(), matches);
+    if (head == queue.end()) {
+      return note(Verdict::fail(tag + ": no such line is queued"));
     }
-    PfLine l = *it;
-    bool at_head = it == queue.begin();
-    queue.erase(it);
+    PfLine l = *head;
+    bool at_head = head == queue.begin();
+    queue.erase(head);
+    uint64_t waited = work >= l.handled ? work - l.handled : 0;
+    if (!at_head) {
+      verdict = pick(verdict, note(Verdict::fail(tag + format(
+          ": left ahead of line 0x%llx of seq %u",
+          static_cast<unsigned long long>(queue.front().line), queue.front().seq))));
+    }
 
+    // Stale limits are checked one cycle either way, since the wait is
+    // counted from the cycle the line was handled
+    bool fenced_sure = fence_during(part, l.handled, work, true);
+    bool fenced_maybe = fence_during(part, l.handled, work, false);
     switch (record.outcome) {
-      case kPfIssued:
+      case kPfIssued: {
         ++pmu[kPmuPfIssued];
-        recent.push_back(l);
-        if (recent.size() > kRecentDepth) recent.pop_front();
-        if (!at_head) {
-          return note(Verdict::fail(tag + format(": issued ahead of line 0x%llx of seq %u",
-                                                 static_cast<unsigned long long>(queue.front().line),
-                                                 queue.front().seq)));
+        std::deque<PfLine>& set = recent[recent_set(l.line)];
+        set.push_back(l);
+        if (set.size() > kRecentWays) set.pop_front();
+        if (l.doomed) {
+          verdict = pick(verdict, note(Verdict::fail(tag + ": issued after sampled mode began")));
+        } else if (fenced_sure) {
+          verdict = pick(verdict, note(Verdict::fail(tag + ": issued, its partition was fenced")));
+        } else if (cfg.stale_limit != 0 && waited > cfg.stale_limit + 1u) {
+          verdict = pick(verdict, note(Verdict::fail(tag + format(
+              ": issued after waiting %llu cycles, STALE_LIMIT is %u",
+              static_cast<unsigned long long>(waited), cfg.stale_limit))));
         }
-        if (l.doomed) return note(Verdict::fail(tag + ": issued after sampled mode was entered"));
-        if (fenced(part)) return note(Verdict::fail(tag + ": issued while the partition is fenced"));
         break;
+      }
       case kPfProbeHit:
         ++pmu[kPmuPfDropProbe];
-        if (!build.probe) return note(Verdict::fail(tag + ": probe hit without the probe built in"));
+        if (!build.probe) {
+          verdict = pick(verdict, note(Verdict::fail(tag + ": probe hit without the probe built in")));
+        }
         break;
       case kPfStale:
         ++pmu[kPmuPfDropStale];
-        if (cfg.stale_limit == 0 && !l.doomed) {
-          return note(Verdict::fail(tag + ": stale drop with STALE_LIMIT 0"));
+        if (cfg.stale_limit == 0 || waited + 1 < cfg.stale_limit) {
+          verdict = pick(verdict, note(Verdict::fail(tag + format(
+              ": stale after waiting %llu cycles, STALE_LIMIT is %u",
+              static_cast<unsigned long long>(waited), cfg.stale_limit))));
         }
         break;
       case kPfFlushed:
         ++pmu[kPmuPfDropStale];
-        if (!fenced(part) && !l.doomed) {
-          return note(Verdict::fail(tag + ": flushed drop, partition not fenced"));
+        if (!l.doomed && !fenced_maybe) {
+          verdict = pick(verdict, note(Verdict::fail(
+              tag + ": flushed at the head, but no sampled mode or fence met it")));
         }
         break;
       default:
-        return note(Verdict::fail(tag + ": unknown outcome"));
+        verdict = pick(verdict, note(Verdict::fail(tag + ": unknown outcome")));
+        break;
     }
     return verdict;
-  }
-
-  template <typename Match>
-  Verdict from_limbo(Match matches, const PfRecord& record, const std::string& tag) {
-    auto it = std::find_if(limbo.begin(), limbo.end(), matches);
-    if (it == limbo.end()) {
-      return note(Verdict::fail(tag + ": no such line is expected from a batch"));
-    }
-    limbo.erase(it);
-    switch (record.outcome) {
-      case kPfRecent:    ++pmu[kPmuPfRecent]; break;
-      case kPfQueueFull: ++pmu[kPmuPfDropFull]; break;
-      case kPfProbeHit:  ++pmu[kPmuPfDropProbe]; break;
-      case kPfStale:
-      case kPfFlushed:   ++pmu[kPmuPfDropStale]; break;
-      default:
-        ++pmu[kPmuPfIssued];
-        return note(Verdict::fail(tag + ": issued although its batch was discarded by sampled mode"));
-    }
-    return Verdict::pass();
   }
 
   // ===========================================================================
   // Mode
   // ===========================================================================
-  void set_sampled(bool on) {
-    if (on == sampled) return;
+  void set_sampled(bool on, uint64_t cycle) {
+    bool exact = cycle != kNoCycle;
+    if (exact) see_cycle(cycle);
+
+    // A change first seen on obs_acc takes its cycle from obs_sampled_o
+    if (on == sampled) {
+      if (exact && !spans.empty() && !spans.back().exact && on) {
+        spans.back().start = cycle;
+        spans.back().exact = true;
+      }
+      if (exact && !spans.empty() && !on && !end_exact) {
+        spans.back().end = cycle;
+        end_exact = true;
+      }
+      return;
+    }
     sampled = on;
     if (trace) std::fprintf(stderr, "model: %s mode after %llu events\n", on ? "sampled" : "full",
                             static_cast<unsigned long long>(accepted));
     ++pmu[kPmuModeChanges];
-    if (!on) return;
+    if (!on) {
+      if (!spans.empty()) spans.back().end = exact ? cycle : now;
+      end_exact = exact;
+      return;
+    }
+    spans.push_back(SampledSpan{exact ? cycle : now, ~uint64_t(0), exact});
+    if (spans.size() > 8) spans.erase(spans.begin());
 
     // Entry discards predicts, merges and batches in flight and empties streams
     if (trace) std::fprintf(stderr, "model: sampled entry discards %zu predicts\n", predicts.size());
@@ -1362,9 +1465,6 @@ struct Model::Impl {
       }
     }
 
-    // Lines not yet enqueued may be enqueued or lost; queued lines must drop
-    for (PfLine& l : pending_lines) limbo.push_back(l);
-    pending_lines.clear();
     for (PfLine& l : queue) l.doomed = true;
   }
 
@@ -1376,6 +1476,7 @@ struct Model::Impl {
   }
 
   bool write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
+    see_cycle(cycle);
     if (offset == 0x004) mark_filter_change(0xFu, cycle);
     if (offset == 0x02C) mark_filter_change(1u << (value & 3u), cycle);
     if (offset >= 0x040 && offset < 0x080 && (offset & 0xFu) == 0x8) {
@@ -1431,6 +1532,7 @@ struct Model::Impl {
           if (w != kWalkNone) return false;
         }
         walk[part] = kind;
+        open_fence(part, cycle);
         if (kind == kWalkInvalidate) start_invalidate(part, cycle + 1);
         return true;
       }
@@ -1493,6 +1595,13 @@ struct Model::Impl {
     return false;
   }
 
+  void open_fence(uint8_t part, uint64_t cycle) {
+    std::vector<FenceSpan>& list = fences[part];
+    if (!list.empty() && list.back().open) return;
+    list.push_back(FenceSpan{cycle, cycle, true});
+    if (list.size() > 8) list.erase(list.begin());
+  }
+
   void start_invalidate(uint8_t part, uint64_t bar) {
     if (!invalidating[part]) fence_rows[part].clear();
     invalidating[part] = true;
@@ -1546,6 +1655,10 @@ struct Model::Impl {
       invalidating[part] = false;
       write_bar[part] = kNoCycle;
       fence_rows[part].clear();
+      if (!fences[part].empty()) {
+        fences[part].back().open = false;
+        fences[part].back().end = now;
+      }
     }
 
     // Unreported trainings and predicts of the partition were fenced
@@ -1584,6 +1697,8 @@ struct Model::Impl {
     mark_filter_change(1u << part, cycle);
     cfg.part_enable[part] = false;
     error[part] = true;
+    see_cycle(cycle);
+    open_fence(part, cycle);
     if (walk[part] == kWalkFlush) {
       invalidate_next[part] = true;
     } else {
@@ -1672,11 +1787,9 @@ struct Model::Impl {
         }
       }
     }
-    if (!pending_lines.empty()) {
-      return note(Verdict::fail(format("seq %u: line 0x%llx of a batch has no outcome",
-                                       pending_lines.front().seq,
-                                       static_cast<unsigned long long>(pending_lines.front().line))));
-    }
+    advance_input(input_cycle + input.size() + 1);
+    Verdict settled = settle(~uint64_t(0));
+    if (!settled.ok) return settled;
     if (!queue.empty()) {
       return note(Verdict::fail(format("seq %u: line 0x%llx still queued at the end",
                                        queue.front().seq,
@@ -1707,10 +1820,15 @@ struct Model::Impl {
     predicts.clear();
     rows.clear();
     train_index.clear();
-    pending_lines.clear();
+    now = 0;
+    input.clear();
+    input_cycle = 0;
+    handled.clear();
     queue.clear();
-    limbo.clear();
-    recent.clear();
+    for (auto& set : recent) set.clear();
+    spans.clear();
+    end_exact = true;
+    for (auto& list : fences) list.clear();
     walk = {};
     error = {};
     filter_change.fill(kNoChange);
@@ -1761,7 +1879,7 @@ Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, 
 
 EventClass Model::last_class() const { return impl_->last_class; }
 
-void Model::set_sampled(bool sampled) { impl_->set_sampled(sampled); }
+void Model::set_sampled(bool sampled, uint64_t cycle) { impl_->set_sampled(sampled, cycle); }
 void Model::set_degree(unsigned degree) { impl_->use_degree(degree); }
 
 Verdict Model::on_acc(const AccRecord& record) { return impl_->on_acc(record); }

@@ -331,6 +331,8 @@ class KeyFilter {
 // returned by divergence().
 class Model {
  public:
+  static constexpr uint64_t kNoCycle = ~uint64_t(0);
+
   explicit Model(const Build& build = Build());
   ~Model();
   Model(const Model&) = delete;
@@ -382,10 +384,11 @@ class Model {
   // changes where the epoch rules of 5.1 do not allow it.
   Verdict on_acc(const AccRecord& record);
 
-  // obs_sampled_o changed. Entry empties every stream and discards every
-  // predict, merge and batch in flight, unless the first obs_acc record in
-  // sampled mode already did.
-  void set_sampled(bool sampled);
+  // obs_sampled_o changed in cycle, the first cycle it shows the new value.
+  // Entry empties every stream and discards every predict, merge and batch
+  // in flight, unless the first obs_acc record in sampled mode already did.
+  // Without the cycle the flush of the issue stage is checked loosely.
+  void set_sampled(bool sampled, uint64_t cycle = kNoCycle);
 
   // obs_degree_o changed; used by batches pooled from now on
   void set_degree(unsigned degree);
@@ -396,9 +399,13 @@ class Model {
   Verdict on_upd(const UpdRecord& record);
   Verdict on_merge(const MergeRecord& record);
 
-  // expected receives the model's batch lines (compared with record.lines)
+  // expected receives the model's batch lines (compared with record.lines).
+  // record.cycle and record.lost are checked against the input buffer rule.
   Verdict on_batch(const BatchRecord& record, std::vector<uint64_t>* expected = nullptr);
 
+  // One valid record of obs_pf_o, records of one cycle in record order.
+  // record.cycle is the cycle it appeared, so it describes the cycle before.
+  // Lines handled without a record are taken as enqueued.
   Verdict on_pf(const PfRecord& record);
 
   // ---------------------------------------------------------------------------
@@ -411,7 +418,6 @@ class Model {
   // for the write. When given, a write of a partition under invalidate
   // issued from the cycle after the CMD write, or from the second cycle
   // after the error response, fails.
-  static constexpr uint64_t kNoCycle = ~uint64_t(0);
   Verdict on_row_write(uint64_t addr, const Row& data, bool applied = true,
                        uint64_t aw_cycle = kNoCycle);
 

@@ -653,6 +653,7 @@ void test_lockstep() {
   batch.idx = 0;
   batch.acc = 2;
   batch.seq = 1;
+  batch.cycle = 10;
   check_ok(fresh.on_batch(batch, &expected), "empty trigger batch at count 2");
   check(expected.empty(), "trigger batch at count 2 is empty");
 
@@ -662,11 +663,20 @@ void test_lockstep() {
   batch.acc = 4;
   batch.seq = 3;
   batch.lines = {l2, l3};
+  batch.cycle = 20;
   check_ok(fresh.on_batch(batch, &expected), "merge batch seq 3");
 
   // Trigger at count 4 after the merge at the same count
   batch.after_merge = false;
+  batch.cycle = 21;
   check_ok(fresh.on_batch(batch), "trigger batch seq 3 sees the merge");
+
+  // Issue: L2 and L3 of seq 3 enter the queue in cycle 20, the trigger batch
+  // copies are recent in cycle 21, and the queue issues one line per cycle
+  check_ok(fresh.on_pf(PfRecord{l2, 0, true, 3, kPfRecent, 22}), "L2 of the trigger batch recent");
+  check_ok(fresh.on_pf(PfRecord{l3, 0, true, 3, kPfRecent, 22}), "L3 of the trigger batch recent");
+  check_ok(fresh.on_pf(PfRecord{l2, 0, true, 3, kPfIssued, 23}), "L2 issued");
+  check_ok(fresh.on_pf(PfRecord{l3, 0, true, 3, kPfIssued, 24}), "L3 issued after L2");
 
   // L2 predict misses and merges at age 1 (count 6): only L1 at 1 survives
   // A hit may merge at age 1 once a later access has passed the PC table
@@ -675,6 +685,7 @@ void test_lockstep() {
   batch.acc = 6;
   batch.seq = 4;
   batch.lines = {l1};
+  batch.cycle = 30;
   check_ok(fresh.on_batch(batch, &expected), "merge batch seq 4");
   check(expected == std::vector<uint64_t>({l1}), "merge batch seq 4 expected lines");
   check_ok(fresh.on_merge(MergeRecord{0, 5, 0, true, kMergeDone}), "merge seq 5 at age 0");
@@ -682,16 +693,13 @@ void test_lockstep() {
   batch.acc = 6;
   batch.seq = 5;
   batch.lines = {l1, l2};
+  batch.cycle = 40;
   check_ok(fresh.on_batch(batch, &expected), "merge batch seq 5");
   check(expected == std::vector<uint64_t>({l1, l2}), "merge batch seq 5 expected lines");
 
-  // Issue: L2 and L3 of seq 3 issue, the trigger batch copies are recent
-  check_ok(fresh.on_pf(PfRecord{l2, 0, true, 3, kPfIssued}), "L2 issued");
-  check_ok(fresh.on_pf(PfRecord{l3, 0, true, 3, kPfIssued}), "L3 issued after L2");
-  check_ok(fresh.on_pf(PfRecord{l2, 0, true, 3, kPfRecent}), "L2 of the trigger batch recent");
-  check_ok(fresh.on_pf(PfRecord{l3, 0, true, 3, kPfRecent}), "L3 of the trigger batch recent");
-  check_ok(fresh.on_pf(PfRecord{l1, 0, true, 5, kPfRecent}), "L1 of seq 5 recent behind seq 4");
-  check_ok(fresh.on_pf(PfRecord{l2, 0, true, 5, kPfRecent}), "L2 of seq 5 is recent");
+  // L1 of seq 4 waits in the queue, so both lines of seq 5 are recent
+  check_ok(fresh.on_pf(PfRecord{l1, 0, true, 5, kPfRecent, 41}), "L1 of seq 5 recent behind seq 4");
+  check_ok(fresh.on_pf(PfRecord{l2, 0, true, 5, kPfRecent, 41}), "L2 of seq 5 is recent");
 
   // Counters follow the records, including the ones reported as divergences
   check(fresh.pmu(24) == 4 && fresh.pmu(30) == 4 && fresh.pmu(31) == 2 && fresh.pmu(32) == 5,
@@ -725,16 +733,19 @@ void test_lockstep_clean() {
   batch.idx = 0;
   batch.acc = 2;
   batch.seq = 1;
+  batch.cycle = 10;
   check_ok(model.on_batch(batch), "trigger at count 2");
 
   // Trigger at count 4 pooled before the merge at count 4: empty
   batch.acc = 4;
   batch.seq = 3;
+  batch.cycle = 11;
   check_ok(model.on_batch(batch), "trigger seq 3 pooled before the merge");
 
   check_ok(model.on_merge(MergeRecord{0, 3, 0, true, kMergeDone}), "merge seq 3");
   batch.after_merge = true;
   batch.lines = {l2, l3};
+  batch.cycle = 20;
   check_ok(model.on_batch(batch), "merge batch seq 3");
 
   // L2 row merges at age 1 (count 6): L3 has passed, L1 lands at position 1
@@ -742,23 +753,26 @@ void test_lockstep_clean() {
   batch.acc = 6;
   batch.seq = 4;
   batch.lines = {l1};
+  batch.cycle = 30;
   check_ok(model.on_batch(batch), "merge batch seq 4 holds L1 only");
 
   // L3 row at age 0: L1 gains context 2, L2 enters at position 2
   check_ok(model.on_merge(MergeRecord{0, 5, 0, true, kMergeDone}), "merge seq 5");
   batch.seq = 5;
   batch.lines = {l1, l2};
+  batch.cycle = 40;
   check_ok(model.on_batch(batch), "merge batch seq 5");
   batch.after_merge = false;
+  batch.cycle = 41;
   check_ok(model.on_batch(batch), "trigger batch seq 5 at count 6");
 
-  check_ok(model.on_pf(PfRecord{l2, 0, true, 3, kPfIssued}), "L2 issued");
-  check_ok(model.on_pf(PfRecord{l3, 0, true, 3, kPfIssued}), "L3 issued");
-  check_ok(model.on_pf(PfRecord{l1, 0, true, 4, kPfIssued}), "L1 issued");
-  check_ok(model.on_pf(PfRecord{l1, 0, true, 5, kPfRecent}), "L1 of seq 5 recent");
-  check_ok(model.on_pf(PfRecord{l2, 0, true, 5, kPfRecent}), "L2 of seq 5 recent");
-  check_ok(model.on_pf(PfRecord{l1, 0, true, 5, kPfRecent}), "L1 of trigger seq 5 recent");
-  check_ok(model.on_pf(PfRecord{l2, 0, true, 5, kPfRecent}), "L2 of trigger seq 5 recent");
+  check_ok(model.on_pf(PfRecord{l2, 0, true, 3, kPfIssued, 23}), "L2 issued");
+  check_ok(model.on_pf(PfRecord{l3, 0, true, 3, kPfIssued, 24}), "L3 issued");
+  check_ok(model.on_pf(PfRecord{l1, 0, true, 4, kPfIssued, 32}), "L1 issued");
+  check_ok(model.on_pf(PfRecord{l1, 0, true, 5, kPfRecent, 41}), "L1 of seq 5 recent");
+  check_ok(model.on_pf(PfRecord{l2, 0, true, 5, kPfRecent, 41}), "L2 of seq 5 recent");
+  check_ok(model.on_pf(PfRecord{l1, 0, true, 5, kPfRecent, 42}), "L1 of trigger seq 5 recent");
+  check_ok(model.on_pf(PfRecord{l2, 0, true, 5, kPfRecent, 42}), "L2 of trigger seq 5 recent");
   check_ok(model.finish(), "nothing outstanding at the end");
   check(model.divergence().empty(), "no divergence in the clean run");
   check(model.pmu(32) == 6 && model.pmu(33) == 7 && model.pmu(34) == 4 && model.pmu(38) == 3,
@@ -1073,8 +1087,9 @@ void test_exit() {
   batch.acc = 4;
   batch.seq = 7;
   batch.lines = {a};
+  batch.cycle = 50;
   check_ok(model.on_batch(batch), "merge batch holds A");
-  check_ok(model.on_pf(PfRecord{a, 0, true, 7, kPfIssued}), "A issued");
+  check_ok(model.on_pf(PfRecord{a, 0, true, 7, kPfIssued, 52}), "A issued");
   check_ok(model.on_upd(UpdRecord{7, 0, kUpdWritten}), "training of seq 7");
   for (unsigned j = 0; j < 4; ++j) model.event(unused_of(0x9100 + j), false, false);
   check_ok(feed(model, access_of(a), 0, true), "entry at the end of epoch 5 seen");
@@ -1102,6 +1117,7 @@ void test_trigger_pool() {
   BatchRecord batch;
   batch.acc = 2;
   batch.seq = 1;
+  batch.cycle = 10;
   check_ok(model->on_batch(batch), "trigger at count 2");
 
   // Count 4: L2 at 1 and L3 at 2. Count 5: L2 expires, L3 gains the row of
@@ -1111,19 +1127,23 @@ void test_trigger_pool() {
   batch.acc = 4;
   batch.seq = 3;
   batch.lines = {l2, l3};
+  batch.cycle = 20;
   check_ok(model->on_batch(batch), "merge batch seq 3");
   check_ok(model->on_merge(MergeRecord{0, 4, 0, true, kMergeDone}), "merge seq 4 at count 5");
   batch.acc = 5;
   batch.seq = 4;
   batch.lines = {l3, l1};
+  batch.cycle = 30;
   check_ok(model->on_batch(batch), "merge batch seq 4");
 
   BatchRecord late = batch;
   late.after_merge = false;
   late.acc = 7;
   late.seq = 3;
+  late.cycle = 40;
   check_fails(model->on_batch(late), "trigger pooled past the entry's count");
   late.acc = 5;
+  late.cycle = 41;
   std::vector<uint64_t> expected;
   check_ok(model->on_batch(late, &expected), "trigger of count 4 pooled at count 5");
   check(expected == std::vector<uint64_t>({l3, l1}), "it holds both merges");
@@ -1178,6 +1198,145 @@ void test_invalidate() {
   check_fails(both->walk_done(0), "a third completion");
 }
 
+// =============================================================================
+// Issue stage
+// =============================================================================
+// Keys K1 (PC 0x0010) and K2 (PC 0x0020) own stored rows of 11 lines at
+// positions 1 to 4. Each access of a key merges its row at age 0 and forms a
+// merge batch of those 11 lines. A probe model run on the same records gives
+// the line order, which is checked elsewhere.
+const uint64_t kKey1 = 0x7000, kKey2 = 0x8000;
+
+uint64_t issue_line(unsigned key, unsigned j) { return (key == 1 ? 0x100000 : 0x200000) + 0x40 * j; }
+
+void issue_setup(Model& model) {
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = 4;
+  cfg.sparsity = 1;
+  cfg.batch = 4;
+  cfg.degree = 4;
+  model.set_config(cfg);
+  for (unsigned key = 1; key <= 2; ++key) {
+    uint64_t line = key == 1 ? kKey1 : kKey2;
+    Row row;
+    row.key_tag = key_tag(line, true);
+    for (unsigned j = 0; j < 11; ++j) row.entry[j] = entry(issue_line(key, j), 1 + j % 4, 1);
+    model.dram_write(64 * uint64_t(row_index(line, true, 18)), row);
+  }
+}
+
+// One access of key (1 or 2) and its merge batch in cycle, on both models.
+// count is the key's access count after the access.
+std::vector<uint64_t> issue_batch(Model& probe, Model& model, unsigned key, unsigned count,
+                                  unsigned lost, uint64_t cycle, Verdict* verdict) {
+  uint16_t seq = static_cast<uint16_t>(model.accepted());
+  uint8_t idx = key == 1 ? 0 : 1;
+  for (Model* m : {&probe, &model}) {
+    feed(*m, access_of(key == 1 ? kKey1 : kKey2, key == 1 ? 0x0010 : 0x0020), idx);
+    m->on_merge(MergeRecord{idx, seq, 0, true, kMergeDone});
+  }
+  BatchRecord batch;
+  batch.idx = idx;
+  batch.acc = static_cast<uint8_t>(count);
+  batch.after_merge = true;
+  batch.seq = seq;
+  batch.cycle = cycle;
+  std::vector<uint64_t> lines;
+  probe.on_batch(batch, &lines);
+  batch.lines = lines;
+  batch.lost = lost;
+  *verdict = model.on_batch(batch);
+  return lines;
+}
+
+void test_input_buffer() {
+  Model probe, model;
+  issue_setup(probe);
+  issue_setup(model);
+
+  // One 11-line batch per cycle from cycle 100: the buffer holds 7, 14, 21
+  // and 28 lines, then 3 and 7 lines are lost
+  const unsigned lost[] = {0, 0, 0, 0, 3, 7};
+  Verdict verdict;
+  for (unsigned j = 0; j < 6; ++j) {
+    std::vector<uint64_t> lines = issue_batch(probe, model, 1, j + 1, lost[j], 100 + j, &verdict);
+    check(lines.size() == 11, "batch of 11 lines");
+    check_ok(verdict, "batch in cycle " + std::to_string(100 + j) + " loses " +
+                          std::to_string(lost[j]));
+  }
+
+  // 32 lines from cycle 106 drain to 16 by cycle 110, and 27 by cycle 111
+  issue_batch(probe, model, 1, 7, 0, 110, &verdict);
+  check_ok(verdict, "batch after four idle cycles loses nothing");
+  issue_batch(probe, model, 1, 8, 2, 111, &verdict);
+  check_fails(verdict, "loss reported where the buffer has room");
+  check(model.pmu(35) == 10, "lines the model finds lost are counted as queue full");
+}
+
+void test_queue_full() {
+  Model probe, model, twin;
+  issue_setup(probe);
+  issue_setup(model);
+  Model probe2;
+  issue_setup(probe2);
+  issue_setup(twin);
+
+  // K1 lines enter the queue in cycles 100 to 102, K2 lines in 103 and 104
+  // until the queue holds 16, and the rest of K2 is dropped as queue full
+  Verdict verdict;
+  std::vector<uint64_t> first = issue_batch(probe, model, 1, 1, 0, 100, &verdict);
+  std::vector<uint64_t> second = issue_batch(probe, model, 2, 1, 0, 103, &verdict);
+  issue_batch(probe2, twin, 1, 1, 0, 100, &verdict);
+  issue_batch(probe2, twin, 2, 1, 0, 103, &verdict);
+  check(first.size() == 11 && second.size() == 11, "two batches of 11 lines");
+  for (unsigned j = 5; j < 11; ++j) {
+    uint64_t cycle = j < 8 ? 105 : 106;
+    check_ok(model.on_pf(PfRecord{second[j], 0, true, 1, kPfQueueFull, cycle}),
+             "K2 line " + std::to_string(j) + " queue full");
+  }
+  check_ok(model.on_pf(PfRecord{first[0], 0, true, 0, kPfIssued, 107}), "head of K1 issued");
+  check(model.pmu(35) == 6 && model.pmu(38) == 1, "queue-full and issue counters");
+  check_fails(twin.on_pf(PfRecord{second[6], 0, true, 1, kPfQueueFull, 105}),
+              "a queue-full line without its record was enqueued");
+  check_fails(twin.on_pf(PfRecord{first[1], 0, true, 0, kPfIssued, 107}),
+              "a line issued ahead of the head");
+}
+
+void test_issue_flush() {
+  Model probe, model, twin;
+  issue_setup(probe);
+  issue_setup(model);
+  Model probe2;
+  issue_setup(probe2);
+  issue_setup(twin);
+
+  // Lines handled in cycle 100 are queued, the seven handled from cycle 101
+  // on are flushed, and the queue drains one line per cycle as flushed
+  Verdict verdict;
+  std::vector<uint64_t> lines = issue_batch(probe, model, 1, 1, 0, 100, &verdict);
+  issue_batch(probe2, twin, 1, 1, 0, 100, &verdict);
+  model.set_sampled(true, 101);
+  twin.set_sampled(true, 101);
+  for (unsigned j = 4; j < 8; ++j) {
+    check_ok(model.on_pf(PfRecord{lines[j], 0, true, 0, kPfFlushed, 102}),
+             "line " + std::to_string(j) + " handled in sampled mode");
+  }
+  check_ok(model.on_pf(PfRecord{lines[0], 0, true, 0, kPfFlushed, 102}), "head flushed");
+  for (unsigned j = 8; j < 11; ++j) {
+    check_ok(model.on_pf(PfRecord{lines[j], 0, true, 0, kPfFlushed, 103}),
+             "line " + std::to_string(j) + " flushed");
+  }
+  check_ok(model.on_pf(PfRecord{lines[1], 0, true, 0, kPfFlushed, 103}), "second head flushed");
+  check_fails(model.on_pf(PfRecord{lines[2], 0, true, 0, kPfIssued, 104}),
+              "a queued line issued after entry");
+  check_ok(model.on_pf(PfRecord{lines[3], 0, true, 0, kPfFlushed, 105}), "last head flushed");
+  check_ok(model.finish(), "every line has its outcome");
+  check_fails(twin.on_pf(PfRecord{lines[2], 0, true, 0, kPfFlushed, 101}),
+              "a line handled before entry is not flushed there");
+}
+
 }  // namespace
 
 int main() {
@@ -1200,6 +1359,9 @@ int main() {
   test_exit();
   test_trigger_pool();
   test_invalidate();
+  test_input_buffer();
+  test_queue_full();
+  test_issue_flush();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
