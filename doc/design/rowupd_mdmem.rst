@@ -151,7 +151,21 @@ A read is therefore never issued while a write of its row is outstanding.
 wry_mdc must not request a second write of a row whose write is tracked,
 and an assertion checks this.
 
-2.3 Errors and counters
+2.3 Invalidate drop
+-------------------
+
+``part_drop_i`` has one bit per partition. While the bit of the held write's
+partition is high and its AWVALID has not yet risen, the write is dropped.
+AWVALID stays low, no W beat leaves, the write stops being tracked, so reads
+waiting on it go ahead, and ``wb_rsp_valid_o`` pulses in the next cycle with
+``err`` clear, as after an OKAY response. ``m_axi_bready_o`` is low in the
+drop cycle, so the two kinds of write response never meet. A write whose AWVALID
+rose before the bit went high cannot be withdrawn under AXI and completes
+with its B response. Because the block holds one write at a time, that is
+the only write of the partition that can reach AW after the bit rises.
+Reads are not affected.
+
+2.4 Errors and counters
 -----------------------
 
 A read with any beat other than OKAY completes with ``err`` set on its fill
@@ -216,3 +230,21 @@ outstanding bounds, that no read is issued over an outstanding write of its
 row, that a held read leaves within 200 cycles of its write response, error
 reports and PMU counts. It also resets the block in mid-traffic and offers a
 fill in the first cycle after reset.
+
+For the invalidate drop, the test checks on every AW that its partition's
+drop bit is low or that its AWVALID was already up in the previous cycle,
+and accepts a write response without B only for a write that never reached
+AW while its drop bit was high. A dropped row keeps its old contents in the
+memory model. The directed cases are listed below.
+
+================================== ==========================================
+Case                               Check
+================================== ==========================================
+write of a dropped partition       no AW, answered as done, the read of the
+                                   same row held behind it returns the old
+                                   row
+AW raised before the drop          the write completes with its B response
+drops under traffic                60,000 cycles with drop bits toggled at
+                                   random, with both dropped writes and AWs
+                                   raised before a drop seen
+================================== ==========================================
