@@ -303,8 +303,10 @@ struct Model::Impl {
 
   std::array<uint64_t, kPmuCounters> pmu{};
 
-  // Accesses waiting for their obs_acc record
+  // Accesses waiting for their obs_acc record, and records ahead of their event
+  static constexpr size_t kEarlyMax = 4;
   std::deque<PendingAccess> pending_access;
+  std::deque<AccRecord> early_acc;
   uint64_t access_number = 0;
 
   // Throttle view of interface 5.1, by epoch number
@@ -509,6 +511,16 @@ struct Model::Impl {
           "seq %u: obs_drop_o reported a drop, model classifies the event as filtered (class %u)",
           seq, unsigned(cls))));
     }
+    if (!early_acc.empty() && cls == kClassAccess) {
+      AccRecord record = early_acc.front();
+      early_acc.pop_front();
+      legal = pick(legal, on_acc(record));
+    } else if (!early_acc.empty() && early_acc.front().seq == seq) {
+      early_acc.pop_front();
+      legal = pick(legal, note(Verdict::fail(format(
+          "seq %u: obs_acc record for an event the model classifies as filtered (class %u)", seq,
+          unsigned(cls)))));
+    }
     Verdict mode = settle_change(false);
     return legal.ok ? mode : legal;
   }
@@ -592,7 +604,10 @@ struct Model::Impl {
     for (uint64_t back = 1; back <= 4 && back <= completed_epochs; ++back) {
       uint64_t end = completed_epochs - back;
       if (int64_t(end) <= used_end) break;
-      if (change_legal(change.to_sampled, end, change.number, &change.why)) {
+      std::string why;
+      bool legal = change_legal(change.to_sampled, end, change.number, &why);
+      if (back == 1) change.why = why;
+      if (legal) {
         change.open = false;
         used_end = int64_t(end);
         if (!change.to_sampled) first_low = int64_t(end) + 2;
@@ -611,10 +626,16 @@ struct Model::Impl {
   // ===========================================================================
   // PC table
   // ===========================================================================
+  // The PC table can decide an access before event() reports it, so a
+  // record with no access pending waits for the next event
   Verdict on_acc(const AccRecord& record) {
     if (pending_access.empty()) {
-      return note(Verdict::fail(format("seq %u: obs_acc record (entry %u) with no access pending",
-                                       record.seq, record.idx)));
+      if (early_acc.size() >= kEarlyMax) {
+        return note(Verdict::fail(format("seq %u: obs_acc record (entry %u) with no access pending",
+                                         record.seq, record.idx)));
+      }
+      early_acc.push_back(record);
+      return Verdict::pass();
     }
     PendingAccess acc = pending_access.front();
     if (acc.seq != record.seq) {
@@ -1757,6 +1778,10 @@ struct Model::Impl {
       return note(Verdict::fail(format("seq %u: access never reported on obs_acc",
                                        pending_access.front().seq)));
     }
+    if (!early_acc.empty()) {
+      return note(Verdict::fail(format("seq %u: obs_acc record of an event never accepted",
+                                       early_acc.front().seq)));
+    }
     for (const auto& entry : rows) {
       if (!entry.second.pending.empty()) {
         const PendingTrain& t = entry.second.pending.front();
@@ -1834,6 +1859,7 @@ struct Model::Impl {
     filter_change.fill(kNoChange);
     pmu.fill(0);
     pending_access.clear();
+    early_acc.clear();
     access_number = 0;
     epoch_stats.clear();
     epoch_stats[0].min_degree = degree;

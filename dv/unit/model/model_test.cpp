@@ -904,19 +904,30 @@ void test_acc_record() {
   cfg.enable = true;
   cfg.part_enable[0] = true;
   model.set_config(cfg);
-  check_fails(model.on_acc(AccRecord()), "obs_acc record with no access");
+  AccRecord early;
+  early.idx = 12;
+  check_ok(model.on_acc(early), "record ahead of its event waits");
+  check_ok(model.event(access_of(0x400, 0x0013), false, false), "its event lets it through");
+  check(model.pmu(7) == 1, "access processed at its event");
   model.event(access_of(0x500, 0x0013), false, false);
   model.event(access_of(0x600, 0x0013), false, false);
   AccRecord second;
   second.idx = 12;
-  second.seq = 1;
+  second.seq = 2;
   check_fails(model.on_acc(second), "obs_acc record ahead of the oldest access");
   AccRecord first;
   first.idx = 13;
-  first.seq = 0;
+  first.seq = 1;
   check_fails(model.on_acc(first), "obs_acc record with the wrong entry index");
-  check_ok(model.on_acc(second), "second access in set 3 way 0");
-  check(model.pmu(7) == 2 && model.pmu(12) == 1, "both accesses processed in one entry");
+  check_ok(model.on_acc(second), "third access in set 3 way 0");
+  check(model.pmu(7) == 3 && model.pmu(12) == 1, "all accesses processed in one entry");
+  AccRecord filtered;
+  filtered.idx = 12;
+  filtered.seq = 3;
+  model.on_acc(filtered);
+  Event reserved = access_of(0x700, 0x0013);
+  reserved.type = kReserved;
+  check_fails(model.event(reserved, false, false), "obs_acc record of a filtered event");
   check(Model::pmu_known(4) && Model::pmu_known(48) && !Model::pmu_known(49) && kPmuCounters == 50,
         "shed counters known, writeback discards not");
 }
@@ -1040,7 +1051,9 @@ void test_sampled() {
   early.event(unused_of(0x9000), false, false);
   early.event(unused_of(0x9001), false, false);
   check_ok(feed(early, access_of(c), 0, true), "entry seen, an epoch end may still follow");
-  check_fails(early.finish(), "entry with epoch 0 not low");
+  Verdict soon = early.finish();
+  check(!soon.ok && soon.what.find("epoch 0 cannot be low") != std::string::npos,
+        "entry with epoch 0 not low");
 
   // The same with throttling off
   Model off;
@@ -1093,13 +1106,17 @@ void test_exit() {
   check_ok(model.on_upd(UpdRecord{7, 0, kUpdWritten}), "training of seq 7");
   for (unsigned j = 0; j < 4; ++j) model.event(unused_of(0x9100 + j), false, false);
   check_ok(feed(model, access_of(a), 0, true), "entry at the end of epoch 5 seen");
-  check_fails(model.finish(), "entry after epochs 4 and 5");
+  Verdict late = model.finish();
+  check(!late.ok && late.what.find("before two epochs") != std::string::npos,
+        "entry after epochs 4 and 5");
 
   // Without the matching training reported, epoch 3 cannot be high
   Model flat;
   enter(flat);
   check_ok(feed(flat, access_of(a)), "exit seen");
-  check_fails(flat.finish(), "exit after an epoch without a match");
+  Verdict flat_end = flat.finish();
+  check(!flat_end.ok && flat_end.what.find("high match rate") != std::string::npos,
+        "exit after an epoch without a match");
 }
 
 // =============================================================================
@@ -1202,12 +1219,14 @@ void test_invalidate() {
 // Issue stage
 // =============================================================================
 // Keys K1 (PC 0x0010) and K2 (PC 0x0020) own stored rows of 11 lines at
-// positions 1 to 4. Each access of a key merges its row at age 0 and forms a
+// positions 1 to 4. The lines of K2 all fall in recent filter set 0. Each access of a key merges its row at age 0 and forms a
 // merge batch of those 11 lines. A probe model run on the same records gives
 // the line order, which is checked elsewhere.
 const uint64_t kKey1 = 0x7000, kKey2 = 0x8000;
 
-uint64_t issue_line(unsigned key, unsigned j) { return (key == 1 ? 0x100000 : 0x200000) + 0x40 * j; }
+uint64_t issue_line(unsigned key, unsigned j) {
+  return key == 1 ? 0x100000 + 0x40 * j : 0x200000 + 0x11 * j;
+}
 
 void issue_setup(Model& model) {
   Config cfg;
@@ -1230,9 +1249,10 @@ void issue_setup(Model& model) {
 // One access of key (1 or 2) and its merge batch in cycle, on both models.
 // count is the key's access count after the access.
 std::vector<uint64_t> issue_batch(Model& probe, Model& model, unsigned key, unsigned count,
-                                  unsigned lost, uint64_t cycle, Verdict* verdict) {
+                                  unsigned lost, uint64_t cycle, Verdict* verdict,
+                                  unsigned way = 2) {
   uint16_t seq = static_cast<uint16_t>(model.accepted());
-  uint8_t idx = key == 1 ? 0 : 1;
+  uint8_t idx = static_cast<uint8_t>(way < 2 ? way : key - 1);
   for (Model* m : {&probe, &model}) {
     feed(*m, access_of(key == 1 ? kKey1 : kKey2, key == 1 ? 0x0010 : 0x0020), idx);
     m->on_merge(MergeRecord{idx, seq, 0, true, kMergeDone});
@@ -1300,8 +1320,12 @@ void test_queue_full() {
   check(model.pmu(35) == 6 && model.pmu(38) == 1, "queue-full and issue counters");
   check_fails(twin.on_pf(PfRecord{second[6], 0, true, 1, kPfQueueFull, 105}),
               "a queue-full line without its record was enqueued");
-  check_fails(twin.on_pf(PfRecord{first[1], 0, true, 0, kPfIssued, 107}),
-              "a line issued ahead of the head");
+  for (unsigned j = 7; j < 11; ++j) {
+    twin.on_pf(PfRecord{second[j], 0, true, 1, kPfQueueFull, j < 8 ? 105u : 106u});
+  }
+  Verdict ahead = twin.on_pf(PfRecord{first[1], 0, true, 0, kPfIssued, 107});
+  check(!ahead.ok && ahead.what.find("left ahead of") != std::string::npos,
+        "a line issued ahead of the head");
 }
 
 void test_issue_flush() {
@@ -1337,6 +1361,48 @@ void test_issue_flush() {
               "a line handled before entry is not flushed there");
 }
 
+// Five issued lines of one set: the first is replaced, so a later copy of
+// it is enqueued while copies of the other four are recent
+void test_recent_filter() {
+  Model probe, model, twin;
+  issue_setup(probe);
+  issue_setup(model);
+  Model probe2;
+  issue_setup(probe2);
+  issue_setup(twin);
+
+  Verdict verdict;
+  std::vector<uint64_t> first = issue_batch(probe, model, 2, 1, 0, 100, &verdict, 0);
+  issue_batch(probe2, twin, 2, 1, 0, 100, &verdict, 0);
+  for (unsigned j = 0; j < 5; ++j) {
+    check_ok(model.on_pf(PfRecord{first[j], 0, true, 0, kPfIssued, 104 + j}),
+             "line " + std::to_string(j) + " issued");
+    twin.on_pf(PfRecord{first[j], 0, true, 0, kPfIssued, 104 + j});
+  }
+
+  std::vector<uint64_t> second = issue_batch(probe, model, 2, 2, 0, 110, &verdict, 0);
+  issue_batch(probe2, twin, 2, 2, 0, 110, &verdict, 0);
+  check(second.size() == 11, "second batch of the same 11 lines");
+  unsigned replaced = 0;
+  for (unsigned j = 0; j < second.size(); ++j) {
+    if (second[j] == first[0]) {
+      replaced = j;
+      continue;
+    }
+    check_ok(model.on_pf(PfRecord{second[j], 0, true, 1, kPfRecent, 111 + j / 4}),
+             "line " + std::to_string(j) + " of the second batch recent");
+  }
+  check(model.pmu(34) == 10, "ten recent drops");
+
+  for (unsigned j = 0; j < replaced; ++j) {
+    twin.on_pf(PfRecord{second[j], 0, true, 1, kPfRecent, 111 + j / 4});
+  }
+  check_fails(twin.on_pf(PfRecord{first[0], 0, true, 1, kPfRecent, 111 + replaced / 4}),
+              "the replaced line reported recent");
+  check(twin.divergence().find("expected an enqueue") != std::string::npos,
+        "the replaced line was expected to enter the queue");
+}
+
 }  // namespace
 
 int main() {
@@ -1362,6 +1428,7 @@ int main() {
   test_input_buffer();
   test_queue_full();
   test_issue_flush();
+  test_recent_filter();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
