@@ -1750,12 +1750,12 @@ struct Model::Impl {
     line &= kLineMask;
     for (const auto& alloc : by_idx[pc_idx]) {
       const Alloc& a = *alloc;
-      int64_t at = a.last_batch >= 0 ? a.last_batch : a.count;
+
+      // Keys listed at some count from the entry's last batch on, because a
+      // batch can pool below the current count
+      int64_t since = std::max<int64_t>(a.last_batch, 0);
       for (int64_t index : a.keys) {
-        auto listed_at = [&](int64_t count) {
-          return index < count && a.leave_count(index) > count;
-        };
-        if (!listed_at(at) && !listed_at(a.count)) continue;
+        if (index >= a.count || a.leave_count(index) <= since) continue;
         auto key = a.key_lines.find(index);
         if (key == a.key_lines.end()) continue;
         uint32_t ri = row_index(key->second, a.ns, cfg.part_size[a.part]);

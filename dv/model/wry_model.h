@@ -459,8 +459,9 @@ class Model {
 
   // True when line is held with nonzero confidence in the current row of a
   // key in the key list of PC entry pc_idx, or in the row as its predict
-  // read it. The list is taken at the entry's last batch, and allocations of
-  // the entry that still owe work are searched too.
+  // read it. A key counts when it was listed at any access count since the
+  // entry's last batch, and allocations of the entry that still owe work are
+  // searched too. It can be called before or after on_batch.
   bool line_in_key_rows(uint8_t pc_idx, uint64_t line) const;
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry
