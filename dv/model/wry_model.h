@@ -378,8 +378,9 @@ class Model {
   // Class the model gave to the last event
   EventClass last_class() const;
 
-  // The PC table processed the oldest queued access. Fails when the seq is
-  // not that access, the entry index differs, a shed flag is set on a
+  // The PC table processed the oldest queued access. A record that comes
+  // before event() has reported its access waits for it. Fails when the seq
+  // is not that access, the entry index differs, a shed flag is set on a
   // request the model did not issue or on a new-key training, or the mode
   // changes where the epoch rules of 5.1 do not allow it.
   Verdict on_acc(const AccRecord& record);
@@ -463,6 +464,7 @@ class Model {
   // entry's last batch, and allocations of the entry that still owe work are
   // searched too. It can be called before or after on_batch.
   bool line_in_key_rows(uint8_t pc_idx, uint64_t line) const;
+
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry
   bool     filter_member(uint64_t line, uint8_t part, bool ns) const;
