@@ -92,6 +92,8 @@ void AxiMem::edge(const AxiPins& pins, uint64_t now) {
   }
   last_pins_  = pins;
   last_ready_ = out_;
+  if (pins.awvalid && !aw_waiting_) aw_raised_ = now;
+  aw_waiting_ = pins.awvalid && !out_.awready;
   stats_.handshakes += (pins.arvalid && out_.arready) + (pins.awvalid && out_.awready) +
                        (pins.wvalid && out_.wready) + (out_.bvalid && pins.bready) +
                        (out_.rvalid && pins.rready);
@@ -118,8 +120,17 @@ void AxiMem::edge(const AxiPins& pins, uint64_t now) {
     stats_.reads++;
     bool error = (config_.error_read > 0 && long(stats_.reads) == config_.error_read) ||
                  rng_.chance(config_.error_rate);
+    uint64_t required = issued_version_.count(row) ? issued_version_[row] : 0;
+    uint64_t version  = held_version_.count(row) ? held_version_[row] : 0;
+    if (required) stats_.reads_after_write++;
+    if (version < required && stats_.stale_reads++ == 0) {
+      stale_read_ = strf("cycle %llu: read of row %011llx returns the data of write %llu, but write %llu "
+                         "of the row was issued on AW before it", (unsigned long long)now,
+                         (unsigned long long)pins.araddr, (unsigned long long)version,
+                         (unsigned long long)required);
+    }
     Read read{pins.arid, pins.araddr, now + rng_.range(config_.latency_min, config_.latency_max),
-              0, error, read_row(pins.araddr)};
+              0, error, read_row(pins.araddr), version, required};
     reads_.push_back(read);
     stats_.max_reads = std::max(stats_.max_reads, unsigned(reads_.size()));
     if (on_read) on_read(pins.araddr, now);
@@ -155,6 +166,20 @@ void AxiMem::edge(const AxiPins& pins, uint64_t now) {
       writes_.push_back(Write());
       target = &writes_.back();
     }
+    int part = part_of(pins.awaddr);
+    if (part >= 0 && fence_from_[part] != kNoFence) {
+      if (aw_raised_ >= fence_from_[part]) {
+        if (stats_.fenced_writes++ == 0) {
+          fence_error_ = strf("cycle %llu: write of row %011llx of partition %d raised on AW at cycle %llu, "
+                              "fenced from cycle %llu", (unsigned long long)now,
+                              (unsigned long long)pins.awaddr, part, (unsigned long long)aw_raised_,
+                              (unsigned long long)fence_from_[part]);
+        }
+      } else if (now >= fence_from_[part]) {
+        stats_.late_fenced++;
+      }
+    }
+    target->version      = ++issued_version_[row];
     target->id           = pins.awid;
     target->address      = pins.awaddr;
     target->have_address = true;
@@ -180,6 +205,7 @@ void AxiMem::edge(const AxiPins& pins, uint64_t now) {
     Write write = writes_[size_t(b_current_)];
     writes_.erase(writes_.begin() + b_current_);
     b_current_ = -1;
+    apply_write(write);
     if (write.error) {
       stats_.errors++;
       if (on_error) on_error(write.address, true, now);
@@ -215,20 +241,37 @@ void AxiMem::take_beat(const std::array<uint32_t, 4>& data, bool last, uint64_t 
   if (beats_.size() > 4 * kMaxWrite) violation("axi: W beats far ahead of AW");
 }
 
-// A write is applied only once all of its beats have arrived
-void AxiMem::finish_write(Write& write, uint64_t now) {
-  write.complete = true;
-  write.due      = now + rng_.range(config_.latency_min, config_.latency_max);
-  RowBytes row;
-  for (unsigned b = 0; b < 4; b++) {
+RowBytes AxiMem::beats_to_row(const Write& write) const {
+  RowBytes row{};
+  for (unsigned b = 0; b < 4 && b < write.beats.size(); b++) {
     for (unsigned w = 0; w < 4; w++) {
       for (unsigned byte = 0; byte < 4; byte++) {
         row[b * 16 + w * 4 + byte] = uint8_t(write.beats[b][w] >> (8 * byte));
       }
     }
   }
-  if (!write.error) memory_[write.address >> 6] = row;
-  if (on_write) on_write(write.address, row, !write.error, now);
+  return row;
+}
+
+// The row is compared once all beats are in, and reaches the memory only
+// with its response. A read issued between the two returns the old row,
+// which a memory may do, so the design must wait for B.
+void AxiMem::finish_write(Write& write, uint64_t now) {
+  write.complete = true;
+  write.due      = now + rng_.range(config_.latency_min, config_.latency_max);
+  if (on_write) on_write(write.address, beats_to_row(write), !write.error, now);
+}
+
+void AxiMem::apply_write(const Write& write) {
+  uint64_t row = write.address >> 6;
+  if (!write.error) memory_[row] = beats_to_row(write);
+  uint64_t& held = held_version_[row];
+  held = std::max(held, write.version);
+}
+
+void AxiMem::fence_writes(unsigned part, uint64_t from_edge) {
+  uint64_t& from = fence_from_[part & 3];
+  from = std::min(from, from_edge);
 }
 
 // =============================================================================
@@ -287,6 +330,13 @@ void AxiMem::drive(uint64_t now) {
 }
 
 void AxiMem::reset() {
+  for (const Write& write : writes_) {
+    if (!write.have_address) continue;
+    if (write.complete) apply_write(write);
+    else issued_version_[write.address >> 6] = held_version_[write.address >> 6];
+  }
+  fence_from_ = {{kNoFence, kNoFence, kNoFence, kNoFence}};
+  aw_waiting_ = false;
   reads_.clear();
   writes_.clear();
   beats_.clear();

@@ -73,6 +73,10 @@ struct AxiStats {
   unsigned max_writes    = 0;
   uint64_t interleaved   = 0;  // R beats that switched ID mid-burst
   uint64_t overlap_reads = 0;  // reads accepted while a write was in flight
+  uint64_t reads_after_write = 0;  // reads of a row written before, checked by issue order
+  uint64_t stale_reads   = 0;  // of those, returning a row older than a write issued before
+  uint64_t fenced_writes = 0;  // AW raised into a fenced region
+  uint64_t late_fenced   = 0;  // AW raised before its region was fenced, accepted after
 };
 
 class AxiMem {
@@ -91,8 +95,18 @@ public:
   void drive(uint64_t now);
   const AxiDrive& out() const { return out_; }
 
-  // Reset with the block: outstanding transactions are abandoned
+  // Reset with the block: outstanding transactions are abandoned, and a
+  // write whose beats have all arrived is still applied
   void reset();
+
+  // No write into a partition's region may be raised on AW from an edge on,
+  // until the fence is lifted
+  void fence_writes(unsigned part, uint64_t from_edge);
+  void lift_fence(unsigned part) { fence_from_[part & 3] = kNoFence; }
+
+  // First read that returned a row older than a write issued before it
+  const std::string& stale_read() const { return stale_read_; }
+  const std::string& fence_error() const { return fence_error_; }
 
   // Rows
   RowBytes read_row(uint64_t address) const;
@@ -131,10 +145,13 @@ private:
     unsigned beat = 0;
     bool     error;
     RowBytes data;
+    uint64_t version;   // write whose data the read returns
+    uint64_t required;  // last write of the row issued before the read
   };
   struct Write {
     unsigned id;
     uint64_t address;
+    uint64_t version = 0;
     bool     have_address = false;
     std::vector<std::array<uint32_t, 4>> beats;
     bool     complete = false;
@@ -147,6 +164,10 @@ private:
                      unsigned burst, unsigned cache, unsigned prot);
   void take_beat(const std::array<uint32_t, 4>& data, bool last, uint64_t now);
   void finish_write(Write& write, uint64_t now);
+  void apply_write(const Write& write);
+  RowBytes beats_to_row(const Write& write) const;
+
+  static constexpr uint64_t kNoFence = ~0ull;
 
   AxiConfig                              config_;
   Rng                                    rng_;
@@ -164,4 +185,13 @@ private:
   AxiDrive                               out_;
   AxiStats                               stats_;
   std::string                            error_;
+
+  // Write order per row: versions issued on AW and held in the memory
+  std::unordered_map<uint64_t, uint64_t> issued_version_;
+  std::unordered_map<uint64_t, uint64_t> held_version_;
+  std::array<uint64_t, 4>                fence_from_{{kNoFence, kNoFence, kNoFence, kNoFence}};
+  uint64_t                               aw_raised_ = 0;
+  bool                                   aw_waiting_ = false;
+  std::string                            stale_read_;
+  std::string                            fence_error_;
 };

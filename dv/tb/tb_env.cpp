@@ -12,7 +12,7 @@
 
 namespace pmu {
 const char* const kNames[kCount] = {
-  "EV_ACCEPTED", "EV_DROP_FULL", "EV_FILT_DISABLED", "EV_FILT_SECURE", "EV_FILT_SAMPLED",
+  "EV_ACCEPTED", "EV_DROP_FULL", "EV_FILT_DISABLED", "EV_FILT_SECURE", "SHED_PREDICT",
   "EV_FILT_RESERVED", "EV_FEEDBACK", "EV_TRAINED", "KEYS", "KEYS_NEW", "PREDICTS",
   "TRAININGS", "PC_ALLOC", "PREDICT_HIT", "PREDICT_MISS", "TRAIN_HIT", "TRAIN_MISS",
   "MDPF_HIT", "MDPF_MISS", "MDPF_DROP_MSHR", "FILLS", "WRITEBACKS", "DATA_ACCESS",
@@ -20,7 +20,7 @@ const char* const kNames[kCount] = {
   "UPD_THINNED", "UPD_PRUNED", "MERGE_DONE", "MERGE_STALE", "BATCHES", "PF_CANDIDATES",
   "PF_RECENT", "PF_DROP_FULL", "PF_DROP_PROBE", "PF_DROP_STALE", "PF_ISSUED", "MDPF_SENT",
   "MDPF_DROP_WAIT", "DRAM_READ_BYTES", "DRAM_WRITE_BYTES", "BUS_ERRORS", "PF_USEFUL",
-  "PF_LATE", "PF_UNUSED", "MODE_CHANGES",
+  "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD",
 };
 }  // namespace pmu
 
@@ -43,6 +43,27 @@ std::string row_text(const RowBytes& row) {
                  (unsigned long long)row_field(row, 44 * j + 38, 3) + 1, (unsigned long long)conf);
   }
   return text;
+}
+
+// =============================================================================
+// Hashes of the specification
+// =============================================================================
+
+uint32_t spec_row_index(uint64_t line, unsigned ns, unsigned size) {
+  uint64_t hash = (line & 0x3ffff) ^ ((((line >> 18) & 0x1ff) << 9) | ((line >> 27) & 0x1ff)) ^
+                  ((uint64_t(ns & 1) << 2) | ((line >> 36) & 3));
+  return uint32_t(hash & ((1ull << size) - 1));
+}
+
+uint32_t spec_key_tag(uint64_t line, unsigned ns) {
+  uint64_t mixed = ((line & 0xff) << 12) | (((line >> 8) & 0x3ff) << 2) | (uint64_t(ns & 1) << 1) | 1;
+  return uint32_t(((line >> 18) ^ mixed) & 0xfffff);
+}
+
+bool spec_sampled_class(uint64_t line) {
+  uint64_t folded = 0;
+  for (unsigned lsb = 0; lsb <= 30; lsb += 6) folded ^= (line >> lsb) & 7;
+  return folded == 0;
 }
 
 // =============================================================================
@@ -125,16 +146,16 @@ Tb::Tb(const Options& options, int argc, char** argv) : options_(options), rng_(
   mem_.on_write = [this](uint64_t address, const RowBytes& data, bool applied, uint64_t) {
     rows_written_.push_back({address, data, applied});
   };
-  mem_.on_error = [this](uint64_t address, bool, uint64_t) {
+  mem_.on_error = [this](uint64_t address, bool, uint64_t now) {
     counts_.bus_errors++;
     hit("bus error response");
     int part = mem_.part_of(address);
     if (part < 0) fail(strf("axi: error response for %011llx outside every region", (unsigned long long)address));
-    else errors_pending_.push_back(unsigned(part));
+    else errors_pending_.push_back({unsigned(part), now});
   };
   set_pace(options.pace);
+  by_seq_.assign(65536, SeqInfo{0, 0, 0, 0});
   lockstep_.start(options.build);
-  lockstep_.enable(options.model);
   lockstep_.trace(options.model_trace);
 
   // Inputs idle, then a falling reset edge so that the asynchronous reset
@@ -157,7 +178,37 @@ void Tb::log(const std::string& text) const {
 }
 
 void Tb::fail(const std::string& text) {
-  if (failure_.empty()) failure_ = strf("cycle %llu: ", (unsigned long long)edge_) + text;
+  if (options_.keep_going) flag(text);
+  else if (failure_.empty()) failure_ = strf("cycle %llu: ", (unsigned long long)edge_) + text;
+}
+
+bool Tb::failed() const {
+  return !failure_.empty() || (!options_.keep_going && !lockstep_.divergence().empty());
+}
+
+void Tb::invariant(unsigned number, const std::string& text) {
+  Invariant& entry = invariants_[number - 1];
+  if (entry.violations++ == 0) {
+    entry.first = text;
+    fail(strf("invariant %u: ", number) + text);
+  }
+}
+
+void Tb::print_invariants() const {
+  static const char* const names[] = {
+    "prefetch lines in the rows of the PC's keys",
+    "no read older than a write issued before it",
+    "accounting of accepted events every cycle",
+  };
+  static const char* const units[] = {"batch lines", "reads of written rows", "cycles"};
+  for (unsigned i = 0; i < 3; i++) {
+    const Invariant& entry = invariants_[i];
+    printf("invariant %u %-44s %10llu %-22s %llu violations%s%s\n", i + 1, names[i],
+           (unsigned long long)entry.checked, units[i], (unsigned long long)entry.violations,
+           entry.first.empty() ? "" : ", first: ", entry.first.c_str());
+  }
+  printf("invariant 3 most accesses in flight %llu, bound %llu\n", (unsigned long long)most_in_flight_,
+         (unsigned long long)kInFlightBound);
 }
 
 void Tb::flag(const std::string& text) {
@@ -166,14 +217,14 @@ void Tb::flag(const std::string& text) {
 
 std::string Tb::failure() const {
   if (!failure_.empty()) return failure_;
-  if (!flags_.empty()) return flags_.front();
   if (!lockstep_.divergence().empty()) return "model divergence: " + lockstep_.divergence();
+  if (!flags_.empty()) return flags_.front();
   return "";
 }
 
-void Tb::require_model() {
-  if (!lockstep_.linked()) flag("model: not linked");
-  else if (!lockstep_.enabled()) flag("model: disabled but required by this test");
+Tb::PassCounts& Tb::pass_slot(unsigned pass) {
+  if (pass >= pass_counts_.size()) pass_counts_.resize(pass + 1);
+  return pass_counts_[pass];
 }
 
 // =============================================================================
@@ -183,7 +234,9 @@ void Tb::require_model() {
 void Tb::set_pace(const std::string& pace) {
   unsigned a = 0, b = 0;
   double   p = 0;
-  if (sscanf(pace.c_str(), "every:%u", &a) == 1 && a >= 1) {
+  if (pace == "dep") {
+    pace_kind_ = Pace::Dependent;
+  } else if (sscanf(pace.c_str(), "every:%u", &a) == 1 && a >= 1) {
     pace_kind_ = Pace::Every;
     pace_a_    = a;
   } else if (sscanf(pace.c_str(), "burst:%u:%u", &a, &b) == 2 && a >= 1) {
@@ -194,7 +247,7 @@ void Tb::set_pace(const std::string& pace) {
     pace_kind_ = Pace::Random;
     pace_p_    = p;
   } else {
-    fail("bad pacing '" + pace + "' (every:N, burst:N:GAP or random:P)");
+    fail("bad pacing '" + pace + "' (dep, every:N, burst:N:GAP or random:P)");
     pace_kind_ = Pace::Every;
     pace_a_    = 1;
   }
@@ -207,6 +260,7 @@ bool Tb::pace_allows() {
     case Pace::Every: return slot % pace_a_ == 0;
     case Pace::Burst: return slot % (pace_a_ + pace_b_) < pace_a_;
     case Pace::Random: return rng_.chance(pace_p_);
+    case Pace::Dependent: return true;
   }
   return true;
 }
@@ -215,32 +269,86 @@ bool Tb::pace_allows() {
 // Event source
 // =============================================================================
 
+void Tb::set_trace(TraceGen* trace) {
+  trace_      = trace;
+  exhausted_  = false;
+  have_ahead_ = false;
+  at_stop_    = false;
+}
+
+// Next access of the trace short of the stop point
+bool Tb::pull_trace(Access& access, unsigned& pass, unsigned& phase) {
+  if (!trace_ || exhausted_) return false;
+  if (!have_ahead_) {
+    if (!trace_->next(ahead_)) {
+      exhausted_ = true;
+      return false;
+    }
+    have_ahead_  = true;
+    ahead_pass_  = trace_->pass();
+    ahead_phase_ = trace_->phase();
+  }
+  if ((stop_pass_ && ahead_pass_ >= stop_pass_) || (stop_phase_ && ahead_phase_ >= stop_phase_)) {
+    at_stop_ = true;
+    return false;
+  }
+  have_ahead_ = false;
+  access = ahead_;
+  pass   = ahead_pass_;
+  phase  = ahead_phase_;
+  return true;
+}
+
+// Each stream issues its next access once the L2 has answered the one
+// before, one demand per cycle, oldest trace position first. The number of
+// streams sets the memory-level parallelism.
+void Tb::dispatch_dependent() {
+  Access   access;
+  unsigned pass = 0, phase = 0;
+  while (queued_ < kLookahead && pull_trace(access, pass, phase)) {
+    uint32_t key    = uint32_t(access.pc) | uint32_t(access.part) << 16 | uint32_t(access.ns) << 18;
+    Stream&  stream = streams_[key];
+    stream.queue.push_back({order_next_++, access, pass, phase});
+    queued_++;
+    if (stream.queue.size() == 1 && !stream.waiting) stream_ready_.insert({stream.queue.front().order, key});
+  }
+  while (!stream_busy_.empty() && stream_busy_.begin()->first <= edge_) {
+    uint32_t key    = stream_busy_.begin()->second;
+    Stream&  stream = streams_[key];
+    stream_busy_.erase(stream_busy_.begin());
+    stream.waiting = false;
+    if (!stream.queue.empty()) stream_ready_.insert({stream.queue.front().order, key});
+  }
+  if (paused_ || stream_ready_.empty() || pending_.size() >= kL2Backlog) return;
+
+  uint32_t key    = stream_ready_.begin()->second;
+  Stream&  stream = streams_[key];
+  stream_ready_.erase(stream_ready_.begin());
+  Queued next = stream.queue.front();
+  stream.queue.pop_front();
+  queued_--;
+  uint64_t latency = l2_.demand(next.access, edge_, pending_, next.pass);
+  stream.ready_at  = edge_ + std::max<uint64_t>(1, latency);
+  stream.waiting   = true;
+  stream_busy_.insert({stream.ready_at, key});
+}
+
 bool Tb::next_event(L2Event& event) {
   if (!direct_.empty()) {
     event = direct_.front();
     direct_.pop_front();
     return true;
   }
-  if (paused_) return false;
   for (;;) {
-    while (pending_.empty()) {
-      if (!trace_ || exhausted_) return false;
-      if (!have_ahead_) {
-        if (!trace_->next(ahead_)) {
-          exhausted_ = true;
-          return false;
-        }
-        have_ahead_  = true;
-        ahead_pass_  = trace_->pass();
-        ahead_phase_ = trace_->phase();
+    if (pace_kind_ != Pace::Dependent) {
+      while (pending_.empty() && !paused_) {
+        Access   access;
+        unsigned pass = 0, phase = 0;
+        if (!pull_trace(access, pass, phase)) break;
+        l2_.demand(access, edge_, pending_, pass);
       }
-      if ((stop_pass_ && ahead_pass_ >= stop_pass_) || (stop_phase_ && ahead_phase_ >= stop_phase_)) {
-        at_stop_ = true;
-        return false;
-      }
-      have_ahead_ = false;
-      l2_.demand(ahead_, edge_, pending_);
     }
+    if (pending_.empty()) return false;
     event = pending_.front();
     pending_.pop_front();
     if (!((held_parts_ >> event.part) & 1)) return true;
@@ -254,7 +362,10 @@ void Tb::stop_at(unsigned pass, unsigned phase) {
 }
 
 bool Tb::traffic_done() const {
-  return direct_.empty() && !ev_valid_ && (at_stop_ || paused_ || (pending_.empty() && (exhausted_ || !trace_)));
+  if (!direct_.empty() || ev_valid_ || !pending_.empty()) return false;
+  if (paused_) return true;
+  if (queued_ || !stream_busy_.empty()) return false;
+  return at_stop_ || exhausted_ || !trace_;
 }
 
 bool Tb::quiet() const {
@@ -333,6 +444,8 @@ void Tb::sample(Sample& s) {
 
   ObsCycle& o = s.obs;
   o.drop        = t.obs_drop_o;
+  o.acc_valid   = t.obs_acc_valid_o;
+  o.acc         = t.obs_acc_o;
   o.upd_valid   = t.obs_upd_valid_o;
   o.upd         = t.obs_upd_o;
   o.merge_valid = t.obs_merge_valid_o;
@@ -340,7 +453,7 @@ void Tb::sample(Sample& s) {
   o.batch_valid = t.obs_batch_valid_o;
   for (unsigned w = 0; w < o.batch.size(); w++) o.batch[w] = t.obs_batch_o[w];
   o.pf_valid    = t.obs_pf_valid_o;
-  o.pf          = t.obs_pf_o;
+  for (unsigned w = 0; w < o.pf.size(); w++) o.pf[w] = t.obs_pf_o[w];
   o.pfdrop_valid = t.obs_pfdrop_valid_o;
   o.pfdrop_count = t.obs_pfdrop_count_o;
   o.sampled     = t.obs_sampled_o;
@@ -423,7 +536,7 @@ void Tb::process(const Sample& s) {
   // Events
   if (!s.ev_ready && !ready_reported_) {
     ready_reported_ = true;
-    flag("ev_ready_o low while the block is out of reset");
+    fail("ev_ready_o low while the block is out of reset");
   }
   bool sampled_changed = s.obs.sampled != sampled_;
   bool degree_changed  = s.obs.degree != degree_;
@@ -431,6 +544,7 @@ void Tb::process(const Sample& s) {
     counts_.mode_changes++;
     log(strf("mode %s", s.obs.sampled ? "sampled" : "full"));
   }
+  if (s.obs.sampled) counts_.sampled_cycles++;
   bool drop_matched = false;
   while (!accepted_.empty() && accepted_.front().edge + 2 <= edge_) {
     Accepted entry = accepted_.front();
@@ -440,86 +554,54 @@ void Tb::process(const Sample& s) {
     lockstep_.event(entry.bits, dropped, entry.sampled, entry.part_off, entry.edge);
     if (dropped) {
       counts_.drops++;
+      pass_slot(current_pass_).drops++;
       drop_matched = true;
     }
   }
   apply_deferred(edge_ - 2);
   if (s.obs.drop && !drop_matched) fail("obs_drop_o without an event accepted two cycles earlier");
   if (s.ev_valid && s.ev_ready) {
+    unsigned seq = unsigned(counts_.accepted & 0xffff);
     accepted_.push_back({edge_, ev_bits_, s.obs.sampled, s.obs.part_off});
     if (counts_.accepted++ == 0) first_event_edge_ = edge_;
-    if (options_.model_trace) {
-      fprintf(stderr, "tb: cycle %llu accepted seq %u\n", (unsigned long long)edge_,
-              unsigned((counts_.accepted - 1) & 0xffff));
-    }
-    counts_.by_type[ev_current_.type & 3]++;
-    if (ev_current_.type == 1 && ev_current_.late) counts_.late++;
+    if (options_.model_trace) fprintf(stderr, "tb: cycle %llu accepted seq %u\n", (unsigned long long)edge_, seq);
+    const L2Event& event = ev_current_;
+    counts_.by_type[event.type & 3]++;
+    if (event.type == 1 && event.late) counts_.late++;
+    by_seq_[seq] = {event.line, event.pass, event.part, event.ns};
+    current_pass_ = std::max<unsigned>(current_pass_, event.pass);
+    PassCounts& pass = pass_slot(event.pass);
+    if (event.type == 0) pass.misses++;
+    if (event.type == 1) pass.useful++;
+    if (event.type == 1 && event.late) pass.late++;
     last_event_edge_ = edge_;
     last_activity_   = edge_;
     ev_valid_        = false;
-    if (ev_current_.type <= 1) {
-      unsigned size = part_size_[ev_current_.part & 3];
-      uint64_t line = ev_current_.line;
-      uint64_t hash = (line & 0x3ffff) ^ ((((line >> 18) & 0x1ff) << 9) | ((line >> 27) & 0x1ff)) ^
-                      ((uint64_t(ev_current_.ns & 1) << 2) | ((line >> 36) & 3));
-      rows_touched_[ev_current_.part & 3].insert(uint32_t(hash & ((1u << size) - 1)));
+
+    // Classes of section 3, as far as the ports tell them
+    if (event.type <= 1) {
+      if ((s.obs.part_off >> (event.part & 3)) & 1) counts_.filt_disabled++;
+      else if (!event.ns && !secure_train_) counts_.filt_secure++;
+      else counts_.access_in++;
+      rows_touched_[event.part & 3].insert(spec_row_index(event.line, event.ns, part_size_[event.part & 3]));
     }
   }
 
-  // Observation records, then mode and degree
-  if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid)) {
-    fprintf(stderr, "tb: cycle %llu\n", (unsigned long long)edge_);
-  }
-  lockstep_.observe(s.obs, sampled_changed, degree_changed);
-  if (sampled_changed) hit(s.obs.sampled ? "sampled mode entered" : "full mode resumed");
-  if (degree_changed && degree_ != 0) hit(s.obs.degree < degree_ ? "degree halved" : "degree raised");
-  sampled_ = s.obs.sampled;
-  degree_  = s.obs.degree;
-  if (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid || s.obs.drop) {
-    last_activity_ = edge_;
-  }
-  if (s.obs.batch_valid) {
-    counts_.batches++;
-    unsigned count = unsigned(get_wide_bits(s.obs.batch, 608, 5));
-    bool     merge = get_wide_bits(s.obs.batch, 613, 1);
-    hit(merge ? "batch after a merge" : "batch on the access count");
-    if (count == 0) hit("batch empty");
-    if (count >= 16) hit("batch of 16 lines");
-    if (s.obs.pfdrop_valid && s.obs.pfdrop_count > 0) hit("lines lost at a full input buffer");
-    if (s.obs.pfdrop_valid && s.obs.pfdrop_count > count) {
-      fail(strf("obs_pfdrop reports %u lines lost of a batch of %u", s.obs.pfdrop_count, count));
-    }
-  }
-  if (s.obs.pfdrop_valid && !s.obs.batch_valid) fail("obs_pfdrop_valid_o without a batch on obs_batch");
-  if (s.obs.merge_valid) {
-    static const char* const outcomes[] = {"merge done", "merge stale", "merge tag miss", "merge outcome 3"};
-    hit(outcomes[get_bits(s.obs.merge, 0, 2)]);
-    if (!get_bits(s.obs.merge, 2, 1) && get_bits(s.obs.merge, 3, 8)) hit("merge of a filled row at age above 0");
-  }
-  if (s.obs.upd_valid) {
-    static const char* const outcomes[] = {"training written", "training unchanged", "training discarded",
-                                           "training outcome 3", "training outcome 4", "training outcome 5",
-                                           "training outcome 6", "training outcome 7"};
-    hit(outcomes[get_bits(s.obs.upd, 0, 3)]);
-  }
-  if (s.obs.pf_valid) {
-    static const char* const outcomes[] = {"line issued", "line recent", "line queue full", "line probe hit",
-                                           "line stale", "line flushed", "line outcome 6", "line outcome 7"};
-    hit(outcomes[get_bits(s.obs.pf, kObsPfOutcomeLsb, 3)]);
-  }
-  if (s.obs.drop) hit("access dropped at a full skid buffer");
-  if (s.obs.pf_valid && get_bits(s.obs.pf, kObsPfOutcomeLsb, 3) == 0) {
-    issued_obs_.push_back({edge_, get_bits(s.obs.pf, kObsPfPfLsb, 41)});
-  }
+  process_records(s);
+  check_accounting();
 
   // Prefetch port and credits
   if (s.pf_valid && credits_ <= 0) fail("pf_valid_o raised with no credit held");
-  if (credits_ <= 0) hit("credits exhausted");
+  if (credits_ <= 0) {
+    hit("credits exhausted");
+    counts_.credit_stall++;
+  }
   if (s.pf_valid && !s.pf_ready) hit("prefetch held by pf_ready_i");
   if (s.pf_valid && s.pf_ready) {
     PfFields pf = pf_fields(s.pf);
     credits_--;
     counts_.pf_issued++;
+    pass_slot(current_pass_).issued++;
     issued_port_.push_back({edge_, s.pf & ((1ull << 41) - 1)});
     l2_.prefetch(pf.line, uint8_t(pf.part), uint8_t(pf.ns), edge_, pending_);
     last_pf_edge_  = edge_;
@@ -562,11 +644,16 @@ void Tb::process(const Sample& s) {
     last_activity_ = edge_;
   }
 
-  // Metadata memory
+  // Metadata memory, with the second invariant and the write fences
   uint64_t writes = mem_.stats().writes, handshakes = mem_.stats().handshakes;
+  uint64_t reads_checked = mem_.stats().reads_after_write, stale = mem_.stats().stale_reads;
+  uint64_t fenced = mem_.stats().fenced_writes;
   mem_.edge(s.axi, edge_);
   if (mem_.stats().writes != writes) counts_.aw++;
   if (mem_.stats().handshakes != handshakes) last_activity_ = edge_;
+  invariants_[1].checked += mem_.stats().reads_after_write - reads_checked;
+  if (mem_.stats().stale_reads != stale) invariant(2, mem_.stale_read());
+  if (mem_.stats().fenced_writes != fenced && fenced == 0) fail("axi: " + mem_.fence_error());
   if (mem_.reads_outstanding() == 16) hit("16 reads outstanding");
   if (mem_.writes_outstanding() >= 8) hit("8 writes outstanding");
   if (mem_.reads_outstanding() && mem_.writes_outstanding()) hit("reads and writes outstanding together");
@@ -576,9 +663,11 @@ void Tb::process(const Sample& s) {
   }
   for (const auto& written : rows_written_) lockstep_.row_write(written.address, written.data, written.applied);
   rows_written_.clear();
-  for (unsigned part : errors_pending_) {
-    uint64_t at = edge_;
+  for (const auto& error : errors_pending_) {
+    unsigned part = error.first;
+    uint64_t at   = error.second;
     defer([this, part, at] { lockstep_.bus_error(part, at); });
+    mem_.fence_writes(part, at + 2);
     log(strf("bus error, partition %u", part));
     if (options_.model_trace) fprintf(stderr, "tb: cycle %llu bus error, partition %u\n", (unsigned long long)edge_, part);
   }
@@ -600,6 +689,142 @@ void Tb::process(const Sample& s) {
               options_.watchdog, ev_valid_ ? "waiting" : "idle", mem_.reads_outstanding(),
               mem_.writes_outstanding(), probes_out_));
   }
+  if (options_.max_drops != ~0u && counts_.drops > options_.max_drops) {
+    fail(strf("%llu accesses dropped, at most %u allowed", (unsigned long long)counts_.drops, options_.max_drops));
+  }
+}
+
+// =============================================================================
+// Observation records
+// =============================================================================
+
+void Tb::process_records(const Sample& s) {
+  bool sampled_changed = s.obs.sampled != sampled_;
+  bool degree_changed  = s.obs.degree != degree_;
+
+  if (s.obs.acc_valid) {
+    AccFields acc  = acc_fields(s.obs.acc);
+    const SeqInfo& info = by_seq_[acc.seq];
+    PassCounts& pass = pass_slot(info.pass);
+    counts_.processed++;
+    pass.processed++;
+    if (acc.sampled) {
+      counts_.processed_sampled++;
+      pass.sampled++;
+    }
+    counts_.shed_predict += acc.shed_predict;
+    counts_.shed_train += acc.shed_train;
+    if (acc.shed_predict) hit("predict shed");
+    if (acc.shed_train) hit("training shed");
+    if (acc.sampled) hit("access processed in sampled mode");
+    if (keep_processed_) processed_.push_back({info.line, acc.idx, info.part, info.ns, acc.sampled});
+  }
+
+  if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid ||
+                               s.obs.acc_valid)) {
+    fprintf(stderr, "tb: cycle %llu\n", (unsigned long long)edge_);
+  }
+  uint64_t key_misses = lockstep_.key_row_misses();
+  uint64_t key_lines  = lockstep_.key_row_lines();
+  lockstep_.observe(s.obs, sampled_changed, degree_changed, edge_);
+  invariants_[0].checked += lockstep_.key_row_lines() - key_lines;
+  if (lockstep_.key_row_misses() != key_misses) {
+    invariants_[0].violations += lockstep_.key_row_misses() - key_misses - 1;
+    invariant(1, lockstep_.key_row_first());
+  }
+  if (sampled_changed) hit(s.obs.sampled ? "sampled mode entered" : "full mode resumed");
+  if (degree_changed && degree_ != 0) hit(s.obs.degree < degree_ ? "degree halved" : "degree raised");
+  sampled_ = s.obs.sampled;
+  degree_  = s.obs.degree;
+  if (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid || s.obs.drop ||
+      s.obs.acc_valid) {
+    last_activity_ = edge_;
+  }
+
+  if (s.obs.batch_valid) {
+    counts_.batches++;
+    unsigned count = unsigned(get_wide_bits(s.obs.batch, kBatchCountLsb, 5));
+    bool     merge = get_wide_bits(s.obs.batch, kBatchMergeLsb, 1);
+    counts_.batch_lines += count;
+    hit(merge ? "batch after a merge" : "batch on the access count");
+    if (count == 0) {
+      hit("batch empty");
+      counts_.batches_empty++;
+    }
+    if (count >= 16) hit("batch of 16 lines");
+    if (s.obs.pfdrop_valid && s.obs.pfdrop_count > 0) {
+      hit("lines lost at a full input buffer");
+      counts_.lines_lost += s.obs.pfdrop_count;
+    }
+    if (s.obs.pfdrop_valid && s.obs.pfdrop_count > count) {
+      fail(strf("obs_pfdrop reports %u lines lost of a batch of %u", s.obs.pfdrop_count, count));
+    }
+  }
+  if (s.obs.pfdrop_valid && !s.obs.batch_valid) fail("obs_pfdrop_valid_o without a batch on obs_batch");
+
+  if (s.obs.merge_valid) {
+    static const char* const outcomes[] = {"merge done", "merge stale", "merge tag miss", "merge outcome 3"};
+    unsigned outcome = unsigned(get_bits(s.obs.merge, 0, 2));
+    bool     hit_row = get_bits(s.obs.merge, 2, 1);
+    unsigned age     = unsigned(get_bits(s.obs.merge, 3, 8));
+    hit(outcomes[outcome]);
+    counts_.merges[outcome]++;
+    if (outcome == 0) {
+      if (hit_row) counts_.merge_hits++;
+      else counts_.merge_age_sum += age;
+      if (age >= options_.hist) counts_.merge_too_old++;
+    }
+    if (!hit_row && age) hit("merge of a filled row at age above 0");
+  }
+  if (s.obs.upd_valid) {
+    static const char* const outcomes[] = {"training written", "training unchanged", "training discarded",
+                                           "training outcome 3", "training outcome 4", "training outcome 5",
+                                           "training outcome 6", "training outcome 7"};
+    hit(outcomes[get_bits(s.obs.upd, 0, 3)]);
+  }
+  unsigned records = 0;
+  for (unsigned r = 0; r < kPfRecords; r++) {
+    static const char* const outcomes[] = {"line issued", "line recent", "line queue full", "line probe hit",
+                                           "line stale", "line flushed", "line outcome 6", "line outcome 7"};
+    uint64_t bits = pf_record(s.obs.pf, r);
+    if (!pf_record_valid(bits)) continue;
+    if (!s.obs.pf_valid) fail(strf("obs_pf record %u valid with obs_pf_valid_o low", r));
+    records++;
+    unsigned outcome = unsigned(get_bits(bits, kObsPfOutcomeLsb, 3));
+    hit(outcomes[outcome]);
+    counts_.pf_outcome[outcome]++;
+    if (r < 4 && outcome != 1 && outcome != 2 && outcome != 5) {
+      fail(strf("obs_pf record %u has outcome %u, only recent, queue full or flushed are legal", r, outcome));
+    }
+    if (r == 4 && (outcome == 1 || outcome == 2)) {
+      fail(strf("obs_pf head record has outcome %u, only issued, probe hit, stale or flushed are legal", outcome));
+    }
+    if (r == 4 && outcome == 0) issued_obs_.push_back({edge_, get_bits(bits, kObsPfPfLsb, 41)});
+  }
+  if (s.obs.pf_valid && !records) fail("obs_pf_valid_o high with no valid record");
+  if (records > 1) hit("several obs_pf records in one cycle");
+  if (s.obs.drop) hit("access dropped at a full skid buffer");
+}
+
+// Accepted accesses are processed, dropped or still in flight, and the
+// skid buffer and event pipeline hold at most kInFlightBound of them
+void Tb::check_accounting() {
+  invariants_[2].checked++;
+  uint64_t settled = counts_.processed + counts_.drops;
+  if (settled > counts_.access_in) {
+    invariant(3, strf("%llu accesses processed or dropped, only %llu accepted as accesses (%llu accepted "
+                      "events in all)", (unsigned long long)settled, (unsigned long long)counts_.access_in,
+                      (unsigned long long)counts_.accepted));
+    return;
+  }
+  uint64_t in_flight = counts_.access_in - settled;
+  most_in_flight_ = std::max(most_in_flight_, in_flight);
+  if (in_flight > kInFlightBound) {
+    invariant(3, strf("%llu accesses in flight, bound %llu (%llu accepted events, %llu processed, %llu "
+                      "dropped)", (unsigned long long)in_flight, (unsigned long long)kInFlightBound,
+                      (unsigned long long)counts_.accepted, (unsigned long long)counts_.processed,
+                      (unsigned long long)counts_.drops));
+  }
 }
 
 void Tb::apply_deferred(uint64_t up_to) {
@@ -614,6 +839,7 @@ void Tb::complete_walk(unsigned part) {
   defer([this, part] { lockstep_.walk_done(part); });
   walks_pending_ &= ~(1u << part);
   walks_done_ |= 1u << part;
+  mem_.lift_fence(part);
   hit("partition command completed");
   log(strf("walk done, partition %u", part));
 }
@@ -637,8 +863,9 @@ void Tb::pack_event(const L2Event& event) {
 void Tb::drive() {
   bool out_of_reset = !rst_low_ && reset_edges_ >= 3;
 
-  // Events, offered from the first cycle out of reset
-  // Directed events are offered at once, outside the pacing
+  // Events, offered from the first cycle out of reset. Directed events are
+  // offered at once, outside the pacing.
+  if (out_of_reset && pace_kind_ == Pace::Dependent) dispatch_dependent();
   if (out_of_reset && !ev_valid_ && (!direct_.empty() || pace_allows())) {
     L2Event event;
     if (next_event(event)) {
@@ -724,6 +951,7 @@ void Tb::reset_assert() {
   sampled_     = false;
   degree_      = 0;
   walks_pending_ = 0;
+  secure_train_ = false;
   credit_in_    = false;
   probe_rsp_in_ = false;
   apply_pins();
@@ -766,8 +994,9 @@ Tb::ApbResult Tb::apb(bool write, uint32_t address, uint32_t data) {
   penable_ = true;
   apply_pins();
   while (!apb_done_ && !failed()) step();
-  psel_    = false;
-  penable_ = false;
+  psel_     = false;
+  penable_  = false;
+  apb_edge_ = edge_;
   apply_pins();
   return apb_result_;
 }
@@ -783,21 +1012,25 @@ void Tb::write(uint32_t address, uint32_t value) {
   bool refused = result.error;
   uint64_t at = edge_;
   defer([this, address, value, refused, at] {
-    bool refused_expected = false;
-    if (lockstep_.write_reg(address, value, &refused_expected, at) && refused_expected != refused) {
+    bool refused_expected = !lockstep_.write_reg(address, value, at);
+    if (refused_expected != refused) {
       flag(strf("apb: write of 0x%08x to 0x%03x %s, the model expected %s", value, address,
                 refused ? "refused" : "accepted", refused_expected ? "a refusal" : "acceptance"));
     }
   });
-  if (result.error && !lockstep_.enabled()) {
-    flag(strf("apb: write of 0x%08x to 0x%03x answered pslverr", value, address));
-  }
-  if (address == reg::kIssue && !result.error) {
+  if (result.error) return;
+  if (address == reg::kIssue) {
     unsigned credits = std::clamp<unsigned>(value & 31, 1, 31);
     credit_reload_ = credits;
     credits_       = int(credits);
   }
-  if (address == reg::kCtrl && !result.error) probe_on_ = feature(3) && ((value >> 4) & 1);
+  if (address == reg::kCtrl) {
+    probe_on_     = feature(3) && ((value >> 4) & 1);
+    secure_train_ = (value >> 1) & 1;
+  }
+
+  // An invalidate fences the partition's writes from the next cycle on
+  if (address == reg::kCmd && ((value >> 2) & 3) == 2) mem_.fence_writes(value & 3, edge_ + 1);
 }
 
 PmuSnapshot Tb::read_pmu() {

@@ -10,6 +10,7 @@
 #include <map>
 #include <memory>
 #include <set>
+#include <unordered_map>
 #include <unordered_set>
 #include <string>
 #include <vector>
@@ -51,14 +52,14 @@ constexpr uint32_t kPmuCtrl    = 0x1FC;
 // PMU counter numbers
 namespace pmu {
 enum : unsigned {
-  kAccepted = 0, kDropFull, kFiltDisabled, kFiltSecure, kFiltSampled, kFiltReserved,
+  kAccepted = 0, kDropFull, kFiltDisabled, kFiltSecure, kShedPredict, kFiltReserved,
   kFeedback, kTrained, kKeys, kKeysNew, kPredicts, kTrainings, kPcAlloc, kPredictHit,
   kPredictMiss, kTrainHit, kTrainMiss, kMdpfHit, kMdpfMiss, kMdpfDropMshr, kFills,
   kWritebacks, kDataAccess, kFencedDiscard, kUpdChanged, kUpdUnchanged, kUpdDiscarded,
   kUpdInsDropped, kUpdThinned, kUpdPruned, kMergeDone, kMergeStale, kBatches,
   kPfCandidates, kPfRecent, kPfDropFull, kPfDropProbe, kPfDropStale, kPfIssued,
   kMdpfSent, kMdpfDropWait, kDramReadBytes, kDramWriteBytes, kBusErrors, kPfUseful,
-  kPfLate, kPfUnused, kModeChanges, kCount
+  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kCount
 };
 extern const char* const kNames[kCount];
 }  // namespace pmu
@@ -71,23 +72,23 @@ using PmuSnapshot = std::array<uint32_t, pmu::kCount>;
 struct Options {
   std::string test   = "run";
   std::string gen    = "listwalk:nodes=4096:pcs=4:passes=4";
-  std::string pace   = "every:2";
+  std::string pace   = "dep";
   std::string build  = "full";
   std::string target = "test";
   uint64_t    seed   = 1;
 
   // METHOD and CTRL
-  unsigned hist      = 4;
-  unsigned sparsity  = 4;
-  unsigned batch     = 2;
-  unsigned degree    = 2;
-  bool     order_ctx = false;
-  long     thin_frac = -1;
+  unsigned hist        = 4;
+  unsigned sparsity    = 4;
+  unsigned batch       = 2;
+  unsigned degree      = 2;
+  bool     order_ctx   = false;
+  long     thin_frac   = -1;
   long     prune_limit = -1;
-  int      throttle  = -1;
-  int      mdpf      = -1;
-  int      probe     = -1;
-  int      secure    = -1;
+  int      throttle    = -1;
+  int      mdpf        = -1;
+  int      probe       = -1;
+  int      secure      = -1;
 
   // Other registers, -1 keeps the reset value
   long     credits     = -1;
@@ -101,12 +102,15 @@ struct Options {
   AxiConfig axi;
   L2Config  l2;
 
-  bool     model      = true;   // lockstep with the reference model
-  unsigned window     = 8;      // passes counted as steady state
-  unsigned watchdog   = 5000;
-  uint64_t max_cycles = 0;
-  bool     keep_going = false;  // a design assertion is recorded, not fatal
-  bool     verbose    = false;
+  unsigned window      = 8;      // passes counted as steady state
+  unsigned full_from   = 0;      // first pass (1-based) that must run in full mode, 0 none
+  unsigned max_drops   = ~0u;    // drops allowed over the run
+  bool     flush_check = false;  // flush and compare every row in DRAM at the end
+  bool     key_check   = false;  // every new key's row holds its successors
+  unsigned watchdog    = 5000;
+  uint64_t max_cycles  = 0;
+  bool     keep_going  = false;  // every failure is recorded and the run goes on
+  bool     verbose     = false;
   bool     model_trace = false;
 };
 
@@ -142,6 +146,7 @@ public:
   uint32_t read(uint32_t address);
   void write(uint32_t address, uint32_t value);
   PmuSnapshot read_pmu();
+  uint64_t last_apb_edge() const { return apb_edge_; }
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -154,7 +159,7 @@ public:
   // ---------------------------------------------------------------------------
   // Traffic
   // ---------------------------------------------------------------------------
-  void set_trace(TraceGen* trace) { trace_ = trace; }
+  void set_trace(TraceGen* trace);
   void set_pace(const std::string& pace);
   void push_event(const L2Event& event) { direct_.push_back(event); }
   void hold_part(unsigned part, bool hold) { held_parts_ = hold ? (held_parts_ | (1u << part)) : (held_parts_ & ~(1u << part)); }
@@ -175,28 +180,57 @@ public:
   // fail() stops the run, flag() records a failure and lets it go on
   void fail(const std::string& text);
   void flag(const std::string& text);
-  bool failed() const { return !failure_.empty() || !lockstep_.divergence().empty(); }
-  bool passed() const { return !failed() && flags_.empty(); }
+  bool failed() const;
+  bool passed() const { return !failed() && flags_.empty() && lockstep_.divergence().empty(); }
   std::string failure() const;
   const std::vector<std::string>& flags() const { return flags_; }
-  void require_model();
   bool end_checks(const PmuSnapshot& counters);
+  void print_invariants() const;
 
   // Harness counts since the last reset
   struct Counts {
-    uint64_t accepted   = 0;
-    uint64_t by_type[4] = {0, 0, 0, 0};
-    uint64_t late       = 0;
-    uint64_t drops      = 0;
-    uint64_t pf_issued  = 0;
-    uint64_t probes     = 0;
-    uint64_t ar         = 0;
-    uint64_t aw         = 0;
-    uint64_t bus_errors = 0;
-    uint64_t mode_changes = 0;
-    uint64_t batches    = 0;
+    uint64_t accepted      = 0;
+    uint64_t by_type[4]    = {0, 0, 0, 0};
+    uint64_t late          = 0;
+    uint64_t drops         = 0;
+    uint64_t filt_disabled = 0;
+    uint64_t filt_secure   = 0;
+    uint64_t access_in     = 0;  // accesses queued for the PC table
+    uint64_t processed     = 0;  // obs_acc records
+    uint64_t processed_sampled = 0;
+    uint64_t shed_predict  = 0;
+    uint64_t shed_train    = 0;
+    uint64_t pf_issued     = 0;
+    uint64_t probes        = 0;
+    uint64_t ar            = 0;
+    uint64_t aw            = 0;
+    uint64_t bus_errors    = 0;
+    uint64_t mode_changes  = 0;
+    uint64_t batches       = 0;
+    uint64_t batches_empty = 0;
+    uint64_t batch_lines   = 0;
+    uint64_t lines_lost    = 0;
+    uint64_t merges[4]     = {0, 0, 0, 0};
+    uint64_t merge_hits    = 0;
+    uint64_t merge_age_sum = 0;  // of rows merged from DRAM
+    uint64_t merge_too_old = 0;  // merged at an age past the history length
+    uint64_t pf_outcome[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    uint64_t credit_stall  = 0;  // cycles with a line ready and no credit
+    uint64_t sampled_cycles = 0;
   };
   const Counts& counts() const { return counts_; }
+
+  // Per-pass figures, by the pass of the access that caused each record
+  struct PassCounts {
+    uint64_t processed = 0;
+    uint64_t sampled   = 0;
+    uint64_t misses    = 0;
+    uint64_t useful    = 0;
+    uint64_t late      = 0;
+    uint64_t issued    = 0;
+    uint64_t drops     = 0;
+  };
+  const std::vector<PassCounts>& passes() const { return pass_counts_; }
 
   // Port-level cover points, printed at the end of every run
   std::map<std::string, uint64_t>& cover() { return cover_; }
@@ -219,6 +253,17 @@ public:
   // Row indices of the accesses accepted for a partition
   const std::unordered_set<uint32_t>& rows_touched(unsigned part) const { return rows_touched_[part & 3]; }
 
+  // Processed accesses in event order, kept only when asked for
+  struct Processed {
+    uint64_t line;
+    unsigned idx;
+    uint8_t  part;
+    uint8_t  ns;
+    bool     sampled;
+  };
+  void keep_processed(bool on) { keep_processed_ = on; }
+  const std::vector<Processed>& processed() const { return processed_; }
+
   // Walk completions the harness expects, reported to the model on irq_o
   void expect_walk(unsigned part) { walks_pending_ |= 1u << part; }
   void complete_walk(unsigned part);
@@ -229,11 +274,16 @@ private:
   struct Sample;
   void sample(Sample& s);
   void process(const Sample& s);
+  void process_records(const Sample& s);
+  void check_accounting();
   void drive();
   void apply_pins();
   bool next_event(L2Event& event);
+  bool pull_trace(Access& access, unsigned& pass, unsigned& phase);
+  void dispatch_dependent();
   bool pace_allows();
   void pack_event(const L2Event& event);
+  void invariant(unsigned number, const std::string& text);
 
   Options                   options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -260,11 +310,31 @@ private:
   bool                      probe_hit_in_ = false;
   unsigned                  held_parts_  = 0;
   bool                      paused_      = false;
-  enum class Pace { Every, Burst, Random } pace_kind_ = Pace::Every;
+  enum class Pace { Every, Burst, Random, Dependent } pace_kind_ = Pace::Dependent;
   unsigned                  pace_a_ = 1;
   unsigned                  pace_b_ = 0;
   double                    pace_p_ = 1.0;
   uint64_t                  pace_count_ = 0;
+
+  // Dependent pacing: each stream waits for its previous access
+  struct Queued {
+    uint64_t order;
+    Access   access;
+    unsigned pass;
+    unsigned phase;
+  };
+  struct Stream {
+    std::deque<Queued> queue;
+    uint64_t           ready_at = 0;
+    bool               waiting  = false;  // held in the timed heap
+  };
+  std::unordered_map<uint32_t, Stream> streams_;
+  std::set<std::pair<uint64_t, uint32_t>> stream_ready_;  // (head order, stream)
+  std::set<std::pair<uint64_t, uint32_t>> stream_busy_;   // (ready edge, stream)
+  uint64_t                  queued_      = 0;
+  uint64_t                  order_next_  = 0;
+  static constexpr uint64_t kLookahead   = 2048;
+  static constexpr unsigned kL2Backlog   = 8;
 
   // Events waiting two cycles for their drop flag
   struct Accepted {
@@ -278,6 +348,7 @@ private:
   // APB
   bool                      psel_ = false, penable_ = false, pwrite_ = false;
   uint32_t                  paddr_ = 0, pwdata_ = 0;
+  uint64_t                  apb_edge_ = 0;
 
   // Prefetch port
   int                       credits_ = 16;
@@ -292,6 +363,7 @@ private:
   bool                      sampled_ = false;
   unsigned                  degree_  = 0;
   bool                      irq_     = false;
+  bool                      secure_train_ = false;
   unsigned                  walks_pending_ = 0;
   uint64_t                  last_event_edge_ = 0;
   uint64_t                  first_event_edge_ = 0;
@@ -301,6 +373,20 @@ private:
   bool                      pf_valid_seen_   = false;
   unsigned                  walks_done_      = 0;
   bool                      reset_noise_     = false;
+
+  // Pass and line of each accepted event by seq
+  struct SeqInfo {
+    uint64_t line;
+    uint16_t pass;
+    uint8_t  part;
+    uint8_t  ns;
+  };
+  std::vector<SeqInfo>      by_seq_;
+  unsigned                  current_pass_ = 0;
+  std::vector<PassCounts>   pass_counts_;
+  PassCounts&               pass_slot(unsigned pass);
+  bool                      keep_processed_ = false;
+  std::vector<Processed>    processed_;
 
   // Trace look-ahead, so that a run can stop at a pass or phase boundary
   bool                      exhausted_   = false;
@@ -319,7 +405,7 @@ private:
     bool     applied;
   };
   std::vector<RowWrite>     rows_written_;
-  std::vector<unsigned>     errors_pending_;
+  std::vector<std::pair<unsigned, uint64_t>> errors_pending_;
 
   // Register writes, bus errors and walk completions reach the model in
   // acceptance order: after the events accepted up to their edge, before
@@ -340,6 +426,15 @@ private:
   std::deque<uint64_t>      pf_edges_;
   std::array<std::unordered_set<uint32_t>, 4> rows_touched_;
 
+  // The three invariants, each counted on its own
+  struct Invariant {
+    uint64_t    checked    = 0;
+    uint64_t    violations = 0;
+    std::string first;
+  };
+  std::array<Invariant, 3>  invariants_;
+  uint64_t                  most_in_flight_ = 0;
+
   std::set<std::string>     reset_reported_;
   bool                      assert_reported_   = false;
   bool                      axi_reported_      = false;
@@ -358,12 +453,10 @@ private:
   bool                      ready_reported_ = false;
 };
 
+// In-flight bound of the accounting invariant (skid buffer and event pipeline)
+constexpr uint64_t kInFlightBound = 24;
+
 // =============================================================================
 // Tests
 // =============================================================================
-struct TestResult {
-  bool                      pass = false;
-  std::vector<std::string>  notes;
-};
-
 int run_test(Tb& tb, const Options& options);

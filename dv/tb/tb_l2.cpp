@@ -23,7 +23,7 @@ L2Model::Way* L2Model::find(uint64_t line) {
 
 // Invalid way first, else least recently used. An unused prefetched
 // victim is reported as a type 2 event.
-L2Model::Way& L2Model::victim(uint64_t line, std::deque<L2Event>& events) {
+L2Model::Way& L2Model::victim(uint64_t line, std::deque<L2Event>& events, unsigned pass) {
   Way* set    = &ways_[size_t(line % sets_) * config_.ways];
   Way* chosen = nullptr;
   for (unsigned w = 0; w < config_.ways && !chosen; w++) {
@@ -36,7 +36,7 @@ L2Model::Way& L2Model::victim(uint64_t line, std::deque<L2Event>& events) {
     }
   }
   if (chosen->valid && chosen->prefetched) {
-    events.push_back({2, false, chosen->line, 0, chosen->part, chosen->ns});
+    events.push_back({2, false, chosen->line, 0, chosen->part, chosen->ns, uint16_t(pass)});
     stats_.unused++;
   }
   *chosen = Way();
@@ -47,37 +47,43 @@ L2Model::Way& L2Model::victim(uint64_t line, std::deque<L2Event>& events) {
 // Demand accesses
 // =============================================================================
 
-void L2Model::demand(const Access& access, uint64_t now, std::deque<L2Event>& events) {
+uint64_t L2Model::demand(const Access& access, uint64_t now, std::deque<L2Event>& events, unsigned pass) {
   stats_.demands++;
+  uint16_t tag = uint16_t(pass);
+  uint64_t miss_latency = rng_.range(config_.fill_min, config_.fill_max);
   if (config_.bypass) {
-    events.push_back({0, false, access.line, access.pc, access.part, access.ns});
+    events.push_back({0, false, access.line, access.pc, access.part, access.ns, tag});
     stats_.misses++;
-    return;
+    return miss_latency;
   }
 
   Way* way = find(access.line);
   if (way) {
     way->used = ++stamp_;
+    uint64_t latency = config_.hit_latency;
+    if (way->fill_edge > now) latency = std::max<uint64_t>(latency, way->fill_edge - now);
     if (way->prefetched) {
       bool late = now < way->fill_edge;
       way->prefetched = false;
-      events.push_back({1, late, access.line, access.pc, access.part, access.ns});
+      events.push_back({1, late, access.line, access.pc, access.part, access.ns, tag});
       stats_.useful++;
       if (late) stats_.late++;
     } else {
       stats_.hits++;
     }
-    return;
+    return latency;
   }
 
-  Way& fresh = victim(access.line, events);
-  fresh.valid = true;
-  fresh.line  = access.line;
-  fresh.used  = ++stamp_;
-  fresh.part  = access.part;
-  fresh.ns    = access.ns;
-  events.push_back({0, false, access.line, access.pc, access.part, access.ns});
+  Way& fresh = victim(access.line, events, pass);
+  fresh.valid     = true;
+  fresh.line      = access.line;
+  fresh.used      = ++stamp_;
+  fresh.fill_edge = now + miss_latency;
+  fresh.part      = access.part;
+  fresh.ns        = access.ns;
+  events.push_back({0, false, access.line, access.pc, access.part, access.ns, tag});
   stats_.misses++;
+  return miss_latency;
 }
 
 // =============================================================================
@@ -91,7 +97,7 @@ void L2Model::prefetch(uint64_t line, uint8_t part, uint8_t ns, uint64_t now,
   if (config_.bypass || find(line)) {
     stats_.redundant++;
   } else {
-    Way& fresh = victim(line, events);
+    Way& fresh = victim(line, events, 0);
     fresh.valid      = true;
     fresh.prefetched = true;
     fresh.line       = line;

@@ -18,6 +18,7 @@ struct L2Event {
   uint16_t pc;
   uint8_t  part;
   uint8_t  ns;
+  uint16_t pass = 0;
 };
 
 struct L2Stats {
@@ -39,6 +40,7 @@ struct L2Config {
   unsigned ways           = 16;
   unsigned fill_min       = 80;
   unsigned fill_max       = 200;
+  unsigned hit_latency    = 12;  // a demand hit, as seen by the next dependent access
   unsigned probe_latency  = 1;
   double   pf_ready       = 1.0;
   double   probe_ready    = 1.0;
@@ -49,8 +51,10 @@ class L2Model {
 public:
   void configure(const L2Config& config, uint64_t seed);
 
-  // Demand access, appending the events it causes
-  void demand(const Access& access, uint64_t now, std::deque<L2Event>& events);
+  // Demand access, appending the events it causes. Returns the cycles until
+  // its data returns: the hit latency, the rest of a prefetch fill still in
+  // flight, or a miss latency drawn like a fill.
+  uint64_t demand(const Access& access, uint64_t now, std::deque<L2Event>& events, unsigned pass = 0);
 
   // Prefetch and probe handshakes
   void prefetch(uint64_t line, uint8_t part, uint8_t ns, uint64_t now, std::deque<L2Event>& events);
@@ -81,7 +85,7 @@ private:
   };
 
   Way* find(uint64_t line);
-  Way& victim(uint64_t line, std::deque<L2Event>& events);
+  Way& victim(uint64_t line, std::deque<L2Event>& events, unsigned pass);
 
   L2Config              config_;
   Rng                   rng_;

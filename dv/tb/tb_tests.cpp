@@ -5,6 +5,7 @@
 #include <cmath>
 #include <functional>
 #include <map>
+#include <unordered_map>
 #include <unordered_set>
 
 #include "Vwry_top.h"
@@ -17,15 +18,19 @@ namespace {
 // =============================================================================
 
 struct Window {
-  PmuSnapshot     pmu{};
-  Tb::Counts      counts;
-  AxiStats        axi;
-  L2Stats         l2;
+  PmuSnapshot pmu{};
+  bool        pmu_read = false;
+  Tb::Counts  counts;
+  AxiStats    axi;
+  L2Stats     l2;
 };
 
+// The counters are read only while the run is healthy, because a failed run
+// no longer completes APB transfers
 Window snapshot(Tb& tb) {
   Window window;
-  window.pmu    = tb.read_pmu();
+  window.pmu_read = !tb.failed();
+  if (window.pmu_read) window.pmu = tb.read_pmu();
   window.counts = tb.counts();
   window.axi    = tb.mem().stats();
   window.l2     = tb.l2().stats();
@@ -44,12 +49,17 @@ struct Figures {
   uint64_t issued     = 0;
   uint64_t md_bytes   = 0;
   uint64_t row_access = 0;
+  uint64_t drops      = 0;
+  uint64_t processed  = 0;
+  uint64_t sampled    = 0;
+  bool     pmu_read   = false;
 
   double coverage() const { return ratio(useful, misses + useful); }
   double accuracy() const { return ratio(useful, issued); }
   double lateness() const { return ratio(late, useful); }
   double md_per_demand() const { return ratio(md_bytes, 64.0 * (misses + useful)); }
   double access_per_event() const { return ratio(row_access, events); }
+  double full_share() const { return processed ? 1.0 - ratio(sampled, processed) : 0.0; }
 };
 
 Figures figures_between(const Window& from, const Window& to) {
@@ -61,31 +71,79 @@ Figures figures_between(const Window& from, const Window& to) {
   f.issued     = to.counts.pf_issued - from.counts.pf_issued;
   f.md_bytes   = 64 * ((to.counts.ar - from.counts.ar) + (to.counts.aw - from.counts.aw));
   f.row_access = uint32_t(to.pmu[pmu::kDataAccess] - from.pmu[pmu::kDataAccess]);
+  f.pmu_read   = from.pmu_read && to.pmu_read;
+  f.drops      = to.counts.drops - from.counts.drops;
+  f.processed  = to.counts.processed - from.counts.processed;
+  f.sampled    = to.counts.processed_sampled - from.counts.processed_sampled;
   return f;
 }
 
 void print_figures(const char* label, const Figures& f) {
-  printf("figure %-7s events %llu  coverage %.3f  accuracy %.3f  lateness %.3f  "
-         "metadata bytes per demand byte %.3f  row accesses per event %.3f\n",
-         label, (unsigned long long)f.events, f.coverage(), f.accuracy(), f.lateness(),
-         f.md_per_demand(), f.access_per_event());
+  std::string access = f.pmu_read ? strf("%.3f", f.access_per_event()) : std::string("unread");
+  printf("figure %-7s events %llu  coverage %.3f  accuracy %.3f  lateness %.3f  metadata bytes per demand "
+         "byte %.3f  row accesses per event %s  drops %llu  full mode %.3f\n",
+         label, (unsigned long long)f.events, f.coverage(), f.accuracy(), f.lateness(), f.md_per_demand(),
+         access.c_str(), (unsigned long long)f.drops, f.full_share());
+}
+
+// What keeps misses from becoming prefetched hits
+void print_limits(const char* label, const Window& from, const Window& to) {
+  auto pmu_delta = [&](unsigned n) { return (unsigned long long)uint32_t(to.pmu[n] - from.pmu[n]); };
+  const Tb::Counts& a = from.counts;
+  const Tb::Counts& b = to.counts;
+  auto delta = [](uint64_t x, uint64_t y) { return (unsigned long long)(y - x); };
+  uint64_t merged   = b.merges[0] - a.merges[0];
+  uint64_t hits     = b.merge_hits - a.merge_hits;
+  uint64_t filled   = merged - hits;
+  uint64_t batches  = b.batches - a.batches;
+  printf("limit  %-7s credits withheld %llu cycles; lines recent %llu, queue full %llu, probe hit %llu, stale "
+         "%llu, flushed %llu, lost at the input buffer %llu\n",
+         label, delta(a.credit_stall, b.credit_stall), delta(a.pf_outcome[1], b.pf_outcome[1]),
+         delta(a.pf_outcome[2], b.pf_outcome[2]), delta(a.pf_outcome[3], b.pf_outcome[3]),
+         delta(a.pf_outcome[4], b.pf_outcome[4]), delta(a.pf_outcome[5], b.pf_outcome[5]),
+         delta(a.lines_lost, b.lines_lost));
+  printf("limit  %-7s batches %llu, empty %llu (%.3f), lines per batch %.2f; merges %llu (hit %llu, filled "
+         "%llu at mean age %.2f), too old for the history %llu, stale %llu, tag miss %llu\n",
+         label, (unsigned long long)batches, delta(a.batches_empty, b.batches_empty),
+         ratio(double(b.batches_empty - a.batches_empty), double(batches)),
+         ratio(double(b.batch_lines - a.batch_lines), double(batches)), (unsigned long long)merged,
+         (unsigned long long)hits, (unsigned long long)filled,
+         ratio(double(b.merge_age_sum - a.merge_age_sum), double(filled)),
+         delta(a.merge_too_old, b.merge_too_old), delta(a.merges[1], b.merges[1]), delta(a.merges[2], b.merges[2]));
+  if (!from.pmu_read || !to.pmu_read) {
+    printf("limit  %-7s counters unread, the run failed\n", label);
+    return;
+  }
+  printf("limit  %-7s predicts %llu, metadata cache misses %llu (%.3f), shed %llu; trainings %llu, shed %llu; "
+         "metadata prefetches sent %llu, hit %llu, read DRAM %llu, dropped for MSHRs %llu, lookups dropped "
+         "%llu\n",
+         label, pmu_delta(pmu::kPredicts), pmu_delta(pmu::kPredictMiss),
+         ratio(double(pmu_delta(pmu::kPredictMiss)), double(pmu_delta(pmu::kPredicts))),
+         pmu_delta(pmu::kShedPredict), pmu_delta(pmu::kTrainings), pmu_delta(pmu::kShedTrain),
+         pmu_delta(pmu::kMdpfSent), pmu_delta(pmu::kMdpfHit), pmu_delta(pmu::kMdpfMiss),
+         pmu_delta(pmu::kMdpfDropMshr), pmu_delta(pmu::kMdpfDropWait));
 }
 
 // Targets are printed whatever the outcome, with the make target that ran them
 bool report_target(Tb& tb, const std::string& name, double value, const char* relation,
                    double limit, const std::string& unit) {
   if (tb.failed()) {
-    printf("target %-34s not measured, the run failed  (make %s)\n", name.c_str(), tb.options().target.c_str());
+    printf("target %-38s not measured, the run failed  (make %s)\n", name.c_str(), tb.options().target.c_str());
     return false;
   }
   bool met = std::string(relation) == "<=" ? value <= limit
            : std::string(relation) == "<"  ? value < limit
            : std::string(relation) == ">=" ? value >= limit
            : false;
-  printf("target %-34s %10.3f %s %-8.3g %-10s %s  (make %s)\n", name.c_str(), value, relation,
+  printf("target %-38s %10.3f %s %-8.3g %-10s %s  (make %s)\n", name.c_str(), value, relation,
          limit, unit.c_str(), met ? "met" : "MISSED", tb.options().target.c_str());
   if (!met) tb.flag(strf("target missed: %s %.3f, required %s %g", name.c_str(), value, relation, limit));
   return met;
+}
+
+void target_not_measured(Tb& tb, const std::string& name, const std::string& why) {
+  printf("target %-38s not measured, %s  (make %s)\n", name.c_str(), why.c_str(), tb.options().target.c_str());
+  tb.flag(strf("target %s not measured: %s", name.c_str(), why.c_str()));
 }
 
 // =============================================================================
@@ -146,7 +204,12 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   check_counter(*this, pmu::kAccepted, n.accepted, c, "the harness");
   check_counter(*this, pmu::kDropFull, n.drops, c, "obs_drop_o");
   check_counter(*this, pmu::kFiltReserved, n.by_type[3], c, "the harness");
+  check_counter(*this, pmu::kFiltDisabled, n.filt_disabled, c, "obs_part_off_o at acceptance");
+  check_counter(*this, pmu::kFiltSecure, n.filt_secure, c, "the harness");
   check_counter(*this, pmu::kFeedback, n.by_type[2], c, "the harness");
+  check_counter(*this, pmu::kTrained, n.processed, c, "obs_acc");
+  check_counter(*this, pmu::kShedPredict, n.shed_predict, c, "obs_acc");
+  check_counter(*this, pmu::kShedTrain, n.shed_train, c, "obs_acc");
   check_counter(*this, pmu::kPfUseful, n.by_type[1], c, "the harness");
   check_counter(*this, pmu::kPfLate, n.late, c, "the harness");
   check_counter(*this, pmu::kPfUnused, n.by_type[2], c, "the harness");
@@ -161,11 +224,14 @@ bool Tb::end_checks(const PmuSnapshot& c) {
 
   // Accounting with nothing in flight
   uint64_t classified = uint64_t(c[pmu::kTrained]) + c[pmu::kFeedback] + c[pmu::kFiltDisabled] +
-                        c[pmu::kFiltSecure] + c[pmu::kFiltSampled] + c[pmu::kFiltReserved] +
-                        c[pmu::kDropFull];
+                        c[pmu::kFiltSecure] + c[pmu::kFiltReserved] + c[pmu::kDropFull];
   if (uint32_t(classified) != c[pmu::kAccepted]) {
     flag(strf("accounting: %u accepted, %llu trained, feedback, filtered or dropped after drain",
               c[pmu::kAccepted], (unsigned long long)classified));
+  }
+  if (n.access_in != n.processed + n.drops) {
+    flag(strf("accounting: %llu accesses accepted, %llu processed and %llu dropped after drain",
+              (unsigned long long)n.access_in, (unsigned long long)n.processed, (unsigned long long)n.drops));
   }
 
   // Counters the model knows exactly
@@ -183,7 +249,7 @@ bool Tb::end_checks(const PmuSnapshot& c) {
       }
     }
   }
-  if (lockstep_.enabled()) printf("check  PMU counters against the model: %u compared\n", compared);
+  printf("check  PMU counters against the model: %u compared\n", compared);
   return !failed();
 }
 
@@ -203,10 +269,11 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   if (!tb.failed()) {
     const PmuSnapshot& c = final_counters;
     printf("pmu    accepted %u trained %u keys %u (new %u) predicts %u (hit %u) trainings %u fills %u "
-           "writebacks %u data accesses %u batches %u issued %u\n",
+           "writebacks %u data accesses %u batches %u issued %u shed %u/%u wb discarded %u\n",
            c[pmu::kAccepted], c[pmu::kTrained], c[pmu::kKeys], c[pmu::kKeysNew], c[pmu::kPredicts],
            c[pmu::kPredictHit], c[pmu::kTrainings], c[pmu::kFills], c[pmu::kWritebacks],
-           c[pmu::kDataAccess], c[pmu::kBatches], c[pmu::kPfIssued]);
+           c[pmu::kDataAccess], c[pmu::kBatches], c[pmu::kPfIssued], c[pmu::kShedPredict],
+           c[pmu::kShedTrain], c[pmu::kWbDiscard]);
   }
   if (counters) *counters = final_counters;
 }
@@ -221,39 +288,240 @@ void print_common(Tb& tb) {
          (unsigned long long)n.drops, (unsigned long long)n.batches,
          (unsigned long long)n.pf_issued, (unsigned long long)n.probes);
   printf("count  AXI reads %llu, writes %llu, errors %llu, most outstanding %u reads %u writes, "
-         "interleaved beats %llu\n",
+         "interleaved beats %llu, writes accepted after their fence %llu\n",
          (unsigned long long)a.reads, (unsigned long long)a.writes, (unsigned long long)a.errors,
-         a.max_reads, a.max_writes, (unsigned long long)a.interleaved);
-  if (tb.lockstep().linked()) {
-    printf("model  batches compared %llu, rows compared %llu\n",
-           (unsigned long long)tb.lockstep().batches(), (unsigned long long)tb.lockstep().rows_checked());
-  }
-  const AxiStats& axi = tb.mem().stats();
-  if (axi.interleaved) tb.hit("read beats interleaved across IDs", axi.interleaved);
-  if (axi.overlap_reads) tb.hit("read issued with a write in flight", axi.overlap_reads);
+         a.max_reads, a.max_writes, (unsigned long long)a.interleaved, (unsigned long long)a.late_fenced);
+  printf("mode   accesses processed %llu, in sampled mode %llu (%.3f), changes %llu, %s at the end, "
+         "%llu cycles sampled\n",
+         (unsigned long long)n.processed, (unsigned long long)n.processed_sampled,
+         ratio(double(n.processed_sampled), double(n.processed)), (unsigned long long)n.mode_changes,
+         tb.sampled() ? "sampled" : "full", (unsigned long long)n.sampled_cycles);
+  printf("model  accesses %llu, batches compared %llu, rows compared %llu\n",
+         (unsigned long long)tb.lockstep().accesses(), (unsigned long long)tb.lockstep().batches(),
+         (unsigned long long)tb.lockstep().rows_checked());
+  tb.print_invariants();
+  if (a.interleaved) tb.hit("read beats interleaved across IDs", a.interleaved);
+  if (a.overlap_reads) tb.hit("read issued with a write in flight", a.overlap_reads);
   for (const auto& point : tb.cover()) {
     printf("cover  %-40s %llu\n", point.first.c_str(), (unsigned long long)point.second);
   }
   std::string divergence = tb.lockstep().divergence();
-  printf("divergence %s\n", !tb.lockstep().linked() ? "unknown (model: not linked)"
-                            : !tb.lockstep().enabled() ? "unknown (model not used)"
-                            : divergence.empty() ? "none" : divergence.c_str());
+  printf("divergence %s\n", divergence.empty() ? "none" : divergence.c_str());
 }
 
 // =============================================================================
-// Generator run, with steady-state figures over the last passes
+// Row checks after a flush
 // =============================================================================
+
+// Flush a partition and wait for its completion
+bool flush_partition(Tb& tb, unsigned part) {
+  tb.expect_walk(part);
+  tb.write(reg::kCmd, part | 1u << 2);
+  wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "flush completion");
+  if (tb.failed()) return false;
+  tb.clear_walks_done();
+  tb.write(reg::kIrqStatus, 1u << part);
+  tb.drain();
+  return !tb.failed();
+}
+
+// Every DRAM row of a partition, and every row an access of it could have
+// trained, against the model's row
+void compare_partition(Tb& tb, unsigned part, const char* after) {
+  std::unordered_set<uint32_t> rows;
+  for (const auto& entry : tb.mem().rows()) {
+    uint64_t address = entry.first << 6;
+    if (tb.mem().part_of(address) == int(part)) rows.insert(uint32_t(tb.mem().row_index(part, address)));
+  }
+  for (uint32_t index : tb.rows_touched(part)) rows.insert(index);
+  unsigned compared = 0, differ = 0;
+  for (uint32_t index : rows) {
+    RowBytes expected = tb.lockstep().row(part, index);
+    RowBytes stored   = tb.mem().read_row(tb.part_base(part) + 64ull * index);
+    expected[63] &= 0x0f;
+    stored[63] &= 0x0f;
+    compared++;
+    if (expected != stored && differ++ == 0) {
+      tb.flag(strf("after %s, row %u of partition %u in DRAM is {%s}, the model has {%s}", after, index, part,
+                   row_text(stored).c_str(), row_text(expected).c_str()));
+    }
+  }
+  printf("check  %s of partition %u: %u rows compared with the model, %u differ\n", after, part, compared, differ);
+}
+
+// =============================================================================
+// New keys and their rows
+// =============================================================================
+
+// Key filter of the specification: two banks of 512 words, three bits a line
+class SpecFilter {
+public:
+  bool query(uint64_t line, unsigned part, unsigned ns) const {
+    Hash h = hash(line, part, ns);
+    for (unsigned bank = 0; bank < 2; bank++) {
+      if (valid_[bank][h.word] && (words_[bank][h.word] & h.bits) == h.bits) return true;
+    }
+    return false;
+  }
+
+  void insert(uint64_t line, unsigned part, unsigned ns, unsigned rotate) {
+    Hash h = hash(line, part, ns);
+    if (!valid_[active_][h.word]) words_[active_][h.word] = 0;
+    valid_[active_][h.word] = true;
+    words_[active_][h.word] |= h.bits;
+    if (++count_ >= rotate) {
+      active_ ^= 1;
+      valid_[active_].fill(false);
+      count_ = 0;
+    }
+  }
+
+private:
+  struct Hash {
+    unsigned word;
+    uint64_t bits;
+  };
+
+  static Hash hash(uint64_t line, unsigned part, unsigned ns) {
+    uint64_t x = (line & ((1ull << 38) - 1)) | uint64_t(ns & 1) << 38 | uint64_t(part & 3) << 39;
+    auto f = [x](unsigned lsb, unsigned width) { return (x >> lsb) & ((1ull << width) - 1); };
+    unsigned word = unsigned(f(0, 9) ^ f(9, 9) ^ f(18, 9) ^ f(27, 9) ^ f(36, 5));
+    unsigned bit0 = unsigned(f(0, 6) ^ f(18, 6) ^ f(35, 6));
+    unsigned bit1 = unsigned(f(6, 6) ^ f(24, 6) ^ (f(30, 5) << 1 | f(17, 1)));
+    unsigned bit2 = unsigned(f(12, 6) ^ f(30, 6) ^ f(5, 6));
+    return {word, 1ull << bit0 | 1ull << bit1 | 1ull << bit2};
+  }
+
+  std::array<std::array<uint64_t, 512>, 2> words_{};
+  std::array<std::array<bool, 512>, 2>     valid_{};
+  unsigned                                 active_ = 0;
+  unsigned                                 count_  = 0;
+};
+
+// After a flush, the row of every new key whose H successors were processed
+// holds the key's tag and each successor at its position. A row that a later
+// new key took over is skipped.
+void check_new_key_rows(Tb& tb, const Options& o) {
+  unsigned hist     = std::clamp(o.hist, 1u, 8u);
+  unsigned sparsity = std::clamp(o.sparsity, 1u, 15u);
+  unsigned rotate   = o.rotate > 0 ? unsigned(o.rotate) : 0x2000;
+  SpecFilter filter;
+  std::unordered_map<unsigned, unsigned> counter;
+  std::unordered_map<unsigned, std::vector<size_t>> by_entry;
+  std::vector<bool> is_new(tb.processed().size(), false);
+  const auto& accesses = tb.processed();
+
+  // Key decisions in event order
+  for (size_t i = 0; i < accesses.size(); i++) {
+    const Tb::Processed& access = accesses[i];
+    by_entry[access.idx].push_back(i);
+    unsigned& count = counter[access.idx];
+    if (filter.query(access.line, access.part, access.ns)) {
+      count = 0;
+      continue;
+    }
+    if (++count < sparsity) continue;
+    count = 0;
+    if (access.sampled && !spec_sampled_class(access.line)) continue;
+    filter.insert(access.line, access.part, access.ns, rotate);
+    is_new[i] = true;
+  }
+
+  // The last new key of each row owns it
+  std::unordered_map<uint64_t, size_t> owner;
+  for (size_t i = 0; i < accesses.size(); i++) {
+    if (!is_new[i]) continue;
+    const Tb::Processed& access = accesses[i];
+    uint64_t row = uint64_t(access.part) << 32 | spec_row_index(access.line, access.ns, tb.part_size(access.part));
+    owner[row] = i;
+  }
+
+  unsigned checked = 0, skipped = 0, young = 0, missing = 0;
+  for (auto& entry : by_entry) {
+    const std::vector<size_t>& order = entry.second;
+    for (size_t position = 0; position < order.size(); position++) {
+      size_t i = order[position];
+      if (!is_new[i]) continue;
+      if (position + hist >= order.size()) {
+        young++;
+        continue;
+      }
+      const Tb::Processed& key = accesses[i];
+      uint32_t index = spec_row_index(key.line, key.ns, tb.part_size(key.part));
+      if (owner[uint64_t(key.part) << 32 | index] != i) {
+        skipped++;
+        continue;
+      }
+      checked++;
+      RowBytes row = tb.mem().read_row(tb.part_base(key.part) + 64ull * index);
+      bool good = row_field(row, 484, 20) == spec_key_tag(key.line, key.ns);
+      for (unsigned q = 1; q <= hist && good; q++) {
+        uint64_t successor = accesses[order[position + q]].line;
+        bool found = false;
+        for (unsigned j = 0; j < 11 && !found; j++) {
+          found = row_field(row, 44 * j, 38) == successor && row_field(row, 44 * j + 38, 3) == q - 1 &&
+                  row_field(row, 44 * j + 41, 3) != 0;
+        }
+        good = found;
+      }
+      if (!good && missing++ == 0) {
+        tb.flag(strf("new key %010llx (pc %u) lacks its row or successors: row %u of partition %u is {%s}",
+                     (unsigned long long)key.line, key.idx, index, key.part, row_text(row).c_str()));
+      }
+    }
+  }
+  printf("check  new-key rows: %u checked, %u missing, %u taken over by a later key, %u without H successors\n",
+         checked, missing, skipped, young);
+  if (checked == 0) tb.flag("new-key rows: no key could be checked");
+}
+
+// =============================================================================
+// Generator run, with per-pass and steady-state figures
+// =============================================================================
+
+// Every pass from the given one on must run in full mode and prefetch
+bool check_full_passes(Tb& tb, unsigned from, unsigned passes) {
+  bool good = true;
+  const auto& counts = tb.passes();
+  for (unsigned pass = from; pass < passes; pass++) {
+    Tb::PassCounts c = pass < counts.size() ? counts[pass] : Tb::PassCounts();
+    if (c.sampled) {
+      tb.flag(strf("pass %u: %llu of %llu accesses processed in sampled mode", pass + 1,
+                   (unsigned long long)c.sampled, (unsigned long long)c.processed));
+      good = false;
+    }
+    if (!c.issued) {
+      tb.flag(strf("pass %u issued no prefetch", pass + 1));
+      good = false;
+    }
+  }
+  return good;
+}
+
+void print_passes(Tb& tb) {
+  const auto& counts = tb.passes();
+  if (counts.size() < 2) return;
+  for (size_t pass = 0; pass < counts.size(); pass++) {
+    const Tb::PassCounts& c = counts[pass];
+    printf("pass   %2zu  processed %7llu  sampled %7llu  misses %7llu  prefetch hits %7llu  late %6llu  "
+           "issued %7llu  drops %5llu  coverage %.3f\n",
+           pass + 1, (unsigned long long)c.processed, (unsigned long long)c.sampled, (unsigned long long)c.misses,
+           (unsigned long long)c.useful, (unsigned long long)c.late, (unsigned long long)c.issued,
+           (unsigned long long)c.drops, ratio(double(c.useful), double(c.useful + c.misses)));
+  }
+}
 
 int test_run(Tb& tb, const Options& o, bool efficiency_targets) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
   tb.reset();
   tb.configure();
+  tb.keep_processed(o.key_check);
+  Window begin = snapshot(tb);
   tb.set_trace(trace.get());
 
   unsigned passes = trace->passes();
   unsigned start  = passes > o.window ? passes - o.window : 0;
-  Window   begin;
   Window   steady = begin;
   if (start > 0) {
     tb.stop_at(start);
@@ -263,20 +531,41 @@ int test_run(Tb& tb, const Options& o, bool efficiency_targets) {
     tb.stop_at(0);
   }
   run_traffic(tb);
-  PmuSnapshot counters{};
-  finish_run(tb, &counters);
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
   Window end = snapshot(tb);
 
+  // Rows in DRAM after a flush of every partition that saw traffic
+  if ((o.flush_check || o.key_check) && !tb.failed()) {
+    for (unsigned part = 0; part < 4 && !tb.failed(); part++) {
+      if (tb.rows_touched(part).empty()) continue;
+      if (flush_partition(tb, part)) compare_partition(tb, part, "flush");
+    }
+    if (o.key_check && !tb.failed()) check_new_key_rows(tb, o);
+  }
+  finish_run(tb);
+
   print_common(tb);
+  print_passes(tb);
   Figures whole = figures_between(begin, end);
   print_figures("whole", whole);
+  print_limits("whole", begin, end);
+  bool window_full = true;
+  if (o.full_from) window_full = check_full_passes(tb, o.full_from - 1, passes);
   if (start > 0) {
     Figures window = figures_between(steady, end);
     printf("window last %u of %u passes\n", passes - start, passes);
     print_figures("window", window);
+    print_limits("window", steady, end);
     if (efficiency_targets) {
-      report_target(tb, "row accesses per event", window.access_per_event(), "<=", 1.0, "");
-      report_target(tb, "metadata DRAM bytes per demand byte", window.md_per_demand(), "<", 0.40, "");
+      if (!window_full || window.sampled || !window.issued) {
+        const char* why = "the window was not entirely in full mode while prefetching";
+        target_not_measured(tb, "row accesses per event", why);
+        target_not_measured(tb, "metadata DRAM bytes per demand byte", why);
+      } else {
+        report_target(tb, "row accesses per event", window.access_per_event(), "<=", 1.0, "");
+        report_target(tb, "metadata DRAM bytes per demand byte", window.md_per_demand(), "<", 0.40, "");
+      }
     }
   } else if (efficiency_targets) {
     tb.flag("efficiency targets need more passes than the window");
@@ -322,17 +611,22 @@ int test_throughput(Tb& tb, const Options& o) {
     uint32_t pmu_drop = after.pmu[pmu::kDropFull] - before.pmu[pmu::kDropFull];
     uint32_t hits    = after.pmu[pmu::kPredictHit] - before.pmu[pmu::kPredictHit];
     uint32_t misses  = after.pmu[pmu::kPredictMiss] - before.pmu[pmu::kPredictMiss];
-    printf("perf   %s: %llu events, %llu dropped (PMU %u), predict hits %u misses %u\n", leg.name,
-           (unsigned long long)events, (unsigned long long)drops, pmu_drop, hits, misses);
+    uint64_t sampled = after.counts.processed_sampled - before.counts.processed_sampled;
+    printf("perf   %s: %llu events, %llu dropped (PMU %u), predict hits %u misses %u, %llu accesses in "
+           "sampled mode\n", leg.name, (unsigned long long)events, (unsigned long long)drops, pmu_drop, hits,
+           misses, (unsigned long long)sampled);
     if (events < 100000) tb.flag(strf("only %llu of 100000 events offered", (unsigned long long)events));
-    if (hits + misses == 0 || misses * 20 > hits + misses) {
-      printf("note   rows were not on chip for this leg (predict hit rate %.3f)\n",
-             ratio(hits, hits + misses));
-    }
     if (pmu_drop != uint32_t(drops)) {
       tb.flag(strf("EV_DROP_FULL rose by %u, obs_drop_o pulsed %llu times", pmu_drop, (unsigned long long)drops));
     }
-    report_target(tb, std::string("drops at ") + leg.name, double(drops), "<=", 0, "events");
+    std::string name = std::string("drops at ") + leg.name;
+    if (sampled) {
+      target_not_measured(tb, name, "accesses were processed in sampled mode");
+    } else if (hits + misses == 0 || misses * 20 > hits + misses) {
+      target_not_measured(tb, name, strf("rows were not on chip (predict hit rate %.3f)", ratio(hits, hits + misses)));
+    } else {
+      report_target(tb, name, double(drops), "<=", 0, "events");
+    }
   }
   tb.pause(false);
   finish_run(tb);
@@ -407,6 +701,15 @@ int test_latency(Tb& tb, const Options& o) {
 // Perf 4: sampled mode on an uncorrelated trace and back
 // =============================================================================
 
+// Type 3 events up to the next epoch boundary. They are filtered at intake
+// and change nothing but the epoch count, so a phase starts a whole epoch.
+void align_to_epoch(Tb& tb, uint64_t epoch) {
+  uint64_t pad = (epoch - tb.counts().accepted % epoch) % epoch;
+  for (uint64_t i = 0; i < pad; i++) tb.push_event({3, false, 0x2a5a5a5a5ull + i, 0x0bad, 0, 1});
+  uint64_t target = tb.counts().accepted + pad;
+  wait_until(tb, [&] { return tb.counts().accepted >= target; }, 4 * pad + 1000, "epoch alignment");
+}
+
 int test_throttle(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
@@ -419,36 +722,41 @@ int test_throttle(Tb& tb, const Options& o) {
     uint64_t events;
     uint32_t access;
     bool     sampled;
-    unsigned phase;
   };
   std::vector<Point> points;
-  uint64_t enter_at = 0, exit_at = 0, phase_at = 0;
-  bool     phase_seen = false;
-  bool     last_sampled = false;
-  uint64_t next_point = 0;
-  tb.stop_at(0, 1);
-  while (!tb.failed()) {
-    if (tb.traffic_done()) {
-      if (tb.at_stop() && !phase_seen) {
-        phase_seen = true;
-        phase_at   = tb.counts().accepted;
-        tb.stop_at(0, 0);
-        continue;
+  uint64_t phase_start[3] = {0, 0, 0};
+  uint64_t enter_at = 0, exit_at = 0;
+  bool     entered = false, sampled_at_resume = false;
+
+  // Learn the pattern, then the uncorrelated phase, then the pattern again
+  for (unsigned phase = 0; phase < 3 && !tb.failed(); phase++) {
+    if (phase > 0) {
+      tb.drain();
+      align_to_epoch(tb, epoch);
+    }
+    phase_start[phase] = tb.counts().accepted;
+    if (phase == 2) sampled_at_resume = tb.sampled();
+    tb.stop_at(0, phase < 2 ? phase + 1 : 0);
+    uint64_t next_point = tb.counts().accepted;
+    bool     last       = tb.sampled();
+    while (!tb.failed() && !tb.traffic_done()) {
+      tb.step();
+      uint64_t events = tb.counts().accepted;
+      if (tb.sampled() != last) {
+        last = tb.sampled();
+        if (phase == 1 && last && !entered) {
+          entered  = true;
+          enter_at = events;
+        }
+        if (phase == 2 && !last && !exit_at) exit_at = events;
       }
-      break;
+      if (phase == 1 && events >= next_point) {
+        next_point = events + 1024;
+        points.push_back({events, tb.read(reg::kPmu + 4 * pmu::kDataAccess), tb.sampled()});
+      }
     }
-    tb.step();
-    uint64_t events = tb.counts().accepted;
-    if (tb.sampled() != last_sampled) {
-      last_sampled = tb.sampled();
-      if (last_sampled && !enter_at && !phase_seen) enter_at = events;
-      if (!last_sampled && phase_seen && !exit_at) exit_at = events;
-    }
-    if (events >= next_point) {
-      next_point = events + 1024;
-      uint32_t access = tb.read(reg::kPmu + 4 * pmu::kDataAccess);
-      points.push_back({tb.counts().accepted, access, tb.sampled(), phase_seen ? 1u : 0u});
-    }
+    printf("perf   phase %u from event %llu, %s at its end\n", phase, (unsigned long long)phase_start[phase],
+           tb.sampled() ? "sampled" : "full");
   }
   finish_run(tb);
   print_common(tb);
@@ -458,24 +766,41 @@ int test_throttle(Tb& tb, const Options& o) {
   for (size_t i = 1; i < points.size(); i++) {
     const Point& a = points[i - 1];
     const Point& b = points[i];
-    if (a.phase || b.phase || a.sampled != b.sampled) continue;
+    if (a.sampled != b.sampled) continue;
     (a.sampled ? sampled_access : full_access) += double(uint32_t(b.access - a.access));
     (a.sampled ? sampled_events : full_events) += double(b.events - a.events);
   }
   double full_rate    = ratio(full_access, full_events);
   double sampled_rate = ratio(sampled_access, sampled_events);
-  printf("perf   uncorrelated phase: %.3f row accesses per event in full mode, %.3f in sampled mode\n",
-         full_rate, sampled_rate);
-  printf("perf   sampled mode entered after %llu events, left %llu events after correlation resumed\n",
-         (unsigned long long)enter_at,
-         (unsigned long long)(exit_at ? exit_at - phase_at : 0));
-  report_target(tb, "epochs to enter sampled mode", enter_at ? double(enter_at) / double(epoch) : 1e9,
-                "<=", 2, "epochs");
-  report_target(tb, "data-array access cut in sampled mode",
-                sampled_rate > 0 ? full_rate / sampled_rate : (full_rate > 0 && sampled_events > 0 ? 1e9 : 0),
-                ">=", 8, "times");
-  report_target(tb, "epochs to return to full mode",
-                exit_at ? double(exit_at - phase_at) / double(epoch) : 1e9, "<=", 2, "epochs");
+  printf("perf   uncorrelated phase: %.3f row accesses per event in full mode over %.0f events, %.3f in "
+         "sampled mode over %.0f events\n", full_rate, full_events, sampled_rate, sampled_events);
+
+  // Epoch boundaries passed from the start of a phase to the mode change
+  auto epochs = [&](uint64_t start, uint64_t at) { return double(at / epoch - start / epoch); };
+  printf("perf   sampled mode entered %llu events into the uncorrelated phase, full mode %llu events into the "
+         "resumed pattern (epoch %llu events)\n",
+         (unsigned long long)(enter_at ? enter_at - phase_start[1] : 0),
+         (unsigned long long)(exit_at ? exit_at - phase_start[2] : 0), (unsigned long long)epoch);
+  if (!enter_at) {
+    target_not_measured(tb, "epochs to enter sampled mode", "sampled mode was never entered");
+    target_not_measured(tb, "data-array access cut in sampled mode", "sampled mode was never entered");
+    target_not_measured(tb, "epochs to return to full mode", "sampled mode was never entered");
+    return 0;
+  }
+  report_target(tb, "epochs to enter sampled mode", epochs(phase_start[1], enter_at), "<=", 2, "epochs");
+  if (full_events < 1024 || sampled_events < 1024) {
+    target_not_measured(tb, "data-array access cut in sampled mode", "too few events in one of the modes");
+  } else {
+    report_target(tb, "data-array access cut in sampled mode",
+                  sampled_rate > 0 ? full_rate / sampled_rate : 1e9, ">=", 8, "times");
+  }
+  if (!sampled_at_resume) {
+    target_not_measured(tb, "epochs to return to full mode", "the block left sampled mode before the pattern resumed");
+  } else if (!exit_at) {
+    report_target(tb, "epochs to return to full mode", 1e9, "<=", 2, "epochs");
+  } else {
+    report_target(tb, "epochs to return to full mode", epochs(phase_start[2], exit_at), "<=", 2, "epochs");
+  }
   return 0;
 }
 
@@ -637,33 +962,55 @@ int test_walk(Tb& tb, const Options& o) {
     // Every row of the partition in DRAM matches the model's row
     tb.pause(true);
     tb.drain();
-    unsigned compared = 0, differ = 0;
-    std::unordered_set<uint32_t> seen;
-    for (const auto& entry : tb.mem().rows()) {
-      uint64_t address = entry.first << 6;
-      if (tb.mem().part_of(address) != int(part)) continue;
-      seen.insert(uint32_t(tb.mem().row_index(part, address)));
-    }
-    for (uint32_t index : tb.rows_touched(part)) seen.insert(index);
-    for (uint32_t index : seen) {
-      RowBytes expected{};
-      if (!tb.lockstep().row(part, index, expected)) break;
-      RowBytes stored = tb.mem().read_row(tb.part_base(part) + 64ull * index);
-      expected[63] &= 0x0f;
-      stored[63] &= 0x0f;
-      compared++;
-      if (expected != stored && differ++ == 0) {
-        tb.flag(strf("after %s, row %u of partition %u in DRAM is {%s}, the model has {%s}",
-                     kind == 1 ? "flush" : "invalidate", index, part, row_text(stored).c_str(),
-                     row_text(expected).c_str()));
-      }
-    }
-    printf("check  %s of partition %u: %u rows compared with the model, %u differ\n",
-           kind == 1 ? "flush" : "invalidate", part, compared, differ);
+    compare_partition(tb, part, kind == 1 ? "flush" : "invalidate");
     tb.hold_part(part, false);
     tb.pause(false);
   }
   run_traffic(tb);
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// Partition 1 fills evict the dirty rows of partition 0 while partition 0
+// is invalidated. The AXI model fails the run on any write of partition 0
+// raised on AW from the cycle after the command.
+int test_invalidate(Tb& tb, const Options& o) {
+  auto dirty = build_trace(tb, "listwalk:nodes=16384:pcs=8:passes=2:part=0", o.seed);
+  auto fills = build_trace(tb, o.gen, o.seed + 1);
+  if (!dirty || !fills) return 1;
+  tb.reset();
+  tb.configure();
+  tb.write(reg::kIrqEnable, 0x0f);
+
+  // Dirty rows of partition 0 in the cache
+  tb.set_trace(dirty.get());
+  run_traffic(tb);
+  uint32_t before = tb.read(reg::kPmu + 4 * pmu::kWritebacks);
+
+  // Fills of partition 1, then the invalidate in their midst
+  tb.set_trace(fills.get());
+  run_events(tb, 400);
+  tb.expect_walk(0);
+  tb.write(reg::kCmd, 0u | 2u << 2);
+  uint64_t command = tb.last_apb_edge();
+  wait_until(tb, [&] { return tb.walks_done() & 1; }, 400000, "invalidate completion");
+  uint32_t discarded = tb.read(reg::kPmu + 4 * pmu::kWbDiscard);
+  uint32_t after     = tb.read(reg::kPmu + 4 * pmu::kWritebacks);
+  printf("check  invalidate at cycle %llu, completed by cycle %llu: %u dirty rows discarded, %u rows written "
+         "meanwhile, %llu partition 0 writes raised before the command and accepted after\n",
+         (unsigned long long)command, (unsigned long long)tb.now(), discarded, after - before,
+         (unsigned long long)tb.mem().stats().late_fenced);
+  if (!tb.failed() && discarded == 0) {
+    tb.flag("invalidate: no dirty row of partition 0 was discarded, so the ordering was not exercised");
+  }
+  tb.clear_walks_done();
+  tb.write(reg::kIrqStatus, 0x0f);
+
+  run_traffic(tb);
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  if (!tb.failed()) compare_partition(tb, 0, "invalidate");
   finish_run(tb);
   print_common(tb);
   return 0;
@@ -725,7 +1072,7 @@ int test_registers(Tb& tb, const Options&) {
   }
 
   // Read-only registers refuse writes
-  for (uint32_t offset : {reg::kId, reg::kStatus, reg::kBuild, reg::kPmu, reg::kPmu + 4 * 47}) {
+  for (uint32_t offset : {reg::kId, reg::kStatus, reg::kBuild, reg::kPmu, reg::kPmu + 4 * (pmu::kCount - 1)}) {
     uint32_t before = tb.read(offset);
     Tb::ApbResult w = tb.apb(true, offset, ~before);
     checked++;
@@ -799,7 +1146,6 @@ int run_test(Tb& tb, const Options& o) {
          (unsigned long long)o.seed);
   printf("config H %u, S %u, k %u, l %u, order %s, pace %s\n", o.hist, o.sparsity, o.batch, o.degree,
          o.order_ctx ? "context" : "confidence", o.pace.c_str());
-  printf("model  %s\n", !tb.lockstep().linked() ? "not linked" : tb.lockstep().enabled() ? "linked, lockstep" : "linked, not used");
 
   static const std::map<std::string, std::function<int(Tb&, const Options&)>> tests = {
     {"run",        [](Tb& t, const Options& p) { return test_run(t, p, false); }},
@@ -811,6 +1157,7 @@ int run_test(Tb& tb, const Options& o) {
     {"reset_axi",  [](Tb& t, const Options& p) { return test_reset(t, p, true); }},
     {"bus_error",  test_bus_error},
     {"walk",       test_walk},
+    {"invalidate", test_invalidate},
     {"registers",  test_registers},
   };
   auto found = tests.find(o.test);

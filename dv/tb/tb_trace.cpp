@@ -339,32 +339,72 @@ private:
   std::vector<StreamId> streams_;
 };
 
-// Uncorrelated lines first, then a list walk
+// A list walk learned for some passes (phase 0), uncorrelated lines
+// (phase 1), then the same walk again (phase 2)
 class Phased : public TraceGen {
 public:
   Phased(const TraceSpec& spec, uint64_t seed)
-      : first_(spec, seed, 98304), second_(spec, seed + 1, false) {
-    first_length_ = first_.length();
+      : warm_(with_passes(spec, spec.get("warm", 0)), seed + 1, false),
+        random_(spec, seed, 98304),
+        walk_(spec, seed + 1, false),
+        warm_passes_(unsigned(spec.get("warm", 0))) {
+    if (!warm_passes_) phase_ = 1;
   }
 
   bool next(Access& access) override {
     if (phase_ == 0) {
-      if (first_.next(access)) return true;
+      if (warm_.next(access)) return true;
       phase_ = 1;
     }
-    return second_.next(access);
+    if (phase_ == 1) {
+      if (random_.next(access)) return true;
+      phase_ = 2;
+    }
+    return walk_.next(access);
   }
 
   unsigned phase() const override { return phase_; }
-  unsigned pass() const override { return phase_ ? second_.pass() : 0; }
-  unsigned passes() const override { return second_.passes(); }
-  uint64_t length() const override { return first_length_ + second_.length(); }
+  unsigned pass() const override {
+    return phase_ == 0 ? warm_.pass() : phase_ == 1 ? warm_passes_ : warm_passes_ + 1 + walk_.pass();
+  }
+  unsigned passes() const override { return warm_passes_ + 1 + walk_.passes(); }
+  uint64_t length() const override {
+    return (warm_passes_ ? warm_.length() : 0) + random_.length() + walk_.length();
+  }
 
 private:
-  RandomLines first_;
-  ListWalk    second_;
-  uint64_t    first_length_ = 0;
+  static TraceSpec with_passes(TraceSpec spec, uint64_t passes) {
+    spec.options["passes"] = std::to_string(std::max<uint64_t>(1, passes));
+    return spec;
+  }
+
+  ListWalk    warm_;
+  RandomLines random_;
+  ListWalk    walk_;
+  unsigned    warm_passes_;
   unsigned    phase_ = 0;
+};
+
+// Lines whose rows share one metadata cache set, walked in a loop, so that
+// rows are evicted and read again while their writes may be in flight
+class SetConflict : public Replay {
+public:
+  SetConflict(const TraceSpec& spec, uint64_t seed) : rng_(seed ^ 0xc0f1c7ull) {
+    unsigned count = unsigned(std::clamp<uint64_t>(spec.get("lines", 12), 2, 64));
+    passes_ = unsigned(std::max<uint64_t>(1, spec.get("passes", 64)));
+    auto streams = make_streams(spec, 1, seed);
+    uint32_t set = uint32_t(rng_.range(0, 127));
+    std::unordered_set<uint32_t> rows;
+    while (sequence_.size() < count) {
+      uint64_t line  = rng_.next() & kLineMask;
+      uint32_t index = spec_row_index(line, streams[0].ns, 18);
+      if ((index & 127) != set || !rows.insert(index).second) continue;
+      sequence_.push_back({line, streams[0].pc, streams[0].part, streams[0].ns});
+    }
+  }
+
+private:
+  Rng rng_;
 };
 
 }  // namespace
@@ -429,7 +469,8 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
     {"selfloop",   {"lines", "repeat", "passes", "part", "ns"}},
     {"shared",     {"nodes", "offset", "passes", "part", "ns"}},
     {"random",     {"count", "pcs", "lines", "sameset", "part", "parts", "ns"}},
-    {"phase",      {"count", "nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
+    {"phase",      {"warm", "count", "nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
+    {"conflict",   {"lines", "passes", "part", "ns"}},
   };
   auto entry = known.find(spec.name);
   if (entry == known.end()) {
@@ -451,5 +492,6 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
   if (spec.name == "selfloop") return std::make_unique<SelfLoop>(spec, seed);
   if (spec.name == "shared") return std::make_unique<SharedKey>(spec, seed);
   if (spec.name == "random") return std::make_unique<RandomLines>(spec, seed, 65536);
+  if (spec.name == "conflict") return std::make_unique<SetConflict>(spec, seed);
   return std::make_unique<Phased>(spec, seed);
 }

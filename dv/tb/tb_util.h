@@ -90,6 +90,14 @@ inline void set_bits(T& value, unsigned lsb, unsigned width, uint64_t field) {
 }
 
 // =============================================================================
+// Hashes of the specification: row index, key tag and sample class
+// =============================================================================
+
+uint32_t spec_row_index(uint64_t line, unsigned ns, unsigned size);
+uint32_t spec_key_tag(uint64_t line, unsigned ns);
+bool     spec_sampled_class(uint64_t line);
+
+// =============================================================================
 // Formatting
 // =============================================================================
 

@@ -18,17 +18,18 @@ void usage() {
   printf(
     "usage: wry_tb [options] [+verilator+...]\n"
     "  --test NAME          run (default), efficiency, throughput, latency, throttle,\n"
-    "                       reset, reset_axi, bus_error, walk, registers\n"
+    "                       reset, reset_axi, bus_error, walk, invalidate, registers\n"
     "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
     "                       generators: listwalk interleave tree hash alias selfloop\n"
-    "                       shared random phase\n"
+    "                       shared random phase conflict\n"
     "  --seed N             seed of the trace and every port model\n"
     "  --hist N --sparsity N --batch N --degree N --order conf|context\n"
     "  --thin-frac N --prune-limit N\n"
     "  --throttle 0|1 --mdpf 0|1 --probe 0|1 --secure 0|1   CTRL bits\n"
     "  --credits N --stale N --mdpf-wait N                  ISSUE fields\n"
     "  --epoch-len N --rotate N --decay-shift N --part-size N\n"
-    "  --pace SPEC          every:N, burst:N:GAP or random:P (default every:2)\n"
+    "  --pace SPEC          dep (default), every:N, burst:N:GAP or random:P\n"
+    "  --hit-lat N          L2 hit latency seen by a dependent access (default 12)\n"
     "  --axi-lat MIN:MAX    memory latency in cycles (default 40:400)\n"
     "  --axi-ready P        AR, AW and W ready probability (default 0.7)\n"
     "  --axi-valid P        R and B valid probability when due (default 0.8)\n"
@@ -38,12 +39,15 @@ void usage() {
     "  --pf-lat MIN:MAX     prefetch fill latency (default 80:200)\n"
     "  --probe-lat N        probe answer latency (default 1)\n"
     "  --pf-ready P --probe-ready P\n"
-    "  --model on|auto|off  lockstep with the reference model (default on)\n"
     "  --window N           passes counted as steady state (default 8)\n"
+    "  --full-from N        fail unless pass N (1-based) and later run in full mode and prefetch\n"
+    "  --max-drops N        fail once more than N accesses are dropped\n"
+    "  --flush-check        flush every partition at the end, compare DRAM with the model\n"
+    "  --key-check          flush at the end, every new key's row holds its successors\n"
     "  --watchdog N         cycles without progress that fail a run (default 5000)\n"
     "  --max-cycles N       cycle limit\n"
     "  --target NAME        make target named beside every figure\n"
-    "  --keep-going         record a design assertion and run on\n"
+    "  --keep-going         record every failure and run on\n"
     "  --verbose --model-trace\n");
 }
 
@@ -54,8 +58,7 @@ bool parse_pair(const char* text, unsigned& low, unsigned& high) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  Options     options;
-  std::string model = "on";
+  Options options;
   options.build = TB_BUILD;
   bool bad = false;
 
@@ -70,6 +73,8 @@ int main(int argc, char** argv) {
     if (arg == "--keep-going") { options.keep_going = true; continue; }
     if (arg == "--model-trace") { options.model_trace = true; continue; }
     if (arg == "--l2-bypass") { options.l2.bypass = true; continue; }
+    if (arg == "--flush-check") { options.flush_check = true; continue; }
+    if (arg == "--key-check") { options.key_check = true; continue; }
     if (i + 1 >= argc) {
       fprintf(stderr, "wry_tb: %s needs a value\n", arg.c_str());
       bad = true;
@@ -117,10 +122,12 @@ int main(int argc, char** argv) {
     else if (arg == "--l2-kb") options.l2.kbytes = unsigned(number);
     else if (arg == "--pf-lat") bad |= !parse_pair(value, options.l2.fill_min, options.l2.fill_max);
     else if (arg == "--probe-lat") options.l2.probe_latency = unsigned(number);
+    else if (arg == "--hit-lat") options.l2.hit_latency = unsigned(number);
     else if (arg == "--pf-ready") options.l2.pf_ready = atof(value);
     else if (arg == "--probe-ready") options.l2.probe_ready = atof(value);
-    else if (arg == "--model") model = value;
     else if (arg == "--window") options.window = unsigned(number);
+    else if (arg == "--full-from") options.full_from = unsigned(number);
+    else if (arg == "--max-drops") options.max_drops = unsigned(number);
     else if (arg == "--watchdog") options.watchdog = unsigned(number);
     else if (arg == "--max-cycles") options.max_cycles = uint64_t(number);
     else if (arg == "--target") options.target = value;
@@ -129,15 +136,12 @@ int main(int argc, char** argv) {
       bad = true;
     }
   }
-  if (model != "on" && model != "auto" && model != "off") bad = true;
   if (bad) {
     usage();
     printf("result FAIL: bad command line\n");
     return 2;
   }
 
-  options.model = model != "off";
   Tb tb(options, argc, argv);
-  if (model == "on") tb.require_model();
   return run_test(tb, options);
 }
