@@ -23,6 +23,7 @@ rtl/wry_rank_matrix.sv
 rtl/wry_rank_place.sv
 rtl/wry_rank.sv
 rtl/wry_pfq_lbuf.sv
+rtl/wry_pfq_recent.sv
 rtl/wry_pfq_mdpf.sv
 rtl/wry_pfq.sv
 rtl/wry_thr.sv

@@ -46,11 +46,13 @@ module wry_pfq
 
   localparam int unsigned SLOT_W = $clog2(PFQ_DEPTH);
   localparam int unsigned COUNT_W = SLOT_W + 1;
-  localparam int unsigned RECENT_W = $clog2(RECENT_DEPTH);
   localparam int unsigned AGE_W = 8;
   localparam int unsigned PROBE_ID_W = $clog2(MAX_PROBES);
   localparam int unsigned PROBE_CNT_W = PROBE_ID_W + 1;
   localparam int unsigned CREDIT_SUM_W = CREDIT_W + 1;
+  localparam int unsigned PACK_SLOTS = PFQ_LANES;
+  localparam int unsigned LANE_IDX_W = $clog2(PFQ_LANES);
+  localparam int unsigned HEAD_REC = PFQ_LANES;
 
   localparam logic [CREDIT_W-1:0] CREDIT_MAX = '1;
 
@@ -75,48 +77,42 @@ module wry_pfq
   // Declarations
   // ===========================================================================
   // Queue, on the gated clock
-  ent_t       [   PFQ_DEPTH-1:0]                 ent_q;
-  logic       [   PFQ_DEPTH-1:0]                 ent_valid_q;
-  ent_state_e [   PFQ_DEPTH-1:0]                 ent_state_q;
-  logic       [   PFQ_DEPTH-1:0][PROBE_ID_W-1:0] ent_probe_id_q;
-  logic       [   PFQ_DEPTH-1:0][     AGE_W-1:0] ent_age_q;
-  logic       [   PFQ_DEPTH-1:0]                 ent_flush_q;
-  logic       [      SLOT_W-1:0]                 head_q;
-  logic       [      SLOT_W-1:0]                 tail_q;
-  logic       [     COUNT_W-1:0]                 count_q;
-  logic       [     COUNT_W-1:0]                 count_d;
-  logic       [      SLOT_W-1:0]                 probe_ptr_q;
-
-  // Recent filter, on the gated clock
-  wry_pf_t    [RECENT_DEPTH-1:0]                 recent_q;
-  logic       [RECENT_DEPTH-1:0]                 recent_valid_q;
-  logic       [    RECENT_W-1:0]                 recent_wr_q;
+  ent_t       [  PFQ_DEPTH-1:0]                 ent_q;
+  logic       [  PFQ_DEPTH-1:0]                 ent_valid_q;
+  ent_state_e [  PFQ_DEPTH-1:0]                 ent_state_q;
+  logic       [  PFQ_DEPTH-1:0][PROBE_ID_W-1:0] ent_probe_id_q;
+  logic       [  PFQ_DEPTH-1:0][     AGE_W-1:0] ent_age_q;
+  logic       [  PFQ_DEPTH-1:0]                 ent_flush_q;
+  logic       [     SLOT_W-1:0]                 head_q;
+  logic       [     SLOT_W-1:0]                 tail_q;
+  logic       [    COUNT_W-1:0]                 count_q;
+  logic       [    COUNT_W-1:0]                 count_d;
+  logic       [     SLOT_W-1:0]                 probe_ptr_q;
 
   // Issue, credits and probe tracking, on the free-running clock
-  logic                                          pf_valid_q;
-  wry_pf_t                                       pf_q;
-  logic       [    CREDIT_W-1:0]                 credit_q;
-  logic       [    CREDIT_W-1:0]                 credit_d;
-  logic       [    CREDIT_W-1:0]                 cfg_credits_q;
-  logic                                          probe_req_valid_q;
-  wry_pf_t                                       probe_req_q;
-  logic       [      SLOT_W-1:0]                 probe_req_slot_q;
-  logic       [  MAX_PROBES-1:0][    SLOT_W-1:0] probe_slot_q;
-  logic       [  PROBE_ID_W-1:0]                 probe_rd_q;
-  logic       [  PROBE_ID_W-1:0]                 probe_wr_q;
-  logic       [ PROBE_CNT_W-1:0]                 probe_count_q;
-  logic       [ PROBE_CNT_W-1:0]                 probe_count_d;
+  logic                                         pf_valid_q;
+  wry_pf_t                                      pf_q;
+  logic       [   CREDIT_W-1:0]                 credit_q;
+  logic       [   CREDIT_W-1:0]                 credit_d;
+  logic       [   CREDIT_W-1:0]                 cfg_credits_q;
+  logic                                         probe_req_valid_q;
+  wry_pf_t                                      probe_req_q;
+  logic       [     SLOT_W-1:0]                 probe_req_slot_q;
+  logic       [ MAX_PROBES-1:0][    SLOT_W-1:0] probe_slot_q;
+  logic       [ PROBE_ID_W-1:0]                 probe_rd_q;
+  logic       [ PROBE_ID_W-1:0]                 probe_wr_q;
+  logic       [PROBE_CNT_W-1:0]                 probe_count_q;
+  logic       [PROBE_CNT_W-1:0]                 probe_count_d;
 
   // ===========================================================================
   // Line buffer
   // ===========================================================================
-  logic                                          line_valid;
-  wry_pf_t                                       line_pf;
-  logic       [       SEQ_W-1:0]                 line_seq;
-  logic                                          line_flush;
-  logic                                          line_advance;
-  logic                                          lbuf_empty_next;
-  logic       [  PICK_CNT_W-1:0]                 lbuf_overflow;
+  logic       [  PFQ_LANES-1:0]                 lane_valid;
+  wry_pf_t    [  PFQ_LANES-1:0]                 lane_pf;
+  logic       [  PFQ_LANES-1:0][     SEQ_W-1:0] lane_seq;
+  logic       [  PFQ_LANES-1:0]                 lane_flush;
+  logic                                         lbuf_empty_next;
+  logic       [ PICK_CNT_W-1:0]                 lbuf_overflow;
 
   wry_pfq_lbuf u_lbuf (
       .clk_i        (clk_gated_i),
@@ -124,11 +120,10 @@ module wry_pfq
       .sampled_i    (sampled_i),
       .batch_valid_i(batch_valid_i),
       .batch_i      (batch_i),
-      .pop_i        (line_advance),
-      .line_valid_o (line_valid),
-      .line_pf_o    (line_pf),
-      .line_seq_o   (line_seq),
-      .line_flush_o (line_flush),
+      .lane_valid_o (lane_valid),
+      .lane_pf_o    (lane_pf),
+      .lane_seq_o   (lane_seq),
+      .lane_flush_o (lane_flush),
       .empty_next_o (lbuf_empty_next),
       .overflow_o   (lbuf_overflow)
   );
@@ -170,45 +165,96 @@ module wry_pfq
   // ===========================================================================
   // Line check against the recent filter and the queue
   // ===========================================================================
-  logic            line_recent;
-  logic            line_full;
-  logic            line_drop;
-  logic            enqueue;
-  wry_pf_outcome_e line_outcome;
+  logic            [PFQ_LANES-1:0]                 lane_filter_hit;
+  logic            [PFQ_LANES-1:0]                 lane_queued;
+  logic            [PFQ_LANES-1:0]                 lane_recent;
+  logic            [PFQ_LANES-1:0]                 lane_full;
+  logic            [PFQ_LANES-1:0]                 lane_enqueue;
+  logic            [PFQ_LANES-1:0]                 lane_drop;
+  wry_pf_outcome_e [PFQ_LANES-1:0]                 lane_outcome;
+  logic            [PFQ_LANES-1:0][LANE_IDX_W-1:0] lane_offset;
+  logic            [  COUNT_W-1:0]                 enqueue_count;
 
+  wry_pfq_recent u_recent (
+      .clk_i         (clk_gated_i),
+      .rst_ni        (rst_ni),
+      .lookup_i      (lane_pf),
+      .hit_o         (lane_filter_hit),
+      .insert_valid_i(issue),
+      .insert_i      (pf_q)
+  );
+
+  // Queued lines count whatever their probe state, because a line whose
+  // probe hit stays in the queue until the head drops it.
   always_comb begin
-    line_recent = 1'b0;
-    for (int i = 0; i < RECENT_DEPTH; i++) begin
-      if (recent_valid_q[i] && (recent_q[i] == line_pf)) begin
-        line_recent = 1'b1;
-      end
-    end
-    // Queued lines count whatever their probe state, because a line whose
-    // probe hit stays in the queue until the head drops it.
-    for (int i = 0; i < PFQ_DEPTH; i++) begin
-      if (ent_valid_q[i] && (ent_q[i].pf == line_pf)) begin
-        line_recent = 1'b1;
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      lane_queued[lane] = 1'b0;
+      for (int i = 0; i < PFQ_DEPTH; i++) begin
+        if (ent_valid_q[i] && (ent_q[i].pf == lane_pf[lane])) begin
+          lane_queued[lane] = 1'b1;
+        end
       end
     end
   end
 
-  assign line_full = count_q == COUNT_W'(PFQ_DEPTH);
-  assign line_drop = line_flush || line_recent || line_full;
+  // Lanes in order, each seeing the lines enqueued by the lanes before it.
+  // A line leaving the head in this cycle makes no room until the next.
+  always_comb begin
+    logic [PFQ_LANES-1:0] taken_lane;
+    logic [  COUNT_W-1:0] taken;
+    taken_lane = '0;
+    taken      = '0;
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      logic duplicate;
+      duplicate = 1'b0;
+      for (int earlier = 0; earlier < lane; earlier++) begin
+        if (taken_lane[earlier] && (lane_pf[earlier] == lane_pf[lane])) begin
+          duplicate = 1'b1;
+        end
+      end
+      lane_recent[lane] = lane_filter_hit[lane] || lane_queued[lane] || duplicate;
+      lane_full[lane] = (count_q + taken) >= COUNT_W'(PFQ_DEPTH);
+      lane_drop[lane]   = lane_valid[lane] &&
+                          (lane_flush[lane] || lane_recent[lane] || lane_full[lane]);
+      taken_lane[lane] = lane_valid[lane] && !lane_drop[lane];
+      lane_offset[lane] = LANE_IDX_W'(taken);
+      taken = taken + COUNT_W'(taken_lane[lane]);
+    end
+    lane_enqueue  = taken_lane;
+    enqueue_count = taken;
+  end
 
   always_comb begin
-    if (line_flush) begin
-      line_outcome = PF_FLUSHED;
-    end else if (line_recent) begin
-      line_outcome = PF_RECENT;
-    end else begin
-      line_outcome = PF_QUEUE_FULL;
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      if (lane_flush[lane]) begin
+        lane_outcome[lane] = PF_FLUSHED;
+      end else if (lane_recent[lane]) begin
+        lane_outcome[lane] = PF_RECENT;
+      end else begin
+        lane_outcome[lane] = PF_QUEUE_FULL;
+      end
     end
   end
 
-  // One record leaves per cycle, so a line that is dropped waits while the
-  // head retires a line.
-  assign line_advance = line_valid && (!line_drop || !pop);
-  assign enqueue      = line_advance && !line_drop;
+  // ===========================================================================
+  // Enqueued lines packed in order
+  // ===========================================================================
+  logic [PFQ_LANES-1:0] pack_valid;
+  ent_t [PFQ_LANES-1:0] pack;
+  logic                 enqueue;
+
+  always_comb begin
+    pack_valid = '0;
+    pack       = '0;
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      if (lane_enqueue[lane]) begin
+        pack_valid[lane_offset[lane]] = 1'b1;
+        pack[lane_offset[lane]]       = '{pf: lane_pf[lane], seq: lane_seq[lane]};
+      end
+    end
+  end
+
+  assign enqueue = pack_valid[0];
 
   // ===========================================================================
   // Probe answers and requests
@@ -254,11 +300,13 @@ module wry_pfq
   // ===========================================================================
   // Queue update
   // ===========================================================================
-  assign count_d = count_q + COUNT_W'(enqueue) - COUNT_W'(pop);
+  assign count_d = count_q + enqueue_count - COUNT_W'(pop);
 
   always_ff @(posedge clk_gated_i) begin
-    if (enqueue) begin
-      ent_q[tail_q] <= '{pf: line_pf, seq: line_seq};
+    for (int slot = 0; slot < PACK_SLOTS; slot++) begin
+      if (pack_valid[slot]) begin
+        ent_q[tail_q+SLOT_W'(slot)] <= pack[slot];
+      end
     end
   end
 
@@ -298,39 +346,22 @@ module wry_pfq
       if (pop) begin
         ent_valid_q[head_q] <= 1'b0;
       end
-      if (enqueue) begin
-        ent_valid_q[tail_q] <= 1'b1;
-        ent_state_q[tail_q] <= probe_active ? ENT_UNPROBED : ENT_READY;
-        ent_age_q[tail_q]   <= '0;
-        ent_flush_q[tail_q] <= sampled_i || part_fence_i[line_pf.part];
+      for (int slot = 0; slot < PACK_SLOTS; slot++) begin
+        if (pack_valid[slot]) begin
+          ent_valid_q[tail_q+SLOT_W'(slot)] <= 1'b1;
+          ent_state_q[tail_q+SLOT_W'(slot)] <= probe_active ? ENT_UNPROBED : ENT_READY;
+          ent_age_q[tail_q+SLOT_W'(slot)]   <= '0;
+          ent_flush_q[tail_q+SLOT_W'(slot)] <= sampled_i || part_fence_i[pack[slot].pf.part];
+        end
       end
       if (req_load) begin
         ent_state_q[probe_ptr_q] <= ENT_REQUESTED;
       end
 
       head_q      <= head_q + SLOT_W'(pop);
-      tail_q      <= tail_q + SLOT_W'(enqueue);
+      tail_q      <= tail_q + SLOT_W'(enqueue_count);
       count_q     <= count_d;
       probe_ptr_q <= probe_ptr_q + SLOT_W'(ptr_advance);
-    end
-  end
-
-  // ===========================================================================
-  // Recent filter
-  // ===========================================================================
-  always_ff @(posedge clk_gated_i) begin
-    if (issue) begin
-      recent_q[recent_wr_q] <= pf_q;
-    end
-  end
-
-  always_ff @(posedge clk_gated_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_valid_q <= '0;
-      recent_wr_q    <= '0;
-    end else if (issue) begin
-      recent_valid_q[recent_wr_q] <= 1'b1;
-      recent_wr_q                 <= recent_wr_q + 1'b1;
     end
   end
 
@@ -381,9 +412,9 @@ module wry_pfq
 
   always_comb begin
     if (next_is_new) begin
-      next_pf    = line_pf;
+      next_pf    = pack[0].pf;
       next_ready = !probe_active;
-      next_flush = sampled_i || part_fence_i[line_pf.part];
+      next_flush = sampled_i || part_fence_i[pack[0].pf.part];
       next_age   = '0;
     end else begin
       next_pf = ent_q[next_head].pf;
@@ -425,7 +456,7 @@ module wry_pfq
     end else begin
       if (req_load) begin
         probe_req_valid_q <= 1'b1;
-        probe_req_q       <= load_old ? ent_q[probe_ptr_q].pf : line_pf;
+        probe_req_q       <= load_old ? ent_q[probe_ptr_q].pf : pack[0].pf;
         probe_req_slot_q  <= probe_ptr_q;
       end else if (req_fire) begin
         probe_req_valid_q <= 1'b0;
@@ -474,23 +505,50 @@ module wry_pfq
   // ===========================================================================
   // Observation, counters and idle flags
   // ===========================================================================
-  logic         line_dropped;
   wry_pmu_pfq_t pmu_d;
-
-  assign line_dropped = line_advance && line_drop;
+  wry_obs_pf_t  obs_d;
 
   always_comb begin
-    pmu_d = '0;
-    pmu_d.candidate = line_advance;
-    pmu_d.filt_recent = line_dropped && (line_outcome == PF_RECENT);
-    pmu_d.drop_full = line_dropped && (line_outcome == PF_QUEUE_FULL);
-    pmu_d.drop_probe = head_drop && (head_outcome == PF_PROBE_HIT);
-    pmu_d.drop_stale  = (head_drop && (head_outcome != PF_PROBE_HIT)) ||
-                        (line_dropped && (line_outcome == PF_FLUSHED));
-    pmu_d.issued = issue;
-    pmu_d.mdpf_sent = mdpf_sent;
-    pmu_d.mdpf_drop = mdpf_drop;
+    pmu_d               = '0;
+    pmu_d.drop_probe    = head_drop && (head_outcome == PF_PROBE_HIT);
+    pmu_d.drop_stale    = PFQ_LANE_W'(head_drop && (head_outcome != PF_PROBE_HIT));
+    pmu_d.issued        = issue;
+    pmu_d.mdpf_sent     = mdpf_sent;
+    pmu_d.mdpf_drop     = mdpf_drop;
     pmu_d.drop_overflow = lbuf_overflow;
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      pmu_d.candidate += PFQ_LANE_W'(lane_valid[lane]);
+      pmu_d.filt_recent += PFQ_LANE_W'(lane_drop[lane] && (lane_outcome[lane] == PF_RECENT));
+      pmu_d.drop_full += PFQ_LANE_W'(lane_drop[lane] && (lane_outcome[lane] == PF_QUEUE_FULL));
+      pmu_d.drop_stale += PFQ_LANE_W'(lane_drop[lane] && (lane_outcome[lane] == PF_FLUSHED));
+    end
+  end
+
+  always_comb begin
+    obs_d = '0;
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      obs_d.rec[lane] = '{
+          valid: lane_drop[lane],
+          pf: lane_pf[lane],
+          seq: lane_seq[lane],
+          outcome: lane_outcome[lane]
+      };
+    end
+    if (issue) begin
+      obs_d.rec[HEAD_REC] = '{
+          valid: 1'b1,
+          pf: pf_q,
+          seq: ent_q[head_q].seq,
+          outcome: PF_ISSUED
+      };
+    end else if (head_drop) begin
+      obs_d.rec[HEAD_REC] = '{
+          valid: 1'b1,
+          pf: ent_q[head_q].pf,
+          seq: ent_q[head_q].seq,
+          outcome: head_outcome
+      };
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -501,14 +559,8 @@ module wry_pfq
       idle_o       <= 1'b1;
       probe_idle_o <= 1'b1;
     end else begin
-      obs_valid_o <= issue || head_drop || line_dropped;
-      if (issue) begin
-        obs_o <= '{pf: pf_q, seq: ent_q[head_q].seq, outcome: PF_ISSUED};
-      end else if (head_drop) begin
-        obs_o <= '{pf: ent_q[head_q].pf, seq: ent_q[head_q].seq, outcome: head_outcome};
-      end else if (line_dropped) begin
-        obs_o <= '{pf: line_pf, seq: line_seq, outcome: line_outcome};
-      end
+      obs_valid_o  <= issue || head_drop || (lane_drop != '0);
+      obs_o        <= obs_d;
       pmu_o        <= pmu_d;
       idle_o       <= (count_d == '0) && lbuf_empty_next;
       probe_idle_o <= (probe_count_d == '0) && !(req_load || (probe_req_valid_q && !req_fire));
@@ -528,7 +580,11 @@ module wry_pfq
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
   `WRY_ASSERT(pfq_probe_off, !probe_active |-> !req_load)
   `WRY_ASSERT(pfq_count_match, count_q == COUNT_W'($countones(ent_valid_q)))
-  `WRY_ASSERT(pfq_enqueue_room, enqueue |-> !ent_valid_q[tail_q])
+  `WRY_ASSERT(pfq_count_bound, count_q <= COUNT_W'(PFQ_DEPTH))
+  `WRY_ASSERT(pfq_lanes_in_order, $onehot0(pack_valid + 1'b1))
+  for (genvar slot = 0; slot < PACK_SLOTS; slot++) begin : g_assert_slot
+    `WRY_ASSERT(pfq_enqueue_room, pack_valid[slot] |-> !ent_valid_q[tail_q+SLOT_W'(slot)])
+  end
   `WRY_ASSERT(pfq_no_batch_gated,
               (sampled_i && idle_o && probe_idle_o) |=> (!sampled_i || !batch_valid_i))
   `WRY_ASSERT_KNOWN(pfq_pf_valid_known, pf_valid_o)

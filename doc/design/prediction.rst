@@ -184,3 +184,73 @@ The combine testbench models ``wry_pctab`` and the row source, checks every
 merge record, pool and base announcement, and requires each
 case above to be reached. Timing of the merge cycle and of the cut placement
 has not yet been checked by synthesis.
+
+8. Issue stage
+==============
+
+8.1 Lanes and input buffer
+--------------------------
+
+``wry_pfq`` handles four lines per cycle in four lanes, which covers one
+batch per cycle at the default batch size and degree. ``wry_pfq_lbuf``
+holds 32 lines in a ring. Each cycle the lanes take the oldest buffered
+lines and then the lines of the arriving batch, so a batch that meets an
+empty buffer is checked in the cycle it leaves ``wry_rank``. All taken lines
+are written to the ring, including those the lanes consume at once, and the
+head then skips them. The ring accepts up to 36 − *B* lines of a batch, where
+*B* is its fill, because the four lanes free their slots at the same edge.
+The drain rate never depends on the queue, credits or probes, so the loss of
+a batch follows from the batch cycles alone.
+
+8.2 Line check and enqueue
+--------------------------
+
+Every lane compares its line with the 16 queue entries and looks it up in
+``wry_pfq_recent``, and each lane also compares with the earlier lanes that
+enqueue. The lanes then decide in order, each counting the lines the earlier
+lanes enqueued against the 16 entries. Enqueued lines are packed by their
+running count and written at the tail, up to four per cycle. The first
+packed line also feeds the probe request register and the prefetch request
+register when the probe pointer or the head is at the tail, which keeps the
+latency ledger of cycle 9 for the recent check, enqueue and probe request.
+
+``wry_pfq_recent`` is 16 sets of 4 ways in flops. The set index is the XOR
+of the four low nibbles of the line, and each set replaces its oldest way
+through a 2-bit pointer. A lookup is a 16-way mux of four entries per lane
+and four 41-bit compares, so four lookups cost 16 compares instead of the
+256 that a fully associative filter would need.
+
+8.3 Queue head and observation
+------------------------------
+
+The head, probe pointer, staleness, credits and metadata prefetch lookups
+work as before, one line at a time. ``obs_pf_o`` carries one record per lane
+for dropped lines and one for the head, registered one cycle after the
+decision. The PMU fields ``candidate``, ``filt_recent``, ``drop_full`` and
+``drop_stale`` are counts of up to five per cycle.
+
+8.4 Verification
+----------------
+
+``unit-pfq`` checks every record, probe request, prefetch and counter
+against a cycle model written from the issue rules, including the input
+buffer loss in the batch cycle. Its directed cases are listed below, with
+the losses measured by ``make unit-pfq``.
+
+==================== ========================================================
+Case                 Result
+==================== ========================================================
+burst 4              32 back-to-back batches of 4 lines, none lost
+sustained 4          2,000 back-to-back batches of 4 lines, none lost
+overload 16          100 back-to-back batches of 16 lines (k 4, l 4),
+                     1,168 of 1,600 lines lost
+overload 16/2        100 batches of 16 lines one cycle apart, 772 of 1,600
+                     lines lost
+recent sets          all 64 ways hit, another partition misses, a fifth
+                     line replaces only the oldest way of its set
+==================== ========================================================
+
+Random phases cover credits withheld, slow and hitting probes, staleness,
+repeated lines, a full queue, buffer overflow, sampled periods, fences,
+metadata prefetch lookups against a busy filter and the probe switched off.
+Timing of the four-lane check has not been run through synthesis.

@@ -7,6 +7,10 @@ module tb_pfq;
 
   localparam int unsigned SEED = 5;
   localparam int unsigned LBUF_LINES = 32;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned QUEUE_LINES = 16;
+  localparam int unsigned SETS = 16;
+  localparam int unsigned WAYS = 4;
   localparam int unsigned TIMEOUT_NS = 20000000;
   localparam int unsigned DRAIN_MAX = 3000;
 
@@ -182,7 +186,10 @@ module tb_pfq;
 
   line_t   offered_q          [$];
   entry_t  queue_q            [$];
-  wry_pf_t recent_q           [$];
+  wry_pf_t recent_line        [SETS][WAYS];
+  bit      recent_valid       [SETS][WAYS];
+  int      recent_oldest      [SETS];
+  wry_batch_t directed_q      [$];
   probe_t  l2_probe_q         [$];
   wry_pf_t lookup_q           [$];
   int      lookup_at_q        [$];
@@ -197,6 +204,8 @@ module tb_pfq;
   int      model_credit;
   int      cfg_credit_seen;
   rec_t    expect_rec;
+  rec_t    expect_lane        [LANES];
+  int      buffer_peak;
   int      must_retire_id;
   bit      prev_pf_valid;
   wry_pf_t prev_pf;
@@ -230,6 +239,7 @@ module tb_pfq;
   int      k_mdpf_ready_pct;
   bit      k_batches_on;
   bit      k_overflow;
+  int      k_batch_min;
 
   function automatic void fail(string msg);
     errors++;
@@ -247,10 +257,30 @@ module tb_pfq;
     return -1;
   endfunction
 
-  function automatic bit is_recent(wry_pf_t p);
-    foreach (recent_q[i]) begin
-      if (recent_q[i] == p) return 1'b1;
+  // Recent filter: 16 sets of 4 ways, oldest line of the set replaced
+  function automatic int recent_set(wry_pf_t p);
+    return int'(p.line[3:0] ^ p.line[7:4] ^ p.line[11:8] ^ p.line[15:12]);
+  endfunction
+
+  function automatic bit in_recent(wry_pf_t p);
+    int set;
+    set = recent_set(p);
+    for (int way = 0; way < WAYS; way++) begin
+      if (recent_valid[set][way] && recent_line[set][way] == p) return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  function automatic void recent_insert(wry_pf_t p);
+    int set;
+    set = recent_set(p);
+    recent_line[set][recent_oldest[set]]  = p;
+    recent_valid[set][recent_oldest[set]] = 1'b1;
+    recent_oldest[set]                    = (recent_oldest[set] + 1) % WAYS;
+  endfunction
+
+  function automatic bit is_recent(wry_pf_t p);
+    if (in_recent(p)) return 1'b1;
     foreach (queue_q[i]) begin
       if (queue_q[i].pf == p) return 1'b1;
     end
@@ -260,9 +290,7 @@ module tb_pfq;
   // A line that is recent only because of a queued line whose probe hit
   function automatic bit behind_hit(wry_pf_t p);
     bit hit_copy;
-    foreach (recent_q[i]) begin
-      if (recent_q[i] == p) return 1'b0;
-    end
+    if (in_recent(p)) return 1'b0;
     hit_copy = 1'b0;
     foreach (queue_q[i]) begin
       if (queue_q[i].pf == p) begin
@@ -292,37 +320,52 @@ module tb_pfq;
     next_rec = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     issue    = pf_valid && pf_ready;
 
-    // Record of the previous cycle's decision
+    // Line records of the previous cycle
+    for (int lane = 0; lane < LANES; lane++) begin
+      wry_obs_pf_rec_t r;
+      r = obs.rec[lane];
+      if (expect_lane[lane].valid || r.valid) begin
+        checks++;
+        if (!r.valid || !expect_lane[lane].valid || r.pf != expect_lane[lane].pf ||
+            r.seq != expect_lane[lane].seq || r.outcome != expect_lane[lane].outcome) begin
+          fail($sformatf(
+               "record %0d: expected valid %0d %s seq %0d outcome %0d, got valid %0d %s seq %0d outcome %0d",
+               lane, expect_lane[lane].valid, pf_str(expect_lane[lane].pf), expect_lane[lane].seq,
+               expect_lane[lane].outcome, r.valid, pf_str(r.pf), r.seq, r.outcome));
+        end
+      end
+    end
+    begin
+      bit any;
+      any = 1'b0;
+      for (int r = 0; r < PFQ_OBS_RECS; r++) any |= obs.rec[r].valid;
+      if (obs_valid != any) fail("obs_pf_valid_o differs from the record valid bits");
+    end
+
+    // Head record of the previous cycle
     if (expect_rec.valid) begin
       checks++;
-      if (!obs_valid || obs.pf != expect_rec.pf || obs.seq != expect_rec.seq ||
-          obs.outcome != expect_rec.outcome) begin
+      if (!obs.rec[LANES].valid || obs.rec[LANES].pf != expect_rec.pf ||
+          obs.rec[LANES].seq != expect_rec.seq || obs.rec[LANES].outcome != expect_rec.outcome) begin
         fail($sformatf(
-             "expected record %s seq %0d outcome %0d, got valid %0d %s outcome %0d",
-             pf_str(
-                 expect_rec.pf
-             ),
-             expect_rec.seq,
-             expect_rec.outcome,
-             obs_valid,
-             pf_str(
-                 obs.pf
-             ),
-             obs.outcome
-             ));
+             "expected head record %s seq %0d outcome %0d, got valid %0d %s outcome %0d",
+             pf_str(expect_rec.pf), expect_rec.seq, expect_rec.outcome, obs.rec[LANES].valid,
+             pf_str(obs.rec[LANES].pf), obs.rec[LANES].outcome));
       end
-      if (must_retire_id >= 0) fail("head retire and another record in one cycle");
-    end else if (obs_valid) begin
+      if (must_retire_id >= 0) fail("head retire and an issue in one cycle");
+    end else if (obs.rec[LANES].valid) begin
+      wry_obs_pf_rec_t head;
+      head = obs.rec[LANES];
       idx = -1;
       foreach (queue_q[i]) begin
-        if (idx < 0 && queue_q[i].pf == obs.pf && queue_q[i].seq == obs.seq) idx = i;
+        if (idx < 0 && queue_q[i].pf == head.pf && queue_q[i].seq == head.seq) idx = i;
       end
       checks++;
       if (idx < 0) begin
-        fail($sformatf("record %s outcome %0d for no queued line", pf_str(obs.pf), obs.outcome));
+        fail($sformatf("record %s outcome %0d for no queued line", pf_str(head.pf), head.outcome));
       end else begin
         if (idx != 0) fail("queue line retired out of order");
-        case (obs.outcome)
+        case (head.outcome)
           PF_PROBE_HIT: if (queue_q[idx].probe != 4) fail("probe-hit drop without a hit");
           PF_FLUSHED: if (!queue_q[idx].flushed) fail("flush drop of an unmarked line");
           PF_STALE: begin
@@ -330,12 +373,12 @@ module tb_pfq;
             if (!is_stale(queue_q[idx])) fail("stale drop of a fresh line");
             cycle++;
           end
-          default: fail($sformatf("unexpected queue outcome %0d", obs.outcome));
+          default: fail($sformatf("unexpected queue outcome %0d", head.outcome));
         endcase
         if (must_retire_id >= 0 && queue_q[idx].id != must_retire_id) begin
           fail("head that had to retire was kept");
         end
-        count_by_outcome[obs.outcome]++;
+        count_by_outcome[head.outcome]++;
         queue_q.delete(idx);
       end
     end else if (must_retire_id >= 0) begin
@@ -344,7 +387,23 @@ module tb_pfq;
     expect_rec     = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     must_retire_id = -1;
 
-    // Lines lost at the input buffer, reported in the batch cycle
+    // Input buffer: the batch of this cycle queues behind the waiting lines,
+    // and what exceeds 32 waiting lines after four are handled is lost.
+    lost_expect = 0;
+    if (batch_valid && batch.count != 0) begin
+      int n;
+      int keep;
+      n           = int'(batch.count);
+      lost_expect = offered_q.size() + n - int'(LBUF_LINES + LANES);
+      if (lost_expect < 0) lost_expect = 0;
+      keep = n - lost_expect;
+      for (int i = 0; i < keep; i++) begin
+        offered_q.push_back('{pf: '{line: batch.line[i], part: batch.hdr.part, ns: batch.hdr.ns},
+                            seq: batch.hdr.seq, offered: cycle});
+      end
+      lines_offered += keep;
+      lines_lost += lost_expect;
+    end
     if (lost_expect != 0 || obs_drop_valid) begin
       checks++;
       if (!obs_drop_valid || int'(obs_drop_count) != lost_expect) begin
@@ -356,7 +415,6 @@ module tb_pfq;
              ));
       end
     end
-    lost_expect = 0;
 
     // Request stability
     if (prev_pf_valid && !prev_pf_ready && pf_valid && pf != prev_pf) begin
@@ -366,48 +424,42 @@ module tb_pfq;
     // Credits
     if (pf_valid && model_credit == 0) fail("prefetch request without a credit");
 
-    // Line handling
-    if (u_dut.line_advance) begin
-      line_t l;
-      bit    flush;
-      checks++;
-      if (offered_q.size() == 0) begin
-        fail("line handled that was never offered");
-      end else begin
-        l = offered_q.pop_front();
-        lines_handled++;
-        if (l.pf != u_dut.line_pf || l.seq != u_dut.line_seq) begin
-          fail($sformatf("line out of order: %s, expected %s", pf_str(u_dut.line_pf), pf_str(l.pf)
-               ));
-        end
-        flush = sampled_since(l.offered);
-        if (flush) begin
-          next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED};
-        end else if (is_recent(l.pf)) begin
-          next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT};
-          recent_behind_hit += int'(behind_hit(l.pf));
-        end else if (queue_q.size() >= PFQ_DEPTH) begin
-          next_rec = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL};
-        end else begin
-          entry_t e;
-          e.id      = next_id++;
-          e.pf      = l.pf;
-          e.seq     = l.seq;
-          e.enq     = cycle;
-          e.flushed = 1'b0;
-          e.probe   = 0;
-          queue_q.push_back(e);
-        end
-        if (next_rec.valid) count_by_outcome[next_rec.outcome]++;
-      end
+    // Lines handled in this cycle, checked against the queue and filter as
+    // they stand before this edge
+    for (int lane = 0; lane < LANES; lane++) begin
+      expect_lane[lane] = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     end
+    for (int lane = 0; lane < LANES && offered_q.size() != 0; lane++) begin
+      line_t l;
+      checks++;
+      l = offered_q.pop_front();
+      lines_handled++;
+      if (sampled_since(l.offered)) begin
+        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED};
+      end else if (is_recent(l.pf)) begin
+        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT};
+        recent_behind_hit += int'(behind_hit(l.pf));
+      end else if (queue_q.size() >= QUEUE_LINES) begin
+        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL};
+      end else begin
+        entry_t e;
+        e.id      = next_id++;
+        e.pf      = l.pf;
+        e.seq     = l.seq;
+        e.enq     = cycle;
+        e.flushed = 1'b0;
+        e.probe   = 0;
+        queue_q.push_back(e);
+      end
+      if (expect_lane[lane].valid) count_by_outcome[expect_lane[lane].outcome]++;
+    end
+    if (offered_q.size() > buffer_peak) buffer_peak = offered_q.size();
 
     // Head that must retire now
     if (queue_q.size() != 0 && !issue && (queue_q[0].probe == 4 || queue_q[0].flushed || is_stale(
             queue_q[0]
         ))) begin
       must_retire_id = queue_q[0].id;
-      if (next_rec.valid) fail("line drop recorded while the head retires");
     end
 
     // A request withdrawn without a transfer must be dropped at once
@@ -428,11 +480,9 @@ module tb_pfq;
         if (probe_on() && e.probe != 3) fail("line issued before its probe missed");
         if (e.flushed) fail("flushed line issued");
         if (is_stale(e)) fail("stale line issued");
-        if (next_rec.valid) fail("line drop recorded in an issue cycle");
         next_rec = '{valid: 1'b1, pf: e.pf, seq: e.seq, outcome: PF_ISSUED};
         count_by_outcome[PF_ISSUED]++;
-        recent_q.push_back(e.pf);
-        if (recent_q.size() > RECENT_DEPTH) void'(recent_q.pop_front());
+        recent_insert(e.pf);
         if (cfg.mdpf_en) begin
           lookup_q.push_back(e.pf);
           lookup_at_q.push_back(cycle);
@@ -603,15 +653,16 @@ module tb_pfq;
     int      n;
     wry_pf_t lines[$];
 
-    // Batches, kept within the line buffer unless overflow is allowed. A
-    // batch that does not fit keeps its first lines.
+    // Batches, kept within the line buffer unless overflow is allowed
     batch_valid <= 1'b0;
     pending_lines = offered_q.size();
-    if (k_batches_on && !sampled && ($urandom % 100) < k_batch_pct) begin
-      n = 1 + ($urandom % k_batch_max);
+    if (directed_q.size() != 0) begin
+      batch_valid <= 1'b1;
+      batch       <= directed_q.pop_front();
+    end else if (k_batches_on && !sampled && ($urandom % 100) < k_batch_pct) begin
+      n = k_batch_min + ($urandom % (k_batch_max - k_batch_min + 1));
       if (pending_lines + n <= LBUF_LINES || k_overflow) begin
         wry_batch_t b;
-        int         kept;
         b = '0;
         while (lines.size() < n) begin
           wry_pf_t p;
@@ -626,18 +677,7 @@ module tb_pfq;
         b.hdr.part = lines[0].part;
         b.hdr.ns   = lines[0].ns;
         b.count    = PICK_CNT_W'(n);
-        kept = (pending_lines + n <= LBUF_LINES) ? n : LBUF_LINES - pending_lines;
-        if (kept < 0) kept = 0;
-        lost_expect = n - kept;
-        lines_lost += n - kept;
-        foreach (lines[i]) begin
-          b.line[i] = lines[i].line;
-          if (i < kept) begin
-            offered_q.push_back('{pf: '{line: lines[i].line, part: b.hdr.part, ns: b.hdr.ns},
-                                seq: seq_q, offered: cycle + 1});
-            lines_offered++;
-          end
-        end
+        foreach (lines[i]) b.line[i] = lines[i].line;
         seq_q++;
         batch_valid <= 1'b1;
         batch       <= b;
@@ -678,6 +718,7 @@ module tb_pfq;
 
   task automatic set_defaults();
     k_batch_pct       = 30;
+    k_batch_min       = 1;
     k_batch_max       = 4;
     k_addr_range      = 4096;
     k_ready_pct       = 80;
@@ -703,7 +744,8 @@ module tb_pfq;
     sampled_next      = 1'b0;
     fence <= '0;
     n = 0;
-    while ((offered_q.size() != 0 || queue_q.size() != 0 || l2_probe_q.size() != 0 ||
+    while ((directed_q.size() != 0 || offered_q.size() != 0 || queue_q.size() != 0 ||
+            l2_probe_q.size() != 0 ||
             mdpf_exp_q.size() != 0 || !idle || !probe_idle) && n < DRAIN_MAX) begin
       step();
       n++;
@@ -757,11 +799,6 @@ module tb_pfq;
     drive_cycle();
     batch_valid <= 1'b1;
     batch       <= b;
-    offered_q.push_back('{pf: '{line: b.line[0], part: 2'd1, ns: 1'b1}, seq: 16'h77,
-                        offered: cycle + 1});
-    offered_q.push_back('{pf: '{line: b.line[1], part: 2'd1, ns: 1'b1}, seq: 16'h77,
-                        offered: cycle + 1});
-    lines_offered += 2;
     cycle++;
     start      = cycle;
     rise_probe = -1;
@@ -779,6 +816,139 @@ module tb_pfq;
     drain("latency");
     $display("tb_pfq: %-14s probe after %0d, prefetch after %0d cycles", "latency", rise_probe,
              rise_pf);
+  endtask
+
+  // ===========================================================================
+  // Directed batches
+  // ===========================================================================
+  function automatic wry_batch_t make_batch(wry_pf_t lines[$]);
+    wry_batch_t b;
+    b          = '0;
+    b.hdr.seq  = seq_q;
+    b.hdr.part = lines[0].part;
+    b.hdr.ns   = lines[0].ns;
+    b.count    = PICK_CNT_W'(lines.size());
+    foreach (lines[i]) b.line[i] = lines[i].line;
+    seq_q++;
+    return b;
+  endfunction
+
+  // Line in a chosen recent-filter set, told apart by its upper bits
+  function automatic wry_pf_t line_in_set(int set, int tag);
+    wry_pf_t p;
+    p.line = '0;
+    p.line[3:0] = 4'(set);
+    p.line[37:16] = 22'(tag + 1);
+    p.part = 2'd2;
+    p.ns = 1'b1;
+    return p;
+  endfunction
+
+  // Batches of a fixed size in every cycle, or every other cycle
+  task automatic back_to_back(string name, int batches, int size, int gap, int expect_lost);
+    int lost_before;
+    int offered_before;
+    int errors_before;
+    lost_before    = lines_lost;
+    offered_before = lines_offered;
+    errors_before  = errors;
+    k_batches_on   = 1'b0;
+    k_ready_pct    = 100;
+    k_credit_pct   = 100;
+    repeat (4) step();
+    for (int i = 0; i < batches; i++) begin
+      wry_pf_t lines[$];
+      while (lines.size() < size) begin
+        wry_pf_t p;
+        p      = random_pf();
+        p.part = 2'd0;
+        p.line = LINE_W'(32'h100000 + 64 * (i * 16 + lines.size()));
+        lines.push_back(p);
+      end
+      directed_q.push_back(make_batch(lines));
+      step();
+      repeat (gap) step();
+    end
+    drain(name);
+    checks++;
+    if (lines_lost - lost_before != expect_lost) begin
+      fail($sformatf("%s: %0d lines lost, expected %0d", name, lines_lost - lost_before, expect_lost));
+    end
+    $display("tb_pfq: %-14s %0d batches of %0d, %0d of %0d lines lost, %0d errors", name, batches,
+             size, lines_lost - lost_before, lines_offered - offered_before + lines_lost - lost_before,
+             errors - errors_before);
+  endtask
+
+  // Hits in every set and way, then replacement of the oldest way of one set
+  task automatic recent_case();
+    wry_pf_t lines[$];
+    int      recent_before;
+    int      issued_before;
+    int      errors_before;
+    errors_before = errors;
+    k_batches_on  = 1'b0;
+    k_ready_pct   = 100;
+    k_credit_pct  = 100;
+    cfg.probe_en <= 1'b0;
+    repeat (4) step();
+
+    // Fill every way of every set, four lines per batch
+    issued_before = count_by_outcome[PF_ISSUED];
+    for (int way = 0; way < WAYS; way++) begin
+      for (int set = 0; set < SETS; set += 4) begin
+        lines.delete();
+        for (int i = 0; i < 4; i++) lines.push_back(line_in_set(set + i, way));
+        directed_q.push_back(make_batch(lines));
+        repeat (8) step();
+      end
+    end
+    drain("recent fill");
+    k_batches_on = 1'b0;
+    checks++;
+    if (count_by_outcome[PF_ISSUED] - issued_before != SETS * WAYS) begin
+      fail($sformatf("recent fill: %0d issued", count_by_outcome[PF_ISSUED] - issued_before));
+    end
+
+    // Every one of them is now recent, other partitions are not
+    recent_before = count_by_outcome[PF_RECENT];
+    for (int set = 0; set < SETS; set++) begin
+      lines.delete();
+      for (int way = 0; way < WAYS; way++) lines.push_back(line_in_set(set, way));
+      directed_q.push_back(make_batch(lines));
+    end
+    lines.delete();
+    lines.push_back(line_in_set(3, 0));
+    lines[0].part = 2'd1;
+    directed_q.push_back(make_batch(lines));
+    drain("recent hits");
+    checks++;
+    if (count_by_outcome[PF_RECENT] - recent_before != SETS * WAYS) begin
+      fail($sformatf("recent hits: %0d of %0d", count_by_outcome[PF_RECENT] - recent_before,
+                     SETS * WAYS));
+    end
+
+    // A fifth line of set 5 replaces the oldest way only
+    k_batches_on = 1'b0;
+    lines.delete();
+    lines.push_back(line_in_set(5, 9));
+    directed_q.push_back(make_batch(lines));
+    drain("recent fifth");
+    k_batches_on = 1'b0;
+    recent_before = count_by_outcome[PF_RECENT];
+    issued_before = count_by_outcome[PF_ISSUED];
+    lines.delete();
+    for (int way = 0; way < WAYS; way++) lines.push_back(line_in_set(5, way));
+    directed_q.push_back(make_batch(lines));
+    drain("recent replace");
+    checks++;
+    if (count_by_outcome[PF_RECENT] - recent_before != WAYS - 1 ||
+        count_by_outcome[PF_ISSUED] - issued_before != 1) begin
+      fail($sformatf("recent replace: %0d recent, %0d issued",
+                     count_by_outcome[PF_RECENT] - recent_before,
+                     count_by_outcome[PF_ISSUED] - issued_before));
+    end
+    cfg.probe_en <= 1'b1;
+    $display("tb_pfq: %-14s %0d errors", "recent sets", errors - errors_before);
   endtask
 
   // ===========================================================================
@@ -821,6 +991,10 @@ module tb_pfq;
     cfg_credit_seen   = 0;
     expect_rec        = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     must_retire_id    = -1;
+    buffer_peak       = 0;
+    foreach (expect_lane[i]) expect_lane[i] = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    foreach (recent_valid[i, j]) recent_valid[i][j] = 1'b0;
+    foreach (recent_oldest[i]) recent_oldest[i] = 0;
     prev_pf_valid     = 1'b0;
     prev_pf_ready     = 1'b0;
     eligible_run      = 0;
@@ -832,6 +1006,15 @@ module tb_pfq;
     rst_n <= 1'b1;
 
     latency_case();
+
+    // Default batches of 4 in bursts and sustained lose nothing. Batches of
+    // 16 lose 0, 0, 4, then 12 each back to back, and 0, 0, 0, 4, then 8
+    // each one cycle apart.
+    back_to_back("burst 4", 32, 4, 0, 0);
+    back_to_back("sustained 4", 2000, 4, 0, 0);
+    back_to_back("overload 16", 100, 16, 0, 4 + 12 * 97);
+    back_to_back("overload 16/2", 100, 16, 1, 4 + 8 * 96);
+    recent_case();
 
     run_phase("mixed", 3000);
 

@@ -3,7 +3,8 @@
 # =============================================================================
 
 PFQ_OUT := $(OUT)/unit/pfq
-PFQ_SRC := rtl/wry_pkg.sv rtl/wry_pfq_lbuf.sv rtl/wry_pfq_mdpf.sv rtl/wry_pfq.sv \
+PFQ_SRC := rtl/wry_pkg.sv rtl/wry_pfq_lbuf.sv rtl/wry_pfq_recent.sv rtl/wry_pfq_mdpf.sv \
+           rtl/wry_pfq.sv \
            dv/unit/pfq/tb_pfq.sv
 
 .PHONY: unit-pfq
