@@ -6,6 +6,7 @@ rtl/wry_ram_1r1w.sv
 rtl/wry_evin.sv
 rtl/wry_pctab.sv
 rtl/wry_pctab_reqbuf.sv
+rtl/wry_pctab_keys.sv
 rtl/wry_keyflt.sv
 rtl/wry_mdc_data.sv
 rtl/wry_mdc_wb.sv

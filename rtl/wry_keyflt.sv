@@ -151,7 +151,15 @@ module wry_keyflt
   logic      [ NUM_BANKS-1:0] fwd_hit_q;
   logic                       fwd_full_q;
   flt_word_t                  fwd_bits_q;
+  flt_word_t                  fwd_old_q;
+  logic                       prev_valid_q;
+  logic      [FLT_WORD_W-1:0] prev_word_q;
+  flt_word_t [ NUM_BANKS-1:0] prev_data_q;
 
+  // The PC table inserts a line two cycles after its query, so the answer it
+  // got one cycle before the insertion holds the word as it stood. That
+  // answer stands in for the array when the insertion meets a read of its
+  // word and the array returns garbage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
@@ -161,6 +169,7 @@ module wry_keyflt
       fwd_hit_q    <= '0;
       fwd_full_q   <= 1'b0;
       fwd_bits_q   <= '0;
+      fwd_old_q    <= '0;
     end else begin
       resp_valid_q <= read_en;
       resp_event_q <= query_valid_i;
@@ -170,35 +179,39 @@ module wry_keyflt
         resp_mask_q <= bit_mask(read_hash.bitpos);
         fwd_full_q  <= ~insert_word_valid;
         fwd_bits_q  <= insert_bits;
+        fwd_old_q   <= prev_data_q[active_q];
       end
     end
   end
 
-  // Word as of the end of the query cycle. An insertion made in the query
-  // cycle is forwarded. When it also met the read, the array returned
-  // garbage, and the previous response stands in for the old word because an
-  // insertion always follows the query of its own word by one cycle.
-  logic                       prev_valid_q;
-  logic      [FLT_WORD_W-1:0] prev_word_q;
-  flt_word_t [ NUM_BANKS-1:0] prev_data_q;
-  flt_word_t [ NUM_BANKS-1:0] resp_data;
-  logic      [ NUM_BANKS-1:0] bank_member;
-  logic                       member;
+  // Word as of the end of the answer cycle: the array word, the insertion of
+  // the query cycle when it hit the word, then the insertion, rotation and
+  // clear of the answer cycle itself.
+  flt_word_t [NUM_BANKS-1:0] resp_data;
+  logic      [NUM_BANKS-1:0] bank_member;
+  logic                      member;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       flt_word_t base;
+      flt_word_t word;
       if (!fwd_hit_q[b]) begin
         base = ram_rdata[b];
       end else if (fwd_full_q) begin
         base = '0;
       end else begin
-        base = prev_data_q[b];
+        base = fwd_old_q;
       end
-      resp_data[b] = '0;
+
+      word = '0;
       if (word_valid_q[b][resp_word_q]) begin
-        resp_data[b] = base | (fwd_hit_q[b] ? fwd_bits_q : '0);
+        word = base | (fwd_hit_q[b] ? fwd_bits_q : '0);
       end
+      if (bank_we[b] && (insert_i.word == resp_word_q)) begin
+        word = word | insert_bits;
+      end
+
+      resp_data[b]   = word_valid_d[b][resp_word_q] ? word : '0;
       bank_member[b] = (resp_data[b] & resp_mask_q) == resp_mask_q;
     end
   end
@@ -229,8 +242,8 @@ module wry_keyflt
   `WRY_ASSERT_KNOWN(a_query_valid_known, query_valid_i)
   `WRY_ASSERT_KNOWN(a_insert_valid_known, insert_valid_i)
   `WRY_ASSERT_KNOWN(a_member_known, member_o)
-  `WRY_ASSERT(a_fwd_has_old_word,
-              (|fwd_hit_q && !fwd_full_q) |-> (prev_valid_q && (prev_word_q == resp_word_q)))
+  `WRY_ASSERT(a_insert_has_old_word,
+              (|bank_hit && insert_word_valid) |-> (prev_valid_q && (prev_word_q == insert_i.word)))
   `WRY_ASSERT(a_pf_loses, (query_valid_i && pf_query_valid_i) |-> !pf_query_ready_o)
 
 endmodule

@@ -1,11 +1,11 @@
 // =============================================================================
-// wry_pctab_reqbuf.sv : metadata request buffer of the PC table
+// wry_pctab_reqbuf.sv : metadata request queue of the PC table
 // =============================================================================
 
 module wry_pctab_reqbuf
   import wry_pkg::*;
 #(
-    parameter int unsigned DEPTH = 4,
+    parameter int unsigned DEPTH = 8,
     parameter int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                       clk_i,
@@ -28,35 +28,21 @@ module wry_pctab_reqbuf
   logic        [PTR_W-1:0] rd_ptr_q;
   logic        [PTR_W-1:0] wr_ptr_q;
   logic        [CNT_W-1:0] count_q;
-  logic                    empty;
-  logic                    fire;
-  logic                    direct;
+  logic                    out_valid_q;
   logic                    pop;
-  logic        [      1:0] push;
-  wry_md_req_t [      1:0] push_req;
   logic        [      1:0] push_count;
+  logic        [CNT_W-1:0] count_d;
 
   // ===========================================================================
-  // Output with bypass of the first new request
+  // Output
   // ===========================================================================
-  assign empty       = count_q == '0;
-  assign out_valid_o = ~empty | in_valid_i[0];
-  assign out_o       = empty ? in_req_i[0] : req_q[rd_ptr_q];
-  assign fire        = out_valid_o & out_ready_i;
-  assign direct      = fire & empty;
-  assign pop         = fire & ~empty;
-
-  always_comb begin
-    if (direct) begin
-      push     = {1'b0, in_valid_i[1]};
-      push_req = {in_req_i[1], in_req_i[1]};
-    end else begin
-      push     = in_valid_i;
-      push_req = in_req_i;
-    end
-  end
-
-  assign push_count = 2'(push[0]) + 2'(push[1]);
+  // Requests enter at the clock edge only, so the valid and the payload seen
+  // by the metadata cache come from flops.
+  assign out_valid_o = out_valid_q;
+  assign out_o       = req_q[rd_ptr_q];
+  assign pop         = out_valid_q & out_ready_i;
+  assign push_count  = 2'(in_valid_i[0]) + 2'(in_valid_i[1]);
+  assign count_d     = count_q + CNT_W'(push_count) - CNT_W'(pop);
 
   // ===========================================================================
   // Storage
@@ -68,21 +54,23 @@ module wry_pctab_reqbuf
       rd_ptr_q     <= '0;
       wr_ptr_q     <= '0;
       count_q      <= '0;
+      out_valid_q  <= 1'b0;
     end else begin
       if (pop) begin
         slot_valid_q[rd_ptr_q] <= 1'b0;
         rd_ptr_q               <= rd_ptr_q + 1'b1;
       end
-      if (push[0]) begin
-        req_q[wr_ptr_q]        <= push_req[0];
+      if (in_valid_i[0]) begin
+        req_q[wr_ptr_q]        <= in_req_i[0];
         slot_valid_q[wr_ptr_q] <= 1'b1;
       end
-      if (push[1]) begin
-        req_q[wr_ptr_q+1'b1]        <= push_req[1];
+      if (in_valid_i[1]) begin
+        req_q[wr_ptr_q+1'b1]        <= in_req_i[1];
         slot_valid_q[wr_ptr_q+1'b1] <= 1'b1;
       end
-      wr_ptr_q <= wr_ptr_q + PTR_W'(push_count);
-      count_q  <= count_q + CNT_W'(push_count) - CNT_W'(pop);
+      wr_ptr_q    <= wr_ptr_q + PTR_W'(push_count);
+      count_q     <= count_d;
+      out_valid_q <= count_d != '0;
     end
   end
 
@@ -102,7 +90,7 @@ module wry_pctab_reqbuf
   // ===========================================================================
   `WRY_ASSERT(a_in_order, in_valid_i[1] |-> in_valid_i[0])
   `WRY_ASSERT(a_no_overflow, (32'(count_q) + 32'(push_count) - 32'(pop)) <= DEPTH)
-  `WRY_ASSERT(a_no_underflow, !(pop && empty))
+  `WRY_ASSERT(a_valid_count, out_valid_q == (count_q != '0))
   `WRY_ASSERT(a_count, $countones(slot_valid_q) == 32'(count_q))
   `WRY_ASSUME_STABLE(a_out_stable, out_valid_o, out_ready_i, out_o)
   `WRY_ASSERT_KNOWN(a_out_valid_known, out_valid_o)

@@ -553,10 +553,12 @@ package wry_pkg;
   // of the filter word, so sampled keys would crowd one word in eight.
   localparam int unsigned SAMPLE_CLASS_W = 3;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SAMPLE_CLASS_W-1:0] wry_sample_class(input logic [LINE_W-1:0] line);
     wry_sample_class = line[2:0] ^ line[8:6] ^ line[14:12] ^ line[20:18] ^ line[26:24]
                      ^ line[32:30];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned FLT_WORDS  = 512;
   localparam int unsigned FLT_WORD_W = 9;

@@ -66,12 +66,16 @@ module tb_keyflt;
   flt_model      model;
   int            errors;
   int            checks;
-  logic          exp_ev_valid;
+  logic          ask_ev_valid;
+  wry_flt_hash_t ask_ev_hash;
+  logic          ask_pf_valid;
+  wry_flt_hash_t ask_pf_hash;
   logic          exp_ev_member;
-  logic          exp_pf_valid;
   logic          exp_pf_member;
   logic          prev_read_valid;
   wry_flt_hash_t prev_read_hash;
+  logic          prev2_read_valid;
+  wry_flt_hash_t prev2_read_hash;
   logic          pf_pending;
   wry_flt_hash_t pf_pending_hash;
   wry_flt_hash_t pool            [POOL_SIZE];
@@ -101,8 +105,9 @@ module tb_keyflt;
     return h;
   endfunction
 
-  // One clock cycle: check the answers of the previous cycle, drive this
-  // cycle's inputs and advance the model as the filter will at the edge.
+  // One clock cycle: drive this cycle's inputs, advance the model by this
+  // cycle's insertion or clear, then check the answer to the previous
+  // cycle's read, which reflects both.
   task automatic step(input logic qv, input wry_flt_hash_t qh, input logic iv,
                       input wry_flt_hash_t ih, input logic clr, input logic pf_new,
                       input wry_flt_hash_t pf_h);
@@ -111,20 +116,6 @@ module tb_keyflt;
     wry_flt_hash_t read_hash;
 
     @(negedge clk_i);
-    if (exp_ev_valid) begin
-      checks++;
-      if (member !== exp_ev_member) begin
-        errors++;
-        $display("%0t: member %b, expected %b", $time, member, exp_ev_member);
-      end
-    end
-    checks++;
-    if (pf_member_valid !== exp_pf_valid || (exp_pf_valid && pf_member !== exp_pf_member)) begin
-      errors++;
-      $display("%0t: pf member valid %b value %b, expected %b %b", $time, pf_member_valid,
-               pf_member, exp_pf_valid, exp_pf_member);
-    end
-
     if (pf_new && !pf_pending) begin
       pf_pending      = 1'b1;
       pf_pending_hash = pf_h;
@@ -149,25 +140,46 @@ module tb_keyflt;
     read_hash  = qv ? qh : pf_pending_hash;
     if (iv && read_valid && ih.word == read_hash.word) collisions++;
 
-    if (iv && !clr) begin
+    // Model update of this cycle
+    if (clr) begin
+      model.clear();
+    end else if (iv) begin
       int active_before;
       active_before = model.active;
       model.insert(ih);
       if (model.active != active_before) rotations++;
     end
-    if (clr) model.clear();
 
-    exp_ev_valid  = qv;
-    exp_ev_member = qv ? model.query(qh) : 1'b0;
-    exp_pf_valid  = pf_fire;
-    exp_pf_member = pf_fire ? model.query(pf_pending_hash) : 1'b0;
-    if (qv && exp_ev_member) ev_members++;
+    // Answer to the previous cycle's read
+    exp_ev_member = ask_ev_valid ? model.query(ask_ev_hash) : 1'b0;
+    exp_pf_member = ask_pf_valid ? model.query(ask_pf_hash) : 1'b0;
+    if (ask_ev_valid) begin
+      checks++;
+      if (member !== exp_ev_member) begin
+        errors++;
+        $display("%0t: member %b, expected %b", $time, member, exp_ev_member);
+      end
+      if (exp_ev_member) ev_members++;
+    end
+    checks++;
+    if (pf_member_valid !== ask_pf_valid || (ask_pf_valid && pf_member !== exp_pf_member)) begin
+      errors++;
+      $display("%0t: pf member valid %b value %b, expected %b %b", $time, pf_member_valid,
+               pf_member, ask_pf_valid, exp_pf_member);
+    end
+
+    ask_ev_valid = qv;
+    ask_ev_hash  = qh;
+    ask_pf_valid = pf_fire;
+    ask_pf_hash  = pf_pending_hash;
     if (pf_fire) begin
       pf_accepted++;
       pf_pending = 1'b0;
     end
-    prev_read_valid = read_valid;
-    prev_read_hash  = read_hash;
+    prev2_read_valid = prev_read_valid;
+    prev2_read_hash  = prev_read_hash;
+    prev_read_valid  = read_valid;
+    prev_read_hash   = read_hash;
   endtask
 
   // Masked insertions that met the read of their own word
@@ -184,15 +196,16 @@ module tb_keyflt;
     idle();
   endtask
 
-  // Query one hash and compare the answer with a stated expectation as well
+  // Query one hash in an idle cycle and compare the answer with a stated
+  // expectation as well as with the model
   task automatic expect_member(input wry_flt_hash_t h, input logic expected, input string what);
     step(1'b1, h, 1'b0, '0, 1'b0, 1'b0, '0);
+    idle();
     checks++;
     if (exp_ev_member !== expected) begin
       errors++;
       $display("%0t: %s: model says %b, expected %b", $time, what, exp_ev_member, expected);
     end
-    idle();
   endtask
 
   task automatic reset_dut(input int unsigned rotate_count);
@@ -206,9 +219,10 @@ module tb_keyflt;
     pf_query         = '0;
     cfg              = '0;
     cfg.rotate_count = 16'(rotate_count);
-    exp_ev_valid     = 1'b0;
-    exp_pf_valid     = 1'b0;
+    ask_ev_valid     = 1'b0;
+    ask_pf_valid     = 1'b0;
     prev_read_valid  = 1'b0;
+    prev2_read_valid = 1'b0;
     pf_pending       = 1'b0;
     model            = new(rotate_count);
     repeat (3) @(negedge clk_i);
@@ -219,9 +233,9 @@ module tb_keyflt;
   // ===========================================================================
   // Scenarios
   // ===========================================================================
-  // Random traffic. An insertion is either the hash queried in the previous
-  // cycle, as the PC table makes it, or a hash whose word this cycle's read
-  // does not touch.
+  // Random traffic. An insertion is either the hash read two cycles earlier,
+  // as the PC table makes it, or a hash whose word this cycle's read does
+  // not touch.
   task automatic run_random(input int unsigned cycles, input int unsigned rotate_count);
     reset_dut(rotate_count);
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -246,9 +260,9 @@ module tb_keyflt;
 
       iv         = 1'b0;
       ih         = '0;
-      if (prev_read_valid && $urandom_range(99) < 45) begin
+      if (prev2_read_valid && $urandom_range(99) < 45) begin
         iv = 1'b1;
-        ih = prev_read_hash;
+        ih = prev2_read_hash;
       end else if ($urandom_range(99) < 25) begin
         ih = pick_hash();
         iv = !read_valid || (ih.word != read_hash.word);
@@ -285,8 +299,10 @@ module tb_keyflt;
     end
     expect_member(old_a, 1'b0, "old line after second rotation");
 
-    // A new line in the same word, queried the cycle before as a key would be
+    // A new line in the same word, inserted two cycles after its query as a
+    // key would be, while the old line is read
     step(1'b1, fresh, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, old_b, 1'b0, '0, 1'b0, 1'b0, '0);
     step(1'b1, old_a, 1'b1, fresh, 1'b0, 1'b0, '0);
     idle();
     expect_member(old_a, 1'b0, "old line after new insertion");
@@ -295,6 +311,7 @@ module tb_keyflt;
 
     // A second insertion into the now valid word merges with the first
     step(1'b1, fresh2, 1'b0, '0, 1'b0, 1'b0, '0);
+    idle();
     step(1'b0, '0, 1'b1, fresh2, 1'b0, 1'b0, '0);
     expect_member(fresh, 1'b1, "first new line after merge");
     expect_member(fresh2, 1'b1, "second new line after merge");
@@ -302,8 +319,8 @@ module tb_keyflt;
     flush_checks();
   endtask
 
-  // A key that is its own successor: its insertion meets the next query of
-  // the same word, in the same cycle and the cycle after.
+  // A key that is its own successor: its insertion meets a query of the same
+  // word in the same cycle, and answers the query of the cycle before.
   task automatic run_own_successor();
     wry_flt_hash_t key;
     wry_flt_hash_t other;
@@ -314,6 +331,7 @@ module tb_keyflt;
 
     // Into an invalid word
     step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
     step(1'b1, key, 1'b1, key, 1'b0, 1'b0, '0);
     checks++;
     if (exp_ev_member !== 1'b1) errors++;
@@ -323,6 +341,7 @@ module tb_keyflt;
 
     // Into a valid word, so the masked write meets the read
     step(1'b1, other, 1'b0, '0, 1'b0, 1'b0, '0);
+    step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
     step(1'b1, other, 1'b1, other, 1'b0, 1'b0, '0);
     step(1'b1, key, 1'b0, '0, 1'b0, 1'b0, '0);
     step(1'b1, other, 1'b0, '0, 1'b0, 1'b0, '0);
@@ -330,18 +349,17 @@ module tb_keyflt;
     expect_member(key, 1'b1, "first key kept");
     expect_member(other, 1'b1, "second key");
 
-    // Back to back on every cycle
-    for (int i = 0; i < 8; i++) begin
+    // Back to back on every cycle, each inserting the hash of two cycles ago
+    for (int i = 0; i < 10; i++) begin
       wry_flt_hash_t h;
       h = make_hash(301, i, i + 8, i + 16);
-      step(1'b1, h, 1'b1, (i == 0) ? make_hash(302, 0, 0, 0) : make_hash(301, i - 1, i + 7, i + 15),
-           1'b0, 1'b0, '0);
+      step(1'b1, h, i >= 2, make_hash(301, i - 2, i + 6, i + 14), 1'b0, 1'b0, '0);
     end
     flush_checks();
   endtask
 
-  // Clear drops an insertion of the same cycle and answers a same-cycle query
-  // from the cleared filter.
+  // Clear drops an insertion of the same cycle and answers the queries of
+  // that cycle and the one before from the cleared filter.
   task automatic run_clear();
     wry_flt_hash_t a;
     wry_flt_hash_t b;
@@ -354,7 +372,11 @@ module tb_keyflt;
     step(1'b0, '0, 1'b1, make_hash(12, 1, 2, 3), 1'b0, 1'b0, '0);
     step(1'b0, '0, 1'b1, make_hash(13, 1, 2, 3), 1'b0, 1'b0, '0);
     expect_member(a, 1'b1, "line in the inactive bank");
+    step(1'b1, a, 1'b0, '0, 1'b0, 1'b0, '0);
     step(1'b1, a, 1'b1, b, 1'b1, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b0) errors++;
+    idle();
     checks++;
     if (exp_ev_member !== 1'b0) errors++;
     expect_member(a, 1'b0, "line after clear");
@@ -372,22 +394,26 @@ module tb_keyflt;
   task automatic run_pf_priority();
     wry_flt_hash_t a;
     wry_flt_hash_t b;
-    int            errors_start;
+    int            accepted_start;
 
     reset_dut(1000);
     a = make_hash(20, 1, 2, 3);
     b = make_hash(21, 4, 5, 6);
     step(1'b0, '0, 1'b1, a, 1'b0, 1'b0, '0);
-    errors_start = pf_accepted;
+    accepted_start = pf_accepted;
     step(1'b1, b, 1'b0, '0, 1'b0, 1'b1, a);
     step(1'b1, b, 1'b0, '0, 1'b0, 1'b0, '0);
     step(1'b1, a, 1'b0, '0, 1'b0, 1'b0, '0);
     checks++;
-    if (pf_accepted != errors_start || !pf_pending) errors++;
+    if (pf_accepted != accepted_start || !pf_pending) errors++;
     step(1'b0, '0, 1'b0, '0, 1'b0, 1'b0, '0);
     checks++;
-    if (pf_accepted != errors_start + 1 || exp_pf_member !== 1'b1) errors++;
+    if (pf_accepted != accepted_start + 1) errors++;
+    idle();
+    checks++;
+    if (exp_pf_member !== 1'b1) errors++;
     step(1'b0, '0, 1'b0, '0, 1'b0, 1'b1, b);
+    idle();
     checks++;
     if (exp_pf_member !== 1'b0) errors++;
     flush_checks();

@@ -39,6 +39,8 @@ module tb_pctab;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
   logic            [  NUM_PART-1:0] part_busy;
+  logic                             obs_valid;
+  wry_obs_acc_t                     obs;
   wry_pmu_pctab_t                   pmu;
   logic                             pq_ready;
   logic                             pq_member_valid;
@@ -68,6 +70,8 @@ module tb_pctab;
       .trig_valid_o      (trig_valid),
       .trig_o            (trig),
       .part_busy_o       (part_busy),
+      .obs_acc_valid_o   (obs_valid),
+      .obs_acc_o         (obs),
       .pmu_o             (pmu)
   );
 
@@ -103,6 +107,24 @@ module tb_pctab;
   // ===========================================================================
   // Reference model of the PC table
   // ===========================================================================
+  // The request queue is modelled with the shedding rule of the design notes:
+  // with f entries free at the start of a cycle, a member training of the
+  // access in the last stage enters when f >= 4, a predict of the access in
+  // the key stage when f >= 4 plus one for an access in the last stage, and
+  // a new-key training always. An access is taken only while f exceeds the
+  // number of accesses in the two stages.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_RESERVE = 4;
+
+  typedef struct {
+    wry_event_t      ev;
+    int              idx;
+    bit [GEN_W-1:0]  gen;
+    int              i;
+    bit              sampled;
+    bit              shed_predict;
+  } stage_rec_t;
+
   flt_model                       m_flt;
   bit                             m_valid         [PC_ENTRIES];
   bit              [PC_TAG_W-1:0] m_tag           [PC_ENTRIES];
@@ -124,9 +146,13 @@ module tb_pctab;
   wry_md_req_t                    exp_req         [         $];
   logic                           exp_trig_valid;
   wry_batch_trig_t                exp_trig;
-  logic                           pending_valid;
-  wry_event_t                     pending_ev;
-  int                             pending_idx;
+  logic                           exp_obs_valid;
+  wry_obs_acc_t                   exp_obs;
+  bit                             b_valid;
+  stage_rec_t                     b_rec;
+  bit                             c_valid;
+  stage_rec_t                     c_rec;
+  int                             m_free;
 
   int                             errors;
   int                             n_events;
@@ -137,10 +163,23 @@ module tb_pctab;
   int                             n_alloc;
   int                             n_trig;
   int                             n_same_pc;
+  int                             n_shed_predict;
+  int                             n_shed_train;
+  int                             n_new_train_low;
+  int                             n_sampled_in_class;
+  int                             n_sampled_out_class;
+  int                             n_sampled_train_class;
+  int                             n_sampled_train_new;
+  int                             n_sampled_skip_member;
+  int                             n_wait;
   int                             n_pmu_access;
   int                             n_pmu_predict;
   int                             n_pmu_train;
   int                             n_pmu_alloc;
+  int                             n_pmu_shed_predict;
+  int                             n_pmu_shed_train;
+  int                             n_pmu_key;
+  int                             n_pmu_new;
   int                             last_idx;
   int                             last_access_idx;
   int                             prev_fire_idx;
@@ -162,11 +201,20 @@ module tb_pctab;
     for (int s = 0; s < PC_SETS; s++) m_plru[s] = '0;
     exp_req.delete();
     exp_trig_valid = 1'b0;
-    pending_valid  = 1'b0;
+    exp_obs_valid  = 1'b0;
+    b_valid        = 1'b0;
+    c_valid        = 1'b0;
+    m_free         = QUEUE_DEPTH;
     last_idx       = -1;
   endfunction
 
-  // Lookup and allocation, in the cycle of the handshake
+  function automatic bit in_class(bit [LINE_W-1:0] line);
+    bit [2:0] f;
+    f = line[2:0] ^ line[8:6] ^ line[14:12] ^ line[20:18] ^ line[26:24] ^ line[32:30];
+    return f == 0;
+  endfunction
+
+  // Lookup and allocation
   function automatic int model_lookup(wry_event_t e);
     int                set;
     int                way;
@@ -206,20 +254,19 @@ module tb_pctab;
     return set * PC_WAYS + way;
   endfunction
 
-  // Processing of one access: key decision, history, predict, training and
-  // batch counter.
-  function automatic void model_access(wry_event_t e, int idx);
+  // Key stage: lookup, key decision, history, predict and batch counter
+  function automatic void model_key_stage(wry_event_t e, bit c_busy);
+    int            idx;
     int            i;
-    int            hist;
     bit            member;
     bit            key;
     bit            is_new;
     wry_flt_hash_t h;
     wry_md_req_t   r;
 
-    i    = m_count[idx];
-    hist = int'(cfg.hist);
-    h    = wry_flt_hash(e.ev.line, e.ev.part, e.ev.ns);
+    idx    = model_lookup(e);
+    i      = m_count[idx];
+    h      = wry_flt_hash(e.ev.line, e.ev.part, e.ev.ns);
     member = m_flt.query(h);
     key    = 1'b0;
     is_new = 1'b0;
@@ -229,10 +276,14 @@ module tb_pctab;
     end else begin
       m_sparse[idx]++;
       if (m_sparse[idx] >= int'(cfg.sparsity)) begin
-        key    = 1'b1;
-        is_new = 1'b1;
-        m_flt.insert(h);
         m_sparse[idx] = 0;
+        if (!sampled || in_class(e.ev.line)) begin
+          key    = 1'b1;
+          is_new = 1'b1;
+          m_flt.insert(h);
+        end
+        if (sampled && in_class(e.ev.line)) n_sampled_in_class++;
+        if (sampled && !in_class(e.ev.line)) n_sampled_out_class++;
       end
     end
 
@@ -248,47 +299,35 @@ module tb_pctab;
       if (is_new) n_new++;
     end
 
-    if (key && !sampled) begin
-      r             = '0;
-      r.op          = MD_PREDICT;
-      r.part        = e.ev.part;
-      r.ns          = e.ev.ns;
-      r.row         = wry_row_index(e.ev.line, e.ev.ns, cfg.part_size[e.ev.part]);
-      r.key_tag     = wry_key_tag(e.ev.line, e.ev.ns);
-      r.new_key     = is_new;
-      r.epoch       = e.epoch;
-      r.seq         = e.seq;
-      r.pc.idx      = PC_IDX_W'(idx);
-      r.pc.gen      = m_gen[idx];
-      r.pc.key_line = e.ev.line;
-      r.pc.key_acc  = ACC_W'(i);
-      r.hist        = cfg.hist;
-      exp_req.push_back(r);
-      n_predict++;
-    end
+    b_rec.ev           = e;
+    b_rec.idx          = idx;
+    b_rec.gen          = m_gen[idx];
+    b_rec.i            = i;
+    b_rec.sampled      = sampled;
+    b_rec.shed_predict = 1'b0;
 
-    if (i >= hist && m_hist_key[idx][(i-hist)%RING_DEPTH]) begin
-      bit [LINE_W-1:0] kline;
-      kline         = m_hist_line[idx][(i-hist)%RING_DEPTH];
-      r             = '0;
-      r.op          = MD_TRAIN;
-      r.part        = e.ev.part;
-      r.ns          = e.ev.ns;
-      r.row         = wry_row_index(kline, e.ev.ns, cfg.part_size[e.ev.part]);
-      r.key_tag     = wry_key_tag(kline, e.ev.ns);
-      r.new_key     = m_hist_new[idx][(i-hist)%RING_DEPTH];
-      r.epoch       = e.epoch;
-      r.seq         = e.seq;
-      r.pc.idx      = PC_IDX_W'(idx);
-      r.pc.gen      = m_gen[idx];
-      r.pc.key_line = kline;
-      r.pc.key_acc  = ACC_W'(i - hist);
-      r.hist        = cfg.hist;
-      for (int j = 0; j < hist; j++) begin
-        r.succ[j] = m_hist_line[idx][(i-hist+1+j)%RING_DEPTH];
+    if (key && !sampled) begin
+      if (m_free >= int'(QUEUE_RESERVE) + int'(c_busy)) begin
+        r             = '0;
+        r.op          = MD_PREDICT;
+        r.part        = e.ev.part;
+        r.ns          = e.ev.ns;
+        r.row         = wry_row_index(e.ev.line, e.ev.ns, cfg.part_size[e.ev.part]);
+        r.key_tag     = wry_key_tag(e.ev.line, e.ev.ns);
+        r.new_key     = is_new;
+        r.epoch       = e.epoch;
+        r.seq         = e.seq;
+        r.pc.idx      = PC_IDX_W'(idx);
+        r.pc.gen      = m_gen[idx];
+        r.pc.key_line = e.ev.line;
+        r.pc.key_acc  = ACC_W'(i);
+        r.hist        = cfg.hist;
+        exp_req.push_back(r);
+        n_predict++;
+      end else begin
+        b_rec.shed_predict = 1'b1;
+        n_shed_predict++;
       end
-      exp_req.push_back(r);
-      n_train++;
     end
 
     m_count[idx]   = i + 1;
@@ -304,7 +343,69 @@ module tb_pctab;
         n_trig++;
       end
     end
+    last_access_idx = idx;
     n_events++;
+  endfunction
+
+  // Last stage: training of the key H accesses back, and the access record
+  function automatic void model_train_stage(stage_rec_t a);
+    int          idx;
+    int          i;
+    int          hist;
+    int          k;
+    bit          shed;
+    wry_md_req_t r;
+
+    idx  = a.idx;
+    i    = a.i;
+    hist = int'(cfg.hist);
+    k    = (i - hist) % RING_DEPTH;
+    shed = 1'b0;
+    if (i >= hist && m_hist_key[idx][k] &&
+        (!a.sampled || m_hist_new[idx][k] || in_class(m_hist_line[idx][k]))) begin
+      bit [LINE_W-1:0] kline;
+      kline = m_hist_line[idx][k];
+      if (a.sampled && m_hist_new[idx][k]) n_sampled_train_new++;
+      if (a.sampled && in_class(kline)) n_sampled_train_class++;
+      if (m_hist_new[idx][k] && m_free < int'(QUEUE_RESERVE)) n_new_train_low++;
+      if (m_hist_new[idx][k] || m_free >= int'(QUEUE_RESERVE)) begin
+        if (m_free < 1) begin
+          errors++;
+          $display("%0t: model: new-key training finds the queue full", $time);
+        end
+        r             = '0;
+        r.op          = MD_TRAIN;
+        r.part        = a.ev.ev.part;
+        r.ns          = a.ev.ev.ns;
+        r.row         = wry_row_index(kline, a.ev.ev.ns, cfg.part_size[a.ev.ev.part]);
+        r.key_tag     = wry_key_tag(kline, a.ev.ev.ns);
+        r.new_key     = m_hist_new[idx][k];
+        r.epoch       = a.ev.epoch;
+        r.seq         = a.ev.seq;
+        r.pc.idx      = PC_IDX_W'(idx);
+        r.pc.gen      = a.gen;
+        r.pc.key_line = kline;
+        r.pc.key_acc  = ACC_W'(i - hist);
+        r.hist        = cfg.hist;
+        for (int j = 0; j < hist; j++) begin
+          r.succ[j] = m_hist_line[idx][(i-hist+1+j)%RING_DEPTH];
+        end
+        exp_req.push_back(r);
+        n_train++;
+      end else begin
+        shed = 1'b1;
+        n_shed_train++;
+      end
+    end else if (i >= hist && m_hist_key[idx][k] && a.sampled) begin
+      n_sampled_skip_member++;
+    end
+
+    exp_obs_valid        = 1'b1;
+    exp_obs.idx          = PC_IDX_W'(idx);
+    exp_obs.seq          = a.ev.seq;
+    exp_obs.sampled      = a.sampled;
+    exp_obs.shed_predict = a.shed_predict;
+    exp_obs.shed_train   = shed;
   endfunction
 
   // ===========================================================================
@@ -320,6 +421,8 @@ module tb_pctab;
   int                   same_pc_pct;
   int                   sampled_pct;
   int                   stalls;
+  int                   stall_left;
+  int                   stall_permille;
 
   function automatic wry_event_t random_event();
     wry_event_t e;
@@ -364,11 +467,12 @@ module tb_pctab;
   // One cycle of traffic and checking. With drain set no new event starts.
   task automatic cycle(input bit drain);
     logic                fire;
+    logic                ready_exp;
     logic [PC_IDX_W-1:0] keys_idx_prev;
 
     @(negedge clk_i);
 
-    // State of the previous cycle
+    // State left by the previous cycle
     for (int e = 0; e < PC_ENTRIES; e++) begin
       if (pc_state[e].valid !== m_valid[e] ||
           (m_valid[e] && (pc_state[e].gen !== m_gen[e] ||
@@ -378,7 +482,9 @@ module tb_pctab;
                           pc_state[e].part !== m_tag[e][2:1] ||
                           pc_state[e].ns !== m_tag[e][0]))) begin
         errors++;
-        if (errors < 20) $display("%0t: pc_state[%0d] differs: %p", $time, e, pc_state[e]);
+        if (errors < 20)
+          $display("%0t: pc_state[%0d] differs: %p, model gen %0d count %0d live %b base %0d",
+                   $time, e, pc_state[e], m_gen[e], m_count[e], m_live[e], m_base[e]);
       end
     end
     keys_idx_prev = keys_idx;
@@ -399,11 +505,44 @@ module tb_pctab;
             "%0t: trigger %b %p, expected %b %p", $time, trig_valid, trig, exp_trig_valid, exp_trig
         );
     end
+    if (obs_valid !== exp_obs_valid || (exp_obs_valid && obs !== exp_obs)) begin
+      errors++;
+      if (errors < 20)
+        $display("%0t: access record %b %p, expected %b %p", $time, obs_valid, obs,
+                 exp_obs_valid, exp_obs);
+    end
     exp_trig_valid = 1'b0;
+    exp_obs_valid  = 1'b0;
     if (pmu.access) n_pmu_access++;
     if (pmu.predict) n_pmu_predict++;
     if (pmu.train) n_pmu_train++;
     if (pmu.pc_alloc) n_pmu_alloc++;
+    if (pmu.shed_predict) n_pmu_shed_predict++;
+    if (pmu.shed_train) n_pmu_shed_train++;
+    if (pmu.key) n_pmu_key++;
+    if (pmu.key_new) n_pmu_new++;
+
+    m_free    = int'(QUEUE_DEPTH) - exp_req.size();
+    ready_exp = m_free > int'(b_valid) + int'(c_valid);
+    if (ev_ready !== ready_exp) begin
+      errors++;
+      if (errors < 20) $display("%0t: ev_ready %b, expected %b", $time, ev_ready, ready_exp);
+    end
+    if (!ready_exp) begin
+      bit has_new;
+      has_new = 1'b0;
+      foreach (exp_req[q]) if (exp_req[q].op == MD_TRAIN && exp_req[q].new_key) has_new = 1'b1;
+      if (!has_new) begin
+        errors++;
+        if (errors < 20) $display("%0t: wait with no new-key training queued", $time);
+      end
+      n_wait++;
+    end
+    if (req_valid !== (exp_req.size() != 0)) begin
+      errors++;
+      if (errors < 20)
+        $display("%0t: request valid %b with %0d expected", $time, req_valid, exp_req.size());
+    end
 
     // Inputs of this cycle
     if (ev_fired) ev_valid = 1'b0;
@@ -412,24 +551,23 @@ module tb_pctab;
       ev_valid = 1'b1;
       ev       = random_event();
     end
-    req_ready = $urandom_range(99) < ready_pct;
-    keys_idx  = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
-    if (pending_valid && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(pending_idx);
+    if (stall_left != 0) begin
+      req_ready = 1'b0;
+      stall_left--;
+    end else begin
+      req_ready = $urandom_range(99) < ready_pct;
+      if (!drain && $urandom_range(999) < stall_permille) stall_left = $urandom_range(400, 20);
+    end
+    keys_idx = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
+    if (b_valid && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(b_rec.idx);
     swr_valid = $urandom_range(99) < 10;
     swr.idx   = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
-    if (pending_valid && $urandom_range(1) == 0) swr.idx = PC_IDX_W'(pending_idx);
-    swr.base = pending_valid ? ACC_W'(m_count[pending_idx] - $urandom_range(3)) :
-        ACC_W'($urandom());
+    if (c_valid && $urandom_range(1) == 0) swr.idx = PC_IDX_W'(c_rec.idx);
+    swr.base = c_valid ? ACC_W'(m_count[c_rec.idx] - $urandom_range(3)) : ACC_W'($urandom());
     if ($urandom_range(999) < 5) sampled = $urandom_range(99) < sampled_pct;
     #1;
 
-    // Stage 2 of the access accepted in the previous cycle
-    if (pending_valid) begin
-      model_access(pending_ev, pending_idx);
-      last_access_idx = pending_idx;
-      pending_valid   = 1'b0;
-    end
-
+    // Request leaving now, ahead of this cycle's pushes
     if (req_valid && req_ready) begin
       if (exp_req.size() == 0) begin
         errors++;
@@ -444,32 +582,39 @@ module tb_pctab;
       end
     end
 
+    // Last stage, then the key stage, so the older training queues first
+    // A stream write goes first, and an allocation in the key stage empties
+    // the stream again.
     for (int e = 0; e < PC_ENTRIES; e++) begin
       if (swr_valid && swr.idx == PC_IDX_W'(e)) begin
         m_base[e] = swr.base;
         m_live[e] = 1'b1;
       end
     end
+    last_access_idx = -1;
+    if (c_valid) model_train_stage(c_rec);
+    if (b_valid) model_key_stage(b_rec.ev, c_valid);
+
     if (last_access_idx >= 0) begin
       if (ACC_W'(ACC_W'(m_count[last_access_idx]) - m_base[last_access_idx]) >= ACC_W'(MAX_HIST))
         m_live[last_access_idx] = 1'b0;
     end
-    last_access_idx = -1;
     if (sampled) begin
       for (int e = 0; e < PC_ENTRIES; e++) m_live[e] = 1'b0;
     end
 
-    // Stage 1 of an access accepted now
-    fire = ev_valid && ev_ready;
+    // Pipeline advance and an access accepted now
+    c_valid = b_valid;
+    c_rec   = b_rec;
+    fire    = ev_valid && ev_ready;
     if (ev_valid && !ev_ready) stalls++;
+    b_valid = fire;
     if (fire) begin
-      int idx;
-      idx = model_lookup(ev);
-      if (idx == prev_fire_idx) n_same_pc++;
-      prev_fire_idx = idx;
-      pending_valid = 1'b1;
-      pending_ev    = ev;
-      pending_idx   = idx;
+      int set;
+      set = int'(ev.ev.pc_hash[3:0]);
+      if (set == prev_fire_idx) n_same_pc++;
+      prev_fire_idx = set;
+      b_rec.ev      = ev;
       ev_fired      = 1'b1;
     end else begin
       prev_fire_idx = -1;
@@ -488,14 +633,15 @@ module tb_pctab;
     reset_dut(hist, sparsity, batch, rotate);
     for (int c = 0; c < cycles; c++) cycle(1'b0);
     drain = 0;
-    while ((ev_valid || pending_valid || exp_req.size() != 0) && drain < DRAIN_LIMIT) begin
+    stall_left = 0;
+    while ((ev_valid || b_valid || c_valid || exp_req.size() != 0) && drain < DRAIN_LIMIT) begin
       ready_pct = 100;
       cycle(1'b1);
       drain++;
     end
     cycle(1'b1);
     cycle(1'b1);
-    if (exp_req.size() != 0 || pending_valid) begin
+    if (exp_req.size() != 0 || b_valid || c_valid) begin
       errors++;
       $display("%s: %0d requests never left", name, exp_req.size());
     end
@@ -506,10 +652,22 @@ module tb_pctab;
     end
   endtask
 
+  task automatic check_count(input string what, input int seen, input int least, ref int passed,
+                             ref int failed);
+    if (seen >= least) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("%s: %0d seen, at least %0d required", what, seen, least);
+    end
+  endtask
+
   initial begin
     int passed;
     int failed;
     int stalls_start;
+    int shed_start;
+    int wait_start;
 
     void'($urandom(SEED));
     passed          = 0;
@@ -517,6 +675,8 @@ module tb_pctab;
     errors          = 0;
     next_seq        = '0;
     stalls          = 0;
+    stall_left      = 0;
+    stall_permille  = 0;
     last_access_idx = -1;
     prev_fire_idx   = -1;
     ev_fired        = 1'b0;
@@ -540,6 +700,43 @@ module tb_pctab;
     ready_pct = 20;
     run("backpressure H2 S2 k3", 15000, 2, 2, 3, 40, passed, failed);
 
+    // Long stalls of the metadata cache: member requests are shed, new-key
+    // trainings wait for room and are never shed
+    ready_pct      = 90;
+    event_pct      = 60;
+    fresh_pct      = 60;
+    same_pc_pct    = 30;
+    sampled_pct    = 0;
+    stall_permille = 8;
+    shed_start     = n_shed_predict + n_shed_train;
+    wait_start     = n_wait;
+    run("stalled queue H4 S2 k2", 30000, 4, 2, 2, 5000, passed, failed);
+    fresh_pct = 5;
+    run("stalled queue members H3 S1 k2", 30000, 3, 1, 2, 100000, passed, failed);
+    stall_permille = 0;
+    check_count("requests shed under stalls", n_shed_predict + n_shed_train - shed_start, 1000,
+                passed, failed);
+    check_count("waits for new-key room under stalls", n_wait - wait_start, 100, passed, failed);
+    check_count("member trainings shed", n_shed_train, 200, passed, failed);
+    check_count("new-key trainings into the reserve", n_new_train_low, 50, passed, failed);
+
+    // Sampled mode throughout: key decision by class, sampled trainings
+    ready_pct   = 80;
+    event_pct   = 80;
+    fresh_pct   = 40;
+    same_pc_pct = 60;
+    sampled_pct = 100;
+    sampled     = 1'b1;
+    run("sampled H4 S2 k2", 20000, 4, 2, 2, 300, passed, failed);
+    sampled_pct = 50;
+    run("mode changes H4 S3 k2", 20000, 4, 3, 2, 300, passed, failed);
+    check_count("sampled S-th accesses in class", n_sampled_in_class, 100, passed, failed);
+    check_count("sampled S-th accesses out of class", n_sampled_out_class, 500, passed, failed);
+    check_count("sampled trainings of class keys", n_sampled_train_class, 100, passed, failed);
+    check_count("sampled trainings of keys made new before", n_sampled_train_new, 20, passed,
+                failed);
+    check_count("sampled member keys left untrained", n_sampled_skip_member, 100, passed, failed);
+
     // One PC back to back with the request port always ready: no stall
     ready_pct    = 100;
     event_pct    = 100;
@@ -557,18 +754,26 @@ module tb_pctab;
     end
 
     if (n_pmu_access != n_events || n_pmu_predict != n_predict || n_pmu_train != n_train ||
-        n_pmu_alloc != n_alloc) begin
+        n_pmu_alloc != n_alloc || n_pmu_shed_predict != n_shed_predict ||
+        n_pmu_shed_train != n_shed_train || n_pmu_key != n_keys || n_pmu_new != n_new) begin
       failed++;
-      $display("pmu counts %0d %0d %0d %0d, expected %0d %0d %0d %0d", n_pmu_access, n_pmu_predict,
-               n_pmu_train, n_pmu_alloc, n_events, n_predict, n_train, n_alloc);
+      $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
+               n_pmu_access, n_pmu_predict, n_pmu_train, n_pmu_alloc, n_pmu_shed_predict,
+               n_pmu_shed_train, n_pmu_key, n_pmu_new, n_events, n_predict, n_train, n_alloc,
+               n_shed_predict, n_shed_train, n_keys, n_new);
     end else begin
       passed++;
     end
 
     $display("tb_pctab: %0d accesses, %0d keys (%0d new), %0d predicts, %0d trainings", n_events,
              n_keys, n_new, n_predict, n_train);
-    $display("tb_pctab: %0d allocations, %0d triggers, %0d same-entry back to back, %0d stalls",
-             n_alloc, n_trig, n_same_pc, stalls);
+    $display("tb_pctab: %0d predicts and %0d trainings shed, %0d new-key trainings in the reserve",
+             n_shed_predict, n_shed_train, n_new_train_low);
+    $display("tb_pctab: sampled S-th accesses %0d in class, %0d out; sampled trainings %0d class, %0d new, %0d members skipped",
+             n_sampled_in_class, n_sampled_out_class, n_sampled_train_class, n_sampled_train_new,
+             n_sampled_skip_member);
+    $display("tb_pctab: %0d allocations, %0d triggers, %0d same-set back to back, %0d stalls, %0d waits",
+             n_alloc, n_trig, n_same_pc, stalls, n_wait);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
