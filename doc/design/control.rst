@@ -121,16 +121,22 @@ Without the probe, ``pf_valid_o`` is high in cycle 1.
 3. Throttle
 ===========
 
-Accepted events are numbered from reset by an 11-bit counter, and
-``sample_skip_o`` is decoded from its registered value. Useful, unused,
-training and match counts saturate at 24 bits and are cleared at each epoch
-end, which counts the event that ends it.
+Useful, unused, training and match counts saturate at 24 bits and are
+cleared at each epoch end, which counts the event that ends it.
 
 The rules of the epoch table are evaluated in four pipelined stages after
 the epoch end, using shifts and adds for the ratios. The decision is applied
 in the fifth cycle with the mode and degree in force at that time. A change
 of ``METHOD.DEGREE`` reloads the degree and takes precedence over a
 decision in the same cycle.
+
+Whether an epoch was low is kept in one flop, updated at every epoch end
+whether or not ``CTRL.THROTTLE_EN`` is set, and entry needs that flop and the
+current epoch both low. An epoch decided in sampled mode is never low. The
+epoch that ends after an exit started in sampled mode, because the exit takes
+effect a few cycles into it, so a second flop marks it and it counts as not
+low. Entry after an exit therefore needs the two epochs after that one to be
+low.
 
 A clock enable falls only when its units report idle, sampled mode has been
 active for a cycle and stays active. It rises at the edge that leaves
@@ -191,8 +197,9 @@ unit-pfq    every line of every batch against an issue model of the
             queue, batches larger than the free buffer, sampled periods,
             fences, lookups against a busy filter and the probe switched
             off, plus the three-cycle latency case
-unit-thr    400 epochs against the epoch rule table, sample skip, decay
-            epoch, clock enables and counter pulses
+unit-thr    417 epochs against the epoch rule table, directed entry after
+            two low epochs running, exit at degree 1 and the epoch after an
+            exit, decay epoch, clock enables and counter pulses
 unit-csr    reset values, access in reset, clamping, error responses, W1C,
             commands with a busy event path, bus errors, counters with
             lost lines

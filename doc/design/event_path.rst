@@ -7,11 +7,11 @@ Event Path Design Notes
 
 wry_evin takes one L2 event per cycle. ``ev_ready_o`` is a flop that is low
 in reset and high from the first cycle after it, so the L2 is never stalled.
-The event is classified in its handshake cycle (cycle 0), stamped with the
-sequence number and ``decay_epoch_i``, and an access is captured in the input
-stage. With the skid buffer empty the input stage drives ``ev_valid_o`` in
-cycle 1 directly. Otherwise the access joins the tail of the 16-entry skid
-buffer and the head is presented.
+The event is classified and stamped with the sequence number and
+``decay_epoch_i`` in its handshake cycle (cycle 0). While the skid buffer is
+empty, an access is offered to the PC table in that same cycle. Otherwise, or
+when the PC table does not take it, the access joins the tail of the 16-entry
+skid buffer, and the head is offered instead.
 
 The timing of the outputs is listed below, in cycles after the handshake.
 
@@ -19,16 +19,21 @@ The timing of the outputs is listed below, in cycles after the handshake.
 Output                Cycle Condition
 ===================== ===== =================================================
 ``acc_valid_o``       0     every accepted event, with its type and late flag
-``ev_valid_o``        1     access, skid buffer empty
+``ev_valid_o``        0     access, skid buffer empty
 PMU class pulses      1     one per accepted event, by class
 ``pmu_o.drop_full``   2     access that found the skid buffer full
 ===================== ===== =================================================
 
-The drop is decided in cycle 1, when the input stage can neither bypass nor
-push because the buffer holds 16 accesses and none leaves in that cycle. An
-access therefore waits at most in the input stage and the skid buffer, 17
-places in all. ``part_busy_o`` is set for every partition with an access in
-either.
+An access is dropped in its handshake cycle when the buffer holds 16 accesses
+and none leaves in that cycle. The drop pulse is delayed by one flop so that
+it appears two cycles after the handshake. ``part_busy_o`` is set for every
+partition with an access in the skid buffer. An access that passed straight
+through is counted as busy by the PC table from cycle 1 on.
+
+The pass-through puts the L2 event inputs on a combinational path to the
+filter read port (event class, the PC table's acceptance and the filter
+hash). The PC table's acceptance is a flop-based compare, so the path holds
+no more than the classification, one AND and the hash.
 
 2. PC table
 ===========
@@ -36,29 +41,44 @@ either.
 2.1 Pipeline
 ------------
 
-wry_pctab is a two-stage pipeline that takes one access per cycle. Stage 1 is
-the cycle in which the access is on ``ev_valid_i`` and is accepted. Stage 2
-is the next cycle. The steps are listed below by cycle after the event's
-handshake at wry_evin.
+wry_pctab is a three-stage pipeline that takes one access per cycle and
+never stalls once an access is taken. The stages are listed below by cycle
+after the handshake at wry_evin, for an access that passes straight through.
 
-===== ========================================================================
-Cycle Step
-===== ========================================================================
-1     tag match in the set, allocation and pseudo-LRU update, history read
-      issued, filter query issued, row index and key tag of the line computed
-2     history and filter answer arrive, key decision, filter insertion, history
-      and key-list writes, entry counters updated, predict and training built,
-      first request presented on ``md_req_valid_o``
-3     batch trigger on ``trig_valid_o``, ``pc_state_o`` shows the new count
-===== ========================================================================
+===== ===== ==================================================================
+Cycle Stage Step
+===== ===== ==================================================================
+0     A     access taken, filter query issued
+1     B     tag match, allocation and pseudo-LRU update, history read issued,
+            filter answer, key decision, entry counters, key list write,
+            batch counter, predict queued or shed
+2     C     history data, training built, queued or shed, history slot
+            written; the predict is on ``md_req_valid_o``, the filter
+            insertion on ``flt_insert_valid_o``, the trigger on
+            ``trig_valid_o`` and ``pc_state_o`` shows the new count
+3     --    ``obs_acc_valid_o``; the training is on ``md_req_valid_o`` when
+            the queue was empty
+===== ===== ==================================================================
 
-The entry index is ``{set, way}``. Tags, allocation and pseudo-LRU are kept
-in stage 1, so an access always sees the allocations of every earlier access.
-An allocation clears the entry's counters, key-list valid bits and stream
-flag in stage 1 and takes priority over a stage 2 write of the same entry in
-that cycle, which belongs to the previous owner.
+The entry index is ``{set, way}``. Lookup, allocation and every counter
+update happen in stage B, so the next access in stage B always sees them. An
+allocation starts the counters, key-list valid bits and stream flag from
+zero and increments the generation, and requests of the access carry the new
+generation.
 
-2.2 Entry state and arrays
+2.2 Latency and registered boundaries
+-------------------------------------
+
+``md_req_valid_o``, ``md_req_o``, ``flt_insert_valid_o`` and
+``flt_insert_o`` are flop outputs. Registering the request would have
+delayed the predict by one cycle. That cycle is taken back at the intake: the
+filter query moves from cycle 1 to the handshake cycle, so the key decision
+and the registered predict both finish in cycle 1, and the predict reaches
+the metadata cache in cycle 2 as the latency budget requires. Trainings are
+not on the latency path and leave one cycle later than before. Every field of
+``pc_state_o`` is a flop.
+
+2.3 Entry state and arrays
 --------------------------
 
 The per-entry fields and arrays are listed below.
@@ -76,39 +96,84 @@ key pointer             3        flops                allocation
 key-list valid          8        flops                allocation
 stream base, live       8 + 1    flops                live: allocation, sampled
 pseudo-LRU (per set)    3        flops                reset
-history ring            64 x 640 wry_ram_1r1w         not cleared
+history ring            64 x 656 wry_ram_1r1w         not cleared
 key list                8 x      wry_ram_1r1w, one    not cleared
                         64 x 46  per slot
 ======================= ======== ==================== =========================
 
-A history slot holds the line, the key flag and the new flag of one access at
-ring index *i* mod 16. The ring is never cleared. Slots are read only for
-indices from *i* − H on, which the current owner has written, because a
-training needs *i* ≥ H. That test uses the warm flag, set once the entry has
-taken 8 accesses, so it still holds after A wraps at 256.
+A history slot holds the line and three flags of one access at ring index
+*i* mod 16: key, new key, and sampled class. The ring is never cleared. Slots
+are read only for indices from *i* − H on, which the current owner has
+written, because a training needs *i* ≥ H. That test uses the warm flag, set
+once the entry has taken 8 accesses, so it still holds after A wraps at 256.
 
-2.3 Key decision and requests
------------------------------
+2.4 Key decision
+----------------
 
-The sparsity counter is compared with S as counter + 1 ≥ S, and the batch
-counter as counter + 1 ≥ k, so a value lowered at run time takes effect at
-the next access instead of after a wrap. A new key is inserted into the key
-filter in stage 2 with the hash queried in stage 1.
+The sparsity counter is compared as counter + 1 ≥ S, and the batch counter
+as counter + 1 ≥ k, so a value lowered at run time takes effect at the next
+access. A non-member resets the counter when it reaches S in either mode. It
+becomes a new key, and is inserted into the filter, unless the access is
+processed in sampled mode and its line is outside the sampled class. Members
+are keys in both modes. The mode is ``sampled_i`` in stage B and is carried
+with the access to stage C.
 
-An access leaves up to two requests, the predict first and then the training.
-The first goes straight to ``md_req_o`` when the request buffer is empty, and
-the rest wait in the 4-entry buffer, which issues in order. An access is
-accepted in stage 1 only while the buffer count plus two for the access in
-stage 2 plus two for the new one is at most 4, or at most 5 when a buffered
-request leaves in that cycle. A key event with two requests therefore costs
-no bubble while the metadata cache is ready. Stage 2 never stalls, so a
-filter answer is always used in the cycle it arrives.
+The training of the key at index *i* − H is issued in stage C when access
+*i* was processed in full mode, when that key was new, or when its line is
+in the sampled class. The class flag is stored in the history slot, so stage
+C needs no hash of the key line. Predicts and batch triggers are made in full
+mode only.
 
-``stream_live`` is set by ``stream_wr_valid_i`` and cleared on any access
-that brings A − ``stream_base`` (mod 256) to 8 or more, after a stream write
-of the same cycle. It is held clear in sampled mode.
+2.5 Request queue and shedding
+------------------------------
 
-2.4 Hazards and bypasses
+Requests leave through an 8-entry queue that takes up to two requests per
+cycle and issues one, in order. When a training and a predict are queued in
+the same cycle, the training of the older access goes first. Room is judged
+from the entry count at the start of the cycle, so a request leaving in that
+cycle does not count as room.
+
+The rules below decide, with *f* free entries at the start of a cycle,
+whether a request is queued or shed.
+
+============================= =============================== ==============
+Request                       Queued when                     Otherwise
+============================= =============================== ==============
+training of a new key         always                          (never shed)
+training of a member key      *f* ≥ 4                         shed
+predict                       *f* ≥ 4 + 1 if stage C holds an shed
+                              access, else *f* ≥ 4
+new access in stage A         *f* > accesses in stages B, C   not taken
+============================= =============================== ==============
+
+The reserve is therefore 4 entries. Member requests alone leave at least 3
+entries free, which is one more than the two accesses that stages B and C can
+hold, so the PC table waits only after new-key trainings have used up part of
+the reserve. The acceptance rule keeps one free entry for the possible
+new-key training of every access in the pipeline, so a new-key training
+always finds room once its access has been taken.
+
+Shed requests are counted in ``pmu_o.shed_predict`` and
+``pmu_o.shed_train``. A shed access still enters the history, the key list
+and the filter.
+
+2.6 Access record
+-----------------
+
+One ``obs_acc`` record is given per access, in event order, in the cycle
+after stage C. Its fields are listed below.
+
+================= ==============================================================
+Field             Value
+================= ==============================================================
+``idx``           PC entry index, set × 4 + way
+``seq``           sequence number of the access
+``sampled``       1 when the access was processed in sampled mode
+``shed_predict``  1 when the access made a predict and it was shed
+``shed_train``    1 when the access made a member training and it was shed
+================= ==============================================================
+
+2.7 Hazards and bypasses
 ------------------------
 
 The cases in which two operations meet on one piece of state are listed
@@ -117,14 +182,12 @@ below with their outcome.
 ========================================== ====================================
 Case                                       Outcome
 ========================================== ====================================
-stage 2 writes entry X while stage 1 reads  the next access takes the whole ring
+stage C writes entry X while stage B reads the next access takes the whole ring
 X's ring (back-to-back accesses of one PC)  of X from the forward register, not
                                            from the array
-allocation of X in stage 1 meets stage 2   allocation wins, the stage 2
-of X                                       requests keep the old generation
-``batch_done_valid_i`` meets an access of  counter is 0, the trigger of that
-the same entry                             access still fires
-stream write meets an access of the entry  write first, then the distance check
+stream write meets an access of the entry  write first, then the distance
+                                           check, then an allocation of that
+                                           entry clears the stream flag
 ``keys_rd_idx_i`` meets a key-list write   the written slot is forwarded, other
 of the same entry                          slots are read from their own arrays
 ========================================== ====================================
@@ -149,31 +212,43 @@ Within one cycle the updates are applied in this order:
 3. ``clear_i`` clears both banks, selects bank 0 and zeroes the count. An
    insertion in the same cycle is lost.
 
-A query answers from the state after these updates, so it sees an insertion
-made in its own cycle. The answer is built from the array word, the valid
-flop of the word after the cycle, and the insertion of the query cycle when
-it hit the same word. When that insertion wrote through the mask into the
-word being read, the array returns garbage. The old word is then taken from
-the previous answer, which is of the same word because the PC table inserts
-only the line it queried one cycle earlier. An assertion checks this rule.
+The PC table inserts a line two cycles after its query, so the access behind
+it has its query answered in the insertion cycle, and the one after that
+queries in the insertion cycle. An answer is therefore built as the word
+stands at the end of the answer cycle: the array word, the insertion of the
+query cycle when it hit the same word, and the insertion, rotation and clear
+of the answer cycle. When the insertion of the query cycle wrote through the
+mask into the word being read, the array returns garbage. The old word is
+then taken from the answer given one cycle before the insertion, which is the
+inserting access's own answer. An assertion checks this rule.
 
 4. Unit tests
 =============
 
-Both tests are SystemVerilog testbenches built with ``verilator --binary
---assert`` on fixed seeds. The models are written from the specification.
+The tests are SystemVerilog testbenches built with ``verilator --binary
+--assert`` on fixed seeds. The models are written from the specification and
+from the rules of this document. The results below are from ``make
+unit-evin unit-pctab unit-keyflt unit-thr``.
 
-================ ==============================================================
-Target           Checks
-================ ==============================================================
-``unit-keyflt``  random queries, insertions and filter lookups over thousands
-                 of rotations at ROTATE 1, 37 and 400; a word filled before
+================ ============================================================== ========
+Target           Checks                                                         Result
+================ ============================================================== ========
+``unit-evin``    every output on every cycle against a cycle model, order and   5 of 5
+                 loss scoring, skid fill and drop, pass-through with ready
+                 held high, resets in traffic and the first cycle after them
+``unit-keyflt``  random queries, insertions two cycles after their query and    5 of 5
+                 filter lookups at ROTATE 1, 37 and 400; a word filled before
                  its bank was cleared; a key that is its own successor into an
                  invalid and a valid word; ``clear_i`` with a same-cycle
-                 insertion and query; filter lookups held off by event queries
-``unit-pctab``   every request field and order, triggers, ``pc_state_o`` and
-                 ``keys_rd_data_o`` on every cycle, PMU totals, at four
-                 operating points with random backpressure, stream writes,
-                 batch completions and sampled mode; one PC back to back with
-                 no stall
-================ ==============================================================
+                 insertion; filter lookups held off by event queries
+``unit-pctab``   every request, trigger, access record, ``pc_state_o``,         20 of 20
+                 ``keys_rd_data_o`` and ``ev_ready_o`` on every cycle against
+                 a model with the shedding rules of 2.5, at four operating
+                 points; long metadata stalls with shedding, new-key trainings
+                 into the reserve and waits; sampled mode throughout and with
+                 mode changes, with in-class and out-of-class lines; one PC
+                 back to back with no stall; PMU totals
+``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
+                 two low epochs running, exit at degree 1, the epoch after an
+                 exit, decay epoch, clock enables and counter pulses
+================ ============================================================== ========
