@@ -77,94 +77,85 @@ module wry_csr_pmu
   // ===========================================================================
   // Increment map
   // ===========================================================================
-  logic [NUM_COUNTERS-1:0] inc_d;
-  logic [NUM_COUNTERS-1:0] inc_q;
-  logic [  PICK_CNT_W-1:0] overflow_q;
+  // One increment per counter and cycle: a row is 64 bytes, and the issue
+  // stage reports up to four lines a cycle plus the lines lost at its input.
+  localparam int unsigned AMT_W = 7;
+
+  logic [NUM_COUNTERS-1:0][AMT_W-1:0] amount_d;
+  logic [NUM_COUNTERS-1:0][AMT_W-1:0] amount_q;
 
   always_comb begin
-    inc_d                       = '0;
-    inc_d[CNT_EV_ACCEPTED]      = pmu_evin_i.accepted;
-    inc_d[CNT_EV_DROP_FULL]     = pmu_evin_i.drop_full;
-    inc_d[CNT_EV_FILT_DISABLED] = pmu_evin_i.filt_disabled;
-    inc_d[CNT_EV_FILT_SECURE]   = pmu_evin_i.filt_secure;
-    inc_d[CNT_SHED_PREDICT]     = pmu_pctab_i.shed_predict;
-    inc_d[CNT_EV_FILT_RESERVED] = pmu_evin_i.filt_reserved;
-    inc_d[CNT_EV_FEEDBACK]      = pmu_evin_i.feedback;
-    inc_d[CNT_EV_TRAINED]       = pmu_pctab_i.access;
-    inc_d[CNT_KEYS]             = pmu_pctab_i.key;
-    inc_d[CNT_KEYS_NEW]         = pmu_pctab_i.key_new;
-    inc_d[CNT_PREDICTS]         = pmu_pctab_i.predict;
-    inc_d[CNT_TRAININGS]        = pmu_pctab_i.train;
-    inc_d[CNT_PC_ALLOC]         = pmu_pctab_i.pc_alloc;
-    inc_d[CNT_PREDICT_HIT]      = pmu_mdc_i.predict_hit;
-    inc_d[CNT_PREDICT_MISS]     = pmu_mdc_i.predict_miss;
-    inc_d[CNT_TRAIN_HIT]        = pmu_mdc_i.train_hit;
-    inc_d[CNT_TRAIN_MISS]       = pmu_mdc_i.train_miss;
-    inc_d[CNT_MDPF_HIT]         = pmu_mdc_i.mdpf_hit;
-    inc_d[CNT_MDPF_MISS]        = pmu_mdc_i.mdpf_miss;
-    inc_d[CNT_MDPF_DROP_MSHR]   = pmu_mdc_i.mdpf_drop;
-    inc_d[CNT_FILLS]            = pmu_mdc_i.fill;
-    inc_d[CNT_WRITEBACKS]       = pmu_mdc_i.writeback;
-    inc_d[CNT_DATA_ACCESS]      = pmu_mdc_i.data_access;
-    inc_d[CNT_FENCED_DISCARD]   = pmu_mdc_i.fenced_discard;
-    inc_d[CNT_UPD_CHANGED]      = pmu_upd_i.changed;
-    inc_d[CNT_UPD_UNCHANGED]    = pmu_upd_i.unchanged;
-    inc_d[CNT_UPD_DISCARDED]    = pmu_upd_i.discarded;
-    inc_d[CNT_UPD_INS_DROPPED]  = pmu_upd_i.ins_dropped;
-    inc_d[CNT_UPD_THINNED]      = pmu_upd_i.thinned;
-    inc_d[CNT_UPD_PRUNED]       = pmu_upd_i.pruned;
-    inc_d[CNT_MERGE_DONE]       = pmu_pred_i.merge_done;
-    inc_d[CNT_MERGE_STALE]      = pmu_pred_i.merge_stale;
-    inc_d[CNT_BATCHES]          = pmu_pred_i.batch;
-    inc_d[CNT_PF_CANDIDATES]    = pmu_pfq_i.candidate;
-    inc_d[CNT_PF_RECENT]        = pmu_pfq_i.filt_recent;
-    inc_d[CNT_PF_DROP_FULL]     = pmu_pfq_i.drop_full;
-    inc_d[CNT_PF_DROP_PROBE]    = pmu_pfq_i.drop_probe;
-    inc_d[CNT_PF_DROP_STALE]    = pmu_pfq_i.drop_stale;
-    inc_d[CNT_PF_ISSUED]        = pmu_pfq_i.issued;
-    inc_d[CNT_MDPF_SENT]        = pmu_pfq_i.mdpf_sent;
-    inc_d[CNT_MDPF_DROP_WAIT]   = pmu_pfq_i.mdpf_drop;
-    inc_d[CNT_DRAM_READ_BYTES]  = pmu_mem_i.dram_rd_row;
-    inc_d[CNT_DRAM_WRITE_BYTES] = pmu_mem_i.dram_wr_row;
-    inc_d[CNT_BUS_ERRORS]       = pmu_mem_i.bus_error;
-    inc_d[CNT_PF_USEFUL]        = pmu_thr_i.useful;
-    inc_d[CNT_PF_LATE]          = pmu_thr_i.late;
-    inc_d[CNT_PF_UNUSED]        = pmu_thr_i.unused;
-    inc_d[CNT_MODE_CHANGES]     = pmu_thr_i.mode_change;
-    inc_d[CNT_SHED_TRAIN]       = pmu_pctab_i.shed_train;
-    inc_d[CNT_WB_DISCARD]       = pmu_mdc_i.wb_discard;
+    amount_d = '0;
+    amount_d[CNT_EV_ACCEPTED]      = AMT_W'(pmu_evin_i.accepted);
+    amount_d[CNT_EV_DROP_FULL]     = AMT_W'(pmu_evin_i.drop_full);
+    amount_d[CNT_EV_FILT_DISABLED] = AMT_W'(pmu_evin_i.filt_disabled);
+    amount_d[CNT_EV_FILT_SECURE]   = AMT_W'(pmu_evin_i.filt_secure);
+    amount_d[CNT_SHED_PREDICT]     = AMT_W'(pmu_pctab_i.shed_predict);
+    amount_d[CNT_EV_FILT_RESERVED] = AMT_W'(pmu_evin_i.filt_reserved);
+    amount_d[CNT_EV_FEEDBACK]      = AMT_W'(pmu_evin_i.feedback);
+    amount_d[CNT_EV_TRAINED]       = AMT_W'(pmu_pctab_i.access);
+    amount_d[CNT_KEYS]             = AMT_W'(pmu_pctab_i.key);
+    amount_d[CNT_KEYS_NEW]         = AMT_W'(pmu_pctab_i.key_new);
+    amount_d[CNT_PREDICTS]         = AMT_W'(pmu_pctab_i.predict);
+    amount_d[CNT_TRAININGS]        = AMT_W'(pmu_pctab_i.train);
+    amount_d[CNT_PC_ALLOC]         = AMT_W'(pmu_pctab_i.pc_alloc);
+    amount_d[CNT_PREDICT_HIT]      = AMT_W'(pmu_mdc_i.predict_hit);
+    amount_d[CNT_PREDICT_MISS]     = AMT_W'(pmu_mdc_i.predict_miss);
+    amount_d[CNT_TRAIN_HIT]        = AMT_W'(pmu_mdc_i.train_hit);
+    amount_d[CNT_TRAIN_MISS]       = AMT_W'(pmu_mdc_i.train_miss);
+    amount_d[CNT_MDPF_HIT]         = AMT_W'(pmu_mdc_i.mdpf_hit);
+    amount_d[CNT_MDPF_MISS]        = AMT_W'(pmu_mdc_i.mdpf_miss);
+    amount_d[CNT_MDPF_DROP_MSHR]   = AMT_W'(pmu_mdc_i.mdpf_drop);
+    amount_d[CNT_FILLS]            = AMT_W'(pmu_mdc_i.fill);
+    amount_d[CNT_WRITEBACKS]       = AMT_W'(pmu_mdc_i.writeback);
+    amount_d[CNT_DATA_ACCESS]      = AMT_W'(pmu_mdc_i.data_access);
+    amount_d[CNT_FENCED_DISCARD]   = AMT_W'(pmu_mdc_i.fenced_discard);
+    amount_d[CNT_UPD_CHANGED]      = AMT_W'(pmu_upd_i.changed);
+    amount_d[CNT_UPD_UNCHANGED]    = AMT_W'(pmu_upd_i.unchanged);
+    amount_d[CNT_UPD_DISCARDED]    = AMT_W'(pmu_upd_i.discarded);
+    amount_d[CNT_UPD_INS_DROPPED]  = AMT_W'(pmu_upd_i.ins_dropped);
+    amount_d[CNT_UPD_THINNED]      = AMT_W'(pmu_upd_i.thinned);
+    amount_d[CNT_UPD_PRUNED]       = AMT_W'(pmu_upd_i.pruned);
+    amount_d[CNT_MERGE_DONE]       = AMT_W'(pmu_pred_i.merge_done);
+    amount_d[CNT_MERGE_STALE]      = AMT_W'(pmu_pred_i.merge_stale);
+    amount_d[CNT_BATCHES]          = AMT_W'(pmu_pred_i.batch);
+    amount_d[CNT_PF_CANDIDATES]    = AMT_W'(pmu_pfq_i.candidate) + AMT_W'(pmu_pfq_i.drop_overflow);
+    amount_d[CNT_PF_RECENT]        = AMT_W'(pmu_pfq_i.filt_recent);
+    amount_d[CNT_PF_DROP_FULL]     = AMT_W'(pmu_pfq_i.drop_full) + AMT_W'(pmu_pfq_i.drop_overflow);
+    amount_d[CNT_PF_DROP_PROBE]    = AMT_W'(pmu_pfq_i.drop_probe);
+    amount_d[CNT_PF_DROP_STALE]    = AMT_W'(pmu_pfq_i.drop_stale);
+    amount_d[CNT_PF_ISSUED]        = AMT_W'(pmu_pfq_i.issued);
+    amount_d[CNT_MDPF_SENT]        = AMT_W'(pmu_pfq_i.mdpf_sent);
+    amount_d[CNT_MDPF_DROP_WAIT]   = AMT_W'(pmu_pfq_i.mdpf_drop);
+    amount_d[CNT_DRAM_READ_BYTES]  = pmu_mem_i.dram_rd_row ? AMT_W'(ROW_BITS / 8) : '0;
+    amount_d[CNT_DRAM_WRITE_BYTES] = pmu_mem_i.dram_wr_row ? AMT_W'(ROW_BITS / 8) : '0;
+    amount_d[CNT_BUS_ERRORS]       = AMT_W'(pmu_mem_i.bus_error);
+    amount_d[CNT_PF_USEFUL]        = AMT_W'(pmu_thr_i.useful);
+    amount_d[CNT_PF_LATE]          = AMT_W'(pmu_thr_i.late);
+    amount_d[CNT_PF_UNUSED]        = AMT_W'(pmu_thr_i.unused);
+    amount_d[CNT_MODE_CHANGES]     = AMT_W'(pmu_thr_i.mode_change);
+    amount_d[CNT_SHED_TRAIN]       = AMT_W'(pmu_pctab_i.shed_train);
+    amount_d[CNT_WB_DISCARD]       = AMT_W'(pmu_mdc_i.wb_discard);
   end
+
 
   // ===========================================================================
   // Counters
   // ===========================================================================
-  // Pulses are registered first, so the 32-bit add starts from a flop and not
-  // from another unit's logic. Lines lost at the issue input buffer were
+  // Increments are registered first, so the 32-bit add starts from a flop and
+  // not from another unit's logic. Lines lost at the issue input buffer were
   // offered and dropped as queue full, so both counters take their count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inc_q      <= '0;
-      overflow_q <= '0;
-      count_o    <= '0;
+      amount_q <= '0;
+      count_o  <= '0;
     end else if (clear_i) begin
-      inc_q      <= '0;
-      overflow_q <= '0;
-      count_o    <= '0;
+      amount_q <= '0;
+      count_o  <= '0;
     end else begin
-      inc_q      <= inc_d;
-      overflow_q <= pmu_pfq_i.drop_overflow;
+      amount_q <= amount_d;
       for (int n = 0; n < NUM_COUNTERS; n++) begin
-        if (inc_q[n]) begin
-          if (n == CNT_DRAM_READ_BYTES || n == CNT_DRAM_WRITE_BYTES) begin
-            count_o[n] <= count_o[n] + COUNTER_W'(ROW_BITS / 8);
-          end else if (n == CNT_PF_CANDIDATES || n == CNT_PF_DROP_FULL) begin
-            count_o[n] <= count_o[n] + 1'b1 + COUNTER_W'(overflow_q);
-          end else begin
-            count_o[n] <= count_o[n] + 1'b1;
-          end
-        end else if (n == CNT_PF_CANDIDATES || n == CNT_PF_DROP_FULL) begin
-          count_o[n] <= count_o[n] + COUNTER_W'(overflow_q);
-        end
+        count_o[n] <= count_o[n] + COUNTER_W'(amount_q[n]);
       end
     end
   end
