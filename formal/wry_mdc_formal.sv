@@ -29,7 +29,8 @@ module wry_mdc_formal
   input wry_wb_rsp_t                    wb_rsp_i,
   input logic                           walk_valid_i,
   input wry_walk_cmd_t                  walk_cmd_i,
-  input logic          [ROW_IDX_W+1:0]  track_key_i
+  input logic          [ROW_IDX_W+1:0]  track_key_i,
+  input logic          [    SEQ_W-1:0]  track_seq_i
 );
 
   localparam int unsigned KEY_W     = PART_W + ROW_IDX_W;
@@ -262,8 +263,6 @@ module wry_mdc_formal
   // ===========================================================================
   // Internal state used by the properties
   // ===========================================================================
-  localparam int unsigned TAG_WORD_W = MDC_WAYS * MDC_TAG_W;
-
   logic [NUM_MSHR-1:0]                 mshr_valid;
   logic [NUM_MSHR-1:0][     KEY_W-1:0] mshr_key;
   logic [NUM_MSHR-1:0]                 mshr_from_wb;
@@ -331,6 +330,27 @@ module wry_mdc_formal
   h_mshr_fill_reg : assert property (@(posedge clk_i)
       !rst_ni || !fr_valid || (mshr_valid[fr_mshr] && mshr_loaded[fr_mshr]));
   h_mshr_reserved : assert property (@(posedge clk_i) !rst_ni || u_dut.mh_free_cnt >= u_dut.unresolved);
+  h_mshr_wait_reserved : assert property (@(posedge clk_i)
+      !rst_ni || u_dut.mh_wait_free_cnt >= u_dut.unresolved);
+
+  // The free counts are flops and must match the valid bits
+  logic [MSHR_W:0]                  free_count;
+  logic [$clog2(REPLAY_DEPTH):0]    wait_free_count;
+
+  always_comb begin
+    free_count      = '0;
+    wait_free_count = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      free_count = free_count + (MSHR_W + 1)'(!mshr_valid[i]);
+    end
+    for (int i = 0; i < REPLAY_DEPTH; i++) begin
+      wait_free_count = wait_free_count + ($clog2(REPLAY_DEPTH) + 1)'(!u_dut.u_miss.wslot_valid_q[i]);
+    end
+  end
+
+  h_mshr_free_count : assert property (@(posedge clk_i) !rst_ni || u_dut.mh_free_cnt == free_count);
+  h_mshr_wait_free_count : assert property (@(posedge clk_i)
+      !rst_ni || u_dut.mh_wait_free_cnt == wait_free_count);
 
   // ===========================================================================
   // Writeback ordering
@@ -396,7 +416,7 @@ module wry_mdc_formal
 
   // An unfilled row is neither cached nor, unless it is served from there,
   // in the buffer. The tag word in S1 always equals the tag array.
-  logic [TAG_WORD_W-1:0] s1_tag_word;
+  wry_mdc_tag_t [MDC_WAYS-1:0] s1_tag_word;
 
   assign s1_tag_word = u_dut.u_lookup.u_tags.mem[u_dut.u_lookup.s1_q.set];
 
@@ -416,7 +436,7 @@ module wry_mdc_formal
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unfilled
     logic [ MDC_SET_W-1:0] set;
     logic [ MDC_TAG_W-1:0] tag;
-    logic [TAG_WORD_W-1:0] word;
+    wry_mdc_tag_t [MDC_WAYS-1:0] word;
     logic [  MDC_WAYS-1:0] cached;
     logic [    NUM_WB-1:0] buffered;
 
@@ -425,7 +445,7 @@ module wry_mdc_formal
     assign word = u_dut.u_lookup.u_tags.mem[set];
 
     for (genvar w = 0; w < MDC_WAYS; w++) begin : g_way
-      assign cached[w] = u_dut.u_lookup.valid_q[set][w] && word[w*MDC_TAG_W+:MDC_TAG_W] == tag;
+      assign cached[w] = u_dut.u_lookup.valid_q[set][w] && word[w].tag == tag;
     end
     for (genvar j = 0; j < NUM_WB; j++) begin : g_buf
       assign buffered[j] = wb_state[j] != 2'd0 && wb_entry_key[j] == mshr_key[i];
@@ -440,6 +460,187 @@ module wry_mdc_formal
         || (wb_state[mshr_wb_idx[i]] != 2'd0 && wb_pinned[mshr_wb_idx[i]] && wb_data_ok[mshr_wb_idx[i]]
             && wb_entry_key[mshr_wb_idx[i]] == mshr_key[i]));
   end
+
+`ifdef MDC_PROGRESS
+  // ===========================================================================
+  // Fair environment of the progress proof
+  // ===========================================================================
+  // Memory answers every read and write within MEM_LAT cycles of its request
+  // handshake, the update engine returns each result within UPD_LAT cycles,
+  // and no ready input stays low for two cycles running.
+  localparam int unsigned MEM_LAT        = 4;
+  localparam int unsigned UPD_LAT        = 3;
+  localparam int unsigned LAT_W          = 3;
+`ifdef PROGRESS_TRY
+  localparam int unsigned PROGRESS_BOUND = 16;
+`else
+  localparam int unsigned PROGRESS_BOUND = 40;
+`endif
+  localparam int unsigned AGE_W          = 6;
+
+  logic [NUM_MSHR-1:0][LAT_W-1:0] rd_age_q;
+  logic [  NUM_WB-1:0][LAT_W-1:0] wr_age_q;
+  logic [NUM_MSHR-1:0]            rd_due;
+  logic [  NUM_WB-1:0]            wr_due;
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_rd_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_age_q[i] <= '0;
+      end else if (!rd_out_q[i]) begin
+        rd_age_q[i] <= '0;
+      end else if (rd_age_q[i] != '1) begin
+        rd_age_q[i] <= rd_age_q[i] + LAT_W'(1);
+      end
+    end
+
+    assign rd_due[i] = rd_out_q[i] && rd_age_q[i] >= LAT_W'(MEM_LAT - 1);
+  end
+
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_wr_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_age_q[i] <= '0;
+      end else if (!wr_out_q[i]) begin
+        wr_age_q[i] <= '0;
+      end else if (wr_age_q[i] != '1) begin
+        wr_age_q[i] <= wr_age_q[i] + LAT_W'(1);
+      end
+    end
+
+    assign wr_due[i] = wr_out_q[i] && wr_age_q[i] >= LAT_W'(MEM_LAT - 1);
+  end
+
+  am_fill_rsp_due : assume property (@(posedge clk_i)
+      rd_due == '0 || (fill_rsp_valid_i && rd_due[fill_rsp_i.id]));
+  am_wb_rsp_due : assume property (@(posedge clk_i)
+      wr_due == '0 || (wb_rsp_valid_i && wr_due[wb_rsp_i.id]));
+
+  // Update engine results in order
+  logic [ENG_DEPTH-1:0][LAT_W-1:0] eng_age_q;
+
+  for (genvar i = 0; i < ENG_DEPTH; i++) begin : g_eng_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        eng_age_q[i] <= '0;
+      end else if (upd_take && eng_wptr_q == 1'(i)) begin
+        eng_age_q[i] <= '0;
+      end else if (eng_age_q[i] != '1) begin
+        eng_age_q[i] <= eng_age_q[i] + LAT_W'(1);
+      end
+    end
+  end
+
+  am_eng_res_due : assume property (@(posedge clk_i)
+      eng_cnt_q == '0 || eng_age_q[eng_rptr_q] < LAT_W'(UPD_LAT - 1) || upd_res_valid_i);
+
+  // Ready inputs
+  logic fill_req_low_q;
+  logic wb_req_low_q;
+  logic pred_low_q;
+  logic upd_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_req_low_q <= 1'b0;
+      wb_req_low_q   <= 1'b0;
+      pred_low_q     <= 1'b0;
+      upd_low_q      <= 1'b0;
+    end else begin
+      fill_req_low_q <= !fill_req_ready_i;
+      wb_req_low_q   <= !wb_req_ready_i;
+      pred_low_q     <= !pred_ready_i;
+      upd_low_q      <= !upd_ready_i && eng_cnt_q < 2'(ENG_DEPTH);
+    end
+  end
+
+  am_fill_req_fair : assume property (@(posedge clk_i) !fill_req_low_q || fill_req_ready_i);
+  am_wb_req_fair : assume property (@(posedge clk_i) !wb_req_low_q || wb_req_ready_i);
+  am_pred_fair : assume property (@(posedge clk_i) !pred_low_q || pred_ready_i);
+  am_upd_fair : assume property (@(posedge clk_i)
+      !upd_low_q || upd_ready_i || eng_cnt_q == 2'(ENG_DEPTH));
+
+  // Walks are left to the ordering proofs
+  am_no_walk : assume property (@(posedge clk_i) !walk_valid_i);
+
+  // ===========================================================================
+  // One tracked request
+  // ===========================================================================
+  // The unit only carries seq, so the request that first carries the chosen
+  // value stands for any request, and no later request may carry it.
+  logic [SEQ_W-1:0] track_seq;
+
+  always_ff @(posedge clk_i) begin
+    if (!started_q) begin
+      track_seq <= track_seq_i;
+    end
+  end
+
+  logic                    track_take;
+  logic                    track_seen_q;
+  logic                    track_done_q;
+  logic                    track_missed_q;
+  logic [      PART_W-1:0] track_part_q;
+  logic [   ROW_IDX_W-1:0] track_row_q;
+  logic [       AGE_W-1:0] track_age_q;
+  wry_md_req_t             pop_req;
+  logic                    answer_pred;
+  logic                    answer_upd;
+  logic                    answer_s1_drop;
+  logic                    answer_pop_drop;
+  logic [             2:0] answers;
+
+  assign track_take = req_valid_i && req_ready && req_i.seq == track_seq;
+
+  am_track_once : assume property (@(posedge clk_i) !(track_take && track_seen_q));
+
+  assign pop_req         = wry_md_req_t'(u_dut.u_miss.u_wait_ram.mem[u_dut.u_miss.pop_idx]);
+  assign answer_pred     = pred_valid && pred_ready_i && pred.seq == track_seq;
+  assign answer_upd      = upd_take && upd_cmd.seq == track_seq;
+  assign answer_s1_drop  = u_dut.u_lookup.discard_o && u_dut.u_lookup.s1_q.req.op != MD_MDPF
+                         && u_dut.u_lookup.s1_q.req.seq == track_seq;
+  assign answer_pop_drop = u_dut.u_miss.discard_o && pop_req.seq == track_seq;
+  assign answers         = 3'(answer_pred) + 3'(answer_upd) + 3'(answer_s1_drop) + 3'(answer_pop_drop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_seen_q   <= 1'b0;
+      track_done_q   <= 1'b0;
+      track_missed_q <= 1'b0;
+      track_part_q   <= '0;
+      track_row_q    <= '0;
+      track_age_q    <= '0;
+    end else begin
+      if (track_take) begin
+        track_seen_q <= 1'b1;
+        track_part_q <= req_i.part;
+        track_row_q  <= req_i.row;
+      end
+      if (answers != '0) begin
+        track_done_q <= 1'b1;
+      end
+      if (fill_req_take && track_seen_q && !track_done_q
+          && fill_req.part == track_part_q && fill_req.row == track_row_q) begin
+        track_missed_q <= 1'b1;
+      end
+      if (track_seen_q && !track_done_q && track_age_q != '1) begin
+        track_age_q <= track_age_q + AGE_W'(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Progress, no loss and no duplication
+  // ===========================================================================
+  a_req_answered_once : assert property (@(posedge clk_i)
+      !rst_ni || answers == '0 || (answers == 3'd1 && track_seen_q && !track_done_q));
+  a_req_held : assert property (@(posedge clk_i)
+      !rst_ni || !track_seen_q || track_done_q || part_busy[track_part_q]);
+  a_req_progress : assert property (@(posedge clk_i)
+      !rst_ni || !track_seen_q || track_done_q || track_age_q < AGE_W'(PROGRESS_BOUND));
+
+  c_req_miss_answered : cover property (@(posedge clk_i) rst_ni && track_done_q && track_missed_q);
+`endif
 
   // Outputs the properties do not use
   logic unused;

@@ -81,6 +81,8 @@ module wry_mdc
   wry_mdc_out_e                   out_kind;
   logic                           out_hit;
   logic                           out_from_fr;
+  logic                           out_settled;
+  logic          [ KEY_TAG_W-1:0] out_key_tag;
   logic          [      WB_W-1:0] out_wb_idx;
   logic          [  NUM_PART-1:0] ifq_busy;
   logic          [  NUM_PART-1:0] resp_drain_busy;
@@ -141,6 +143,8 @@ module wry_mdc
   logic                           walk_retry;
   wry_walk_cmd_t                  walk_cmd;
   logic          [  NUM_PART-1:0] drain_busy;
+  logic          [  NUM_PART-1:0] part_busy;
+  logic          [  NUM_PART-1:0] part_busy_q;
 
   // Data array
   logic                           arr_ce;
@@ -175,6 +179,7 @@ module wry_mdc
   logic        s0_valid;
   wry_mdc_op_t s0_op;
   logic        s0_take;
+  logic        s0_stall;
   logic        sel_rp;
   logic        sel_fop;
   logic        sel_walk;
@@ -187,7 +192,7 @@ module wry_mdc
   assign sel_hold = !sel_rp && !sel_fop && !sel_walk && hold_valid_q;
   assign sel_new  = !sel_rp && !sel_fop && !sel_walk && !hold_valid_q && new_valid;
   assign s0_valid = sel_rp || sel_fop || sel_walk || sel_hold || sel_new;
-  assign s0_take  = s0_valid && (!s1_valid || s1_adv);
+  assign s0_take  = s0_valid && (!s1_valid || s1_adv) && !s0_stall;
 
   always_comb begin
     s0_op = '0;
@@ -246,6 +251,7 @@ module wry_mdc
       .s0_valid_i        (s0_valid),
       .s0_take_i         (s0_take),
       .s0_op_i           (s0_op),
+      .s0_stall_o        (s0_stall),
       .valid_o           (s1_valid),
       .op_o              (s1_op),
       .adv_o             (s1_adv),
@@ -255,12 +261,16 @@ module wry_mdc
       .res_write_i       (res_write),
       .res_valid_i       (upd_res_valid_i),
       .res_slot_i        (upd_res_i.slot),
+      .res_row_i         (upd_res_i.row),
+      .fr_row_i          (fr_row),
       .pred_space_i      (pred_space),
       .upd_space_i       (upd_space),
       .out_load_o        (out_load),
       .out_kind_o        (out_kind),
       .out_hit_o         (out_hit),
       .out_from_fr_o     (out_from_fr),
+      .out_settled_o     (out_settled),
+      .out_key_tag_o     (out_key_tag),
       .out_wb_idx_o      (out_wb_idx),
       .mh_lk_hit_i       (mh_lk_hit),
       .mh_lk_idx_i       (mh_lk_idx),
@@ -321,6 +331,8 @@ module wry_mdc
       .hit_i            (out_hit),
       .slot_i           (s1_slot),
       .from_fr_i        (out_from_fr),
+      .settled_i        (out_settled),
+      .key_tag_i        (out_key_tag),
       .wb_idx_i         (out_wb_idx),
       .fr_row_i         (fr_row),
       .arr_rdata_i      (arr_rdata),
@@ -438,17 +450,32 @@ module wry_mdc
   end
 
   always_comb begin
-    part_busy_o = drain_busy | mh_busy | wb_busy | resp_busy;
+    part_busy = drain_busy | mh_busy | wb_busy | resp_busy;
     if (hold_valid_q) begin
-      part_busy_o[hold_q.part] = 1'b1;
+      part_busy[hold_q.part] = 1'b1;
     end
     if (s1_valid && (s1_op.kind == MDC_OP_REQ || s1_op.kind == MDC_OP_REPLAY)) begin
-      part_busy_o[s1_op.req.part] = 1'b1;
+      part_busy[s1_op.req.part] = 1'b1;
     end
     if (rp_valid) begin
-      part_busy_o[rp_req.part] = 1'b1;
+      part_busy[rp_req.part] = 1'b1;
     end
   end
+
+  // The registered copy also covers a request taken in the last cycle, so it
+  // is never low while work of the partition is inside.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_busy_q <= '0;
+    end else begin
+      part_busy_q <= part_busy;
+      if (new_valid) begin
+        part_busy_q[new_req.part] <= 1'b1;
+      end
+    end
+  end
+
+  assign part_busy_o = part_busy_q;
 
   wry_mdc_walk u_walk (
       .clk_i         (clk_i),
@@ -456,7 +483,7 @@ module wry_mdc
       .walk_valid_i  (walk_valid_i),
       .walk_cmd_i    (walk_cmd_i),
       .drain_busy_i  (drain_busy),
-      .part_busy_i   (part_busy_o),
+      .part_busy_i   (part_busy),
       .step_in_pipe_i(s1_valid && s1_op.kind == MDC_OP_WALK),
       .step_valid_o  (walk_step_valid),
       .step_set_o    (walk_step_set),

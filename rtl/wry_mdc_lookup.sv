@@ -17,26 +17,31 @@ module wry_mdc_lookup
   input  logic        s0_valid_i,
   input  logic        s0_take_i,
   input  wry_mdc_op_t s0_op_i,
+  output logic        s0_stall_o,
   output logic        valid_o,
   output wry_mdc_op_t op_o,
   output logic        adv_o,
 
   // Data array and update results
-  output logic                  rd_o,
-  output logic                  wr_o,
-  output logic [MDC_SLOT_W-1:0] slot_o,
-  input  logic                  res_write_i,
-  input  logic                  res_valid_i,
-  input  logic [MDC_SLOT_W-1:0] res_slot_i,
+  output logic                      rd_o,
+  output logic                      wr_o,
+  output logic     [MDC_SLOT_W-1:0] slot_o,
+  input  logic                      res_write_i,
+  input  logic                      res_valid_i,
+  input  logic     [MDC_SLOT_W-1:0] res_slot_i,
+  input  wry_row_t                  res_row_i,
+  input  wry_row_t                  fr_row_i,
 
   // Row out stage
-  input  logic                    pred_space_i,
-  input  logic                    upd_space_i,
-  output logic                    out_load_o,
-  output wry_mdc_out_e            out_kind_o,
-  output logic                    out_hit_o,
-  output logic                    out_from_fr_o,
-  output logic         [WB_W-1:0] out_wb_idx_o,
+  input  logic                         pred_space_i,
+  input  logic                         upd_space_i,
+  output logic                         out_load_o,
+  output wry_mdc_out_e                 out_kind_o,
+  output logic                         out_hit_o,
+  output logic                         out_from_fr_o,
+  output logic                         out_settled_o,
+  output logic         [KEY_TAG_W-1:0] out_key_tag_o,
+  output logic         [     WB_W-1:0] out_wb_idx_o,
 
   // Miss handling
   input  logic                 mh_lk_hit_i,
@@ -75,7 +80,6 @@ module wry_mdc_lookup
   `include "wry_assert.svh"
 
   localparam int unsigned ROW_HI_W = ROW_IDX_W - MDC_SET_W;
-  localparam int unsigned TAG_WORD_W = MDC_WAYS * MDC_TAG_W;
   localparam int unsigned PLRU_W = MDC_WAYS - 1;
   localparam int unsigned IFQ_DEPTH = 8;
   localparam int unsigned IFQ_W = $clog2(IFQ_DEPTH);
@@ -114,48 +118,50 @@ module wry_mdc_lookup
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  logic        [  MDC_SETS-1:0][  MDC_WAYS-1:0] valid_q;
-  logic        [  MDC_SETS-1:0][  MDC_WAYS-1:0] dirty_q;
-  logic        [  MDC_SETS-1:0][    PLRU_W-1:0] plru_q;
+  logic         [ MDC_SETS-1:0][  MDC_WAYS-1:0] valid_q;
+  logic         [ MDC_SETS-1:0][  MDC_WAYS-1:0] dirty_q;
+  logic         [ MDC_SETS-1:0][    PLRU_W-1:0] plru_q;
 
   logic                                         s1_valid_q;
   wry_mdc_op_t                                  s1_q;
   logic                                         s1_first_q;
   logic                                         s1_evicted_q;
-  logic        [ MDC_WAY_W-1:0]                 s1_vway_q;
-  logic        [TAG_WORD_W-1:0]                 s1_tags_q;
+  logic         [MDC_WAY_W-1:0]                 s1_vway_q;
+  wry_mdc_tag_t [ MDC_WAYS-1:0]                 s1_tags_q;
 
   logic                                         tw_valid_q;
-  logic        [ MDC_SET_W-1:0]                 tw_set_q;
-  logic        [TAG_WORD_W-1:0]                 tw_word_q;
+  logic         [MDC_SET_W-1:0]                 tw_set_q;
+  wry_mdc_tag_t [ MDC_WAYS-1:0]                 tw_word_q;
 
-  logic        [ IFQ_DEPTH-1:0]                 ifq_valid_q;
-  logic        [ IFQ_DEPTH-1:0][MDC_SLOT_W-1:0] ifq_slot_q;
-  logic        [ IFQ_DEPTH-1:0][    PART_W-1:0] ifq_part_q;
-  logic        [     IFQ_W-1:0]                 ifq_wptr_q;
-  logic        [     IFQ_W-1:0]                 ifq_rptr_q;
+  logic         [IFQ_DEPTH-1:0]                 ifq_valid_q;
+  logic         [IFQ_DEPTH-1:0]                 ifq_settled_q;
+  logic         [IFQ_DEPTH-1:0][MDC_SLOT_W-1:0] ifq_slot_q;
+  logic         [IFQ_DEPTH-1:0][    PART_W-1:0] ifq_part_q;
+  logic         [    IFQ_W-1:0]                 ifq_wptr_q;
+  logic         [    IFQ_W-1:0]                 ifq_rptr_q;
   logic                                         ifq_push;
   logic                                         ifq_full;
 
   logic                                         tag_we;
-  logic        [TAG_WORD_W-1:0]                 tag_rdata;
-  logic        [TAG_WORD_W-1:0]                 tag_wmask;
-  logic        [TAG_WORD_W-1:0]                 tag_wdata;
-  logic        [TAG_WORD_W-1:0]                 tag_word_new;
+  logic         [MDC_SET_W-1:0]                 tag_waddr;
+  wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_rdata;
+  wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_wmask;
+  wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_wdata;
+  wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_word_new;
 
   // ===========================================================================
   // Tag array
   // ===========================================================================
   wry_ram_1r1w #(
       .DEPTH(MDC_SETS),
-      .WIDTH(TAG_WORD_W)
+      .WIDTH($bits(tag_rdata))
   ) u_tags (
       .clk_i  (clk_i),
       .re_i   (s0_valid_i),
       .raddr_i(s0_op_i.set),
       .rdata_o(tag_rdata),
       .we_i   (tag_we),
-      .waddr_i(s1_q.set),
+      .waddr_i(tag_waddr),
       .wmask_i(tag_wmask),
       .wdata_i(tag_wdata)
   );
@@ -163,25 +169,27 @@ module wry_mdc_lookup
   // ===========================================================================
   // Tag compare
   // ===========================================================================
-  logic [TAG_WORD_W-1:0]                tags_now;
-  logic [  MDC_WAYS-1:0][MDC_TAG_W-1:0] way_tag;
-  logic [ MDC_TAG_W-1:0]                op_tag;
-  logic [  MDC_WAYS-1:0]                set_valid;
-  logic [  MDC_WAYS-1:0]                set_dirty;
-  logic [    PLRU_W-1:0]                set_plru;
-  logic [  MDC_WAYS-1:0]                way_hit;
-  logic                                 hit;
-  logic [ MDC_WAY_W-1:0]                hit_way;
-  logic [  MDC_WAYS-1:0]                ifq_ways;
-  logic                                 ifq_slot_busy;
-  logic                                 fenced;
+  wry_mdc_tag_t [ MDC_WAYS-1:0] tags_now;
+  logic         [KEY_TAG_W-1:0] hit_key_tag;
+  logic                         key_owned;
+  logic         [MDC_TAG_W-1:0] op_tag;
+  logic         [ MDC_WAYS-1:0] set_valid;
+  logic         [ MDC_WAYS-1:0] set_dirty;
+  logic         [   PLRU_W-1:0] set_plru;
+  logic         [ MDC_WAYS-1:0] way_hit;
+  logic                         hit;
+  logic         [MDC_WAY_W-1:0] hit_way;
+  logic         [ MDC_WAYS-1:0] ifq_ways;
+  logic         [ MDC_WAYS-1:0] settled_ways;
+  logic                         ifq_slot_busy;
+  logic                         settled_slot_busy;
+  logic                         fenced;
 
   // A tag write meets a read of the same set in the previous cycle, whose
   // data is undefined, so the written word is forwarded.
   assign tags_now = !s1_first_q ? s1_tags_q
                   : (tw_valid_q && tw_set_q == s1_q.set) ? tw_word_q
                   : tag_rdata;
-  assign way_tag = tags_now;
   assign op_tag = {s1_q.key[KEY_W-1:ROW_IDX_W], s1_q.key[ROW_IDX_W-1:MDC_SET_W]};
   assign set_valid = valid_q[s1_q.set];
   assign set_dirty = dirty_q[s1_q.set];
@@ -191,7 +199,7 @@ module wry_mdc_lookup
     hit     = 1'b0;
     hit_way = '0;
     for (int w = MDC_WAYS - 1; w >= 0; w--) begin
-      way_hit[w] = set_valid[w] && (way_tag[w] == op_tag);
+      way_hit[w] = set_valid[w] && (tags_now[w].tag == op_tag);
       if (way_hit[w]) begin
         hit     = 1'b1;
         hit_way = MDC_WAY_W'(w);
@@ -199,16 +207,29 @@ module wry_mdc_lookup
     end
   end
 
+  // The key tag decides only once no update of the row is in flight, so the
+  // tag array holds every earlier training's result.
+  assign hit_key_tag = tags_now[hit_way].key_tag;
+  assign key_owned   = tags_now[hit_way].live && (hit_key_tag == s1_q.req.key_tag);
+
   // Ways of this set with an update in flight
   always_comb begin
-    ifq_ways      = '0;
-    ifq_slot_busy = 1'b0;
+    ifq_ways          = '0;
+    settled_ways      = '0;
+    ifq_slot_busy     = 1'b0;
+    settled_slot_busy = 1'b0;
     for (int i = 0; i < IFQ_DEPTH; i++) begin
       if (ifq_valid_q[i] && ifq_slot_q[i][MDC_SLOT_W-1:MDC_WAY_W] == s1_q.set) begin
         ifq_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
+        if (ifq_settled_q[i]) begin
+          settled_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
+        end
       end
       if (ifq_valid_q[i] && ifq_slot_q[i] == s1_q.slot) begin
         ifq_slot_busy = 1'b1;
+        if (ifq_settled_q[i]) begin
+          settled_slot_busy = 1'b1;
+        end
       end
     end
   end
@@ -245,7 +266,7 @@ module wry_mdc_lookup
         vic_invalid_found = 1'b1;
         vic_invalid_way   = MDC_WAY_W'(w);
       end
-      walk_match[w] = set_valid[w] && (way_tag[w][MDC_TAG_W-1:ROW_HI_W] == walk_cmd_i.part);
+      walk_match[w] = set_valid[w] && (tags_now[w].tag[MDC_TAG_W-1:ROW_HI_W] == walk_cmd_i.part);
     end
     walk_dirty = walk_match & set_dirty;
     for (int w = MDC_WAYS - 1; w >= 0; w--) begin
@@ -263,18 +284,19 @@ module wry_mdc_lookup
       vic_way = plru_pick(set_plru, vic_allowed);
     end
     vic_dirty = set_valid[vic_way] && set_dirty[vic_way];
-    vic_drop  = part_drop_i[way_tag[vic_way][MDC_TAG_W-1:ROW_HI_W]];
+    vic_drop  = part_drop_i[tags_now[vic_way].tag[MDC_TAG_W-1:ROW_HI_W]];
     walk_drop = part_drop_i[walk_cmd_i.part];
   end
 
-  assign vic_key_o = {way_tag[vic_way], s1_q.set};
+  assign vic_key_o = {tags_now[vic_way].tag, s1_q.set};
 
   // An eviction needs a buffer entry: a free one, or the row's own entry
   // while its write has not been issued. Otherwise it waits.
   logic wb_ok;
 
-  assign wb_ok        = wb_vic_hit_i ? wb_vic_open_i : wb_free_valid_i;
-  assign out_wb_idx_o = wb_vic_hit_i ? wb_vic_idx_i : wb_free_idx_i;
+  assign wb_ok         = wb_vic_hit_i ? wb_vic_open_i : wb_free_valid_i;
+  assign out_wb_idx_o  = wb_vic_hit_i ? wb_vic_idx_i : wb_free_idx_i;
+  assign out_key_tag_o = hit_key_tag;
 
   // ===========================================================================
   // Stage 1 actions
@@ -306,6 +328,7 @@ module wry_mdc_lookup
     out_kind_o         = MDC_OUT_PRED;
     out_hit_o          = 1'b0;
     out_from_fr_o      = 1'b0;
+    out_settled_o      = 1'b0;
     ifq_push           = 1'b0;
     mh_alloc_o         = 1'b0;
     mh_alloc_from_wb_o = 1'b0;
@@ -333,19 +356,37 @@ module wry_mdc_lookup
             end
           end else if (hit) begin
             unique case (s1_q.req.op)
+              // A key that does not own the row is answered from the tags
               MD_PREDICT: begin
-                if (!res_write_i && !ifq_ways[hit_way] && pred_space_i) begin
+                if ((!key_owned || !res_write_i) && !ifq_ways[hit_way] && pred_space_i) begin
                   s1_adv            = 1'b1;
-                  s1_rd             = 1'b1;
+                  s1_rd             = key_owned;
                   s1_touch          = 1'b1;
                   out_load_o        = 1'b1;
                   out_kind_o        = MDC_OUT_PRED;
                   out_hit_o         = 1'b1;
+                  out_settled_o     = !key_owned;
                   pmu_o.predict_hit = 1'b1;
                 end
               end
+
+              // A member key that does not own the row is sent on with an
+              // empty row, which the update engine discards. A later training
+              // of the slot waits for that result, because the engine would
+              // forward the empty row to it.
               MD_TRAIN: begin
-                if (!res_write_i && !ifq_full && upd_space_i) begin
+                if (!s1_q.req.new_key && !key_owned && !ifq_ways[hit_way]) begin
+                  if (!ifq_full && upd_space_i) begin
+                    s1_adv          = 1'b1;
+                    s1_touch        = 1'b1;
+                    out_load_o      = 1'b1;
+                    out_kind_o      = MDC_OUT_TRAIN;
+                    out_hit_o       = 1'b1;
+                    out_settled_o   = 1'b1;
+                    ifq_push        = 1'b1;
+                    pmu_o.train_hit = 1'b1;
+                  end
+                end else if (!res_write_i && !settled_ways[hit_way] && !ifq_full && upd_space_i) begin
                   s1_adv          = 1'b1;
                   s1_rd           = 1'b1;
                   s1_touch        = 1'b1;
@@ -468,21 +509,53 @@ module wry_mdc_lookup
   assign valid_o      = s1_valid_q;
   assign op_o         = s1_q;
 
-  // Tag write of a fill
+  // ===========================================================================
+  // Tag writes
+  // ===========================================================================
+  // A fill writes its whole way, and a changed row its key tag and live flag.
+  // The two never meet, because a fill waits while a changed row is written.
+  wry_mdc_tag_t                 tag_entry;
+  wry_mdc_tag_t                 tag_mask;
+  logic         [MDC_WAY_W-1:0] tag_way;
+
   always_comb begin
+    if (res_write_i) begin
+      tag_waddr         = res_slot_i[MDC_SLOT_W-1:MDC_WAY_W];
+      tag_way           = res_slot_i[MDC_WAY_W-1:0];
+      tag_entry.live    = wry_row_has_entries(res_row_i);
+      tag_entry.key_tag = res_row_i.key_tag;
+      tag_entry.tag     = '0;
+      tag_mask.live     = 1'b1;
+      tag_mask.key_tag  = '1;
+      tag_mask.tag      = '0;
+    end else begin
+      tag_waddr         = s1_q.set;
+      tag_way           = vic_way;
+      tag_entry.live    = wry_row_has_entries(fr_row_i);
+      tag_entry.key_tag = fr_row_i.key_tag;
+      tag_entry.tag     = op_tag;
+      tag_mask          = '1;
+    end
     tag_wmask    = '0;
     tag_wdata    = '0;
     tag_word_new = tags_now;
     for (int w = 0; w < MDC_WAYS; w++) begin
-      tag_wdata[w*MDC_TAG_W+:MDC_TAG_W] = op_tag;
-      if (MDC_WAY_W'(w) == vic_way) begin
-        tag_wmask[w*MDC_TAG_W +: MDC_TAG_W]    = '1;
-        tag_word_new[w*MDC_TAG_W +: MDC_TAG_W] = op_tag;
+      tag_wdata[w] = tag_entry;
+      if (tag_we && MDC_WAY_W'(w) == tag_way) begin
+        tag_wmask[w] = tag_mask;
+        if (tag_waddr == s1_q.set) begin
+          tag_word_new[w] = (tags_now[w] & ~tag_mask) | (tag_entry & tag_mask);
+        end
       end
     end
   end
 
-  assign tag_we = s1_fill_write;
+  assign tag_we = s1_fill_write || res_write_i;
+
+  // A read that meets a write of its set returns undefined data. The word a
+  // fill writes in stage 1 is forwarded, and a read of the set a changed row
+  // writes is held back for a cycle.
+  assign s0_stall_o = res_write_i && (res_slot_i[MDC_SLOT_W-1:MDC_WAY_W] == s0_op_i.set);
 
   // ===========================================================================
   // Stage 1 registers and cache state
@@ -514,8 +587,8 @@ module wry_mdc_lookup
           s1_vway_q    <= vic_way;
         end
       end
-      s1_tags_q  <= tags_now;
-      tw_valid_q <= tag_we;
+      s1_tags_q  <= tag_word_new;
+      tw_valid_q <= s1_fill_write;
       tw_set_q   <= s1_q.set;
       tw_word_q  <= tag_word_new;
     end
@@ -553,8 +626,9 @@ module wry_mdc_lookup
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ifq_valid_q <= '0;
-      ifq_slot_q  <= '0;
+      ifq_valid_q   <= '0;
+      ifq_settled_q <= '0;
+      ifq_slot_q    <= '0;
       ifq_part_q  <= '0;
       ifq_wptr_q  <= '0;
       ifq_rptr_q  <= '0;
@@ -564,10 +638,11 @@ module wry_mdc_lookup
         ifq_rptr_q              <= ifq_rptr_q + IFQ_W'(1);
       end
       if (ifq_push) begin
-        ifq_valid_q[ifq_wptr_q] <= 1'b1;
-        ifq_slot_q[ifq_wptr_q]  <= s1_slot;
-        ifq_part_q[ifq_wptr_q]  <= s1_q.req.part;
-        ifq_wptr_q              <= ifq_wptr_q + IFQ_W'(1);
+        ifq_valid_q[ifq_wptr_q]   <= 1'b1;
+        ifq_settled_q[ifq_wptr_q] <= out_settled_o;
+        ifq_slot_q[ifq_wptr_q]    <= s1_slot;
+        ifq_part_q[ifq_wptr_q]    <= s1_q.req.part;
+        ifq_wptr_q                <= ifq_wptr_q + IFQ_W'(1);
       end
     end
   end
@@ -588,5 +663,8 @@ module wry_mdc_lookup
   `WRY_ASSERT(a_ifq_no_underflow, res_valid_i |-> ifq_valid_q[ifq_rptr_q])
   `WRY_ASSERT(a_ifq_in_order, res_valid_i |-> res_slot_i == ifq_slot_q[ifq_rptr_q])
   `WRY_ASSERT(a_array_one_access, !(res_write_i && (s1_rd || s1_wr)))
+  `WRY_ASSERT(a_tag_read_clear, s0_take_i |-> !s0_stall_o)
+  `WRY_ASSERT(a_replay_not_settled,
+              (s1_valid_q && s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass) |-> !settled_slot_busy)
 
 endmodule

@@ -69,6 +69,20 @@ module wry_mdc_miss
 
   localparam int unsigned REQ_W = $bits(wry_md_req_t);
 
+  function automatic logic [CNT_W-1:0] free_count(input logic [NUM_MSHR-1:0] valid);
+    free_count = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      free_count = free_count + CNT_W'(!valid[i]);
+    end
+  endfunction
+
+  function automatic logic [WCNT_W-1:0] wait_free_count(input logic [REPLAY_DEPTH-1:0] valid);
+    wait_free_count = '0;
+    for (int i = 0; i < REPLAY_DEPTH; i++) begin
+      wait_free_count = wait_free_count + WCNT_W'(!valid[i]);
+    end
+  endfunction
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -107,15 +121,15 @@ module wry_mdc_miss
   // ===========================================================================
   logic                                         wfree_found;
   logic          [      WAIT_W-1:0]             wfree_idx;
+  logic          [       CNT_W-1:0]             free_cnt_q;
+  logic          [      WCNT_W-1:0]             wait_free_cnt_q;
 
   always_comb begin
-    lk_hit_o        = 1'b0;
-    lk_idx_o        = '0;
-    free_idx_o      = '0;
-    free_cnt_o      = '0;
-    wait_free_cnt_o = '0;
-    wfree_found     = 1'b0;
-    wfree_idx       = '0;
+    lk_hit_o    = 1'b0;
+    lk_idx_o    = '0;
+    free_idx_o  = '0;
+    wfree_found = 1'b0;
+    wfree_idx   = '0;
     for (int i = NUM_MSHR - 1; i >= 0; i--) begin
       if (mshr_valid_q[i] && mshr_key_q[i] == lk_key_i) begin
         lk_hit_o = 1'b1;
@@ -123,14 +137,12 @@ module wry_mdc_miss
       end
       if (!mshr_valid_q[i]) begin
         free_idx_o = MSHR_W'(i);
-        free_cnt_o = free_cnt_o + CNT_W'(1);
       end
     end
     for (int i = REPLAY_DEPTH - 1; i >= 0; i--) begin
       if (!wslot_valid_q[i]) begin
-        wfree_found     = 1'b1;
-        wfree_idx       = WAIT_W'(i);
-        wait_free_cnt_o = wait_free_cnt_o + WCNT_W'(1);
+        wfree_found = 1'b1;
+        wfree_idx   = WAIT_W'(i);
       end
     end
   end
@@ -262,6 +274,24 @@ module wry_mdc_miss
       fr_row_q <= wbf_data_i;
     end
   end
+
+  // ===========================================================================
+  // Free counts
+  // ===========================================================================
+  // The free counts are kept in flops, because the admission rule that reads
+  // them drives the PC table's ready.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_cnt_q      <= CNT_W'(NUM_MSHR);
+      wait_free_cnt_q <= WCNT_W'(REPLAY_DEPTH);
+    end else begin
+      free_cnt_q      <= free_cnt_q - CNT_W'(alloc_valid_i) + CNT_W'(fr_release);
+      wait_free_cnt_q <= wait_free_cnt_q - WCNT_W'(wait_valid_i) + WCNT_W'(pop);
+    end
+  end
+
+  assign free_cnt_o      = free_cnt_q;
+  assign wait_free_cnt_o = wait_free_cnt_q;
 
   // ===========================================================================
   // Miss registers and waiter lists
@@ -411,6 +441,8 @@ module wry_mdc_miss
       a_fill_rsp_for_request,
       fr_load_dram |-> (mshr_valid_q[fill_rsp_i.id] && !mshr_need_req_q[fill_rsp_i.id] && !mshr_loaded_q[fill_rsp_i.id] && !mshr_from_wb_q[fill_rsp_i.id]))
   `WRY_ASSERT(a_pop_listed, pop |-> wslot_valid_q[pop_idx])
+  `WRY_ASSERT(a_free_count, free_cnt_q == free_count(mshr_valid_q))
+  `WRY_ASSERT(a_wait_free_count, wait_free_cnt_q == wait_free_count(wslot_valid_q))
   `WRY_ASSERT(a_fill_done_once, fill_done_i |-> (fr_valid_q && fr_issued_q && !fr_filled_q))
 
   // One miss register per row

@@ -15,6 +15,8 @@ module wry_mdc_resp
   input logic                          hit_i,
   input logic         [MDC_SLOT_W-1:0] slot_i,
   input logic                          from_fr_i,
+  input logic                          settled_i,
+  input logic         [ KEY_TAG_W-1:0] key_tag_i,
   input logic         [      WB_W-1:0] wb_idx_i,
   input wry_row_t                      fr_row_i,
   input wry_row_t                      arr_rdata_i,
@@ -62,6 +64,8 @@ module wry_mdc_resp
   logic                          s2_hit_q;
   logic         [MDC_SLOT_W-1:0] s2_slot_q;
   logic                          s2_from_fr_q;
+  logic                          s2_settled_q;
+  logic         [ KEY_TAG_W-1:0] s2_key_tag_q;
   wry_row_t                      s2_row_q;
   logic         [      WB_W-1:0] s2_wb_idx_q;
 
@@ -73,6 +77,8 @@ module wry_mdc_resp
       s2_hit_q     <= 1'b0;
       s2_slot_q    <= '0;
       s2_from_fr_q <= 1'b0;
+      s2_settled_q <= 1'b0;
+      s2_key_tag_q <= '0;
       s2_wb_idx_q  <= '0;
     end else begin
       s2_valid_q <= load_i;
@@ -82,6 +88,8 @@ module wry_mdc_resp
         s2_hit_q     <= hit_i;
         s2_slot_q    <= slot_i;
         s2_from_fr_q <= from_fr_i;
+        s2_settled_q <= settled_i;
+        s2_key_tag_q <= key_tag_i;
         s2_wb_idx_q  <= wb_idx_i;
       end
     end
@@ -94,12 +102,21 @@ module wry_mdc_resp
     end
   end
 
+  // A request settled by the tag compare gets an empty row with the stored
+  // key tag. It gives the same merge outcome and training discard as the
+  // stored row, because only live entries and the key tag are read from it.
+  wry_row_t settled_row;
   wry_row_t s2_row;
   wry_row_t s2_train_row;
   logic     pred_push;
   logic     upd_push;
 
-  assign s2_row       = s2_from_fr_q ? s2_row_q : arr_rdata_i;
+  always_comb begin
+    settled_row         = '0;
+    settled_row.key_tag = s2_key_tag_q;
+  end
+
+  assign s2_row       = s2_settled_q ? settled_row : s2_from_fr_q ? s2_row_q : arr_rdata_i;
   assign s2_train_row = (res_write_i && res_slot_i == s2_slot_q) ? res_row_i : s2_row;
   assign pred_push    = s2_valid_q && s2_kind_q == MDC_OUT_PRED;
   assign upd_push     = s2_valid_q && s2_kind_q == MDC_OUT_TRAIN;

@@ -268,6 +268,13 @@ package wry_pkg;
     MDC_OUT_EVICT = 2'd2
   } wry_mdc_out_e;
 
+  // One way of the tag array
+  typedef struct packed {
+    logic                                    live;
+    logic [KEY_TAG_W-1:0]                    key_tag;
+    logic [MDC_TAG_W-1:0]                    tag;
+  } wry_mdc_tag_t;
+
   // ===========================================================================
   // Stream candidates and batches
   // ===========================================================================

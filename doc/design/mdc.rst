@@ -11,12 +11,20 @@ stages. Requests from the PC table and metadata prefetches enter at the
 admission point. Fills, replays and walker steps enter through a priority
 input ahead of it, so they never wait behind a request held there.
 
+Each way of the tag array also holds the key tag of its row and a flag that
+is set while the row has a live entry (a nonzero confidence). A predict or
+training whose key does not own the cached row is settled at the tag compare
+without a data-array access.
+
 The unit is split into the files below.
 
 ==================== ========================================================
 File                 Contents
 ==================== ========================================================
-``wry_mdc.sv``       admission, lookup stages, tags, state flops, queues
+``wry_mdc.sv``       admission, stage 0, data-array port, busy, PMU
+``wry_mdc_lookup.sv`` tag array, stage 1, valid, dirty and LRU state, updates
+                     in flight
+``wry_mdc_resp.sv``  stage 2, response queue, update queue
 ``wry_mdc_miss.sv``  miss registers, waiter lists, fill register, replay
 ``wry_mdc_wb.sv``    writeback buffer and the write port
 ``wry_mdc_data.sv``  data array of four banks
@@ -27,27 +35,37 @@ File                 Contents
 ===========
 
 A request handshaken in cycle 2 moves through the stages below. A predict
-that hits is valid on ``pred_o`` in cycle 5.
+that hits is valid on ``pred_o`` in cycle 5, whether or not it reads the
+data array.
 
 ===== ========= ===============================================================
 Cycle Stage     Work
 ===== ========= ===============================================================
 2     S0        source select, tag read of the set
-3     S1        tag compare, MSHR and buffer lookup, decision, one data access
+3     S1        tag compare, key-tag check, MSHR and buffer lookup, decision,
+                one data access
 4     S2        row out, decay with the request's epoch, key-tag check
 5     queue     ``pred_o`` or ``upd_cmd_o`` from a two-entry output queue
 ===== ========= ===============================================================
 
 S0 takes, in this order: a replay, a fill, a walker step, the hold register,
 a new request. A request accepted while S1 cannot take it goes into the hold
-register, and ``req_ready_o`` is low while the hold register is full.
-``req_ready_o`` is a function of flops only. ``mdpf_ready_o`` is
+register, and ``req_ready_o`` is low while the hold register is full. S0
+takes nothing in a cycle in which a changed row writes the tags of the set it
+would read, because the tag array returns undefined data on such a read.
+
+``req_ready_o`` is a function of flops only, and the free MSHR and waiter
+counts it compares are kept as counters. ``mdpf_ready_o`` is
 ``req_ready_o`` while ``req_valid_i`` is low.
 
 S1 keeps its operation while it stalls and holds a copy of the tag word it
-read. ``pred_next_valid_o`` is raised in S2 when the response queue holds at
-most one entry, so it names the next response whenever ``pred_ready_i`` is
-high.
+read, into which the tag writes of its set are merged. ``pred_next_valid_o``
+is raised in S2 when the response queue holds at most one entry, so it names
+the next response whenever ``pred_ready_i`` is high.
+
+``pmu_o`` and ``part_busy_o`` are registered and lag the events by one
+cycle. The registered ``part_busy_o`` also includes a request accepted in the
+previous cycle, so it is high whenever work of the partition is inside.
 
 3. Storage
 ==========
@@ -58,8 +76,8 @@ The storage of the unit is listed below.
 Item                Size              Kind
 =================== ================= =========================================
 Data array          1,024 x 512       4 banks, each 2 x ``wry_ram_1p`` 256 x 256
-Tags                128 x (8 x 13)    ``wry_ram_1r1w``
-Waiter requests     16 x 428          ``wry_ram_1r1w``
+Tags                128 x (8 x 34)    ``wry_ram_1r1w``, five 128 x 64 macros
+Waiter requests     32 x 428          ``wry_ram_1r1w``
 Valid, dirty        1,024 each        flops
 Pseudo-LRU          128 x 7           flops
 MSHRs               16                flops
@@ -71,6 +89,21 @@ Updates in flight   8 slots           flops
 A slot is ``{set, way}``. Ways 2b and 2b+1 share bank b, and the address in a
 bank is ``{way[0], set}``. A bank not accessed in a cycle is in light sleep
 while ``ls_allow_i`` is high.
+
+A way of the tag array holds the fields below (``wry_mdc_tag_t``).
+
+========= ==== ==============================================================
+Field     Bits Contents
+========= ==== ==============================================================
+``tag``   13   partition and upper row-index bits
+``key_tag`` 20 key tag of the stored row
+``live``  1    the stored row has an entry with nonzero confidence
+========= ==== ==============================================================
+
+A fill writes the whole way from the fill data. A changed row from
+``wry_rowupd`` writes ``key_tag`` and ``live`` of its way in the cycle it
+writes the data array. The two never meet, because a fill waits while a
+changed row is written.
 
 4. Requests
 ===========
@@ -89,6 +122,7 @@ Rule Condition                             Action
 3    tag hit                               predict: read, respond; training:
                                            read, send to ``wry_rowupd``;
                                            metadata prefetch: counted hit
+                                           (4.2 settles some without a read)
 4    miss                                  allocate an MSHR, predict and
                                            training become its first waiter
 ==== ===================================== ====================================
@@ -98,7 +132,37 @@ are free is dropped and counted. A miss on a row held in the writeback buffer
 allocates an MSHR that is filled from the buffer, and no DRAM read is made.
 Such a miss counts as a metadata prefetch hit.
 
-4.2 Admission
+4.2 Key-tag settlement
+----------------------
+
+A key owns the cached row when the way's ``live`` flag is set and its
+``key_tag`` equals the request's. The tag array holds every earlier result of
+the row once no update of the slot is in flight, so the rules below apply
+only then.
+
+============================== ===========================================
+Request on a hit               Action without ownership
+============================== ===========================================
+predict                        answered with an empty row that carries the
+                               stored key tag, so ``tag_ok`` is low for a
+                               foreign key and high for an empty own row
+member training (``new_key``   sent to ``wry_rowupd`` with the same empty
+0)                             row, which it discards as ``UPD_DISCARDED``
+new-key training               reads the row as before
+============================== ===========================================
+
+Settled requests count as hits and make no data-array access. The empty row
+gives the same merge outcome and the same training outcome as the stored
+row, because ``wry_combine`` reads only live entries and the key tag, and the
+member-key check of ``wry_rowupd`` discards both. The training's
+observation record therefore comes from ``wry_rowupd`` as before.
+
+``wry_rowupd`` forwards its last results to later updates of the same slot,
+and would hand the empty row on. A training of a slot with a settled training
+in flight therefore waits in S1 until that result has left. Replays are not
+settled, and a way filled by a fill has no update in flight.
+
+4.3 Admission
 -------------
 
 Every request in the hold register or in S1 has one MSHR and one waiter slot
@@ -108,14 +172,15 @@ writeback slot are chosen at fill time, where the fill waits at S1 until a way
 and a buffer entry are available. Both become available without the lookup
 pipeline, so the wait always ends.
 
-4.3 Fills and replays
+4.4 Fills and replays
 ---------------------
 
 One fill is handled at a time. The fill register takes a fill from the
 writeback buffer first, then one from ``fill_rsp_i``, and holds the row until
 all waiters of its MSHR have been replayed. The fill operation chooses the
 victim, evicts a dirty victim into the writeback buffer (one read), and then
-writes the row, its tag and its valid bit (one write).
+writes the row, its tag, its key tag, its live flag and its valid bit (one
+write).
 
 The replay engine then pops the MSHR's waiter list in order, one per cycle,
 through the priority input. Requests that reach S1 while the list drains are
@@ -136,11 +201,12 @@ The rules below give every read all earlier trainings of its row.
 
 * Requests to one row are resolved in S1 in event order. While an MSHR holds
   the row, every request joins its list, so none overtakes a waiter.
-* A training that hits is sent to ``wry_rowupd`` without a wait. The engine
-  forwards between its own updates and from results on its output in this
-  cycle and the last one. ``upd_row_o`` carries every earlier result, because
-  S2 and the update queue take each changed result of their slot as it
-  arrives. A waiting ``upd_row_o`` can therefore change before the handshake.
+* A training that hits is sent to ``wry_rowupd`` without a wait, unless a
+  settled training of its slot is in flight (4.2). The engine forwards
+  between its own updates and from results on its output in this cycle and
+  the last one. ``upd_row_o`` carries every earlier result, because S2 and
+  the update queue take each changed result of their slot as it arrives. A
+  waiting ``upd_row_o`` can therefore change before the handshake.
 * A predict, an eviction or a walker read of a slot with an update in flight
   waits in S1 until its result has been written.
 * The victim is never a way with an update in flight. A way filled by a fill
@@ -153,27 +219,27 @@ The rules below give every read all earlier trainings of its row.
 6. Writeback buffer
 ===================
 
-An entry goes from pending to issued when it is copied to the write port, and
-is freed by its write response. An eviction of a row that is still pending
-replaces its data. An eviction of a row whose write is issued waits. Two
-writes of one row are therefore never outstanding, and no fill is requested
-for a row in the buffer.
+An entry goes from pending to issued when it is copied to the write register,
+and is freed by its write response. An eviction of a row that is still
+pending replaces its data. An eviction of a row whose write is issued waits.
+Two writes of one row are therefore never outstanding, and no fill is
+requested for a row in the buffer.
 
 An entry that serves a miss is pinned until the fill register copies it. A
 write response for a pinned entry leaves it in a done state until then. A
 fill from the buffer is taken ahead of one from DRAM, because a DRAM fill that
 waits for a buffer entry would otherwise wait for the pinned ones forever.
 
-7. Partition walk
-=================
+7. Partition walk and drop
+==========================
 
 ``walk_valid_i`` starts the walker. It waits until nothing of the partition
 is in S1 as a fill, in S2, in the update queue, in flight in ``wry_rowupd`` or
 in the fill register, then issues one step per set. A flush step reads one
 dirty way of the partition per cycle into the writeback buffer, then clears
 the valid bits of the partition's ways. An invalidate step only clears them.
-``walk_done_o`` pulses once the last step has left S1 and ``part_busy_o`` of
-the partition is low.
+``walk_done_o`` pulses once the last step has left S1 and the partition has
+no work left in the unit.
 
 Only one step is in the pipeline at a time, and a new step is issued no
 earlier than the cycle after the previous one left S1. That cycle is open to
@@ -185,6 +251,28 @@ with the set unfinished and is issued again once an entry is free. The entries
 are freed by write responses, which can take hundreds of cycles, and a step
 that waited in S1 would hold back every request, fill and replay for that
 long.
+
+While ``part_drop_i`` of a partition is high, no row of it is handed to
+``wry_mdmem``. The rules below apply from the first cycle it is high.
+
+===================================== =========================================
+Item of the dropped partition         Action
+===================================== =========================================
+dirty victim of a fill                overwritten without a read, counted
+write in the write register, not yet  withdrawn (``wb_req_valid_o`` falls),
+handshaken                            entry freed, counted
+pending entry with its data captured  freed without a write, one per cycle,
+                                      counted
+pending entry awaiting its data       freed in a later cycle, counted
+write already handshaken              completes
+flush walker step                     clears only, as an invalidate step
+===================================== =========================================
+
+A freed entry that is pinned by a miss keeps its data in the done state until
+the fill register has copied it, so a miss served from it never reads a reused
+entry. Such a fill belongs to a fenced partition and is discarded. Each count
+is one pulse of ``pmu_o.wb_discard``. Rows cleared by the walker are not
+counted.
 
 ``part_busy_o`` covers the hold register, S1, S2, the response and update
 queues, updates in flight, the replay register, MSHRs, waiters, the fill
@@ -201,39 +289,53 @@ Assertion                       Property
 ``a_mshr_one_per_row``          no two valid MSHRs for one row
 ``a_wb_one_per_row``            no two buffered writes of one row
 ``a_fill_not_behind_write``     no DRAM fill for a row in the writeback buffer
+``a_wb_req_not_dropped``        no write of a dropped partition is presented
 ``a_*_stable``                  ``pred``, ``upd``, ``fill_req``, ``wb_req``
                                 hold while not ready (``upd_row_o`` excepted
-                                as in section 5)
+                                as in section 5, ``wb_req`` when withdrawn)
 ``a_*_no_overflow``             response, update and in-flight queues, waiter
-                                slots, discard backlog
+                                slots, discard backlogs
 ``a_ifq_in_order``              results return in update order
 ``a_array_one_access``          one data-array access per cycle
+``a_tag_read_clear``            no tag read is taken while its set is written
+``a_replay_not_settled``        no replay meets a settled training of its slot
+``a_free_count``,               the free counters equal the free MSHRs and
+``a_wait_free_count``           waiter slots
 ``a_hold_progress``             the hold register empties within 1,024 cycles
 ``a_walk_step_*``               one walker step in the pipeline at a time
 =============================== ===============================================
 
 The first three are also written, under ``FORMAL``, as clocked assertions of
-one expression each.
+one expression each. The harness holds the free-counter properties in the
+same form. The MSHR counter is proved by induction. The waiter counter is
+checked only by the bounded task, because its induction would need an
+invariant over the waiter lists.
 
 9. Verification
 ===============
 
 ``make unit-mdc`` runs a Verilator testbench with a flat reference store that
 applies trainings in request order. A stand-in update engine sets a counter
-and the ``seq`` in the row, with the forwarding rule of section 5. The memory
-model answers after 40 to 400 cycles with random backpressure. Every predict
-response is compared with the decayed reference row, every training's input
-row with the reference row before it, and every row written to memory with a
-version of that row no older than the last one written. Each random run ends
-with a flush walk of every partition, after which memory must equal the
-reference. A run with no progress for 20,000 cycles fails. Seeds are fixed.
+and the ``seq`` in the row, discards a member-key training of a row it does
+not own, and forwards as ``wry_rowupd`` does. The memory model answers after
+40 to 400 cycles with random backpressure and flags any write of a dropped
+partition presented to it. Every predict response is compared with the
+decayed reference row, every training's input row with the reference row
+before it, and every row written to memory with a version of that row no
+older than the last one written. The row of a tag miss and the empty entries
+of a row are not compared, because ``wry_combine`` does not read them. A
+settled training must carry a row that the member-key rule discards. Each
+random run ends with a flush walk of every partition, after which memory must
+equal the reference. A run with no progress for 20,000 cycles fails. Seeds
+are fixed.
 
 The cases run are listed below, and all of them pass.
 
 =================================== ==========================================
 Case                                Checks
 =================================== ==========================================
-random, three sets                  conflicts, evictions, 6,000 requests
+random, three sets                  conflicts, evictions, 6,000 requests, one
+                                    in ten with a foreign key tag
 random, heavy backpressure          stalls on every port
 random, one set, fast memory        victim pressure, writeback buffer reuse
 replay queue full, 400-cycle fills  no hang
@@ -249,15 +351,30 @@ fill error                          waiters dropped and counted
 flush under traffic                 flush of 256 dirty rows with 300 to 400
                                     cycle writes while the other partition
                                     hits, no request held over 1,000 cycles
+invalidate with dirty rows          partition 1 fills evict dirty rows of
+                                    partition 0 while it is dropped, no write
+                                    of partition 0 presented, at least 32
+                                    rows counted as discarded
+false member                        foreign-key predict and member training,
+                                    and both on an empty own row, make no
+                                    data-array access and count as hits; a
+                                    training behind a settled one sees the
+                                    stored row
 =================================== ==========================================
+
+``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
+of ``formal/mdc_order.sby``. Its outputs go to ``build/formal``, or to the
+folder named by ``FORMAL_OUT`` relative to the repository.
 
 10. Limitations
 ===============
 
 * A changed row written by ``wry_rowupd`` stalls any S1 data access in that
-  cycle, not only one to the same bank.
+  cycle, not only one to the same bank, and holds back an S0 tag read of its
+  set for that cycle.
 * Fills are handled one at a time, and ``fill_rsp_ready_o`` is low while a
   fill's waiters are replayed.
-* A dirty row of a partition being invalidated can still be evicted, and so
-  written, by another partition's fill before the walker reaches its set.
-* The MSHR-uniqueness and writeback-ordering properties are proved by ``make formal``.
+* A settled member training still passes through ``wry_rowupd``, so that its
+  outcome and observation record come from one place. It takes an update
+  slot but no data-array access.
+* Replays are not settled from the tags.

@@ -10,6 +10,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -69,6 +70,18 @@ static uint64_t entry_line(const Row &r, int j) { return get_bits(r, ENTRY_BITS 
 static unsigned entry_conf(const Row &r, int j) { return (unsigned)get_bits(r, ENTRY_BITS * j + 41, 3); }
 static unsigned row_tag(const Row &r) { return (unsigned)get_bits(r, KEY_TAG_LSB, 20); }
 static unsigned row_epoch(const Row &r) { return (unsigned)get_bits(r, EPOCH_LSB, 4); }
+
+static bool row_live(const Row &r) {
+    for (int j = 0; j < 11; j++) {
+        if (entry_conf(r, j) != 0) return true;
+    }
+    return false;
+}
+
+// A member key's training is discarded on a row it does not own
+static bool member_discard(const Row &r, bool new_key, unsigned tag) {
+    return !new_key && (row_tag(r) != tag || !row_live(r));
+}
 
 // Confidences halve once per elapsed epoch, to zero from three on
 static Row decay(const Row &r, unsigned epoch) {
@@ -134,6 +147,7 @@ struct Stim {
     unsigned tag;
     unsigned epoch;
     int gap;
+    int new_key = -1;
 };
 
 struct Knobs {
@@ -151,6 +165,7 @@ struct Knobs {
 struct PredExp {
     Row row;
     bool tag_ok;
+    bool live;
     unsigned part;
     unsigned pc_idx;
     bool fence_ok;
@@ -210,6 +225,9 @@ class Env {
     std::map<unsigned, PredExp> pred_exp;
     std::map<unsigned, Row> train_before;
     std::map<unsigned, unsigned> train_key;
+    std::map<unsigned, bool> train_tag_discard;
+    std::set<unsigned> empty_keys;
+    unsigned trains_settled = 0;
     std::map<unsigned, std::pair<unsigned, uint64_t>> train_cmd;
     unsigned seq = 1;
     unsigned preds_out = 0;
@@ -274,6 +292,9 @@ class Env {
         auto it = ref.find(key);
         if (it == ref.end()) {
             Row r = initial_row(key >> 18, key & 0x3ffff);
+            if (empty_keys.count(key)) {
+                for (int j = 0; j < 11; j++) set_bits(r, ENTRY_BITS * j + 41, 3, 0);
+            }
             ref[key] = r;
             versions[key].push_back(r);
             mem[key] = r;
@@ -312,7 +333,7 @@ class Env {
         d.req_part_i = cur.part;
         d.req_row_i = cur.row;
         d.req_key_tag_i = cur.tag;
-        d.req_new_key_i = (seq % 5) == 0;
+        d.req_new_key_i = cur.new_key >= 0 ? cur.new_key : (seq % 5) == 0;
         d.req_epoch_i = cur.epoch;
         d.req_seq_i = seq & 0xffff;
         d.req_pc_idx_i = seq & 63;
@@ -403,6 +424,7 @@ class Env {
                 PredExp e;
                 e.row = decay(r, cur.epoch);
                 e.tag_ok = row_tag(r) == cur.tag;
+                e.live = row_live(r);
                 e.part = cur.part;
                 e.pc_idx = seq & 63;
                 e.fence_ok = fenced;
@@ -410,10 +432,12 @@ class Env {
                 if (!fenced) preds_out++;
                 accept_cycle[s] = cycle;
             } else if (!fenced) {
+                bool discard = member_discard(r, d.req_new_key_i, cur.tag);
                 train_before[s] = r;
                 train_key[s] = key;
+                train_tag_discard[s] = discard;
                 trains_out++;
-                if (train_outcome(s) == CHANGED) {
+                if (!discard && train_outcome(s) == CHANGED) {
                     uint64_t succ = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
                     r = train_apply(r, s, cur.epoch, cur.tag, succ);
                     versions[key].push_back(r);
@@ -438,8 +462,11 @@ class Env {
                 fail("unexpected predict response seq", std::to_string(s));
             } else {
                 const PredExp &e = it->second;
+                // The row of a tag miss, and the empty entries of a row, are
+                // not read by wry_combine, so they are not compared.
                 Row got = wide_to_row(d.pred_row_o);
-                if (got != e.row) fail("predict row mismatch", "seq " + std::to_string(s) + " got " + row_str(got) + " exp " + row_str(e.row));
+                bool row_ok = !e.tag_ok || (e.live ? got == e.row : !row_live(got) && row_tag(got) == row_tag(e.row));
+                if (!row_ok) fail("predict row mismatch", "seq " + std::to_string(s) + " got " + row_str(got) + " exp " + row_str(e.row));
                 if ((bool)d.pred_tag_ok_o != e.tag_ok) fail("predict tag_ok mismatch", std::to_string(s));
                 if (d.pred_part_o != e.part || d.pred_pc_idx_o != e.pc_idx) fail("predict header mismatch", std::to_string(s));
                 if (d.pred_hit_o) hit_latency.push_back(cycle - accept_cycle[s]);
@@ -467,14 +494,20 @@ class Env {
             if (tb == train_before.end()) {
                 fail("unexpected training seq", std::to_string(s));
             } else {
-                if (base != tb->second) fail("training saw a stale row", "seq " + std::to_string(s) + " got " + row_str(base) + " exp " + row_str(tb->second));
+                // A training the cache settled from its tags comes with a row
+                // that the member-key rule discards, as the stored row would be
+                bool settled = train_tag_discard[s] && base != tb->second;
+                if (settled) trains_settled++;
+                if (settled ? !member_discard(base, d.upd_new_key_o, d.upd_key_tag_o) : base != tb->second)
+                    fail("training saw a stale row", "seq " + std::to_string(s) + " got " + row_str(base) + " exp " + row_str(tb->second));
                 train_before.erase(tb);
+                train_tag_discard.erase(s);
                 trains_out--;
             }
             UpdRec u;
             u.slot = slot;
             u.seq = s;
-            u.out = train_outcome(s);
+            u.out = member_discard(base, d.upd_new_key_o, d.upd_key_tag_o) ? DISCARDED : train_outcome(s);
             u.result = u.out == CHANGED ? train_apply(base, s, d.upd_epoch_o, d.upd_key_tag_o, d.upd_succ_o) : base;
             u.out_cycle = std::max(cycle + (uint64_t)k.upd_lat, upd_last_out + 1);
             if (!upd_pipe.empty()) u.out_cycle = std::max(u.out_cycle, upd_hist[upd_pipe.back()].out_cycle + 1);
@@ -630,8 +663,8 @@ struct Result {
 
 static void report(Result &res, Env &e, bool ok) {
     bool pass = ok && e.errors == 0;
-    printf("%s %s (cycles %llu, fills %u, writes %u, errors %d)\n", pass ? "PASS" : "FAIL", e.name.c_str(),
-           (unsigned long long)e.cycle, e.fills_seen, e.writes_seen, e.errors);
+    printf("%s %s (cycles %llu, fills %u, writes %u, data accesses %u, errors %d)\n", pass ? "PASS" : "FAIL",
+           e.name.c_str(), (unsigned long long)e.cycle, e.fills_seen, e.writes_seen, e.pmu[PMU_DATA_ACCESS], e.errors);
     if (pass) res.passed++;
     else res.failed++;
 }
@@ -968,6 +1001,60 @@ static void test_invalidate_drop(Result &res) {
     report(res, e, ok);
 }
 
+// =============================================================================
+// Requests settled by the key tag
+// =============================================================================
+// Row a is owned by its default tag, and row b holds no live entry. A
+// predict or member training of a key that does not own its cached row must
+// be answered without a data-array access, and one that follows a settled
+// training of the same row must still see the stored row.
+static void test_false_member(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.upd_lat = 2;
+    Env e("false_member_no_data_access", 21, k);
+    unsigned a = (3 << 7) | 50;
+    unsigned b = (4 << 7) | 51;
+    unsigned tag_a = default_tag(0, a);
+    unsigned tag_b = default_tag(0, b);
+    unsigned other = tag_a ^ 0x5a5a5;
+    e.empty_keys.insert(key_of(0, b));
+    e.stim.push_back({OP_PREDICT, 0, a, tag_a, 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, b, tag_b, 0, 0});
+    bool ok = e.run();
+
+    // Settled: no data-array access
+    unsigned access_before = e.pmu[PMU_DATA_ACCESS];
+    unsigned hits_before = e.pmu[PMU_PREDICT_HIT] + e.pmu[PMU_TRAIN_HIT];
+    e.stim.push_back({OP_PREDICT, 0, a, other, 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, a, other, 0, 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, b, tag_b, 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, b, tag_b, 0, 0, 0});
+    if (ok) ok = e.run();
+    unsigned settled_access = e.pmu[PMU_DATA_ACCESS] - access_before;
+    unsigned settled_hits = e.pmu[PMU_PREDICT_HIT] + e.pmu[PMU_TRAIN_HIT] - hits_before;
+    if (settled_access != 0) e.fail("data-array accesses for settled requests", std::to_string(settled_access));
+    if (settled_hits != 4) e.fail("hits counted for settled requests", std::to_string(settled_hits));
+    if (e.trains_settled != 2) e.fail("trainings settled from the tags", std::to_string(e.trains_settled));
+
+    // Owner and new-key requests read the row, including one right behind a
+    // settled training of its row
+    access_before = e.pmu[PMU_DATA_ACCESS];
+    e.stim.push_back({OP_TRAIN, 0, a, other, 0, 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, a, tag_a, 0, 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, a, tag_a, 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, a, other, 0, 0, 0});
+    e.stim.push_back({OP_TRAIN, 0, a, other, 0, 0, 1});
+    e.stim.push_back({OP_PREDICT, 0, a, other, 0, 0});
+    if (ok) ok = e.run();
+    unsigned owner_access = e.pmu[PMU_DATA_ACCESS] - access_before;
+    printf("  data-array accesses: settled %u, owner and new key %u\n", settled_access, owner_access);
+    if (owner_access < 4) e.fail("data-array accesses for owner and new-key requests", std::to_string(owner_access));
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -998,6 +1085,7 @@ int main(int argc, char **argv) {
     if (want("fill_error")) test_fill_error(res);
     if (want("flush_under_traffic")) test_flush_under_traffic(res);
     if (want("invalidate_drop")) test_invalidate_drop(res);
+    if (want("false_member")) test_false_member(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }
