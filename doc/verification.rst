@@ -8,30 +8,35 @@ Wryneck-PF Top-Level Verification
 The top-level testbench is a C++ program on Verilator that drives every port
 of ``wry_top`` from its own port models and runs the transaction-level
 reference model in lockstep. It is built once per build option, with the
-parameters of that build, with assertions on (``--assert``) and with
+parameters of that build and always linked with the model. A model that does
+not compile fails the build, and no run can switch the model off. The
+harness is built with assertions on (``--assert``) and with
 ``--x-assign unique`` and ``--x-initial unique``. Every run starts from a
 random initial state (``+verilator+rand+reset+2``) on a seed fixed by the
 command line, so a failing run repeats exactly.
 
 The testbench is independent of the RTL. It is written from the interface
-specification, and the packed port layouts follow the shared package.
+specification, and the packed port layouts follow the shared package. The
+hashes of the specification that the checks need (row index, key tag, sample
+class and key filter) are written again in the testbench.
 
 The components are listed below.
 
 =================  ==================================================
 Component          Function
 =================  ==================================================
-Trace generators   demand access streams with known structure (2)
-L2 model           tag-only 2 MB L2 that turns demands into events and
-                   serves the prefetch, credit and probe ports (3.1)
-AXI memory model   metadata DRAM with random timing and protocol
-                   checks (3.2)
+Trace generators   demand access streams with known structure (2.1)
+L2 model           tag-only L2 that turns demands into events, paces
+                   dependent accesses and serves the prefetch, credit
+                   and probe ports (3.1)
+AXI memory model   metadata DRAM with random timing, protocol checks,
+                   the second invariant and write fences (3.2)
 APB driver         register programming and PMU reads (3.3)
 Lockstep adapter   passes every event and observation record to the
                    reference model in order (4.1)
 Tests              generator runs, directed tests and perf tests (5)
-Runner             runs the test list of a build and prints one line
-                   per test (7)
+Runner             runs the test list on every build and prints one
+                   line per run (7)
 =================  ==================================================
 
 1.1 Clock and sampling
@@ -47,9 +52,9 @@ block is taken to be out of reset from the third rising edge after
 1.2 Command line
 ----------------
 
-``make tb`` builds ``obj_dir/wry_tb`` for the build selected by ``BUILD``,
-and the binary is rebuilt when ``BUILD`` changes. A typical run is shown
-below.
+``make tb`` builds the harness for the build selected by ``BUILD`` and copies
+it to ``obj_dir/wry_tb``. With another ``OUT`` folder the copy is placed in
+``$(OUT)/obj_dir``. A typical run is shown below.
 
 ::
 
@@ -69,22 +74,29 @@ Option                      Meaning
 ``--batch N``               batch size k
 ``--degree N``              degree l
 ``--order conf|context``    ordering written to ``CTRL.ORDER_CTX``
-``--pace SPEC``             event pacing (2.2)
+``--pace SPEC``             event pacing (2.2), ``dep`` by default
+``--hit-lat N``             L2 hit latency of a dependent access, 12 cycles
+                            by default
 ``--axi-lat MIN:MAX``       memory latency, 40 to 400 cycles by default
 ``--axi-err KIND:N``        answer the Nth read or write with SLVERR
 ``--probe-lat N``           probe answer latency, 1 (the next cycle) by
                             default
-``--model on|auto|off``     lockstep with the reference model, which
-                            ``on`` requires to be linked
 ``--window N``              passes counted as steady state, 8 by default
+``--full-from N``           pass N (counted from 1) and every later pass must
+                            be processed in full mode and issue prefetches
+``--max-drops N``           more than N dropped accesses fail the run
+``--flush-check``           flush every partition at the end and compare
+                            its DRAM rows with the model
+``--key-check``             flush at the end and check the row of every new
+                            key (4.5)
 ``--watchdog N``            cycles without progress that fail a run
-``--keep-going``            record a failing design assertion and run on
+``--keep-going``            record every failure and run on
 ==========================  ===============================================
 
-A run prints the port counts, the cover points of section 6, the figures of
-section 8, the first divergence from the model and a closing line
-``result PASS`` or ``result FAIL`` with the first failure. The exit status is
-zero only for a pass.
+A run prints the port counts, the mode, the three invariants, the cover
+points of section 6, the figures of section 8, the first divergence from the
+model and a closing line ``result PASS`` or ``result FAIL`` with the first
+failure. The exit status is zero only for a pass.
 
 2. Stimulus
 ===========
@@ -120,8 +132,11 @@ Generator       Options                          Access pattern
                                                  alternating
 ``random``      count, pcs, lines                uncorrelated lines, or random
                                                  picks among ``lines`` lines
-``phase``       count, then as ``listwalk``      ``count`` uncorrelated lines,
-                                                 then a list walk
+``phase``       warm, count, then as             ``warm`` passes of a list walk,
+                ``listwalk``                     ``count`` uncorrelated lines,
+                                                 then the same walk again
+``conflict``    lines, passes                    a loop over lines whose rows
+                                                 share one metadata cache set
 ==============  ===============================  ===============================
 
 Every generator also takes ``part``, ``parts`` (PCs spread over partitions)
@@ -131,13 +146,26 @@ and ``ns``. The ``alias`` pattern follows the aliased micro-benchmark of
 2.2 Pacing
 ----------
 
-Events are offered at the pace below. The L2 never stalls, so an event that
-finds ``ev_ready_o`` low is held and the run fails.
+With dependent pacing each stream (PC, partition and NS) issues its next
+access only once the L2 model has answered its previous one, as a core
+chasing pointers would. The answer takes the hit latency, the rest of the
+fill time of a prefetch still in flight, or a miss latency drawn like a
+prefetch fill (80 to 200 cycles). The L2 takes at most one demand per cycle
+and holds at most 8 events waiting for the port, so the number of streams
+sets the memory-level parallelism. Streams are served oldest trace position
+first from a look-ahead of 2,048 accesses. Every generator test,
+``perf_listwalk`` and ``perf_throttle`` use this pacing.
+
+The fixed-rate paces below are kept for the port-rate target
+(``perf_throughput``), for ``fixed_rate_stress`` and for the directed tests
+that need a given event rate. The L2 never stalls, so an event that finds
+``ev_ready_o`` low fails the run.
 
 ===================  ====================================================
 Pace                 Offer
 ===================  ====================================================
-``every:N``          one event every N cycles (``every:2`` by default)
+``dep``              dependent pacing, the default
+``every:N``          one event every N cycles
 ``burst:N:GAP``      N events on consecutive cycles, then GAP idle cycles
 ``random:P``         an event in a cycle with probability P
 ===================  ====================================================
@@ -182,9 +210,14 @@ address is accepted. Every transaction is answered after a random latency of
 40 to 400 cycles. ``ARREADY``, ``AWREADY`` and ``WREADY`` are random in every
 cycle, and ``RVALID`` and ``BVALID`` are withheld at random. Read beats of
 different IDs are interleaved at random, and reads of one ID return in order.
-A write is applied to the memory only once all four beats have arrived. A
-reset of the block abandons every transaction in flight, and a write cut by
-reset is never applied. A chosen read or write can be answered with SLVERR.
+
+A written row is compared with the model once all four beats have arrived,
+and it reaches the memory only with its write response. A read accepted
+between the last beat and the response therefore returns the old row, which
+AXI allows, so the block must wait for the response. A reset abandons every
+transaction in flight. A write cut by reset before its last beat is never
+applied, and one whose beats had all arrived is applied. A chosen read or
+write can be answered with SLVERR.
 
 The model checks the rules below and fails the run at the first violation.
 
@@ -198,9 +231,19 @@ address inside a programmed partition region   interface 2.4
 ``WSTRB`` all ones, ``WLAST`` on beat 4 only   interface 2.4
 at most 16 reads and 8 writes outstanding      interface 2.4
 at most one read and one write per row         interface 2.4
-no read of a row with its write outstanding    interface 2.4, invariant two
+no read of a row with its write outstanding    interface 2.4
+no write of a partition raised on AW from the  interface 6.2
+cycle after an invalidate ``CMD`` write until
+the command completes
+no write of a partition raised on AW from the  interface 6.3
+second cycle after an error response until the
+invalidate completes
 valid held with stable payload until ready     AXI4
 =============================================  ================================
+
+A write counts as issued in the cycle its ``m_axi_awvalid_o`` rises, because
+a raised valid may not fall before its handshake. A write raised before a
+fence and accepted after it is counted and printed.
 
 3.3 APB driver
 --------------
@@ -208,7 +251,7 @@ valid held with stable payload until ready     AXI4
 The driver makes APB4 transfers of a setup and an access phase. It programs
 the four partitions (bases 4 GB apart, size 18 unless given), ``METHOD``,
 ``FILTER``, ``EPOCH_LEN``, ``DECAY``, ``ISSUE`` and ``CTRL`` from the command
-line, and reads ``STATUS``, ``IRQ_STATUS`` and the 48 PMU counters. Every
+line, and reads ``STATUS``, ``IRQ_STATUS`` and the 50 PMU counters. Every
 write is mirrored to the model, which says whether the write must be refused,
 and the answer on ``pslverr_o`` is compared with it.
 
@@ -218,17 +261,19 @@ and the answer on ``pslverr_o`` is compared with it.
 4.1 Lockstep with the model
 ---------------------------
 
-The model takes the cycles in the order below.
+The model takes each cycle in the order below.
 
 1. Each event accepted two cycles earlier, with its drop flag from
    ``obs_drop_o``, and ``obs_sampled_o`` and ``obs_part_off_o`` of its
-   acceptance cycle. Register
-   writes, bus errors and walk completions are placed among the events by
-   the edge at which they happened.
-2. The observation records of the cycle (``obs_upd``, ``obs_merge``,
-   ``obs_batch``, ``obs_pf``).
-3. Changes of ``obs_sampled_o`` and ``obs_degree_o``.
-4. Register writes, walk completions, bus errors and rows written on AXI.
+   acceptance cycle. Register writes, bus errors and walk completions are
+   placed among the events by the edge at which they happened.
+2. The ``obs_acc`` record of the cycle, which processes the access in the
+   mode and with the shed requests it reports.
+3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
+   with its cycle, then the valid ``obs_pf`` records in record order, each
+   with its cycle).
+4. Changes of ``obs_sampled_o`` and ``obs_degree_o``.
+5. Register writes, walk completions, bus errors and rows written on AXI.
 
 Each record is checked for legality and compared with the model. Batches are
 compared line by line, the prefetch outcomes against the model's batches less
@@ -236,32 +281,38 @@ the drops it has checked, and every row written to memory against the row the
 model holds after the trainings reported so far. The first divergence stops
 the run and is printed with the batch or row concerned.
 
-Two batches can carry one ``seq`` (a trigger batch of a key access and the
-merge batch of the same key), so ``obs_pf`` records are matched to the lines
-in the order the batches appeared, each to the first copy whose outcome is
-legal. The lines counted by ``obs_pfdrop_count_o`` are the last lines of the
-batch of the same cycle and get no ``obs_pf`` record. Such a loss is legal
-only when the lines still waiting for an outcome and the kept lines fill the
-32-line input buffer, allowing one line to leave in the same cycle.
+4.2 Invariants
+--------------
 
-The model judges sampled mode for predicts and the batch counter by
-``obs_sampled_o`` of the cycle in which it takes the access. The PC table
-may meet the change of mode a few accesses earlier or later, because
-accesses wait in the skid buffer, so ``PREDICTS`` may fall short of the model
-by the predicts discarded at entry into sampled mode. A trigger batch may pool
-before or after any of the merges at its own access count.
+The three invariants of the specification (section 7) are checked apart from
+the comparison with the model, each by its own code, and every run prints
+how often each was checked and how often it failed. A violation stops the
+run.
 
-Rule 3 of the event intake is taken from the bit of ``obs_part_off_o`` for
-the event's partition in its handshake cycle. The bit may differ from the
-model's own view of ``CTRL.ENABLE``, ``PART_CFG.ENABLE`` and the fence only
-up to 8 cycles after the last ``CTRL``, ``CMD`` or ``PART_CFG`` write or bus
-error response of that partition. A later difference is a divergence.
+======  ==============================================  ==========================
+Number  Check                                           When
+======  ==============================================  ==========================
+1       every line of a batch is held in the row of a   every ``obs_batch``
+        key in that PC entry's key list, asked of the   record, before the batch
+        model's rows (``line_in_key_rows``)             is compared
+2       a read of a row returns the data of the last    every AR handshake of a
+        write of that row raised on AW before it, by    row written before
+        issue order in the AXI model
+3       accesses accepted at the port equal those       every cycle
+        reported on ``obs_acc`` plus those dropped
+        plus those in flight, with 0 to 24 in flight
+======  ==============================================  ==========================
 
-4.2 Port checks
+For the third invariant the harness classes every event at acceptance. Type 3
+is filtered, type 2 is feedback, a type 0 or 1 event of a partition that
+``obs_part_off_o`` reports in that cycle is filtered by rule 3, a secure
+event with ``CTRL.SECURE_TRAIN`` clear is filtered by rule 4, and every other
+event is an access.
+
+4.3 Port checks
 ---------------
 
-The testbench makes the checks below on its own, whether the model is linked
-or not.
+The checks below run in every cycle of every test.
 
 =================================================  ============================
 Check                                              When
@@ -271,8 +322,12 @@ outputs quiet and APB answering ``pslverr`` with   every cycle in reset
 zero data while in reset (interface 1.1)
 ``pf_valid_o`` only while a credit is held,        every cycle
 counted from ``ISSUE.CREDITS`` and the pulses
-every prefetch transfer matches the next           every transfer, within 64
-``obs_pf`` record with outcome issued              cycles
+every prefetch transfer matches the next          every transfer, within 64
+issued head record of ``obs_pf``                   cycles
+``obs_pf`` records 0 to 3 only recent, queue       every cycle
+full or flushed, record 4 never recent or queue
+full, ``obs_pf_valid_o`` high exactly when a
+record is valid
 at most four probes outstanding, probe request     every cycle
 held until accepted, none without the probe
 ``obs_drop_o`` only two cycles after an event      every cycle
@@ -280,7 +335,7 @@ no assertion of the design fails                   every cycle
 progress within the watchdog limit                 every cycle
 =================================================  ============================
 
-4.3 End of run
+4.4 End of run
 --------------
 
 A run ends by draining the block until no transfer or record has been seen
@@ -294,7 +349,13 @@ Counter                                Expected
 ``EV_ACCEPTED``                        events accepted at the port
 ``EV_DROP_FULL``                       ``obs_drop_o`` pulses
 ``EV_FILT_RESERVED``                   type 3 events
+``EV_FILT_DISABLED``                   events of a partition reported on
+                                       ``obs_part_off_o`` at acceptance
+``EV_FILT_SECURE``                     secure events with
+                                       ``CTRL.SECURE_TRAIN`` clear
 ``EV_FEEDBACK``, ``PF_UNUSED``         type 2 events
+``EV_TRAINED``                         ``obs_acc`` records
+``SHED_PREDICT``, ``SHED_TRAIN``       shed flags of ``obs_acc``
 ``PF_USEFUL``, ``PF_LATE``             type 1 events, and those with ``late``
 ``PF_ISSUED``                          prefetch transfers
 ``FILLS``, ``DRAM_READ_BYTES``         read transactions, 64 bytes each
@@ -305,34 +366,43 @@ Counter                                Expected
 
 A read or write answered with an error may or may not count as a row read or
 written, so those four counters may fall short of the transaction count by the
-number of error responses.
+number of error responses. With nothing in flight, ``EV_ACCEPTED`` must equal
+the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the three filter counters and
+``EV_DROP_FULL``.
 
-The accounting invariant is checked with nothing in flight: ``EV_ACCEPTED``
-equals the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the four filter counters
-and ``EV_DROP_FULL``.
+4.5 Rows after a flush
+----------------------
 
-4.4 Failures
+``--flush-check`` flushes every partition that saw traffic at the end of the
+run and compares every DRAM row of it, and every row its accesses could have
+trained, with the model. ``--key-check`` does the same and then replays the
+``obs_acc`` records through the key decision of the specification (its own
+two-bank filter, the sparsity counter per PC entry and the sample class).
+The row of every new key whose H successors were processed on the same PC
+entry must hold the key's tag and each successor at its position. A row that
+a later new key took over is skipped and counted. The check assumes that no
+PC entry is reallocated during the run.
+
+4.6 Failures
 ------------
 
-A protocol violation, an assertion, a divergence from the model, the watchdog
-or a time-out stops the run. Other failures are recorded and the run goes on,
-so that one run reports every wrong counter. A run that needs the model fails
-with ``model: not linked`` when the harness was built without it. The
-harness is built without the model only when the model sources do not
-compile, and the build says so.
+A protocol violation, an assertion, a divergence from the model, an
+invariant, the watchdog or a time-out stops the run. Other failures are
+recorded and the run goes on, so that one run reports every wrong counter.
+``--keep-going`` records every failure and lets the run go on, which the
+planted-fault runs of section 9 use.
 
 5. Tests
 ========
 
 The test list holds one test per line, with its suite, the builds it runs on,
-a time limit and its arguments. The smoke suite runs on every build, and the
-main suite on the build under test. Every test uses a fixed seed. The tests
-are listed below.
+a time limit in seconds and its arguments. Every test uses a fixed seed and
+runs in lockstep. The tests are listed below.
 
 =====================  =======  ==================================================
 Test                   Suite    Purpose
 =====================  =======  ==================================================
-smoke_listwalk         smoke    list walk of 4 PCs in lockstep
+smoke_listwalk         smoke    list walk of 4 PCs
 smoke_interleave       smoke    8 PCs in round robin, bursts of 32
 listwalk_ctx           main     list walk, context-then-confidence ordering
 tree_search            main     binary search tree
@@ -343,34 +413,58 @@ params_k4_l4           main     k 4, l 4, H 6, S 2
 no_probe_ctrl          main     probe and metadata prefetch off in ``CTRL``
 slow_ports             main     2 credits, staleness 8, slow probe answers and
                                 ready
+fixed_rate_stress      main     list walk of 8 PCs at one event per cycle
 self_successor         main     a key that is its own successor, S 1
 replay_slow_fill       main     repeated training of rows whose fill is
                                 outstanding, 400-cycle memory
 shared_key             main     two PCs sharing a key, training and predict of
                                 one row on consecutive cycles
 pc_set_thrash          main     five PCs on one PC-table set with slow fills
+rows_same_set          main     12 keys whose rows share one metadata cache set,
+                                so rows are written back and read again at once
 reset_mid_traffic      main     reset in traffic, event and APB access in the
                                 first cycle after reset, credits and probe
                                 answers in reset ignored
 reset_axi_writes       main     reset with an AXI write missing beats, the row
                                 left unchanged in DRAM
 bus_error_read         main     SLVERR on a read: partition disabled, interrupt,
-                                invalidate, re-enable
+                                invalidate, write fence, re-enable
 bus_error_write        main     SLVERR on a write, as above
 flush_invalidate       main     flush then invalidate of a partition with its
                                 traffic in flight, every DRAM row of the
                                 partition compared with the model after each
+invalidate_order       main     partition 1 fills evict dirty rows of partition
+                                0 while it is invalidated, with the write fence
+                                of 6.2 and ``WB_DISCARD`` above zero
+filter_rotation        main     ``FILTER.ROTATE`` 512, so the filter rotates
+                                eight times a pass, rows compared after a flush
+mshr_new_keys          main     every MSHR busy (400-cycle memory, S 1) while
+                                new keys age, with a sampled-mode entry, every
+                                new key's row checked (4.5)
+drops_rows_off_chip    main     list walks at one event per two cycles with
+                                rows off chip, no drop allowed
+cold_start             main     65,536-node walk of 32 PCs from reset, full
+                                mode and prefetches from the third pass on
 registers              main     reset values, ``pslverr`` on unmapped addresses
                                 and read-only registers, legal ranges, base and
                                 size refused while enabled
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
-perf_listwalk          main     targets 3 and 4
+perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
 perf_throttle          main     target 5
 =====================  =======  ==================================================
 
-Each build is tested against the model built with the same feature left out,
-because the model takes the build from the harness.
+5.1 Builds
+----------
+
+The smoke and main suites run on every build, each against the model built
+with the same features left out, because the model takes the build from the
+harness. The perf tests run on the full build only. Their targets are stated
+for the block as shipped, and the 20-minute budget of ``make test`` does not
+hold six copies of them. Every other test applies to every build. A test
+that sets a ``CTRL`` bit for a feature that is left out (``no_probe_ctrl``
+on ``no_probe`` and ``no_mdpf``) then runs with the feature absent, which
+the model follows.
 
 6. Cover points
 ===============
@@ -381,13 +475,16 @@ point that stays at zero over the whole suite is a hole in the stimulus.
 ==========================================  ===================================
 Cover point                                 Seen at
 ==========================================  ===================================
+access processed in sampled mode, predict   ``obs_acc``
+shed, training shed
 batch after a merge, on the access count,   ``obs_batch``
 empty, of 16 lines
 merge done, stale, tag miss, filled row     ``obs_merge``
 merged at age above 0
 training written, unchanged, discarded      ``obs_upd``
 line issued, recent, queue full, probe      ``obs_pf``
-hit, stale, flushed
+hit, stale, flushed, several records in
+one cycle
 lines lost at a full input buffer           ``obs_pfdrop_*``
 access dropped at a full skid buffer        ``obs_drop_o``
 sampled mode entered, full mode resumed,    ``obs_sampled_o``, ``obs_degree_o``
@@ -407,26 +504,33 @@ not collected by this testbench.
 7. Running the tests
 ====================
 
-``make test`` runs the unit tests and the top-level tests. The top-level part
-builds the harness for every build, runs the smoke suite on each and the main
-suite on ``BUILD`` (``full`` by default). The runner prints one line per test
-(``PASS``, ``FAIL``, ``XFAIL`` for a test in the known-failures list, or
-``XPASS`` for a listed test that passed) and closes with ``N passed, M
-failed``. It exits non-zero on any failure not listed. A crash, a time-out or
-a run without its closing result line is a failure. Logs are kept per build
-and test under the build folder.
+``make test`` runs the unit tests and then the top-level tests. The top-level
+part builds the harness of every build and runs the smoke and main suites of
+section 5 on all six builds in one runner, longest tests first, with
+``TB_JOBS`` runs at once (the number of processors by default). The runner
+prints one line per run (``PASS``, ``FAIL``, ``XFAIL`` for a test listed in
+``dv/tests/known_failures.txt``, or ``XPASS`` for a listed test that passed)
+with the target and figure lines of the run. It closes with one line
+``N passed, M failed, K expected failures`` for the whole of ``make test``.
+``N`` counts the unit targets, which have all passed when the runner starts,
+and ``M`` counts only failures that are not listed. The runner exits
+non-zero on any such failure. A crash, a time-out or a run without its
+closing result line is a failure. Logs are kept per build and test under
+``build/tb/<build>/logs``.
 
-The main suite on the other builds, longer list walks and other seeds are not
-run in CI. They are run with ``make top-suite BUILD=<build>`` or by calling
-the binary directly.
+``make top-suite BUILD=<build> ONLY=<name>,<name>`` runs selected tests of
+one build. Longer list walks and other seeds are run by calling the binary
+directly.
 
-8. Targets
-==========
+8. Targets and figures
+======================
 
 The perf tests measure the targets of the requirements and print each figure
 with the make target that ran it, as met or missed. A missed target fails its
 test, and the test is then listed in the known-failures file with the figure.
-The targets and their measurement are listed below.
+A figure taken while the block was in sampled mode or issued no prefetch is
+reported as not measured, which also fails the test. The targets and their
+measurement are listed below.
 
 ======  ===========================================  ============================================
 Target  Requirement                                  Measurement
@@ -436,8 +540,9 @@ Target  Requirement                                  Measurement
         no drops while rows hit on chip              passes, then 100,000 events at
                                                      ``burst:32:32`` and 100,000 at ``every:2``.
                                                      Drops counted from ``obs_drop_o`` and
-                                                     ``EV_DROP_FULL``, and the predict hit rate
-                                                     printed to show the rows were on chip.
+                                                     ``EV_DROP_FULL``. A leg with accesses in
+                                                     sampled mode or a predict hit rate under
+                                                     0.95 is not a measurement.
 2       first prefetch within 12 cycles of a key     ``perf_latency``: after three passes of a
         event whose row is on chip                   1,024-node walk, events of the fourth pass
                                                      are offered one at a time. A key event with
@@ -447,22 +552,30 @@ Target  Requirement                                  Measurement
                                                      with probes answered in the next cycle. The
                                                      worst case is the figure.
 3       at most 1.0 data-array row access per event  ``perf_listwalk``: 65,536 nodes, 32 PCs, 16
-        at H 4, S 4 on a list walk                   passes at H 4 and S 4. ``DATA_ACCESS`` over
-                                                     accepted events, counted over the last 8
-                                                     passes.
+        at H 4, S 4 on a list walk                   passes at H 4 and S 4, dependent pacing.
+                                                     ``DATA_ACCESS`` over accepted events over
+                                                     the last 8 passes, which must all be
+                                                     processed in full mode and issue
+                                                     prefetches.
 4       metadata DRAM bytes under 40% of             ``perf_listwalk``: AXI read and write bytes
         demand-miss bytes                            over 64 bytes per type 0 and type 1 event,
-                                                     over the last 8 passes.
-5       sampled mode within two epochs, data-array   ``perf_throttle``: 98,304 uncorrelated lines,
-        accesses cut at least eightfold, full mode   then a 1,024-node walk. ``DATA_ACCESS`` is
-        within two epochs after correlation resumes  read every 1,024 events, and accesses per
+                                                     over the same window.
+5       sampled mode within two epochs, data-array   ``perf_throttle``: 4 passes of a 4,096-node
+        accesses cut at least eightfold, full mode   walk of 16 PCs, 65,536 uncorrelated lines,
+        within two epochs after correlation resumes  then 12 passes of the same walk. Each phase
+                                                     starts on an epoch boundary, reached with
+                                                     type 3 events, which change nothing but the
+                                                     epoch count. Entry and return are counted in
+                                                     epoch ends from the start of their phase.
+                                                     ``DATA_ACCESS`` is read every 1,024 events
+                                                     of the uncorrelated phase, and accesses per
                                                      event in full mode are set against those in
                                                      sampled mode.
 ======  ===========================================  ============================================
 
-For targets 3 and 4 the whole-run figures are printed beside the steady-state
-ones. Every run also prints the figures below, over the whole run and, when
-the trace has more passes than the window, over the window.
+Every generator and perf run prints the figures below over the whole run and,
+when the trace has more passes than the window, over the window. A list walk
+also prints them per pass.
 
 =================================  ==============================================
 Figure                             Definition
@@ -473,4 +586,57 @@ lateness                           type 1 events with ``late`` over type 1 event
 metadata bytes per demand byte     AXI bytes read and written over 64 bytes per
                                    type 0 and type 1 event
 row accesses per event             ``DATA_ACCESS`` over accepted events
+drops                              ``obs_drop_o`` pulses
+full mode                          share of ``obs_acc`` records in full mode
 =================================  ==============================================
+
+The lines marked ``limit`` give what keeps misses from becoming prefetched
+hits. They are listed below.
+
+=================================  ==============================================
+Limit                              Source
+=================================  ==============================================
+credits withheld                   cycles in which the harness holds no credit
+lines recent, queue full, probe    ``obs_pf`` outcomes, and ``obs_pfdrop_count_o``
+hit, stale, flushed, lost
+empty batches, lines per batch     ``obs_batch`` line counts
+merges hit and filled, mean age    ``obs_merge`` records with outcome merged
+of filled rows
+merged too old                     merges at an age of H or more, which add
+                                   nothing to positions 1 to H
+stale and tag-miss merges          ``obs_merge`` outcomes
+predict misses in the metadata     ``PREDICT_MISS`` over ``PREDICTS``
+cache, shed predicts and trainings ``SHED_PREDICT``, ``SHED_TRAIN``
+metadata prefetching timeliness    ``MDPF_SENT``, ``MDPF_HIT``, ``MDPF_MISS``,
+                                   ``MDPF_DROP_MSHR``, ``MDPF_DROP_WAIT``
+=================================  ==============================================
+
+9. Planted faults
+=================
+
+Each invariant check was run once against a planted fault, to show that it
+fires on its own. The faults were placed in a scratch clone outside the
+repository, in a wrapper that takes the name ``wry_top`` and passes every port
+to the original top except the faulted ones, so no RTL body was changed. A
+plusarg of the scratch build selects the fault, and the same binary without
+it was run as the control. Every run used ``--keep-going`` so that each
+check reports. The runs are listed below.
+
+=========================================  ===============  ==================  ================================
+Fault                                      Arguments of     Invariant that      Other checks that fired
+                                           test             fired
+=========================================  ===============  ==================  ================================
+none (control)                             smoke_listwalk   none (4,212 lines,  none of the invariants
+                                                            35 reads, 151,348
+                                                            cycles checked)
+bit 0 of the first line of every           smoke_listwalk   1, on 2,194 of      batch comparison with the model
+non-empty ``obs_batch`` record flipped                      4,212 lines
+write response given to the block as its   rows_same_set    2, on 17 of 100     AXI rule of a read with its
+last W beat leaves, and the memory's                        reads of written    write outstanding, model
+response swallowed                                          rows                divergence on a training
+every 64th accepted event withheld from    smoke_listwalk   3, from 25          model divergence at the first
+the block while ``ev_ready_o`` stays high                   accesses in flight  lost event, ``EV_ACCEPTED``
+=========================================  ===============  ==================  ================================
+
+The fault wrapper and its runs are not part of the repository, and they were
+not repeated after the runs of section 10.

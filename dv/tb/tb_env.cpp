@@ -689,9 +689,6 @@ void Tb::process(const Sample& s) {
               options_.watchdog, ev_valid_ ? "waiting" : "idle", mem_.reads_outstanding(),
               mem_.writes_outstanding(), probes_out_));
   }
-  if (options_.max_drops != ~0u && counts_.drops > options_.max_drops) {
-    fail(strf("%llu accesses dropped, at most %u allowed", (unsigned long long)counts_.drops, options_.max_drops));
-  }
 }
 
 // =============================================================================

@@ -265,7 +265,13 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
     final_counters = tb.read_pmu();
     tb.end_checks(final_counters);
   }
-  tb.lockstep().finish();
+
+  // A stopped run leaves accesses unreported, which is no divergence
+  if (!tb.failed()) tb.lockstep().finish();
+  const Options& o = tb.options();
+  if (o.max_drops != ~0u && tb.counts().drops > o.max_drops) {
+    tb.flag(strf("%llu accesses dropped, at most %u allowed", (unsigned long long)tb.counts().drops, o.max_drops));
+  }
   if (!tb.failed()) {
     const PmuSnapshot& c = final_counters;
     printf("pmu    accepted %u trained %u keys %u (new %u) predicts %u (hit %u) trainings %u fills %u "

@@ -177,18 +177,20 @@ public:
     unsigned lookups = unsigned(spec.get("lookups", 2048));
     unsigned keys    = unsigned(std::max<uint64_t>(1, spec.get("keys", 256)));
     passes_  = unsigned(std::max<uint64_t>(1, spec.get("passes", 8)));
-    auto streams = make_streams(spec, 1, seed);
+    unsigned pcs = unsigned(std::max<uint64_t>(1, spec.get("pcs", 1)));
+    auto streams = make_streams(spec, pcs, seed);
     LinePool pool(seed);
     std::vector<uint64_t> nodes = pool.take((size_t(1) << depth) - 1);
     std::vector<uint64_t> targets(keys);
     for (auto& key : targets) key = rng_.range(0, (1ull << depth) - 2);
     for (unsigned n = 0; n < lookups; n++) {
+      const StreamId& stream = streams[n % pcs];
       uint64_t key  = targets[rng_.range(0, keys - 1)];
       uint64_t low  = 0;
       uint64_t high = (1ull << depth) - 2;
       while (low <= high) {
         uint64_t mid = (low + high) / 2;
-        sequence_.push_back({nodes[mid], streams[0].pc, streams[0].part, streams[0].ns});
+        sequence_.push_back({nodes[mid], stream.pc, stream.part, stream.ns});
         if (mid == key) break;
         if (key < mid) high = mid - 1;
         else low = mid + 1;
@@ -208,17 +210,20 @@ public:
     unsigned chain   = unsigned(std::max<uint64_t>(1, spec.get("chain", 6)));
     unsigned lookups = unsigned(spec.get("lookups", 4096));
     passes_  = unsigned(std::max<uint64_t>(1, spec.get("passes", 8)));
-    auto streams = make_streams(spec, 2, seed);
+    unsigned threads = unsigned(std::max<uint64_t>(1, spec.get("threads", 1)));
+    auto streams = make_streams(spec, 2 * threads, seed);
     LinePool pool(seed);
     std::vector<uint64_t>              heads = pool.take(buckets);
     std::vector<std::vector<uint64_t>> chains(buckets);
     for (auto& list : chains) list = pool.take(rng_.range(1, chain));
     for (unsigned n = 0; n < lookups; n++) {
+      const StreamId& head  = streams[2 * (n % threads)];
+      const StreamId& chain = streams[2 * (n % threads) + 1];
       unsigned bucket = unsigned(rng_.range(0, buckets - 1));
       unsigned depth  = unsigned(rng_.range(1, chains[bucket].size()));
-      sequence_.push_back({heads[bucket], streams[0].pc, streams[0].part, streams[0].ns});
+      sequence_.push_back({heads[bucket], head.pc, head.part, head.ns});
       for (unsigned d = 0; d < depth; d++) {
-        sequence_.push_back({chains[bucket][d], streams[1].pc, streams[1].part, streams[1].ns});
+        sequence_.push_back({chains[bucket][d], chain.pc, chain.part, chain.ns});
       }
     }
   }
@@ -235,7 +240,8 @@ public:
     unsigned variants = unsigned(std::max<uint64_t>(2, spec.get("variants", 4)));
     unsigned span     = unsigned(std::max<uint64_t>(1, spec.get("len", 6)));
     passes_  = unsigned(std::max<uint64_t>(1, spec.get("passes", 16)));
-    auto streams = make_streams(spec, 1, seed);
+    unsigned pcs = unsigned(std::max<uint64_t>(1, spec.get("pcs", 1)));
+    auto streams = make_streams(spec, pcs, seed);
     LinePool pool(seed);
     std::vector<std::vector<uint64_t>> chains;
     for (unsigned h = 0; h < hubs; h++) {
@@ -251,10 +257,10 @@ public:
     std::vector<size_t> order(chains.size());
     for (size_t i = 0; i < order.size(); i++) order[i] = i;
     for (size_t i = order.size(); i > 1; i--) std::swap(order[i - 1], order[rng_.range(0, i - 1)]);
+    // Every variant of a hub stays on the hub's PC, so the PC sees the aliasing
     for (size_t index : order) {
-      for (uint64_t line : chains[index]) {
-        sequence_.push_back({line, streams[0].pc, streams[0].part, streams[0].ns});
-      }
+      const StreamId& stream = streams[(index / variants) % pcs];
+      for (uint64_t line : chains[index]) sequence_.push_back({line, stream.pc, stream.part, stream.ns});
     }
   }
 
@@ -463,9 +469,9 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
   static const std::map<std::string, std::vector<std::string>> known = {
     {"listwalk",   {"nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
     {"interleave", {"nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
-    {"tree",       {"depth", "lookups", "keys", "passes", "part", "ns"}},
-    {"hash",       {"buckets", "chain", "lookups", "passes", "part", "ns"}},
-    {"alias",      {"hubs", "variants", "len", "passes", "part", "ns"}},
+    {"tree",       {"depth", "lookups", "keys", "passes", "pcs", "part", "ns"}},
+    {"hash",       {"buckets", "chain", "lookups", "passes", "threads", "part", "ns"}},
+    {"alias",      {"hubs", "variants", "len", "passes", "pcs", "part", "ns"}},
     {"selfloop",   {"lines", "repeat", "passes", "part", "ns"}},
     {"shared",     {"nodes", "offset", "passes", "part", "ns"}},
     {"random",     {"count", "pcs", "lines", "sameset", "part", "parts", "ns"}},
