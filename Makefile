@@ -68,6 +68,16 @@ unit: $(UNIT_TESTS)
 top: $(TOP_TESTS)
 
 # -----------------------------------------------------------------------------
+# Line, branch and cover-point coverage over the top-level test list
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage:
+	scripts/coverage.py --out $(OUT)/coverage --verilate '$(call TB_VERILATE,full)' \
+	  --cflags '$(TB_CFLAGS)' --sources '$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))' \
+	  --list $(TB_LIST) --known $(TB_KNOWN) --plusargs '$(TB_PLUSARGS)' --jobs $(TB_JOBS)
+
+# -----------------------------------------------------------------------------
 # Formal proofs of the metadata cache
 # -----------------------------------------------------------------------------
 .PHONY: formal

@@ -471,11 +471,7 @@ module wry_mdc_formal
   localparam int unsigned MEM_LAT        = 4;
   localparam int unsigned UPD_LAT        = 3;
   localparam int unsigned LAT_W          = 3;
-`ifdef PROGRESS_TRY
-  localparam int unsigned PROGRESS_BOUND = 16;
-`else
   localparam int unsigned PROGRESS_BOUND = 40;
-`endif
   localparam int unsigned AGE_W          = 6;
 
   logic [NUM_MSHR-1:0][LAT_W-1:0] rd_age_q;
@@ -560,8 +556,11 @@ module wry_mdc_formal
   am_upd_fair : assume property (@(posedge clk_i)
       !upd_low_q || upd_ready_i || eng_cnt_q == 2'(ENG_DEPTH));
 
-  // Walks are left to the ordering proofs
+  // Walks, fences and failed fills are left to the ordering proofs, so every
+  // request must end on pred_o or upd_cmd_o.
   am_no_walk : assume property (@(posedge clk_i) !walk_valid_i);
+  am_no_fence : assume property (@(posedge clk_i) part_fence_i == '0);
+  am_fill_ok : assume property (@(posedge clk_i) !fill_rsp_i.err);
 
   // ===========================================================================
   // One tracked request
@@ -583,24 +582,17 @@ module wry_mdc_formal
   logic [      PART_W-1:0] track_part_q;
   logic [   ROW_IDX_W-1:0] track_row_q;
   logic [       AGE_W-1:0] track_age_q;
-  wry_md_req_t             pop_req;
   logic                    answer_pred;
   logic                    answer_upd;
-  logic                    answer_s1_drop;
-  logic                    answer_pop_drop;
-  logic [             2:0] answers;
+  logic [             1:0] answers;
 
   assign track_take = req_valid_i && req_ready && req_i.seq == track_seq;
 
   am_track_once : assume property (@(posedge clk_i) !(track_take && track_seen_q));
 
-  assign pop_req         = wry_md_req_t'(u_dut.u_miss.u_wait_ram.mem[u_dut.u_miss.pop_idx]);
-  assign answer_pred     = pred_valid && pred_ready_i && pred.seq == track_seq;
-  assign answer_upd      = upd_take && upd_cmd.seq == track_seq;
-  assign answer_s1_drop  = u_dut.u_lookup.discard_o && u_dut.u_lookup.s1_q.req.op != MD_MDPF
-                         && u_dut.u_lookup.s1_q.req.seq == track_seq;
-  assign answer_pop_drop = u_dut.u_miss.discard_o && pop_req.seq == track_seq;
-  assign answers         = 3'(answer_pred) + 3'(answer_upd) + 3'(answer_s1_drop) + 3'(answer_pop_drop);
+  assign answer_pred = pred_valid && pred_ready_i && pred.seq == track_seq;
+  assign answer_upd  = upd_take && upd_cmd.seq == track_seq;
+  assign answers     = 2'(answer_pred) + 2'(answer_upd);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -633,7 +625,7 @@ module wry_mdc_formal
   // Progress, no loss and no duplication
   // ===========================================================================
   a_req_answered_once : assert property (@(posedge clk_i)
-      !rst_ni || answers == '0 || (answers == 3'd1 && track_seen_q && !track_done_q));
+      !rst_ni || answers == '0 || (answers == 2'd1 && track_seen_q && !track_done_q));
   a_req_held : assert property (@(posedge clk_i)
       !rst_ni || !track_seen_q || track_done_q || part_busy[track_part_q]);
   a_req_progress : assert property (@(posedge clk_i)

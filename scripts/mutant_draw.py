@@ -10,6 +10,7 @@ import argparse
 import re
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 OPERATORS = [
@@ -52,10 +53,12 @@ def shuffled(rows, seed):
     keys = "\n".join(f"{r[0]}:{r[1]}" for r in rows) + "\n"
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
                             capture_output=True, check=True).stdout
-    Path("/tmp/wry_mutant_seed").write_bytes(source)
-    order = subprocess.run(["shuf", "--random-source=/tmp/wry_mutant_seed"],
-                           input=keys, capture_output=True, text=True,
-                           check=True).stdout.split()
+    with tempfile.NamedTemporaryFile(prefix="wry_mutant_seed") as handle:
+        handle.write(source)
+        handle.flush()
+        order = subprocess.run(["shuf", f"--random-source={handle.name}"],
+                               input=keys, capture_output=True, text=True,
+                               check=True).stdout.split()
     index = {f"{r[0]}:{r[1]}": r for r in rows}
     return [index[k] for k in order]
 

@@ -7,13 +7,66 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 table="$root/dv/mutants/mutants.tsv"
 waived="$root/dv/mutants/waived.tsv"
+equiv="$root/dv/mutants/equiv.tsv"
 out="$(realpath -m "${1:-$root/build/mutants}")"
 jobs="${MUTANT_JOBS:-4}"
 limit="${MUTANT_TIMEOUT:-1200}"
+proof_limit="${MUTANT_PROOF_TIMEOUT:-900}"
+only="${MUTANT_ONLY:-}"
+export TMPDIR=/tmp
 mkdir -p "$out"
 
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
+for tool in verilator slang yosys eqy sby; do
+  command -v "$tool" >/dev/null || { echo "mutants: FAIL, $tool not found"; exit 1; }
+done
 
+selected() {
+  [ -z "$only" ] || [[ ",$only," == *",$1,"* ]]
+}
+
+# ---------------------------------------------------------------------------
+# Equivalence of a surviving copy with the tree, by eqy
+# ---------------------------------------------------------------------------
+prove_equiv() {
+  local id="$1" work="$2"
+  local top files depth nomatch gold_files gate_files name
+  IFS=$'\t' read -r _ top files depth nomatch < <(grep "^$id	" "$equiv")
+  gold_files=""
+  gate_files=""
+  for name in ${files//,/ }; do
+    gold_files+=" $root/$name"
+    gate_files+=" $work/$name"
+  done
+  {
+    echo "[gold]"
+    echo "read_slang -D SYNTHESIS -I $root/rtl --top $top$gold_files"
+    echo "prep -top $top"
+    echo
+    echo "[gate]"
+    echo "read_slang -D SYNTHESIS -I $work/rtl --top $top$gate_files"
+    echo "prep -top $top"
+    echo
+    if [ "$nomatch" != "-" ]; then
+      echo "[match *]"
+      for name in ${nomatch//,/ }; do
+        echo "gold-nomatch $name"
+        echo "gate-nomatch $name"
+      done
+      echo
+    fi
+    echo "[strategy sby]"
+    echo "use sby"
+    echo "depth $depth"
+    echo "engine smtbmc bitwuzla"
+  } > "$work/equiv.eqy"
+  (cd "$work" && timeout "$proof_limit" eqy -f -d equiv equiv.eqy) > "$work/equiv.log" 2>&1 &&
+    grep -q "Successfully proved designs equivalent" "$work/equiv.log"
+}
+
+# ---------------------------------------------------------------------------
+# One row
+# ---------------------------------------------------------------------------
 run_one() {
   local id="$1" file="$2" line="$3" test="$4" old="$5" new="$6"
   local work="$out/$id"
@@ -39,7 +92,10 @@ PY
     echo "$id GONE" > "$work/result"
     return
   fi
-  if ! make -C "$work" --no-print-directory lint-one >"$work/build.log" 2>&1; then
+  # Warnings are allowed, because a fault may well make one. Only a copy that
+  # does not compile leaves the table.
+  if ! (cd "$work" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/wry.f \
+          --top-module wry_top && slang -q -Irtl -f rtl/wry.f --top wry_top) >"$work/build.log" 2>&1; then
     echo "$id NOBUILD" > "$work/result"
     return
   fi
@@ -49,36 +105,65 @@ PY
   local rc=$?
   if [ "$rc" -eq 124 ]; then
     echo "$id TIMEOUT" > "$work/result"
-  elif [ "$rc" -eq 0 ]; then
-    echo "$id SURVIVED" > "$work/result"
-  else
+  elif [ "$rc" -ne 0 ]; then
     echo "$id KILLED" > "$work/result"
+  elif grep -q "^$id	" "$equiv" 2>/dev/null; then
+    if prove_equiv "$id" "$work"; then
+      echo "$id EQUIVALENT" > "$work/result"
+    else
+      echo "$id SURVIVED" > "$work/result"
+    fi
+  else
+    echo "$id SURVIVED" > "$work/result"
   fi
 }
 
 while IFS=$'\t' read -r id file line op kind test old new; do
   [[ "$id" == \#* || -z "$id" ]] && continue
+  selected "$id" || continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
   run_one "$id" "$file" "$line" "$test" "$old" "$new" &
 done < "$table"
 wait
 
-killed=0
+# ---------------------------------------------------------------------------
+# Table
+# ---------------------------------------------------------------------------
+passed=0
 failed=0
+waivers=0
 while IFS=$'\t' read -r id file line op kind test old new; do
   [[ "$id" == \#* || -z "$id" ]] && continue
+  selected "$id" || continue
   result=$(cat "$out/$id/result" 2>/dev/null || echo "$id NORESULT")
   status=${result#* }
-  if [ "$status" = KILLED ]; then
-    killed=$((killed + 1))
-  elif [ "$status" = SURVIVED ] && grep -q "^$id	" "$waived" 2>/dev/null; then
-    status="SURVIVED, waived: $(grep "^$id	" "$waived" | cut -f2)"
-    killed=$((killed + 1))
-  else
-    failed=$((failed + 1))
-  fi
-  printf '%-4s %-28s %-6s %-14s %s\n' "$id" "$file:$line" "$kind" "$test" "$status"
+  case "$status" in
+    KILLED)
+      passed=$((passed + 1))
+      ;;
+    EQUIVALENT)
+      status="EQUIVALENT, eqy"
+      passed=$((passed + 1))
+      ;;
+    SURVIVED)
+      if grep -q "^$id	" "$waived" 2>/dev/null; then
+        status="SURVIVED, waived: $(grep "^$id	" "$waived" | cut -f2)"
+        passed=$((passed + 1))
+        waivers=$((waivers + 1))
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
+    *)
+      failed=$((failed + 1))
+      ;;
+  esac
+  printf '%-4s %-30s %-7s %-14s %s\n' "$id" "$file:$line" "$kind" "$test" "$status"
 done < "$table"
 
-echo "$killed passed, $failed failed"
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers rows waived, at most 2 allowed"
+  failed=$((failed + 1))
+fi
+echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
