@@ -253,4 +253,10 @@ recent sets          all 64 ways hit, another partition misses, a fifth
 Random phases cover credits withheld, slow and hitting probes, staleness,
 repeated lines, a full queue, buffer overflow, sampled periods, fences,
 metadata prefetch lookups against a busy filter and the probe switched off.
-Timing of the four-lane check has not been run through synthesis.
+
+Synthesis of ``wry_pfq`` alone with the flow of ``make synth DESIGN=wry_pfq``
+gives 81,767 cells and 9,562 um2, against 47,623 cells and 6,196 um2 for the
+one-lane stage. The worst setup slack at the slow corner is 1,380.5 ps
+between registers and 370.5 ps over all paths, where the worst path starts at
+an input port. This is a synthesis figure before placement, and the unit has
+not been laid out.
