@@ -224,7 +224,7 @@ and four 41-bit compares, so four lookups cost 16 compares instead of the
 ------------------------------
 
 The head, probe pointer, staleness, credits and metadata prefetch lookups
-work as before, one line at a time. ``obs_pf_o`` carries one record per lane
+handle one line at a time. ``obs_pf_o`` carries one record per lane
 for dropped lines and one for the head, registered one cycle after the
 decision. The PMU fields ``candidate``, ``filt_recent``, ``drop_full`` and
 ``drop_stale`` are counts of up to five per cycle.
