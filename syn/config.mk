@@ -8,6 +8,11 @@ export PLATFORM         = asap7
 export DESIGN_NAME     ?= wry_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
+# Units of the top, largest first
+export WRY_TOP   = wry_top
+export WRY_UNITS = wry_rank wry_combine wry_mdc wry_pctab wry_pfq wry_rowupd \
+                   wry_csr wry_keyflt wry_mdmem wry_evin wry_thr
+
 export VERILOG_FILES        = $(addprefix $(WRY_ROOT)/,$(shell cat $(WRY_ROOT)/rtl/wry.f))
 export VERILOG_INCLUDE_DIRS = $(WRY_ROOT)/rtl
 export VERILOG_DEFINES      = -D SYNTHESIS -D WRY_ASAP7_MACROS -D WRY_ASAP7_CELLS

@@ -8,7 +8,9 @@ set in_min       50
 set out_max      625
 set out_min      50
 
-create_clock -name clk -period $clk_period [get_ports clk_i]
+# The gated clock input of wry_pfq carries the same clock when the unit is
+# timed alone.
+create_clock -name clk -period $clk_period [get_ports -quiet {clk_i clk_gated_i}]
 set_clock_uncertainty 50 [get_clocks clk]
 
 set_input_delay  -max $in_max  -clock clk [all_inputs -no_clocks]

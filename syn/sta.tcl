@@ -134,6 +134,81 @@ proc report_class_paths {delay count} {
 }
 
 # -----------------------------------------------------------------------------
+# Unit boundaries
+# -----------------------------------------------------------------------------
+# Cells of the path by the unit instance they sit in, in path order, such as
+# "u_pctab:0 u_keyflt:12" for a registered output of wry_pctab.
+proc unit_levels {path_end} {
+  set counts {}
+  set order {}
+  set first 1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[is_port $pin] || [get_property $pin direction] ne "output"} {
+      continue
+    }
+    set name [get_full_name $pin]
+    set unit [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : "top"}]
+    if {![dict exists $counts $unit]} {
+      dict set counts $unit 0
+      lappend order $unit
+    }
+    # The launching element is no level
+    if {$first} {
+      set first 0
+    } else {
+      dict incr counts $unit
+    }
+  }
+  return [join [lmap unit $order {format %s:%d $unit [dict get $counts $unit]}] " "]
+}
+
+# Worst setup path leaving every output bus of every unit. The slack of a bus
+# is that of its worst bit, taken from the leaf pin that drives it.
+proc report_boundaries {units} {
+  set rows {}
+  foreach cell [get_cells *] {
+    if {[lsearch -exact $units [get_property $cell ref_name]] < 0} {
+      continue
+    }
+    set buses {}
+    foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+      set driver [get_pins -quiet -leaf -of_objects [get_nets -of_objects $pin] \
+        -filter "direction == output"]
+      if {[llength $driver] != 1} {
+        continue
+      }
+      set slack [get_property $driver slack_max]
+      if {$slack eq "" || $slack > 1e20} {
+        continue
+      }
+      set bus [regsub {\[[0-9]+\]$} [get_full_name $pin] ""]
+      if {![dict exists $buses $bus] || $slack < [lindex [dict get $buses $bus] 0]} {
+        dict set buses $bus [list $slack $driver]
+      }
+    }
+    dict for {bus worst} $buses {
+      lappend rows [list [lindex $worst 0] $bus [lindex $worst 1]]
+    }
+  }
+
+  puts ""
+  puts [format "%-8s %10s  %-40s %s" boundary slack bus "path and levels by unit"]
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row slack bus driver
+    set path_end [find_timing_paths -path_delay max -through $driver]
+    if {[llength $path_end] == 0} {
+      puts [format "%-8s %10.1f  %-40s %s" boundary $slack $bus "(no path)"]
+      continue
+    }
+    set from [point_name [get_property $path_end startpoint]]
+    set to [point_name [get_property $path_end endpoint]]
+    puts [format "%-8s %10.1f  %-40s %s -> %s (%s)" boundary $slack $bus \
+      $from $to [unit_levels $path_end]]
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 check_setup -verbose
@@ -143,6 +218,10 @@ report_checks -path_delay min -group_path_count 3
 
 report_class_paths max 15
 report_class_paths min 5
+
+if {[info exists ::env(WRY_UNITS)] && $::env(WRY_UNITS) ne ""} {
+  report_boundaries $::env(WRY_UNITS)
+}
 
 puts ""
 puts [format "wry_result setup_slack %.1f" [sta::worst_slack -max]]
