@@ -36,7 +36,7 @@ module wry_combine
 
   `include "wry_assert.svh"
 
-  localparam int unsigned STREAM_W = STREAM_CANDS * $bits(wry_cand_t);
+  localparam int unsigned STREAM_W = STREAM_CANDS * $bits(wry_stream_cand_t);
   localparam int unsigned TRIG_DEPTH = 16;
   localparam int unsigned TRIG_PTR_W = $clog2(TRIG_DEPTH);
   localparam int unsigned TRIG_CNT_W = TRIG_PTR_W + 1;
@@ -54,50 +54,50 @@ module wry_combine
   // ===========================================================================
   // State
   // ===========================================================================
-  read_kind_e                         read_kind_q;
-  logic            [    PC_IDX_W-1:0] read_idx_q;
-  logic                               hold_valid_q;
-  wry_pred_rsp_t                      hold_q;
-  wry_batch_trig_t [  TRIG_DEPTH-1:0] trig_mem_q;
-  logic            [  TRIG_PTR_W-1:0] trig_rd_ptr_q;
-  logic            [  TRIG_PTR_W-1:0] trig_wr_ptr_q;
-  logic            [  TRIG_CNT_W-1:0] trig_count_q;
-  logic            [ TRIG_WAIT_W-1:0] trig_wait_q;
-  logic                               pool_valid_q;
-  logic                               pool_write_q;
-  logic            [       GEN_W-1:0] pool_gen_q;
-  wry_pool_in_t                       pool_q;
-  logic                               obs_valid_q;
-  wry_obs_merge_t                     obs_q;
-  logic                               wprev_valid_q;
-  logic            [    PC_IDX_W-1:0] wprev_idx_q;
+  read_kind_e                          read_kind_q;
+  logic             [    PC_IDX_W-1:0] read_idx_q;
+  logic                                hold_valid_q;
+  wry_pred_rsp_t                       hold_q;
+  wry_batch_trig_t  [  TRIG_DEPTH-1:0] trig_mem_q;
+  logic             [  TRIG_PTR_W-1:0] trig_rd_ptr_q;
+  logic             [  TRIG_PTR_W-1:0] trig_wr_ptr_q;
+  logic             [  TRIG_CNT_W-1:0] trig_count_q;
+  logic             [ TRIG_WAIT_W-1:0] trig_wait_q;
+  logic                                pool_valid_q;
+  logic                                pool_write_q;
+  logic             [       GEN_W-1:0] pool_gen_q;
+  wry_pool_in_t                        pool_q;
+  logic                                obs_valid_q;
+  wry_obs_merge_t                      obs_q;
+  logic                                wprev_valid_q;
+  logic             [    PC_IDX_W-1:0] wprev_idx_q;
 
   // Trigger owners
-  logic            [       GEN_W-1:0] trig_gen_q    [TRIG_DEPTH];
-  logic            [  TRIG_DEPTH-1:0] trig_live_q;
-  logic            [  PC_ENTRIES-1:0] gen_low_q;
+  logic             [       GEN_W-1:0] trig_gen_q    [TRIG_DEPTH];
+  logic             [  TRIG_DEPTH-1:0] trig_live_q;
+  logic             [  PC_ENTRIES-1:0] gen_low_q;
 
   // Cut pipeline
-  logic                               order_valid;
-  logic            [    PC_IDX_W-1:0] order_idx;
-  logic                               wr_valid;
-  logic            [    PC_IDX_W-1:0] wr_idx;
-  logic            [       ACC_W-1:0] wr_base;
-  logic            [       GEN_W-1:0] wr_gen;
-  wry_cand_t       [STREAM_CANDS-1:0] wr_stream;
-  logic                               wr_en;
+  logic                                order_valid;
+  logic             [    PC_IDX_W-1:0] order_idx;
+  logic                                wr_valid;
+  logic             [    PC_IDX_W-1:0] wr_idx;
+  logic             [       ACC_W-1:0] wr_base;
+  logic             [       GEN_W-1:0] wr_gen;
+  wry_stream_cand_t [STREAM_CANDS-1:0] wr_stream;
+  logic                                wr_en;
 
   // ===========================================================================
   // Stream as seen by this cycle's consumer
   // ===========================================================================
-  wry_pc_state_t                      state;
-  logic            [    STREAM_W-1:0] ram_rdata;
-  wry_cand_t       [STREAM_CANDS-1:0] ram_stream;
-  logic                               forward;
-  logic                               hazard;
-  wry_cand_t       [STREAM_CANDS-1:0] stream;
-  logic                               stream_live;
-  logic            [       ACC_W-1:0] stream_base;
+  wry_pc_state_t                       state;
+  logic             [    STREAM_W-1:0] ram_rdata;
+  wry_stream_cand_t [STREAM_CANDS-1:0] ram_stream;
+  logic                                forward;
+  logic                                hazard;
+  wry_stream_cand_t [STREAM_CANDS-1:0] stream;
+  logic                                stream_live;
+  logic             [       ACC_W-1:0] stream_base;
 
   assign state = pc_state_i[read_idx_q];
 
@@ -179,9 +179,9 @@ module wry_combine
   assign since_trig = state.acc - trig_head.acc;
   assign base_later = pool_live && since_base < since_trig;
 
-  // A stream that dies of age after a trigger was queued still holds the
-  // candidates due at the trigger's count, and its base is unchanged, so the
-  // trigger keeps the liveness it saw when it was queued.
+  // A stream can die of age while a trigger waits, yet still hold the
+  // candidates due at the trigger's count. The trigger therefore keeps its own
+  // live flag, set when the stream was live at the push or written since.
   assign pool_live  = stream_live || (!merge_go && trig_live_q[trig_rd_ptr_q]);
   assign trig_acc   = base_later ? stream_base : trig_head.acc;
   assign shift      = merge_go ? since_base : trig_acc - stream_base;
@@ -234,6 +234,26 @@ module wry_combine
       obs_q.hit     <= rsp.hit;
       obs_q.outcome <= outcome;
     end
+  end
+
+  // ===========================================================================
+  // Merge record delay
+  // ===========================================================================
+  // A merge record leaves together with its merge batch, so the records seen
+  // before a batch record are exactly the merges that batch pooled after.
+  logic           [RANK_DEPTH-1:0] record_valid_q;
+  wry_obs_merge_t [RANK_DEPTH-1:0] record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= '0;
+    end else begin
+      record_valid_q <= {record_valid_q[RANK_DEPTH-2:0], obs_valid_q} & {RANK_DEPTH{!sampled_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    record_q <= {record_q[RANK_DEPTH-2:0], obs_q};
   end
 
   // ===========================================================================
@@ -306,9 +326,18 @@ module wry_combine
 
   always_ff @(posedge clk_i) begin
     if (trig_push) begin
-      trig_mem_q[trig_wr_ptr_q]  <= trig_i;
-      trig_gen_q[trig_wr_ptr_q]  <= trig_gen;
-      trig_live_q[trig_wr_ptr_q] <= pc_state_i[trig_i.idx].stream_live;
+      trig_mem_q[trig_wr_ptr_q] <= trig_i;
+      trig_gen_q[trig_wr_ptr_q] <= trig_gen;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int q = 0; q < TRIG_DEPTH; q++) begin
+      if (wr_en && trig_mem_q[q].idx == wr_idx) trig_live_q[q] <= 1'b1;
+    end
+    if (trig_push) begin
+      trig_live_q[trig_wr_ptr_q] <= pc_state_i[trig_i.idx].stream_live ||
+                                    (wr_en && wr_idx == trig_i.idx);
     end
   end
 
@@ -419,12 +448,13 @@ module wry_combine
   assign stream_wr_o.base = wr_base;
   assign pool_valid_o = pool_valid_q && !sampled_i;
   assign pool_o = pool_q;
-  assign obs_valid_o = obs_valid_q && !sampled_i;
-  assign obs_o = obs_q;
-  assign pmu_o.merge_done = obs_valid_o && obs_q.outcome == MERGE_DONE;
-  assign pmu_o.merge_stale = obs_valid_o && obs_q.outcome != MERGE_DONE;
+  assign obs_valid_o = record_valid_q[RANK_DEPTH-1] && !sampled_i;
+  assign obs_o = record_q[RANK_DEPTH-1];
+  assign pmu_o.merge_done = obs_valid_o && obs_o.outcome == MERGE_DONE;
+  assign pmu_o.merge_stale = obs_valid_o && obs_o.outcome != MERGE_DONE;
   assign pmu_o.batch = pool_valid_o;
   assign idle_o = !(hold_valid_q || trig_count_q != '0 || pool_valid_q || obs_valid_q ||
+                    record_valid_q != '0 ||
                     order_valid || wr_valid);
 
   // ===========================================================================
@@ -442,7 +472,7 @@ module wry_combine
     end
   endfunction
 
-  function automatic logic stream_sane(input wry_cand_t [STREAM_CANDS-1:0] cands);
+  function automatic logic stream_sane(input wry_stream_cand_t [STREAM_CANDS-1:0] cands);
     stream_sane = 1'b1;
     for (int i = 0; i < STREAM_CANDS; i++) begin
       if (cands[i].valid && (cands[i].pos == '0 || cands[i].pos > CPOS_W'(MAX_HIST))) begin

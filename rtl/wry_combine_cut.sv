@@ -5,28 +5,46 @@
 module wry_combine_cut
   import wry_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         flush_i,
-    input  logic                         start_i,
-    input  logic      [    PC_IDX_W-1:0] idx_i,
-    input  logic      [       ACC_W-1:0] base_i,
-    input  logic      [       GEN_W-1:0] gen_i,
-    input  logic                         order_ctx_i,
-    input  wry_cand_t [ MERGE_CANDS-1:0] cand_i,
-    output logic                         order_valid_o,
-    output logic      [    PC_IDX_W-1:0] order_idx_o,
-    output logic                         wr_valid_o,
-    output logic      [    PC_IDX_W-1:0] wr_idx_o,
-    output logic      [       ACC_W-1:0] wr_base_o,
-    output logic      [       GEN_W-1:0] wr_gen_o,
-    output wry_cand_t [STREAM_CANDS-1:0] wr_stream_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                flush_i,
+    input  logic                                start_i,
+    input  logic             [    PC_IDX_W-1:0] idx_i,
+    input  logic             [       ACC_W-1:0] base_i,
+    input  logic             [       GEN_W-1:0] gen_i,
+    input  logic                                order_ctx_i,
+    input  wry_cand_t        [ MERGE_CANDS-1:0] cand_i,
+    output logic                                order_valid_o,
+    output logic             [    PC_IDX_W-1:0] order_idx_o,
+    output logic                                wr_valid_o,
+    output logic             [    PC_IDX_W-1:0] wr_idx_o,
+    output logic             [       ACC_W-1:0] wr_base_o,
+    output logic             [       GEN_W-1:0] wr_gen_o,
+    output wry_stream_cand_t [STREAM_CANDS-1:0] wr_stream_o
 );
 
   `include "wry_assert.svh"
 
   localparam int unsigned NUM_PAIRS = MERGE_CANDS * (MERGE_CANDS - 1) / 2;
   localparam int unsigned CAND_W = $bits(wry_cand_t);
+  localparam int unsigned SEARCH_W = 1 << STREAM_ID_W;
+
+  // Index of the lowest set bit, as a tree of log depth
+  function automatic logic [STREAM_ID_W-1:0] lowest_set(input logic [STREAM_CANDS-1:0] bits);
+    logic [SEARCH_W-1:0]                  found;
+    logic [SEARCH_W-1:0][STREAM_ID_W-1:0] index;
+    found = SEARCH_W'(bits);
+    for (int i = 0; i < SEARCH_W; i++) begin
+      index[i] = STREAM_ID_W'(i);
+    end
+    for (int width = SEARCH_W >> 1; width > 0; width = width >> 1) begin
+      for (int i = 0; i < width; i++) begin
+        index[i] = found[2*i] ? index[2*i] : index[2*i+1];
+        found[i] = found[2*i] | found[2*i+1];
+      end
+    end
+    return index[0];
+  endfunction
 
   // ===========================================================================
   // Comparison matrix
@@ -91,11 +109,43 @@ module wry_combine_cut
       .slot_data_o (slot_data)
   );
 
-  logic                         wr_valid_q;
-  logic      [    PC_IDX_W-1:0] wr_idx_q;
-  logic      [       ACC_W-1:0] wr_base_q;
-  logic      [       GEN_W-1:0] wr_gen_q;
-  wry_cand_t [STREAM_CANDS-1:0] wr_stream_q;
+  // ===========================================================================
+  // Line ids renumbered to the first slot of each line
+  // ===========================================================================
+  // Ids stay below STREAM_CANDS in the array, which leaves the ids from
+  // STREAM_CANDS up free for the new lines of the next merge.
+  wry_cand_t        [STREAM_CANDS-1:0] placed;
+  wry_stream_cand_t [STREAM_CANDS-1:0] stored;
+
+  assign placed = slot_data;
+
+  for (genvar s = 0; s < STREAM_CANDS; s++) begin : g_renumber
+    logic [STREAM_CANDS-1:0] same_id;
+
+    always_comb begin
+      same_id = '0;
+      for (int t = 0; t < s; t++) begin
+        same_id[t] = placed[t].line_id == placed[s].line_id;
+      end
+      same_id[s]        = 1'b1;
+
+      stored[s].valid   = placed[s].valid;
+      stored[s].line    = placed[s].line;
+      stored[s].line_id = lowest_set(same_id);
+      stored[s].pos     = placed[s].pos;
+      stored[s].conf    = placed[s].conf;
+      stored[s].ctx     = placed[s].ctx;
+    end
+  end
+
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+  logic                                wr_valid_q;
+  logic             [    PC_IDX_W-1:0] wr_idx_q;
+  logic             [       ACC_W-1:0] wr_base_q;
+  logic             [       GEN_W-1:0] wr_gen_q;
+  wry_stream_cand_t [STREAM_CANDS-1:0] wr_stream_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,7 +160,7 @@ module wry_combine_cut
       wr_idx_q    <= order_idx_q;
       wr_base_q   <= order_base_q;
       wr_gen_q    <= order_gen_q;
-      wr_stream_q <= slot_data;
+      wr_stream_q <= stored;
     end
   end
 

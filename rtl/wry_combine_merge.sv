@@ -7,14 +7,14 @@ module wry_combine_merge
 #(
     parameter bit VOTE_EN = 1'b1
 ) (
-    input  wry_cand_t      [STREAM_CANDS-1:0] stream_i,
-    input  logic                              stream_live_i,
-    input  logic           [       ACC_W-1:0] shift_i,
-    input  logic                              row_en_i,
-    input  wry_row_entry_t [ ROW_ENTRIES-1:0] entry_i,
-    input  logic           [       ACC_W-1:0] age_i,
-    input  logic           [             3:0] hist_i,
-    output wry_cand_t      [ MERGE_CANDS-1:0] cand_o
+    input  wry_stream_cand_t [STREAM_CANDS-1:0] stream_i,
+    input  logic                                stream_live_i,
+    input  logic             [       ACC_W-1:0] shift_i,
+    input  logic                                row_en_i,
+    input  wry_row_entry_t   [ ROW_ENTRIES-1:0] entry_i,
+    input  logic             [       ACC_W-1:0] age_i,
+    input  logic             [             3:0] hist_i,
+    output wry_cand_t        [ MERGE_CANDS-1:0] cand_o
 );
 
   localparam int unsigned SUMCONF_MAX = (1 << SUMCONF_W) - 1;
@@ -53,6 +53,7 @@ module wry_combine_merge
   // ===========================================================================
   // Matches of entries against candidates
   // ===========================================================================
+  logic [STREAM_CANDS-1:0][ROW_ENTRIES-1:0] same_line;
   logic [STREAM_CANDS-1:0][ROW_ENTRIES-1:0] match;
   logic [ ROW_ENTRIES-1:0]                  matched;
 
@@ -60,10 +61,39 @@ module wry_combine_merge
     matched = '0;
     for (int i = 0; i < STREAM_CANDS; i++) begin
       for (int j = 0; j < ROW_ENTRIES; j++) begin
-        match[i][j] = alive[i] && contributes[j] && stream_i[i].line == entry_i[j].line &&
-                      current[i] == target[j];
-        matched[j] = matched[j] | match[i][j];
+        same_line[i][j] = alive[i] && stream_i[i].line == entry_i[j].line;
+        match[i][j]     = same_line[i][j] && contributes[j] && current[i] == target[j];
+        matched[j]      = matched[j] | match[i][j];
       end
+    end
+  end
+
+  // ===========================================================================
+  // Line ids of new candidates
+  // ===========================================================================
+  // A line already in the stream keeps its id. Stream ids are below
+  // STREAM_CANDS, so any other line takes STREAM_CANDS plus the index of its
+  // first entry in the row without meeting a stream id.
+  logic [ROW_ENTRIES-1:0][LINE_ID_W-1:0] entry_id;
+
+  always_comb begin
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      logic                 known;
+      logic [LINE_ID_W-1:0] known_id;
+      known    = 1'b0;
+      known_id = '0;
+      for (int i = 0; i < STREAM_CANDS; i++) begin
+        if (same_line[i][j]) begin
+          known    = 1'b1;
+          known_id = known_id | LINE_ID_W'(stream_i[i].line_id);
+        end
+      end
+
+      entry_id[j] = LINE_ID_W'(STREAM_CANDS + j);
+      for (int first = j - 1; first >= 0; first--) begin
+        if (entry_i[first].line == entry_i[j].line) entry_id[j] = LINE_ID_W'(STREAM_CANDS + first);
+      end
+      if (known) entry_id[j] = known_id;
     end
   end
 
@@ -80,23 +110,25 @@ module wry_combine_merge
       for (int j = 0; j < ROW_ENTRIES; j++) begin
         if (match[i][j]) added = added | entry_i[j].conf;
       end
-      sum             = (SUMCONF_W + 1)'(stream_i[i].conf) + (SUMCONF_W + 1)'(added);
-      cand_o[i].valid = alive[i];
-      cand_o[i].line  = stream_i[i].line;
-      cand_o[i].pos   = alive[i] ? current[i] : '0;
-      cand_o[i].conf  = sum[SUMCONF_W] ? SUMCONF_W'(SUMCONF_MAX) : sum[SUMCONF_W-1:0];
-      cand_o[i].ctx   = stream_i[i].ctx;
+      sum               = (SUMCONF_W + 1)'(stream_i[i].conf) + (SUMCONF_W + 1)'(added);
+      cand_o[i].valid   = alive[i];
+      cand_o[i].line    = stream_i[i].line;
+      cand_o[i].line_id = LINE_ID_W'(stream_i[i].line_id);
+      cand_o[i].pos     = alive[i] ? current[i] : '0;
+      cand_o[i].conf    = sum[SUMCONF_W] ? SUMCONF_W'(SUMCONF_MAX) : sum[SUMCONF_W-1:0];
+      cand_o[i].ctx     = stream_i[i].ctx;
       if (|match[i] && stream_i[i].ctx != CTX_W'(CTX_MAX)) begin
         cand_o[i].ctx = stream_i[i].ctx + CTX_W'(1);
       end
     end
 
     for (int j = 0; j < ROW_ENTRIES; j++) begin
-      cand_o[STREAM_CANDS+j].valid = contributes[j] && !matched[j];
-      cand_o[STREAM_CANDS+j].line  = entry_i[j].line;
-      cand_o[STREAM_CANDS+j].pos   = contributes[j] ? target[j] : '0;
-      cand_o[STREAM_CANDS+j].conf  = SUMCONF_W'(entry_i[j].conf);
-      cand_o[STREAM_CANDS+j].ctx   = CTX_W'(1);
+      cand_o[STREAM_CANDS+j].valid   = contributes[j] && !matched[j];
+      cand_o[STREAM_CANDS+j].line    = entry_i[j].line;
+      cand_o[STREAM_CANDS+j].line_id = entry_id[j];
+      cand_o[STREAM_CANDS+j].pos     = contributes[j] ? target[j] : '0;
+      cand_o[STREAM_CANDS+j].conf    = SUMCONF_W'(entry_i[j].conf);
+      cand_o[STREAM_CANDS+j].ctx     = CTX_W'(1);
     end
   end
 

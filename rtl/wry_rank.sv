@@ -33,6 +33,7 @@ module wry_rank
   // ===========================================================================
   wry_cand_t [NUM_CANDS-1:0]                cand;
   logic      [NUM_CANDS-1:0]                pooled;
+  logic      [MAX_BATCH-1:0][NUM_CANDS-1:0] at_pos;
   logic      [NUM_CANDS-1:0][NUM_CANDS-1:0] same_line;
   wry_cand_t [NUM_CANDS-1:0]                merged;
 
@@ -41,43 +42,50 @@ module wry_rank
   always_comb begin
     for (int i = 0; i < NUM_CANDS; i++) begin
       pooled[i] = cand[i].valid && cand[i].pos != '0 && cand[i].pos <= CPOS_W'(cfg_i.batch);
+      for (int p = 0; p < MAX_BATCH; p++) begin
+        at_pos[p][i] = pooled[i] && cand[i].pos == CPOS_W'(p + 1);
+      end
     end
   end
 
+  // Line ids stand for the lines, so six bits are compared instead of 38
   always_comb begin
-    same_line = '0;
     for (int i = 0; i < NUM_CANDS; i++) begin
+      same_line[i][i] = 1'b1;
       for (int j = i + 1; j < NUM_CANDS; j++) begin
-        same_line[i][j] = cand[i].line == cand[j].line;
+        same_line[i][j] = cand[i].line_id == cand[j].line_id;
         same_line[j][i] = same_line[i][j];
       end
     end
   end
 
-  // Candidates are unique per line and position, so each pooled position
-  // holds at most one copy of a line and the sum needs only four terms.
+  // Copies of a line sit at distinct positions, so each pooled position adds
+  // at most one term. The copy at the nearest position stands for the line
+  // and keeps its slot.
   for (genvar i = 0; i < NUM_CANDS; i++) begin : g_merge
+    logic [MAX_BATCH-1:0]                present;
     logic [MAX_BATCH-1:0][SUMCONF_W-1:0] conf_at;
     logic [MAX_BATCH-1:0][    CTX_W-1:0] ctx_at;
     logic [    SUM_W-1:0]                sum;
     logic                                nearest;
 
     always_comb begin
+      present = '0;
       conf_at = '0;
       ctx_at  = '0;
-      nearest = pooled[i];
-      for (int j = 0; j < NUM_CANDS; j++) begin
-        if (pooled[j] && (j == i || same_line[i][j])) begin
-          for (int p = 0; p < MAX_BATCH; p++) begin
-            if (cand[j].pos == CPOS_W'(p + 1)) begin
-              conf_at[p] = conf_at[p] | cand[j].conf;
-              ctx_at[p]  = ctx_at[p] | cand[j].ctx;
-            end
-          end
-          if (j != i && (cand[j].pos < cand[i].pos || (cand[j].pos == cand[i].pos && j < i))) begin
-            nearest = 1'b0;
+      for (int p = 0; p < MAX_BATCH; p++) begin
+        for (int j = 0; j < NUM_CANDS; j++) begin
+          if (same_line[i][j] && at_pos[p][j]) begin
+            present[p] = 1'b1;
+            conf_at[p] = conf_at[p] | cand[j].conf;
+            ctx_at[p]  = ctx_at[p] | cand[j].ctx;
           end
         end
+      end
+
+      nearest = pooled[i];
+      for (int p = 0; p < MAX_BATCH; p++) begin
+        if (present[p] && CPOS_W'(p + 1) < cand[i].pos) nearest = 1'b0;
       end
 
       sum = '0;
@@ -230,13 +238,17 @@ module wry_rank
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // Valid candidates are unique per line and position, and share a line id
+  // exactly when they share a line.
   function automatic logic pool_unique(input wry_cand_t [NUM_CANDS-1:0] pool);
     pool_unique = 1'b1;
     for (int i = 0; i < NUM_CANDS; i++) begin
       for (int j = i + 1; j < NUM_CANDS; j++) begin
-        if (pool[i].valid && pool[j].valid && pool[i].line == pool[j].line &&
-            pool[i].pos == pool[j].pos) begin
-          pool_unique = 1'b0;
+        if (pool[i].valid && pool[j].valid) begin
+          if (pool[i].line == pool[j].line && pool[i].pos == pool[j].pos) pool_unique = 1'b0;
+          if ((pool[i].line == pool[j].line) != (pool[i].line_id == pool[j].line_id)) begin
+            pool_unique = 1'b0;
+          end
         end
       end
     end
@@ -246,6 +258,7 @@ module wry_rank
   `WRY_ASSERT(a_pick_range, pool_valid_i |-> (pick != '0 && pick <= PICK_CNT_W'(MAX_PICK)))
   `WRY_ASSERT(a_slots_filled, s2_valid_q |-> ((in_count & ~slot_valid) == '0))
   `WRY_ASSERT(a_no_batch_sampled, batch_valid_o |-> !sampled_i)
+  `WRY_ASSERT(a_depth, batch_valid_o |-> $past(pool_valid_i, RANK_DEPTH))
   `WRY_ASSERT_KNOWN(a_batch_valid_known, batch_valid_o)
 
 endmodule

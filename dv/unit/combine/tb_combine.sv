@@ -106,8 +106,11 @@ module tb_combine;
     int                key_next;
   } entry_t;
 
+  localparam int HIST_DEPTH = 8;
+
   entry_t ent[PC_ENTRIES];
   entry_t ent_prev[PC_ENTRIES];
+  entry_t ent_ring[HIST_DEPTH][PC_ENTRIES];
 
   function automatic int pc_of(input int n);
     return n * 11 + 3;
@@ -144,8 +147,7 @@ module tb_combine;
     int b_minor = order_ctx ? b.conf : b.ctx;
     if (a_major != b_major) return a_major > b_major;
     if (a_minor != b_minor) return a_minor > b_minor;
-    if (a.pos != b.pos) return a.pos < b.pos;
-    return a.line < b.line;
+    return a.pos < b.pos;
   endfunction
 
   function automatic void view_at(input int idx, input longint count, output view_t list[$]);
@@ -182,15 +184,17 @@ module tb_combine;
     end
     pool_list = list;
 
-    // Cut to the array size in the active ordering
-    for (int a = 0; a < list.size(); a++) begin
-      int best = a;
-      for (int b = a + 1; b < list.size(); b++) begin
-        if (goes_first(list[b], list[best], cfg.order_ctx)) best = b;
+    // Stored in the active ordering, ties kept in slot order, then cut
+    for (int a = 1; a < list.size(); a++) begin
+      int b = a - 1;
+      held = list[a];
+      while (b >= 0 && goes_first(
+          held, list[b], cfg.order_ctx
+      )) begin
+        list[b+1] = list[b];
+        b--;
       end
-      held       = list[a];
-      list[a]    = list[best];
-      list[best] = held;
+      list[b+1] = held;
     end
     keep = (list.size() > STREAM_CANDS) ? STREAM_CANDS : list.size();
     model_base[idx] = count;
@@ -214,7 +218,17 @@ module tb_combine;
     wry_batch_trig_t trig;
     longint          acc;
     int              gen;
+    bit              live_at_push;
+    bit              write_behind;
   } trig_req_t;
+
+  typedef struct {
+    int seq;
+    int idx;
+    int age;
+    bit hit;
+    int due;
+  } record_t;
 
   typedef struct {
     int     idx;
@@ -222,19 +236,20 @@ module tb_combine;
     int     gen;
   } write_req_t;
 
-  row_req_t      row_queue              [$];
+  row_req_t      row_queue                 [$];
+  record_t       records_due               [$];
   row_req_t      row_now;
   bit            row_now_valid = 0;
-  wry_pred_rsp_t rows_open              [int];
-  trig_req_t     trigs_open             [int];
-  trig_req_t     trig_next_q            [$];
-  write_req_t    writes_open            [$];
+  wry_pred_rsp_t rows_open                 [int];
+  trig_req_t     trigs_open                [int];
+  trig_req_t     trig_next_q               [$];
+  write_req_t    writes_open               [$];
   int            seq_next = 1;
   bit            sampled_next = 0;
   int            cycle = 0;
   int            passed = 0;
   int            failed = 0;
-  int            handshake_cycle        [int];
+  int            handshake_cycle           [int];
 
   // Coverage of the cases the test must reach
   int            cov_hit_age0 = 0;
@@ -246,9 +261,12 @@ module tb_combine;
   int            cov_cut_tie = 0;
   int            cov_back_to_back = 0;
   int            cov_trig = 0;
-  int            cov_trig_late_base = 0;
   int            cov_trig_realloc = 0;
   int            cov_trig_dead = 0;
+  int            cov_trig_write_behind = 0;
+  int            cov_trig_after_merge = 0;
+  int            cov_shared_id = 0;
+  int            cov_cut_slot_tie = 0;
   int            cov_sampled_drop = 0;
   int            cov_fast_merge = 0;
   int            last_merge_idx = -1;
@@ -327,11 +345,13 @@ module tb_combine;
 
   task automatic trigger(input int idx);
     trig_req_t t;
-    t.trig.idx = PC_IDX_W'(idx);
-    t.trig.acc = ACC_W'(ent[idx].acc);
-    t.trig.seq = SEQ_W'(seq_next++);
-    t.acc      = ent[idx].acc;
-    t.gen      = ent[idx].gen;
+    t.trig.idx     = PC_IDX_W'(idx);
+    t.trig.acc     = ACC_W'(ent[idx].acc);
+    t.trig.seq     = SEQ_W'(seq_next++);
+    t.acc          = ent[idx].acc;
+    t.gen          = ent[idx].gen;
+    t.live_at_push = ent[idx].live;
+    t.write_behind = 0;
     trig_next_q.push_back(t);
   endtask
 
@@ -398,37 +418,43 @@ module tb_combine;
     return now - longint'((ACC_W'(now) - value) & (ACC_MOD - 1));
   endfunction
 
+  // Valid candidates in slot order, with line ids that follow the lines
   task automatic compare_pool(input string what, input view_t expect_list[$]);
     view_t got[$];
-    bit    used[];
+    int    slot[$];
     bit    ok = 1;
+    bit    ids_ok = 1;
     for (int i = 0; i < MERGE_CANDS; i++) begin
       if (pool.cand[i].valid) begin
         got.push_back('{line: pool.cand[i].line, pos: int'(pool.cand[i].pos),
                       conf: int'(pool.cand[i].conf), ctx: int'(pool.cand[i].ctx)});
+        slot.push_back(i);
       end
     end
     if (got.size() != expect_list.size()) ok = 0;
-    used = new[got.size()];
     foreach (expect_list[n]) begin
-      bit found = 0;
-      foreach (got[m]) begin
-        if (!found && !used[m] && got[m] == expect_list[n]) begin
-          used[m] = 1;
-          found   = 1;
-        end
-      end
-      if (!found) ok = 0;
+      if (n < got.size() && got[n] != expect_list[n]) ok = 0;
     end
-    if (ok) begin
+
+    foreach (slot[n]) begin
+      for (int m = n + 1; m < slot.size(); m++) begin
+        bit same_line = pool.cand[slot[n]].line == pool.cand[slot[m]].line;
+        bit same_id = pool.cand[slot[n]].line_id == pool.cand[slot[m]].line_id;
+        if (same_line != same_id) ids_ok = 0;
+        if (same_line && same_id) cov_shared_id++;
+      end
+    end
+
+    if (ok && ids_ok) begin
       passed++;
     end else begin
       fail($sformatf(
-           "%s pool of entry %0d: %0d candidates, expected %0d",
+           "%s pool of entry %0d: %0d candidates, expected %0d%s",
            what,
            pool.hdr.idx,
            got.size(),
-           expect_list.size()
+           expect_list.size(),
+           ids_ok ? "" : ", line ids disagree with lines"
            ));
       foreach (expect_list[n])
       $display(
@@ -440,14 +466,32 @@ module tb_combine;
       );
       foreach (got[m])
       $display(
-          "  got      line %h pos %0d conf %0d ctx %0d",
+          "  got      line %h pos %0d conf %0d ctx %0d id %0d slot %0d",
           got[m].line,
           got[m].pos,
           got[m].conf,
-          got[m].ctx
+          got[m].ctx,
+          pool.cand[slot[m]].line_id,
+          slot[m]
       );
     end
   endtask
+
+  // Outcome of a row against the entry state of its merge cycle
+  function automatic wry_merge_outcome_e judge_row(input wry_pred_rsp_t r, input entry_t e,
+                                                   output int age);
+    bit listed = 0;
+    foreach (e.keys[s]) begin
+      if (e.keys[s].valid && e.keys[s].line == r.pc.key_line &&
+          ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
+        listed = 1;
+      end
+    end
+    age = int'(ACC_W'(e.acc - 1 - longint'(r.pc.key_acc)));
+    if (!e.valid || e.gen != int'(r.pc.gen) || !listed) return MERGE_STALE;
+    if (!r.tag_ok) return MERGE_TAG_MISS;
+    return MERGE_DONE;
+  endfunction
 
   task automatic check_outputs();
     // Records are discarded in sampled mode
@@ -487,35 +531,82 @@ module tb_combine;
       end
     end
 
-    // Merge record
-    if (obs_valid) begin
-      int seq = int'(obs.seq);
+    // Merge pool, checked against the entry state of the merge cycle
+    if (pool_valid && pool.hdr.after_merge) begin
+      int seq = int'(pool.hdr.seq);
       if (!rows_open.exists(seq)) begin
-        fail($sformatf("merge record for unknown seq %0d", seq));
+        fail($sformatf("merge pool for unknown seq %0d", seq));
       end else begin
         wry_pred_rsp_t      r = rows_open[seq];
         int                 idx = int'(r.pc.idx);
         entry_t             e = ent_prev[idx];
-        bit                 listed = 0;
-        bit                 stale;
-        longint             key_acc;
         int                 age;
-        wry_merge_outcome_e expect_outcome;
+        wry_merge_outcome_e outcome = judge_row(r, e, age);
+        view_t              expect_list                    [$];
 
         rows_open.delete(seq);
-        foreach (e.keys[s]) begin
-          if (e.keys[s].valid && e.keys[s].line == r.pc.key_line &&
-              ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
-            listed  = 1;
-            key_acc = e.keys[s].acc;
+        if (outcome != MERGE_DONE) begin
+          fail($sformatf("pool after a discarded row, seq %0d outcome %0d", seq, outcome));
+        end else begin
+          if (int'(pool.hdr.idx) != idx || pool.hdr.acc != ACC_W'(e.acc) ||
+              pool.hdr.seq != r.seq || pool.hdr.part != r.part || pool.hdr.ns != r.ns) begin
+            fail($sformatf("merge pool header of seq %0d", seq));
           end
-        end
-        stale          = !e.valid || e.gen != int'(r.pc.gen) || !listed;
-        expect_outcome = stale ? MERGE_STALE : (!r.tag_ok ? MERGE_TAG_MISS : MERGE_DONE);
-        age            = int'(ACC_W'(e.acc - 1 - longint'(r.pc.key_acc)));
+          if (age == 0 && r.hit) cov_hit_age0++;
+          if (age > 0) cov_late++;
+          if (handshake_cycle[seq] == cycle - 1) cov_fast_merge++;
+          if (last_merge_idx == idx && cycle - last_merge_cycle <= 4) cov_back_to_back++;
+          last_merge_idx   = idx;
+          last_merge_cycle = cycle;
 
-        if (int'(obs.idx) != idx || obs.outcome != expect_outcome || obs.hit != r.hit ||
-            obs.age != ACC_W'(age)) begin
+          model_merge(idx, e.acc, age, r.row, expect_list);
+          if (expect_list.size() > STREAM_CANDS) begin
+            cov_cut++;
+            if (r.row.entry[0].conf == CONF_W'(2)) cov_cut_tie++;
+            if (cut_tied(expect_list)) cov_cut_slot_tie++;
+          end
+          compare_pool("merge", expect_list);
+
+          writes_open.push_back('{idx: idx, base: e.acc, gen: e.gen});
+          records_due.push_back('{seq: seq, idx: idx, age: age, hit: r.hit,
+                                due: cycle + RANK_DEPTH});
+        end
+      end
+    end
+
+    // Merge record, in the cycle the merge batch leaves the ranking stage
+    if (obs_valid) begin
+      int seq = int'(obs.seq);
+      if (records_due.size() > 0 && records_due[0].seq == seq) begin
+        record_t d = records_due.pop_front();
+        if (d.due != cycle || int'(obs.idx) != d.idx || obs.outcome != MERGE_DONE ||
+            obs.hit != d.hit || obs.age != ACC_W'(d.age)) begin
+          fail($sformatf(
+               "merge record seq %0d: idx %0d outcome %0d age %0d, expected %0d %0d %0d at cycle %0d",
+               seq,
+               obs.idx,
+               obs.outcome,
+               obs.age,
+               d.idx,
+               MERGE_DONE,
+               d.age,
+               d.due
+               ));
+        end else begin
+          passed++;
+        end
+      end else if (!rows_open.exists(seq)) begin
+        fail($sformatf("merge record for unknown seq %0d", seq));
+      end else begin
+        wry_pred_rsp_t      r = rows_open[seq];
+        int                 idx = int'(r.pc.idx);
+        entry_t             e = ent_ring[(cycle-1-RANK_DEPTH)%HIST_DEPTH][idx];
+        int                 age;
+        wry_merge_outcome_e outcome = judge_row(r, e, age);
+
+        rows_open.delete(seq);
+        if (outcome == MERGE_DONE || int'(obs.idx) != idx || obs.outcome != outcome ||
+            obs.hit != r.hit || obs.age != ACC_W'(age)) begin
           fail($sformatf(
                "merge record seq %0d: idx %0d outcome %0d age %0d, expected %0d %0d %0d",
                seq,
@@ -523,50 +614,26 @@ module tb_combine;
                obs.outcome,
                obs.age,
                idx,
-               expect_outcome,
+               outcome,
                age
                ));
         end else begin
           passed++;
         end
-
-        if (expect_outcome == MERGE_STALE) begin
+        if (outcome == MERGE_STALE) begin
           if (e.valid && e.gen == int'(r.pc.gen) && wrap_key_line.exists(seq)) cov_stale_gen_wrap++;
           else if (e.valid && e.gen == int'(r.pc.gen)) cov_stale_key++;
         end
-        if (expect_outcome == MERGE_TAG_MISS) cov_tag_miss++;
-
-        if (expect_outcome == MERGE_DONE) begin
-          view_t expect_list[$];
-          if (age == 0 && r.hit) cov_hit_age0++;
-          if (age > 0) cov_late++;
-          if (handshake_cycle[seq] == cycle - 1) cov_fast_merge++;
-          if (last_merge_idx == idx && cycle - last_merge_cycle <= 4) cov_back_to_back++;
-          last_merge_idx   = idx;
-          last_merge_cycle = cycle;
-          if (!pool_valid || !pool.hdr.after_merge) begin
-            fail($sformatf("merge of seq %0d without its pool", seq));
-          end else begin
-            if (int'(pool.hdr.idx) != idx || pool.hdr.acc != ACC_W'(e.acc) ||
-                pool.hdr.seq != r.seq || pool.hdr.part != r.part || pool.hdr.ns != r.ns) begin
-              fail($sformatf("merge pool header of seq %0d", seq));
-            end
-            model_merge(idx, e.acc, age, r.row, expect_list);
-            if (expect_list.size() > STREAM_CANDS) begin
-              cov_cut++;
-              if (r.row.entry[0].conf == CONF_W'(2)) cov_cut_tie++;
-            end
-            compare_pool("merge", expect_list);
-
-            writes_open.push_back('{idx: idx, base: e.acc, gen: e.gen});
-          end
-        end else if (pool_valid && pool.hdr.after_merge) begin
-          fail($sformatf("pool after a discarded row, seq %0d", seq));
-        end
+        if (outcome == MERGE_TAG_MISS) cov_tag_miss++;
       end
     end
+    if (records_due.size() > 0 && records_due[0].due < cycle) begin
+      fail($sformatf("merge record of seq %0d missing", records_due[0].seq));
+      void'(records_due.pop_front());
+    end
 
-    // Trigger pool
+    // Trigger pool at the trigger's count, or at the base of a merge pooled
+    // after the trigger and before this pool
     if (pool_valid && !pool.hdr.after_merge) begin
       int seq = int'(pool.hdr.seq);
       if (!trigs_open.exists(seq)) begin
@@ -576,30 +643,47 @@ module tb_combine;
         int        idx = int'(t.trig.idx);
         entry_t    e = ent_prev[idx];
         longint    at = unwrap(e.acc, pool.hdr.acc);
-        view_t     expect_list                      [$];
+        longint    expect_at = (model_base[idx] > t.acc) ? model_base[idx] : t.acc;
+        view_t     expect_list                                                     [$];
         trigs_open.delete(seq);
         cov_trig++;
         if (int'(pool.hdr.idx) != idx || pool.hdr.part != e.part || pool.hdr.ns != e.ns) begin
           fail($sformatf("trigger pool header of seq %0d", seq));
         end else if (!e.valid || e.gen != t.gen) begin
           fail($sformatf("trigger seq %0d pooled after its entry was reallocated", seq));
-        end else if (at != t.acc && !(at == model_base[idx] && model_base[idx] > t.acc)) begin
+        end else if (at != expect_at) begin
           fail($sformatf(
-               "trigger seq %0d pooled at %0d, trigger at %0d, base %0d",
+               "trigger seq %0d pooled at %0d, expected %0d (trigger at %0d, last merge at %0d)",
                seq,
                at,
+               expect_at,
                t.acc,
                model_base[idx]
                ));
         end else begin
-          if (at != t.acc) cov_trig_late_base++;
           view_at(idx, at, expect_list);
-          if (!e.live && expect_list.size() > 0) cov_trig_dead++;
+          if (at != t.acc) cov_trig_after_merge++;
+          if (!e.live && expect_list.size() > 0) begin
+            cov_trig_dead++;
+            if (!t.live_at_push && t.write_behind) cov_trig_write_behind++;
+          end
           compare_pool("trigger", expect_list);
         end
       end
     end
   endtask
+
+  // True when two kept candidates tie up to the slot
+  function automatic bit cut_tied(input view_t list[$]);
+    for (int n = 0; n < STREAM_CANDS; n++) begin
+      for (int m = n + 1; m < list.size(); m++) begin
+        if (list[n].conf == list[m].conf && list[n].ctx == list[m].ctx &&
+            list[n].pos == list[m].pos)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // A trigger whose entry has a new owner in this cycle never pools, since
   // the stream it was raised for is gone.
@@ -625,17 +709,28 @@ module tb_combine;
       trig_req_t t = trig_next_q.pop_front();
       trigs_open[int'(t.trig.seq)] = t;
     end
+    if (!sampled && stream_wr_valid) begin
+      foreach (trigs_open[q]) begin
+        if (int'(trigs_open[q].trig.idx) == int'(stream_wr.idx) && unwrap(
+                ent[stream_wr.idx].acc, stream_wr.base
+            ) <= trigs_open[q].acc) begin
+          trigs_open[q].write_behind = 1;
+        end
+      end
+    end
   endtask
 
   task automatic enter_sampled();
     int dropped = rows_open.size() + trigs_open.size() + writes_open.size();
     if (dropped > 0) cov_sampled_drop++;
     rows_open.delete();
+    records_due = {};
     trigs_open.delete();
     writes_open = {};
     for (int i = 0; i < PC_ENTRIES; i++) begin
       ent[i].live = 0;
       stream_model[i] = {};
+      model_base[i] = -1000;
     end
     trig_next_q = {};
     row_queue = {};
@@ -652,6 +747,7 @@ module tb_combine;
     cycle++;
     sampled = sampled_next;
     drive_inputs();
+    ent_ring[cycle%HIST_DEPTH] = ent;
     #1;
     check_outputs();
     if (!sampled) retire_orphans();
@@ -676,6 +772,7 @@ module tb_combine;
   task automatic drain();
     int guard = 0;
     while ((row_queue.size() > 0 || row_now_valid || rows_open.size() > 0 ||
+            records_due.size() > 0 ||
             trigs_open.size() > 0 || trig_next_q.size() > 0 || !idle) && guard < 4000) begin
       step(0, 0, 0, 0, 0, 0, 0, 1);
       guard++;
@@ -759,6 +856,38 @@ module tb_combine;
     drain();
     if (cov_trig_realloc < 2) fail("reallocated triggers not reached");
 
+    // Trigger held behind row traffic while a later merge of its PC lands
+    cfg.hist = 4'd8;
+    access (pc_of(2), 0, 0, 0, 1);
+    trigger(pc_of(2));
+    for (int n = 0; n < 10; n++) begin
+      access (pc_of(n % 2), 1, 0, 0, 1);
+      if (n == 1) access (pc_of(2), 1, 0, 1, 1);
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+    end
+    drain();
+    if (cov_trig_after_merge == 0) fail("trigger after a later merge not reached");
+
+    // Trigger raised before the write of an earlier merge, pooled after the
+    // stream has died of age
+    for (int n = 0; n < 10; n++) access (pc_of(2), 0, 0, 0, 1);
+    step(0, 0, 0, 0, 0, 0, 0, 1);
+    access (pc_of(2), 1, 0, 1, 1);
+    step(0, 0, 0, 0, 0, 0, 0, 1);
+    access (pc_of(2), 0, 0, 0, 1);
+    trigger(pc_of(2));
+    for (int n = 0; n < 10; n++) begin
+      access (pc_of(n % 2), 1, 0, 0, 1);
+      if (n >= 2 && n < 7) begin
+        access (pc_of(2), 0, 0, 0, 1);
+        access (pc_of(2), 0, 0, 0, 1);
+      end
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+    end
+    drain();
+    if (cov_trig_write_behind == 0) fail("trigger behind a late stream write not reached");
+    cfg.hist = 4'd4;
+
     // Cut with ties, full rows merged back to back on one PC
     for (int order = 0; order < 2; order++) begin
       cfg.order_ctx = order[0];
@@ -797,14 +926,18 @@ module tb_combine;
     if (!idle) fail("not idle at the end");
     $display("tb_combine: hits at age 0 %0d, late %0d, gen-wrap stale %0d, key stale %0d,",
              cov_hit_age0, cov_late, cov_stale_gen_wrap, cov_stale_key);
-    $display("  tag miss %0d, cuts %0d (ties %0d), back to back %0d, triggers %0d (late base %0d),",
-             cov_tag_miss, cov_cut, cov_cut_tie, cov_back_to_back, cov_trig, cov_trig_late_base);
-    $display("  reallocated triggers %0d, triggers behind a dead stream %0d,", cov_trig_realloc,
-             cov_trig_dead);
+    $display("  tag miss %0d, cuts %0d (full-row ties %0d, kept ties %0d), back to back %0d,",
+             cov_tag_miss, cov_cut, cov_cut_tie, cov_cut_slot_tie, cov_back_to_back);
+    $display("  triggers %0d (after a later merge %0d, behind a dead stream %0d, behind a late",
+             cov_trig, cov_trig_after_merge, cov_trig_dead);
+    $display("  write %0d), reallocated triggers %0d, shared line ids %0d,", cov_trig_write_behind,
+             cov_trig_realloc, cov_shared_id);
     $display("  sampled drops %0d, merged on arrival %0d", cov_sampled_drop, cov_fast_merge);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
-        cov_sampled_drop == 0 || cov_fast_merge == 0 || (VOTE_EN && cov_cut_tie == 0)) begin
+        cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
+        cov_sampled_drop == 0 || cov_fast_merge == 0 ||
+        (VOTE_EN && (cov_cut_tie == 0 || cov_cut_slot_tie == 0))) begin
       fail("a required case was not reached");
     end
     $display("%0d passed, %0d failed", passed, failed);

@@ -53,13 +53,14 @@ module tb_rank;
   endfunction
 
   // ===========================================================================
-  // Reference model: pool, combine, sort, cut
+  // Reference model: pool, combine, order, keep k x l
   // ===========================================================================
   typedef struct {
     logic [LINE_W-1:0] line;
     int unsigned       conf;
     int unsigned       ctx;
     int unsigned       pos;
+    int unsigned       slot;
   } entry_t;
 
   function automatic bit goes_first(input entry_t a, input entry_t b, input bit order_ctx);
@@ -70,17 +71,25 @@ module tb_rank;
     if (a_major != b_major) return a_major > b_major;
     if (a_minor != b_minor) return a_minor > b_minor;
     if (a.pos != b.pos) return a.pos < b.pos;
-    return a.line < b.line;
+    return a.slot < b.slot;
   endfunction
+
+  // Statistics of the pools the model has seen
+  int unsigned stat_slot_ties = 0;
+  int unsigned stat_three_copies = 0;
+  int unsigned stat_far_slot_first = 0;
 
   function automatic wry_batch_t model(input wry_pool_in_t in, input int unsigned k,
                                        input int unsigned l, input bit order_ctx);
-    entry_t      list  [$];
+    entry_t      list      [$];
+    int unsigned copies    [$];
+    int unsigned first_slot[$];
     entry_t      held;
     int unsigned take;
     bit          found;
     wry_batch_t  out;
 
+    // Slot order, copies of a line folded into the first one found
     for (int i = 0; i < NUM_CANDS; i++) begin
       wry_cand_t c = in.cand[i];
       if (!c.valid || c.pos < 1 || c.pos > k) continue;
@@ -90,14 +99,32 @@ module tb_rank;
           list[n].conf = list[n].conf + c.conf;
           if (list[n].conf > SUMCONF_MAX) list[n].conf = SUMCONF_MAX;
           if (c.ctx > list[n].ctx) list[n].ctx = c.ctx;
-          if (c.pos < list[n].pos) list[n].pos = c.pos;
+          if (c.pos < list[n].pos) begin
+            list[n].pos  = c.pos;
+            list[n].slot = i;
+          end
+          copies[n]++;
           found = 1;
         end
       end
-      if (!found) list.push_back('{line: c.line, conf: c.conf, ctx: c.ctx, pos: c.pos});
+      if (!found) begin
+        list.push_back('{line: c.line, conf: c.conf, ctx: c.ctx, pos: c.pos, slot: i});
+        copies.push_back(1);
+        first_slot.push_back(i);
+      end
     end
 
-    // Selection sort
+    foreach (list[n]) begin
+      if (copies[n] >= 3) stat_three_copies++;
+      if (list[n].slot != first_slot[n]) stat_far_slot_first++;
+      for (int m = n + 1; m < list.size(); m++) begin
+        if (list[n].conf == list[m].conf && list[n].ctx == list[m].ctx &&
+            list[n].pos == list[m].pos)
+          stat_slot_ties++;
+      end
+    end
+
+    // Selection sort on a strict order, so the result does not depend on it
     for (int a = 0; a < list.size(); a++) begin
       int best = a;
       for (int b = a + 1; b < list.size(); b++) begin
@@ -120,6 +147,25 @@ module tb_rank;
   // Stimulus
   // ===========================================================================
   logic [LINE_W-1:0] line_set[16];
+
+  // One random id per line, distinct between lines, random on invalid slots
+  function automatic void assign_ids(ref wry_pool_in_t p);
+    logic [LINE_ID_W-1:0] id_of[logic          [LINE_W-1:0]];
+    bit                   used [int unsigned];
+    for (int i = 0; i < NUM_CANDS; i++) begin
+      if (!p.cand[i].valid) begin
+        p.cand[i].line_id = LINE_ID_W'(rnd(1 << LINE_ID_W));
+      end else begin
+        if (!id_of.exists(p.cand[i].line)) begin
+          int unsigned id;
+          do id = rnd(1 << LINE_ID_W); while (used.exists(id));
+          used[id] = 1;
+          id_of[p.cand[i].line] = LINE_ID_W'(id);
+        end
+        p.cand[i].line_id = id_of[p.cand[i].line];
+      end
+    end
+  endfunction
 
   function automatic wry_pool_in_t make_pool(input int unsigned style);
     wry_pool_in_t p;
@@ -167,6 +213,7 @@ module tb_rank;
       p.cand[i] = p.cand[j];
       p.cand[j] = t;
     end
+    assign_ids(p);
     return p;
   endfunction
 
@@ -308,8 +355,17 @@ module tb_rank;
       $display("FAIL: stimulus missed empty (%0d) or full (%0d) batches", empty_batches,
                full_batches);
     end
+    if (stat_slot_ties == 0 || stat_three_copies == 0 || stat_far_slot_first == 0) begin
+      failed++;
+      $display("FAIL: stimulus missed slot ties (%0d), lines with three copies (%0d) or a nearest",
+               stat_slot_ties, stat_three_copies);
+      $display("  copy in a later slot (%0d)", stat_far_slot_first);
+    end
     $display("tb_rank: %0d pools sent, %0d empty and %0d full batches", sent_pools, empty_batches,
              full_batches);
+    $display("  pairs tied up to the slot %0d, lines with three or more copies %0d,",
+             stat_slot_ties, stat_three_copies);
+    $display("  lines whose nearest copy follows a farther one %0d", stat_far_slot_first);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rank failed");
     $finish;
