@@ -35,6 +35,7 @@ module wry_csr
     input  logic           [NUM_PART-1:0] part_busy_i,
     input  logic           [NUM_PART-1:0] mdc_busy_i,
     output logic                          flt_clear_o,
+    output logic                          credit_load_o,
     output logic                          walk_valid_o,
     output wry_walk_cmd_t                 walk_cmd_o,
     input  logic                          walk_done_i,
@@ -396,9 +397,13 @@ module wry_csr
       walk_valid_o  <= 1'b0;
       walk_cmd_o    <= '0;
       flt_clear_o   <= 1'b0;
+      credit_load_o <= 1'b0;
     end else begin
-      walk_valid_o <= walk_issue;
-      flt_clear_o  <= (enable_rise != '0) || walk_end;
+      walk_valid_o  <= walk_issue;
+      flt_clear_o   <= (enable_rise != '0) || walk_end;
+
+      // Every ISSUE write reloads the credits, even with an unchanged count
+      credit_load_o <= wr_ok && (paddr_i == ADDR_ISSUE);
 
       if (cmd_active_q && (cmd_settle_q != 2'(SETTLE_CYCLES))) begin
         cmd_settle_q <= cmd_settle_q + 1'b1;

@@ -20,6 +20,7 @@ module wry_pfq
     input  logic                           pf_ready_i,
     output wry_pf_t                        pf_o,
     input  logic                           pf_credit_i,
+    input  logic                           credit_load_i,
     output logic                           probe_req_valid_o,
     input  logic                           probe_req_ready_i,
     output wry_pf_t                        probe_req_o,
@@ -375,7 +376,7 @@ module wry_pfq
   // The count restarts whenever the programmed value changes. Its register
   // resets to zero, so the first cycle after reset loads the count as well.
   always_comb begin
-    if (cfg_i.credits != cfg_credits_q) begin
+    if (credit_load_i || (cfg_i.credits != cfg_credits_q)) begin
       credit_d = cfg_i.credits;
     end else if (credit_sum > CREDIT_SUM_W'(CREDIT_MAX)) begin
       credit_d = CREDIT_MAX;

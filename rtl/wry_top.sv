@@ -139,6 +139,7 @@ module wry_top
   logic [NUM_PART-1:0]              busy_pctab;
   logic [NUM_PART-1:0]              busy_mdc;
   logic                             flt_clear;
+  logic                             credit_load;
 
   logic                             walk_valid;
   wry_walk_cmd_t                    walk_cmd;
@@ -492,6 +493,7 @@ module wry_top
     .pf_ready_i          (pf_ready_i),
     .pf_o                (pf_o),
     .pf_credit_i         (pf_credit_i),
+    .credit_load_i       (credit_load),
     .probe_req_valid_o   (probe_req_valid_o),
     .probe_req_ready_i   (probe_req_ready_i),
     .probe_req_o         (probe_req_o),
@@ -568,6 +570,7 @@ module wry_top
     .part_busy_i   (busy_evin | busy_pctab),
     .mdc_busy_i    (busy_mdc),
     .flt_clear_o   (flt_clear),
+    .credit_load_o (credit_load),
     .walk_valid_o  (walk_valid),
     .walk_cmd_o    (walk_cmd),
     .walk_done_i   (walk_done),

@@ -28,6 +28,7 @@ module tb_csr;
   logic          [NUM_PART-1:0] part_busy;
   logic          [NUM_PART-1:0] mdc_busy;
   logic                         flt_clear;
+  logic                         credit_load;
   logic                         walk_valid;
   wry_walk_cmd_t                walk_cmd;
   logic                         walk_done;
@@ -65,6 +66,7 @@ module tb_csr;
       .part_busy_i    (part_busy),
       .mdc_busy_i     (mdc_busy),
       .flt_clear_o    (flt_clear),
+      .credit_load_o  (credit_load),
       .walk_valid_o   (walk_valid),
       .walk_cmd_o     (walk_cmd),
       .walk_done_i    (walk_done),
@@ -97,10 +99,12 @@ module tb_csr;
   int failed;
   int walks;
   int clears;
+  int loads;
 
   always @(posedge clk) begin
     if (walk_valid) walks++;
     if (flt_clear) clears++;
+    if (credit_load) loads++;
   end
 
   function automatic void check(bit ok, string what);
@@ -252,7 +256,7 @@ module tb_csr;
       rd(12'(12'h044 + 16 * p), 32'h0, 0, "PART_BASE_HI reset");
       rd(12'(12'h048 + 16 * p), 32'h0000_1200, 0, "PART_CFG reset");
     end
-    for (int n = 0; n < 48; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
+    for (int n = 0; n < 50; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
     check(
         cfg.credits == 5'd16 && cfg.mdpf_en && cfg.probe_en && cfg.throttle_en &&
           cfg.epoch_len == 24'h4000 && cfg.part_size[3] == 5'd18,
@@ -270,6 +274,12 @@ module tb_csr;
     check(cfg.prune_limit == 4'd11 && cfg.credits == 5'd28, "cfg follows the clamped fields");
     wr(12'h008, 32'h0042_2244, 0, "METHOD restore");
     wr(12'h018, 32'h0010_4010, 0, "ISSUE restore");
+    repeat (2) @(posedge clk);
+    loads = 0;
+    wr(12'h018, 32'h0010_4010, 0, "ISSUE written unchanged");
+    wr(12'h004, 32'h0000_0038, 0, "CTRL written");
+    repeat (2) @(posedge clk);
+    check(loads == 1, "one credit reload per ISSUE write, none for CTRL");
     wr(12'h00C, 32'h0, 0, "FILTER zero");
     rd(12'h00C, 32'h1, 0, "FILTER zero stored as one");
     wr(12'h010, 32'hFF00_0000, 0, "EPOCH_LEN zero");
@@ -292,7 +302,7 @@ module tb_csr;
     wr(12'h104, 32'h5, 1, "PMU is read-only");
     rd(12'h034, 32'h0, 1, "unmapped 0x034");
     rd(12'h04C, 32'h0, 1, "unmapped 0x04C");
-    rd(12'h1C0, 32'h0, 1, "unmapped 0x1C0");
+    rd(12'h1C8, 32'h0, 1, "unmapped 0x1C8");
     rd(12'h800, 32'h0, 1, "unmapped 0x800");
     rd(12'h005, 32'h0, 1, "unaligned 0x005");
     wr(12'h034, 32'h1, 1, "unmapped write");
@@ -424,17 +434,20 @@ module tb_csr;
 
     // Lines lost at the issue input buffer count as offered and as queue full
     @(posedge clk);
-    pmu_pfq.candidate     <= 1'b1;
+    pmu_pfq.candidate     <= 3'd3;
+    pmu_pfq.filt_recent   <= 3'd2;
     pmu_pfq.drop_overflow <= 5'd6;
     @(posedge clk);
-    pmu_pfq.candidate     <= 1'b0;
-    pmu_pfq.drop_full     <= 1'b1;
+    pmu_pfq.candidate     <= 3'd0;
+    pmu_pfq.filt_recent   <= 3'd0;
+    pmu_pfq.drop_full     <= 3'd2;
     pmu_pfq.drop_overflow <= 5'd16;
     @(posedge clk);
     pmu_pfq <= '0;
     repeat (3) @(posedge clk);
-    rd(12'h184, 32'd23, 0, "PF_CANDIDATES with lost lines");
-    rd(12'h18C, 32'd23, 0, "PF_DROP_FULL with lost lines");
+    rd(12'h184, 32'd25, 0, "PF_CANDIDATES with several lines and lost lines");
+    rd(12'h188, 32'd2, 0, "PF_RECENT with two lines in one cycle");
+    rd(12'h18C, 32'd24, 0, "PF_DROP_FULL with lost lines");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -66,6 +66,7 @@ module tb_pfq;
       .pf_ready_i        (pf_ready),
       .pf_o              (pf),
       .pf_credit_i       (pf_credit),
+      .credit_load_i     (1'b0),
       .probe_req_valid_o (probe_req_valid),
       .probe_req_ready_i (probe_req_ready),
       .probe_req_o       (probe_req),
