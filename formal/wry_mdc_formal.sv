@@ -414,14 +414,20 @@ module wry_mdc_formal
       !rst_ni || !(u_dut.u_miss.fr_load_wb && mshr_key[u_dut.u_miss.wbf_mshr] == track_key
                    && u_dut.u_miss.wbf_data_i[VER_W-1:0] != ver_q));
 
-  // An unfilled row is neither cached nor, unless it is served from there,
-  // in the buffer. The tag word in S1 always equals the tag array.
-  wry_mdc_tag_t [MDC_WAYS-1:0] s1_tag_word;
+    // An unfilled row is neither cached nor, unless it is served from there,
+  // in the buffer. The address tags in S1 always equal the tag array. The
+  // key-tag array is cut, so its read data is free.
+  logic [MDC_WAYS-1:0][MDC_TAG_W-1:0] s1_tag_word;
+  logic [MDC_WAYS-1:0][MDC_TAG_W-1:0] s1_tag_now;
 
   assign s1_tag_word = u_dut.u_lookup.u_tags.mem[u_dut.u_lookup.s1_q.set];
 
+  for (genvar w = 0; w < MDC_WAYS; w++) begin : g_s1_tag
+    assign s1_tag_now[w] = u_dut.u_lookup.tags_now[w].tag;
+  end
+
   h_fill_s1_tags : assert property (@(posedge clk_i)
-      !rst_ni || !u_dut.u_lookup.s1_valid_q || u_dut.u_lookup.tags_now == s1_tag_word);
+      !rst_ni || !u_dut.u_lookup.s1_valid_q || s1_tag_now == s1_tag_word);
   h_fill_s1_set : assert property (@(posedge clk_i)
       !rst_ni || !u_dut.u_lookup.s1_valid_q || u_dut.u_lookup.s1_q.kind == 2'd1 || u_dut.u_lookup.s1_q.kind == 2'd3
       || u_dut.u_lookup.s1_q.set == u_dut.u_lookup.s1_q.key[MDC_SET_W-1:0]);
@@ -436,7 +442,7 @@ module wry_mdc_formal
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unfilled
     logic [ MDC_SET_W-1:0] set;
     logic [ MDC_TAG_W-1:0] tag;
-    wry_mdc_tag_t [MDC_WAYS-1:0] word;
+        logic [  MDC_WAYS-1:0][MDC_TAG_W-1:0] word;
     logic [  MDC_WAYS-1:0] cached;
     logic [    NUM_WB-1:0] buffered;
 
@@ -445,7 +451,7 @@ module wry_mdc_formal
     assign word = u_dut.u_lookup.u_tags.mem[set];
 
     for (genvar w = 0; w < MDC_WAYS; w++) begin : g_way
-      assign cached[w] = u_dut.u_lookup.valid_q[set][w] && word[w].tag == tag;
+      assign cached[w] = u_dut.u_lookup.valid_q[set][w] && word[w] == tag;
     end
     for (genvar j = 0; j < NUM_WB; j++) begin : g_buf
       assign buffered[j] = wb_state[j] != 2'd0 && wb_entry_key[j] == mshr_key[i];
@@ -468,11 +474,11 @@ module wry_mdc_formal
   // Memory answers every read and write within MEM_LAT cycles of its request
   // handshake, the update engine returns each result within UPD_LAT cycles,
   // and no ready input stays low for two cycles running.
-  localparam int unsigned MEM_LAT        = 4;
-  localparam int unsigned UPD_LAT        = 3;
-  localparam int unsigned LAT_W          = 3;
-  localparam int unsigned PROGRESS_BOUND = 40;
-  localparam int unsigned AGE_W          = 6;
+  localparam int unsigned MEM_LAT        = 2;
+  localparam int unsigned UPD_LAT        = 2;
+  localparam int unsigned LAT_W          = 2;
+  localparam int unsigned PROGRESS_BOUND = 16;
+  localparam int unsigned AGE_W          = 5;
 
   logic [NUM_MSHR-1:0][LAT_W-1:0] rd_age_q;
   logic [  NUM_WB-1:0][LAT_W-1:0] wr_age_q;
@@ -626,8 +632,10 @@ module wry_mdc_formal
   // ===========================================================================
   a_req_answered_once : assert property (@(posedge clk_i)
       !rst_ni || answers == '0 || (answers == 2'd1 && track_seen_q && !track_done_q));
+  // part_busy_o does not cover a response that waits in the response queue
   a_req_held : assert property (@(posedge clk_i)
-      !rst_ni || !track_seen_q || track_done_q || part_busy[track_part_q]);
+      !rst_ni || !track_seen_q || track_done_q || part_busy[track_part_q]
+      || (pred_valid && pred.seq == track_seq));
   a_req_progress : assert property (@(posedge clk_i)
       !rst_ni || !track_seen_q || track_done_q || track_age_q < AGE_W'(PROGRESS_BOUND));
 

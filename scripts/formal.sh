@@ -7,6 +7,7 @@ set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 out="$root/${FORMAL_OUT:-build/formal}"
 task_limit="${FORMAL_TASK_LIMIT:-600}"
+jobs="${FORMAL_JOBS:-1}"
 export TMPDIR=/tmp
 
 if ! command -v sby >/dev/null 2>&1; then
@@ -30,45 +31,89 @@ run_task() {
   local rc
   local result
 
+  local config="$root/formal/$sby_file"
+  local sizes
+  local pkg_dir
+
   name="$(basename "$sby_file" .sby)${task:+_$task}"
   work="$out/$name"
-  mode=$(cd "$root/formal" && sby --dumpcfg "$sby_file" $task | awk '$1 == "mode" {print $2}')
-  depth=$(cd "$root/formal" && sby --dumpcfg "$sby_file" $task | awk '$1 == "depth" {print $2}')
+
+  # Reduced sizes: a copy of the package with the listed values, and a copy
+  # of the configuration that names every file by its absolute path
+  sizes=$(awk '/^# package:/ {sub(/^# package:/, ""); print}' "$config")
+  if [ -n "$sizes" ]; then
+    pkg_dir="$out/${name}_pkg"
+    mkdir -p "$pkg_dir"
+    if ! python3 - "$root/rtl/wry_pkg.sv" "$pkg_dir/wry_pkg.sv" $sizes <<'PY'
+import re
+import sys
+source, target, sizes = sys.argv[1], sys.argv[2], sys.argv[3:]
+text = open(source).read()
+for size in sizes:
+    name, value = size.split("=")
+    text, count = re.subn(r"(localparam int unsigned %s\s*=\s*)\d+;" % name, r"\g<1>%s;" % value, text)
+    if count != 1:
+        sys.exit(f"{name} is not defined once in {source}")
+open(target, "w").write(text)
+PY
+    then
+      echo "$name: FAIL, reduced package sizes could not be applied"
+      return 1
+    fi
+    awk -v formal="$root/formal" -v pkg="$pkg_dir/wry_pkg.sv" '
+      /^\[/ { files = ($0 == "[files]") }
+      files && NF == 1 && $1 !~ /^\[/ {
+        n = split($1, part, "/")
+        print part[n], (part[n] == "wry_pkg.sv") ? pkg : formal "/" $1
+        next
+      }
+      { print }' "$config" > "$pkg_dir/$sby_file"
+    config="$pkg_dir/$sby_file"
+  fi
+
+  mode=$(sby --dumpcfg "$config" $task | awk '$1 == "mode" {print $2}')
+  depth=$(sby --dumpcfg "$config" $task | awk '$1 == "depth" {print $2}')
   depth="${depth:-20}"
 
-  (cd "$root/formal" && timeout "$task_limit" sby -f -d "$work" "$sby_file" $task) \
+  (cd "$root/formal" && timeout "$task_limit" sby -f -d "$work" "$config" $task) \
     >"$out/$name.log" 2>&1
   rc=$?
   result=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
 
   if [ "$rc" -eq 124 ]; then
     echo "$name: UNDECIDED, time-out after $task_limit s"
-    status=1
-    return
+    return 1
   fi
   if [ -z "$result" ] || [ "$result" = "ERROR" ]; then
     echo "$name: FAIL, sby error, see $out/$name.log"
     tail -5 "$out/$name.log"
-    status=1
-    return
+    return 1
   fi
 
   # Properties of one generate loop are reported together
   sby --statusfmt csv "$work" 2>/dev/null | awk -F, -v task="$name" -v mode="$mode" -v depth="$depth" '
-    NR == 1 || $7 != "ASSERT" { next }
+    NR == 1 || ($7 != "ASSERT" && $7 != "COVER") { next }
     {
       prop = $5
       sub(/^[^.]*\./, "", prop)
       gsub(/\\/, "", prop)
       gsub(/\[[0-9]+\]/, "[*]", prop)
+      kind[prop] = $7
       state = ($8 == "PASS") ? 0 : ($8 == "FAIL") ? 2 : 1
       if (!(prop in worst) || state > worst[prop]) worst[prop] = state
       count[prop]++
       if ($8 == "FAIL" && $10 != "") at[prop] = " at step " $10
+      if ($7 == "COVER" && $8 == "PASS") at[prop] = " at step " $10
     }
     END {
       for (prop in worst) {
-        if (worst[prop] == 0) {
+        if (kind[prop] == "COVER") {
+          if (worst[prop] == 0) {
+            printf "%s: PASS %s reached%s, %d instances\n", task, prop, at[prop], count[prop]
+          } else {
+            printf "%s: FAIL %s not reached within depth %s, %d instances\n", task, prop, depth, count[prop]
+          }
+        } else if (worst[prop] == 0) {
           how = (mode == "bmc") ? "bounded to depth " depth : "proved by induction at depth " depth
           printf "%s: PASS %s, %s, %d instances\n", task, prop, how, count[prop]
         } else if (worst[prop] == 2) {
@@ -81,23 +126,30 @@ run_task() {
 
   if [ "$result" != "PASS" ]; then
     echo "$name: $result, see $out/$name.log"
-    status=1
+    return 1
   fi
 }
 
 # ---------------------------------------------------------------------------
 # Every task of every proof
 # ---------------------------------------------------------------------------
+names=()
 for sby_file in "$root"/formal/*.sby; do
   file="$(basename "$sby_file")"
   tasks=$(cd "$root/formal" && sby --dumptasks "$file")
-  if [ -z "$tasks" ]; then
-    run_task "$file" ""
-  else
-    for task in $tasks; do
-      run_task "$file" "$task"
-    done
-  fi
+  for task in ${tasks:--}; do
+    [ "$task" = "-" ] && task=""
+    name="$(basename "$file" .sby)${task:+_$task}"
+    names+=("$name")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+    (run_task "$file" "$task" > "$out/$name.report"; echo $? > "$out/$name.rc") &
+  done
+done
+wait
+
+for name in "${names[@]}"; do
+  cat "$out/$name.report"
+  [ "$(cat "$out/$name.rc" 2>/dev/null)" = 0 ] || status=1
 done
 
 if [ "$status" -eq 0 ]; then

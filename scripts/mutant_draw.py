@@ -69,6 +69,8 @@ def main():
     parser.add_argument("--units", required=True, help="unit:test pairs")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="wryneck")
+    parser.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw only control or only data lines")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -86,6 +88,9 @@ def main():
     rows = shuffled(candidates(files), args.seed)
 
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.kind != "both":
+        want = {"control": 0, "data": 0}
+        want[args.kind] = args.count
     added = []
     for path, number, name, old, new, kind in rows:
         if want[kind] == 0 or (path, str(number)) in taken:
@@ -95,7 +100,8 @@ def main():
         added.append((path, number, name, old.strip(), new.strip(), kind,
                       tests[unit]))
 
-    start = len(existing) + 1
+    # Ids are never reused, so a row that left the table keeps its number
+    start = max([int(l.split("\t")[0][1:]) for l in existing] + [0]) + 1
     with table.open("a") as handle:
         if not existing:
             handle.write("# id\tfile\tline\toperator\tkind\ttest\told\tnew\n")

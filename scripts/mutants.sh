@@ -21,6 +21,12 @@ for tool in verilator slang yosys eqy sby; do
   command -v "$tool" >/dev/null || { echo "mutants: FAIL, $tool not found"; exit 1; }
 done
 
+# A copy only counts as not building when the tree itself builds
+if ! (cd "$root" && slang -q -Irtl -f rtl/wry.f --top wry_top) >"$out/baseline.log" 2>&1; then
+  echo "mutants: FAIL, the tree does not compile, see $out/baseline.log"
+  exit 1
+fi
+
 selected() {
   [ -z "$only" ] || [[ ",$only," == *",$1,"* ]]
 }
@@ -55,6 +61,10 @@ prove_equiv() {
       done
       echo
     fi
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth $depth"
+    echo
     echo "[strategy sby]"
     echo "use sby"
     echo "depth $depth"
@@ -94,8 +104,7 @@ PY
   fi
   # Warnings are allowed, because a fault may well make one. Only a copy that
   # does not compile leaves the table.
-  if ! (cd "$work" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/wry.f \
-          --top-module wry_top && slang -q -Irtl -f rtl/wry.f --top wry_top) >"$work/build.log" 2>&1; then
+  if ! (cd "$work" && slang -q -Irtl -f rtl/wry.f --top wry_top) >"$work/build.log" 2>&1; then
     echo "$id NOBUILD" > "$work/result"
     return
   fi
