@@ -414,7 +414,7 @@ module wry_mdc_formal
       !rst_ni || !(u_dut.u_miss.fr_load_wb && mshr_key[u_dut.u_miss.wbf_mshr] == track_key
                    && u_dut.u_miss.wbf_data_i[VER_W-1:0] != ver_q));
 
-    // An unfilled row is neither cached nor, unless it is served from there,
+  // An unfilled row is neither cached nor, unless it is served from there,
   // in the buffer. The address tags in S1 always equal the tag array. The
   // key-tag array is cut, so its read data is free.
   logic [MDC_WAYS-1:0][MDC_TAG_W-1:0] s1_tag_word;
@@ -442,7 +442,7 @@ module wry_mdc_formal
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_unfilled
     logic [ MDC_SET_W-1:0] set;
     logic [ MDC_TAG_W-1:0] tag;
-        logic [  MDC_WAYS-1:0][MDC_TAG_W-1:0] word;
+    logic [  MDC_WAYS-1:0][MDC_TAG_W-1:0] word;
     logic [  MDC_WAYS-1:0] cached;
     logic [    NUM_WB-1:0] buffered;
 

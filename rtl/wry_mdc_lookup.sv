@@ -142,6 +142,7 @@ module wry_mdc_lookup
   logic                                         ifq_push;
   logic                                         ifq_full;
 
+  logic                                         s1_fill_write;
   logic                                         tag_we;
   logic         [MDC_SET_W-1:0]                 tag_waddr;
   wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_rdata;
@@ -149,21 +150,57 @@ module wry_mdc_lookup
   wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_wdata;
   wry_mdc_tag_t [ MDC_WAYS-1:0]                 tag_word_new;
 
+  logic         [ MDC_WAYS-1:0][ MDC_TAG_W-1:0] addr_rdata;
+  logic         [ MDC_WAYS-1:0][ MDC_TAG_W-1:0] addr_wmask;
+  logic         [ MDC_WAYS-1:0][ MDC_TAG_W-1:0] addr_wdata;
+  logic         [ MDC_WAYS-1:0][   KEY_TAG_W:0] key_rdata;
+  logic         [ MDC_WAYS-1:0][   KEY_TAG_W:0] key_wmask;
+  logic         [ MDC_WAYS-1:0][   KEY_TAG_W:0] key_wdata;
+
   // ===========================================================================
-  // Tag array
+  // Tag arrays
   // ===========================================================================
+  // Address tags and key tags are kept in two arrays, because only the key
+  // tags are written by changed rows. Together they fill five 128 x 64
+  // macros, as one array of 34-bit ways would.
+  always_comb begin
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      addr_wmask[w]        = tag_wmask[w].tag;
+      addr_wdata[w]        = tag_wdata[w].tag;
+      key_wmask[w]         = {tag_wmask[w].live, tag_wmask[w].key_tag};
+      key_wdata[w]         = {tag_wdata[w].live, tag_wdata[w].key_tag};
+      tag_rdata[w].tag     = addr_rdata[w];
+      tag_rdata[w].live    = key_rdata[w][KEY_TAG_W];
+      tag_rdata[w].key_tag = key_rdata[w][KEY_TAG_W-1:0];
+    end
+  end
+
   wry_ram_1r1w #(
       .DEPTH(MDC_SETS),
-      .WIDTH($bits(tag_rdata))
+      .WIDTH($bits(addr_rdata))
   ) u_tags (
       .clk_i  (clk_i),
       .re_i   (s0_valid_i),
       .raddr_i(s0_op_i.set),
-      .rdata_o(tag_rdata),
+      .rdata_o(addr_rdata),
+      .we_i   (s1_fill_write),
+      .waddr_i(tag_waddr),
+      .wmask_i(addr_wmask),
+      .wdata_i(addr_wdata)
+  );
+
+  wry_ram_1r1w #(
+      .DEPTH(MDC_SETS),
+      .WIDTH($bits(key_rdata))
+  ) u_keys (
+      .clk_i  (clk_i),
+      .re_i   (s0_valid_i),
+      .raddr_i(s0_op_i.set),
+      .rdata_o(key_rdata),
       .we_i   (tag_we),
       .waddr_i(tag_waddr),
-      .wmask_i(tag_wmask),
-      .wdata_i(tag_wdata)
+      .wmask_i(key_wmask),
+      .wdata_i(key_wdata)
   );
 
   // ===========================================================================
@@ -306,7 +343,6 @@ module wry_mdc_lookup
   logic                  s1_wr;
   logic [MDC_SLOT_W-1:0] s1_slot;
   logic                  s1_evict;
-  logic                  s1_fill_write;
   logic                  s1_walk_clear;
   logic                  s1_touch;
   logic [ MDC_WAY_W-1:0] s1_touch_way;

@@ -252,6 +252,12 @@ module wry_mdc_resp
     if (pred_push) begin
       part_busy_o[s2_req_q.part] = 1'b1;
     end
+    if (pred_cnt_q != '0) begin
+      part_busy_o[pred_q[pred_rptr_q].part] = 1'b1;
+    end
+    if (pred_cnt_q == 2'(PRED_DEPTH)) begin
+      part_busy_o[pred_q[!pred_rptr_q].part] = 1'b1;
+    end
   end
 
   // Request fields the row out stage does not use

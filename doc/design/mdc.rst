@@ -11,25 +11,25 @@ stages. Requests from the PC table and metadata prefetches enter at the
 admission point. Fills, replays and walker steps enter through a priority
 input ahead of it, so they never wait behind a request held there.
 
-Each way of the tag array also holds the key tag of its row and a flag that
-is set while the row has a live entry (a nonzero confidence). A predict or
+Besides its address tag, each way keeps the key tag of its row and a flag
+that is set while the row has a live entry (a nonzero confidence). A predict or
 training whose key does not own the cached row is settled at the tag compare
 without a data-array access.
 
 The unit is split into the files below.
 
-==================== ========================================================
-File                 Contents
-==================== ========================================================
-``wry_mdc.sv``       admission, stage 0, data-array port, busy, PMU
-``wry_mdc_lookup.sv`` tag array, stage 1, valid, dirty and LRU state, updates
-                     in flight
-``wry_mdc_resp.sv``  stage 2, response queue, update queue
-``wry_mdc_miss.sv``  miss registers, waiter lists, fill register, replay
-``wry_mdc_wb.sv``    writeback buffer and the write port
-``wry_mdc_data.sv``  data array of four banks
-``wry_mdc_walk.sv``  flush and invalidate walker
-==================== ========================================================
+===================== =======================================================
+File                  Contents
+===================== =======================================================
+``wry_mdc.sv``        admission, stage 0, data-array port, busy, PMU
+``wry_mdc_lookup.sv`` tag arrays, stage 1, valid, dirty and LRU state,
+                      updates in flight
+``wry_mdc_resp.sv``   stage 2, response queue, update queue
+``wry_mdc_miss.sv``   miss registers, waiter lists, fill register, replay
+``wry_mdc_wb.sv``     writeback buffer and the write port
+``wry_mdc_data.sv``   data array of four banks
+``wry_mdc_walk.sv``   flush and invalidate walker
+===================== =======================================================
 
 2. Pipeline
 ===========
@@ -52,7 +52,7 @@ S0 takes, in this order: a replay, a fill, a walker step, the hold register,
 a new request. A request accepted while S1 cannot take it goes into the hold
 register, and ``req_ready_o`` is low while the hold register is full. S0
 takes nothing in a cycle in which a changed row writes the tags of the set it
-would read, because the tag array returns undefined data on such a read.
+would read, because the key-tag array returns undefined data on such a read.
 
 ``req_ready_o`` is a function of flops only, and the free MSHR and waiter
 counts it compares are kept as counters. ``mdpf_ready_o`` is
@@ -76,7 +76,8 @@ The storage of the unit is listed below.
 Item                Size              Kind
 =================== ================= =========================================
 Data array          1,024 x 512       4 banks, each 2 x ``wry_ram_1p`` 256 x 256
-Tags                128 x (8 x 34)    ``wry_ram_1r1w``, five 128 x 64 macros
+Address tags        128 x (8 x 13)    ``wry_ram_1r1w``, two 128 x 64 macros
+Key tags            128 x (8 x 21)    ``wry_ram_1r1w``, three 128 x 64 macros
 Waiter requests     32 x 428          ``wry_ram_1r1w``
 Valid, dirty        1,024 each        flops
 Pseudo-LRU          128 x 7           flops
@@ -90,15 +91,17 @@ A slot is ``{set, way}``. Ways 2b and 2b+1 share bank b, and the address in a
 bank is ``{way[0], set}``. A bank not accessed in a cycle is in light sleep
 while ``ls_allow_i`` is high.
 
-A way of the tag array holds the fields below (``wry_mdc_tag_t``).
+A way of the two tag arrays holds the fields below (``wry_mdc_tag_t``). The
+address tag is kept apart because only the key tag and the live flag are
+written by changed rows.
 
-========= ==== ==============================================================
-Field     Bits Contents
-========= ==== ==============================================================
-``tag``   13   partition and upper row-index bits
-``key_tag`` 20 key tag of the stored row
-``live``  1    the stored row has an entry with nonzero confidence
-========= ==== ==============================================================
+=========== ==== ============================================================
+Field       Bits Contents
+=========== ==== ============================================================
+``tag``     13   partition and upper row-index bits
+``key_tag`` 20   key tag of the stored row
+``live``    1    the stored row has an entry with nonzero confidence
+=========== ==== ============================================================
 
 A fill writes the whole way from the fill data. A changed row from
 ``wry_rowupd`` writes ``key_tag`` and ``live`` of its way in the cycle it
@@ -363,7 +366,9 @@ false member                        foreign-key predict and member training,
 =================================== ==========================================
 
 ``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
-of ``formal/mdc_order.sby``. Its outputs go to ``build/formal``, or to the
+of ``formal/mdc_order.sby``. The key-tag array is cut there like the data
+array, so its read data is free and every settlement decision is open to the
+solver. Its outputs go to ``build/formal``, or to the
 folder named by ``FORMAL_OUT`` relative to the repository.
 
 10. Limitations
