@@ -459,12 +459,13 @@ perf_throttle          main     target 5
 
 The smoke and main suites run on every build, each against the model built
 with the same features left out, because the model takes the build from the
-harness. The perf tests run on the full build only. Their targets are stated
-for the block as shipped, and the 20-minute budget of ``make test`` does not
-hold six copies of them. Every other test applies to every build. A test
-that sets a ``CTRL`` bit for a feature that is left out (``no_probe_ctrl``
-on ``no_probe`` and ``no_mdpf``) then runs with the feature absent, which
-the model follows.
+harness. Every test applies to every build. Five tests run on the full build
+only, because the 20-minute budget of ``make test`` does not hold six copies
+of them: ``cold_start`` and the four perf tests. They can be run on any other
+build with ``make top-suite``, and their targets are stated for the block as
+shipped. A test that sets a ``CTRL`` bit of a feature that is left out
+(``no_probe_ctrl`` on ``no_probe`` and ``no_mdpf``) runs with the feature
+absent, which the model follows.
 
 6. Cover points
 ===============
@@ -510,7 +511,8 @@ section 5 on all six builds in one runner, longest tests first, with
 ``TB_JOBS`` runs at once (the number of processors by default). The runner
 prints one line per run (``PASS``, ``FAIL``, ``XFAIL`` for a test listed in
 ``dv/tests/known_failures.txt``, or ``XPASS`` for a listed test that passed)
-with the target and figure lines of the run. It closes with one line
+with its wall-clock and CPU time and the target and figure lines of the
+run. It closes with one line
 ``N passed, M failed, K expected failures`` for the whole of ``make test``.
 ``N`` counts the unit targets, which have all passed when the runner starts,
 and ``M`` counts only failures that are not listed. The runner exits

@@ -8,6 +8,7 @@ import os
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -53,28 +54,38 @@ def run_one(binary, build, name, timeout, arguments, plusargs, logs):
     log_path = os.path.join(logs, name + ".log")
     command = [binary] + arguments + ["--target", "test"] + plusargs
     start = time.time()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=timeout, check=False)
-        output = result.stdout.decode(errors="replace")
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace")
-        output += f"\nrun_tests: timed out after {timeout} s\n"
-        code = None
-    except OSError as error:
-        output = f"run_tests: cannot run {binary}: {error}\n"
-        code = None
-    elapsed = time.time() - start
+    timed_out = threading.Event()
+    cpu = 0.0
     with open(log_path, "w", encoding="utf-8") as handle:
-        handle.write(" ".join(shlex.quote(part) for part in command) + "\n" + output)
+        handle.write(" ".join(shlex.quote(part) for part in command) + "\n")
+        handle.flush()
+        try:
+            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
+        except OSError as error:
+            handle.write(f"run_tests: cannot run {binary}: {error}\n")
+            process = None
+        code = None
+        if process:
+            # wait4 gives the run's own CPU time, which the time budget is sized on
+            timer = threading.Timer(timeout, lambda: (timed_out.set(), process.kill()))
+            timer.start()
+            _, status, usage = os.wait4(process.pid, 0)
+            timer.cancel()
+            process.returncode = os.waitstatus_to_exitcode(status)
+            code = None if timed_out.is_set() else process.returncode
+            cpu = usage.ru_utime + usage.ru_stime
+            if timed_out.is_set():
+                handle.write(f"\nrun_tests: timed out after {timeout} s\n")
+    elapsed = time.time() - start
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        output = handle.read()
 
     # A pass needs both the exit status and the closing result line
     lines = output.splitlines()
     results = [line for line in lines if line.startswith("result ")]
     passed = code == 0 and bool(results) and results[-1] == "result PASS"
     if code is None:
-        reason = "timed out" if "timed out" in output else "could not run"
+        reason = "timed out" if timed_out.is_set() else "could not run"
     elif results and results[-1].startswith("result FAIL"):
         reason = results[-1][len("result FAIL: "):]
     elif code < 0:
@@ -88,7 +99,7 @@ def run_one(binary, build, name, timeout, arguments, plusargs, logs):
         if errors:
             reason += ": " + errors[0].split("%Error: ", 1)[-1]
     figures = [line for line in lines if line.startswith(("target ", "figure "))]
-    return build, name, passed, reason, elapsed, figures
+    return build, name, passed, reason, elapsed, cpu, figures
 
 
 def main():
@@ -121,6 +132,7 @@ def main():
     # Longest first, so the perf tests do not finish the run alone
     order = sorted(tests, key=lambda test: -test[2])
     start = time.time()
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = []
         for build, name, timeout, arguments in order:
@@ -128,7 +140,8 @@ def main():
             logs = os.path.join(args.logs, build, "logs")
             futures.append(pool.submit(run_one, binary, build, name, timeout, arguments, plusargs, logs))
         for future in concurrent.futures.as_completed(futures):
-            build, name, passed, reason, elapsed, figures = future.result()
+            build, name, passed, reason, elapsed, cpu, figures = future.result()
+            cpu_total += cpu
             expected = listed(known, build, name)
             if passed:
                 verdict = "XPASS" if expected else "PASS"
@@ -137,13 +150,13 @@ def main():
                 verdict = "XFAIL" if expected else "FAIL"
                 detail = reason
             counts[verdict] += 1
-            print(f"{verdict:5} {build:8} {name:24} {elapsed:7.1f} s  {detail}".rstrip())
+            print(f"{verdict:5} {build:8} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {detail}".rstrip())
             for figure in figures:
                 print(f"      {figure}")
             sys.stdout.flush()
 
     wall = time.time() - start
-    print(f"top-level: {len(tests)} runs on {len(builds)} builds in {wall:.0f} s, "
+    print(f"top-level: {len(tests)} runs on {len(builds)} builds in {wall:.0f} s, {cpu_total:.0f} s CPU, "
           f"{counts['XPASS']} listed as known failures passed, logs in {args.logs}/<build>/logs")
     if args.prior_passed:
         print(f"unit: {args.prior_passed} make targets passed before the top-level tests")

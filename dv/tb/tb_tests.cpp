@@ -1068,7 +1068,7 @@ int test_registers(Tb& tb, const Options&) {
   if (build & ~0x1fu) tb.flag(strf("BUILD 0x%08x has bits above 4", build));
 
   // Unmapped addresses answer pslverr on reads and writes, and change nothing
-  std::vector<uint32_t> unmapped = {0x034, 0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1C0, 0x1F8, 0x200, 0x400, 0xFFC};
+  std::vector<uint32_t> unmapped = {0x034, 0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1C8, 0x1F8, 0x200, 0x400, 0xFFC};
   for (uint32_t offset : unmapped) {
     Tb::ApbResult r = tb.apb(false, offset, 0);
     Tb::ApbResult w = tb.apb(true, offset, 0xffffffff);
