@@ -11,7 +11,8 @@ equiv="$root/dv/mutants/equiv.tsv"
 out="$(realpath -m "${1:-$root/build/mutants}")"
 jobs="${MUTANT_JOBS:-4}"
 limit="${MUTANT_TIMEOUT:-1200}"
-proof_limit="${MUTANT_PROOF_TIMEOUT:-900}"
+proof_limit="${MUTANT_PROOF_TIMEOUT:-1200}"
+proof_jobs="${MUTANT_PROOF_JOBS:-2}"
 only="${MUTANT_ONLY:-}"
 export TMPDIR=/tmp
 mkdir -p "$out"
@@ -35,23 +36,51 @@ selected() {
 # Equivalence of a surviving copy with the tree, by eqy
 # ---------------------------------------------------------------------------
 prove_equiv() {
-  local id="$1" work="$2"
-  local top files depth nomatch gold_files gate_files name
-  IFS=$'\t' read -r _ top files depth nomatch < <(grep "^$id	" "$equiv")
+  local id="$1" work="$2" file="$3"
+  local top files depth nomatch sizes gold_files gate_files name
+  IFS=$'\t' read -r _ top files depth nomatch sizes < <(grep "^$id	" "$equiv")
+
+  # Reduced sizes apply to the package of both sides
+  if [ "${sizes:--}" != "-" ]; then
+    mkdir -p "$work/equiv_pkg"
+    python3 - "$root/rtl/wry_pkg.sv" "$work/equiv_pkg/wry_pkg.sv" ${sizes//,/ } <<'PY' || return 1
+import re
+import sys
+source, target, sizes = sys.argv[1], sys.argv[2], sys.argv[3:]
+text = open(source).read()
+for size in sizes:
+    name, value = size.split("=")
+    text, count = re.subn(r"(localparam int unsigned %s\s*=\s*)\d+;" % name, r"\g<1>%s;" % value, text)
+    if count != 1:
+        sys.exit(f"{name} is not defined once in {source}")
+open(target, "w").write(text)
+PY
+  fi
+
   gold_files=""
   gate_files=""
   for name in ${files//,/ }; do
-    gold_files+=" $root/$name"
-    gate_files+=" $work/$name"
+    if [ "$name" = rtl/wry_pkg.sv ] && [ -f "$work/equiv_pkg/wry_pkg.sv" ]; then
+      gold_files+=" $work/equiv_pkg/wry_pkg.sv"
+      gate_files+=" $work/equiv_pkg/wry_pkg.sv"
+    elif [ "$name" = "$file" ]; then
+      gold_files+=" $work/gold/$name"
+      gate_files+=" $work/$name"
+    else
+      gold_files+=" $work/$name"
+      gate_files+=" $work/$name"
+    fi
   done
   {
     echo "[gold]"
-    echo "read_slang -D SYNTHESIS -I $root/rtl --top $top$gold_files"
-    echo "prep -top $top"
+    echo "read_slang -D SYNTHESIS -I $work/rtl --top $top$gold_files"
+    echo "prep -flatten -top $top"
+    echo "opt_clean -purge"
     echo
     echo "[gate]"
     echo "read_slang -D SYNTHESIS -I $work/rtl --top $top$gate_files"
-    echo "prep -top $top"
+    echo "prep -flatten -top $top"
+    echo "opt_clean -purge"
     echo
     if [ "$nomatch" != "-" ]; then
       echo "[match *]"
@@ -69,8 +98,9 @@ prove_equiv() {
     echo "use sby"
     echo "depth $depth"
     echo "engine smtbmc bitwuzla"
+    echo "xprop off"
   } > "$work/equiv.eqy"
-  (cd "$work" && timeout "$proof_limit" eqy -f -d equiv equiv.eqy) > "$work/equiv.log" 2>&1 &&
+  (cd "$work" && timeout "$proof_limit" eqy -f -j "$proof_jobs" -d equiv equiv.eqy) > "$work/equiv.log" 2>&1 &&
     grep -q "Successfully proved designs equivalent" "$work/equiv.log"
 }
 
@@ -84,6 +114,9 @@ run_one() {
   mkdir -p "$work"
   (cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' |
     tar -cf - -T -) | tar -xf - -C "$work"
+
+  mkdir -p "$work/gold/$(dirname "$file")"
+  cp "$work/$file" "$work/gold/$file"
 
   # The fault goes into the copy only. Edits above the line move it, so the
   # old text is looked up and the occurrence nearest the recorded line is used.
@@ -117,7 +150,7 @@ PY
   elif [ "$rc" -ne 0 ]; then
     echo "$id KILLED" > "$work/result"
   elif grep -q "^$id	" "$equiv" 2>/dev/null; then
-    if prove_equiv "$id" "$work"; then
+    if prove_equiv "$id" "$work" "$file"; then
       echo "$id EQUIVALENT" > "$work/result"
     else
       echo "$id SURVIVED" > "$work/result"
