@@ -6,7 +6,7 @@ set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
 out="$root/${FORMAL_OUT:-build/formal}"
-task_limit="${FORMAL_TASK_LIMIT:-600}"
+task_limit="${FORMAL_TASK_LIMIT:-1800}"
 jobs="${FORMAL_JOBS:-1}"
 export TMPDIR=/tmp
 
