@@ -207,6 +207,10 @@ for index in 0 1; do
     tail -20 "$log"
     fail "timing failed at corner $corner, see $log"
   }
+  # OpenSTA only warns about a missing module or a port of the wrong width
+  if grep -E "Warning (198|200):" "$log" | head -3 | grep .; then
+    fail "netlist does not link, see $log"
+  fi
   for key in $keys; do
     value=$(awk -v key="$key" '$1 == "wry_result" && $2 == key { print $3 }' "$log")
     [ -n "$value" ] || fail "$key missing from $log"

@@ -73,13 +73,17 @@ set internal_from [concat [all_registers -clock_pins] $macro_clocks]
 set internal_to [concat [all_registers -data_pins] $macro_inputs \
   [get_pins -quiet -of_objects $clock_gates -filter "name == ENA"]]
 
-proc class_args {class} {
-  global internal_from internal_to
-  switch $class {
-    internal    { return [list -from $internal_from -to $internal_to] }
-    input       { return [list -from [all_inputs -no_clocks] -to $internal_to] }
-    output      { return [list -from $internal_from -to [all_outputs]] }
-    feedthrough { return [list -from [all_inputs -no_clocks] -to [all_outputs]] }
+# One path group per class, so that the classes are sorted out in a single
+# search. Filtering every query by thousands of pins instead takes minutes.
+set classes {}
+foreach {class from to} [list \
+  internal    $internal_from          $internal_to \
+  input       [all_inputs -no_clocks] $internal_to \
+  output      $internal_from          [all_outputs] \
+  feedthrough [all_inputs -no_clocks] [all_outputs]] {
+  if {[llength $from] && [llength $to]} {
+    group_path -name $class -from $from -to $to
+    lappend classes $class
   }
 }
 
@@ -91,12 +95,12 @@ proc report_class_paths {delay count} {
   puts ""
   puts [format "%-6s %-11s %10s %6s %6s  %s" $kind class slack levels fanout path]
   foreach class {internal input output feedthrough} {
-    set args [class_args $class]
-    if {[llength [lindex $args 1]] == 0 || [llength [lindex $args 3]] == 0} {
+    if {[lsearch -exact $::classes $class] < 0} {
       set worst($class) none
       set failing($class) 0
       continue
     }
+    set args [list -path_group $class]
 
     set path_ends [find_timing_paths -path_delay $delay {*}$args -sort_by_slack \
       -group_path_count [expr {$count * 50}] -endpoint_path_count 1 \
@@ -147,8 +151,8 @@ proc unit_levels {path_end} {
     if {[is_port $pin] || [get_property $pin direction] ne "output"} {
       continue
     }
-    set name [get_full_name $pin]
-    set unit [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : "top"}]
+    set parts [split [get_full_name $pin] /]
+    set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "top"}]
     if {![dict exists $counts $unit]} {
       dict set counts $unit 0
       lappend order $unit
@@ -163,8 +167,7 @@ proc unit_levels {path_end} {
   return [join [lmap unit $order {format %s:%d $unit [dict get $counts $unit]}] " "]
 }
 
-# Worst setup path leaving every output bus of every unit. The slack of a bus
-# is that of its worst bit, taken from the leaf pin that drives it.
+# Worst setup path leaving every output bus of every unit
 proc report_boundaries {units} {
   set rows {}
   foreach cell [get_cells *] {
@@ -173,38 +176,28 @@ proc report_boundaries {units} {
     }
     set buses {}
     foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
-      set driver [get_pins -quiet -leaf -of_objects [get_nets -of_objects $pin] \
-        -filter "direction == output"]
-      if {[llength $driver] != 1} {
-        continue
-      }
-      set slack [get_property $driver slack_max]
-      if {$slack eq "" || $slack > 1e20} {
-        continue
-      }
-      set bus [regsub {\[[0-9]+\]$} [get_full_name $pin] ""]
-      if {![dict exists $buses $bus] || $slack < [lindex [dict get $buses $bus] 0]} {
-        dict set buses $bus [list $slack $driver]
-      }
+      dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $pin] ""] $pin
     }
-    dict for {bus worst} $buses {
-      lappend rows [list [lindex $worst 0] $bus [lindex $worst 1]]
+    # A path end is freed by the next search, so each is printed at once.
+    dict for {bus pins} $buses {
+      set path_end [find_timing_paths -path_delay max -through $pins]
+      if {[llength $path_end] != 1} {
+        lappend rows [list 1e30 [format "%-8s %10s  %-40s %s" boundary none $bus \
+          "(no constrained path)"]]
+        continue
+      }
+      set slack [get_property $path_end slack]
+      set from [point_name [get_property $path_end startpoint]]
+      set to [point_name [get_property $path_end endpoint]]
+      lappend rows [list $slack [format "%-8s %10.1f  %-40s %s -> %s (%s)" boundary \
+        $slack $bus $from $to [unit_levels $path_end]]]
     }
   }
 
   puts ""
   puts [format "%-8s %10s  %-40s %s" boundary slack bus "path and levels by unit"]
   foreach row [lsort -real -index 0 $rows] {
-    lassign $row slack bus driver
-    set path_end [find_timing_paths -path_delay max -through $driver]
-    if {[llength $path_end] == 0} {
-      puts [format "%-8s %10.1f  %-40s %s" boundary $slack $bus "(no path)"]
-      continue
-    }
-    set from [point_name [get_property $path_end startpoint]]
-    set to [point_name [get_property $path_end endpoint]]
-    puts [format "%-8s %10.1f  %-40s %s -> %s (%s)" boundary $slack $bus \
-      $from $to [unit_levels $path_end]]
+    puts [lindex $row 1]
   }
 }
 
