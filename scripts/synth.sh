@@ -208,7 +208,7 @@ for index in 0 1; do
     fail "timing failed at corner $corner, see $log"
   }
   # OpenSTA only warns about a missing module or a port of the wrong width
-  if grep -E "Warning (198|200):" "$log" | head -3 | grep .; then
+  if grep -E -m 3 "Warning (198|200):" "$log"; then
     fail "netlist does not link, see $log"
   fi
   for key in $keys; do
