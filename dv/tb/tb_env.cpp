@@ -674,6 +674,7 @@ void Tb::process(const Sample& s) {
   errors_pending_.clear();
 
   // Walk completion on a rising interrupt
+  if (s.irq && !irq_enable_ && !irq_) fail("irq_o raised with IRQ_ENABLE clear");
   if (s.irq && !irq_) {
     unsigned pending = walks_pending_;
     if (pending && !(pending & (pending - 1))) complete_walk(unsigned(__builtin_ctz(pending)));
@@ -949,6 +950,7 @@ void Tb::reset_assert() {
   degree_      = 0;
   walks_pending_ = 0;
   secure_train_ = false;
+  irq_enable_   = 0;
   credit_in_    = false;
   probe_rsp_in_ = false;
   apply_pins();
@@ -1021,6 +1023,7 @@ void Tb::write(uint32_t address, uint32_t value) {
     credit_reload_ = credits;
     credits_       = int(credits);
   }
+  if (address == reg::kIrqEnable) irq_enable_ = value & 0xff;
   if (address == reg::kCtrl) {
     probe_on_     = feature(3) && ((value >> 4) & 1);
     secure_train_ = (value >> 1) & 1;

@@ -364,6 +364,7 @@ private:
   unsigned                  degree_  = 0;
   bool                      irq_     = false;
   bool                      secure_train_ = false;
+  uint32_t                  irq_enable_   = 0;
   unsigned                  walks_pending_ = 0;
   uint64_t                  last_event_edge_ = 0;
   uint64_t                  first_event_edge_ = 0;

@@ -321,6 +321,7 @@ void print_common(Tb& tb) {
 
 // Flush a partition and wait for its completion
 bool flush_partition(Tb& tb, unsigned part) {
+  tb.write(reg::kIrqEnable, 0x0f);
   tb.expect_walk(part);
   tb.write(reg::kCmd, part | 1u << 2);
   wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "flush completion");
