@@ -102,11 +102,13 @@ module wry_combine
   assign state = pc_state_i[read_idx_q];
 
   // The newest write is forwarded whole. The write before it met this read in
-  // the array, so a read of that entry is retried instead.
+  // the array, so a read of that entry is retried instead. Writes of one
+  // entry are at least three cycles apart, so the two cases never meet, and
+  // the hazard and pred_ready_o stay clear of the pc_state_i mux.
   assign forward = wr_valid && wr_idx == read_idx_q && wr_gen == state.gen && state.valid;
   assign hazard  = (pool_valid_q && pool_write_q && pool_q.hdr.idx == read_idx_q) ||
                    (order_valid && order_idx == read_idx_q) ||
-                   (wprev_valid_q && wprev_idx_q == read_idx_q && !forward);
+                   (wprev_valid_q && wprev_idx_q == read_idx_q);
 
   assign ram_stream = ram_rdata;
   assign stream = forward ? wr_stream : ram_stream;
@@ -496,6 +498,7 @@ module wry_combine
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
   `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
   `WRY_ASSERT(a_one_consumer, $onehot0({take_row, take_hold, take_trig}))
+  `WRY_ASSERT(a_write_spacing, !(wr_valid && wprev_valid_q && wr_idx == wprev_idx_q))
   `WRY_ASSERT(a_stream_write_sane, wr_en |-> stream_sane(wr_stream))
   `WRY_ASSERT(a_no_output_sampled, sampled_i |-> !(pool_valid_o || obs_valid_o || wr_en))
   `WRY_ASSERT_KNOWN(a_ready_known, pred_ready_o)

@@ -7,16 +7,23 @@ Wryneck-PF Prediction Path Design Notes
 
 The prediction path is two units on the gated prediction clock. ``wry_combine``
 merges each returning key row into the running stream of its PC entry, writes
-the stream back after cutting it to 24 candidates, and forms the pools of
-merge and trigger batches. ``wry_rank`` turns a pool into a batch of at most
-k × l lines with a comparison-matrix sorter. Both take one pool per cycle and
-neither can stall the other.
+the stream back in the active ordering after cutting it to 24 candidates, and
+forms the pools of merge and trigger batches. ``wry_rank`` turns a pool into a
+batch of at most k × l lines with a comparison-matrix sorter. Both take one
+pool per cycle and neither can stall the other.
 
-The stream array has one row per PC entry, 24 candidates of 53 bits
-(``wry_cand_t``), in a 64 x 1,272 ``wry_ram_1r1w``. A candidate's position is
-stored as of the stream's last write. The access count of that write (the
-base) and a live flag are held by ``wry_pctab``, so the current position is
-the stored position minus (*A* − base), and an access never writes the array.
+The stream array has one row per PC entry, 24 candidates of 58 bits
+(``wry_stream_cand_t``), in a 64 x 1,392 ``wry_ram_1r1w``, which maps to 22
+``fakeregfile_64x64`` macros. A candidate's position is stored as of the
+stream's last write. The access count of that write (the base) and a live
+flag are held by ``wry_pctab``, so the current position is the stored
+position minus (*A* − base), and an access never writes the array.
+
+Every ordering compare is 14 bits wide (confidence, context and position).
+Ties are broken by slot, so the line address never enters a compare. Lines
+are told apart by a line id that travels with each candidate. Candidates of
+one line carry the same id, and candidates of different lines carry
+different ids. Stored ids are 5 bits and pool ids are 6 bits.
 
 2. Merge pipeline
 =================
@@ -31,26 +38,34 @@ Cycle Unit                 Step
 5     ``wry_combine``      row arrives, stale and tag checks, shift, merge
 6     ``wry_combine``      pool out, comparison matrix of the cut
 6     ``wry_rank``         pool filter and duplicate merge
-7     ``wry_combine``      win count and placement of the cut
+7     ``wry_combine``      win count, placement and id renumbering of the
+                           cut
 7     ``wry_rank``         comparison matrix
 8     ``wry_combine``      stream write and base announcement
 8     ``wry_rank``         win count and placement
-9     ``wry_rank``         batch out
+9     ``wry_rank``         batch out, merge record out
 ===== ==================== ===============================================
 
 The merge itself is one cycle. Stream candidates are shifted to the current
 count and their expired entries dropped. Each row entry is compared with
-every candidate (264 line compares), and its target position with the
-candidate's current position. A training never leaves two nonzero entries with one line and
-position in a row, so a candidate meets at most one entry and the added
-confidence is an OR of the matching entries. This is checked by an assertion
-on every row response. The 11 unmatched entries become new candidates in
-slots 24 to 34 of the pool.
+every live candidate (264 line compares), and its target position with the
+candidate's current position. A training never leaves two nonzero entries
+with one line and position in a row, so a candidate meets at most one entry
+and the added confidence is an OR of the matching entries. This is checked
+by an assertion on every row response. The 11 unmatched entries become new
+candidates in slots 24 to 34 of the pool, after the stream's slots 0 to 23.
+
+The line compares of the merge also give the ids of the new candidates. A
+row entry whose line is held by a live candidate takes that candidate's id.
+Any other entry takes 24 plus the index of the first row entry with the same
+line (55 compares inside the row). Stored ids are below 24, so a new line
+never takes the id of a stored one.
 
 The cut keeps the 24 first candidates of the active ordering. It reuses the
-sorter of ``wry_rank``, with every pair compared in one cycle and the win
-count placing each kept candidate in its slot in the next, so the stream is
-stored in order.
+matrix and placement of ``wry_rank``, so the stream is stored in order and a
+tie keeps the earlier slot. After placement each kept candidate takes as its
+id the first slot that holds the same pool id (276 compares of 6 bits). Ids
+stored in the array are therefore slot numbers below 24.
 
 3. Stream read port
 ===================
@@ -88,17 +103,21 @@ entries or when its head has waited eight cycles. An urgent queue takes the
 read port and holds ``pred_ready_o`` low, so triggers drain at one per cycle
 and the queue never overflows, which an assertion checks.
 
-A trigger pools at its own count (``hdr.acc`` = ``trig_i.acc``). When a merge
-of the entry was written after the trigger was raised, the stream no longer
-holds positions for the earlier count, and the pool is taken at the stream's
-base instead. Both counts lie between the trigger and the current count.
+A trigger raised at count *T* pools at *T* when the stream's base is *T* or
+earlier. When a merge of the entry was written after the trigger was raised,
+the stream no longer holds positions for *T*, and the pool is taken at the
+base instead, with every candidate at its stored position. ``hdr.acc`` is the
+count the pooled positions are relative to in both cases, and it lies
+between the trigger and the current count.
 
 ``wry_pctab`` clears the live flag of a stream once its entry is 8 accesses
 past the base, when every candidate has expired. A trigger that waits can
-see that happen, although its own count is within the span. Each queued
-trigger therefore also keeps the live flag seen when it was queued, and the
-pool uses it together with the current flag. The base is unchanged until the
-next write, so the trigger still finds its candidates.
+see that happen although *T* is within the span, so each queued trigger
+keeps a live flag of its own. The flag is set when the stream is live at the
+push, and again by every stream write of the entry while the trigger waits,
+including one in the push cycle. A write can land after the push for a
+merge counted before *T*, and the flag then still lets the pool find the
+candidates due after *T*.
 
 Each queued trigger keeps the generation of the owner that raised it. The
 trigger reaches ``wry_combine`` one cycle after its access, when an allocation
@@ -114,43 +133,50 @@ pseudo-LRU, so the 4-bit generation cannot wrap under a waiting trigger.
 5. Ordering rules seen by the model
 ===================================
 
-A pool sees every merge whose pool left ``wry_combine`` before it, and none
-after. Merge records (``obs_merge``) leave one cycle after the merge, together
-with the merge's pool. A merge batch reports *A* of its
-merge in ``hdr.acc``, and the record's age is *A* − 1 − the key's index at
-that moment.
+Pools reach ``wry_rank`` in the order they are formed, and a pool sees every
+merge whose pool left ``wry_combine`` before it. The merge record
+(``obs_merge``) is delayed by ``RANK_DEPTH`` (3) cycles, so it leaves in the
+cycle its merge batch leaves ``wry_rank``. The merge records seen before a
+batch record are therefore exactly the merges that the batch pooled after. A
+merge batch reports *A* of its merge in ``hdr.acc``, and the record's age is
+*A* − 1 − the key's index at that moment.
 
 When ``sampled_i`` is high, every record, pool and stream write of that cycle
-is suppressed, and the held row, the trigger queue and both pipelines are
-cleared. A merge whose record was already out can still lose its batch inside
-``wry_rank``, which also clears its stages in sampled mode. ``idle_o`` is high
-once nothing is held, queued or in flight.
+is suppressed, and the held row, the trigger queue, the record delay and both
+pipelines are cleared. ``wry_rank`` clears its stages in the same cycles, so
+a merge loses its record exactly when it loses its batch. ``idle_o`` is high
+once nothing is held, queued or in flight, and the prediction clock can then
+stop.
 
 6. Batch selection
 ==================
 
 ``wry_rank`` has three stages. The first pools the candidates at positions 1
-to k and merges the copies of a line. Copies of a line sit at distinct
-positions, so the sum takes one term per position (four at most), and the
-copy at the nearest position represents the line. The second compares every
-pair of the 35 slots on the key {confidence, context} or {context,
-confidence}, then nearer position, then lower line. The third counts each
-candidate's losses with a balanced adder tree, places it in that slot, and
-keeps the first min(k × l, pool size) slots.
+to k and merges the copies of a line. Copies are found by line id (595
+compares of 6 bits). They sit at distinct positions, so the sum takes one
+term per position (four at most). The copy at the nearest position stands
+for the line and keeps its slot, which is the slot the ordering sees. The
+second stage compares every pair of the 35 slots on the 14-bit key
+{confidence, context, position} or {context, confidence, position}, with the
+earlier slot ahead on a tie. The third counts each candidate's losses with a
+balanced adder tree, places it in that slot, and keeps the first
+min(k × l, pool size) slots.
 
 The data registers of the two units are listed below.
 
 =================== ====== ===========================================
 Stage               Bits   Contents
 =================== ====== ===========================================
-combine pool        1,893  header, 35 merged candidates, generation
+combine pool        2,103  header, 35 merged candidates, generation
 combine hold        589    one row response
-combine cut order   2,468  595 pair bits, 35 candidates, entry, base,
+combine cut order   2,678  595 pair bits, 35 candidates, entry, base,
                            generation
-combine write       1,290  24 candidates, entry, base, generation
+combine write       1,410  24 stored candidates, entry, base,
+                           generation
 combine triggers    560    16 queued triggers, generations and live flags
 combine owner bits  64     low generation bit of every entry
-rank stage 1        1,895  header, ordering, pick count, 35 candidates
+combine records     102    three merge records in delay
+rank stage 1        2,105  header, ordering, pick count, 35 candidates
 rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
                            valid flags
 rank stage 3        647    batch
@@ -160,7 +186,8 @@ rank stage 3        647    batch
 ===============
 
 The unit testbenches take their expected values from models written from the
-method description alone.
+method description alone. Both models keep candidates in slot order and sort
+with position and slot as the last keys, and neither reads a line id.
 
 ================== ========================================================
 Test               Coverage
@@ -168,22 +195,31 @@ Test               Coverage
 ``unit-rank``      6,000 random pools with duplicates and ties, both
                    orderings, every k and l, back-to-back pools, empty and
                    full batches, sampled mode in flight, latency and
-                   ``idle_o``
+                   ``idle_o``, pairs tied up to the slot, lines with three
+                   or more copies, and lines whose nearest copy follows a
+                   farther one in slot order
 ``unit-combine``   hit at age 0 merged on arrival, late rows, a stale row
                    after 16 reallocations (generation wrapped, key list
                    emptied), a key that left the list, tag miss, the cut at
-                   24 with ties in both orderings, back-to-back merges of
-                   one PC, triggers under merge traffic, triggers whose
-                   entry is reallocated in the trigger cycle or while
-                   queued, triggers whose stream dies while they wait,
-                   sampled-mode discard, wrong and missing early indexes;
-                   run with and without voting
+                   24 with ties kept in slot order in both orderings,
+                   back-to-back merges of one PC, triggers under merge
+                   traffic, a trigger that pools after a later merge of its
+                   PC, a trigger raised before the write of an earlier merge
+                   and pooled after the stream died, triggers whose entry is
+                   reallocated in the trigger cycle or while queued,
+                   sampled-mode discard, wrong and missing early indexes,
+                   line ids checked against lines in every pool; run with
+                   and without voting
 ================== ========================================================
 
-The combine testbench models ``wry_pctab`` and the row source, checks every
-merge record, pool and base announcement, and requires each
-case above to be reached. Timing of the merge cycle and of the cut placement
-has not yet been checked by synthesis.
+The combine testbench models ``wry_pctab`` and the row source. It checks
+every pool in slot order, every base announcement, and every merge record in
+the cycle ``RANK_DEPTH`` after its pool, and it requires each case above to
+be reached. A trigger pool must sit at the later of its own count and the
+count of the last merge pooled before it. ``unit-rank`` was also run against
+the former matrix with line-address ties, and ``unit-combine`` against copies
+with the earlier trigger live flag, without the record delay, with
+line-address ties and without id renumbering. Every copy failed.
 
 8. Issue stage
 ==============
