@@ -580,7 +580,9 @@ events with ``late``), unused prefetches (type 2 events), trainings that were
 not discarded, and matches among them. An epoch of full mode is *low* when
 trainings > 0 and 8 × matches < MATCH_LOW × trainings, or when useful +
 unused > 0, 8 × useful < ACC_LOW × (useful + unused) and the degree in force
-is 1. An epoch of sampled mode is never low. At the end of each epoch, with
+is 1. An epoch of sampled mode is never low, and neither is the first epoch
+of full mode after an exit, so the block re-enters sampled mode at the
+earliest at the end of the third epoch after an exit. At the end of each epoch, with
 ``CTRL.THROTTLE_EN`` set, the block applies the first rule that holds:
 
 ======= ===================================================== =================
@@ -616,9 +618,7 @@ the sampled class is cut less.
 
 A correlated workload that starts from reset looks uncorrelated on its first
 pass, because every key is new. Its second pass shows matches and returns
-the block to full mode, and from its third pass it stays there. The epoch
-that follows an exit counts as not low, so entry after an exit again needs
-two low epochs.
+the block to full mode, and from its third pass it stays there.
 
 Entering sampled mode drops every queued prefetch and empties every stream,
 and rows that return for predicts are discarded without an observation
