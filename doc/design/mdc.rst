@@ -383,3 +383,8 @@ folder named by ``FORMAL_OUT`` relative to the repository.
   outcome and observation record come from one place. It takes an update
   slot but no data-array access.
 * Replays are not settled from the tags.
+* The bounded task of ``formal/mdc_order.sby`` (``fill``, depth 16) did not
+  finish after the key-tag change. A run with a 1,500 s limit on a loaded
+  machine found no failing assertion in steps 0 to 14 and left step 15
+  undecided, so the task is reported as undecided, not passed. The ``mshr``
+  and ``wb`` proofs pass.
