@@ -632,10 +632,8 @@ module wry_mdc_formal
   // ===========================================================================
   a_req_answered_once : assert property (@(posedge clk_i)
       !rst_ni || answers == '0 || (answers == 2'd1 && track_seen_q && !track_done_q));
-  // part_busy_o does not cover a response that waits in the response queue
   a_req_held : assert property (@(posedge clk_i)
-      !rst_ni || !track_seen_q || track_done_q || part_busy[track_part_q]
-      || (pred_valid && pred.seq == track_seq));
+      !rst_ni || !track_seen_q || track_done_q || part_busy[track_part_q]);
   a_req_progress : assert property (@(posedge clk_i)
       !rst_ni || !track_seen_q || track_done_q || track_age_q < AGE_W'(PROGRESS_BOUND));
 

@@ -151,11 +151,9 @@ module mdc_props
       && (!answer_pop_drop || open_q[pop_req.seq]))
     else $error("assertion a_req_answered_once failed");
 
-  // part_busy_o does not cover a response that waits in the response queue
   for (genvar p = 0; p < NUM_PART; p++) begin : g_part
     a_req_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        open_count_q[p] == '0 || part_busy_o[p]
-        || (open_count_q[p] == COUNT_W'(1) && pred_valid_o && pred_o.part == PART_W'(p) && open_q[pred_o.seq]))
+        open_count_q[p] == '0 || part_busy_o[p])
       else $error("assertion a_req_held failed for partition %0d", p);
   end
 
