@@ -90,6 +90,14 @@ consumer then re-reads. The write in progress is forwarded whole, together
 with its base, when its entry still has the generation it was merged under.
 Two merges of one PC are therefore at least three cycles apart.
 
+The hazard, ``pred_ready_o`` and the read address use no field of
+``pc_state_i``, so none of the three outputs follows the 64-entry state bus.
+The bus is selected by ``read_idx_q`` in the merge cycle, by ``trig_i.idx``
+at a trigger push and by the write stage's entry for the write enable. The
+first selection starts the merge path and is not registered, because a copy
+taken at the read edge would lag the key list, which ``wry_pctab`` forwards
+from the same edge.
+
 A write whose entry was reallocated since its merge is dropped. The same rule
 is expected of ``wry_pctab``: a base announcement that meets an allocation of
 the same entry in one cycle must lose, and ``stream_live`` must be cleared
