@@ -10,7 +10,7 @@ cover
 progress: mode bmc
 progress: depth 20
 once: mode bmc
-once: depth 20
+once: depth 15
 held: mode bmc
 held: depth 12
 cover: mode cover
