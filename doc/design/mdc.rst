@@ -386,5 +386,5 @@ folder named by ``FORMAL_OUT`` relative to the repository.
   slot but no data-array access.
 * Replays are not settled from the tags.
 * The bounded ``fill`` task of ``formal/mdc_order.sby`` (depth 16) took
-  647 s on a machine loaded about four times over its cores, against the
-  600 s limit of ``scripts/formal.sh``.
+  401 s and 647 s in two runs on a machine loaded three to four times over
+  its cores, close to the 600 s limit of ``scripts/formal.sh``.
