@@ -628,8 +628,8 @@ check reports. The runs are listed below.
 Fault                                      Arguments of     Invariant that      Other checks that fired
                                            test             fired
 =========================================  ===============  ==================  ================================
-none (control)                             smoke_listwalk   none (4,212 lines,  none of the invariants
-                                                            35 reads, 151,348
+none (control)                             smoke_listwalk   none (4,212 lines,  the ``PF_CANDIDATES`` counter,
+                                                            35 reads, 151,348   as in every run of that RTL
                                                             cycles checked)
 bit 0 of the first line of every           smoke_listwalk   1, on 2,194 of      batch comparison with the model
 non-empty ``obs_batch`` record flipped                      4,212 lines
