@@ -236,8 +236,8 @@ no write of a partition raised on AW from the  interface 6.2
 cycle after an invalidate ``CMD`` write until
 the command completes
 no write of a partition raised on AW from the  interface 6.3
-second cycle after an error response until the
-invalidate completes
+second cycle after an error response until
+the invalidate completes
 valid held with stable payload until ready     AXI4
 =============================================  ================================
 
@@ -322,7 +322,7 @@ outputs quiet and APB answering ``pslverr`` with   every cycle in reset
 zero data while in reset (interface 1.1)
 ``pf_valid_o`` only while a credit is held,        every cycle
 counted from ``ISSUE.CREDITS`` and the pulses
-every prefetch transfer matches the next          every transfer, within 64
+every prefetch transfer matches the next           every transfer, within 64
 issued head record of ``obs_pf``                   cycles
 ``obs_pf`` records 0 to 3 only recent, queue       every cycle
 full or flushed, record 4 never recent or queue
@@ -608,7 +608,8 @@ merged too old                     merges at an age of H or more, which add
                                    nothing to positions 1 to H
 stale and tag-miss merges          ``obs_merge`` outcomes
 predict misses in the metadata     ``PREDICT_MISS`` over ``PREDICTS``
-cache, shed predicts and trainings ``SHED_PREDICT``, ``SHED_TRAIN``
+cache, shed predicts and           ``SHED_PREDICT``, ``SHED_TRAIN``
+trainings
 metadata prefetching timeliness    ``MDPF_SENT``, ``MDPF_HIT``, ``MDPF_MISS``,
                                    ``MDPF_DROP_MSHR``, ``MDPF_DROP_WAIT``
 =================================  ==============================================
