@@ -986,7 +986,10 @@ struct Model::Impl {
 
     int64_t count = p.index + 1 + record.age;
     int64_t leave = a.leave_count(p.index);
-    bool key_gone = leave <= std::min(count, a.count);
+
+    // The age field wraps at 256 accesses, so a stale record is legal when
+    // the key has left the list by the entry's present count.
+    bool key_gone = leave <= a.count;
     bool tag_miss = p.row.key_tag != p.key_tag;
 
     if (record.outcome == kMergeStale) {
