@@ -5,26 +5,59 @@ Wryneck-PF Synthesis and Timing
 1. Flow
 =======
 
-The block is synthesized with the Yosys of the OpenROAD flow, which reads the
-RTL through the slang front end and maps it onto the ASAP7 RVT standard cells
-and the ASAP7 SRAM macros. The netlist is then timed with OpenSTA at the slow
-and fast corners. Nothing is placed, so clocks are ideal and nets carry pin
-loads only.
+Wryneck-PF is synthesized with the Yosys of the OpenROAD flow, which reads
+the RTL through the slang front end and maps it onto the ASAP7 RVT standard
+cells and the ASAP7 SRAM macros. The netlist is then timed with OpenSTA at the
+slow and fast corners. Nothing is placed, so clocks are ideal and nets carry
+pin loads only.
 
-One module is synthesized and timed with the command below. ``DESIGN`` names
-any module of ``rtl/wry.f`` and defaults to ``wry_top``.
+The whole block is synthesized and timed with the command below.
+``NUM_CORES`` sets how many synthesis runs go at once and defaults to 2.
 
 .. code-block:: sh
 
-   make synth DESIGN=wry_rowupd
+   make synth DESIGN=wry_top NUM_CORES=4
 
-A unit run alone sees only its own ports, so its register-to-register paths
-are exact and its port paths depend on the port budgets of section 2. The
-results of a run are written to ``build/syn/<module>/``. The run fails when
-synthesis fails, when the netlist, the cell report or the check report is
-missing, or when a timing summary line is missing at either corner.
+1.1 Top-level run
+-----------------
 
-The settings of the flow are listed below.
+The top is built from its units, and each unit keeps its own module in the
+netlist. The steps below are run by ``scripts/synth.sh`` in this order.
+
+====  =====================================================================
+Step  Action
+====  =====================================================================
+1     ``wry_top`` is synthesized with the eleven units of ``WRY_UNITS`` as
+      black boxes (``SYNTH_BLACKBOXES``). This leaves the reset
+      synchronizer, the two clock gates and the gates between units.
+2     The parameters of every unit instance are read from that netlist.
+      Those declared in the unit's module header are passed to its run
+      (``VERILOG_TOP_PARAMS``).
+3     Every unit is synthesized flat in its own run, as by
+      ``make synth DESIGN=<unit>``, up to ``NUM_CORES`` runs at a time and
+      the largest units first.
+4     The top netlist and the eleven unit netlists are joined into
+      ``wry_top.v``. The parameter values on the unit instances are removed
+      because OpenSTA does not read them.
+5     ``wry_top.v`` is timed at both corners. The totals of cells, area and
+      macros are the sums over the top and the units.
+====  =====================================================================
+
+A unit run stops at the netlist (``1_2_yosys.v``) of the flow and then times
+it at both corners. A unit alone sees only its own ports, so its
+register-to-register paths are exact and its port paths depend on the port
+budgets of section 2. The top run times the paths between units with the
+real logic on both sides.
+
+The run fails when a synthesis run fails, when a netlist, cell report or
+check report is missing, when a unit parameter is not a plain number, when
+the joined netlist does not link, or when a timing summary line is missing at
+either corner.
+
+1.2 Settings
+------------
+
+The settings of every run are listed below.
 
 ==================  ==========================================================
 Setting             Value
@@ -34,37 +67,83 @@ Front end           slang, with ``SYNTHESIS``, ``WRY_ASAP7_MACROS`` and
 Cells               ASAP7 7.5-track RVT
 Mapping corner      WC (SS, 0.63 V, 100 C)
 Timing corners      WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 0 C)
-Hierarchy           flattened
-Logic mapping       ABC speed script at the clock period of the SDC
-Parallel jobs       ``NUM_CORES`` from the environment, 2 if unset
+Hierarchy           every unit flat, unit boundaries kept at the top
+``SYNTH_ARGS``      ``-noabc``
+Cell mapping        ABC speed script of the flow at 2500 ps
+Temporary files     ``TMPDIR=/tmp``
 ==================  ==========================================================
 
-The output files of a run are listed below.
+Note that ``-noabc`` only drops the generic ``abc -fast`` pass of the Yosys
+``synth`` command. The mapping onto cells is always done by the flow's own
+ABC pass with the speed script, and that pass takes most of the run time of
+the large units.
 
-======================  =======================================================
-File                    Contents
-======================  =======================================================
-``summary.txt``         cells, area, macros, check problems, slack and TNS
-``sta_WC.log``          slow-corner paths, worst paths by class, summary lines
-``sta_BC.log``          fast-corner paths, worst paths by class, summary lines
-``synth.log``           output of the synthesis step
-``reports/``            cell statistics and the Yosys check report
-``results/``            netlist (``1_2_yosys.v``)
-======================  =======================================================
+1.3 Choice of flow
+------------------
+
+The flow's own hierarchical mode (``SYNTH_HIERARCHICAL``) also keeps the
+units, but it maps them one after another in a single Yosys process. Separate
+runs map the units side by side, so the top run takes about as long as its
+largest unit plus the timing of the joined netlist. Logic is not optimized
+across unit boundaries in either mode.
+
+The generic ABC pass was measured against ``-noabc`` on three units. The
+figures below are wall times of the whole unit run on the shared build
+machine and slow-corner setup slack over all paths.
+
+==============  ===========  ==========  ==========  =========  ==========
+Unit            Setting      Cells       Area (um2)  Setup WC   Wall time
+==============  ===========  ==========  ==========  =========  ==========
+``wry_mdmem``   ``-noabc``       10,775       2,003      930.1      184 s
+``wry_mdmem``   generic ABC      10,555       1,980     1011.2      183 s
+``wry_csr``     ``-noabc``       12,006       1,686      709.2      see below
+``wry_csr``     generic ABC      12,220       1,702      769.1      see below
+==============  ===========  ==========  ==========  =========  ==========
+
+The Yosys step of ``wry_csr`` took 108 s with ``-noabc`` and 119 s with the
+generic pass. On ``wry_rank`` the generic pass ran for 12 minutes and cut the
+gates handed to the mapping pass from 227,989 to 211,357. That run was
+stopped before the mapping finished, so its result is not known. The generic
+pass gives the small units a little more slack, but it lengthens the unit
+that sets the wall time of the top run, so ``-noabc`` is kept.
+
+1.4 Output files
+----------------
+
+The results of a run are written to ``build/syn/<module>/``. The files are
+listed below.
+
+====================  =======================================================
+File                  Contents
+====================  =======================================================
+``summary.txt``       cells, area, macros, check problems, slack, failing
+                      endpoints by class and the wall time of the run
+``sta_WC.log``        slow-corner paths, worst paths by class, unit
+                      boundaries (top only) and summary lines
+``sta_BC.log``        fast-corner paths, worst paths by class, summary lines
+``synth.log``         output of the synthesis run
+``table.txt``         one line per unit and one for the top (top only)
+``wry_top.v``         joined netlist of the top (top only)
+``units/``            unit parameters and the log of every unit run
+``reports/``          cell statistics and the Yosys check report
+``results/``          netlist of the run (``1_2_yosys.v``)
+====================  =======================================================
 
 2. Constraints
 ==============
 
-Every port is on ``clk_i``. The SDC (``syn/constraints.sdc``) is the one the
-layout flow reads as well. Its values are listed below.
+Every port is on ``clk_i``. When ``wry_pfq`` is timed alone, its
+``clk_gated_i`` port carries the same clock. The SDC
+(``syn/constraints.sdc``) is the one the layout flow reads as well. Its values
+are listed below.
 
 =====================  ========  ==========================================
 Constraint             Value     Applies to
 =====================  ========  ==========================================
 Clock period           2500 ps   ``clk_i`` (400 MHz)
 Clock uncertainty      50 ps     setup and hold
-Input delay, maximum   625 ps    every input except ``clk_i``
-Input delay, minimum   50 ps     every input except ``clk_i``
+Input delay, maximum   625 ps    every input except the clocks
+Input delay, minimum   50 ps     every input except the clocks
 Output delay, maximum  625 ps    every output
 Output delay, minimum  50 ps     every output
 =====================  ========  ==========================================
@@ -80,10 +159,10 @@ checks on the asynchronous ``RESETN`` and ``SETN`` pins are not made.
 3. Paths by class
 =================
 
-Every endpoint is reported by its worst path, and the paths are grouped into
-the classes below. The worst paths of each class are printed in the timing
-logs with their slack, their logic levels (cells between the launching and
-the capturing element) and the largest fanout along the path.
+Every path is put in one of the classes below, each timed as its own path
+group. The worst paths of each class are printed in the timing logs, one per
+endpoint, with their slack, their logic levels (cells between the launching
+and the capturing element) and the largest fanout along the path.
 
 =============  ==============================================================
 Class          From and to
@@ -99,9 +178,23 @@ corner an ASAP7 flop has a clock-to-output delay of about 38 ps and a hold time
 of about 9 ps, and the macros have a hold time of 50 ps. A flop that feeds
 itself through its enable multiplexer (about 13 ps short), or a flop or input
 that drives a macro pin directly (up to 50 ps short), therefore shows negative
-hold slack before layout. Hold is repaired in layout by buffer insertion.
+hold slack before layout. An input port that drives a flop through at most
+one cell is short by up to about 10 ps as well, because its minimum input
+delay of 50 ps only just covers the uncertainty. Such paths are left to the
+layout flow, which repairs hold by buffer insertion.
 
-4. Macros
+4. Unit boundaries
+==================
+
+In the top run, the slow-corner log lists every output bus of every unit with
+the worst setup path through it. Each line gives the slack, the start and end
+points, and the cells of the path by instance in path order. For example,
+``u_mdc:1 u_csr:1`` is a registered output of ``wry_mdc`` with one inverter,
+followed by one cell in ``wry_csr``, and ``top`` stands for the logic between
+the units. A bus whose paths all end in black boxes or unclocked pins is
+listed as having no constrained path.
+
+5. Macros
 =========
 
 Arrays over 4,096 bits are built from ASAP7 macros through the RAM wrappers
@@ -158,26 +251,31 @@ of the wrappers:
   well. The logic must therefore take read data only in the cycle after the
   read.
 
-5. Results
+6. Results
 ==========
 
-Each unit was synthesized alone with ``make synth DESIGN=<unit>``. Its size is
-listed below. Area includes the macros.
+6.1 Units
+---------
 
-==============  =======  ==========  ======  ==================================
-Unit            Cells    Area (um2)  Macros  Measured by
-==============  =======  ==========  ======  ==================================
-``wry_evin``      7,182       1,069       0  ``make synth DESIGN=wry_evin``
-``wry_pctab``    47,636      10,273      18  ``make synth DESIGN=wry_pctab``
-``wry_keyflt``   10,887       3,577       8  ``make synth DESIGN=wry_keyflt``
-``wry_mdc``      84,683      36,020      17  ``make synth DESIGN=wry_mdc``
-``wry_rowupd``   44,110       5,959       0  ``make synth DESIGN=wry_rowupd``
-``wry_mdmem``    10,775       2,003       2  ``make synth DESIGN=wry_mdmem``
-``wry_rank``    228,375      27,568       0  ``make synth DESIGN=wry_rank``
-``wry_pfq``      47,623       6,196       0  ``make synth DESIGN=wry_pfq``
-``wry_thr``       4,371         621       0  ``make synth DESIGN=wry_thr``
-``wry_csr``      11,747       1,635       0  ``make synth DESIGN=wry_csr``
-==============  =======  ==========  ======  ==================================
+Each unit below was synthesized alone with ``make synth DESIGN=<unit>`` on
+the RTL of revision 16875c2. Later commits changed ``wry_mdc`` (a separate
+key-tag array) and ``wry_combine``, and those were not measured again. The
+size of each unit and the wall time of its run are listed below. Area includes the macros. The runs shared the build machine with other
+jobs, at a load of about 25 to 30 on eight cores, so each run had about a
+third of a core and the wall times are about three times the CPU time.
+
+==============  =======  ==========  ======  =========  ==================================
+Unit            Cells    Area (um2)  Macros  Wall time  Measured by
+==============  =======  ==========  ======  =========  ==================================
+``wry_evin``      7,057       1,018       0      102 s  ``make synth DESIGN=wry_evin``
+``wry_pctab``    55,879      11,911      19      966 s  ``make synth DESIGN=wry_pctab``
+``wry_keyflt``   14,197       3,908       8      250 s  ``make synth DESIGN=wry_keyflt``
+``wry_mdc``      88,438      37,236      20    3,022 s  ``make synth DESIGN=wry_mdc``
+``wry_rowupd``   44,110       5,959       0      824 s  ``make synth DESIGN=wry_rowupd``
+``wry_mdmem``    10,760       1,998       2      117 s  ``make synth DESIGN=wry_mdmem``
+``wry_thr``       4,434         627       0       77 s  ``make synth DESIGN=wry_thr``
+``wry_csr``      12,377       1,726       0      190 s  ``make synth DESIGN=wry_csr``
+==============  =======  ==========  ======  =========  ==================================
 
 The worst slack of the same runs is listed below in picoseconds. The
 register-to-register column holds the internal class of section 3, and the
@@ -188,44 +286,78 @@ unit, including its ports.
 Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
                  reg-reg           all       all       all       all
 ===============  ========  ======  ========  ========  ========  ========
-``wry_evin``       1935.4      10    1167.8    1183.4       0.6     -13.2
-``wry_pctab``      1064.9      20     336.6     814.0     -50.0     -50.0
-``wry_keyflt``     1346.7      17     731.0    1115.2     -50.0     -50.0
-``wry_mdc``         582.7      32     170.7     830.6       8.6     -47.6
+``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
+``wry_pctab``       627.2      26     627.2    1118.1     -50.0     -50.0
+``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
+``wry_mdc``         275.1      34     275.1    1095.7      -6.9     -47.6
 ``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
-``wry_mdmem``      1315.2      24     930.1    1397.9     -50.0     -50.0
-``wry_rank``       1109.0      25     683.5    1197.2      -9.5      -5.5
-``wry_pfq``        1402.5      23     751.6     990.2     -18.9     -12.7
-``wry_thr``        1164.8      22     877.0    1382.2     -18.9     -19.2
-``wry_csr``        1686.9      10     756.3     987.5       8.8     -13.1
+``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
+``wry_thr``        1392.5      18    1138.8    1500.2     -18.9     -19.2
+``wry_csr``        1744.0       8     801.2    1010.4       1.1     -13.2
 ===============  ========  ======  ========  ========  ========  ========
 
 No path of these units fails setup at either corner. Every negative hold slack
-is of the two kinds described in section 3.
+is of the kinds described in section 3.
 
-``wry_rank`` is the largest unit, with 228,375 cells, of which 40,717 are
-XNOR gates of the line and order comparisons and 4,544 are flops. Its
-synthesis takes about 70 minutes, most of it in ABC.
+6.2 Top
+-------
 
-6. Paths to fix
-===============
+``make synth DESIGN=wry_top`` was started on revision 16875c2 but did not
+finish, so the top has no figures yet. Its ``wry_rank``, ``wry_combine`` and
+``wry_mdc`` runs were started together. ``wry_mdc`` finished after 3,022 s, and the other two were still in the mapping pass after 47 minutes of
+wall time (about 18 minutes of CPU time each) when they were stopped. The top
+netlist with the units as black boxes (step 1) contains 36 cells, namely the
+reset synchronizer, the two clock gates and the gates between units. Steps 4
+and 5 were tried on a joined netlist that held only some of the units, to
+check the joining and the boundary report.
 
-No setup path over 2.5 ns was found. The paths below meet timing with the
-least margin before placement, so they are the first to be checked once wires
-are added.
+7. Paths to check
+=================
 
-* ``wry_mdc``, from ``s1_q[13]`` to the output ``pmu_o[1]``. The path has 34
-  levels inside the unit and leaves 170.7 ps of the 625 ps output budget.
-  The PMU output is not registered, so the counter logic of ``wry_csr`` adds
-  to it at the top level.
-* ``wry_pctab``, from ``s2_idx_q[1]`` to the outputs ``flt_insert_valid_o``
-  (20 levels, 552.6 ps) and ``md_req_valid_o`` (20 levels, 716.1 ps). Both
-  outputs are combinational, so their arrival of about 1.3 ns adds to the
-  input logic of ``wry_keyflt`` and ``wry_mdc``.
+No setup path over 2.5 ns was found in the units above. The paths below have
+the least margin before placement, so they are the first to be checked once
+wires are added and once the top is timed.
 
-7. Not run
+The paths are listed below with their slow-corner slack in picoseconds.
+
+==============  ===========================  ========================  =======  ======
+Unit            Start                        End                       Slack    Levels
+==============  ===========================  ========================  =======  ======
+``wry_keyflt``  ``cfg_i[243]``               ``member_o``                162.9      24
+``wry_mdc``     ``u_lookup.op_o[13]``        ``u_lookup.dirty_q[726]``   275.1      34
+``wry_mdc``     ``u_lookup.op_o[13]``        ``u_lookup.valid_q[870]``   319.5      32
+``wry_keyflt``  ``count_q[3]``               ``member_o``                553.2      25
+``wry_mdc``     ``part_drop_i[1]``           ``u_lookup.dirty_q[726]``   623.6      14
+``wry_pctab``   ``b_ev_q[23]``               ``pc_state_o[694]``         627.2      26
+==============  ===========================  ========================  =======  ======
+
+``member_o`` of ``wry_keyflt`` is not registered. It leaves the unit about
+1.3 ns after the clock edge at the slow corner and feeds the logic of
+``wry_pctab``, so it is the first cross-unit path to time at the top. The
+outputs below were checked for registers in the unit runs. Each is driven by
+a flop through the number of cells given.
+
+========================  ==============  ======  ==================
+Output                    Unit            Levels  Output slack (ps)
+========================  ==============  ======  ==================
+``pmu_o``                 ``wry_mdc``          1              1735.9
+``flt_insert_valid_o``    ``wry_pctab``        1              1731.7
+``md_req_valid_o``        ``wry_pctab``        1              1717.1
+``pc_state_o``            ``wry_pctab``        2              1685.0
+``md_req_o``              ``wry_pctab``        8              1397.6
+========================  ==============  ======  ==================
+
+8. Not run
 ==========
 
-Place and route was not run. ``wry_combine`` and ``wry_top`` are not in the
-tables above because their synthesis had not finished. Timing before placement
-holds no wire delay and no clock tree, so these figures are not a sign-off.
+The following were not run or not finished:
+
+* ``wry_rank`` and ``wry_combine`` on the current RTL. Their runs were stopped
+  in the mapping pass so that the smaller units could finish.
+* ``wry_pfq``, whose run was still in the mapping pass when these results
+  were written.
+* The top run, and with it the unit boundary report of section 4.
+* Place and route.
+
+Timing before placement holds no wire delay and no clock tree, so these
+figures are not a sign-off.
