@@ -70,7 +70,7 @@ Timing corners      WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 0 C)
 Hierarchy           every unit flat, unit boundaries kept at the top
 ``SYNTH_ARGS``      ``-noabc``
 Cell mapping        ABC speed script of the flow at 2500 ps
-Temporary files     ``TMPDIR=/tmp``
+Temporary files     ``TMPDIR`` on a short path (ABC can hang on a long one)
 ==================  ==========================================================
 
 Note that ``-noabc`` only drops the generic ``abc -fast`` pass of the Yosys
@@ -257,16 +257,17 @@ of the wrappers:
 6.1 Units
 ---------
 
-Each unit below was synthesized alone with ``make synth DESIGN=<unit>`` on
-the RTL of revision 16875c2. Later commits changed ``wry_mdc`` (a separate
-key-tag array) and ``wry_combine``, and those were not measured again. The
-size of each unit and the wall time of its run are listed below. Area includes the macros. The runs shared the build machine with other
-jobs, at a load of about 25 to 30 on eight cores, so each run had about a
-third of a core and the wall times are about three times the CPU time.
+Each unit below was synthesized alone with ``make synth DESIGN=<unit>`` on the
+RTL of revision 16875c2. Later commits changed ``wry_mdc`` (a separate key-tag
+array) and ``wry_combine``, and those were not measured again. The size of
+each unit and the wall time of its run are listed below. Area includes the
+macros. The runs shared the build machine with other jobs, at a load of about
+25 to 30 on eight cores, so each run had about a third of a core and the wall
+times are about three times the CPU time.
 
-==============  =======  ==========  ======  =========  ==================================
+==============  =======  ==========  ======  =========  ================================
 Unit            Cells    Area (um2)  Macros  Wall time  Measured by
-==============  =======  ==========  ======  =========  ==================================
+==============  =======  ==========  ======  =========  ================================
 ``wry_evin``      7,057       1,018       0      102 s  ``make synth DESIGN=wry_evin``
 ``wry_pctab``    55,879      11,911      19      966 s  ``make synth DESIGN=wry_pctab``
 ``wry_keyflt``   14,197       3,908       8      250 s  ``make synth DESIGN=wry_keyflt``
@@ -275,7 +276,7 @@ Unit            Cells    Area (um2)  Macros  Wall time  Measured by
 ``wry_mdmem``    10,760       1,998       2      117 s  ``make synth DESIGN=wry_mdmem``
 ``wry_thr``       4,434         627       0       77 s  ``make synth DESIGN=wry_thr``
 ``wry_csr``      12,377       1,726       0      190 s  ``make synth DESIGN=wry_csr``
-==============  =======  ==========  ======  =========  ==================================
+==============  =======  ==========  ======  =========  ================================
 
 The worst slack of the same runs is listed below in picoseconds. The
 register-to-register column holds the internal class of section 3, and the
@@ -320,16 +321,16 @@ wires are added and once the top is timed.
 
 The paths are listed below with their slow-corner slack in picoseconds.
 
-==============  ===========================  ========================  =======  ======
-Unit            Start                        End                       Slack    Levels
-==============  ===========================  ========================  =======  ======
-``wry_keyflt``  ``cfg_i[243]``               ``member_o``                162.9      24
-``wry_mdc``     ``u_lookup.op_o[13]``        ``u_lookup.dirty_q[726]``   275.1      34
-``wry_mdc``     ``u_lookup.op_o[13]``        ``u_lookup.valid_q[870]``   319.5      32
-``wry_keyflt``  ``count_q[3]``               ``member_o``                553.2      25
-``wry_mdc``     ``part_drop_i[1]``           ``u_lookup.dirty_q[726]``   623.6      14
-``wry_pctab``   ``b_ev_q[23]``               ``pc_state_o[694]``         627.2      26
-==============  ===========================  ========================  =======  ======
+==============  =======================  =========================  =====  ======
+Unit            Start                    End                        Slack  Levels
+==============  =======================  =========================  =====  ======
+``wry_keyflt``  ``cfg_i[243]``           ``member_o``               162.9      24
+``wry_mdc``     ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[726]``  275.1      34
+``wry_mdc``     ``u_lookup.op_o[13]``    ``u_lookup.valid_q[870]``  319.5      32
+``wry_keyflt``  ``count_q[3]``           ``member_o``               553.2      25
+``wry_mdc``     ``part_drop_i[1]``       ``u_lookup.dirty_q[726]``  623.6      14
+``wry_pctab``   ``b_ev_q[23]``           ``pc_state_o[694]``        627.2      26
+==============  =======================  =========================  =====  ======
 
 ``member_o`` of ``wry_keyflt`` is not registered. It leaves the unit about
 1.3 ns after the clock edge at the slow corner and feeds the logic of
