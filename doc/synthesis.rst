@@ -274,6 +274,7 @@ Unit            Cells    Area (um2)  Macros  Wall time  Measured by
 ``wry_mdc``      88,438      37,236      20    3,022 s  ``make synth DESIGN=wry_mdc``
 ``wry_rowupd``   44,110       5,959       0      824 s  ``make synth DESIGN=wry_rowupd``
 ``wry_mdmem``    10,760       1,998       2      117 s  ``make synth DESIGN=wry_mdmem``
+``wry_pfq``      77,918       9,321       0    2,241 s  ``make synth DESIGN=wry_pfq``
 ``wry_thr``       4,434         627       0       77 s  ``make synth DESIGN=wry_thr``
 ``wry_csr``      12,377       1,726       0      190 s  ``make synth DESIGN=wry_csr``
 ==============  =======  ==========  ======  =========  ================================
@@ -293,6 +294,7 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
 ``wry_mdc``         275.1      34     275.1    1095.7      -6.9     -47.6
 ``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
 ``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
+``wry_pfq``         670.0      34     357.6     969.3     -18.9     -12.0
 ``wry_thr``        1392.5      18    1138.8    1500.2     -18.9     -19.2
 ``wry_csr``        1744.0       8     801.2    1010.4       1.1     -13.2
 ===============  ========  ======  ========  ========  ========  ========
@@ -327,14 +329,19 @@ Unit            Start                    End                        Slack  Level
 ``wry_keyflt``  ``cfg_i[243]``           ``member_o``               162.9      24
 ``wry_mdc``     ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[726]``  275.1      34
 ``wry_mdc``     ``u_lookup.op_o[13]``    ``u_lookup.valid_q[870]``  319.5      32
+``wry_pfq``     ``batch_i[81]``          ``ent_flush_q[13]``        357.6      30
 ``wry_keyflt``  ``count_q[3]``           ``member_o``               553.2      25
 ``wry_mdc``     ``part_drop_i[1]``       ``u_lookup.dirty_q[726]``  623.6      14
 ``wry_pctab``   ``b_ev_q[23]``           ``pc_state_o[694]``        627.2      26
+``wry_pfq``     ``u_lbuf.head_q[0]``     ``ent_flush_q[10]``        670.0      34
 ==============  =======================  =========================  =====  ======
 
 ``member_o`` of ``wry_keyflt`` is not registered. It leaves the unit about
 1.3 ns after the clock edge at the slow corner and feeds the logic of
 ``wry_pctab``, so it is the first cross-unit path to time at the top. The
+``batch_i`` path of ``wry_pfq`` holds 30 levels after the port, and its
+slack of 357.6 ps assumes that ``wry_rank`` spends no more than the 625 ps
+input budget before its output. The
 outputs below were checked for registers in the unit runs. Each is driven by
 a flop through the number of cells given.
 
@@ -355,8 +362,6 @@ The following were not run or not finished:
 
 * ``wry_rank`` and ``wry_combine`` on the current RTL. Their runs were stopped
   in the mapping pass so that the smaller units could finish.
-* ``wry_pfq``, whose run was still in the mapping pass when these results
-  were written.
 * The top run, and with it the unit boundary report of section 4.
 * Place and route.
 
