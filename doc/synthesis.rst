@@ -87,9 +87,11 @@ runs map the units side by side, so the top run takes about as long as its
 largest unit plus the timing of the joined netlist. Logic is not optimized
 across unit boundaries in either mode.
 
-The generic ABC pass was measured against ``-noabc`` on three units. The
-figures below are wall times of the whole unit run on the shared build
-machine and slow-corner setup slack over all paths.
+The generic ABC pass was measured against ``-noabc`` on ``wry_mdmem`` and
+``wry_csr`` of revision b519413, and on an uncommitted version of the
+``wry_rank`` with 14-bit compares. The figures below are wall times of the
+whole unit run on the shared build machine and slow-corner setup slack over
+all paths.
 
 ==============  ===========  ==========  ==========  =========  ==========
 Unit            Setting      Cells       Area (um2)  Setup WC   Wall time
