@@ -162,13 +162,24 @@ module wry_mdc
   logic          [     CNT_W-1:0] unresolved;
   logic                           new_valid;
   wry_md_req_t                    new_req;
+  logic                           s1_mdpf;
+  logic                           mdpf_short;
+  logic                           mdpf_drop;
 
   assign unresolved = CNT_W'(hold_valid_q) + CNT_W'(s1_valid && s1_op.kind == MDC_OP_REQ);
   assign req_ready_o  = !hold_valid_q
                       && (mh_free_cnt > unresolved)
                       && (WCNT_W'(mh_wait_free_cnt) > WCNT_W'(unresolved));
-  assign mdpf_ready_o = req_ready_o && !req_valid_i;
-  assign new_valid = (req_valid_i && req_ready_o) || (mdpf_valid_i && mdpf_ready_o);
+
+  // A metadata prefetch that could not get four MSHRs is dropped here at
+  // once, so it never waits behind a PC-table request that waits for an
+  // MSHR. It is held back while S1 holds a prefetch, which may drop too in
+  // this cycle and would share the single counter pulse.
+  assign s1_mdpf = s1_valid && s1_op.kind == MDC_OP_REQ && s1_op.req.op == MD_MDPF;
+  assign mdpf_short = mh_free_cnt < CNT_W'(MDPF_MIN_FREE_MSHR) + unresolved;
+  assign mdpf_drop = mdpf_valid_i && mdpf_short && !s1_mdpf;
+  assign mdpf_ready_o = mdpf_short ? !s1_mdpf : req_ready_o && !req_valid_i;
+  assign new_valid = (req_valid_i && req_ready_o) || (mdpf_valid_i && mdpf_ready_o && !mdpf_short);
   assign new_req = req_valid_i ? req_i : mdpf_i;
 
   // ===========================================================================
@@ -511,6 +522,7 @@ module wry_mdc
 
   always_comb begin
     pmu_d                = pmu_s1;
+    pmu_d.mdpf_drop      = pmu_s1.mdpf_drop || mdpf_drop;
     pmu_d.fill           = mh_fill;
     pmu_d.writeback      = wb_written;
     pmu_d.data_access    = arr_ce;
@@ -544,6 +556,7 @@ module wry_mdc
   `WRY_ASSERT(a_disc_no_overflow, disc_sum != '1)
   `WRY_ASSERT(a_wb_disc_no_overflow, wb_disc_sum != '1)
   `WRY_ASSERT(a_hold_progress, hold_age_q < HOLD_CNT_W'(HOLD_BOUND))
+  `WRY_ASSERT(a_mdpf_single_drop, !(mdpf_drop && pmu_s1.mdpf_drop))
 
   // A fill is never requested while a write of its row is buffered or
   // outstanding; such a miss is served from the buffer.

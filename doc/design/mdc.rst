@@ -55,8 +55,10 @@ takes nothing in a cycle in which a changed row writes the tags of the set it
 would read, because the key-tag array returns undefined data on such a read.
 
 ``req_ready_o`` is a function of flops only, and the free MSHR and waiter
-counts it compares are kept as counters. ``mdpf_ready_o`` is
-``req_ready_o`` while ``req_valid_i`` is low.
+counts it compares are kept as counters. A metadata prefetch enters the
+pipeline only in a cycle in which ``req_ready_o`` is high and ``req_valid_i``
+is low. It is accepted and dropped at admission whenever fewer than
+``MDPF_MIN_FREE_MSHR`` MSHRs are left over the reserved ones (4.3).
 
 S1 keeps its operation while it stalls and holds a copy of the tag word it
 read, into which the tag writes of its set are merged. ``pred_next_valid_o``
@@ -131,7 +133,8 @@ Rule Condition                             Action
 ==== ===================================== ====================================
 
 A metadata prefetch that misses while fewer than ``MDPF_MIN_FREE_MSHR`` MSHRs
-are free is dropped and counted. A miss on a row held in the writeback buffer
+are free is dropped and counted, as is one dropped at admission. A miss on a
+row held in the writeback buffer
 allocates an MSHR that is filled from the buffer, and no DRAM read is made.
 Such a miss counts as a metadata prefetch hit.
 
@@ -174,6 +177,17 @@ waiter count both exceed the number of such requests. The victim and its
 writeback slot are chosen at fill time, where the fill waits at S1 until a way
 and a buffer entry are available. Both become available without the lookup
 pipeline, so the wait always ends.
+
+A metadata prefetch reserves nothing until it is in the pipeline. When the
+free MSHR count is below ``MDPF_MIN_FREE_MSHR`` plus the reserved count,
+``mdpf_ready_o`` is high and the prefetch is dropped and counted in that
+cycle without a lookup. A PC-table request that waits for an MSHR therefore
+never holds a prefetch back, and the prefetch queue of ``wry_pfq`` keeps
+draining, so its filter lookups do not expire behind it. Such a prefetch is
+counted as dropped even when its row is cached, which only moves a count
+from ``MDPF_HIT`` to ``MDPF_DROP_MSHR``. The admission drop waits one cycle
+while S1 holds a prefetch, because both can drop in one cycle and the
+counter takes one pulse.
 
 4.4 Fills and replays
 ---------------------
@@ -349,6 +363,8 @@ predict after its training          forwarding, a key that is its own
 training during an outstanding fill one fill, replays in order
 miss on a buffered row              no DRAM read, later flush correct
 metadata prefetch drop              dropped with 13 MSHRs in use
+metadata prefetch behind a wait     three prefetches dropped within 12 cycles
+                                    while a predict waits for an MSHR
 fenced partition                    discards, invalidate walk completes
 hit latency                         3 cycles after the handshake, one per
                                     cycle

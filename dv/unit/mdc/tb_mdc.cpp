@@ -784,6 +784,33 @@ static void test_mdpf_drop(Result &res) {
     report(res, e, ok);
 }
 
+// Metadata prefetches are dropped at once while a predict waits for an MSHR
+static void test_mdpf_drop_waiting(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 2000;
+    k.mem_lat_max = 2000;
+    k.fill_req_ready_pct = 100;
+    Env e("mdpf_drop_behind_waiting_request", 24, k);
+    for (unsigned i = 0; i < 17; i++) {
+        unsigned r = ((i + 1) << 7) | (40 + i);
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    for (int i = 0; i < 60; i++) e.step();
+    if (!e.stim_active || e.dut->req_ready_o) e.fail("seventeenth predict not waiting", "");
+    for (unsigned i = 0; i < 3; i++) e.mdpf_q.push_back({0, ((i + 1) << 7) | (90 + i)});
+    int cycles = 0;
+    while ((e.mdpf_active || !e.mdpf_q.empty()) && cycles < 100) {
+        e.step();
+        cycles++;
+    }
+    if (cycles > 12) e.fail("metadata prefetches not dropped promptly, cycles", std::to_string(cycles));
+    for (int i = 0; i < 5; i++) e.step();
+    if (e.pmu[PMU_MDPF_DROP] != 3) e.fail("mdpf_drop count", std::to_string(e.pmu[PMU_MDPF_DROP]));
+    bool ok = e.run(5000);
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
 // Fenced partition: requests and fills are discarded, then an invalidate walk
 static void test_fence(Result &res) {
     Knobs k;
@@ -1080,6 +1107,7 @@ int main(int argc, char **argv) {
     if (want("training_during_fill")) test_train_during_fill(res);
     if (want("writeback_buffer")) test_wb_forward(res);
     if (want("mdpf_drop")) test_mdpf_drop(res);
+    if (want("mdpf_drop")) test_mdpf_drop_waiting(res);
     if (want("fence")) test_fence(res);
     if (want("hit_latency")) test_hit_latency(res);
     if (want("fill_error")) test_fill_error(res);
