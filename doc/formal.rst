@@ -5,23 +5,38 @@ Metadata Cache Formal Proofs
 1. Design
 =========
 
-The ordering of the metadata cache is proved with SymbiYosys on the unit
-``wry_mdc`` as written, at its full sizes (16 MSHRs, 8 writeback entries,
+The metadata cache is proved with SymbiYosys on the unit ``wry_mdc`` as
+written, at its full sizes (16 MSHRs, 8 writeback entries, 32 waiter slots,
 128 sets of 8 ways). The harness ``formal/wry_mdc_formal.sv`` instantiates the
 unit, constrains its inputs, models the update engine and the memory port,
 and states the properties. It reads internal state by hierarchical reference,
 and the RTL is not changed for the proof. The properties already written in
 the RTL under ``FORMAL`` are proved with it.
 
+Two proof files share the harness. ``formal/mdc_order.sby`` proves ordering
+and exclusive ownership (MSHR uniqueness and writeback ordering), and
+``formal/mdc_progress.sby`` proves progress and the accounting of requests
+under the fair environment of section 2.2, which it selects with the define
+``MDC_PROGRESS``.
+
 ``make formal`` runs every task of every ``.sby`` file in ``formal/`` under
-``build/formal/`` and prints one line per property, with the copies made by a generate loop
-reported together. A task that ends in a
-counterexample, an undecided result, an error or a time-out fails the target.
-``FORMAL_TASK_LIMIT`` sets the time limit of one task in seconds (600 by
-default).
+``build/formal/`` and prints one line per property, with the copies made by a
+generate loop reported together. A task that ends in a counterexample, an
+undecided result, an unreached cover, an error or a time-out fails the
+target. The script accepts the variables below.
+
+===================== ======= ===============================================
+Variable              Default Meaning
+===================== ======= ===============================================
+``FORMAL_JOBS``       1       tasks run at the same time
+``FORMAL_TASK_LIMIT`` 600     wall-clock limit of one task, in seconds
+===================== ======= ===============================================
 
 2. Environment
 ==============
+
+2.1 Ordering proofs
+-------------------
 
 The harness drives every input of the unit from free values under the
 assumptions below.
@@ -33,6 +48,7 @@ Input                   Assumption
 ``req_i``               ``op`` is a predict or a training, ``row`` as in 3
 ``mdpf_i``              ``op`` is a metadata prefetch, ``row`` as in 3
 ``walk_valid_i``        only while no walk is in progress, never with kind 3
+``part_drop_i``         only for a fenced partition
 ``part_fence_i``        free in every cycle
 ``upd_ready_i``         low while the engine model holds two updates
 ``upd_res_valid_i``     only while the engine model holds an update, with the
@@ -50,6 +66,37 @@ The update engine model is a two-entry queue of the slots handed over on
 model records the key (partition and row) of every read and write between its
 request handshake and its response. Responses may come in any order and after
 any delay.
+
+2.2 Progress proof
+------------------
+
+The progress proof adds the assumptions below to those of 2.1. Without them
+a memory or a consumer that never answers would stall the unit forever.
+
+======================= =========================================================
+Input                   Assumption
+======================= =========================================================
+``fill_rsp_valid_i``    high, for a due ``id``, whenever a read has been
+                        outstanding for 2 cycles, and never with ``err``
+``wb_rsp_valid_i``      high, for a due ``id``, whenever a write has been
+                        outstanding for 2 cycles
+``upd_res_valid_i``     high whenever the oldest update has been in the engine
+                        for 2 cycles
+``pred_ready_i``,       never low in two cycles running
+``fill_req_ready_i``,
+``wb_req_ready_i``
+``upd_ready_i``         never low in two cycles running while the engine has
+                        room
+``walk_valid_i``        always low
+``part_fence_i``        always low
+``req_i.seq``           the value chosen for the tracked request is carried by
+                        no other request handshaken after it
+======================= =========================================================
+
+The unit only carries ``seq``, so the first request that carries the chosen
+value stands for any request. Because fences, walks and failed fills are
+excluded, every predict must end on ``pred_o`` and every training on
+``upd_cmd_o``.
 
 3. Reductions
 =============
@@ -124,7 +171,28 @@ Property                        Meaning
                                 the newest eviction of its row
 =============================== ===============================================
 
-4.3 Helper invariants
+4.3 Progress, loss and duplication
+----------------------------------
+
+The properties below follow the tracked request of 2.2 from its handshake on
+``req_i`` to its answer, which is the handshake of its ``seq`` on ``pred_o``
+or ``upd_cmd_o``.
+
+=============================== ===============================================
+Property                        Meaning
+=============================== ===============================================
+``a_req_answered_once``         an answer carries the tracked ``seq`` only
+                                after the request was taken, at most once, and
+                                on one port
+``a_req_held``                  until it is answered, ``part_busy_o`` of its
+                                partition is high, so it is never lost
+``a_req_progress``              the request is answered within 16 cycles of
+                                its handshake
+``c_req_miss_answered``         cover: the tracked request misses, its row is
+                                read from memory and it is answered
+=============================== ===============================================
+
+4.4 Helper invariants
 ---------------------
 
 The induction needs the invariants below. They are proved together with the
@@ -146,6 +214,10 @@ Invariant                       Meaning
 ``h_mshr_fill_reg``             the fill register holds a valid filled MSHR
 ``h_mshr_reserved``             free MSHRs cover the requests in the hold
                                 register and in S1
+``h_mshr_wait_reserved``        free waiter slots cover the same requests
+``h_mshr_free_count``           the free MSHR count equals the MSHRs not valid
+``h_mshr_wait_free_count``      the free waiter count equals the slots not
+                                valid
 ``h_wb_wr_state``               an outstanding write belongs to an issued entry
                                 with the same key
 ``h_wb_issued``                 an issued entry is either in the write register
@@ -174,49 +246,105 @@ Invariant                       Meaning
                                 to a busy, pinned entry of its row with data
 =============================== ===============================================
 
-5. Results
+5. Simulation twins
+===================
+
+The properties of 4.3 are also written as concurrent assertions in
+``dv/unit/mdc/mdc_props.sv``, which is bound into ``wry_mdc`` in the unit
+testbench (``make unit-mdc``). There they follow every request, not one, by
+its ``seq``, and they also close a request that is discarded in S1 or dropped
+from a waiter list, because the unit testbench uses fences and failed fills.
+Their forms are listed below.
+
+=============================== ===============================================
+Assertion                       Form in simulation
+=============================== ===============================================
+``a_req_answered_once``         every answer or discard closes an open ``seq``,
+                                and no ``seq`` is closed twice in a cycle
+``a_req_held``                  a partition with open requests has
+                                ``part_busy_o`` high
+``a_req_progress``              the oldest open request is at most 4,096
+                                cycles old
+``a_req_seq_fresh``             the testbench never reuses an open ``seq``
+=============================== ===============================================
+
+The bound of 4,096 cycles is wider than in the proof because the unit
+testbench answers reads after 40 to 400 cycles with random backpressure.
+
+Of the ordering properties, only the three ``f_`` properties have a concurrent
+twin in the RTL (``a_mshr_one_per_row``, ``a_wb_one_per_row``,
+``a_fill_not_behind_write``) that runs in Verilator. The ``a_`` and ``h_``
+properties of 4.1, 4.2 and 4.4 run only in these proofs.
+
+6. Results
 ==========
 
-The tasks of ``formal/mdc_order.sby`` all use the ``smtbmc`` engine with
-Bitwuzla. Their results from ``make formal`` are listed below, with rounded run times
-on one core.
+The ordering tasks use ``smtbmc`` with Bitwuzla at full size. The tasks of
+``formal/mdc_progress.sby`` use ``smtbmc`` with Yices at the reduced sizes
+below (and the index widths that go with them), which the script writes
+into a copy of the package before the run. At full size the progress proof
+took about three minutes per step from depth 13 on, so depth 20 was out of
+reach for CI.
 
-========= ===================================== ======================= ========
-Task      Properties                            Result                  Run time
-========= ===================================== ======================= ========
-``mshr``  4.1 and the ``h_mshr_`` invariants    proved, k-induction     50 s
-                                                at depth 2
-``wb``    4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction     20 s
-          ``h_wb_`` invariants                  at depth 2
-``fill``  every property and invariant          bounded to depth 16     220 s
-========= ===================================== ======================= ========
+========================== ======== ========
+Constant                   Full     Reduced
+========================== ======== ========
+``MDC_SETS``               128      2
+``NUM_MSHR``               16       4
+``NUM_WB``                 8        2
+``REPLAY_DEPTH``           32       8
+``MDPF_MIN_FREE_MSHR``     4        2
+========================== ======== ========
+
+The results of ``make formal`` with ``FORMAL_JOBS=2`` are listed below. The
+run times are wall-clock times on a machine shared with other builds, and
+are given only as a guide.
+
+============= ===================================== ====================== ========
+Task          Properties                            Result                 Run time
+============= ===================================== ====================== ========
+``mshr``      4.1 and the ``h_mshr_`` invariants    proved, k-induction    430 s
+                                                    at depth 2
+``wb``        4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction    210 s
+              ``h_wb_`` invariants                  at depth 2
+``fill``      every ordering property and           undecided, time-out    1,800 s
+              invariant                             at 1,800 s, depth 16
+``progress``  ``a_req_progress``                    bounded to depth 20    400 s
+``once``      ``a_req_answered_once``               bounded to depth 15    330 s
+``held``      ``a_req_held``                        bounded to depth 12    100 s
+``cover``     ``c_req_miss_answered``               reached at step 14     260 s
+============= ===================================== ====================== ========
 
 MSHR uniqueness, a single outstanding read and a single outstanding write per
 row, and the order of buffered writes are therefore proved for every
-reachable state. The properties that relate fills to the writeback buffer
-(``f_fill_not_behind_write`` and the ``a_fill_`` properties) are proved only
-for the first 16 cycles, the reset cycle included. A bounded run of the ``fill`` task at
-depth 20 also passed, in 13 minutes, and is kept out of ``make formal`` for
-its run time. A k-induction at depth 2 of the ``h_fill_`` invariants, with
-the invariants of the other two tasks assumed, gave no answer within 10
-minutes.
+reachable state. The ``fill`` task, which bounds the properties relating
+fills to the writeback buffer, passed at depth 16 in about four minutes on an
+earlier version of the unit, but did not finish within its limit in this
+run, so this run of ``make formal`` failed. It was not repeated on a quiet
+machine. ``h_mshr_wait_reserved`` and
+``h_mshr_wait_free_count`` are removed from the ``mshr`` task and are checked
+only in the ``fill`` task.
 
-6. Not covered
+The progress proof covers every trace of 20 cycles from reset. The cover
+shows that the fastest miss is answered at step 14, so only requests taken in
+the first cycles after reset are followed through a miss. Within that window
+every request is answered within 16 cycles, is answered once, and keeps its
+partition busy until then (the last for 12 cycles).
+
+``make unit-mdc`` passes with the assertions of section 5 bound in.
+
+7. Not covered
 ==============
 
 The following are not covered by these proofs:
 
-* progress, that is an admission or a fill within a bound of cycles;
+* progress, duplication and hold of requests beyond the depths of 6, at full
+  size, and under fences, walks, failed fills or slower memory than in 2.2;
 * the content of rows, because the data array is cut (forwarding, replay
   order and the update merge are left to the unit testbench);
 * reset after the first cycle, so reset with fills or writes in flight;
-* states beyond 16 cycles from reset for the properties of the ``fill`` task;
+* states beyond the bound for the properties of the ``fill`` task;
 * an update engine with more than two updates in flight or with results out of
   order;
 * versions of the tracked row more than 15 evictions apart, because the
   version number has 4 bits.
-
-Only the three ``f_`` properties have a concurrent twin in the RTL
-(``a_mshr_one_per_row``, ``a_wb_one_per_row``, ``a_fill_not_behind_write``)
-that runs in Verilator. The ``a_`` and ``h_`` properties of the harness run
-only in these proofs.

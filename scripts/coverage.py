@@ -128,8 +128,7 @@ def read_cover_points(path):
                 fail(f"{path}: unparsed line {text[:60]!r}")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
             if fields.get("page", "").startswith("v_user"):
-                name = fields.get("o") or fields.get("comment") or ""
-                label = f"{fields.get('h', '')}.{name}".strip(".")
+                label = fields.get("o") or fields.get("h", "").split(".")[-1]
                 points[label] = points.get(label, 0) + int(match.group(2))
     return points
 
