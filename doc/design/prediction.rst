@@ -190,6 +190,25 @@ rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
 rank stage 3        647    batch
 =================== ====== ===========================================
 
+Synthesis of ``wry_rank`` alone with ``make synth DESIGN=wry_rank`` gives
+the figures below, against 228,375 cells for the former design with 52-bit
+keys and line compares. These are synthesis figures before placement.
+
+================================== ============
+Figure                             ``wry_rank``
+================================== ============
+cells                              113,822
+area                               13,692 um2
+worst setup slack, slow corner     720.7 ps
+register to register, slow corner  1,135.4 ps
+worst hold slack, slow corner      −9.5 ps
+================================== ============
+
+The worst setup path starts at ``pool_i`` and ends in the stage 1 registers
+of the duplicate merge. Hold is not fixed before placement, and no clock tree
+was built. Synthesis of ``wry_combine`` with ``make synth DESIGN=wry_combine``
+was still in technology mapping after 100 minutes and has no figures yet.
+
 7. Verification
 ===============
 
