@@ -161,10 +161,10 @@ Id  Line                            Kind    Test         This run             Pr
 M01 wry_rowupd.sv:518               control unit-rowupd  KILLED               KILLED
 M02 wry_mdc_lookup.sv:585           data    unit-mdc     SURVIVED, waived     SURVIVED, waived
 M04 wry_mdc_lookup.sv:202           control unit-mdc     KILLED               KILLED
-M05 wry_combine_cut.sv:189          control unit-combine not run              KILLED
+M05 wry_combine_cut.sv:189          control unit-combine KILLED               KILLED
 M06 wry_mdmem.sv:479                data    unit-mdmem   KILLED               KILLED
 M07 wry_combine.sv:138              control unit-combine not run              KILLED
-M08 wry_mdc_resp.sv:156             data    unit-mdc     not run              KILLED
+M08 wry_mdc_resp.sv:156             data    unit-mdc     KILLED               KILLED
 M09 wry_pfq_mdpf.sv:86              control unit-pfq     not run              KILLED
 M10 wry_mdc_lookup.sv:571           control unit-mdc     EQUIVALENT, eqy      SURVIVED
 M11 wry_combine_merge.sv:129        data    unit-combine not run              SURVIVED, waived
@@ -195,5 +195,6 @@ The run therefore does not yet end with every row passed. M13 ran past the
 the same test in an earlier run of this change), and the eqy proofs of M13
 and M22 did not finish within ``MUTANT_PROOF_TIMEOUT``, because eqy splits the
 wide sums of ``wry_rank`` and the 512-bit buffer data of ``wry_mdc_wb`` into
-thousands of partitions. M28 was not run. Until these proofs finish, M13,
-M22 and M28 count as failures of ``make mutants``.
+thousands of partitions. M28 survived its unit test, and its eqy proof was
+still splitting ``wry_pctab`` when this change was committed. Until these
+proofs finish, M13, M22 and M28 count as failures of ``make mutants``.
