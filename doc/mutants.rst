@@ -184,7 +184,7 @@ M24 wry_mdmem.sv:585                control unit-mdmem   not run              KI
 M25 wry_thr.sv:303                  control unit-thr     not run              KILLED
 M26 wry_mdc_miss.sv:204             control unit-mdc     not run              KILLED
 M27 wry_pfq_mdpf.sv:119             control unit-pfq     not run              KILLED
-M28 wry_pctab.sv:303                data    unit-pctab   proof not finished  SURVIVED
+M28 wry_pctab.sv:303                data    unit-pctab   proof not finished   SURVIVED
 M29 wry_mdmem.sv:247                data    unit-mdmem   not run              KILLED
 M30 wry_pfq_mdpf.sv:165             data    unit-pfq     not run              KILLED
 M31 wry_rank.sv:234                 control unit-rank    KILLED               -
