@@ -190,24 +190,32 @@ rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
 rank stage 3        647    batch
 =================== ====== ===========================================
 
-Synthesis of ``wry_rank`` alone with ``make synth DESIGN=wry_rank`` gives
-the figures below, against 228,375 cells for the former design with 52-bit
-keys and line compares. These are synthesis figures before placement.
+Synthesis of each unit alone with ``make synth DESIGN=wry_rank`` and
+``make synth DESIGN=wry_combine`` gives the figures below. The former
+``wry_rank`` with 52-bit keys and line compares had 228,375 cells, and the
+former ``wry_combine`` did not finish. These are synthesis figures before
+placement.
 
-================================== ============
-Figure                             ``wry_rank``
-================================== ============
-cells                              113,822
-area                               13,692 um2
-worst setup slack, slow corner     720.7 ps
-register to register, slow corner  1,135.4 ps
-worst hold slack, slow corner      −9.5 ps
-================================== ============
+================================== ============ ===============
+Figure                             ``wry_rank`` ``wry_combine``
+================================== ============ ===============
+cells                              113,822      122,491
+macros                             0            22
+area                               13,692 um2   20,641 um2
+worst setup slack, slow corner     720.7 ps     −213.5 ps
+register to register, slow corner  1,135.4 ps   430.5 ps
+input to register, slow corner     720.7 ps     138.9 ps
+worst hold slack, slow corner      −9.5 ps      −18.9 ps
+================================== ============ ===============
 
-The worst setup path starts at ``pool_i`` and ends in the stage 1 registers
-of the duplicate merge. Hold is not fixed before placement, and no clock tree
-was built. Synthesis of ``wry_combine`` with ``make synth DESIGN=wry_combine``
-was still in technology mapping after 100 minutes and has no figures yet.
+The worst ``wry_rank`` path starts at ``pool_i`` and ends in the stage 1
+registers of the duplicate merge. The ``wry_combine`` run read a revision in
+which the read hazard still used the forwarding check, and its three failing
+paths run from ``pc_state_i`` through that check to ``keys_rd_idx_o``. The
+hazard no longer uses ``pc_state_i`` (section 3), and ``wry_combine`` has not
+been synthesized again since. Its worst input path runs from ``pc_state_i``
+through the merge to the pool registers. Hold is not fixed before placement,
+and no clock tree was built.
 
 7. Verification
 ===============
