@@ -742,8 +742,12 @@ mode and degree changes          ``obs_sampled_o``,  per 5.1
 ``obs_drop_o`` pulses once per dropped access, two cycles after its
 handshake, so the dropped events are known in acceptance order. When a merge
 and a batch of one PC entry fall on the same access count, the order of their
-records gives the order of the two (4.8). The ``obs_merge`` record holds the PC entry index, the ``seq`` of the key
-access, the age, a hit flag and the outcome (0 merged, 1 stale, 2 tag miss).
+records gives the order of the two (4.8). A merge record is given in the
+cycle its merge batch appears on ``obs_batch``, so a trigger batch includes
+exactly the merges of its entry reported before it. The ``obs_merge`` record
+holds the PC entry index, the ``seq`` of the key access, the age modulo 256,
+a hit flag and the outcome (0 merged, 1 stale, 2 tag miss). The age of a
+stale record carries no information.
 The ``obs_batch`` record holds the PC entry index, the access count *A* at
 which it pooled, the ``seq`` of the access or key that caused it, partition,
 NS, a merge flag, the number of lines and the lines in order. The ``obs_pf``
