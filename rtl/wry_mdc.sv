@@ -163,6 +163,7 @@ module wry_mdc
   logic                           new_valid;
   wry_md_req_t                    new_req;
   logic                           s1_mdpf;
+  logic                           mdpf_enter;
   logic                           mdpf_short;
   logic                           mdpf_drop;
 
@@ -171,15 +172,17 @@ module wry_mdc
                       && (mh_free_cnt > unresolved)
                       && (WCNT_W'(mh_wait_free_cnt) > WCNT_W'(unresolved));
 
-  // A metadata prefetch that could not get four MSHRs is dropped here at
-  // once, so it never waits behind a PC-table request that waits for an
-  // MSHR. It is held back while S1 holds a prefetch, which may drop too in
-  // this cycle and would share the single counter pulse.
+  // Metadata prefetches
+  // A prefetch that cannot enter and could not get four MSHRs is dropped
+  // here at once, to avoid waiting behind a PC-table request that waits for
+  // an MSHR. The drop is held back while S1 holds a prefetch, which may drop
+  // in the same cycle and would share the single counter pulse.
   assign s1_mdpf = s1_valid && s1_op.kind == MDC_OP_REQ && s1_op.req.op == MD_MDPF;
+  assign mdpf_enter = req_ready_o && !req_valid_i;
   assign mdpf_short = mh_free_cnt < CNT_W'(MDPF_MIN_FREE_MSHR) + unresolved;
-  assign mdpf_drop = mdpf_valid_i && mdpf_short && !s1_mdpf;
-  assign mdpf_ready_o = mdpf_short ? !s1_mdpf : req_ready_o && !req_valid_i;
-  assign new_valid = (req_valid_i && req_ready_o) || (mdpf_valid_i && mdpf_ready_o && !mdpf_short);
+  assign mdpf_drop = mdpf_valid_i && !mdpf_enter && mdpf_short && !s1_mdpf;
+  assign mdpf_ready_o = mdpf_enter || (mdpf_short && !s1_mdpf);
+  assign new_valid = (req_valid_i && req_ready_o) || (mdpf_valid_i && mdpf_enter);
   assign new_req = req_valid_i ? req_i : mdpf_i;
 
   // ===========================================================================

@@ -57,8 +57,8 @@ would read, because the key-tag array returns undefined data on such a read.
 ``req_ready_o`` is a function of flops only, and the free MSHR and waiter
 counts it compares are kept as counters. A metadata prefetch enters the
 pipeline only in a cycle in which ``req_ready_o`` is high and ``req_valid_i``
-is low. It is accepted and dropped at admission whenever fewer than
-``MDPF_MIN_FREE_MSHR`` MSHRs are left over the reserved ones (4.3).
+is low. In other cycles it is accepted and dropped at admission when fewer
+than ``MDPF_MIN_FREE_MSHR`` MSHRs are left over the reserved ones (4.3).
 
 S1 keeps its operation while it stalls and holds a copy of the tag word it
 read, into which the tag writes of its set are merged. ``pred_next_valid_o``
@@ -133,10 +133,10 @@ Rule Condition                             Action
 ==== ===================================== ====================================
 
 A metadata prefetch that misses while fewer than ``MDPF_MIN_FREE_MSHR`` MSHRs
-are free is dropped and counted, as is one dropped at admission. A miss on a
-row held in the writeback buffer
-allocates an MSHR that is filled from the buffer, and no DRAM read is made.
-Such a miss counts as a metadata prefetch hit.
+are free is dropped and counted, as is one dropped at admission (4.3). A miss
+on a row held in the writeback buffer allocates an MSHR that is filled from
+the buffer, and no DRAM read is made. Such a miss counts as a metadata
+prefetch hit.
 
 4.2 Key-tag settlement
 ----------------------
@@ -178,15 +178,15 @@ writeback slot are chosen at fill time, where the fill waits at S1 until a way
 and a buffer entry are available. Both become available without the lookup
 pipeline, so the wait always ends.
 
-A metadata prefetch reserves nothing until it is in the pipeline. When the
-free MSHR count is below ``MDPF_MIN_FREE_MSHR`` plus the reserved count,
-``mdpf_ready_o`` is high and the prefetch is dropped and counted in that
-cycle without a lookup. A PC-table request that waits for an MSHR therefore
-never holds a prefetch back, and the prefetch queue of ``wry_pfq`` keeps
-draining, so its filter lookups do not expire behind it. Such a prefetch is
-counted as dropped even when its row is cached, which only moves a count
-from ``MDPF_HIT`` to ``MDPF_DROP_MSHR``. The admission drop waits one cycle
-while S1 holds a prefetch, because both can drop in one cycle and the
+A metadata prefetch reserves nothing until it is in the pipeline. In a
+cycle in which it cannot enter, and the free MSHR count is below
+``MDPF_MIN_FREE_MSHR`` plus the reserved count, ``mdpf_ready_o`` is high and
+the prefetch is dropped and counted without a lookup. A PC-table request
+that waits for an MSHR therefore never holds a prefetch back, and the
+prefetch queue of ``wry_pfq`` keeps draining instead of letting its filter
+lookups expire. A prefetch dropped this way is counted in
+``MDPF_DROP_MSHR`` even when its row is cached. The admission drop waits one
+cycle while S1 holds a prefetch, because both can drop in one cycle and the
 counter takes one pulse.
 
 4.4 Fills and replays
@@ -319,6 +319,7 @@ Assertion                       Property
 ``a_free_count``,               the free counters equal the free MSHRs and
 ``a_wait_free_count``           waiter slots
 ``a_hold_progress``             the hold register empties within 1,024 cycles
+``a_mdpf_single_drop``          no admission drop in a cycle with an S1 drop
 ``a_walk_step_*``               one walker step in the pipeline at a time
 =============================== ===============================================
 
@@ -401,6 +402,11 @@ folder named by ``FORMAL_OUT`` relative to the repository.
   outcome and observation record come from one place. It takes an update
   slot but no data-array access.
 * Replays are not settled from the tags.
+* On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
+  predicts and trainings miss in more than 99 % of cases and hold the MSHRs,
+  so fewer than four are free in most cycles. Of 47,237 metadata prefetches
+  sent in the measured window, 47,098 were dropped for want of MSHRs and 121
+  read DRAM, and coverage stayed at 0.188.
 * The bounded ``fill`` task of ``formal/mdc_order.sby`` (depth 16) took
   401 s and 647 s in two runs on a machine loaded three to four times over
   its cores, close to the 600 s limit of ``scripts/formal.sh``.
