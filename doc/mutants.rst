@@ -163,25 +163,25 @@ M02 wry_mdc_lookup.sv:585           data    unit-mdc     SURVIVED, waived     SU
 M04 wry_mdc_lookup.sv:202           control unit-mdc     KILLED               KILLED
 M05 wry_combine_cut.sv:189          control unit-combine KILLED               KILLED
 M06 wry_mdmem.sv:479                data    unit-mdmem   KILLED               KILLED
-M07 wry_combine.sv:138              control unit-combine not run              KILLED
+M07 wry_combine.sv:138              control unit-combine KILLED               KILLED
 M08 wry_mdc_resp.sv:156             data    unit-mdc     KILLED               KILLED
 M09 wry_pfq_mdpf.sv:86              control unit-pfq     not run              KILLED
 M10 wry_mdc_lookup.sv:571           control unit-mdc     EQUIVALENT, eqy      SURVIVED
 M11 wry_combine_merge.sv:129        data    unit-combine not run              SURVIVED, waived
-M12 wry_mdmem.sv:527                data    unit-mdmem   not run              KILLED
+M12 wry_mdmem.sv:527                data    unit-mdmem   KILLED               KILLED
 M13 wry_rank.sv:101                 data    unit-rank    TIMEOUT              SURVIVED
-M14 wry_mdc.sv:385                  control unit-mdc     not run              KILLED
+M14 wry_mdc.sv:385                  control unit-mdc     KILLED               KILLED
 M15 wry_pfq_mdpf.sv:103             data    unit-pfq     not run              KILLED
-M16 wry_mdc_miss.sv:174             control unit-mdc     not run              KILLED
+M16 wry_mdc_miss.sv:174             control unit-mdc     KILLED               KILLED
 M17 wry_rank.sv:118                 control unit-rank    not run              KILLED
 M18 wry_mdmem.sv:536                data    unit-mdmem   not run              KILLED
 M19 wry_pfq.sv:458                  control unit-pfq     not run              KILLED
-M20 wry_mdc_miss.sv:128             data    unit-mdc     not run              KILLED
+M20 wry_mdc_miss.sv:128             data    unit-mdc     KILLED               KILLED
 M21 wry_pfq_mdpf.sv:110             data    unit-pfq     not run              KILLED
 M22 wry_mdc_wb.sv:118               data    unit-mdc     SURVIVED             SURVIVED
 M23 wry_rank_matrix.sv:22           data    unit-rank    EQUIVALENT, eqy      SURVIVED
 M24 wry_mdmem.sv:585                control unit-mdmem   not run              KILLED
-M25 wry_thr.sv:303                  control unit-thr     not run              KILLED
+M25 wry_thr.sv:303                  control unit-thr     KILLED               KILLED
 M26 wry_mdc_miss.sv:204             control unit-mdc     not run              KILLED
 M27 wry_pfq_mdpf.sv:119             control unit-pfq     not run              KILLED
 M28 wry_pctab.sv:303                data    unit-pctab   proof not finished   SURVIVED
