@@ -125,9 +125,10 @@ Cover point                     Count
 Every port-level cover point printed by the testbench was hit. Two review
 cover points were not. ``c_sampled_exit`` is reached only by
 ``perf_throttle``, which was not part of the partial run. No test of the list
-leaves a row untouched for 16 decay epochs and then requests it, so
-``c_row_untouched_16_epochs`` is a hole in the stimulus, and ``make
-coverage`` fails on it until such a test is added.
+at the time of the run left a row untouched for 16 decay epochs and then
+requested it. A test of rows left untouched for 32 decay epochs was added to
+the list afterwards, and whether it hits ``c_row_untouched_16_epochs`` was
+not measured.
 
 The branches not reached include misaligned APB accesses and a refused
 partition enable in ``wry_csr``, the degree halving on low accuracy in
