@@ -10,10 +10,14 @@ and worked from the requirements and the plan alone. They worked concrete
 cases through it and reported only faults they could show. A second reading of
 the plan and the requirements added the cases of section 3. Every fault is
 kept here with its fix and the test or run that covers it. Sections 5 and 6
-keep the same record for the faults found after the first build. The column
-*Covered by* names a make target and test. Where that test does not yet exist
-or does not yet pass, the row says so. For sections 2 to 4 the fault is also
-listed among the known issues in the README.
+keep the same record for the faults found after the first build.
+
+The column *Covered by* names a make target with its case, a top-level test
+of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
+Every test named there was read to confirm that it builds the failing case.
+Where no test covers a fault, or a test covers only part of it, the row says
+*not covered* and gives the reason. The runs behind the column are listed in
+section 7.
 
 2. Findings on the plan
 =======================
@@ -23,45 +27,47 @@ The findings of the first review are listed below.
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
-1    A list walk misses on every key, trainings   hang      Admission only with the MSHR, replay and     ``make model`` (pipeline model, liveness);
-     wait behind fills, the replay queue fills,             writeback slots reserved. Fills, replays,    ``make unit-mdc`` replay-full case; top
-     and the fills wait behind the stalled                  write responses and walker steps enter       ``replay_slow_fill``
-     lookup pipeline.                                       through a priority input ahead of admission.
-2    A cleared filter bank keeps its bits, so a   accuracy  A masked insertion into an invalid word      ``make unit-keyflt`` across two rotations
-     masked insertion into an invalid word                  writes the whole word, and insertions are    with a line hashing into a word filled
-     revives them and every line becomes a key.             forwarded to queries of the same word.       before the clear
-3    A key sampled again as new is allocated      learning  Blank allocation removed. Every key reads    not yet written: list walk with a rotation
-     blank and its eviction overwrites the                  its row, and only a new key may take over    period shorter than a pass, rows checked
-     trained row.                                           a row of another key.                        against the reference model
-4    PC A trains key K while PC B's predict of K  data      Every data-array read of a row held in the   ``make unit-mdc`` predict after training;
-     reads the array before the write lands.                row update takes the update or waits.        top ``shared_key``
-
-5    Pruning before thinning deletes the          learning  Thin first, prune only a position still      ``make unit-rowupd`` directed case of
-     strongest successor at a full position.                over the limit.                              exactly this row
-6    Events in the skid buffer dirty rows after   data      The partition is fenced from the command     top ``flush_invalidate``; ``make unit-mdc``
-     the flush walker passed their set.                     on, its requests are discarded at            ``flush_under_traffic``
-                                                            admission and at the fill input, and the
-                                                            walk starts once none remain upstream.
-7    Gating the issue queue in sampled mode       hang      Credits, probe tracking and every input      top ``perf_throttle`` (fails on the access
-     loses credits and probe answers.                       driven during sampled mode stay on the       cut only, see known issues)
-                                                            free clock; the queue clock stops only
-                                                            when no probe is outstanding.
-8    Five PCs thrashing one set wrap the          invariant Requests carry the key line and access       ``make unit-combine`` stale after 16
-     generation number during one fill, and a               index; a row merges only if the entry's      reallocations; top ``pc_set_thrash``
-     row merges into another PC's stream.                   key list still holds that key.
-9    A compare-exchange network for 24            timing    Comparison-matrix sorter: pairwise compares  ``make synth DESIGN=wry_rank``, 1,109 ps
-     candidates needs 10 to 15 cycles.                      in one stage, win count and placement in
-                                                            the next.
-10   The latency ledger came to 15 cycles.        target    Ranking pools from the merge output by       top ``perf_latency``, 12 cycles
+1    A list walk misses on every key, trainings   hang      Admission only with the MSHR, replay and     ``make model`` (``mdc_pipe`` liveness);
+     wait behind fills, the replay queue fills,             writeback slots reserved. Fills, replays,    ``make unit-mdc`` case
+     and the fills wait behind the stalled lookup           write responses and walker steps enter       ``replay_full_slow_fills``; top
+     pipeline.                                              through a priority input ahead of admission. ``replay_slow_fill``
+2    A cleared filter bank keeps its bits, so a   accuracy  A masked insertion into an invalid word      ``make unit-keyflt`` stale-word case over
+     masked insertion into an invalid word                  writes the whole word, and insertions are    two rotations, and random runs against the
+     revives them and every line becomes a key.             forwarded to queries of the same word.       filter model
+3    A key sampled again as new is allocated      learning  Blank allocation removed. Every key reads    top ``filter_rotation`` (rotation after
+     blank and its eviction overwrites the                  its row, and only a new key may take over a  512 insertions, every row compared with
+     trained row.                                           row of another key.                          the model after a flush)
+4    PC A trains key K while PC B's predict of K  data      Every data-array read of a row held in the   ``make unit-mdc`` case
+     reads the array before the write lands.                row update takes the update or waits.        ``train_then_predict_forwarding``; top
+                                                                                                         ``shared_key``
+5    Pruning before thinning deletes the          learning  Thin first, prune only a position still over ``make unit-rowupd`` cases *thin before
+     strongest successor at a full position.                the limit.                                   prune keeps the peak* and *prune a
+                                                                                                         position over the limit*
+6    Events in the skid buffer dirty rows after   data      The partition is fenced from the command on, top ``flush_invalidate``; ``make
+     the flush walker passed their set.                     its requests are discarded at admission and  unit-mdc`` case ``flush_under_traffic``
+                                                            at the fill input, and the walk starts once
+                                                            none remain upstream.
+7    Gating the issue queue in sampled mode loses hang      Credits, probe tracking and every input      top ``perf_throttle``
+     credits and probe answers.                             driven during sampled mode stay on the free
+                                                            clock; the queue clock stops only when no
+                                                            probe is outstanding.
+8    Five PCs thrashing one set wrap the          invariant Requests carry the key line and access       ``make unit-combine`` stale merge with the
+     generation number during one fill, and a row           index; a row merges only if the entry's key  generation number wrapped; top
+     merges into another PC's stream.                       list still holds that key.                   ``pc_set_thrash``
+9    A compare-exchange network for 24 candidates timing    Comparison-matrix sorter: pairwise compares  not covered: ``make synth
+     needs 10 to 15 cycles.                                 in one stage, win count and placement in the DESIGN=wry_rank`` was stopped in the
+                                                            next.                                        mapping pass on the current RTL
+10   The latency ledger came to 15 cycles.        target    Ranking pools from the merge output by       top ``perf_latency``
                                                             bypass, the cut moves to the stream write
                                                             path, and the ledger is 12 cycles with the
                                                             probe answered in the next cycle.
-11   False filter members push row accesses to    target    A member key whose row is empty or belongs   top ``perf_listwalk``, 0.049 accesses
-     1.02 to 1.32 per event.                                to another key never trains it.
-12   Decay inside the measured window rewrites    target    Rotation count 8,192 by default and a decay  top ``perf_listwalk``, 0.036 of demand bytes
-     every row, so DRAM reads approach 40%.                 epoch of 2^20 events by default.
-13   The memory list omitted 31 register-file     area      Tags, PC history and stream counted in the   ``make synth`` per unit; whole top not run
-     macros.                                                memory plan.
+11   False filter members push row accesses to    target    A member key whose row is empty or belongs   top ``perf_listwalk``, row accesses per
+     1.02 to 1.32 per event.                                to another key never trains it.              event
+12   Decay inside the measured window rewrites    target    Rotation count 8,192 by default and a decay  top ``perf_listwalk``, metadata DRAM bytes
+     every row, so DRAM reads approach 40%.                 epoch of 2^20 events by default.             per demand byte
+13   The memory list omitted 31 register-file     area      Tags, PC history and stream counted in the   ``make synth`` of nine units lists their
+     macros.                                                memory plan.                                 macros; not covered: ``wry_rank``,
+                                                                                                         ``wry_combine`` and the top did not finish
 14   Reset with AXI writes pending cuts a burst.  data      The reset is the AXI port's ARESETn and the  top ``reset_axi_writes``
                                                             subordinate must be reset with the block.
 15   Credits and probe timing change outcomes     test      The issue queue's drops are observation      top ``slow_ports`` in lockstep
@@ -77,20 +83,20 @@ The cases below held for the plan. Each fix is now part of the specification.
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
-16   A member key's row decays to zero, the tag   learning  Emptiness of a member key's row is judged    ``make unit-rowupd`` and ``make unit-model``
-     check treats it as empty, and the key never            on the stored row before decay.              decayed-to-zero case
-     trains it again.
-17   A training after one decay step restores     learning  A row is written when it differs from the    ``make unit-rowupd`` and ``make unit-model``
-     the stored confidences, is skipped as                  stored row in any bit, the epoch field       restore-after-decay case
-     unchanged, and the row never grows.                    included.
-18   Probe answers and credits pending at a       data      The L2's prefetch and probe logic must be    top ``reset_mid_traffic``, L2 model
-     block reset are taken as new ones.                     reset with the block, and answers or         outstanding
-                                                            credits seen in reset are ignored.
-19   A re-enabled partition with a zeroed table   learning  Both filter banks are cleared when a         ``make unit-keyflt`` clear case; top
-     keeps its keys as members, so every training           partition is enabled and when an             ``flush_invalidate``
-     is discarded.                                          invalidate completes.
-20   Gated combine and rank pipelines resume      invariant Sampled-mode entry discards merges and        ``make unit-combine`` sampled discard
-     after sampled mode with merges for a                   batches in flight, and their clocks stop
+16   A member key's row decays to zero, the tag   learning  Emptiness of a member key's row is judged on ``make unit-rowupd`` case *member key on a
+     check treats it as empty, and the key never            the stored row before decay.                 row decayed to zero*; ``make unit-model``
+     trains it again.                                                                                    training checks
+17   A training after one decay step restores the learning  A row is written when it differs from the    ``make unit-rowupd`` case *restored
+     stored confidences, is skipped as unchanged,           stored row in any bit, the epoch field       confidences with a new epoch*; ``make
+     and the row never grows.                               included.                                    unit-model`` training checks
+18   Probe answers and credits pending at a block data      The L2's prefetch and probe logic must be    top ``reset_mid_traffic``, with probe
+     reset are taken as new ones.                           reset with the block, and answers or credits answers and credits driven during reset
+                                                            seen in reset are ignored.
+19   A re-enabled partition with a zeroed table   learning  Both filter banks are cleared when a         ``make unit-keyflt`` clear case; ``make
+     keeps its keys as members, so every training           partition is enabled and when a flush or an  unit-csr`` enable and invalidate cases;
+     is discarded.                                          invalidate completes.                        top ``flush_invalidate``
+20   Gated combine and rank pipelines resume      invariant Sampled-mode entry discards merges and       ``make unit-combine`` sampled drops;
+     after sampled mode with merges for a                   batches in flight, and their clocks stop     ``make unit-rank`` sampled-mode kills
      reallocated PC entry.                                  only once both pipelines are empty.
 ==== ============================================ ========= ============================================ ==========================================
 
@@ -101,23 +107,24 @@ Model checking of the metadata ordering (``make model``) found the cases
 below in the plan as written. Each fix is stated in section 6.1 of the
 interface datasheet and kept by the cache design.
 
-==== ============================================ ======== ============================================ ==========================================
-No.  Failing case                                 Severity Fix                                          Covered by
-==== ============================================ ======== ============================================ ==========================================
-21   A predict joins a fill behind a held         data     Only the allocating request and predicts     ``make model``; ``make unit-mdc`` repeated
-     training and is answered with the row                 ahead of any training take the fill data,    training during a fill
-     before that training.                                 later requests are replayed in order.
-22   Three predicts of one row overflow the       hang     Covered by the replay rule of case 21.       ``make model``
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+21   A predict joins a fill behind a held         data      Only the allocating request and predicts     ``make model``; ``make unit-mdc`` case
+     training and is answered with the row before           ahead of any training take the fill data,    ``repeated_training_during_fill``
+     that training.                                         later requests are replayed in order.
+22   Three predicts of one row overflow the       hang      Covered by the replay rule of case 21.       ``make model``
      waiter places of one miss register.
-23   A request is admitted between a fill and     data     A request whose row has a replay pending     ``make model``; ``make unit-mdc`` random
-     its replay and reads the row first.                   waits behind it.                             runs with hot rows
-24   Two trainings of one row hit on              data     The row update also forwards the result      ``make model``; ``make unit-rowupd``
-     consecutive cycles and the first is lost.             being written, not only the one in flight.   back-to-back slots
-25   A metadata prefetch overtakes a held         data     Covered by the rule of case 23; the          ``make model``
-     training and fills an older version.                  prefetch is dropped.
-26   A row is evicted between its fill and its    data     A row with a request waiting is never a      ``make model``; ``make unit-mdc`` replay-full
-     replays, so the replay misses again.                  victim and is skipped by the walker.         case
-==== ============================================ ======== ============================================ ==========================================
+23   A request is admitted between a fill and its data      A request whose row has a replay pending     ``make model``; ``make unit-mdc`` cases
+     replay and reads the row first.                        waits behind it.                             ``random_conflicts`` and
+                                                                                                         ``random_fast_memory``
+24   Two trainings of one row hit on consecutive  data      The row update also forwards the result      ``make model``; ``make unit-rowupd`` case
+     cycles and the first is lost.                          being written, not only the one in flight.   *back-to-back same and alternating rows*
+25   A metadata prefetch overtakes a held         data      Covered by the rule of case 23; the prefetch ``make model``
+     training and fills an older version.                   is dropped.
+26   A row is evicted between its fill and its    data      A row with a request waiting is never a      ``make model``; ``make unit-mdc`` case
+     replays, so the replay misses again.                   victim and is skipped by the walker.         ``replay_full_slow_fills``
+==== ============================================ ========= ============================================ ==========================================
 
 5. Findings after the first build
 =================================
@@ -129,11 +136,11 @@ is now part of the specification or, for case 35, of the cache design.
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
-27   On a cold start every key of the first pass  target    Sampled mode samples by key class and every  top ``perf_listwalk`` fails when its
-     of the reference walk is new, so the first             access still enters the history and the key  window holds sampled mode; not yet
-     epoch has no match and sampled mode is                 decision (sections 4.2 and 5.2). List-walk   written: cold start of the 65,536-node,
-     entered. Window sampling then trained keys             figures are counted only in full mode while  32-PC walk that expects full mode from the
-     with successors taken across skipped events,           prefetching.                                 third pass
+27   On a cold start every key of the first pass  target    Sampled mode samples by key class and every  top ``cold_start`` (65,536 nodes, 32 PCs,
+     of the reference walk is new, so the first             access still enters the history and the key  full mode and prefetches from the third
+     epoch has no match and sampled mode is                 decision (sections 4.2 and 5.2). List-walk   pass); top ``perf_listwalk``
+     entered. Window sampling then trained keys             figures are counted only in full mode while
+     with successors taken across skipped events,           prefetching.
      nothing matched again, and the block stayed
      in sampled mode for all 16 passes without
      one prefetch.
@@ -144,38 +151,38 @@ No.  Failing case                                 Severity  Fix                 
      event rate. Coverage stayed under 0.08 and
      nearly every prefetch was late.
 29   The PC table stalled behind the metadata     target    A predict or member training that finds too  top ``perf_throughput`` in steady state;
-     cache, so at one event per two cycles with             little queue room is shed and counted, and   see case 41 for the cold start
+     cache, so at one event per two cycles with             little queue room is shed and counted, and   the cold start is case 41
      rows off chip about a quarter of the events            its access still enters the history (section
      were dropped and every history had gaps.               4.2).
-30   Breaking ties on the 38-bit line address     timing    Ties are broken by slot order, so a compare  ``make synth DESIGN=wry_rank``; whole-top
-     made every compare of the ranking matrices             covers confidence, context and position only ``make synth`` not yet run to completion
-     52 bits wide. ``wry_rank`` alone came to               (sections 4.7 and 4.8).
-     228,375 cells and the whole top did not
-     synthesize.
-31   A shed training of a new key leaves a filter learning  New-key trainings are never shed, and a key  not yet written: every miss register busy
-     member whose row was never written, and                made new in full mode is trained whatever    while new keys age, and sampled-mode entry
-     every later training of it is discarded by             the mode is by then (section 4.2, step 4).   with new keys younger than H, each
-     the tag check. A key made new in full mode                                                          followed by a pass that shows the key
-     that reaches age H after sampled-mode entry                                                         trained
+30   Breaking ties on the 38-bit line address     timing    Ties are broken by slot order, so a compare  ``make unit-model`` three-way tie case and
+     made every compare of the ranking matrices             covers confidence, context and position only ``make unit-rank`` for the order; not
+     52 bits wide. ``wry_rank`` alone came to               (sections 4.7 and 4.8).                      covered: timing, as ``make synth
+     228,375 cells and the whole top did not                                                             DESIGN=wry_rank`` and the top did not
+     synthesize.                                                                                         finish
+31   A shed training of a new key leaves a filter learning  New-key trainings are never shed, and a key  top ``mshr_new_keys`` (400-cycle fills,
+     member whose row was never written, and                made new in full mode is trained whatever    sampled mode entered, every new-key row
+     every later training of it is discarded by             the mode is by then (section 4.2, step 4).   checked after a flush); ``make
+     the tag check. A key made new in full mode                                                          unit-pctab`` stalled-queue cases
+     that reaches age H after sampled-mode entry
      was lost in the same way.
-32   On a cold start the block left sampled mode  target    The key decision runs as in full mode in     not yet written: the cold-start test of
-     on the second pass and fell back into it,              every mode, entry needs two low epochs       case 27 checks ``obs_sampled_o`` from the
-     because the half of the first pass learned             running, and the epoch after an exit is not  third pass
+32   On a cold start the block left sampled mode  target    The key decision runs as in full mode in     top ``cold_start``, no access of the third
+     on the second pass and fell back into it,              every mode, entry needs two low epochs       or fourth pass in sampled mode; ``make
+     because the half of the first pass learned             running, and the epoch after an exit is not  unit-thr`` low-epoch cases
      in sampled mode looked new again.                      low (sections 5.1 and 5.2).
-33   If the sparsity counter waited for an        target    The counter resets at every S-th access      top ``perf_throttle`` (fails, see case 36)
+33   If the sparsity counter waited for an        target    The counter resets at every S-th access      top ``perf_throttle``
      in-class line in sampled mode, keys came               whatever the mode, and a sampled training
      every 11 accesses and the data-array cut was           costs no more data-array accesses than a
      2.7 to 4 times.                                        full-mode one.
-34   Tie order among equal candidates follows     test      The model takes merge order, the first       top random runs in lockstep with memory
-     merge order, and the mode decision reads               access under a new mode (``obs_acc``) and    latency from 40 to 400 cycles
-     trainings that finish after their fills, so            the queue flush on entry from the            (``slow_ports``, ``random_lines``); see
-     correct RTL diverged from the model under              observation outputs.                         case 44
+34   Tie order among equal candidates follows     test      The model takes merge order, the first       top ``slow_ports`` and ``random_lines`` in
+     merge order, and the mode decision reads               access under a new mode (``obs_acc``) and    lockstep with memory latency from 40 to
+     trainings that finish after their fills, so            the queue flush on entry from the            400 cycles; see case 44
+     correct RTL diverged from the model under              observation outputs.
      random memory latency.
 35   Two loaded filter banks give a false-member  target    The key tag and a no-live-entry flag are     top ``perf_listwalk`` in full mode
      rate of about 0.2 to 0.3, which pushes the             held per way in the cache tag array, so the
      full-mode walk to 1.1 to 1.2 row accesses              predict and training of a false member are
-     per event and the metadata DRAM bytes                  settled without a data read. The DRAM figure
-     towards 40%.                                           stays a measured risk.
+     per event and the metadata DRAM bytes                  settled without a data read.
+     towards 40%.
 ==== ============================================ ========= ============================================ ==========================================
 
 6. Findings on the revised specification
@@ -188,83 +195,84 @@ the filter, the training tag check and the epoch rules of the specification
 (not part of the repository), on the 65,536-node, 32-PC walk and on
 uncorrelated lines. It counts 3 data-array accesses per new-key training and
 one fill per false member, and leaves out timing, prefetch feedback and the
-accuracy rule. The other cases were worked by hand. These cases are not yet
-in the known issues of the README.
+accuracy rule. The other cases were worked by hand. The fixes of cases 36,
+37 and 42 to 46 are now in the specification or in the cache design. Cases
+38, 40 and 41 remain open, and case 39 is accepted as a missed target.
 
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
-36   The sample class and the filter word hash    target    Take the class from every other 3-bit group, not yet written: ``make unit-keyflt`` case
-     are linearly dependent. The XOR of the three           ``L[2:0] ^ L[8:6] ^ L[14:12] ^ L[20:18] ^    that in-class lines reach every filter
-     3-bit groups of the filter word equals the             L[26:24] ^ L[32:30]``. Over GF(2) it is      word; top ``perf_throttle``
-     class XOR {n, p}, so in-class lines of one             independent of all 27 filter hash bits with
-     partition and NS reach only 64 of the 512              p and n fixed. The same script then gave 359
-     words. In sampled mode every insertion goes            false members per epoch and a cut of 9.0.
-     to those words. A script of the key decision
+36   The sample class and the filter word hash    target    The class is taken from every other 3-bit    top ``perf_throttle`` (data-array cut);
+     are linearly dependent. The XOR of the three           group, ``L[2:0] ^ L[8:6] ^ L[14:12] ^        ``make unit-model`` class checks. Not
+     3-bit groups of the filter word equals the             L[20:18] ^ L[26:24] ^ L[32:30]`` (section    covered: no test shows that in-class lines
+     class XOR {n, p}, so in-class lines of one             4.1). Over GF(2) it is independent of all 27 reach every filter word.
+     partition and NS reach only 64 of the 512              filter hash bits with p and n fixed. The
+     words. In sampled mode every insertion goes            same script then gave 359 false members per
+     to those words. A script of the key decision           epoch and a cut of 9.0.
      and filter rules gave, after ten sampled
      epochs of uncorrelated lines, 1,377 in-class
      false members per epoch, each costing a
      fill, and a data-array cut of 6.6.
-37   Section 5.2 states that data-array accesses  test      State the cut for lines spread evenly over   top ``perf_throttle``
-     fall at least eightfold on any trace. A                the eight classes and drop "any trace". The
-     sampled training costs as much as a                    requirement names an uncorrelated trace,
-     full-mode key, so the cut is the ratio of              which ``perf_throttle`` uses.
-     requesting keys, which is 8 only when lines
+37   Section 5.2 states that data-array accesses  test      Section 5.2 states the cut for lines spread  top ``perf_throttle``
+     fall at least eightfold on any trace. A                evenly over the eight classes and no longer
+     sampled training costs as much as a                    names any trace. The requirement names an
+     full-mode key, so the cut is the ratio of              uncorrelated trace, which ``perf_throttle``
+     requesting keys, which is 8 only when lines            uses.
      spread evenly over the classes. A trace
      whose lines all fall in class 0 (for
      example, every 3-bit group of ``L``
      cancelled by another) is not cut at all.
-38   A new key can still lose its training in two learning  On reallocation, a new key younger than H    not yet written: top ``pc_set_thrash``
-     ways. PC A makes K new at index i and its              issues its training with the successors      with rows checked against the model over a
-     entry is reallocated at i + 2 by a fifth PC            recorded so far. A flush completion clears   second pass, and a flush with new keys in
-     of the set, which empties the history. A               the key filter as an invalidate completion   the skid buffer followed by a pass that
-     flush command arrives while the accesses at            does.                                        shows them trained
+38   A new key can still lose its training in two learning  Not fixed for the reallocation. A flush      top ``flush_invalidate`` runs on in
+     ways. PC A makes K new at index i and its              completion now clears the key filter as an   lockstep after the flush clears the
+     entry is reallocated at i + 2 by a fifth PC            invalidate completion does (section 6.2).    filter. Not covered: the loss on
+     of the set, which empties the history. A                                                            reallocation, which is not fixed.
+     flush command arrives while the accesses at
      i and i + H are both in the skid buffer, so
      the training is discarded by the fence, and
      a flush leaves the filter as it is. K then
      stays a member with an untrained row, and on
      a stable walk no insertion ever rotates it
      out.
-39   A walk is learned, then uncorrelated lines   target    The two-low rule meets the entry target only not yet written: ``phase`` run with the
-     start 8,192 events into epoch E. E has a               for a change on an epoch boundary, as in     change 8,192 events into an epoch after a
-     match rate near 0.5 and is not low. E + 1              ``perf_throttle`` from reset. It is listed   learned walk, checking ``obs_sampled_o``
-     and E + 2 are low, so sampled mode is                  among the known issues as a missed target,
-     entered 40,960 events (2.5 epochs) after the           with this reason. A single low epoch once
-     change. Epoch E is low only when more than             the block has left sampled mode after reset
+39   A walk is learned, then uncorrelated lines   target    Accepted as a missed target. The two-low     not covered: no run changes the trace
+     start 8,192 events into epoch E. E has a               rule meets the entry target only for a       within an epoch, because the target is
+     match rate near 0.5 and is not low. E + 1              change on an epoch boundary, and             known to be missed there
+     and E + 2 are low, so sampled mode is                  ``perf_throttle`` starts its phases on epoch
+     entered 40,960 events (2.5 epochs) after the           boundaries. A single low epoch once the
+     change. Epoch E is low only when more than             block has left sampled mode after reset
      7/8 of it is uncorrelated, so the delay                would re-enter on the second pass (the last
      reaches almost 2 7/8 epochs against the two            quarter of pass 2 gave 0.108 to 0.123 in the
      required.                                              same script).
-40   Shedding starts when "a few entries are      test      Give the depth of the queue to the metadata  not yet written: lockstep check of the
-     still free", and the only legality check is            cache and the reserve kept for new-key       shed condition on ``perf_throughput``, and
-     that predicts and member trainings alone are           trainings, report the free count in          a mutant that sheds unconditionally must
-     shed. RTL that sheds every member request              ``obs_acc``, and let the model check that a  be caught
-     never trains a member row and still passes             request is shed only below the reserve.
+40   Shedding starts when "a few entries are      test      Not fixed. ``obs_acc`` does not carry the    ``make unit-pctab`` stalled-queue cases
+     still free", and the only legality check is            free count of the queue, so the model checks compare every shed with a model of the
+     that predicts and member trainings alone are           only that predicts and member trainings      queue reserve. Not covered at the top,
+     shed. RTL that sheds every member request              alone are shed.                              where RTL that sheds every member request
+     never trains a member row and still passes                                                          still passes.
      every lockstep run.
-41   Cold start at one event per two cycles with  test      Drops with rows off chip are allowed by the  top ``perf_throughput`` in steady state;
-     rows off chip. Every key is new, so a                  requirement. The cover of case 29 applies    not yet written: cold start at one event
-     new-key training arrives every 8 cycles and            once the keys are members, and cold-start    per two cycles reporting ``EV_DROP_FULL``
-     none may be shed. Each needs a fill and                drops are checked against ``obs_drop_o`` and
-     leaves a dirty row. Eight writes at a mean             the accounting.
+41   Cold start at one event per two cycles with  test      Not fixed. Drops with rows off chip are      top ``perf_throughput`` in steady state.
+     rows off chip. Every key is new, so a                  allowed by the requirement, but the cover of Not covered: top ``drops_rows_off_chip``
+     new-key training arrives every 8 cycles and            case 29 does not hold on a cold walk, whose  fails and is listed as a known failure.
+     none may be shed. Each needs a fill and                new-key trainings are bound by write
+     leaves a dirty row. Eight writes at a mean             bandwidth.
      latency of 220 cycles retire one per 27.5
      cycles, so the PC table waits and about 70%
      of the events of the first pass are dropped.
      The cover of case 29 cannot pass there.
-42   Key K is its own successor (``selfloop``). K data      The key tag and no-live flag compare takes   top ``self_successor`` at one event per
-     is new at index i and a member at i + 1, so            the values of a row held in ``wry_rowupd``   cycle in lockstep; not yet written: ``make
-     its trainings T1 and T2 reach the cache on             or being written, as the data path does      unit-mdc`` with both trainings on
-     consecutive cycles. T2's key-tag compare               (section 6.1), or sends such a row to the    consecutive cycles, a predict from a
-     reads the tag array before T1 has written              data path.                                   second PC, and a row emptied by a prune
-     tag t(K) over the old row, and T2 is settled
+42   Key K is its own successor (``selfloop``). K data      The key-tag rules of the cache apply only    top ``self_successor`` in lockstep; ``make
+     is new at index i and a member at i + 1, so            once no update of the slot is in flight, and unit-mdc`` cases
+     its trainings T1 and T2 reach the cache on             a training behind a settled training of its  ``train_then_predict_forwarding`` and
+     consecutive cycles. T2's key-tag compare               slot waits in S1 (cache design, section      ``false_member_no_data_access``. Not
+     reads the tag array before T1 has written              4.2).                                        covered: a prune that empties a row at H
+     tag t(K) over the old row, and T2 is settled                                                        1, which no directed case builds.
      as discarded. By section 4.6 it must see
      T1's row and be written. A predict of K from
      a second PC right after T1 gives a tag miss
      in the same way, and a prune that empties a
      row at H 1 leaves the no-live flag wrong for
      the next member training.
-43   Section 4.7 stores the stream in the active  test      The stream is stored in the active ordering  not yet written: ``make unit-combine`` and
-     ordering only when more than 24 candidates             after every merge, whatever its count.       ``make unit-rank`` case of this stream;
-     remain. Stream X (position 1, confidence 1,                                                         top ``listwalk_ctx``
-     context 1). Row R1 adds Y (1, 2). Row R2
+43   Section 4.7 stores the stream in the active  test      The stream is stored in the active ordering  ``make unit-model`` short-stream case;
+     ordering only when more than 24 candidates             after every merge, whatever its count        ``make unit-combine`` random merges
+     remain. Stream X (position 1, confidence 1,            (section 4.7).                               against a model that sorts after every
+     context 1). Row R1 adds Y (1, 2). Row R2                                                            merge; top ``listwalk_ctx``
      adds 2 to X and 1 to Y, so both are (3, 2)
      at position 1. With k 1 and l 1 the batch is
      X if slots keep merge order, but Y if the
@@ -275,18 +283,18 @@ No.  Failing case                                 Severity  Fix                 
      and K2 (index 12, a hit) can both merge at A
      = 14 in either order, and their new
      candidates then break ties differently.
-45   A flush is walking partition P with dirty    hang      From the error on, the flush drops its       top ``bus_error_write``; not yet written:
-     rows left when a write of P returns SLVERR.            remaining dirty rows as an invalidate does,  SLVERR on the first writeback of a flush
-     Section 6.3 forbids further writes of P,               counts them in ``WB_DISCARD`` and completes, with eight dirty rows left, checking
-     section 6.4 holds the error invalidate until           and the error invalidate follows.            ``WALK_DONE``
-     the flush completes, and the flush completes
+45   A flush is walking partition P with dirty    hang      From the error on, the flush drops its       ``make unit-model`` bus error during a
+     rows left when a write of P returns SLVERR.            remaining dirty rows as an invalidate does,  flush, on the model only; top
+     Section 6.3 forbids further writes of P,               counts them in ``WB_DISCARD`` and completes, ``bus_error_write`` outside a flush. Not
+     section 6.4 holds the error invalidate until           and the error invalidate follows (section    covered: no RTL test returns SLVERR during
+     the flush completes, and the flush completes           6.3).                                        a flush.
      only when every dirty row is written back.
      The walker waits on a write it may not issue
      and the command never completes.
-46   ``AWVALID`` for a row of P is raised at      protocol  A write whose ``AWVALID`` was raised before  not yet written: invalidate written while
-     cycle t - 1 and held by the subordinate, and           that cycle counts as issued and completes.   an AW of the partition is held by
-     an invalidate of P is written at t. AXI                                                             backpressure, with the AXI stability
-     requires the valid to stay until the                                                                assertions on
+46   ``AWVALID`` for a row of P is raised at      protocol  A write whose ``AWVALID`` was raised before  ``make unit-mdmem`` case *write with AW
+     cycle t - 1 and held by the subordinate, and           that cycle counts as issued, and             raised before the drop completes*; top
+     an invalidate of P is written at t. AXI                ``wry_mdmem`` completes it (sections 6.2 and ``invalidate_order``
+     requires the valid to stay until the                   6.3).
      handshake, but section 6.2 issues no write
      of P from t + 1. The same holds for the
      bus-error rule of 6.3.
@@ -312,3 +320,14 @@ The cases below were worked and held:
   pooled at several positions takes the slot of its nearest copy.
 * An invalidate with writebacks buffered, issued, or with evictions in
   flight drops the unissued rows and completes the issued ones.
+
+7. Runs behind this record
+==========================
+
+Every unit target named above and ``make model`` were run on the current tree
+for this record, and every named case passed. The two protocol models ran to
+completion with no error. The top-level results are those of ``make test`` on
+the six builds, in which every test passes except ``drops_rows_off_chip``,
+which is listed as a known failure with its reason. The synthesis results are
+those of the synthesis document, in which ``wry_rank``, ``wry_combine`` and the
+whole top were not finished. No row relies on ``make formal``.
