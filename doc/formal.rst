@@ -303,25 +303,24 @@ are given only as a guide.
 ============= ===================================== ====================== ========
 Task          Properties                            Result                 Run time
 ============= ===================================== ====================== ========
-``mshr``      4.1 and the ``h_mshr_`` invariants    proved, k-induction    430 s
+``mshr``      4.1 and the ``h_mshr_`` invariants    proved, k-induction    139 s
                                                     at depth 2
-``wb``        4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction    210 s
+``wb``        4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction     56 s
               ``h_wb_`` invariants                  at depth 2
-``fill``      every ordering property and           undecided, time-out    1,800 s
-              invariant                             at 1,800 s, depth 16
-``progress``  ``a_req_progress``                    bounded to depth 20    400 s
-``once``      ``a_req_answered_once``               bounded to depth 15    330 s
-``held``      ``a_req_held``                        bounded to depth 12    100 s
-``cover``     ``c_req_miss_answered``               reached at step 14     260 s
+``fill``      every ordering property and           bounded to depth 16    412 s
+              invariant
+``progress``  ``a_req_progress``                    bounded to depth 20     68 s
+``once``      ``a_req_answered_once``               bounded to depth 15     75 s
+``held``      ``a_req_held``                        bounded to depth 12     23 s
+``cover``     ``c_req_miss_answered``               reached at step 14      48 s
 ============= ===================================== ====================== ========
 
 MSHR uniqueness, a single outstanding read and a single outstanding write per
 row, and the order of buffered writes are therefore proved for every
-reachable state. The ``fill`` task, which bounds the properties relating
-fills to the writeback buffer, passed at depth 16 in about four minutes on an
-earlier version of the unit, but did not finish within its limit in this
-run, so this run of ``make formal`` failed. It was not repeated on a quiet
-machine. ``h_mshr_wait_reserved`` and
+reachable state. The ``fill`` task bounds the properties relating fills to
+the writeback buffer to depth 16. An earlier run on a machine loaded three
+times over its cores did not finish it within 1,800 s. The run of the table
+above took 475 s for the whole of ``make formal``. ``h_mshr_wait_reserved`` and
 ``h_mshr_wait_free_count`` are removed from the ``mshr`` task and are checked
 only in the ``fill`` task.
 

@@ -82,7 +82,8 @@ software is `include/wry_regs.h`.
 
 ## Use
 
-The test command, which CI runs through `.ci/run`, is:
+The test command, which CI runs through `.ci/run` followed by `make formal`,
+is:
 
 ```
 make lint elab test
@@ -103,13 +104,13 @@ The targets below are also available.
 | Target | What it runs | In CI |
 |---|---|---|
 | `make coverage` | line and branch coverage of `rtl/` over the top-level list, with cover points | not yet |
-| `make formal` | SymbiYosys proofs of the metadata cache (`doc/formal.rst`) | not yet |
+| `make formal` | SymbiYosys proofs of the metadata cache (`doc/formal.rst`) | yes |
 | `make mutants` | the planted test faults of `dv/mutants/mutants.tsv` | not yet |
 | `make model` | Murphi models of the metadata ordering (Debian package rumur) | no |
 | `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of one unit, or of the top from its units | no |
 
-Coverage, formal and mutants are kept out of `.ci/run` until each has passed
-whole on this tree. Their state is given in the known issues.
+Coverage and mutants are kept out of `.ci/run` until each has passed whole on
+this tree. Their state is given in the known issues.
 
 ## Measured results
 
@@ -237,11 +238,14 @@ known weakness, with its reason.
   `perf_throttle` reaches it, and the cover point of a row untouched for 16
   decay epochs was not reached because `row_aging` did not exist yet.
   The suite also runs twice, once in `make test` and once in `make coverage`.
-* `make formal` does not pass. The ordering proofs of MSHR uniqueness and
-  writeback ordering pass by induction, and the progress (16 cycles),
-  single-answer and busy-until-answered properties pass bounded to depths 20,
-  15 and 12 at reduced sizes, but the bounded `fill` task was undecided after
-  1,800 s on a loaded machine.
+* `make formal` proves MSHR uniqueness and writeback ordering by induction,
+  checks the fill ordering properties bounded to depth 16, and checks the
+  progress (16 cycles), single-answer and busy-until-answered properties
+  bounded to depths 20, 15 and 12 at reduced sizes (2 sets, 4 MSHRs, 2
+  writeback entries). It passed in 475 s with two tasks at a time, the bounded
+  fill task taking 412 s. The progress proof follows only requests taken in
+  the first cycles after reset through a miss, and no progress property is
+  proved unbounded.
 * `make mutants` does not end clean. Of the 30 rows, M13 (its unit test timed
   out under load), M22 and M28 (their eqy proofs did not finish) are
   unresolved, M02 and M11 are waived, and 12 rows were not run again on this
