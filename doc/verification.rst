@@ -672,8 +672,8 @@ Target  Figure                                                 Value       Test
 1       drops at one event per cycle in bursts of 32           0           perf_throughput
 1       drops at one event per two cycles over 100,000 events  0           perf_throughput
 2       worst first-prefetch latency after a key event         12 cycles   perf_latency
-3       data-array row accesses per event, last 8 passes       0.417       perf_listwalk
-4       metadata DRAM bytes per demand byte, last 8 passes     0.324       perf_listwalk
+3       data-array row accesses per event, last 8 passes       0.416       perf_listwalk
+4       metadata DRAM bytes per demand byte, last 8 passes     0.323       perf_listwalk
 5       epochs to enter sampled mode                           2           perf_throttle
 5       data-array accesses per event, full over sampled       11.1        perf_throttle
 5       epochs to return to full mode                          1           perf_throttle
@@ -707,7 +707,7 @@ fixed_rate_stress       0.000     0.000     0.000     0.076     0.130     23,735
 drops_rows_off_chip     0.000     0.000     0.000     0.143     0.232     19,126  0.999
 cold_start              0.179     0.975     0.466     0.367     0.581     6,985   0.678
 perf_listwalk (whole)   0.158     0.989     0.620     0.311     0.411     8,714   0.921
-perf_listwalk (window)  0.189     0.989     0.627     0.324     0.417     0       1.000
+perf_listwalk (window)  0.188     0.988     0.630     0.323     0.416     0       1.000
 ======================  ========  ========  ========  ========  ========  ======  =========
 
 The limits printed for the ``perf_listwalk`` window (last 8 passes, 523,808
@@ -746,20 +746,24 @@ perf tests.
 ==========  ======  ======  =====  ==========================================
 Build       Runs    Passed  XFAIL  Expected failures
 ==========  ======  ======  =====  ==========================================
-full        31      29      2      drops_rows_off_chip, replay_slow_fill
-no_mdpf     26      24      2      drops_rows_off_chip, replay_slow_fill
-no_thin     26      24      2      drops_rows_off_chip, replay_slow_fill
-no_decay    26      24      2      drops_rows_off_chip, replay_slow_fill
-no_probe    26      24      2      drops_rows_off_chip, replay_slow_fill
-no_vote     26      24      2      drops_rows_off_chip, replay_slow_fill
+full        32      31      1      drops_rows_off_chip
+no_mdpf     27      26      1      drops_rows_off_chip
+no_thin     27      26      1      drops_rows_off_chip
+no_decay    27      26      1      drops_rows_off_chip
+no_probe    27      26      1      drops_rows_off_chip
+no_vote     27      26      1      drops_rows_off_chip
 ==========  ======  ======  =====  ==========================================
 
-The two expected failures are the same on every build. In
-``drops_rows_off_chip`` 19,126 of 32,768 accesses are dropped, because nearly
-every predict is shed and new-key trainings hold the PC table while every
-miss register is busy. In ``replay_slow_fill`` the design reports the merge of
-the key access with ``seq`` 2 as stale at age 1, while its PC entry is not
-reallocated and still lists the key, so the model expects it merged.
+The expected failure is the same on every build. In ``drops_rows_off_chip``
+19,126 of 32,768 accesses are dropped, because every key of the cold walk is
+new, its training cannot be shed, and the fills and writebacks that new-key
+trainings need exceed what 16 reads and 8 writes at 40 to 400 cycles can
+carry, so the PC table waits. ``replay_slow_fill`` passes since the model
+accepts a stale merge whose age field has wrapped (section 7 of the interface
+specification gives the age modulo 256). These results come from one
+``make lint elab test`` on a clean clone on 8 cores, which took 1,469 s and
+ended with ``173 passed, 0 failed, 6 expected failures`` (the 12 unit targets
+and 167 top-level runs).
 
 10.5 Time
 ---------

@@ -89,6 +89,9 @@ is:
 make lint elab test
 ```
 
+On 8 cores `make lint elab test` took 24.5 minutes on a clean clone, most
+of it in compiling the six harness builds, and `make formal` 8 minutes.
+
 `make test BUILD=no_thin` builds the harness of one build option into
 `obj_dir/wry_tb`. `make test` runs the unit tests and the top-level suite on
 all six builds in lockstep with the reference model, and its last line counts
@@ -122,8 +125,8 @@ beside it, on the full build. The targets are the requirements' figures.
 | Burst intake | 1 event per cycle in bursts of 32, no drops, rows on chip | 0 drops | `make test` (`perf_throughput`) |
 | Sustained intake | 1 event per 2 cycles over 100,000 events, no drops | 0 drops | `make test` (`perf_throughput`) |
 | Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.417 | `make test` (`perf_listwalk`) |
-| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.4% | `make test` (`perf_listwalk`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.416 | `make test` (`perf_listwalk`) |
+| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.3% | `make test` (`perf_listwalk`) |
 | Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 2 epochs | `make test` (`perf_throttle`) |
 | Throttle saving | data-array accesses cut at least 8 times in sampled mode | 11.1 times | `make test` (`perf_throttle`) |
 | Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
@@ -143,7 +146,7 @@ for the `perf_listwalk` window.
 | `tree_search` | binary tree lookups | 0.504 | 0.436 | 0.448 |
 | `hash_chain` | hash chains | 0.487 | 0.394 | 0.478 |
 | `aliased` | lines followed by different lines per predecessor | 0.665 | 0.753 | 0.716 |
-| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.189 | 0.989 | 0.627 |
+| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.188 | 0.988 | 0.630 |
 
 Coverage is the share of demand misses and prefetched hits that were
 prefetched hits, accuracy the share of prefetched lines used, and lateness
