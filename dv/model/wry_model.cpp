@@ -84,7 +84,8 @@ enum Pmu : unsigned {
   kPmuPfUnused       = 46,
   kPmuModeChanges    = 47,
   kPmuShedTrain      = 48,
-  kPmuWbDiscard      = 49
+  kPmuWbDiscard      = 49,
+  kPmuKeysWithheld   = 50
 };
 
 enum Walk : uint8_t { kWalkNone = 0, kWalkFlush = 1, kWalkInvalidate = 2 };
@@ -718,24 +719,38 @@ struct Model::Impl {
 
     // Key decision. The counter test is "at least S" so that a lowered
     // SPARSITY takes effect at once; the specification says "reaches".
-    bool key = false, new_key = false;
+    // Withholding depends on memory timing, so it is taken from the record
+    // once the line is known to be a would-be new key.
+    bool key = false, new_key = false, withheld = false;
+    const char* decision = "a non-key below the sparsity count";
     if (filter.query(line, part, ev.ns)) {
       key = true;
       a.sparsity = 0;
+      decision = "a member key";
     } else if (++a.sparsity >= m.sparsity) {
       a.sparsity = 0;
-      if (!sampled_now || in_sample_class(line)) {
+      if (sampled_now && !in_sample_class(line)) {
+        decision = "outside the sampled class";
+      } else if (record.withheld) {
+        withheld = true;
+      } else {
         key = true;
         new_key = true;
         filter.insert(line, part, ev.ns, m.rotate);
       }
     }
+    if (record.withheld && !withheld) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: obs_acc withheld expected 0, seen 1, line 0x%llx of entry %u is %s", seq,
+          static_cast<unsigned long long>(line), a.idx(), decision))));
+    }
     if (key) ++pmu[kPmuKeys];
     if (new_key) ++pmu[kPmuKeysNew];
+    if (withheld) ++pmu[kPmuKeysWithheld];
     if (trace) {
-      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s%s%s\n", seq,
+      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s%s%s%s\n", seq,
                    a.idx(), static_cast<long long>(index), static_cast<unsigned long long>(line),
-                   key ? " key" : "", sampled_now ? " sampled" : "",
+                   key ? " key" : "", withheld ? " withheld" : "", sampled_now ? " sampled" : "",
                    record.shed_predict ? " shed-predict" : "", record.shed_train ? " shed-train" : "");
     }
 
@@ -1945,7 +1960,7 @@ const std::string& Model::divergence() const { return impl_->first_divergence; }
 
 bool Model::pmu_known(unsigned n) {
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
-         (n >= kPmuPfUseful && n <= kPmuShedTrain);
+         (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuKeysWithheld;
 }
 
 uint32_t Model::pmu_slack(unsigned) const { return 0; }

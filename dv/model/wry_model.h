@@ -31,7 +31,7 @@ constexpr unsigned kInputDepth    = 32;
 constexpr unsigned kRecentDepth   = 64;
 constexpr unsigned kFilterWords   = 512;
 constexpr unsigned kSkidDepth     = 16;
-constexpr unsigned kPmuCounters   = 50;
+constexpr unsigned kPmuCounters   = 51;
 constexpr unsigned kInFlightMax   = 24;
 constexpr int64_t  kFilterSettle  = 8;
 
@@ -224,8 +224,9 @@ struct AccRecord {
   bool     sampled      = false;       // mode the access was processed in
   bool     shed_predict = false;
   bool     shed_train   = false;
+  bool     withheld     = false;       // would-be new key not made a key
 
-  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 25 bits
+  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 26 bits
 };
 
 struct UpdRecord {
@@ -381,7 +382,8 @@ class Model {
   // The PC table processed the oldest queued access. A record that comes
   // before event() has reported its access waits for it. Fails when the seq
   // is not that access, the entry index differs, a shed flag is set on a
-  // request the model did not issue or on a new-key training, or the mode
+  // request the model did not issue or on a new-key training, the withheld
+  // flag is set on a line the model does not make a new key, or the mode
   // changes where the epoch rules of 5.1 do not allow it.
   Verdict on_acc(const AccRecord& record);
 

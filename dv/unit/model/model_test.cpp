@@ -48,8 +48,9 @@ Candidate cand(uint64_t line, int64_t count, int64_t position, unsigned conf, un
 }
 
 struct Shed {
-  bool predict = false;
-  bool train   = false;
+  bool predict  = false;
+  bool train    = false;
+  bool withheld = false;
 };
 
 // One event, and for an access its obs_acc record in the given way and mode
@@ -63,6 +64,7 @@ Verdict feed(Model& model, const Event& ev, unsigned way = 0, bool sampled = fal
   record.sampled = sampled;
   record.shed_predict = shed.predict;
   record.shed_train = shed.train;
+  record.withheld = shed.withheld;
   Verdict processed = model.on_acc(record);
   return verdict.ok ? processed : verdict;
 }
@@ -890,6 +892,7 @@ void test_acc_record() {
             record.shed_train,
         "obs_acc record decode");
   check(AccRecord::from_bits(2).shed_predict, "shed predict is bit 1");
+  check(AccRecord::from_bits(uint64_t(1) << 25).withheld && !record.withheld, "withheld is bit 25");
 
   // Sample class: XOR of every other 3-bit group of L[32:0]
   check(in_sample_class(0x0) && !in_sample_class(0x1), "lines 0 and 1");
@@ -928,8 +931,9 @@ void test_acc_record() {
   Event reserved = access_of(0x700, 0x0013);
   reserved.type = kReserved;
   check_fails(model.event(reserved, false, false), "obs_acc record of a filtered event");
-  check(Model::pmu_known(4) && Model::pmu_known(48) && !Model::pmu_known(49) && kPmuCounters == 50,
-        "shed counters known, writeback discards not");
+  check(Model::pmu_known(4) && Model::pmu_known(48) && !Model::pmu_known(49) && Model::pmu_known(50) &&
+            kPmuCounters == 51,
+        "shed and withheld counters known, writeback discards not");
 }
 
 // =============================================================================
@@ -1117,6 +1121,64 @@ void test_exit() {
   Verdict flat_end = flat.finish();
   check(!flat_end.ok && flat_end.what.find("high match rate") != std::string::npos,
         "exit after an epoch without a match");
+}
+
+// =============================================================================
+// Withheld keys
+// =============================================================================
+// H 2, S 1, walk L1 L2 L3 twice with L2 withheld on the first pass
+void test_withheld() {
+  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000;
+  Model model;
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = 2;
+  cfg.sparsity = 1;
+  cfg.batch = 4;
+  cfg.degree = 1;
+  model.set_config(cfg);
+
+  Shed withhold;
+  withhold.withheld = true;
+  check_ok(feed(model, access_of(l1)), "L1 new");
+  check_ok(feed(model, access_of(l2), 0, false, withhold), "L2 withheld");
+  check(!model.filter_member(l2, 0, true), "withheld L2 stays out of the filter");
+  check_ok(feed(model, access_of(l3)), "L3 new, trains L1");
+  check_ok(feed(model, access_of(l1)), "L1 a member, L2 was no key and trains nothing");
+  check_ok(feed(model, access_of(l2)), "L2 new on the second pass, trains L3");
+  check_ok(feed(model, access_of(l3)), "L3 a member, trains L1");
+  check(model.filter_member(l2, 0, true), "L2 inserted on the second pass");
+  check(model.pmu(50) == 1 && model.pmu(8) == 5 && model.pmu(9) == 3,
+        "one line withheld, five keys, three of them new");
+  check(model.pmu(10) == 5 && model.pmu(11) == 3, "five predicts and three trainings");
+  check_fails(model.on_upd(UpdRecord{3, 0, kUpdWritten}), "the withheld line has no training");
+
+  // Withheld where the model makes no new key
+  Model member;
+  member.set_config(cfg);
+  check_ok(feed(member, access_of(l1)), "L1 new");
+  check_fails(feed(member, access_of(l1), 0, false, withhold), "a member key withheld");
+  check(member.divergence().find("expected 0, seen 1") != std::string::npos &&
+            member.divergence().find("member key") != std::string::npos,
+        "message gives the seq, the expected and the seen flag and the reason");
+
+  Model sparse;
+  cfg.sparsity = 2;
+  sparse.set_config(cfg);
+  check_fails(feed(sparse, access_of(l1), 0, false, withhold), "a line below the sparsity count withheld");
+  check_ok(feed(sparse, access_of(l2), 0, false, withhold), "the second line would be new");
+  check(sparse.pmu(50) == 1 && sparse.pmu(8) == 0, "withheld and no key");
+
+  // Sampled mode: only a line of the sampled class can be withheld
+  const uint64_t in_class = 0x2002, out_class = 0x3000;
+  Model quiet;
+  quiet.set_config(sampling_config(2));
+  for (unsigned j = 0; j < 4; ++j) quiet.event(unused_of(0x9000 + j), false, false);
+  check_ok(feed(quiet, access_of(in_class), 0, true, withhold), "sampled line of the class withheld");
+  check_fails(feed(quiet, access_of(out_class), 0, true, withhold), "sampled line outside the class withheld");
+  check(quiet.pmu(50) == 1 && quiet.pmu(9) == 0 && !quiet.filter_member(in_class, 0, true),
+        "one withheld, no new key");
 }
 
 // =============================================================================
@@ -1421,6 +1483,7 @@ int main() {
   test_special();
   test_acc_record();
   test_shed();
+  test_withheld();
   test_sampled();
   test_exit();
   test_trigger_pool();
