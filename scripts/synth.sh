@@ -33,13 +33,18 @@ flow_var() {
     sed -n "s/^$1: //p"
 }
 
-# Units of the top
+# Units of the top or of a wrapper
 units=""
+through=""
 top=$(flow_var WRY_TOP)
 [ -n "$top" ] || fail "WRY_TOP is not set"
 if [ "$design" = "$top" ]; then
   units=$(flow_var WRY_UNITS)
   [ -n "$units" ] || fail "WRY_UNITS is empty"
+elif [[ " $(flow_var WRY_WRAPPERS) " == *" $design "* ]]; then
+  units=$(flow_var "WRY_UNITS_$design")
+  [ -n "$units" ] || fail "WRY_UNITS_$design is empty"
+  through=$(flow_var "WRY_THROUGH_$design")
 fi
 
 # Results of an earlier run are removed so that a failed step can never leave
@@ -72,13 +77,17 @@ read -r cells area macros < <(awk -v top="$design" -v units="$units" '
   BEGIN { split(units, list, " "); for (i in list) unit[list[i]] = 1 }
   $1 == "===" && $2 == top  { in_top = 1; next }
   $1 == "===" && $2 != top  { in_top = 0 }
-  in_top && NF == 3 && $3 == "cells" && cells == "" { cells = $1 }
-  in_top && NF == 3 && ($3 in unit)                { boxes += $1 }
-  in_top && NF == 3 && $3 ~ /^fake(ram|regfile)/   { macros += $1 }
+  in_top && $NF == "cells" && cells == ""        { cells = $1 }
+  in_top && ($NF in unit)                        { boxes += $1 }
+  in_top && $NF ~ /^fake(ram|regfile)/           { macros += $1 }
   index($0, "Chip area for module") && index($0, "\\" top "'"'"'") {
     area = $NF
   }
   END {
+    # Yosys prints no chip area for a module of black boxes alone
+    if (area == "" && cells != "" && cells == boxes) {
+      area = 0
+    }
     print (cells == "" ? "-" : cells - boxes), (area == "" ? "-" : area), macros + 0
   }
 ' "$stat")
@@ -195,7 +204,7 @@ for corner in WC BC; do
   # Unit boundaries are reported at the slow corner only
   boundaries=$([ "$corner" = WC ] && echo "$units" || true)
   WRY_STA_LIBS="$libs" WRY_NETLIST="$netlist" DESIGN_NAME="$design" \
-    WRY_UNITS="$boundaries" SDC_FILE="$root/syn/constraints.sdc" \
+    WRY_UNITS="$boundaries" WRY_THROUGH="$through" SDC_FILE="$root/syn/constraints.sdc" \
     sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$out/sta_$corner.log" 2>&1 &
   pids+=($!)
 done
@@ -216,12 +225,30 @@ for index in 0 1; do
     [ -n "$value" ] || fail "$key missing from $log"
     result[$corner.$key]=$value
   done
+
+  # Worst setup path through each listed pin, from anywhere and from registers
+  for pin in $through; do
+    for key in through through_reg; do
+      value=$(awk -v key="$key" -v pin="$pin" '
+        $1 == "wry_result" && $2 == key && $3 == pin { print $4 }' "$log")
+      [[ "$value" =~ ^-?[0-9]+\.[0-9]$ ]] || fail "no $key setup path for $pin in $log"
+      result[$corner.$key.$pin]=$value
+    done
+  done
 done
 
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-revision=$(git -C "$root" describe --always --dirty 2>/dev/null || echo unknown)
+# A copy of the tree exported from git names its commit in WRY_REVISION,
+# because git would otherwise describe whatever checkout holds the copy.
+if [ -n "${WRY_REVISION:-}" ]; then
+  revision=$WRY_REVISION
+elif [ "$(git -C "$root" rev-parse --show-toplevel 2>/dev/null)" = "$root" ]; then
+  revision=$(git -C "$root" describe --always --dirty)
+else
+  revision=unknown
+fi
 
 summary="$out/summary.txt"
 {
@@ -238,6 +265,11 @@ summary="$out/summary.txt"
         *)         name="${corner}_${key}_ps" ;;
       esac
       printf '%-32s %s\n' "$name" "${result[$corner.$key]}"
+    done
+    for pin in $through; do
+      for key in through through_reg; do
+        printf '%-32s %s\n' "${corner}_${key}_${pin//\//.}_ps" "${result[$corner.$key.$pin]}"
+      done
     done
   done
   printf '%-32s %s\n' wall_s $((SECONDS - start))

@@ -13,7 +13,13 @@ export WRY_TOP   = wry_top
 export WRY_UNITS = wry_rank wry_combine wry_mdc wry_pctab wry_pfq wry_rowupd \
                    wry_csr wry_keyflt wry_mdmem wry_evin wry_thr
 
-export VERILOG_FILES        = $(addprefix $(WRY_ROOT)/,$(shell cat $(WRY_ROOT)/rtl/wry.f))
+# Synthesis-only wrappers, each built from its units as the top is
+export WRY_WRAPPERS                     = wry_syn_pctab_keyflt
+export WRY_UNITS_wry_syn_pctab_keyflt   = wry_pctab wry_keyflt
+export WRY_THROUGH_wry_syn_pctab_keyflt = u_keyflt/member_o
+
+export VERILOG_FILES        = $(addprefix $(WRY_ROOT)/,$(shell cat $(WRY_ROOT)/rtl/wry.f)) \
+                              $(if $(filter $(DESIGN_NAME),$(WRY_WRAPPERS)),$(WRY_ROOT)/syn/$(DESIGN_NAME).sv)
 export VERILOG_INCLUDE_DIRS = $(WRY_ROOT)/rtl
 export VERILOG_DEFINES      = -D SYNTHESIS -D WRY_ASAP7_MACROS -D WRY_ASAP7_CELLS
 export SYNTH_HDL_FRONTEND   = slang

@@ -140,11 +140,12 @@ proc report_class_paths {delay count} {
 # -----------------------------------------------------------------------------
 # Unit boundaries
 # -----------------------------------------------------------------------------
-# Cells of the path by the unit instance they sit in, in path order, such as
-# "u_pctab:0 u_keyflt:12" for a registered output of wry_pctab.
+# Cells of the path by the unit instance they sit in, one entry each time
+# the path enters an instance, such as "u_pctab:0 u_keyflt:12" for a
+# registered output of wry_pctab.
 proc unit_levels {path_end} {
-  set counts {}
-  set order {}
+  set runs {}
+  set last ""
   set first 1
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
@@ -153,18 +154,18 @@ proc unit_levels {path_end} {
     }
     set parts [split [get_full_name $pin] /]
     set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "top"}]
-    if {![dict exists $counts $unit]} {
-      dict set counts $unit 0
-      lappend order $unit
+    if {$unit ne $last} {
+      lappend runs [list $unit 0]
+      set last $unit
     }
     # The launching element is no level
     if {$first} {
       set first 0
     } else {
-      dict incr counts $unit
+      lset runs end 1 [expr {[lindex $runs end 1] + 1}]
     }
   }
-  return [join [lmap unit $order {format %s:%d $unit [dict get $counts $unit]}] " "]
+  return [join [lmap run $runs {format %s:%d {*}$run}] " "]
 }
 
 # Worst setup path leaving every output bus of every unit
@@ -180,8 +181,9 @@ proc report_boundaries {units} {
     }
     # A path end is freed by the next search, so each is printed at once.
     dict for {bus pins} $buses {
-      set path_end [find_timing_paths -path_delay max -through $pins]
-      if {[llength $path_end] != 1} {
+      # One path comes back for each path group the bus takes part in.
+      set path_end [lindex [find_timing_paths -path_delay max -through $pins -sort_by_slack] 0]
+      if {$path_end eq ""} {
         lappend rows [list 1e30 [format "%-8s %10s  %-40s %s" boundary none $bus \
           "(no constrained path)"]]
         continue
@@ -214,6 +216,39 @@ report_class_paths min 5
 
 if {[info exists ::env(WRY_UNITS)] && $::env(WRY_UNITS) ne ""} {
   report_boundaries $::env(WRY_UNITS)
+}
+
+# Worst path through each pin of WRY_THROUGH, from any startpoint and from
+# flops and macros only. Input ports carry the full input budget, which a
+# register in another unit would not use. A pin that is missing or has no
+# constrained path is reported as none, which synth.sh rejects.
+proc report_through {name key from} {
+  set pins [get_pins -quiet $name]
+  set path_end {}
+  if {[llength $pins]} {
+    set path_end [lindex [find_timing_paths -path_delay max {*}$from -through $pins \
+      -sort_by_slack] 0]
+  }
+  puts ""
+  if {$path_end eq ""} {
+    puts "wry_result $key $name none"
+    return
+  }
+
+  # The path end is freed by the next search, so it is read first.
+  set slack [get_property $path_end slack]
+  lassign [path_depth $path_end] levels fanout
+  set by_unit [unit_levels $path_end]
+  report_checks -path_delay max {*}$from -through $pins -fields {fanout cap slew}
+  puts [format "%s %s: levels %d (%s), fanout %d" $key $name $levels $by_unit $fanout]
+  puts [format "wry_result %s %s %.1f" $key $name $slack]
+}
+
+if {[info exists ::env(WRY_THROUGH)]} {
+  foreach name $::env(WRY_THROUGH) {
+    report_through $name through {}
+    report_through $name through_reg [list -from $internal_from]
+  }
 }
 
 puts ""
