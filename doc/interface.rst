@@ -635,8 +635,9 @@ light sleep while idle.
 
 The metadata cache holds 1,024 rows in 128 sets of 8 ways. Its set index is
 the low 7 bits of the row index, and a way holds the partition and the upper
-row-index bits. Misses allocate a way chosen by pseudo-LRU. A dirty victim is
-written back, and a clean one is dropped. Sixteen misses can be outstanding,
+row-index bits. Misses allocate a way chosen by pseudo-LRU, among the clean
+ways while the writeback buffer is full. A dirty victim is written back, and
+a clean one is dropped. Sixteen misses can be outstanding,
 at most one per row. A miss on a row that is still waiting in the writeback
 buffer is served from the buffer without a DRAM read. Which rows are cached at
 a given time is not specified, and neither is the order of reads and writes

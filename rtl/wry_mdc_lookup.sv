@@ -278,7 +278,9 @@ module wry_mdc_lookup
   // Victim choice
   // ===========================================================================
   // An invalid way goes first, then pseudo-LRU, and a way with an update in
-  // flight is never chosen.
+  // flight is never chosen. While the writeback buffer has no free entry, the
+  // choice is narrowed to clean ways, because a dirty victim would hold the
+  // stage until a write response frees an entry.
   logic [ MDC_WAYS-1:0] vic_allowed;
   logic                 vic_found;
   logic                 vic_invalid_found;
@@ -291,8 +293,14 @@ module wry_mdc_lookup
   logic [ MDC_WAYS-1:0] walk_dirty;
   logic [MDC_WAY_W-1:0] walk_way;
 
+  logic [ MDC_WAYS-1:0] vic_clean;
+
   always_comb begin
-    vic_allowed       = ~ifq_ways;
+    vic_allowed = ~ifq_ways;
+    vic_clean   = vic_allowed & ~(set_valid & set_dirty);
+    if (!wb_free_valid_i && vic_clean != '0) begin
+      vic_allowed = vic_clean;
+    end
     vic_found         = |vic_allowed;
     vic_invalid_found = 1'b0;
     vic_invalid_way   = '0;

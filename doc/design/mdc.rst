@@ -199,6 +199,12 @@ victim, evicts a dirty victim into the writeback buffer (one read), and then
 writes the row, its tag, its key tag, its live flag and its valid bit (one
 write).
 
+While the writeback buffer has no free entry, the victim is chosen among the
+clean and invalid ways of the set, if it has any. A dirty victim would hold
+S1, and with it every request, replay and later fill, until a write response
+frees an entry, which takes 40 to 400 cycles on the reference memory. A fill
+waits at S1 for an entry only when every way it may take is dirty.
+
 The replay engine then pops the MSHR's waiter list in order, one per cycle,
 through the priority input. Requests that reach S1 while the list drains are
 appended to it. The MSHR and the fill register are freed when the list is

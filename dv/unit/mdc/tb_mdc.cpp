@@ -761,6 +761,35 @@ static void test_wb_forward(Result &res) {
     report(res, e, ok);
 }
 
+// Fills keep going on clean ways while every writeback entry waits for a
+// write that is held back
+static void test_clean_victim(Result &res) {
+    Knobs k;
+    k.wb_block = true;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 60;
+    Env e("clean_victim_with_writeback_buffer_full", 25, k);
+    const unsigned sets[3] = {37, 52, 71};
+    for (unsigned set : sets) {
+        for (unsigned i = 1; i <= 8; i++) {
+            unsigned r = (i << 7) | set;
+            e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0});
+        }
+    }
+    bool ok = e.run();
+    for (unsigned set : sets) {
+        for (unsigned i = 9; i <= 24; i++) {
+            unsigned r = (i << 7) | set;
+            e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+        }
+    }
+    if (ok) ok = e.run();
+    if (ok && e.writes_seen != 0) e.fail("write left the buffer while blocked", "");
+    e.k.wb_block = false;
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
 // Metadata prefetches are dropped when fewer than four MSHRs are free
 static void test_mdpf_drop(Result &res) {
     Knobs k;
@@ -1106,6 +1135,7 @@ int main(int argc, char **argv) {
     if (want("forwarding")) test_forwarding(res);
     if (want("training_during_fill")) test_train_during_fill(res);
     if (want("writeback_buffer")) test_wb_forward(res);
+    if (want("clean_victim")) test_clean_victim(res);
     if (want("mdpf_drop")) test_mdpf_drop(res);
     if (want("mdpf_drop")) test_mdpf_drop_waiting(res);
     if (want("fence")) test_fence(res);
