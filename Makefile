@@ -57,25 +57,29 @@ elab-one:
 # Tests
 # -----------------------------------------------------------------------------
 UNIT_TESTS :=
-TOP_TESTS  :=
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
 
-test: unit top
+# The full build comes first so that its harness, and perf_listwalk after it,
+# start ahead of the rest.
+test: $(TB_RESULTS) $(addprefix unit-status-,$(UNIT_TESTS))
+	@$(TB_TALLY) --units "$(UNIT_TESTS)" --unit-status $(TB_STATUS)
 
 unit: $(UNIT_TESTS)
 
-top: $(TOP_TESTS)
+top: $(TB_RESULTS)
+	@$(TB_TALLY)
 
 # -----------------------------------------------------------------------------
 # Line, branch and cover-point coverage over the top-level test list
 # -----------------------------------------------------------------------------
 .PHONY: coverage
 
-coverage:
-	scripts/coverage.py --out $(OUT)/coverage --verilate '$(call TB_VERILATE,full)' \
-	  --cflags '$(TB_CFLAGS)' --sources '$(abspath $(TB_SRCS) $(TB_MODEL_SRCS))' \
-	  --list $(TB_LIST) --known $(TB_KNOWN) --plusargs '$(TB_PLUSARGS)' --jobs $(TB_JOBS)
+# The data comes from the full-build runs of make test, which are run here
+# only when they are missing or older than the harness.
+coverage: $(TB_OUT)/full/results.tsv
+	scripts/coverage.py --out $(OUT)/coverage --data $(TB_COVER_DIR) --results $< \
+	  --logs $(TB_OUT)/full/logs --list $(TB_LIST)
 
 # -----------------------------------------------------------------------------
 # Formal proofs of the metadata cache

@@ -499,30 +499,81 @@ bus error response                          AXI port
 partition command completed                 ``irq_o``
 ==========================================  ===================================
 
-Line and branch coverage of the RTL and the cover points inside the units are
-not collected by this testbench.
+The points of this table are kept one per line, by the name the testbench
+prints, in ``dv/coverage/plan_points.txt``. ``make coverage`` sums them over
+the full-build runs and fails when one of them stays at zero. The runs of the
+other builds are not counted. Line and branch coverage of the RTL and the
+cover properties bound into the design are described in *Wryneck-PF RTL
+Coverage*.
 
 7. Running the tests
 ====================
 
-``make test`` runs the unit tests and then the top-level tests. The top-level
-part builds the harness of every build and runs the smoke and main suites of
-section 5 on all six builds in one runner, longest tests first, with
-``TB_JOBS`` runs at once (the number of processors by default). The runner
-prints one line per run (``PASS``, ``FAIL``, ``XFAIL`` for a test listed in
-``dv/tests/known_failures.txt``, or ``XPASS`` for a listed test that passed)
-with its wall-clock and CPU time and the target and figure lines of the
-run. It closes with one line
-``N passed, M failed, K expected failures`` for the whole of ``make test``.
-``N`` counts the unit targets, which have all passed when the runner starts,
-and ``M`` counts only failures that are not listed. The runner exits
-non-zero on any such failure. A crash, a time-out or a run without its
-closing result line is a failure. Logs are kept per build and test under
+``make test`` runs the unit tests and the smoke and main suites of section 5
+on all six builds. Each build has its own harness and its own runner, and the
+runner of a build starts as soon as its harness is built. No top-level run
+waits for the unit tests or for the harness of another build. The full build
+is listed first, its harness is compiled with ``TB_JOBS`` compile jobs, and
+the other harnesses, the unit tests and the runs of the other builds are
+started with ``nice``, because the full harness followed by ``perf_listwalk``
+is the longest chain of the target. Each runner starts its longest tests
+first.
+
+The runners take their run slots from the make jobserver, one slot for every
+run beyond the first, so ``make -jN test`` keeps at most N jobs of harness
+builds, unit tests and runs in flight. A full-build harness build uses up to
+``TB_JOBS`` compile processes for its one slot. Without a jobserver a runner
+starts up to ``TB_JOBS`` runs at once. ``TB_JOBS`` is the number of
+processors by default, which follows ``taskset``.
+
+Each run prints one line with its verdict, its wall-clock and CPU time and the
+target and figure lines of the run. The verdicts are listed below.
+
+=======  ====================================================================
+Verdict  Meaning
+=======  ====================================================================
+PASS     exit status zero and closing line ``result PASS``
+FAIL     any other end, including a crash, a time-out or a missing result
+         line, for a test not listed in ``dv/tests/known_failures.txt``
+XFAIL    a failure of a listed test
+XPASS    a pass of a listed test, counted as passed and flagged
+=======  ====================================================================
+
+A runner records its runs in ``build/tb/<build>/results.tsv`` and every unit
+target records its status under ``build/unit/status``, so that a failure in
+one part does not stop the others. ``make test`` then reads the records and
+closes with one line ``N passed, M failed, K expected failures`` for the
+whole target. ``N`` counts the unit targets and top-level runs that passed,
+``M`` the unexpected failures and every unit target or run of the test list
+without a record, and ``K`` the listed failures. The target fails when ``M``
+is above zero. Logs are kept per build and test under
 ``build/tb/<build>/logs``.
 
-``make top-suite BUILD=<build> ONLY=<name>,<name>`` runs selected tests of
-one build. Longer list walks and other seeds are run by calling the binary
-directly.
+The full-build harness carries the coverage instrumentation of ``make
+coverage`` (*Wryneck-PF RTL Coverage*, section 1), and every full-build run
+writes its coverage data file. The instrumentation only counts, so the cycle
+counts, and with them the figures of section 8, are those of an
+uninstrumented harness.
+
+The make targets of the test flow are listed below.
+
+=====================================  ======================================  ==============================
+Target                                 Runs                                    Does not run
+=====================================  ======================================  ==============================
+``make test``                          the unit targets and every top-level    the coverage report, formal
+                                       run of the list on all six builds       proofs and planted faults
+``make top``                           every top-level run on all six builds   the unit targets
+``make unit``                          the unit targets, stopping at the       the top-level runs
+                                       first failure
+``make coverage``                      the coverage report over the recorded   the other builds, which are
+                                       full-build runs, running them first     not instrumented
+                                       only when their record is missing or
+                                       older than the harness
+``make top-suite BUILD=b ONLY=t,t``    selected tests of one build, with a     the tally of ``make test``
+                                       closing line of its own
+=====================================  ======================================  ==============================
+
+Longer list walks and other seeds are run by calling the binary directly.
 
 8. Targets and figures
 ======================

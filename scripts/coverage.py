@@ -3,10 +3,8 @@
 # coverage.py : line, branch and cover-point coverage of the RTL
 # =============================================================================
 import argparse
-import glob
 import os
 import re
-import shlex
 import shutil
 import subprocess
 import sys
@@ -15,7 +13,7 @@ from collections import defaultdict
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
 COVER_SV = "dv/coverage/wry_cover.sv"
-COVER_CPP = "dv/coverage/wry_cov_write.cpp"
+PLAN = "dv/coverage/plan_points.txt"
 EXCLUSIONS = "dv/coverage/exclusions.tsv"
 
 
@@ -31,46 +29,47 @@ def run(command, log, **options):
 
 
 # -----------------------------------------------------------------------------
-# Harness build and suite run
+# Runs of the full build
 # -----------------------------------------------------------------------------
-def build(args, out):
-    obj = os.path.join(out, "obj")
-    os.makedirs(obj, exist_ok=True)
-    command = shlex.split(args.verilate) + [
-        "--coverage-line", "--coverage-user", "-Mdir", obj,
-        "-CFLAGS", args.cflags + ' -DTB_BUILD=\\"full\\"',
-        COVER_SV] + shlex.split(args.sources) + [os.path.join(ROOT, COVER_CPP)]
-    print("coverage: building the full harness with coverage")
-    log = os.path.join(out, "build.log")
-    if run(command, log) != 0:
-        fail(f"harness did not build, see {log}")
-    os.makedirs(os.path.join(out, "full"), exist_ok=True)
-    shutil.copy(os.path.join(obj, "wry_tb"), os.path.join(out, "full", "wry_tb"))
+def read_runs(args):
+    expected = []
+    with open(args.list, encoding="utf-8") as handle:
+        for text in handle:
+            fields = text.split("#", 1)[0].split()
+            if len(fields) < 4 or fields[1] not in ("smoke", "main"):
+                continue
+            if fields[2] == "all" or "full" in fields[2].split(","):
+                expected.append(fields[0])
+    if not expected:
+        fail(f"no full-build test in {args.list}")
 
+    runs = {}
+    try:
+        with open(args.results, encoding="utf-8") as handle:
+            for number, text in enumerate(handle, 1):
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 7 or fields[0] != "full":
+                    fail(f"{args.results}:{number}: unparsed line {text.strip()!r}")
+                runs[fields[1]] = fields[2]
+    except OSError:
+        fail(f"no results of the full-build runs in {args.results}")
 
-def run_suite(args, out):
-    data = os.path.join(out, "data")
-    shutil.rmtree(data, ignore_errors=True)
-    os.makedirs(data)
-    command = [sys.executable, "dv/tb/run_tests.py", "--list", args.list, "--known", args.known,
-               "--bins", out, "--builds", "full", "--logs", out, "--jobs", str(args.jobs),
-               "--plusargs", f"{args.plusargs} +wry_cov_dir={data}"]
-    print("coverage: running the test list on the full build")
-    log = os.path.join(out, "suite.log")
-    status = run(command, log)
-    with open(log, encoding="utf-8") as handle:
-        lines = handle.read().splitlines()
-    summary = [line for line in lines if line.startswith("top-level:")]
-    if not summary:
-        fail(f"no closing line from the runner, see {log}")
-    runs = int(summary[-1].split()[1])
-    print("coverage: " + summary[-1])
-    if status != 0:
-        fail(f"the suite has unexpected failures, see {log}")
-    files = sorted(glob.glob(os.path.join(data, "*.dat")))
-    if len(files) != runs:
-        fail(f"{len(files)} coverage files for {runs} runs, see {log}")
-    return files
+    missing = sorted(set(expected) - set(runs))
+    if missing:
+        fail(f"no recorded run of {', '.join(missing)} in {args.results}")
+    failed = sorted(name for name, verdict in runs.items() if verdict == "FAIL")
+    if failed:
+        fail(f"the full-build runs have unexpected failures ({', '.join(failed)})")
+
+    files = []
+    for name in sorted(runs):
+        path = os.path.join(args.data, name + ".dat")
+        if not os.path.exists(path):
+            fail(f"run {name} left no coverage data file {path}")
+        files.append(path)
+    print(f"coverage: {len(files)} runs of the full build, "
+          f"{sum(1 for verdict in runs.values() if verdict == 'XFAIL')} of them expected failures")
+    return sorted(runs), files
 
 
 # -----------------------------------------------------------------------------
@@ -133,20 +132,41 @@ def read_cover_points(path):
     return points
 
 
-def read_port_covers(out):
+def read_port_covers(logs, names):
     counts = defaultdict(int)
-    logs = glob.glob(os.path.join(out, "full", "logs", "*.log"))
-    if not logs:
-        fail("no test logs to read port cover points from")
-    for log in logs:
-        with open(log, encoding="utf-8", errors="replace") as handle:
-            for text in handle:
-                if text.startswith("cover "):
-                    fields = text.split()
-                    if not fields[-1].isdigit():
-                        fail(f"{log}: unparsed cover line {text.strip()!r}")
-                    counts[" ".join(fields[1:-1])] += int(fields[-1])
+    for name in names:
+        log = os.path.join(logs, name + ".log")
+        try:
+            with open(log, encoding="utf-8", errors="replace") as handle:
+                for text in handle:
+                    if text.startswith("cover "):
+                        fields = text.split()
+                        if len(fields) < 3 or not fields[-1].isdigit():
+                            fail(f"{log}: unparsed cover line {text.strip()!r}")
+                        counts[" ".join(fields[1:-1])] += int(fields[-1])
+        except OSError:
+            fail(f"no log {log} of run {name}")
     return counts
+
+
+def read_plan():
+    plan = []
+    with open(os.path.join(ROOT, PLAN), encoding="utf-8") as handle:
+        for text in handle:
+            text = text.strip()
+            if text and not text.startswith("#"):
+                plan.append(text)
+    if not plan:
+        fail(f"no cover point in {PLAN}")
+    return plan
+
+
+def read_property_names():
+    with open(os.path.join(ROOT, COVER_SV), encoding="utf-8") as handle:
+        names = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
+    if not names:
+        fail(f"no cover property in {COVER_SV}")
+    return names
 
 
 # -----------------------------------------------------------------------------
@@ -194,7 +214,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(info, merged, out):
+def report(info, merged, names, args):
     lines, branches = read_info(info)
     rules = read_exclusions()
     skip = excluded_lines(rules)
@@ -202,9 +222,10 @@ def report(info, merged, out):
     if not rtl:
         fail("no RTL file in the coverage report")
 
+    # Lines and branches per file
     print()
     print(f"{'File':28} {'Lines':>13} {'':>7} {'Branches':>13} {'':>7}")
-    totals = [0, 0, 0, 0, 0, 0]
+    totals = [0, 0, 0, 0, 0]
     holes = []
     for path in rtl:
         line_points = {n: c for n, c in lines[path].items() if n not in skip[path]}
@@ -232,26 +253,39 @@ def report(info, merged, out):
     for hole in holes:
         print(f"  {hole}")
 
-    # Cover points inside the design and at the ports
-    points = read_cover_points(merged)
-    ports = read_port_covers(out)
+    # Cover properties bound into the design
+    properties = read_cover_points(merged)
+    missed = []
     print()
-    print(f"{'Cover point':56} {'Count':>10}")
-    for name, count in sorted(points.items()):
-        print(f"{name:56} {count:10}")
-    for name, count in sorted(ports.items()):
-        print(f"{'port: ' + name:56} {count:10}")
-    missed = [name for name, count in points.items() if count == 0]
-    missed += ["port: " + name for name, count in ports.items() if count == 0]
+    print(f"{'Cover property':56} {'Count':>10}")
+    for name in read_property_names():
+        if name not in properties:
+            print(f"{name:56} {'no data':>10}")
+            missed.append(name)
+            continue
+        print(f"{name:56} {properties[name]:10}")
+        if properties[name] == 0:
+            missed.append(name)
 
+    # Port cover points of the plan
+    ports = read_port_covers(args.logs, names)
+    plan = read_plan()
+    print()
+    print(f"{'Port cover point':56} {'Count':>10}")
+    for name in plan:
+        print(f"{name:56} {ports.get(name, 0):10}")
+        if not ports.get(name):
+            missed.append("port: " + name)
+    extra = sorted(name for name in ports if name not in plan)
+    if extra:
+        print()
+        print(f"{'Printed by the testbench, not in the plan':56} {'Count':>10}")
+        for name in extra:
+            print(f"{name:56} {ports[name]:10}")
+
+    # Verdict
     print()
     status = 0
-    if not points:
-        print("coverage: no cover point found in the coverage data")
-        status = 1
-    if not ports:
-        print("coverage: no port cover point found in the test logs")
-        status = 1
     if line_total < TARGET:
         print(f"coverage: line coverage {line_total:.1f}% is below {TARGET:.0f}%")
         status = 1
@@ -261,42 +295,29 @@ def report(info, merged, out):
     for name in missed:
         print(f"coverage: cover point {name} was never hit")
         status = 1
+    points = len(read_property_names()) + len(plan)
     print(f"coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%, "
-          f"{len(points) + len(ports) - len(missed)} of {len(points) + len(ports)} cover points hit")
+          f"{points - len(missed)} of {points} cover points hit")
     print("coverage: PASS" if status == 0 else "coverage: FAIL")
     return status
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Coverage of the RTL over the top-level test list.")
+    parser = argparse.ArgumentParser(description="Coverage of the RTL over the full-build runs of make test.")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--verilate", required=True, help="harness Verilator command of the full build")
-    parser.add_argument("--cflags", required=True)
-    parser.add_argument("--sources", required=True, help="harness and model C++ sources")
+    parser.add_argument("--data", required=True, help="coverage data files of the runs, one per test")
+    parser.add_argument("--results", required=True, help="results.tsv of the full-build runner")
+    parser.add_argument("--logs", required=True, help="logs of the full-build runs")
     parser.add_argument("--list", required=True)
-    parser.add_argument("--known", required=True)
-    parser.add_argument("--plusargs", default="")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--report-only", action="store_true", help="report on the data of the last run")
     args = parser.parse_args()
 
-    for tool in ("verilator", "verilator_coverage"):
-        if not shutil.which(tool):
-            fail(f"{tool} not found")
-    if not args.verilate.strip() or not args.sources.strip():
-        fail("no harness build command from dv/tb/tb.mk")
-
+    if not shutil.which("verilator_coverage"):
+        fail("verilator_coverage not found")
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
-    if args.report_only:
-        files = sorted(glob.glob(os.path.join(out, "data", "*.dat")))
-        if not files:
-            fail("no coverage data from an earlier run")
-    else:
-        build(args, out)
-        files = run_suite(args, out)
+    names, files = read_runs(args)
     merged, info = merge(files, out)
-    return report(info, merged, out)
+    return report(info, merged, names, args)
 
 
 if __name__ == "__main__":

@@ -9,7 +9,7 @@ module wry_cover
   input logic rst_ni
 );
 
-  import "DPI-C" function void wry_cov_write(input string folder);
+  import "DPI-C" function void wry_cov_write(input string path);
 
   // ===========================================================================
   // Views of the units
@@ -104,10 +104,10 @@ module wry_cover
   // ===========================================================================
   // Coverage data at the end of a run
   // ===========================================================================
-  string folder;
+  string path;
 
   final begin
-    if ($value$plusargs("wry_cov_dir=%s", folder)) wry_cov_write(folder);
+    if ($value$plusargs("wry_cov_file=%s", path)) wry_cov_write(path);
   end
 
 endmodule

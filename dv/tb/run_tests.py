@@ -1,17 +1,22 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_tests.py : run the top-level test list
+# run_tests.py : run and tally the top-level test list
 # =============================================================================
 import argparse
-import concurrent.futures
 import os
+import re
+import select
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
 import time
 
 
+# =============================================================================
+# Test list and known failures
+# =============================================================================
 def read_list(path, builds, suites):
     tests = []
     with open(path, encoding="utf-8") as handle:
@@ -49,6 +54,66 @@ def listed(known, build, name):
     return f"{name}@{build}" in known or name in known
 
 
+# =============================================================================
+# Run slots
+# =============================================================================
+class Slots:
+    """Run slots shared with make through its jobserver, when there is one.
+
+    The runner's own make job is one slot. Every further run takes a token
+    from the jobserver and gives it back when it ends, so the runners of all
+    builds, the harness builds and the unit tests share the -j limit.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = max(1, jobs)
+        self.fd = None
+        self.own_free = True
+        self.active = 0
+        self.tokens = []
+        self.lock = threading.Condition()
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.fd = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                self.fd = None
+
+    def acquire(self):
+        with self.lock:
+            while self.active >= self.jobs:
+                self.lock.wait()
+            self.active += 1
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return None
+                if self.fd is None:
+                    # Without a jobserver the -j limit of the runner alone applies
+                    return "local"
+            ready, _, _ = select.select([self.fd], [], [], 0.5)
+            if ready:
+                try:
+                    token = os.read(self.fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
+
+    def release(self, token):
+        if token not in (None, "local"):
+            os.write(self.fd, token)
+        with self.lock:
+            if token is None:
+                self.own_free = True
+            self.active -= 1
+            self.lock.notify_all()
+
+
+# =============================================================================
+# One run
+# =============================================================================
 def run_one(binary, build, name, timeout, arguments, plusargs, logs):
     os.makedirs(logs, exist_ok=True)
     log_path = os.path.join(logs, name + ".log")
@@ -99,73 +164,170 @@ def run_one(binary, build, name, timeout, arguments, plusargs, logs):
         if errors:
             reason += ": " + errors[0].split("%Error: ", 1)[-1]
     figures = [line for line in lines if line.startswith(("target ", "figure "))]
-    return build, name, passed, reason, elapsed, cpu, figures
+    return build, name, passed, reason, start, elapsed, cpu, figures
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Run the top-level tests.")
-    parser.add_argument("--list", required=True)
-    parser.add_argument("--known", required=True)
-    parser.add_argument("--bins", required=True, help="folder holding <build>/wry_tb")
-    parser.add_argument("--builds", required=True, help="comma-separated builds")
-    parser.add_argument("--suite", default="smoke,main")
-    parser.add_argument("--logs", required=True)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--plusargs", default="")
-    parser.add_argument("--only", default="")
-    parser.add_argument("--prior-passed", type=int, default=0,
-                        help="make targets that passed before this run, counted in the closing line")
-    args = parser.parse_args()
+# =============================================================================
+# Tally
+# =============================================================================
+def verdict_of(known, build, name, passed, reason):
+    expected = listed(known, build, name)
+    if passed:
+        return ("XPASS", "passed, but listed as a known failure") if expected else ("PASS", "")
+    return ("XFAIL" if expected else "FAIL"), reason
 
-    builds = [build for build in args.builds.split(",") if build]
+
+def closing_line(counts):
+    passed = counts["PASS"] + counts["XPASS"]
+    closing = f"{passed} passed, {counts['FAIL']} failed"
+    if counts["XFAIL"]:
+        closing += f", {counts['XFAIL']} expected failures"
+    return closing
+
+
+def run(args, builds):
     tests = read_list(args.list, builds, args.suite.split(","))
     if args.only:
         tests = [test for test in tests if test[1] in args.only.split(",")]
     known = read_known(args.known)
     plusargs = shlex.split(args.plusargs)
+    if args.results and os.path.exists(args.results):
+        os.remove(args.results)
+    if args.cover_dir:
+        shutil.rmtree(args.cover_dir, ignore_errors=True)
+        os.makedirs(args.cover_dir)
 
     counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+    records = []
     if not tests:
         print(f"run_tests: no tests selected for {args.builds}")
         counts["FAIL"] += 1
 
-    # Longest first, so the perf tests do not finish the run alone
+    # Longest first, so that the perf tests do not finish the run alone
     order = sorted(tests, key=lambda test: -test[2])
+    slots = Slots(args.jobs)
+    printing = threading.Lock()
+    threads = []
     start = time.time()
-    cpu_total = 0.0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = []
-        for build, name, timeout, arguments in order:
+
+    def worker(token, build, name, timeout, arguments):
+        try:
             binary = os.path.abspath(os.path.join(args.bins, build, "wry_tb"))
             logs = os.path.join(args.logs, build, "logs")
-            futures.append(pool.submit(run_one, binary, build, name, timeout, arguments, plusargs, logs))
-        for future in concurrent.futures.as_completed(futures):
-            build, name, passed, reason, elapsed, cpu, figures = future.result()
-            cpu_total += cpu
-            expected = listed(known, build, name)
-            if passed:
-                verdict = "XPASS" if expected else "PASS"
-                detail = "passed, but listed as a known failure" if expected else ""
-            else:
-                verdict = "XFAIL" if expected else "FAIL"
-                detail = reason
+            extra = [f"+wry_cov_file={os.path.abspath(args.cover_dir)}/{name}.dat"] if args.cover_dir else []
+            result = run_one(binary, build, name, timeout, arguments, plusargs + extra, logs)
+        finally:
+            slots.release(token)
+        build, name, passed, reason, begin, elapsed, cpu, figures = result
+        verdict, detail = verdict_of(known, build, name, passed, reason)
+        with printing:
             counts[verdict] += 1
+            records.append((build, name, verdict, begin - start, elapsed, cpu, detail))
             print(f"{verdict:5} {build:8} {name:24} {elapsed:7.1f} s {cpu:7.1f} s CPU  {detail}".rstrip())
             for figure in figures:
                 print(f"      {figure}")
             sys.stdout.flush()
 
+    for build, name, timeout, arguments in order:
+        token = slots.acquire()
+        thread = threading.Thread(target=worker, args=(token, build, name, timeout, arguments))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
+
     wall = time.time() - start
-    print(f"top-level: {len(tests)} runs on {len(builds)} builds in {wall:.0f} s, {cpu_total:.0f} s CPU, "
+    cpu_total = sum(record[5] for record in records)
+    print(f"top-level {args.builds}: {len(tests)} runs in {wall:.0f} s, {cpu_total:.0f} s CPU, "
           f"{counts['XPASS']} listed as known failures passed, logs in {args.logs}/<build>/logs")
-    if args.prior_passed:
-        print(f"unit: {args.prior_passed} make targets passed before the top-level tests")
-    passed = counts["PASS"] + counts["XPASS"] + args.prior_passed
-    closing = f"{passed} passed, {counts['FAIL']} failed"
-    if counts["XFAIL"]:
-        closing += f", {counts['XFAIL']} expected failures"
-    print(closing)
+    if args.results:
+        with open(args.results, "w", encoding="utf-8") as handle:
+            for build, name, verdict, offset, elapsed, cpu, detail in sorted(records):
+                handle.write(f"{build}\t{name}\t{verdict}\t{offset:.1f}\t{elapsed:.1f}\t{cpu:.1f}\t{detail}\n")
+        # The tally of make test judges recorded runs, so that a failure on
+        # one build does not stop make from starting the other builds.
+        return 0
+    print(closing_line(counts))
     return 1 if counts["FAIL"] else 0
+
+
+# =============================================================================
+# Closing line of make test
+# =============================================================================
+def read_results(path):
+    records = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 7 or fields[2] not in ("PASS", "FAIL", "XFAIL", "XPASS"):
+                raise ValueError(f"{path}:{number}: unparsed line {text.strip()!r}")
+            records[(fields[0], fields[1])] = (fields[2], float(fields[4]), float(fields[5]), fields[6])
+    return records
+
+
+def summary(args, builds):
+    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0, "XPASS": 0}
+
+    # Unit targets
+    for target in args.units.split():
+        path = os.path.join(args.unit_status, target)
+        status = open(path, encoding="utf-8").read().strip() if os.path.exists(path) else "no status file"
+        if status == "PASS":
+            counts["PASS"] += 1
+        else:
+            counts["FAIL"] += 1
+            print(f"FAIL  unit     {target:24} {status}")
+
+    # Top-level runs of every build
+    tests = read_list(args.list, builds, args.suite.split(","))
+    cpu = 0.0
+    for build in builds:
+        path = os.path.join(args.bins, build, "results.tsv")
+        try:
+            records = read_results(path)
+        except (OSError, ValueError) as error:
+            print(f"FAIL  {build:8} {'':24} no usable results ({error})")
+            records = {}
+        for test in [test for test in tests if test[0] == build]:
+            record = records.get((build, test[1]))
+            if record is None:
+                counts["FAIL"] += 1
+                print(f"FAIL  {build:8} {test[1]:24} no result recorded")
+                continue
+            counts[record[0]] += 1
+            cpu += record[2]
+            if record[0] in ("FAIL", "XFAIL"):
+                print(f"{record[0]:5} {build:8} {test[1]:24} {record[3]}")
+    print(f"test: {len(args.units.split())} unit targets, {len(tests)} top-level runs on {len(builds)} builds, "
+          f"{cpu:.0f} s CPU in top-level runs")
+    print(closing_line(counts))
+    return 1 if counts["FAIL"] else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the top-level tests, or tally make test.")
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--bins", required=True, help="folder holding <build>/wry_tb")
+    parser.add_argument("--builds", required=True, help="comma-separated builds")
+    parser.add_argument("--suite", default="smoke,main")
+    parser.add_argument("--logs", default="")
+    parser.add_argument("--jobs", type=int, default=2, help="most runs at once")
+    parser.add_argument("--plusargs", default="")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--results", default="", help="file to record one line per run in")
+    parser.add_argument("--cover-dir", default="", help="folder for one coverage data file per run")
+    parser.add_argument("--summary", action="store_true", help="tally recorded results, run nothing")
+    parser.add_argument("--units", default="", help="unit targets counted by --summary")
+    parser.add_argument("--unit-status", default="", help="folder of unit target status files")
+    args = parser.parse_args()
+
+    builds = [build for build in args.builds.split(",") if build]
+    if args.summary:
+        return summary(args, builds)
+    if not args.logs:
+        parser.error("--logs is needed to run tests")
+    return run(args, builds)
 
 
 if __name__ == "__main__":
