@@ -77,7 +77,7 @@ module wry_csr
   localparam logic [1:0] PART_BASE_HI = 2'd1;
   localparam logic [1:0] PART_CFG = 2'd2;
   localparam logic [3:0] PMU_REGION = 4'h1;
-  localparam int unsigned NUM_COUNTERS = 50;
+  localparam int unsigned NUM_COUNTERS = 51;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5752_5950;

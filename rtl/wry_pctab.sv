@@ -194,6 +194,9 @@ module wry_pctab
   logic                 sparse_reached;
   logic [SPARSE_W:0]    sparse_step;
   logic                 in_class;
+  logic                 new_candidate;
+  logic                 withhold_q;
+  logic                 withhold;
   logic                 make_new;
   logic                 is_key;
   logic [ ACC_W-1:0]    acc_next;
@@ -211,8 +214,12 @@ module wry_pctab
   assign in_class       = wry_sample_class(b_ev_q.ev.line) == '0;
 
   // The counter resets at every S-th non-member access in either mode, but
-  // in sampled mode only a line of the sampled class becomes a key.
-  assign make_new       = ~flt_member_i & sparse_reached & (~sampled_i | in_class);
+  // in sampled mode only a line of the sampled class becomes a key. A line
+  // that would be new is withheld while the metadata path is short of room
+  // for its training, and is then treated like an out-of-class line.
+  assign new_candidate  = ~flt_member_i & sparse_reached & (~sampled_i | in_class);
+  assign withhold       = new_candidate & withhold_q;
+  assign make_new       = new_candidate & ~withhold_q;
   assign is_key         = flt_member_i | make_new;
   assign acc_next       = e_acc + 1'b1;
 
@@ -417,6 +424,7 @@ module wry_pctab
   logic                        c_hist_ok_q;
   logic                        c_sampled_q;
   logic                        c_shed_predict_q;
+  logic                        c_withheld_q;
   wry_event_t                  c_ev_q;
   hist_slot_t                  c_slot_q;
 
@@ -429,6 +437,7 @@ module wry_pctab
       c_hist_ok_q      <= 1'b0;
       c_sampled_q      <= 1'b0;
       c_shed_predict_q <= 1'b0;
+      c_withheld_q     <= 1'b0;
       c_ev_q           <= '0;
       c_slot_q         <= '0;
     end else begin
@@ -440,6 +449,7 @@ module wry_pctab
         c_hist_ok_q      <= hist_ok;
         c_sampled_q      <= sampled_i;
         c_shed_predict_q <= predict_shed;
+        c_withheld_q     <= withhold;
         c_ev_q           <= b_ev_q;
         c_slot_q         <= new_slot;
       end
@@ -568,15 +578,23 @@ module wry_pctab
       .DEPTH(REQ_DEPTH),
       .CNT_W(REQ_CNT_W)
   ) u_reqbuf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (req_in_valid),
-      .in_req_i   (req_in),
-      .out_valid_o(md_req_valid_o),
-      .out_ready_i(md_req_ready_i),
-      .out_o      (md_req_o),
-      .count_o    (req_count),
-      .part_busy_o(req_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (req_in_valid),
+      .in_req_i        (req_in),
+      .out_valid_o     (md_req_valid_o),
+      .out_ready_i     (md_req_ready_i),
+      .out_o           (md_req_o),
+      .count_o         (req_count),
+      .part_busy_o     (req_busy),
+      .hist_i          (hist_len),
+      .access_valid_i  (b_valid_q),
+      .access_idx_i    (b_idx),
+      .access_alloc_i  (b_alloc),
+      .access_new_key_i(make_new),
+      .new_train_i     (train_push & train_key.is_new),
+      .new_train_idx_i (c_idx_q),
+      .withhold_o      (withhold_q)
   );
 
   always_comb begin
@@ -604,6 +622,7 @@ module wry_pctab
     end else begin
       obs_valid_q <= c_valid_q;
       if (c_valid_q) begin
+        obs_q.withheld     <= c_withheld_q;
         obs_q.idx          <= c_idx_q;
         obs_q.seq          <= c_ev_q.seq;
         obs_q.sampled      <= c_sampled_q;
@@ -618,6 +637,7 @@ module wry_pctab
       pmu_q.train        <= train_push;
       pmu_q.shed_train   <= train_shed;
       pmu_q.pc_alloc     <= b_alloc;
+      pmu_q.key_withheld <= b_valid_q & withhold;
     end
   end
 
@@ -636,6 +656,8 @@ module wry_pctab
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
   `WRY_ASSERT(a_insert_after_query, flt_insert_valid_o |-> $past(flt_query_valid_o, 2))
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
+  `WRY_ASSERT(a_withheld_not_key, (b_valid_q && withhold) |-> !is_key)
+  `WRY_ASSERT(a_withheld_no_request, obs_acc_valid_o && obs_acc_o.withheld |-> !obs_acc_o.shed_predict)
   `WRY_ASSERT_KNOWN(a_ready_known, ev_ready_o)
 
 endmodule

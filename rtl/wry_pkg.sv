@@ -370,6 +370,7 @@ package wry_pkg;
 
   // One record per access processed by the PC table, in event order
   typedef struct packed {
+    logic                                    withheld;
     logic [PC_IDX_W-1:0]                     idx;
     logic [SEQ_W-1:0]                        seq;
     logic                                    sampled;
@@ -472,6 +473,7 @@ package wry_pkg;
     logic pc_alloc;
     logic shed_predict;
     logic shed_train;
+    logic key_withheld;
   } wry_pmu_pctab_t;
 
   typedef struct packed {

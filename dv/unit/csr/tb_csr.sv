@@ -35,6 +35,7 @@ module tb_csr;
   logic                         bus_err_valid;
   logic          [  PART_W-1:0] bus_err_part;
   wry_pmu_evin_t                pmu_evin;
+  wry_pmu_pctab_t               pmu_pctab;
   wry_pmu_pfq_t                 pmu_pfq;
   wry_pmu_mem_t                 pmu_mem;
   wry_pmu_thr_t                 pmu_thr;
@@ -73,7 +74,7 @@ module tb_csr;
       .bus_err_valid_i(bus_err_valid),
       .bus_err_part_i (bus_err_part),
       .pmu_evin_i     (pmu_evin),
-      .pmu_pctab_i    ('0),
+      .pmu_pctab_i    (pmu_pctab),
       .pmu_mdc_i      ('0),
       .pmu_upd_i      ('0),
       .pmu_pred_i     ('0),
@@ -225,6 +226,7 @@ module tb_csr;
     bus_err_valid = 1'b0;
     bus_err_part  = '0;
     pmu_evin      = '0;
+    pmu_pctab     = '0;
     pmu_pfq       = '0;
     pmu_mem       = '0;
     pmu_thr       = '0;
@@ -256,7 +258,7 @@ module tb_csr;
       rd(12'(12'h044 + 16 * p), 32'h0, 0, "PART_BASE_HI reset");
       rd(12'(12'h048 + 16 * p), 32'h0000_1200, 0, "PART_CFG reset");
     end
-    for (int n = 0; n < 50; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
+    for (int n = 0; n < 51; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
     check(
         cfg.credits == 5'd16 && cfg.mdpf_en && cfg.probe_en && cfg.throttle_en &&
           cfg.epoch_len == 24'h4000 && cfg.part_size[3] == 5'd18,
@@ -302,7 +304,7 @@ module tb_csr;
     wr(12'h104, 32'h5, 1, "PMU is read-only");
     rd(12'h034, 32'h0, 1, "unmapped 0x034");
     rd(12'h04C, 32'h0, 1, "unmapped 0x04C");
-    rd(12'h1C8, 32'h0, 1, "unmapped 0x1C8");
+    rd(12'h1CC, 32'h0, 1, "unmapped 0x1CC");
     rd(12'h800, 32'h0, 1, "unmapped 0x800");
     rd(12'h005, 32'h0, 1, "unaligned 0x005");
     wr(12'h034, 32'h1, 1, "unmapped write");
@@ -449,6 +451,24 @@ module tb_csr;
     rd(12'h184, 32'd25, 0, "PF_CANDIDATES with several lines and lost lines");
     rd(12'h188, 32'd2, 0, "PF_RECENT with two lines in one cycle");
     rd(12'h18C, 32'd24, 0, "PF_DROP_FULL with lost lines");
+
+    // A withheld line counts only in KEYS_WITHHELD
+    @(posedge clk);
+    for (int i = 0; i < 5; i++) begin
+      pmu_pctab.access       <= 1'b1;
+      pmu_pctab.key_withheld <= i != 2;
+      pmu_pctab.key          <= i == 2;
+      pmu_pctab.key_new      <= i == 2;
+      @(posedge clk);
+    end
+    pmu_pctab <= '0;
+    repeat (3) @(posedge clk);
+    rd(12'h1C8, 32'd4, 0, "KEYS_WITHHELD");
+    rd(12'h11C, 32'd5, 0, "EV_TRAINED");
+    rd(12'h120, 32'd1, 0, "KEYS without withheld lines");
+    rd(12'h124, 32'd1, 0, "KEYS_NEW without withheld lines");
+    wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear");
+    rd(12'h1C8, 32'd0, 0, "KEYS_WITHHELD cleared");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

@@ -113,8 +113,20 @@ module tb_pctab;
   // the key stage when f >= 4 plus one for an access in the last stage, and
   // a new-key training always. An access is taken only while f exceeds the
   // number of accesses in the two stages.
+  //
+  // A line that would become a new key is withheld while the queue is under
+  // pressure and the owed new-key trainings reach their limit. Pressure is
+  // set by a count of at least 4 and cleared by an empty queue. The owed
+  // counts are summed per group of 8 entries and then in total, each step a
+  // cycle late, and the decision is taken a cycle after the total.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_RESERVE = 4;
+  localparam int unsigned PRESSURE_ON = 4;
+  localparam int unsigned PRESSURE_OFF = 0;
+  localparam int unsigned OWED_LIMIT = 4;
+  localparam int unsigned OWED_MAX = 15;
+  localparam int unsigned AGE_PERIOD = 2048;
+  localparam int unsigned GROUP_SIZE = 8;
 
   typedef struct {
     wry_event_t      ev;
@@ -123,6 +135,7 @@ module tb_pctab;
     int              i;
     bit              sampled;
     bit              shed_predict;
+    bit              withheld;
   } stage_rec_t;
 
   flt_model                       m_flt;
@@ -142,6 +155,19 @@ module tb_pctab;
   bit                             m_hist_key      [PC_ENTRIES] [RING_DEPTH];
   bit                             m_hist_new      [PC_ENTRIES] [RING_DEPTH];
   bit              [         2:0] m_plru          [   PC_SETS];
+  int                             m_owed          [PC_ENTRIES];
+  bit                             m_touched       [PC_ENTRIES];
+  int                             m_group         [PC_ENTRIES / GROUP_SIZE];
+  int                             m_owed_sum;
+  bit                             m_pressure;
+  bit                             m_withhold;
+  int                             m_age;
+  int                             m_hist_prev;
+  int                             m_new_idx;
+  int                             m_new_train_idx;
+  int                             m_access_idx;
+  bit                             m_access_alloc;
+  logic                           exp_insert_valid;
 
   wry_md_req_t                    exp_req         [         $];
   logic                           exp_trig_valid;
@@ -180,6 +206,9 @@ module tb_pctab;
   int                             n_pmu_shed_train;
   int                             n_pmu_key;
   int                             n_pmu_new;
+  int                             n_pmu_withheld;
+  int                             n_withheld;
+  int                             n_withheld_sampled;
   int                             last_idx;
   int                             last_access_idx;
   int                             prev_fire_idx;
@@ -199,6 +228,23 @@ module tb_pctab;
       for (int s = 0; s < KEY_SLOTS; s++) m_key_valid[e][s] = 1'b0;
     end
     for (int s = 0; s < PC_SETS; s++) m_plru[s] = '0;
+    for (int e = 0; e < PC_ENTRIES; e++) begin
+      m_owed[e]    = 0;
+      m_touched[e] = 1'b0;
+    end
+    foreach (m_group[g]) m_group[g] = 0;
+    // The first clock after reset is not stepped by the model. It advances
+    // the age counter and takes H as the previous value.
+    m_owed_sum       = 0;
+    m_pressure       = 1'b0;
+    m_withhold       = 1'b0;
+    m_age            = 1;
+    m_hist_prev      = int'(cfg.hist);
+    exp_insert_valid = 1'b0;
+    m_access_idx     = -1;
+    m_access_alloc   = 1'b0;
+    m_new_idx        = -1;
+    m_new_train_idx  = -1;
     exp_req.delete();
     exp_trig_valid = 1'b0;
     exp_obs_valid  = 1'b0;
@@ -261,15 +307,21 @@ module tb_pctab;
     bit            member;
     bit            key;
     bit            is_new;
+    bit            withheld;
+    int            allocs_before;
     wry_flt_hash_t h;
     wry_md_req_t   r;
 
-    idx    = model_lookup(e);
+    allocs_before  = n_alloc;
+    idx            = model_lookup(e);
+    m_access_idx   = idx;
+    m_access_alloc = n_alloc != allocs_before;
     i      = m_count[idx];
     h      = wry_flt_hash(e.ev.line, e.ev.part, e.ev.ns);
     member = m_flt.query(h);
     key    = 1'b0;
     is_new = 1'b0;
+    withheld = 1'b0;
     if (member) begin
       key = 1'b1;
       m_sparse[idx] = 0;
@@ -277,7 +329,11 @@ module tb_pctab;
       m_sparse[idx]++;
       if (m_sparse[idx] >= int'(cfg.sparsity)) begin
         m_sparse[idx] = 0;
-        if (!sampled || in_class(e.ev.line)) begin
+        if ((!sampled || in_class(e.ev.line)) && m_withhold) begin
+          withheld = 1'b1;
+          n_withheld++;
+          if (sampled) n_withheld_sampled++;
+        end else if (!sampled || in_class(e.ev.line)) begin
           key    = 1'b1;
           is_new = 1'b1;
           m_flt.insert(h);
@@ -305,6 +361,9 @@ module tb_pctab;
     b_rec.i            = i;
     b_rec.sampled      = sampled;
     b_rec.shed_predict = 1'b0;
+    b_rec.withheld     = withheld;
+    exp_insert_valid   = is_new;
+    if (is_new) m_new_idx = idx;
 
     if (key && !sampled) begin
       if (m_free >= int'(QUEUE_RESERVE) + int'(c_busy)) begin
@@ -392,6 +451,7 @@ module tb_pctab;
         end
         exp_req.push_back(r);
         n_train++;
+        if (m_hist_new[idx][k]) m_new_train_idx = idx;
       end else begin
         shed = 1'b1;
         n_shed_train++;
@@ -401,11 +461,52 @@ module tb_pctab;
     end
 
     exp_obs_valid        = 1'b1;
+    exp_obs.withheld     = a.withheld;
     exp_obs.idx          = PC_IDX_W'(idx);
     exp_obs.seq          = a.ev.seq;
     exp_obs.sampled      = a.sampled;
     exp_obs.shed_predict = a.shed_predict;
     exp_obs.shed_train   = shed;
+  endfunction
+
+  // New-key budget at the clock edge, from the values before it
+  function automatic void model_budget(int count);
+    bit hist_valid;
+    bit tick;
+    int hist;
+    int sum;
+
+    hist       = int'(cfg.hist);
+    hist_valid = hist != 0 && hist <= MAX_HIST;
+    tick       = m_age == 0;
+
+    m_withhold = m_pressure && m_owed_sum >= int'(OWED_LIMIT);
+    if (count >= int'(PRESSURE_ON)) m_pressure = 1'b1;
+    else if (count <= int'(PRESSURE_OFF)) m_pressure = 1'b0;
+    sum = 0;
+    foreach (m_group[g]) sum += m_group[g];
+    m_owed_sum = sum;
+    foreach (m_group[g]) begin
+      m_group[g] = 0;
+      for (int m = 0; m < GROUP_SIZE; m++) m_group[g] += m_owed[g*GROUP_SIZE+m];
+    end
+
+    for (int e = 0; e < PC_ENTRIES; e++) begin
+      bit here;
+      here = m_access_idx == e;
+      if (tick && !m_touched[e]) m_owed[e] = 0;
+      if (m_new_train_idx == e && m_owed[e] != 0) m_owed[e]--;
+      if (here && m_access_alloc) m_owed[e] = 0;
+      if (here && m_new_idx == e && hist_valid && m_owed[e] != int'(OWED_MAX)) m_owed[e]++;
+      if (hist != m_hist_prev) m_owed[e] = 0;
+      m_touched[e] = (m_touched[e] && !tick) || here;
+    end
+    m_hist_prev     = hist;
+    m_age           = (m_age + 1) % AGE_PERIOD;
+    m_access_idx    = -1;
+    m_access_alloc  = 1'b0;
+    m_new_idx       = -1;
+    m_new_train_idx = -1;
   endfunction
 
   // ===========================================================================
@@ -505,6 +606,12 @@ module tb_pctab;
             "%0t: trigger %b %p, expected %b %p", $time, trig_valid, trig, exp_trig_valid, exp_trig
         );
     end
+    if (fi_valid !== exp_insert_valid) begin
+      errors++;
+      if (errors < 20)
+        $display("%0t: filter insertion %b, expected %b", $time, fi_valid, exp_insert_valid);
+    end
+    exp_insert_valid = 1'b0;
     if (obs_valid !== exp_obs_valid || (exp_obs_valid && obs !== exp_obs)) begin
       errors++;
       if (errors < 20)
@@ -521,6 +628,7 @@ module tb_pctab;
     if (pmu.shed_train) n_pmu_shed_train++;
     if (pmu.key) n_pmu_key++;
     if (pmu.key_new) n_pmu_new++;
+    if (pmu.key_withheld) n_pmu_withheld++;
 
     m_free    = int'(QUEUE_DEPTH) - exp_req.size();
     ready_exp = m_free > int'(b_valid) + int'(c_valid);
@@ -594,6 +702,7 @@ module tb_pctab;
     last_access_idx = -1;
     if (c_valid) model_train_stage(c_rec);
     if (b_valid) model_key_stage(b_rec.ev, c_valid);
+    model_budget(int'(QUEUE_DEPTH) - m_free);
 
     if (last_access_idx >= 0) begin
       if (ACC_W'(ACC_W'(m_count[last_access_idx]) - m_base[last_access_idx]) >= ACC_W'(MAX_HIST))
@@ -668,6 +777,7 @@ module tb_pctab;
     int stalls_start;
     int shed_start;
     int wait_start;
+    int withheld_start;
 
     void'($urandom(SEED));
     passed          = 0;
@@ -719,6 +829,20 @@ module tb_pctab;
     check_count("waits for new-key room under stalls", n_wait - wait_start, 100, passed, failed);
     check_count("member trainings shed", n_shed_train, 200, passed, failed);
     check_count("new-key trainings into the reserve", n_new_train_low, 50, passed, failed);
+    check_count("new keys withheld under stalls", n_withheld, 200, passed, failed);
+
+    // Queue held for 300 cycles: new keys of fresh lines are withheld once
+    // pressure is set and four trainings are owed, with no insertion and no
+    // predict
+    ready_pct      = 100;
+    event_pct      = 100;
+    fresh_pct      = 100;
+    same_pc_pct    = 0;
+    withheld_start = n_withheld;
+    stall_left     = 300;
+    run("held queue H4 S1 k2", 600, 4, 1, 2, 5000, passed, failed);
+    check_count("new keys withheld behind a held queue", n_withheld - withheld_start, 20, passed,
+                failed);
 
     // Sampled mode throughout: key decision by class, sampled trainings
     ready_pct   = 80;
@@ -744,23 +868,26 @@ module tb_pctab;
     same_pc_pct  = 100;
     sampled_pct  = 0;
     sampled      = 1'b0;
-    stalls_start = stalls;
+    stalls_start   = stalls;
+    withheld_start = n_withheld;
     run("same PC back to back", 2000, 8, 15, 4, 1000, passed, failed);
-    if (stalls != stalls_start) begin
+    if (stalls != stalls_start || n_withheld != withheld_start) begin
       failed++;
-      $display("same PC back to back: %0d stall cycles", stalls - stalls_start);
+      $display("same PC back to back: %0d stall cycles, %0d withheld", stalls - stalls_start,
+               n_withheld - withheld_start);
     end else begin
       passed++;
     end
 
     if (n_pmu_access != n_events || n_pmu_predict != n_predict || n_pmu_train != n_train ||
         n_pmu_alloc != n_alloc || n_pmu_shed_predict != n_shed_predict ||
-        n_pmu_shed_train != n_shed_train || n_pmu_key != n_keys || n_pmu_new != n_new) begin
+        n_pmu_shed_train != n_shed_train || n_pmu_key != n_keys || n_pmu_new != n_new ||
+        n_pmu_withheld != n_withheld) begin
       failed++;
-      $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d",
+      $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                n_pmu_access, n_pmu_predict, n_pmu_train, n_pmu_alloc, n_pmu_shed_predict,
-               n_pmu_shed_train, n_pmu_key, n_pmu_new, n_events, n_predict, n_train, n_alloc,
-               n_shed_predict, n_shed_train, n_keys, n_new);
+               n_pmu_shed_train, n_pmu_key, n_pmu_new, n_pmu_withheld, n_events, n_predict,
+               n_train, n_alloc, n_shed_predict, n_shed_train, n_keys, n_new, n_withheld);
     end else begin
       passed++;
     end
@@ -769,6 +896,8 @@ module tb_pctab;
              n_keys, n_new, n_predict, n_train);
     $display("tb_pctab: %0d predicts and %0d trainings shed, %0d new-key trainings in the reserve",
              n_shed_predict, n_shed_train, n_new_train_low);
+    $display("tb_pctab: %0d new keys withheld, %0d of them in sampled mode", n_withheld,
+             n_withheld_sampled);
     $display("tb_pctab: sampled S-th accesses %0d in class, %0d out; sampled trainings %0d class, %0d new, %0d members skipped",
              n_sampled_in_class, n_sampled_out_class, n_sampled_train_class, n_sampled_train_new,
              n_sampled_skip_member);
