@@ -10,14 +10,15 @@ and worked from the requirements and the plan alone. They worked concrete
 cases through it and reported only faults they could show. A second reading of
 the plan and the requirements added the cases of section 3. Every fault is
 kept here with its fix and the test or run that covers it. Sections 5 and 6
-keep the same record for the faults found after the first build.
+keep the same record for the faults found after the first build, and section
+7 for those of an independent review of the RTL.
 
 The column *Covered by* names a make target with its case, a top-level test
 of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
 Every test named there was read to confirm that it builds the failing case.
 Where no test covers a fault, or a test covers only part of it, the row says
 *not covered* and gives the reason. The runs behind the column are listed in
-section 7.
+section 8.
 
 2. Findings on the plan
 =======================
@@ -321,7 +322,103 @@ The cases below were worked and held:
 * An invalidate with writebacks buffered, issued, or with evictions in
   flight drops the unissued rows and completes the issued ones.
 
-7. Runs behind this record
+7. Findings of the RTL review
+=============================
+
+An independent review read the RTL against the interface datasheet and
+confirmed its cases in unit and top-level runs. Its faults in the prediction
+path, the throttle, the issue stage and the registers are listed below with
+their fixes. Its findings on the harness and the reference model are kept
+with those parts.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+47   An event accepted in the cycle after an      data      The stamp register takes the count that      ``make unit-thr`` stamp check on every
+     epoch-ending event is stamped with the old             includes the epoch end of the same cycle     event, with events back to back across
+     decay epoch, because the stamp is registered           (section 5.1).                               epoch ends; top run of the review case
+     from the epoch count, which is itself                                                               (section 8)
+     registered. Rows written by that event carry
+     the wrong epoch field.
+48   With ``BATCH`` = 1 the access that allocates learning  The trigger carries the generation of its    ``make unit-combine`` (triggers carry
+     a PC entry steps the generation at the edge            access from the PC table, and                their generation); top run with
+     that raises its trigger, so the trigger is             ``wry_combine`` compares it with the entry's ``--batch 1`` (section 8)
+     taken for one of a reallocated entry and               generation when the trigger pools.
+     dropped.
+49   An APB access phase completing at the third  protocol  ``pslverr_o`` and register writes are gated  ``make unit-csr`` cases
+     edge after the release of ``rst_ni`` is                with a registered out-of-reset flag that     *write completing at the third edge* and
+     answered with data 0 and no error, and a               rises at the same edge as ``ev_ready_o``     *read completing at the fourth edge*
+     write there is applied, while ``ev_ready_o``           (section 1.1).
+     still reads 0.
+50   A ``PART_BASE`` or ``SIZE`` change is        data      A partition may be moved or resized only     ``make unit-csr`` partition 2 cases
+     accepted once the partition is disabled and            when it is disabled, idle and clean, where   (enable and disable, flush, invalidate of
+     unfenced, while its dirty rows may still be            clean means an invalidate completed while it the disabled and of the enabled
+     cached or in the writeback buffer, so a                was disabled and it has not been enabled     partition). Not covered at the top: no top
+     later eviction is written outside the                  since (section 6.4). The rule asks the       test writes ``PART_BASE`` after traffic.
+     partition.                                             invalidate to end on a disabled partition,
+                                                            because rows can be cached again between an
+                                                            invalidate of an enabled partition and its
+                                                            disable.
+51   A ``METHOD`` write that keeps ``DEGREE``     accuracy  ``wry_csr`` pulses a reload on every         ``make unit-thr`` rewrite with the same
+     does not reload the degree in force after a            accepted ``METHOD`` write and ``wry_thr``    degree after a halving; ``make unit-csr``
+     halving.                                               reloads on it (section 5.1).                 pulse count
+52   A predict issued in full mode whose fill     test      Sampled-mode entries are counted modulo 4 in ``make unit-combine`` rows that return
+     returns after a short sampled period has               ``wry_thr``, the PC table stamps the count   after an exit; top run with
+     ended is merged and recorded, while the                on each predict, and ``wry_combine`` drops a ``--epoch-len 1`` (section 8)
+     reference model discards it.                           row whose stamp differs, with no record
+                                                            (section 5.2). Two bits suffice because
+                                                            entries are at least four epochs apart, and
+                                                            the remaining case is stated in 5.2.
+53   Enabling a fenced partition, or one with a   test      The refusal is kept and stated in sections   ``make unit-csr`` cases
+     command in progress or waiting, is refused             2.5 and 6.4.                                 *enable refused while fenced* and
+     with no rule in the specification, and the                                                          *enable refused while its command runs*
+     unit test took its expectation from the
+     design.
+54   ``STATUS.BUSY`` includes metadata-cache      test      The cache term is removed, so ``BUSY`` is    ``make unit-csr`` case
+     activity, which section 8.5 does not list.             the fence or a command in progress. No unit  *STATUS with sampled mode at degree 1*
+                                                            uses the cache term. The top walk test reads
+                                                            ``BUSY`` only after completion.
+55   Light sleep of the data arrays has no        power     Not fixed in the RTL. The feature claim is   not covered: no power run
+     effect, because the sleep input is high only           withdrawn from the project summary.
+     when the bank is not enabled and the macro
+     has no sleep pin.
+56   The completion of a command that the harness test      ``obs_walk_done_o`` pulses per partition in  assertion ``top_walk_done_one``. Not
+     does not expect, such as an invalidate                 the cycle the key filter is cleared after a  covered at the top until the harness
+     started by a second bus error, never reaches           flush or invalidate completes (sections 2.7  drives the model from the output.
+     the model, so the model keeps filter members           and 7).
+     that the design cleared.
+57   Eleven assertions restate the expression of  test      Each is replaced by a property on inputs and the unit targets with assertions on. Only
+     the signal they check and cannot fail.                 state: skid pops and pushes against the      ``thr_stamp_next_epoch`` was shown to fail
+                                                            valid bits, drops only with 16 buffered and  on the old RTL.
+                                                            no pop, output order by ``seq``, filtered
+                                                            classes never at the output, a sampled-mode
+                                                            entry only four cycles after an epoch end, a
+                                                            waiting update held while its slot is in
+                                                            stage 1, a filter answer after every granted
+                                                            issue-stage query, a held probe request when
+                                                            the probe is off, a balance of rows taken
+                                                            and merged, trigger generations, and no
+                                                            output for a cycle after sampled mode.
+58   A head line offered on ``pf_valid_o`` is     test      Section 4.9 lets the fence and sampled-mode  assertion ``top_pf_fall_listed``; no
+     issued in the cycle its partition becomes              entry apply to a raised valid from the next  directed case
+     fenced, while section 4.9 drops every fenced           cycle.
+     line.
+59   A credit reload in the cycle of an issue or  protocol  The count is reloaded first, then the issue  ``make unit-pfq`` reloads in cycles that
+     a credit pulse loses that issue or pulse, so           and the pulse of the cycle apply (section    issue and return credits; assertion
+     the block can send one request more than the           4.9).                                        ``pfq_credit_reload``
+     L2 has room for.
+60   No assertion checks the port rules of        test      ``wry_top`` checks ``ev_ready_o`` in reset,  top runs with assertions on. Not covered:
+     section 2 or the APB protocol, and several             a held ``pf_valid_o`` that falls only with a the RAM wrappers, clock gate, reset
+     modules carry none.                                    stale or flushed head record, at most four   synchronizer and the combinational ranking
+                                                            probes, and held probe and AXI requests.     and merge stages still carry no assertion,
+                                                            ``wry_csr`` checks the APB requester.        because they have no clock and reset pair
+                                                                                                         to state one on.
+61   Two enum values and one throttle input are   test      ``UPD_FENCED``, ``MERGE_SAMPLED`` and        ``make lint``
+     never used.                                            ``pf_issued_i`` are removed.
+==== ============================================ ========= ============================================ ==========================================
+
+
+8. Runs behind this record
 ==========================
 
 Every unit target named above and ``make model`` were run on the current tree

@@ -35,6 +35,12 @@ block is in reset:
   ``pslverr_o`` high and read data zero;
 * ``irq_o`` is low.
 
+A transfer that completes at the third rising edge or earlier still sees the
+block in reset. This holds for the APB port as for the others, so an access
+phase that completes at that edge is answered with ``pslverr_o`` high and
+changes nothing, and the first access answered normally completes at the
+fourth edge.
+
 The reset also serves as ARESETn of the metadata AXI port. Integration rules:
 
 * The AXI subordinate must be reset together with the block. Transactions
@@ -165,7 +171,8 @@ phase, so transfers complete without wait states. ``pstrb_i`` and ``pprot_i``
 are ignored, and writes always update whole registers. An access to an
 unmapped address, a write to a read-only register, or a write that a register
 refuses in its current state completes with ``pslverr_o`` high and changes
-nothing.
+nothing. The refusals are those of section 6.4 (partition registers) and of
+``CMD`` while a command is in progress.
 
 2.6 Interrupt
 -------------
@@ -187,11 +194,13 @@ Output                Record
 ``obs_pf_*``          the outcome of one line of a batch
 ``obs_pfdrop_*``      lines of a batch lost at a full input buffer
 ``obs_upd_*``         the outcome of one training
-``obs_acc_*``         the PC table processed an access (mode and shed
-                      requests)
+``obs_acc_*``         the PC table processed an access (mode, shed
+                      requests and a withheld new key)
 ``obs_drop_o``        an access was dropped at a full skid buffer
 ``obs_part_off_o``    per partition, events accepted now are filtered by
                       rule 3 of section 3
+``obs_walk_done_o``   per partition, a flush or invalidate of the partition
+                      completed and the key filter is cleared in this cycle
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
 ===================== ======================================================
@@ -279,9 +288,10 @@ An access of line ``L`` to an entry is processed in these steps:
 1. **Key decision.** ``L`` is a member when the key filter (4.3) holds it. A
    member is a key and resets the sparsity counter to 0. Otherwise the
    counter advances by one, and when it is S or more the counter resets to
-   0 and ``L`` becomes a new key and is inserted into the filter, except in
-   sampled mode when ``L`` is outside the sampled class (4.1). Such a line is
-   not a key. A member key is not new.
+   0 and ``L`` becomes a new key and is inserted into the filter. There are
+   two exceptions, in sampled mode when ``L`` is outside the sampled class
+   (4.1), and when ``L`` is withheld under queue pressure (see below). Such a
+   line is not a key. A member key is not new.
 2. **History.** ``L``, its key flag and its new flag are recorded at index
    *i*. A key is also recorded in the entry's key list, which holds the last
    8 keys as (line, index) pairs.
@@ -315,6 +325,22 @@ table waits only when a new-key training finds the queue full. Which
 requests are shed depends on memory timing and is reported in the
 ``obs_acc`` record of the access. Shed predicts and trainings are counted in
 ``SHED_PREDICT`` and ``SHED_TRAIN`` and not in ``PREDICTS`` or ``TRAININGS``.
+
+New keys are withheld while the metadata path is short of room for their
+trainings. Each PC entry counts its owed trainings, which are those of the
+new keys it made whose training has not yet entered the queue. An entry's
+count is cleared when the entry is allocated, when H changes, and when the
+entry had no access during a whole period of a 2,048-cycle counter that
+starts at reset. The queue is under pressure from the cycle after it holds 4
+or more requests until the cycle after it is empty. A line that would become
+a new key is withheld when the queue was under pressure in the previous
+cycle and the owed trainings of all entries, as they stood three cycles
+earlier, sum to 4 or more. A withheld line is not a key, is not inserted
+into the filter, issues no predict and is never trained. Only a line that
+would otherwise become a new key can be withheld. Because withholding
+depends on memory timing, it is reported in the ``obs_acc`` record of the
+access, and the reference model takes it from there. Withheld lines are
+counted in ``KEYS_WITHHELD`` and not in ``KEYS`` or ``KEYS_NEW``.
 
 4.3 Key filter
 --------------
@@ -533,11 +559,17 @@ hit drops the line. A line is issued from the head of the queue once its
 probe has missed, or at once without the probe, and only while the block
 holds a credit. The credit count starts at ``ISSUE.CREDITS`` and is reloaded
 whenever ``ISSUE`` is written. Each issue takes a credit, each
-``pf_credit_i`` pulse returns one, and the count saturates at 31. A line that
+``pf_credit_i`` pulse returns one, and the count saturates at 31. In the
+cycle of a reload the count is first set to ``ISSUE.CREDITS``, and the issue
+and the credit pulse of that cycle are then applied to the reloaded value. A line that
 has waited ``ISSUE.STALE_LIMIT`` cycles or more in the queue is dropped as
 stale (0 disables the limit). Sampled mode entry drops every queued line as
 flushed. A queued line whose partition is fenced in any cycle while it waits
-is dropped as flushed when it reaches the head. A head line that is dropped
+is dropped as flushed when it reaches the head. A line already offered on
+``pf_valid_o`` is an exception, because a raised valid cannot fall before its
+handshake. A fence or a sampled-mode entry applies to it from the next cycle,
+so it is issued if ``pf_ready_i`` is high in the cycle the fence or sampled
+mode begins, and is dropped as flushed otherwise. A head line that is dropped
 takes the first of probe hit, flushed and stale that applies. One line at
 most leaves the head per cycle.
 
@@ -598,8 +630,8 @@ sampled trainings > 0 and 8 × matches ≥ MATCH_HIGH ×          full mode at
         trainings                                             degree 1
 ======= ===================================================== =================
 
-The degree in force starts at ``METHOD.DEGREE`` and is reloaded when
-``METHOD`` is written. The decay epoch is the number of completed epochs
+The degree in force starts at ``METHOD.DEGREE`` and is reloaded by every
+accepted write of ``METHOD``, also one that leaves ``DEGREE`` unchanged. The decay epoch is the number of completed epochs
 shifted right by ``DECAY.SHIFT``, and its low four bits are stamped on every
 accepted event. The event that completes an epoch is stamped with the epoch
 it completes.
@@ -622,7 +654,15 @@ the block to full mode, and from its third pass it stays there.
 
 Entering sampled mode drops every queued prefetch and empties every stream,
 and rows that return for predicts are discarded without an observation
-record. Merges and batches in flight are discarded. The clocks of the
+record. Merges and batches in flight are discarded. The row of a predict
+issued before the most recent entry into sampled mode is also discarded
+without a record when it returns after the block has left sampled mode
+again. The block counts entries modulo 4 and stamps the count on each
+predict, and a row is discarded when its stamp differs from the count. A
+row that is still outstanding after exactly four further entries, or a
+multiple of four, is therefore merged as usual. Successive entries are at
+least four epochs apart, so this needs a fill that stays outstanding for at
+least 11 complete epochs. The clocks of the
 prediction units stop once their pipelines are empty, the clock of the issue
 queue once no probe is outstanding, and the metadata data arrays are held in
 light sleep while idle.
@@ -694,11 +734,32 @@ partition stays disabled until software enables it again.
 6.4 Register writes that meet activity
 --------------------------------------
 
-``PART_BASE`` is writable only while the partition is disabled and idle, and
-a ``PART_CFG`` write that changes ``SIZE`` is refused as a whole unless the
-partition is disabled and idle. A command is refused while another command is
-in progress. A bus error during a command starts its invalidate once that
-command completes. Enabling a partition clears the key filter.
+A partition is *idle* when ``STATUS.BUSY`` of the partition reads 0, that
+is, when it is not fenced and no command of it is in progress or waiting. It
+is *clean* when an invalidate of it (by ``CMD`` or by a bus error) has
+completed while the partition was disabled, and it has not been enabled
+since. Every partition is clean after reset. Rows of a clean partition are
+neither cached nor in flight, so only a clean partition can be moved or
+resized.
+
+The partition registers and ``CMD`` accept writes under the conditions below.
+A write that does not meet its condition is refused as a whole.
+
+=============================================== ================================
+Write                                           Accepted when
+=============================================== ================================
+``PART_BASE_LO`` or ``PART_BASE_HI``            disabled, idle and clean
+``PART_CFG`` that changes ``SIZE``              disabled, idle and clean
+``PART_CFG`` that sets ``ENABLE`` on a disabled idle
+partition
+other ``PART_CFG`` writes                       always
+``CMD``                                         ``KIND`` is 1 or 2, no command
+                                                in progress and no bus-error
+                                                invalidate waiting
+=============================================== ================================
+
+A bus error during a command starts its invalidate once that command
+completes. Enabling a partition clears the key filter.
 
 ``CTRL``, ``METHOD``, ``FILTER``, ``ISSUE`` and the throttle registers take
 effect for events accepted after the write. Writing them, enabling a
@@ -730,18 +791,28 @@ entry, which sets slot order                         that are pending
 the order of trainings and       ``obs_upd``         event order per row
 their outcome
 the mode an access was processed ``obs_acc``         changes only as 5.1
-in, and its shed requests                            allows; only predicts and
-                                                     member trainings are shed
+in, its shed requests, and                           allows; only predicts and
+whether its line was withheld                        member trainings are
+                                                     shed, and only a line
+                                                     that would otherwise be a
+                                                     new key is withheld
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
 the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
 or command fences a partition                        response or write
 mode and degree changes          ``obs_sampled_o``,  per 5.1
                                  ``obs_degree_o``
+the cycle a flush or invalidate  ``obs_walk_done_o`` only once the conditions
+completes and clears the key                         of 6.2 hold
+filter
 ================================ =================== =========================
 
 ``obs_drop_o`` pulses once per dropped access, two cycles after its
-handshake, so the dropped events are known in acceptance order. When a merge
+handshake, so the dropped events are known in acceptance order.
+``obs_walk_done_o`` pulses for one cycle for every completed command of the
+partition, including an invalidate started by a bus error, in the cycle the
+key filter is cleared. Which accesses in flight at that cycle see the old
+filter is free, as section 6.4 states. When a merge
 and a batch of one PC entry fall on the same access count, the order of their
 records gives the order of the two (4.8). A merge record is given in the
 cycle its merge batch appears on ``obs_batch``, so a trigger batch includes
@@ -759,8 +830,12 @@ record holds the line, partition, NS, the batch's ``seq`` and the outcome
 fence never reaches the row update and has no record. The ``obs_acc`` record
 is given in the cycle the PC table has decided the access, in event order.
 It holds the PC entry index, the ``seq``, the mode the access was processed
-in, and whether its predict and its training were shed (each flag is 0 when
-the access issued no such request).
+in, whether its predict and its training were shed (each flag is 0 when
+the access issued no such request), and whether its line was withheld as a
+new key (4.2). From the top, the 26-bit record holds the withheld flag (bit
+25), the PC entry index (bits 24:19), the ``seq`` (bits 18:3), the mode (bit
+2, 1 for sampled) and the shed flags of the predict (bit 1) and the training
+(bit 0).
 
 The invariants below hold at every cycle:
 
@@ -928,4 +1003,5 @@ n   Name                  Counts
 47  MODE_CHANGES          entries into and exits from sampled mode
 48  SHED_TRAIN            member trainings shed at the PC table
 49  WB_DISCARD            dirty rows discarded by an invalidate
+50  KEYS_WITHHELD         lines withheld as new keys (4.2)
 === ===================== =====================================================

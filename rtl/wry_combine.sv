@@ -14,6 +14,7 @@ module wry_combine
     input  wry_cfg_t                         cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             sampled_i,
+    input  logic            [ SAMPLED_W-1:0] sampled_entries_i,
     input  logic                             pred_next_valid_i,
     input  logic            [  PC_IDX_W-1:0] pred_next_idx_i,
     input  logic                             pred_valid_i,
@@ -73,9 +74,7 @@ module wry_combine
   logic             [    PC_IDX_W-1:0] wprev_idx_q;
 
   // Trigger owners
-  logic             [       GEN_W-1:0] trig_gen_q    [TRIG_DEPTH];
   logic             [  TRIG_DEPTH-1:0] trig_live_q;
-  logic             [  PC_ENTRIES-1:0] gen_low_q;
 
   // Cut pipeline
   logic                                order_valid;
@@ -125,6 +124,7 @@ module wry_combine
   logic            take_trig;
   logic            trig_owned;
   logic            to_hold;
+  logic            row_old;
   logic            merge_go;
   wry_pred_rsp_t   rsp;
   wry_batch_trig_t trig_head;
@@ -138,10 +138,14 @@ module wry_combine
   assign take_hold = read_kind_q == READ_HOLD && hold_valid_q && !hazard;
   assign take_trig = read_kind_q == READ_TRIG && trig_count_q != '0 && !hazard;
   assign to_hold = row_in && !take_row;
-  assign merge_go = take_row || take_hold;
   assign rsp = take_hold ? hold_q : pred_i;
   assign trig_head = trig_mem_q[trig_rd_ptr_q];
-  assign trig_owned = state.valid && state.gen == trig_gen_q[trig_rd_ptr_q];
+  assign trig_owned = state.valid && state.gen == trig_head.gen;
+
+  // A row whose predict was issued before the latest entry into sampled mode
+  // is consumed without a merge or a record.
+  assign row_old = rsp.pc.sampled_entries != sampled_entries_i;
+  assign merge_go = (take_row || take_hold) && !row_old;
 
   // ===========================================================================
   // Merge checks and shifts
@@ -280,28 +284,9 @@ module wry_combine
   // ===========================================================================
   // Trigger queue
   // ===========================================================================
-  logic             trig_push;
-  logic             trig_realloc;
-  logic [GEN_W-1:0] trig_gen;
+  logic trig_push;
 
-  assign trig_push    = trig_valid_i && !sampled_i;
-
-  // A trigger leaves the PC table one cycle after its access, and an
-  // allocation of the same entry in that cycle is already visible. Every
-  // allocation steps the generation by one, so a flip of its low bit since
-  // the last cycle marks it, and the owner's generation is one less.
-  assign trig_realloc = pc_state_i[trig_i.idx].gen[0] != gen_low_q[trig_i.idx];
-  assign trig_gen     = pc_state_i[trig_i.idx].gen - GEN_W'(trig_realloc);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_low_q <= '0;
-    end else begin
-      for (int e = 0; e < PC_ENTRIES; e++) begin
-        gen_low_q[e] <= pc_state_i[e].gen[0];
-      end
-    end
-  end
+  assign trig_push = trig_valid_i && !sampled_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,7 +314,6 @@ module wry_combine
   always_ff @(posedge clk_i) begin
     if (trig_push) begin
       trig_mem_q[trig_wr_ptr_q] <= trig_i;
-      trig_gen_q[trig_wr_ptr_q] <= trig_gen;
     end
   end
 
@@ -489,6 +473,25 @@ module wry_combine
     end
   endfunction
 
+`ifndef SYNTHESIS
+  // Rows taken at the port against rows merged or dropped
+  logic [      1:0] rows_pending_q;
+  logic             sampled_last_q;
+  logic [GEN_W-1:0] trig_gen_lag;
+
+  assign trig_gen_lag = pc_state_i[trig_i.idx].gen - trig_i.gen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_pending_q <= '0;
+      sampled_last_q <= 1'b0;
+    end else begin
+      rows_pending_q <= sampled_i ? '0 : rows_pending_q + 2'(row_in) - 2'(take_row) - 2'(take_hold);
+      sampled_last_q <= sampled_i;
+    end
+  end
+`endif
+
   // A row that waits is held stable, except that sampled mode withdraws it.
   `WRY_ASSERT(a_pred_stable,
               (pred_valid_i && !pred_ready_o) |=> (sampled_i || (pred_valid_i && $stable(pred_i))))
@@ -497,10 +500,14 @@ module wry_combine
               trig_push |-> (trig_count_q < TRIG_CNT_W'(TRIG_DEPTH) || take_trig))
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
   `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
-  `WRY_ASSERT(a_one_consumer, $onehot0({take_row, take_hold, take_trig}))
+  `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
+  `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
   `WRY_ASSERT(a_write_spacing, !(wr_valid && wprev_valid_q && wr_idx == wprev_idx_q))
   `WRY_ASSERT(a_stream_write_sane, wr_en |-> stream_sane(wr_stream))
-  `WRY_ASSERT(a_no_output_sampled, sampled_i |-> !(pool_valid_o || obs_valid_o || wr_en))
+  `WRY_ASSERT(a_no_output_after_sampled,
+              sampled_last_q |-> !(pool_valid_o || obs_valid_o || stream_wr_valid_o))
+  `WRY_ASSERT(a_old_row_silent,
+              ((take_row || take_hold) && row_old) |=> !(obs_valid_q || pool_write_q))
   `WRY_ASSERT_KNOWN(a_ready_known, pred_ready_o)
   `WRY_ASSERT_KNOWN(a_pool_valid_known, pool_valid_o)
 

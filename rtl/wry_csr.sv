@@ -33,9 +33,9 @@ module wry_csr
     output logic           [NUM_PART-1:0] part_fence_o,
     output logic           [NUM_PART-1:0] part_drop_o,
     input  logic           [NUM_PART-1:0] part_busy_i,
-    input  logic           [NUM_PART-1:0] mdc_busy_i,
     output logic                          flt_clear_o,
     output logic                          credit_load_o,
+    output logic                          method_load_o,
     output logic                          walk_valid_o,
     output wry_walk_cmd_t                 walk_cmd_o,
     input  logic                          walk_done_i,
@@ -141,6 +141,8 @@ module wry_csr
   logic      [   NUM_PART-1:0]                 part_err_q;
   logic      [   NUM_PART-1:0]                 fence_q;
   logic      [   NUM_PART-1:0]                 drop_q;
+  logic      [   NUM_PART-1:0]                 clean_q;
+  logic                                        apb_ready_q;
 
   // Command in progress and invalidates queued behind it
   logic                                        cmd_active_q;
@@ -225,12 +227,12 @@ module wry_csr
     end else if (paddr_i == ADDR_CMD) begin
       refused = cmd_busy || !cmd_kind_ok;
     end else if (in_part && (part_reg == PART_BASE_LO || part_reg == PART_BASE_HI)) begin
-      refused = part_en_q[part_sel] || !part_idle[part_sel];
+      refused = part_en_q[part_sel] || !part_idle[part_sel] || !clean_q[part_sel];
     end else if (in_part && (part_reg == PART_CFG)) begin
-      // Disabling is always allowed. A size change needs a disabled, idle
-      // partition, and enabling needs an idle one.
+      // Disabling is always allowed. A size change needs a disabled, idle and
+      // clean partition, and enabling needs an idle one.
       if ((new_size != part_size_q[part_sel]) &&
-          (part_en_q[part_sel] || !part_idle[part_sel])) begin
+          (part_en_q[part_sel] || !part_idle[part_sel] || !clean_q[part_sel])) begin
         refused = 1'b1;
       end
       if (pwdata_i[0] && !part_en_q[part_sel] && !part_idle[part_sel]) begin
@@ -242,11 +244,20 @@ module wry_csr
   logic wr_ok;
 
   assign wr    = access && pwrite_i;
-  assign wr_ok = wr && mapped && !refused;
+  assign wr_ok = wr && mapped && !refused && apb_ready_q;
 
-  // The registers are held in reset, so only the error needs the reset term.
+  // The port answers as in reset up to the edge at which ev_ready_o rises,
+  // one edge after the synchronized reset is released.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_ready_q <= 1'b0;
+    end else begin
+      apb_ready_q <= 1'b1;
+    end
+  end
+
   assign pready_o  = 1'b1;
-  assign pslverr_o = access && (!rst_ni || !mapped || (pwrite_i && refused));
+  assign pslverr_o = access && (!apb_ready_q || !mapped || (pwrite_i && refused));
 
   // ===========================================================================
   // Configuration registers
@@ -398,12 +409,16 @@ module wry_csr
       walk_cmd_o    <= '0;
       flt_clear_o   <= 1'b0;
       credit_load_o <= 1'b0;
+      method_load_o <= 1'b0;
+      clean_q       <= '1;
     end else begin
       walk_valid_o  <= walk_issue;
       flt_clear_o   <= (enable_rise != '0) || walk_end;
 
-      // Every ISSUE write reloads the credits, even with an unchanged count
+      // Every ISSUE write reloads the credits and every METHOD write the
+      // degree, even with unchanged values.
       credit_load_o <= wr_ok && (paddr_i == ADDR_ISSUE);
+      method_load_o <= wr_ok && (paddr_i == ADDR_METHOD);
 
       if (cmd_active_q && (cmd_settle_q != 2'(SETTLE_CYCLES))) begin
         cmd_settle_q <= cmd_settle_q + 1'b1;
@@ -413,11 +428,15 @@ module wry_csr
         walk_cmd_o   <= '{kind: cmd_kind_q, part: cmd_part_q};
       end
 
-      // Completion
+      // Completion. An invalidate that ends on a disabled partition leaves it
+      // with no row cached or in flight.
       if (walk_end) begin
         cmd_active_q        <= 1'b0;
         fence_q[cmd_part_q] <= err_pending_q[cmd_part_q];
         drop_q[cmd_part_q]  <= err_pending_q[cmd_part_q];
+        if ((cmd_kind_q == WALK_INVALIDATE) && !part_en_q[cmd_part_q]) begin
+          clean_q[cmd_part_q] <= 1'b1;
+        end
       end
 
       // Software command, or a queued invalidate
@@ -447,6 +466,7 @@ module wry_csr
         end
         if (enable_rise[p]) begin
           part_err_q[p] <= 1'b0;
+          clean_q[p]    <= 1'b0;
         end
         if (err_hit[p]) begin
           part_en_q[p]  <= 1'b0;
@@ -528,7 +548,7 @@ module wry_csr
 
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
-      status_busy[p] = fence_q[p] || (cmd_active_q && (cmd_part_q == PART_W'(p))) || mdc_busy_i[p];
+      status_busy[p] = fence_q[p] || (cmd_active_q && (cmd_part_q == PART_W'(p)));
     end
   end
 
@@ -597,5 +617,13 @@ module wry_csr
   `WRY_ASSERT(csr_drop_fenced, (drop_q & ~fence_q) == '0)
   `WRY_ASSERT(csr_cmd_kind,
               cmd_active_q |-> (cmd_kind_q == WALK_FLUSH || cmd_kind_q == WALK_INVALIDATE))
+  `WRY_ASSERT(csr_clean_disabled, (clean_q & part_en_q) == '0)
+
+  // APB requester
+  `WRY_ASSERT(csr_apb_enable_selected, penable_i |-> psel_i)
+  `WRY_ASSERT(csr_apb_setup_then_access, (psel_i && !penable_i) |=> (psel_i && penable_i))
+  `WRY_ASSERT(csr_apb_address_held, (psel_i && !penable_i) |=> $stable({paddr_i, pwrite_i}))
+  `WRY_ASSERT(csr_apb_write_data_held, (psel_i && !penable_i && pwrite_i) |=> $stable(pwdata_i))
+  `WRY_ASSERT(csr_apb_one_access_cycle, (psel_i && penable_i) |=> !penable_i)
 
 endmodule

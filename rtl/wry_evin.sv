@@ -185,14 +185,37 @@ module wry_evin
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifndef SYNTHESIS
+  logic             out_seen_q;
+  logic [SEQ_W-1:0] out_seq_q;
+  logic [SEQ_W-1:0] out_seq_step;
+  logic             accept_empty;
+
+  assign out_seq_step = ev_o.seq - out_seq_q;
+  assign accept_empty = accept && (skid_valid_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_seen_q <= 1'b0;
+      out_seq_q  <= '0;
+    end else if (out_fire) begin
+      out_seen_q <= 1'b1;
+      out_seq_q  <= ev_o.seq;
+    end
+  end
+`endif
+
   `WRY_ASSERT(a_skid_bound, count_q <= SKID_CNT_W'(SKID_DEPTH))
-  `WRY_ASSERT(a_skid_no_overflow, !(push && skid_full && !pop))
-  `WRY_ASSERT(a_skid_no_underflow, !(pop && skid_empty))
   `WRY_ASSERT(a_skid_count, $countones(skid_valid_q) == 32'(count_q))
-  `WRY_ASSERT(a_drop_only_full, drop |-> skid_full)
-  `WRY_ASSERT(a_bypass_access, bypass |-> class_access)
-  `WRY_ASSERT(a_one_class, accept |-> $onehot({class_reserved, class_feedback, class_disabled,
-                                               class_secure, class_access}))
+  `WRY_ASSERT(a_skid_push_free, (push && !pop) |-> !skid_valid_q[wr_ptr_q])
+  `WRY_ASSERT(a_skid_pop_held, pop |-> skid_valid_q[rd_ptr_q])
+  `WRY_ASSERT(a_drop_only_full, drop |-> ((&skid_valid_q) && !ev_ready_i))
+  `WRY_ASSERT(a_out_in_order,
+              (out_fire && out_seen_q) |-> (out_seq_step != '0) && !out_seq_step[SEQ_W-1])
+  `WRY_ASSERT(a_no_feedback_out,
+              (accept_empty && (ev_i.ev_type inside {EV_RESERVED, EV_PF_UNUSED})) |-> !ev_valid_o)
+  `WRY_ASSERT(a_no_disabled_out,
+              (accept_empty && !(cfg_i.enable && cfg_i.part_en[ev_i.part])) |-> !ev_valid_o)
   `WRY_ASSUME_STABLE(a_out_stable, ev_valid_o, ev_ready_i, ev_o)
   `WRY_ASSERT_KNOWN(a_out_valid_known, ev_valid_o)
 

@@ -244,6 +244,7 @@ module wry_keyflt
   `WRY_ASSERT_KNOWN(a_member_known, member_o)
   `WRY_ASSERT(a_insert_has_old_word,
               (|bank_hit && insert_word_valid) |-> (prev_valid_q && (prev_word_q == insert_i.word)))
-  `WRY_ASSERT(a_pf_loses, (query_valid_i && pf_query_valid_i) |-> !pf_query_ready_o)
+  `WRY_ASSERT(a_pf_answer, (pf_query_valid_i && pf_query_ready_o) |=> pf_member_valid_o)
+  `WRY_ASSERT(a_pf_loses, query_valid_i |=> !pf_member_valid_o)
 
 endmodule

@@ -12,6 +12,7 @@ module wry_pctab
     input  wry_cfg_t                         cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             sampled_i,
+    input  logic            [ SAMPLED_W-1:0] sampled_entries_i,
     input  logic                             ev_valid_i,
     output logic                             ev_ready_o,
     input  wry_event_t                       ev_i,
@@ -252,6 +253,7 @@ module wry_pctab
     predict_req.seq         = b_ev_q.seq;
     predict_req.pc.idx      = b_idx;
     predict_req.pc.gen      = e_gen;
+    predict_req.pc.sampled_entries = sampled_entries_i;
     predict_req.pc.key_line = b_ev_q.ev.line;
     predict_req.pc.key_acc  = e_acc;
     predict_req.hist        = hist_len;
@@ -293,6 +295,7 @@ module wry_pctab
       trig_valid_q <= b_valid_q & ~sampled_i & batch_reached;
       if (b_valid_q) begin
         trig_q.idx <= b_idx;
+        trig_q.gen <= e_gen;
         trig_q.acc <= acc_next;
         trig_q.seq <= b_ev_q.seq;
       end

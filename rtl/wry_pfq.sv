@@ -369,16 +369,20 @@ module wry_pfq
   // ===========================================================================
   // Credits
   // ===========================================================================
+  logic                    credit_reload;
+  logic [    CREDIT_W-1:0] credit_base;
   logic [CREDIT_SUM_W-1:0] credit_sum;
 
-  assign credit_sum = CREDIT_SUM_W'(credit_q) + CREDIT_SUM_W'(pf_credit_i) - CREDIT_SUM_W'(issue);
+  // A reload replaces the count first, and the issue and the returned credit
+  // of the same cycle then apply to the reloaded value. The register resets
+  // to zero, so the first cycle after reset loads the count as well.
+  assign credit_reload = credit_load_i || (cfg_i.credits != cfg_credits_q);
+  assign credit_base = credit_reload ? cfg_i.credits : credit_q;
+  assign credit_sum    = CREDIT_SUM_W'(credit_base) + CREDIT_SUM_W'(pf_credit_i) -
+                         CREDIT_SUM_W'(issue);
 
-  // The count restarts whenever the programmed value changes. Its register
-  // resets to zero, so the first cycle after reset loads the count as well.
   always_comb begin
-    if (credit_load_i || (cfg_i.credits != cfg_credits_q)) begin
-      credit_d = cfg_i.credits;
-    end else if (credit_sum > CREDIT_SUM_W'(CREDIT_MAX)) begin
+    if (credit_sum > CREDIT_SUM_W'(CREDIT_MAX)) begin
       credit_d = CREDIT_MAX;
     end else begin
       credit_d = credit_sum[CREDIT_W-1:0];
@@ -568,6 +572,20 @@ module wry_pfq
     end
   end
 
+`ifndef SYNTHESIS
+  function automatic int reloaded_credits(input logic [CREDIT_W-1:0] credits, input logic returned,
+                                          input logic issued);
+    reloaded_credits = int'(credits) + int'(returned) - int'(issued);
+    if (reloaded_credits > int'(CREDIT_MAX)) reloaded_credits = int'(CREDIT_MAX);
+  endfunction
+
+  int reload_expect_q;
+
+  always_ff @(posedge clk_i) begin
+    reload_expect_q <= reloaded_credits(cfg_i.credits, pf_credit_i, issue);
+  end
+`endif
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -579,7 +597,8 @@ module wry_pfq
   `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop))
   `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
-  `WRY_ASSERT(pfq_probe_off, !probe_active |-> !req_load)
+  `WRY_ASSERT(pfq_probe_off, (!probe_active && !probe_req_valid_o) |=> !probe_req_valid_o)
+  `WRY_ASSERT(pfq_credit_reload, credit_load_i |=> (int'(credit_q) == reload_expect_q))
   `WRY_ASSERT(pfq_count_match, count_q == COUNT_W'($countones(ent_valid_q)))
   `WRY_ASSERT(pfq_count_bound, count_q <= COUNT_W'(PFQ_DEPTH))
   `WRY_ASSERT(pfq_lanes_in_order, $onehot0(pack_valid + 1'b1))

@@ -27,6 +27,7 @@ package wry_pkg;
   localparam int unsigned PC_IDX_W    = PC_SET_W + PC_WAY_W;
   localparam int unsigned PC_TAG_W    = PC_HASH_W - PC_SET_W + PART_W + 1;
   localparam int unsigned GEN_W       = 4;
+  localparam int unsigned SAMPLED_W   = 2;
   localparam int unsigned ACC_W       = 8;
   localparam int unsigned RING_DEPTH  = 16;
   localparam int unsigned RING_IDX_W  = 4;
@@ -145,6 +146,7 @@ package wry_pkg;
   typedef struct packed {
     logic [PC_IDX_W-1:0]    idx;
     logic [GEN_W-1:0]       gen;
+    logic [SAMPLED_W-1:0]   sampled_entries;
     logic [LINE_W-1:0]      key_line;
     logic [ACC_W-1:0]       key_acc;
   } wry_pc_ref_t;
@@ -189,8 +191,7 @@ package wry_pkg;
   typedef enum logic [2:0] {
     UPD_CHANGED    = 3'd0,
     UPD_UNCHANGED  = 3'd1,
-    UPD_DISCARDED  = 3'd2,
-    UPD_FENCED     = 3'd3
+    UPD_DISCARDED  = 3'd2
   } wry_upd_outcome_e;
 
   typedef struct packed {
@@ -350,8 +351,7 @@ package wry_pkg;
   typedef enum logic [1:0] {
     MERGE_DONE     = 2'd0,
     MERGE_STALE    = 2'd1,
-    MERGE_TAG_MISS = 2'd2,
-    MERGE_SAMPLED  = 2'd3
+    MERGE_TAG_MISS = 2'd2
   } wry_merge_outcome_e;
 
   typedef struct packed {
@@ -399,6 +399,7 @@ package wry_pkg;
 
   typedef struct packed {
     logic [PC_IDX_W-1:0]                     idx;
+    logic [GEN_W-1:0]                        gen;
     logic [ACC_W-1:0]                        acc;
     logic [SEQ_W-1:0]                        seq;
   } wry_batch_trig_t;

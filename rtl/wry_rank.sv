@@ -254,10 +254,22 @@ module wry_rank
     end
   endfunction
 
+`ifndef SYNTHESIS
+  logic [RANK_DEPTH-1:0] sampled_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_hist_q <= '0;
+    end else begin
+      sampled_hist_q <= {sampled_hist_q[RANK_DEPTH-2:0], sampled_i};
+    end
+  end
+`endif
+
   `WRY_ASSERT(a_pool_unique, pool_valid_i |-> pool_unique(cand))
   `WRY_ASSERT(a_pick_range, pool_valid_i |-> (pick != '0 && pick <= PICK_CNT_W'(MAX_PICK)))
   `WRY_ASSERT(a_slots_filled, s2_valid_q |-> ((in_count & ~slot_valid) == '0))
-  `WRY_ASSERT(a_no_batch_sampled, batch_valid_o |-> !sampled_i)
+  `WRY_ASSERT(a_no_batch_sampled, batch_valid_o |-> !(sampled_i || (sampled_hist_q != '0)))
   `WRY_ASSERT(a_depth, batch_valid_o |-> $past(pool_valid_i, RANK_DEPTH))
   `WRY_ASSERT_KNOWN(a_batch_valid_known, batch_valid_o)
 

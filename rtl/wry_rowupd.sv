@@ -509,7 +509,8 @@ module wry_rowupd
   // ===========================================================================
   `WRY_ASSERT_KNOWN(a_ready_known, in_ready_o)
   `WRY_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
-  `WRY_ASSERT(a_advance_no_hazard, a_advance |-> !a_hazard)
+  `WRY_ASSERT(a_advance_no_hazard,
+              (a_valid_q && pipe_valid_q[1] && (pipe_tag_q[1].slot == a_cmd_q.slot)) |=> a_valid_q)
   `WRY_ASSERT(a_outcome_legal,
               out_valid_o |-> (out_o.outcome inside {UPD_CHANGED, UPD_UNCHANGED, UPD_DISCARDED}))
   `WRY_ASSERT(a_discard_no_match,

@@ -5,34 +5,32 @@
 module wry_thr
   import wry_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // The unit reads only its own configuration fields.
     // verilator lint_off UNUSEDSIGNAL
-    input  wry_cfg_t                   cfg_i,
+    input  wry_cfg_t                     cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       acc_valid_i,
-    input  wry_ev_type_e               acc_type_i,
-    input  logic                       acc_late_i,
-    // Issued prefetches feed no epoch rule.
+    input  logic                         acc_valid_i,
+    input  wry_ev_type_e                 acc_type_i,
+    input  logic                         acc_late_i,
+    input  logic                         method_load_i,
+    input  logic                         upd_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                       pf_issued_i,
+    input  wry_upd_res_t                 upd_res_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                       upd_valid_i,
-    // verilator lint_off UNUSEDSIGNAL
-    input  wry_upd_res_t               upd_res_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic                       combine_idle_i,
-    input  logic                       rank_idle_i,
-    input  logic                       pfq_idle_i,
-    input  logic                       probe_idle_i,
-    output logic         [EPOCH_W-1:0] decay_epoch_o,
-    output logic                       sampled_o,
-    output logic         [        2:0] degree_o,
-    output logic                       cg_pred_en_o,
-    output logic                       cg_pfq_en_o,
-    output logic                       ls_allow_o,
-    output wry_pmu_thr_t               pmu_o
+    input  logic                         combine_idle_i,
+    input  logic                         rank_idle_i,
+    input  logic                         pfq_idle_i,
+    input  logic                         probe_idle_i,
+    output logic         [  EPOCH_W-1:0] decay_epoch_o,
+    output logic                         sampled_o,
+    output logic         [SAMPLED_W-1:0] sampled_entries_o,
+    output logic         [          2:0] degree_o,
+    output logic                         cg_pred_en_o,
+    output logic                         cg_pfq_en_o,
+    output logic                         ls_allow_o,
+    output wry_pmu_thr_t                 pmu_o
 );
 
   `include "wry_assert.svh"
@@ -73,12 +71,14 @@ module wry_thr
   // ===========================================================================
   logic [EPOCH_CNT_W-1:0] epoch_pos_q;
   logic [   EPOCHS_W-1:0] epochs_q;
+  logic [   EPOCHS_W-1:0] epochs_d;
   logic                   epoch_end;
   logic                   sampled_q;
   logic                   sampled_d;
 
   // A shortened epoch length ends the running epoch at its next event.
   assign epoch_end = acc_valid_i && ((epoch_pos_q + 1'b1) >= cfg_i.epoch_len);
+  assign epochs_d  = epochs_q + EPOCHS_W'(epoch_end);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,15 +86,17 @@ module wry_thr
       epochs_q    <= '0;
     end else if (acc_valid_i) begin
       epoch_pos_q <= epoch_end ? '0 : epoch_pos_q + 1'b1;
-      epochs_q    <= epochs_q + EPOCHS_W'(epoch_end);
+      epochs_q    <= epochs_d;
     end
   end
 
+  // The stamp is taken from the count after this cycle's epoch end, so an
+  // event accepted in the next cycle already sees the new epoch.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decay_epoch_o <= '0;
     end else begin
-      decay_epoch_o <= EPOCH_W'(epochs_q >> cfg_i.decay_shift);
+      decay_epoch_o <= EPOCH_W'(epochs_d >> cfg_i.decay_shift);
     end
   end
 
@@ -233,16 +235,15 @@ module wry_thr
   logic       after_exit_q;
   logic [2:0] degree_q;
   logic [2:0] degree_d;
-  logic [2:0] cfg_degree_q;
   logic [2:0] doubled;
 
   // The epoch in which an exit takes effect began in sampled mode, so it
   // counts as not low and entry again needs two low epochs after it.
-  assign acc_low   = s4_feedback_q && (s4_useful8_q < s4_acc_q);
+  assign acc_low = s4_feedback_q && (s4_useful8_q < s4_acc_q);
   assign epoch_low = !sampled_q && !after_exit_q &&
                      (s4_match_low_q || (acc_low && (degree_q == DEGREE_MIN)));
-  assign apply     = s4_valid_q && cfg_i.throttle_en;
-  assign doubled   = (degree_q >= DEGREE_MAX) ? DEGREE_MAX : (degree_q << 1);
+  assign apply = s4_valid_q && cfg_i.throttle_en;
+  assign doubled = (degree_q >= DEGREE_MAX) ? DEGREE_MAX : (degree_q << 1);
 
   always_comb begin
     sampled_d = sampled_q;
@@ -262,8 +263,8 @@ module wry_thr
       end
     end
 
-    // A new programmed degree restarts the control.
-    if (cfg_i.degree != cfg_degree_q) begin
+    // Every METHOD write restarts the control, even with the same degree.
+    if (method_load_i) begin
       degree_d = clamp_degree(cfg_i.degree);
     end
   end
@@ -272,13 +273,11 @@ module wry_thr
     if (!rst_ni) begin
       sampled_q    <= 1'b0;
       degree_q     <= DEGREE_RESET;
-      cfg_degree_q <= DEGREE_RESET;
       low_q        <= 1'b0;
       after_exit_q <= 1'b0;
     end else begin
-      sampled_q    <= sampled_d;
-      degree_q     <= degree_d;
-      cfg_degree_q <= cfg_i.degree;
+      sampled_q <= sampled_d;
+      degree_q  <= degree_d;
       if (s4_valid_q) begin
         low_q        <= epoch_low;
         after_exit_q <= sampled_q && !sampled_d;
@@ -289,6 +288,15 @@ module wry_thr
   assign sampled_o  = sampled_q;
   assign degree_o   = degree_q;
   assign ls_allow_o = sampled_q;
+
+  // Entry count stamped on predicts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_entries_o <= '0;
+    end else if (!sampled_q && sampled_d) begin
+      sampled_entries_o <= sampled_entries_o + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Clock-gate enables
@@ -323,9 +331,12 @@ module wry_thr
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(thr_degree_range, (degree_q >= DEGREE_MIN) && (degree_q <= DEGREE_MAX))
-  `WRY_ASSERT(thr_entry_two_low, (!sampled_q && sampled_d) |-> (epoch_low && low_q))
+  `WRY_ASSERT(thr_entry_at_decision, (!sampled_q && sampled_d) |-> $past(epoch_end, 4))
+  `WRY_ASSERT(thr_entry_throttled, (!sampled_q && sampled_d) |-> cfg_i.throttle_en)
   `WRY_ASSERT(thr_exit_degree_one,
-              (sampled_q && !sampled_d && (cfg_i.degree == cfg_degree_q)) |=> (degree_q == DEGREE_MIN))
+              (sampled_q && !sampled_d && !method_load_i) |=> (degree_q == DEGREE_MIN))
+  `WRY_ASSERT(thr_stamp_next_epoch,
+              epoch_end |=> (decay_epoch_o == EPOCH_W'(epochs_q >> cfg_i.decay_shift)))
   `WRY_ASSERT(thr_clocks_full, !sampled_q |=> (cg_pred_en_o && cg_pfq_en_o))
   `WRY_ASSERT(thr_leave_at_once, (sampled_q && !sampled_d) |=> (cg_pred_en_o && cg_pfq_en_o))
 

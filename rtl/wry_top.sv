@@ -96,6 +96,7 @@ module wry_top
   output wry_obs_acc_t             obs_acc_o,
   output logic                     obs_drop_o,
   output logic [NUM_PART-1:0]      obs_part_off_o,
+  output logic [NUM_PART-1:0]      obs_walk_done_o,
   output logic                     obs_sampled_o,
   output logic [2:0]               obs_degree_o
 );
@@ -137,9 +138,13 @@ module wry_top
   logic [NUM_PART-1:0]              part_drop;
   logic [NUM_PART-1:0]              busy_evin;
   logic [NUM_PART-1:0]              busy_pctab;
+  // The cache's own busy flags are not part of STATUS.BUSY.
+  // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PART-1:0]              busy_mdc;
+  // verilator lint_on UNUSEDSIGNAL
   logic                             flt_clear;
   logic                             credit_load;
+  logic                             method_load;
 
   logic                             walk_valid;
   wry_walk_cmd_t                    walk_cmd;
@@ -148,6 +153,7 @@ module wry_top
   logic [PART_W-1:0]                bus_err_part;
 
   logic                             sampled;
+  logic [SAMPLED_W-1:0]             sampled_entries;
   logic [EPOCH_W-1:0]               decay_epoch;
   logic [2:0]                       degree;
   logic                             ls_allow;
@@ -261,6 +267,7 @@ module wry_top
     .rst_ni             (rst_n),
     .cfg_i              (cfg),
     .sampled_i          (sampled),
+    .sampled_entries_i  (sampled_entries),
     .ev_valid_i         (pev_valid),
     .ev_ready_o         (pev_ready),
     .ev_i               (pev),
@@ -434,6 +441,7 @@ module wry_top
     .rst_ni             (rst_n),
     .cfg_i              (cfg),
     .sampled_i          (sampled),
+    .sampled_entries_i  (sampled_entries),
     .pred_next_valid_i  (pred_next_valid & ~sampled),
     .pred_next_idx_i    (pred_next_idx),
     .pred_valid_i       (pred_deliver),
@@ -526,7 +534,7 @@ module wry_top
     .acc_valid_i    (ev_acc_valid),
     .acc_type_i     (ev_acc_type),
     .acc_late_i     (ev_acc_late),
-    .pf_issued_i    (pmu_pfq.issued),
+    .method_load_i  (method_load),
     .upd_valid_i    (upd_res_valid),
     .upd_res_i      (upd_res),
     .combine_idle_i (combine_idle),
@@ -535,6 +543,7 @@ module wry_top
     .probe_idle_i   (probe_idle),
     .decay_epoch_o  (decay_epoch),
     .sampled_o      (sampled),
+    .sampled_entries_o (sampled_entries),
     .degree_o       (degree),
     .cg_pred_en_o   (cg_pred_en),
     .cg_pfq_en_o    (cg_pfq_en),
@@ -568,9 +577,9 @@ module wry_top
     .part_fence_o  (part_fence),
     .part_drop_o   (part_drop),
     .part_busy_i   (busy_evin | busy_pctab),
-    .mdc_busy_i    (busy_mdc),
     .flt_clear_o   (flt_clear),
     .credit_load_o (credit_load),
+    .method_load_o (method_load),
     .walk_valid_o  (walk_valid),
     .walk_cmd_o    (walk_cmd),
     .walk_done_i   (walk_done),
@@ -597,5 +606,62 @@ module wry_top
   assign obs_part_off_o    = ~cfg.part_en | part_fence | {NUM_PART{~cfg.enable}};
   assign obs_sampled_o     = sampled;
   assign obs_degree_o      = degree;
+
+  // Command completion, in the cycle the key filter is cleared
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      obs_walk_done_o <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        obs_walk_done_o[p] <= walk_done && (walk_cmd.part == PART_W'(p));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `include "wry_assert.svh"
+
+  localparam int unsigned PROBES_OUT_W = 4;
+  localparam int unsigned HEAD_REC = PFQ_OBS_RECS - 1;
+
+`ifndef SYNTHESIS
+  logic                    pf_wait_q;
+  wry_pf_t                 pf_wait_line_q;
+  logic [PROBES_OUT_W-1:0] probes_out_q;
+
+  // Probe answers with no probe outstanding are ignored, so they are not
+  // counted.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_wait_q      <= 1'b0;
+      pf_wait_line_q <= '0;
+      probes_out_q   <= '0;
+    end else begin
+      pf_wait_q      <= pf_valid_o && !pf_ready_i;
+      pf_wait_line_q <= pf_o;
+      probes_out_q   <= probes_out_q + PROBES_OUT_W'(probe_req_valid_o && probe_req_ready_i) -
+                        PROBES_OUT_W'(probe_rsp_valid_i && (probes_out_q != '0));
+    end
+  end
+`endif
+
+  `WRY_ASSERT(top_ev_ready_reset, !rst_n |-> !ev_ready_o)
+  `WRY_ASSERT(top_pf_held, (pf_wait_q && pf_valid_o) |-> (pf_o == pf_wait_line_q))
+  `WRY_ASSERT(top_pf_fall_listed,
+              (pf_wait_q && !pf_valid_o) |=> (obs_pf_valid_o && obs_pf_o.rec[HEAD_REC].valid &&
+                                              (obs_pf_o.rec[HEAD_REC].pf == $past(pf_wait_line_q)) &&
+                                              (obs_pf_o.rec[HEAD_REC].outcome inside
+                                               {PF_STALE, PF_FLUSHED})))
+  `WRY_ASSERT(top_probe_limit, probes_out_q <= PROBES_OUT_W'(MAX_PROBES))
+  `WRY_ASSUME_STABLE(top_probe_held, probe_req_valid_o, probe_req_ready_i, probe_req_o)
+  `WRY_ASSUME_STABLE(top_aw_held, m_axi_awvalid_o, m_axi_awready_i,
+                     {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o})
+  `WRY_ASSUME_STABLE(top_w_held, m_axi_wvalid_o, m_axi_wready_i,
+                     {m_axi_wdata_o, m_axi_wlast_o})
+  `WRY_ASSUME_STABLE(top_ar_held, m_axi_arvalid_o, m_axi_arready_i,
+                     {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o})
+  `WRY_ASSERT(top_walk_done_one, $onehot0(obs_walk_done_o))
 
 endmodule

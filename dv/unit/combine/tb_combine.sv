@@ -53,6 +53,7 @@ module tb_combine;
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .sampled_i        (sampled),
+      .sampled_entries_i(SAMPLED_W'(entries)),
       .pred_next_valid_i(pred_next_valid),
       .pred_next_idx_i  (pred_next_idx),
       .pred_valid_i     (pred_valid),
@@ -246,6 +247,9 @@ module tb_combine;
   write_req_t    writes_open               [$];
   int            seq_next = 1;
   bit            sampled_next = 0;
+  bit            sampled_prev = 0;
+  int            entries = 0;
+  int            cov_old_rows = 0;
   int            cycle = 0;
   int            passed = 0;
   int            failed = 0;
@@ -317,6 +321,7 @@ module tb_combine;
       r.rsp                            = '0;
       r.rsp.pc.idx                     = PC_IDX_W'(idx);
       r.rsp.pc.gen                     = GEN_W'(ent[idx].gen);
+      r.rsp.pc.sampled_entries         = SAMPLED_W'(entries);
       r.rsp.pc.key_line                = line;
       r.rsp.pc.key_acc                 = ACC_W'(index);
       r.rsp.seq                        = SEQ_W'(seq_next++);
@@ -346,6 +351,7 @@ module tb_combine;
   task automatic trigger(input int idx);
     trig_req_t t;
     t.trig.idx     = PC_IDX_W'(idx);
+    t.trig.gen     = GEN_W'(ent[idx].gen);
     t.trig.acc     = ACC_W'(ent[idx].acc);
     t.trig.seq     = SEQ_W'(seq_next++);
     t.acc          = ent[idx].acc;
@@ -501,9 +507,15 @@ module tb_combine;
     end
 
     // Row handshake
+    // A row whose predict came before the latest sampled-mode entry is
+    // consumed without a record or a pool.
     if (pred_valid && pred_ready) begin
-      handshake_cycle[int'(row_now.rsp.seq)] = cycle;
-      rows_open[int'(row_now.rsp.seq)] = row_now.rsp;
+      if (row_now.rsp.pc.sampled_entries == SAMPLED_W'(entries)) begin
+        handshake_cycle[int'(row_now.rsp.seq)] = cycle;
+        rows_open[int'(row_now.rsp.seq)] = row_now.rsp;
+      end else begin
+        cov_old_rows++;
+      end
       row_now_valid = 0;
     end
 
@@ -733,8 +745,13 @@ module tb_combine;
       model_base[i] = -1000;
     end
     trig_next_q = {};
-    row_queue = {};
-    row_now_valid = 0;
+
+    // Rows still in memory return after the exit with the old entry count
+    if (!sampled_prev) begin
+      entries++;
+      if (row_now_valid) row_queue.push_front(row_now);
+      row_now_valid = 0;
+    end
   endtask
 
   // ===========================================================================
@@ -758,6 +775,7 @@ module tb_combine;
     clear_next = {};
     ent_prev   = ent;
     if (sampled) enter_sampled();
+    sampled_prev = sampled;
 
     if (!sampled && rnd(100) < access_pct) begin
       int idx = pc_of(rnd(pcs));
@@ -932,11 +950,12 @@ module tb_combine;
              cov_trig, cov_trig_after_merge, cov_trig_dead);
     $display("  write %0d), reallocated triggers %0d, shared line ids %0d,", cov_trig_write_behind,
              cov_trig_realloc, cov_shared_id);
-    $display("  sampled drops %0d, merged on arrival %0d", cov_sampled_drop, cov_fast_merge);
+    $display("  sampled drops %0d, merged on arrival %0d, rows from before an entry %0d",
+             cov_sampled_drop, cov_fast_merge, cov_old_rows);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
-        cov_sampled_drop == 0 || cov_fast_merge == 0 ||
+        cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 ||
         (VOTE_EN && (cov_cut_tie == 0 || cov_cut_slot_tie == 0))) begin
       fail("a required case was not reached");
     end

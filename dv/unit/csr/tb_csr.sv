@@ -26,9 +26,9 @@ module tb_csr;
   logic          [         2:0] degree;
   logic          [NUM_PART-1:0] fence;
   logic          [NUM_PART-1:0] part_busy;
-  logic          [NUM_PART-1:0] mdc_busy;
   logic                         flt_clear;
   logic                         credit_load;
+  logic                         method_load;
   logic                         walk_valid;
   wry_walk_cmd_t                walk_cmd;
   logic                         walk_done;
@@ -65,9 +65,9 @@ module tb_csr;
       .degree_i       (degree),
       .part_fence_o   (fence),
       .part_busy_i    (part_busy),
-      .mdc_busy_i     (mdc_busy),
       .flt_clear_o    (flt_clear),
       .credit_load_o  (credit_load),
+      .method_load_o  (method_load),
       .walk_valid_o   (walk_valid),
       .walk_cmd_o     (walk_cmd),
       .walk_done_i    (walk_done),
@@ -101,11 +101,13 @@ module tb_csr;
   int walks;
   int clears;
   int loads;
+  int method_loads;
 
   always @(posedge clk) begin
     if (walk_valid) walks++;
     if (flt_clear) clears++;
     if (credit_load) loads++;
+    if (method_load) method_loads++;
   end
 
   function automatic void check(bit ok, string what);
@@ -221,7 +223,6 @@ module tb_csr;
     sampled       = 1'b0;
     degree        = 3'd2;
     part_busy     = '0;
-    mdc_busy      = '0;
     walk_done     = 1'b0;
     bus_err_valid = 1'b0;
     bus_err_part  = '0;
@@ -237,8 +238,39 @@ module tb_csr;
     check(err && rdata == '0, "read in reset answers with an error and zero");
     apb(1'b1, 12'h004, 32'h1, rdata, err);
     check(err, "write in reset answers with an error");
+
+    // A write whose access phase completes one edge after the release (the
+    // third edge of the block) still meets reset.
     @(posedge clk);
-    rst_n <= 1'b1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= 12'h004;
+    pwdata  <= 32'h0000_0001;
+    @(posedge clk);
+    rst_n   <= 1'b1;
+    penable <= 1'b1;
+    @(posedge clk);
+    check(pready && pslverr, "write completing at the third edge answers with an error");
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    rd(12'h004, 32'h0000_0038, 0, "write at the third edge changed nothing");
+
+    // A read whose access phase completes one edge later is answered
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= 12'h000;
+    rst_n   <= 1'b1;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && prdata == 32'h5752_5950,
+          $sformatf("read completing at the fourth edge: 0x%08h error %0d", prdata, pslverr));
+    psel    <= 1'b0;
+    penable <= 1'b0;
 
     // Reset values
     rd(12'h000, 32'h5752_5950, 0, "ID");
@@ -282,6 +314,13 @@ module tb_csr;
     wr(12'h004, 32'h0000_0038, 0, "CTRL written");
     repeat (2) @(posedge clk);
     check(loads == 1, "one credit reload per ISSUE write, none for CTRL");
+    method_loads = 0;
+    wr(12'h008, 32'h0042_2244, 0, "METHOD written unchanged");
+    wr(12'h008, 32'h0042_2344, 0, "METHOD with a new BATCH and the same DEGREE");
+    wr(12'h018, 32'h0010_4010, 0, "ISSUE written");
+    repeat (2) @(posedge clk);
+    check(method_loads == 2, "one degree reload per METHOD write, none for ISSUE");
+    wr(12'h008, 32'h0042_2244, 0, "METHOD restore");
     wr(12'h00C, 32'h0, 0, "FILTER zero");
     rd(12'h00C, 32'h1, 0, "FILTER zero stored as one");
     wr(12'h010, 32'hFF00_0000, 0, "EPOCH_LEN zero");
@@ -401,12 +440,48 @@ module tb_csr;
     check(clears == clears_before + 1, "re-enable clears the filter");
     wr(12'h024, 32'hFF, 0, "clear all");
 
-    // Busy from the metadata cache, sampled mode and degree in STATUS
-    mdc_busy <= 4'b0100;
+    // Moving or resizing needs a disabled, idle and clean partition
+    wr(12'h068, 32'h0000_1201, 0, "enable partition 2");
+    wr(12'h068, 32'h0000_1200, 0, "disable partition 2");
+    wr(12'h060, 32'h0000_2000, 1, "base refused after an enable with no invalidate since");
+    wr(12'h064, 32'h0000_0001, 1, "base high refused likewise");
+    wr(12'h068, 32'h0000_0A00, 1, "size change refused likewise");
+    wr(12'h068, 32'h0000_1200, 0, "PART_CFG with the same size accepted");
+    wr(12'h02C, 32'h0000_0006, 0, "flush partition 2");
+    repeat (6) @(posedge clk);
+    pulse_walk_done();
+    repeat (2) @(posedge clk);
+    wr(12'h060, 32'h0000_2000, 1, "base refused after a flush");
+    wr(12'h02C, 32'h0000_000A, 0, "invalidate partition 2");
+    wr(12'h060, 32'h0000_2000, 1, "base refused while the invalidate runs");
+    repeat (6) @(posedge clk);
+    pulse_walk_done();
+    repeat (2) @(posedge clk);
+    wr(12'h060, 32'h0000_2000, 0, "base accepted after an invalidate of the disabled partition");
+    wr(12'h068, 32'h0000_0A00, 0, "size change accepted likewise");
+    rd(12'h068, 32'h0000_0A00, 0, "size 10 stored");
+    wr(12'h068, 32'h0000_0A01, 0, "enable partition 2 again");
+    wr(12'h02C, 32'h0000_000A, 0, "invalidate the enabled partition 2");
+    wr(12'h068, 32'h0000_0A01, 0, "writing ENABLE on an enabled partition is no enable");
+    repeat (6) @(posedge clk);
+    pulse_walk_done();
+    repeat (2) @(posedge clk);
+    wr(12'h068, 32'h0000_0A00, 0, "disable partition 2");
+    wr(12'h060, 32'h0000_4000, 1, "base refused after an invalidate of the enabled partition");
+    wr(12'h068, 32'h0000_1200, 1, "size change refused likewise");
+    wr(12'h02C, 32'h0000_000A, 0, "invalidate partition 2");
+    wr(12'h068, 32'h0000_0A01, 1, "enable refused while its command runs");
+    repeat (6) @(posedge clk);
+    pulse_walk_done();
+    repeat (2) @(posedge clk);
+    wr(12'h068, 32'h0000_0A01, 0, "enable accepted once idle");
+    wr(12'h068, 32'h0000_0A00, 0, "disable partition 2");
+    wr(12'h024, 32'hFF, 0, "clear all");
+
+    // Sampled mode and degree in STATUS. BUSY has no metadata-cache term.
     sampled  <= 1'b1;
     degree   <= 3'd1;
-    rd(12'h020, 32'h0000_0413, 0, "STATUS with cache busy and sampled mode");
-    mdc_busy <= '0;
+    rd(12'h020, 32'h0000_0013, 0, "STATUS with sampled mode at degree 1");
     sampled  <= 1'b0;
     degree   <= 3'd2;
 

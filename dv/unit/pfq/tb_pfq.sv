@@ -547,13 +547,11 @@ module tb_pfq;
       if (sampled || fence[queue_q[i].pf.part]) queue_q[i].flushed = 1'b1;
     end
 
-    // Credits for the next cycle
-    if (cfg.credits != cfg_credit_seen) begin
-      model_credit = cfg.credits;
-    end else begin
-      model_credit = model_credit + int'(pf_credit) - int'(issue);
-      if (model_credit > 31) model_credit = 31;
-    end
+    // Credits for the next cycle: a reload first, then the issue and the
+    // returned credit of the same cycle
+    if (cfg.credits != cfg_credit_seen) model_credit = cfg.credits;
+    model_credit = model_credit + int'(pf_credit) - int'(issue);
+    if (model_credit > 31) model_credit = 31;
     cfg_credit_seen = cfg.credits;
 
     // Key lookups and metadata prefetches
@@ -1026,6 +1024,13 @@ module tb_pfq;
     repeat (400) step();
     k_credit_pct = 60;
     run_phase("credits", 400);
+
+    // Reloads in cycles that also issue and return credits
+    k_credit_pct = 50;
+    for (int n = 0; n < 400; n++) begin
+      cfg.credits <= (n % 2 == 0) ? 5'd1 : 5'd2;
+      step();
+    end
     cfg.credits <= 5'd16;
 
     // Slow probe answers with many hits

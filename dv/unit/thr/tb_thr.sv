@@ -20,6 +20,7 @@ module tb_thr;
   logic                       acc_valid;
   wry_ev_type_e               acc_type;
   logic                       acc_late;
+  logic                       method_load;
   logic                       upd_valid;
   wry_upd_res_t               upd_res;
   logic                       combine_idle;
@@ -28,6 +29,7 @@ module tb_thr;
   logic                       probe_idle;
   logic         [EPOCH_W-1:0] decay_epoch;
   logic                       sampled;
+  logic         [SAMPLED_W-1:0] sampled_entries;
   logic         [        2:0] degree;
   logic                       cg_pred_en;
   logic                       cg_pfq_en;
@@ -41,7 +43,7 @@ module tb_thr;
       .acc_valid_i   (acc_valid),
       .acc_type_i    (acc_type),
       .acc_late_i    (acc_late),
-      .pf_issued_i   (1'b0),
+      .method_load_i (method_load),
       .upd_valid_i   (upd_valid),
       .upd_res_i     (upd_res),
       .combine_idle_i(combine_idle),
@@ -50,6 +52,7 @@ module tb_thr;
       .probe_idle_i  (probe_idle),
       .decay_epoch_o (decay_epoch),
       .sampled_o     (sampled),
+      .sampled_entries_o(sampled_entries),
       .degree_o      (degree),
       .cg_pred_en_o  (cg_pred_en),
       .cg_pfq_en_o   (cg_pfq_en),
@@ -91,6 +94,8 @@ module tb_thr;
   int n_late;
   int n_unused;
   int n_modes;
+  int n_events;
+  int n_entries;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -137,6 +142,18 @@ module tb_thr;
   // ===========================================================================
   // Stimulus
   // ===========================================================================
+  // Stamp of every accepted event, including the one right after an epoch end
+  always @(posedge clk) begin
+    if (rst_n && acc_valid) begin
+      check(int'(decay_epoch) == (((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15),
+            $sformatf("stamp of event %0d: %0d, expected %0d", n_events, decay_epoch,
+                      ((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15));
+      n_events <= n_events + 1;
+    end
+  end
+
+  always @(posedge sampled) n_entries++;
+
   always @(posedge clk) begin
     n_useful <= n_useful + int'(pmu.useful);
     n_late   <= n_late + int'(pmu.late);
@@ -218,6 +235,18 @@ module tb_thr;
           "degree after epoch %0d: %0d, expected %0d", m_epochs, degree, m_degree));
     check(int'(decay_epoch) == ((m_epochs >> cfg.decay_shift) & 15), "decay epoch");
     check(ls_allow == sampled, "light sleep follows sampled mode");
+    check(int'(sampled_entries) == n_entries % 4, $sformatf(
+          "entry count %0d, expected %0d", sampled_entries, n_entries % 4));
+  endtask
+
+  task automatic write_method(input logic [2:0] value);
+    cfg.degree  <= value;
+    method_load <= 1'b0;
+    @(posedge clk);
+    method_load <= 1'b1;
+    @(posedge clk);
+    method_load <= 1'b0;
+    @(posedge clk);
   endtask
 
   // ===========================================================================
@@ -244,6 +273,9 @@ module tb_thr;
     n_late          = 0;
     n_unused        = 0;
     n_modes         = 0;
+    n_events        = 0;
+    n_entries       = 0;
+    method_load     = 1'b0;
     cfg             = '0;
     cfg.degree      = 3'd4;
     cfg.epoch_len   = 24'(EPOCH_LEN);
@@ -265,12 +297,13 @@ module tb_thr;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+    check(int'(degree) == 2, "degree at reset");
+    write_method(3'd4);
     check(int'(degree) == 4, "degree loaded from the programmed value");
 
     for (int i = 0; i < int'(EPOCHS); i++) begin
       if (i == EPOCHS / 2) begin
-        cfg.degree <= 3'd3;
-        repeat (2) @(posedge clk);
+        write_method(3'd3);
         m_degree = 3;
         check(int'(degree) == 3, "degree reloaded on a new programmed value");
       end
@@ -321,6 +354,30 @@ module tb_thr;
     check(!sampled && degree == 3'd1, "low accuracy halves the degree to 1");
     run_epoch(0, 100);
     check(sampled, "two low-accuracy epochs at degree 1 enter sampled mode");
+
+    // A METHOD write that keeps DEGREE still reloads the degree in force
+    run_epoch(50, 100);
+    check(!sampled && degree == 3'd1, "exit at degree 1 before the rewrite");
+    write_method(cfg.degree);
+    m_degree = int'(cfg.degree);
+    check(int'(degree) == m_degree, $sformatf(
+          "degree after a METHOD write with the same DEGREE: %0d, expected %0d", degree, m_degree));
+    run_epoch(100, 100);
+
+    // Back-to-back events across epoch ends, so an event follows every epoch
+    // end in the next cycle
+    cfg.throttle_en <= 1'b0;
+    cfg.decay_shift <= 5'd0;
+    repeat (2) @(posedge clk);
+    for (int e = 0; e < 3 * int'(EPOCH_LEN); e++) begin
+      @(posedge clk);
+      acc_valid <= 1'b1;
+      acc_type  <= EV_DEMAND_MISS;
+      acc_late  <= 1'b0;
+      upd_valid <= 1'b0;
+    end
+    @(posedge clk);
+    acc_valid <= 1'b0;
 
     repeat (4) @(posedge clk);
     check(n_useful == m_useful, $sformatf("useful count %0d, expected %0d", n_useful, m_useful));
