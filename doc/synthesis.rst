@@ -51,10 +51,47 @@ real logic on both sides.
 
 The run fails when a synthesis run fails, when a netlist, cell report or
 check report is missing, when a unit parameter is not a plain number, when
-the joined netlist does not link, or when a timing summary line is missing at
-either corner.
+the joined netlist does not link, when a timing summary line is missing at
+either corner, or when a pin of section 1.2 has no timed path.
 
-1.2 Settings
+1.2 Wrapper runs
+----------------
+
+A path between two units can be timed without the whole top. A
+synthesis-only wrapper under ``syn/`` instantiates the units and is built by
+the same five steps, from the units listed for it in ``syn/config.mk``
+(``WRY_UNITS_<wrapper>``). Wrappers are not part of ``rtl/wry.f`` and are read
+only when ``DESIGN`` names them.
+
+``wry_syn_pctab_keyflt`` holds ``wry_pctab`` and ``wry_keyflt``, connected as
+in ``wry_top``. Its ports are the ports of the two units that do not connect
+to each other, and ``rst_ni`` drives both units directly.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_syn_pctab_keyflt
+
+For every pin in ``WRY_THROUGH_<wrapper>`` (here ``u_keyflt/member_o``) both
+timing logs give the worst setup path through the pin twice. The first search
+starts anywhere, and the second starts only at flops and macros. Inside the
+top most inputs of the wrapper come from registers of other units (the
+configuration from ``wry_csr``, for example) and not from ports with the full
+625 ps input budget, so the second figure is the closer one.
+
+1.3 Runs on a fixed commit
+--------------------------
+
+The checkout is shared with other work, and a unit run can take an hour, so
+the runs of revisions ce04f16 and b1e0429 in section 6 were made on a copy of
+one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
+git would otherwise describe the checkout that holds the copy.
+
+.. code-block:: sh
+
+   git archive <commit> | tar -x -C build/tree
+   WRY_REVISION=<commit> make -C build/tree synth DESIGN=wry_combine
+
+1.4 Settings
 ------------
 
 The settings of every run are listed below.
@@ -78,7 +115,7 @@ Note that ``-noabc`` only drops the generic ``abc -fast`` pass of the Yosys
 ABC pass with the speed script, and that pass takes most of the run time of
 the large units.
 
-1.3 Choice of flow
+1.5 Choice of flow
 ------------------
 
 The flow's own hierarchical mode (``SYNTH_HIERARCHICAL``) also keeps the
@@ -109,7 +146,7 @@ stopped before the mapping finished, so its result is not known. The generic
 pass gives the small units a little more slack, but it lengthens the unit
 that sets the wall time of the top run, so ``-noabc`` is kept.
 
-1.4 Output files
+1.6 Output files
 ----------------
 
 The results of a run are written to ``build/syn/<module>/``. The files are
@@ -119,13 +156,15 @@ listed below.
 File                  Contents
 ====================  =======================================================
 ``summary.txt``       cells, area, macros, check problems, slack, failing
-                      endpoints by class and the wall time of the run
+                      endpoints by class, slack through the pins of section
+                      1.2 (wrapper only) and the wall time of the run
 ``sta_WC.log``        slow-corner paths, worst paths by class, unit
-                      boundaries (top only) and summary lines
-``sta_BC.log``        fast-corner paths, worst paths by class, summary lines
+                      boundaries, paths through pins and summary lines
+``sta_BC.log``        fast-corner paths, worst paths by class, paths through
+                      pins and summary lines
 ``synth.log``         output of the synthesis run
-``table.txt``         one line per unit and one for the top (top only)
-``wry_top.v``         joined netlist of the top (top only)
+``table.txt``         one line per unit and one for the top or wrapper
+``<module>.v``        joined netlist of the top or wrapper
 ``units/``            unit parameters and the log of every unit run
 ``reports/``          cell statistics and the Yosys check report
 ``results/``          netlist of the run (``1_2_yosys.v``)
@@ -188,13 +227,14 @@ layout flow, which repairs hold by buffer insertion.
 4. Unit boundaries
 ==================
 
-In the top run, the slow-corner log lists every output bus of every unit with
-the worst setup path through it. Each line gives the slack, the start and end
-points, and the cells of the path by instance in path order. For example,
-``u_mdc:1 u_csr:1`` is a registered output of ``wry_mdc`` with one inverter,
-followed by one cell in ``wry_csr``, and ``top`` stands for the logic between
-the units. A bus whose paths all end in black boxes or unclocked pins is
-listed as having no constrained path.
+In the top and wrapper runs, the slow-corner log lists every output bus of
+every unit with the worst setup path through it, over all path classes. Each
+line gives the slack, the start and end points, and the cells of the path by
+instance in path order, with one entry each time the path enters an instance.
+For example, ``u_mdc:1 u_csr:1`` is a registered output of ``wry_mdc`` with
+one inverter, followed by one cell in ``wry_csr``, and ``top`` stands for the
+logic between the units. A bus whose paths all end in black boxes or
+unclocked pins is listed as having no constrained path.
 
 5. Macros
 =========
@@ -259,27 +299,35 @@ of the wrappers:
 6.1 Units
 ---------
 
-Each unit below was synthesized alone with ``make synth DESIGN=<unit>`` on the
-RTL of revision 16875c2. Later commits changed ``wry_mdc`` (a separate key-tag
-array) and ``wry_combine``, and those were not measured again. The size of
-each unit and the wall time of its run are listed below. Area includes the
-macros. The runs shared the build machine with other jobs, at a load of about
-25 to 30 on eight cores, so each run had about a third of a core and the wall
-times are about three times the CPU time.
+Each unit below was synthesized alone. The ``DESIGN`` column gives the make
+target (``make synth DESIGN=<value>``) and the revision column the commit of
+the RTL. ``wry_pctab`` and ``wry_keyflt`` were measured by the unit runs of
+the wrapper of section 1.2, which are the same runs as their own targets. The
+wall times depend on the load of the shared build machine (eight cores),
+which is given as the range of the one-minute load average during the run.
+Area includes the macros.
 
-==============  =======  ==========  ======  =========  ================================
-Unit            Cells    Area (um2)  Macros  Wall time  Measured by
-==============  =======  ==========  ======  =========  ================================
-``wry_evin``      7,057       1,018       0      102 s  ``make synth DESIGN=wry_evin``
-``wry_pctab``    55,879      11,911      19      966 s  ``make synth DESIGN=wry_pctab``
-``wry_keyflt``   14,197       3,908       8      250 s  ``make synth DESIGN=wry_keyflt``
-``wry_mdc``      88,438      37,236      20    3,022 s  ``make synth DESIGN=wry_mdc``
-``wry_rowupd``   44,110       5,959       0      824 s  ``make synth DESIGN=wry_rowupd``
-``wry_mdmem``    10,760       1,998       2      117 s  ``make synth DESIGN=wry_mdmem``
-``wry_pfq``      77,918       9,321       0    2,241 s  ``make synth DESIGN=wry_pfq``
-``wry_thr``       4,434         627       0       77 s  ``make synth DESIGN=wry_thr``
-``wry_csr``      12,377       1,726       0      190 s  ``make synth DESIGN=wry_csr``
-==============  =======  ==========  ======  =========  ================================
+==============  ==========  ========================  =======  ==========  ======  =========  =======
+Unit            Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
+==============  ==========  ========================  =======  ==========  ======  =========  =======
+``wry_evin``    16875c2     ``wry_evin``                7,057       1,018       0      102 s  25-30
+``wry_pctab``   b1e0429     ``wry_syn_pctab_keyflt``   58,281      12,309      19      484 s  33-42
+``wry_keyflt``  b1e0429     ``wry_syn_pctab_keyflt``   14,197       3,908       8      154 s  33-42
+``wry_mdc``     16875c2     ``wry_mdc``                88,438      37,236      20    3,022 s  25-30
+``wry_combine`` ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
+``wry_rank``    0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
+``wry_rowupd``  16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
+``wry_mdmem``   16875c2     ``wry_mdmem``              10,760       1,998       2      117 s  25-30
+``wry_pfq``     16875c2     ``wry_pfq``                77,918       9,321       0    2,241 s  25-30
+``wry_thr``     16875c2     ``wry_thr``                 4,434         627       0       77 s  25-30
+``wry_csr``     16875c2     ``wry_csr``                12,377       1,726       0      190 s  25-30
+==============  ==========  ========================  =======  ==========  ======  =========  =======
+
+The ``wry_rank`` run read a checkout of 0c89e49 with uncommitted changes, and
+its load was not recorded. The ``wry_combine`` run was made on an exported copy
+before ``WRY_REVISION`` existed, so its ``summary.txt`` names the checkout and
+not ce04f16. In the ``wry_combine`` run the mapping pass took 2,725 s of the
+3,771 s.
 
 The worst slack of the same runs is listed below in picoseconds. The
 register-to-register column holds the internal class of section 3, and the
@@ -291,9 +339,11 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
                  reg-reg           all       all       all       all
 ===============  ========  ======  ========  ========  ========  ========
 ``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
-``wry_pctab``       627.2      26     627.2    1118.1     -50.0     -50.0
+``wry_pctab``       632.1      30     632.1    1117.6     -50.0     -50.0
 ``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
 ``wry_mdc``         275.1      34     275.1    1095.7      -6.9     -47.6
+``wry_combine``     502.2      34     184.4     771.1     -18.9     -51.7
+``wry_rank``       1135.4      24     720.7    1197.2      -9.5      -5.5
 ``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
 ``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
 ``wry_pfq``         670.0      34     357.6     969.3     -18.9     -12.0
@@ -302,59 +352,116 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
 ===============  ========  ======  ========  ========  ========  ========
 
 No path of these units fails setup at either corner. Every negative hold slack
-is of the kinds described in section 3.
+is of the kinds described in section 3, except that the ``wry_combine``
+flops that drive the write data of its stream macros directly are short by
+51.7 ps at the fast corner, 1.7 ps more than the macro hold time.
 
-6.2 Top
+6.2 wry_combine
+---------------
+
+An earlier run of ``wry_combine``, on a checkout of 88bd46c with uncommitted
+changes, gave 122,491 cells and failed setup by 213.5 ps on three paths from
+``pc_state_i`` to ``keys_rd_idx_o``. At ce04f16 no path from ``pc_state_i``
+reaches ``keys_rd_idx_o``, and the unit meets setup at both corners. Its worst
+slow-corner paths by class are listed below.
+
+=============  ==========================  ==============================  =====  ======
+Class          Start                       End                             Slack  Levels
+=============  ==========================  ==============================  =====  ======
+feedthrough    ``pred_i[586]``             ``keys_rd_idx_o[3]``            184.4       6
+input          ``pc_state_i[899]``         ``pool_o[126]``                 212.2      34
+output         ``trig_rd_ptr_q[1]``        ``keys_rd_idx_o[3]``            236.7      17
+internal       ``u_cut.wr_idx_o[1]``       ``pool_o[126]``                 502.2      34
+internal       ``u_cut.order_cand_q[825]`` ``u_cut.wr_stream_o[1001]``     686.2      34
+=============  ==========================  ==============================  =====  ======
+
+``keys_rd_idx_o`` is the read address of the key array of ``wry_pctab`` and
+is not registered in ``wry_combine``. Its feedthrough and output paths
+therefore continue into a macro address pin of ``wry_pctab``, which has a
+setup time of 50 ps, and are timed here against the 625 ps output budget.
+
+6.3 Member path
+---------------
+
+The filter answer ``member_o`` of ``wry_keyflt`` is not registered and is
+used by the key decision in stage B of ``wry_pctab``.
+``make synth DESIGN=wry_syn_pctab_keyflt`` timed it on revision b1e0429,
+which holds the withholding of new keys in stage B. The worst path through
+``u_keyflt/member_o`` is listed below in picoseconds. The levels are given by
+instance in path order as in section 4.
+
+=================  ========  ========  ======  =================================
+Start              Setup WC  Setup BC  Levels  Levels by unit
+=================  ========  ========  ======  =================================
+flops and macros      570.4    1589.2      34  ``u_pctab:1 u_keyflt:22 u_pctab:11``
+any (``cfg_i``)       316.6    1100.7      35  ``u_keyflt:24 u_pctab:11``
+=================  ========  ========  ======  =================================
+
+The path meets setup at both corners. From flops, it starts at the insertion
+register of ``wry_pctab`` (``flt_insert_o``), runs through the insertion
+forwarding of the filter and reaches ``wry_pctab`` 1,423 ps after the clock
+at the slow corner. In ``wry_pctab`` it takes 422 ps more through 11 cells to
+``u_reqbuf.owed_q``, the count of new-key trainings owed. This path is also
+the worst register-to-register path of the wrapper. About 300 ps of it is one
+inverter in ``wry_pctab`` that drives 16 loads before any buffering, so the
+figure will change once the layout flow buffers that net and adds wires. The
+path from ``cfg_i`` assumes that the configuration arrives 625 ps after the
+clock. In the top it comes from the registers of ``wry_csr``.
+
+6.4 Top
 -------
 
-``make synth DESIGN=wry_top`` was started on revision 16875c2 but did not
-finish, so the top has no figures yet. Its ``wry_rank``, ``wry_combine`` and
-``wry_mdc`` runs were started together. ``wry_mdc`` finished after 3,022 s, and the other two were still in the mapping pass after 47 minutes of
-wall time (about 18 minutes of CPU time each) when they were stopped. The top
-netlist with the units as black boxes (step 1) contains 36 cells, namely the
-reset synchronizer, the two clock gates and the gates between units. Steps 4
-and 5 were tried on a joined netlist that held only some of the units, to
-check the joining and the boundary report.
+``make synth DESIGN=wry_top`` was started twice and did not finish either
+time, so the top has no figures. In both runs the mapping pass of the largest
+units did not end under the load of the machine. On revision 16875c2 the
+``wry_rank``, ``wry_combine`` and ``wry_mdc`` runs were started together.
+``wry_mdc`` finished after 3,022 s, and the other two were still in the
+mapping pass after 47 minutes of wall time (about 18 minutes of CPU time each)
+when they were stopped. The top run was not tried again. The top netlist with
+the units as black boxes (step 1) contains 36 cells, namely the reset
+synchronizer, the two clock gates and the gates between units.
 
 7. Paths to check
 =================
 
-No setup path over 2.5 ns was found in the units above. The paths below have
-the least margin before placement, so they are the first to be checked once
-wires are added and once the top is timed.
+No setup path over 2.5 ns was found in the units and the wrapper above. The
+paths below have the least margin before placement, so they are the first to
+be checked once wires are added and once the top is timed. They are listed
+with their slow-corner slack in picoseconds.
 
-The paths are listed below with their slow-corner slack in picoseconds.
+===============  =======================  =========================  =====  ======
+Unit             Start                    End                        Slack  Levels
+===============  =======================  =========================  =====  ======
+``wry_keyflt``   ``cfg_i[243]``           ``member_o``               162.9      24
+``wry_combine``  ``pred_i[586]``          ``keys_rd_idx_o[3]``       184.4       6
+``wry_combine``  ``pc_state_i[899]``      ``pool_o[126]``            212.2      34
+``wry_combine``  ``trig_rd_ptr_q[1]``     ``keys_rd_idx_o[3]``       236.7      17
+``wry_mdc``      ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[726]``  275.1      34
+``wry_pfq``      ``batch_i[81]``          ``ent_flush_q[13]``        357.6      30
+``wry_combine``  ``u_cut.wr_idx_o[1]``    ``pool_o[126]``            502.2      34
+``wry_keyflt``   ``count_q[3]``           ``member_o``               553.2      25
+===============  =======================  =========================  =====  ======
 
-==============  =======================  =========================  =====  ======
-Unit            Start                    End                        Slack  Levels
-==============  =======================  =========================  =====  ======
-``wry_keyflt``  ``cfg_i[243]``           ``member_o``               162.9      24
-``wry_mdc``     ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[726]``  275.1      34
-``wry_mdc``     ``u_lookup.op_o[13]``    ``u_lookup.valid_q[870]``  319.5      32
-``wry_pfq``     ``batch_i[81]``          ``ent_flush_q[13]``        357.6      30
-``wry_keyflt``  ``count_q[3]``           ``member_o``               553.2      25
-``wry_mdc``     ``part_drop_i[1]``       ``u_lookup.dirty_q[726]``  623.6      14
-``wry_pctab``   ``b_ev_q[23]``           ``pc_state_o[694]``        627.2      26
-``wry_pfq``     ``u_lbuf.head_q[0]``     ``ent_flush_q[10]``        670.0      34
-==============  =======================  =========================  =====  ======
+The two ``wry_keyflt`` paths end at the output budget of the unit, and
+section 6.3 gives ``member_o`` with ``wry_pctab`` behind it. The ``wry_mdc``
+and ``wry_pfq`` paths are from revision 16875c2. The
+``batch_i`` path of ``wry_pfq`` holds 30 levels after the port, and its slack
+of 357.6 ps assumes that ``wry_rank`` spends no more than the 625 ps input
+budget before its output. The ``pc_state_i`` path of ``wry_combine`` makes
+the same assumption of the registered ``pc_state_o`` of ``wry_pctab``, which
+leaves that unit after two cells.
 
-``member_o`` of ``wry_keyflt`` is not registered. It leaves the unit about
-1.3 ns after the clock edge at the slow corner and feeds the logic of
-``wry_pctab``, so it is the first cross-unit path to time at the top. The
-``batch_i`` path of ``wry_pfq`` holds 30 levels after the port, and its
-slack of 357.6 ps assumes that ``wry_rank`` spends no more than the 625 ps
-input budget before its output. The
-outputs below were checked for registers in the unit runs. Each is driven by
-a flop through the number of cells given.
+The outputs below were checked for registers in the ``wry_mdc`` run of
+16875c2 and the wrapper run of b1e0429. Each is driven by a flop through the
+number of cells given.
 
 ========================  ==============  ======  ==================
 Output                    Unit            Levels  Output slack (ps)
 ========================  ==============  ======  ==================
 ``pmu_o``                 ``wry_mdc``          1              1735.9
-``flt_insert_valid_o``    ``wry_pctab``        1              1731.7
-``md_req_valid_o``        ``wry_pctab``        1              1717.1
-``pc_state_o``            ``wry_pctab``        2              1685.0
-``md_req_o``              ``wry_pctab``        8              1397.6
+``md_req_valid_o``        ``wry_pctab``        1              1720.5
+``pc_state_o``            ``wry_pctab``        2              1675.1
+``md_req_o``              ``wry_pctab``        8              1406.5
 ========================  ==============  ======  ==================
 
 8. Not run
@@ -362,9 +469,13 @@ Output                    Unit            Levels  Output slack (ps)
 
 The following were not run or not finished:
 
-* ``wry_rank`` and ``wry_combine`` on the current RTL. Their runs were stopped
-  in the mapping pass so that the smaller units could finish.
-* The top run, and with it the unit boundary report of section 4.
+* ``wry_mdc``, ``wry_pfq``, ``wry_evin``, ``wry_rowupd``, ``wry_mdmem``,
+  ``wry_thr`` and ``wry_csr`` on the current RTL. Their figures are from
+  revision 16875c2, and ``wry_mdc`` and ``wry_pfq`` have changed since.
+* ``wry_rank`` on a committed revision.
+* The top run, and with it the unit boundary report of section 4 for the
+  whole block. Of the paths between units, only those between ``wry_pctab``
+  and ``wry_keyflt`` have been timed with logic on both sides.
 * Place and route.
 
 Timing before placement holds no wire delay and no clock tree, so these

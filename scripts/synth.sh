@@ -278,13 +278,13 @@ summary="$out/summary.txt"
 # One line per design, units first
 if [ -n "$units" ]; then
   table="$out/table.txt"
-  printf '%-12s %8s %10s %6s %9s %9s %9s %9s %9s %9s %7s\n' design cells area_um2 \
+  printf '%-20s %8s %10s %6s %9s %9s %9s %9s %9s %9s %7s\n' design cells area_um2 \
     macros WC_setup WC_reg BC_setup WC_hold BC_hold BC_reg wall_s > "$table"
   for name in $units $design; do
     awk -v name="$name" '
       { v[$1] = $2 }
       END {
-        printf "%-12s %8s %10s %6s %9s %9s %9s %9s %9s %9s %7s\n", name,
+        printf "%-20s %8s %10s %6s %9s %9s %9s %9s %9s %9s %7s\n", name,
           v["cells"], v["area_um2"], v["macros"], v["WC_setup_slack_ps"],
           v["WC_setup_internal_slack_ps"], v["BC_setup_slack_ps"],
           v["WC_hold_slack_ps"], v["BC_hold_slack_ps"],
