@@ -307,21 +307,21 @@ wall times depend on the load of the shared build machine (eight cores),
 which is given as the range of the one-minute load average during the run.
 Area includes the macros.
 
-==============  ==========  ========================  =======  ==========  ======  =========  =======
-Unit            Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
-==============  ==========  ========================  =======  ==========  ======  =========  =======
-``wry_evin``    16875c2     ``wry_evin``                7,057       1,018       0      102 s  25-30
-``wry_pctab``   b1e0429     ``wry_syn_pctab_keyflt``   58,281      12,309      19      484 s  33-42
-``wry_keyflt``  b1e0429     ``wry_syn_pctab_keyflt``   14,197       3,908       8      154 s  33-42
-``wry_mdc``     16875c2     ``wry_mdc``                88,438      37,236      20    3,022 s  25-30
-``wry_combine`` ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
-``wry_rank``    0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
-``wry_rowupd``  16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
-``wry_mdmem``   16875c2     ``wry_mdmem``              10,760       1,998       2      117 s  25-30
-``wry_pfq``     16875c2     ``wry_pfq``                77,918       9,321       0    2,241 s  25-30
-``wry_thr``     16875c2     ``wry_thr``                 4,434         627       0       77 s  25-30
-``wry_csr``     16875c2     ``wry_csr``                12,377       1,726       0      190 s  25-30
-==============  ==========  ========================  =======  ==========  ======  =========  =======
+===============  ==========  ========================  =======  ==========  ======  =========  =======
+Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
+===============  ==========  ========================  =======  ==========  ======  =========  =======
+``wry_evin``     16875c2     ``wry_evin``                7,057       1,018       0      102 s  25-30
+``wry_pctab``    b1e0429     ``wry_syn_pctab_keyflt``   58,281      12,309      19      484 s  33-42
+``wry_keyflt``   b1e0429     ``wry_syn_pctab_keyflt``   14,197       3,908       8      154 s  33-42
+``wry_mdc``      16875c2     ``wry_mdc``                88,438      37,236      20    3,022 s  25-30
+``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
+``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
+``wry_rowupd``   16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
+``wry_mdmem``    16875c2     ``wry_mdmem``              10,760       1,998       2      117 s  25-30
+``wry_pfq``      16875c2     ``wry_pfq``                77,918       9,321       0    2,241 s  25-30
+``wry_thr``      16875c2     ``wry_thr``                 4,434         627       0       77 s  25-30
+``wry_csr``      16875c2     ``wry_csr``                12,377       1,726       0      190 s  25-30
+===============  ==========  ========================  =======  ==========  ======  =========  =======
 
 The ``wry_rank`` run read a checkout of 0c89e49 with uncommitted changes, and
 its load was not recorded. The ``wry_combine`` run was made on an exported copy
@@ -365,15 +365,15 @@ changes, gave 122,491 cells and failed setup by 213.5 ps on three paths from
 reaches ``keys_rd_idx_o``, and the unit meets setup at both corners. Its worst
 slow-corner paths by class are listed below.
 
-=============  ==========================  ==============================  =====  ======
-Class          Start                       End                             Slack  Levels
-=============  ==========================  ==============================  =====  ======
-feedthrough    ``pred_i[586]``             ``keys_rd_idx_o[3]``            184.4       6
-input          ``pc_state_i[899]``         ``pool_o[126]``                 212.2      34
-output         ``trig_rd_ptr_q[1]``        ``keys_rd_idx_o[3]``            236.7      17
-internal       ``u_cut.wr_idx_o[1]``       ``pool_o[126]``                 502.2      34
-internal       ``u_cut.order_cand_q[825]`` ``u_cut.wr_stream_o[1001]``     686.2      34
-=============  ==========================  ==============================  =====  ======
+=============  ===========================  ==============================  =====  ======
+Class          Start                        End                             Slack  Levels
+=============  ===========================  ==============================  =====  ======
+feedthrough    ``pred_i[586]``              ``keys_rd_idx_o[3]``            184.4       6
+input          ``pc_state_i[899]``          ``pool_o[126]``                 212.2      34
+output         ``trig_rd_ptr_q[1]``         ``keys_rd_idx_o[3]``            236.7      17
+internal       ``u_cut.wr_idx_o[1]``        ``pool_o[126]``                 502.2      34
+internal       ``u_cut.order_cand_q[825]``  ``u_cut.wr_stream_o[1001]``     686.2      34
+=============  ===========================  ==============================  =====  ======
 
 ``keys_rd_idx_o`` is the read address of the key array of ``wry_pctab`` and
 is not registered in ``wry_combine``. Its feedthrough and output paths
@@ -390,12 +390,12 @@ which holds the withholding of new keys in stage B. The worst path through
 ``u_keyflt/member_o`` is listed below in picoseconds. The levels are given by
 instance in path order as in section 4.
 
-=================  ========  ========  ======  =================================
+=================  ========  ========  ======  =====================================
 Start              Setup WC  Setup BC  Levels  Levels by unit
-=================  ========  ========  ======  =================================
+=================  ========  ========  ======  =====================================
 flops and macros      570.4    1589.2      34  ``u_pctab:1 u_keyflt:22 u_pctab:11``
 any (``cfg_i``)       316.6    1100.7      35  ``u_keyflt:24 u_pctab:11``
-=================  ========  ========  ======  =================================
+=================  ========  ========  ======  =====================================
 
 The path meets setup at both corners. From flops, it starts at the insertion
 register of ``wry_pctab`` (``flt_insert_o``), runs through the insertion
