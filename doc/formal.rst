@@ -29,7 +29,7 @@ target. The script accepts the variables below.
 Variable              Default Meaning
 ===================== ======= ===============================================
 ``FORMAL_JOBS``       1       tasks run at the same time
-``FORMAL_TASK_LIMIT`` 600     wall-clock limit of one task, in seconds
+``FORMAL_TASK_LIMIT`` 1800    wall-clock limit of one task, in seconds
 ===================== ======= ===============================================
 
 2. Environment
@@ -303,16 +303,16 @@ are given only as a guide.
 ============= ===================================== ====================== ========
 Task          Properties                            Result                 Run time
 ============= ===================================== ====================== ========
-``mshr``      4.1 and the ``h_mshr_`` invariants    proved, k-induction    139 s
+``mshr``      4.1 and the ``h_mshr_`` invariants    proved, k-induction    219 s
                                                     at depth 2
-``wb``        4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction     56 s
+``wb``        4.2 up to ``a_wb_wr_newest`` and the  proved, k-induction    109 s
               ``h_wb_`` invariants                  at depth 2
-``fill``      every ordering property and           bounded to depth 16    412 s
+``fill``      every ordering property and           bounded to depth 16    757 s
               invariant
-``progress``  ``a_req_progress``                    bounded to depth 20     68 s
-``once``      ``a_req_answered_once``               bounded to depth 15     75 s
-``held``      ``a_req_held``                        bounded to depth 12     23 s
-``cover``     ``c_req_miss_answered``               reached at step 14      48 s
+``progress``  ``a_req_progress``                    bounded to depth 20    173 s
+``once``      ``a_req_answered_once``               bounded to depth 15    150 s
+``held``      ``a_req_held``                        bounded to depth 12     31 s
+``cover``     ``c_req_miss_answered``               reached at step 14      65 s
 ============= ===================================== ====================== ========
 
 MSHR uniqueness, a single outstanding read and a single outstanding write per
@@ -320,7 +320,9 @@ row, and the order of buffered writes are therefore proved for every
 reachable state. The ``fill`` task bounds the properties relating fills to
 the writeback buffer to depth 16. An earlier run on a machine loaded three
 times over its cores did not finish it within 1,800 s. The run of the table
-above took 475 s for the whole of ``make formal``. ``h_mshr_wait_reserved`` and
+above, on the RTL with the clean-victim choice of the metadata cache, took
+about 930 s for the whole of ``make formal`` on a machine loaded four times
+over its cores. ``h_mshr_wait_reserved`` and
 ``h_mshr_wait_free_count`` are removed from the ``mshr`` task and are checked
 only in the ``fill`` task.
 

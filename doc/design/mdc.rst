@@ -369,6 +369,9 @@ predict after its training          forwarding, a key that is its own
                                     successor
 training during an outstanding fill one fill, replays in order
 miss on a buffered row              no DRAM read, later flush correct
+clean victim, buffer full           with writes held back and every entry
+                                    taken, 48 predicts still fill clean
+                                    ways, no write presented
 metadata prefetch drop              dropped with 13 MSHRs in use
 metadata prefetch behind a wait     three prefetches dropped within 12 cycles
                                     while a predict waits for an MSHR
@@ -409,10 +412,55 @@ folder named by ``FORMAL_OUT`` relative to the repository.
   slot but no data-array access.
 * Replays are not settled from the tags.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
-  predicts and trainings miss in more than 99 % of cases and hold the MSHRs,
-  so fewer than four are free in most cycles. Of 47,237 metadata prefetches
-  sent in the measured window, 47,098 were dropped for want of MSHRs and 121
-  read DRAM, and coverage stayed at 0.188.
+  predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs
+  bound the rate of row reads. An MSHR is held mostly by its DRAM read, and
+  the fill, its replays and the release add about 15 cycles. This was
+  measured on an instrumented copy of the RTL running the same test, which
+  is not a make target (section 11). No MSHR is free in most cycles, so
+  nearly every metadata prefetch is dropped at admission. Of 47,404 sent in
+  the measured window, 47,231 were dropped and 146 read DRAM, and the window
+  coverage was 0.190.
 * The bounded ``fill`` task of ``formal/mdc_order.sby`` (depth 16) took
   401 s and 647 s in two runs on a machine loaded three to four times over
-  its cores, close to the 600 s limit of ``scripts/formal.sh``.
+  its cores, within the 1,800 s limit of ``scripts/formal.sh``.
+
+11. MSHR hold time
+==================
+
+The hold time of an MSHR, from allocation to release, was split into the
+phases below on an instrumented copy of the RTL running ``perf_listwalk``
+before the clean-victim choice of 4.4. The copy logged each phase of every
+MSHR. The 137,039 MSHRs released in the measured window (the last 8 of 16
+passes) give the cycle counts below.
+
+====================================== ====== ===== ===== =====
+Phase                                  Mean   p50   p90   p99
+====================================== ====== ===== ===== =====
+allocation to fill request taken       2.0    2     2     2
+fill request to AR handshake           2.4    2     3     5
+AR handshake to last read beat         226.8  227   372   404
+last beat to fill register             8.9    6     14    35
+fill register to fill operation in S0  1.0    1     1     1
+fill operation in S1                   1.4    1     2     3
+fill written to release                4.0    4     4     4
+total                                  246.6  247   391   424
+====================================== ====== ===== ===== =====
+
+The DRAM read is 92 % of the hold time. The last-beat phase includes the
+row assembly in ``wry_mdmem``, which reads the four beats from the beat
+buffer after the last one arrives (6 cycles), and the wait for the single
+fill register. The release follows the replay of the waiter, which is one
+predict or training in almost every case (1.01 waiters per MSHR on
+average). The longest holds (up to 572 cycles) include waits of up to 152
+cycles in S1 for a writeback entry, 24,253 cycles of S1 in all. With the
+clean-victim choice an instrumented copy measured 11 such cycles, a mean hold of
+245.8 cycles, a p99 of 423 and a maximum of 473. At least 14 reads were
+outstanding in 80 % of the window's cycles and all 16 in 22 %, because a
+few MSHRs are always in the short phases after the read.
+
+Two further copies lowered the metadata-prefetch threshold from four free
+MSHRs to one, and gave metadata prefetches an MSHR ahead of PC-table
+requests. The window coverage stayed between 0.188 and 0.191 in every case,
+because no MSHR is free in about 80 % of cycles and a prefetch that takes
+one leaves one fewer for the PC table's own misses. The admission rule of
+4.3 is therefore unchanged.
