@@ -85,6 +85,7 @@ Option                      Meaning
 ``--full-from N``           pass N (counted from 1) and every later pass must
                             be processed in full mode and issue prefetches
 ``--max-drops N``           more than N dropped accesses fail the run
+``--min-withheld N``        fewer than N withheld lines fail the run
 ``--flush-check``           flush every partition at the end and compare
                             its DRAM rows with the model
 ``--key-check``             flush at the end and check the row of every new
@@ -251,7 +252,7 @@ fence and accepted after it is counted and printed.
 The driver makes APB4 transfers of a setup and an access phase. It programs
 the four partitions (bases 4 GB apart, size 18 unless given), ``METHOD``,
 ``FILTER``, ``EPOCH_LEN``, ``DECAY``, ``ISSUE`` and ``CTRL`` from the command
-line, and reads ``STATUS``, ``IRQ_STATUS`` and the 50 PMU counters. Every
+line, and reads ``STATUS``, ``IRQ_STATUS`` and the 51 PMU counters. Every
 write is mirrored to the model, which says whether the write must be refused,
 and the answer on ``pslverr_o`` is compared with it.
 
@@ -268,7 +269,10 @@ The model takes each cycle in the order below.
    acceptance cycle. Register writes, bus errors and walk completions are
    placed among the events by the edge at which they happened.
 2. The ``obs_acc`` record of the cycle, which processes the access in the
-   mode and with the shed requests it reports.
+   mode, with the shed requests and with the withheld flag it reports. A
+   withheld flag is legal only on a line that the model's key decision
+   would make a new key. The line is then processed as a non-key. It is not
+   inserted into the filter, issues no predict and gets no training.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
    with its cycle).
@@ -356,6 +360,7 @@ Counter                                Expected
 ``EV_FEEDBACK``, ``PF_UNUSED``         type 2 events
 ``EV_TRAINED``                         ``obs_acc`` records
 ``SHED_PREDICT``, ``SHED_TRAIN``       shed flags of ``obs_acc``
+``KEYS_WITHHELD``                      withheld flags of ``obs_acc``
 ``PF_USEFUL``, ``PF_LATE``             type 1 events, and those with ``late``
 ``PF_ISSUED``                          prefetch transfers
 ``FILLS``, ``DRAM_READ_BYTES``         read transactions, 64 bytes each
@@ -378,6 +383,7 @@ run and compares every DRAM row of it, and every row its accesses could have
 trained, with the model. ``--key-check`` does the same and then replays the
 ``obs_acc`` records through the key decision of the specification (its own
 two-bank filter, the sparsity counter per PC entry and the sample class).
+A line that its record reports as withheld is not inserted and is no key.
 The row of every new key whose H successors were processed on the same PC
 entry must hold the key's tag and each successor at its position. A row that
 a later new key took over is skipped and counted. The check assumes that no
@@ -441,6 +447,10 @@ filter_rotation        main     ``FILTER.ROTATE`` 512, so the filter rotates
 mshr_new_keys          main     every MSHR busy (400-cycle memory, S 1) while
                                 new keys age, with a sampled-mode entry, every
                                 new key's row checked (4.5)
+withhold_slow_memory   main     list walks with rows off chip at one event per
+                                cycle and 300 to 400-cycle memory, no drop
+                                allowed and at least one line withheld, every
+                                new key's row checked
 drops_rows_off_chip    main     list walks at one event per two cycles with
                                 rows off chip, no drop allowed
 cold_start             main     65,536-node walk of 32 PCs from reset, full
@@ -477,7 +487,7 @@ point that stays at zero over the whole suite is a hole in the stimulus.
 Cover point                                 Seen at
 ==========================================  ===================================
 access processed in sampled mode, predict   ``obs_acc``
-shed, training shed
+shed, training shed, key withheld
 batch after a merge, on the access count,   ``obs_batch``
 empty, of 16 lines
 merge done, stale, tag miss, filled row     ``obs_merge``
@@ -512,19 +522,24 @@ Coverage*.
 ``make test`` runs the unit tests and the smoke and main suites of section 5
 on all six builds. Each build has its own harness and its own runner, and the
 runner of a build starts as soon as its harness is built. No top-level run
-waits for the unit tests or for the harness of another build. The full build
-is listed first, its harness is compiled with ``TB_JOBS`` compile jobs, and
-the other harnesses, the unit tests and the runs of the other builds are
-started with ``nice``, because the full harness followed by ``perf_listwalk``
-is the longest chain of the target. Each runner starts its longest tests
-first.
+waits for the unit tests. Each runner starts its longest tests first.
+
+The full harness followed by ``perf_listwalk`` is the longest chain of the
+target, so the full harness is built first and alone, with ``TB_JOBS``
+compile jobs. The other five harnesses then start together with the full
+runner, two compile jobs each, and the full runner is held to half of
+``TB_JOBS`` runs at once so that they get their slots. Building them after
+the full harness also keeps the compilers within memory. The unit tests start
+once every harness is built. The other harnesses, the unit tests and the runs
+of the other builds are started with ``nice``, so that the full-build runs
+keep their processors.
 
 The runners take their run slots from the make jobserver, one slot for every
 run beyond the first, so ``make -jN test`` keeps at most N jobs of harness
-builds, unit tests and runs in flight. A full-build harness build uses up to
-``TB_JOBS`` compile processes for its one slot. Without a jobserver a runner
-starts up to ``TB_JOBS`` runs at once. ``TB_JOBS`` is the number of
-processors by default, which follows ``taskset``.
+builds, unit tests and runs in flight. A harness build counts as one job
+whatever its compile jobs. Without a jobserver a runner starts up to
+``TB_JOBS`` runs at once. ``TB_JOBS`` is the number of processors by default,
+which follows ``taskset``.
 
 Each run prints one line with its verdict, its wall-clock and CPU time and the
 target and figure lines of the run. The verdicts are listed below.
@@ -640,6 +655,8 @@ metadata bytes per demand byte     AXI bytes read and written over 64 bytes per
                                    type 0 and type 1 event
 row accesses per event             ``DATA_ACCESS`` over accepted events
 drops                              ``obs_drop_o`` pulses
+withheld                           ``obs_acc`` records with the withheld flag,
+                                   lines that were not made keys
 full mode                          share of ``obs_acc`` records in full mode
 =================================  ==============================================
 

@@ -38,20 +38,27 @@ TB_VERILATE  = verilator --cc --exe --build -j $(call TB_BUILD_JOBS,$(1)) --asse
 # writer are bound in from dv/coverage and leave the RTL as it is.
 TB_COVER     = $(if $(filter full,$(1)),--coverage-line --coverage-user $(TB_COVER_SV) $(abspath $(TB_COVER_CPP)))
 
+TB_DEPS      := $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_MODEL_HDRS) $(TB_RTL) $(RTL_F) $(TB_DIR)/tb.mk \
+                $(TB_COVER_SV) $(TB_COVER_CPP)
+
 # -----------------------------------------------------------------------------
 # Scheduling of make test
 # -----------------------------------------------------------------------------
-# The full harness and its runs hold the longest chain (perf_listwalk), so the
-# full harness compiles on every core and the other harnesses, unit tests and
-# runs of the other builds run at a lower priority.
+# The full harness followed by perf_listwalk is the longest chain, so the full
+# harness is built first, alone and on every core. The other five harnesses
+# then start together with the full runner, which is held to half the jobs so
+# that they get their slots, and the unit tests start once every harness is
+# built. Building the other harnesses after the full one also keeps the
+# compilers within memory. Everything but the full build runs at a lower
+# priority.
 TB_BUILD_JOBS = $(if $(filter full,$(1)),$(TB_JOBS),2)
 TB_NICE       = $(if $(filter full,$(1)),,nice -n 10)
+TB_FULL_JOBS := $(shell echo $$(( $(TB_JOBS) > 1 ? $(TB_JOBS) / 2 : 1 )))
 
 # -----------------------------------------------------------------------------
 # Harness binary per build, always linked with the model
 # -----------------------------------------------------------------------------
-$(TB_OUT)/%/wry_tb: $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_MODEL_HDRS) $(TB_RTL) $(RTL_F) $(TB_DIR)/tb.mk \
-                    $(TB_COVER_SV) $(TB_COVER_CPP)
+$(TB_OUT)/%/wry_tb: $(TB_DEPS)
 	@mkdir -p $(TB_OUT)/$*
 	@rm -f $@
 	@echo "tb: building $* harness"
@@ -90,13 +97,25 @@ TB_RUN = python3 $(TB_DIR)/run_tests.py --list $(TB_LIST) --known $(TB_KNOWN) \
 
 # make test and make top always run the tests again. Other goals, such as make
 # coverage, take the results already recorded while they are newer than the
-# harness, the test list and the runner.
+# sources of the harness, the test list and the runner.
 TB_GOALS     := $(or $(MAKECMDGOALS),all)
 TB_AGAIN     := $(if $(filter test top all,$(TB_GOALS)),FORCE)
 
-$(TB_OUT)/%/results.tsv: $(TB_OUT)/%/wry_tb $(TB_LIST) $(TB_KNOWN) $(TB_DIR)/run_tests.py $(TB_AGAIN)
-	@echo "tb: running the $* tests"
-	@$(call TB_NICE,$*) $(TB_RUN) --builds $* --results $@ $(if $(filter full,$*),--cover-dir $(TB_COVER_DIR))
+# A harness that does not build leaves no binary and no record, which the
+# tally counts against every run of that build, and make goes on. These
+# targets stay out of .PHONY, which would skip the pattern rule.
+harness-%:
+	@$(MAKE) --no-print-directory $(TB_OUT)/$*/wry_tb || echo "tb: no $* runs, as its harness did not build"
+
+$(foreach build,$(filter-out full,$(BUILDS)),$(eval harness-$(build): | harness-full))
+
+$(TB_OUT)/%/results.tsv: $(TB_DEPS) $(TB_LIST) $(TB_KNOWN) $(TB_DIR)/run_tests.py $(TB_AGAIN) | harness-%
+	@rm -f $@
+	@if [ -x $(TB_OUT)/$*/wry_tb ]; then \
+	   echo "tb: running the $* tests"; \
+	   $(call TB_NICE,$*) $(TB_RUN) --builds $* --results $@ \
+	     $(if $(filter full,$*),--jobs $(TB_FULL_JOBS) --cover-dir $(TB_COVER_DIR)); \
+	 fi
 
 TB_RESULTS   := $(foreach build,$(BUILDS),$(TB_OUT)/$(build)/results.tsv)
 
@@ -111,10 +130,11 @@ top-suite: $(TB_OUT)/$(BUILD)/wry_tb $(TB_BIN_DIR)/wry_tb
 # reason as the runners above.
 TB_STATUS    := $(OUT)/unit/status
 
-unit-status-%:
+unit-status-%: | $(addprefix harness-,$(BUILDS))
 	@mkdir -p $(TB_STATUS)
 	@rm -f $(TB_STATUS)/$*
-	@if nice -n 10 $(MAKE) --no-print-directory $*; then echo PASS; else echo FAIL; fi > $(TB_STATUS)/$*
+	@if nice -n 10 $(MAKE) --no-print-directory $*; then status=PASS; else status=FAIL; fi; \
+	 echo $$status > $(TB_STATUS)/$*
 
 TB_TALLY = python3 $(TB_DIR)/run_tests.py --summary --list $(TB_LIST) --known $(TB_KNOWN) --bins $(TB_OUT) \
            --builds $(shell echo $(BUILDS) | tr " " ,)
