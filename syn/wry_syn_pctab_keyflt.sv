@@ -7,11 +7,12 @@
 module wry_syn_pctab_keyflt
   import wry_pkg::*;
 (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input wry_cfg_t cfg_i,
-    input logic     sampled_i,
-    input logic     clear_i,
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input wry_cfg_t                 cfg_i,
+    input logic                     sampled_i,
+    input logic     [SAMPLED_W-1:0] sampled_entries_i,
+    input logic                     clear_i,
 
     // Events
     input  logic       ev_valid_i,
@@ -63,6 +64,7 @@ module wry_syn_pctab_keyflt
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .sampled_i         (sampled_i),
+      .sampled_entries_i (sampled_entries_i),
       .ev_valid_i        (ev_valid_i),
       .ev_ready_o        (ev_ready_o),
       .ev_i              (ev_i),
