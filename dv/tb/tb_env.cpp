@@ -20,7 +20,7 @@ const char* const kNames[kCount] = {
   "UPD_THINNED", "UPD_PRUNED", "MERGE_DONE", "MERGE_STALE", "BATCHES", "PF_CANDIDATES",
   "PF_RECENT", "PF_DROP_FULL", "PF_DROP_PROBE", "PF_DROP_STALE", "PF_ISSUED", "MDPF_SENT",
   "MDPF_DROP_WAIT", "DRAM_READ_BYTES", "DRAM_WRITE_BYTES", "BUS_ERRORS", "PF_USEFUL",
-  "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD",
+  "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD", "KEYS_WITHHELD",
 };
 }  // namespace pmu
 
@@ -712,10 +712,13 @@ void Tb::process_records(const Sample& s) {
     }
     counts_.shed_predict += acc.shed_predict;
     counts_.shed_train += acc.shed_train;
+    counts_.withheld += acc.withheld;
+    pass.withheld += acc.withheld;
     if (acc.shed_predict) hit("predict shed");
     if (acc.shed_train) hit("training shed");
+    if (acc.withheld) hit("key withheld");
     if (acc.sampled) hit("access processed in sampled mode");
-    if (keep_processed_) processed_.push_back({info.line, acc.idx, info.part, info.ns, acc.sampled});
+    if (keep_processed_) processed_.push_back({info.line, acc.idx, info.part, info.ns, acc.sampled, acc.withheld});
   }
 
   if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid ||

@@ -59,7 +59,7 @@ enum : unsigned {
   kUpdInsDropped, kUpdThinned, kUpdPruned, kMergeDone, kMergeStale, kBatches,
   kPfCandidates, kPfRecent, kPfDropFull, kPfDropProbe, kPfDropStale, kPfIssued,
   kMdpfSent, kMdpfDropWait, kDramReadBytes, kDramWriteBytes, kBusErrors, kPfUseful,
-  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kCount
+  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kKeysWithheld, kCount
 };
 extern const char* const kNames[kCount];
 }  // namespace pmu
@@ -105,6 +105,7 @@ struct Options {
   unsigned window      = 8;      // passes counted as steady state
   unsigned full_from   = 0;      // first pass (1-based) that must run in full mode, 0 none
   unsigned max_drops   = ~0u;    // drops allowed over the run
+  unsigned min_withheld = 0;     // withheld lines the run must see
   bool     flush_check = false;  // flush and compare every row in DRAM at the end
   bool     key_check   = false;  // every new key's row holds its successors
   unsigned watchdog    = 5000;
@@ -200,6 +201,7 @@ public:
     uint64_t processed_sampled = 0;
     uint64_t shed_predict  = 0;
     uint64_t shed_train    = 0;
+    uint64_t withheld      = 0;
     uint64_t pf_issued     = 0;
     uint64_t probes        = 0;
     uint64_t ar            = 0;
@@ -229,6 +231,7 @@ public:
     uint64_t late      = 0;
     uint64_t issued    = 0;
     uint64_t drops     = 0;
+    uint64_t withheld  = 0;
   };
   const std::vector<PassCounts>& passes() const { return pass_counts_; }
 
@@ -260,6 +263,7 @@ public:
     uint8_t  part;
     uint8_t  ns;
     bool     sampled;
+    bool     withheld;
   };
   void keep_processed(bool on) { keep_processed_ = on; }
   const std::vector<Processed>& processed() const { return processed_; }

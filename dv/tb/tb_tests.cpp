@@ -50,6 +50,7 @@ struct Figures {
   uint64_t md_bytes   = 0;
   uint64_t row_access = 0;
   uint64_t drops      = 0;
+  uint64_t withheld   = 0;
   uint64_t processed  = 0;
   uint64_t sampled    = 0;
   bool     pmu_read   = false;
@@ -73,6 +74,7 @@ Figures figures_between(const Window& from, const Window& to) {
   f.row_access = uint32_t(to.pmu[pmu::kDataAccess] - from.pmu[pmu::kDataAccess]);
   f.pmu_read   = from.pmu_read && to.pmu_read;
   f.drops      = to.counts.drops - from.counts.drops;
+  f.withheld   = to.counts.withheld - from.counts.withheld;
   f.processed  = to.counts.processed - from.counts.processed;
   f.sampled    = to.counts.processed_sampled - from.counts.processed_sampled;
   return f;
@@ -81,9 +83,9 @@ Figures figures_between(const Window& from, const Window& to) {
 void print_figures(const char* label, const Figures& f) {
   std::string access = f.pmu_read ? strf("%.3f", f.access_per_event()) : std::string("unread");
   printf("figure %-7s events %llu  coverage %.3f  accuracy %.3f  lateness %.3f  metadata bytes per demand "
-         "byte %.3f  row accesses per event %s  drops %llu  full mode %.3f\n",
+         "byte %.3f  row accesses per event %s  drops %llu  withheld %llu  full mode %.3f\n",
          label, (unsigned long long)f.events, f.coverage(), f.accuracy(), f.lateness(), f.md_per_demand(),
-         access.c_str(), (unsigned long long)f.drops, f.full_share());
+         access.c_str(), (unsigned long long)f.drops, (unsigned long long)f.withheld, f.full_share());
 }
 
 // What keeps misses from becoming prefetched hits
@@ -210,6 +212,7 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   check_counter(*this, pmu::kTrained, n.processed, c, "obs_acc");
   check_counter(*this, pmu::kShedPredict, n.shed_predict, c, "obs_acc");
   check_counter(*this, pmu::kShedTrain, n.shed_train, c, "obs_acc");
+  check_counter(*this, pmu::kKeysWithheld, n.withheld, c, "obs_acc");
   check_counter(*this, pmu::kPfUseful, n.by_type[1], c, "the harness");
   check_counter(*this, pmu::kPfLate, n.late, c, "the harness");
   check_counter(*this, pmu::kPfUnused, n.by_type[2], c, "the harness");
@@ -272,14 +275,18 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   if (o.max_drops != ~0u && tb.counts().drops > o.max_drops) {
     tb.flag(strf("%llu accesses dropped, at most %u allowed", (unsigned long long)tb.counts().drops, o.max_drops));
   }
+  if (tb.counts().withheld < o.min_withheld) {
+    tb.flag(strf("%llu lines withheld, at least %u required", (unsigned long long)tb.counts().withheld,
+                 o.min_withheld));
+  }
   if (!tb.failed()) {
     const PmuSnapshot& c = final_counters;
     printf("pmu    accepted %u trained %u keys %u (new %u) predicts %u (hit %u) trainings %u fills %u "
-           "writebacks %u data accesses %u batches %u issued %u shed %u/%u wb discarded %u\n",
+           "writebacks %u data accesses %u batches %u issued %u shed %u/%u wb discarded %u withheld %u\n",
            c[pmu::kAccepted], c[pmu::kTrained], c[pmu::kKeys], c[pmu::kKeysNew], c[pmu::kPredicts],
            c[pmu::kPredictHit], c[pmu::kTrainings], c[pmu::kFills], c[pmu::kWritebacks],
            c[pmu::kDataAccess], c[pmu::kBatches], c[pmu::kPfIssued], c[pmu::kShedPredict],
-           c[pmu::kShedTrain], c[pmu::kWbDiscard]);
+           c[pmu::kShedTrain], c[pmu::kWbDiscard], c[pmu::kKeysWithheld]);
   }
   if (counters) *counters = final_counters;
 }
@@ -287,11 +294,11 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
 void print_common(Tb& tb) {
   const Tb::Counts& n = tb.counts();
   const AxiStats&   a = tb.mem().stats();
-  printf("count  events %llu (miss %llu, prefetch hit %llu, unused %llu), dropped %llu, batches %llu, "
-         "prefetches %llu, probes %llu\n",
+  printf("count  events %llu (miss %llu, prefetch hit %llu, unused %llu), dropped %llu, withheld %llu, "
+         "batches %llu, prefetches %llu, probes %llu\n",
          (unsigned long long)n.accepted, (unsigned long long)n.by_type[0],
          (unsigned long long)n.by_type[1], (unsigned long long)n.by_type[2],
-         (unsigned long long)n.drops, (unsigned long long)n.batches,
+         (unsigned long long)n.drops, (unsigned long long)n.withheld, (unsigned long long)n.batches,
          (unsigned long long)n.pf_issued, (unsigned long long)n.probes);
   printf("count  AXI reads %llu, writes %llu, errors %llu, most outstanding %u reads %u writes, "
          "interleaved beats %llu, writes accepted after their fence %llu\n",
@@ -430,6 +437,7 @@ void check_new_key_rows(Tb& tb, const Options& o) {
     if (++count < sparsity) continue;
     count = 0;
     if (access.sampled && !spec_sampled_class(access.line)) continue;
+    if (access.withheld) continue;
     filter.insert(access.line, access.part, access.ns, rotate);
     is_new[i] = true;
   }
@@ -511,10 +519,11 @@ void print_passes(Tb& tb) {
   for (size_t pass = 0; pass < counts.size(); pass++) {
     const Tb::PassCounts& c = counts[pass];
     printf("pass   %2zu  processed %7llu  sampled %7llu  misses %7llu  prefetch hits %7llu  late %6llu  "
-           "issued %7llu  drops %5llu  coverage %.3f\n",
+           "issued %7llu  drops %5llu  withheld %5llu  coverage %.3f\n",
            pass + 1, (unsigned long long)c.processed, (unsigned long long)c.sampled, (unsigned long long)c.misses,
            (unsigned long long)c.useful, (unsigned long long)c.late, (unsigned long long)c.issued,
-           (unsigned long long)c.drops, ratio(double(c.useful), double(c.useful + c.misses)));
+           (unsigned long long)c.drops, (unsigned long long)c.withheld,
+           ratio(double(c.useful), double(c.useful + c.misses)));
   }
 }
 
@@ -601,8 +610,10 @@ int test_throughput(Tb& tb, const Options& o) {
   struct Leg {
     const char* pace;
     const char* name;
+    const char* label;
   };
-  const Leg legs[] = {{"burst:32:32", "1 per cycle in bursts of 32"}, {"every:2", "1 per 2 cycles"}};
+  const Leg legs[] = {{"burst:32:32", "1 per cycle in bursts of 32", "burst"},
+                      {"every:2", "1 per 2 cycles", "every2"}};
   for (const Leg& leg : legs) {
     if (tb.failed()) break;
     Window before = snapshot(tb);
@@ -613,6 +624,7 @@ int test_throughput(Tb& tb, const Options& o) {
     tb.drain();
     if (tb.failed()) break;
     Window after = snapshot(tb);
+    print_figures(leg.label, figures_between(before, after));
     uint64_t events  = after.counts.accepted - before.counts.accepted;
     uint64_t drops   = after.counts.drops - before.counts.drops;
     uint32_t pmu_drop = after.pmu[pmu::kDropFull] - before.pmu[pmu::kDropFull];
@@ -724,6 +736,7 @@ int test_throttle(Tb& tb, const Options& o) {
   tb.configure();
   tb.set_trace(trace.get());
   uint64_t epoch = uint64_t(o.epoch_len > 0 ? o.epoch_len : 0x4000);
+  Window begin = snapshot(tb);
 
   struct Point {
     uint64_t events;
@@ -767,6 +780,7 @@ int test_throttle(Tb& tb, const Options& o) {
   }
   finish_run(tb);
   print_common(tb);
+  print_figures("whole", figures_between(begin, snapshot(tb)));
 
   // Row accesses per event in each mode of the uncorrelated phase
   double full_access = 0, full_events = 0, sampled_access = 0, sampled_events = 0;
@@ -1069,7 +1083,7 @@ int test_registers(Tb& tb, const Options&) {
   if (build & ~0x1fu) tb.flag(strf("BUILD 0x%08x has bits above 4", build));
 
   // Unmapped addresses answer pslverr on reads and writes, and change nothing
-  std::vector<uint32_t> unmapped = {0x034, 0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1C8, 0x1F8, 0x200, 0x400, 0xFFC};
+  std::vector<uint32_t> unmapped = {0x034, 0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1CC, 0x1F8, 0x200, 0x400, 0xFFC};
   for (uint32_t offset : unmapped) {
     Tb::ApbResult r = tb.apb(false, offset, 0);
     Tb::ApbResult w = tb.apb(true, offset, 0xffffffff);

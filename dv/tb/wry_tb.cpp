@@ -42,6 +42,7 @@ void usage() {
     "  --window N           passes counted as steady state (default 8)\n"
     "  --full-from N        fail unless pass N (1-based) and later run in full mode and prefetch\n"
     "  --max-drops N        fail once more than N accesses are dropped\n"
+    "  --min-withheld N     fail unless at least N lines are withheld from becoming keys\n"
     "  --flush-check        flush every partition at the end, compare DRAM with the model\n"
     "  --key-check          flush at the end, every new key's row holds its successors\n"
     "  --watchdog N         cycles without progress that fail a run (default 5000)\n"
@@ -128,6 +129,7 @@ int main(int argc, char** argv) {
     else if (arg == "--window") options.window = unsigned(number);
     else if (arg == "--full-from") options.full_from = unsigned(number);
     else if (arg == "--max-drops") options.max_drops = unsigned(number);
+    else if (arg == "--min-withheld") options.min_withheld = unsigned(number);
     else if (arg == "--watchdog") options.watchdog = unsigned(number);
     else if (arg == "--max-cycles") options.max_cycles = uint64_t(number);
     else if (arg == "--target") options.target = value;
