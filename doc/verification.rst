@@ -86,7 +86,6 @@ Option                      Meaning
                             be processed in full mode and issue prefetches
 ``--max-drops N``           more than N dropped accesses fail the run
 ``--min-withheld N``        fewer than N withheld lines fail the run
-``--min-withheld N``        fewer than N withheld lines fail the run
 ``--flush-check``           flush every partition at the end and compare
                             its DRAM rows with the model
 ``--key-check``             flush at the end and check the row of every new
@@ -362,7 +361,6 @@ Counter                                Expected
 ``EV_TRAINED``                         ``obs_acc`` records
 ``SHED_PREDICT``, ``SHED_TRAIN``       shed flags of ``obs_acc``
 ``KEYS_WITHHELD``                      withheld flags of ``obs_acc``
-``KEYS_WITHHELD``                      withheld flags of ``obs_acc``
 ``PF_USEFUL``, ``PF_LATE``             type 1 events, and those with ``late``
 ``PF_ISSUED``                          prefetch transfers
 ``FILLS``, ``DRAM_READ_BYTES``         read transactions, 64 bytes each
@@ -453,10 +451,6 @@ withhold_slow_memory   main     list walks with rows off chip at one event per
                                 cycle and 300 to 400-cycle memory, no drop
                                 allowed and at least one line withheld, every
                                 new key's row checked
-withhold_slow_memory   main     list walks with rows off chip at one event per
-                                cycle and 300 to 400-cycle memory, no drop
-                                allowed and at least one line withheld, every
-                                new key's row checked
 drops_rows_off_chip    main     list walks at one event per two cycles with
                                 rows off chip, no drop allowed
 cold_start             main     65,536-node walk of 32 PCs from reset, full
@@ -493,7 +487,7 @@ point that stays at zero over the whole suite is a hole in the stimulus.
 Cover point                                 Seen at
 ==========================================  ===================================
 access processed in sampled mode, predict   ``obs_acc``
-shed, training shed, key withheld, key withheld
+shed, training shed, key withheld
 batch after a merge, on the access count,   ``obs_batch``
 empty, of 16 lines
 merge done, stale, tag miss, filled row     ``obs_merge``
@@ -661,8 +655,6 @@ metadata bytes per demand byte     AXI bytes read and written over 64 bytes per
                                    type 0 and type 1 event
 row accesses per event             ``DATA_ACCESS`` over accepted events
 drops                              ``obs_drop_o`` pulses
-withheld                           ``obs_acc`` records with the withheld flag,
-                                   lines that were not made keys
 withheld                           ``obs_acc`` records with the withheld flag,
                                    lines that were not made keys
 full mode                          share of ``obs_acc`` records in full mode
