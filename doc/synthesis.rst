@@ -313,7 +313,7 @@ Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macr
 ``wry_evin``     16875c2     ``wry_evin``                7,057       1,018       0      102 s  25-30
 ``wry_pctab``    b1e0429     ``wry_syn_pctab_keyflt``   58,281      12,309      19      484 s  33-42
 ``wry_keyflt``   b1e0429     ``wry_syn_pctab_keyflt``   14,197       3,908       8      154 s  33-42
-``wry_mdc``      16875c2     ``wry_mdc``                88,438      37,236      20    3,022 s  25-30
+``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
 ``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
 ``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
 ``wry_rowupd``   16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
@@ -341,7 +341,7 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
 ``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
 ``wry_pctab``       632.1      30     632.1    1117.6     -50.0     -50.0
 ``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
-``wry_mdc``         275.1      34     275.1    1095.7      -6.9     -47.6
+``wry_mdc``         140.8      33     140.8    1093.5      -6.9     -47.6
 ``wry_combine``     502.2      34     184.4     771.1     -18.9     -51.7
 ``wry_rank``       1135.4      24     720.7    1197.2      -9.5      -5.5
 ``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
@@ -432,33 +432,36 @@ with their slow-corner slack in picoseconds.
 ===============  =======================  =========================  =====  ======
 Unit             Start                    End                        Slack  Levels
 ===============  =======================  =========================  =====  ======
+``wry_mdc``      ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[765]``  140.8      33
 ``wry_keyflt``   ``cfg_i[243]``           ``member_o``               162.9      24
 ``wry_combine``  ``pred_i[586]``          ``keys_rd_idx_o[3]``       184.4       6
+``wry_mdc``      ``u_lookup.op_o[13]``    ``u_lookup.u_keys``        184.6      27
 ``wry_combine``  ``pc_state_i[899]``      ``pool_o[126]``            212.2      34
 ``wry_combine``  ``trig_rd_ptr_q[1]``     ``keys_rd_idx_o[3]``       236.7      17
-``wry_mdc``      ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[726]``  275.1      34
 ``wry_pfq``      ``batch_i[81]``          ``ent_flush_q[13]``        357.6      30
 ``wry_combine``  ``u_cut.wr_idx_o[1]``    ``pool_o[126]``            502.2      34
 ``wry_keyflt``   ``count_q[3]``           ``member_o``               553.2      25
 ===============  =======================  =========================  =====  ======
 
 The two ``wry_keyflt`` paths end at the output budget of the unit, and
-section 6.3 gives ``member_o`` with ``wry_pctab`` behind it. The ``wry_mdc``
-and ``wry_pfq`` paths are from revision 16875c2. The
-``batch_i`` path of ``wry_pfq`` holds 30 levels after the port, and its slack
-of 357.6 ps assumes that ``wry_rank`` spends no more than the 625 ps input
-budget before its output. The ``pc_state_i`` path of ``wry_combine`` makes
-the same assumption of the registered ``pc_state_o`` of ``wry_pctab``, which
-leaves that unit after two cells.
+section 6.3 gives ``member_o`` with ``wry_pctab`` behind it. The second
+``wry_mdc`` path ends at a write-mask pin of the key-tag array macro. The
+``wry_pfq`` path is from revision 16875c2 and holds 30 levels after the port.
+Its slack of 357.6 ps assumes that ``wry_rank`` spends no more than the
+625 ps input budget before its output. The ``pc_state_i`` path of
+``wry_combine`` makes the same assumption of the registered ``pc_state_o`` of
+``wry_pctab``, which leaves that unit after two cells. The ``pred_i`` path of
+``wry_combine`` starts at ``pred_o`` of ``wry_mdc``, six cells after a flop,
+and continues into the key array address of ``wry_pctab`` (section 6.2).
 
-The outputs below were checked for registers in the ``wry_mdc`` run of
-16875c2 and the wrapper run of b1e0429. Each is driven by a flop through the
-number of cells given.
+The outputs below were checked for registers in the ``wry_mdc`` run and the
+wrapper run of b1e0429. Each is driven by a flop through the number of cells
+given.
 
 ========================  ==============  ======  ==================
 Output                    Unit            Levels  Output slack (ps)
 ========================  ==============  ======  ==================
-``pmu_o``                 ``wry_mdc``          1              1735.9
+``pred_o``                ``wry_mdc``          6              1467.5
 ``md_req_valid_o``        ``wry_pctab``        1              1720.5
 ``pc_state_o``            ``wry_pctab``        2              1675.1
 ``md_req_o``              ``wry_pctab``        8              1406.5
