@@ -82,8 +82,8 @@ configuration from ``wry_csr``, for example) and not from ports with the full
 --------------------------
 
 The checkout is shared with other work, and a unit run can take an hour, so
-the runs of revisions ce04f16 and b1e0429 in section 6 were made on a copy of
-one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
+the runs of revisions ce04f16, b1e0429 and 29f492d in section 6 were made on
+a copy of one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
 git would otherwise describe the checkout that holds the copy.
 
 .. code-block:: sh
@@ -311,8 +311,8 @@ Area includes the macros.
 Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
 ``wry_evin``     16875c2     ``wry_evin``                7,057       1,018       0      102 s  25-30
-``wry_pctab``    b1e0429     ``wry_syn_pctab_keyflt``   58,281      12,309      19      484 s  33-42
-``wry_keyflt``   b1e0429     ``wry_syn_pctab_keyflt``   14,197       3,908       8      154 s  33-42
+``wry_pctab``    29f492d     ``wry_syn_pctab_keyflt``   57,801      12,232      19      398 s  26-29
+``wry_keyflt``   29f492d     ``wry_syn_pctab_keyflt``   14,197       3,908       8      157 s  26-29
 ``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
 ``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
 ``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
@@ -339,7 +339,7 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
                  reg-reg           all       all       all       all
 ===============  ========  ======  ========  ========  ========  ========
 ``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
-``wry_pctab``       632.1      30     632.1    1117.6     -50.0     -50.0
+``wry_pctab``       714.9      28     714.9    1118.3     -50.0     -50.0
 ``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
 ``wry_mdc``         140.8      33     140.8    1093.5      -6.9     -47.6
 ``wry_combine``     502.2      34     184.4     771.1     -18.9     -51.7
@@ -362,8 +362,10 @@ flops that drive the write data of its stream macros directly are short by
 An earlier run of ``wry_combine``, on a checkout of 88bd46c with uncommitted
 changes, gave 122,491 cells and failed setup by 213.5 ps on three paths from
 ``pc_state_i`` to ``keys_rd_idx_o``. At ce04f16 no path from ``pc_state_i``
-reaches ``keys_rd_idx_o``, and the unit meets setup at both corners. Its worst
-slow-corner paths by class are listed below.
+reaches ``keys_rd_idx_o``, and the unit meets setup at both corners. Commit
+4795283 changed ``wry_combine`` again (triggers carry their generation), and
+that version has not been synthesized. The worst slow-corner paths of
+ce04f16 by class are listed below.
 
 =============  ===========================  ==============================  =====  ======
 Class          Start                        End                             Slack  Levels
@@ -385,23 +387,23 @@ setup time of 50 ps, and are timed here against the 625 ps output budget.
 
 The filter answer ``member_o`` of ``wry_keyflt`` is not registered and is
 used by the key decision in stage B of ``wry_pctab``.
-``make synth DESIGN=wry_syn_pctab_keyflt`` timed it on revision b1e0429,
+``make synth DESIGN=wry_syn_pctab_keyflt`` timed it on revision 29f492d,
 which holds the withholding of new keys in stage B. The worst path through
-``u_keyflt/member_o`` is listed below in picoseconds. The levels are given by
-instance in path order as in section 4.
+``u_keyflt/member_o`` is listed below in picoseconds. The levels are those of
+the slow-corner path, by instance in path order as in section 4.
 
 =================  ========  ========  ======  =====================================
 Start              Setup WC  Setup BC  Levels  Levels by unit
 =================  ========  ========  ======  =====================================
-flops and macros      570.4    1589.2      34  ``u_pctab:1 u_keyflt:22 u_pctab:11``
-any (``cfg_i``)       316.6    1100.7      35  ``u_keyflt:24 u_pctab:11``
+flops and macros      567.7    1588.7      34  ``u_pctab:1 u_keyflt:22 u_pctab:11``
+any (``cfg_i``)       305.5    1100.9      35  ``u_keyflt:24 u_pctab:11``
 =================  ========  ========  ======  =====================================
 
 The path meets setup at both corners. From flops, it starts at the insertion
 register of ``wry_pctab`` (``flt_insert_o``), runs through the insertion
-forwarding of the filter and reaches ``wry_pctab`` 1,423 ps after the clock
-at the slow corner. In ``wry_pctab`` it takes 422 ps more through 11 cells to
-``u_reqbuf.owed_q``, the count of new-key trainings owed. This path is also
+forwarding of the filter and reaches ``wry_pctab`` 1,419 ps after the clock
+at the slow corner. In ``wry_pctab`` it takes 425 ps more through 11 cells to
+an entry of the request queue (``u_reqbuf.req_q``). This path is also
 the worst register-to-register path of the wrapper. About 300 ps of it is one
 inverter in ``wry_pctab`` that drives 16 loads before any buffering, so the
 figure will change once the layout flow buffers that net and adds wires. The
@@ -454,17 +456,17 @@ Its slack of 357.6 ps assumes that ``wry_rank`` spends no more than the
 ``wry_combine`` starts at ``pred_o`` of ``wry_mdc``, six cells after a flop,
 and continues into the key array address of ``wry_pctab`` (section 6.2).
 
-The outputs below were checked for registers in the ``wry_mdc`` run and the
-wrapper run of b1e0429. Each is driven by a flop through the number of cells
-given.
+The outputs below were checked for registers in the ``wry_mdc`` run of
+b1e0429 and the wrapper run of 29f492d. Each is driven by a flop through the
+number of cells given.
 
 ========================  ==============  ======  ==================
 Output                    Unit            Levels  Output slack (ps)
 ========================  ==============  ======  ==================
 ``pred_o``                ``wry_mdc``          6              1467.5
-``md_req_valid_o``        ``wry_pctab``        1              1720.5
-``pc_state_o``            ``wry_pctab``        2              1675.1
-``md_req_o``              ``wry_pctab``        8              1406.5
+``md_req_valid_o``        ``wry_pctab``        1              1713.5
+``pc_state_o``            ``wry_pctab``        2              1685.0
+``md_req_o``              ``wry_pctab``        8              1406.7
 ========================  ==============  ======  ==================
 
 8. Not run
@@ -472,10 +474,14 @@ Output                    Unit            Levels  Output slack (ps)
 
 The following were not run or not finished:
 
-* ``wry_mdc``, ``wry_pfq``, ``wry_evin``, ``wry_rowupd``, ``wry_mdmem``,
-  ``wry_thr`` and ``wry_csr`` on the current RTL. Their figures are from
-  revision 16875c2, and ``wry_mdc`` and ``wry_pfq`` have changed since.
-* ``wry_rank`` on a committed revision.
+* ``wry_pfq``, ``wry_evin``, ``wry_rowupd``, ``wry_mdmem``, ``wry_thr`` and
+  ``wry_csr`` on the current RTL. Their figures are from revision 16875c2.
+  Every one of them except ``wry_mdmem`` has changed since, and so has the
+  package that all units read.
+* ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
+* ``wry_mdc`` after 4795283, which widens the PC reference that its requests
+  carry by the two bits of the sampled-mode entry count. Its own files are
+  the same as at b1e0429.
 * The top run, and with it the unit boundary report of section 4 for the
   whole block. Of the paths between units, only those between ``wry_pctab``
   and ``wry_keyflt`` have been timed with logic on both sides.
