@@ -63,7 +63,7 @@ def read_runs(args):
 
     files = []
     for name in sorted(runs):
-        path = os.path.join(args.data, name + ".dat")
+        path = os.path.abspath(os.path.join(args.data, name + ".dat"))
         if not os.path.exists(path):
             fail(f"run {name} left no coverage data file {path}")
         files.append(path)
