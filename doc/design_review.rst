@@ -421,10 +421,36 @@ No.  Failing case                                 Severity  Fix                 
 8. Runs behind this record
 ==========================
 
-Every unit target named above and ``make model`` were run on the current tree
-for this record, and every named case passed. The two protocol models ran to
+For sections 2 to 6, every unit target named there and ``make model`` were
+run on the tree of that record, and every named case passed. The two protocol models ran to
 completion with no error. The top-level results are those of ``make test`` on
 the six builds, in which every test passes except ``drops_rows_off_chip``,
 which is listed as a known failure with its reason. The synthesis results are
 those of the synthesis document, in which ``wry_rank``, ``wry_combine`` and the
 whole top were not finished. No row relies on ``make formal``.
+
+For section 7, ``make lint elab`` on the six builds and the unit targets
+``unit-thr``, ``unit-csr``, ``unit-combine``, ``unit-pfq``, ``unit-evin``,
+``unit-keyflt``, ``unit-rank`` and ``unit-rowupd`` were run on the changed
+tree and passed. A full harness, built from the change before assertions in
+five files were restated in their final form, ran the suite tests
+``smoke_listwalk``, ``smoke_interleave``, ``tree_search``, ``params_k4_l4``,
+``slow_ports``, ``fixed_rate_stress``, ``reset_mid_traffic``,
+``reset_axi_writes``, ``bus_error_read``, ``bus_error_write``,
+``flush_invalidate``, ``invalidate_order`` and ``registers``, each in lockstep
+with the reference model. All passed except ``registers``, which stops at its
+read of ``0x1C8``. That address now holds counter 50 (``KEYS_WITHHELD``), and
+the test still expects it unmapped. It also ran the three review cases below,
+which passed. ``make test`` was not run for these rows.
+
+==================== ===========================================================
+Case                 Arguments of ``wry_tb``
+==================== ===========================================================
+decay stamp          ``--test run --gen conflict:lines=12:passes=300 --l2-bypass
+                     --sparsity 1 --hist 2 --pace every:1 --epoch-len 1
+                     --decay-shift 3 --throttle 0 --flush-check --seed 26``
+batch of one         ``--test run --gen listwalk:nodes=2048:pcs=4:passes=3
+                     --l2-kb 16 --batch 1 --seed 1``
+short sampled mode   ``--test run --gen listwalk:nodes=2048:pcs=4:passes=3
+                     --l2-kb 16 --epoch-len 1 --seed 1``
+==================== ===========================================================
