@@ -17,8 +17,13 @@ $(MDMEM_OUT)/Vwry_mdmem: $(MDMEM_DEPS)
 
 .PHONY: unit-mdmem
 unit-mdmem: $(MDMEM_OUT)/Vwry_mdmem
-	@if timeout 300 $(MDMEM_OUT)/Vwry_mdmem --seed=$(MDMEM_SEED) > $(MDMEM_OUT)/run.log 2>&1; then \
+	@timeout 300 $(MDMEM_OUT)/Vwry_mdmem --seed=$(MDMEM_SEED) > $(MDMEM_OUT)/run.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then \
 	  echo "unit-mdmem: $$(tail -1 $(MDMEM_OUT)/run.log)"; \
+	elif [ $$status -eq 124 ]; then \
+	  echo "unit-mdmem: FAILED, wall-clock time-out after 300 s"; \
+	  exit 1; \
 	else \
 	  echo "unit-mdmem: FAILED"; \
 	  tail -40 $(MDMEM_OUT)/run.log; \
