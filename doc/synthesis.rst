@@ -318,7 +318,7 @@ Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macr
 ``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
 ``wry_rowupd``   16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
 ``wry_mdmem``    16875c2     ``wry_mdmem``              10,760       1,998       2      117 s  25-30
-``wry_pfq``      16875c2     ``wry_pfq``                77,918       9,321       0    2,241 s  25-30
+``wry_pfq``      29f492d     ``wry_pfq``                78,605       9,394       0    1,006 s  27-34
 ``wry_thr``      16875c2     ``wry_thr``                 4,434         627       0       77 s  25-30
 ``wry_csr``      16875c2     ``wry_csr``                12,377       1,726       0      190 s  25-30
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
@@ -346,7 +346,7 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
 ``wry_rank``       1135.4      24     720.7    1197.2      -9.5      -5.5
 ``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
 ``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
-``wry_pfq``         670.0      34     357.6     969.3     -18.9     -12.0
+``wry_pfq``         566.6      38     266.2     960.0     -18.9     -12.0
 ``wry_thr``        1392.5      18    1138.8    1500.2     -18.9     -19.2
 ``wry_csr``        1744.0       8     801.2    1010.4       1.1     -13.2
 ===============  ========  ======  ========  ========  ========  ========
@@ -440,7 +440,7 @@ Unit             Start                    End                        Slack  Leve
 ``wry_mdc``      ``u_lookup.op_o[13]``    ``u_lookup.u_keys``        184.6      27
 ``wry_combine``  ``pc_state_i[899]``      ``pool_o[126]``            212.2      34
 ``wry_combine``  ``trig_rd_ptr_q[1]``     ``keys_rd_idx_o[3]``       236.7      17
-``wry_pfq``      ``batch_i[81]``          ``ent_flush_q[13]``        357.6      30
+``wry_pfq``      ``batch_i[42]``          ``ent_flush_q[10]``        266.2      36
 ``wry_combine``  ``u_cut.wr_idx_o[1]``    ``pool_o[126]``            502.2      34
 ``wry_keyflt``   ``count_q[3]``           ``member_o``               553.2      25
 ===============  =======================  =========================  =====  ======
@@ -448,9 +448,9 @@ Unit             Start                    End                        Slack  Leve
 The two ``wry_keyflt`` paths end at the output budget of the unit, and
 section 6.3 gives ``member_o`` with ``wry_pctab`` behind it. The second
 ``wry_mdc`` path ends at a write-mask pin of the key-tag array macro. The
-``wry_pfq`` path is from revision 16875c2 and holds 30 levels after the port.
-Its slack of 357.6 ps assumes that ``wry_rank`` spends no more than the
-625 ps input budget before its output. The ``pc_state_i`` path of
+``batch_i`` path of ``wry_pfq`` holds 36 levels after the port, and its slack
+of 266.2 ps assumes that ``wry_rank`` spends no more than the 625 ps input
+budget before its output. The ``pc_state_i`` path of
 ``wry_combine`` makes the same assumption of the registered ``pc_state_o`` of
 ``wry_pctab``, which leaves that unit after two cells. The ``pred_i`` path of
 ``wry_combine`` starts at ``pred_o`` of ``wry_mdc``, six cells after a flop,
@@ -474,10 +474,10 @@ Output                    Unit            Levels  Output slack (ps)
 
 The following were not run or not finished:
 
-* ``wry_pfq``, ``wry_evin``, ``wry_rowupd``, ``wry_mdmem``, ``wry_thr`` and
-  ``wry_csr`` on the current RTL. Their figures are from revision 16875c2.
-  Every one of them except ``wry_mdmem`` has changed since, and so has the
-  package that all units read.
+* ``wry_evin``, ``wry_rowupd``, ``wry_mdmem``, ``wry_thr`` and ``wry_csr``
+  on the current RTL. Their figures are from revision 16875c2. Every one of
+  them except ``wry_mdmem`` has changed since, and so has the package that
+  all units read.
 * ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
 * ``wry_mdc`` after 4795283, which widens the PC reference that its requests
   carry by the two bits of the sampled-mode entry count. Its own files are
