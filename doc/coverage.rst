@@ -99,5 +99,61 @@ does not list are reported with their counts and not judged.
 4. Results
 ==========
 
-No complete ``make coverage`` run has been made on this tree with the data
-of ``make test`` yet, so there are no figures to give.
+``make coverage`` did not complete in time on the shared machine, whose load
+average stayed near 30 on 8 cores, so a run got about a third of a core. The
+full-build runs of a clean clone of the tree of this flow were run by
+``make coverage`` with ``TB_JOBS=4``, and 31 of the 32 finished. The figures
+below come from ``scripts/coverage.py`` on those 31 runs, with a record and a
+test list cut down to them. ``perf_listwalk`` was still running and is not in
+them, so this is a partial measurement and not the result of the target.
+
+========== =============== ======== ======
+Metric     Points hit      Coverage Target
+========== =============== ======== ======
+Lines      2,669 of 2,678  99.7%    90%
+Branches   1,113 of 1,130  98.5%    90%
+========== =============== ======== ======
+
+The exclusions of section 2 removed 72 points. Every cover property of
+section 3 was hit, with the counts below.
+
+=============================== ======
+Cover property                  Count
+=============================== ======
+``c_replay_queue_full``         2,348
+``c_key_own_successor``         1,480
+``c_train_fill_outstanding``    5,313
+``c_row_untouched_16_epochs``   8,288
+``c_flush_fills_writes``        19,779
+``c_reset_writes_pending``      46
+``c_shed``                      70,507
+``c_sampled_entry``             7
+``c_sampled_exit``              2
+=============================== ======
+
+Four of the 36 port-level cover points of the plan were never hit, so the
+target fails on this tree. They are listed below. The plan point ``key
+withheld`` was added after the clone was taken and was not measured.
+
+======================================  ==============================================
+Cover point                             Observation
+======================================  ==============================================
+``batch of 16 lines``                   no batch reached 16 lines, not even in
+                                        ``params_k4_l4``
+``line flushed``                        no queued line was flushed by sampled mode or
+                                        a partition fence
+``lines lost at a full input buffer``   the prefetch queue input buffer never
+                                        overflowed
+``prefetch held by pf_ready_i``         ``slow_ports`` lowers ``pf_ready_i`` but
+                                        issues no line, as all 11,154 of its lines
+                                        go stale (staleness 8, probe latency 20)
+======================================  ==============================================
+
+The lines and branches not reached match these holes in part. They are the
+flush of queued lines and the credit-sum saturation in ``wry_pfq``, duplicate
+lines within one batch, a read waiting for a write of its row and a dropped
+AW in ``wry_mdmem``, a writeback slot replaced in ``wry_mdc_wb``, refused
+partition enables and misaligned accesses in ``wry_csr``, and single branches
+of ``wry_combine_merge``, ``wry_rank``, ``wry_pfq_lbuf``, ``wry_mdc_walk``
+and the read-during-write model of ``wry_ram_1r1w``. The full list is printed
+by the target.

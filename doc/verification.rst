@@ -836,22 +836,43 @@ and 167 top-level runs).
 10.5 Time
 ---------
 
-The measured CPU times are listed below. The harness builds were measured
-as wall-clock time on a loaded machine, with two compile jobs each.
+The times below were taken on the shared 8-core machine while other work kept
+the load average between about 18 and 45, so a run got well under one core
+and every wall-clock time is far above that of an idle machine. Lint and
+elaboration were run as CI steps on a clean clone. ``make test`` in its
+present order was not timed whole. Its first clean-clone run, in an earlier
+order that let the unit tests start beside the full harness, was stopped
+after 25 minutes because the unit tests held every job slot and kept the
+other harnesses from starting, which led to the present order. The
+full-build runs of that clone were then completed by ``make coverage``.
 
-=================================================  ==================
-Part                                               Time
-=================================================  ==================
-top-level runs of the full build                   about 700 s CPU,
-                                                   330 s of it in
-                                                   perf_listwalk
-top-level runs of one reduced build                186 to 206 s CPU
-harness build of one build                         about 560 to 870 s
-                                                   wall-clock, loaded
-=================================================  ==================
+==============================================  =====================  ============
+Part                                            Time                   Load average
+==============================================  =====================  ============
+``make -j8 lint``                               198 s                  18 to 25
+``make -j8 elab``                               199 s                  23 to 39
+full harness with coverage, 8 compile jobs      1,239 s and 1,496 s    35 to 45
+full harness without coverage, 2 compile jobs   540 s CPU              about 20
+==============================================  =====================  ============
 
-The top-level runs therefore need about 1,700 s of CPU time. On 8 cores the
-harness builds run in parallel and ``perf_listwalk`` starts first, so the
-top-level part of ``make test`` should take about 15 minutes, and on 2 cores
-about an hour. These are estimates. ``make test`` was not timed on an idle
-machine.
+The coverage instrumentation of the full harness makes its runs several times
+slower. The CPU times of the same tests on the two harnesses, built from the
+same tree, are listed below. Their figure, target, count, model, invariant,
+cover and result lines were identical in every test that finished on both.
+
+==================  ================  =============
+Test                Without coverage  With coverage
+==================  ================  =============
+smoke_listwalk      10.1 s            38.0 s
+perf_latency        3.0 s             9.0 s
+perf_throughput     26.1 s            92.4 s
+perf_throttle       43.0 s            206.2 s
+cold_start          95.1 s            422.4 s
+perf_listwalk       242.1 s           not finished
+==================  ================  =============
+
+The full-build runs therefore take three to five times their former 700 s of
+CPU time, and ``perf_listwalk`` with coverage is the longest chain
+of ``make test``. Running the suite once for both targets still costs less
+than running it again for coverage, which needs the same instrumented runs
+and a second full harness. A 2-core run of ``.ci/run`` was not made here.
