@@ -38,9 +38,14 @@ unit-rowupd: $(foreach v,$(ROWUPD_VARIANTS),$(ROWUPD_OUT)/$(v)/Vwry_rowupd)
 	    no_decay) args="$(ROWUPD_ARGS_no_decay)" ;; \
 	    *)        args="$(ROWUPD_ARGS_full)" ;; \
 	  esac; \
-	  if timeout 300 $(ROWUPD_OUT)/$$v/Vwry_rowupd --seed=$(ROWUPD_SEED) $$args \
-	       > $(ROWUPD_OUT)/$$v/run.log 2>&1; then \
+	  timeout 300 $(ROWUPD_OUT)/$$v/Vwry_rowupd --seed=$(ROWUPD_SEED) $$args \
+	    > $(ROWUPD_OUT)/$$v/run.log 2>&1; \
+	  run=$$?; \
+	  if [ $$run -eq 0 ]; then \
 	    echo "unit-rowupd $$v: $$(tail -1 $(ROWUPD_OUT)/$$v/run.log)"; \
+	  elif [ $$run -eq 124 ]; then \
+	    echo "unit-rowupd $$v: FAILED, wall-clock time-out after 300 s"; \
+	    status=1; \
 	  else \
 	    echo "unit-rowupd $$v: FAILED"; \
 	    tail -40 $(ROWUPD_OUT)/$$v/run.log; \
