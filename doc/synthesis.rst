@@ -310,7 +310,7 @@ Area includes the macros.
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
 Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
-``wry_evin``     16875c2     ``wry_evin``                7,057       1,018       0      102 s  25-30
+``wry_evin``     29f492d     ``wry_evin``                7,057       1,018       0       54 s  29-31
 ``wry_pctab``    29f492d     ``wry_syn_pctab_keyflt``   57,801      12,232      19      398 s  26-29
 ``wry_keyflt``   29f492d     ``wry_syn_pctab_keyflt``   14,197       3,908       8      157 s  26-29
 ``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
@@ -319,8 +319,8 @@ Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macr
 ``wry_rowupd``   16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
 ``wry_mdmem``    16875c2     ``wry_mdmem``              10,760       1,998       2      117 s  25-30
 ``wry_pfq``      29f492d     ``wry_pfq``                78,605       9,394       0    1,006 s  27-34
-``wry_thr``      16875c2     ``wry_thr``                 4,434         627       0       77 s  25-30
-``wry_csr``      16875c2     ``wry_csr``                12,377       1,726       0      190 s  25-30
+``wry_thr``      29f492d     ``wry_thr``                 4,533         637       0       56 s  29-31
+``wry_csr``      29f492d     ``wry_csr``                12,557       1,753       0       89 s  29-31
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
 
 The ``wry_rank`` run read a checkout of 0c89e49 with uncommitted changes, and
@@ -347,8 +347,8 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
 ``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
 ``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
 ``wry_pfq``         566.6      38     266.2     960.0     -18.9     -12.0
-``wry_thr``        1392.5      18    1138.8    1500.2     -18.9     -19.2
-``wry_csr``        1744.0       8     801.2    1010.4       1.1     -13.2
+``wry_thr``        1269.1      20     952.8    1416.1       8.8     -19.2
+``wry_csr``        1734.4       7     689.3     954.5       1.1     -10.8
 ===============  ========  ======  ========  ========  ========  ========
 
 No path of these units fails setup at either corner. Every negative hold slack
@@ -474,10 +474,9 @@ Output                    Unit            Levels  Output slack (ps)
 
 The following were not run or not finished:
 
-* ``wry_evin``, ``wry_rowupd``, ``wry_mdmem``, ``wry_thr`` and ``wry_csr``
-  on the current RTL. Their figures are from revision 16875c2. Every one of
-  them except ``wry_mdmem`` has changed since, and so has the package that
-  all units read.
+* ``wry_rowupd`` and ``wry_mdmem`` on the current RTL. Their figures are
+  from revision 16875c2. ``wry_rowupd`` has changed since, and so has the
+  package that all units read.
 * ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
 * ``wry_mdc`` after 4795283, which widens the PC reference that its requests
   carry by the two bits of the sampled-mode entry count. Its own files are
