@@ -275,9 +275,24 @@ The model takes each cycle in the order below.
    inserted into the filter, issues no predict and gets no training.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
-   with its cycle).
+   with its cycle and record number).
 4. Changes of ``obs_sampled_o`` and ``obs_degree_o``.
 5. Register writes, walk completions, bus errors and rows written on AXI.
+
+A drop in ``obs_pf`` records 0 to 3 is matched to the line handled in that
+position of its cycle. A trigger batch and a merge batch of one access can
+hold the same line, and only the position tells the copy that was dropped.
+Walk completions are taken from ``obs_walk_done_o``, one per pulse and
+partition, so the invalidate of every bus error reaches the model, also one
+whose completion raises no new edge on ``irq_o``.
+
+Every ``STATUS`` read is compared with the model's ``ENABLED``, ``BUSY`` and
+``ERROR`` fields, and with ``CMD_BUSY`` where the model has no command. A read
+within 8 cycles of a command, a completion, a bus error or a partition write
+is not compared, because those reach ``STATUS`` and the observation outputs
+in different cycles. The model refuses partition and ``CMD`` writes by the
+rules of interface 6.4, and every refusal it expects must come with
+``pslverr_o``.
 
 Each record is checked for legality and compared with the model. Batches are
 compared line by line, the prefetch outcomes against the model's batches less
@@ -428,9 +443,11 @@ shared_key             main     two PCs sharing a key, training and predict of
 pc_set_thrash          main     five PCs on one PC-table set with slow fills
 rows_same_set          main     12 keys whose rows share one metadata cache set,
                                 so rows are written back and read again at once
-reset_mid_traffic      main     reset in traffic, event and APB access in the
-                                first cycle after reset, credits and probe
-                                answers in reset ignored
+reset_mid_traffic      main     reset in traffic, an event waiting from the
+                                release, an APB read whose setup phase falls on
+                                the third edge and a write completing at the
+                                third edge (refused), credits and probe answers
+                                in reset ignored
 reset_axi_writes       main     reset with an AXI write missing beats, the row
                                 left unchanged in DRAM
 bus_error_read         main     SLVERR on a read: partition disabled, interrupt,
@@ -458,6 +475,25 @@ cold_start             main     65,536-node walk of 32 PCs from reset, full
 registers              main     reset values, ``pslverr`` on unmapped addresses
                                 and read-only registers, legal ranges, base and
                                 size refused while enabled
+decay_every_cycle      main     rows of one cache set at one event per cycle
+                                with ``EPOCH_LEN`` 1, so an event follows every
+                                epoch end in the next cycle
+batch_one_listwalk     main     k 1 on a list walk, so the allocating access
+                                triggers its batch
+batch_one_tree         main     k 1 on the tree generator
+sampled_short_epoch    main     ``EPOCH_LEN`` 1, with predicts issued before a
+                                sampled-mode entry returning after its exit
+method_rewrite         main     ``METHOD`` rewritten with the same value after
+                                the degree was lowered, the degree reloaded
+part_move_unclean      main     a disabled partition with rows cached refuses
+                                base and size changes and an enable during its
+                                invalidate, and accepts them once clean
+bus_error_rate         main     random error responses (1 %), every error
+                                invalidate passed to the model
+invalidate_errors      main     invalidate of partition 0 with random error
+                                responses (0.5 %) at one event per cycle
+alias_burst_k4         main     aliased stream at k 4, l 4 in bursts, a line in
+                                both the trigger and merge batch of one access
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
 perf_listwalk          main     targets 3 and 4, full mode from pass 9 on

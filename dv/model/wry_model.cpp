@@ -245,6 +245,7 @@ struct Model::Impl {
     bool     doomed      = false;      // in the queue when sampled mode began
     uint64_t batch_cycle = 0;
     uint64_t handled     = 0;          // cycle the line was handled in
+    unsigned lane        = 0;          // handling order within that cycle
   };
 
   struct SampledSpan {
@@ -338,6 +339,7 @@ struct Model::Impl {
   static constexpr uint64_t kNoCycle = Model::kNoCycle;
   std::array<bool, 4>     invalidating{};
   std::array<bool, 4>     invalidate_next{};
+  std::array<bool, 4>     clean{{true, true, true, true}};
   std::array<uint64_t, 4> write_bar{{kNoCycle, kNoCycle, kNoCycle, kNoCycle}};
   std::array<std::map<uint32_t, Row>, 4> fence_rows;
 
@@ -1264,6 +1266,7 @@ struct Model::Impl {
         PfLine l = input.front();
         input.pop_front();
         l.handled = input_cycle;
+        l.lane = lane;
         handled.push_back(l);
       }
       ++input_cycle;
@@ -1354,18 +1357,28 @@ struct Model::Impl {
       return same_line(l, line, part, record.ns) && l.seq == record.seq;
     };
 
+    // Records 0 to 3 name their line by handling order, because a trigger
+    // batch and a merge batch of one access can hold the same line
+    bool lane_record = record.index >= 0 && record.index < int(kLanes);
+    auto matches_handled = [&](const PfLine& l) {
+      return matches(l) && (!lane_record || (l.handled == work && l.lane == unsigned(record.index)));
+    };
+
     advance_input(record.cycle);
     Verdict verdict = settle(work);
 
     // A drop of a line handled in that cycle
-    auto it = std::find_if(handled.begin(), handled.end(), matches);
+    auto it = std::find_if(handled.begin(), handled.end(), matches_handled);
     bool handled_drop = record.outcome == kPfRecent || record.outcome == kPfQueueFull ||
-                        (record.outcome == kPfFlushed && it != handled.end() && it->handled == work);
+                        (record.outcome == kPfFlushed && it != handled.end() && it->handled == work &&
+                         record.index != int(kLanes));
     if (handled_drop) {
       if (it == handled.end() || it->handled != work) {
-        return note(Verdict::fail(tag + ": no line of that batch was handled in that cycle"));
+        return note(Verdict::fail(tag + format(": no line of that batch was handled in that cycle "
+                                               "as line %d",
+                                               record.index)));
       }
-      while (handled.front().handled == work && !matches(handled.front())) {
+      while (handled.front().handled == work && !matches_handled(handled.front())) {
         PfLine l = handled.front();
         handled.pop_front();
         verdict = pick(verdict, enqueue(l));
@@ -1585,15 +1598,16 @@ struct Model::Impl {
     if (offset >= 0x040 && offset < 0x080) {
       uint8_t part = (offset - 0x040) / 0x10;
       unsigned reg = (offset - 0x040) % 0x10;
-      bool idle = !cfg.part_enable[part] && !fenced(part);
+      bool idle = !fenced(part) && !invalidate_next[part];
+      bool movable = !cfg.part_enable[part] && idle && clean[part];
       if (reg == 0x0) {
-        if (!idle) return false;
+        if (!movable) return false;
         cfg.part_base[part] = (cfg.part_base[part] & ~uint64_t(0xFFFFFFFFu)) | (value & ~0x3Fu);
         forget_rows(part);
         return true;
       }
       if (reg == 0x4) {
-        if (!idle) return false;
+        if (!movable) return false;
         cfg.part_base[part] = (cfg.part_base[part] & 0xFFFFFFFFu) | uint64_t(value & 0xFFFu) << 32;
         forget_rows(part);
         return true;
@@ -1601,14 +1615,15 @@ struct Model::Impl {
       if (reg == 0x8) {
         unsigned size = clamp((value >> 8) & 0x1Fu, 0, 18);
         bool enable = value & 1u;
-        // A write that keeps SIZE is accepted in any state; only a change
-        // of SIZE needs the partition disabled and idle
-        if (size != cfg.part_size[part] && !idle) return false;
+        bool enabling = enable && !cfg.part_enable[part];
+        if (size != cfg.part_size[part] && !movable) return false;
+        if (enabling && !idle) return false;
         if (size != cfg.part_size[part]) forget_rows(part);
         cfg.part_size[part] = size;
-        if (enable && !cfg.part_enable[part]) {
+        if (enabling) {
           filter.clear();
           error[part] = false;
+          clean[part] = false;
           forget_rows(part);
         }
         cfg.part_enable[part] = enable;
@@ -1689,6 +1704,7 @@ struct Model::Impl {
     // the invalidate of the error follows it
     bool follow = invalidate_next[part];
     invalidate_next[part] = false;
+    if (kind == kWalkInvalidate && !cfg.part_enable[part]) clean[part] = true;
     walk[part] = follow ? uint8_t(kWalkInvalidate) : uint8_t(kWalkNone);
     if (!follow) {
       invalidating[part] = false;
@@ -1731,6 +1747,19 @@ struct Model::Impl {
     return verdict;
   }
 
+  uint32_t status() const {
+    uint32_t value = 0;
+    bool command = false;
+    for (uint8_t part = 0; part < 4; ++part) {
+      bool busy = fenced(part) || invalidate_next[part];
+      command |= busy;
+      value |= uint32_t(cfg.part_enable[part]) << (4 + part);
+      value |= uint32_t(busy) << (8 + part);
+      value |= uint32_t(error[part]) << (12 + part);
+    }
+    return value | uint32_t(command) << 16;
+  }
+
   void bus_error(uint8_t part, uint64_t cycle) {
     part &= 3u;
     mark_filter_change(1u << part, cycle);
@@ -1738,7 +1767,7 @@ struct Model::Impl {
     error[part] = true;
     see_cycle(cycle);
     open_fence(part, cycle);
-    if (walk[part] == kWalkFlush) {
+    if (walk[part] != kWalkNone) {
       invalidate_next[part] = true;
     } else {
       walk[part] = kWalkInvalidate;
@@ -1887,6 +1916,7 @@ struct Model::Impl {
     change = ModeChange();
     invalidating = {};
     invalidate_next = {};
+    clean.fill(true);
     write_bar.fill(kNoCycle);
     for (auto& rows_of : fence_rows) rows_of.clear();
     dram.swap(keep_dram);
@@ -1953,6 +1983,7 @@ bool Model::decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const {
 
 Verdict Model::walk_done(uint8_t part) { return impl_->walk_done(part); }
 void Model::bus_error(uint8_t part, uint64_t cycle) { impl_->bus_error(part, cycle); }
+uint32_t Model::status() const { return impl_->status(); }
 
 Verdict Model::finish() { return impl_->finish(); }
 

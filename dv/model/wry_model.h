@@ -214,6 +214,7 @@ struct PfRecord {
   uint16_t seq     = 0;                // seq of the batch
   uint8_t  outcome = kPfIssued;
   uint64_t cycle   = 0;                // harness cycle the record appeared
+  int      index   = -1;               // record number in obs_pf_o, -1 when unknown
 
   static PfRecord from_bits(uint64_t bits);           // wry_obs_pf_t
 };
@@ -434,6 +435,10 @@ class Model {
   // Completion of the command in progress on part (IRQ_STATUS.WALK_DONE).
   // Work of the partition still unreported is taken as discarded by the fence.
   Verdict walk_done(uint8_t part);
+
+  // STATUS fields the model knows (interface 8.5): ENABLED, BUSY, ERROR and
+  // CMD_BUSY. SAMPLED and DEGREE are left 0.
+  uint32_t status() const;
 
   // An error response on a transaction of part: the partition is disabled
   // and an invalidate starts, fencing it until walk_done(part)

@@ -458,6 +458,7 @@ void Tb::sample(Sample& s) {
   o.pfdrop_count = t.obs_pfdrop_count_o;
   o.sampled     = t.obs_sampled_o;
   o.part_off    = t.obs_part_off_o;
+  o.walk_done   = t.obs_walk_done_o;
   o.degree      = t.obs_degree_o;
 }
 
@@ -667,18 +668,18 @@ void Tb::process(const Sample& s) {
     unsigned part = error.first;
     uint64_t at   = error.second;
     defer([this, part, at] { lockstep_.bus_error(part, at); });
+    status_edge_ = edge_;
     mem_.fence_writes(part, at + 2);
     log(strf("bus error, partition %u", part));
     if (options_.model_trace) fprintf(stderr, "tb: cycle %llu bus error, partition %u\n", (unsigned long long)edge_, part);
   }
   errors_pending_.clear();
 
-  // Walk completion on a rising interrupt
-  if (s.irq && !irq_enable_ && !irq_) fail("irq_o raised with IRQ_ENABLE clear");
-  if (s.irq && !irq_) {
-    unsigned pending = walks_pending_;
-    if (pending && !(pending & (pending - 1))) complete_walk(unsigned(__builtin_ctz(pending)));
+  // Command completion
+  for (unsigned part = 0; part < 4; part++) {
+    if ((s.obs.walk_done >> part) & 1) complete_walk(part);
   }
+  if (s.irq && !irq_enable_ && !irq_) fail("irq_o raised with IRQ_ENABLE clear");
   irq_ = s.irq;
 
   // Watchdog
@@ -837,6 +838,7 @@ void Tb::apply_deferred(uint64_t up_to) {
 }
 
 void Tb::complete_walk(unsigned part) {
+  status_edge_ = edge_;
   defer([this, part] { lockstep_.walk_done(part); });
   walks_pending_ &= ~(1u << part);
   walks_done_ |= 1u << part;
@@ -1006,13 +1008,34 @@ Tb::ApbResult Tb::apb(bool write, uint32_t address, uint32_t data) {
 uint32_t Tb::read(uint32_t address) {
   ApbResult result = apb(false, address, 0);
   if (result.error) flag(strf("apb: read of 0x%03x answered pslverr", address));
+  if (address == reg::kStatus && !result.error) check_status(result.data);
   return result.data;
+}
+
+// STATUS against the model. Fences and completions may reach STATUS a few
+// cycles away from their observation, so a read that close to a command,
+// completion, bus error or partition write is not compared. CMD_BUSY is
+// compared only where the model has no command at all.
+void Tb::check_status(uint32_t seen) {
+  uint64_t at = edge_;
+  defer([this, seen, at] {
+    uint32_t expected = lockstep_.status();
+    if (at <= status_edge_ + kStatusSettle) return;
+    uint32_t mask = 0xFFF0;
+    if (!(expected >> 16)) mask |= 1u << 16;
+    if ((seen & mask) != (expected & mask)) {
+      flag(strf("STATUS read at cycle %llu: 0x%05x, the model expected 0x%05x (bits 0x%05x compared)",
+                (unsigned long long)at, seen & mask, expected & mask, mask));
+    }
+    statuses_checked_++;
+  });
 }
 
 void Tb::write(uint32_t address, uint32_t value) {
   ApbResult result = apb(true, address, value);
   bool refused = result.error;
   uint64_t at = edge_;
+  if (address == reg::kCmd || (address >= 0x040 && address < 0x080)) status_edge_ = edge_;
   defer([this, address, value, refused, at] {
     bool refused_expected = !lockstep_.write_reg(address, value, at);
     if (refused_expected != refused) {

@@ -268,9 +268,10 @@ public:
   void keep_processed(bool on) { keep_processed_ = on; }
   const std::vector<Processed>& processed() const { return processed_; }
 
-  // Walk completions the harness expects, reported to the model on irq_o
+  // Walk completions the harness expects, reported to the model on obs_walk_done_o
   void expect_walk(unsigned part) { walks_pending_ |= 1u << part; }
   void complete_walk(unsigned part);
+  uint64_t statuses_checked() const { return statuses_checked_; }
 
   void log(const std::string& text) const;
 
@@ -288,6 +289,7 @@ private:
   bool pace_allows();
   void pack_event(const L2Event& event);
   void invariant(unsigned number, const std::string& text);
+  void check_status(uint32_t seen);
 
   Options                   options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -377,6 +379,9 @@ private:
   uint64_t                  last_activity_   = 0;
   bool                      pf_valid_seen_   = false;
   unsigned                  walks_done_      = 0;
+  uint64_t                  status_edge_     = 0;   // last command, completion or bus error
+  uint64_t                  statuses_checked_ = 0;
+  static constexpr uint64_t kStatusSettle  = 8;
   bool                      reset_noise_     = false;
 
   // Pass and line of each accepted event by seq

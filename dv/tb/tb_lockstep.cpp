@@ -32,6 +32,8 @@ bool Lockstep::write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
   return impl_->model->write_reg(offset, value, cycle);
 }
 
+uint32_t Lockstep::status() const { return impl_->model->status(); }
+
 void Lockstep::event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle) {
   wry::Verdict result = impl_->model->event(wry::Event::from_bits(bits), dropped, sampled,
                                             int(part_off & 0xFu), cycle);
@@ -91,6 +93,7 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
     if (!pf_record_valid(bits)) continue;
     wry::PfRecord record = wry::PfRecord::from_bits(bits);
     record.cycle = cycle;
+    record.index = int(r);
     wry::Verdict result = model.on_pf(record);
     verdict(result.ok, result.what);
   }

@@ -27,6 +27,7 @@ struct ObsCycle {
   bool     pfdrop_valid = false;
   unsigned pfdrop_count = 0;
   unsigned part_off     = 0;
+  unsigned walk_done    = 0;
   bool     sampled      = false;
   unsigned degree       = 0;
 };
@@ -79,6 +80,7 @@ public:
   void row_write(uint64_t address, const RowBytes& data, bool applied);
   void walk_done(unsigned part);
   void bus_error(unsigned part, uint64_t cycle);
+  uint32_t status() const;
 
   // End of run
   void finish();

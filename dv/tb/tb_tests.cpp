@@ -829,23 +829,41 @@ int test_throttle(Tb& tb, const Options& o) {
 // Reset in mid-traffic, and with AXI writes pending
 // =============================================================================
 
-// Access in the first cycle out of reset: an event and an APB read
-void first_cycle_access(Tb& tb) {
+// Accesses around the reset release. An event waits from the release. On
+// even rounds the setup phase of an ID read falls on the third edge, so its
+// access phase completes at the fourth edge, the first answered normally. On
+// odd rounds a write of IRQ_ENABLE completes at the third edge and must be
+// refused.
+void first_cycle_access(Tb& tb, unsigned round) {
   tb.push_event({0, false, 0x123456789ull, 0x4321, 0, 1});
   uint64_t accepted = tb.counts().accepted;
   tb.reset_release();
   tb.step();
-  tb.step();
-  tb.step();
-  uint64_t first = tb.now() + 1;
-  Tb::ApbResult id = tb.apb(false, reg::kId, 0);
-  if (id.error || id.data != 0x57525950u) {
-    tb.flag(strf("ID read in the first cycle out of reset gave 0x%08x%s", id.data, id.error ? " with pslverr" : ""));
+  uint64_t first = tb.now() + 3;
+
+  if (round & 1) {
+    Tb::ApbResult early = tb.apb(true, reg::kIrqEnable, 0xff);
+    if (!early.error) tb.flag("IRQ_ENABLE write completing at the third edge after reset answered without pslverr");
+    tb.step();
+  } else {
+    tb.step();
+    Tb::ApbResult id = tb.apb(false, reg::kId, 0);
+    if (id.error || id.data != 0x57525950u) {
+      tb.flag(strf("ID read completing at the fourth edge after reset gave 0x%08x%s", id.data,
+                   id.error ? " with pslverr" : ""));
+    }
   }
+
   if (tb.counts().accepted <= accepted || tb.first_event_edge() != first) {
     tb.flag(strf("event offered in the first cycle out of reset was not accepted at once "
                  "(first handshake at edge %llu, expected %llu)",
                  (unsigned long long)tb.first_event_edge(), (unsigned long long)first));
+  }
+  if (round & 1) {
+    Tb::ApbResult enable = tb.apb(false, reg::kIrqEnable, 0);
+    if (enable.error || enable.data != 0) {
+      tb.flag(strf("IRQ_ENABLE reads 0x%02x after a write refused in reset", enable.data));
+    }
   }
 }
 
@@ -873,7 +891,7 @@ int test_reset(Tb& tb, const Options& o, bool with_writes) {
     tb.reset_assert();
     tb.run(5);
     tb.set_reset_noise(false);
-    first_cycle_access(tb);
+    first_cycle_access(tb, round);
     if (with_writes && tb.mem().read_row(row_address) != before) {
       tb.flag(strf("row %011llx changed by a write cut by reset", (unsigned long long)row_address));
     }
@@ -915,17 +933,11 @@ int test_bus_error(Tb& tb, const Options& o) {
   if ((status >> (4 + part)) & 1) tb.flag(strf("STATUS.ENABLED still set for partition %u", part));
   printf("check  bus error on partition %u: IRQ_STATUS 0x%02x STATUS 0x%05x\n", part, irq_status, status);
 
-  // Clear the error bit, then wait for the invalidate to complete. A
-  // completion already in IRQ_STATUS raises no new edge on irq_o.
+  // Wait for the invalidate, and for those of any later errors
   tb.expect_walk(part);
   tb.write(reg::kIrqStatus, 1u << (4 + part));
-  if (!((tb.walks_done() >> part) & 1)) {
-    if (tb.read(reg::kIrqStatus) & (1u << part)) {
-      if (!((tb.walks_done() >> part) & 1)) tb.complete_walk(part);
-    } else {
-      wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "the invalidate after the error");
-    }
-  }
+  wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "the invalidate after the error");
+  wait_until(tb, [&] { return ((tb.read(reg::kStatus) >> 8) & 15) == 0; }, 400000, "every partition idle");
   tb.write(reg::kIrqStatus, 0xff);
   tb.run(2);
   if (tb.irq()) tb.flag("irq_o still high with IRQ_STATUS cleared");
@@ -1145,9 +1157,27 @@ int test_registers(Tb& tb, const Options&) {
   if (!size.error) tb.flag("PART_CFG size change accepted while the partition is enabled");
   if (tb.read(reg::kPartBaseLo) != 0x40000000) tb.flag("refused PART_BASE_LO write changed it");
   if (tb.read(reg::kPartCfg) != 0x1001) tb.flag("refused PART_CFG write changed it");
-  Tb::ApbResult off = tb.apb(true, reg::kPartCfg, 0x1000);
-  if (off.error) tb.flag("disabling an idle partition was refused");
+  tb.write(reg::kPartCfg, 0x1000);
   checked++;
+
+  // Disabled but enabled since its last invalidate: not clean, so base and
+  // size stay. The model flags any answer that differs from interface 6.4.
+  tb.write(reg::kPartCfg, 0x0c00);
+  tb.write(reg::kPartBaseLo, 0x80000000);
+  if (tb.read(reg::kPartBaseLo) != 0x40000000) tb.flag("PART_BASE_LO of a partition that is not clean changed");
+  if (tb.read(reg::kPartCfg) != 0x1000) tb.flag("SIZE of a partition that is not clean changed");
+  tb.expect_walk(0);
+  tb.write(reg::kCmd, 0x8);
+  tb.write(reg::kPartCfg, 0x1001);
+  wait_until(tb, [&] { return tb.walks_done() & 1; }, 100000, "invalidate completion");
+  tb.clear_walks_done();
+  tb.run(16);
+  tb.read(reg::kStatus);
+  tb.write(reg::kPartCfg, 0x0c00);
+  tb.write(reg::kPartBaseLo, 0x80000000);
+  if (tb.read(reg::kPartCfg) != 0x0c00) tb.flag("SIZE of a clean partition not changed");
+  if (tb.read(reg::kPartBaseLo) != 0x80000000) tb.flag("PART_BASE_LO of a clean partition not changed");
+  checked += 8;
 
   // PMU clear
   tb.apb(true, reg::kPmuCtrl, 1);
@@ -1157,6 +1187,89 @@ int test_registers(Tb& tb, const Options&) {
 }
 
 }  // namespace
+
+// =============================================================================
+// METHOD rewritten after the degree was lowered
+// =============================================================================
+
+int test_method(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.set_trace(trace.get());
+
+  // Same value as configure() wrote, so only the reload differs
+  uint32_t method = (o.hist & 15) | (o.sparsity & 15) << 4 | (o.batch & 7) << 8 | (o.degree & 7) << 12 |
+                    uint32_t(o.thin_frac >= 0 ? o.thin_frac : 2) << 16 |
+                    uint32_t(o.prune_limit >= 0 ? o.prune_limit : 4) << 20;
+  unsigned configured = std::clamp<unsigned>(o.degree, 1, 4);
+  unsigned rewrites   = 0;
+  for (unsigned round = 0; round < 4 && !tb.failed(); round++) {
+    wait_until(tb, [&] { return tb.traffic_done() || (!tb.sampled() && tb.degree() < configured); }, 4000000,
+               "a lowered degree in full mode");
+    if (tb.failed() || tb.traffic_done()) break;
+    unsigned before = tb.degree();
+    tb.write(reg::kMethod, method);
+    tb.run(4);
+    printf("check  METHOD rewritten with DEGREE %u at degree %u, degree %u four cycles later\n", configured,
+           before, tb.degree());
+    if (!tb.sampled() && tb.degree() != configured && tb.degree() >= before) {
+      tb.flag(strf("degree %u after METHOD was rewritten with DEGREE %u", tb.degree(), configured));
+    }
+    rewrites++;
+    run_events(tb, 2000);
+  }
+  if (!tb.failed() && rewrites == 0) tb.flag("the degree was never lowered in full mode, so no reload was tried");
+  run_traffic(tb);
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
+// Moving a partition that is disabled but not clean
+// =============================================================================
+
+int test_part_move(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.write(reg::kIrqEnable, 0x0f);
+  tb.set_trace(trace.get());
+  run_events(tb, 6000);
+
+  // Disabled with rows still cached: size and base changes are refused
+  const unsigned part  = 0;
+  uint32_t       cfg   = reg::kPartCfg + part * reg::kPartStride;
+  uint32_t       lo    = cfg - 8;
+  unsigned       size  = tb.part_size(part);
+  uint32_t       base  = uint32_t(tb.part_base(part) & 0xffffffc0u);
+  tb.write(cfg, size << 8);
+  tb.write(cfg, (size > 10 ? 10 : size + 1) << 8);
+  tb.write(lo, base + 0x100000);
+  uint32_t status = tb.read(reg::kStatus);
+  printf("check  partition %u disabled and not clean: STATUS 0x%05x\n", part, status);
+
+  // Invalidate, then the same writes of the old values are accepted
+  tb.expect_walk(part);
+  tb.write(reg::kCmd, part | 2u << 2);
+  tb.write(cfg, (size << 8) | 1);
+  wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "invalidate completion");
+  tb.clear_walks_done();
+  tb.run(16);
+  tb.write(lo, base);
+  tb.write(cfg, size << 8);
+  status = tb.read(reg::kStatus);
+  printf("check  partition %u clean: STATUS 0x%05x\n", part, status);
+  tb.write(cfg, (size << 8) | 1);
+
+  run_traffic(tb);
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
 
 // =============================================================================
 // Dispatch
@@ -1180,6 +1293,8 @@ int run_test(Tb& tb, const Options& o) {
     {"walk",       test_walk},
     {"invalidate", test_invalidate},
     {"registers",  test_registers},
+    {"method",     test_method},
+    {"part_move",  test_part_move},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {

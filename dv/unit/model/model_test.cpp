@@ -1278,6 +1278,56 @@ void test_invalidate() {
 }
 
 // =============================================================================
+// Partition register rules
+// =============================================================================
+void test_partition_rules() {
+  Model model;
+  model.reset();
+  check(model.write_reg(0x040, 0x100000, 10), "PART_BASE of a partition clean from reset");
+  check(model.write_reg(0x048, 0x1201, 20), "enable with a new size");
+  check(model.status() == 0x00010, "STATUS with partition 0 enabled");
+  check(model.write_reg(0x048, 0x1200, 30), "disable keeping the size");
+  check(!model.write_reg(0x048, 0x0A00, 40), "size change of a partition enabled since its invalidate");
+  check(!model.write_reg(0x040, 0x200000, 40), "PART_BASE of a partition that is not clean");
+
+  // Invalidate of the disabled partition
+  check(model.write_reg(0x02C, 0x8, 50), "invalidate of partition 0");
+  check(model.status() == 0x10100, "STATUS busy under the invalidate");
+  check(!model.write_reg(0x048, 0x1201, 60), "enable while the partition is fenced");
+  check(!model.write_reg(0x02C, 0x5, 60), "second command while one is in progress");
+  check_ok(model.walk_done(0), "invalidate completes");
+  check(model.status() == 0, "STATUS idle after the invalidate");
+  check(model.write_reg(0x048, 0x0A00, 70), "size change once clean");
+  check(model.write_reg(0x040, 0x200000, 70), "PART_BASE once clean");
+
+  // A flush leaves the partition unclean
+  check(model.write_reg(0x048, 0x0A01, 80), "enable again");
+  check(model.write_reg(0x048, 0x0A00, 90), "disable");
+  check(model.write_reg(0x02C, 0x4, 100), "flush of partition 0");
+  check_ok(model.walk_done(0), "flush completes");
+  check(!model.write_reg(0x048, 0x0B00, 110), "size change after a flush alone");
+
+  // Error invalidate
+  check(model.write_reg(0x048, 0x0A01, 120), "enable");
+  model.bus_error(0, 130);
+  check(model.status() == 0x11100, "STATUS after a bus error");
+  check(!model.write_reg(0x048, 0x0A01, 140), "enable while the error invalidate runs");
+  check_ok(model.walk_done(0), "error invalidate completes");
+  check(model.write_reg(0x048, 0x0B00, 150), "size change after the error invalidate");
+  check(model.write_reg(0x048, 0x0B01, 160), "enable clears the error");
+  check(model.status() == 0x00010, "STATUS enabled with no error");
+
+  // A bus error during an invalidate of the same partition runs a second one
+  check(model.write_reg(0x048, 0x0B00, 170), "disable");
+  check(model.write_reg(0x02C, 0x8, 180), "invalidate");
+  model.bus_error(0, 190);
+  check_ok(model.walk_done(0), "invalidate by CMD completes");
+  check(model.status() == 0x11100, "error invalidate still to run");
+  check_ok(model.walk_done(0), "error invalidate completes");
+  check_fails(model.walk_done(0), "a third completion");
+}
+
+// =============================================================================
 // Issue stage
 // =============================================================================
 // Keys K1 (PC 0x0010) and K2 (PC 0x0020) own stored rows of 11 lines at
@@ -1488,6 +1538,7 @@ int main() {
   test_exit();
   test_trigger_pool();
   test_invalidate();
+  test_partition_rules();
   test_input_buffer();
   test_queue_full();
   test_issue_flush();
