@@ -184,6 +184,15 @@ No.  Failing case                                 Severity  Fix                 
      full-mode walk to 1.1 to 1.2 row accesses              predict and training of a false member are
      per event and the metadata DRAM bytes                  settled without a data read.
      towards 40%.
+62   A cold list walk of 16 PCs at one event per  target    A line that would become a new key is        top ``drops_rows_off_chip`` in lockstep,
+     two cycles with rows off chip dropped 19,126           withheld while the new-key trainings still   no access dropped; ``make unit-pctab``
+     of 32,768 accesses at the skid buffer. Every           owed and the queued requests number 4 or     held-queue and stalled-queue cases
+     key is new, and its training may not be shed           more. It is not a key and is not inserted,
+     and needs a fill and a writeback. At 40 to             so it can become a key on a later pass. It
+     400 cycles the metadata path retired about             is reported in ``obs_acc`` and counted in
+     one row per 27 cycles against one new key              ``KEYS_WITHHELD`` (section 4.2).
+     per 8 cycles, so the request queue filled
+     and the PC table waited, as case 41 foresaw.
 ==== ============================================ ========= ============================================ ==========================================
 
 6. Findings on the revised specification

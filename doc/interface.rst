@@ -229,6 +229,9 @@ mode filters no event. The skid buffer holds 16 accesses. The block never
 stalls the L2, so an access that finds it full is dropped. The skid buffer
 fills only when accesses arrive faster than the PC table takes them, which
 is one per cycle, or while a new-key training waits for queue room (4.2).
+Because new keys are withheld when their trainings would lack room, a cold
+list walk of 16 PCs at one event per two cycles with rows off chip drops no
+access (``make test``, case ``drops_rows_off_chip``).
 
 Accounting holds at every cycle: accepted events equal accesses processed by
 the PC table (``EV_TRAINED``) plus feedback-only events plus filtered and
@@ -290,8 +293,8 @@ An access of line ``L`` to an entry is processed in these steps:
    counter advances by one, and when it is S or more the counter resets to
    0 and ``L`` becomes a new key and is inserted into the filter. There are
    two exceptions, in sampled mode when ``L`` is outside the sampled class
-   (4.1), and when ``L`` is withheld under queue pressure (see below). Such a
-   line is not a key. A member key is not new.
+   (4.1), and when ``L`` is withheld for want of queue room (see below).
+   Such a line is not a key. A member key is not new.
 2. **History.** ``L``, its key flag and its new flag are recorded at index
    *i*. A key is also recorded in the entry's key list, which holds the last
    8 keys as (line, index) pairs.
@@ -331,12 +334,11 @@ trainings. Each PC entry counts its owed trainings, which are those of the
 new keys it made whose training has not yet entered the queue. An entry's
 count is cleared when the entry is allocated, when H changes, and when the
 entry had no access during a whole period of a 2,048-cycle counter that
-starts at reset. The queue is under pressure from the cycle after it holds 4
-or more requests until the cycle after it is empty. A line that would become
-a new key is withheld when the queue was under pressure in the previous
-cycle and the owed trainings of all entries, as they stood three cycles
-earlier, sum to 4 or more. A withheld line is not a key, is not inserted
-into the filter, issues no predict and is never trained. Only a line that
+starts at reset. A line that would become a new key is withheld when the
+owed trainings of all entries, as they stood three cycles earlier, and the
+requests held in the queue in the previous cycle number 4 or more. A
+withheld line is not a key, is not inserted into the filter, issues no
+predict and is never trained. Only a line that
 would otherwise become a new key can be withheld. Because withholding
 depends on memory timing, it is reported in the ``obs_acc`` record of the
 access, and the reference model takes it from there. Withheld lines are

@@ -5,11 +5,9 @@
 module wry_pctab_reqbuf
   import wry_pkg::*;
 #(
-    parameter int unsigned DEPTH        = 8,
-    parameter int unsigned CNT_W        = $clog2(DEPTH + 1),
-    parameter int unsigned PRESSURE_ON  = 4,
-    parameter int unsigned PRESSURE_OFF = 0,
-    parameter int unsigned OWED_LIMIT   = 4
+    parameter int unsigned DEPTH      = 8,
+    parameter int unsigned CNT_W      = $clog2(DEPTH + 1),
+    parameter int unsigned OWED_LIMIT = 4
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -100,11 +98,11 @@ module wry_pctab_reqbuf
   // New-key budget
   // ===========================================================================
   // Each PC entry counts the new keys it made whose training has not yet
-  // entered the queue. These trainings can never be shed, so new keys are
-  // withheld while the queue is under pressure and too many are owed.
-  // Every way a count can go stale clears it, to err on the low side:
-  // reallocation, a change of H, and an entry left idle for a whole age
-  // period. Clearing can only let a new-key training wait for room.
+  // entered the queue. Those trainings can never be shed, so a new key is
+  // withheld while the owed trainings and the queued requests reach the
+  // limit. A count that may have gone stale is cleared rather than kept,
+  // because an undercount only risks a wait for queue room while an
+  // overcount would starve learning.
   localparam int unsigned OWED_W = 4;
   localparam int unsigned OWED_MAX = (1 << OWED_W) - 1;
   localparam int unsigned GROUP_SIZE = 8;
@@ -126,7 +124,6 @@ module wry_pctab_reqbuf
   logic [   GROUP_W-1:0] group_sum_d [NUM_GROUPS];
   logic [OWED_SUM_W-1:0] owed_sum_q;
   logic [OWED_SUM_W-1:0] owed_sum_d;
-  logic                  pressure_q;
   logic                  withhold_q;
 
   assign age_tick    = age_q == '0;
@@ -157,8 +154,8 @@ module wry_pctab_reqbuf
     end
   end
 
-  // The sum is taken in two registered steps, and the decision a cycle later,
-  // so the key decision sees a count three cycles old.
+  // The sum is taken in two registered steps and the decision a cycle later,
+  // so the key decision sees owed counts three cycles old.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_sum_d[g] = '0;
@@ -184,7 +181,6 @@ module wry_pctab_reqbuf
       age_q      <= '0;
       hist_q     <= '0;
       owed_sum_q <= '0;
-      pressure_q <= 1'b0;
       withhold_q <= 1'b0;
     end else begin
       for (int e = 0; e < PC_ENTRIES; e++) begin
@@ -197,12 +193,7 @@ module wry_pctab_reqbuf
       touched_q  <= touched_d;
       age_q      <= age_q + 1'b1;
       hist_q     <= hist_i;
-      if (count_q >= CNT_W'(PRESSURE_ON)) begin
-        pressure_q <= 1'b1;
-      end else if (count_q <= CNT_W'(PRESSURE_OFF)) begin
-        pressure_q <= 1'b0;
-      end
-      withhold_q <= pressure_q && (owed_sum_q >= OWED_SUM_W'(OWED_LIMIT));
+      withhold_q <= (owed_sum_q + OWED_SUM_W'(count_q)) >= OWED_SUM_W'(OWED_LIMIT);
     end
   end
 
@@ -219,6 +210,5 @@ module wry_pctab_reqbuf
   `WRY_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `WRY_ASSERT_KNOWN(a_withhold_known, withhold_o)
   `WRY_ASSERT(a_owed_bound, owed_q[new_train_idx_i] <= OWED_W'(MAX_HIST + 1))
-  `WRY_ASSERT(a_withhold_under_pressure, withhold_o |-> $past(pressure_q))
 
 endmodule

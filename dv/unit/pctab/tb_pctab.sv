@@ -20,6 +20,7 @@ module tb_pctab;
   logic                             rst_ni;
   wry_cfg_t                         cfg;
   logic                             sampled;
+  logic            [ SAMPLED_W-1:0] sampled_entries;
   logic                             ev_valid;
   logic                             ev_ready;
   wry_event_t                       ev;
@@ -51,6 +52,7 @@ module tb_pctab;
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),
       .sampled_i         (sampled),
+      .sampled_entries_i (sampled_entries),
       .ev_valid_i        (ev_valid),
       .ev_ready_o        (ev_ready),
       .ev_i              (ev),
@@ -114,15 +116,12 @@ module tb_pctab;
   // a new-key training always. An access is taken only while f exceeds the
   // number of accesses in the two stages.
   //
-  // A line that would become a new key is withheld while the queue is under
-  // pressure and the owed new-key trainings reach their limit. Pressure is
-  // set by a count of at least 4 and cleared by an empty queue. The owed
+  // A line that would become a new key is withheld while the owed new-key
+  // trainings and the queued requests together reach the limit. The owed
   // counts are summed per group of 8 entries and then in total, each step a
   // cycle late, and the decision is taken a cycle after the total.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_RESERVE = 4;
-  localparam int unsigned PRESSURE_ON = 4;
-  localparam int unsigned PRESSURE_OFF = 0;
   localparam int unsigned OWED_LIMIT = 4;
   localparam int unsigned OWED_MAX = 15;
   localparam int unsigned AGE_PERIOD = 2048;
@@ -159,7 +158,6 @@ module tb_pctab;
   bit                             m_touched       [PC_ENTRIES];
   int                             m_group         [PC_ENTRIES / GROUP_SIZE];
   int                             m_owed_sum;
-  bit                             m_pressure;
   bit                             m_withhold;
   int                             m_age;
   int                             m_hist_prev;
@@ -236,7 +234,6 @@ module tb_pctab;
     // The first clock after reset is not stepped by the model. It advances
     // the age counter and takes H as the previous value.
     m_owed_sum       = 0;
-    m_pressure       = 1'b0;
     m_withhold       = 1'b0;
     m_age            = 1;
     m_hist_prev      = int'(cfg.hist);
@@ -381,6 +378,7 @@ module tb_pctab;
         r.pc.key_line = e.ev.line;
         r.pc.key_acc  = ACC_W'(i);
         r.hist        = cfg.hist;
+        r.pc.sampled_entries = sampled_entries;
         exp_req.push_back(r);
         n_predict++;
       end else begin
@@ -397,6 +395,7 @@ module tb_pctab;
         m_batch[idx]   = 0;
         exp_trig_valid = 1'b1;
         exp_trig.idx   = PC_IDX_W'(idx);
+        exp_trig.gen   = m_gen[idx];
         exp_trig.acc   = ACC_W'(i + 1);
         exp_trig.seq   = e.seq;
         n_trig++;
@@ -480,9 +479,7 @@ module tb_pctab;
     hist_valid = hist != 0 && hist <= MAX_HIST;
     tick       = m_age == 0;
 
-    m_withhold = m_pressure && m_owed_sum >= int'(OWED_LIMIT);
-    if (count >= int'(PRESSURE_ON)) m_pressure = 1'b1;
-    else if (count <= int'(PRESSURE_OFF)) m_pressure = 1'b0;
+    m_withhold = m_owed_sum + count >= int'(OWED_LIMIT);
     sum = 0;
     foreach (m_group[g]) sum += m_group[g];
     m_owed_sum = sum;
@@ -553,6 +550,7 @@ module tb_pctab;
     swr_valid        = 1'b0;
     swr              = '0;
     sampled          = 1'b0;
+    sampled_entries  = '0;
     cfg              = '0;
     cfg.hist         = 4'(hist);
     cfg.sparsity     = 4'(sparsity);
@@ -673,6 +671,7 @@ module tb_pctab;
     if (c_valid && $urandom_range(1) == 0) swr.idx = PC_IDX_W'(c_rec.idx);
     swr.base = c_valid ? ACC_W'(m_count[c_rec.idx] - $urandom_range(3)) : ACC_W'($urandom());
     if ($urandom_range(999) < 5) sampled = $urandom_range(99) < sampled_pct;
+    if ($urandom_range(999) < 5) sampled_entries = SAMPLED_W'($urandom());
     #1;
 
     // Request leaving now, ahead of this cycle's pushes
@@ -831,9 +830,8 @@ module tb_pctab;
     check_count("new-key trainings into the reserve", n_new_train_low, 50, passed, failed);
     check_count("new keys withheld under stalls", n_withheld, 200, passed, failed);
 
-    // Queue held for 300 cycles: new keys of fresh lines are withheld once
-    // pressure is set and four trainings are owed, with no insertion and no
-    // predict
+    // Queue held for 300 cycles, so new keys of fresh lines are withheld with
+    // no insertion and no predict
     ready_pct      = 100;
     event_pct      = 100;
     fresh_pct      = 100;
