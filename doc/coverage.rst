@@ -21,7 +21,7 @@ behaviour, so the perf figures of that build stay valid.
 
 ``make coverage`` runs ``scripts/coverage.py`` on the recorded runs, which
 performs the steps below. It runs the full-build tests itself only when their
-record is missing or older than the harness.
+record is missing or older than the sources of the harness.
 
 1. Reads the runner's record of the full-build runs and checks that every
    test of the list that applies to the full build has a record, that none
@@ -99,13 +99,11 @@ does not list are reported with their counts and not judged.
 4. Results
 ==========
 
-``make coverage`` did not complete in time on the shared machine, whose load
-average stayed near 30 on 8 cores, so a run got about a third of a core. The
-full-build runs of a clean clone of the tree of this flow were run by
-``make coverage`` with ``TB_JOBS=4``, and 31 of the 32 finished. The figures
-below come from ``scripts/coverage.py`` on those 31 runs, with a record and a
-test list cut down to them. ``perf_listwalk`` was still running and is not in
-them, so this is a partial measurement and not the result of the target.
+The figures below come from ``make coverage TB_JOBS=4`` on a clean clone of
+the tree of this flow, on the shared 8-core machine at a load average near 30.
+Its 32 full-build runs had no record yet, so the target ran them first, which
+took 2,319 s. A second ``make coverage`` on the recorded runs, as CI makes it
+after ``make test``, took 2.1 s.
 
 ========== =============== ======== ======
 Metric     Points hit      Coverage Target
@@ -122,13 +120,13 @@ Cover property                  Count
 =============================== ======
 ``c_replay_queue_full``         2,348
 ``c_key_own_successor``         1,480
-``c_train_fill_outstanding``    5,313
+``c_train_fill_outstanding``    7,850
 ``c_row_untouched_16_epochs``   8,288
 ``c_flush_fills_writes``        19,779
 ``c_reset_writes_pending``      46
-``c_shed``                      70,507
-``c_sampled_entry``             7
-``c_sampled_exit``              2
+``c_shed``                      479,742
+``c_sampled_entry``             8
+``c_sampled_exit``              3
 =============================== ======
 
 Four of the 36 port-level cover points of the plan were never hit, so the

@@ -875,12 +875,14 @@ and 167 top-level runs).
 The times below were taken on the shared 8-core machine while other work kept
 the load average between about 18 and 45, so a run got well under one core
 and every wall-clock time is far above that of an idle machine. Lint and
-elaboration were run as CI steps on a clean clone. ``make test`` in its
-present order was not timed whole. Its first clean-clone run, in an earlier
-order that let the unit tests start beside the full harness, was stopped
-after 25 minutes because the unit tests held every job slot and kept the
-other harnesses from starting, which led to the present order. The
-full-build runs of that clone were then completed by ``make coverage``.
+elaboration were run as CI steps on a clean clone, and the full-build runs by
+``make coverage TB_JOBS=4`` on a later clean clone. ``make test`` in its
+present order was not timed whole. Two clean-clone runs of earlier orders were
+stopped. In the first, all six harnesses compiled at once and a compiler of
+the ``no_vote`` harness was killed for lack of memory. In the second, the
+unit tests started beside the full harness, held every job slot once it was
+built and kept the other harnesses from starting for more than ten minutes.
+The present order follows from both. The measured times are listed below.
 
 ==============================================  =====================  ============
 Part                                            Time                   Load average
@@ -889,12 +891,14 @@ Part                                            Time                   Load aver
 ``make -j8 elab``                               199 s                  23 to 39
 full harness with coverage, 8 compile jobs      1,239 s and 1,496 s    35 to 45
 full harness without coverage, 2 compile jobs   540 s CPU              about 20
+full-build runs with coverage, 4 at once        2,318 s                about 30
+``make coverage`` on recorded runs              2.1 s                  about 30
 ==============================================  =====================  ============
 
 The coverage instrumentation of the full harness makes its runs several times
 slower. The CPU times of the same tests on the two harnesses, built from the
 same tree, are listed below. Their figure, target, count, model, invariant,
-cover and result lines were identical in every test that finished on both.
+cover and result lines were identical in all six tests.
 
 ==================  ================  =============
 Test                Without coverage  With coverage
@@ -904,11 +908,11 @@ perf_latency        3.0 s             9.0 s
 perf_throughput     26.1 s            92.4 s
 perf_throttle       43.0 s            206.2 s
 cold_start          95.1 s            422.4 s
-perf_listwalk       242.1 s           not finished
+perf_listwalk       242.1 s           1,028.6 s
 ==================  ================  =============
 
-The full-build runs therefore take three to five times their former 700 s of
-CPU time, and ``perf_listwalk`` with coverage is the longest chain
-of ``make test``. Running the suite once for both targets still costs less
+The 32 full-build runs took 2,587 s of CPU time with coverage, against about
+700 s without, and ``perf_listwalk`` with coverage is the longest chain of
+``make test``. Running the suite once for both targets still costs less
 than running it again for coverage, which needs the same instrumented runs
 and a second full harness. A 2-core run of ``.ci/run`` was not made here.
