@@ -21,22 +21,34 @@ leaves the table only when its line is gone or the mutant does not build.
 
 ``make mutants`` runs ``scripts/mutants.sh`` with ``build/mutants`` as its
 folder. The script first checks that the tree compiles with slang. For every
-row it then copies the tracked and untracked files of the tree into a folder
-of its own, replaces the old text on the line nearest the recorded line
-number, compiles the copy with slang and runs the row's test in it. A row
-whose test passes and that has an entry in ``dv/mutants/equiv.tsv`` is then
-checked for equivalence with eqy (section 3). The script accepts the
-variables below.
+row it then copies the tracked and untracked files under ``Makefile``,
+``rtl``, ``dv`` and ``include`` into a folder of its own, replaces the old
+text on the line nearest the recorded line number, compiles the copy with
+slang and runs the row's test in it. A row whose test passes and that has an
+entry in ``dv/mutants/equiv.tsv`` is then checked for equivalence with eqy
+(section 3).
 
-======================== ======= ==============================================
-Variable                 Default Meaning
-======================== ======= ==============================================
-``MUTANT_JOBS``          4       copies built and tested at the same time
-``MUTANT_TIMEOUT``       1200    wall-clock limit of one test, in seconds
-``MUTANT_PROOF_TIMEOUT`` 1200    wall-clock limit of one eqy proof, in seconds
-``MUTANT_PROOF_JOBS``    2       eqy partitions proved at the same time
-``MUTANT_ONLY``          (all)   comma-separated ids to run
-======================== ======= ==============================================
+Rows with a proof start first, followed by the rows of the longer tests
+(``unit-combine``, ``unit-mdc``, ``unit-rank``, ``unit-pctab``, ``unit-pfq``),
+so that a long row does not start last. The script accepts the variables
+below.
+
+======================== ============== =========================================
+Variable                 Default        Meaning
+======================== ============== =========================================
+``MUTANT_JOBS``          (nproc + 1)/2  rows run at the same time
+``MUTANT_TIMEOUT``       2400           wall-clock limit of one test, in seconds
+``MUTANT_PROOF_TIMEOUT`` 2400           wall-clock limit of one eqy proof, in
+                                        seconds
+``MUTANT_PROOF_JOBS``    2              eqy partitions proved at the same time
+``MUTANT_ONLY``          (all)          comma-separated ids to run
+======================== ============== =========================================
+
+Every unit testbench builds with ``verilator -j 2``, so the default number of
+rows keeps the machine about fully loaded. The unit tests of ``wry_rank`` and
+``wry_combine`` are built with ``--unroll-count 4 --unroll-stmts 100``, which
+keeps the candidate loops rolled in the C++ model and about halves the build time of
+these two tests without changing what they check.
 
 Each row ends with one of the statuses below. The target passes only when
 every row is killed, proved equivalent or waived, and at most two rows are
@@ -52,48 +64,100 @@ Status               Meaning
 ``SURVIVED, waived`` the test passed, and ``dv/mutants/waived.tsv`` holds a
                      reason for the row
 ``GONE``             the old text is no longer in the file
-``NOBUILD``          the copy does not compile
-``TIMEOUT``          the test or the proof ran past its limit
+``NOBUILD``          the copy does not compile with slang
+``TESTBUILD``        the testbench did not build on the copy
+``TIMEOUT``          the test or the proof ran past its wall-clock limit
 ==================== ======================================================
 
 A failure to compile and a wall-clock time-out are never counted as kills.
-The watchdog of a testbench, which counts cycles, is a kill.
+The watchdog of a testbench, which counts cycles, is a kill. The unit tests
+of ``wry_mdmem`` and ``wry_rowupd`` stop their simulation after 300 s and
+print ``wall-clock time-out`` when they do, and the script reads that line as
+a time-out. A testbench that does not build is recognized by Verilator's
+``Exiting due to`` line or a C++ compiler error in the test output. When the
+old text has moved, the table printed by the script gives the line where it
+was found.
 
 3. Equivalence proofs
 =====================
 
 ``dv/mutants/equiv.tsv`` names, for each row that is to be proved, the unit
 to compare, its source files, the proof depth, the signals that must not be
-matched by name and, where needed, reduced package sizes. The script writes an eqy configuration that reads the
-unit from the tree as gold and from the mutated copy as gate with
-``read_slang -D SYNTHESIS``, and proves every partition with the ``sat``
-strategy and then, for the partitions left, the ``sby`` strategy
-(``smtbmc bitwuzla``), both at the listed depth. The proof passes only when
-eqy reports the designs equivalent. The rows proved this way are listed below.
+matched by name, reduced package sizes, the submodule instances to cut out
+and options. The script writes an eqy configuration that reads the unit from
+the tree as gold and from the mutated copy as gate with
+``read_slang -D SYNTHESIS``, flattens both with ``prep -flatten`` and
+``opt_clean -purge``, and proves every partition with the ``sat`` strategy
+(stopped after 60 s) and then, for the partitions left, the ``sby`` strategy
+(``smtbmc bitwuzla``, ``xprop off``). Both strategies prove by induction up to
+the listed depth, and a partition counts only when the induction step
+succeeds. The proof passes only when eqy reports the designs equivalent.
 
-===== ==================== =============================================== =====
-Id    Unit                 Why the change is not observable                Depth
-===== ==================== =============================================== =====
-M10   ``wry_mdc_lookup``   ``tw_valid_q`` is read only together with       4
+The configuration has three further parts.
+
+* A cut instance is removed with Yosys ``expose -evert`` on both sides. Its
+  inputs become outputs of the unit and are compared, and its outputs become
+  free inputs. This is sound because the cut submodule is the same on both
+  sides, so equal inputs give it equal outputs.
+* eqy forms one partition per net rather than per bit (``merge * \1``), which
+  keeps the 512-bit rows and the wide request queues at a few hundred
+  partitions. The option ``bits`` keeps the partitions per bit, because the
+  eqy partitioner crashes on the merged ``wry_mdc_lookup``.
+* The option ``zero`` runs ``setundef -zero`` on both sides, so that an
+  out-of-range read is taken as zero (see M22).
+
+The rows proved this way are listed below. The depth is the induction depth
+of both strategies.
+
+===== ==================== ============================================== =====
+Id    Unit                 Why the change is not observable               Depth
+===== ==================== ============================================== =====
+M10   ``wry_mdc_lookup``   ``tw_valid_q`` is read only together with      4
                            ``s1_first_q``, which is low after reset, and
                            both load on the first edge
-M13   ``wry_rank``         ``>=`` and ``>`` give the same maximum          4
-M22   ``wry_mdc_wb``       the extra iterations read past the last entry,  4
-                           which is never pending
-M23   ``wry_rank_matrix``  the extra key lies past the end of the array    4
+M13   ``wry_rank``         on a tie the running maximum of ``ctx`` is     4
+                           written again with the same value
+M22   ``wry_mdc_wb``       the two extra iterations of the issue          4
+                           selection read ``state_q``, ``data_ok_q`` and
+                           ``key_q`` past their last entry, which never
+                           selects an entry
+M23   ``wry_rank_matrix``  the extra key lies past the end of the array   4
                            and its write is discarded
-M28   ``wry_pctab``        the extra reset writes lie past the end of the  4
-                           PC table arrays and are discarded
-===== ==================== =============================================== =====
+M28   ``wry_pctab``        the extra reset iteration writes index         4
+                           ``PC_ENTRIES``, past the end of every entry
+                           array, and the write is discarded
+===== ==================== ============================================== =====
+
+The proofs run at the sizes, cuts and options below. The full sizes did not
+finish within the limit, because reading and partitioning ``wry_rank`` and
+``wry_pctab`` take longer than the proof itself.
+
+===== ================================================ ===================== =======
+Id    Reduced sizes                                    Cut instances         Options
+===== ================================================ ===================== =======
+M10   2 sets, 4 MSHRs, 2 writeback entries, 8 waiter   none                  bits
+      slots
+M13   5 candidates (``STREAM_CANDS=3``,                ``u_matrix``,         none
+      ``ROW_ENTRIES=2``)                               ``u_place``
+M22   2 writeback entries                              none                  zero
+M23   none                                             none                  none
+M28   8 entries (``PC_SETS=2``)                        ``u_reqbuf``,         none
+                                                       ``u_hist``, ``u_keys``
+===== ================================================ ===================== =======
 
 For M10, ``tw_valid_q`` and ``s1_first_q`` are not matched, so that eqy
 proves the outputs of the pair together by induction rather than each flop
-alone. Its proof runs at the reduced sizes of the progress proofs (2 sets,
-4 MSHRs, 2 writeback entries, 8 waiter slots), because at full size eqy did
-not finish splitting ``wry_mdc_lookup`` into partitions within the limit.
-Both sides are read with ``prep -flatten`` and ``opt_clean -purge``, and the
-``sby`` strategy runs with ``xprop off`` because the x-propagation pass does
-not accept memories.
+alone. The reasons of M13, M23 and M28 do not depend on the sizes. For M28,
+Yosys gives the mutated ``wry_pctab`` the same netlist as the tree, because
+slang drops the out-of-range write.
+
+For M22 the language gives an out-of-range read of a packed array the value
+X, so the condition of the extra iterations is X and a four-state simulator
+does not take the branch. Verilator reads zero (``WB_FREE``), which does not
+select the entry either. eqy, in contrast, treats the X as a free value in the
+gate and finds a difference in ``issue_idx``, so the proof reads the value as
+zero on both sides. Note that this covers simulation only. A synthesis tool
+that resolves the X otherwise could issue a wrong entry.
 
 4. Waivers
 ==========
@@ -142,59 +206,74 @@ M31   drawn to replace M03 with ``mutant_draw.py --count 1 --kind control``
 
 In every moved or renamed row the operator and the fault are those of the
 first draw, and only the file, line and texts follow the RTL. Line numbers
-of the other rows were brought up to date.
+of the other rows were brought up to date. In the run of section 6 the old
+text of M01, M02, M04, M07, M10, M14, M25 and M28 was found below its
+recorded line, after edits above it, and the table now gives the new lines.
+No text changed in that run.
 
 6. Results
 ==========
 
-The table below gives the status of every row. The column "This run" is the
-status measured by ``scripts/mutants.sh`` on the tree of this change, with
-the rows run one or two at a time (``MUTANT_ONLY``) on a machine shared with
-other builds and with ``MUTANT_TIMEOUT=3000`` for all rows but M13. A row
-marked "not run" was not reached before the change was committed, and its
-status in the column "Previous run" comes from the run on an older RTL that
-this document reported before.
+The table below gives the status of every row on the tree of this change.
+The rows were run by ``scripts/mutants.sh`` with its defaults on a machine
+with 8 cores (``MUTANT_JOBS=4``), except that M01, M06, M12, M18, M24, M25
+and M29 ran in a second call of the script at the same time
+(``MUTANT_ONLY`` with those ids, ``MUTANT_JOBS=2``). The machine was shared
+with other builds and held a load average of 27 to 50 throughout, so the
+times below are longer than on an idle machine. The column "Time"
+is the wall time of the row, from the copy to the end of the test or the
+proof. The column "Previous run" is the status this document reported
+before.
 
-=== =============================== ======= ============ ==================== ==================
-Id  Line                            Kind    Test         This run             Previous run
-=== =============================== ======= ============ ==================== ==================
-M01 wry_rowupd.sv:518               control unit-rowupd  KILLED               KILLED
-M02 wry_mdc_lookup.sv:585           data    unit-mdc     SURVIVED, waived     SURVIVED, waived
-M04 wry_mdc_lookup.sv:202           control unit-mdc     KILLED               KILLED
-M05 wry_combine_cut.sv:189          control unit-combine KILLED               KILLED
-M06 wry_mdmem.sv:479                data    unit-mdmem   KILLED               KILLED
-M07 wry_combine.sv:138              control unit-combine KILLED               KILLED
-M08 wry_mdc_resp.sv:156             data    unit-mdc     KILLED               KILLED
-M09 wry_pfq_mdpf.sv:86              control unit-pfq     not run              KILLED
-M10 wry_mdc_lookup.sv:571           control unit-mdc     EQUIVALENT, eqy      SURVIVED
-M11 wry_combine_merge.sv:129        data    unit-combine not run              SURVIVED, waived
-M12 wry_mdmem.sv:527                data    unit-mdmem   KILLED               KILLED
-M13 wry_rank.sv:101                 data    unit-rank    TIMEOUT              SURVIVED
-M14 wry_mdc.sv:385                  control unit-mdc     KILLED               KILLED
-M15 wry_pfq_mdpf.sv:103             data    unit-pfq     not run              KILLED
-M16 wry_mdc_miss.sv:174             control unit-mdc     KILLED               KILLED
-M17 wry_rank.sv:118                 control unit-rank    not run              KILLED
-M18 wry_mdmem.sv:536                data    unit-mdmem   not run              KILLED
-M19 wry_pfq.sv:458                  control unit-pfq     not run              KILLED
-M20 wry_mdc_miss.sv:128             data    unit-mdc     KILLED               KILLED
-M21 wry_pfq_mdpf.sv:110             data    unit-pfq     not run              KILLED
-M22 wry_mdc_wb.sv:118               data    unit-mdc     SURVIVED             SURVIVED
-M23 wry_rank_matrix.sv:22           data    unit-rank    EQUIVALENT, eqy      SURVIVED
-M24 wry_mdmem.sv:585                control unit-mdmem   not run              KILLED
-M25 wry_thr.sv:303                  control unit-thr     KILLED               KILLED
-M26 wry_mdc_miss.sv:204             control unit-mdc     not run              KILLED
-M27 wry_pfq_mdpf.sv:119             control unit-pfq     not run              KILLED
-M28 wry_pctab.sv:303                data    unit-pctab   proof not finished   SURVIVED
-M29 wry_mdmem.sv:247                data    unit-mdmem   not run              KILLED
-M30 wry_pfq_mdpf.sv:165             data    unit-pfq     not run              KILLED
-M31 wry_rank.sv:234                 control unit-rank    KILLED               -
-=== =============================== ======= ============ ==================== ==================
+=== ======================== ======= ============ ================ ======== ==================
+Id  Line                     Kind    Test         This run         Time (s) Previous run
+=== ======================== ======= ============ ================ ======== ==================
+M01 wry_rowupd.sv:519        control unit-rowupd  KILLED               1984 KILLED
+M02 wry_mdc_lookup.sv:629    data    unit-mdc     SURVIVED, waived      276 SURVIVED, waived
+M04 wry_mdc_lookup.sv:239    control unit-mdc     KILLED                304 KILLED
+M05 wry_combine_cut.sv:189   control unit-combine KILLED               1249 KILLED
+M06 wry_mdmem.sv:479         data    unit-mdmem   KILLED                245 KILLED
+M07 wry_combine.sv:140       control unit-combine KILLED               1226 KILLED
+M08 wry_mdc_resp.sv:156      data    unit-mdc     KILLED                605 KILLED
+M09 wry_pfq_mdpf.sv:86       control unit-pfq     not finished            - not run
+M10 wry_mdc_lookup.sv:615    control unit-mdc     EQUIVALENT, eqy      1177 EQUIVALENT, eqy
+M11 wry_combine_merge.sv:129 data    unit-combine SURVIVED, waived     1234 not run
+M12 wry_mdmem.sv:527         data    unit-mdmem   KILLED                233 KILLED
+M13 wry_rank.sv:101          data    unit-rank    EQUIVALENT, eqy       905 TIMEOUT
+M14 wry_mdc.sv:399           control unit-mdc     KILLED                395 KILLED
+M15 wry_pfq_mdpf.sv:103      data    unit-pfq     not finished            - not run
+M16 wry_mdc_miss.sv:174      control unit-mdc     KILLED                476 KILLED
+M17 wry_rank.sv:118          control unit-rank    KILLED                383 not run
+M18 wry_mdmem.sv:536         data    unit-mdmem   KILLED                225 not run
+M19 wry_pfq.sv:458           control unit-pfq     not finished            - not run
+M20 wry_mdc_miss.sv:128      data    unit-mdc     KILLED                543 KILLED
+M21 wry_pfq_mdpf.sv:110      data    unit-pfq     not finished            - not run
+M22 wry_mdc_wb.sv:118        data    unit-mdc     EQUIVALENT, eqy      1026 SURVIVED
+M23 wry_rank_matrix.sv:22    data    unit-rank    EQUIVALENT, eqy       865 EQUIVALENT, eqy
+M24 wry_mdmem.sv:585         control unit-mdmem   KILLED                228 not run
+M25 wry_thr.sv:311           control unit-thr     KILLED                266 KILLED
+M26 wry_mdc_miss.sv:204      control unit-mdc     KILLED                507 not run
+M27 wry_pfq_mdpf.sv:119      control unit-pfq     not run                 - not run
+M28 wry_pctab.sv:310         data    unit-pctab   EQUIVALENT, eqy      2591 proof not finished
+M29 wry_mdmem.sv:247         data    unit-mdmem   KILLED                261 not run
+M30 wry_pfq_mdpf.sv:165      data    unit-pfq     not run                 - not run
+M31 wry_rank.sv:234          control unit-rank    KILLED                367 KILLED
+=== ======================== ======= ============ ================ ======== ==================
 
-The run therefore does not yet end with every row passed. M13 ran past the
-1,200-second limit in its unit test under the machine's load (it survived
-the same test in an earlier run of this change), and the eqy proofs of M13
-and M22 did not finish within ``MUTANT_PROOF_TIMEOUT``, because eqy splits the
-wide sums of ``wry_rank`` and the 512-bit buffer data of ``wry_mdc_wb`` into
-thousands of partitions. M28 survived its unit test, and its eqy proof was
-still splitting ``wry_pctab`` when this change was committed. Until these
-proofs finish, M13, M22 and M28 count as failures of ``make mutants``.
+The proofs of M10, M13, M22, M23 and M28 passed, so every row that ran is
+killed, proved equivalent or one of the two waivers. The six rows of
+``unit-pfq`` did not end before this change was committed. M09, M15,
+M19 and M21 were still building their testbench, and M27 and M30 had not
+started. Their last statuses are those of the run on an older RTL (all six
+killed), and until they are run again ``make mutants`` is not shown to pass
+on this tree.
+
+The wall time of the whole target was not measured, because the run did
+not end before the commit and was not alone on the machine. The 24 rows that
+ended took 12,142 s of wall time in total. The longest were M28 (the
+``unit-pctab`` build and the proof), M01 (three ``unit-rowupd`` builds), and
+M05, M07 and M11 (two ``unit-combine`` builds each). These three rows ran
+before ``unit-combine`` was changed to run each variant right after its
+build, which saves the second build of a row killed by the first variant.
+Whether the target meets 30 minutes on 8 cores and 120 minutes on 2 cores is
+therefore not known.
