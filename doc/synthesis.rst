@@ -316,8 +316,8 @@ Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macr
 ``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
 ``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
 ``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
-``wry_rowupd``   16875c2     ``wry_rowupd``             44,110       5,959       0      824 s  25-30
-``wry_mdmem``    16875c2     ``wry_mdmem``              10,760       1,998       2      117 s  25-30
+``wry_rowupd``   29f492d     ``wry_rowupd``             44,110       5,959       0      297 s  25-30
+``wry_mdmem``    29f492d     ``wry_mdmem``              10,760       1,998       2       58 s  23-25
 ``wry_pfq``      29f492d     ``wry_pfq``                78,605       9,394       0    1,006 s  27-34
 ``wry_thr``      29f492d     ``wry_thr``                 4,533         637       0       56 s  29-31
 ``wry_csr``      29f492d     ``wry_csr``                12,557       1,753       0       89 s  29-31
@@ -474,9 +474,6 @@ Output                    Unit            Levels  Output slack (ps)
 
 The following were not run or not finished:
 
-* ``wry_rowupd`` and ``wry_mdmem`` on the current RTL. Their figures are
-  from revision 16875c2. ``wry_rowupd`` has changed since, and so has the
-  package that all units read.
 * ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
 * ``wry_mdc`` after 4795283, which widens the PC reference that its requests
   carry by the two bits of the sampled-mode entry count. Its own files are
