@@ -317,7 +317,7 @@ Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macr
 ``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
 ``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
 ``wry_rowupd``   29f492d     ``wry_rowupd``             44,110       5,959       0      297 s  25-30
-``wry_mdmem``    29f492d     ``wry_mdmem``              10,760       1,998       2       58 s  23-25
+``wry_mdmem``    29f492d     ``wry_mdmem``              10,760       1,998       2       58 s  23
 ``wry_pfq``      29f492d     ``wry_pfq``                78,605       9,394       0    1,006 s  27-34
 ``wry_thr``      29f492d     ``wry_thr``                 4,533         637       0       56 s  29-31
 ``wry_csr``      29f492d     ``wry_csr``                12,557       1,753       0       89 s  29-31
