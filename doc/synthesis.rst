@@ -475,6 +475,8 @@ Output                    Unit            Levels  Output slack (ps)
 The following were not run or not finished:
 
 * ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
+* ``wry_pctab`` and the wrapper after 4887356, which changed the withholding
+  rule in the request queue of ``wry_pctab``, where the member path ends.
 * ``wry_mdc`` after 4795283, which widens the PC reference that its requests
   carry by the two bits of the sampled-mode entry count. Its own files are
   the same as at b1e0429.
