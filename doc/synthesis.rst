@@ -82,8 +82,8 @@ configuration from ``wry_csr``, for example) and not from ports with the full
 --------------------------
 
 The checkout is shared with other work, and a unit run can take an hour, so
-the runs of revisions ce04f16, b1e0429 and 29f492d in section 6 were made on
-a copy of one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
+the runs of revisions ce04f16, b1e0429, 29f492d and 4887356 in section 6
+were made on a copy of one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
 git would otherwise describe the checkout that holds the copy.
 
 .. code-block:: sh
@@ -311,8 +311,8 @@ Area includes the macros.
 Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
 ``wry_evin``     29f492d     ``wry_evin``                7,057       1,018       0       54 s  29-31
-``wry_pctab``    29f492d     ``wry_syn_pctab_keyflt``   57,801      12,232      19      398 s  26-29
-``wry_keyflt``   29f492d     ``wry_syn_pctab_keyflt``   14,197       3,908       8      157 s  26-29
+``wry_pctab``    4887356     ``wry_syn_pctab_keyflt``   58,027      12,263      19      309 s  15-22
+``wry_keyflt``   4887356     ``wry_syn_pctab_keyflt``   14,197       3,908       8      113 s  15-22
 ``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
 ``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
 ``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
@@ -339,7 +339,7 @@ Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
                  reg-reg           all       all       all       all
 ===============  ========  ======  ========  ========  ========  ========
 ``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
-``wry_pctab``       714.9      28     714.9    1118.3     -50.0     -50.0
+``wry_pctab``       578.4      31     578.4    1130.7     -50.0     -50.0
 ``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
 ``wry_mdc``         140.8      33     140.8    1093.5      -6.9     -47.6
 ``wry_combine``     502.2      34     184.4     771.1     -18.9     -51.7
@@ -387,7 +387,7 @@ setup time of 50 ps, and are timed here against the 625 ps output budget.
 
 The filter answer ``member_o`` of ``wry_keyflt`` is not registered and is
 used by the key decision in stage B of ``wry_pctab``.
-``make synth DESIGN=wry_syn_pctab_keyflt`` timed it on revision 29f492d,
+``make synth DESIGN=wry_syn_pctab_keyflt`` timed it on revision 4887356,
 which holds the withholding of new keys in stage B. The worst path through
 ``u_keyflt/member_o`` is listed below in picoseconds. The levels are those of
 the slow-corner path, by instance in path order as in section 4.
@@ -395,16 +395,15 @@ the slow-corner path, by instance in path order as in section 4.
 =================  ========  ========  ======  =====================================
 Start              Setup WC  Setup BC  Levels  Levels by unit
 =================  ========  ========  ======  =====================================
-flops and macros      567.7    1588.7      34  ``u_pctab:1 u_keyflt:22 u_pctab:11``
-any (``cfg_i``)       305.5    1100.9      35  ``u_keyflt:24 u_pctab:11``
+flops and macros      605.7    1608.8      33  ``u_pctab:1 u_keyflt:22 u_pctab:10``
+any (``cfg_i``)       355.4    1122.2      33  ``u_keyflt:24 u_pctab:9``
 =================  ========  ========  ======  =====================================
 
 The path meets setup at both corners. From flops, it starts at the insertion
 register of ``wry_pctab`` (``flt_insert_o``), runs through the insertion
-forwarding of the filter and reaches ``wry_pctab`` 1,419 ps after the clock
-at the slow corner. In ``wry_pctab`` it takes 425 ps more through 11 cells to
-an entry of the request queue (``u_reqbuf.req_q``). This path is also
-the worst register-to-register path of the wrapper. About 300 ps of it is one
+forwarding of the filter and reaches ``wry_pctab`` 1,423 ps after the clock
+at the slow corner. In ``wry_pctab`` it takes 388 ps more through 10 cells to
+an entry of the request queue (``u_reqbuf.req_q``). About 300 ps of it is one
 inverter in ``wry_pctab`` that drives 16 loads before any buffering, so the
 figure will change once the layout flow buffers that net and adds wires. The
 path from ``cfg_i`` assumes that the configuration arrives 625 ps after the
@@ -457,16 +456,16 @@ budget before its output. The ``pc_state_i`` path of
 and continues into the key array address of ``wry_pctab`` (section 6.2).
 
 The outputs below were checked for registers in the ``wry_mdc`` run of
-b1e0429 and the wrapper run of 29f492d. Each is driven by a flop through the
+b1e0429 and the wrapper run of 4887356. Each is driven by a flop through the
 number of cells given.
 
 ========================  ==============  ======  ==================
 Output                    Unit            Levels  Output slack (ps)
 ========================  ==============  ======  ==================
 ``pred_o``                ``wry_mdc``          6              1467.5
-``md_req_valid_o``        ``wry_pctab``        1              1713.5
+``md_req_valid_o``        ``wry_pctab``        1              1720.5
 ``pc_state_o``            ``wry_pctab``        2              1685.0
-``md_req_o``              ``wry_pctab``        8              1406.7
+``md_req_o``              ``wry_pctab``        8              1407.9
 ========================  ==============  ======  ==================
 
 8. Not run
@@ -475,8 +474,6 @@ Output                    Unit            Levels  Output slack (ps)
 The following were not run or not finished:
 
 * ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
-* ``wry_pctab`` and the wrapper after 4887356, which changed the withholding
-  rule in the request queue of ``wry_pctab``, where the member path ends.
 * ``wry_mdc`` after 4795283, which widens the PC reference that its requests
   carry by the two bits of the sampled-mode entry count. Its own files are
   the same as at b1e0429.
