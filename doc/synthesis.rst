@@ -403,9 +403,10 @@ The path meets setup at both corners. From flops, it starts at the insertion
 register of ``wry_pctab`` (``flt_insert_o``), runs through the insertion
 forwarding of the filter and reaches ``wry_pctab`` 1,423 ps after the clock
 at the slow corner. In ``wry_pctab`` it takes 388 ps more through 10 cells to
-an entry of the request queue (``u_reqbuf.req_q``). About 300 ps of it is one
-inverter in ``wry_pctab`` that drives 16 loads before any buffering, so the
-figure will change once the layout flow buffers that net and adds wires. The
+an entry of the request queue (``u_reqbuf.req_q``). About 300 ps of the path
+is the inverter after its first flop, which drives 16 loads before any
+buffering, so the figure will change once the layout flow buffers that net
+and adds wires. The
 path from ``cfg_i`` assumes that the configuration arrives 625 ps after the
 clock. In the top it comes from the registers of ``wry_csr``.
 
