@@ -270,8 +270,9 @@ The wall time of the whole target was not measured, because the run did
 not end before the commit and was not alone on the machine. The 28 rows that
 ended took 24,828 s of wall time in total. The longest were M28 (the
 ``unit-pctab`` build and the proof), the four ``unit-pfq`` rows, M01 (three
-``unit-rowupd`` builds), and M05, M07 and M11 (two ``unit-combine`` builds each). These three rows ran
-before ``unit-combine`` was changed to run each variant right after its
-build, which saves the second build of a row killed by the first variant.
+``unit-rowupd`` builds), and M05, M07 and M11 (two ``unit-combine`` builds
+each). The ``unit-combine`` rows ran before that test was changed to run
+each variant right after its build, which saves the second build of a row
+killed by the first variant.
 Whether the target meets 30 minutes on 8 cores and 120 minutes on 2 cores is
 therefore not known.
