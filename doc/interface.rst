@@ -752,8 +752,7 @@ Write                                           Accepted when
 =============================================== ================================
 ``PART_BASE_LO`` or ``PART_BASE_HI``            disabled, idle and clean
 ``PART_CFG`` that changes ``SIZE``              disabled, idle and clean
-``PART_CFG`` that sets ``ENABLE`` on a disabled idle
-partition
+``PART_CFG`` that enables a disabled partition  idle
 other ``PART_CFG`` writes                       always
 ``CMD``                                         ``KIND`` is 1 or 2, no command
                                                 in progress and no bus-error

@@ -151,14 +151,22 @@ def read_port_covers(logs, names):
 
 def read_plan():
     plan = []
+    waived = {}
     with open(os.path.join(ROOT, PLAN), encoding="utf-8") as handle:
         for text in handle:
             text = text.strip()
-            if text and not text.startswith("#"):
+            if not text or text.startswith("#"):
+                continue
+            if text.startswith("waived "):
+                name, sep, reason = text[len("waived "):].partition(" : ")
+                if not sep or not reason.strip():
+                    fail(f"{PLAN}: waived point without a reason: {text}")
+                waived[name.strip()] = reason.strip()
+            else:
                 plan.append(text)
     if not plan:
         fail(f"no cover point in {PLAN}")
-    return plan
+    return plan, waived
 
 
 def read_property_names():
@@ -269,14 +277,19 @@ def report(info, merged, names, args):
 
     # Port cover points of the plan
     ports = read_port_covers(args.logs, names)
-    plan = read_plan()
+    plan, waived = read_plan()
     print()
     print(f"{'Port cover point':56} {'Count':>10}")
     for name in plan:
         print(f"{name:56} {ports.get(name, 0):10}")
         if not ports.get(name):
             missed.append("port: " + name)
-    extra = sorted(name for name in ports if name not in plan)
+    if waived:
+        print()
+        print(f"{'Waived port cover point':56} {'Count':>10}  Reason")
+        for name, reason in waived.items():
+            print(f"{name:56} {ports.get(name, 0):10}  {reason}")
+    extra = sorted(name for name in ports if name not in plan and name not in waived)
     if extra:
         print()
         print(f"{'Printed by the testbench, not in the plan':56} {'Count':>10}")
