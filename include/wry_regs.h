@@ -28,7 +28,7 @@
 #define WRY_PMU_CTRL              0x1FCu
 
 #define WRY_NUM_PART              4u
-#define WRY_NUM_PMU               50u
+#define WRY_NUM_PMU               51u
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -241,5 +241,6 @@
 #define WRY_PMU_MODE_CHANGES          47u
 #define WRY_PMU_SHED_TRAIN            48u
 #define WRY_PMU_WB_DISCARD            49u
+#define WRY_PMU_KEYS_WITHHELD         50u
 
 #endif /* WRY_REGS_H */

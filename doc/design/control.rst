@@ -80,11 +80,10 @@ register, the FIFO and its count are clocked by ``clk_i``.
 2.4 Credits
 -----------
 
-The credit count is reloaded from ``ISSUE.CREDITS`` whenever that field
-differs from a registered copy, so a write of ``ISSUE`` that keeps the same
-credit count does not reload it. The copy resets to zero, which loads the
-count in the first cycle after reset. A reload takes precedence over an
-issue or a returned credit in the same cycle.
+The credit count is reloaded from ``ISSUE.CREDITS`` on every accepted write
+of ``ISSUE``, marked by a one-cycle pulse from ``wry_csr``, and in the first
+cycle after reset. An issue and a returned credit in the reload cycle apply
+to the reloaded value, so neither is lost.
 
 2.5 Metadata prefetch
 ---------------------
@@ -126,9 +125,10 @@ cleared at each epoch end, which counts the event that ends it.
 
 The rules of the epoch table are evaluated in four pipelined stages after
 the epoch end, using shifts and adds for the ratios. The decision is applied
-in the fifth cycle with the mode and degree in force at that time. A change
-of ``METHOD.DEGREE`` reloads the degree and takes precedence over a
-decision in the same cycle.
+in the fifth cycle with the mode and degree in force at that time. Every
+accepted write of ``METHOD``, marked by a one-cycle pulse from ``wry_csr``,
+reloads the degree from ``METHOD.DEGREE``, also when the value is unchanged,
+and takes precedence over a decision in the same cycle.
 
 Whether an epoch was low is kept in one flop, updated at every epoch end
 whether or not ``CTRL.THROTTLE_EN`` is set, and entry needs that flop and the
@@ -163,8 +163,10 @@ stated.
 * Reads of ``CMD`` and ``PMU_CTRL`` return zero without an error.
 * A ``CMD`` write with kind 0 or 3 is refused.
 * ``FILTER.ROTATE`` and ``EPOCH_LEN`` written as zero are stored as one.
-* ``PART_CFG`` is refused when it changes the size of an enabled or busy
-  partition, or enables a busy one. Disabling is always accepted.
+* ``PART_BASE`` and a ``PART_CFG`` that changes the size are refused unless
+  the partition is disabled, idle and clean (interface section 6.4). A
+  ``PART_CFG`` that enables a busy partition is refused. Disabling is always
+  accepted.
 * A queued bus-error invalidate counts as a command in progress.
 
 4.3 Commands

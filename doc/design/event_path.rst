@@ -157,6 +157,16 @@ Shed requests are counted in ``pmu_o.shed_predict`` and
 ``pmu_o.shed_train``. A shed access still enters the history, the key list
 and the filter.
 
+The wait of stage A is kept rare by withholding new keys. Each PC entry
+counts the new-key trainings it still owes, and the counts are summed in two
+registered steps. A line that would become a new key is withheld while that
+sum, as it stood three cycles earlier, plus the queue count of the previous
+cycle reaches 4. A withheld line is not a key, is not inserted and issues no
+request, and it is counted in ``pmu_o.key_withheld`` and flagged in its
+``obs_acc`` record. An entry's count is cleared when the entry is
+reallocated, when ``METHOD.HIST`` changes and when the entry has no access for
+2,048 cycles, so the sum can only err low, which costs at most a wait.
+
 2.6 Access record
 -----------------
 
@@ -183,7 +193,7 @@ below with their outcome.
 Case                                       Outcome
 ========================================== ====================================
 stage C writes entry X while stage B reads the next access takes the whole ring
-X's ring (back-to-back accesses of one PC)  of X from the forward register, not
+X's ring (back-to-back accesses of a PC)   of X from the forward register, not
                                            from the array
 stream write meets an access of the entry  write first, then the distance
                                            check, then an allocation of that

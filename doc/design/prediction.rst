@@ -127,14 +127,12 @@ including one in the push cycle. A write can land after the push for a
 merge counted before *T*, and the flag then still lets the pool find the
 candidates due after *T*.
 
-Each queued trigger keeps the generation of the owner that raised it. The
-trigger reaches ``wry_combine`` one cycle after its access, when an allocation
-of the entry in that cycle is already visible in ``pc_state_i``. Every
-allocation steps the generation by one, so a low bit that differs from the
-previous cycle's marks such an allocation, and the owner's generation is then
-one less. A trigger whose entry has another generation when it reaches the
-head is dropped without a pool, because the allocation emptied the stream it
-was raised for. A trigger waits a few tens of cycles at most, while 16
+Each trigger carries the generation of the access that raised it, taken by
+``wry_pctab`` after any allocation by that access, and the queued trigger
+keeps it. A trigger whose entry has another generation when it reaches the
+head is dropped without a pool, because a later allocation emptied the
+stream it was raised for. The trigger of an allocating access (possible when
+``METHOD.BATCH`` is 1) therefore carries the new generation and is pooled. A trigger waits a few tens of cycles at most, while 16
 allocations of one way take more than 40 accesses of its set under the tree
 pseudo-LRU, so the 4-bit generation cannot wrap under a waiting trigger.
 
