@@ -142,7 +142,8 @@ M13   5 candidates (``STREAM_CANDS=3``,                ``u_matrix``,         non
 M22   2 writeback entries                              none                  zero
 M23   none                                             none                  none
 M28   8 entries (``PC_SETS=2``)                        ``u_reqbuf``,         none
-                                                       ``u_hist``, ``u_keys``
+                                                       ``u_hist``,
+                                                       ``u_keys``
 ===== ================================================ ===================== =======
 
 For M10, ``tw_valid_q`` and ``s1_first_q`` are not matched, so that eqy
@@ -253,26 +254,21 @@ M23 wry_rank_matrix.sv:22    data    unit-rank    EQUIVALENT, eqy       865 EQUI
 M24 wry_mdmem.sv:585         control unit-mdmem   KILLED                228 not run
 M25 wry_thr.sv:311           control unit-thr     KILLED                266 KILLED
 M26 wry_mdc_miss.sv:204      control unit-mdc     KILLED                507 not run
-M27 wry_pfq_mdpf.sv:119      control unit-pfq     not run                 - not run
+M27 wry_pfq_mdpf.sv:119      control unit-pfq     KILLED, later run      260 not run
 M28 wry_pctab.sv:310         data    unit-pctab   EQUIVALENT, eqy      2591 proof not finished
 M29 wry_mdmem.sv:247         data    unit-mdmem   KILLED                261 not run
-M30 wry_pfq_mdpf.sv:165      data    unit-pfq     not run                 - not run
+M30 wry_pfq_mdpf.sv:165      data    unit-pfq     KILLED, later run      264 not run
 M31 wry_rank.sv:234          control unit-rank    KILLED                367 KILLED
 === ======================== ======= ============ ================ ======== ==================
 
 The proofs of M10, M13, M22, M23 and M28 passed, so every row that ran is
 killed, proved equivalent or one of the two waivers. M27 and M30 had not
-ended when this change was committed. Their last status is that of the run
-on an older RTL (both killed), and until they are run again ``make
-mutants`` is not shown to pass on this tree.
+ended in this run.
 
-The wall time of the whole target was not measured, because the run did
-not end before the commit and was not alone on the machine. The 28 rows that
-ended took 24,828 s of wall time in total. The longest were M28 (the
-``unit-pctab`` build and the proof), the four ``unit-pfq`` rows, M01 (three
-``unit-rowupd`` builds), and M05, M07 and M11 (two ``unit-combine`` builds
-each). The ``unit-combine`` rows ran before that test was changed to run
-each variant right after its build, which saves the second build of a row
-killed by the first variant.
-Whether the target meets 30 minutes on 8 cores and 120 minutes on 2 cores is
-therefore not known.
+``make mutants`` was then run whole on a clean clone of revision d0d821d,
+with ``MUTANT_JOBS=3`` and at the lowest priority beside other runs on the
+8-core machine. It ended with ``30 passed, 0 failed`` in 2,080 s. Every row
+had the status of the table above, and M27 and M30 were killed. The longest
+rows were the ``unit-pfq`` rows M09, M15 and M19 (about 1,170 s each while
+the machine was busiest) and M28 (396 s). The target was not run on two
+cores.

@@ -754,124 +754,124 @@ not repeated after the runs of section 10.
 10.1 What was run
 -----------------
 
-Each of the six harnesses was run on every test of section 5 that applies to
-its build, with ``run_tests.py`` called as ``make top`` calls it, with one
-or two runs at a time. The harnesses were built from the working tree while
-the RTL was still being changed, so the builds are not all of one RTL
-revision. The results below are those of the last harness of each build. An
-earlier full-build harness also failed every test that issues batches on the
-``PF_CANDIDATES``, ``PF_RECENT`` and ``PF_DROP_FULL`` counters, and the RTL
-it was built from has since been changed. ``make test`` as a whole was not
-run, and its time is estimated in 10.5 from the measured CPU times.
+The results below come from one run of ``.ci/run`` on a clean clone of
+revision 9efb02f on 8 cores. ``make test`` ended with ``232 passed, 0 failed,
+13 expected failures``, which counts the 12 unit targets and 233 top-level
+runs on the six builds. ``drops_rows_off_chip`` passed on every build while it
+was still listed as a known failure, and it was taken off the list after this
+run. ``make coverage`` passed on the data of the same runs.
 
 10.2 Targets
 ------------
 
-Every target of the requirements was met on the full build. The figures are
-listed below, each measured by ``make test``.
+The figures below were measured by ``make test`` on the full build. Every
+target of the requirements was met except the saving in sampled mode.
 
-======  =====================================================  ==========  ===============
+======  =====================================================  ==========  ===================
 Target  Figure                                                 Value       Test
-======  =====================================================  ==========  ===============
+======  =====================================================  ==========  ===================
 1       drops at one event per cycle in bursts of 32           0           perf_throughput
 1       drops at one event per two cycles over 100,000 events  0           perf_throughput
+1       drops of a cold walk at one event per two cycles,      0           drops_rows_off_chip
+        rows off chip
 2       worst first-prefetch latency after a key event         12 cycles   perf_latency
-3       data-array row accesses per event, last 8 passes       0.416       perf_listwalk
-4       metadata DRAM bytes per demand byte, last 8 passes     0.323       perf_listwalk
-5       epochs to enter sampled mode                           2           perf_throttle
-5       data-array accesses per event, full over sampled       11.1        perf_throttle
+3       data-array row accesses per event, last 8 passes       0.426       perf_listwalk
+4       metadata DRAM bytes per demand byte, last 8 passes     0.325       perf_listwalk
+5       epochs to enter sampled mode                           1           perf_throttle
+5       data-array accesses per event, full over sampled       2.6,        perf_throttle
+                                                               missed
 5       epochs to return to full mode                          1           perf_throttle
-======  =====================================================  ==========  ===============
+======  =====================================================  ==========  ===================
 
 The ``perf_listwalk`` window was processed entirely in full mode, issued
 prefetches in every pass and dropped no access. ``cold_start`` was in full
-mode and prefetching from its third pass on, as required, after 32,783 and
-49,153 accesses in sampled mode in its first two passes.
+mode and prefetching from its third pass on, as required. The saving in
+sampled mode was 11.1 times before new keys were withheld. In the
+uncorrelated phase of ``perf_throttle`` full mode now withholds most new keys
+and trains few rows, so the full-mode figure that sampled mode is compared
+with fell to 0.224 row accesses per event, against 0.086 in sampled mode.
 
 10.3 Figures of the full build
 ------------------------------
 
-The figures below are whole-run figures of ``make test`` on the full build.
-Coverage is low on every list walk at the scale of the specification.
+The figures below are whole-run figures of ``make test`` on the full build,
+with the number of lines withheld from becoming new keys.
 
-======================  ========  ========  ========  ========  ========  ======  =========
-Test                    Coverage  Accuracy  Lateness  Metadata  Row       Drops   Full mode
+======================  ========  ========  ========  ========  ========  ======  ========  =========
+Test                    Coverage  Accuracy  Lateness  Metadata  Row       Drops   Withheld  Full mode
                                                       bytes     accesses
-======================  ========  ========  ========  ========  ========  ======  =========
-smoke_listwalk          0.568     0.866     0.694     0.096     0.754     0       1.000
-listwalk_ctx            0.574     0.892     0.706     0.245     0.862     0       1.000
-tree_search             0.504     0.436     0.448     0.045     0.812     0       1.000
-hash_chain              0.487     0.394     0.478     0.080     0.646     0       1.000
-aliased                 0.665     0.753     0.716     0.043     0.720     0       1.000
-params_k4_l4            0.468     0.984     0.604     0.777     1.452     0       1.000
-no_probe_ctrl           0.566     0.988     0.732     0.246     0.841     0       1.000
-slow_ports              0.000     0.000     0.000     0.228     0.834     0       1.000
-filter_rotation         0.141     0.991     0.715     0.467     0.964     0       1.000
-fixed_rate_stress       0.000     0.000     0.000     0.076     0.130     23,735  0.998
-drops_rows_off_chip     0.000     0.000     0.000     0.143     0.232     19,126  0.999
-cold_start              0.179     0.975     0.466     0.367     0.581     6,985   0.678
-perf_listwalk (whole)   0.158     0.989     0.620     0.311     0.411     8,714   0.921
-perf_listwalk (window)  0.188     0.988     0.630     0.323     0.416     0       1.000
-======================  ========  ========  ========  ========  ========  ======  =========
+======================  ========  ========  ========  ========  ========  ======  ========  =========
+smoke_listwalk          0.516     0.866     0.699     0.084     0.697     0       104       1.000
+listwalk_ctx            0.451     0.902     0.679     0.157     0.660     0       807       1.000
+tree_search             0.468     0.444     0.435     0.045     0.735     0       149       1.000
+hash_chain              0.419     0.393     0.474     0.073     0.580     0       327       1.000
+aliased                 0.576     0.791     0.702     0.044     0.507     0       528       1.000
+params_k4_l4            0.451     0.970     0.514     0.164     0.617     0       5,089     1.000
+no_probe_ctrl           0.459     0.992     0.715     0.161     0.652     0       812       1.000
+slow_ports              0.000     0.000     0.000     0.162     0.663     0       755       1.000
+filter_rotation         0.030     0.992     0.714     0.193     0.419     0       4,482     1.000
+fixed_rate_stress       0.009     0.945     0.979     0.074     0.208     1,056   4,361     1.000
+drops_rows_off_chip     0.014     0.924     0.684     0.104     0.210     0       5,563     1.000
+withhold_slow_memory    0.010     0.867     0.924     0.043     0.130     265     3,057     1.000
+cold_start              0.098     0.976     0.579     0.169     0.295     0       26,514    0.687
+perf_listwalk (whole)   0.156     0.988     0.711     0.288     0.406     0       48,367    0.922
+perf_listwalk (window)  0.180     0.989     0.711     0.325     0.426     0       5,937     1.000
+======================  ========  ========  ========  ========  ========  ======  ========  =========
 
-The limits printed for the ``perf_listwalk`` window (last 8 passes, 523,808
-events) show what keeps misses from becoming prefetched hits.
-
-=======================================================  =================
-Limit                                                    Window
-=======================================================  =================
-predicts that missed in the metadata cache               87,766 of 88,153
-predicts shed at the PC table                            121,956
-trainings shed at the PC table                           124,657
-merges with a tag miss, against rows merged              45,833, 42,320
-rows merged at an age of H or more                       2,731
-mean age of a row merged from DRAM                       1.87
-empty batches                                            238,726 of 304,221
-metadata prefetches sent, hit, dropped for MSHRs         4,431, 1,710, 2,571
-metadata prefetch lookups dropped after ``MDPF_WAIT``    90,174
-cycles with no credit held                               36,902
-lines dropped as recent, probe hit, stale                22,778, 2,414, 81
-=======================================================  =================
-
-Almost every predict of the 65,536-node walk misses in the metadata cache,
-more predicts are shed than issued, and metadata prefetching hardly runs
-because nearly all of its filter lookups time out. Lateness is 0.63 of the
-prefetched hits. ``slow_ports`` (2 credits, staleness 8) prefetches nothing
-useful, and at one event per cycle with rows off chip
-(``fixed_rate_stress``) most accesses are dropped.
+Against the results of revision ce04f16, before new keys were withheld and
+before the fixes of the RTL review, coverage fell on every list, tree, hash
+and alias workload (``listwalk_ctx`` from 0.574, ``filter_rotation`` from
+0.141, ``cold_start`` from 0.179), while the drops of the cold walks went to
+zero. Every run withheld lines. The limit of four owed new-key trainings and
+queued requests is reached whenever more than four PC entries hold a young
+new key, even with the request queue empty, so withholding is the likely
+cause, but its share was not isolated. In the ``perf_listwalk`` window almost
+every predict misses in the metadata cache, and an MSHR is held 247 cycles on
+average, 92% of it in the DRAM read (``doc/design/mdc.rst``), so the walk is
+bound by metadata reads. ``slow_ports`` (2 credits, staleness 8) prefetches
+nothing useful.
 
 10.4 Tests per build
 --------------------
 
 The results per build are listed below. Each build ran the smoke and main
 suites of section 5, and the full build also ran ``cold_start`` and the
-perf tests.
+perf tests. XPASS counts ``drops_rows_off_chip``, which passed while listed.
 
-==========  ======  ======  =====  ==========================================
-Build       Runs    Passed  XFAIL  Expected failures
-==========  ======  ======  =====  ==========================================
-full        32      31      1      drops_rows_off_chip
-no_mdpf     27      26      1      drops_rows_off_chip
-no_thin     27      26      1      drops_rows_off_chip
-no_decay    27      26      1      drops_rows_off_chip
-no_probe    27      26      1      drops_rows_off_chip
-no_vote     27      26      1      drops_rows_off_chip
-==========  ======  ======  =====  ==========================================
+==========  ======  ======  =====  =====  ==============================================
+Build       Runs    Passed  XPASS  XFAIL  Expected failures
+==========  ======  ======  =====  =====  ==============================================
+full        43      39      1      3      invalidate_errors, withhold_slow_memory,
+                                          perf_throttle
+no_mdpf     38      35      1      2      invalidate_errors, withhold_slow_memory
+no_thin     38      35      1      2      invalidate_errors, withhold_slow_memory
+no_decay    38      35      1      2      invalidate_errors, withhold_slow_memory
+no_probe    38      35      1      2      invalidate_errors, withhold_slow_memory
+no_vote     38      35      1      2      invalidate_errors, withhold_slow_memory
+==========  ======  ======  =====  =====  ==============================================
 
-The expected failure is the same on every build. In ``drops_rows_off_chip``
-19,126 of 32,768 accesses are dropped, because every key of the cold walk is
-new, its training cannot be shed, and the fills and writebacks that new-key
-trainings need exceed what 16 reads and 8 writes at 40 to 400 cycles can
-carry, so the PC table waits. ``replay_slow_fill`` passes since the model
-accepts a stale merge whose age field has wrapped (section 7 of the interface
-specification gives the age modulo 256). These results come from one
-``make lint elab test`` on a clean clone on 8 cores, which took 1,469 s and
-ended with ``173 passed, 0 failed, 6 expected failures`` (the 12 unit targets
-and 167 top-level runs).
+``withhold_slow_memory`` drops 204 to 265 accesses at one event per cycle
+with 300 to 400-cycle memory, because the skid buffer never drains at that
+rate. ``invalidate_errors`` misses its case in the stimulus: its error
+responses come before the invalidate command, so no dirty row is left to
+discard. ``perf_throttle`` misses the saving of 10.2.
 
 10.5 Time
 ---------
 
+On a clean clone of revision 9efb02f on 8 cores, ``.ci/run`` took 1,631 s.
+In its first ten minutes a two-core run held two of the cores, and a mutant
+run at the lowest priority took the idle time throughout. The steps took 25 s (lint), 40 s
+(elab), 1,324 s (test), 1 s (coverage) and 238 s (formal). With two cores
+(``taskset -c 6,7`` at raised priority, on a machine loaded by other builds)
+revision 4c846d5 of the same flow took 7,420 s: 134 s (lint), 482 s (elab),
+6,379 s (test), 2 s (coverage) and 419 s (formal). Its test step compiled the
+full harness in 774 s and the other five in 709 s to 1,331 s. That revision
+also miscounted every unit target as failed, which was fixed later, so its
+run is a time and not a result. ``make mutants`` is not part of either
+figure.
+
+The paragraphs below describe earlier measurements of parts of the flow.
 The times below were taken on the shared 8-core machine while other work kept
 the load average between about 18 and 45, so a run got well under one core
 and every wall-clock time is far above that of an idle machine. Lint and

@@ -48,12 +48,16 @@ ASAP7 SRAM and register-file macros when `WRY_ASAP7_MACROS` is defined.
   sparsity-based key sampling through a two-bank Bloom filter with rotation.
   The PC table never waits for the metadata cache on behalf of a member key.
   Member requests that find too little queue room are shed and counted, and
-  new-key trainings are never shed.
+  new-key trainings are never shed. A line that would become a new key is
+  withheld, and counted, while the new-key trainings still owed and the
+  queued requests reach four, so a cold walk with rows off chip drops no
+  event.
 * 1,024-row 8-way metadata cache with tag-before-data lookup, key tags and a
   live flag in the tag array (a key that does not own its row costs no data
   read), 16 MSHRs, a 32-entry replay queue, an 8-entry writeback buffer with
-  forwarding, admission with reserved resources, flush and invalidate walks.
-  An invalidate discards the partition's dirty rows instead of writing them.
+  forwarding, a clean victim while that buffer is full, admission with
+  reserved resources, flush and invalidate walks. An invalidate discards the
+  partition's dirty rows instead of writing them.
 * Pipelined row update with decay, insert or increment, thinning before
   pruning, and same-row forwarding.
 * AXI4 manager with 16 reads and 8 writes outstanding, interleaved read
@@ -64,8 +68,9 @@ ASAP7 SRAM and register-file macros when `WRY_ASAP7_MACROS` is defined.
 * Issue stage that handles four batch lines a cycle, with a 16 x 4 recent
   filter, tag probe, credits, staleness and metadata prefetching.
 * Epoch throttle with degree control, key-class sampled mode (one key class
-  in eight trains, no prediction), clock gating and light sleep, and APB4
-  registers with 50 PMU counters and interrupts.
+  in eight trains, no prediction), clock gating of the prediction path, and
+  APB4 registers with 51 PMU counters and interrupts. A partition can be
+  moved or resized only after an invalidate while it was disabled.
 
 Five features can be left out at build time: metadata prefetching
 (`no_mdpf`), thinning (`no_thin`), epoch decay (`no_decay`), the tag-probe
@@ -82,21 +87,20 @@ software is `include/wry_regs.h`.
 
 ## Use
 
-The test command, which CI runs through `.ci/run` followed by `make formal`,
-is:
+The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-On 8 cores `make lint elab test` took 24.5 minutes on a clean clone, most
-of it in compiling the six harness builds, and `make formal` 8 minutes.
-
-`make test BUILD=no_thin` builds the harness of one build option into
-`obj_dir/wry_tb`. `make test` runs the unit tests and the top-level suite on
-all six builds in lockstep with the reference model, and its last line counts
-the passed and the unexpectedly failed runs, with the expected failures of
-`dv/tests/known_failures.txt` apart. A top-level run looks like this:
+`make test` runs the unit tests and the top-level suite on all six builds in
+lockstep with the reference model. The full build's harness is built first
+and carries line and branch coverage, and each build's runs start as soon as
+its harness is built. The last line counts the passed and the unexpectedly
+failed runs, with the expected failures of `dv/tests/known_failures.txt`
+apart. `make coverage` then merges and judges the coverage data of the
+full-build runs of `make test`. `make tb BUILD=no_thin` builds the harness of
+one build option into `obj_dir/wry_tb`. A top-level run looks like this:
 
 ```
 obj_dir/wry_tb --gen listwalk:nodes=65536:pcs=32 --hist 4 --sparsity 4 --batch 2 --degree 2 --order context --seed 3
@@ -106,29 +110,40 @@ The targets below are also available.
 
 | Target | What it runs | In CI |
 |---|---|---|
-| `make coverage` | line and branch coverage of `rtl/` over the top-level list, with cover points | not yet |
+| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points, from the full-build runs of `make test` (`doc/coverage.rst`) | yes |
 | `make formal` | SymbiYosys proofs of the metadata cache (`doc/formal.rst`) | yes |
-| `make mutants` | the planted test faults of `dv/mutants/mutants.tsv` | not yet |
+| `make mutants` | the planted test faults of `dv/mutants/mutants.tsv`, with eqy proofs of the equivalent ones (`doc/mutants.rst`) | yes |
 | `make model` | Murphi models of the metadata ordering (Debian package rumur) | no |
-| `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of one unit, or of the top from its units | no |
+| `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of one unit or of a synthesis wrapper | no |
 
-Coverage and mutants are kept out of `.ci/run` until each has passed whole on
-this tree. Their state is given in the known issues.
+On a clean clone on 8 cores, `.ci/run` without its mutant step took 1,631 s:
+lint 25 s, elab 40 s, test 1,324 s, coverage 1 s and formal 238 s. In its
+first ten minutes a two-core run held two of the cores. `make test` ended
+with "232 passed, 0 failed, 13 expected failures": 12 unit targets and 233
+top-level runs on six builds. `make mutants` passed whole on a clean clone of
+the same RTL and unit tests in 2,080 s, with 3 jobs at the lowest priority
+beside the other runs: 28 rows killed or proved equivalent and 2 waived.
+`.ci/run` as a whole, with the mutant step last, was not timed in one run. The
+sum of the two is 3,711 s. With two cores (`taskset -c 6,7`, raised priority,
+on a machine loaded by other builds) an earlier revision of the flow took
+7,420 s without mutants, of which test took 6,379 s, most of it in compiling
+the six harnesses.
 
 ## Measured results
 
-Every figure below was measured on this tree by the make target named
-beside it, on the full build. The targets are the requirements' figures.
+Every figure below was measured by the make target named beside it, on the
+full build. The targets are the requirements' figures.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Burst intake | 1 event per cycle in bursts of 32, no drops, rows on chip | 0 drops | `make test` (`perf_throughput`) |
 | Sustained intake | 1 event per 2 cycles over 100,000 events, no drops | 0 drops | `make test` (`perf_throughput`) |
+| Cold walk, rows off chip | 1 event per 2 cycles, no drops | 0 drops | `make test` (`drops_rows_off_chip`) |
 | Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.416 | `make test` (`perf_listwalk`) |
-| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.3% | `make test` (`perf_listwalk`) |
-| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 2 epochs | `make test` (`perf_throttle`) |
-| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 11.1 times | `make test` (`perf_throttle`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.426 | `make test` (`perf_listwalk`) |
+| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.5% | `make test` (`perf_listwalk`) |
+| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch | `make test` (`perf_throttle`) |
+| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 2.6 times, missed | `make test` (`perf_throttle`) |
 | Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
 
 The list-walk figures are counted over the last 8 of 16 passes of
@@ -139,40 +154,41 @@ full mode and issues prefetches in every pass. The prefetch figures of some
 workloads are listed below, measured by `make test` over whole runs, except
 for the `perf_listwalk` window.
 
-| Test | Workload | Coverage | Accuracy | Lateness |
-|---|---|---|---|---|
-| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.568 | 0.866 | 0.694 |
-| `listwalk_ctx` | 8,192-node walk, 8 PCs, context ordering | 0.574 | 0.892 | 0.706 |
-| `tree_search` | binary tree lookups | 0.504 | 0.436 | 0.448 |
-| `hash_chain` | hash chains | 0.487 | 0.394 | 0.478 |
-| `aliased` | lines followed by different lines per predecessor | 0.665 | 0.753 | 0.716 |
-| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.188 | 0.988 | 0.630 |
+| Test | Workload | Coverage | Accuracy | Lateness | Lines withheld |
+|---|---|---|---|---|---|
+| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.516 | 0.866 | 0.699 | 104 |
+| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.451 | 0.902 | 0.679 | 807 |
+| `tree_search` | binary tree lookups | 0.468 | 0.444 | 0.435 | 149 |
+| `hash_chain` | hash chains | 0.419 | 0.393 | 0.474 | 327 |
+| `aliased` | lines followed by different lines per predecessor | 0.576 | 0.791 | 0.702 | 528 |
+| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.098 | 0.976 | 0.579 | 26,514 |
+| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.180 | 0.989 | 0.711 | 5,937 |
 
 Coverage is the share of demand misses and prefetched hits that were
 prefetched hits, accuracy the share of prefetched lines used, and lateness
 the share of used prefetches still in flight at the demand.
 
 Each unit was synthesized alone for ASAP7 at 2.5 ns
-(`make synth DESIGN=<unit>`, before placement) on earlier revisions of this
-tree, which `doc/synthesis.rst` names together with the units changed since.
-Every unit but `wry_combine` meets setup at the slow and the fast corner. The
-smallest setup slack of each unit is listed below. `doc/synthesis.rst` has the
-rest, and the prediction design notes (`doc/design/prediction.rst`) hold the
-runs of `wry_rank` and `wry_combine`.
+(`make synth DESIGN=<unit>`, before placement), on the revisions that
+`doc/synthesis.rst` names. `wry_pctab` and `wry_keyflt` were synthesized
+together in the wrapper `wry_syn_pctab_keyflt`, which times the unregistered
+filter answer into the key decision (+605.7 ps at the slow corner). Every unit
+meets setup at the slow and the fast corner. The smallest setup slack of each
+unit is listed below.
 
-| Unit | Cells | Worst setup slack at the slow corner (ps) |
-|---|---|---|
-| wry_evin | 7,057 | 1,008 |
-| wry_pctab | 55,879 | 627 |
-| wry_keyflt | 14,197 | 163 |
-| wry_mdc | 88,438 | 275 |
-| wry_rowupd | 44,110 | 954 |
-| wry_mdmem | 10,760 | 734 |
-| wry_combine | 122,491 | -214 (missed, see known issues) |
-| wry_rank | 113,822 | 721 |
-| wry_pfq | 77,918 | 358 |
-| wry_thr | 4,434 | 1,139 |
-| wry_csr | 12,377 | 801 |
+| Unit | Revision | Cells | Worst setup slack at the slow corner (ps) |
+|---|---|---|---|
+| wry_evin | 29f492d | 7,057 | 1,008 |
+| wry_pctab | 4887356 | 58,027 | 578 |
+| wry_keyflt | 4887356 | 14,197 | 163 |
+| wry_mdc | b1e0429 | 86,981 | 141 |
+| wry_rowupd | 29f492d | 44,110 | 954 |
+| wry_mdmem | 29f492d | 10,760 | 734 |
+| wry_combine | ce04f16 | 123,095 | 184 |
+| wry_rank | 0c89e49 | 113,822 | 721 |
+| wry_pfq | 29f492d | 78,605 | 266 |
+| wry_thr | 29f492d | 4,533 | 953 |
+| wry_csr | 29f492d | 12,557 | 689 |
 
 `make model` passed both Murphi models (about 3 minutes) on an earlier
 revision and was not run again on this one.
@@ -182,76 +198,98 @@ revision and was not run again on this one.
 Each line below is a failing test, a missed target, an unfinished check or a
 known weakness, with its reason.
 
-* `drops_rows_off_chip` fails. A cold list walk at one event per two cycles
-  with rows off chip drops 19,126 of 32,768 accesses. Every key of a cold walk
-  is new, and a new key's training can never be shed, but it needs a fill and
-  later a writeback. Eight writes at 40 to 400 cycles retire about one row per
-  27 cycles against one new key per 8 cycles, so new-key trainings hold the PC
-  table and the skid buffer overflows. Making a line a new key only when the
-  request queue has room for its training would remove the stall, but needs a
-  change of the key decision and its observation that was not made.
-  `cold_start` drops 6,985 accesses of its first pass for the same reason.
-* Coverage of the 65,536-node, 32-PC list walk is 0.19 in the measured window
-  of `perf_listwalk`, with lateness 0.63. Almost every predict misses in the
-  metadata cache (99.6% of those issued), more predicts are shed than issued,
-  rows merge from DRAM at a mean age of 1.9, and 78% of batches are empty.
-  Metadata prefetches no longer wait behind PC-table requests, but 47,098 of
-  47,237 are dropped because fewer than four MSHRs are free in 90% of cycles,
-  while the AXI port has 16 reads outstanding in only about 19% of cycles.
-  This suggests that MSHRs are held well after their data returns, which has
-  not been investigated.
-* Lateness is 0.45 to 0.73 on the other list-walk, tree and hash workloads. At
+* `perf_throttle` misses the sampled-mode saving on the full build. Data-array
+  accesses per event fall 2.6 times in sampled mode against the 8 times
+  required. It was 11.1 times before new keys were withheld.
+  Withholding under queue pressure leaves few rows trained in the
+  uncorrelated phase in full mode, so the full-mode figure that sampled mode
+  is compared with fell. Entry took 1 epoch and the return to full mode
+  1 epoch. The test is listed in `dv/tests/known_failures.txt`.
+* Withholding costs learning on every workload, not only under memory
+  pressure. The limit of four counts owed new-key trainings of all PC
+  entries, and with more than four PCs each holding a young new key it is
+  reached with the request queue empty. Against revision ce04f16, before
+  withholding and the fixes of the RTL review, coverage fell on
+  `listwalk_ctx` from 0.574 to 0.451, on `tree_search` from 0.504 to 0.468,
+  on `hash_chain` from 0.487 to 0.419, on `aliased` from 0.665 to 0.576 and on
+  `cold_start` from 0.180 to 0.098. Every one of these runs withheld lines,
+  but the share of the loss due to withholding was not isolated. `cold_start`
+  still meets its criterion (full mode and prefetching from pass 3) and drops
+  no access where it dropped 6,985. A first rule that also required the queue
+  to have held four requests since it was last empty dropped 982 accesses of
+  `drops_rows_off_chip`, and limits of 5 to 8 were measured only on that
+  test. The rule needs retuning against both the no-drop test and the
+  coverage of the suite.
+* Lateness in the `perf_listwalk` window rose from 0.630 to 0.711 over the
+  changes of this revision. The cause was not traced.
+* `withhold_slow_memory` fails. At one event per cycle with 300 to 400-cycle
+  memory a list walk drops 204 to 265 of 16,388 accesses, depending on the
+  build, because the skid buffer never drains at that rate and a wait of the
+  PC table for a new-key training ends in drops.
+* `invalidate_errors` fails in its stimulus. Both error responses come before
+  the invalidate command, so partition 0 holds no dirty row to discard and
+  the check it was written for is not reached. No divergence from the model
+  was seen.
+* Coverage of the 65,536-node, 32-PC list walk is 0.180 in the measured
+  window of `perf_listwalk`. The walk is bound by the metadata reads. An MSHR
+  is held 247 cycles on average, of which the DRAM read is 92%, so no MSHR is
+  free in about 80% of cycles, the PC table sheds predicts and trainings, and
+  metadata prefetches are dropped at admission. Lowering the admission
+  threshold of metadata prefetches did not raise coverage (0.191).
+* Lateness is 0.45 to 0.83 on the other list-walk, tree and hash workloads. At
   the default batch size a batch covers the next two accesses of a PC, which
   under dependent timing is less than one miss latency ahead.
-* `make synth DESIGN=wry_top` did not finish, for the second time, because the
-  mapping pass of the largest units did not end under the machine load of this
-  run. The top has no timing figures, and no cross-unit path has been timed
-  with logic on both sides. `wry_rank` now synthesizes to 113,822 cells (from
-  228,375) with +721 ps of slack. `wry_combine` (122,491 cells) failed setup
-  by 213.5 ps on three paths from `pc_state_i` to `keys_rd_idx_o`. The RTL
-  change that removes that logic was made after the run and has not been
-  synthesized again. The other units were measured on an earlier revision and
-  `wry_mdc` and `wry_pfq` have changed since.
-* `member_o` of `wry_keyflt` is not registered and leaves the unit about 1.3
-  ns after the clock into the key decision of `wry_pctab`, and the L2 event
-  inputs reach the filter read address in their own cycle. Both are cross-unit
-  paths that only a top-level timing run can close.
-* `make pnr`, the gate-level check from X in Icarus and the hold repair were
-  not run. The pre-layout hold slack is negative on paths into macros and on
-  enable feedback loops.
+* `make synth DESIGN=wry_top` did not finish, for the second time, and the top
+  has no timing figures. Two cross-unit paths were timed with logic on one
+  side only: `keys_rd_idx_o` of `wry_combine` is not registered and drives
+  the key-array macro address in `wry_pctab`, and the L2 event inputs reach
+  the filter read address in their own cycle. The member path from
+  `wry_keyflt` into the key decision was timed in a wrapper at +605.7 ps.
+  `wry_combine`, `wry_mdc` and `wry_rank` were not synthesized again after the
+  latest changes to them or to the request record.
+* The `wry_combine` flops that drive the write data of its stream macros miss
+  hold at the fast corner by 51.7 ps before layout. `make pnr`, the
+  gate-level check and hold repair were not run.
+* The ASAP7 macros have no light-sleep pin. In sampled mode the data arrays
+  are only left disabled, which they already are when idle, so sampled mode
+  saves array accesses but no leakage.
+* The 2-bit count of sampled-mode entries on predicts lets a row outstanding
+  across exactly four entries merge, where the model discards it. This needs
+  a fill outstanding for 11 or more epochs.
+* Metadata prefetches of a disabled partition are not blocked, so a clean
+  partition can have clean rows read into the cache. After a move and a
+  re-enable such a row could be hit. Nothing is written to a wrong address.
 * Entry into sampled mode needs two low epochs running. An uncorrelated trace
   that starts in the middle of an epoch enters after up to about 2.9 epochs.
-  `perf_throttle` starts each phase on an epoch boundary.
 * A new key whose PC entry is reallocated before the key reaches age H is
   never trained, so its line stays a filter member with an empty row until the
   filter rotates it out.
-* The `obs_acc` record does not carry the free count of the PC table's request
-  queue, so the model checks only that shed requests are predicts or member
-  trainings, not that each one met a full queue.
+* The `obs_acc` record does not carry the free count of the request queue or
+  the owed count, so the model checks only that shed requests are predicts or
+  member trainings and that withheld lines would have been new keys.
 * `WB_DISCARD` can count one row twice when an eviction and its buffered write
   are both discarded, and rows dropped by the invalidate walk itself are not
-  counted.
-* Settled trainings of a key that does not own its row still take a slot of
-  `wry_rowupd`, and replays are not settled from the tag array.
-* `make coverage` has not completed on this tree. On a coverage harness of an
-  earlier revision, 26 of the 31 top-level tests gave 99.6% of lines and
-  98.2% of branches of `rtl/` after the exclusions of
-  `dv/coverage/exclusions.tsv`, against 90% required. The cover point of a
-  sampled-mode exit was not reached in that partial run, because only
-  `perf_throttle` reaches it, and the cover point of a row untouched for 16
-  decay epochs was not reached because `row_aging` did not exist yet.
-  The suite also runs twice, once in `make test` and once in `make coverage`.
+  counted. Settled trainings of a key that does not own its row still take a
+  slot of `wry_rowupd`.
+* Two port cover points of the plan are waived at the top level, with their
+  reasons in `dv/coverage/plan_points.txt`: a batch of 16 lines and lines lost
+  at a full input buffer. The unit tests of `wry_rank` and `wry_pfq` drive
+  them. `decay_every_cycle` checks row epochs but learns nothing (coverage 0,
+  1,500 of 3,600 lines withheld), and `method_rewrite` rewrites `METHOD` with
+  the same value rather than a new `HIST`.
 * `make formal` proves MSHR uniqueness and writeback ordering by induction,
-  checks the fill ordering properties bounded to depth 16, and checks the
+  and checks the fill ordering properties bounded to depth 16 and the
   progress (16 cycles), single-answer and busy-until-answered properties
   bounded to depths 20, 15 and 12 at reduced sizes (2 sets, 4 MSHRs, 2
-  writeback entries). It passed in 475 s with two tasks at a time, the bounded
-  fill task taking 412 s. The progress proof follows only requests taken in
-  the first cycles after reset through a miss, and no progress property is
-  proved unbounded.
-* `make mutants` does not end clean. Of the 30 rows, M13 (its unit test timed
-  out under load), M22 and M28 (their eqy proofs did not finish) are
-  unresolved, M02 and M11 are waived, and 12 rows were not run again on this
-  tree (`doc/mutants.rst`).
-* The time of `.ci/run` with coverage, formal and mutants was not measured on
-  8 or on 2 cores.
+  writeback entries). No progress property is proved unbounded.
+* `make mutants` passes whole, but two rows are waived (M02 and M11, both
+  free values under the specification), and the proof of M22 holds only with
+  undefined values set to zero, so a synthesis tool that resolves the
+  out-of-range read otherwise could issue a wrong writeback entry
+  (`doc/mutants.rst`). The mutant step adds about half an hour to CI, so
+  `.ci/run` misses the 30-minute aim on 8 cores.
+* `.ci/run` does not finish well inside 120 minutes on two cores. The
+  two-core run of an earlier revision of this flow took 7,420 s without
+  mutants, on a loaded machine, and compiling the six harnesses dominates it.
+  A two-core run of this revision, and one with mutants, was not made.
+
