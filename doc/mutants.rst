@@ -254,10 +254,10 @@ M23 wry_rank_matrix.sv:22    data    unit-rank    EQUIVALENT, eqy       865 EQUI
 M24 wry_mdmem.sv:585         control unit-mdmem   KILLED                228 not run
 M25 wry_thr.sv:311           control unit-thr     KILLED                266 KILLED
 M26 wry_mdc_miss.sv:204      control unit-mdc     KILLED                507 not run
-M27 wry_pfq_mdpf.sv:119      control unit-pfq     KILLED, later run      260 not run
+M27 wry_pfq_mdpf.sv:119      control unit-pfq     KILLED, later         260 not run
 M28 wry_pctab.sv:310         data    unit-pctab   EQUIVALENT, eqy      2591 proof not finished
 M29 wry_mdmem.sv:247         data    unit-mdmem   KILLED                261 not run
-M30 wry_pfq_mdpf.sv:165      data    unit-pfq     KILLED, later run      264 not run
+M30 wry_pfq_mdpf.sv:165      data    unit-pfq     KILLED, later         264 not run
 M31 wry_rank.sv:234          control unit-rank    KILLED                367 KILLED
 === ======================== ======= ============ ================ ======== ==================
 
