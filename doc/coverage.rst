@@ -99,59 +99,55 @@ does not list are reported with their counts and not judged.
 4. Results
 ==========
 
-The figures below come from ``make coverage TB_JOBS=4`` on a clean clone of
-the tree of this flow, on the shared 8-core machine at a load average near 30.
-Its 32 full-build runs had no record yet, so the target ran them first, which
-took 2,319 s. A second ``make coverage`` on the recorded runs, as CI makes it
-after ``make test``, took 2.1 s.
+The figures below come from ``make coverage`` as the coverage step of
+``.ci/run`` on a clean clone of revision 9efb02f on 8 cores, which merged the
+data of the 43 full-build runs of ``make test`` in 1 s and passed.
 
 ========== =============== ======== ======
 Metric     Points hit      Coverage Target
 ========== =============== ======== ======
-Lines      2,669 of 2,678  99.7%    90%
-Branches   1,113 of 1,130  98.5%    90%
+Lines      2,770 of 2,776  99.8%    90%
+Branches   1,163 of 1,175  99.0%    90%
 ========== =============== ======== ======
 
 The exclusions of section 2 removed 72 points. Every cover property of
 section 3 was hit, with the counts below.
 
-=============================== ======
+=============================== ========
 Cover property                  Count
-=============================== ======
-``c_replay_queue_full``         2,348
-``c_key_own_successor``         1,480
-``c_train_fill_outstanding``    7,850
-``c_row_untouched_16_epochs``   8,288
-``c_flush_fills_writes``        19,779
-``c_reset_writes_pending``      46
-``c_shed``                      479,742
-``c_sampled_entry``             8
-``c_sampled_exit``              3
-=============================== ======
+=============================== ========
+``c_replay_queue_full``         10,303
+``c_key_own_successor``         1,213
+``c_train_fill_outstanding``    26,797
+``c_row_untouched_16_epochs``   7,992
+``c_flush_fills_writes``        18,007
+``c_reset_writes_pending``      58
+``c_shed``                      267,459
+``c_sampled_entry``             39
+``c_sampled_exit``              37
+=============================== ========
 
-Four of the 36 port-level cover points of the plan were never hit, so the
-target fails on this tree. They are listed below. The plan point ``key
-withheld`` was added after the clone was taken and was not measured.
+Every one of the 35 required port cover points of the plan was hit, the
+least often ``line flushed`` (3, in ``pf_port_stalled``) and ``bus error
+response`` (7). Two points of the plan are waived, with their reasons in
+``dv/coverage/plan_points.txt``, and the target prints their counts without
+requiring them. Both were 0.
 
 ======================================  ==============================================
-Cover point                             Observation
+Waived cover point                      Reason
 ======================================  ==============================================
-``batch of 16 lines``                   no batch reached 16 lines, not even in
-                                        ``params_k4_l4``
-``line flushed``                        no queued line was flushed by sampled mode or
-                                        a partition fence
-``lines lost at a full input buffer``   the prefetch queue input buffer never
-                                        overflowed
-``prefetch held by pf_ready_i``         ``slow_ports`` lowers ``pf_ready_i`` but
-                                        issues no line, as all 11,154 of its lines
-                                        go stale (staleness 8, probe latency 20)
+``batch of 16 lines``                   no suite test forms 16 distinct lines in a
+                                        batch, nor did list, alias and tree traces
+                                        tried at k 4 and l 4, and the unit test of
+                                        ``wry_rank`` drives such pools instead
+``lines lost at a full input buffer``   needs 16-line batches at more than four lines
+                                        a cycle, and the unit test of ``wry_pfq``
+                                        measures the loss instead
 ======================================  ==============================================
 
-The lines and branches not reached match these holes in part. They are the
-flush of queued lines and the credit-sum saturation in ``wry_pfq``, duplicate
-lines within one batch, a read waiting for a write of its row and a dropped
-AW in ``wry_mdmem``, a writeback slot replaced in ``wry_mdc_wb``, refused
-partition enables and misaligned accesses in ``wry_csr``, and single branches
-of ``wry_combine_merge``, ``wry_rank``, ``wry_pfq_lbuf``, ``wry_mdc_walk``
-and the read-during-write model of ``wry_ram_1r1w``. The full list is printed
-by the target.
+The lines and branches not reached are the credit-sum saturation in
+``wry_pfq``, a read waiting for a write of its row and a dropped AW in
+``wry_mdmem``, a writeback slot replaced in ``wry_mdc_wb``, three
+``else`` branches and a line of ``wry_csr``, and single branches of
+``wry_combine_merge``, ``wry_rank`` and the read-during-write model of
+``wry_ram_1r1w``. The full list is printed by the target.

@@ -168,6 +168,11 @@ Coverage is the share of demand misses and prefetched hits that were
 prefetched hits, accuracy the share of prefetched lines used, and lateness
 the share of used prefetches still in flight at the demand.
 
+`make coverage` on the full-build runs of `make test` measured 99.8% of the
+lines and 99.0% of the branches of `rtl/` after 72 excluded points, against
+90% required, and hit all 44 required cover points (35 port points of the
+plan and 9 cover properties). `make formal` passed all seven proof tasks.
+
 Each unit was synthesized alone for ASAP7 at 2.5 ns
 (`make synth DESIGN=<unit>`, before placement), on the revisions that
 `doc/synthesis.rst` names. `wry_pctab` and `wry_keyflt` were synthesized
