@@ -132,7 +132,8 @@ the six harnesses.
 ## Measured results
 
 Every figure below was measured by the make target named beside it, on the
-full build. The targets are the requirements' figures.
+full build. The targets are the requirements' figures, except the cold walk,
+whose no-drop rule comes from the review record (`doc/design_review.rst`).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -241,7 +242,7 @@ known weakness, with its reason.
   free in about 80% of cycles, the PC table sheds predicts and trainings, and
   metadata prefetches are dropped at admission. Lowering the admission
   threshold of metadata prefetches did not raise coverage (0.191).
-* Lateness is 0.45 to 0.83 on the other list-walk, tree and hash workloads. At
+* Lateness is 0.44 to 0.83 on the other list-walk, tree and hash workloads. At
   the default batch size a batch covers the next two accesses of a PC, which
   under dependent timing is less than one miss latency ahead.
 * `make synth DESIGN=wry_top` did not finish, for the second time, and the top
@@ -252,9 +253,10 @@ known weakness, with its reason.
   `wry_keyflt` into the key decision was timed in a wrapper at +605.7 ps.
   `wry_combine`, `wry_mdc` and `wry_rank` were not synthesized again after the
   latest changes to them or to the request record.
-* The `wry_combine` flops that drive the write data of its stream macros miss
-  hold at the fast corner by 51.7 ps before layout. `make pnr`, the
-  gate-level check and hold repair were not run.
+* The `wry_combine` flops that drive the write data of its stream macros
+  have a hold slack of -51.7 ps at the fast corner before layout, 1.7 ps
+  beyond the -50 ps that the other macro inputs show before hold repair.
+  `make pnr`, the gate-level check and hold repair were not run.
 * The ASAP7 macros have no light-sleep pin. In sampled mode the data arrays
   are only left disabled, which they already are when idle, so sampled mode
   saves array accesses but no leakage.
