@@ -194,8 +194,8 @@ Output                Record
 ``obs_pf_*``          the outcome of one line of a batch
 ``obs_pfdrop_*``      lines of a batch lost at a full input buffer
 ``obs_upd_*``         the outcome of one training
-``obs_acc_*``         the PC table processed an access (mode, shed
-                      requests and a withheld new key)
+``obs_acc_*``         the PC table processed an access (mode and shed
+                      requests)
 ``obs_drop_o``        an access was dropped at a full skid buffer
 ``obs_part_off_o``    per partition, events accepted now are filtered by
                       rule 3 of section 3
@@ -204,6 +204,19 @@ Output                Record
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
 ===================== ======================================================
+
+2.8 Test mode
+-------------
+
+The scan test input is listed below. It must be tied low in functional
+operation.
+
+================= ===== === ================================================
+Signal            Width Dir Meaning
+================= ===== === ================================================
+``scan_mode_i``   1     in  scan test mode, every internal clock gate passes
+                            the clock while it is high
+================= ===== === ================================================
 
 3. Event intake
 ===============
@@ -228,10 +241,8 @@ Types 1 and 2 count towards the throttle (5.1) whatever their class. Sampled
 mode filters no event. The skid buffer holds 16 accesses. The block never
 stalls the L2, so an access that finds it full is dropped. The skid buffer
 fills only when accesses arrive faster than the PC table takes them, which
-is one per cycle, or while a new-key training waits for queue room (4.2).
-Because new keys are withheld when their trainings would lack room, a cold
-list walk of 16 PCs at one event per two cycles with rows off chip drops no
-access (``make test``, case ``drops_rows_off_chip``).
+is one per cycle. The PC table never waits for the metadata path (4.2), so
+``ev_ready_o`` depends on the skid buffer alone.
 
 Accounting holds at every cycle: accepted events equal accesses processed by
 the PC table (``EV_TRAINED``) plus feedback-only events plus filtered and
@@ -291,10 +302,12 @@ An access of line ``L`` to an entry is processed in these steps:
 1. **Key decision.** ``L`` is a member when the key filter (4.3) holds it. A
    member is a key and resets the sparsity counter to 0. Otherwise the
    counter advances by one, and when it is S or more the counter resets to
-   0 and ``L`` becomes a new key and is inserted into the filter. There are
-   two exceptions, in sampled mode when ``L`` is outside the sampled class
-   (4.1), and when ``L`` is withheld for want of queue room (see below).
-   Such a line is not a key. A member key is not new.
+   0 and ``L`` becomes a new key. In sampled mode a line outside the sampled
+   class (4.1) is not made a key, although the counter resets as usual. A
+   member key is not new. A new key is not inserted into the filter here but
+   when its training enters the queue (step 4), so until then the line is a
+   key only in this entry's history and every access to it, from any PC,
+   finds it a non-member.
 2. **History.** ``L``, its key flag and its new flag are recorded at index
    *i*. A key is also recorded in the entry's key list, which holds the last
    8 keys as (line, index) pairs.
@@ -304,7 +317,11 @@ An access of line ``L`` to an entry is processed in these steps:
    *i* − H + 1 to *i*, when access *i* is processed in full mode, when the
    key was new, or when the key's line is in the sampled class. It carries
    the new flag that the key was given at its own decision. A key made new
-   in full mode is therefore trained whatever the mode is by then.
+   in full mode is therefore trained whatever the mode is by then. When the
+   training of a new key enters the queue, the key's line is inserted into
+   the filter, as an insertion of access *i*. A shed training inserts
+   nothing. A new key whose entry is reallocated before it reaches age H is
+   never trained and never inserted.
 5. **Batch trigger.** In full mode, the batch counter advances by one, and
    when it is k or more a batch is triggered (4.8) and the counter resets.
    In sampled mode the counter keeps its value.
@@ -316,33 +333,21 @@ the way. Sampled mode is judged when the PC table processes the access, not
 when the event is accepted, and the ``obs_acc`` record of the access reports
 the mode it was processed in.
 
-The PC table never waits for the metadata cache on behalf of a member.
-Requests pass to the metadata cache through a queue. A predict, or a
-training of a member key, that finds too little room in that queue is shed.
-Its access still enters the history, a shed predict gives no merge and no
-merge batch, and a shed training leaves the row as it was. A training of a
-new key is never shed, because its line is already a filter member and an
-untrained row could never be trained later. Room for such trainings is kept
-by shedding member requests while a few entries are still free, and the PC
-table waits only when a new-key training finds the queue full. Which
-requests are shed depends on memory timing and is reported in the
-``obs_acc`` record of the access. Shed predicts and trainings are counted in
-``SHED_PREDICT`` and ``SHED_TRAIN`` and not in ``PREDICTS`` or ``TRAININGS``.
-
-New keys are withheld while the metadata path is short of room for their
-trainings. Each PC entry counts its owed trainings, which are those of the
-new keys it made whose training has not yet entered the queue. An entry's
-count is cleared when the entry is allocated, when H changes, and when the
-entry had no access during a whole period of a 2,048-cycle counter that
-starts at reset. A line that would become a new key is withheld when the
-owed trainings of all entries, as they stood three cycles earlier, and the
-requests held in the queue in the previous cycle number 4 or more. A
-withheld line is not a key, is not inserted into the filter, issues no
-predict and is never trained. Only a line that
-would otherwise become a new key can be withheld. Because withholding
-depends on memory timing, it is reported in the ``obs_acc`` record of the
-access, and the reference model takes it from there. Withheld lines are
-counted in ``KEYS_WITHHELD`` and not in ``KEYS`` or ``KEYS_NEW``.
+The PC table never waits for the metadata cache. Requests pass to the
+metadata cache through a queue of 8 entries, and every request that finds
+too little room in it is shed. A predict is shed when fewer than 4 entries
+would be free after the requests already pushed in the same cycle, and a
+training, of a member or of a new key, is shed only when no entry would be
+free. Trainings therefore keep the last four entries to themselves, because a
+shed training loses what its key learned while a shed predict loses one
+prediction. The access of a shed request still enters the history. A shed
+predict gives no merge and no merge batch, a shed training leaves the row as
+it was, and a shed new-key training inserts nothing into the filter, so no
+line ever becomes a member without its training. Which requests are shed
+depends on memory timing and is reported in the ``obs_acc`` record of the
+access. Shed requests are counted in ``SHED_PREDICT``, ``SHED_TRAIN`` (member
+keys) and ``SHED_TRAIN_NEW`` (new keys), and not in ``PREDICTS`` or
+``TRAININGS``.
 
 4.3 Key filter
 --------------
@@ -356,7 +361,10 @@ active, and its count starts at zero. Reset, the re-enabling of a partition
 and the completion of a flush or an invalidate command clear both banks and
 make bank 0 active. The flush clears them so that a new key whose training
 its fence discarded does not stay a member with a row that can never be
-trained. A query sees every insertion made by earlier accesses.
+trained. Insertions are made when new-key trainings enter the request queue
+(4.2) and count towards rotation as they are made. A query sees every
+insertion made by earlier accesses, including one made by the access just
+before it.
 
 4.4 Rows
 --------
@@ -600,7 +608,9 @@ order.
 filter's idle cycles. A member issues a metadata prefetch of its row, which
 reads the row into the metadata cache without merging it. A lookup that
 waits ``ISSUE.MDPF_WAIT`` cycles, or a metadata prefetch that finds fewer
-than four free miss registers, is dropped and counted.
+than four free miss registers, is dropped and counted. A metadata prefetch
+of a partition that is disabled or fenced is never made, so no row of a
+partition is read while its mapping may change.
 
 5. Throttling and power
 =======================
@@ -659,12 +669,8 @@ and rows that return for predicts are discarded without an observation
 record. Merges and batches in flight are discarded. The row of a predict
 issued before the most recent entry into sampled mode is also discarded
 without a record when it returns after the block has left sampled mode
-again. The block counts entries modulo 4 and stamps the count on each
-predict, and a row is discarded when its stamp differs from the count. A
-row that is still outstanding after exactly four further entries, or a
-multiple of four, is therefore merged as usual. Successive entries are at
-least four epochs apart, so this needs a fill that stays outstanding for at
-least 11 complete epochs. The clocks of the
+again, however many entries into sampled mode it stayed outstanding
+across. The clocks of the
 prediction units stop once their pipelines are empty, the clock of the issue
 queue once no probe is outstanding, and the metadata data arrays are held in
 light sleep while idle.
@@ -684,6 +690,17 @@ at most one per row. A miss on a row that is still waiting in the writeback
 buffer is served from the buffer without a DRAM read. Which rows are cached at
 a given time is not specified, and neither is the order of reads and writes
 of different rows on the AXI port.
+
+A training that misses, or that finds a fill of its row outstanding, is
+applied to the fill data before the row is written to the data array, so a
+missed row is written once, already trained. Further trainings that wait on
+the same fill follow in order. A predict that waited on the fill ahead of
+every training takes the fill data as it arrived, and a later one takes the
+row with the earlier trainings applied. A request of a row with a training
+still waiting or in the row update is never answered from the key tag and
+live flag as they stood before that training, nor from data that lack it.
+``DATA_ACCESS`` counts one access per row read or written in the data
+array, so a missed row that is trained on its way in costs one write.
 
 The ordering rules below keep every read of a row behind the trainings that
 entered before it, and were found necessary by model checking:
@@ -792,11 +809,9 @@ entry, which sets slot order                         that are pending
 the order of trainings and       ``obs_upd``         event order per row
 their outcome
 the mode an access was processed ``obs_acc``         changes only as 5.1
-in, its shed requests, and                           allows; only predicts and
-whether its line was withheld                        member trainings are
-                                                     shed, and only a line
-                                                     that would otherwise be a
-                                                     new key is withheld
+in, and its shed requests                            allows; a flag only for
+                                                     a request the access
+                                                     issued
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
 the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
@@ -832,11 +847,10 @@ fence never reaches the row update and has no record. The ``obs_acc`` record
 is given in the cycle the PC table has decided the access, in event order.
 It holds the PC entry index, the ``seq``, the mode the access was processed
 in, whether its predict and its training were shed (each flag is 0 when
-the access issued no such request), and whether its line was withheld as a
-new key (4.2). From the top, the 26-bit record holds the withheld flag (bit
-25), the PC entry index (bits 24:19), the ``seq`` (bits 18:3), the mode (bit
-2, 1 for sampled) and the shed flags of the predict (bit 1) and the training
-(bit 0).
+the access issued no such request). From the top, the 25-bit record holds
+the PC entry index (bits 24:19), the ``seq`` (bits 18:3), the mode (bit 2, 1
+for sampled) and the shed flags of the predict (bit 1) and the training (bit
+0).
 
 The invariants below hold at every cycle:
 
@@ -1002,7 +1016,7 @@ n   Name                  Counts
 45  PF_LATE               type 1 events with the late flag
 46  PF_UNUSED             type 2 events
 47  MODE_CHANGES          entries into and exits from sampled mode
-48  SHED_TRAIN            member trainings shed at the PC table
+48  SHED_TRAIN            member-key trainings shed at the PC table
 49  WB_DISCARD            dirty rows discarded by an invalidate
-50  KEYS_WITHHELD         lines withheld as new keys (4.2)
+50  SHED_TRAIN_NEW        new-key trainings shed at the PC table
 === ===================== =====================================================
