@@ -242,7 +242,8 @@ mode filters no event. The skid buffer holds 16 accesses. The block never
 stalls the L2, so an access that finds it full is dropped. The skid buffer
 fills only when accesses arrive faster than the PC table takes them, which
 is one per cycle. The PC table never waits for the metadata path (4.2), so
-``ev_ready_o`` depends on the skid buffer alone.
+a full skid buffer is not expected in operation, and rule 5 remains as a
+safeguard.
 
 Accounting holds at every cycle: accepted events equal accesses processed by
 the PC table (``EV_TRAINED``) plus feedback-only events plus filtered and
@@ -312,7 +313,9 @@ An access of line ``L`` to an entry is processed in these steps:
    *i*. A key is also recorded in the entry's key list, which holds the last
    8 keys as (line, index) pairs.
 3. **Predict.** In full mode, a key issues a predict of its row.
-4. **Training.** If *i* ≥ H and the access at index *i* − H was a key, that
+4. **Training.** If the entry has had at least H accesses before this one
+   since allocation (judged on the true count, not modulo 256) and the
+   access at index *i* − H was a key, that
    key issues a training with successors ``s[1..H]``, the lines at indices
    *i* − H + 1 to *i*, when access *i* is processed in full mode, when the
    key was new, or when the key's line is in the sampled class. It carries
@@ -320,8 +323,9 @@ An access of line ``L`` to an entry is processed in these steps:
    in full mode is therefore trained whatever the mode is by then. When the
    training of a new key enters the queue, the key's line is inserted into
    the filter, as an insertion of access *i*. A shed training inserts
-   nothing. A new key whose entry is reallocated before it reaches age H is
-   never trained and never inserted.
+   nothing. A new key that never reaches age H on its entry, because the
+   entry is reallocated or a ``METHOD`` write changes H first, is never
+   trained, never inserted and not counted as shed.
 5. **Batch trigger.** In full mode, the batch counter advances by one, and
    when it is k or more a batch is triggered (4.8) and the counter resets.
    In sampled mode the counter keeps its value.
@@ -335,12 +339,13 @@ the mode it was processed in.
 
 The PC table never waits for the metadata cache. Requests pass to the
 metadata cache through a queue of 8 entries, and every request that finds
-too little room in it is shed. A predict is shed when fewer than 4 entries
-would be free after the requests already pushed in the same cycle, and a
-training, of a member or of a new key, is shed only when no entry would be
-free. Trainings therefore keep the last four entries to themselves, because a
-shed training loses what its key learned while a shed predict loses one
-prediction. The access of a shed request still enters the history. A shed
+too little room in it is shed. Requests of one cycle are pushed in event
+order, and each sees the entries left by those pushed ahead of it. A
+predict is shed when fewer than 4 entries are free, and a training, of a
+member or of a new key, only when no entry is free. The last three entries
+are therefore left to trainings, because a shed training loses what its key
+learned while a shed predict loses one prediction. Metadata prefetches do
+not use this queue. The access of a shed request still enters the history. A shed
 predict gives no merge and no merge batch, a shed training leaves the row as
 it was, and a shed new-key training inserts nothing into the filter, so no
 line ever becomes a member without its training. Which requests are shed
@@ -609,8 +614,10 @@ filter's idle cycles. A member issues a metadata prefetch of its row, which
 reads the row into the metadata cache without merging it. A lookup that
 waits ``ISSUE.MDPF_WAIT`` cycles, or a metadata prefetch that finds fewer
 than four free miss registers, is dropped and counted. A metadata prefetch
-of a partition that is disabled or fenced is never made, so no row of a
-partition is read while its mapping may change.
+of a partition that is disabled or fenced when its lookup is made is never
+sent, and one whose partition is fenced by the time it reaches the metadata
+cache is discarded as fenced (``FENCED_DISCARD``), so no row of a partition
+is read while its mapping may change.
 
 5. Throttling and power
 =======================
@@ -683,7 +690,10 @@ light sleep while idle.
 
 The metadata cache holds 1,024 rows in 128 sets of 8 ways. Its set index is
 the low 7 bits of the row index, and a way holds the partition and the upper
-row-index bits. Misses allocate a way chosen by pseudo-LRU, among the clean
+row-index bits. Beside them each way keeps the row's key tag and a live flag,
+which is set when any entry of the stored row has a nonzero confidence, so a
+request whose key does not own the cached row (4.6) is settled without a
+data-array read. Misses allocate a way chosen by pseudo-LRU, among the clean
 ways while the writeback buffer is full. A dirty victim is written back, and
 a clean one is dropped. Sixteen misses can be outstanding,
 at most one per row. A miss on a row that is still waiting in the writeback
@@ -705,17 +715,20 @@ array, so a missed row that is trained on its way in costs one write.
 The ordering rules below keep every read of a row behind the trainings that
 entered before it, and were found necessary by model checking:
 
-* Only the request that allocated a miss register takes the fill data
-  directly, together with predicts that arrived before any training of the
-  row. Every later request of that row waits for the fill and is replayed in
-  order.
+* The request that allocated a miss register, and predicts that arrived
+  before any training of the row, take the fill data directly. Trainings
+  that wait on the fill are applied to it in order, as above. Every other
+  request of that row waits for the fill and is replayed in order behind
+  those trainings.
 * A request whose row has a replay pending or in the lookup stages waits
   behind it, and a metadata prefetch in that case is dropped.
 * A training entering the row update takes the result of an update of the
   same row that is still being written, not only of one in flight.
 * A row with a request waiting on it is never chosen as a victim and is left
   by the flush walker until the request is served.
-* A row filled from the writeback buffer is installed clean, and a newer
+* A row filled from the writeback buffer is installed clean unless a
+  training changed it on its way in, in which case it is installed dirty.
+  A newer
   eviction of a row whose write is already issued waits for that write's
   response before its own write is issued.
 
@@ -732,7 +745,9 @@ partition that is evicted, or that waits in the writeback buffer with its
 write not yet issued, is discarded and counted in ``WB_DISCARD``. A write
 already issued completes, and a write whose ``m_axi_awvalid_o`` was already
 raised counts as issued, because AXI does not allow a raised valid to fall
-before its handshake. The command completes once no request of the
+before its handshake. The command completes once every access of the
+partition accepted before the fence has been processed by the PC table
+(so any filter insertion it makes comes before the clear), no request of the
 partition remains, every row of the partition has been written back or
 dropped, and no read or write of the partition is outstanding. Completion
 sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence. The
@@ -746,7 +761,9 @@ transaction, sets ``IRQ_STATUS.BUS_ERR`` and ``STATUS.ERROR`` for it and
 starts an invalidate of that partition, which fences it as in 6.2. No write
 of the partition is issued on AW from the second cycle after the error
 response on, with the same exception for a raised ``m_axi_awvalid_o``. A
-flush in progress on that partition then discards its remaining dirty rows
+row whose read has any beat with an error response is never installed,
+merged or trained, and every request waiting on it is discarded as fenced.
+A flush in progress on that partition then discards its remaining dirty rows
 instead of writing them, so it can complete and the invalidate can follow. The
 partition stays disabled until software enables it again.
 
@@ -810,8 +827,8 @@ the order of trainings and       ``obs_upd``         event order per row
 their outcome
 the mode an access was processed ``obs_acc``         changes only as 5.1
 in, and its shed requests                            allows; a flag only for
-                                                     a request the access
-                                                     issued
+                                                     a request that the
+                                                     access would issue
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
 the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
@@ -894,7 +911,7 @@ Offset Name             Type Reset        Fields
 0x050  partition 1      RW                as partition 0, stride 0x10
 0x060  partition 2      RW                as partition 0
 0x070  partition 3      RW                as partition 0
-0x100  PMU[0..49]       RO   0            counters, see 8.6
+0x100  PMU[0..50]       RO   0            counters, see 8.6
 0x1FC  PMU_CTRL         WO   0            [0] clear every counter
 ====== ================ ==== ============ ================================
 
