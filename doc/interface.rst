@@ -631,15 +631,20 @@ events with ``late``), unused prefetches (type 2 events), trainings that were
 not discarded, and matches among them. An epoch of full mode is *low* when
 trainings > 0 and 8 × matches < MATCH_LOW × trainings, or when useful +
 unused > 0, 8 × useful < ACC_LOW × (useful + unused) and the degree in force
-is 1. An epoch of sampled mode is never low, and neither is the first epoch
-of full mode after an exit, so the block re-enters sampled mode at the
-earliest at the end of the third epoch after an exit. At the end of each epoch, with
-``CTRL.THROTTLE_EN`` set, the block applies the first rule that holds:
+is 1. An epoch of full mode is *very low* when trainings > 0 and 32 ×
+matches < MATCH_LOW × trainings, a quarter of the low rate. An epoch of
+sampled mode is never low or very low, and neither is the first epoch of
+full mode after an exit. A single very low epoch is enough to enter sampled
+mode, so an uncorrelated phase that starts within an epoch enters it at the
+end of the next epoch at the latest, while a merely low match rate must
+last two epochs. At the end of each epoch, with ``CTRL.THROTTLE_EN`` set,
+the block applies the first rule that holds:
 
 ======= ===================================================== =================
 Mode    Condition                                             Action
 ======= ===================================================== =================
-full    this epoch and the one before it are low              enter sampled mode
+full    this epoch is very low, or this epoch and the one     enter sampled mode
+        before it are low
 full    useful + unused > 0 and 8 × useful < ACC_LOW ×        halve the degree
         (useful + unused)
 full    otherwise                                             double the degree,

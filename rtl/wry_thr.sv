@@ -181,6 +181,7 @@ module wry_thr
   logic                               s4_feedback_q;
   logic [     PROD_W-1:0]             s4_acc_q;
   logic                               s4_match_low_q;
+  logic                               s4_match_very_low_q;
   logic                               s4_match_high_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,31 +206,33 @@ module wry_thr
       s1_match_q  <= match_d;
     end
 
-    s2_useful_q     <= s1_useful_q;
-    s2_total_q      <= TOTAL_W'(s1_useful_q) + TOTAL_W'(s1_unused_q);
-    s2_trained_q    <= s1_train_q != '0;
-    s2_match8_q     <= PROD_W'(s1_match_q) << EIGHTHS;
-    s2_low_terms_q  <= ratio_terms(TOTAL_W'(s1_train_q), cfg_i.match_low);
-    s2_high_terms_q <= ratio_terms(TOTAL_W'(s1_train_q), cfg_i.match_high);
+    s2_useful_q         <= s1_useful_q;
+    s2_total_q          <= TOTAL_W'(s1_useful_q) + TOTAL_W'(s1_unused_q);
+    s2_trained_q        <= s1_train_q != '0;
+    s2_match8_q         <= PROD_W'(s1_match_q) << EIGHTHS;
+    s2_low_terms_q      <= ratio_terms(TOTAL_W'(s1_train_q), cfg_i.match_low);
+    s2_high_terms_q     <= ratio_terms(TOTAL_W'(s1_train_q), cfg_i.match_high);
 
-    s3_useful8_q    <= PROD_W'(s2_useful_q) << EIGHTHS;
-    s3_feedback_q   <= s2_total_q != '0;
-    s3_acc_terms_q  <= ratio_terms(s2_total_q, cfg_i.acc_low);
-    s3_trained_q    <= s2_trained_q;
-    s3_match8_q     <= s2_match8_q;
-    s3_low_q        <= s2_low_terms_q[0] + s2_low_terms_q[1];
-    s3_high_q       <= s2_high_terms_q[0] + s2_high_terms_q[1];
+    s3_useful8_q        <= PROD_W'(s2_useful_q) << EIGHTHS;
+    s3_feedback_q       <= s2_total_q != '0;
+    s3_acc_terms_q      <= ratio_terms(s2_total_q, cfg_i.acc_low);
+    s3_trained_q        <= s2_trained_q;
+    s3_match8_q         <= s2_match8_q;
+    s3_low_q            <= s2_low_terms_q[0] + s2_low_terms_q[1];
+    s3_high_q           <= s2_high_terms_q[0] + s2_high_terms_q[1];
 
-    s4_useful8_q    <= s3_useful8_q;
-    s4_feedback_q   <= s3_feedback_q;
-    s4_acc_q        <= s3_acc_terms_q[0] + s3_acc_terms_q[1];
-    s4_match_low_q  <= s3_trained_q && (s3_match8_q < s3_low_q);
-    s4_match_high_q <= s3_trained_q && (s3_match8_q >= s3_high_q);
+    s4_useful8_q        <= s3_useful8_q;
+    s4_feedback_q       <= s3_feedback_q;
+    s4_acc_q            <= s3_acc_terms_q[0] + s3_acc_terms_q[1];
+    s4_match_low_q      <= s3_trained_q && (s3_match8_q < s3_low_q);
+    s4_match_very_low_q <= s3_trained_q && ((s3_match8_q << 2) < s3_low_q);
+    s4_match_high_q     <= s3_trained_q && (s3_match8_q >= s3_high_q);
   end
 
   // Stage 5: decision
   logic       acc_low;
   logic       epoch_low;
+  logic       epoch_very_low;
   logic       apply;
   logic       low_q;
   logic       after_exit_q;
@@ -242,6 +245,7 @@ module wry_thr
   assign acc_low = s4_feedback_q && (s4_useful8_q < s4_acc_q);
   assign epoch_low = !sampled_q && !after_exit_q &&
                      (s4_match_low_q || (acc_low && (degree_q == DEGREE_MIN)));
+  assign epoch_very_low = !sampled_q && !after_exit_q && s4_match_very_low_q;
   assign apply = s4_valid_q && cfg_i.throttle_en;
   assign doubled = (degree_q >= DEGREE_MAX) ? DEGREE_MAX : (degree_q << 1);
 
@@ -250,7 +254,7 @@ module wry_thr
     degree_d  = degree_q;
     if (apply) begin
       if (!sampled_q) begin
-        if (epoch_low && low_q) begin
+        if (epoch_very_low || (epoch_low && low_q)) begin
           sampled_d = 1'b1;
         end else if (acc_low) begin
           degree_d = clamp_degree(degree_q >> 1);

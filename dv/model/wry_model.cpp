@@ -566,6 +566,14 @@ struct Model::Impl {
     return false;
   }
 
+  // Very low is judged as loosely as low, because trainings finish after
+  // their fills and may fall on either side of an epoch end.
+  bool may_be_very_low(uint64_t e) const {
+    uint64_t trainings = 0, matches = 0;
+    window(e, &trainings, &matches);
+    return cfg.match_low > 0 && trainings > 0 && (cfg.match_low > 8 || matches < trainings);
+  }
+
   bool may_be_high(uint64_t e, std::string* why) const {
     uint64_t trainings = 0, matches = 0;
     window(e, &trainings, &matches);
@@ -592,6 +600,7 @@ struct Model::Impl {
       return false;
     }
     if (!to_sampled) return may_be_high(end, why);
+    if (int64_t(end) >= first_low && may_be_very_low(end)) return true;
     if (int64_t(end) < first_low + 1) {
       *why = format("epoch end %llu comes before two epochs that may be low (first %lld)",
                     static_cast<unsigned long long>(end), static_cast<long long>(first_low));

@@ -14,50 +14,50 @@ module tb_thr;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                       clk;
-  logic                       rst_n;
-  wry_cfg_t                   cfg;
-  logic                       acc_valid;
-  wry_ev_type_e               acc_type;
-  logic                       acc_late;
-  logic                       method_load;
-  logic                       upd_valid;
-  wry_upd_res_t               upd_res;
-  logic                       combine_idle;
-  logic                       rank_idle;
-  logic                       pfq_idle;
-  logic                       probe_idle;
-  logic         [EPOCH_W-1:0] decay_epoch;
-  logic                       sampled;
+  logic                         clk;
+  logic                         rst_n;
+  wry_cfg_t                     cfg;
+  logic                         acc_valid;
+  wry_ev_type_e                 acc_type;
+  logic                         acc_late;
+  logic                         method_load;
+  logic                         upd_valid;
+  wry_upd_res_t                 upd_res;
+  logic                         combine_idle;
+  logic                         rank_idle;
+  logic                         pfq_idle;
+  logic                         probe_idle;
+  logic         [  EPOCH_W-1:0] decay_epoch;
+  logic                         sampled;
   logic         [SAMPLED_W-1:0] sampled_entries;
-  logic         [        2:0] degree;
-  logic                       cg_pred_en;
-  logic                       cg_pfq_en;
-  logic                       ls_allow;
-  wry_pmu_thr_t               pmu;
+  logic         [          2:0] degree;
+  logic                         cg_pred_en;
+  logic                         cg_pfq_en;
+  logic                         ls_allow;
+  wry_pmu_thr_t                 pmu;
 
   wry_thr u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cfg_i         (cfg),
-      .acc_valid_i   (acc_valid),
-      .acc_type_i    (acc_type),
-      .acc_late_i    (acc_late),
-      .method_load_i (method_load),
-      .upd_valid_i   (upd_valid),
-      .upd_res_i     (upd_res),
-      .combine_idle_i(combine_idle),
-      .rank_idle_i   (rank_idle),
-      .pfq_idle_i    (pfq_idle),
-      .probe_idle_i  (probe_idle),
-      .decay_epoch_o (decay_epoch),
-      .sampled_o     (sampled),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .acc_valid_i      (acc_valid),
+      .acc_type_i       (acc_type),
+      .acc_late_i       (acc_late),
+      .method_load_i    (method_load),
+      .upd_valid_i      (upd_valid),
+      .upd_res_i        (upd_res),
+      .combine_idle_i   (combine_idle),
+      .rank_idle_i      (rank_idle),
+      .pfq_idle_i       (pfq_idle),
+      .probe_idle_i     (probe_idle),
+      .decay_epoch_o    (decay_epoch),
+      .sampled_o        (sampled),
       .sampled_entries_o(sampled_entries),
-      .degree_o      (degree),
-      .cg_pred_en_o  (cg_pred_en),
-      .cg_pfq_en_o   (cg_pfq_en),
-      .ls_allow_o    (ls_allow),
-      .pmu_o         (pmu)
+      .degree_o         (degree),
+      .cg_pred_en_o     (cg_pred_en),
+      .cg_pfq_en_o      (cg_pfq_en),
+      .ls_allow_o       (ls_allow),
+      .pmu_o            (pmu)
   );
 
   initial begin
@@ -90,6 +90,7 @@ module tb_thr;
   int m_entries;
   int m_exits;
   int m_single_low;
+  int m_very_low;
   int n_useful;
   int n_late;
   int n_unused;
@@ -106,20 +107,25 @@ module tb_thr;
     end
   endfunction
 
-  // The first rule of the epoch table that holds. An epoch is low only in
-  // full mode, and the epoch in which an exit takes effect is never low.
+  // The first rule of the epoch table that holds. An epoch is low or very
+  // low only in full mode, and the epoch in which an exit takes effect is
+  // neither.
   function automatic void apply_rules(int useful, int unused, int trainings, int match_count);
     int mode_before;
     bit acc_low;
     bit low;
+    bit very_low;
     mode_before = m_sampled;
     acc_low = useful + unused > 0 && 8 * useful < int'(cfg.acc_low) * (useful + unused);
     low = !m_sampled && !m_after_exit &&
           ((trainings > 0 && 8 * match_count < int'(cfg.match_low) * trainings) ||
            (acc_low && m_degree == 1));
+    very_low = !m_sampled && !m_after_exit &&
+               trainings > 0 && 32 * match_count < int'(cfg.match_low) * trainings;
     if (cfg.throttle_en) begin
       if (!m_sampled) begin
-        if (low && m_low) begin
+        if (very_low) m_very_low++;
+        if (very_low || (low && m_low)) begin
           m_sampled = 1;
         end else if (acc_low) begin
           m_degree = (m_degree > 1) ? m_degree / 2 : 1;
@@ -131,7 +137,7 @@ module tb_thr;
         m_degree  = 1;
       end
     end
-    if (low && !m_low && !m_sampled) m_single_low++;
+    if (low && !very_low && !m_low && !m_sampled) m_single_low++;
     m_after_exit = mode_before && !m_sampled;
     m_low        = low;
     if (m_sampled != mode_before) m_modes++;
@@ -146,8 +152,12 @@ module tb_thr;
   always @(posedge clk) begin
     if (rst_n && acc_valid) begin
       check(int'(decay_epoch) == (((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15),
-            $sformatf("stamp of event %0d: %0d, expected %0d", n_events, decay_epoch,
-                      ((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15));
+            $sformatf(
+            "stamp of event %0d: %0d, expected %0d",
+            n_events,
+            decay_epoch,
+            ((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15
+            ));
       n_events <= n_events + 1;
     end
   end
@@ -168,7 +178,11 @@ module tb_thr;
   endtask
 
   // A negative percentage is drawn at random
-  task automatic run_epoch(input int useful_pct_in = -1, input int match_pct_in = -1);
+  // With match_exact set, a training comes every third event and exactly the
+  // first match_exact of them match, so directed epochs do not depend on the
+  // random counts.
+  task automatic run_epoch(input int useful_pct_in = -1, input int match_pct_in = -1,
+                           input int match_exact = -1);
     int useful_pct;
     int match_pct;
     int useful;
@@ -205,7 +219,15 @@ module tb_thr;
       m_events++;
 
       upd_valid <= 1'b0;
-      if (e + 1 < int'(EPOCH_LEN) && ($urandom % 3) == 0) begin
+      if (match_exact >= 0) begin
+        if (e + 1 < int'(EPOCH_LEN) && (e % 3) == 0) begin
+          upd_valid           <= 1'b1;
+          upd_res             <= '0;
+          upd_res.outcome     <= UPD_CHANGED;
+          upd_res.all_present <= trainings < match_exact;
+          trainings++;
+        end
+      end else if (e + 1 < int'(EPOCH_LEN) && ($urandom % 3) == 0) begin
         int o;
         o = $urandom % 4;
         upd_valid           <= 1'b1;
@@ -269,6 +291,7 @@ module tb_thr;
     m_entries       = 0;
     m_exits         = 0;
     m_single_low    = 0;
+    m_very_low      = 0;
     n_useful        = 0;
     n_late          = 0;
     n_unused        = 0;
@@ -323,28 +346,37 @@ module tb_thr;
       end
     end
 
-    // Entry needs two low epochs running, exit on a high match rate
+    // Entry needs two low epochs running or one very low epoch, exit on a
+    // high match rate. Sixteen trainings with two matches are low but not
+    // very low at MATCH_LOW 2.
     for (int i = 0; i < 6 && (m_sampled || m_low); i++) run_epoch(100, 100);
     check(!sampled && !m_low, "full mode before the directed epochs");
-    run_epoch(100, 0);
+    run_epoch(100, 0, 2);
     check(!sampled, "one low epoch keeps full mode");
     run_epoch(100, 100);
-    run_epoch(100, 0);
+    run_epoch(100, 0, 2);
     check(!sampled, "low epochs apart keep full mode");
-    run_epoch(100, 0);
+    run_epoch(100, 0, 2);
     check(sampled, "two low epochs running enter sampled mode");
     run_epoch(100, 0);
     run_epoch(0, 0);
     check(sampled, "low match rate keeps sampled mode");
     run_epoch(50, 100);
     check(!sampled && degree == 3'd1, "high match rate returns to full mode at degree 1");
-    run_epoch(100, 0);
-    run_epoch(100, 0);
-    check(!sampled, "epoch after an exit is not low");
-    run_epoch(100, 0);
+    run_epoch(100, 0, 0);
+    check(!sampled, "epoch after an exit is not very low");
+    run_epoch(100, 0, 2);
+    check(!sampled, "one low epoch after an exit keeps full mode");
+    run_epoch(100, 0, 2);
     check(sampled, "entry after an exit needs two further low epochs");
     run_epoch(100, 100);
     check(!sampled, "exit again");
+    run_epoch(100, 100);
+    run_epoch(100, 100);
+    run_epoch(100, 0, 0);
+    check(sampled, "one very low epoch enters sampled mode");
+    run_epoch(100, 100);
+    check(!sampled, "exit after the very low entry");
 
     // Accuracy alone at degree 1 is low too
     run_epoch(100, 100);
@@ -386,6 +418,7 @@ module tb_thr;
     check(n_modes == m_modes, $sformatf("mode changes %0d, expected %0d", n_modes, m_modes));
     check(m_modes >= 4, $sformatf("only %0d mode changes exercised", m_modes));
     check(m_single_low >= 4, $sformatf("only %0d single low epochs exercised", m_single_low));
+    check(m_very_low >= 2, $sformatf("only %0d very low epochs exercised", m_very_low));
     $display("tb_thr: %0d epochs, %0d mode changes (%0d entries, %0d exits), %0d single low",
              m_epochs, m_modes, m_entries, m_exits, m_single_low);
     $display("%0d passed, %0d failed", passed, failed);
