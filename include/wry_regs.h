@@ -241,6 +241,6 @@
 #define WRY_PMU_MODE_CHANGES          47u
 #define WRY_PMU_SHED_TRAIN            48u
 #define WRY_PMU_WB_DISCARD            49u
-#define WRY_PMU_KEYS_WITHHELD         50u
+#define WRY_PMU_SHED_TRAIN_NEW        50u
 
 #endif /* WRY_REGS_H */

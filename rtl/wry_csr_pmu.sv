@@ -73,7 +73,7 @@ module wry_csr_pmu
   localparam int unsigned CNT_MODE_CHANGES = 47;
   localparam int unsigned CNT_SHED_TRAIN = 48;
   localparam int unsigned CNT_WB_DISCARD = 49;
-  localparam int unsigned CNT_KEYS_WITHHELD = 50;
+  localparam int unsigned CNT_SHED_TRAIN_NEW = 50;
 
   // ===========================================================================
   // Increment map
@@ -137,7 +137,7 @@ module wry_csr_pmu
     amount_d[CNT_MODE_CHANGES]     = AMT_W'(pmu_thr_i.mode_change);
     amount_d[CNT_SHED_TRAIN]       = AMT_W'(pmu_pctab_i.shed_train);
     amount_d[CNT_WB_DISCARD]       = AMT_W'(pmu_mdc_i.wb_discard);
-    amount_d[CNT_KEYS_WITHHELD]    = AMT_W'(pmu_pctab_i.key_withheld);
+    amount_d[CNT_SHED_TRAIN_NEW]   = AMT_W'(pmu_pctab_i.shed_train_new);
   end
 
 

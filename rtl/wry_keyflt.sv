@@ -111,20 +111,91 @@ module wry_keyflt
   assign read_hash        = query_valid_i ? query_i : pf_query_i;
 
   // ===========================================================================
-  // Filter arrays
+  // Held insertions
   // ===========================================================================
-  // An insertion into a word that is not valid writes the whole word, so bits
-  // left from before the bank was cleared never reappear.
+  // The arrays return garbage when a read meets a write of the same word, so
+  // such a write is held for a later cycle instead. Each bank holds at most
+  // one, because two held insertions of one bank always share the read word
+  // and are merged.
+  typedef struct packed {
+    logic                  valid;
+    logic [FLT_WORD_W-1:0] word;
+    flt_word_t             bits;
+    logic                  full;
+  } held_t;
+
+  held_t     [NUM_BANKS-1:0] held_q;
+  held_t     [NUM_BANKS-1:0] held_d;
+  held_t                     incoming;
   logic      [NUM_BANKS-1:0] bank_we;
-  logic      [NUM_BANKS-1:0] bank_hit;
-  flt_word_t                 write_mask;
+  held_t     [NUM_BANKS-1:0] bank_write;
   flt_word_t [NUM_BANKS-1:0] ram_rdata;
 
-  assign write_mask = insert_word_valid ? insert_bits : '1;
+  // A word that is not valid is written whole, so bits left from before the
+  // bank was cleared never reappear.
+  assign incoming.valid = insert_en;
+  assign incoming.word  = insert_i.word;
+  assign incoming.bits  = insert_bits;
+  assign incoming.full  = ~insert_word_valid;
 
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      held_t arriving;
+      held_t merged;
+      logic  held_blocked;
+      logic  arriving_blocked;
+
+      arriving         = incoming;
+      arriving.valid   = insert_en & (active_q == 1'(b));
+      merged           = held_q[b];
+      merged.bits      = held_q[b].bits | arriving.bits;
+      merged.full      = held_q[b].full | arriving.full;
+
+      held_blocked     = read_en & (held_q[b].word == read_hash.word);
+      arriving_blocked = read_en & (arriving.word == read_hash.word);
+
+      bank_write[b]    = '0;
+      held_d[b]        = held_q[b];
+
+      if (held_q[b].valid && arriving.valid && (held_q[b].word == arriving.word)) begin
+        if (held_blocked) begin
+          held_d[b] = merged;
+        end else begin
+          bank_write[b] = merged;
+          held_d[b]     = '0;
+        end
+      end else if (held_q[b].valid && !held_blocked) begin
+        bank_write[b] = held_q[b];
+        held_d[b]     = arriving;
+      end else if (held_q[b].valid) begin
+        if (arriving.valid) begin
+          bank_write[b] = arriving;
+        end
+      end else if (arriving.valid && arriving_blocked) begin
+        held_d[b] = arriving;
+      end else begin
+        bank_write[b] = arriving;
+      end
+
+      if (clear_i || (rotate && (active_q != 1'(b)))) begin
+        held_d[b] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  // ===========================================================================
+  // Filter arrays
+  // ===========================================================================
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign bank_we[b]  = insert_en & (active_q == 1'(b));
-    assign bank_hit[b] = bank_we[b] & read_en & (insert_i.word == read_hash.word);
+    assign bank_we[b] = bank_write[b].valid;
 
     wry_ram_1r1w #(
         .DEPTH(FLT_WORDS),
@@ -135,9 +206,9 @@ module wry_keyflt
         .raddr_i(read_hash.word),
         .rdata_o(ram_rdata[b]),
         .we_i   (bank_we[b]),
-        .waddr_i(insert_i.word),
-        .wmask_i(write_mask),
-        .wdata_i(insert_bits)
+        .waddr_i(bank_write[b].word),
+        .wmask_i(bank_write[b].full ? '1 : bank_write[b].bits),
+        .wdata_i(bank_write[b].bits)
     );
   end
 
@@ -148,66 +219,44 @@ module wry_keyflt
   logic                       resp_event_q;
   logic      [FLT_WORD_W-1:0] resp_word_q;
   flt_word_t                  resp_mask_q;
-  logic      [ NUM_BANKS-1:0] fwd_hit_q;
-  logic                       fwd_full_q;
-  flt_word_t                  fwd_bits_q;
-  flt_word_t                  fwd_old_q;
-  logic                       prev_valid_q;
-  logic      [FLT_WORD_W-1:0] prev_word_q;
-  flt_word_t [ NUM_BANKS-1:0] prev_data_q;
 
-  // The PC table inserts a line two cycles after its query, so the answer it
-  // got one cycle before the insertion holds the word as it stood. That
-  // answer stands in for the array when the insertion meets a read of its
-  // word and the array returns garbage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
       resp_event_q <= 1'b0;
       resp_word_q  <= '0;
       resp_mask_q  <= '0;
-      fwd_hit_q    <= '0;
-      fwd_full_q   <= 1'b0;
-      fwd_bits_q   <= '0;
-      fwd_old_q    <= '0;
     end else begin
       resp_valid_q <= read_en;
       resp_event_q <= query_valid_i;
-      fwd_hit_q    <= bank_hit;
       if (read_en) begin
         resp_word_q <= read_hash.word;
         resp_mask_q <= bit_mask(read_hash.bitpos);
-        fwd_full_q  <= ~insert_word_valid;
-        fwd_bits_q  <= insert_bits;
-        fwd_old_q   <= prev_data_q[active_q];
       end
     end
   end
 
-  // Word as of the end of the answer cycle: the array word, the insertion of
-  // the query cycle when it hit the word, then the insertion, rotation and
-  // clear of the answer cycle itself.
+  // Word as of the end of the answer cycle: the array word and the held
+  // insertion of its word, then the insertion, rotation and clear of the
+  // answer cycle itself.
   flt_word_t [NUM_BANKS-1:0] resp_data;
   logic      [NUM_BANKS-1:0] bank_member;
   logic                      member;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
+      logic      held_hit;
       flt_word_t base;
       flt_word_t word;
-      if (!fwd_hit_q[b]) begin
-        base = ram_rdata[b];
-      end else if (fwd_full_q) begin
-        base = '0;
-      end else begin
-        base = fwd_old_q;
+
+      held_hit = held_q[b].valid & (held_q[b].word == resp_word_q);
+      base     = (held_hit && held_q[b].full) ? '0 : ram_rdata[b];
+      if (held_hit) begin
+        base = base | held_q[b].bits;
       end
 
-      word = '0;
-      if (word_valid_q[b][resp_word_q]) begin
-        word = base | (fwd_hit_q[b] ? fwd_bits_q : '0);
-      end
-      if (bank_we[b] && (insert_i.word == resp_word_q)) begin
+      word = word_valid_q[b][resp_word_q] ? base : '0;
+      if (insert_en && (active_q == 1'(b)) && (insert_i.word == resp_word_q)) begin
         word = word | insert_bits;
       end
 
@@ -216,22 +265,7 @@ module wry_keyflt
     end
   end
 
-  assign member = |bank_member;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_valid_q <= 1'b0;
-      prev_word_q  <= '0;
-      prev_data_q  <= '0;
-    end else begin
-      prev_valid_q <= resp_valid_q;
-      if (resp_valid_q) begin
-        prev_word_q <= resp_word_q;
-        prev_data_q <= resp_data;
-      end
-    end
-  end
-
+  assign member            = |bank_member;
   assign member_o          = resp_event_q & member;
   assign pf_member_valid_o = resp_valid_q & ~resp_event_q;
   assign pf_member_o       = member;
@@ -242,8 +276,12 @@ module wry_keyflt
   `WRY_ASSERT_KNOWN(a_query_valid_known, query_valid_i)
   `WRY_ASSERT_KNOWN(a_insert_valid_known, insert_valid_i)
   `WRY_ASSERT_KNOWN(a_member_known, member_o)
-  `WRY_ASSERT(a_insert_has_old_word,
-              (|bank_hit && insert_word_valid) |-> (prev_valid_q && (prev_word_q == insert_i.word)))
+  `WRY_ASSERT(a_write_clear_of_read_bank0,
+              (bank_we[0] && read_en) |-> (bank_write[0].word != read_hash.word))
+  `WRY_ASSERT(a_write_clear_of_read_bank1,
+              (bank_we[1] && read_en) |-> (bank_write[1].word != read_hash.word))
+  `WRY_ASSERT(a_held_word_valid_bank0, held_q[0].valid |-> word_valid_q[0][held_q[0].word])
+  `WRY_ASSERT(a_held_word_valid_bank1, held_q[1].valid |-> word_valid_q[1][held_q[1].word])
   `WRY_ASSERT(a_pf_answer, (pf_query_valid_i && pf_query_ready_o) |=> pf_member_valid_o)
   `WRY_ASSERT(a_pf_loses, query_valid_i |=> !pf_member_valid_o)
 

@@ -82,93 +82,119 @@ module wry_pctab
   logic    [    PLRU_W-1:0] plru_q       [   PC_SETS];
 
   // ===========================================================================
-  // Stage A: acceptance and filter query
+  // Stage A: filter query, set lookup and history read
   // ===========================================================================
-  // An access is taken only while the request queue holds a free entry for
-  // a new-key training of every access in the pipeline, this one included.
-  // Member requests are shed before they reach that room, so the wait only
-  // starts once new-key trainings have used up the reserve.
-  logic [REQ_CNT_W-1:0] req_count;
-  logic [REQ_CNT_W-1:0] req_free;
-  logic                 a_fire;
-  logic                 b_valid_q;
-  logic                 c_valid_q;
+  logic ready_q;
+  logic a_fire;
+  logic b_valid_q;
+  logic c_valid_q;
 
-  assign req_free          = REQ_CNT_W'(REQ_DEPTH) - req_count;
-  assign ev_ready_o        = req_free > (REQ_CNT_W'(b_valid_q) + REQ_CNT_W'(c_valid_q));
-  assign a_fire            = ev_valid_i & ev_ready_o;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign ev_ready_o        = ready_q;
+  assign a_fire            = ev_valid_i & ready_q;
 
   assign flt_query_valid_o = a_fire;
   assign flt_query_o       = wry_flt_hash(ev_i.ev.line, ev_i.ev.part, ev_i.ev.ns);
 
-  wry_event_t    b_ev_q;
-  wry_flt_hash_t b_flt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_ev_q    <= '0;
-      b_flt_q   <= '0;
-    end else begin
-      b_valid_q <= a_fire;
-      if (a_fire) begin
-        b_ev_q  <= ev_i;
-        b_flt_q <= flt_query_o;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage B: set lookup and allocation
-  // ===========================================================================
+  // The lookup runs here so that the history ring is read a stage early and
+  // the key trained by an access is known before its filter insertion is
+  // due. The access in stage B writes its set at the same edge, so its way
+  // and pseudo-LRU bits are taken from stage B.
+  logic [PC_SET_W-1:0] a_set;
+  pc_tag_t             a_tag;
+  logic                a_same_set;
+  logic [ PC_WAYS-1:0] a_way_hit;
+  logic [ PC_WAYS-1:0] a_way_free;
+  logic                a_hit;
+  logic [PC_WAY_W-1:0] a_hit_way;
+  logic [PC_WAY_W-1:0] a_free_way;
+  logic [PC_WAY_W-1:0] a_victim;
+  logic [PC_WAY_W-1:0] a_way;
+  logic [  PLRU_W-1:0] a_plru;
   logic [PC_SET_W-1:0] b_set;
+  logic [PC_WAY_W-1:0] b_way_q;
   pc_tag_t             b_tag;
-  logic [ PC_WAYS-1:0] b_way_hit;
-  logic [ PC_WAYS-1:0] b_way_free;
-  logic                b_hit;
-  logic [PC_WAY_W-1:0] b_hit_way;
-  logic [PC_WAY_W-1:0] b_free_way;
-  logic [PC_WAY_W-1:0] b_victim;
-  logic [PC_WAY_W-1:0] b_way;
-  logic [PC_IDX_W-1:0] b_idx;
-  logic                b_alloc;
-  logic [  PLRU_W-1:0] b_plru;
   logic [  PLRU_W-1:0] b_plru_next;
 
-  assign b_set = wry_pc_set(b_ev_q.ev.pc_hash);
-  assign b_tag = pc_tag_t'(wry_pc_tag(b_ev_q.ev.pc_hash, b_ev_q.ev.part, b_ev_q.ev.ns));
+  assign a_set      = wry_pc_set(ev_i.ev.pc_hash);
+  assign a_tag      = pc_tag_t'(wry_pc_tag(ev_i.ev.pc_hash, ev_i.ev.part, ev_i.ev.ns));
+  assign a_same_set = b_valid_q & (b_set == a_set);
 
   always_comb begin
-    b_hit_way  = '0;
-    b_free_way = '0;
+    a_hit_way  = '0;
+    a_free_way = '0;
     for (int w = 0; w < PC_WAYS; w++) begin
-      b_way_hit[w]  = entry_valid_q[{b_set, PC_WAY_W'(w)}] &
-                      (tag_q[{b_set, PC_WAY_W'(w)}] == b_tag);
-      b_way_free[w] = ~entry_valid_q[{b_set, PC_WAY_W'(w)}];
+      logic    valid;
+      pc_tag_t tag;
+      valid = entry_valid_q[{a_set, PC_WAY_W'(w)}];
+      tag   = tag_q[{a_set, PC_WAY_W'(w)}];
+      if (a_same_set && (b_way_q == PC_WAY_W'(w))) begin
+        valid = 1'b1;
+        tag   = b_tag;
+      end
+      a_way_hit[w]  = valid & (tag == a_tag);
+      a_way_free[w] = ~valid;
     end
     for (int w = PC_WAYS - 1; w >= 0; w--) begin
-      if (b_way_hit[w]) b_hit_way = PC_WAY_W'(w);
-      if (b_way_free[w]) b_free_way = PC_WAY_W'(w);
+      if (a_way_hit[w]) a_hit_way = PC_WAY_W'(w);
+      if (a_way_free[w]) a_free_way = PC_WAY_W'(w);
     end
   end
 
   // Tree pseudo-LRU: bit 0 is the root, bit 1 covers ways 0 and 1, bit 2
   // covers ways 2 and 3.
-  assign b_plru   = plru_q[b_set];
-  assign b_victim = b_plru[0] ? {1'b1, b_plru[2]} : {1'b0, b_plru[1]};
-  assign b_hit    = |b_way_hit;
-  assign b_way    = b_hit ? b_hit_way : (|b_way_free) ? b_free_way : b_victim;
-  assign b_idx    = {b_set, b_way};
-  assign b_alloc  = b_valid_q & ~b_hit;
+  assign a_plru   = a_same_set ? b_plru_next : plru_q[a_set];
+  assign a_victim = a_plru[0] ? {1'b1, a_plru[2]} : {1'b0, a_plru[1]};
+  assign a_hit    = |a_way_hit;
+  assign a_way    = a_hit ? a_hit_way : (|a_way_free) ? a_free_way : a_victim;
+
+  wry_event_t    b_ev_q;
+  logic          b_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_ev_q    <= '0;
+      b_hit_q   <= 1'b0;
+      b_way_q     <= '0;
+    end else begin
+      b_valid_q <= a_fire;
+      if (a_fire) begin
+        b_ev_q  <= ev_i;
+        b_hit_q <= a_hit;
+        b_way_q   <= a_way;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage B: entry state
+  // ===========================================================================
+  logic [PC_IDX_W-1:0] b_idx;
+  logic                b_alloc;
+  logic [  PLRU_W-1:0] b_plru;
+
+  assign b_set   = wry_pc_set(b_ev_q.ev.pc_hash);
+  assign b_tag   = pc_tag_t'(wry_pc_tag(b_ev_q.ev.pc_hash, b_ev_q.ev.part, b_ev_q.ev.ns));
+  assign b_idx   = {b_set, b_way_q};
+  assign b_alloc = b_valid_q & ~b_hit_q;
+  assign b_plru  = plru_q[b_set];
 
   always_comb begin
     b_plru_next = b_plru;
-    if (!b_way[1]) begin
+    if (!b_way_q[1]) begin
       b_plru_next[0] = 1'b1;
-      b_plru_next[1] = ~b_way[0];
+      b_plru_next[1] = ~b_way_q[0];
     end else begin
       b_plru_next[0] = 1'b0;
-      b_plru_next[2] = ~b_way[0];
+      b_plru_next[2] = ~b_way_q[0];
     end
   end
 
@@ -181,23 +207,22 @@ module wry_pctab
   logic [KEY_SLOT_W-1:0] e_key_ptr;
   logic [ KEY_SLOTS-1:0] e_key_valid;
 
-  assign e_acc       = b_hit ? acc_q[b_idx] : '0;
-  assign e_warm      = b_hit & warm_q[b_idx];
-  assign e_sparse    = b_hit ? sparse_q[b_idx] : '0;
-  assign e_batch     = b_hit ? batch_q[b_idx] : '0;
-  assign e_key_ptr   = b_hit ? key_ptr_q[b_idx] : '0;
-  assign e_key_valid = b_hit ? key_valid_q[b_idx] : '0;
-  assign e_gen       = b_hit ? gen_q[b_idx] : gen_q[b_idx] + 1'b1;
+  assign e_acc       = b_hit_q ? acc_q[b_idx] : '0;
+  assign e_warm      = b_hit_q & warm_q[b_idx];
+  assign e_sparse    = b_hit_q ? sparse_q[b_idx] : '0;
+  assign e_batch     = b_hit_q ? batch_q[b_idx] : '0;
+  assign e_key_ptr   = b_hit_q ? key_ptr_q[b_idx] : '0;
+  assign e_key_valid = b_hit_q ? key_valid_q[b_idx] : '0;
+  assign e_gen       = b_hit_q ? gen_q[b_idx] : gen_q[b_idx] + 1'b1;
 
   // ===========================================================================
-  // Stage B: key decision, predict and batch trigger
+  // Stage B: key decision and predict
   // ===========================================================================
+  logic [REQ_CNT_W-1:0] req_count;
+  logic [REQ_CNT_W-1:0] req_free;
   logic                 sparse_reached;
   logic [SPARSE_W:0]    sparse_step;
   logic                 in_class;
-  logic                 new_candidate;
-  logic                 withhold_q;
-  logic                 withhold;
   logic                 make_new;
   logic                 is_key;
   logic [ ACC_W-1:0]    acc_next;
@@ -210,17 +235,14 @@ module wry_pctab
   wry_md_req_t          predict_req;
   hist_slot_t           new_slot;
 
+  assign req_free       = REQ_CNT_W'(REQ_DEPTH) - req_count;
   assign sparse_step    = {1'b0, e_sparse} + 1'b1;
   assign sparse_reached = sparse_step >= {1'b0, cfg_i.sparsity};
   assign in_class       = wry_sample_class(b_ev_q.ev.line) == '0;
 
   // The counter resets at every S-th non-member access in either mode, but
-  // in sampled mode only a line of the sampled class becomes a key. A line
-  // that would be new is withheld while the metadata path is short of room
-  // for its training, and is then treated like an out-of-class line.
-  assign new_candidate  = ~flt_member_i & sparse_reached & (~sampled_i | in_class);
-  assign withhold       = new_candidate & withhold_q;
-  assign make_new       = new_candidate & ~withhold_q;
+  // in sampled mode only a line of the sampled class becomes a key.
+  assign make_new       = ~flt_member_i & sparse_reached & (~sampled_i | in_class);
   assign is_key         = flt_member_i | make_new;
   assign acc_next       = e_acc + 1'b1;
 
@@ -233,10 +255,8 @@ module wry_pctab
   assign new_slot.key      = is_key;
   assign new_slot.line     = b_ev_q.ev.line;
 
-  // The training of the access in stage C goes first, so a predict leaves it
-  // one more entry.
   assign predict      = b_valid_q & is_key & ~sampled_i;
-  assign predict_room = req_free >= (REQ_CNT_W'(REQ_RESERVE) + REQ_CNT_W'(c_valid_q));
+  assign predict_room = req_free >= REQ_CNT_W'(REQ_RESERVE);
   assign predict_push = predict & predict_room;
   assign predict_shed = predict & ~predict_room;
 
@@ -258,25 +278,6 @@ module wry_pctab
     predict_req.pc.key_acc  = e_acc;
     predict_req.hist        = hist_len;
   end
-
-  // Filter insertion, registered
-  logic          insert_valid_q;
-  wry_flt_hash_t insert_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      insert_valid_q <= 1'b0;
-      insert_q       <= '0;
-    end else begin
-      insert_valid_q <= b_valid_q & make_new;
-      if (b_valid_q) begin
-        insert_q <= b_flt_q;
-      end
-    end
-  end
-
-  assign flt_insert_valid_o = insert_valid_q;
-  assign flt_insert_o       = insert_q;
 
   // Batch trigger, full mode only
   logic            [BATCH_W-1:0] batch_step;
@@ -419,84 +420,43 @@ module wry_pctab
   end
 
   // ===========================================================================
-  // Stage C registers
+  // Stage B: history ring
   // ===========================================================================
-  logic       [  PC_IDX_W-1:0] c_idx_q;
-  logic       [     GEN_W-1:0] c_gen_q;
-  logic       [     ACC_W-1:0] c_acc_q;
-  logic                        c_hist_ok_q;
-  logic                        c_sampled_q;
-  logic                        c_shed_predict_q;
-  logic                        c_withheld_q;
-  wry_event_t                  c_ev_q;
-  hist_slot_t                  c_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_valid_q        <= 1'b0;
-      c_idx_q          <= '0;
-      c_gen_q          <= '0;
-      c_acc_q          <= '0;
-      c_hist_ok_q      <= 1'b0;
-      c_sampled_q      <= 1'b0;
-      c_shed_predict_q <= 1'b0;
-      c_withheld_q     <= 1'b0;
-      c_ev_q           <= '0;
-      c_slot_q         <= '0;
-    end else begin
-      c_valid_q <= b_valid_q;
-      if (b_valid_q) begin
-        c_idx_q          <= b_idx;
-        c_gen_q          <= e_gen;
-        c_acc_q          <= e_acc;
-        c_hist_ok_q      <= hist_ok;
-        c_sampled_q      <= sampled_i;
-        c_shed_predict_q <= predict_shed;
-        c_withheld_q     <= withhold;
-        c_ev_q           <= b_ev_q;
-        c_slot_q         <= new_slot;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage C: history ring
-  // ===========================================================================
-  // Stage C writes the slot of its access while stage B reads the ring of
-  // the next one, so the ring of an access that follows one of the same entry
-  // is taken whole from the forward register instead of the array.
+  // The ring of an access that follows one of the same entry is taken whole
+  // from the forward register, because its read met the write of the access
+  // before it.
   hist_slot_t [RING_DEPTH-1:0] ring_rdata;
   hist_slot_t [RING_DEPTH-1:0] ring_fwd_q;
   logic                        ring_fwd_valid_q;
   logic       [  PC_IDX_W-1:0] ring_fwd_idx_q;
-  hist_slot_t [RING_DEPTH-1:0] c_ring;
+  hist_slot_t [RING_DEPTH-1:0] b_ring;
   hist_slot_t [RING_DEPTH-1:0] ring_next;
-  logic       [RING_IDX_W-1:0] c_slot_idx;
+  logic       [RING_IDX_W-1:0] b_slot_idx;
   logic       [    RING_W-1:0] ring_wmask;
 
-  assign c_slot_idx = c_acc_q[RING_IDX_W-1:0];
+  assign b_slot_idx = e_acc[RING_IDX_W-1:0];
 
   wry_ram_1r1w #(
       .DEPTH(PC_ENTRIES),
       .WIDTH(RING_W)
   ) u_hist (
       .clk_i  (clk_i),
-      .re_i   (b_valid_q),
-      .raddr_i(b_idx),
+      .re_i   (a_fire),
+      .raddr_i({a_set, a_way}),
       .rdata_o(ring_rdata),
-      .we_i   (c_valid_q),
-      .waddr_i(c_idx_q),
+      .we_i   (b_valid_q),
+      .waddr_i(b_idx),
       .wmask_i(ring_wmask),
-      .wdata_i({RING_DEPTH{c_slot_q}})
+      .wdata_i({RING_DEPTH{new_slot}})
   );
 
-  assign c_ring = (ring_fwd_valid_q && (ring_fwd_idx_q == c_idx_q)) ? ring_fwd_q : ring_rdata;
+  assign b_ring = (ring_fwd_valid_q && (ring_fwd_idx_q == b_idx)) ? ring_fwd_q : ring_rdata;
 
   always_comb begin
-    ring_next                                       = c_ring;
-    ring_next[c_slot_idx]                           = c_slot_q;
+    ring_next                                       = b_ring;
+    ring_next[b_slot_idx]                           = new_slot;
     ring_wmask                                      = '0;
-    ring_wmask[c_slot_idx*HIST_SLOT_W+:HIST_SLOT_W] = '1;
+    ring_wmask[b_slot_idx*HIST_SLOT_W+:HIST_SLOT_W] = '1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -505,16 +465,16 @@ module wry_pctab
       ring_fwd_idx_q   <= '0;
       ring_fwd_q       <= '0;
     end else begin
-      ring_fwd_valid_q <= c_valid_q;
-      if (c_valid_q) begin
-        ring_fwd_idx_q <= c_idx_q;
+      ring_fwd_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        ring_fwd_idx_q <= b_idx;
         ring_fwd_q     <= ring_next;
       end
     end
   end
 
   // ===========================================================================
-  // Stage C: training
+  // Stage B: training
   // ===========================================================================
   logic        [ACC_W-1:0] train_acc;
   hist_slot_t              train_key;
@@ -524,31 +484,34 @@ module wry_pctab
   logic                    train_shed;
   wry_md_req_t             train_req;
 
-  assign train_acc  = c_acc_q - ACC_W'(hist_len);
-  assign train_key  = c_ring[train_acc[RING_IDX_W-1:0]];
+  assign train_acc  = e_acc - ACC_W'(hist_len);
+  assign train_key  = b_ring[train_acc[RING_IDX_W-1:0]];
 
   // A sampled-mode access trains only keys of the sampled class and keys made
-  // new before, which were inserted and must get their row.
-  assign train      = c_valid_q & c_hist_ok_q & train_key.key &
-                      (~c_sampled_q | train_key.is_new | train_key.in_class);
-  assign train_room = req_free >= REQ_CNT_W'(REQ_RESERVE);
-  assign train_push = train & (train_key.is_new | train_room);
-  assign train_shed = train & ~train_key.is_new & ~train_room;
+  // new before, whose rows must still be written.
+  assign train      = b_valid_q & hist_ok & train_key.key &
+                      (~sampled_i | train_key.is_new | train_key.in_class);
+
+  // The predict of the same access enters first. It needs four free entries,
+  // so the training finds room whenever one entry was free at the start.
+  assign train_room = req_free != '0;
+  assign train_push = train & train_room;
+  assign train_shed = train & ~train_room;
 
   // Successor j sits at index i - H + 1 + j. The last one is the current line.
   always_comb begin
     train_req             = '0;
     train_req.op          = MD_TRAIN;
-    train_req.part        = c_ev_q.ev.part;
-    train_req.ns          = c_ev_q.ev.ns;
-    train_req.row         = wry_row_index(train_key.line, c_ev_q.ev.ns,
-                                          cfg_i.part_size[c_ev_q.ev.part]);
-    train_req.key_tag     = wry_key_tag(train_key.line, c_ev_q.ev.ns);
+    train_req.part        = b_ev_q.ev.part;
+    train_req.ns          = b_ev_q.ev.ns;
+    train_req.row         = wry_row_index(train_key.line, b_ev_q.ev.ns,
+                                          cfg_i.part_size[b_ev_q.ev.part]);
+    train_req.key_tag     = wry_key_tag(train_key.line, b_ev_q.ev.ns);
     train_req.new_key     = train_key.is_new;
-    train_req.epoch       = c_ev_q.epoch;
-    train_req.seq         = c_ev_q.seq;
-    train_req.pc.idx      = c_idx_q;
-    train_req.pc.gen      = c_gen_q;
+    train_req.epoch       = b_ev_q.epoch;
+    train_req.seq         = b_ev_q.seq;
+    train_req.pc.idx      = b_idx;
+    train_req.pc.gen      = e_gen;
     train_req.pc.key_line = train_key.line;
     train_req.pc.key_acc  = train_acc;
     train_req.hist        = hist_len;
@@ -556,49 +519,79 @@ module wry_pctab
       logic [RING_IDX_W-1:0] succ_slot;
       succ_slot = train_acc[RING_IDX_W-1:0] + RING_IDX_W'(j + 1);
       if (4'(j + 1) == hist_len) begin
-        train_req.succ[j] = c_ev_q.ev.line;
+        train_req.succ[j] = b_ev_q.ev.line;
       end else if (4'(j + 1) < hist_len) begin
-        train_req.succ[j] = c_ring[succ_slot].line;
+        train_req.succ[j] = b_ring[succ_slot].line;
       end
     end
   end
 
   // ===========================================================================
+  // Filter insertion
+  // ===========================================================================
+  // A new key enters the filter with its training. The insertion is applied
+  // from a register in the next cycle, which is the answer cycle of the next
+  // access, and the filter folds it into that answer.
+  logic          insert_valid_q;
+  wry_flt_hash_t insert_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_valid_q <= 1'b0;
+      insert_q       <= '0;
+    end else begin
+      insert_valid_q <= train_push & train_key.is_new;
+      if (train_push) begin
+        insert_q <= wry_flt_hash(train_key.line, b_ev_q.ev.part, b_ev_q.ev.ns);
+      end
+    end
+  end
+
+  assign flt_insert_valid_o = insert_valid_q;
+  assign flt_insert_o       = insert_q;
+
+  // ===========================================================================
   // Request queue
   // ===========================================================================
-  // The training of the older access enters ahead of the predict of the
-  // younger one when both leave in one cycle.
   logic        [         1:0] req_in_valid;
   wry_md_req_t [         1:0] req_in;
   logic        [NUM_PART-1:0] req_busy;
 
-  assign req_in_valid[0] = train_push | predict_push;
-  assign req_in_valid[1] = train_push & predict_push;
-  assign req_in[0]       = train_push ? train_req : predict_req;
-  assign req_in[1]       = predict_req;
+  assign req_in_valid[0] = predict_push | train_push;
+  assign req_in_valid[1] = predict_push & train_push;
+  assign req_in[0]       = predict_push ? predict_req : train_req;
+  assign req_in[1]       = train_req;
 
   wry_pctab_reqbuf #(
       .DEPTH(REQ_DEPTH),
       .CNT_W(REQ_CNT_W)
   ) u_reqbuf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .in_valid_i      (req_in_valid),
-      .in_req_i        (req_in),
-      .out_valid_o     (md_req_valid_o),
-      .out_ready_i     (md_req_ready_i),
-      .out_o           (md_req_o),
-      .count_o         (req_count),
-      .part_busy_o     (req_busy),
-      .hist_i          (hist_len),
-      .access_valid_i  (b_valid_q),
-      .access_idx_i    (b_idx),
-      .access_alloc_i  (b_alloc),
-      .access_new_key_i(make_new),
-      .new_train_i     (train_push & train_key.is_new),
-      .new_train_idx_i (c_idx_q),
-      .withhold_o      (withhold_q)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (req_in_valid),
+      .in_req_i   (req_in),
+      .out_valid_o(md_req_valid_o),
+      .out_ready_i(md_req_ready_i),
+      .out_o      (md_req_o),
+      .count_o    (req_count),
+      .part_busy_o(req_busy)
   );
+
+  // The stage after B issues nothing, but stays busy so that a command sees
+  // the same window as before the queue.
+  logic [PART_W-1:0] c_part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_part_q  <= '0;
+    end else begin
+      c_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        c_part_q <= b_ev_q.ev.part;
+      end
+    end
+  end
 
   always_comb begin
     part_busy_o = req_busy;
@@ -606,7 +599,7 @@ module wry_pctab
       part_busy_o[b_ev_q.ev.part] = 1'b1;
     end
     if (c_valid_q) begin
-      part_busy_o[c_ev_q.ev.part] = 1'b1;
+      part_busy_o[c_part_q] = 1'b1;
     end
   end
 
@@ -623,24 +616,23 @@ module wry_pctab
       obs_q       <= '0;
       pmu_q       <= '0;
     end else begin
-      obs_valid_q <= c_valid_q;
-      if (c_valid_q) begin
-        obs_q.withheld     <= c_withheld_q;
-        obs_q.idx          <= c_idx_q;
-        obs_q.seq          <= c_ev_q.seq;
-        obs_q.sampled      <= c_sampled_q;
-        obs_q.shed_predict <= c_shed_predict_q;
+      obs_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        obs_q.idx          <= b_idx;
+        obs_q.seq          <= b_ev_q.seq;
+        obs_q.sampled      <= sampled_i;
+        obs_q.shed_predict <= predict_shed;
         obs_q.shed_train   <= train_shed;
       end
-      pmu_q.access       <= c_valid_q;
-      pmu_q.key          <= b_valid_q & is_key;
-      pmu_q.key_new      <= b_valid_q & make_new;
-      pmu_q.predict      <= predict_push;
-      pmu_q.shed_predict <= predict_shed;
-      pmu_q.train        <= train_push;
-      pmu_q.shed_train   <= train_shed;
-      pmu_q.pc_alloc     <= b_alloc;
-      pmu_q.key_withheld <= b_valid_q & withhold;
+      pmu_q.access         <= b_valid_q;
+      pmu_q.key            <= b_valid_q & is_key;
+      pmu_q.key_new        <= b_valid_q & make_new;
+      pmu_q.predict        <= predict_push;
+      pmu_q.shed_predict   <= predict_shed;
+      pmu_q.train          <= train_push;
+      pmu_q.shed_train     <= train_shed & ~train_key.is_new;
+      pmu_q.shed_train_new <= train_shed & train_key.is_new;
+      pmu_q.pc_alloc       <= b_alloc;
     end
   end
 
@@ -651,16 +643,15 @@ module wry_pctab
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `WRY_ASSERT(a_one_way_hit, b_valid_q |-> $onehot0(b_way_hit))
+  `WRY_ASSERT(a_one_way_hit, a_fire |-> $onehot0(a_way_hit))
   `WRY_ASSERT(a_member_known, b_valid_q |-> !$isunknown(flt_member_i))
-  `WRY_ASSERT(a_room_for_new_keys, req_free >= (REQ_CNT_W'(b_valid_q) + REQ_CNT_W'(c_valid_q)))
-  `WRY_ASSERT(a_new_train_pushed, (train && train_key.is_new) |-> train_push)
+  `WRY_ASSERT(a_ready_out_of_reset, ready_q |=> ev_ready_o)
+  `WRY_ASSERT(a_train_after_predict, (predict_push && train) |-> train_push)
   `WRY_ASSERT(a_no_predict_sampled, predict |-> !sampled_i)
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
-  `WRY_ASSERT(a_insert_after_query, flt_insert_valid_o |-> $past(flt_query_valid_o, 2))
+  `WRY_ASSERT(a_insert_with_training, flt_insert_valid_o |-> $past(train_push && train_key.is_new))
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
-  `WRY_ASSERT(a_withheld_not_key, (b_valid_q && withhold) |-> !is_key)
-  `WRY_ASSERT(a_withheld_no_request, obs_acc_valid_o && obs_acc_o.withheld |-> !obs_acc_o.shed_predict)
+  `WRY_ASSERT(a_shed_train_only_full, (b_valid_q && train_shed) |-> (req_count == REQ_CNT_W'(REQ_DEPTH)))
   `WRY_ASSERT_KNOWN(a_ready_known, ev_ready_o)
 
 endmodule

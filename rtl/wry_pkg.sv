@@ -370,7 +370,6 @@ package wry_pkg;
 
   // One record per access processed by the PC table, in event order
   typedef struct packed {
-    logic                                    withheld;
     logic [PC_IDX_W-1:0]                     idx;
     logic [SEQ_W-1:0]                        seq;
     logic                                    sampled;
@@ -474,7 +473,7 @@ package wry_pkg;
     logic pc_alloc;
     logic shed_predict;
     logic shed_train;
-    logic key_withheld;
+    logic shed_train_new;
   } wry_pmu_pctab_t;
 
   typedef struct packed {

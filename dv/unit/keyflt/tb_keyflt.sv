@@ -182,9 +182,9 @@ module tb_keyflt;
     prev_read_hash   = read_hash;
   endtask
 
-  // Masked insertions that met the read of their own word
+  // Cycles with an insertion held back by a read of its word
   always @(posedge clk_i) begin
-    if (rst_ni && (|u_dut.fwd_hit_q) && !u_dut.fwd_full_q) merged_hits++;
+    if (rst_ni && (u_dut.held_q[0].valid || u_dut.held_q[1].valid)) merged_hits++;
   end
 
   task automatic idle();
@@ -233,9 +233,8 @@ module tb_keyflt;
   // ===========================================================================
   // Scenarios
   // ===========================================================================
-  // Random traffic. An insertion is either the hash read two cycles earlier,
-  // as the PC table makes it, or a hash whose word this cycle's read does
-  // not touch.
+  // Random traffic. An insertion is the hash read two cycles earlier, any
+  // hash of the small word pool, or the word this cycle's read touches.
   task automatic run_random(input int unsigned cycles, input int unsigned rotate_count);
     reset_dut(rotate_count);
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -263,9 +262,10 @@ module tb_keyflt;
       if (prev2_read_valid && $urandom_range(99) < 45) begin
         iv = 1'b1;
         ih = prev2_read_hash;
-      end else if ($urandom_range(99) < 25) begin
+      end else if ($urandom_range(99) < 30) begin
+        iv = 1'b1;
         ih = pick_hash();
-        iv = !read_valid || (ih.word != read_hash.word);
+        if (read_valid && $urandom_range(2) == 0) ih.word = read_hash.word;
       end
       step(qv, qh, iv, ih, clr, pf_new, pf_h);
     end
@@ -355,6 +355,46 @@ module tb_keyflt;
       h = make_hash(301, i, i + 8, i + 16);
       step(1'b1, h, i >= 2, make_hash(301, i - 2, i + 6, i + 14), 1'b0, 1'b0, '0);
     end
+    flush_checks();
+  endtask
+
+  // Insertions that meet reads of their word for many cycles in a row are
+  // held and merged, and every answer in between includes them.
+  task automatic run_held();
+    wry_flt_hash_t base;
+    wry_flt_hash_t probe;
+
+    reset_dut(1000);
+    base  = make_hash(400, 1, 2, 3);
+    probe = make_hash(400, 30, 31, 32);
+    step(1'b0, '0, 1'b1, base, 1'b0, 1'b0, '0);
+    idle();
+    for (int i = 0; i < 12; i++) begin
+      step(1'b1, probe, i < 6, make_hash(400, 10 + i, 20 + i, 40 + i), 1'b0, 1'b0, '0);
+    end
+    step(1'b1, probe, 1'b1, probe, 1'b0, 1'b0, '0);
+    step(1'b1, probe, 1'b0, '0, 1'b0, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b1) errors++;
+    flush_checks();
+    expect_member(base, 1'b1, "first line after held insertions");
+    expect_member(make_hash(400, 15, 25, 45), 1'b1, "last held line");
+    expect_member(make_hash(400, 16, 26, 46), 1'b0, "line never inserted");
+
+    // A held insertion into a word that was not valid hides the bits left
+    // in the array from before the bank was cleared
+    reset_dut(2);
+    step(1'b0, '0, 1'b1, make_hash(401, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(402, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(403, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(404, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b1, make_hash(401, 1, 2, 3), 1'b1, make_hash(401, 7, 8, 9), 1'b0, 1'b0, '0);
+    step(1'b1, make_hash(401, 1, 2, 3), 1'b0, '0, 1'b0, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b0) errors++;
+    flush_checks();
+    expect_member(make_hash(401, 1, 2, 3), 1'b0, "old bits under a held whole-word write");
+    expect_member(make_hash(401, 7, 8, 9), 1'b1, "held whole-word write");
     flush_checks();
   endtask
 
@@ -451,7 +491,7 @@ module tb_keyflt;
       passed++;
     end else begin
       failed++;
-      $display("random: %0d errors, %0d members, %0d collisions, %0d merged, %0d rotations",
+      $display("random: %0d errors, %0d members, %0d collisions, %0d held, %0d rotations",
                errors - errors_start, ev_members, collisions, merged_hits, rotations);
     end
 
@@ -472,6 +512,14 @@ module tb_keyflt;
     end
 
     errors_start = errors;
+    run_held();
+    if (errors == errors_start) passed++;
+    else begin
+      failed++;
+      $display("held insertions: %0d errors", errors - errors_start);
+    end
+
+    errors_start = errors;
     run_clear();
     if (errors == errors_start) passed++;
     else begin
@@ -489,7 +537,7 @@ module tb_keyflt;
 
     $display("tb_keyflt: %0d checks, %0d event members, %0d pf lookups, %0d collisions", checks,
              ev_members, pf_accepted, collisions);
-    $display("tb_keyflt: %0d merged collisions, %0d rotations", merged_hits, rotations);
+    $display("tb_keyflt: %0d cycles with a held insertion, %0d rotations", merged_hits, rotations);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -109,33 +109,11 @@ module tb_pctab;
   // ===========================================================================
   // Reference model of the PC table
   // ===========================================================================
-  // The request queue is modelled with the shedding rule of the design notes:
-  // with f entries free at the start of a cycle, a member training of the
-  // access in the last stage enters when f >= 4, a predict of the access in
-  // the key stage when f >= 4 plus one for an access in the last stage, and
-  // a new-key training always. An access is taken only while f exceeds the
-  // number of accesses in the two stages.
-  //
-  // A line that would become a new key is withheld while the owed new-key
-  // trainings and the queued requests together reach the limit. The owed
-  // counts are summed per group of 8 entries and then in total, each step a
-  // cycle late, and the decision is taken a cycle after the total.
+  // Shedding rule of the request queue: with f entries free at the start of
+  // a cycle, the predict of the access in the key stage enters when f >= 4
+  // and its training, queued after it, when one entry is still free.
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_RESERVE = 4;
-  localparam int unsigned OWED_LIMIT = 4;
-  localparam int unsigned OWED_MAX = 15;
-  localparam int unsigned AGE_PERIOD = 2048;
-  localparam int unsigned GROUP_SIZE = 8;
-
-  typedef struct {
-    wry_event_t      ev;
-    int              idx;
-    bit [GEN_W-1:0]  gen;
-    int              i;
-    bit              sampled;
-    bit              shed_predict;
-    bit              withheld;
-  } stage_rec_t;
 
   flt_model                       m_flt;
   bit                             m_valid         [PC_ENTRIES];
@@ -154,18 +132,11 @@ module tb_pctab;
   bit                             m_hist_key      [PC_ENTRIES] [RING_DEPTH];
   bit                             m_hist_new      [PC_ENTRIES] [RING_DEPTH];
   bit              [         2:0] m_plru          [   PC_SETS];
-  int                             m_owed          [PC_ENTRIES];
-  bit                             m_touched       [PC_ENTRIES];
-  int                             m_group         [PC_ENTRIES / GROUP_SIZE];
-  int                             m_owed_sum;
-  bit                             m_withhold;
-  int                             m_age;
-  int                             m_hist_prev;
-  int                             m_new_idx;
-  int                             m_new_train_idx;
-  int                             m_access_idx;
-  bit                             m_access_alloc;
   logic                           exp_insert_valid;
+  wry_flt_hash_t                  exp_insert;
+  bit                             last_insert_valid;
+  wry_flt_hash_t                  last_insert_hash;
+  bit              [  LINE_W-1:0] pending_new_line[$];
 
   wry_md_req_t                    exp_req         [         $];
   logic                           exp_trig_valid;
@@ -173,9 +144,7 @@ module tb_pctab;
   logic                           exp_obs_valid;
   wry_obs_acc_t                   exp_obs;
   bit                             b_valid;
-  stage_rec_t                     b_rec;
-  bit                             c_valid;
-  stage_rec_t                     c_rec;
+  wry_event_t                     b_ev;
   int                             m_free;
 
   int                             errors;
@@ -189,24 +158,25 @@ module tb_pctab;
   int                             n_same_pc;
   int                             n_shed_predict;
   int                             n_shed_train;
-  int                             n_new_train_low;
+  int                             n_shed_train_new;
+  int                             n_insert;
+  int                             n_insert_next;
+  int                             n_new_not_member;
   int                             n_sampled_in_class;
   int                             n_sampled_out_class;
   int                             n_sampled_train_class;
   int                             n_sampled_train_new;
   int                             n_sampled_skip_member;
-  int                             n_wait;
+  int                             n_not_ready;
   int                             n_pmu_access;
   int                             n_pmu_predict;
   int                             n_pmu_train;
   int                             n_pmu_alloc;
   int                             n_pmu_shed_predict;
   int                             n_pmu_shed_train;
+  int                             n_pmu_shed_train_new;
   int                             n_pmu_key;
   int                             n_pmu_new;
-  int                             n_pmu_withheld;
-  int                             n_withheld;
-  int                             n_withheld_sampled;
   int                             last_idx;
   int                             last_access_idx;
   int                             prev_fire_idx;
@@ -226,27 +196,13 @@ module tb_pctab;
       for (int s = 0; s < KEY_SLOTS; s++) m_key_valid[e][s] = 1'b0;
     end
     for (int s = 0; s < PC_SETS; s++) m_plru[s] = '0;
-    for (int e = 0; e < PC_ENTRIES; e++) begin
-      m_owed[e]    = 0;
-      m_touched[e] = 1'b0;
-    end
-    foreach (m_group[g]) m_group[g] = 0;
-    // The first clock after reset is not stepped by the model. It advances
-    // the age counter and takes H as the previous value.
-    m_owed_sum       = 0;
-    m_withhold       = 1'b0;
-    m_age            = 1;
-    m_hist_prev      = int'(cfg.hist);
-    exp_insert_valid = 1'b0;
-    m_access_idx     = -1;
-    m_access_alloc   = 1'b0;
-    m_new_idx        = -1;
-    m_new_train_idx  = -1;
+    exp_insert_valid  = 1'b0;
+    last_insert_valid = 1'b0;
+    pending_new_line.delete();
     exp_req.delete();
     exp_trig_valid = 1'b0;
     exp_obs_valid  = 1'b0;
     b_valid        = 1'b0;
-    c_valid        = 1'b0;
     m_free         = QUEUE_DEPTH;
     last_idx       = -1;
   endfunction
@@ -297,28 +253,96 @@ module tb_pctab;
     return set * PC_WAYS + way;
   endfunction
 
-  // Key stage: lookup, key decision, history, predict and batch counter
-  function automatic void model_key_stage(wry_event_t e, bit c_busy);
+  // Training of the key H accesses back, queued after the predict of the
+  // same access. A new key enters the filter when its training is queued.
+  function automatic bit model_train(wry_event_t e, int idx, int i, bit predict_pushed);
+    int          hist;
+    int          k;
+    bit          shed;
+    wry_md_req_t r;
+
+    hist = int'(cfg.hist);
+    k    = (i - hist) % RING_DEPTH;
+    shed = 1'b0;
+    if (i >= hist && m_hist_key[idx][k] &&
+        (!sampled || m_hist_new[idx][k] || in_class(m_hist_line[idx][k]))) begin
+      bit [LINE_W-1:0] kline;
+      kline = m_hist_line[idx][k];
+      if (sampled && m_hist_new[idx][k]) n_sampled_train_new++;
+      if (sampled && in_class(kline)) n_sampled_train_class++;
+      if (m_free - int'(predict_pushed) >= 1) begin
+        r             = '0;
+        r.op          = MD_TRAIN;
+        r.part        = e.ev.part;
+        r.ns          = e.ev.ns;
+        r.row         = wry_row_index(kline, e.ev.ns, cfg.part_size[e.ev.part]);
+        r.key_tag     = wry_key_tag(kline, e.ev.ns);
+        r.new_key     = m_hist_new[idx][k];
+        r.epoch       = e.epoch;
+        r.seq         = e.seq;
+        r.pc.idx      = PC_IDX_W'(idx);
+        r.pc.gen      = m_gen[idx];
+        r.pc.key_line = kline;
+        r.pc.key_acc  = ACC_W'(i - hist);
+        r.hist        = cfg.hist;
+        for (int j = 0; j < hist; j++) begin
+          r.succ[j] = m_hist_line[idx][(i-hist+1+j)%RING_DEPTH];
+        end
+        exp_req.push_back(r);
+        n_train++;
+        if (m_hist_new[idx][k]) begin
+          exp_insert_valid = 1'b1;
+          exp_insert       = wry_flt_hash(kline, e.ev.part, e.ev.ns);
+          m_flt.insert(exp_insert);
+          n_insert++;
+          last_insert_valid = 1'b1;
+          last_insert_hash  = exp_insert;
+          for (int q = pending_new_line.size() - 1; q >= 0; q--) begin
+            if (pending_new_line[q] == kline) pending_new_line.delete(q);
+          end
+        end
+      end else begin
+        shed = 1'b1;
+        if (m_hist_new[idx][k]) n_shed_train_new++;
+        else n_shed_train++;
+      end
+    end else if (i >= hist && m_hist_key[idx][k] && sampled) begin
+      n_sampled_skip_member++;
+    end
+    return shed;
+  endfunction
+
+  // Key stage: lookup, key decision, history, predict, training, batch
+  // counter and the access record
+  function automatic void model_key_stage(wry_event_t e);
     int            idx;
     int            i;
     bit            member;
     bit            key;
     bit            is_new;
-    bit            withheld;
-    int            allocs_before;
+    bit            predict_pushed;
+    bit            shed_predict;
+    bit            shed_train;
     wry_flt_hash_t h;
     wry_md_req_t   r;
 
-    allocs_before  = n_alloc;
-    idx            = model_lookup(e);
-    m_access_idx   = idx;
-    m_access_alloc = n_alloc != allocs_before;
+    idx    = model_lookup(e);
     i      = m_count[idx];
     h      = wry_flt_hash(e.ev.line, e.ev.part, e.ev.ns);
     member = m_flt.query(h);
+    if (last_insert_valid && last_insert_hash == h) begin
+      n_insert_next++;
+      if (!member) begin
+        errors++;
+        $display("%0t: model: line inserted by the access before is no member", $time);
+      end
+    end
+    last_insert_valid = 1'b0;
+    foreach (pending_new_line[q]) begin
+      if (pending_new_line[q] == e.ev.line && !member) n_new_not_member++;
+    end
     key    = 1'b0;
     is_new = 1'b0;
-    withheld = 1'b0;
     if (member) begin
       key = 1'b1;
       m_sparse[idx] = 0;
@@ -326,14 +350,11 @@ module tb_pctab;
       m_sparse[idx]++;
       if (m_sparse[idx] >= int'(cfg.sparsity)) begin
         m_sparse[idx] = 0;
-        if ((!sampled || in_class(e.ev.line)) && m_withhold) begin
-          withheld = 1'b1;
-          n_withheld++;
-          if (sampled) n_withheld_sampled++;
-        end else if (!sampled || in_class(e.ev.line)) begin
+        if (!sampled || in_class(e.ev.line)) begin
           key    = 1'b1;
           is_new = 1'b1;
-          m_flt.insert(h);
+          pending_new_line.push_back(e.ev.line);
+          if (pending_new_line.size() > 32) void'(pending_new_line.pop_front());
         end
         if (sampled && in_class(e.ev.line)) n_sampled_in_class++;
         if (sampled && !in_class(e.ev.line)) n_sampled_out_class++;
@@ -352,18 +373,10 @@ module tb_pctab;
       if (is_new) n_new++;
     end
 
-    b_rec.ev           = e;
-    b_rec.idx          = idx;
-    b_rec.gen          = m_gen[idx];
-    b_rec.i            = i;
-    b_rec.sampled      = sampled;
-    b_rec.shed_predict = 1'b0;
-    b_rec.withheld     = withheld;
-    exp_insert_valid   = is_new;
-    if (is_new) m_new_idx = idx;
-
+    predict_pushed = 1'b0;
+    shed_predict   = 1'b0;
     if (key && !sampled) begin
-      if (m_free >= int'(QUEUE_RESERVE) + int'(c_busy)) begin
+      if (m_free >= int'(QUEUE_RESERVE)) begin
         r             = '0;
         r.op          = MD_PREDICT;
         r.part        = e.ev.part;
@@ -381,11 +394,21 @@ module tb_pctab;
         r.pc.sampled_entries = sampled_entries;
         exp_req.push_back(r);
         n_predict++;
+        predict_pushed = 1'b1;
       end else begin
-        b_rec.shed_predict = 1'b1;
+        shed_predict = 1'b1;
         n_shed_predict++;
       end
     end
+
+    shed_train     = model_train(e, idx, i, predict_pushed);
+
+    exp_obs_valid        = 1'b1;
+    exp_obs.idx          = PC_IDX_W'(idx);
+    exp_obs.seq          = e.seq;
+    exp_obs.sampled      = sampled;
+    exp_obs.shed_predict = shed_predict;
+    exp_obs.shed_train   = shed_train;
 
     m_count[idx]   = i + 1;
     exp_trig_valid = 1'b0;
@@ -403,107 +426,6 @@ module tb_pctab;
     end
     last_access_idx = idx;
     n_events++;
-  endfunction
-
-  // Last stage: training of the key H accesses back, and the access record
-  function automatic void model_train_stage(stage_rec_t a);
-    int          idx;
-    int          i;
-    int          hist;
-    int          k;
-    bit          shed;
-    wry_md_req_t r;
-
-    idx  = a.idx;
-    i    = a.i;
-    hist = int'(cfg.hist);
-    k    = (i - hist) % RING_DEPTH;
-    shed = 1'b0;
-    if (i >= hist && m_hist_key[idx][k] &&
-        (!a.sampled || m_hist_new[idx][k] || in_class(m_hist_line[idx][k]))) begin
-      bit [LINE_W-1:0] kline;
-      kline = m_hist_line[idx][k];
-      if (a.sampled && m_hist_new[idx][k]) n_sampled_train_new++;
-      if (a.sampled && in_class(kline)) n_sampled_train_class++;
-      if (m_hist_new[idx][k] && m_free < int'(QUEUE_RESERVE)) n_new_train_low++;
-      if (m_hist_new[idx][k] || m_free >= int'(QUEUE_RESERVE)) begin
-        if (m_free < 1) begin
-          errors++;
-          $display("%0t: model: new-key training finds the queue full", $time);
-        end
-        r             = '0;
-        r.op          = MD_TRAIN;
-        r.part        = a.ev.ev.part;
-        r.ns          = a.ev.ev.ns;
-        r.row         = wry_row_index(kline, a.ev.ev.ns, cfg.part_size[a.ev.ev.part]);
-        r.key_tag     = wry_key_tag(kline, a.ev.ev.ns);
-        r.new_key     = m_hist_new[idx][k];
-        r.epoch       = a.ev.epoch;
-        r.seq         = a.ev.seq;
-        r.pc.idx      = PC_IDX_W'(idx);
-        r.pc.gen      = a.gen;
-        r.pc.key_line = kline;
-        r.pc.key_acc  = ACC_W'(i - hist);
-        r.hist        = cfg.hist;
-        for (int j = 0; j < hist; j++) begin
-          r.succ[j] = m_hist_line[idx][(i-hist+1+j)%RING_DEPTH];
-        end
-        exp_req.push_back(r);
-        n_train++;
-        if (m_hist_new[idx][k]) m_new_train_idx = idx;
-      end else begin
-        shed = 1'b1;
-        n_shed_train++;
-      end
-    end else if (i >= hist && m_hist_key[idx][k] && a.sampled) begin
-      n_sampled_skip_member++;
-    end
-
-    exp_obs_valid        = 1'b1;
-    exp_obs.withheld     = a.withheld;
-    exp_obs.idx          = PC_IDX_W'(idx);
-    exp_obs.seq          = a.ev.seq;
-    exp_obs.sampled      = a.sampled;
-    exp_obs.shed_predict = a.shed_predict;
-    exp_obs.shed_train   = shed;
-  endfunction
-
-  // New-key budget at the clock edge, from the values before it
-  function automatic void model_budget(int count);
-    bit hist_valid;
-    bit tick;
-    int hist;
-    int sum;
-
-    hist       = int'(cfg.hist);
-    hist_valid = hist != 0 && hist <= MAX_HIST;
-    tick       = m_age == 0;
-
-    m_withhold = m_owed_sum + count >= int'(OWED_LIMIT);
-    sum = 0;
-    foreach (m_group[g]) sum += m_group[g];
-    m_owed_sum = sum;
-    foreach (m_group[g]) begin
-      m_group[g] = 0;
-      for (int m = 0; m < GROUP_SIZE; m++) m_group[g] += m_owed[g*GROUP_SIZE+m];
-    end
-
-    for (int e = 0; e < PC_ENTRIES; e++) begin
-      bit here;
-      here = m_access_idx == e;
-      if (tick && !m_touched[e]) m_owed[e] = 0;
-      if (m_new_train_idx == e && m_owed[e] != 0) m_owed[e]--;
-      if (here && m_access_alloc) m_owed[e] = 0;
-      if (here && m_new_idx == e && hist_valid && m_owed[e] != int'(OWED_MAX)) m_owed[e]++;
-      if (hist != m_hist_prev) m_owed[e] = 0;
-      m_touched[e] = (m_touched[e] && !tick) || here;
-    end
-    m_hist_prev     = hist;
-    m_age           = (m_age + 1) % AGE_PERIOD;
-    m_access_idx    = -1;
-    m_access_alloc  = 1'b0;
-    m_new_idx       = -1;
-    m_new_train_idx = -1;
   endfunction
 
   // ===========================================================================
@@ -566,7 +488,6 @@ module tb_pctab;
   // One cycle of traffic and checking. With drain set no new event starts.
   task automatic cycle(input bit drain);
     logic                fire;
-    logic                ready_exp;
     logic [PC_IDX_W-1:0] keys_idx_prev;
 
     @(negedge clk_i);
@@ -604,10 +525,11 @@ module tb_pctab;
             "%0t: trigger %b %p, expected %b %p", $time, trig_valid, trig, exp_trig_valid, exp_trig
         );
     end
-    if (fi_valid !== exp_insert_valid) begin
+    if (fi_valid !== exp_insert_valid || (exp_insert_valid && fi_hash !== exp_insert)) begin
       errors++;
       if (errors < 20)
-        $display("%0t: filter insertion %b, expected %b", $time, fi_valid, exp_insert_valid);
+        $display("%0t: filter insertion %b %p, expected %b %p", $time, fi_valid, fi_hash,
+                 exp_insert_valid, exp_insert);
     end
     exp_insert_valid = 1'b0;
     if (obs_valid !== exp_obs_valid || (exp_obs_valid && obs !== exp_obs)) begin
@@ -626,23 +548,13 @@ module tb_pctab;
     if (pmu.shed_train) n_pmu_shed_train++;
     if (pmu.key) n_pmu_key++;
     if (pmu.key_new) n_pmu_new++;
-    if (pmu.key_withheld) n_pmu_withheld++;
+    if (pmu.shed_train_new) n_pmu_shed_train_new++;
 
-    m_free    = int'(QUEUE_DEPTH) - exp_req.size();
-    ready_exp = m_free > int'(b_valid) + int'(c_valid);
-    if (ev_ready !== ready_exp) begin
+    m_free = int'(QUEUE_DEPTH) - exp_req.size();
+    if (ev_ready !== 1'b1) begin
       errors++;
-      if (errors < 20) $display("%0t: ev_ready %b, expected %b", $time, ev_ready, ready_exp);
-    end
-    if (!ready_exp) begin
-      bit has_new;
-      has_new = 1'b0;
-      foreach (exp_req[q]) if (exp_req[q].op == MD_TRAIN && exp_req[q].new_key) has_new = 1'b1;
-      if (!has_new) begin
-        errors++;
-        if (errors < 20) $display("%0t: wait with no new-key training queued", $time);
-      end
-      n_wait++;
+      n_not_ready++;
+      if (errors < 20) $display("%0t: ev_ready low", $time);
     end
     if (req_valid !== (exp_req.size() != 0)) begin
       errors++;
@@ -665,11 +577,12 @@ module tb_pctab;
       if (!drain && $urandom_range(999) < stall_permille) stall_left = $urandom_range(400, 20);
     end
     keys_idx = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
-    if (b_valid && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(b_rec.idx);
+    if (last_access_idx >= 0 && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(last_access_idx);
     swr_valid = $urandom_range(99) < 10;
     swr.idx   = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
-    if (c_valid && $urandom_range(1) == 0) swr.idx = PC_IDX_W'(c_rec.idx);
-    swr.base = c_valid ? ACC_W'(m_count[c_rec.idx] - $urandom_range(3)) : ACC_W'($urandom());
+    if (last_access_idx >= 0 && $urandom_range(1) == 0) swr.idx = PC_IDX_W'(last_access_idx);
+    swr.base = (last_access_idx >= 0) ? ACC_W'(m_count[last_access_idx] - $urandom_range(3)) :
+        ACC_W'($urandom());
     if ($urandom_range(999) < 5) sampled = $urandom_range(99) < sampled_pct;
     if ($urandom_range(999) < 5) sampled_entries = SAMPLED_W'($urandom());
     #1;
@@ -699,9 +612,7 @@ module tb_pctab;
       end
     end
     last_access_idx = -1;
-    if (c_valid) model_train_stage(c_rec);
-    if (b_valid) model_key_stage(b_rec.ev, c_valid);
-    model_budget(int'(QUEUE_DEPTH) - m_free);
+    if (b_valid) model_key_stage(b_ev);
 
     if (last_access_idx >= 0) begin
       if (ACC_W'(ACC_W'(m_count[last_access_idx]) - m_base[last_access_idx]) >= ACC_W'(MAX_HIST))
@@ -711,9 +622,7 @@ module tb_pctab;
       for (int e = 0; e < PC_ENTRIES; e++) m_live[e] = 1'b0;
     end
 
-    // Pipeline advance and an access accepted now
-    c_valid = b_valid;
-    c_rec   = b_rec;
+    // Access accepted now
     fire    = ev_valid && ev_ready;
     if (ev_valid && !ev_ready) stalls++;
     b_valid = fire;
@@ -722,7 +631,7 @@ module tb_pctab;
       set = int'(ev.ev.pc_hash[3:0]);
       if (set == prev_fire_idx) n_same_pc++;
       prev_fire_idx = set;
-      b_rec.ev      = ev;
+      b_ev          = ev;
       ev_fired      = 1'b1;
     end else begin
       prev_fire_idx = -1;
@@ -742,14 +651,14 @@ module tb_pctab;
     for (int c = 0; c < cycles; c++) cycle(1'b0);
     drain = 0;
     stall_left = 0;
-    while ((ev_valid || b_valid || c_valid || exp_req.size() != 0) && drain < DRAIN_LIMIT) begin
+    while ((ev_valid || b_valid || exp_req.size() != 0) && drain < DRAIN_LIMIT) begin
       ready_pct = 100;
       cycle(1'b1);
       drain++;
     end
     cycle(1'b1);
     cycle(1'b1);
-    if (exp_req.size() != 0 || b_valid || c_valid) begin
+    if (exp_req.size() != 0 || b_valid) begin
       errors++;
       $display("%s: %0d requests never left", name, exp_req.size());
     end
@@ -775,8 +684,7 @@ module tb_pctab;
     int failed;
     int stalls_start;
     int shed_start;
-    int wait_start;
-    int withheld_start;
+    int insert_next_start;
 
     void'($urandom(SEED));
     passed          = 0;
@@ -809,38 +717,32 @@ module tb_pctab;
     ready_pct = 20;
     run("backpressure H2 S2 k3", 15000, 2, 2, 3, 40, passed, failed);
 
-    // Long stalls of the metadata cache: member requests are shed, new-key
-    // trainings wait for room and are never shed
+    // Long stalls of the metadata cache: predicts are shed first, then
+    // trainings of members and of new keys, and no access waits
     ready_pct      = 90;
     event_pct      = 60;
     fresh_pct      = 60;
     same_pc_pct    = 30;
     sampled_pct    = 0;
     stall_permille = 8;
-    shed_start     = n_shed_predict + n_shed_train;
-    wait_start     = n_wait;
+    shed_start     = n_shed_predict + n_shed_train + n_shed_train_new;
     run("stalled queue H4 S2 k2", 30000, 4, 2, 2, 5000, passed, failed);
     fresh_pct = 5;
     run("stalled queue members H3 S1 k2", 30000, 3, 1, 2, 100000, passed, failed);
     stall_permille = 0;
-    check_count("requests shed under stalls", n_shed_predict + n_shed_train - shed_start, 1000,
-                passed, failed);
-    check_count("waits for new-key room under stalls", n_wait - wait_start, 100, passed, failed);
-    check_count("member trainings shed", n_shed_train, 200, passed, failed);
-    check_count("new-key trainings into the reserve", n_new_train_low, 50, passed, failed);
-    check_count("new keys withheld under stalls", n_withheld, 200, passed, failed);
-
-    // Queue held for 300 cycles, so new keys of fresh lines are withheld with
-    // no insertion and no predict
-    ready_pct      = 100;
-    event_pct      = 100;
-    fresh_pct      = 100;
-    same_pc_pct    = 0;
-    withheld_start = n_withheld;
-    stall_left     = 300;
-    run("held queue H4 S1 k2", 600, 4, 1, 2, 5000, passed, failed);
-    check_count("new keys withheld behind a held queue", n_withheld - withheld_start, 20, passed,
+    check_count("requests shed under stalls",
+                n_shed_predict + n_shed_train + n_shed_train_new - shed_start, 1000, passed,
                 failed);
+    check_count("member trainings shed", n_shed_train, 200, passed, failed);
+    check_count("new-key trainings shed", n_shed_train_new, 200, passed, failed);
+
+    // Queue held for 300 cycles while fresh lines arrive at full rate
+    ready_pct  = 100;
+    event_pct  = 100;
+    fresh_pct  = 100;
+    same_pc_pct = 0;
+    stall_left = 300;
+    run("held queue H4 S1 k2", 600, 4, 1, 2, 5000, passed, failed);
 
     // Sampled mode throughout: key decision by class, sampled trainings
     ready_pct   = 80;
@@ -859,48 +761,62 @@ module tb_pctab;
                 failed);
     check_count("sampled member keys left untrained", n_sampled_skip_member, 100, passed, failed);
 
+    // One PC at one event per cycle over a small pool with H 1 and S 1, so
+    // an access often meets the line its predecessor inserted a cycle before
+    ready_pct         = 100;
+    event_pct         = 100;
+    fresh_pct         = 0;
+    same_pc_pct       = 100;
+    sampled_pct       = 0;
+    sampled           = 1'b0;
+    insert_next_start = n_insert_next;
+    for (int i = 0; i < LINE_POOL; i++) begin
+      if (i >= 3) lines[i] = lines[i%3];
+    end
+    run("insertion seen next cycle H1 S1 k4", 4000, 1, 1, 4, 1, passed, failed);
+    check_count("queries that see the insertion of the cycle before",
+                n_insert_next - insert_next_start, 200, passed, failed);
+    for (int i = 0; i < LINE_POOL; i++) lines[i] = LINE_W'({$urandom(), $urandom()});
+    check_count("new keys not yet inserted found no member", n_new_not_member, 100, passed,
+                failed);
+
     // One PC back to back with the request port always ready: no stall
-    ready_pct    = 100;
-    event_pct    = 100;
     fresh_pct    = 100;
-    same_pc_pct  = 100;
-    sampled_pct  = 0;
-    sampled      = 1'b0;
-    stalls_start   = stalls;
-    withheld_start = n_withheld;
+    stalls_start = stalls;
     run("same PC back to back", 2000, 8, 15, 4, 1000, passed, failed);
-    if (stalls != stalls_start || n_withheld != withheld_start) begin
+    if (stalls != stalls_start || n_not_ready != 0) begin
       failed++;
-      $display("same PC back to back: %0d stall cycles, %0d withheld", stalls - stalls_start,
-               n_withheld - withheld_start);
+      $display("ready: %0d stall cycles, %0d cycles with ev_ready low", stalls - stalls_start,
+               n_not_ready);
     end else begin
       passed++;
     end
 
     if (n_pmu_access != n_events || n_pmu_predict != n_predict || n_pmu_train != n_train ||
         n_pmu_alloc != n_alloc || n_pmu_shed_predict != n_shed_predict ||
-        n_pmu_shed_train != n_shed_train || n_pmu_key != n_keys || n_pmu_new != n_new ||
-        n_pmu_withheld != n_withheld) begin
+        n_pmu_shed_train != n_shed_train || n_pmu_shed_train_new != n_shed_train_new ||
+        n_pmu_key != n_keys || n_pmu_new != n_new) begin
       failed++;
       $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                n_pmu_access, n_pmu_predict, n_pmu_train, n_pmu_alloc, n_pmu_shed_predict,
-               n_pmu_shed_train, n_pmu_key, n_pmu_new, n_pmu_withheld, n_events, n_predict,
-               n_train, n_alloc, n_shed_predict, n_shed_train, n_keys, n_new, n_withheld);
+               n_pmu_shed_train, n_pmu_shed_train_new, n_pmu_key, n_pmu_new, n_events,
+               n_predict, n_train, n_alloc, n_shed_predict, n_shed_train, n_shed_train_new,
+               n_keys, n_new);
     end else begin
       passed++;
     end
 
     $display("tb_pctab: %0d accesses, %0d keys (%0d new), %0d predicts, %0d trainings", n_events,
              n_keys, n_new, n_predict, n_train);
-    $display("tb_pctab: %0d predicts and %0d trainings shed, %0d new-key trainings in the reserve",
-             n_shed_predict, n_shed_train, n_new_train_low);
-    $display("tb_pctab: %0d new keys withheld, %0d of them in sampled mode", n_withheld,
-             n_withheld_sampled);
+    $display("tb_pctab: %0d predicts, %0d member trainings and %0d new-key trainings shed",
+             n_shed_predict, n_shed_train, n_shed_train_new);
+    $display("tb_pctab: %0d insertions, %0d seen by the next cycle's query, %0d uninserted new keys met",
+             n_insert, n_insert_next, n_new_not_member);
     $display("tb_pctab: sampled S-th accesses %0d in class, %0d out; sampled trainings %0d class, %0d new, %0d members skipped",
              n_sampled_in_class, n_sampled_out_class, n_sampled_train_class, n_sampled_train_new,
              n_sampled_skip_member);
-    $display("tb_pctab: %0d allocations, %0d triggers, %0d same-set back to back, %0d stalls, %0d waits",
-             n_alloc, n_trig, n_same_pc, stalls, n_wait);
+    $display("tb_pctab: %0d allocations, %0d triggers, %0d same-set back to back, %0d stalls",
+             n_alloc, n_trig, n_same_pc, stalls);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
