@@ -670,7 +670,9 @@ record. Merges and batches in flight are discarded. The row of a predict
 issued before the most recent entry into sampled mode is also discarded
 without a record when it returns after the block has left sampled mode
 again, however many entries into sampled mode it stayed outstanding
-across. The clocks of the
+across. To keep this exact, a predict made after an exit can also be shed
+while predicts of earlier periods of full mode are still outstanding, and
+it is reported and counted as a shed predict (4.2). The clocks of the
 prediction units stop once their pipelines are empty, the clock of the issue
 queue once no probe is outstanding, and the metadata data arrays are held in
 light sleep while idle.

@@ -14,7 +14,7 @@ module wry_combine
     input  wry_cfg_t                         cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             sampled_i,
-    input  logic            [ SAMPLED_W-1:0] sampled_entries_i,
+    input  logic            [   STAMP_W-1:0] stamp_i,
     input  logic                             pred_next_valid_i,
     input  logic            [  PC_IDX_W-1:0] pred_next_idx_i,
     input  logic                             pred_valid_i,
@@ -143,8 +143,9 @@ module wry_combine
   assign trig_owned = state.valid && state.gen == trig_head.gen;
 
   // A row whose predict was issued before the latest entry into sampled mode
-  // is consumed without a merge or a record.
-  assign row_old = rsp.pc.sampled_entries != sampled_entries_i;
+  // is consumed without a merge or a record. The PC table never reuses a
+  // stamp while a row carrying it is outstanding.
+  assign row_old = rsp.pc.stamp != stamp_i;
   assign merge_go = (take_row || take_hold) && !row_old;
 
   // ===========================================================================

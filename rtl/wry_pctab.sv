@@ -12,7 +12,11 @@ module wry_pctab
     input  wry_cfg_t                         cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             sampled_i,
-    input  logic            [ SAMPLED_W-1:0] sampled_entries_i,
+    input  logic                             pred_done_i,
+    input  logic            [    PART_W-1:0] pred_done_part_i,
+    input  logic            [   STAMP_W-1:0] pred_done_stamp_i,
+    input  logic            [  NUM_PART-1:0] walk_done_i,
+    output logic            [   STAMP_W-1:0] stamp_o,
     input  logic                             ev_valid_i,
     output logic                             ev_ready_o,
     input  wry_event_t                       ev_i,
@@ -232,6 +236,8 @@ module wry_pctab
   logic                 predict_room;
   logic                 predict_push;
   logic                 predict_shed;
+  logic                 stamp_ok;
+  logic [ STAMP_W-1:0]  stamp_next;
   wry_md_req_t          predict_req;
   hist_slot_t           new_slot;
 
@@ -256,7 +262,7 @@ module wry_pctab
   assign new_slot.line     = b_ev_q.ev.line;
 
   assign predict      = b_valid_q & is_key & ~sampled_i;
-  assign predict_room = req_free >= REQ_CNT_W'(REQ_RESERVE);
+  assign predict_room = (req_free >= REQ_CNT_W'(REQ_RESERVE)) & stamp_ok;
   assign predict_push = predict & predict_room;
   assign predict_shed = predict & ~predict_room;
 
@@ -273,11 +279,92 @@ module wry_pctab
     predict_req.seq         = b_ev_q.seq;
     predict_req.pc.idx      = b_idx;
     predict_req.pc.gen      = e_gen;
-    predict_req.pc.sampled_entries = sampled_entries_i;
+    predict_req.pc.stamp    = stamp_next;
     predict_req.pc.key_line = b_ev_q.ev.line;
     predict_req.pc.key_acc  = e_acc;
     predict_req.hist        = hist_len;
   end
+
+  // ===========================================================================
+  // Sampled-mode stamps
+  // ===========================================================================
+  // Every predict carries a stamp, and a row is stale in the combiner when
+  // its stamp differs from stamp_o. Sampled mode makes the stamp due, and the
+  // first predict after it takes a new value that no outstanding predict
+  // carries. Stamp 0 is never given, so stamp_o reads 0 while due and every
+  // row in flight is stale. A predict that finds no free value is shed.
+  localparam int unsigned STAMPS = 1 << STAMP_W;
+  localparam int unsigned OUTSTANDING_W = 7;
+
+  logic [OUTSTANDING_W-1:0] outstanding_q[NUM_PART][STAMPS];
+  logic [      STAMP_W-1:0] stamp_q;
+  logic                     stamp_due_q;
+  logic [       STAMPS-1:0] stamp_free;
+  logic [      STAMP_W-1:0] stamp_new;
+  logic                     stamp_new_ok;
+
+  always_comb begin
+    stamp_new    = '0;
+    stamp_new_ok = 1'b0;
+    for (int v = STAMPS - 1; v >= 1; v--) begin
+      stamp_free[v] = STAMP_W'(v) != stamp_q;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (outstanding_q[p][v] != '0) stamp_free[v] = 1'b0;
+      end
+      if (stamp_free[v]) begin
+        stamp_new    = STAMP_W'(v);
+        stamp_new_ok = 1'b1;
+      end
+    end
+    stamp_free[0] = 1'b0;
+  end
+
+  assign stamp_next = stamp_due_q ? stamp_new : stamp_q;
+  assign stamp_ok   = ~stamp_due_q | stamp_new_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q     <= STAMP_W'(1);
+      stamp_due_q <= 1'b0;
+    end else if (sampled_i) begin
+      stamp_due_q <= 1'b1;
+    end else if (predict_push) begin
+      stamp_q     <= stamp_next;
+      stamp_due_q <= 1'b0;
+    end
+  end
+
+  // Outstanding predicts per partition and stamp. A row leaves the count
+  // when the metadata cache hands it on, and a completed command clears the
+  // partition, whose discarded predicts return no row.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        for (int v = 0; v < STAMPS; v++) begin
+          outstanding_q[p][v] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        for (int v = 0; v < STAMPS; v++) begin
+          logic up;
+          logic down;
+          up   = predict_push && (predict_req.part == PART_W'(p)) && (stamp_next == STAMP_W'(v));
+          down = pred_done_i && (pred_done_part_i == PART_W'(p)) &&
+                 (pred_done_stamp_i == STAMP_W'(v));
+          if (walk_done_i[p]) begin
+            outstanding_q[p][v] <= '0;
+          end else if (up && !down) begin
+            outstanding_q[p][v] <= outstanding_q[p][v] + 1'b1;
+          end else if (down && !up) begin
+            outstanding_q[p][v] <= outstanding_q[p][v] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign stamp_o = stamp_due_q ? '0 : stamp_q;
 
   // Batch trigger, full mode only
   logic            [BATCH_W-1:0] batch_step;
@@ -652,6 +739,13 @@ module wry_pctab
   `WRY_ASSERT(a_insert_with_training, flt_insert_valid_o |-> $past(train_push && train_key.is_new))
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
   `WRY_ASSERT(a_shed_train_only_full, (b_valid_q && train_shed) |-> (req_count == REQ_CNT_W'(REQ_DEPTH)))
+  `WRY_ASSERT(a_stamp_given, predict_push |-> (stamp_next != '0))
+  `WRY_ASSERT(a_stamp_done_known, pred_done_i |-> (pred_done_stamp_i != '0))
+  `WRY_ASSERT(a_stamp_no_overflow,
+              predict_push |-> (outstanding_q[predict_req.part][stamp_next] != '1))
+  `WRY_ASSERT(a_stamp_no_underflow,
+              (pred_done_i && !walk_done_i[pred_done_part_i]) |->
+              (outstanding_q[pred_done_part_i][pred_done_stamp_i] != '0))
   `WRY_ASSERT_KNOWN(a_ready_known, ev_ready_o)
 
 endmodule

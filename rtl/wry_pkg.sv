@@ -27,7 +27,7 @@ package wry_pkg;
   localparam int unsigned PC_IDX_W    = PC_SET_W + PC_WAY_W;
   localparam int unsigned PC_TAG_W    = PC_HASH_W - PC_SET_W + PART_W + 1;
   localparam int unsigned GEN_W       = 4;
-  localparam int unsigned SAMPLED_W   = 2;
+  localparam int unsigned STAMP_W     = 2;
   localparam int unsigned ACC_W       = 8;
   localparam int unsigned RING_DEPTH  = 16;
   localparam int unsigned RING_IDX_W  = 4;
@@ -146,7 +146,7 @@ package wry_pkg;
   typedef struct packed {
     logic [PC_IDX_W-1:0]    idx;
     logic [GEN_W-1:0]       gen;
-    logic [SAMPLED_W-1:0]   sampled_entries;
+    logic [STAMP_W-1:0]     stamp;
     logic [LINE_W-1:0]      key_line;
     logic [ACC_W-1:0]       key_acc;
   } wry_pc_ref_t;

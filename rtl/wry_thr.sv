@@ -25,7 +25,6 @@ module wry_thr
     input  logic                         probe_idle_i,
     output logic         [  EPOCH_W-1:0] decay_epoch_o,
     output logic                         sampled_o,
-    output logic         [SAMPLED_W-1:0] sampled_entries_o,
     output logic         [          2:0] degree_o,
     output logic                         cg_pred_en_o,
     output logic                         cg_pfq_en_o,
@@ -288,15 +287,6 @@ module wry_thr
   assign sampled_o  = sampled_q;
   assign degree_o   = degree_q;
   assign ls_allow_o = sampled_q;
-
-  // Entry count stamped on predicts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sampled_entries_o <= '0;
-    end else if (!sampled_q && sampled_d) begin
-      sampled_entries_o <= sampled_entries_o + 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Clock-gate enables

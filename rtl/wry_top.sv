@@ -153,7 +153,8 @@ module wry_top
   logic [PART_W-1:0]                bus_err_part;
 
   logic                             sampled;
-  logic [SAMPLED_W-1:0]             sampled_entries;
+  logic [STAMP_W-1:0]               pred_stamp;
+  logic [NUM_PART-1:0]              walk_done_part;
   logic [EPOCH_W-1:0]               decay_epoch;
   logic [2:0]                       degree;
   logic                             ls_allow;
@@ -267,7 +268,11 @@ module wry_top
     .rst_ni             (rst_n),
     .cfg_i              (cfg),
     .sampled_i          (sampled),
-    .sampled_entries_i  (sampled_entries),
+    .pred_done_i        (pred_valid & pred_ready),
+    .pred_done_part_i   (pred.part),
+    .pred_done_stamp_i  (pred.pc.stamp),
+    .walk_done_i        (walk_done_part),
+    .stamp_o            (pred_stamp),
     .ev_valid_i         (pev_valid),
     .ev_ready_o         (pev_ready),
     .ev_i               (pev),
@@ -441,7 +446,7 @@ module wry_top
     .rst_ni             (rst_n),
     .cfg_i              (cfg),
     .sampled_i          (sampled),
-    .sampled_entries_i  (sampled_entries),
+    .stamp_i            (pred_stamp),
     .pred_next_valid_i  (pred_next_valid & ~sampled),
     .pred_next_idx_i    (pred_next_idx),
     .pred_valid_i       (pred_deliver),
@@ -543,7 +548,6 @@ module wry_top
     .probe_idle_i   (probe_idle),
     .decay_epoch_o  (decay_epoch),
     .sampled_o      (sampled),
-    .sampled_entries_o (sampled_entries),
     .degree_o       (degree),
     .cg_pred_en_o   (cg_pred_en),
     .cg_pfq_en_o    (cg_pfq_en),
@@ -606,6 +610,13 @@ module wry_top
   assign obs_part_off_o    = ~cfg.part_en | part_fence | {NUM_PART{~cfg.enable}};
   assign obs_sampled_o     = sampled;
   assign obs_degree_o      = degree;
+
+  // Command completion per partition, as the PC table counts predicts
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      walk_done_part[p] = walk_done && (walk_cmd.part == PART_W'(p));
+    end
+  end
 
   // Command completion, in the cycle the key filter is cleared
   always_ff @(posedge clk_i or negedge rst_n) begin

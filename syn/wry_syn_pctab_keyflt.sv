@@ -11,8 +11,14 @@ module wry_syn_pctab_keyflt
     input logic                     rst_ni,
     input wry_cfg_t                 cfg_i,
     input logic                     sampled_i,
-    input logic     [SAMPLED_W-1:0] sampled_entries_i,
     input logic                     clear_i,
+
+    // Rows handed on and completed commands
+    input  logic                 pred_done_i,
+    input  logic [ PART_W-1:0]   pred_done_part_i,
+    input  logic [STAMP_W-1:0]   pred_done_stamp_i,
+    input  logic [NUM_PART-1:0]  walk_done_i,
+    output logic [STAMP_W-1:0]   stamp_o,
 
     // Events
     input  logic       ev_valid_i,
@@ -64,7 +70,11 @@ module wry_syn_pctab_keyflt
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .sampled_i         (sampled_i),
-      .sampled_entries_i (sampled_entries_i),
+      .pred_done_i       (pred_done_i),
+      .pred_done_part_i  (pred_done_part_i),
+      .pred_done_stamp_i (pred_done_stamp_i),
+      .walk_done_i       (walk_done_i),
+      .stamp_o           (stamp_o),
       .ev_valid_i        (ev_valid_i),
       .ev_ready_o        (ev_ready_o),
       .ev_i              (ev_i),

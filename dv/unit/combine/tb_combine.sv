@@ -25,6 +25,7 @@ module tb_combine;
   logic                             rst_n = 1'b0;
   wry_cfg_t                         cfg;
   logic                             sampled;
+  logic            [   STAMP_W-1:0] stamp_in;
   logic                             pred_next_valid;
   logic            [  PC_IDX_W-1:0] pred_next_idx;
   logic                             pred_valid;
@@ -53,7 +54,7 @@ module tb_combine;
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .sampled_i        (sampled),
-      .sampled_entries_i(SAMPLED_W'(entries)),
+      .stamp_i          (stamp_in),
       .pred_next_valid_i(pred_next_valid),
       .pred_next_idx_i  (pred_next_idx),
       .pred_valid_i     (pred_valid),
@@ -249,6 +250,11 @@ module tb_combine;
   bit            sampled_next = 0;
   bit            sampled_prev = 0;
   int            entries = 0;
+  int            stamp = 1;
+  bit            stamp_due = 0;
+  int            cov_due_rows = 0;
+
+  assign stamp_in = stamp_due ? '0 : STAMP_W'(stamp);
   int            cov_old_rows = 0;
   int            cycle = 0;
   int            passed = 0;
@@ -321,7 +327,11 @@ module tb_combine;
       r.rsp                            = '0;
       r.rsp.pc.idx                     = PC_IDX_W'(idx);
       r.rsp.pc.gen                     = GEN_W'(ent[idx].gen);
-      r.rsp.pc.sampled_entries         = SAMPLED_W'(entries);
+      if (stamp_due) begin
+        stamp     = stamp % 3 + 1;
+        stamp_due = 0;
+      end
+      r.rsp.pc.stamp                   = STAMP_W'(stamp);
       r.rsp.pc.key_line                = line;
       r.rsp.pc.key_acc                 = ACC_W'(index);
       r.rsp.seq                        = SEQ_W'(seq_next++);
@@ -510,7 +520,8 @@ module tb_combine;
     // A row whose predict came before the latest sampled-mode entry is
     // consumed without a record or a pool.
     if (pred_valid && pred_ready) begin
-      if (row_now.rsp.pc.sampled_entries == SAMPLED_W'(entries)) begin
+      if (stamp_due) cov_due_rows++;
+      if (row_now.rsp.pc.stamp == stamp_in) begin
         handshake_cycle[int'(row_now.rsp.seq)] = cycle;
         rows_open[int'(row_now.rsp.seq)] = row_now.rsp;
       end else begin
@@ -746,9 +757,11 @@ module tb_combine;
     end
     trig_next_q = {};
 
-    // Rows still in memory return after the exit with the old entry count
+    // Rows still in memory return after the exit with an old stamp, and the
+    // stamp reads 0 until the next predict takes a new one
     if (!sampled_prev) begin
       entries++;
+      stamp_due = 1;
       if (row_now_valid) row_queue.push_front(row_now);
       row_now_valid = 0;
     end
@@ -952,10 +965,11 @@ module tb_combine;
              cov_trig_realloc, cov_shared_id);
     $display("  sampled drops %0d, merged on arrival %0d, rows from before an entry %0d",
              cov_sampled_drop, cov_fast_merge, cov_old_rows);
+    $display("  rows met while the stamp was due %0d", cov_due_rows);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
-        cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 ||
+        cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 || cov_due_rows == 0 ||
         (VOTE_EN && (cov_cut_tie == 0 || cov_cut_slot_tie == 0))) begin
       fail("a required case was not reached");
     end

@@ -29,7 +29,6 @@ module tb_thr;
   logic                       probe_idle;
   logic         [EPOCH_W-1:0] decay_epoch;
   logic                       sampled;
-  logic         [SAMPLED_W-1:0] sampled_entries;
   logic         [        2:0] degree;
   logic                       cg_pred_en;
   logic                       cg_pfq_en;
@@ -52,7 +51,6 @@ module tb_thr;
       .probe_idle_i  (probe_idle),
       .decay_epoch_o (decay_epoch),
       .sampled_o     (sampled),
-      .sampled_entries_o(sampled_entries),
       .degree_o      (degree),
       .cg_pred_en_o  (cg_pred_en),
       .cg_pfq_en_o   (cg_pfq_en),
@@ -95,7 +93,6 @@ module tb_thr;
   int n_unused;
   int n_modes;
   int n_events;
-  int n_entries;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -152,7 +149,6 @@ module tb_thr;
     end
   end
 
-  always @(posedge sampled) n_entries++;
 
   always @(posedge clk) begin
     n_useful <= n_useful + int'(pmu.useful);
@@ -235,8 +231,6 @@ module tb_thr;
           "degree after epoch %0d: %0d, expected %0d", m_epochs, degree, m_degree));
     check(int'(decay_epoch) == ((m_epochs >> cfg.decay_shift) & 15), "decay epoch");
     check(ls_allow == sampled, "light sleep follows sampled mode");
-    check(int'(sampled_entries) == n_entries % 4, $sformatf(
-          "entry count %0d, expected %0d", sampled_entries, n_entries % 4));
   endtask
 
   task automatic write_method(input logic [2:0] value);
@@ -274,7 +268,6 @@ module tb_thr;
     n_unused        = 0;
     n_modes         = 0;
     n_events        = 0;
-    n_entries       = 0;
     method_load     = 1'b0;
     cfg             = '0;
     cfg.degree      = 3'd4;
