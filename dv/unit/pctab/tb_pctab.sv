@@ -20,7 +20,11 @@ module tb_pctab;
   logic                             rst_ni;
   wry_cfg_t                         cfg;
   logic                             sampled;
-  logic            [ SAMPLED_W-1:0] sampled_entries;
+  logic                             pred_done;
+  logic            [    PART_W-1:0] pred_done_part;
+  logic            [   STAMP_W-1:0] pred_done_stamp;
+  logic            [  NUM_PART-1:0] walk_done;
+  logic            [   STAMP_W-1:0] stamp;
   logic                             ev_valid;
   logic                             ev_ready;
   wry_event_t                       ev;
@@ -52,7 +56,11 @@ module tb_pctab;
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),
       .sampled_i         (sampled),
-      .sampled_entries_i (sampled_entries),
+      .pred_done_i       (pred_done),
+      .pred_done_part_i  (pred_done_part),
+      .pred_done_stamp_i (pred_done_stamp),
+      .walk_done_i       (walk_done),
+      .stamp_o           (stamp),
       .ev_valid_i        (ev_valid),
       .ev_ready_o        (ev_ready),
       .ev_i              (ev),
@@ -138,6 +146,28 @@ module tb_pctab;
   wry_flt_hash_t                  last_insert_hash;
   bit              [  LINE_W-1:0] pending_new_line[$];
 
+  // Stamps: a predict issued after sampled mode takes the lowest value from
+  // 1 to 3 that is not current and that no outstanding predict carries.
+  typedef struct {
+    bit [PART_W-1:0]  part;
+    bit [STAMP_W-1:0] stamp;
+    int               entry;
+    bit               held;
+  } issued_t;
+
+  int                             m_stamp;
+  bit                             m_due;
+  int                             m_out           [NUM_PART] [4];
+  int                             m_entries;
+  int                             m_entry_of      [int];
+  issued_t                        issued          [$];
+  int                             n_shed_stamp;
+  int                             n_returned;
+  int                             n_old_checks;
+  int                             n_old_four;
+  bit                             m_due_seen;
+  bit                             sampled_prev;
+
   wry_md_req_t                    exp_req         [         $];
   logic                           exp_trig_valid;
   wry_batch_trig_t                exp_trig;
@@ -199,6 +229,14 @@ module tb_pctab;
     exp_insert_valid  = 1'b0;
     last_insert_valid = 1'b0;
     pending_new_line.delete();
+    m_stamp   = 1;
+    m_due     = 1'b0;
+    m_entries = 0;
+    m_due_seen = 1'b0;
+    sampled_prev = 1'b0;
+    foreach (m_out[p, v]) m_out[p][v] = 0;
+    m_entry_of.delete();
+    issued.delete();
     exp_req.delete();
     exp_trig_valid = 1'b0;
     exp_obs_valid  = 1'b0;
@@ -376,7 +414,24 @@ module tb_pctab;
     predict_pushed = 1'b0;
     shed_predict   = 1'b0;
     if (key && !sampled) begin
-      if (m_free >= int'(QUEUE_RESERVE)) begin
+      int  stamp_new;
+      bit  stamp_ok;
+      stamp_new = 0;
+      for (int v = 3; v >= 1; v--) begin
+        bit free;
+        free = v != m_stamp;
+        for (int p = 0; p < NUM_PART; p++) if (m_out[p][v] != 0) free = 1'b0;
+        if (free) stamp_new = v;
+      end
+      stamp_ok = !m_due || stamp_new != 0;
+      if (m_free >= int'(QUEUE_RESERVE) && !stamp_ok) n_shed_stamp++;
+      if (m_free >= int'(QUEUE_RESERVE) && stamp_ok) begin
+        if (m_due) begin
+          m_stamp = stamp_new;
+          m_due   = 1'b0;
+        end
+        m_out[e.ev.part][m_stamp]++;
+        m_entry_of[int'(e.seq)] = m_entries;
         r             = '0;
         r.op          = MD_PREDICT;
         r.part        = e.ev.part;
@@ -391,7 +446,7 @@ module tb_pctab;
         r.pc.key_line = e.ev.line;
         r.pc.key_acc  = ACC_W'(i);
         r.hist        = cfg.hist;
-        r.pc.sampled_entries = sampled_entries;
+        r.pc.stamp    = STAMP_W'(m_stamp);
         exp_req.push_back(r);
         n_predict++;
         predict_pushed = 1'b1;
@@ -472,7 +527,10 @@ module tb_pctab;
     swr_valid        = 1'b0;
     swr              = '0;
     sampled          = 1'b0;
-    sampled_entries  = '0;
+    pred_done        = 1'b0;
+    pred_done_part   = '0;
+    pred_done_stamp  = '0;
+    walk_done        = '0;
     cfg              = '0;
     cfg.hist         = 4'(hist);
     cfg.sparsity     = 4'(sparsity);
@@ -489,6 +547,7 @@ module tb_pctab;
   task automatic cycle(input bit drain);
     logic                fire;
     logic [PC_IDX_W-1:0] keys_idx_prev;
+    int                  pick;
 
     @(negedge clk_i);
 
@@ -550,6 +609,25 @@ module tb_pctab;
     if (pmu.key_new) n_pmu_new++;
     if (pmu.shed_train_new) n_pmu_shed_train_new++;
 
+    if (stamp !== (m_due ? '0 : STAMP_W'(m_stamp))) begin
+      errors++;
+      if (errors < 20) $display("%0t: stamp %0d, expected %0d due %b", $time, stamp, m_stamp, m_due);
+    end
+    if (!sampled && !sampled_prev) begin
+      foreach (issued[q]) begin
+        if (issued[q].entry < m_entries) begin
+          n_old_checks++;
+          if (issued[q].entry <= m_entries - 4) n_old_four++;
+          if (issued[q].stamp == stamp) begin
+            errors++;
+            if (errors < 20) $display("%0t: row from before entry %0d would merge", $time,
+                                      issued[q].entry);
+          end
+        end
+      end
+    end
+    sampled_prev = sampled;
+
     m_free = int'(QUEUE_DEPTH) - exp_req.size();
     if (ev_ready !== 1'b1) begin
       errors++;
@@ -584,7 +662,34 @@ module tb_pctab;
     swr.base = (last_access_idx >= 0) ? ACC_W'(m_count[last_access_idx] - $urandom_range(3)) :
         ACC_W'($urandom());
     if ($urandom_range(999) < 5) sampled = $urandom_range(99) < sampled_pct;
-    if ($urandom_range(999) < 5) sampled_entries = SAMPLED_W'($urandom());
+    pred_done = 1'b0;
+    pick      = -1;
+    // One predict in a hundred keeps its row for thousands of cycles, across
+    // several entries into sampled mode
+    if (issued.size() != 0 && (issued.size() > 40 || $urandom_range(99) < 25)) begin
+      pick = $urandom_range(issued.size() - 1);
+      if (issued[pick].held && $urandom_range(4999) != 0) begin
+        pick = -1;
+        if (issued.size() > 40) begin
+          foreach (issued[q]) if (pick < 0 && !issued[q].held) pick = q;
+        end
+      end
+      if (pick >= 0) begin
+        pred_done       = 1'b1;
+        pred_done_part  = issued[pick].part;
+        pred_done_stamp = issued[pick].stamp;
+      end
+    end
+    walk_done = '0;
+    if ($urandom_range(2999) == 0) begin
+      int  p;
+      bit  busy;
+      p    = $urandom_range(NUM_PART - 1);
+      busy = b_valid && b_ev.ev.part == PART_W'(p);
+      foreach (exp_req[q]) if (exp_req[q].part == PART_W'(p)) busy = 1'b1;
+      if (pick >= 0 && issued[pick].part == PART_W'(p)) busy = 1'b1;
+      if (!busy) walk_done[p] = 1'b1;
+    end
     #1;
 
     // Request leaving now, ahead of this cycle's pushes
@@ -595,6 +700,10 @@ module tb_pctab;
       end else begin
         wry_md_req_t r;
         r = exp_req.pop_front();
+        if (r.op == MD_PREDICT) begin
+          issued.push_back('{part: r.part, stamp: r.pc.stamp, entry: m_entry_of[int'(r.seq)],
+                             held: $urandom_range(99) == 0});
+        end
         if (req !== r) begin
           errors++;
           if (errors < 20) $display("%0t: request\n  got      %h\n  expected %h", $time, req, r);
@@ -613,6 +722,24 @@ module tb_pctab;
     end
     last_access_idx = -1;
     if (b_valid) model_key_stage(b_ev);
+    if (pick >= 0) begin
+      m_out[issued[pick].part][issued[pick].stamp]--;
+      issued.delete(pick);
+      n_returned++;
+    end
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (walk_done[p]) begin
+        for (int v = 0; v < 4; v++) m_out[p][v] = 0;
+        for (int q = issued.size() - 1; q >= 0; q--) begin
+          if (issued[q].part == PART_W'(p)) issued.delete(q);
+        end
+      end
+    end
+    if (sampled) begin
+      if (!m_due_seen) m_entries++;
+      m_due = 1'b1;
+    end
+    m_due_seen = sampled;
 
     if (last_access_idx >= 0) begin
       if (ACC_W'(ACC_W'(m_count[last_access_idx]) - m_base[last_access_idx]) >= ACC_W'(MAX_HIST))
@@ -760,6 +887,8 @@ module tb_pctab;
     check_count("sampled trainings of keys made new before", n_sampled_train_new, 20, passed,
                 failed);
     check_count("sampled member keys left untrained", n_sampled_skip_member, 100, passed, failed);
+    check_count("predicts shed for want of a stamp", n_shed_stamp, 10, passed, failed);
+    check_count("rows outstanding across four entries checked", n_old_four, 100, passed, failed);
 
     // One PC at one event per cycle over a small pool with H 1 and S 1, so
     // an access often meets the line its predecessor inserted a cycle before
@@ -815,6 +944,8 @@ module tb_pctab;
     $display("tb_pctab: sampled S-th accesses %0d in class, %0d out; sampled trainings %0d class, %0d new, %0d members skipped",
              n_sampled_in_class, n_sampled_out_class, n_sampled_train_class, n_sampled_train_new,
              n_sampled_skip_member);
+    $display("tb_pctab: %0d rows returned, %0d predicts shed for want of a stamp, %0d old-row checks (%0d across four entries)",
+             n_returned, n_shed_stamp, n_old_checks, n_old_four);
     $display("tb_pctab: %0d allocations, %0d triggers, %0d same-set back to back, %0d stalls",
              n_alloc, n_trig, n_same_pc, stalls);
     $display("%0d passed, %0d failed", passed, failed);
