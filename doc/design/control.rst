@@ -20,7 +20,7 @@ File                  Contents
 ``wry_pfq_mdpf.sv``   key lookups and metadata prefetch requests
 ``wry_thr.sv``        epoch counts, rule pipeline, sampling, clock enables
 ``wry_csr.sv``        APB decode, registers, commands, interrupts
-``wry_csr_pmu.sv``    48 counters of 32 bits
+``wry_csr_pmu.sv``    51 counters of 32 bits
 ===================== =====================================================
 
 2. Issue queue

@@ -31,9 +31,10 @@ partition with an access in the skid buffer. An access that passed straight
 through is counted as busy by the PC table from cycle 1 on.
 
 The pass-through puts the L2 event inputs on a combinational path to the
-filter read port (event class, the PC table's acceptance and the filter
-hash). The PC table's acceptance is a flop-based compare, so the path holds
-no more than the classification, one AND and the hash.
+filter read port and to the history read port of the PC table (event class,
+filter hash, tag match). The PC table's ready is a flop, so the path holds
+no more than the classification, the hash or the tag match, and the read
+address.
 
 2. PC table
 ===========
@@ -41,42 +42,43 @@ no more than the classification, one AND and the hash.
 2.1 Pipeline
 ------------
 
-wry_pctab is a three-stage pipeline that takes one access per cycle and
-never stalls once an access is taken. The stages are listed below by cycle
-after the handshake at wry_evin, for an access that passes straight through.
+wry_pctab is a two-stage pipeline that takes one access per cycle. Its
+``ev_ready_o`` is a flop that is low in reset and high from the first cycle
+after it, so the PC table never waits and the skid buffer alone decides
+drops. The stages are listed below by cycle after the handshake at wry_evin,
+for an access that passes straight through.
 
 ===== ===== ==================================================================
 Cycle Stage Step
 ===== ===== ==================================================================
-0     A     access taken, filter query issued
-1     B     tag match, allocation and pseudo-LRU update, history read issued,
-            filter answer, key decision, entry counters, key list write,
-            batch counter, predict queued or shed
-2     C     history data, training built, queued or shed, history slot
-            written; the predict is on ``md_req_valid_o``, the filter
-            insertion on ``flt_insert_valid_o``, the trigger on
-            ``trig_valid_o`` and ``pc_state_o`` shows the new count
-3     --    ``obs_acc_valid_o``; the training is on ``md_req_valid_o`` when
-            the queue was empty
+0     A     access taken, filter query issued, tag match and way choice,
+            history read issued
+1     B     filter answer, key decision, entry counters, pseudo-LRU update,
+            key list and history slot written, batch counter, predict and
+            training queued or shed, filter insertion registered
+2     --    predict on ``md_req_valid_o`` when the queue was empty, then the
+            training, ``flt_insert_valid_o``, ``trig_valid_o``,
+            ``obs_acc_valid_o``, and ``pc_state_o`` shows the new count
 ===== ===== ==================================================================
 
-The entry index is ``{set, way}``. Lookup, allocation and every counter
-update happen in stage B, so the next access in stage B always sees them. An
-allocation starts the counters, key-list valid bits and stream flag from
-zero and increments the generation, and requests of the access carry the new
-generation.
+The entry index is ``{set, way}``. The tag match of stage A takes the way and
+pseudo-LRU bits of the access in stage B from that stage, because stage B
+writes them at the same edge. Every counter update happens in stage B, so the
+next access in stage B always sees it. An allocation starts the counters,
+key-list valid bits and stream flag from zero and increments the generation,
+and requests of the access carry the new generation.
 
 2.2 Latency and registered boundaries
 -------------------------------------
 
-``md_req_valid_o``, ``md_req_o``, ``flt_insert_valid_o`` and
-``flt_insert_o`` are flop outputs. Registering the request would have
-delayed the predict by one cycle. That cycle is taken back at the intake: the
-filter query moves from cycle 1 to the handshake cycle, so the key decision
-and the registered predict both finish in cycle 1, and the predict reaches
-the metadata cache in cycle 2 as the latency budget requires. Trainings are
-not on the latency path and leave one cycle later than before. Every field of
-``pc_state_o`` is a flop.
+``md_req_valid_o``, ``md_req_o``, ``flt_insert_valid_o``,
+``flt_insert_o``, ``stamp_o`` and every field of ``pc_state_o`` are flop
+outputs. The filter query is issued in the handshake cycle, so the key
+decision and the registered predict both finish in cycle 1 and the predict
+reaches the metadata cache in cycle 2. The history is read in cycle 0 for
+the same reason: the key that an access trains, and with it the filter
+insertion, is known in cycle 1, so the insertion can leave a register in
+cycle 2.
 
 2.3 Entry state and arrays
 --------------------------
@@ -107,31 +109,37 @@ are read only for indices from *i* − H on, which the current owner has
 written, because a training needs *i* ≥ H. That test uses the warm flag, set
 once the entry has taken 8 accesses, so it still holds after A wraps at 256.
 
-2.4 Key decision
-----------------
+2.4 Key decision and filter insertion
+-------------------------------------
 
 The sparsity counter is compared as counter + 1 ≥ S, and the batch counter
 as counter + 1 ≥ k, so a value lowered at run time takes effect at the next
 access. A non-member resets the counter when it reaches S in either mode. It
-becomes a new key, and is inserted into the filter, unless the access is
-processed in sampled mode and its line is outside the sampled class. Members
-are keys in both modes. The mode is ``sampled_i`` in stage B and is carried
-with the access to stage C.
+becomes a new key unless the access is processed in sampled mode and its
+line is outside the sampled class. Members are keys in both modes. The mode
+is ``sampled_i`` in stage B.
 
-The training of the key at index *i* − H is issued in stage C when access
-*i* was processed in full mode, when that key was new, or when its line is
-in the sampled class. The class flag is stored in the history slot, so stage
-C needs no hash of the key line. Predicts and batch triggers are made in full
-mode only.
+The training of the key at index *i* − H is built in stage B when access *i*
+is processed in full mode, when that key was new, or when its line is in the
+sampled class. The class flag is stored in the history slot, so the training
+needs no hash of the key line for the class. Predicts and batch triggers are
+made in full mode only.
+
+A new key is inserted into the filter only when its training is queued. The
+insertion is registered in stage B and applied in the next cycle, which is
+the answer cycle of the next access. The filter folds an insertion of the
+answer cycle into the answer (section 3), so the next access sees it, and the
+path into the key decision starts at the insertion register as before. A
+shed training and a key whose entry is reallocated before age H insert
+nothing.
 
 2.5 Request queue and shedding
 ------------------------------
 
 Requests leave through an 8-entry queue that takes up to two requests per
-cycle and issues one, in order. When a training and a predict are queued in
-the same cycle, the training of the older access goes first. Room is judged
-from the entry count at the start of the cycle, so a request leaving in that
-cycle does not count as room.
+cycle and issues one, in order. The predict of an access is queued ahead of
+its training. Room is judged from the entry count at the start of the cycle,
+so a request leaving in that cycle does not count as room.
 
 The rules below decide, with *f* free entries at the start of a cycle,
 whether a request is queued or shed.
@@ -139,39 +147,22 @@ whether a request is queued or shed.
 ============================= =============================== ==============
 Request                       Queued when                     Otherwise
 ============================= =============================== ==============
-training of a new key         always                          (never shed)
-training of a member key      *f* ≥ 4                         shed
-predict                       *f* ≥ 4 + 1 if stage C holds an shed
-                              access, else *f* ≥ 4
-new access in stage A         *f* > accesses in stages B, C   not taken
+predict                       *f* ≥ 4 and a stamp is free     shed
+                              (2.7)
+training, member or new key   *f* ≥ 1                         shed
 ============================= =============================== ==============
 
-The reserve is therefore 4 entries. Member requests alone leave at least 3
-entries free, which is one more than the two accesses that stages B and C can
-hold, so the PC table waits only after new-key trainings have used up part of
-the reserve. The acceptance rule keeps one free entry for the possible
-new-key training of every access in the pipeline, so a new-key training
-always finds room once its access has been taken.
-
-Shed requests are counted in ``pmu_o.shed_predict`` and
-``pmu_o.shed_train``. A shed access still enters the history, the key list
-and the filter.
-
-The wait of stage A is kept rare by withholding new keys. Each PC entry
-counts the new-key trainings it still owes, and the counts are summed in two
-registered steps. A line that would become a new key is withheld while that
-sum, as it stood three cycles earlier, plus the queue count of the previous
-cycle reaches 4. A withheld line is not a key, is not inserted and issues no
-request, and it is counted in ``pmu_o.key_withheld`` and flagged in its
-``obs_acc`` record. An entry's count is cleared when the entry is
-reallocated, when ``METHOD.HIST`` changes and when the entry has no access for
-2,048 cycles, so the sum can only err low, which costs at most a wait.
+A queued predict needs four free entries, so the training of the same
+access still finds three, and the training test needs no input from the
+predict. Shed requests are counted in ``pmu_o.shed_predict``,
+``pmu_o.shed_train`` (member keys) and ``pmu_o.shed_train_new`` (new keys).
+A shed access still enters the history and the key list.
 
 2.6 Access record
 -----------------
 
 One ``obs_acc`` record is given per access, in event order, in the cycle
-after stage C. Its fields are listed below.
+after stage B. Its fields are listed below.
 
 ================= ==============================================================
 Field             Value
@@ -180,10 +171,34 @@ Field             Value
 ``seq``           sequence number of the access
 ``sampled``       1 when the access was processed in sampled mode
 ``shed_predict``  1 when the access made a predict and it was shed
-``shed_train``    1 when the access made a member training and it was shed
+``shed_train``    1 when the access made a training, of a member or a new key,
+                  and it was shed
 ================= ==============================================================
 
-2.7 Hazards and bypasses
+2.7 Sampled-mode stamps
+-----------------------
+
+Every predict carries a 2-bit stamp, and wry_combine discards a row whose
+stamp differs from ``stamp_o``. The PC table counts the outstanding predicts
+of each partition and stamp value in 7-bit counters. A count rises when a
+predict is queued and falls when its row leaves the metadata cache
+(``pred_done_i``, whether the combiner takes it or sampled mode drops it).
+A completed flush or invalidate clears the counts of its partition, because
+predicts discarded by its fence return no row and none of its requests
+remains when it completes.
+
+Sampled mode makes the stamp due. While it is due, ``stamp_o`` is 0, a value
+that no predict carries, so every row in flight is discarded. The first
+predict queued after the exit takes the lowest value from 1 to 3 that is not
+the current one and has a count of zero in every partition, and that value
+becomes the stamp. A row of a predict issued before the most recent entry
+therefore never matches, however many entries it stayed outstanding across.
+When no value is free the predict is shed and flagged as such in its
+``obs_acc`` record. This needs three stamp values held by predicts issued in
+three different periods of full mode, so it is rare. The free test reads the
+counter flops only and is settled before the filter answer arrives.
+
+2.8 Hazards and bypasses
 ------------------------
 
 The cases in which two operations meet on one piece of state are listed
@@ -192,9 +207,11 @@ below with their outcome.
 ========================================== ====================================
 Case                                       Outcome
 ========================================== ====================================
-stage C writes entry X while stage B reads the next access takes the whole ring
+stage B writes entry X while stage A reads the next access takes the whole ring
 X's ring (back-to-back accesses of a PC)   of X from the forward register, not
                                            from the array
+stage B updates the set that stage A       stage A takes the way, tag and
+matches                                    pseudo-LRU bits of stage B
 stream write meets an access of the entry  write first, then the distance
                                            check, then an allocation of that
                                            entry clears the stream flag
@@ -222,15 +239,23 @@ Within one cycle the updates are applied in this order:
 3. ``clear_i`` clears both banks, selects bank 0 and zeroes the count. An
    insertion in the same cycle is lost.
 
-The PC table inserts a line two cycles after its query, so the access behind
-it has its query answered in the insertion cycle, and the one after that
-queries in the insertion cycle. An answer is therefore built as the word
-stands at the end of the answer cycle: the array word, the insertion of the
-query cycle when it hit the same word, and the insertion, rotation and clear
-of the answer cycle. When the insertion of the query cycle wrote through the
-mask into the word being read, the array returns garbage. The old word is
-then taken from the answer given one cycle before the insertion, which is the
-inserting access's own answer. An assertion checks this rule.
+An answer is built as the word stands at the end of the answer cycle: the
+array word, the held insertion of that word, and the insertion, rotation and
+clear of the answer cycle. The PC table applies the insertion of one access
+in the answer cycle of the next, so the next access sees it through this
+last term.
+
+The arrays return garbage when a read meets a write of the same word, and
+the inserted word is in general not the one being read. An insertion whose
+word is read in its cycle is therefore held in a register of its bank and
+written in a later cycle in which the read port is on another word. Each
+bank holds one insertion. A second insertion into the held word is merged
+with it, and one into another word is written at once, because only one
+word is read per cycle. A held insertion into a word that was not valid
+keeps its whole-word write, and the answer then ignores the array word.
+Rotation drops the held insertion of the bank it clears, and ``clear_i``
+drops both. Assertions check that no write meets the read of its word and
+that a held word is valid.
 
 4. Unit tests
 =============
@@ -238,7 +263,9 @@ inserting access's own answer. An assertion checks this rule.
 The tests are SystemVerilog testbenches built with ``verilator --binary
 --assert`` on fixed seeds. The models are written from the specification and
 from the rules of this document. The results below are from ``make
-unit-evin unit-pctab unit-keyflt unit-thr``.
+unit-keyflt unit-pctab unit-thr unit-combine``. ``unit-evin`` was not run
+again after the PC table changes, because wry_evin is unchanged, and its
+row gives the result of the earlier run.
 
 ================ ============================================================== ========
 Target           Checks                                                         Result
@@ -246,19 +273,28 @@ Target           Checks                                                         
 ``unit-evin``    every output on every cycle against a cycle model, order and   5 of 5
                  loss scoring, skid fill and drop, pass-through with ready
                  held high, resets in traffic and the first cycle after them
-``unit-keyflt``  random queries, insertions two cycles after their query and    5 of 5
-                 filter lookups at ROTATE 1, 37 and 400; a word filled before
-                 its bank was cleared; a key that is its own successor into an
-                 invalid and a valid word; ``clear_i`` with a same-cycle
-                 insertion; filter lookups held off by event queries
-``unit-pctab``   every request, trigger, access record, ``pc_state_o``,         20 of 20
-                 ``keys_rd_data_o`` and ``ev_ready_o`` on every cycle against
-                 a model with the shedding rules of 2.5, at four operating
-                 points; long metadata stalls with shedding, new-key trainings
-                 into the reserve and waits; sampled mode throughout and with
-                 mode changes, with in-class and out-of-class lines; one PC
-                 back to back with no stall; PMU totals
+``unit-keyflt``  random queries, filter lookups and insertions of any word,     6 of 6
+                 many of them into the word read in the same cycle, at ROTATE
+                 1, 37 and 400; a word filled before its bank was cleared; a
+                 key that is its own successor; insertions held behind twelve
+                 reads of their word and merged; a held whole-word write over
+                 stale bits; ``clear_i`` with a same-cycle insertion; filter
+                 lookups held off by event queries
+``unit-pctab``   every request, filter insertion, trigger, access record,       25 of 25
+                 stamp, ``pc_state_o``, ``keys_rd_data_o`` and ``ev_ready_o``
+                 on every cycle against a model with the rules of 2.4, 2.5
+                 and 2.7, at four operating points; long metadata stalls
+                 with shed predicts, member trainings and new-key trainings;
+                 sampled mode throughout and with mode changes; queries that
+                 see the insertion of the access just before; new keys found
+                 no member before their training; rows held across four or
+                 more entries never matching the stamp, and predicts shed for
+                 want of a stamp; one PC back to back with ready never low;
+                 PMU totals
 ``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
                  two low epochs running, exit at degree 1, the epoch after an
                  exit, decay epoch, clock enables and counter pulses
+``unit-combine`` stale-row check against the stamp, with rows met while the     all
+                 stamp reads 0 after an exit, among the merge checks of the
+                 combiner
 ================ ============================================================== ========
