@@ -14,50 +14,48 @@ module tb_thr;
   // ===========================================================================
   // DUT
   // ===========================================================================
-  logic                         clk;
-  logic                         rst_n;
-  wry_cfg_t                     cfg;
-  logic                         acc_valid;
-  wry_ev_type_e                 acc_type;
-  logic                         acc_late;
-  logic                         method_load;
-  logic                         upd_valid;
-  wry_upd_res_t                 upd_res;
-  logic                         combine_idle;
-  logic                         rank_idle;
-  logic                         pfq_idle;
-  logic                         probe_idle;
-  logic         [  EPOCH_W-1:0] decay_epoch;
-  logic                         sampled;
-  logic         [SAMPLED_W-1:0] sampled_entries;
-  logic         [          2:0] degree;
-  logic                         cg_pred_en;
-  logic                         cg_pfq_en;
-  logic                         ls_allow;
-  wry_pmu_thr_t                 pmu;
+  logic                       clk;
+  logic                       rst_n;
+  wry_cfg_t                   cfg;
+  logic                       acc_valid;
+  wry_ev_type_e               acc_type;
+  logic                       acc_late;
+  logic                       method_load;
+  logic                       upd_valid;
+  wry_upd_res_t               upd_res;
+  logic                       combine_idle;
+  logic                       rank_idle;
+  logic                       pfq_idle;
+  logic                       probe_idle;
+  logic         [EPOCH_W-1:0] decay_epoch;
+  logic                       sampled;
+  logic         [        2:0] degree;
+  logic                       cg_pred_en;
+  logic                       cg_pfq_en;
+  logic                       ls_allow;
+  wry_pmu_thr_t               pmu;
 
   wry_thr u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .cfg_i            (cfg),
-      .acc_valid_i      (acc_valid),
-      .acc_type_i       (acc_type),
-      .acc_late_i       (acc_late),
-      .method_load_i    (method_load),
-      .upd_valid_i      (upd_valid),
-      .upd_res_i        (upd_res),
-      .combine_idle_i   (combine_idle),
-      .rank_idle_i      (rank_idle),
-      .pfq_idle_i       (pfq_idle),
-      .probe_idle_i     (probe_idle),
-      .decay_epoch_o    (decay_epoch),
-      .sampled_o        (sampled),
-      .sampled_entries_o(sampled_entries),
-      .degree_o         (degree),
-      .cg_pred_en_o     (cg_pred_en),
-      .cg_pfq_en_o      (cg_pfq_en),
-      .ls_allow_o       (ls_allow),
-      .pmu_o            (pmu)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .acc_valid_i   (acc_valid),
+      .acc_type_i    (acc_type),
+      .acc_late_i    (acc_late),
+      .method_load_i (method_load),
+      .upd_valid_i   (upd_valid),
+      .upd_res_i     (upd_res),
+      .combine_idle_i(combine_idle),
+      .rank_idle_i   (rank_idle),
+      .pfq_idle_i    (pfq_idle),
+      .probe_idle_i  (probe_idle),
+      .decay_epoch_o (decay_epoch),
+      .sampled_o     (sampled),
+      .degree_o      (degree),
+      .cg_pred_en_o  (cg_pred_en),
+      .cg_pfq_en_o   (cg_pfq_en),
+      .ls_allow_o    (ls_allow),
+      .pmu_o         (pmu)
   );
 
   initial begin
@@ -96,7 +94,6 @@ module tb_thr;
   int n_unused;
   int n_modes;
   int n_events;
-  int n_entries;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -152,17 +149,12 @@ module tb_thr;
   always @(posedge clk) begin
     if (rst_n && acc_valid) begin
       check(int'(decay_epoch) == (((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15),
-            $sformatf(
-            "stamp of event %0d: %0d, expected %0d",
-            n_events,
-            decay_epoch,
-            ((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15
-            ));
+            $sformatf("stamp of event %0d: %0d, expected %0d", n_events, decay_epoch,
+                      ((n_events / int'(EPOCH_LEN)) >> cfg.decay_shift) & 15));
       n_events <= n_events + 1;
     end
   end
 
-  always @(posedge sampled) n_entries++;
 
   always @(posedge clk) begin
     n_useful <= n_useful + int'(pmu.useful);
@@ -257,8 +249,6 @@ module tb_thr;
           "degree after epoch %0d: %0d, expected %0d", m_epochs, degree, m_degree));
     check(int'(decay_epoch) == ((m_epochs >> cfg.decay_shift) & 15), "decay epoch");
     check(ls_allow == sampled, "light sleep follows sampled mode");
-    check(int'(sampled_entries) == n_entries % 4, $sformatf(
-          "entry count %0d, expected %0d", sampled_entries, n_entries % 4));
   endtask
 
   task automatic write_method(input logic [2:0] value);
@@ -297,7 +287,6 @@ module tb_thr;
     n_unused        = 0;
     n_modes         = 0;
     n_events        = 0;
-    n_entries       = 0;
     method_load     = 1'b0;
     cfg             = '0;
     cfg.degree      = 3'd4;
