@@ -105,6 +105,8 @@ module wry_mdc
   logic                           fop_take;
   logic                           fill_done;
   logic          [ MDC_WAY_W-1:0] fill_way;
+  logic                           fop_defer;
+  logic                           fr_defer;
   wry_row_t                       fr_row;
   logic                           rp_valid;
   wry_md_req_t                    rp_req;
@@ -152,6 +154,8 @@ module wry_mdc
   logic          [MDC_SLOT_W-1:0] arr_slot;
   wry_row_t                       arr_wdata;
   wry_row_t                       arr_rdata;
+  logic                           res_changed;
+  logic                           res_install;
   logic                           res_write;
 
   // ===========================================================================
@@ -255,7 +259,10 @@ module wry_mdc
   // ===========================================================================
   // Stage 1: tag compare, miss handling and data-array access
   // ===========================================================================
-  assign res_write = upd_res_valid_i && (upd_res_i.outcome == UPD_CHANGED);
+  // A result that installs a deferred fill is written even when unchanged,
+  // but only a changed row makes the way dirty.
+  assign res_changed = upd_res_valid_i && (upd_res_i.outcome == UPD_CHANGED);
+  assign res_write   = res_changed || (upd_res_valid_i && res_install);
 
   wry_mdc_lookup u_lookup (
       .clk_i             (clk_i),
@@ -273,6 +280,8 @@ module wry_mdc
       .wr_o              (s1_wr),
       .slot_o            (s1_slot),
       .res_write_i       (res_write),
+      .res_changed_i     (res_changed),
+      .res_install_o     (res_install),
       .res_valid_i       (upd_res_valid_i),
       .res_slot_i        (upd_res_i.slot),
       .res_row_i         (upd_res_i.row),
@@ -296,6 +305,8 @@ module wry_mdc
       .mh_wait_mshr_o    (mh_wait_mshr),
       .fill_done_o       (fill_done),
       .fill_way_o        (fill_way),
+      .fill_defer_i      (fop_defer),
+      .fr_defer_i        (fr_defer),
       .wb_miss_hit_i     (wb_miss_hit),
       .wb_vic_hit_i      (wb_vic_hit),
       .wb_vic_idx_i      (wb_vic_idx),
@@ -395,6 +406,8 @@ module wry_mdc
       .fop_take_i      (fop_take),
       .fill_done_i     (fill_done),
       .fill_way_i      (fill_way),
+      .fop_defer_o     (fop_defer),
+      .fr_defer_o      (fr_defer),
       .fr_row_o        (fr_row),
       .fr_in_use_i     (s1_valid && s1_op.kind == MDC_OP_REPLAY && s1_op.bypass),
       .rp_valid_o      (rp_valid),

@@ -27,6 +27,8 @@ module wry_mdc_lookup
   output logic                      wr_o,
   output logic     [MDC_SLOT_W-1:0] slot_o,
   input  logic                      res_write_i,
+  input  logic                      res_changed_i,
+  output logic                      res_install_o,
   input  logic                      res_valid_i,
   input  logic     [MDC_SLOT_W-1:0] res_slot_i,
   input  wry_row_t                  res_row_i,
@@ -54,6 +56,8 @@ module wry_mdc_lookup
   output logic [   MSHR_W-1:0] mh_wait_mshr_o,
   output logic                 fill_done_o,
   output logic [MDC_WAY_W-1:0] fill_way_o,
+  input  logic                 fill_defer_i,
+  input  logic                 fr_defer_i,
 
   // Writeback buffer
   input  logic             wb_miss_hit_i,
@@ -135,6 +139,7 @@ module wry_mdc_lookup
 
   logic         [IFQ_DEPTH-1:0]                 ifq_valid_q;
   logic         [IFQ_DEPTH-1:0]                 ifq_settled_q;
+  logic         [IFQ_DEPTH-1:0]                 ifq_install_q;
   logic         [IFQ_DEPTH-1:0][MDC_SLOT_W-1:0] ifq_slot_q;
   logic         [IFQ_DEPTH-1:0][    PART_W-1:0] ifq_part_q;
   logic         [    IFQ_W-1:0]                 ifq_wptr_q;
@@ -218,6 +223,7 @@ module wry_mdc_lookup
   logic         [MDC_WAY_W-1:0] hit_way;
   logic         [ MDC_WAYS-1:0] ifq_ways;
   logic         [ MDC_WAYS-1:0] settled_ways;
+  logic         [ MDC_WAYS-1:0] install_ways;
   logic                         ifq_slot_busy;
   logic                         settled_slot_busy;
   logic                         fenced;
@@ -253,6 +259,7 @@ module wry_mdc_lookup
   always_comb begin
     ifq_ways          = '0;
     settled_ways      = '0;
+    install_ways      = '0;
     ifq_slot_busy     = 1'b0;
     settled_slot_busy = 1'b0;
     for (int i = 0; i < IFQ_DEPTH; i++) begin
@@ -260,6 +267,9 @@ module wry_mdc_lookup
         ifq_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
         if (ifq_settled_q[i]) begin
           settled_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
+        end
+        if (ifq_install_q[i]) begin
+          install_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
         end
       end
       if (ifq_valid_q[i] && ifq_slot_q[i] == s1_q.slot) begin
@@ -273,6 +283,11 @@ module wry_mdc_lookup
 
   assign fenced   = part_fence_i[s1_q.key[KEY_W-1:ROW_IDX_W]];
   assign ifq_full = &ifq_valid_q;
+
+  // The first training replayed after a deferred fill writes the row
+  logic s1_install;
+
+  assign s1_install = s1_q.kind == MDC_OP_REPLAY && s1_q.bypass && s1_q.req.op == MD_TRAIN && fr_defer_i;
 
   // ===========================================================================
   // Victim choice
@@ -352,6 +367,7 @@ module wry_mdc_lookup
   logic [MDC_SLOT_W-1:0] s1_slot;
   logic                  s1_evict;
   logic                  s1_walk_clear;
+  logic                  s1_unfill;
   logic                  s1_touch;
   logic [ MDC_WAY_W-1:0] s1_touch_way;
 
@@ -363,6 +379,7 @@ module wry_mdc_lookup
     s1_evict           = 1'b0;
     s1_fill_write      = 1'b0;
     s1_walk_clear      = 1'b0;
+    s1_unfill          = 1'b0;
     walk_retry_o       = 1'b0;
     s1_touch           = 1'b0;
     s1_touch_way       = hit_way;
@@ -468,11 +485,13 @@ module wry_mdc_lookup
           end
         end
 
-        // Waiters after their fill, whose row is in the array and locked
+        // Waiters after their fill. A fenced installing training leaves a
+        // way that was never written, so the way is made invalid again.
         MDC_OP_REPLAY: begin
           s1_slot = s1_q.slot;
           if (fenced) begin
             s1_adv    = 1'b1;
+            s1_unfill = s1_install;
             discard_o = 1'b1;
           end else if (s1_q.req.op == MD_TRAIN) begin
             if ((s1_q.bypass || !res_write_i) && !ifq_full && upd_space_i) begin
@@ -494,8 +513,9 @@ module wry_mdc_lookup
           end
         end
 
-        // Fill: evict a dirty victim, then write the row. A dirty victim of a
-        // dropped partition is overwritten and counted instead.
+        // Fill: evict a dirty victim, then write the tags, and the row unless
+        // a training will install it. A dirty victim of a dropped partition is
+        // overwritten and counted instead.
         MDC_OP_FILL: begin
           s1_slot = {s1_q.set, vic_way};
           if (vic_found && !res_write_i) begin
@@ -508,7 +528,7 @@ module wry_mdc_lookup
               end
             end else begin
               s1_adv        = 1'b1;
-              s1_wr         = 1'b1;
+              s1_wr         = !fill_defer_i;
               s1_fill_write = 1'b1;
               s1_touch      = 1'b1;
               s1_touch_way  = vic_way;
@@ -652,6 +672,9 @@ module wry_mdc_lookup
         valid_q[s1_q.set][vic_way] <= 1'b1;
         dirty_q[s1_q.set][vic_way] <= 1'b0;
       end
+      if (s1_unfill) begin
+        valid_q[s1_q.set][s1_q.slot[MDC_WAY_W-1:0]] <= 1'b0;
+      end
       if (s1_walk_clear) begin
         valid_q[s1_q.set] <= set_valid & ~walk_match;
         dirty_q[s1_q.set] <= set_dirty & ~walk_match;
@@ -659,7 +682,7 @@ module wry_mdc_lookup
       if (s1_touch) begin
         plru_q[s1_q.set] <= plru_touch(set_plru, s1_touch_way);
       end
-      if (res_write_i) begin
+      if (res_changed_i) begin
         dirty_q[res_slot_i[MDC_SLOT_W-1:MDC_WAY_W]][res_slot_i[MDC_WAY_W-1:0]] <= 1'b1;
       end
     end
@@ -672,6 +695,7 @@ module wry_mdc_lookup
     if (!rst_ni) begin
       ifq_valid_q   <= '0;
       ifq_settled_q <= '0;
+      ifq_install_q <= '0;
       ifq_slot_q    <= '0;
       ifq_part_q  <= '0;
       ifq_wptr_q  <= '0;
@@ -684,12 +708,16 @@ module wry_mdc_lookup
       if (ifq_push) begin
         ifq_valid_q[ifq_wptr_q]   <= 1'b1;
         ifq_settled_q[ifq_wptr_q] <= out_settled_o;
+        ifq_install_q[ifq_wptr_q] <= s1_install;
         ifq_slot_q[ifq_wptr_q]    <= s1_slot;
         ifq_part_q[ifq_wptr_q]    <= s1_q.req.part;
         ifq_wptr_q                <= ifq_wptr_q + IFQ_W'(1);
       end
     end
   end
+
+  // An installing result is written whatever its outcome
+  assign res_install_o = ifq_valid_q[ifq_rptr_q] && ifq_install_q[ifq_rptr_q];
 
   always_comb begin
     ifq_busy_o = '0;
@@ -710,5 +738,15 @@ module wry_mdc_lookup
   `WRY_ASSERT(a_tag_read_clear, s0_take_i |-> !s0_stall_o)
   `WRY_ASSERT(a_replay_not_settled,
               (s1_valid_q && s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass) |-> !settled_slot_busy)
+
+  // Fill installs
+  `WRY_ASSERT(a_install_written, (res_valid_i && res_install_o) |-> res_write_i)
+  logic s1_train;
+
+  assign s1_train = s1_q.req.op == MD_TRAIN && s1_q.kind inside {MDC_OP_REQ, MDC_OP_REPLAY};
+
+  `WRY_ASSERT(a_install_only_train, (rd_o && install_ways[s1_slot[MDC_WAY_W-1:0]]) |-> s1_train)
+  `WRY_ASSERT(a_settle_no_training,
+              (out_load_o && out_settled_o) |-> (!mh_lk_hit_i && !ifq_ways[hit_way]))
 
 endmodule

@@ -35,6 +35,8 @@ module wry_mdc_miss
   input  logic                     fop_take_i,
   input  logic                     fill_done_i,
   input  logic     [MDC_WAY_W-1:0] fill_way_i,
+  output logic                     fop_defer_o,
+  output logic                     fr_defer_o,
   output wry_row_t                 fr_row_o,
   input  logic                     fr_in_use_i,
 
@@ -92,6 +94,7 @@ module wry_mdc_miss
   logic          [    NUM_MSHR-1:0][  WB_W-1:0] mshr_wb_idx_q;
   logic          [    NUM_MSHR-1:0]             mshr_need_req_q;
   logic          [    NUM_MSHR-1:0]             mshr_loaded_q;
+  logic          [    NUM_MSHR-1:0]             mshr_train_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] head_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] tail_q;
   logic          [    NUM_MSHR-1:0]             listed_q;
@@ -107,6 +110,7 @@ module wry_mdc_miss
   logic                                         fr_issued_q;
   logic                                         fr_filled_q;
   logic          [   MDC_WAY_W-1:0]             fr_way_q;
+  logic                                         fr_defer_q;
   wry_row_t                                     fr_row_q;
   logic                                         train_seen_q;
 
@@ -185,6 +189,11 @@ module wry_mdc_miss
   assign fop_key_o = mshr_key_q[fr_mshr_q];
   assign fr_row_o = fr_row_q;
 
+  // A fill with a training among its waiters leaves the data write to that
+  // training's result, so the row is written once, already trained.
+  assign fop_defer_o = mshr_train_q[fr_mshr_q];
+  assign fr_defer_o = fr_defer_q;
+
   // ===========================================================================
   // Replay engine
   // ===========================================================================
@@ -197,11 +206,15 @@ module wry_mdc_miss
   logic [WAIT_W-1:0] pop_idx;
   logic              join_fr;
   logic              fr_release;
+  logic              pop_install;
 
+  // The training that installs a deferred fill is never dropped here. Stage
+  // 1 discards it if its partition is fenced, and takes the way back.
   assign draining    = fr_valid_q && (fr_discard_q || fr_filled_q);
   assign pop_idx     = head_q[fr_mshr_q];
   assign pop         = draining && listed_q[fr_mshr_q] && (!rp_valid_q || rp_take_i);
-  assign pop_drop    = fr_discard_q || part_fence_i[wslot_part_q[pop_idx]];
+  assign pop_install = fr_defer_q && !train_seen_q && wslot_train_q[pop_idx];
+  assign pop_drop    = fr_discard_q || (part_fence_i[wslot_part_q[pop_idx]] && !pop_install);
   assign join_fr     = wait_valid_i && (wait_mshr_i == fr_mshr_q);
   assign fr_release  = draining && !listed_q[fr_mshr_q] && !join_fr && !rp_valid_q && !fr_in_use_i;
   assign discard_o   = pop && pop_drop;
@@ -232,6 +245,7 @@ module wry_mdc_miss
       fr_issued_q  <= 1'b0;
       fr_filled_q  <= 1'b0;
       fr_way_q     <= '0;
+      fr_defer_q   <= 1'b0;
       train_seen_q <= 1'b0;
       rp_valid_q   <= 1'b0;
       rp_bypass_q  <= 1'b0;
@@ -242,6 +256,7 @@ module wry_mdc_miss
         fr_discard_q <= load_discard;
         fr_issued_q  <= 1'b0;
         fr_filled_q  <= 1'b0;
+        fr_defer_q   <= 1'b0;
         train_seen_q <= 1'b0;
       end else if (fr_release) begin
         fr_valid_q <= 1'b0;
@@ -252,6 +267,7 @@ module wry_mdc_miss
       if (fill_done_i) begin
         fr_filled_q <= 1'b1;
         fr_way_q    <= fill_way_i;
+        fr_defer_q  <= fop_defer_o;
       end
 
       if (pop && !pop_drop) begin
@@ -321,6 +337,7 @@ module wry_mdc_miss
       mshr_wb_idx_q   <= '0;
       mshr_need_req_q <= '0;
       mshr_loaded_q   <= '0;
+      mshr_train_q    <= '0;
       head_q          <= '0;
       tail_q          <= '0;
       listed_q        <= '0;
@@ -337,6 +354,7 @@ module wry_mdc_miss
         mshr_wb_idx_q[free_idx_o]   <= alloc_wb_idx_i;
         mshr_need_req_q[free_idx_o] <= !alloc_from_wb_i;
         mshr_loaded_q[free_idx_o]   <= 1'b0;
+        mshr_train_q[free_idx_o]    <= 1'b0;
       end
       if (freq_load) begin
         mshr_need_req_q[freq_sel] <= 1'b0;
@@ -346,6 +364,11 @@ module wry_mdc_miss
       end
       if (fr_release) begin
         mshr_valid_q[fr_mshr_q] <= 1'b0;
+      end
+
+      // Lists that hold a training
+      if (wait_valid_i && wait_req_i.op == MD_TRAIN) begin
+        mshr_train_q[wait_mshr_i] <= 1'b1;
       end
 
       // Waiter slots
@@ -444,6 +467,11 @@ module wry_mdc_miss
   `WRY_ASSERT(a_free_count, free_cnt_q == free_count(mshr_valid_q))
   `WRY_ASSERT(a_wait_free_count, wait_free_cnt_q == wait_free_count(wslot_valid_q))
   `WRY_ASSERT(a_fill_done_once, fill_done_i |-> (fr_valid_q && fr_issued_q && !fr_filled_q))
+
+  // A deferred fill keeps its MSHR until its installing training has been
+  // replayed, and that training is in its list
+  `WRY_ASSERT(a_install_before_release, fr_release |-> (!fr_defer_q || train_seen_q))
+  `WRY_ASSERT(a_install_listed, (draining && fr_defer_q && !train_seen_q) |-> listed_q[fr_mshr_q])
 
   // One miss register per row
   for (genvar i = 0; i < NUM_MSHR; i++) begin : g_uniq
