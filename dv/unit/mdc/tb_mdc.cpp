@@ -734,6 +734,115 @@ static void test_train_during_fill(Result &res) {
     report(res, e, ok);
 }
 
+// A training that misses is applied to the fill data, and the row is written
+// once whether the training changes it, leaves it or is discarded. A predict
+// behind it then reads the trained row.
+static void test_train_behind_fill(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 400;
+    k.mem_lat_max = 400;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    Env e("training_behind_fill_one_write", 15, k);
+    struct Case {
+        const char *what;
+        unsigned seq;
+        bool foreign;
+    };
+    // Seqs chosen for the stand-in outcome: 9k+4 unchanged, otherwise changed
+    const Case cases[] = {{"changed", 100, false}, {"unchanged", 103 * 9 + 4, false}, {"discarded", 300, true}};
+    unsigned set = 40;
+    for (const Case &c : cases) {
+        unsigned row = (5 << 7) | set++;
+        unsigned tag = default_tag(0, row);
+        e.seq = c.seq;
+        unsigned before = e.pmu[PMU_DATA_ACCESS];
+        e.stim.push_back({OP_TRAIN, 0, row, c.foreign ? tag ^ 0x33333 : tag, 1, 0, 0});
+        bool ok = e.run();
+        unsigned install = e.pmu[PMU_DATA_ACCESS] - before;
+        before = e.pmu[PMU_DATA_ACCESS];
+        e.stim.push_back({OP_PREDICT, 0, row, tag, 1, 0});
+        if (ok) ok = e.run();
+        unsigned read = e.pmu[PMU_DATA_ACCESS] - before;
+        printf("  %s: training miss %u accesses, predict after it %u\n", c.what, install, read);
+        if (install != 1) e.fail("accesses of a missed training", std::string(c.what) + " " + std::to_string(install));
+        if (read != 1) e.fail("accesses of a predict hit", std::string(c.what) + " " + std::to_string(read));
+        if (!ok) break;
+    }
+    e.flush_and_compare(1);
+    report(res, e, e.errors == 0);
+}
+
+// Trainings queued behind one fill: the first installs the row, and each
+// later one reads it, takes the earlier results through the forwarding and
+// writes only when it changes the row
+static void test_train_burst_fill(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 400;
+    k.mem_lat_max = 400;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    Env e("repeated_training_one_install", 16, k);
+    unsigned row = (6 << 7) | 60;
+    unsigned tag = default_tag(0, row);
+    std::vector<int> ops = {OP_PREDICT, OP_TRAIN, OP_TRAIN, OP_PREDICT, OP_TRAIN, OP_TRAIN,
+                            OP_TRAIN,   OP_TRAIN, OP_PREDICT, OP_TRAIN, OP_PREDICT};
+    // The first training (seq 202) changes nothing, so its install is the
+    // only write it makes
+    e.seq = 201;
+    unsigned expect = 0;
+    bool trained = false;
+    for (size_t i = 0; i < ops.size(); i++) {
+        unsigned s = e.seq + (unsigned)i;
+        if (ops[i] == OP_TRAIN) {
+            expect += trained ? 1 + (train_outcome(s) == CHANGED) : 1;
+            trained = true;
+        } else if (trained) {
+            expect++;
+        }
+        e.stim.push_back({ops[i], 0, row, tag, 2, 0, 0});
+    }
+    unsigned before = e.pmu[PMU_DATA_ACCESS];
+    bool ok = e.run();
+    unsigned got = e.pmu[PMU_DATA_ACCESS] - before;
+    printf("  data-array accesses %u, expected %u, fills %u\n", got, expect, e.fills_seen);
+    if (got != expect) e.fail("data-array accesses", std::to_string(got) + " expected " + std::to_string(expect));
+    if (e.fills_seen != 1) e.fail("expected exactly one fill", std::to_string(e.fills_seen));
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
+// A key that is its own successor takes a new key tag from its training
+// while its fill is outstanding. The second predict joins the MSHR behind
+// that training, and later requests arrive while the installing result is
+// still in the update engine. None may be answered from the old key tag.
+static void test_new_tag_behind_fill(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 400;
+    k.mem_lat_max = 400;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.upd_lat = 12;
+    Env e("new_key_tag_behind_fill", 17, k);
+    unsigned row = (2 << 7) | 70;
+    unsigned old_tag = default_tag(0, row);
+    unsigned new_tag = old_tag ^ 0x0f0f0;
+    e.seq = 400;
+    e.stim.push_back({OP_PREDICT, 0, row, new_tag, 3, 0});
+    e.stim.push_back({OP_TRAIN, 0, row, new_tag, 3, 0, 1});
+    e.stim.push_back({OP_PREDICT, 0, row, new_tag, 3, 0});
+    e.stim.push_back({OP_TRAIN, 0, row, new_tag, 3, 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, row, new_tag, 3, 0});
+    for (int i = 0; i < 160; i++) {
+        unsigned tag = (i % 3 == 2) ? old_tag : new_tag;
+        e.stim.push_back({i % 2 ? OP_TRAIN : OP_PREDICT, 0, row, tag, 3, 2, i % 7 == 3 ? 1 : 0});
+    }
+    bool ok = e.run();
+    printf("  trainings settled from the tags %u\n", e.trains_settled);
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
 // A miss to a row still in the writeback buffer never reads memory
 static void test_wb_forward(Result &res) {
     Knobs k;
@@ -1134,6 +1243,9 @@ int main(int argc, char **argv) {
     if (want("replay_full")) test_replay_full(res);
     if (want("forwarding")) test_forwarding(res);
     if (want("training_during_fill")) test_train_during_fill(res);
+    if (want("training_behind_fill")) test_train_behind_fill(res);
+    if (want("one_install")) test_train_burst_fill(res);
+    if (want("tag_behind_fill")) test_new_tag_behind_fill(res);
     if (want("writeback_buffer")) test_wb_forward(res);
     if (want("clean_victim")) test_clean_victim(res);
     if (want("mdpf_drop")) test_mdpf_drop(res);
