@@ -740,11 +740,11 @@ module wry_mdc_lookup
               (s1_valid_q && s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass) |-> !settled_slot_busy)
 
   // Fill installs
-  `WRY_ASSERT(a_install_written, (res_valid_i && res_install_o) |-> res_write_i)
   logic s1_train;
 
   assign s1_train = s1_q.req.op == MD_TRAIN && s1_q.kind inside {MDC_OP_REQ, MDC_OP_REPLAY};
 
+  `WRY_ASSERT(a_install_written, (res_valid_i && res_install_o) |-> res_write_i)
   `WRY_ASSERT(a_install_only_train, (rd_o && install_ways[s1_slot[MDC_WAY_W-1:0]]) |-> s1_train)
   `WRY_ASSERT(a_settle_no_training,
               (out_load_o && out_settled_o) |-> (!mh_lk_hit_i && !ifq_ways[hit_way]))

@@ -208,8 +208,8 @@ module wry_mdc_miss
   logic              fr_release;
   logic              pop_install;
 
-  // The training that installs a deferred fill is never dropped here. Stage
-  // 1 discards it if its partition is fenced, and takes the way back.
+  // The training that installs a deferred fill is never dropped here. If its
+  // partition is fenced, S1 discards it and clears the valid bit of the way.
   assign draining    = fr_valid_q && (fr_discard_q || fr_filled_q);
   assign pop_idx     = head_q[fr_mshr_q];
   assign pop         = draining && listed_q[fr_mshr_q] && (!rp_valid_q || rp_take_i);
