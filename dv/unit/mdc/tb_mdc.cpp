@@ -787,9 +787,9 @@ static void test_train_burst_fill(Result &res) {
     unsigned tag = default_tag(0, row);
     std::vector<int> ops = {OP_PREDICT, OP_TRAIN, OP_TRAIN, OP_PREDICT, OP_TRAIN, OP_TRAIN,
                             OP_TRAIN,   OP_TRAIN, OP_PREDICT, OP_TRAIN, OP_PREDICT};
-    // The first training (seq 202) changes nothing, so its install is the
-    // only write it makes
-    e.seq = 201;
+    // The first training (seq 201) changes the row, and the second (seq 202)
+    // leaves it unchanged
+    e.seq = 200;
     unsigned expect = 0;
     bool trained = false;
     for (size_t i = 0; i < ops.size(); i++) {
