@@ -105,10 +105,10 @@ Field       Bits Contents
 ``live``    1    the stored row has an entry with nonzero confidence
 =========== ==== ============================================================
 
-A fill writes the whole way from the fill data. A changed row from
+A fill writes the whole way from the fill data. A row written by
 ``wry_rowupd`` writes ``key_tag`` and ``live`` of its way in the cycle it
-writes the data array. The two never meet, because a fill waits while a
-changed row is written.
+writes the data array. The two never meet, because a fill waits while such a
+row is written.
 
 4. Requests
 ===========
@@ -196,8 +196,19 @@ One fill is handled at a time. The fill register takes a fill from the
 writeback buffer first, then one from ``fill_rsp_i``, and holds the row until
 all waiters of its MSHR have been replayed. The fill operation chooses the
 victim, evicts a dirty victim into the writeback buffer (one read), and then
-writes the row, its tag, its key tag, its live flag and its valid bit (one
-write).
+writes the tag, key tag, live flag and valid bit of the way.
+
+The row itself is written by one of two paths. If no training waits on the
+MSHR, the fill operation writes the fill data (one write). If a training
+waits, the fill is deferred. The fill operation leaves the data array alone,
+and the first training of the waiter list takes the fill data from the fill
+register into ``wry_rowupd``. Its result installs the row (one write). The
+result is written whatever its outcome, because the array still holds the
+victim's data, but only a changed row sets the dirty bit. An unchanged
+result therefore installs the row clean, with its reserved bits cleared. A
+discarded result carries the fill data unchanged. Each MSHR keeps a flag
+that is set when a training joins its list, and the fill operation reads it
+in S1, where no request can join in the same cycle.
 
 While the writeback buffer has no free entry, the victim is chosen among the
 clean and invalid ways of the set, if it has any. A dirty victim would hold
@@ -211,11 +222,50 @@ appended to it. The MSHR and the fill register are freed when the list is
 empty and no bypassed replay is still in S1.
 
 Until the first training of the list, replays take the row from the fill
-register and make no data-array access. A predict after a training reads the
-array, and waits there until the training's result is written.
+register and make no data-array access, so such predicts get the fill data
+decayed as it arrived. A predict after a training waits in S1 until every
+update of its slot in flight has been written, then reads the array. A
+later training reads the array at once, and the row it read is replaced on
+its way to the engine by each result of its slot (section 5).
+
+The MSHR of a deferred fill is released once the installing training has
+left S1, which happens before its result returns. From then on the update in
+flight guards the way, as for a training that hits. A predict of the row
+waits in S1, the way is never chosen as a victim, and the walker waits for
+the result. The update-in-flight entry of the installing training carries a
+flag, so the result is written even when it is unchanged or discarded.
 
 A fill with ``err`` set, or of a fenced partition, is not written. Its waiters
-are dropped and counted as fenced discards, and the MSHR is freed.
+are dropped and counted as fenced discards, and the MSHR is freed. If the
+partition is fenced after a deferred fill was placed, the installing training
+is passed to S1 rather than dropped at the pop. S1 discards it and clears the
+valid bit of the way, which was never written.
+
+4.5 Data-array accesses
+-----------------------
+
+``DATA_ACCESS`` counts one per row read or written. The accesses of the
+common request cases are listed below.
+
+=================================================== ========================
+Case                                                Accesses
+=================================================== ========================
+predict or training that hits its owned row         1 read, and 1 write for
+                                                    a changed training
+predict or member training settled at the tag       none
+compare (4.2)
+miss with no training waiting, at the fill          1 write
+miss with a training waiting, at the install        1 write, whatever the
+                                                    outcome
+dirty victim of a fill                              1 read
+predict replayed ahead of every training            none
+predict replayed behind a training                  1 read
+further training replayed behind the same fill      1 read, and 1 write when
+                                                    changed
+=================================================== ========================
+
+A training that misses on an uncorrelated trace therefore costs one write,
+plus one read when its victim is dirty.
 
 5. Ordering rules
 =================
@@ -223,15 +273,24 @@ are dropped and counted as fenced discards, and the MSHR is freed.
 The rules below give every read all earlier trainings of its row.
 
 * Requests to one row are resolved in S1 in event order. While an MSHR holds
-  the row, every request joins its list, so none overtakes a waiter.
+  the row, every request joins its list, so none overtakes a waiter. The MSHR
+  of a deferred fill is held until its installing training has left S1.
 * A training that hits is sent to ``wry_rowupd`` without a wait, unless a
   settled training of its slot is in flight (4.2). The engine forwards
   between its own updates and from results on its output in this cycle and
   the last one. ``upd_row_o`` carries every earlier result, because S2 and
-  the update queue take each changed result of their slot as it arrives. A
-  waiting ``upd_row_o`` can therefore change before the handshake.
+  the update queue take each written result of their slot as it arrives. A
+  waiting ``upd_row_o`` can therefore change before the handshake. Written
+  results are the changed ones and every installing one, so a training that
+  read a way before its install still reaches the engine with the installed
+  row.
 * A predict, an eviction or a walker read of a slot with an update in flight
   waits in S1 until its result has been written.
+* A request is settled at the tag compare only when no MSHR holds its row
+  and no update of its slot is in flight. Until the last training of the row
+  has been written, the key tag and live flag in the tag array can be older
+  than that training, so a predict waits and a member training reads the
+  row.
 * The victim is never a way with an update in flight. A way filled by a fill
   cannot be chosen again before its waiters are replayed, because fills are
   handled one at a time.
@@ -322,6 +381,14 @@ Assertion                       Property
 ``a_array_one_access``          one data-array access per cycle
 ``a_tag_read_clear``            no tag read is taken while its set is written
 ``a_replay_not_settled``        no replay meets a settled training of its slot
+``a_install_written``           an installing result is always written
+``a_install_only_train``        only a training reads a way whose install is
+                                in flight
+``a_settle_no_training``        no request is settled while an MSHR holds its
+                                row or an update of its slot is in flight
+``a_install_before_release``    the MSHR of a deferred fill is not freed before
+                                its installing training has been replayed
+``a_install_listed``            that training is in the waiter list until then
 ``a_free_count``,               the free counters equal the free MSHRs and
 ``a_wait_free_count``           waiter slots
 ``a_hold_progress``             the hold register empties within 1,024 cycles
@@ -368,6 +435,17 @@ replay queue full, 400-cycle fills  no hang
 predict after its training          forwarding, a key that is its own
                                     successor
 training during an outstanding fill one fill, replays in order
+training behind a fill              a changed, an unchanged and a discarded
+                                    training that miss each make exactly one
+                                    data-array access, and a predict after
+                                    each reads the trained row
+repeated training behind a fill     ten requests on one 400-cycle fill make
+                                    the accesses of the table in 4.5
+new key tag behind a fill           a training takes a new key tag while the
+                                    fill is outstanding, a second predict
+                                    joins behind it, and 160 further requests
+                                    with either tag arrive while the install
+                                    is in the engine (update latency 12)
 miss on a buffered row              no DRAM read, later flush correct
 clean victim, buffer full           with writes held back and every entry
                                     taken, 48 predicts still fill clean
@@ -407,9 +485,22 @@ folder named by ``FORMAL_OUT`` relative to the repository.
   set for that cycle.
 * Fills are handled one at a time, and ``fill_rsp_ready_o`` is low while a
   fill's waiters are replayed.
-* A settled member training still passes through ``wry_rowupd``, so that its
-  outcome and observation record come from one place. It takes an update
-  slot but no data-array access.
+* A settled member training still passes through ``wry_rowupd``. Its
+  ``UPD_DISCARDED`` result is the only source of its ``obs_upd`` record, of
+  the engine's discard counter and of the result count that ``wry_thr``
+  takes, and all three follow the engine's single in-order result stream.
+  Settling it without a slot would need a second, ordered result source in
+  those units. The cost is one engine input cycle and one of the eight
+  in-flight entries, but no data-array access. With the engine ready, the
+  result returns eight cycles after the training leaves S1. The eight
+  in-flight entries sustain about eight trainings every nine cycles, settled
+  or not, so a settled training delays trainings of other slots no more than
+  a read one does. A further training of the same slot waits in S1 for the
+  settled result, holding S1 up to eight cycles. These figures follow from
+  the pipeline depths and were not measured.
+* A training replayed behind another training of the same fill reads the
+  data array although its row is replaced by forwarding, one read per such
+  training (4.5).
 * Replays are not settled from the tags.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
   predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs
@@ -464,3 +555,10 @@ requests. The window coverage stayed between 0.188 and 0.191 in every case,
 because no MSHR is free in about 80 % of cycles and a prefetch that takes
 one leaves one fewer for the PC table's own misses. The admission rule of
 4.3 is therefore unchanged.
+
+The figures above predate the install path of 4.4 and were not measured
+again. That path leaves the release rule as it was. The MSHR of a deferred
+fill is released once its replays have left S1, and the install write
+follows about eight cycles later, guarded by the update in flight. The fill
+operation of a deferred fill makes no data-array access, so it no longer
+competes with S1 for the array port.
