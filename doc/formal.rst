@@ -334,11 +334,41 @@ partition busy until then (the last for 12 cycles).
 
 ``make unit-mdc`` passes with the assertions of section 5 bound in.
 
+The install path of the metadata cache (Metadata Cache Design Notes, section
+4.4) changes where a missed row is written, not the MSHR, fill or writeback
+state these properties describe. No property or invariant was changed for
+it. The table above predates it, and the run on the RTL with the install
+path is given in section 6.1.
+
+6.1 Run with the install path
+-----------------------------
+
+``make formal`` with ``FORMAL_JOBS=1`` passed every task on the RTL with the
+install path. The wall-clock times below were taken on a machine loaded
+with several other builds. The ``fill`` task came within 261 s of the
+1,800 s limit of one task, so a more heavily loaded machine can time it out.
+
+============= ================================= ========
+Task          Result                            Run time
+============= ================================= ========
+``mshr``      proved, k-induction at depth 2    301 s
+``wb``        proved, k-induction at depth 2    197 s
+``fill``      bounded to depth 16               1,539 s
+``progress``  bounded to depth 20               136 s
+``once``      bounded to depth 15               512 s
+``held``      bounded to depth 12               36 s
+``cover``     reached at step 14                88 s
+============= ================================= ========
+
 7. Not covered
 ==============
 
 The following are not covered by these proofs:
 
+* the install path of a missed row, whose rules are concurrent assertions in
+  the RTL (``a_install_*``, ``a_settle_no_training``). The proofs read the
+  RTL with ``SYNTHESIS`` defined, which compiles those assertions out, so
+  they run only in simulation;
 * progress, duplication and hold of requests beyond the depths of 6, at full
   size, and under fences, walks, failed fills or slower memory than in 2.2;
 * the content of rows, because the data array is cut (forwarding, replay
