@@ -501,6 +501,11 @@ folder named by ``FORMAL_OUT`` relative to the repository.
 * A training replayed behind another training of the same fill reads the
   data array although its row is replaced by forwarding, one read per such
   training (4.5).
+* On the uncorrelated phase of ``perf_throttle`` (``make top-suite
+  BUILD=full ONLY=perf_throttle``), the install path lowers the sampled-mode
+  cost from 0.086 to 0.058 row accesses per event, while full mode stays at
+  0.223. The cut of 3.8 times is still short of the eightfold cut of the
+  specification (Interface Specification, section 5.2).
 * Replays are not settled from the tags.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
   predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs
