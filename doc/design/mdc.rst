@@ -505,7 +505,7 @@ folder named by ``FORMAL_OUT`` relative to the repository.
   BUILD=full ONLY=perf_throttle``), the install path lowers the sampled-mode
   cost from 0.086 to 0.058 row accesses per event, while full mode stays at
   0.223. The cut of 3.8 times is still short of the eightfold cut of the
-  specification (Interface Specification, section 5.2).
+  specification (Wryneck-PF Interface and Method Datasheet, section 5.2).
 * Replays are not settled from the tags.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
   predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs

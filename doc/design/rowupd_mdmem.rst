@@ -83,9 +83,9 @@ Field             Value
 ================= ==========================================================
 
 The metadata cache writes ``row`` for a changed result, and for any result
-of a training that installs a missed row (Metadata Cache Design Notes,
-section 4.4). ``row`` is therefore a complete row for every outcome, and
-forwarding passes it on whatever the outcome.
+of a training that installs a missed row (Metadata Cache (wry_mdc) Design
+Notes, section 4.4). ``row`` is therefore a complete row for every outcome,
+and forwarding passes it on whatever the outcome.
 
 ``pmu_o`` pulses with ``out_valid_o``. ``thinned`` is set when the thinning
 step ran for at least one insertion, even if it emptied nothing. ``pruned``
