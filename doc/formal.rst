@@ -336,9 +336,9 @@ partition busy until then (the last for 12 cycles).
 
 The install path of the metadata cache (Metadata Cache (wry_mdc) Design
 Notes, section 4.4) changes where a missed row is written, not the MSHR,
-fill or writeback state these properties describe. No property or invariant was changed for
-it. The table above predates it, and the run on the RTL with the install
-path is given in section 6.1.
+fill or writeback state these properties describe. No property or
+invariant was changed for it. The table above predates it, and the run on
+the RTL with the install path is given in section 6.1.
 
 6.1 Run with the install path
 -----------------------------
