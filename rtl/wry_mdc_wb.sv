@@ -112,11 +112,14 @@ module wry_mdc_wb
   // ===========================================================================
   // Issue selection
   // ===========================================================================
+  // The entry index is cast to its own width, so that no bound of the loop
+  // can read past the last entry and leave the choice to the synthesis tool.
   always_comb begin
     issue_found = 1'b0;
     issue_idx   = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[i] == WB_PENDING && data_ok_q[i] && !part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]
+      if (state_q[WB_W'(i)] == WB_PENDING && data_ok_q[WB_W'(i)]
+          && !part_drop_i[key_q[WB_W'(i)][KEY_W-1:ROW_IDX_W]]
           && !(replace_valid_i && replace_idx_i == WB_W'(i))) begin
         issue_found = 1'b1;
         issue_idx   = WB_W'(i);
