@@ -492,6 +492,7 @@ module wry_pfq
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
+      .part_fence_i      (part_fence_i),
       .issue_valid_i     (issue),
       .issue_pf_i        (pf_q),
       .issue_seq_i       (ent_q[head_q].seq),

@@ -7,25 +7,26 @@ module wry_pfq_mdpf
 #(
     parameter bit MDPF_EN = 1'b1
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // The unit reads only its own configuration fields.
     // verilator lint_off UNUSEDSIGNAL
-    input  wry_cfg_t                  cfg_i,
+    input  wry_cfg_t                     cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                      issue_valid_i,
-    input  wry_pf_t                   issue_pf_i,
-    input  logic          [SEQ_W-1:0] issue_seq_i,
-    output logic                      flt_query_valid_o,
-    input  logic                      flt_query_ready_i,
-    output wry_flt_hash_t             flt_query_o,
-    input  logic                      flt_member_valid_i,
-    input  logic                      flt_member_i,
-    output logic                      mdpf_valid_o,
-    input  logic                      mdpf_ready_i,
-    output wry_md_req_t               mdpf_o,
-    output logic                      sent_o,
-    output logic                      drop_o
+    input  logic          [NUM_PART-1:0] part_fence_i,
+    input  logic                         issue_valid_i,
+    input  wry_pf_t                      issue_pf_i,
+    input  logic          [   SEQ_W-1:0] issue_seq_i,
+    output logic                         flt_query_valid_o,
+    input  logic                         flt_query_ready_i,
+    output wry_flt_hash_t                flt_query_o,
+    input  logic                         flt_member_valid_i,
+    input  logic                         flt_member_i,
+    output logic                         mdpf_valid_o,
+    input  logic                         mdpf_ready_i,
+    output wry_md_req_t                  mdpf_o,
+    output logic                         sent_o,
+    output logic                         drop_o
 );
 
   `include "wry_assert.svh"
@@ -59,12 +60,15 @@ module wry_pfq_mdpf
   logic    [LOOKUP_IDX_W-1:0]             lookup_wr_q;
   logic    [LOOKUP_CNT_W-1:0]             lookup_count_q;
 
+  logic    [    NUM_PART-1:0]             part_off;
   logic                                   push;
   logic                                   push_ok;
   logic                                   head_valid;
+  logic                                   head_off;
   logic                                   head_expired;
   logic                                   grant;
   logic                                   expire;
+  logic                                   skip;
   logic                                   pop;
   logic                                   room;
 
@@ -77,20 +81,29 @@ module wry_pfq_mdpf
   logic    [   OUT_CNT_W-1:0]             out_count_q;
   logic                                   out_push;
   logic                                   out_pop;
+  logic                                   out_head_valid;
+  logic                                   out_head_off;
 
-  assign push = MDPF_EN && cfg_i.mdpf_en && issue_valid_i;
+  // A row of a disabled or fenced partition is never read ahead, because its
+  // mapping may change before the partition is enabled again. Lookups and
+  // queued prefetches of such a partition are dropped at every stage.
+  assign part_off = ~cfg_i.part_en | part_fence_i;
+
+  assign push = MDPF_EN && cfg_i.mdpf_en && issue_valid_i && !part_off[issue_pf_i.part];
   assign head_valid = lookup_count_q != '0;
+  assign head_off = part_off[lookup_q[lookup_rd_q].pf.part];
   assign head_expired = wait_q[lookup_rd_q] >= cfg_i.mdpf_wait;
   assign room = (OUT_CNT_W'(out_count_q) + OUT_CNT_W'(inflight_q)) < OUT_CNT_W'(OUT_DEPTH);
 
-  assign flt_query_valid_o = head_valid && !head_expired && room;
+  assign flt_query_valid_o = head_valid && !head_off && !head_expired && room;
   assign flt_query_o = wry_flt_hash(
       lookup_q[lookup_rd_q].pf.line, lookup_q[lookup_rd_q].pf.part, lookup_q[lookup_rd_q].pf.ns
   );
 
   assign grant = flt_query_valid_o && flt_query_ready_i;
-  assign expire = head_valid && head_expired;
-  assign pop = grant || expire;
+  assign skip = head_valid && head_off;
+  assign expire = head_valid && !head_off && head_expired;
+  assign pop = grant || expire || skip;
   assign push_ok = (lookup_count_q != LOOKUP_CNT_W'(LOOKUP_DEPTH)) || pop;
 
   always_ff @(posedge clk_i) begin
@@ -137,7 +150,8 @@ module wry_pfq_mdpf
     end
   end
 
-  assign out_push = inflight_q && flt_member_valid_i && flt_member_i;
+  assign out_push = inflight_q && flt_member_valid_i && flt_member_i &&
+                    !part_off[inflight_line_q.pf.part];
 
   // ===========================================================================
   // Request queue towards the metadata cache
@@ -152,7 +166,9 @@ module wry_pfq_mdpf
   assign out_new.key_tag = wry_key_tag(inflight_line_q.pf.line, inflight_line_q.pf.ns);
   assign out_new.seq = inflight_line_q.seq;
 
-  assign out_pop = mdpf_valid_o && mdpf_ready_i;
+  assign out_head_valid = out_count_q != '0;
+  assign out_head_off = part_off[out_q[out_rd_q].part];
+  assign out_pop = out_head_valid && (out_head_off || mdpf_ready_i);
 
   always_ff @(posedge clk_i) begin
     if (out_push) begin
@@ -182,9 +198,9 @@ module wry_pfq_mdpf
     mdpf_o.seq     = out_q[out_rd_q].seq;
   end
 
-  assign mdpf_valid_o = out_count_q != '0;
-  assign sent_o       = out_pop;
-  assign drop_o       = expire || (push && !push_ok);
+  assign mdpf_valid_o = out_head_valid && !out_head_off;
+  assign sent_o       = mdpf_valid_o && mdpf_ready_i;
+  assign drop_o       = expire || skip || (push && !push_ok);
 
   // ===========================================================================
   // Assertions
@@ -192,7 +208,12 @@ module wry_pfq_mdpf
   `WRY_ASSERT(mdpf_answer_expected, flt_member_valid_i |-> inflight_q)
   `WRY_ASSERT(mdpf_answer_in_time, inflight_q |-> flt_member_valid_i)
   `WRY_ASSERT(mdpf_out_room, out_push |-> (out_count_q < OUT_CNT_W'(OUT_DEPTH)) || out_pop)
-  `WRY_ASSERT(mdpf_single_drop, !(expire && push && !push_ok))
-  `WRY_ASSUME_STABLE(mdpf_req_stable, mdpf_valid_o, mdpf_ready_i, mdpf_o)
+  `WRY_ASSERT(mdpf_single_drop, !((expire || skip) && push && !push_ok))
+  `WRY_ASSERT(mdpf_part_on, mdpf_valid_o |-> !part_off[mdpf_o.part])
+
+  // The request is withdrawn when its partition turns off, which the cache
+  // allows because it samples the request only in the cycle it takes it.
+  `WRY_ASSERT(mdpf_req_stable, (mdpf_valid_o && !mdpf_ready_i) |=> ((mdpf_valid_o && $stable
+                               (mdpf_o)) || out_head_off))
 
 endmodule

@@ -298,6 +298,27 @@ for dropped lines and one for the head, registered one cycle after the
 decision. The PMU fields ``candidate``, ``filt_recent``, ``drop_full`` and
 ``drop_stale`` are counts of up to five per cycle.
 
+``wry_pfq_mdpf`` makes no metadata prefetch of a partition that is disabled
+or fenced, because its rows may be moved before the partition is enabled
+again, and a row read under the old mapping would then be hit. The check is
+made at three points, against the partition enable of ``PART_CFG`` and the
+fence as they stand in the current cycle:
+
+* an issued line of such a partition is not looked up;
+* a lookup that reaches the head of the lookup queue while its partition is
+  off is dropped and counted in ``MDPF_DROP_WAIT``, like one that waited too
+  long;
+* a filter answer, and a queued prefetch at the head of the request queue,
+  of such a partition are discarded without a count.
+
+The request towards the cache is therefore withdrawn in the cycle its
+partition turns off, even when it was raised before. The cache samples it
+only in the cycle it takes it, so the withdrawal is safe, and no request of
+an off partition reaches admission from this port. Requests of the PC table
+need no such check, because the walk of an invalidate starts only after the
+event path holds no work of the partition, and a disabled partition takes no
+new events.
+
 8.4 Verification
 ----------------
 
@@ -321,7 +342,11 @@ recent sets          all 64 ways hit, another partition misses, a fifth
 
 Random phases cover credits withheld, slow and hitting probes, staleness,
 repeated lines, a full queue, buffer overflow, sampled periods, fences,
-metadata prefetch lookups against a busy filter and the probe switched off.
+metadata prefetch lookups against a busy filter, partitions disabled or
+fenced while their prefetches wait, and the probe switched off. The phase of
+disabled partitions fails unless at least five queued prefetches were
+withdrawn and two filter answers discarded, and the run of
+``make unit-pfq`` withdrew 12 and discarded 5.
 
 Synthesis of ``wry_pfq`` alone with the flow of ``make synth DESIGN=wry_pfq``
 gives 81,767 cells and 9,562 um2, against 47,623 cells and 6,196 um2 for the

@@ -217,6 +217,8 @@ module tb_pfq;
   int      req_id;
   int      lookups_taken;
   int      mdpf_drops_seen;
+  int      mdpf_withdrawn;
+  int      mdpf_blocked;
   int      count_by_outcome   [6];
   int      pmu_count          [8];
   int      lines_offered;
@@ -249,6 +251,11 @@ module tb_pfq;
 
   function automatic string pf_str(wry_pf_t p);
     return $sformatf("%0h/%0d/%0d", p.line, p.part, p.ns);
+  endfunction
+
+  // Metadata prefetches are made only for enabled partitions without a fence
+  function automatic bit part_on(logic [PART_W-1:0] part);
+    return cfg.part_en[part] && !fence[part];
   endfunction
 
   function automatic int find_entry(int id);
@@ -484,7 +491,7 @@ module tb_pfq;
         next_rec = '{valid: 1'b1, pf: e.pf, seq: e.seq, outcome: PF_ISSUED};
         count_by_outcome[PF_ISSUED]++;
         recent_insert(e.pf);
-        if (cfg.mdpf_en) begin
+        if (cfg.mdpf_en && part_on(e.pf.part)) begin
           lookup_q.push_back(e.pf);
           lookup_at_q.push_back(cycle);
         end
@@ -554,9 +561,22 @@ module tb_pfq;
     if (model_credit > 31) model_credit = 31;
     cfg_credit_seen = cfg.credits;
 
+    // Metadata prefetch of a partition that is off
+    checks++;
+    if (mdpf_valid && !part_on(mdpf.part)) begin
+      fail($sformatf("metadata prefetch offered for partition %0d while off", mdpf.part));
+    end
+    if (mdpf_exp_q.size() != 0 && !part_on(mdpf_exp_q[0].part)) begin
+      void'(mdpf_exp_q.pop_front());
+      mdpf_withdrawn++;
+    end
+
     // Key lookups and metadata prefetches
     if (flt_answer_pending) begin
-      if (ref_member(ref_flt_hash(flt_answer_pf))) mdpf_exp_q.push_back(flt_answer_pf);
+      if (ref_member(ref_flt_hash(flt_answer_pf))) begin
+        if (part_on(flt_answer_pf.part)) mdpf_exp_q.push_back(flt_answer_pf);
+        else mdpf_blocked++;
+      end
       flt_answer_pending = 1'b0;
     end
     if (flt_valid && flt_ready) begin
@@ -741,7 +761,8 @@ module tb_pfq;
     k_flt_ready_pct   = 100;
     k_mdpf_ready_pct  = 100;
     sampled_next      = 1'b0;
-    fence <= '0;
+    fence       <= '0;
+    cfg.part_en <= '1;
     n = 0;
     while ((directed_q.size() != 0 || offered_q.size() != 0 || queue_q.size() != 0 ||
             l2_probe_q.size() != 0 ||
@@ -963,6 +984,7 @@ module tb_pfq;
     cfg.mdpf_en       = 1'b1;
     cfg.probe_en      = 1'b1;
     cfg.part_size     = {5'd18, 5'd12, 5'd7, 5'd18};
+    cfg.part_en       = '1;
     sampled           = 1'b0;
     sampled_next      = 1'b0;
     fence             = '0;
@@ -991,6 +1013,8 @@ module tb_pfq;
     expect_rec        = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     must_retire_id    = -1;
     buffer_peak       = 0;
+    mdpf_withdrawn    = 0;
+    mdpf_blocked      = 0;
     foreach (expect_lane[i]) expect_lane[i] = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
     foreach (recent_valid[i, j]) recent_valid[i][j] = 1'b0;
     foreach (recent_oldest[i]) recent_oldest[i] = 0;
@@ -1118,6 +1142,28 @@ module tb_pfq;
     run_phase("mdpf", 4000);
     cfg.mdpf_wait <= 8'd16;
 
+    // Partitions disabled or fenced while their prefetches wait. A disabled
+    // partition is never fenced here, as after its invalidate has completed.
+    for (int i = 0; i < 48; i++) begin
+      k_flt_ready_pct  = 60;
+      k_mdpf_ready_pct = 20;
+      k_ready_pct      = 90;
+      k_credit_pct     = 90;
+      k_batch_pct      = 60;
+      repeat (60) step();
+      if (i % 3 == 2) fence <= NUM_PART'(1 << (i % NUM_PART));
+      else cfg.part_en <= ~NUM_PART'(1 << (i % NUM_PART));
+      repeat (30) step();
+      fence       <= '0;
+      cfg.part_en <= '1;
+    end
+    run_phase("mdpf off", 200);
+    checks++;
+    if (mdpf_withdrawn < 5 || mdpf_blocked < 2) begin
+      fail($sformatf("too few prefetches of an off partition: %0d withdrawn, %0d blocked",
+                     mdpf_withdrawn, mdpf_blocked));
+    end
+
     // Probe off, switched while the queue is empty
     k_batches_on = 1'b0;
     repeat (4) step();
@@ -1161,6 +1207,8 @@ module tb_pfq;
     $display("tb_pfq: recent behind a queued probe hit %0d", recent_behind_hit);
     $display("tb_pfq: lookups %0d, metadata prefetches %0d, lookup drops %0d", lookups_taken,
              pmu_count[6], pmu_count[7]);
+    $display("tb_pfq: prefetches of an off partition %0d withdrawn, %0d blocked", mdpf_withdrawn,
+             mdpf_blocked);
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1);
     $finish;
