@@ -257,11 +257,13 @@ module wry_mdc
   // ===========================================================================
   assign res_write = upd_res_valid_i && (upd_res_i.outcome == UPD_CHANGED);
 
+  // Dirty victims and walk rows of a dropped partition go to the writeback
+  // buffer like any other, so that it discards and counts each row once.
   wry_mdc_lookup u_lookup (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .part_fence_i      (part_fence_i),
-      .part_drop_i       (part_drop_i),
+      .part_drop_i       ('0),
       .s0_valid_i        (s0_valid),
       .s0_take_i         (s0_take),
       .s0_op_i           (s0_op),

@@ -95,8 +95,17 @@ module wry_mdc_walk
   // One step at a time, so the cycle after each step is open to requests
   assign step_valid_o = (state_q == W_SETS) && !wait_q && !step_in_pipe_i;
   assign step_set_o   = set_q;
-  assign cmd_o        = cmd_q;
   assign walk_done_o  = done_q;
+
+  // The dirty rows of an invalidate are evicted as for a flush. The
+  // writeback buffer discards the rows of a dropped partition and counts
+  // each row once, which the lookup stage alone cannot do.
+  always_comb begin
+    cmd_o = cmd_q;
+    if (cmd_q.kind == WALK_INVALIDATE) begin
+      cmd_o.kind = WALK_FLUSH;
+    end
+  end
 
   `WRY_ASSERT(a_walk_one_at_a_time, walk_valid_i |-> state_q == W_IDLE)
   `WRY_ASSERT(a_walk_step_known,

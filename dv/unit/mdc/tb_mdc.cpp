@@ -1111,6 +1111,74 @@ static void test_false_member(Result &res) {
     report(res, e, ok);
 }
 
+// Rows of partition 0 are evicted into a nearly stalled write port, trained
+// again from the buffer and then invalidated. Every row whose last version
+// never reached memory counts once, whether it is dropped from the buffer,
+// as a victim or by the walk.
+static void test_wb_discard_once(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 100;
+    k.mem_lat_max = 200;
+    Env e("wb_discard_counts_each_row_once", 21, k);
+    const unsigned sets = 16;
+    auto row_of = [&](unsigned i) { return ((i / sets + 1) << 7) | (i % sets); };
+
+    for (unsigned i = 0; i < NUM_WAYS * sets; i++) {
+        e.stim.push_back({OP_TRAIN, 0, row_of(i), default_tag(0, row_of(i)), 0, 0});
+    }
+    bool ok = e.run();
+
+    // Evictions of partition 0 queue in the buffer, and partition 0 trains
+    // rows that may still wait there
+    e.k.wb_req_ready_pct = 2;
+    for (unsigned i = 0; i < NUM_WAYS * sets; i++) {
+        e.stim.push_back({OP_TRAIN, 1, row_of(i), default_tag(1, row_of(i)), 0, e.rnd(0, 2)});
+        if (i % 2 == 0) e.stim.push_back({OP_TRAIN, 0, row_of(i / 2), default_tag(0, row_of(i / 2)), 0, 0});
+    }
+    if (ok) ok = e.run();
+
+    // Invalidate while part of the buffer still holds partition 0
+    unsigned discards_before = e.pmu[PMU_WB_DISCARD];
+    e.fence = 1;
+    e.drop = 1;
+    for (int i = 0; i < 20; i++) e.step();
+    e.walk_kind = 2;
+    e.walk_part = 0;
+    e.walk_pulse = true;
+    uint64_t start = e.cycle;
+    while (ok && e.walk_done_count == 0) {
+        e.step();
+        if (e.cycle - start > 50000) {
+            e.fail("invalidate walk did not complete", "");
+            ok = false;
+        }
+    }
+    for (int i = 0; i < 20; i++) e.step();
+
+    unsigned expected = 0;
+    for (auto &kv : e.ref) {
+        if ((kv.first >> 18) == 0 && kv.second != e.mem[kv.first]) expected++;
+    }
+    unsigned counted = e.pmu[PMU_WB_DISCARD] - discards_before;
+    printf("  partition 0 rows never written %u, discards counted %u\n", expected, counted);
+    if (ok && counted != expected) e.fail("WB_DISCARD differs from the rows never written", std::to_string(counted));
+    if (ok && expected < NUM_WB_ENTRIES) e.fail("too few dirty rows at the invalidate", std::to_string(expected));
+
+    // Partition 0's rows were dropped, so the reference takes memory's copy
+    e.fence = 0;
+    e.drop = 0;
+    e.k.wb_req_ready_pct = 80;
+    for (auto &kv : e.ref) {
+        if ((kv.first >> 18) != 0) continue;
+        kv.second = e.mem[kv.first];
+        e.versions[kv.first].push_back(kv.second);
+        e.written_ver[kv.first] = e.versions[kv.first].size() - 1;
+    }
+    if (ok) ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -1144,6 +1212,7 @@ int main(int argc, char **argv) {
     if (want("flush_under_traffic")) test_flush_under_traffic(res);
     if (want("invalidate_drop")) test_invalidate_drop(res);
     if (want("false_member")) test_false_member(res);
+    if (want("wb_discard_once")) test_wb_discard_once(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }
