@@ -142,12 +142,23 @@ the real entry at ``s1``.
 
 At ``s1`` a predict hit reads the row, a training hit enters ``wry_rowupd``,
 and a miss allocates an MSHR and a way, or takes the row from the writeback
-buffer. The predict that allocated an MSHR is answered from the fill data.
-Every other predict or training to a row with a fill outstanding, or with a
-request held before it, is placed in the replay queue. A metadata prefetch
-that would be held, or that misses while not every MSHR is free, is dropped.
-A predict or walker step whose row is in ``wry_rowupd`` holds ``s1`` until
-the update is written. Fills write the array at ``s1``.
+buffer. A predict that misses, or that meets the fill before any training of
+the row, joins the MSHR as a reader and is answered from the fill data as it
+arrived. The first training that misses or meets the fill joins it as well.
+Such a fill does not write the array as it arrived. It enters
+``wry_rowupd`` with the training at ``s1``, so the row is written once,
+already trained. Every later predict or training of the row, and every
+request with a request of its row held before it, is placed in the replay
+queue and replayed in order once the fill is written. Readers and held
+requests share the replay slots. A metadata prefetch that would be held, or
+that misses while not every MSHR is free, is dropped. A predict or walker
+step whose row is in ``wry_rowupd`` holds ``s1`` until the update is
+written. Fills without a training write the array at ``s1``.
+
+The way of a fill with a training is marked from ``s1`` until the update is
+written. A predict never reads a marked way, and a training that reads it
+takes the trained row through same-row forwarding, as for any update in
+flight.
 
 ``wry_rowupd`` has a modify stage and a write stage and accepts one training
 per cycle. A training takes the result of a same-row update in the write
@@ -192,6 +203,11 @@ Order                            every predict read, from the array or from
                                  the fill, and every training entering the
                                  write stage sees exactly the trainings
                                  admitted before it
+Fill readers                     a predict that joins a fill expects the
+                                 version the fill returns
+Merged training                  no predict reads a marked way (assertion),
+                                 and a marked way has its training in
+                                 ``wry_rowupd`` (invariant)
 Fill data is the newest version  assertion when the fill is written
 One MSHR per row                 invariant
 A row cached in one way at most  invariant
@@ -215,6 +231,12 @@ The pipeline model leaves out the following:
 * the read hold of ``wry_mdmem`` and AXI ordering;
 * the single data-array port, whose read and write in one cycle are
   modelled as read before write;
+* the single write of a trained fill, which the model makes as a write of
+  the fill data and a write of the update result, with nothing allowed to
+  read between them;
+* the key tag and live flag, which change only with a training and are
+  therefore part of the version, so a request settled from the tags is
+  checked like a data read;
 * the event pipeline above the admission point, and sampled mode.
 
 4. Results
@@ -226,7 +248,8 @@ Rumur (two threads, deadlock detection on stuck states), compiles it with
 Rumur is missing, when a checker reports an error, or when it runs past the
 limit.
 
-The results of ``make model`` are listed below.
+The results of ``make model`` on an earlier revision, on an idle machine,
+are listed below.
 
 =========== =========== ============= ======== =========
 Model       States      Rules fired   Time     Result
@@ -235,8 +258,33 @@ mdc_mem     2,408,448   11,757,560    112 s    no error
 mdc_pipe    2,349,702   6,923,766     54 s     no error
 =========== =========== ============= ======== =========
 
-The pipeline model was also run once with three trainings, outside
-``make model``. It explored 6,166,794 states in 128 s with no error.
+On the current revision ``make model`` was run on a machine shared with
+other builds (load average 25 to 35 on 8 cores), and it failed on time. The
+runs are listed below. The second pipeline entry is the model with
+trainings applied to fill data, checked once with the commands of
+``scripts/model.sh`` outside the target while ``make model`` was not
+running.
+
+=============================== =========== ============= ======== ================
+Run                             States      Rules fired   Time     Result
+=============================== =========== ============= ======== ================
+mdc_mem, ``make model``, twice  not reached not reached   300 s    ran past the limit
+mdc_pipe before the fill merge  2,349,702   6,923,766     155 s    no error
+mdc_pipe, fill merge            1,782,342   5,185,614     164 s    no error
+mdc_pipe, fill merge,           not reached not reached   300 s    ran past the limit
+``make model``
+=============================== =========== ============= ======== ================
+
+In the last run ``mdc_mem`` had explored 1,230,000 states when it was
+stopped, about half of its state space. ``mdc_pipe`` had finished its search
+without an error and was stopped while proving liveness. The target
+therefore does not pass on this revision, and the five-minute limit has not
+been shown for it on an idle machine.
+
+Before trainings were applied to fill data, the pipeline model was also run
+once with three trainings, outside ``make model``. It explored 6,166,794
+states in 128 s with no error. That run has not been repeated on the current
+model.
 
 The checks themselves were exercised on altered copies. Fills that enter
 through the admission point instead of the priority input violate the
@@ -294,7 +342,18 @@ No. Trace                                          Rule added
     queued again behind P(A), which was held       never evicted. The victim
     meanwhile. After the second fill P(A) replays  choice skips it, and the
     first and reads version 0.                     walker leaves it.
+7   P1(A) misses and allocates the MSHR. P2(A) and Each predict that joins a
+    P3(A) follow and meet the fill before any      fill takes a replay slot,
+    training of A, so each joins the fill as a     reserved at admission as
+    reader. With two replay slots the third        for a held request, until
+    reader finds no place.                         the fill is written.
 === ============================================== =========================
+
+Rules 1 and 2 were relaxed when trainings came to be applied to fill data.
+Predicts that meet a fill ahead of every training join it, and the first
+training that misses or meets the fill is applied to it. Trace 1 cannot
+recur, because a predict that arrives after a training is held. Trace 7 was
+found by the model after that change.
 
 Rule 6 also means that a replay always hits, so it never needs an MSHR that
 was not reserved. The walker of a flush or invalidate meets no held request
@@ -307,6 +366,17 @@ counts as such a place.
 
 The points below were left open by the architecture and were fixed to build
 the models:
+
+* The first training that misses or meets a fill is applied to the fill data
+  in ``wry_rowupd``. The fill enters the update at ``s1`` in place of its
+  array write. Later trainings of the row are held, replayed in order and
+  take the trained row through same-row forwarding.
+* A predict that meets a fill before any training of the row joins it as a
+  reader. One that meets it after a training is held and replayed, so it
+  reads the trained row.
+* The way of a fill with a training is marked until the update is written.
+  A predict that finds its row in ``wry_rowupd`` holds ``s1``, which covers
+  the marked way without a check of its own.
 
 * The victim way is allocated when the miss passes ``s1``, and a dirty
   victim is read in that pass. The way waits for its fill, so a fill needs

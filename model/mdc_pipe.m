@@ -23,18 +23,24 @@ type
   ver_t     : 0..TRAINS;
   budget_t  : 0..TRAINS;
   reserve_t : 0..2;
+  reader_t  : 0..REPLAYS;
 
   op_e      : enum { OP_PREDICT, OP_TRAIN, OP_MDPF, OP_FILL, OP_BRESP, OP_WALK };
 
 -- Row contents are a version number, the count of trainings applied to it.
+-- The key tag and live flag change only with a training, so the version
+-- stands for them as well.
   way_s : record
     valid   : boolean;
     pending : boolean;
     dirty   : boolean;
+    merging : boolean;
     row     : row_t;
     data    : ver_t;
   end;
 
+-- Predicts that joined ahead of every training take the fill data. The first
+-- training is applied to the fill data on its way into the data array.
   mshr_s : record
     valid    : boolean;
     returned : boolean;
@@ -42,8 +48,9 @@ type
     way      : way_t;
     base     : ver_t;
     data     : ver_t;
-    reader   : boolean;
-    expect   : ver_t;
+    readers  : reader_t;
+    trained  : boolean;
+    texpect  : ver_t;
   end;
 
   req_s : record
@@ -168,6 +175,19 @@ begin
   return WBS;
 end;
 
+-- Fill readers and held requests share the waiter slots
+function waiters() : 0..2*REPLAYS;
+var n : 0..2*REPLAYS;
+begin
+  n := queue_count;
+  for m : mshr_t do
+    if mshr[m].valid then
+      n := n + mshr[m].readers;
+    endif;
+  endfor;
+  return n;
+end;
+
 function in_update(r : row_t) : boolean;
 begin
   return (upd[0].valid & upd[0].row = r) | (upd[1].valid & upd[1].row = r);
@@ -197,6 +217,7 @@ begin
   way[w].valid   := false;
   way[w].pending := false;
   way[w].dirty   := false;
+  way[w].merging := false;
 end;
 
 procedure clear_mshr(m : mshr_t);
@@ -204,7 +225,8 @@ begin
   undefine mshr[m];
   mshr[m].valid    := false;
   mshr[m].returned := false;
-  mshr[m].reader   := false;
+  mshr[m].readers  := 0;
+  mshr[m].trained  := false;
 end;
 
 procedure clear_wb(b : wb_t);
@@ -222,7 +244,7 @@ end;
 
 procedure queue_push(op : op_e; r : row_t; e : ver_t);
 begin
-  assert "replay queue overflow" queue_count < REPLAYS;
+  assert "replay queue overflow" waiters() < REPLAYS;
   queue[queue_count].op     := op;
   queue[queue_count].row    := r;
   queue[queue_count].expect := e;
@@ -290,6 +312,8 @@ begin
 
   -- hit
   if h != WAYS then
+    assert "no predict reads a row before its merged training is written"
+      !way[h].merging | s1.op != OP_PREDICT;
     if s1.op = OP_PREDICT then
       assert "predict sees exactly the earlier trainings" way[h].data = s1.expect;
     elsif s1.op = OP_TRAIN then
@@ -306,10 +330,18 @@ begin
       endif;
     endif;
 
-  -- Only the predict that allocated the MSHR takes the fill data. Every later
-  -- request to the row is held in order, behind any training held before it.
+  -- A request that meets the fill joins it while no training has: a predict
+  -- takes the fill data, and a training is applied to it. Every later request
+  -- to the row is held in order and replayed once the row is written.
   elsif m != MSHRS then
-    if s1.op != OP_MDPF then
+    if s1.op = OP_PREDICT & !mshr[m].trained then
+      assert "a fill reader has a waiter slot" waiters() < REPLAYS;
+      assert "reader joins with the fill version" s1.expect = mshr[m].base;
+      mshr[m].readers := mshr[m].readers + 1;
+    elsif s1.op = OP_TRAIN & !mshr[m].trained then
+      mshr[m].trained := true;
+      mshr[m].texpect := s1.expect;
+    elsif s1.op != OP_MDPF then
       queue_push(s1.op, r, s1.expect);
     endif;
 
@@ -330,17 +362,20 @@ begin
     mshr[m].row      := r;
     mshr[m].way      := h;
     mshr[m].base     := s1.expect;
-    mshr[m].reader   := false;
+    mshr[m].readers  := 0;
+    mshr[m].trained  := false;
     if s1.op = OP_PREDICT then
-      mshr[m].reader := true;
-      mshr[m].expect := s1.expect;
+      mshr[m].readers := 1;
     elsif s1.op = OP_TRAIN then
-      queue_push(OP_TRAIN, r, s1.expect);
+      mshr[m].trained := true;
+      mshr[m].texpect := s1.expect;
     endif;
   endif;
 end;
 
-procedure serve_fill();
+-- A fill with a training goes through the row update and is written once,
+-- trained. The way is marked so that nothing reads the untrained data.
+procedure serve_fill(var incoming : upd_s);
 var m : mshr_t;
     w : way_t;
 begin
@@ -352,9 +387,17 @@ begin
   way[w].pending := false;
   way[w].valid   := true;
   way[w].data    := mshr[m].data;
-  if mshr[m].reader then
+  if mshr[m].readers > 0 then
     assert "predict answered from the fill sees exactly the earlier trainings"
-      mshr[m].expect = mshr[m].data;
+      mshr[m].base = mshr[m].data;
+  endif;
+  if mshr[m].trained then
+    way[w].merging  := true;
+    incoming.valid  := true;
+    incoming.row    := mshr[m].row;
+    incoming.way    := w;
+    incoming.expect := mshr[m].texpect;
+    incoming.data   := mshr[m].data;
   endif;
   clear_mshr(m);
 end;
@@ -485,7 +528,7 @@ begin
     -- tag compare and action
     if s1.valid then
       if s1.op = OP_FILL then
-        serve_fill();
+        serve_fill(incoming);
       elsif s1.op = OP_BRESP then
         clear_wb(s1.index);
       elsif s1.op = OP_WALK then
@@ -546,7 +589,7 @@ begin
       reserved_wb     := reserved_wb + 1;
     elsif admission.valid
           & free_mshrs() > reserved_mshr
-          & (admission.op = OP_MDPF | REPLAYS - queue_count - queue_flight > reserved_replay) then
+          & (admission.op = OP_MDPF | REPLAYS - waiters() - queue_flight > reserved_replay) then
       pick := admission;
       pick.replay := false;
       pick.expect := golden[admission.row];
@@ -564,8 +607,9 @@ begin
 
   -- update engine: write, then shift with same-row forwarding
   if upd[1].valid then
-    way[upd[1].way].data  := upd[1].data + 1;
-    way[upd[1].way].dirty := true;
+    way[upd[1].way].data    := upd[1].data + 1;
+    way[upd[1].way].dirty   := true;
+    way[upd[1].way].merging := false;
   endif;
   if upd[0].valid then
     if upd[1].valid & upd[1].row = upd[0].row then
@@ -592,6 +636,11 @@ invariant "a row is cached at most once"
     (i != j & (way[i].valid | way[i].pending) & (way[j].valid | way[j].pending))
       -> way[i].row != way[j].row
   end end;
+
+invariant "a merged training is in the update while its row is marked"
+  forall w : way_t do
+    way[w].merging -> (way[w].valid & in_update(way[w].row))
+  end;
 
 invariant "an updated row stays in its way"
   forall i : 0..1 do
