@@ -291,6 +291,9 @@ through the admission point instead of the priority input violate the
 liveness property, which is the replay-queue deadlock of the design review.
 A miss that reads DRAM instead of the writeback buffer fails the invariant
 on buffered copies.
+With the hold of ``s1`` lifted for a predict whose row has a merged training
+in ``wry_rowupd``, the pipeline model fails the check that no predict reads a
+marked way.
 
 5. Findings and decisions
 =========================
