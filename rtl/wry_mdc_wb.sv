@@ -52,12 +52,11 @@ module wry_mdc_wb
 
   `include "wry_assert.svh"
 
-  typedef enum logic [2:0] {
-    WB_FREE    = 3'd0,
-    WB_PENDING = 3'd1,
-    WB_ISSUED  = 3'd2,
-    WB_DONE    = 3'd3,
-    WB_GONE    = 3'd4
+  typedef enum logic [1:0] {
+    WB_FREE    = 2'd0,
+    WB_PENDING = 2'd1,
+    WB_ISSUED  = 2'd2,
+    WB_DONE    = 2'd3
   } wb_state_e;
 
   wb_state_e   [NUM_WB-1:0]            state_q;
@@ -67,7 +66,10 @@ module wry_mdc_wb
   logic        [NUM_WB-1:0]            pinned_q;
   logic        [NUM_WB-1:0]            pinned_d;
   logic        [NUM_WB-1:0]            refilled_q;
-  logic        [NUM_WB-1:0]            gone_free;
+  logic        [NUM_WB-1:0]            counted_q;
+  logic        [NUM_WB-1:0]            gone_valid_q;
+  logic        [NUM_WB-1:0][KEY_W-1:0] gone_key_q;
+  logic                                gone_hit;
   wry_row_t    [NUM_WB-1:0]            data_q;
 
   logic                                out_valid_q;
@@ -77,6 +79,8 @@ module wry_mdc_wb
   logic                                out_free;
   logic                                drop_found;
   logic        [  WB_W-1:0]            drop_idx;
+  logic                                drop_any;
+  logic        [  WB_W-1:0]            drop_sel;
   logic        [NUM_WB-1:0]            drop_entry;
   logic                                issue_found;
   logic        [  WB_W-1:0]            issue_idx;
@@ -84,20 +88,6 @@ module wry_mdc_wb
   // ===========================================================================
   // Lookups
   // ===========================================================================
-  // A discarded entry whose row was refilled from it stays as WB_GONE while
-  // its partition is dropped. The cached copy of that row then merges into it
-  // when evicted, so the row is counted once. A gone entry is taken for a new
-  // row only when no entry is free, to avoid a walk waiting on a full buffer.
-  logic        [NUM_WB-1:0]            gone_live;
-  logic                                gone_valid;
-  logic        [  WB_W-1:0]            gone_idx;
-
-  always_comb begin
-    for (int i = 0; i < NUM_WB; i++) begin
-      gone_live[i] = state_q[i] == WB_GONE && part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]];
-    end
-  end
-
   always_comb begin
     miss_hit_o   = 1'b0;
     miss_idx_o   = '0;
@@ -105,15 +95,12 @@ module wry_mdc_wb
     vic_idx_o    = '0;
     free_valid_o = 1'b0;
     free_idx_o   = '0;
-    gone_valid   = 1'b0;
-    gone_idx     = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[i] != WB_FREE && state_q[i] != WB_GONE && key_q[i] == miss_key_i) begin
+      if (state_q[i] != WB_FREE && key_q[i] == miss_key_i) begin
         miss_hit_o = 1'b1;
         miss_idx_o = WB_W'(i);
       end
-      if (state_q[i] != WB_FREE && (state_q[i] != WB_GONE || gone_live[i]) && key_q[i] == vic_key_i)
-      begin
+      if (state_q[i] != WB_FREE && key_q[i] == vic_key_i) begin
         vic_hit_o = 1'b1;
         vic_idx_o = WB_W'(i);
       end
@@ -121,19 +108,11 @@ module wry_mdc_wb
         free_valid_o = 1'b1;
         free_idx_o   = WB_W'(i);
       end
-      if (state_q[i] == WB_GONE && !pinned_q[i] && data_ok_q[i]) begin
-        gone_valid = 1'b1;
-        gone_idx   = WB_W'(i);
-      end
-    end
-    if (!free_valid_o) begin
-      free_valid_o = gone_valid;
-      free_idx_o   = gone_idx;
     end
   end
 
   // A buffered row can still take newer data until it is copied to the port
-  assign vic_open_o = (state_q[vic_idx_o] == WB_PENDING) || (state_q[vic_idx_o] == WB_GONE);
+  assign vic_open_o = (state_q[vic_idx_o] == WB_PENDING);
 
   assign rd_data_o  = data_q[rd_idx_i];
 
@@ -176,16 +155,59 @@ module wry_mdc_wb
     end
   end
 
+  assign drop_any = out_drop || drop_found;
+  assign drop_sel = out_drop ? out_q.id : drop_idx;
+
   always_comb begin
     drop_entry = '0;
-    if (out_drop) begin
-      drop_entry[out_q.id] = 1'b1;
-    end else if (drop_found) begin
-      drop_entry[drop_idx] = 1'b1;
+    if (drop_any) begin
+      drop_entry[drop_sel] = 1'b1;
     end
   end
 
-  assign discard_o = out_drop || drop_found;
+  // ===========================================================================
+  // Discard count
+  // ===========================================================================
+  // A row refilled from its entry can be cached dirty while the entry waits,
+  // so one row can be discarded twice, first from the buffer and then as an
+  // eviction of the cached copy. The key of a discarded refilled entry is
+  // kept until the drop ends, and an eviction of that key is not counted again.
+  always_comb begin
+    gone_hit = 1'b0;
+    for (int i = 0; i < NUM_WB; i++) begin
+      if (gone_valid_q[i] && gone_key_q[i] == vic_key_i) begin
+        gone_hit = 1'b1;
+      end
+    end
+  end
+
+  assign discard_o = drop_any && !counted_q[drop_sel];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refilled_q   <= '0;
+      counted_q    <= '0;
+      gone_valid_q <= '0;
+      gone_key_q   <= '0;
+    end else begin
+      for (int i = 0; i < NUM_WB; i++) begin
+        if (!part_drop_i[gone_key_q[i][KEY_W-1:ROW_IDX_W]]) begin
+          gone_valid_q[i] <= 1'b0;
+        end
+        if (pin_valid_i && pin_idx_i == WB_W'(i)) begin
+          refilled_q[i] <= 1'b1;
+        end
+        if (alloc_valid_i && alloc_idx_i == WB_W'(i)) begin
+          refilled_q[i] <= 1'b0;
+          counted_q[i]  <= gone_hit;
+        end
+        if (drop_entry[i] && (refilled_q[i] || (pin_valid_i && pin_idx_i == WB_W'(i)))) begin
+          gone_valid_q[i] <= 1'b1;
+          gone_key_q[i]   <= key_q[i];
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Entry state
@@ -213,48 +235,27 @@ module wry_mdc_wb
         state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
       end
       if (drop_entry[i]) begin
-        if (refilled_q[i] || pinned_d[i]) begin
-          state_d[i] = WB_GONE;
-        end else begin
-          state_d[i] = WB_FREE;
-        end
+        state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
       end
       if (state_q[i] == WB_DONE && !pinned_d[i]) begin
         state_d[i] = WB_FREE;
       end
-      if (gone_free[i]) begin
-        state_d[i] = WB_FREE;
-      end
-    end
-  end
-
-  // Gone entries are freed once the drop of their partition has ended
-  always_comb begin
-    for (int i = 0; i < NUM_WB; i++) begin
-      gone_free[i] = state_q[i] == WB_GONE && !pinned_q[i] && data_ok_q[i]
-                   && !part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]
-                   && !(alloc_valid_i && alloc_idx_i == WB_W'(i));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= {NUM_WB{WB_FREE}};
-      key_q      <= '0;
-      data_ok_q  <= '0;
-      pinned_q   <= '0;
-      refilled_q <= '0;
+      state_q   <= {NUM_WB{WB_FREE}};
+      key_q     <= '0;
+      data_ok_q <= '0;
+      pinned_q  <= '0;
     end else begin
       state_q  <= state_d;
       pinned_q <= pinned_d;
       for (int i = 0; i < NUM_WB; i++) begin
-        if (pin_valid_i && pin_idx_i == WB_W'(i)) begin
-          refilled_q[i] <= 1'b1;
-        end
         if (alloc_valid_i && alloc_idx_i == WB_W'(i)) begin
-          key_q[i]      <= alloc_key_i;
-          data_ok_q[i]  <= 1'b0;
-          refilled_q[i] <= 1'b0;
+          key_q[i]     <= alloc_key_i;
+          data_ok_q[i] <= 1'b0;
         end
         if (cap_valid_i && cap_idx_i == WB_W'(i)) begin
           data_ok_q[i] <= 1'b1;
@@ -306,7 +307,7 @@ module wry_mdc_wb
   always_comb begin
     part_busy_o = '0;
     for (int i = 0; i < NUM_WB; i++) begin
-      if (state_q[i] != WB_FREE && (state_q[i] != WB_GONE || pinned_q[i] || !data_ok_q[i])) begin
+      if (state_q[i] != WB_FREE) begin
         part_busy_o[key_q[i][KEY_W-1:ROW_IDX_W]] = 1'b1;
       end
     end
@@ -318,30 +319,21 @@ module wry_mdc_wb
   `WRY_ASSERT(a_wb_req_stable, (wb_req_valid_o && !wb_req_ready_i) |=> ((wb_req_valid_o && $stable
                                (wb_req_o)) || out_drop))
   `WRY_ASSERT(a_wb_req_not_dropped, wb_req_valid_o |-> !part_drop_i[wb_req_o.part])
-  `WRY_ASSERT(a_wb_alloc_free, alloc_valid_i |-> (state_q[alloc_idx_i] == WB_FREE)
-                               || (state_q[alloc_idx_i] == WB_GONE && !pinned_q[alloc_idx_i]
-                                   && data_ok_q[alloc_idx_i]))
-  `WRY_ASSERT(a_wb_replace_open,
-              replace_valid_i |-> state_q[replace_idx_i] inside {WB_PENDING, WB_GONE})
+  `WRY_ASSERT(a_wb_alloc_free, alloc_valid_i |-> state_q[alloc_idx_i] == WB_FREE)
+  `WRY_ASSERT(a_wb_replace_open, replace_valid_i |-> state_q[replace_idx_i] == WB_PENDING)
   `WRY_ASSERT(a_wb_rsp_issued, wb_rsp_valid_i |-> state_q[wb_rsp_i.id] == WB_ISSUED)
-  `WRY_ASSERT(a_wb_cap_pending, cap_valid_i |-> state_q[cap_idx_i] inside {WB_PENDING, WB_GONE})
+  `WRY_ASSERT(a_wb_cap_pending, cap_valid_i |-> state_q[cap_idx_i] == WB_PENDING)
   `WRY_ASSERT(a_wb_done_pinned, state_q[vic_idx_o] == WB_DONE |-> pinned_q[vic_idx_o])
 
   // One buffered write per row
-  logic        [NUM_WB-1:0]            held;
-
-  always_comb begin
-    for (int i = 0; i < NUM_WB; i++) begin
-      held[i] = state_q[i] != WB_FREE && (state_q[i] != WB_GONE || gone_live[i]);
-    end
-  end
-
   for (genvar i = 0; i < NUM_WB; i++) begin : g_uniq
     for (genvar j = i + 1; j < NUM_WB; j++) begin : g_pair
-      `WRY_ASSERT(a_wb_one_per_row, !(held[i] && held[j] && key_q[i] == key_q[j]))
+      `WRY_ASSERT(a_wb_one_per_row,
+                  !(state_q[i] != WB_FREE && state_q[j] != WB_FREE && key_q[i] == key_q[j]))
 `ifdef FORMAL
       f_wb_one_per_row :
-      assert property (@(posedge clk_i) !rst_ni || !(held[i] && held[j] && key_q[i] == key_q[j]));
+      assert property (@(posedge clk_i) !rst_ni || !(state_q[i] != WB_FREE
+                                         && state_q[j] != WB_FREE && key_q[i] == key_q[j]));
 `endif
     end
   end
