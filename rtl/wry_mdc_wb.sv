@@ -84,6 +84,7 @@ module wry_mdc_wb
   logic        [NUM_WB-1:0]            drop_entry;
   logic                                issue_found;
   logic        [  WB_W-1:0]            issue_idx;
+  logic        [  WB_W-1:0]            issue_slot;
 
   // ===========================================================================
   // Lookups
@@ -119,17 +120,21 @@ module wry_mdc_wb
   // ===========================================================================
   // Issue selection
   // ===========================================================================
-  // The entry index is cast to its own width, so that no bound of the loop
-  // can read past the last entry and leave the choice to the synthesis tool.
+  // The entries are read through an unsigned index of the entry width, so
+  // that no bound of the loop can read past the last entry and leave the
+  // choice to the synthesis tool. A size cast of the loop variable alone would
+  // stay signed and read out of range for the upper half.
   always_comb begin
     issue_found = 1'b0;
     issue_idx   = '0;
+    issue_slot  = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[WB_W'(i)] == WB_PENDING && data_ok_q[WB_W'(i)]
-          && !part_drop_i[key_q[WB_W'(i)][KEY_W-1:ROW_IDX_W]]
-          && !(replace_valid_i && replace_idx_i == WB_W'(i))) begin
+      issue_slot = WB_W'(i);
+      if (state_q[issue_slot] == WB_PENDING && data_ok_q[issue_slot]
+          && !part_drop_i[key_q[issue_slot][KEY_W-1:ROW_IDX_W]]
+          && !(replace_valid_i && replace_idx_i == issue_slot)) begin
         issue_found = 1'b1;
-        issue_idx   = WB_W'(i);
+        issue_idx   = issue_slot;
       end
     end
   end
