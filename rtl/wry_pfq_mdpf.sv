@@ -85,8 +85,10 @@ module wry_pfq_mdpf
   logic                                   out_head_off;
 
   // A row of a disabled or fenced partition is never read ahead, because its
-  // mapping may change before the partition is enabled again. Lookups and
-  // queued prefetches of such a partition are dropped at every stage.
+  // mapping may change before the partition is enabled again. Lookups of such
+  // a partition are dropped. Later a fence is left to the cache, which counts
+  // the discard, but a disabled partition is checked up to the port, because
+  // its invalidate can complete while a prefetch still waits here.
   assign part_off = ~cfg_i.part_en | part_fence_i;
 
   assign push = MDPF_EN && cfg_i.mdpf_en && issue_valid_i && !part_off[issue_pf_i.part];
@@ -151,7 +153,7 @@ module wry_pfq_mdpf
   end
 
   assign out_push = inflight_q && flt_member_valid_i && flt_member_i &&
-                    !part_off[inflight_line_q.pf.part];
+                    cfg_i.part_en[inflight_line_q.pf.part];
 
   // ===========================================================================
   // Request queue towards the metadata cache
@@ -167,7 +169,7 @@ module wry_pfq_mdpf
   assign out_new.seq = inflight_line_q.seq;
 
   assign out_head_valid = out_count_q != '0;
-  assign out_head_off = part_off[out_q[out_rd_q].part];
+  assign out_head_off = !cfg_i.part_en[out_q[out_rd_q].part];
   assign out_pop = out_head_valid && (out_head_off || mdpf_ready_i);
 
   always_ff @(posedge clk_i) begin
@@ -209,9 +211,9 @@ module wry_pfq_mdpf
   `WRY_ASSERT(mdpf_answer_in_time, inflight_q |-> flt_member_valid_i)
   `WRY_ASSERT(mdpf_out_room, out_push |-> (out_count_q < OUT_CNT_W'(OUT_DEPTH)) || out_pop)
   `WRY_ASSERT(mdpf_single_drop, !((expire || skip) && push && !push_ok))
-  `WRY_ASSERT(mdpf_part_on, mdpf_valid_o |-> !part_off[mdpf_o.part])
+  `WRY_ASSERT(mdpf_part_on, mdpf_valid_o |-> cfg_i.part_en[mdpf_o.part])
 
-  // The request is withdrawn when its partition turns off, which the cache
+  // The request is withdrawn when its partition is disabled, which the cache
   // allows because it samples the request only in the cycle it takes it.
   `WRY_ASSERT(mdpf_req_stable, (mdpf_valid_o && !mdpf_ready_i) |=> ((mdpf_valid_o && $stable
                                (mdpf_o)) || out_head_off))

@@ -299,25 +299,26 @@ decision. The PMU fields ``candidate``, ``filt_recent``, ``drop_full`` and
 ``drop_stale`` are counts of up to five per cycle.
 
 ``wry_pfq_mdpf`` makes no metadata prefetch of a partition that is disabled
-or fenced, because its rows may be moved before the partition is enabled
-again, and a row read under the old mapping would then be hit. The check is
-made at three points, against the partition enable of ``PART_CFG`` and the
-fence as they stand in the current cycle:
+or fenced when its lookup is made, because the rows of such a partition may
+be moved before it is enabled again, and a row read under the old mapping
+would then be hit. An issued line of such a partition is not looked up, and
+a lookup that reaches the head of the lookup queue while its partition is
+off is dropped and counted in ``MDPF_DROP_WAIT``, like one that waited too
+long.
 
-* an issued line of such a partition is not looked up;
-* a lookup that reaches the head of the lookup queue while its partition is
-  off is dropped and counted in ``MDPF_DROP_WAIT``, like one that waited too
-  long;
-* a filter answer, and a queued prefetch at the head of the request queue,
-  of such a partition are discarded without a count.
+After the lookup, a fence is left to the cache, which discards the prefetch
+at admission and counts it in ``FENCED_DISCARD``. A disabled partition is
+checked up to the port, because its invalidate can complete, and the fence
+clear, while a prefetch still waits in the request queue. A filter answer of
+a disabled partition is therefore discarded, and a queued prefetch at the
+head is withdrawn in the cycle its partition is disabled, even when its
+request was already raised. The cache samples the request only in the cycle
+it takes it, so the withdrawal is safe. Neither discard is counted.
 
-The request towards the cache is therefore withdrawn in the cycle its
-partition turns off, even when it was raised before. The cache samples it
-only in the cycle it takes it, so the withdrawal is safe, and no request of
-an off partition reaches admission from this port. Requests of the PC table
-need no such check, because the walk of an invalidate starts only after the
-event path holds no work of the partition, and a disabled partition takes no
-new events.
+Requests of the PC table need no such check. The walk of an invalidate starts
+only after the event path holds no work of the partition, and a disabled
+partition takes no new events, so no request of a partition whose
+invalidate has completed reaches the cache.
 
 8.4 Verification
 ----------------
@@ -345,8 +346,7 @@ repeated lines, a full queue, buffer overflow, sampled periods, fences,
 metadata prefetch lookups against a busy filter, partitions disabled or
 fenced while their prefetches wait, and the probe switched off. The phase of
 disabled partitions fails unless at least five queued prefetches were
-withdrawn and two filter answers discarded, and the run of
-``make unit-pfq`` withdrew 12 and discarded 5.
+withdrawn and two filter answers discarded.
 
 Synthesis of ``wry_pfq`` alone with the flow of ``make synth DESIGN=wry_pfq``
 gives 81,767 cells and 9,562 um2, against 47,623 cells and 6,196 um2 for the

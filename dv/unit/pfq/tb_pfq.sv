@@ -253,7 +253,9 @@ module tb_pfq;
     return $sformatf("%0h/%0d/%0d", p.line, p.part, p.ns);
   endfunction
 
-  // Metadata prefetches are made only for enabled partitions without a fence
+  // Lookups are made only for enabled partitions without a fence. After the
+  // lookup only a disabled partition stops the prefetch, and a fenced one is
+  // left to the cache.
   function automatic bit part_on(logic [PART_W-1:0] part);
     return cfg.part_en[part] && !fence[part];
   endfunction
@@ -561,12 +563,12 @@ module tb_pfq;
     if (model_credit > 31) model_credit = 31;
     cfg_credit_seen = cfg.credits;
 
-    // Metadata prefetch of a partition that is off
+    // Metadata prefetch of a disabled partition
     checks++;
-    if (mdpf_valid && !part_on(mdpf.part)) begin
-      fail($sformatf("metadata prefetch offered for partition %0d while off", mdpf.part));
+    if (mdpf_valid && !cfg.part_en[mdpf.part]) begin
+      fail($sformatf("metadata prefetch offered for partition %0d while disabled", mdpf.part));
     end
-    if (mdpf_exp_q.size() != 0 && !part_on(mdpf_exp_q[0].part)) begin
+    if (mdpf_exp_q.size() != 0 && !cfg.part_en[mdpf_exp_q[0].part]) begin
       void'(mdpf_exp_q.pop_front());
       mdpf_withdrawn++;
     end
@@ -574,7 +576,7 @@ module tb_pfq;
     // Key lookups and metadata prefetches
     if (flt_answer_pending) begin
       if (ref_member(ref_flt_hash(flt_answer_pf))) begin
-        if (part_on(flt_answer_pf.part)) mdpf_exp_q.push_back(flt_answer_pf);
+        if (cfg.part_en[flt_answer_pf.part]) mdpf_exp_q.push_back(flt_answer_pf);
         else mdpf_blocked++;
       end
       flt_answer_pending = 1'b0;
