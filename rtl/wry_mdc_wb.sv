@@ -145,6 +145,8 @@ module wry_mdc_wb
   // A write in the request register is withdrawn in the cycle its partition
   // is dropped, because it has not been handed over yet. Pending entries go
   // one per cycle after it, once their data has been captured.
+  // An entry that takes newer data in this cycle waits for its capture, since
+  // evictions of a dropped partition still come here to be counted.
   assign out_drop = out_valid_q && part_drop_i[out_q.part];
   assign out_free = !out_valid_q || wb_req_ready_i || out_drop;
   assign out_load = issue_found && out_free;
@@ -153,7 +155,8 @@ module wry_mdc_wb
     drop_found = 1'b0;
     drop_idx   = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[i] == WB_PENDING && data_ok_q[i] && part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]) begin
+      if (state_q[i] == WB_PENDING && data_ok_q[i] && part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]
+          && !(replace_valid_i && replace_idx_i == WB_W'(i))) begin
         drop_found = 1'b1;
         drop_idx   = WB_W'(i);
       end
