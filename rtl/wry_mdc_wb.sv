@@ -65,6 +65,11 @@ module wry_mdc_wb
   logic        [NUM_WB-1:0]            data_ok_q;
   logic        [NUM_WB-1:0]            pinned_q;
   logic        [NUM_WB-1:0]            pinned_d;
+  logic        [NUM_WB-1:0]            refilled_q;
+  logic        [NUM_WB-1:0]            counted_q;
+  logic        [NUM_WB-1:0]            gone_valid_q;
+  logic        [NUM_WB-1:0][KEY_W-1:0] gone_key_q;
+  logic                                gone_hit;
   wry_row_t    [NUM_WB-1:0]            data_q;
 
   logic                                out_valid_q;
@@ -74,9 +79,12 @@ module wry_mdc_wb
   logic                                out_free;
   logic                                drop_found;
   logic        [  WB_W-1:0]            drop_idx;
+  logic                                drop_any;
+  logic        [  WB_W-1:0]            drop_sel;
   logic        [NUM_WB-1:0]            drop_entry;
   logic                                issue_found;
   logic        [  WB_W-1:0]            issue_idx;
+  logic        [  WB_W-1:0]            issue_slot;
 
   // ===========================================================================
   // Lookups
@@ -112,14 +120,21 @@ module wry_mdc_wb
   // ===========================================================================
   // Issue selection
   // ===========================================================================
+  // The entries are read through an unsigned index of the entry width, so
+  // that no bound of the loop can read past the last entry and leave the
+  // choice to the synthesis tool. A size cast of the loop variable alone would
+  // stay signed and read out of range for the upper half.
   always_comb begin
     issue_found = 1'b0;
     issue_idx   = '0;
+    issue_slot  = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[i] == WB_PENDING && data_ok_q[i] && !part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]
-          && !(replace_valid_i && replace_idx_i == WB_W'(i))) begin
+      issue_slot = WB_W'(i);
+      if (state_q[issue_slot] == WB_PENDING && data_ok_q[issue_slot]
+          && !part_drop_i[key_q[issue_slot][KEY_W-1:ROW_IDX_W]]
+          && !(replace_valid_i && replace_idx_i == issue_slot)) begin
         issue_found = 1'b1;
-        issue_idx   = WB_W'(i);
+        issue_idx   = issue_slot;
       end
     end
   end
@@ -130,6 +145,8 @@ module wry_mdc_wb
   // A write in the request register is withdrawn in the cycle its partition
   // is dropped, because it has not been handed over yet. Pending entries go
   // one per cycle after it, once their data has been captured.
+  // An entry that takes newer data in this cycle waits for its capture, since
+  // evictions of a dropped partition still come here to be counted.
   assign out_drop = out_valid_q && part_drop_i[out_q.part];
   assign out_free = !out_valid_q || wb_req_ready_i || out_drop;
   assign out_load = issue_found && out_free;
@@ -138,23 +155,67 @@ module wry_mdc_wb
     drop_found = 1'b0;
     drop_idx   = '0;
     for (int i = NUM_WB - 1; i >= 0; i--) begin
-      if (state_q[i] == WB_PENDING && data_ok_q[i] && part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]) begin
+      if (state_q[i] == WB_PENDING && data_ok_q[i] && part_drop_i[key_q[i][KEY_W-1:ROW_IDX_W]]
+          && !(replace_valid_i && replace_idx_i == WB_W'(i))) begin
         drop_found = 1'b1;
         drop_idx   = WB_W'(i);
       end
     end
   end
 
+  assign drop_any = out_drop || drop_found;
+  assign drop_sel = out_drop ? out_q.id : drop_idx;
+
   always_comb begin
     drop_entry = '0;
-    if (out_drop) begin
-      drop_entry[out_q.id] = 1'b1;
-    end else if (drop_found) begin
-      drop_entry[drop_idx] = 1'b1;
+    if (drop_any) begin
+      drop_entry[drop_sel] = 1'b1;
     end
   end
 
-  assign discard_o = out_drop || drop_found;
+  // ===========================================================================
+  // Discard count
+  // ===========================================================================
+  // A row refilled from its entry can be cached dirty while the entry waits,
+  // so one row can be discarded twice, first from the buffer and then as an
+  // eviction of the cached copy. The key of a discarded refilled entry is
+  // kept until the drop ends, and an eviction of that key is not counted again.
+  always_comb begin
+    gone_hit = 1'b0;
+    for (int i = 0; i < NUM_WB; i++) begin
+      if (gone_valid_q[i] && gone_key_q[i] == vic_key_i) begin
+        gone_hit = 1'b1;
+      end
+    end
+  end
+
+  assign discard_o = drop_any && !counted_q[drop_sel];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refilled_q   <= '0;
+      counted_q    <= '0;
+      gone_valid_q <= '0;
+      gone_key_q   <= '0;
+    end else begin
+      for (int i = 0; i < NUM_WB; i++) begin
+        if (!part_drop_i[gone_key_q[i][KEY_W-1:ROW_IDX_W]]) begin
+          gone_valid_q[i] <= 1'b0;
+        end
+        if (pin_valid_i && pin_idx_i == WB_W'(i)) begin
+          refilled_q[i] <= 1'b1;
+        end
+        if (alloc_valid_i && alloc_idx_i == WB_W'(i)) begin
+          refilled_q[i] <= 1'b0;
+          counted_q[i]  <= gone_hit;
+        end
+        if (drop_entry[i] && (refilled_q[i] || (pin_valid_i && pin_idx_i == WB_W'(i)))) begin
+          gone_valid_q[i] <= 1'b1;
+          gone_key_q[i]   <= key_q[i];
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Entry state
