@@ -8,6 +8,13 @@ BUILDS   := full no_mdpf no_thin no_decay no_probe no_vote
 OUT      := build
 export TMPDIR := /tmp
 
+# Compiler cache, used when installed. Copies of the tree made by the mutant
+# run inherit the cache folder of the tree that started them.
+export OBJCACHE       := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR     ?= $(abspath $(OUT))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+
 RTL_F    := rtl/wry.f
 TOP      := wry_top
 
@@ -24,7 +31,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
-.PHONY: all lint elab test unit top model synth mutants clean
+.PHONY: all lint elab test test-all unit top model synth mutants clean
 
 all: lint elab test
 
@@ -65,6 +72,10 @@ UNIT_TESTS :=
 test: $(TB_RESULTS) $(addprefix unit-status-,$(UNIT_TESTS))
 	@$(TB_TALLY) --units "$(UNIT_TESTS)" --unit-status $(TB_STATUS)
 
+# Every test of the list on every build, which must pass before a release
+test-all:
+	@$(MAKE) --no-print-directory test TB_SCOPE=all
+
 unit: $(UNIT_TESTS)
 
 top: $(TB_RESULTS)
@@ -79,7 +90,8 @@ top: $(TB_RESULTS)
 # only when they are missing or older than the harness.
 coverage: $(TB_OUT)/full/results.tsv
 	scripts/coverage.py --out $(OUT)/coverage --data $(TB_COVER_DIR) --results $< \
-	  --logs $(TB_OUT)/full/logs --list $(TB_LIST)
+	  --logs $(TB_OUT)/full/logs --list $(TB_LIST) \
+	  $(if $(and $(filter ci,$(TB_SCOPE)),$(TB_RELEASE_ONLY)),--release-only $(subst $(TB_SPACE),$(TB_COMMA),$(TB_RELEASE_ONLY)))
 
 # -----------------------------------------------------------------------------
 # Formal proofs of the metadata cache

@@ -38,6 +38,8 @@ def read_runs(args):
             fields = text.split("#", 1)[0].split()
             if len(fields) < 4 or fields[1] not in ("smoke", "main"):
                 continue
+            if fields[0] in args.release_only.split(","):
+                continue
             if fields[2] == "all" or "full" in fields[2].split(","):
                 expected.append(fields[0])
     if not expected:
@@ -322,6 +324,7 @@ def main():
     parser.add_argument("--results", required=True, help="results.tsv of the full-build runner")
     parser.add_argument("--logs", required=True, help="logs of the full-build runs")
     parser.add_argument("--list", required=True)
+    parser.add_argument("--release-only", default="", help="comma-separated tests that CI leaves to make test-all")
     args = parser.parse_args()
 
     if not shutil.which("verilator_coverage"):

@@ -17,8 +17,8 @@ import time
 # =============================================================================
 # Test list and known failures
 # =============================================================================
-def read_list(path, builds, suites):
-    tests = []
+def read_list(path, builds, suites, scope=None):
+    entries = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             line = line.split("#", 1)[0].strip()
@@ -27,13 +27,74 @@ def read_list(path, builds, suites):
             fields = line.split()
             if len(fields) < 4:
                 raise SystemExit(f"{path}:{number}: expected name, suite, builds, timeout and arguments")
+            entries.append(fields)
+    names = {fields[0] for fields in entries}
+    if scope:
+        scope.check(names, path)
+
+    tests = []
+    for build in builds:
+        rank = 0
+        for fields in entries:
             name, suite, only, timeout = fields[:4]
-            if suite not in suites:
+            if suite not in suites or not (only == "all" or build in only.split(",")):
                 continue
-            for build in builds:
-                if only == "all" or build in only.split(","):
-                    tests.append((build, name, int(timeout), fields[4:]))
+            if suite == "main" and only == "all":
+                rank += 1
+            if scope and not scope.keeps(build, name, suite, rank - 1):
+                continue
+            tests.append((build, name, int(timeout), fields[4:]))
     return tests
+
+
+# =============================================================================
+# CI scope
+# =============================================================================
+class Scope:
+    """Tests that CI runs of each build.
+
+    The full build runs the whole list, less the release-only tests. A
+    reduced build runs the smoke suite, the tests of its own feature and one
+    in every SHARE of the main tests that run on every build, from an offset
+    that follows the build's place among the reduced builds, so that every
+    such test runs on at least one reduced build.
+    """
+
+    def __init__(self, share, reduced, features, release):
+        self.share = share
+        self.reduced = reduced
+        self.features = {}
+        for item in features:
+            build, _, names = item.partition("=")
+            if build not in reduced:
+                raise SystemExit(f"run_tests: --feature names {build}, which is not a reduced build")
+            self.features[build] = {name for name in names.split(",") if name}
+        self.release = {name for name in release.split(",") if name}
+
+    def check(self, names, path):
+        wanted = set(self.release)
+        for group in self.features.values():
+            wanted |= group
+        missing = sorted(wanted - names)
+        if missing:
+            raise SystemExit(f"run_tests: CI scope names {', '.join(missing)}, which {path} does not hold")
+        if self.share < 1 or self.share > len(self.reduced):
+            raise SystemExit(f"run_tests: --share must be 1 to {len(self.reduced)}")
+
+    def keeps(self, build, name, suite, rank):
+        if name in self.release:
+            return False
+        if build not in self.reduced or suite == "smoke":
+            return True
+        if name in self.features.get(build, ()):
+            return True
+        return rank >= 0 and rank % self.share == self.reduced.index(build) % self.share
+
+
+def scope_of(args):
+    if args.scope == "all":
+        return None
+    return Scope(args.share, [build for build in args.reduced.split(",") if build], args.feature, args.release_only)
 
 
 def read_known(path):
@@ -186,7 +247,7 @@ def closing_line(counts):
 
 
 def run(args, builds):
-    tests = read_list(args.list, builds, args.suite.split(","))
+    tests = read_list(args.list, builds, args.suite.split(","), scope_of(args))
     if args.only:
         tests = [test for test in tests if test[1] in args.only.split(",")]
     known = read_known(args.known)
@@ -279,7 +340,7 @@ def summary(args, builds):
             print(f"FAIL  unit     {target:24} {status}")
 
     # Top-level runs of every build
-    tests = read_list(args.list, builds, args.suite.split(","))
+    tests = read_list(args.list, builds, args.suite.split(","), scope_of(args))
     cpu = 0.0
     for build in builds:
         path = os.path.join(args.bins, build, "results.tsv")
@@ -298,8 +359,8 @@ def summary(args, builds):
             cpu += record[2]
             if record[0] in ("FAIL", "XFAIL"):
                 print(f"{record[0]:5} {build:8} {test[1]:24} {record[3]}")
-    print(f"test: {len(args.units.split())} unit targets, {len(tests)} top-level runs on {len(builds)} builds, "
-          f"{cpu:.0f} s CPU in top-level runs")
+    print(f"test: {len(args.units.split())} unit targets, {len(tests)} top-level runs on {len(builds)} builds "
+          f"({args.scope} scope), {cpu:.0f} s CPU in top-level runs")
     print(closing_line(counts))
     return 1 if counts["FAIL"] else 0
 
@@ -311,6 +372,11 @@ def main():
     parser.add_argument("--bins", required=True, help="folder holding <build>/wry_tb")
     parser.add_argument("--builds", required=True, help="comma-separated builds")
     parser.add_argument("--suite", default="smoke,main")
+    parser.add_argument("--scope", choices=("all", "ci"), default="all", help="whole list, or the CI selection")
+    parser.add_argument("--share", type=int, default=1, help="CI runs one in SHARE main tests on a reduced build")
+    parser.add_argument("--reduced", default="", help="comma-separated reduced builds, in offset order")
+    parser.add_argument("--feature", action="append", default=[], help="BUILD=test,test run in CI on that build")
+    parser.add_argument("--release-only", default="", help="comma-separated tests left out of the CI scope")
     parser.add_argument("--logs", default="")
     parser.add_argument("--jobs", type=int, default=2, help="most runs at once")
     parser.add_argument("--plusargs", default="")

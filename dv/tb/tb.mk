@@ -25,14 +25,16 @@ TB_COVER_SV  := dv/coverage/wry_cover.sv
 TB_COVER_CPP := dv/coverage/wry_cov_write.cpp
 TB_COVER_DIR  = $(TB_OUT)/full/coverage
 
-# Only the full build runs the long perf tests, so the others trade run time
-# for a shorter C++ build.
-TB_OPT       = $(if $(filter full,$(1)),-O2,-O1)
-TB_CFLAGS    := -O2 -std=c++17 -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model
-TB_VERILATE  = verilator --cc --exe --build -j $(call TB_BUILD_JOBS,$(1)) --assert --x-assign unique \
-               --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl -f $(RTL_F) --top-module $(TOP) \
-               $(PARAMS_$(1)) $(call TB_COVER,$(1)) -o wry_tb \
-               -MAKEFLAGS "OPT_FAST=$(call TB_OPT,$(1)) OPT_SLOW=-O0"
+# One C++ level for the harness, the model and the hot Verilated code. The
+# Verilated constructors and initial blocks run once, so they stay at -O0.
+TB_OPT       ?= -O1
+TB_CFLAGS    := -std=c++17 -I$(CURDIR)/$(TB_DIR) -I$(CURDIR)/dv/model
+
+# Verilator only writes the C++ here. The compile is a sub-make on the make
+# jobserver, so the compilers of every build share the -j limit of make.
+TB_VERILATE  = verilator --cc --exe --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+               -Wno-style -Irtl -f $(RTL_F) --top-module $(TOP) $(PARAMS_$(1)) $(call TB_COVER,$(1)) -o wry_tb
+TB_COMPILE   = OPT_FAST=$(TB_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_OPT) VM_PARALLEL_BUILDS=1
 
 # The full build is the only one instrumented. Its cover module and data
 # writer are bound in from dv/coverage and leave the RTL as it is.
@@ -45,28 +47,50 @@ TB_DEPS      := $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_MODEL_HDRS) $(TB_RTL
 # Scheduling of make test
 # -----------------------------------------------------------------------------
 # The full harness followed by perf_listwalk is the longest chain, so the full
-# harness is built first, alone and on every core. The other five harnesses
-# then start together with the full runner, which is held to half the jobs so
-# that they get their slots, and the unit tests start once every harness is
-# built. Building the other harnesses after the full one also keeps the
-# compilers within memory. Everything but the full build runs at a lower
-# priority.
-TB_BUILD_JOBS = $(if $(filter full,$(1)),$(TB_JOBS),2)
+# harness is written first and its compilers run at normal priority. The
+# other harnesses wait for it, which also keeps the compilers within memory.
+# Everything but the full build runs at a lower priority.
 TB_NICE       = $(if $(filter full,$(1)),,nice -n 10)
 TB_FULL_JOBS := $(shell echo $$(( $(TB_JOBS) > 1 ? $(TB_JOBS) / 2 : 1 )))
 
 # -----------------------------------------------------------------------------
+# Harness and model objects shared by every build
+# -----------------------------------------------------------------------------
+# These files do not include the Verilated model, so they are compiled once.
+# The files that do, and wry_tb.cpp with its build name, go with each build.
+TB_SHARED     := $(filter-out %/tb_env.cpp %/tb_tests.cpp %/wry_tb.cpp,$(TB_SRCS)) $(TB_MODEL_SRCS)
+TB_OWN        := $(filter %/tb_env.cpp %/tb_tests.cpp %/wry_tb.cpp,$(TB_SRCS))
+TB_SHARED_DIR := $(TB_OUT)/shared
+TB_SHARED_LIB := $(TB_SHARED_DIR)/libwry_tb.a
+TB_SHARED_OBJ := $(addprefix $(TB_SHARED_DIR)/,$(notdir $(TB_SHARED:.cpp=.o)))
+
+vpath %.cpp $(TB_DIR) dv/model
+
+$(TB_SHARED_DIR)/%.o: %.cpp $(TB_HDRS) $(TB_MODEL_HDRS) $(TB_DIR)/tb.mk
+	@mkdir -p $(TB_SHARED_DIR)
+	$(OBJCACHE) g++ $(TB_OPT) $(TB_CFLAGS) -c -o $@ $<
+
+$(TB_SHARED_LIB): $(TB_SHARED_OBJ)
+	@rm -f $@
+	ar rcs $@ $^
+
+# -----------------------------------------------------------------------------
 # Harness binary per build, always linked with the model
 # -----------------------------------------------------------------------------
-$(TB_OUT)/%/wry_tb: $(TB_DEPS)
+$(TB_OUT)/%/wry_tb: $(TB_DEPS) $(TB_SHARED_LIB)
 	@mkdir -p $(TB_OUT)/$*
 	@rm -f $@
 	@echo "tb: building $* harness"
 	@[ -n "$(TB_MODEL_SRCS)" ] || { echo "tb: no model sources in dv/model"; exit 1; }
+	@rm -rf $(TB_OUT)/$*/obj
 	@begin=$$(date +%s); \
 	 $(call TB_NICE,$*) $(call TB_VERILATE,$*) -Mdir $(TB_OUT)/$*/obj \
 	   -CFLAGS "$(TB_CFLAGS) -DTB_BUILD=\\\"$*\\\"" \
-	   $(abspath $(TB_SRCS) $(TB_MODEL_SRCS)) > $(TB_OUT)/$*/build.log 2>&1 || \
+	   $(abspath $(TB_OWN) $(TB_SHARED_LIB)) > $(TB_OUT)/$*/build.log 2>&1 || \
+	 { echo "tb: $* harness did not verilate, see $(TB_OUT)/$*/build.log"; \
+	   grep -m10 -E "error|Error" $(TB_OUT)/$*/build.log; exit 1; }; \
+	 $(call TB_NICE,$*) $(MAKE) --no-print-directory -C $(TB_OUT)/$*/obj -f Vwry_top.mk $(TB_COMPILE) \
+	   >> $(TB_OUT)/$*/build.log 2>&1 || \
 	 { echo "tb: $* harness did not build, see $(TB_OUT)/$*/build.log"; \
 	   grep -m10 -E "error|Error" $(TB_OUT)/$*/build.log; exit 1; }; \
 	 cp $(TB_OUT)/$*/obj/wry_tb $@; \
@@ -86,13 +110,35 @@ FORCE:
 tb: $(TB_BIN_DIR)/wry_tb
 
 # -----------------------------------------------------------------------------
+# Tests of each build in CI
+# -----------------------------------------------------------------------------
+# make test runs the CI scope and make test-all the whole list on every build.
+# A reduced build runs the smoke suite, the tests below and one in TB_SHARE of
+# the main tests. The full build runs everything but TB_RELEASE_ONLY.
+TB_SCOPE          ?= ci
+TB_SHARE          := 3
+TB_RELEASE_ONLY   :=
+TB_FEATURE_no_mdpf  := registers no_probe_ctrl replay_slow_fill pc_set_thrash mshr_new_keys drops_rows_off_chip
+TB_FEATURE_no_thin  := registers aliased alias_burst_k4 params_k4_l4 self_successor rows_same_set
+TB_FEATURE_no_decay := registers row_aging decay_every_cycle sampled_short_epoch method_rewrite rows_same_set
+TB_FEATURE_no_probe := registers no_probe_ctrl slow_ports pf_port_stalled alias_burst_k4
+TB_FEATURE_no_vote  := registers aliased alias_burst_k4 listwalk_ctx shared_key hash_chain batch_one_tree
+
+TB_COMMA  := ,
+TB_SPACE  := $(subst ,, )
+TB_REDUCED := $(filter-out full,$(BUILDS))
+TB_SELECT  = --scope $(TB_SCOPE) --share $(TB_SHARE) --reduced $(subst $(TB_SPACE),$(TB_COMMA),$(TB_REDUCED)) \
+             $(foreach build,$(TB_REDUCED),--feature $(build)=$(subst $(TB_SPACE),$(TB_COMMA),$(TB_FEATURE_$(build)))) \
+             $(if $(TB_RELEASE_ONLY),--release-only $(subst $(TB_SPACE),$(TB_COMMA),$(TB_RELEASE_ONLY)))
+
+# -----------------------------------------------------------------------------
 # Top-level runs, one runner per build
 # -----------------------------------------------------------------------------
 # Each runner starts as soon as its own harness is built and takes run slots
 # from the make jobserver. It records its runs in results.tsv and leaves the
 # verdict to the tally of make test, so that a failure on one build does not
 # stop the others.
-TB_RUN = python3 $(TB_DIR)/run_tests.py --list $(TB_LIST) --known $(TB_KNOWN) \
+TB_RUN = python3 $(TB_DIR)/run_tests.py --list $(TB_LIST) --known $(TB_KNOWN) $(TB_SELECT) \
          --jobs $(TB_JOBS) --plusargs "$(TB_PLUSARGS)" --bins $(TB_OUT) --logs $(TB_OUT)
 
 # make test and make top always run the tests again. Other goals, such as make
@@ -136,5 +182,5 @@ unit-status-%: | $(addprefix harness-,$(BUILDS))
 	@if nice -n 10 $(MAKE) --no-print-directory $*; then status=PASS; else status=FAIL; fi; \
 	 echo $$status > $(TB_STATUS)/$*
 
-TB_TALLY = python3 $(TB_DIR)/run_tests.py --summary --list $(TB_LIST) --known $(TB_KNOWN) --bins $(TB_OUT) \
+TB_TALLY = python3 $(TB_DIR)/run_tests.py --summary --list $(TB_LIST) --known $(TB_KNOWN) $(TB_SELECT) --bins $(TB_OUT) \
            --builds $(shell echo $(BUILDS) | tr " " ,)
