@@ -11,7 +11,7 @@ MDMEM_SEED := 11
 $(MDMEM_OUT)/Vwry_mdmem: $(MDMEM_DEPS)
 	@mkdir -p $(MDMEM_OUT)
 	verilator --cc --exe --build -j 2 --assert -O2 -Irtl \
-	  --top-module wry_mdmem --Mdir $(MDMEM_OUT) -o Vwry_mdmem -CFLAGS -O2 \
+	  --top-module wry_mdmem --Mdir $(MDMEM_OUT) -o Vwry_mdmem -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
 	  $(MDMEM_RTL) $(abspath $(MDMEM_DIR)/tb_mdmem.cpp) > $(MDMEM_OUT)/build.log 2>&1 \
 	  || { tail -30 $(MDMEM_OUT)/build.log; exit 1; }
 

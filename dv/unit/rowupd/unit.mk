@@ -23,7 +23,7 @@ $(ROWUPD_OUT)/$(1)/Vwry_rowupd: $(ROWUPD_DEPS)
 	verilator --cc --exe --build -j 2 --assert -O2 -Irtl \
 	  --top-module wry_rowupd $(ROWUPD_PARAMS_$(1)) \
 	  --Mdir $(ROWUPD_OUT)/$(1) -o Vwry_rowupd \
-	  -CFLAGS "-O2 -I$(abspath $(ROWUPD_DIR))" \
+	  -CFLAGS "-I$(abspath $(ROWUPD_DIR))" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
 	  $(ROWUPD_RTL) $(abspath $(ROWUPD_DIR)/tb_rowupd.cpp) > $(ROWUPD_OUT)/$(1)/build.log 2>&1 \
 	  || { tail -30 $(ROWUPD_OUT)/$(1)/build.log; exit 1; }
 endef
