@@ -79,22 +79,21 @@ $(TB_SHARED_LIB): $(TB_SHARED_OBJ)
 # -----------------------------------------------------------------------------
 $(TB_OUT)/%/wry_tb: $(TB_DEPS) $(TB_SHARED_LIB)
 	@mkdir -p $(TB_OUT)/$*
-	@rm -f $@
+	@rm -rf $@ $(TB_OUT)/$*/obj
 	@echo "tb: building $* harness"
 	@[ -n "$(TB_MODEL_SRCS)" ] || { echo "tb: no model sources in dv/model"; exit 1; }
-	@rm -rf $(TB_OUT)/$*/obj
-	@begin=$$(date +%s); \
-	 $(call TB_NICE,$*) $(call TB_VERILATE,$*) -Mdir $(TB_OUT)/$*/obj \
+	@date +%s > $(TB_OUT)/$*/build.begin
+	@$(call TB_NICE,$*) $(call TB_VERILATE,$*) -Mdir $(TB_OUT)/$*/obj \
 	   -CFLAGS "$(TB_CFLAGS) -DTB_BUILD=\\\"$*\\\"" \
 	   $(abspath $(TB_OWN) $(TB_SHARED_LIB)) > $(TB_OUT)/$*/build.log 2>&1 || \
 	 { echo "tb: $* harness did not verilate, see $(TB_OUT)/$*/build.log"; \
-	   grep -m10 -E "error|Error" $(TB_OUT)/$*/build.log; exit 1; }; \
-	 $(call TB_NICE,$*) $(MAKE) --no-print-directory -C $(TB_OUT)/$*/obj -f Vwry_top.mk $(TB_COMPILE) \
+	   grep -m10 -E "error|Error" $(TB_OUT)/$*/build.log; exit 1; }
+	@$(call TB_NICE,$*) $(MAKE) --no-print-directory -C $(TB_OUT)/$*/obj -f Vwry_top.mk $(TB_COMPILE) \
 	   >> $(TB_OUT)/$*/build.log 2>&1 || \
 	 { echo "tb: $* harness did not build, see $(TB_OUT)/$*/build.log"; \
-	   grep -m10 -E "error|Error" $(TB_OUT)/$*/build.log; exit 1; }; \
-	 cp $(TB_OUT)/$*/obj/wry_tb $@; \
-	 echo "tb: $* harness built in $$(($$(date +%s) - begin)) s"
+	   grep -m10 -E "error|Error" $(TB_OUT)/$*/build.log; exit 1; }
+	@cp $(TB_OUT)/$*/obj/wry_tb $@
+	@echo "tb: $* harness built in $$(($$(date +%s) - $$(cat $(TB_OUT)/$*/build.begin))) s"
 
 # The binary in TB_BIN_DIR follows BUILD
 $(TB_BIN_DIR)/wry_tb.build: FORCE
@@ -166,6 +165,7 @@ $(TB_OUT)/%/results.tsv: $(TB_DEPS) $(TB_LIST) $(TB_KNOWN) $(TB_DIR)/run_tests.p
 TB_RESULTS   := $(foreach build,$(BUILDS),$(TB_OUT)/$(build)/results.tsv)
 
 # One build, every suite or a few tests (make top-suite BUILD=no_thin ONLY=name,name)
+top-suite: TB_SCOPE := all
 top-suite: $(TB_OUT)/$(BUILD)/wry_tb $(TB_BIN_DIR)/wry_tb
 	$(TB_RUN) --builds $(BUILD) $(if $(ONLY),--only $(ONLY))
 
