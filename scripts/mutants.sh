@@ -18,6 +18,10 @@ only="${MUTANT_ONLY:-}"
 export TMPDIR=/tmp
 mkdir -p "$out"
 
+# Every copy compiles through the cache of the tree, so the files a fault
+# leaves unchanged are compiled once
+export CCACHE_DIR="${CCACHE_DIR:-$root/build/ccache}"
+
 [ -f "$table" ] || { echo "mutants: FAIL, no table"; exit 1; }
 for tool in verilator slang yosys eqy python3 timeout; do
   command -v "$tool" >/dev/null || { echo "mutants: FAIL, $tool not found"; exit 1; }
