@@ -45,10 +45,18 @@ Variable                 Default        Meaning
 ======================== ============== =========================================
 
 Every unit testbench builds with ``verilator -j 2``, so the default number of
-rows keeps the machine about fully loaded. The unit tests of ``wry_rank`` and
+rows keeps the machine about fully loaded. ``.ci/run`` starts the target
+beside ``make test`` at a lower priority with ``MUTANT_JOBS`` at a quarter of
+the processors, at least one. Every copy compiles through ccache with the
+cache of the tree (``CCACHE_DIR``, ``build/ccache`` by default), so the
+Verilator run-time library and the files that a fault leaves unchanged are
+compiled only once in a run. In a trial on ``unit-mdmem`` a copy with M06
+took 6.4 s of compile CPU against 34.3 s for the tree. The unit tests of ``wry_rank`` and
 ``wry_combine`` are built with ``--unroll-count 4 --unroll-stmts 100``, which
 keeps the candidate loops rolled in the C++ model and about halves the build time of
-these two tests without changing what they check.
+these two tests without changing what they check. The unit test of ``wry_pfq``
+is compiled at ``-O0``, which cut its build from 675 s to 157 s of CPU for a
+run of about 4 s, and so shortens each of its six rows by about the same.
 
 Each row ends with one of the statuses below. The target passes only when
 every row is killed, proved equivalent or waived, and at most two rows are

@@ -503,15 +503,44 @@ perf_throttle          main     target 5
 5.1 Builds
 ----------
 
-The smoke and main suites run on every build, each against the model built
-with the same features left out, because the model takes the build from the
-harness. Every test applies to every build. Five tests run on the full build
-only, because the 20-minute budget of ``make test`` does not hold six copies
-of them: ``cold_start`` and the four perf tests. They can be run on any other
-build with ``make top-suite``, and their targets are stated for the block as
-shipped. A test that sets a ``CTRL`` bit of a feature that is left out
-(``no_probe_ctrl`` on ``no_probe`` and ``no_mdpf``) runs with the feature
-absent, which the model follows.
+Every test runs against the model built with the same features left out,
+because the model takes the build from the harness. Every test applies to
+every build. Five tests run on the full build only, because six copies of
+them do not fit the time of ``make test``: ``cold_start`` and the four perf
+tests. They can be run on any other build with ``make top-suite``, and their
+targets are stated for the block as shipped. A test that sets a ``CTRL`` bit
+of a feature that is left out (``no_probe_ctrl`` on ``no_probe`` and
+``no_mdpf``) runs with the feature absent, which the model follows.
+
+``make test``, which CI runs, runs every test of the list on the full build.
+A reduced build runs the smoke suite, the tests of its own feature and one in
+three of the main tests that run on every build. The third is taken by
+position in the list, from an offset that follows the place of the build in
+the order ``no_mdpf``, ``no_thin``, ``no_decay``, ``no_probe``, ``no_vote``,
+so every main test runs on the full build and on at least one reduced build.
+A new test in the list joins this selection without any change to the
+makefiles. The feature tests of each build are listed below.
+
+============  =================================================================
+Build         Feature tests
+============  =================================================================
+``no_mdpf``   registers, no_probe_ctrl, replay_slow_fill, pc_set_thrash,
+              mshr_new_keys, drops_rows_off_chip
+``no_thin``   registers, aliased, alias_burst_k4, params_k4_l4,
+              self_successor, rows_same_set
+``no_decay``  registers, row_aging, decay_every_cycle, sampled_short_epoch,
+              method_rewrite, rows_same_set
+``no_probe``  registers, no_probe_ctrl, slow_ports, pf_port_stalled,
+              alias_burst_k4
+``no_vote``   registers, aliased, alias_burst_k4, listwalk_ctx, shared_key,
+              hash_chain, batch_one_tree
+============  =================================================================
+
+``registers`` reads the build register, so it runs on every build. The list
+of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
+there that the test list does not hold fails the target. ``make test-all``
+runs every test of the list on all six builds, 233 runs at present against
+131 in ``make test``. It is not part of CI and must pass before a release.
 
 6. Cover points
 ===============
@@ -555,20 +584,28 @@ Coverage*.
 7. Running the tests
 ====================
 
-``make test`` runs the unit tests and the smoke and main suites of section 5
-on all six builds. Each build has its own harness and its own runner, and the
+``make test`` runs the unit tests and the top-level runs of section 5.1 on
+all six builds. Each build has its own harness and its own runner, and the
 runner of a build starts as soon as its harness is built. No top-level run
 waits for the unit tests. Each runner starts its longest tests first.
 
+Verilator only writes the C++ of a harness, and a sub-make compiles its
+files on the make jobserver, so the compilers of all builds share the ``-j``
+limit. Every file is compiled at ``TB_OPT`` (``-O1``), except
+the Verilated constructors and initial code, which run once and are compiled
+at ``-O0``. The harness and model sources that do not include the Verilated
+model are compiled once into ``build/tb/shared/libwry_tb.a`` and linked into
+every harness. When ccache is installed every compile goes through it, with
+its cache in ``build/ccache`` unless ``CCACHE_DIR`` is set. CI starts from an
+empty cache, so only files compiled twice within one run are saved.
+
 The full harness followed by ``perf_listwalk`` is the longest chain of the
-target, so the full harness is built first and alone, with ``TB_JOBS``
-compile jobs. The other five harnesses then start together with the full
-runner, two compile jobs each, and the full runner is held to half of
-``TB_JOBS`` runs at once so that they get their slots. Building them after
-the full harness also keeps the compilers within memory. The unit tests start
-once every harness is built. The other harnesses, the unit tests and the runs
-of the other builds are started with ``nice``, so that the full-build runs
-keep their processors.
+target, so the full harness is built first, and the full runner is held to
+half of ``TB_JOBS`` runs at once so that the other harnesses get their slots.
+Building them after the full harness also keeps the compilers within memory.
+The unit tests start once every harness is built. The other harnesses, the
+unit tests and the runs of the other builds are started with ``nice``, so
+that the full-build runs keep their processors.
 
 The runners take their run slots from the make jobserver, one slot for every
 run beyond the first, so ``make -jN test`` keeps at most N jobs of harness
@@ -611,9 +648,11 @@ The make targets of the test flow are listed below.
 =====================================  ======================================  ==============================
 Target                                 Runs                                    Does not run
 =====================================  ======================================  ==============================
-``make test``                          the unit targets and every top-level    the coverage report, formal
-                                       run of the list on all six builds       proofs and planted faults
-``make top``                           every top-level run on all six builds   the unit targets
+``make test``                          the unit targets and the top-level      the coverage report, formal
+                                       runs of section 5.1 on all six builds   proofs and planted faults
+``make test-all``                      ``make test`` with every top-level run  as ``make test``
+                                       of the list on all six builds
+``make top``                           the top-level runs of ``make test``     the unit targets
 ``make unit``                          the unit targets, stopping at the       the top-level runs
                                        first failure
 ``make coverage``                      the coverage report over the recorded   the other builds, which are
@@ -859,41 +898,43 @@ discard. ``perf_throttle`` misses the saving of 10.2.
 10.5 Time
 ---------
 
-On a clean clone of revision 9efb02f on 8 cores, ``.ci/run`` took 1,631 s.
-In its first ten minutes a two-core run held two of the cores, and a mutant
-run at the lowest priority took the idle time throughout. The steps took 25 s (lint), 40 s
-(elab), 1,324 s (test), 1 s (coverage) and 238 s (formal). With two cores
-(``taskset -c 6,7`` at raised priority, on a machine loaded by other builds)
-revision 4c846d5 of the same flow took 7,420 s: 134 s (lint), 482 s (elab),
-6,379 s (test), 2 s (coverage) and 419 s (formal). Its test step compiled the
-full harness in 774 s and the other five in 709 s to 1,331 s. That revision
-also miscounted every unit target as failed, which was fixed later, so its
-run is a time and not a result. ``make mutants`` is not part of either
-figure.
+``.ci/run`` must finish within 30 minutes on 8 cores and within 100 minutes
+on 2 cores, and CI stops it at 120 minutes. It runs ``make lint`` and
+``make elab`` first. ``make test``, ``make formal`` and ``make mutants`` then
+run at the same time, the last two at a lower priority and with a quarter of
+the processors each, and ``make coverage`` follows ``make test``. The full
+harness and ``perf_listwalk`` are the longest chain, and the other work fills
+the processors around it. Every step prints its wall time and the CPU time
+of all its processes.
 
-The paragraphs below describe earlier measurements of parts of the flow.
-The times below were taken on the shared 8-core machine while other work kept
-the load average between about 18 and 45, so a run got well under one core
-and every wall-clock time is far above that of an idle machine. Lint and
-elaboration were run as CI steps on a clean clone, and the full-build runs by
-``make coverage TB_JOBS=4`` on a later clean clone. ``make test`` in its
-present order was not timed whole. Two clean-clone runs of earlier orders were
-stopped. In the first, all six harnesses compiled at once and a compiler of
-the ``no_vote`` harness was killed for lack of memory. In the second, the
-unit tests started beside the full harness, held every job slot once it was
-built and kept the other harnesses from starting for more than ten minutes.
-The present order follows from both. The measured times are listed below.
+Every time below was taken on the shared 8-core machine, which held a load
+average of 20 to 30 from other builds throughout, so the CPU times are the
+useful figures and the wall times are far above those of an idle machine.
+The build of one harness is listed below, before and after the compile
+changes of section 7. Each build was made by ``make tb`` with two compile
+jobs and without ccache.
 
-==============================================  =====================  ============
-Part                                            Time                   Load average
-==============================================  =====================  ============
-``make -j8 lint``                               198 s                  18 to 25
-``make -j8 elab``                               199 s                  23 to 39
-full harness with coverage, 8 compile jobs      1,239 s and 1,496 s    35 to 45
-full harness without coverage, 2 compile jobs   540 s CPU              about 20
-full-build runs with coverage, 4 at once        2,318 s                about 30
-``make coverage`` on recorded runs              2.1 s                  about 30
-==============================================  =====================  ============
+=========================================================  ============  =========
+Harness build                                              CPU time      Wall time
+=========================================================  ============  =========
+``full`` with coverage, every file at ``-O2`` (earlier)     1,257 s       1,178 s
+``no_vote``, hot code at ``-O2``, constructors at ``-O0``   516 s         2,260 s
+``no_vote``, hot code at ``-O1``, constructors at ``-O0``   327 s         1,879 s
+=========================================================  ============  =========
+
+Before this change ``-O2`` was passed in the C flags of every harness, which
+Verilator places after its own levels, so every file was compiled at ``-O2``
+and the levels meant for the reduced builds and the constructors had no
+effect. ``-O1`` was chosen because it cost 37% less build time than ``-O2``,
+while ``smoke_listwalk``, ``listwalk_ctx`` and ``tree_search`` took 31 s of
+CPU on the ``-O1`` harness and 38 s on the ``-O2`` harness, a difference
+within the spread of the loaded machine. ``-O0`` was not tried, because the
+full-build runs are the longest part of the target.
+
+The unit test of ``wry_pfq`` is built at ``-O0``, which took 157 s of build
+CPU against 675 s at ``-Os``, while its run took 3.8 s against 0.7 s. The
+unit test of ``wry_mdc`` took 70 s of build and run CPU at both levels and
+keeps ``-Os``.
 
 The coverage instrumentation of the full harness makes its runs several times
 slower. The CPU times of the same tests on the two harnesses, built from the
@@ -915,4 +956,4 @@ The 32 full-build runs took 2,587 s of CPU time with coverage, against about
 700 s without, and ``perf_listwalk`` with coverage is the longest chain of
 ``make test``. Running the suite once for both targets still costs less
 than running it again for coverage, which needs the same instrumented runs
-and a second full harness. A 2-core run of ``.ci/run`` was not made here.
+and a second full harness.
