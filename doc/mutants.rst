@@ -54,9 +54,10 @@ compiled only once in a run. In a trial on ``unit-mdmem`` a copy with M06
 took 6.4 s of compile CPU against 34.3 s for the tree. The unit tests of ``wry_rank`` and
 ``wry_combine`` are built with ``--unroll-count 4 --unroll-stmts 100``, which
 keeps the candidate loops rolled in the C++ model and about halves the build time of
-these two tests without changing what they check. The unit test of ``wry_pfq``
-is compiled at ``-O0``, which cut its build from 675 s to 157 s of CPU for a
-run of about 4 s, and so shortens each of its six rows by about the same.
+these two tests without changing what they check. The unit tests of ``wry_pfq``
+and ``wry_combine`` are compiled at ``-O0``. For ``wry_pfq`` this cut the
+build from 675 s to 157 s of CPU for a run of about 4 s, and for each variant
+of ``wry_combine`` build and run together fell from 140 s to 99 s.
 
 Each row ends with one of the statuses below. The target passes only when
 every row is killed, proved equivalent or waived, and at most two rows are

@@ -931,10 +931,19 @@ CPU on the ``-O1`` harness and 38 s on the ``-O2`` harness, a difference
 within the spread of the loaded machine. ``-O0`` was not tried, because the
 full-build runs are the longest part of the target.
 
-The unit test of ``wry_pfq`` is built at ``-O0``, which took 157 s of build
-CPU against 675 s at ``-Os``, while its run took 3.8 s against 0.7 s. The
-unit test of ``wry_mdc`` took 70 s of build and run CPU at both levels and
-keeps ``-Os``.
+The unit tests are built once in ``make test`` and again in every mutant
+row, so their levels were measured too. The results are listed below, in CPU
+seconds of one build and one run.
+
+==================================  ==============  ==============  ========
+Unit test                           Before          After           Level
+==================================  ==============  ==============  ========
+``unit-pfq``                        675 + 0.7 (Os)  157 + 3.8       ``-O0``
+``unit-combine``, one variant       136 + 3.7 (O1)  73 + 25.6       ``-O0``
+``unit-mdc``                        58 + 12.3 (Os)  49 + 20.8 (O0)  ``-Os``
+==================================  ==============  ==============  ========
+
+``unit-mdc`` keeps ``-Os``, because both levels cost the same in total.
 
 The coverage instrumentation of the full harness makes its runs several times
 slower. The CPU times of the same tests on the two harnesses, built from the
