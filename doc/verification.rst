@@ -935,13 +935,16 @@ The unit tests are built once in ``make test`` and again in every mutant
 row, so their levels were measured too. The results are listed below, in CPU
 seconds of one build and one run.
 
-==================================  ==============  ==============  ========
-Unit test                           Before          After           Level
-==================================  ==============  ==============  ========
-``unit-pfq``                        675 + 0.7 (Os)  157 + 3.8       ``-O0``
-``unit-combine``, one variant       136 + 3.7 (O1)  73 + 25.6       ``-O0``
-``unit-mdc``                        58 + 12.3 (Os)  49 + 20.8 (O0)  ``-Os``
-==================================  ==============  ==============  ========
+==================================  =======  =========  ========  ====
+Unit test                           Level    Build (s)  Run (s)   Used
+==================================  =======  =========  ========  ====
+``unit-pfq``                        ``-Os``  675        0.7
+``unit-pfq``                        ``-O0``  157        3.8       yes
+``unit-combine``, voting variant    ``-O1``  136        3.7
+``unit-combine``, voting variant    ``-O0``  73         25.6      yes
+``unit-mdc``                        ``-Os``  58         12.3      yes
+``unit-mdc``                        ``-O0``  49         20.8
+==================================  =======  =========  ========  ====
 
 ``unit-mdc`` keeps ``-Os``, because both levels cost the same in total.
 
