@@ -25,7 +25,9 @@ record is missing or older than the sources of the harness.
 
 1. Reads the runner's record of the full-build runs and checks that every
    test of the list that applies to the full build has a record, that none
-   failed unexpectedly and that every run left its data file.
+   failed unexpectedly and that every run left its data file. The tests that
+   ``make test`` leaves to ``make test-all`` (``cold_start``) are not
+   required, and their data is merged when a record of them is present.
 2. Merges the files with ``verilator_coverage`` and writes an lcov info file
    and annotated sources under ``build/coverage``.
 3. Reads the info file, removes the excluded lines, and prints the figures

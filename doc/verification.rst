@@ -512,8 +512,10 @@ targets are stated for the block as shipped. A test that sets a ``CTRL`` bit
 of a feature that is left out (``no_probe_ctrl`` on ``no_probe`` and
 ``no_mdpf``) runs with the feature absent, which the model follows.
 
-``make test``, which CI runs, runs every test of the list on the full build.
-A reduced build runs the smoke suite, the tests of its own feature and one in
+``make test``, which CI runs, runs every test of the list on the full build
+except ``cold_start`` (``TB_RELEASE_ONLY``). On two processors that test
+would add about 500 s of CPU to the full-build runs, which are the longest
+chain of the target. A reduced build runs the smoke suite, the tests of its own feature and one in
 three of the main tests that run on every build. The third is taken by
 position in the list, from an offset that follows the place of the build in
 the order ``no_mdpf``, ``no_thin``, ``no_decay``, ``no_probe``, ``no_vote``,
@@ -539,8 +541,9 @@ Build         Feature tests
 ``registers`` reads the build register, so it runs on every build. The list
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
-runs every test of the list on all six builds, 233 runs at present against
-131 in ``make test``. It is not part of CI and must pass before a release.
+runs every test of the list on all six builds, ``cold_start`` included, which
+is 233 runs at present against 130 in ``make test``. It is not part of CI and
+must pass before a release.
 
 6. Cover points
 ===============
