@@ -10,9 +10,9 @@ export TMPDIR := /tmp
 
 # Compiler cache, used when installed. Copies of the tree made by the mutant
 # run inherit the cache folder of the tree that started them.
-export OBJCACHE       := $(shell command -v ccache 2>/dev/null)
-export CCACHE_DIR     ?= $(abspath $(OUT))/ccache
-export CCACHE_BASEDIR := $(CURDIR)
+export OBJCACHE         := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR       ?= $(abspath $(OUT))/ccache
+export CCACHE_BASEDIR   := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 
 RTL_F    := rtl/wry.f

@@ -114,21 +114,21 @@ tb: $(TB_BIN_DIR)/wry_tb
 # make test runs the CI scope and make test-all the whole list on every build.
 # A reduced build runs the smoke suite, the tests below and one in TB_SHARE of
 # the main tests. The full build runs everything but TB_RELEASE_ONLY.
-TB_SCOPE          ?= ci
-TB_SHARE          := 3
-TB_RELEASE_ONLY   := cold_start
+TB_SCOPE            ?= ci
+TB_SHARE            := 3
+TB_RELEASE_ONLY     := cold_start
 TB_FEATURE_no_mdpf  := registers no_probe_ctrl replay_slow_fill pc_set_thrash mshr_new_keys drops_rows_off_chip
 TB_FEATURE_no_thin  := registers aliased alias_burst_k4 params_k4_l4 self_successor rows_same_set
 TB_FEATURE_no_decay := registers row_aging decay_every_cycle sampled_short_epoch method_rewrite rows_same_set
 TB_FEATURE_no_probe := registers no_probe_ctrl slow_ports pf_port_stalled alias_burst_k4
 TB_FEATURE_no_vote  := registers aliased alias_burst_k4 listwalk_ctx shared_key hash_chain batch_one_tree
 
-TB_COMMA  := ,
-TB_SPACE  := $(subst ,, )
-TB_REDUCED := $(filter-out full,$(BUILDS))
-TB_SELECT  = --scope $(TB_SCOPE) --share $(TB_SHARE) --reduced $(subst $(TB_SPACE),$(TB_COMMA),$(TB_REDUCED)) \
-             $(foreach build,$(TB_REDUCED),--feature $(build)=$(subst $(TB_SPACE),$(TB_COMMA),$(TB_FEATURE_$(build)))) \
-             $(if $(TB_RELEASE_ONLY),--release-only $(subst $(TB_SPACE),$(TB_COMMA),$(TB_RELEASE_ONLY)))
+TB_COMMA     := ,
+TB_SPACE     := $(subst ,, )
+TB_REDUCED   := $(filter-out full,$(BUILDS))
+TB_SELECT     = --scope $(TB_SCOPE) --share $(TB_SHARE) --reduced $(subst $(TB_SPACE),$(TB_COMMA),$(TB_REDUCED)) \
+                $(foreach build,$(TB_REDUCED),--feature $(build)=$(subst $(TB_SPACE),$(TB_COMMA),$(TB_FEATURE_$(build)))) \
+                $(if $(TB_RELEASE_ONLY),--release-only $(subst $(TB_SPACE),$(TB_COMMA),$(TB_RELEASE_ONLY)))
 
 # -----------------------------------------------------------------------------
 # Top-level runs, one runner per build
