@@ -920,7 +920,8 @@ jobs and without ccache.
 =========================================================  ============  =========
 Harness build                                              CPU time      Wall time
 =========================================================  ============  =========
-``full`` with coverage, every file at ``-O2`` (earlier)     1,257 s       1,178 s
+``full`` with coverage, every file at ``-O2`` (before)      1,257 s       1,178 s
+``full`` with coverage, hot code at ``-O1``                  377 s         679 s
 ``no_vote``, hot code at ``-O2``, constructors at ``-O0``   516 s         2,260 s
 ``no_vote``, hot code at ``-O1``, constructors at ``-O0``   327 s         1,879 s
 =========================================================  ============  =========
