@@ -952,6 +952,32 @@ Unit test                           Level    Build (s)  Run (s)   Used
 
 ``unit-mdc`` keeps ``-Os``, because both levels cost the same in total.
 
+A clean clone of revision 0aeae73, before the unit-test levels above and
+before ``cold_start`` left ``make test``, was run through ``.ci/run`` with an
+empty home folder under ``taskset -c 0,1``. The machine held a load average
+of 40 to 45, and the run got about 0.9 of a processor on average. Lint
+passed in 243 s with 197 s of CPU and elaboration in 321 s with 280 s of
+CPU. After 40 minutes the run had used 2,138 s of CPU: 1,117 s in
+``make test``, which had built the full harness in 612 s and was running the
+full-build tests, 315 s in ``make formal``, which had passed the ``mshr`` and
+``wb`` tasks, and 221 s in ``make mutants``, which had proved M10
+equivalent. It was then stopped, and a run of the final revision was
+started in its place. No run of ``.ci/run`` on 8 cores was made, because the
+machine was fully loaded by other builds.
+
+The times of an unloaded machine are projected from the CPU times below,
+which are measured except where marked. ``make test`` needs about 1,830 s
+for the six harnesses, 2,670 s for the full-build runs (the runs of the last
+8-core run less ``cold_start``), about 880 s for the reduced-build runs
+(projected from the earlier runs of the same tests) and about 1,000 s for the
+unit tests (projected). ``make mutants`` is projected at about 3,200 s and
+``make formal`` at about 650 s. With lint and elaboration this is about
+10,700 s of CPU, or about 90 minutes on 2 cores, close to the limit of 100.
+On 8 cores the longest chain is lint, elaboration, the full harness and
+``perf_listwalk`` (1,164 s), about 1,350 s, so the run is projected at 23 to
+27 minutes. Both projections must be confirmed by a run on an unloaded
+machine.
+
 The coverage instrumentation of the full harness makes its runs several times
 slower. The CPU times of the same tests on the two harnesses, built from the
 same tree, are listed below. Their figure, target, count, model, invariant,
