@@ -955,7 +955,7 @@ Unit test                           Level    Build (s)  Run (s)   Used
 A clean clone of revision 0aeae73, before the unit-test levels above and
 before ``cold_start`` left ``make test``, was run through ``.ci/run`` with an
 empty home folder under ``taskset -c 0,1``. The machine held a load average
-of 40 to 45, and the run got about 0.9 of a processor on average. Lint
+of 30 to 45, and the run got about 0.9 of a processor on average. Lint
 passed in 243 s with 197 s of CPU and elaboration in 321 s with 280 s of
 CPU. After 40 minutes the run had used 2,138 s of CPU: 1,117 s in
 ``make test``, which had built the full harness in 612 s and was running the
