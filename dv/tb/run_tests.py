@@ -51,13 +51,10 @@ def read_list(path, builds, suites, scope=None):
 # CI scope
 # =============================================================================
 class Scope:
-    """Tests that CI runs of each build.
+    """Tests that CI runs on each build.
 
-    The full build runs the whole list, less the release-only tests. A
-    reduced build runs the smoke suite, the tests of its own feature and one
-    in every SHARE of the main tests that run on every build, from an offset
-    that follows the build's place among the reduced builds, so that every
-    such test runs on at least one reduced build.
+    The offset of the share follows the place of a build among the reduced
+    builds, so every main test runs on at least one of them.
     """
 
     def __init__(self, share, reduced, features, release):
