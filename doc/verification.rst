@@ -932,8 +932,11 @@ and the levels meant for the reduced builds and the constructors had no
 effect. ``-O1`` was chosen because it cost 37% less build time than ``-O2``,
 while ``smoke_listwalk``, ``listwalk_ctx`` and ``tree_search`` took 31 s of
 CPU on the ``-O1`` harness and 38 s on the ``-O2`` harness, a difference
-within the spread of the loaded machine. ``-O0`` was not tried, because the
-full-build runs are the longest part of the target.
+within the spread of the loaded machine. On the full harness at ``-O1``,
+``perf_listwalk`` took 927 s of CPU, ``smoke_listwalk`` 33.6 s and
+``perf_latency`` 8.0 s, against 1,028.6 s, 38.0 s and 9.0 s at ``-O2`` in the
+table at the end of this section, with the same figures. ``-O0`` was not
+tried, because the full-build runs are the longest part of the target.
 
 The unit tests are built once in ``make test`` and again in every mutant
 row, so their levels were measured too. The results are listed below, in CPU
@@ -974,8 +977,8 @@ unit tests (projected). ``make mutants`` is projected at about 3,200 s and
 ``make formal`` at about 650 s. With lint and elaboration this is about
 10,700 s of CPU, or about 90 minutes on 2 cores, close to the limit of 100.
 On 8 cores the longest chain is lint, elaboration, the full harness and
-``perf_listwalk`` (1,164 s), about 1,350 s, so the run is projected at 23 to
-27 minutes. Both projections must be confirmed by a run on an unloaded
+``perf_listwalk`` (927 s to 1,164 s of CPU in the runs above), about 1,100 s
+to 1,350 s, so the run is projected at 20 to 27 minutes. Both projections must be confirmed by a run on an unloaded
 machine.
 
 The coverage instrumentation of the full harness makes its runs several times
