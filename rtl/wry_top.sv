@@ -13,6 +13,7 @@ module wry_top
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
+  input  logic                     scan_mode_i,
 
   // L2 events
   input  logic                     ev_valid_i,
@@ -119,14 +120,14 @@ module wry_top
   wry_clk_gate u_cg_pred (
     .clk_i     (clk_i),
     .en_i      (cg_pred_en),
-    .test_en_i (1'b0),
+    .test_en_i (scan_mode_i),
     .clk_o     (clk_pred)
   );
 
   wry_clk_gate u_cg_pfq (
     .clk_i     (clk_i),
     .en_i      (cg_pfq_en),
-    .test_en_i (1'b0),
+    .test_en_i (scan_mode_i),
     .clk_o     (clk_pfq)
   );
 
