@@ -24,7 +24,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
-.PHONY: all lint elab test unit top model synth mutants clean
+.PHONY: all lint elab test unit top model synth pnr mutants clean
 
 all: lint elab test
 
@@ -108,6 +108,17 @@ DESIGN ?= wry_top
 
 synth:
 	scripts/synth.sh $(DESIGN) $(OUT)/syn
+
+# -----------------------------------------------------------------------------
+# ASAP7 layout unit by unit, outside CI (PNR_UNITS selects the units)
+# -----------------------------------------------------------------------------
+PNR_UNITS ?= wry_thr wry_evin wry_mdmem wry_csr wry_keyflt
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	scripts/pnr_report.py $(OUT)/pnr $(PNR_UNITS)
+
+pnr-%:
+	scripts/pnr.sh $* $(OUT)/pnr
 
 clean:
 	rm -rf $(OUT) obj_dir
