@@ -37,13 +37,17 @@ mkdir -p "$out"
 # -----------------------------------------------------------------------------
 # Flow up to the final report
 # -----------------------------------------------------------------------------
-# The GDS merge is left out because nothing here reads it.
+# The GDS merge is left out because nothing here reads it. The final report
+# is asked for after routing, because its rule needs SDC files that only
+# the earlier steps leave behind.
 base="asap7/$design/base"
 results="$out/results/$base"
-"${flow[@]}" "$out/logs/$base/6_report.log" > "$out/flow.log" 2>&1 || {
-  tail -30 "$out/flow.log"
-  fail "flow failed, see $out/flow.log"
-}
+for target in route "$out/logs/$base/6_report.log"; do
+  "${flow[@]}" "$target" >> "$out/flow.log" 2>&1 || {
+    tail -30 "$out/flow.log"
+    fail "flow failed at $target, see $out/flow.log"
+  }
+done
 for file in 6_final.odb 6_final.sdc 6_final.spef; do
   [ -s "$results/$file" ] || fail "no $file"
 done

@@ -194,7 +194,8 @@ keys="setup_slack setup_tns
   setup_input_slack setup_input_failing
   setup_output_slack setup_output_failing
   setup_feedthrough_slack setup_feedthrough_failing
-  hold_slack hold_tns hold_internal_slack hold_internal_failing"
+  hold_slack hold_tns hold_internal_slack hold_internal_failing
+  macro_address_slack macro_address_input_slack"
 declare -A result
 pids=()
 for corner in WC BC; do

@@ -23,3 +23,10 @@ set reset_port [get_ports -quiet rst_ni]
 if {[llength $reset_port]} {
   set_false_path -from $reset_port
 }
+
+# Scan mode is timed off. The input is tied low in functional operation and
+# only holds the clock gates open in test, so it has no functional path.
+set scan_port [get_ports -quiet scan_mode_i]
+if {[llength $scan_port]} {
+  set_case_analysis 0 $scan_port
+}

@@ -218,6 +218,61 @@ if {[info exists ::env(WRY_UNITS)] && $::env(WRY_UNITS) ne ""} {
   report_boundaries $::env(WRY_UNITS)
 }
 
+# -----------------------------------------------------------------------------
+# Macro addresses
+# -----------------------------------------------------------------------------
+# Worst setup path into the address pins of every macro, from anywhere and
+# from the input ports, with the macro setup time included. An address
+# driven from a port in the same cycle shows up in the second search with
+# its levels by unit.
+proc report_macro_addresses {macros} {
+  set rows {}
+  set worst(any) none
+  set worst(input) none
+  foreach macro $macros {
+    set pins [get_pins -quiet -of_objects $macro -filter "name =~ *addr_in*"]
+    if {![llength $pins]} {
+      continue
+    }
+    foreach {start from} [list any {} input [list -from [all_inputs -no_clocks]]] {
+      set path_end [lindex [find_timing_paths -path_delay max {*}$from -to $pins \
+        -sort_by_slack] 0]
+      if {$path_end eq ""} {
+        continue
+      }
+      set slack [get_property $path_end slack]
+      if {$worst($start) eq "none" || $slack < $worst($start)} {
+        set worst($start) $slack
+      }
+      set begin [point_name [get_property $path_end startpoint]]
+      set end [get_full_name [get_property $path_end endpoint]]
+      lappend rows [list $slack [format "%-8s %-6s %10.1f  %s -> %s (%s)" address $start \
+        $slack $begin $end [unit_levels $path_end]]]
+    }
+  }
+
+  # One line per array and start, for the worst of its macros
+  puts ""
+  puts [format "%-8s %-6s %10s  %s" address from slack "path and levels by unit"]
+  set shown {}
+  foreach row [lsort -real -index 0 $rows] {
+    set pattern [regsub -all {\[[0-9]+\]} [lindex $row 1] {[*]}]
+    set pattern [regsub {^ *address +[a-z]+ +[-0-9.]+} $pattern ""]
+    set pattern "[lindex [lindex $row 1] 1] $pattern"
+    if {[lsearch -exact $shown $pattern] < 0} {
+      lappend shown $pattern
+      puts [lindex $row 1]
+    }
+  }
+  foreach start {any input} {
+    set value [expr {$worst($start) eq "none" ? "none" : [format %.1f $worst($start)]}]
+    set key [expr {$start eq "any" ? "macro_address_slack" : "macro_address_input_slack"}]
+    puts "wry_result $key $value"
+  }
+}
+
+report_macro_addresses $macros
+
 # Worst path through each pin of WRY_THROUGH, from any startpoint and from
 # flops and macros only. Input ports carry the full input budget, which a
 # register in another unit would not use. A pin that is missing or has no

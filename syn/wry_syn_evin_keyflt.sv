@@ -1,0 +1,138 @@
+// =============================================================================
+// wry_syn_evin_keyflt.sv : event intake to key filter, timed together
+// =============================================================================
+
+// Synthesis only. The three units are connected as in wry_top, so an L2
+// event is timed from the port to the filter read address in its own cycle.
+module wry_syn_evin_keyflt
+  import wry_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input wry_cfg_t                 cfg_i,
+    input logic                     sampled_i,
+    input logic     [SAMPLED_W-1:0] sampled_entries_i,
+    input logic                     clear_i,
+
+    // L2 events
+    input  logic                         ev_valid_i,
+    output logic                         ev_ready_o,
+    input  wry_l2_event_t                ev_i,
+    input  logic          [NUM_PART-1:0] part_fence_i,
+    input  logic          [ EPOCH_W-1:0] decay_epoch_i,
+    output logic                         acc_valid_o,
+    output wry_ev_type_e                 acc_type_o,
+    output logic                         acc_late_o,
+    output logic          [NUM_PART-1:0] evin_busy_o,
+    output wry_pmu_evin_t                evin_pmu_o,
+
+    // Metadata requests
+    output logic        md_req_valid_o,
+    input  logic        md_req_ready_i,
+    output wry_md_req_t md_req_o,
+
+    // Streams and triggers
+    output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
+    input  logic            [  PC_IDX_W-1:0] keys_rd_idx_i,
+    output wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data_o,
+    input  logic                             stream_wr_valid_i,
+    input  wry_stream_wr_t                   stream_wr_i,
+    output logic                             trig_valid_o,
+    output wry_batch_trig_t                  trig_o,
+
+    // Prefetch queries
+    input  logic          pf_query_valid_i,
+    output logic          pf_query_ready_o,
+    input  wry_flt_hash_t pf_query_i,
+    output logic          pf_member_valid_o,
+    output logic          pf_member_o,
+
+    // Status
+    output logic           [NUM_PART-1:0] part_busy_o,
+    output logic                          obs_acc_valid_o,
+    output wry_obs_acc_t                  obs_acc_o,
+    output wry_pmu_pctab_t                pmu_o
+);
+
+  // ===========================================================================
+  // Events and filter queries
+  // ===========================================================================
+  logic          pev_valid;
+  logic          pev_ready;
+  wry_event_t    pev;
+  logic          query_valid;
+  wry_flt_hash_t query;
+  logic          member;
+  logic          insert_valid;
+  wry_flt_hash_t insert;
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+  wry_evin u_evin (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .part_fence_i (part_fence_i),
+      .decay_epoch_i(decay_epoch_i),
+      .ev_valid_i   (ev_valid_i),
+      .ev_ready_o   (ev_ready_o),
+      .ev_i         (ev_i),
+      .ev_valid_o   (pev_valid),
+      .ev_ready_i   (pev_ready),
+      .ev_o         (pev),
+      .acc_valid_o  (acc_valid_o),
+      .acc_type_o   (acc_type_o),
+      .acc_late_o   (acc_late_o),
+      .part_busy_o  (evin_busy_o),
+      .pmu_o        (evin_pmu_o)
+  );
+
+  wry_pctab u_pctab (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .sampled_i         (sampled_i),
+      .sampled_entries_i (sampled_entries_i),
+      .ev_valid_i        (pev_valid),
+      .ev_ready_o        (pev_ready),
+      .ev_i              (pev),
+      .flt_query_valid_o (query_valid),
+      .flt_query_o       (query),
+      .flt_member_i      (member),
+      .flt_insert_valid_o(insert_valid),
+      .flt_insert_o      (insert),
+      .md_req_valid_o    (md_req_valid_o),
+      .md_req_ready_i    (md_req_ready_i),
+      .md_req_o          (md_req_o),
+      .pc_state_o        (pc_state_o),
+      .keys_rd_idx_i     (keys_rd_idx_i),
+      .keys_rd_data_o    (keys_rd_data_o),
+      .stream_wr_valid_i (stream_wr_valid_i),
+      .stream_wr_i       (stream_wr_i),
+      .trig_valid_o      (trig_valid_o),
+      .trig_o            (trig_o),
+      .obs_acc_valid_o   (obs_acc_valid_o),
+      .obs_acc_o         (obs_acc_o),
+      .part_busy_o       (part_busy_o),
+      .pmu_o             (pmu_o)
+  );
+
+  wry_keyflt u_keyflt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .clear_i          (clear_i),
+      .query_valid_i    (query_valid),
+      .query_i          (query),
+      .member_o         (member),
+      .insert_valid_i   (insert_valid),
+      .insert_i         (insert),
+      .pf_query_valid_i (pf_query_valid_i),
+      .pf_query_ready_o (pf_query_ready_o),
+      .pf_query_i       (pf_query_i),
+      .pf_member_valid_o(pf_member_valid_o),
+      .pf_member_o      (pf_member_o)
+  );
+
+endmodule
