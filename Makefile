@@ -24,7 +24,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
-.PHONY: all lint elab test unit top model synth pnr mutants clean
+.PHONY: all lint elab test unit top model synth pnr gate mutants clean
 
 all: lint elab test
 
@@ -119,6 +119,15 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	scripts/pnr.sh $* $(OUT)/pnr
+
+# -----------------------------------------------------------------------------
+# Gate-level reset check of a netlist from make synth, outside CI
+# -----------------------------------------------------------------------------
+GATE_NETLIST = $(if $(filter $(TOP),$(DESIGN)),$(OUT)/syn/$(TOP)/$(TOP).v,\
+               $(OUT)/syn/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v)
+
+gate:
+	scripts/gate.py $(DESIGN) $(GATE_NETLIST) $(OUT)/gate
 
 clean:
 	rm -rf $(OUT) obj_dir

@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : table and pass or fail of unit layouts
+# =============================================================================
+import re
+import sys
+from pathlib import Path
+
+RESULT_KEYS = ["routed", "cells", "macros", "area_um2",
+               "WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]
+RUN_KEYS = ["revision", "wall_s"]
+DRC_LINE = re.compile(r"\s*(violation type:|srcs:|bbox|congestion|comment|id:)")
+NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?$")
+
+
+def read_pairs(path, prefix, keys):
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        if prefix and not line.startswith(prefix):
+            continue
+        fields = line[len(prefix):].split()
+        if len(fields) != 2 or fields[0] not in keys or fields[0] in values:
+            raise ValueError(f"unparsed line in {path}: {line}")
+        values[fields[0]] = fields[1]
+    missing = [key for key in keys if key not in values]
+    if missing:
+        raise ValueError(f"{path} lacks {' '.join(missing)}")
+    return values
+
+
+def drc_count(path):
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    count = 0
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        if not DRC_LINE.match(line):
+            raise ValueError(f"unparsed line in {path}: {line}")
+        count += "violation type:" in line
+    return count
+
+
+def unit_row(outdir, unit):
+    base = outdir / unit
+    run = read_pairs(base / "run.txt", "", RUN_KEYS)
+    result = read_pairs(base / "sta_pnr.log", "wry_result ", RESULT_KEYS)
+    for key in RESULT_KEYS:
+        if not NUMBER.match(result[key]):
+            raise ValueError(f"{unit}: {key} is {result[key]}")
+    drc = drc_count(base / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
+
+    problems = []
+    if result["routed"] != "1":
+        problems.append("unrouted nets")
+    if drc:
+        problems.append(f"{drc} DRC violations")
+    for key in ["WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]:
+        if float(result[key]) < 0:
+            problems.append(f"negative {key}")
+    row = [unit, run["revision"], result["cells"], result["macros"], result["area_um2"],
+           result["WC_setup_ps"], result["WC_hold_ps"], result["BC_setup_ps"],
+           result["BC_hold_ps"], str(drc), run["wall_s"]]
+    return row, problems
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: pnr_report.py OUTDIR UNIT...")
+    outdir = Path(sys.argv[1])
+    header = ["unit", "revision", "cells", "macros", "area_um2", "WC_setup", "WC_hold",
+              "BC_setup", "BC_hold", "drc", "wall_s"]
+    line = "{:<12} {:>10} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>7}  {}"
+    print(line.format(*header, "result"))
+    failed = 0
+    for unit in sys.argv[2:]:
+        try:
+            row, problems = unit_row(outdir, unit)
+        except ValueError as error:
+            print(line.format(unit, *["-"] * 10, f"FAIL {error}"))
+            failed += 1
+            continue
+        failed += bool(problems)
+        print(line.format(*row, "FAIL " + ", ".join(problems) if problems else "PASS"))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
