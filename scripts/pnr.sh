@@ -19,7 +19,7 @@ fail() {
   exit 1
 }
 
-flow=(make --no-print-directory -C "$out" -f "$FLOW_HOME/Makefile"
+flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$out" -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$root/syn/config.mk"
   DESIGN_NAME="$design"
   WORK_HOME="$out"
@@ -37,12 +37,12 @@ mkdir -p "$out"
 # -----------------------------------------------------------------------------
 # Flow up to the final report
 # -----------------------------------------------------------------------------
-# The GDS merge is left out because nothing here reads it. The final report
-# is asked for after routing, because its rule needs SDC files that only
-# the earlier steps leave behind.
+# Steps are run in order through their do- targets, because the file rules
+# of the flow name SDC files that only the steps themselves write. The GDS
+# merge is left out, since nothing here reads it.
 base="asap7/$design/base"
 results="$out/results/$base"
-for target in route "$out/logs/$base/6_report.log"; do
+for target in synth do-floorplan do-place do-cts do-route do-finish; do
   "${flow[@]}" "$target" >> "$out/flow.log" 2>&1 || {
     tail -30 "$out/flow.log"
     fail "flow failed at $target, see $out/flow.log"
