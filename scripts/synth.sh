@@ -133,8 +133,15 @@ if [ -n "$units" ]; then
     fail "unit parameter that is not a binary number, see $out/units/parameters.txt"
   fi
 
+  # Units named in WRY_REUSE keep the netlist and summary already in OUTDIR,
+  # such as those of an unfinished top run, and are not synthesized again.
   declare -A unit_pid
   for unit in $units; do
+    if [[ " ${WRY_REUSE:-} " == *" $unit "* ]]; then
+      [ -s "$outdir/$unit/summary.txt" ] || fail "no earlier run of $unit to reuse"
+      echo "synth: $design: reusing $outdir/$unit" > "$out/units/$unit.log"
+      continue
+    fi
     while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
       wait -n || true
     done
@@ -157,7 +164,7 @@ if [ -n "$units" ]; then
   done
 
   failed=""
-  for unit in $units; do
+  for unit in "${!unit_pid[@]}"; do
     wait "${unit_pid[$unit]}" || failed="$failed $unit"
   done
   [ -z "$failed" ] || fail "unit runs failed:$failed, see $out/units"

@@ -230,24 +230,26 @@ proc report_macro_addresses {macros} {
   set worst(any) none
   set worst(input) none
   foreach macro $macros {
-    set pins [get_pins -quiet -of_objects $macro -filter "name =~ *addr_in*"]
-    if {![llength $pins]} {
-      continue
-    }
-    foreach {start from} [list any {} input [list -from [all_inputs -no_clocks]]] {
-      set path_end [lindex [find_timing_paths -path_delay max {*}$from -to $pins \
-        -sort_by_slack] 0]
-      if {$path_end eq ""} {
+    foreach kind {addr_in raddr_in waddr_in} {
+      set pins [get_pins -quiet -of_objects $macro -filter "name =~ ${kind}*"]
+      if {![llength $pins]} {
         continue
       }
-      set slack [get_property $path_end slack]
-      if {$worst($start) eq "none" || $slack < $worst($start)} {
-        set worst($start) $slack
+      foreach {start from} [list any {} input [list -from [all_inputs -no_clocks]]] {
+        set path_end [lindex [find_timing_paths -path_delay max {*}$from -to $pins \
+          -sort_by_slack] 0]
+        if {$path_end eq ""} {
+          continue
+        }
+        set slack [get_property $path_end slack]
+        if {$worst($start) eq "none" || $slack < $worst($start)} {
+          set worst($start) $slack
+        }
+        set begin [point_name [get_property $path_end startpoint]]
+        set end [get_full_name [get_property $path_end endpoint]]
+        lappend rows [list $slack [format "%-8s %-6s %10.1f  %s -> %s (%s)" address $start \
+          $slack $begin $end [unit_levels $path_end]]]
       }
-      set begin [point_name [get_property $path_end startpoint]]
-      set end [get_full_name [get_property $path_end endpoint]]
-      lappend rows [list $slack [format "%-8s %-6s %10.1f  %s -> %s (%s)" address $start \
-        $slack $begin $end [unit_levels $path_end]]]
     }
   }
 
