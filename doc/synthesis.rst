@@ -71,6 +71,15 @@ to each other, and ``rst_ni`` drives both units directly.
 
    make synth DESIGN=wry_syn_pctab_keyflt
 
+``wry_syn_evin_keyflt`` adds ``wry_evin`` in front of the PC table, so an L2
+event is timed from the ports of the block (``ev_i``, ``ev_valid_i``) through
+the intake and the PC table to the read address of the filter banks, which it
+reaches in its own cycle.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_syn_evin_keyflt
+
 For every pin in ``WRY_THROUGH_<wrapper>`` (here ``u_keyflt/member_o``) both
 timing logs give the worst setup path through the pin twice. The first search
 starts anywhere, and the second starts only at flops and macros. Inside the
@@ -159,9 +168,10 @@ File                  Contents
                       endpoints by class, slack through the pins of section
                       1.2 (wrapper only) and the wall time of the run
 ``sta_WC.log``        slow-corner paths, worst paths by class, unit
-                      boundaries, paths through pins and summary lines
-``sta_BC.log``        fast-corner paths, worst paths by class, paths through
-                      pins and summary lines
+                      boundaries, macro addresses, paths through pins and
+                      summary lines
+``sta_BC.log``        fast-corner paths, worst paths by class, macro
+                      addresses, paths through pins and summary lines
 ``synth.log``         output of the synthesis run
 ``table.txt``         one line per unit and one for the top or wrapper
 ``<module>.v``        joined netlist of the top or wrapper
@@ -175,22 +185,46 @@ File                  Contents
 
 Every port is on ``clk_i``. When ``wry_pfq`` is timed alone, its
 ``clk_gated_i`` port carries the same clock. The SDC
-(``syn/constraints.sdc``) is the one the layout flow reads as well. Its values
-are listed below.
+(``syn/constraints.sdc``) is the one the layout flow reads as well, for the
+top and for every unit alone. The clock is given below.
 
 =====================  ========  ==========================================
 Constraint             Value     Applies to
 =====================  ========  ==========================================
 Clock period           2500 ps   ``clk_i`` (400 MHz)
 Clock uncertainty      50 ps     setup and hold
-Input delay, maximum   625 ps    every input except the clocks
-Input delay, minimum   50 ps     every input except the clocks
-Output delay, maximum  625 ps    every output
-Output delay, minimum  50 ps     every output
 =====================  ========  ==========================================
 
-The SDC has one exception. Paths from ``rst_ni`` are false, because the reset
-is asynchronous and its release is synchronized inside the block.
+2.1 Port budget
+---------------
+
+The logic outside the block may use a quarter of the cycle before an input
+and after an output. The budget below is set on every port except the clock
+and is measured from the clock edge at the port. The maximum values are used
+for setup and the minimum values for hold.
+
+=========  ===========  ===========  ===================================
+Ports      Maximum      Minimum      Left inside the block (setup)
+=========  ===========  ===========  ===================================
+inputs     625 ps       50 ps        1825 ps to the first flop or macro
+outputs    625 ps       50 ps        1825 ps from the last flop or macro
+=========  ===========  ===========  ===================================
+
+An input that passes straight to an output has 1250 ps. A unit timed alone
+gets the same budget on its own ports, which is why the paths of section 6.4
+between units are timed again in the top run.
+
+2.2 Exceptions
+--------------
+
+The SDC holds two exceptions:
+
+* Paths from ``rst_ni`` are false, because the reset is asynchronous and its
+  release is synchronized inside the block.
+* ``scan_mode_i`` is held at 0 by case analysis. The input only opens the two
+  clock gates (``wry_clk_gate``) in scan test and must be tied low in
+  functional operation, so it has no functional path to time. Its path to the
+  test enable of the gates is left to the scan insertion flow.
 
 The timing script (``syn/sta.tcl``) adds two more, which the layout flow does
 not use. Reset nets are not buffered before placement, so every path through a
@@ -224,8 +258,8 @@ one cell is short by up to about 10 ps as well, because its minimum input
 delay of 50 ps only just covers the uncertainty. Such paths are left to the
 layout flow, which repairs hold by buffer insertion.
 
-4. Unit boundaries
-==================
+4. Unit boundaries and macro addresses
+======================================
 
 In the top and wrapper runs, the slow-corner log lists every output bus of
 every unit with the worst setup path through it, over all path classes. Each
@@ -235,6 +269,15 @@ For example, ``u_mdc:1 u_csr:1`` is a registered output of ``wry_mdc`` with
 one inverter, followed by one cell in ``wry_csr``, and ``top`` stands for the
 logic between the units. A bus whose paths all end in black boxes or
 unclocked pins is listed as having no constrained path.
+
+Both timing logs also list the worst setup path into the address pins of
+every macro array, once from any start and once from the input ports, with
+the 50 ps setup time of the macro included. The first is summarized as
+``macro_address_slack`` and the second as ``macro_address_input_slack``. In
+the top run the second search finds the addresses that an L2 event or another
+port drives in its own cycle, and in a unit run it finds the unit inputs that
+reach a macro address without a flop, such as ``keys_rd_idx_i`` of
+``wry_pctab``.
 
 5. Macros
 =========
@@ -296,16 +339,140 @@ of the wrappers:
 6. Results
 ==========
 
-6.1 Units
----------
+6.1 Top run
+-----------
 
-Each unit below was synthesized alone. The ``DESIGN`` column gives the make
-target (``make synth DESIGN=<value>``) and the revision column the commit of
-the RTL. ``wry_pctab`` and ``wry_keyflt`` were measured by the unit runs of
-the wrapper of section 1.2, which are the same runs as their own targets. The
-wall times depend on the load of the shared build machine (eight cores),
-which is given as the range of the one-minute load average during the run.
-Area includes the macros.
+The top was synthesized on revision 4730ad9 with the command below, on the
+shared build machine (eight cores, 23 GB) while other builds were running.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_top NUM_CORES=4
+
+The run was started at 01:35 UTC and had not finished at 02:50 UTC, when the
+figures below were taken. The mapping pass of ``wry_rank`` and
+``wry_combine`` was still running, at about a third of a core each because
+the load average of the machine stood between 30 and 43. The top has no
+figures, so the paths between units are not yet timed in the top (section
+6.2).
+
+Each unit run is one Yosys process and one core. The memory of the run was
+sampled every 20 s from 01:59 UTC. The processes of the run held at most
+4.4 GB together, and the largest single process (the Yosys run of
+``wry_rank``) 1.0 GB. A unit run with its timing takes at most about 1.6 GB,
+so four runs at a time (``NUM_CORES=4``) fit in the memory left by the other
+builds, which fell to about 5 GB free during the run. More runs at a time
+would not shorten the run, because its length is set by the mapping of the
+largest units. The wall time and peak memory of the whole run are not known
+because it did not finish.
+
+The units of the run are listed below. Area includes the macros, and the
+wall time is that of the unit run, which shared the machine with the other
+unit runs and builds.
+
+===============  ============  ==========  ======  ==============  =========
+Unit                    Cells  Area (um2)  Macros  Check problems  Wall time
+===============  ============  ==========  ======  ==============  =========
+``wry_rank``     not finished
+``wry_combine``  not finished
+``wry_mdc``            86,970      37,160      20               0    2,537 s
+``wry_pctab``          58,027      12,262      19               0      346 s
+``wry_pfq``            78,605       9,394       0               0    3,786 s
+``wry_rowupd``   not finished
+``wry_csr``      not finished
+``wry_keyflt``   not finished
+``wry_mdmem``    not finished
+``wry_evin``     not finished
+``wry_thr``      not finished
+``wry_top``      not finished
+===============  ============  ==========  ======  ==============  =========
+
+The worst slack of the same runs is listed below in picoseconds. The
+register-to-register column holds the internal class of section 3. The other
+columns cover every path of the unit, including its ports with the budget of
+section 2.1.
+
+===============  ============  ================  ========  =======  =======
+Unit                 Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
+===============  ============  ================  ========  =======  =======
+``wry_rank``     not finished
+``wry_combine``  not finished
+``wry_mdc``             136.9             136.9    1098.1     -6.9    -47.6
+``wry_pctab``           578.4             578.4    1130.7    -50.0    -50.0
+``wry_pfq``             266.2             566.6     960.0    -18.9    -12.0
+``wry_rowupd``   not finished
+``wry_csr``      not finished
+``wry_keyflt``   not finished
+``wry_mdmem``    not finished
+``wry_evin``     not finished
+``wry_thr``      not finished
+``wry_top``      not finished
+===============  ============  ================  ========  =======  =======
+
+No path of the finished units fails setup at either corner. Every negative
+hold slack is of the kinds described in section 3 and is left to the hold
+repair of the layout flow.
+
+6.2 Paths between units
+-----------------------
+
+Every signal between units must be registered at its source or be timed
+from flop to flop in the top run, where the boundary report of section 4
+lists every output bus of every unit. That report is not available for this
+revision (section 6.1). The crossings below leave their unit without a
+register in the wrapper and unit runs. A slack is given where the logic on
+both sides was timed together, at the slow corner in picoseconds, and a path
+from a port of the block uses the 625 ps input budget. A slack into a macro
+pin includes the 50 ps setup time of the macro.
+
+=======================================  ======================  =========  ======  ==================================
+Crossing (source unit)                   Into                     Slack WC  Levels  Run
+=======================================  ======================  =========  ======  ==================================
+``ev_o``, ``ev_valid_o`` (``wry_evin``)  filter read address        1148.9      11  ``wry_syn_evin_keyflt``, 61d5827
+``ev_ready_o`` (``wry_pctab``)           ``wry_evin``               1675.2      15  ``wry_syn_evin_keyflt``, 61d5827
+``member_o`` (``wry_keyflt``)            ``wry_pctab``               355.4      33  ``wry_syn_evin_keyflt``, 61d5827
+``keys_rd_idx_o`` (``wry_combine``)      key array read address  not timed          ``wry_syn_combine_pctab``, not run
+``keys_rd_data_o`` (``wry_pctab``)       ``wry_combine``         not timed          ``wry_syn_combine_pctab``, not run
+``acc_*_o`` (``wry_evin``)               ``wry_thr``             not timed          none
+``md_req_o`` (``wry_pctab``)             ``wry_mdc``             not timed          none
+``trig_o`` (``wry_pctab``)               ``wry_combine``         not timed          none
+``pred_o`` (``wry_mdc``)                 ``wry_combine``         not timed          none
+``pf_member_o`` (``wry_keyflt``)         ``wry_pfq``             not timed          none
+=======================================  ======================  =========  ======  ==================================
+
+An L2 event reaches the read address of the filter banks in its own cycle,
+through the bypass of the empty skid buffer in ``wry_evin`` (4 cells), the
+filter hash of ``wry_pctab`` (3 cells) and the read port selection of
+``wry_keyflt`` (4 cells). The slack is 1148.9 ps at the slow corner and
+1481.8 ps at the fast corner, so the path is not registered and the
+key-to-prefetch latency stays at 12 cycles.
+
+``keys_rd_idx_o`` is taken straight from the next-read selection of
+``wry_combine`` and drives the read address of the key array macros of
+``wry_pctab`` without a cell in between. The ``wry_pctab`` run of 4730ad9
+leaves 1775.0 ps from that input to the macro after the 625 ps input budget,
+so the address may arrive up to 2400 ps after the clock. The ``wry_combine``
+run of ce04f16 (section 6.4) has its latest output there at 1588.3 ps (slack
+236.7 ps against the 625 ps output budget). Put together, the two unit runs
+leave about 810 ps, but this is a sum of two unit runs on different
+revisions and not a timed path. The wrapper ``wry_syn_combine_pctab`` times
+the crossing directly and was not run, because ``wry_combine`` had not
+finished synthesis in the top run. The address is therefore not registered.
+
+The ``member_o`` figure is the path from ``cfg_i`` with the full input
+budget. In the top the configuration comes from the registers of
+``wry_csr``, and section 6.5 gives the path from flops.
+
+6.3 Earlier unit runs
+---------------------
+
+The units below were synthesized alone on earlier revisions, before the top
+run. The ``DESIGN`` column gives the make target (``make synth
+DESIGN=<value>``) and the revision column the commit of the RTL.
+``wry_pctab`` and ``wry_keyflt`` were measured by the unit runs of a wrapper
+(section 1.2), which are the same runs as their own targets. The wall times
+depend on the load of the shared build machine, which is given as the range
+of the one-minute load average during the run. Area includes the macros.
 
 ===============  ==========  ========================  =======  ==========  ======  =========  =======
 Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
@@ -356,7 +523,7 @@ is of the kinds described in section 3, except that the ``wry_combine``
 flops that drive the write data of its stream macros directly are short by
 51.7 ps at the fast corner, 1.7 ps more than the macro hold time.
 
-6.2 wry_combine
+6.4 wry_combine
 ---------------
 
 An earlier run of ``wry_combine``, on a checkout of 88bd46c with uncommitted
@@ -382,7 +549,7 @@ is not registered in ``wry_combine``. Its feedthrough and output paths
 therefore continue into a macro address pin of ``wry_pctab``, which has a
 setup time of 50 ps, and are timed here against the 625 ps output budget.
 
-6.3 Member path
+6.5 Member path
 ---------------
 
 The filter answer ``member_o`` of ``wry_keyflt`` is not registered and is
@@ -409,19 +576,6 @@ buffering, so the figure will change once the layout flow buffers that net
 and adds wires. The
 path from ``cfg_i`` assumes that the configuration arrives 625 ps after the
 clock. In the top it comes from the registers of ``wry_csr``.
-
-6.4 Top
--------
-
-``make synth DESIGN=wry_top`` was started twice and did not finish either
-time, so the top has no figures. In both runs the mapping pass of the largest
-units did not end under the load of the machine. On revision 16875c2 the
-``wry_rank``, ``wry_combine`` and ``wry_mdc`` runs were started together.
-``wry_mdc`` finished after 3,022 s, and the other two were still in the
-mapping pass after 47 minutes of wall time (about 18 minutes of CPU time each)
-when they were stopped. The top run was not tried again. The top netlist with
-the units as black boxes (step 1) contains 36 cells, namely the reset
-synchronizer, the two clock gates and the gates between units.
 
 7. Paths to check
 =================
@@ -469,19 +623,72 @@ Output                    Unit            Levels  Output slack (ps)
 ``md_req_o``              ``wry_pctab``        8              1407.9
 ========================  ==============  ======  ==================
 
-8. Not run
-==========
+8. Layout
+=========
+
+Every unit is laid out alone by the OpenROAD flow of the platform, from the
+same ``syn/config.mk`` and SDC as synthesis, with a core utilization of 40 %
+and a placement density of 0.55. The flow repairs setup and hold after clock
+tree synthesis and again after global routing, with both corners loaded. The
+units are laid out with the command below, two at a time.
+
+.. code-block:: sh
+
+   make -j2 pnr PNR_UNITS="wry_thr wry_evin" NUM_CORES=2
+
+``scripts/pnr.sh`` runs the flow steps from synthesis to the final report in
+``build/pnr/<unit>/``, leaving out the GDS merge. The routed database is then
+timed at both corners with the extracted parasitics and propagated clocks
+(``syn/pnr_sta.tcl``). ``scripts/pnr_report.py`` reads the results of every
+unit and fails the target when a report, a section or a summary line is
+missing or a line cannot be parsed, and when a unit has unrouted nets, any
+violation in the detailed router report, or negative setup or hold slack at
+either corner. Cells exclude fill, tap and end cells, and area includes the
+macros.
+
+Units of more than about 40,000 cells take too long to route on the shared
+machine and are meant to be laid out at reduced size. None of the units has a
+size parameter, because every array size is a package constant of
+``wry_pkg``. ``wry_rowupd``, ``wry_pctab``, ``wry_pfq``, ``wry_mdc``,
+``wry_rank`` and ``wry_combine`` can therefore be laid out only at full size.
+
+9. Gate-level check
+===================
+
+``make gate DESIGN=<unit>`` simulates the netlist of ``make synth
+DESIGN=<unit>`` in Icarus Verilog with the Verilog models of the ASAP7 cells.
+Every flop starts unknown. A generated testbench holds ``rst_ni`` low for
+four cycles with every other input at 0, releases it and checks at every
+falling clock edge, from the last reset cycle to 16 cycles after release, that
+no control output holds an unknown bit. Control outputs are those whose
+names hold ``valid``, ``ready``, ``busy``, ``idle``, ``irq``, ``_en_o``,
+``allow``, ``sampled``, ``degree``, ``done``, ``drop``, ``err``, ``fence``,
+``clear``, ``load``, ``epoch``, ``pready``, ``pslverr`` or ``pmu``, and the
+list is written to ``build/gate/<unit>/checked.txt``. The check fails on any
+unknown bit, a compile or simulation error, or a missing result line.
+
+There are no gate-level models of the RAM macros, so the check refuses a
+netlist that contains macros. The top netlist holds them and cannot be
+checked in this form.
+
+10. Not run
+===========
 
 The following were not run or not finished:
 
-* ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
-* ``wry_mdc`` after 4795283, which widens the PC reference that its requests
-  carry by the two bits of the sampled-mode entry count. Its own files are
-  the same as at b1e0429.
-* The top run, and with it the unit boundary report of section 4 for the
-  whole block. Of the paths between units, only those between ``wry_pctab``
-  and ``wry_keyflt`` have been timed with logic on both sides.
-* Place and route.
+* The top run of revision 4730ad9 (section 6.1), and with it the boundary
+  report of section 4 for the whole block and the timing of every crossing
+  of section 6.2 that no wrapper covers.
+* ``wry_syn_combine_pctab``, which times ``keys_rd_idx_o`` into the key
+  array macros. It needs the ``wry_combine`` netlist of the top run and can
+  reuse it (``WRY_REUSE="wry_combine wry_pctab"``) once that exists.
+* @@PNR_NOT_RUN@@
+* The hold of the ``wry_combine`` flops that drive the write data of its
+  stream macros, short by 51.7 ps at the fast corner before layout, was not
+  checked after hold repair, because ``wry_combine`` was not laid out.
+* The gate-level check of the top netlist, which contains macros and did not
+  exist, and a top-level test of the gate-level netlist against the
+  reference model.
 
-Timing before placement holds no wire delay and no clock tree, so these
-figures are not a sign-off.
+Timing before placement holds no wire delay and no clock tree, so the
+figures of section 6 are not a sign-off.
