@@ -662,7 +662,7 @@ four cycles with every other input at 0, releases it and checks at every
 falling clock edge, from the last reset cycle to 16 cycles after release, that
 no control output holds an unknown bit. Control outputs are those whose
 names hold ``valid``, ``ready``, ``busy``, ``idle``, ``irq``, ``_en_o``,
-``allow``, ``sampled``, ``degree``, ``done``, ``drop``, ``err``, ``fence``,
+``allow``, ``sampled``, ``degree``, ``done``, ``drop``, ``cfg``, ``err``, ``fence``,
 ``clear``, ``load``, ``epoch``, ``pready``, ``pslverr`` or ``pmu``, and the
 list is written to ``build/gate/<unit>/checked.txt``. The check fails on any
 unknown bit, a compile or simulation error, or a missing result line.

@@ -16,7 +16,7 @@ CHECK_CYCLES = 16
 
 # Outputs that carry handshakes, status or configuration, as opposed to
 # payload that is only meaningful while its valid is asserted
-CONTROL = re.compile(r"(valid|ready|busy|idle|irq|_en_o|allow|sampled|degree|done|drop|"
+CONTROL = re.compile(r"(valid|ready|busy|idle|irq|_en_o|allow|sampled|degree|done|drop|cfg|"
                      r"err|fence|clear|load|epoch|pready|pslverr|pmu)")
 
 MODELS = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
