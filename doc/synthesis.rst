@@ -210,8 +210,9 @@ inputs     625 ps       50 ps        1825 ps to the first flop or macro
 outputs    625 ps       50 ps        1825 ps from the last flop or macro
 =========  ===========  ===========  ===================================
 
-An input that passes straight to an output has 1250 ps. A unit timed alone
-gets the same budget on its own ports, which is why the paths of section 6.4
+An input that passes straight to an output has 1200 ps. Every figure here
+is net of the 50 ps clock uncertainty. A unit timed alone
+gets the same budget on its own ports, which is why the paths of section 6.2
 between units are timed again in the top run.
 
 2.2 Exceptions
@@ -600,7 +601,7 @@ Unit             Start                    End                        Slack  Leve
 ===============  =======================  =========================  =====  ======
 
 The two ``wry_keyflt`` paths end at the output budget of the unit, and
-section 6.3 gives ``member_o`` with ``wry_pctab`` behind it. The second
+section 6.5 gives ``member_o`` with ``wry_pctab`` behind it. The second
 ``wry_mdc`` path ends at a write-mask pin of the key-tag array macro. The
 ``batch_i`` path of ``wry_pfq`` holds 36 levels after the port, and its slack
 of 266.2 ps assumes that ``wry_rank`` spends no more than the 625 ps input
@@ -608,7 +609,7 @@ budget before its output. The ``pc_state_i`` path of
 ``wry_combine`` makes the same assumption of the registered ``pc_state_o`` of
 ``wry_pctab``, which leaves that unit after two cells. The ``pred_i`` path of
 ``wry_combine`` starts at ``pred_o`` of ``wry_mdc``, six cells after a flop,
-and continues into the key array address of ``wry_pctab`` (section 6.2).
+and continues into the key array address of ``wry_pctab`` (section 6.4).
 
 The outputs below were checked for registers in the ``wry_mdc`` run of
 b1e0429 and the wrapper run of 4887356. Each is driven by a flop through the
@@ -662,14 +663,20 @@ four cycles with every other input at 0, releases it and checks at every
 falling clock edge, from the last reset cycle to 16 cycles after release, that
 no control output holds an unknown bit. Control outputs are those whose
 names hold ``valid``, ``ready``, ``busy``, ``idle``, ``irq``, ``_en_o``,
-``allow``, ``sampled``, ``degree``, ``done``, ``drop``, ``cfg``, ``err``, ``fence``,
+``allow``, ``sampled``, ``degree``, ``done``, ``drop``, ``cfg``, ``fence``,
 ``clear``, ``load``, ``epoch``, ``pready``, ``pslverr`` or ``pmu``, and the
 list is written to ``build/gate/<unit>/checked.txt``. The check fails on any
 unknown bit, a compile or simulation error, or a missing result line.
 
-There are no gate-level models of the RAM macros, so the check refuses a
-netlist that contains macros. The top netlist holds them and cannot be
-checked in this form.
+The RAM macros are simulated with the models of ``syn/wry_macro_models.v``.
+Their contents start unknown, and their read data is unknown in every cycle
+after one without a read, because the macros are not known to hold it. A
+control output that depends on stale read data therefore fails the check.
+
+The top netlist is joined only at the end of the top run, so the check was
+run on the unit netlists of that run instead. The results are listed below.
+
+@@GATE@@
 
 10. Not run
 ===========

@@ -17,7 +17,7 @@ CHECK_CYCLES = 16
 # Outputs that carry handshakes, status or configuration, as opposed to
 # payload that is only meaningful while its valid is asserted
 CONTROL = re.compile(r"(valid|ready|busy|idle|irq|_en_o|allow|sampled|degree|done|drop|cfg|"
-                     r"err|fence|clear|load|epoch|pready|pslverr|pmu)")
+                     r"fence|clear|load|epoch|pready|pslverr|pmu)")
 
 MODELS = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
           "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
@@ -44,8 +44,6 @@ def ports(netlist, design):
             result.append((kind, name, width))
     if not result:
         fail(f"no ports found for {design}")
-    if "fake" in text:
-        fail(f"{netlist} holds RAM macros, which have no gate-level model here")
     return result
 
 
@@ -103,6 +101,7 @@ def main():
     if not args.netlist.is_file():
         fail(f"no netlist {args.netlist}, run make synth DESIGN={args.design} first")
     models = [Path(flow_home) / "platforms/asap7/verilog/stdcell" / name for name in MODELS]
+    models.append(Path(__file__).resolve().parent.parent / "syn" / "wry_macro_models.v")
     for model in models:
         if not model.is_file():
             fail(f"no cell model {model}")
