@@ -673,10 +673,29 @@ Their contents start unknown, and their read data is unknown in every cycle
 after one without a read, because the macros are not known to hold it. A
 control output that depends on stale read data therefore fails the check.
 
-The top netlist is joined only at the end of the top run, so the check was
-run on the unit netlists of that run instead. The results are listed below.
+The top netlist is joined only at the end of the top run, which did not
+finish, so the check was run on the unit netlists of that run instead. A top
+run leaves them in ``build/syn/<unit>/``, where ``make gate`` finds them.
+Each netlist below comes from the top run of revision 4730ad9 (section 6.1)
+and was checked by ``scripts/gate.py``, the script of ``make gate``. The
+``wry_rank`` and ``wry_combine`` netlists did not exist yet.
 
-@@GATE@@
+===============  ======  ===============  =======  =======
+Netlist           Cells  Control outputs  Unknown  Result
+===============  ======  ===============  =======  =======
+``wry_mdc``      86,970               11        0  pass
+``wry_pctab``    58,027                8        0  pass
+``wry_pfq``      78,605               10        0  pass
+``wry_rowupd``   44,110                3        0  pass
+``wry_csr``      12,557               10        0  pass
+``wry_keyflt``   14,197                2        0  pass
+``wry_mdmem``    10,760               11        0  pass
+``wry_evin``      7,057                5        0  pass
+``wry_thr``       4,533                8        0  pass
+``wry_rank``                                       not run
+``wry_combine``                                    not run
+``wry_top``                                        not run
+===============  ======  ===============  =======  =======
 
 10. Not run
 ===========
