@@ -350,22 +350,23 @@ shared build machine (eight cores, 23 GB) while other builds were running.
 
    make synth DESIGN=wry_top NUM_CORES=4
 
-The run was started at 01:35 UTC and had not finished at 02:50 UTC, when the
-figures below were taken. The mapping pass of ``wry_rank`` and
-``wry_combine`` was still running, at about a third of a core each because
-the load average of the machine stood between 30 and 43. The top has no
-figures, so the paths between units are not yet timed in the top (section
+The run had not finished after 90 minutes, when the figures below were
+taken. Nine of the eleven unit runs had finished. The mapping pass of
+``wry_rank`` and ``wry_combine`` was still running, at about a third of a
+core each (25 minutes of processor time in 85 minutes), because the load
+average of the machine stood between 30 and 43. The top therefore has no
+figures, and the paths between units are not yet timed in the top (section
 6.2).
 
-Each unit run is one Yosys process and one core. The memory of the run was
-sampled every 20 s from 01:59 UTC. The processes of the run held at most
-4.4 GB together, and the largest single process (the Yosys run of
+Each unit run is one Yosys process on one core. The memory of the run was
+sampled every 20 s from its 24th minute on. The processes of the run held
+at most 4.4 GB together, and the largest single process (the Yosys run of
 ``wry_rank``) 1.0 GB. A unit run with its timing takes at most about 1.6 GB,
 so four runs at a time (``NUM_CORES=4``) fit in the memory left by the other
-builds, which fell to about 5 GB free during the run. More runs at a time
+builds, which fell to about 4 GB free during the run. More runs at a time
 would not shorten the run, because its length is set by the mapping of the
-largest units. The wall time and peak memory of the whole run are not known
-because it did not finish.
+two largest units. The wall time and peak memory of the whole run are not
+known, because it did not finish.
 
 The units of the run are listed below. Area includes the macros, and the
 wall time is that of the unit run, which shared the machine with the other
@@ -379,12 +380,12 @@ Unit                    Cells  Area (um2)  Macros  Check problems  Wall time
 ``wry_mdc``            86,970      37,160      20               0    2,537 s
 ``wry_pctab``          58,027      12,262      19               0      346 s
 ``wry_pfq``            78,605       9,394       0               0    3,786 s
-``wry_rowupd``   not finished
-``wry_csr``      not finished
-``wry_keyflt``   not finished
-``wry_mdmem``    not finished
-``wry_evin``     not finished
-``wry_thr``      not finished
+``wry_rowupd``         44,110       5,958       0               0    1,765 s
+``wry_csr``            12,557       1,752       0               0      360 s
+``wry_keyflt``         14,197       3,908       8               0      528 s
+``wry_mdmem``          10,760       1,998       2               0      278 s
+``wry_evin``            7,057       1,018       0               0      250 s
+``wry_thr``             4,533         636       0               0      216 s
 ``wry_top``      not finished
 ===============  ============  ==========  ======  ==============  =========
 
@@ -401,12 +402,12 @@ Unit                 Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
 ``wry_mdc``             136.9             136.9    1098.1     -6.9    -47.6
 ``wry_pctab``           578.4             578.4    1130.7    -50.0    -50.0
 ``wry_pfq``             266.2             566.6     960.0    -18.9    -12.0
-``wry_rowupd``   not finished
-``wry_csr``      not finished
-``wry_keyflt``   not finished
-``wry_mdmem``    not finished
-``wry_evin``     not finished
-``wry_thr``      not finished
+``wry_rowupd``          954.4             954.4    1580.5     27.0     -1.0
+``wry_csr``             689.3            1734.4     954.5      1.1    -10.8
+``wry_keyflt``          162.9            1227.9     703.0    -50.0    -50.0
+``wry_mdmem``           733.8            1241.9    1030.9    -50.0    -50.0
+``wry_evin``           1008.5            1942.2    1109.6      1.7    -19.2
+``wry_thr``             952.8            1269.1    1416.1      8.8    -19.2
 ``wry_top``      not finished
 ===============  ============  ================  ========  =======  =======
 
@@ -467,61 +468,31 @@ budget. In the top the configuration comes from the registers of
 6.3 Earlier unit runs
 ---------------------
 
-The units below were synthesized alone on earlier revisions, before the top
-run. The ``DESIGN`` column gives the make target (``make synth
-DESIGN=<value>``) and the revision column the commit of the RTL.
-``wry_pctab`` and ``wry_keyflt`` were measured by the unit runs of a wrapper
-(section 1.2), which are the same runs as their own targets. The wall times
-depend on the load of the shared build machine, which is given as the range
-of the one-minute load average during the run. Area includes the macros.
+The two units that had not finished in the top run were synthesized alone on
+earlier revisions, with the results below. ``wry_rank`` read a checkout of
+0c89e49 with uncommitted changes. ``wry_combine`` was run on an exported copy
+of ce04f16, and its mapping pass took 2,725 s of the 3,771 s. Area includes
+the macros.
 
-===============  ==========  ========================  =======  ==========  ======  =========  =======
-Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
-===============  ==========  ========================  =======  ==========  ======  =========  =======
-``wry_evin``     29f492d     ``wry_evin``                7,057       1,018       0       54 s  29-31
-``wry_pctab``    4887356     ``wry_syn_pctab_keyflt``   58,027      12,263      19      309 s  15-22
-``wry_keyflt``   4887356     ``wry_syn_pctab_keyflt``   14,197       3,908       8      113 s  15-22
-``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
-``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
-``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
-``wry_rowupd``   29f492d     ``wry_rowupd``             44,110       5,959       0      297 s  25-30
-``wry_mdmem``    29f492d     ``wry_mdmem``              10,760       1,998       2       58 s  23
-``wry_pfq``      29f492d     ``wry_pfq``                78,605       9,394       0    1,006 s  27-34
-``wry_thr``      29f492d     ``wry_thr``                 4,533         637       0       56 s  29-31
-``wry_csr``      29f492d     ``wry_csr``                12,557       1,753       0       89 s  29-31
-===============  ==========  ========================  =======  ==========  ======  =========  =======
+===============  ========  =======  ==========  ======  =========
+Unit             Revision    Cells  Area (um2)  Macros  Wall time
+===============  ========  =======  ==========  ======  =========
+``wry_combine``  ce04f16   123,095      20,666      22    3,771 s
+``wry_rank``     0c89e49   113,822      13,692       0    5,399 s
+===============  ========  =======  ==========  ======  =========
 
-The ``wry_rank`` run read a checkout of 0c89e49 with uncommitted changes, and
-its load was not recorded. The ``wry_combine`` run was made on an exported copy
-before ``WRY_REVISION`` existed, so its ``summary.txt`` names the checkout and
-not ce04f16. In the ``wry_combine`` run the mapping pass took 2,725 s of the
-3,771 s.
+The worst slack of the same runs is listed below in picoseconds, with the
+columns of section 6.1.
 
-The worst slack of the same runs is listed below in picoseconds. The
-register-to-register column holds the internal class of section 3, and the
-levels are those of its worst path. The other columns cover every path of the
-unit, including its ports.
+===============  ========  ================  ========  =======  =======
+Unit             Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
+===============  ========  ================  ========  =======  =======
+``wry_combine``     184.4             502.2     771.1    -18.9    -51.7
+``wry_rank``        720.7            1135.4    1197.2     -9.5     -5.5
+===============  ========  ================  ========  =======  =======
 
-===============  ========  ======  ========  ========  ========  ========
-Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
-                 reg-reg           all       all       all       all
-===============  ========  ======  ========  ========  ========  ========
-``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
-``wry_pctab``       578.4      31     578.4    1130.7     -50.0     -50.0
-``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
-``wry_mdc``         140.8      33     140.8    1093.5      -6.9     -47.6
-``wry_combine``     502.2      34     184.4     771.1     -18.9     -51.7
-``wry_rank``       1135.4      24     720.7    1197.2      -9.5      -5.5
-``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
-``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
-``wry_pfq``         566.6      38     266.2     960.0     -18.9     -12.0
-``wry_thr``        1269.1      20     952.8    1416.1       8.8     -19.2
-``wry_csr``        1734.4       7     689.3     954.5       1.1     -10.8
-===============  ========  ======  ========  ========  ========  ========
-
-No path of these units fails setup at either corner. Every negative hold slack
-is of the kinds described in section 3, except that the ``wry_combine``
-flops that drive the write data of its stream macros directly are short by
+Neither unit fails setup at either corner. The ``wry_combine`` flops that
+drive the write data of its stream macros directly are short of hold by
 51.7 ps at the fast corner, 1.7 ps more than the macro hold time.
 
 6.4 wry_combine
