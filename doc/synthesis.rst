@@ -80,7 +80,12 @@ reaches in its own cycle.
 
    make synth DESIGN=wry_syn_evin_keyflt
 
-For every pin in ``WRY_THROUGH_<wrapper>`` (here ``u_keyflt/member_o``) both
+``wry_syn_combine_pctab`` holds ``wry_combine`` and ``wry_pctab``, so the
+key array address ``keys_rd_idx_o`` is timed from the flops of the combiner
+into the key array macros of the PC table.
+
+For every pin in ``WRY_THROUGH_<wrapper>`` (``u_keyflt/member_o`` and
+``u_combine/keys_rd_idx_o*``) both
 timing logs give the worst setup path through the pin twice. The first search
 starts anywhere, and the second starts only at flops and macros. Inside the
 top most inputs of the wrapper come from registers of other units (the
@@ -91,14 +96,24 @@ configuration from ``wry_csr``, for example) and not from ports with the full
 --------------------------
 
 The checkout is shared with other work, and a unit run can take an hour, so
-the runs of revisions ce04f16, b1e0429, 29f492d and 4887356 in section 6
-were made on a copy of one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
+the runs of section 6 were made on a copy of one commit exported into a
+build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
 git would otherwise describe the checkout that holds the copy.
 
 .. code-block:: sh
 
    git archive <commit> | tar -x -C build/tree
    WRY_REVISION=<commit> make -C build/tree synth DESIGN=wry_combine
+
+A top or wrapper run synthesizes again every unit except those named in
+``WRY_REUSE``, whose netlist and summary already in ``build/syn/<unit>/`` are
+joined as they are. The reused runs must come from the same commit, for
+example from an unfinished top run, and their own summaries keep their
+revision.
+
+.. code-block:: sh
+
+   WRY_REUSE="wry_combine wry_pctab" make synth DESIGN=wry_syn_combine_pctab
 
 1.4 Settings
 ------------
