@@ -468,13 +468,17 @@ key-to-prefetch latency stays at 12 cycles.
 ``wry_combine`` and drives the read address of the key array macros of
 ``wry_pctab`` without a cell in between. The ``wry_pctab`` run of 4730ad9
 leaves 1775.0 ps from that input to the macro after the 625 ps input budget,
-so the address may arrive up to 2400 ps after the clock. The ``wry_combine``
-run of ce04f16 (section 6.4) has its latest output there at 1588.3 ps (slack
-236.7 ps against the 625 ps output budget). Put together, the two unit runs
-leave about 810 ps, but this is a sum of two unit runs on different
+so the address may arrive up to 2400 ps after the clock. In the
+``wry_combine`` run of ce04f16 (section 6.4) the latest output from its own
+flops arrives at 1588.3 ps (``trig_rd_ptr_q``, slack 236.7 ps against the
+625 ps output budget). The path from ``pred_i`` arrives at 1640.6 ps with the
+full input budget, but ``pred_o`` of ``wry_mdc`` leaves a flop after six
+cells (section 7), which brings it to about 1370 ps in the top. Together the
+two unit runs leave about 810 ps. This is a sum of unit runs on different
 revisions and not a timed path. The wrapper ``wry_syn_combine_pctab`` times
 the crossing directly and was not run, because ``wry_combine`` had not
-finished synthesis in the top run. The address is therefore not registered.
+finished synthesis in the top run. No failure is known, so the address
+stays unregistered.
 
 The ``member_o`` figure is the path from ``cfg_i`` with the full input
 budget. In the top the configuration comes from the registers of
