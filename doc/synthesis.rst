@@ -637,6 +637,15 @@ violation in the detailed router report, or negative setup or hold slack at
 either corner. Cells exclude fill, tap and end cells, and area includes the
 macros.
 
+``wry_thr`` and ``wry_evin`` were laid out first, on revision 3ac8b06 (the
+RTL of both units is the same as at 4730ad9), with ``NUM_CORES=2`` on the
+shared machine at a load average near 40. Neither had finished when this
+revision of the document was written. ``wry_thr`` was in the second pass of
+the detailed router with 995 open violations after 80 minutes, and
+``wry_evin`` was in the first pass. ``wry_mdmem``, ``wry_csr`` and
+``wry_keyflt`` waited for them and were not started. No layout result is
+therefore given, and nothing is claimed for any unit.
+
 Units of more than about 40,000 cells take too long to route on the shared
 machine and are meant to be laid out at reduced size. None of the units has a
 size parameter, because every array size is a package constant of
@@ -698,7 +707,8 @@ The following were not run or not finished:
 * ``wry_syn_combine_pctab``, which times ``keys_rd_idx_o`` into the key
   array macros. It needs the ``wry_combine`` netlist of the top run and can
   reuse it (``WRY_REUSE="wry_combine wry_pctab"``) once that exists.
-* @@PNR_NOT_RUN@@
+* Every layout of section 8. The layouts of ``wry_thr`` and ``wry_evin``
+  had not finished, and the other units were not started.
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros, short by 51.7 ps at the fast corner before layout, was not
   checked after hold repair, because ``wry_combine`` was not laid out.
