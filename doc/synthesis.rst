@@ -641,7 +641,7 @@ macros.
 RTL of both units is the same as at 4730ad9), with ``NUM_CORES=2`` on the
 shared machine at a load average near 40. Neither had finished when this
 revision of the document was written. ``wry_thr`` was in the second pass of
-the detailed router with 995 open violations after 80 minutes, and
+the detailed router with 995 open violations after an hour, and
 ``wry_evin`` was in the first pass. ``wry_mdmem``, ``wry_csr`` and
 ``wry_keyflt`` waited for them and were not started. No layout result is
 therefore given, and nothing is claimed for any unit.
