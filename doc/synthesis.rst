@@ -639,12 +639,23 @@ macros.
 
 ``wry_thr`` and ``wry_evin`` were laid out first, on revision 3ac8b06 (the
 RTL of both units is the same as at 4730ad9), with ``NUM_CORES=2`` on the
-shared machine at a load average near 40. Neither had finished when this
-revision of the document was written. ``wry_thr`` was in the second pass of
-the detailed router with 995 open violations after an hour, and
-``wry_evin`` was in the first pass. ``wry_mdmem``, ``wry_csr`` and
-``wry_keyflt`` waited for them and were not started. No layout result is
-therefore given, and nothing is claimed for any unit.
+shared machine at a load average near 40. The results read by
+``scripts/pnr_report.py`` are listed below, with slack in picoseconds.
+
+============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+Unit          Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Wall time  Result
+============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+``wry_thr``   4,752       665.1     901.7     33.7    1409.3     -1.8    0    5,512 s  fail
+``wry_evin``                                                                           not finished
+============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+
+Every net of ``wry_thr`` is routed and the detailed router reports no
+violation, but one hold path fails at the fast corner after routing, from
+``s2_high_terms_q[56]`` to ``s3_high_q[28]`` by 1.8 ps. The flow repaired
+hold with zero margin before routing, and the routed wires moved this path
+below zero. The layout therefore fails the check. ``wry_evin`` was still in
+detailed routing with 1,326 open violations when it was stopped, and
+``wry_mdmem``, ``wry_csr`` and ``wry_keyflt`` were not started.
 
 Units of more than about 40,000 cells take too long to route on the shared
 machine and are meant to be laid out at reduced size. None of the units has a
@@ -707,8 +718,8 @@ The following were not run or not finished:
 * ``wry_syn_combine_pctab``, which times ``keys_rd_idx_o`` into the key
   array macros. It needs the ``wry_combine`` netlist of the top run and can
   reuse it (``WRY_REUSE="wry_combine wry_pctab"``) once that exists.
-* Every layout of section 8. The layouts of ``wry_thr`` and ``wry_evin``
-  had not finished, and the other units were not started.
+* Every layout of section 8 except ``wry_thr``. The layout of ``wry_evin``
+  was stopped in detailed routing, and the other units were not started.
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros, short by 51.7 ps at the fast corner before layout, was not
   checked after hold repair, because ``wry_combine`` was not laid out.
