@@ -31,7 +31,7 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
-.PHONY: all lint elab test test-all unit top model synth mutants clean
+.PHONY: all lint elab test test-all unit top model synth pnr gate mutants clean
 
 all: lint elab test
 
@@ -120,6 +120,26 @@ DESIGN ?= wry_top
 
 synth:
 	scripts/synth.sh $(DESIGN) $(OUT)/syn
+
+# -----------------------------------------------------------------------------
+# ASAP7 layout unit by unit, outside CI (PNR_UNITS selects the units)
+# -----------------------------------------------------------------------------
+PNR_UNITS ?= wry_thr wry_evin wry_mdmem wry_csr wry_keyflt
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	scripts/pnr_report.py $(OUT)/pnr $(PNR_UNITS)
+
+pnr-%:
+	scripts/pnr.sh $* $(OUT)/pnr
+
+# -----------------------------------------------------------------------------
+# Gate-level reset check of a netlist from make synth, outside CI
+# -----------------------------------------------------------------------------
+GATE_NETLIST = $(if $(filter $(TOP),$(DESIGN)),$(OUT)/syn/$(TOP)/$(TOP).v,\
+               $(OUT)/syn/$(DESIGN)/results/asap7/$(DESIGN)/base/1_2_yosys.v)
+
+gate:
+	scripts/gate.py $(DESIGN) $(GATE_NETLIST) $(OUT)/gate
 
 clean:
 	rm -rf $(OUT) obj_dir

@@ -71,7 +71,21 @@ to each other, and ``rst_ni`` drives both units directly.
 
    make synth DESIGN=wry_syn_pctab_keyflt
 
-For every pin in ``WRY_THROUGH_<wrapper>`` (here ``u_keyflt/member_o``) both
+``wry_syn_evin_keyflt`` adds ``wry_evin`` in front of the PC table, so an L2
+event is timed from the ports of the block (``ev_i``, ``ev_valid_i``) through
+the intake and the PC table to the read address of the filter banks, which it
+reaches in its own cycle.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_syn_evin_keyflt
+
+``wry_syn_combine_pctab`` holds ``wry_combine`` and ``wry_pctab``, so the
+key array address ``keys_rd_idx_o`` is timed from the flops of the combiner
+into the key array macros of the PC table.
+
+For every pin in ``WRY_THROUGH_<wrapper>`` (``u_keyflt/member_o`` and
+``u_combine/keys_rd_idx_o*``) both
 timing logs give the worst setup path through the pin twice. The first search
 starts anywhere, and the second starts only at flops and macros. Inside the
 top most inputs of the wrapper come from registers of other units (the
@@ -82,14 +96,24 @@ configuration from ``wry_csr``, for example) and not from ports with the full
 --------------------------
 
 The checkout is shared with other work, and a unit run can take an hour, so
-the runs of revisions ce04f16, b1e0429, 29f492d and 4887356 in section 6
-were made on a copy of one commit exported into the build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
+the runs of section 6 were made on a copy of one commit exported into a
+build folder. ``WRY_REVISION`` names that commit in ``summary.txt``, because
 git would otherwise describe the checkout that holds the copy.
 
 .. code-block:: sh
 
    git archive <commit> | tar -x -C build/tree
    WRY_REVISION=<commit> make -C build/tree synth DESIGN=wry_combine
+
+A top or wrapper run synthesizes again every unit except those named in
+``WRY_REUSE``, whose netlist and summary already in ``build/syn/<unit>/`` are
+joined as they are. The reused runs must come from the same commit, for
+example from an unfinished top run, and their own summaries keep their
+revision.
+
+.. code-block:: sh
+
+   WRY_REUSE="wry_combine wry_pctab" make synth DESIGN=wry_syn_combine_pctab
 
 1.4 Settings
 ------------
@@ -159,9 +183,10 @@ File                  Contents
                       endpoints by class, slack through the pins of section
                       1.2 (wrapper only) and the wall time of the run
 ``sta_WC.log``        slow-corner paths, worst paths by class, unit
-                      boundaries, paths through pins and summary lines
-``sta_BC.log``        fast-corner paths, worst paths by class, paths through
-                      pins and summary lines
+                      boundaries, macro addresses, paths through pins and
+                      summary lines
+``sta_BC.log``        fast-corner paths, worst paths by class, macro
+                      addresses, paths through pins and summary lines
 ``synth.log``         output of the synthesis run
 ``table.txt``         one line per unit and one for the top or wrapper
 ``<module>.v``        joined netlist of the top or wrapper
@@ -175,22 +200,47 @@ File                  Contents
 
 Every port is on ``clk_i``. When ``wry_pfq`` is timed alone, its
 ``clk_gated_i`` port carries the same clock. The SDC
-(``syn/constraints.sdc``) is the one the layout flow reads as well. Its values
-are listed below.
+(``syn/constraints.sdc``) is the one the layout flow reads as well, for the
+top and for every unit alone. The clock is given below.
 
 =====================  ========  ==========================================
 Constraint             Value     Applies to
 =====================  ========  ==========================================
 Clock period           2500 ps   ``clk_i`` (400 MHz)
 Clock uncertainty      50 ps     setup and hold
-Input delay, maximum   625 ps    every input except the clocks
-Input delay, minimum   50 ps     every input except the clocks
-Output delay, maximum  625 ps    every output
-Output delay, minimum  50 ps     every output
 =====================  ========  ==========================================
 
-The SDC has one exception. Paths from ``rst_ni`` are false, because the reset
-is asynchronous and its release is synchronized inside the block.
+2.1 Port budget
+---------------
+
+The logic outside the block may use a quarter of the cycle before an input
+and after an output. The budget below is set on every port except the clock
+and is measured from the clock edge at the port. The maximum values are used
+for setup and the minimum values for hold.
+
+=========  ===========  ===========  ===================================
+Ports      Maximum      Minimum      Left inside the block (setup)
+=========  ===========  ===========  ===================================
+inputs     625 ps       50 ps        1825 ps to the first flop or macro
+outputs    625 ps       50 ps        1825 ps from the last flop or macro
+=========  ===========  ===========  ===================================
+
+An input that passes straight to an output has 1200 ps. Every figure here
+is net of the 50 ps clock uncertainty. A unit timed alone
+gets the same budget on its own ports, which is why the paths of section 6.2
+between units are timed again in the top run.
+
+2.2 Exceptions
+--------------
+
+The SDC holds two exceptions:
+
+* Paths from ``rst_ni`` are false, because the reset is asynchronous and its
+  release is synchronized inside the block.
+* ``scan_mode_i`` is held at 0 by case analysis. The input only opens the two
+  clock gates (``wry_clk_gate``) in scan test and must be tied low in
+  functional operation, so it has no functional path to time. Its path to the
+  test enable of the gates is left to the scan insertion flow.
 
 The timing script (``syn/sta.tcl``) adds two more, which the layout flow does
 not use. Reset nets are not buffered before placement, so every path through a
@@ -224,8 +274,8 @@ one cell is short by up to about 10 ps as well, because its minimum input
 delay of 50 ps only just covers the uncertainty. Such paths are left to the
 layout flow, which repairs hold by buffer insertion.
 
-4. Unit boundaries
-==================
+4. Unit boundaries and macro addresses
+======================================
 
 In the top and wrapper runs, the slow-corner log lists every output bus of
 every unit with the worst setup path through it, over all path classes. Each
@@ -235,6 +285,15 @@ For example, ``u_mdc:1 u_csr:1`` is a registered output of ``wry_mdc`` with
 one inverter, followed by one cell in ``wry_csr``, and ``top`` stands for the
 logic between the units. A bus whose paths all end in black boxes or
 unclocked pins is listed as having no constrained path.
+
+Both timing logs also list the worst setup path into the address pins of
+every macro array, once from any start and once from the input ports, with
+the 50 ps setup time of the macro included. The first is summarized as
+``macro_address_slack`` and the second as ``macro_address_input_slack``. In
+the top run the second search finds the addresses that an L2 event or another
+port drives in its own cycle, and in a unit run it finds the unit inputs that
+reach a macro address without a flop, such as ``keys_rd_idx_i`` of
+``wry_pctab``.
 
 5. Macros
 =========
@@ -296,67 +355,166 @@ of the wrappers:
 6. Results
 ==========
 
-6.1 Units
----------
+6.1 Top run
+-----------
 
-Each unit below was synthesized alone. The ``DESIGN`` column gives the make
-target (``make synth DESIGN=<value>``) and the revision column the commit of
-the RTL. ``wry_pctab`` and ``wry_keyflt`` were measured by the unit runs of
-the wrapper of section 1.2, which are the same runs as their own targets. The
-wall times depend on the load of the shared build machine (eight cores),
-which is given as the range of the one-minute load average during the run.
-Area includes the macros.
+The top was synthesized on revision 4730ad9 with the command below, on the
+shared build machine (eight cores, 23 GB) while other builds were running.
 
-===============  ==========  ========================  =======  ==========  ======  =========  =======
-Unit             Revision    ``DESIGN``                Cells    Area (um2)  Macros  Wall time  Load
-===============  ==========  ========================  =======  ==========  ======  =========  =======
-``wry_evin``     29f492d     ``wry_evin``                7,057       1,018       0       54 s  29-31
-``wry_pctab``    4887356     ``wry_syn_pctab_keyflt``   58,027      12,263      19      309 s  15-22
-``wry_keyflt``   4887356     ``wry_syn_pctab_keyflt``   14,197       3,908       8      113 s  15-22
-``wry_mdc``      b1e0429     ``wry_mdc``                86,981      37,158      20      924 s  27-42
-``wry_combine``  ce04f16     ``wry_combine``           123,095      20,666      22    3,771 s  17-49
-``wry_rank``     0c89e49     ``wry_rank``              113,822      13,692       0    5,399 s  unknown
-``wry_rowupd``   29f492d     ``wry_rowupd``             44,110       5,959       0      297 s  25-30
-``wry_mdmem``    29f492d     ``wry_mdmem``              10,760       1,998       2       58 s  23
-``wry_pfq``      29f492d     ``wry_pfq``                78,605       9,394       0    1,006 s  27-34
-``wry_thr``      29f492d     ``wry_thr``                 4,533         637       0       56 s  29-31
-``wry_csr``      29f492d     ``wry_csr``                12,557       1,753       0       89 s  29-31
-===============  ==========  ========================  =======  ==========  ======  =========  =======
+.. code-block:: sh
 
-The ``wry_rank`` run read a checkout of 0c89e49 with uncommitted changes, and
-its load was not recorded. The ``wry_combine`` run was made on an exported copy
-before ``WRY_REVISION`` existed, so its ``summary.txt`` names the checkout and
-not ce04f16. In the ``wry_combine`` run the mapping pass took 2,725 s of the
-3,771 s.
+   make synth DESIGN=wry_top NUM_CORES=4
+
+The run had not finished after 90 minutes, when the figures below were
+taken. Nine of the eleven unit runs had finished. The mapping pass of
+``wry_rank`` and ``wry_combine`` was still running, at about a third of a
+core each (25 minutes of processor time in 85 minutes), because the load
+average of the machine stood between 30 and 43. The top therefore has no
+figures, and the paths between units are not yet timed in the top (section
+6.2).
+
+Each unit run is one Yosys process on one core. The memory of the run was
+sampled every 20 s from its 24th minute on. The processes of the run held
+at most 4.4 GB together, and the largest single process (the Yosys run of
+``wry_rank``) 1.0 GB. A unit run with its timing takes at most about 1.6 GB,
+so four runs at a time (``NUM_CORES=4``) fit in the memory left by the other
+builds, which fell to about 4 GB free during the run. More runs at a time
+would not shorten the run, because its length is set by the mapping of the
+two largest units. The wall time and peak memory of the whole run are not
+known, because it did not finish.
+
+The units of the run are listed below. Area includes the macros, and the
+wall time is that of the unit run, which shared the machine with the other
+unit runs and builds.
+
+===============  ============  ==========  ======  ==============  =========
+Unit                    Cells  Area (um2)  Macros  Check problems  Wall time
+===============  ============  ==========  ======  ==============  =========
+``wry_rank``     not finished
+``wry_combine``  not finished
+``wry_mdc``            86,970      37,160      20               0    2,537 s
+``wry_pctab``          58,027      12,262      19               0      346 s
+``wry_pfq``            78,605       9,394       0               0    3,786 s
+``wry_rowupd``         44,110       5,958       0               0    1,765 s
+``wry_csr``            12,557       1,752       0               0      360 s
+``wry_keyflt``         14,197       3,908       8               0      528 s
+``wry_mdmem``          10,760       1,998       2               0      278 s
+``wry_evin``            7,057       1,018       0               0      250 s
+``wry_thr``             4,533         636       0               0      216 s
+``wry_top``      not finished
+===============  ============  ==========  ======  ==============  =========
 
 The worst slack of the same runs is listed below in picoseconds. The
-register-to-register column holds the internal class of section 3, and the
-levels are those of its worst path. The other columns cover every path of the
-unit, including its ports.
+register-to-register column holds the internal class of section 3. The other
+columns cover every path of the unit, including its ports with the budget of
+section 2.1.
 
-===============  ========  ======  ========  ========  ========  ========
-Unit             Setup WC  Levels  Setup WC  Setup BC  Hold WC   Hold BC
-                 reg-reg           all       all       all       all
-===============  ========  ======  ========  ========  ========  ========
-``wry_evin``       1942.2       9    1008.5    1109.6       1.7     -19.2
-``wry_pctab``       578.4      31     578.4    1130.7     -50.0     -50.0
-``wry_keyflt``     1227.9      23     162.9     703.0     -50.0     -50.0
-``wry_mdc``         140.8      33     140.8    1093.5      -6.9     -47.6
-``wry_combine``     502.2      34     184.4     771.1     -18.9     -51.7
-``wry_rank``       1135.4      24     720.7    1197.2      -9.5      -5.5
-``wry_rowupd``      954.4      29     954.4    1580.5      27.0      -1.0
-``wry_mdmem``      1241.9      25     733.8    1030.9     -50.0     -50.0
-``wry_pfq``         566.6      38     266.2     960.0     -18.9     -12.0
-``wry_thr``        1269.1      20     952.8    1416.1       8.8     -19.2
-``wry_csr``        1734.4       7     689.3     954.5       1.1     -10.8
-===============  ========  ======  ========  ========  ========  ========
+===============  ============  ================  ========  =======  =======
+Unit                 Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
+===============  ============  ================  ========  =======  =======
+``wry_rank``     not finished
+``wry_combine``  not finished
+``wry_mdc``             136.9             136.9    1098.1     -6.9    -47.6
+``wry_pctab``           578.4             578.4    1130.7    -50.0    -50.0
+``wry_pfq``             266.2             566.6     960.0    -18.9    -12.0
+``wry_rowupd``          954.4             954.4    1580.5     27.0     -1.0
+``wry_csr``             689.3            1734.4     954.5      1.1    -10.8
+``wry_keyflt``          162.9            1227.9     703.0    -50.0    -50.0
+``wry_mdmem``           733.8            1241.9    1030.9    -50.0    -50.0
+``wry_evin``           1008.5            1942.2    1109.6      1.7    -19.2
+``wry_thr``             952.8            1269.1    1416.1      8.8    -19.2
+``wry_top``      not finished
+===============  ============  ================  ========  =======  =======
 
-No path of these units fails setup at either corner. Every negative hold slack
-is of the kinds described in section 3, except that the ``wry_combine``
-flops that drive the write data of its stream macros directly are short by
+No path of the finished units fails setup at either corner. Every negative
+hold slack is of the kinds described in section 3 and is left to the hold
+repair of the layout flow.
+
+6.2 Paths between units
+-----------------------
+
+Every signal between units must be registered at its source or be timed
+from flop to flop in the top run, where the boundary report of section 4
+lists every output bus of every unit. That report is not available for this
+revision (section 6.1). The crossings below leave their unit without a
+register in the wrapper and unit runs. A slack is given where the logic on
+both sides was timed together, at the slow corner in picoseconds, and a path
+from a port of the block uses the 625 ps input budget. A slack into a macro
+pin includes the 50 ps setup time of the macro.
+
+=======================================  ======================  =========  ======  ==================================
+Crossing (source unit)                   Into                     Slack WC  Levels  Run
+=======================================  ======================  =========  ======  ==================================
+``ev_o``, ``ev_valid_o`` (``wry_evin``)  filter read address        1148.9      11  ``wry_syn_evin_keyflt``, 61d5827
+``ev_ready_o`` (``wry_pctab``)           ``wry_evin``               1675.2      15  ``wry_syn_evin_keyflt``, 61d5827
+``member_o`` (``wry_keyflt``)            ``wry_pctab``               355.4      33  ``wry_syn_evin_keyflt``, 61d5827
+``keys_rd_idx_o`` (``wry_combine``)      key array read address  not timed          ``wry_syn_combine_pctab``, not run
+``keys_rd_data_o`` (``wry_pctab``)       ``wry_combine``         not timed          ``wry_syn_combine_pctab``, not run
+``acc_*_o`` (``wry_evin``)               ``wry_thr``             not timed          none
+``md_req_o`` (``wry_pctab``)             ``wry_mdc``             not timed          none
+``trig_o`` (``wry_pctab``)               ``wry_combine``         not timed          none
+``pred_o`` (``wry_mdc``)                 ``wry_combine``         not timed          none
+``pf_member_o`` (``wry_keyflt``)         ``wry_pfq``             not timed          none
+=======================================  ======================  =========  ======  ==================================
+
+An L2 event reaches the read address of the filter banks in its own cycle,
+through the bypass of the empty skid buffer in ``wry_evin`` (4 cells), the
+filter hash of ``wry_pctab`` (3 cells) and the read port selection of
+``wry_keyflt`` (4 cells). The slack is 1148.9 ps at the slow corner and
+1481.8 ps at the fast corner, so the path is not registered and the
+key-to-prefetch latency stays at 12 cycles.
+
+``keys_rd_idx_o`` is taken straight from the next-read selection of
+``wry_combine`` and drives the read address of the key array macros of
+``wry_pctab`` without a cell in between. The ``wry_pctab`` run of 4730ad9
+leaves 1775.0 ps from that input to the macro after the 625 ps input budget,
+so the address may arrive up to 2400 ps after the clock. In the
+``wry_combine`` run of ce04f16 (section 6.4) the latest output from its own
+flops arrives at 1588.3 ps (``trig_rd_ptr_q``, slack 236.7 ps against the
+625 ps output budget). The path from ``pred_i`` arrives at 1640.6 ps with the
+full input budget, but ``pred_o`` of ``wry_mdc`` leaves a flop after six
+cells (section 7), which brings it to about 1370 ps in the top. Together the
+two unit runs leave about 810 ps. This is a sum of unit runs on different
+revisions and not a timed path. The wrapper ``wry_syn_combine_pctab`` times
+the crossing directly and was not run, because ``wry_combine`` had not
+finished synthesis in the top run. No failure is known, so the address
+stays unregistered.
+
+The ``member_o`` figure is the path from ``cfg_i`` with the full input
+budget. In the top the configuration comes from the registers of
+``wry_csr``, and section 6.5 gives the path from flops.
+
+6.3 Earlier unit runs
+---------------------
+
+The two units that had not finished in the top run were synthesized alone on
+earlier revisions, with the results below. ``wry_rank`` read a checkout of
+0c89e49 with uncommitted changes. ``wry_combine`` was run on an exported copy
+of ce04f16, and its mapping pass took 2,725 s of the 3,771 s. Area includes
+the macros.
+
+===============  ========  =======  ==========  ======  =========
+Unit             Revision    Cells  Area (um2)  Macros  Wall time
+===============  ========  =======  ==========  ======  =========
+``wry_combine``  ce04f16   123,095      20,666      22    3,771 s
+``wry_rank``     0c89e49   113,822      13,692       0    5,399 s
+===============  ========  =======  ==========  ======  =========
+
+The worst slack of the same runs is listed below in picoseconds, with the
+columns of section 6.1.
+
+===============  ========  ================  ========  =======  =======
+Unit             Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
+===============  ========  ================  ========  =======  =======
+``wry_combine``     184.4             502.2     771.1    -18.9    -51.7
+``wry_rank``        720.7            1135.4    1197.2     -9.5     -5.5
+===============  ========  ================  ========  =======  =======
+
+Neither unit fails setup at either corner. The ``wry_combine`` flops that
+drive the write data of its stream macros directly are short of hold by
 51.7 ps at the fast corner, 1.7 ps more than the macro hold time.
 
-6.2 wry_combine
+6.4 wry_combine
 ---------------
 
 An earlier run of ``wry_combine``, on a checkout of 88bd46c with uncommitted
@@ -382,7 +540,7 @@ is not registered in ``wry_combine``. Its feedthrough and output paths
 therefore continue into a macro address pin of ``wry_pctab``, which has a
 setup time of 50 ps, and are timed here against the 625 ps output budget.
 
-6.3 Member path
+6.5 Member path
 ---------------
 
 The filter answer ``member_o`` of ``wry_keyflt`` is not registered and is
@@ -410,19 +568,6 @@ and adds wires. The
 path from ``cfg_i`` assumes that the configuration arrives 625 ps after the
 clock. In the top it comes from the registers of ``wry_csr``.
 
-6.4 Top
--------
-
-``make synth DESIGN=wry_top`` was started twice and did not finish either
-time, so the top has no figures. In both runs the mapping pass of the largest
-units did not end under the load of the machine. On revision 16875c2 the
-``wry_rank``, ``wry_combine`` and ``wry_mdc`` runs were started together.
-``wry_mdc`` finished after 3,022 s, and the other two were still in the
-mapping pass after 47 minutes of wall time (about 18 minutes of CPU time each)
-when they were stopped. The top run was not tried again. The top netlist with
-the units as black boxes (step 1) contains 36 cells, namely the reset
-synchronizer, the two clock gates and the gates between units.
-
 7. Paths to check
 =================
 
@@ -446,7 +591,7 @@ Unit             Start                    End                        Slack  Leve
 ===============  =======================  =========================  =====  ======
 
 The two ``wry_keyflt`` paths end at the output budget of the unit, and
-section 6.3 gives ``member_o`` with ``wry_pctab`` behind it. The second
+section 6.5 gives ``member_o`` with ``wry_pctab`` behind it. The second
 ``wry_mdc`` path ends at a write-mask pin of the key-tag array macro. The
 ``batch_i`` path of ``wry_pfq`` holds 36 levels after the port, and its slack
 of 266.2 ps assumes that ``wry_rank`` spends no more than the 625 ps input
@@ -454,7 +599,7 @@ budget before its output. The ``pc_state_i`` path of
 ``wry_combine`` makes the same assumption of the registered ``pc_state_o`` of
 ``wry_pctab``, which leaves that unit after two cells. The ``pred_i`` path of
 ``wry_combine`` starts at ``pred_o`` of ``wry_mdc``, six cells after a flop,
-and continues into the key array address of ``wry_pctab`` (section 6.2).
+and continues into the key array address of ``wry_pctab`` (section 6.4).
 
 The outputs below were checked for registers in the ``wry_mdc`` run of
 b1e0429 and the wrapper run of 4887356. Each is driven by a flop through the
@@ -469,19 +614,118 @@ Output                    Unit            Levels  Output slack (ps)
 ``md_req_o``              ``wry_pctab``        8              1407.9
 ========================  ==============  ======  ==================
 
-8. Not run
-==========
+8. Layout
+=========
+
+Every unit is laid out alone by the OpenROAD flow of the platform, from the
+same ``syn/config.mk`` and SDC as synthesis, with a core utilization of 40 %
+and a placement density of 0.55. The flow repairs setup and hold after clock
+tree synthesis and again after global routing, with both corners loaded. The
+units are laid out with the command below, two at a time.
+
+.. code-block:: sh
+
+   make -j2 pnr PNR_UNITS="wry_thr wry_evin" NUM_CORES=2
+
+``scripts/pnr.sh`` runs the flow steps from synthesis to the final report in
+``build/pnr/<unit>/``, leaving out the GDS merge. The routed database is then
+timed at both corners with the extracted parasitics and propagated clocks
+(``syn/pnr_sta.tcl``). ``scripts/pnr_report.py`` reads the results of every
+unit and fails the target when a report, a section or a summary line is
+missing or a line cannot be parsed, and when a unit has unrouted nets, any
+violation in the detailed router report, or negative setup or hold slack at
+either corner. Cells exclude fill, tap and end cells, and area includes the
+macros.
+
+``wry_thr`` and ``wry_evin`` were laid out first, on revision 3ac8b06 (the
+RTL of both units is the same as at 4730ad9), with ``NUM_CORES=2`` on the
+shared machine at a load average near 40. The results read by
+``scripts/pnr_report.py`` are listed below, with slack in picoseconds.
+
+============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+Unit          Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Wall time  Result
+============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+``wry_thr``   4,752       665.1     901.7     33.7    1409.3     -1.8    0    5,512 s  fail
+``wry_evin``                                                                           not finished
+============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+
+Every net of ``wry_thr`` is routed and the detailed router reports no
+violation, but one hold path fails at the fast corner after routing, from
+``s2_high_terms_q[56]`` to ``s3_high_q[28]`` by 1.8 ps. The flow repaired
+hold with zero margin before routing, and the routed wires moved this path
+below zero. The layout therefore fails the check. ``wry_evin`` was still in
+detailed routing with 1,326 open violations when it was stopped, and
+``wry_mdmem``, ``wry_csr`` and ``wry_keyflt`` were not started.
+
+Units of more than about 40,000 cells take too long to route on the shared
+machine and are meant to be laid out at reduced size. None of the units has a
+size parameter, because every array size is a package constant of
+``wry_pkg``. ``wry_rowupd``, ``wry_pctab``, ``wry_pfq``, ``wry_mdc``,
+``wry_rank`` and ``wry_combine`` can therefore be laid out only at full size.
+
+9. Gate-level check
+===================
+
+``make gate DESIGN=<unit>`` simulates the netlist of ``make synth
+DESIGN=<unit>`` in Icarus Verilog with the Verilog models of the ASAP7 cells.
+Every flop starts unknown. A generated testbench holds ``rst_ni`` low for
+four cycles with every other input at 0, releases it and checks at every
+falling clock edge, from the last reset cycle to 16 cycles after release, that
+no control output holds an unknown bit. Control outputs are those whose
+names hold ``valid``, ``ready``, ``busy``, ``idle``, ``irq``, ``_en_o``,
+``allow``, ``sampled``, ``degree``, ``done``, ``drop``, ``cfg``, ``fence``,
+``clear``, ``load``, ``epoch``, ``pready``, ``pslverr`` or ``pmu``, and the
+list is written to ``build/gate/<unit>/checked.txt``. The check fails on any
+unknown bit, a compile or simulation error, or a missing result line.
+
+The RAM macros are simulated with the models of ``syn/wry_macro_models.v``.
+Their contents start unknown, and their read data is unknown in every cycle
+after one without a read, because the macros are not known to hold it. A
+control output that depends on stale read data therefore fails the check.
+
+The top netlist is joined only at the end of the top run, which did not
+finish, so the check was run on the unit netlists of that run instead. A top
+run leaves them in ``build/syn/<unit>/``, where ``make gate`` finds them.
+Each netlist below comes from the top run of revision 4730ad9 (section 6.1)
+and was checked by ``scripts/gate.py``, the script of ``make gate``. The
+``wry_rank`` and ``wry_combine`` netlists did not exist yet.
+
+===============  ======  ===============  =======  =======
+Netlist           Cells  Control outputs  Unknown  Result
+===============  ======  ===============  =======  =======
+``wry_mdc``      86,970               11        0  pass
+``wry_pctab``    58,027                8        0  pass
+``wry_pfq``      78,605               10        0  pass
+``wry_rowupd``   44,110                3        0  pass
+``wry_csr``      12,557               10        0  pass
+``wry_keyflt``   14,197                2        0  pass
+``wry_mdmem``    10,760               11        0  pass
+``wry_evin``      7,057                5        0  pass
+``wry_thr``       4,533                8        0  pass
+``wry_rank``                                       not run
+``wry_combine``                                    not run
+``wry_top``                                        not run
+===============  ======  ===============  =======  =======
+
+10. Not run
+===========
 
 The following were not run or not finished:
 
-* ``wry_combine`` after 4795283 and ``wry_rank`` on a committed revision.
-* ``wry_mdc`` after 4795283, which widens the PC reference that its requests
-  carry by the two bits of the sampled-mode entry count. Its own files are
-  the same as at b1e0429.
-* The top run, and with it the unit boundary report of section 4 for the
-  whole block. Of the paths between units, only those between ``wry_pctab``
-  and ``wry_keyflt`` have been timed with logic on both sides.
-* Place and route.
+* The top run of revision 4730ad9 (section 6.1), and with it the boundary
+  report of section 4 for the whole block and the timing of every crossing
+  of section 6.2 that no wrapper covers.
+* ``wry_syn_combine_pctab``, which times ``keys_rd_idx_o`` into the key
+  array macros. It needs the ``wry_combine`` netlist of the top run and can
+  reuse it (``WRY_REUSE="wry_combine wry_pctab"``) once that exists.
+* Every layout of section 8 except ``wry_thr``. The layout of ``wry_evin``
+  was stopped in detailed routing, and the other units were not started.
+* The hold of the ``wry_combine`` flops that drive the write data of its
+  stream macros, short by 51.7 ps at the fast corner before layout, was not
+  checked after hold repair, because ``wry_combine`` was not laid out.
+* The gate-level check of the top netlist, which contains macros and did not
+  exist, and a top-level test of the gate-level netlist against the
+  reference model.
 
-Timing before placement holds no wire delay and no clock tree, so these
-figures are not a sign-off.
+Timing before placement holds no wire delay and no clock tree, so the
+figures of section 6 are not a sign-off.
