@@ -85,7 +85,7 @@ enum Pmu : unsigned {
   kPmuModeChanges    = 47,
   kPmuShedTrain      = 48,
   kPmuWbDiscard      = 49,
-  kPmuKeysWithheld   = 50
+  kPmuShedTrainNew   = 50
 };
 
 enum Walk : uint8_t { kWalkNone = 0, kWalkFlush = 1, kWalkInvalidate = 2 };
@@ -342,6 +342,7 @@ struct Model::Impl {
   std::array<bool, 4>     clean{{true, true, true, true}};
   std::array<uint64_t, 4> write_bar{{kNoCycle, kNoCycle, kNoCycle, kNoCycle}};
   std::array<std::map<uint32_t, Row>, 4> fence_rows;
+  bool wb_exact = true;                // WB_DISCARD follows from the rows alone
 
   // ===========================================================================
   // Helpers
@@ -720,39 +721,25 @@ struct Model::Impl {
     }
 
     // Key decision. The counter test is "at least S" so that a lowered
-    // SPARSITY takes effect at once; the specification says "reaches".
-    // Withholding depends on memory timing, so it is taken from the record
-    // once the line is known to be a would-be new key.
-    bool key = false, new_key = false, withheld = false;
-    const char* decision = "a non-key below the sparsity count";
+    // SPARSITY takes effect at once; the specification says "reaches". A
+    // new key is not inserted here but when its training is queued.
+    bool key = false, new_key = false;
     if (filter.query(line, part, ev.ns)) {
       key = true;
       a.sparsity = 0;
-      decision = "a member key";
     } else if (++a.sparsity >= m.sparsity) {
       a.sparsity = 0;
-      if (sampled_now && !in_sample_class(line)) {
-        decision = "outside the sampled class";
-      } else if (record.withheld) {
-        withheld = true;
-      } else {
+      if (!sampled_now || in_sample_class(line)) {
         key = true;
         new_key = true;
-        filter.insert(line, part, ev.ns, m.rotate);
       }
-    }
-    if (record.withheld && !withheld) {
-      verdict = pick(verdict, note(Verdict::fail(format(
-          "seq %u: obs_acc withheld expected 0, seen 1, line 0x%llx of entry %u is %s", seq,
-          static_cast<unsigned long long>(line), a.idx(), decision))));
     }
     if (key) ++pmu[kPmuKeys];
     if (new_key) ++pmu[kPmuKeysNew];
-    if (withheld) ++pmu[kPmuKeysWithheld];
     if (trace) {
       std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s%s%s%s\n", seq,
                    a.idx(), static_cast<long long>(index), static_cast<unsigned long long>(line),
-                   key ? " key" : "", withheld ? " withheld" : "", sampled_now ? " sampled" : "",
+                   key ? " key" : "", new_key ? " new" : "", sampled_now ? " sampled" : "",
                    record.shed_predict ? " shed-predict" : "", record.shed_train ? " shed-train" : "");
     }
 
@@ -808,11 +795,20 @@ struct Model::Impl {
       verdict = pick(verdict, note(Verdict::fail(format(
           "seq %u: obs_acc sheds a training, but the access issues none", seq))));
     }
+
+    // A queued predict leaves at least three entries free for the training
+    // pushed after it in the same cycle, so that training cannot be shed
+    if (trains && record.shed_train && predicts_now && !record.shed_predict) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: obs_acc sheds the training of key seq %u but queued the predict of the same "
+          "access, which needs 4 free entries",
+          seq, k->seq))));
+    }
     if (trains && record.shed_train) {
-      ++pmu[kPmuShedTrain];
-      if (k->new_key) {
-        verdict = pick(verdict, note(Verdict::fail(format(
-            "seq %u: obs_acc sheds the training of new key seq %u", seq, k->seq))));
+      ++pmu[k->new_key ? kPmuShedTrainNew : kPmuShedTrain];
+      if (trace && k->new_key) {
+        std::fprintf(stderr, "model: seq %u new key 0x%llx shed, not inserted\n", seq,
+                     static_cast<unsigned long long>(k->line));
       }
     } else if (trains) {
       PendingTrain t;
@@ -831,6 +827,9 @@ struct Model::Impl {
       state.pending.push_back(t);
       train_index[train_key(part, seq)].push_back(row_key(part, ri));
       ++pmu[kPmuTrainings];
+
+      // Insertion of access i, seen from the next access on
+      if (k->new_key) filter.insert(k->line, part, ev.ns, m.rotate);
       if (trace) std::fprintf(stderr, "model: seq %u train row %u:0x%x %s -> %s\n", seq, part, ri,
                               upd_name(t.result.outcome), t.result.row.str().c_str());
     }
@@ -1589,7 +1588,11 @@ struct Model::Impl {
         return true;
       }
       case 0x1FC:
-        if (value & 1u) pmu.fill(0);
+        if (value & 1u) {
+          pmu.fill(0);
+          wb_exact = std::none_of(invalidating.begin(), invalidating.end(),
+                                  [](bool busy) { return busy; });
+        }
         return true;
       default:
         break;
@@ -1716,13 +1719,21 @@ struct Model::Impl {
       }
     }
 
-    // Unreported trainings and predicts of the partition were fenced
+    // Unreported trainings and predicts of the partition were fenced. An
+    // invalidate discards every row whose trained state never reached DRAM,
+    // whether it was cached or waiting in the writeback buffer.
     Verdict verdict = Verdict::pass();
     for (auto& entry : rows) {
       if ((entry.first >> 32) != part) continue;
       RowState& state = entry.second;
       for (const PendingTrain& t : state.pending) unindex(t.part, t.seq, entry.first);
       state.pending.clear();
+      if (kind == kWalkInvalidate) {
+        uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
+        auto mem = dram.find(row_addr(part, index));
+        Row stored = mem == dram.end() ? Row() : mem->second;
+        if (stored != state.committed) ++pmu[kPmuWbDiscard];
+      }
       if (kind == kWalkFlush && !follow) {
         uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
         auto mem = dram.find(row_addr(part, index));
@@ -1762,6 +1773,7 @@ struct Model::Impl {
 
   void bus_error(uint8_t part, uint64_t cycle) {
     part &= 3u;
+    wb_exact = false;
     mark_filter_change(1u << part, cycle);
     cfg.part_enable[part] = false;
     error[part] = true;
@@ -1919,6 +1931,7 @@ struct Model::Impl {
     clean.fill(true);
     write_bar.fill(kNoCycle);
     for (auto& rows_of : fence_rows) rows_of.clear();
+    wb_exact = true;
     dram.swap(keep_dram);
   }
 };
@@ -1989,9 +2002,14 @@ Verdict Model::finish() { return impl_->finish(); }
 
 const std::string& Model::divergence() const { return impl_->first_divergence; }
 
-bool Model::pmu_known(unsigned n) {
+bool Model::pmu_known(unsigned n) const {
+  if (n == kPmuWbDiscard) {
+    const Impl& m = *impl_;
+    return m.wb_exact &&
+           std::none_of(m.invalidating.begin(), m.invalidating.end(), [](bool busy) { return busy; });
+  }
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
-         (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuKeysWithheld;
+         (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuShedTrainNew;
 }
 
 uint32_t Model::pmu_slack(unsigned) const { return 0; }
@@ -2005,6 +2023,12 @@ Row Model::row(uint8_t part, uint32_t index) const { return impl_->current_row(p
 
 bool Model::line_in_key_rows(uint8_t pc_idx, uint64_t line) const {
   return impl_->line_in_key_rows(pc_idx, line);
+}
+
+size_t Model::trainings_pending() const {
+  size_t count = 0;
+  for (const auto& entry : impl_->rows) count += entry.second.pending.size();
+  return count;
 }
 
 uint64_t Model::accepted() const { return impl_->accepted; }

@@ -225,9 +225,8 @@ struct AccRecord {
   bool     sampled      = false;       // mode the access was processed in
   bool     shed_predict = false;
   bool     shed_train   = false;
-  bool     withheld     = false;       // would-be new key not made a key
 
-  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 26 bits
+  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 25 bits
 };
 
 struct UpdRecord {
@@ -383,9 +382,10 @@ class Model {
   // The PC table processed the oldest queued access. A record that comes
   // before event() has reported its access waits for it. Fails when the seq
   // is not that access, the entry index differs, a shed flag is set on a
-  // request the model did not issue or on a new-key training, the withheld
-  // flag is set on a line the model does not make a new key, or the mode
-  // changes where the epoch rules of 5.1 do not allow it.
+  // request the model did not issue, a training is shed while the predict
+  // of the same access was queued, or the mode changes where the epoch
+  // rules of 5.1 do not allow it. A new key enters the filter when its
+  // training is queued, and a shed one never does.
   Verdict on_acc(const AccRecord& record);
 
   // obs_sampled_o changed in cycle, the first cycle it shows the new value.
@@ -454,9 +454,12 @@ class Model {
   const std::string& divergence() const;
 
   // PMU counter n (interface 8.6), low 32 bits. pmu_known(n) tells whether
-  // the model knows it exactly; the others return 0.
+  // the model knows it exactly at this point; the others return 0.
+  // WB_DISCARD is known only with no bus error since the last reset or
+  // counter clear and no invalidate in progress, because a failed write
+  // leaves a row that differs from DRAM without being discarded.
   uint32_t pmu(unsigned n) const;
-  static bool pmu_known(unsigned n);
+  bool pmu_known(unsigned n) const;
 
   // How far the design's counter n may fall short of pmu(n). Every counter
   // the model knows is now exact, so this is 0.
@@ -471,6 +474,9 @@ class Model {
   // entry's last batch, and allocations of the entry that still owe work are
   // searched too. It can be called before or after on_batch.
   bool line_in_key_rows(uint8_t pc_idx, uint64_t line) const;
+
+  // Trainings issued and not yet reported on obs_upd
+  size_t trainings_pending() const;
 
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry

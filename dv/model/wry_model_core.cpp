@@ -99,7 +99,6 @@ AccRecord AccRecord::from_bits(uint64_t bits) {
   record.sampled      = (bits >> 2) & 1u;
   record.seq          = (bits >> 3) & 0xFFFFu;
   record.idx          = (bits >> 19) & 0x3Fu;
-  record.withheld     = (bits >> 25) & 1u;
   return record;
 }
 

@@ -48,9 +48,8 @@ Candidate cand(uint64_t line, int64_t count, int64_t position, unsigned conf, un
 }
 
 struct Shed {
-  bool predict  = false;
-  bool train    = false;
-  bool withheld = false;
+  bool predict = false;
+  bool train   = false;
 };
 
 // One event, and for an access its obs_acc record in the given way and mode
@@ -64,7 +63,6 @@ Verdict feed(Model& model, const Event& ev, unsigned way = 0, bool sampled = fal
   record.sampled = sampled;
   record.shed_predict = shed.predict;
   record.shed_train = shed.train;
-  record.withheld = shed.withheld;
   Verdict processed = model.on_acc(record);
   return verdict.ok ? processed : verdict;
 }
@@ -485,8 +483,11 @@ void test_filter() {
   cfg.part_enable[0] = true;
   cfg.sparsity = 1;
   model.set_config(cfg);
+  cfg.hist = 1;
+  model.set_config(cfg);
   check_ok(feed(model, access_of(0x777, 0x0001)), "access of line 0x777");
-  check(model.filter_member(0x777, 0, true), "sparsity 1 makes a new key at once");
+  check_ok(feed(model, access_of(0x778, 0x0001)), "its successor queues the training");
+  check(model.filter_member(0x777, 0, true), "trained new key is a member");
   check(model.write_reg(0x058, 0x1201), "enable partition 1");
   check(!model.filter_member(0x777, 0, true), "enabling a partition clears the filter");
 }
@@ -545,7 +546,7 @@ void test_intake() {
   check(model.pmu(44) == 3 && model.pmu(45) == 3 && model.pmu(46) == 2,
         "useful, late and unused counters");
   check(model.stamped_epoch() == 2, "decay epoch after eleven events");
-  check(!Model::pmu_known(20) && Model::pmu_known(33), "PMU counters the model can know");
+  check(!model.pmu_known(20) && model.pmu_known(33), "PMU counters the model can know");
 
   // Sampled mode filters no event
   Model sampler;
@@ -880,6 +881,18 @@ void test_special() {
     check_ok(model->finish(), "nothing owed after sampled mode entry");
     check(model->pmu(47) == 1, "mode change counted");
   }
+
+  // A predict outstanding across any number of entries is discarded when
+  // its row returns in full mode
+  for (unsigned entries : {1u, 4u, 5u}) {
+    std::unique_ptr<Model> model(walk_model({l1, l2, l3, l1}, 2));
+    for (unsigned j = 0; j < entries; ++j) {
+      model->set_sampled(true);
+      model->set_sampled(false);
+    }
+    check_fails(model->on_merge(MergeRecord{0, 3, 0, true, kMergeDone}),
+                "merge after " + std::to_string(entries) + " entries and exits");
+  }
 }
 
 // =============================================================================
@@ -892,7 +905,7 @@ void test_acc_record() {
             record.shed_train,
         "obs_acc record decode");
   check(AccRecord::from_bits(2).shed_predict, "shed predict is bit 1");
-  check(AccRecord::from_bits(uint64_t(1) << 25).withheld && !record.withheld, "withheld is bit 25");
+  check(AccRecord::from_bits(uint64_t(1) << 24).idx == 0x20, "entry index ends at bit 24");
 
   // Sample class: XOR of every other 3-bit group of L[32:0]
   check(in_sample_class(0x0) && !in_sample_class(0x1), "lines 0 and 1");
@@ -931,16 +944,15 @@ void test_acc_record() {
   Event reserved = access_of(0x700, 0x0013);
   reserved.type = kReserved;
   check_fails(model.event(reserved, false, false), "obs_acc record of a filtered event");
-  check(Model::pmu_known(4) && Model::pmu_known(48) && !Model::pmu_known(49) && Model::pmu_known(50) &&
-            kPmuCounters == 51,
-        "shed and withheld counters known, writeback discards not");
+  check(model.pmu_known(4) && model.pmu_known(48) && model.pmu_known(49) && model.pmu_known(50) &&
+            !model.pmu_known(13) && kPmuCounters == 51,
+        "shed and writeback-discard counters known, cache counters not");
 }
 
 // =============================================================================
 // Shed requests
 // =============================================================================
-// H 2, S 1, walk L1 L2 L3 twice: the first pass makes new keys, the second
-// pass makes member keys
+// H 2, S 1, walk L1 L2 L3 three times
 void test_shed() {
   const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000, l4 = 0x4000;
   Model model;
@@ -957,18 +969,36 @@ void test_shed() {
   predict.predict = true;
   Shed train;
   train.train = true;
+  Shed both;
+  both.predict = true;
+  both.train = true;
+
+  // First pass: the training of new key L1 is shed, so L1 never enters the filter
   check_ok(feed(model, access_of(l1), 0, false, predict), "predict of L1 shed");
   check_ok(feed(model, access_of(l2)), "L2");
-  check_fails(feed(model, access_of(l3), 0, false, train), "training of new key L1 shed");
-  check_ok(feed(model, access_of(l1)), "L1 again, a member");
-  check_ok(feed(model, access_of(l2)), "L2 again");
-  check_ok(feed(model, access_of(l3), 0, false, train), "training of member key L1 shed");
-  check(model.pmu(4) == 1 && model.pmu(10) == 5 && model.pmu(48) == 2 && model.pmu(11) == 2,
-        "one predict and two trainings shed, five predicts and two trainings issued");
+  check_ok(feed(model, access_of(l3), 0, false, both), "training of new key L1 shed");
+  check(!model.filter_member(l1, 0, true), "shed new key L1 is not inserted");
+  check(model.pmu(50) == 1 && model.pmu(48) == 0, "counted as a new-key training shed");
+
+  // Second pass: L1 is new again, L2 and L3 are members once trained
+  check_ok(feed(model, access_of(l1)), "L1 new again, trains L2");
+  check(model.filter_member(l2, 0, true) && !model.filter_member(l3, 0, true),
+        "L2 inserted by the access that queued its training");
+  check_ok(feed(model, access_of(l2)), "L2 a member, trains L3");
+  check_ok(feed(model, access_of(l3)), "L3 a member, trains L1");
+  check(model.filter_member(l1, 0, true), "L1 inserted on the second pass");
+  check(model.pmu(8) == 6 && model.pmu(9) == 4, "six keys, four of them new");
+
+  // Third pass: member trainings
+  check_ok(feed(model, access_of(l1), 0, false, both), "training of member key L2 shed");
+  check_fails(feed(model, access_of(l2), 0, false, train),
+              "training shed while the predict of the same access was queued");
+  check(model.pmu(4) == 3 && model.pmu(48) == 2 && model.pmu(50) == 1,
+        "three predicts, two member trainings and one new-key training shed");
+  check(model.pmu(10) == 5 && model.pmu(11) == 3, "five predicts and three trainings issued");
   check_fails(model.on_merge(MergeRecord{0, 0, 0, true, kMergeTagMiss}),
               "a shed predict has no merge record");
-  check(model.row(0, 0x1004) == Row(), "row of L1 untouched by its shed trainings");
-  check_fails(model.on_upd(UpdRecord{5, 0, kUpdDiscarded}), "a shed training has no record");
+  check_fails(model.on_upd(UpdRecord{2, 0, kUpdWritten}), "a shed training has no record");
   check_ok(model.on_upd(UpdRecord{3, 0, kUpdWritten}), "training of L2");
 
   // Flags on requests that were never issued
@@ -977,6 +1007,91 @@ void test_shed() {
   idle.set_config(cfg);
   check_fails(feed(idle, access_of(l4), 0, false, predict), "shed predict of a non-key");
   check_fails(feed(idle, access_of(l4), 0, false, train), "shed training before H accesses");
+}
+
+// =============================================================================
+// Filter insertion at training
+// =============================================================================
+void test_insert_at_training() {
+  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000, l4 = 0x4000;
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = 4;
+  cfg.sparsity = 1;
+  cfg.batch = 4;
+  cfg.degree = 1;
+
+  // Self-successor at H 4: the access that queues the training does not see
+  // its own insertion, the next one does
+  Model self;
+  self.set_config(cfg);
+  for (unsigned j = 0; j < 4; ++j) check_ok(feed(self, access_of(l1)), "L1 before age H");
+  check(!self.filter_member(l1, 0, true) && self.pmu(9) == 4, "four new keys, none inserted");
+  check_ok(feed(self, access_of(l1)), "fifth L1 trains the first");
+  check(self.filter_member(l1, 0, true) && self.pmu(9) == 5 && self.pmu(8) == 5,
+        "fifth L1 is new too, its own insertion comes after its decision");
+  check_ok(feed(self, access_of(l1)), "sixth L1");
+  check(self.pmu(9) == 5 && self.pmu(8) == 6, "sixth L1 is a member key");
+
+  // Another PC finds a young new key a non-member
+  Model shared;
+  cfg.sparsity = 2;
+  shared.set_config(cfg);
+  check_ok(feed(shared, access_of(l2, 0x0010)), "PC A, L2");
+  check_ok(feed(shared, access_of(l1, 0x0010)), "PC A, L1 new");
+  check_ok(feed(shared, access_of(l3, 0x0020), 1), "PC B, L3");
+  check_ok(feed(shared, access_of(l1, 0x0020), 1), "PC B, L1 new as well");
+  check(shared.pmu(9) == 2 && shared.pmu(8) == 2, "both PCs make L1 a new key");
+
+  // Rotation counts insertions as they are made: ROTATE 1 rotates at every
+  // queued new-key training
+  Model rotate;
+  cfg.hist = 2;
+  cfg.sparsity = 1;
+  cfg.rotate = 1;
+  rotate.set_config(cfg);
+  check_ok(feed(rotate, access_of(l1)), "L1");
+  check_ok(feed(rotate, access_of(l2)), "L2");
+  check(!rotate.filter_member(l1, 0, true), "L1 not inserted before its training");
+  check_ok(feed(rotate, access_of(l3)), "L3 trains L1");
+  check(rotate.filter_member(l1, 0, true), "L1 inserted, bank 1 active");
+  check_ok(feed(rotate, access_of(l4)), "L4 trains L2");
+  check(rotate.filter_member(l2, 0, true) && !rotate.filter_member(l1, 0, true),
+        "the second insertion rotates bank 0 away with L1");
+
+  // A new key whose entry is reallocated before age H is never inserted.
+  // Five PCs of set 0: the fifth takes the pseudo-LRU victim, way 0.
+  Model evicted;
+  cfg.hist = 2;
+  cfg.rotate = 0x2000;
+  evicted.set_config(cfg);
+  check_ok(feed(evicted, access_of(l1, 0x0010), 0), "PC A, L1 new");
+  check_ok(feed(evicted, access_of(0x11000, 0x0020), 1), "PC B");
+  check_ok(feed(evicted, access_of(0x12000, 0x0030), 2), "PC C");
+  check_ok(feed(evicted, access_of(0x13000, 0x0040), 3), "PC D");
+  check_ok(feed(evicted, access_of(0x14000, 0x0050), 0), "PC E reallocates way 0");
+  check_ok(feed(evicted, access_of(l2, 0x0010), 2), "PC A again, in a new entry");
+  check_ok(feed(evicted, access_of(l3, 0x0010), 2), "PC A");
+  check(!evicted.filter_member(l1, 0, true) && evicted.pmu(11) == 0,
+        "L1 never trained nor inserted");
+
+  // Invalidate: a dirty row is discarded once, a row already written back is not
+  Model dirty;
+  cfg.hist = 2;
+  dirty.set_config(cfg);
+  for (uint64_t line : {l1, l2, l3, l4}) feed(dirty, access_of(line));
+  check_ok(dirty.on_upd(UpdRecord{2, 0, kUpdWritten}), "training of L1");
+  check_ok(dirty.on_upd(UpdRecord{3, 0, kUpdWritten}), "training of L2");
+  check_ok(dirty.on_row_write(0x1004 * 64, dirty.row(0, 0x1004), true, 50), "L1 written back");
+  check(dirty.write_reg(0x02C, 0x8, 100), "invalidate");
+  check(!dirty.pmu_known(49), "WB_DISCARD unknown while the invalidate runs");
+  check_ok(dirty.walk_done(0), "invalidate completes");
+  check(dirty.pmu_known(49) && dirty.pmu(49) == 1, "one dirty row discarded");
+  dirty.bus_error(0, 200);
+  check(!dirty.pmu_known(49), "WB_DISCARD unknown after a bus error");
+  dirty.write_reg(0x1FC, 1, 300);
+  check(!dirty.pmu_known(49), "a clear during the error invalidate leaves it unknown");
 }
 
 // =============================================================================
@@ -1010,14 +1125,14 @@ void test_sampled() {
   for (unsigned j = 0; j < 4; ++j) check_ok(model.event(unused_of(0x9000 + j), false, false),
                                            "unused eviction");
 
-  check_ok(feed(model, access_of(b), 0, true), "B sampled, a member key");
+  check_ok(feed(model, access_of(b), 0, true), "B sampled, inserted only after its decision, no key");
   check_ok(feed(model, access_of(d), 0, true), "D sampled, outside the class, no key");
   check_ok(feed(model, access_of(c), 0, true), "C sampled, a new key in the class");
   check_ok(feed(model, access_of(a), 0, true), "A sampled, a member key");
   check_ok(feed(model, access_of(d), 0, true), "D sampled again");
   check_ok(feed(model, access_of(b), 0, true), "B sampled, a member key");
 
-  check(model.pmu(8) == 6 && model.pmu(9) == 3, "keys B, A, B, C, A, B and new keys B, A, C");
+  check(model.pmu(8) == 5 && model.pmu(9) == 3, "keys B, A, C, A, B and new keys B, A, C");
   check(model.pmu(10) == 2 && model.pmu(11) == 4 && model.pmu(7) == 8,
         "predicts only in full mode, four trainings, eight accesses");
   check(!model.filter_member(d, 0, true) && model.filter_member(c, 0, true),
@@ -1040,8 +1155,8 @@ void test_sampled() {
             row_c.entry[1] == entry(d, 2, 1),
         "row of C");
 
-  // Records: member B (outside the class) issued no training at seq 8
-  check_fails(model.on_upd(UpdRecord{8, 0, kUpdWritten}), "no training of member B");
+  // Records: B at seq 6 was no key, so seq 8 trains nothing
+  check_fails(model.on_upd(UpdRecord{8, 0, kUpdWritten}), "no training of B at seq 6");
   for (uint16_t seq : {6, 7, 10, 11}) {
     check_ok(model.on_upd(UpdRecord{seq, 0, kUpdWritten}), "training " + std::to_string(seq));
   }
@@ -1121,64 +1236,6 @@ void test_exit() {
   Verdict flat_end = flat.finish();
   check(!flat_end.ok && flat_end.what.find("high match rate") != std::string::npos,
         "exit after an epoch without a match");
-}
-
-// =============================================================================
-// Withheld keys
-// =============================================================================
-// H 2, S 1, walk L1 L2 L3 twice with L2 withheld on the first pass
-void test_withheld() {
-  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000;
-  Model model;
-  Config cfg;
-  cfg.enable = true;
-  cfg.part_enable[0] = true;
-  cfg.hist = 2;
-  cfg.sparsity = 1;
-  cfg.batch = 4;
-  cfg.degree = 1;
-  model.set_config(cfg);
-
-  Shed withhold;
-  withhold.withheld = true;
-  check_ok(feed(model, access_of(l1)), "L1 new");
-  check_ok(feed(model, access_of(l2), 0, false, withhold), "L2 withheld");
-  check(!model.filter_member(l2, 0, true), "withheld L2 stays out of the filter");
-  check_ok(feed(model, access_of(l3)), "L3 new, trains L1");
-  check_ok(feed(model, access_of(l1)), "L1 a member, L2 was no key and trains nothing");
-  check_ok(feed(model, access_of(l2)), "L2 new on the second pass, trains L3");
-  check_ok(feed(model, access_of(l3)), "L3 a member, trains L1");
-  check(model.filter_member(l2, 0, true), "L2 inserted on the second pass");
-  check(model.pmu(50) == 1 && model.pmu(8) == 5 && model.pmu(9) == 3,
-        "one line withheld, five keys, three of them new");
-  check(model.pmu(10) == 5 && model.pmu(11) == 3, "five predicts and three trainings");
-  check_fails(model.on_upd(UpdRecord{3, 0, kUpdWritten}), "the withheld line has no training");
-
-  // Withheld where the model makes no new key
-  Model member;
-  member.set_config(cfg);
-  check_ok(feed(member, access_of(l1)), "L1 new");
-  check_fails(feed(member, access_of(l1), 0, false, withhold), "a member key withheld");
-  check(member.divergence().find("expected 0, seen 1") != std::string::npos &&
-            member.divergence().find("member key") != std::string::npos,
-        "message gives the seq, the expected and the seen flag and the reason");
-
-  Model sparse;
-  cfg.sparsity = 2;
-  sparse.set_config(cfg);
-  check_fails(feed(sparse, access_of(l1), 0, false, withhold), "a line below the sparsity count withheld");
-  check_ok(feed(sparse, access_of(l2), 0, false, withhold), "the second line would be new");
-  check(sparse.pmu(50) == 1 && sparse.pmu(8) == 0, "withheld and no key");
-
-  // Sampled mode: only a line of the sampled class can be withheld
-  const uint64_t in_class = 0x2002, out_class = 0x3000;
-  Model quiet;
-  quiet.set_config(sampling_config(2));
-  for (unsigned j = 0; j < 4; ++j) quiet.event(unused_of(0x9000 + j), false, false);
-  check_ok(feed(quiet, access_of(in_class), 0, true, withhold), "sampled line of the class withheld");
-  check_fails(feed(quiet, access_of(out_class), 0, true, withhold), "sampled line outside the class withheld");
-  check(quiet.pmu(50) == 1 && quiet.pmu(9) == 0 && !quiet.filter_member(in_class, 0, true),
-        "one withheld, no new key");
 }
 
 // =============================================================================
@@ -1533,7 +1590,7 @@ int main() {
   test_special();
   test_acc_record();
   test_shed();
-  test_withheld();
+  test_insert_at_training();
   test_sampled();
   test_exit();
   test_trigger_pool();
