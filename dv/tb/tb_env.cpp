@@ -20,7 +20,7 @@ const char* const kNames[kCount] = {
   "UPD_THINNED", "UPD_PRUNED", "MERGE_DONE", "MERGE_STALE", "BATCHES", "PF_CANDIDATES",
   "PF_RECENT", "PF_DROP_FULL", "PF_DROP_PROBE", "PF_DROP_STALE", "PF_ISSUED", "MDPF_SENT",
   "MDPF_DROP_WAIT", "DRAM_READ_BYTES", "DRAM_WRITE_BYTES", "BUS_ERRORS", "PF_USEFUL",
-  "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD", "KEYS_WITHHELD",
+  "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD", "SHED_TRAIN_NEW",
 };
 }  // namespace pmu
 
@@ -154,7 +154,7 @@ Tb::Tb(const Options& options, int argc, char** argv) : options_(options), rng_(
     else errors_pending_.push_back({unsigned(part), now});
   };
   set_pace(options.pace);
-  by_seq_.assign(65536, SeqInfo{0, 0, 0, 0});
+  by_seq_.assign(65536, SeqInfo{0, 0, 0, 0, 0});
   lockstep_.start(options.build);
   lockstep_.trace(options.model_trace);
 
@@ -569,7 +569,7 @@ void Tb::process(const Sample& s) {
     const L2Event& event = ev_current_;
     counts_.by_type[event.type & 3]++;
     if (event.type == 1 && event.late) counts_.late++;
-    by_seq_[seq] = {event.line, event.pass, event.part, event.ns};
+    by_seq_[seq] = {event.line, event.pass, event.part, event.ns, event.pc};
     current_pass_ = std::max<unsigned>(current_pass_, event.pass);
     PassCounts& pass = pass_slot(event.pass);
     if (event.type == 0) pass.misses++;
@@ -713,13 +713,14 @@ void Tb::process_records(const Sample& s) {
     }
     counts_.shed_predict += acc.shed_predict;
     counts_.shed_train += acc.shed_train;
-    counts_.withheld += acc.withheld;
-    pass.withheld += acc.withheld;
+    pass.shed_predict += acc.shed_predict;
+    pass.shed_train += acc.shed_train;
     if (acc.shed_predict) hit("predict shed");
     if (acc.shed_train) hit("training shed");
-    if (acc.withheld) hit("key withheld");
     if (acc.sampled) hit("access processed in sampled mode");
-    if (keep_processed_) processed_.push_back({info.line, acc.idx, info.part, info.ns, acc.sampled, acc.withheld});
+    if (keep_processed_) {
+      processed_.push_back({info.line, acc.idx, info.part, info.ns, info.pc, acc.sampled, acc.shed_train});
+    }
   }
 
   if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid ||
@@ -729,6 +730,17 @@ void Tb::process_records(const Sample& s) {
   uint64_t key_misses = lockstep_.key_row_misses();
   uint64_t key_lines  = lockstep_.key_row_lines();
   lockstep_.observe(s.obs, sampled_changed, degree_changed, edge_);
+
+  // New-key sheds, told apart by the model
+  uint32_t shed_new = lockstep_.pmu(pmu::kShedTrainNew);
+  if (shed_new > shed_new_seen_) {
+    uint32_t added = shed_new - shed_new_seen_;
+    unsigned pass = s.obs.acc_valid ? by_seq_[acc_fields(s.obs.acc).seq].pass : current_pass_;
+    counts_.shed_train_new += added;
+    pass_slot(pass).shed_train_new += added;
+    hit("new-key training shed", added);
+  }
+  shed_new_seen_ = shed_new;
   invariants_[0].checked += lockstep_.key_row_lines() - key_lines;
   if (lockstep_.key_row_misses() != key_misses) {
     invariants_[0].violations += lockstep_.key_row_misses() - key_misses - 1;
@@ -950,6 +962,7 @@ void Tb::reset_assert() {
   l2_.reset_ports();
   lockstep_.reset();
   counts_      = Counts();
+  shed_new_seen_ = 0;
   credits_     = int(credit_reload_ = 16);
   sampled_     = false;
   degree_      = 0;

@@ -59,7 +59,7 @@ enum : unsigned {
   kUpdInsDropped, kUpdThinned, kUpdPruned, kMergeDone, kMergeStale, kBatches,
   kPfCandidates, kPfRecent, kPfDropFull, kPfDropProbe, kPfDropStale, kPfIssued,
   kMdpfSent, kMdpfDropWait, kDramReadBytes, kDramWriteBytes, kBusErrors, kPfUseful,
-  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kKeysWithheld, kCount
+  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kShedTrainNew, kCount
 };
 extern const char* const kNames[kCount];
 }  // namespace pmu
@@ -105,7 +105,8 @@ struct Options {
   unsigned window      = 8;      // passes counted as steady state
   unsigned full_from   = 0;      // first pass (1-based) that must run in full mode, 0 none
   unsigned max_drops   = ~0u;    // drops allowed over the run
-  unsigned min_withheld = 0;     // withheld lines the run must see
+  unsigned min_shed    = 0;      // shed requests the run must see
+  long     phase_offset = -1;    // events into an epoch at which the throttle test's second phase starts
   bool     flush_check = false;  // flush and compare every row in DRAM at the end
   bool     key_check   = false;  // every new key's row holds its successors
   unsigned watchdog    = 5000;
@@ -200,8 +201,8 @@ public:
     uint64_t processed     = 0;  // obs_acc records
     uint64_t processed_sampled = 0;
     uint64_t shed_predict  = 0;
-    uint64_t shed_train    = 0;
-    uint64_t withheld      = 0;
+    uint64_t shed_train    = 0;  // member and new-key trainings
+    uint64_t shed_train_new = 0; // new-key trainings, as the model classed them
     uint64_t pf_issued     = 0;
     uint64_t probes        = 0;
     uint64_t ar            = 0;
@@ -231,7 +232,9 @@ public:
     uint64_t late      = 0;
     uint64_t issued    = 0;
     uint64_t drops     = 0;
-    uint64_t withheld  = 0;
+    uint64_t shed_predict   = 0;
+    uint64_t shed_train     = 0;
+    uint64_t shed_train_new = 0;
   };
   const std::vector<PassCounts>& passes() const { return pass_counts_; }
 
@@ -262,8 +265,9 @@ public:
     unsigned idx;
     uint8_t  part;
     uint8_t  ns;
+    uint16_t pc;
     bool     sampled;
-    bool     withheld;
+    bool     shed_train;
   };
   void keep_processed(bool on) { keep_processed_ = on; }
   const std::vector<Processed>& processed() const { return processed_; }
@@ -390,12 +394,14 @@ private:
     uint16_t pass;
     uint8_t  part;
     uint8_t  ns;
+    uint16_t pc;
   };
   std::vector<SeqInfo>      by_seq_;
   unsigned                  current_pass_ = 0;
   std::vector<PassCounts>   pass_counts_;
   PassCounts&               pass_slot(unsigned pass);
   bool                      keep_processed_ = false;
+  uint32_t                  shed_new_seen_  = 0;
   std::vector<Processed>    processed_;
 
   // Trace look-ahead, so that a run can stop at a pass or phase boundary

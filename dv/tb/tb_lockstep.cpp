@@ -124,7 +124,9 @@ void Lockstep::finish() {
   if (divergence_.empty() && !impl_->model->divergence().empty()) divergence_ = impl_->model->divergence();
 }
 
-bool Lockstep::pmu_known(unsigned index) const { return wry::Model::pmu_known(index); }
+bool Lockstep::pmu_known(unsigned index) const { return impl_->model->pmu_known(index); }
+
+size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pending(); }
 
 uint32_t Lockstep::pmu(unsigned index) const { return impl_->model->pmu(index); }
 

@@ -39,12 +39,11 @@ struct AccFields {
   bool     sampled;
   bool     shed_predict;
   bool     shed_train;
-  bool     withheld;
 };
 
 inline AccFields acc_fields(uint64_t bits) {
   return {unsigned(get_bits(bits, 19, 6)), unsigned(get_bits(bits, 3, 16)), get_bits(bits, 2, 1) != 0,
-          get_bits(bits, 1, 1) != 0,       get_bits(bits, 0, 1) != 0,        get_bits(bits, 25, 1) != 0};
+          get_bits(bits, 1, 1) != 0, get_bits(bits, 0, 1) != 0};
 }
 
 // obs_pf carries five records of 61 bits, each with its own valid bit
@@ -88,6 +87,7 @@ public:
   uint32_t pmu(unsigned index) const;
   uint32_t pmu_slack(unsigned index) const;
   RowBytes row(unsigned part, uint32_t index) const;
+  size_t trainings_pending() const;
 
   // First divergence, empty while in step
   const std::string& divergence() const { return divergence_; }

@@ -18,7 +18,8 @@ void usage() {
   printf(
     "usage: wry_tb [options] [+verilator+...]\n"
     "  --test NAME          run (default), efficiency, throughput, latency, throttle,\n"
-    "                       reset, reset_axi, bus_error, walk, invalidate, registers\n"
+    "                       reset, reset_axi, bus_error, walk, invalidate, registers,\n"
+    "                       method, part_move, relearn\n"
     "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
     "                       generators: listwalk interleave tree hash alias selfloop\n"
     "                       shared random phase conflict\n"
@@ -42,7 +43,8 @@ void usage() {
     "  --window N           passes counted as steady state (default 8)\n"
     "  --full-from N        fail unless pass N (1-based) and later run in full mode and prefetch\n"
     "  --max-drops N        fail once more than N accesses are dropped\n"
-    "  --min-withheld N     fail unless at least N lines are withheld from becoming keys\n"
+    "  --min-shed N         fail unless at least N requests are shed at the PC table\n"
+    "  --phase-offset N     throttle test: the uncorrelated phase starts N events into an epoch\n"
     "  --flush-check        flush every partition at the end, compare DRAM with the model\n"
     "  --key-check          flush at the end, every new key's row holds its successors\n"
     "  --watchdog N         cycles without progress that fail a run (default 5000)\n"
@@ -129,7 +131,8 @@ int main(int argc, char** argv) {
     else if (arg == "--window") options.window = unsigned(number);
     else if (arg == "--full-from") options.full_from = unsigned(number);
     else if (arg == "--max-drops") options.max_drops = unsigned(number);
-    else if (arg == "--min-withheld") options.min_withheld = unsigned(number);
+    else if (arg == "--min-shed") options.min_shed = unsigned(number);
+    else if (arg == "--phase-offset") options.phase_offset = number;
     else if (arg == "--watchdog") options.watchdog = unsigned(number);
     else if (arg == "--max-cycles") options.max_cycles = uint64_t(number);
     else if (arg == "--target") options.target = value;
