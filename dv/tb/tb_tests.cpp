@@ -50,7 +50,9 @@ struct Figures {
   uint64_t md_bytes   = 0;
   uint64_t row_access = 0;
   uint64_t drops      = 0;
-  uint64_t withheld   = 0;
+  uint64_t shed_predict   = 0;
+  uint64_t shed_train     = 0;   // member keys
+  uint64_t shed_train_new = 0;
   uint64_t processed  = 0;
   uint64_t sampled    = 0;
   bool     pmu_read   = false;
@@ -74,7 +76,9 @@ Figures figures_between(const Window& from, const Window& to) {
   f.row_access = uint32_t(to.pmu[pmu::kDataAccess] - from.pmu[pmu::kDataAccess]);
   f.pmu_read   = from.pmu_read && to.pmu_read;
   f.drops      = to.counts.drops - from.counts.drops;
-  f.withheld   = to.counts.withheld - from.counts.withheld;
+  f.shed_predict   = to.counts.shed_predict - from.counts.shed_predict;
+  f.shed_train_new = to.counts.shed_train_new - from.counts.shed_train_new;
+  f.shed_train     = to.counts.shed_train - from.counts.shed_train - f.shed_train_new;
   f.processed  = to.counts.processed - from.counts.processed;
   f.sampled    = to.counts.processed_sampled - from.counts.processed_sampled;
   return f;
@@ -83,9 +87,11 @@ Figures figures_between(const Window& from, const Window& to) {
 void print_figures(const char* label, const Figures& f) {
   std::string access = f.pmu_read ? strf("%.3f", f.access_per_event()) : std::string("unread");
   printf("figure %-7s events %llu  coverage %.3f  accuracy %.3f  lateness %.3f  metadata bytes per demand "
-         "byte %.3f  row accesses per event %s  drops %llu  withheld %llu  full mode %.3f\n",
+         "byte %.3f  row accesses per event %s  drops %llu  shed predicts %llu  shed member trainings %llu  "
+         "shed new-key trainings %llu  full mode %.3f\n",
          label, (unsigned long long)f.events, f.coverage(), f.accuracy(), f.lateness(), f.md_per_demand(),
-         access.c_str(), (unsigned long long)f.drops, (unsigned long long)f.withheld, f.full_share());
+         access.c_str(), (unsigned long long)f.drops, (unsigned long long)f.shed_predict,
+         (unsigned long long)f.shed_train, (unsigned long long)f.shed_train_new, f.full_share());
 }
 
 // What keeps misses from becoming prefetched hits
@@ -116,12 +122,13 @@ void print_limits(const char* label, const Window& from, const Window& to) {
     printf("limit  %-7s counters unread, the run failed\n", label);
     return;
   }
-  printf("limit  %-7s predicts %llu, metadata cache misses %llu (%.3f), shed %llu; trainings %llu, shed %llu; "
-         "metadata prefetches sent %llu, hit %llu, read DRAM %llu, dropped for MSHRs %llu, lookups dropped "
-         "%llu\n",
+  printf("limit  %-7s predicts %llu, metadata cache misses %llu (%.3f), shed %llu; trainings %llu, shed %llu "
+         "member and %llu new-key; metadata prefetches sent %llu, hit %llu, read DRAM %llu, dropped for MSHRs "
+         "%llu, lookups dropped %llu\n",
          label, pmu_delta(pmu::kPredicts), pmu_delta(pmu::kPredictMiss),
          ratio(double(pmu_delta(pmu::kPredictMiss)), double(pmu_delta(pmu::kPredicts))),
          pmu_delta(pmu::kShedPredict), pmu_delta(pmu::kTrainings), pmu_delta(pmu::kShedTrain),
+         pmu_delta(pmu::kShedTrainNew),
          pmu_delta(pmu::kMdpfSent), pmu_delta(pmu::kMdpfHit), pmu_delta(pmu::kMdpfMiss),
          pmu_delta(pmu::kMdpfDropMshr), pmu_delta(pmu::kMdpfDropWait));
 }
@@ -211,8 +218,12 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   check_counter(*this, pmu::kFeedback, n.by_type[2], c, "the harness");
   check_counter(*this, pmu::kTrained, n.processed, c, "obs_acc");
   check_counter(*this, pmu::kShedPredict, n.shed_predict, c, "obs_acc");
-  check_counter(*this, pmu::kShedTrain, n.shed_train, c, "obs_acc");
-  check_counter(*this, pmu::kKeysWithheld, n.withheld, c, "obs_acc");
+  check_counter(*this, pmu::kShedTrainNew, n.shed_train_new, c, "the model on obs_acc");
+  uint32_t shed_trainings = c[pmu::kShedTrain] + c[pmu::kShedTrainNew];
+  if (shed_trainings != uint32_t(n.shed_train)) {
+    flag(strf("PMU SHED_TRAIN plus SHED_TRAIN_NEW is %u, obs_acc shed %llu trainings", shed_trainings,
+              (unsigned long long)n.shed_train));
+  }
   check_counter(*this, pmu::kPfUseful, n.by_type[1], c, "the harness");
   check_counter(*this, pmu::kPfLate, n.late, c, "the harness");
   check_counter(*this, pmu::kPfUnused, n.by_type[2], c, "the harness");
@@ -239,9 +250,14 @@ bool Tb::end_checks(const PmuSnapshot& c) {
 
   // Counters the model knows exactly
   unsigned compared = 0;
+  std::string with_model, unchecked;
   for (unsigned i = 0; i < pmu::kCount; i++) {
-    if (!lockstep_.pmu_known(i)) continue;
+    if (!lockstep_.pmu_known(i)) {
+      unchecked += std::string(unchecked.empty() ? "" : " ") + pmu::kNames[i];
+      continue;
+    }
     compared++;
+    with_model += std::string(with_model.empty() ? "" : " ") + pmu::kNames[i];
     uint32_t expected = lockstep_.pmu(i);
     uint32_t slack    = lockstep_.pmu_slack(i);
     if (c[i] > expected || expected - c[i] > slack) {
@@ -252,7 +268,11 @@ bool Tb::end_checks(const PmuSnapshot& c) {
       }
     }
   }
-  printf("check  PMU counters against the model: %u compared\n", compared);
+  printf("check  PMU counters against the model: %u compared (%s)\n", compared, with_model.c_str());
+  printf("check  PMU counters not compared with the model: %s; they depend on cache contents and memory "
+         "timing%s\n",
+         unchecked.c_str(), lockstep_.pmu_known(pmu::kWbDiscard) ? ""
+                            : ", and WB_DISCARD is not known after a bus error or during an invalidate");
   return !failed();
 }
 
@@ -275,18 +295,19 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   if (o.max_drops != ~0u && tb.counts().drops > o.max_drops) {
     tb.flag(strf("%llu accesses dropped, at most %u allowed", (unsigned long long)tb.counts().drops, o.max_drops));
   }
-  if (tb.counts().withheld < o.min_withheld) {
-    tb.flag(strf("%llu lines withheld, at least %u required", (unsigned long long)tb.counts().withheld,
-                 o.min_withheld));
+  uint64_t shed = tb.counts().shed_predict + tb.counts().shed_train;
+  if (shed < o.min_shed) {
+    tb.flag(strf("%llu requests shed, at least %u required", (unsigned long long)shed, o.min_shed));
   }
   if (!tb.failed()) {
     const PmuSnapshot& c = final_counters;
     printf("pmu    accepted %u trained %u keys %u (new %u) predicts %u (hit %u) trainings %u fills %u "
-           "writebacks %u data accesses %u batches %u issued %u shed %u/%u wb discarded %u withheld %u\n",
+           "writebacks %u data accesses %u batches %u issued %u shed predicts %u member trainings %u new-key "
+           "trainings %u wb discarded %u\n",
            c[pmu::kAccepted], c[pmu::kTrained], c[pmu::kKeys], c[pmu::kKeysNew], c[pmu::kPredicts],
            c[pmu::kPredictHit], c[pmu::kTrainings], c[pmu::kFills], c[pmu::kWritebacks],
            c[pmu::kDataAccess], c[pmu::kBatches], c[pmu::kPfIssued], c[pmu::kShedPredict],
-           c[pmu::kShedTrain], c[pmu::kWbDiscard], c[pmu::kKeysWithheld]);
+           c[pmu::kShedTrain], c[pmu::kShedTrainNew], c[pmu::kWbDiscard]);
   }
   if (counters) *counters = final_counters;
 }
@@ -294,11 +315,13 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
 void print_common(Tb& tb) {
   const Tb::Counts& n = tb.counts();
   const AxiStats&   a = tb.mem().stats();
-  printf("count  events %llu (miss %llu, prefetch hit %llu, unused %llu), dropped %llu, withheld %llu, "
-         "batches %llu, prefetches %llu, probes %llu\n",
+  printf("count  events %llu (miss %llu, prefetch hit %llu, unused %llu), dropped %llu, shed predicts %llu, "
+         "shed member trainings %llu, shed new-key trainings %llu, batches %llu, prefetches %llu, probes %llu\n",
          (unsigned long long)n.accepted, (unsigned long long)n.by_type[0],
          (unsigned long long)n.by_type[1], (unsigned long long)n.by_type[2],
-         (unsigned long long)n.drops, (unsigned long long)n.withheld, (unsigned long long)n.batches,
+         (unsigned long long)n.drops, (unsigned long long)n.shed_predict,
+         (unsigned long long)(n.shed_train - n.shed_train_new), (unsigned long long)n.shed_train_new,
+         (unsigned long long)n.batches,
          (unsigned long long)n.pf_issued, (unsigned long long)n.probes);
   printf("count  AXI reads %llu, writes %llu, errors %llu, most outstanding %u reads %u writes, "
          "interleaved beats %llu, writes accepted after their fence %llu\n",
@@ -412,81 +435,112 @@ private:
   unsigned                                 count_  = 0;
 };
 
-// After a flush, the row of every new key whose H successors were processed
-// holds the key's tag and each successor at its position. A row that a later
-// new key took over is skipped.
+// After a flush, the row of every new key whose training was queued holds the
+// key's tag and each successor at its position. A new key enters the filter
+// when its training is queued, H accesses of its entry later, and a shed
+// training inserts nothing. A row that a later new key took over is skipped.
 void check_new_key_rows(Tb& tb, const Options& o) {
   unsigned hist     = std::clamp(o.hist, 1u, 8u);
   unsigned sparsity = std::clamp(o.sparsity, 1u, 15u);
   unsigned rotate   = o.rotate > 0 ? unsigned(o.rotate) : 0x2000;
-  SpecFilter filter;
-  std::unordered_map<unsigned, unsigned> counter;
-  std::unordered_map<unsigned, std::vector<size_t>> by_entry;
-  std::vector<bool> is_new(tb.processed().size(), false);
   const auto& accesses = tb.processed();
 
-  // Key decisions in event order
+  // One allocation of a PC entry: its accesses and key flags in order
+  struct Allocation {
+    uint16_t pc = 0;
+    uint8_t  part = 0;
+    uint8_t  ns = 0;
+    unsigned counter = 0;
+    std::vector<size_t> order;
+  };
+  SpecFilter filter;
+  std::unordered_map<unsigned, Allocation> entries;
+  std::vector<bool> is_new(accesses.size(), false);
+  std::vector<size_t> trained_by(accesses.size(), SIZE_MAX);
+  std::unordered_map<size_t, std::vector<size_t>> successors;
+  unsigned shed = 0, young = 0, lost = 0;
+
+  // Key decisions and insertions in event order. A different PC in the
+  // entry means a reallocation, which empties the history.
   for (size_t i = 0; i < accesses.size(); i++) {
     const Tb::Processed& access = accesses[i];
-    by_entry[access.idx].push_back(i);
-    unsigned& count = counter[access.idx];
+    Allocation& entry = entries[access.idx];
+    if (entry.order.empty() || entry.pc != access.pc || entry.part != access.part || entry.ns != access.ns) {
+      for (size_t j = entry.order.size() > hist ? entry.order.size() - hist : 0; j < entry.order.size(); j++) {
+        if (is_new[entry.order[j]]) lost++;
+      }
+      entry = Allocation();
+      entry.pc = access.pc;
+      entry.part = access.part;
+      entry.ns = access.ns;
+    }
+
     if (filter.query(access.line, access.part, access.ns)) {
-      count = 0;
+      entry.counter = 0;
+    } else if (++entry.counter >= sparsity) {
+      entry.counter = 0;
+      is_new[i] = !access.sampled || spec_sampled_class(access.line);
+    }
+
+    size_t position = entry.order.size();
+    entry.order.push_back(i);
+    if (position < hist) continue;
+    size_t trainee = entry.order[position - hist];
+    if (!is_new[trainee]) continue;
+    if (access.shed_train) {
+      shed++;
       continue;
     }
-    if (++count < sparsity) continue;
-    count = 0;
-    if (access.sampled && !spec_sampled_class(access.line)) continue;
-    if (access.withheld) continue;
-    filter.insert(access.line, access.part, access.ns, rotate);
-    is_new[i] = true;
+    const Tb::Processed& owner = accesses[trainee];
+    filter.insert(owner.line, owner.part, owner.ns, rotate);
+    trained_by[trainee] = i;
+    successors[trainee].assign(entry.order.end() - hist, entry.order.end());
   }
-
-  // The last new key of each row owns it
-  std::unordered_map<uint64_t, size_t> owner;
-  for (size_t i = 0; i < accesses.size(); i++) {
-    if (!is_new[i]) continue;
-    const Tb::Processed& access = accesses[i];
-    uint64_t row = uint64_t(access.part) << 32 | spec_row_index(access.line, access.ns, tb.part_size(access.part));
-    owner[row] = i;
-  }
-
-  unsigned checked = 0, skipped = 0, young = 0, missing = 0;
-  for (auto& entry : by_entry) {
-    const std::vector<size_t>& order = entry.second;
-    for (size_t position = 0; position < order.size(); position++) {
-      size_t i = order[position];
-      if (!is_new[i]) continue;
-      if (position + hist >= order.size()) {
-        young++;
-        continue;
-      }
-      const Tb::Processed& key = accesses[i];
-      uint32_t index = spec_row_index(key.line, key.ns, tb.part_size(key.part));
-      if (owner[uint64_t(key.part) << 32 | index] != i) {
-        skipped++;
-        continue;
-      }
-      checked++;
-      RowBytes row = tb.mem().read_row(tb.part_base(key.part) + 64ull * index);
-      bool good = row_field(row, 484, 20) == spec_key_tag(key.line, key.ns);
-      for (unsigned q = 1; q <= hist && good; q++) {
-        uint64_t successor = accesses[order[position + q]].line;
-        bool found = false;
-        for (unsigned j = 0; j < 11 && !found; j++) {
-          found = row_field(row, 44 * j, 38) == successor && row_field(row, 44 * j + 38, 3) == q - 1 &&
-                  row_field(row, 44 * j + 41, 3) != 0;
-        }
-        good = found;
-      }
-      if (!good && missing++ == 0) {
-        tb.flag(strf("new key %010llx (pc %u) lacks its row or successors: row %u of partition %u is {%s}",
-                     (unsigned long long)key.line, key.idx, index, key.part, row_text(row).c_str()));
-      }
+  for (auto& entry : entries) {
+    const std::vector<size_t>& order = entry.second.order;
+    for (size_t j = order.size() > hist ? order.size() - hist : 0; j < order.size(); j++) {
+      if (is_new[order[j]]) young++;
     }
   }
-  printf("check  new-key rows: %u checked, %u missing, %u taken over by a later key, %u without H successors\n",
-         checked, missing, skipped, young);
+
+  // The last trained new key of each row owns it
+  std::unordered_map<uint64_t, size_t> owner;
+  for (size_t i = 0; i < accesses.size(); i++) {
+    if (trained_by[i] == SIZE_MAX) continue;
+    const Tb::Processed& access = accesses[i];
+    uint64_t row = uint64_t(access.part) << 32 | spec_row_index(access.line, access.ns, tb.part_size(access.part));
+    if (owner.count(row) == 0 || trained_by[owner[row]] < trained_by[i]) owner[row] = i;
+  }
+
+  unsigned checked = 0, skipped = 0, missing = 0;
+  for (const auto& entry : successors) {
+    size_t i = entry.first;
+    const Tb::Processed& key = accesses[i];
+    uint32_t index = spec_row_index(key.line, key.ns, tb.part_size(key.part));
+    if (owner[uint64_t(key.part) << 32 | index] != i) {
+      skipped++;
+      continue;
+    }
+    checked++;
+    RowBytes row = tb.mem().read_row(tb.part_base(key.part) + 64ull * index);
+    bool good = row_field(row, 484, 20) == spec_key_tag(key.line, key.ns);
+    for (unsigned q = 1; q <= hist && good; q++) {
+      uint64_t successor = accesses[entry.second[q - 1]].line;
+      bool found = false;
+      for (unsigned j = 0; j < 11 && !found; j++) {
+        found = row_field(row, 44 * j, 38) == successor && row_field(row, 44 * j + 38, 3) == q - 1 &&
+                row_field(row, 44 * j + 41, 3) != 0;
+      }
+      good = found;
+    }
+    if (!good && missing++ == 0) {
+      tb.flag(strf("new key %010llx (pc %u) lacks its row or successors: row %u of partition %u is {%s}",
+                   (unsigned long long)key.line, key.idx, index, key.part, row_text(row).c_str()));
+    }
+  }
+  printf("check  new-key rows: %u checked, %u missing, %u taken over by a later key, %u trainings shed, %u "
+         "entries reallocated before age H, %u without H successors\n",
+         checked, missing, skipped, shed, lost, young);
   if (checked == 0) tb.flag("new-key rows: no key could be checked");
 }
 
@@ -519,10 +573,11 @@ void print_passes(Tb& tb) {
   for (size_t pass = 0; pass < counts.size(); pass++) {
     const Tb::PassCounts& c = counts[pass];
     printf("pass   %2zu  processed %7llu  sampled %7llu  misses %7llu  prefetch hits %7llu  late %6llu  "
-           "issued %7llu  drops %5llu  withheld %5llu  coverage %.3f\n",
+           "issued %7llu  drops %5llu  shed predicts %5llu member %5llu new %5llu  coverage %.3f\n",
            pass + 1, (unsigned long long)c.processed, (unsigned long long)c.sampled, (unsigned long long)c.misses,
            (unsigned long long)c.useful, (unsigned long long)c.late, (unsigned long long)c.issued,
-           (unsigned long long)c.drops, (unsigned long long)c.withheld,
+           (unsigned long long)c.drops, (unsigned long long)c.shed_predict,
+           (unsigned long long)(c.shed_train - c.shed_train_new), (unsigned long long)c.shed_train_new,
            ratio(double(c.useful), double(c.useful + c.misses)));
   }
 }
@@ -631,20 +686,26 @@ int test_throughput(Tb& tb, const Options& o) {
     uint32_t hits    = after.pmu[pmu::kPredictHit] - before.pmu[pmu::kPredictHit];
     uint32_t misses  = after.pmu[pmu::kPredictMiss] - before.pmu[pmu::kPredictMiss];
     uint64_t sampled = after.counts.processed_sampled - before.counts.processed_sampled;
-    printf("perf   %s: %llu events, %llu dropped (PMU %u), predict hits %u misses %u, %llu accesses in "
-           "sampled mode\n", leg.name, (unsigned long long)events, (unsigned long long)drops, pmu_drop, hits,
-           misses, (unsigned long long)sampled);
+    uint64_t shed    = (after.counts.shed_predict + after.counts.shed_train) -
+                    (before.counts.shed_predict + before.counts.shed_train);
+    printf("perf   %s: %llu events, %llu dropped (PMU %u), %llu requests shed, predict hits %u misses %u, %llu "
+           "accesses in sampled mode\n", leg.name, (unsigned long long)events, (unsigned long long)drops, pmu_drop,
+           (unsigned long long)shed, hits, misses, (unsigned long long)sampled);
     if (events < 100000) tb.flag(strf("only %llu of 100000 events offered", (unsigned long long)events));
     if (pmu_drop != uint32_t(drops)) {
       tb.flag(strf("EV_DROP_FULL rose by %u, obs_drop_o pulsed %llu times", pmu_drop, (unsigned long long)drops));
     }
-    std::string name = std::string("drops at ") + leg.name;
-    if (sampled) {
-      target_not_measured(tb, name, "accesses were processed in sampled mode");
-    } else if (hits + misses == 0 || misses * 20 > hits + misses) {
-      target_not_measured(tb, name, strf("rows were not on chip (predict hit rate %.3f)", ratio(hits, hits + misses)));
-    } else {
-      report_target(tb, name, double(drops), "<=", 0, "events");
+    for (bool drop_target : {true, false}) {
+      std::string name = std::string(drop_target ? "drops at " : "sheds at ") + leg.name;
+      if (sampled) {
+        target_not_measured(tb, name, "accesses were processed in sampled mode");
+      } else if (hits + misses == 0 || misses * 20 > hits + misses) {
+        target_not_measured(tb, name, strf("rows were not on chip (predict hit rate %.3f)", ratio(hits, hits + misses)));
+      } else if (drop_target) {
+        report_target(tb, name, double(drops), "<=", 0, "events");
+      } else {
+        report_target(tb, name, double(shed), "<=", 0, "requests");
+      }
     }
   }
   tb.pause(false);
@@ -748,9 +809,32 @@ int test_throttle(Tb& tb, const Options& o) {
   uint64_t enter_at = 0, exit_at = 0;
   bool     entered = false, sampled_at_resume = false;
 
+  // With an offset, the last warm pass is placed so that the uncorrelated
+  // phase starts that many events into an epoch. The pass length is taken as
+  // the mean of the earlier warm passes.
+  bool offset = o.phase_offset >= 0;
+  if (offset) {
+    TraceSpec spec;
+    std::string error;
+    unsigned warm = spec.parse(o.gen, error) ? unsigned(spec.get("warm", 0)) : 0;
+    if (warm < 2) {
+      tb.fail("--phase-offset needs a phase trace with at least 2 warm passes");
+      return 1;
+    }
+    tb.stop_at(warm - 1);
+    run_traffic(tb);
+    tb.drain();
+    uint64_t done  = tb.counts().accepted;
+    uint64_t pass  = done / (warm - 1);
+    uint64_t start = (done + pass) % epoch;
+    uint64_t pad   = (uint64_t(o.phase_offset) % epoch + epoch - start) % epoch;
+    for (uint64_t i = 0; i < pad; i++) tb.push_event({3, false, 0x2a5a5a5a5ull + i, 0x0bad, 0, 1});
+    wait_until(tb, [&] { return tb.counts().accepted >= done + pad; }, 4 * pad + 1000, "epoch offset");
+  }
+
   // Learn the pattern, then the uncorrelated phase, then the pattern again
   for (unsigned phase = 0; phase < 3 && !tb.failed(); phase++) {
-    if (phase > 0) {
+    if (phase > 1 || (phase == 1 && !offset)) {
       tb.drain();
       align_to_epoch(tb, epoch);
     }
@@ -808,7 +892,21 @@ int test_throttle(Tb& tb, const Options& o) {
     target_not_measured(tb, "epochs to return to full mode", "sampled mode was never entered");
     return 0;
   }
-  report_target(tb, "epochs to enter sampled mode", epochs(phase_start[1], enter_at), "<=", 2, "epochs");
+  if (offset) {
+    uint64_t into = phase_start[1] % epoch;
+    printf("perf   uncorrelated phase started %llu events into its epoch, %.2f epochs before the entry\n",
+           (unsigned long long)into, double(enter_at - phase_start[1]) / double(epoch));
+    if (into < epoch / 4 || into > 3 * epoch / 4) {
+      target_not_measured(tb, "epochs to enter sampled mode",
+                          strf("the phase started %llu events into its epoch, not near the middle",
+                               (unsigned long long)into));
+    } else {
+      report_target(tb, "epochs to enter sampled mode", double(enter_at - phase_start[1]) / double(epoch), "<=", 2,
+                    "epochs");
+    }
+  } else {
+    report_target(tb, "epochs to enter sampled mode", epochs(phase_start[1], enter_at), "<=", 2, "epochs");
+  }
   if (full_events < 1024 || sampled_events < 1024) {
     target_not_measured(tb, "data-array access cut in sampled mode", "too few events in one of the modes");
   } else {
@@ -1046,6 +1144,78 @@ int test_invalidate(Tb& tb, const Options& o) {
   if (!tb.failed()) compare_partition(tb, 0, "invalidate");
   finish_run(tb);
   print_common(tb);
+  return 0;
+}
+
+// =============================================================================
+// Flush and invalidate with trainings outstanding, then learning again
+// =============================================================================
+
+// A flush in pass 3 and an invalidate in pass 5, each written once trainings
+// are waiting on slow fills. The pass after each command must learn again,
+// which it cannot when the fence leaves filter members with untrained rows.
+int test_relearn(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  if (trace->passes() < 6) {
+    tb.fail("relearn needs a trace of at least 6 passes");
+    return 1;
+  }
+  tb.reset();
+  tb.configure();
+  tb.write(reg::kIrqEnable, 0x0f);
+  tb.set_trace(trace.get());
+
+  struct Command {
+    unsigned    pass;
+    unsigned    kind;
+    const char* name;
+    size_t      pending;
+  };
+  Command commands[] = {{3, 1, "flush", 0}, {5, 2, "invalidate", 0}};
+  const unsigned part = 0;
+  for (Command& command : commands) {
+    if (tb.failed()) break;
+    tb.stop_at(command.pass - 1);
+    run_traffic(tb);
+    tb.stop_at(0);
+    run_events(tb, 1000);
+    wait_until(tb, [&] { return tb.lockstep().trainings_pending() >= 4; }, 100000, "four trainings outstanding");
+    if (tb.failed()) break;
+    command.pending = tb.lockstep().trainings_pending();
+    tb.hold_part(part, true);
+    tb.expect_walk(part);
+    tb.write(reg::kCmd, part | command.kind << 2);
+    wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, std::string(command.name) + " completion");
+    if (tb.failed()) break;
+    tb.clear_walks_done();
+    tb.write(reg::kIrqStatus, 1u << part);
+    tb.hold_part(part, false);
+  }
+  run_traffic(tb);
+  finish_run(tb);
+  print_common(tb);
+  print_passes(tb);
+
+  // Coverage of the pass after each command against the pass before it
+  const auto& counts = tb.passes();
+  auto coverage = [&](unsigned pass) {
+    const Tb::PassCounts& c = counts[pass - 1];
+    return ratio(double(c.useful), double(c.useful + c.misses));
+  };
+  for (const Command& command : commands) {
+    if (tb.failed() || counts.size() < command.pass + 1) break;
+    double before = coverage(command.pass - 1);
+    double after  = coverage(command.pass + 1);
+    printf("check  %s in pass %u with %zu trainings outstanding: coverage %.3f in pass %u, %.3f in pass %u\n",
+           command.name, command.pass, command.pending, before, command.pass - 1, after, command.pass + 1);
+    if (before <= 0) {
+      tb.flag(strf("pass %u before the %s learned nothing", command.pass - 1, command.name));
+    } else if (after < 0.5 * before) {
+      tb.flag(strf("pass %u after the %s reached coverage %.3f, under half of the %.3f before it", command.pass + 1,
+                   command.name, after, before));
+    }
+  }
   return 0;
 }
 
@@ -1295,6 +1465,7 @@ int run_test(Tb& tb, const Options& o) {
     {"registers",  test_registers},
     {"method",     test_method},
     {"part_move",  test_part_move},
+    {"relearn",    test_relearn},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {
