@@ -10,15 +10,16 @@ and worked from the requirements and the plan alone. They worked concrete
 cases through it and reported only faults they could show. A second reading of
 the plan and the requirements added the cases of section 3. Every fault is
 kept here with its fix and the test or run that covers it. Sections 5 and 6
-keep the same record for the faults found after the first build, and section
-7 for those of an independent review of the RTL.
+keep the same record for the faults found after the first build, section 7
+for those of an independent review of the RTL, and section 8 for those of the
+review of shedding and new-key withholding.
 
 The column *Covered by* names a make target with its case, a top-level test
 of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
 Every test named there was read to confirm that it builds the failing case.
 Where no test covers a fault, or a test covers only part of it, the row says
 *not covered* and gives the reason. The runs behind the column are listed in
-section 8.
+section 9.
 
 2. Findings on the plan
 =======================
@@ -427,7 +428,58 @@ No.  Failing case                                 Severity  Fix                 
 ==== ============================================ ========= ============================================ ==========================================
 
 
-8. Runs behind this record
+8. Findings of the shedding review
+==================================
+
+The measured runs of the revision that withheld new keys were read against
+the requirements. The cases below follow. Their fixes replace those of cases
+31, 40 and 62, so every request kind can now be shed, and no line is withheld.
+The rule of case 52 is replaced by the discard of section 5.2, which holds
+however many sampled-mode entries a predict stays outstanding across.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+63   Withholding counted the owed new-key         learning  A new key enters the filter only when its    top ``listwalk_ctx``, ``tree_search``,
+     trainings of every PC entry against one                training is queued, H accesses later, and    ``hash_chain``, ``aliased`` and
+     limit of four. With more than four PCs each            every request kind can be shed. Predicts are ``cold_start`` in lockstep, figures in
+     holding a young new key the limit was                  shed below 4 free queue entries and          section 9; top ``shed_slow_memory`` with
+     reached with the request queue empty, and              trainings only when none is free. A shed     sheds required and every trained new key's
+     coverage fell on every workload (on                    new-key training inserts nothing (sections   row checked; ``make unit-model`` cases of
+     ``listwalk_ctx`` from 0.574 to 0.451, on               4.2 and 4.3).                                shedding and insertion at training
+     ``cold_start`` from 0.180 to 0.098).
+64   The 65,536-node walk of 32 PCs is bound by   target    None in the method. The bound is stated with top ``perf_listwalk`` prints the figure
+     the metadata reads. An MSHR is held 247                the measured coverage, and no coverage       and its limits. Not covered: no target
+     cycles on average, 92% of it in the DRAM               target applies to this walk.                 applies.
+     read, so no MSHR is free in about 80% of
+     cycles and coverage in the measured window
+     is 0.180.
+65   Trainings held in replay at a flush or an    learning  The completion of a command and the          top ``relearn_after_fence`` (a flush and
+     invalidate are discarded by the fence, while           re-enabling of a partition clear both filter an invalidate, each with at least four
+     their keys stay filter members. Later                  banks (sections 4.3 and 6.2).                trainings outstanding, coverage of the next
+     trainings of those keys are member trainings                                                        pass against the pass before)
+     on rows that were never written, and the
+     tag check discards them, so the keys never
+     learn again.
+66   The sampled-mode cut of data-array accesses  target    A training that misses is applied to the     top ``perf_throttle`` (data-array cut)
+     was eightfold at best. A sampled training              fill data before the row is written, so a
+     that missed cost a write of the filled row             missed row costs one write (section 6.1).
+     and a second write of the trained row, as
+     much as a full-mode key, so the cut had no
+     margin.
+67   A new-key training that found the request    target    The PC table never waits. A request that     top ``shed_slow_memory`` (no drop at one
+     queue full made the PC table wait. At one              finds too little room is shed, and the       event per cycle with 300 to 400-cycle
+     event per cycle with 300 to 400-cycle                  intake target counts sheds as well as drops  memory), ``drops_rows_off_chip`` and
+     memory the skid buffer never drained and               (sections 3 and 4.2).                        ``perf_throughput`` (no drop and no shed
+     204 to 265 of 16,388 accesses were dropped.                                                         with rows on chip)
+68   A training that misses waits in replay for   data      A request of a row with a training waiting   top ``self_successor_slow`` (H 4, S 4,
+     its fill. A later request of the same row              or in the row update waits behind it or      400-cycle fills) in lockstep. Not covered:
+     could be answered from the key tag and live            takes its result (section 6.1).              the run does not count the requests that
+     flag as they stood before that training, or                                                         met a held training.
+     from fill data that lack it.
+==== ============================================ ========= ============================================ ==========================================
+
+9. Runs behind this record
 ==========================
 
 For sections 2 to 6, every unit target named there and ``make model`` were
@@ -463,3 +515,10 @@ batch of one         ``--test run --gen listwalk:nodes=2048:pcs=4:passes=3
 short sampled mode   ``--test run --gen listwalk:nodes=2048:pcs=4:passes=3
                      --l2-kb 16 --epoch-len 1 --seed 1``
 ==================== ===========================================================
+
+For section 8, ``make unit-model`` passed, and the full harness was built on
+the merge of the PC table and metadata cache changes of this round. It ran
+the top-level tests named in that section on the full build only, each in
+lockstep with the reference model. Figures are listed with the tests in
+*Wryneck-PF Top-Level Verification*, section 10.6. ``make test`` was
+not run for these rows.

@@ -34,7 +34,8 @@ module wry_cover
   assign reads_out  = wry_top.u_mdmem.rd_busy_q != '0;
   assign writes_out = wry_top.u_mdmem.wr_busy_q != '0;
   assign sampled    = wry_top.u_thr.sampled_q;
-  assign shed       = wry_top.pmu_pctab.shed_predict || wry_top.pmu_pctab.shed_train;
+  assign shed       = wry_top.pmu_pctab.shed_predict || wry_top.pmu_pctab.shed_train
+                      || wry_top.pmu_pctab.shed_train_new;
 
   // Sampled without reset, so that the first edge in reset still sees the
   // writes that were outstanding before it.
