@@ -441,13 +441,13 @@ however many sampled-mode entries a predict stays outstanding across.
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
 63   Withholding counted the owed new-key         learning  A new key enters the filter only when its    top ``listwalk_ctx``, ``tree_search``,
-     trainings of every PC entry against one                training is queued, H accesses later, and    ``hash_chain``, ``aliased`` and
-     limit of four. With more than four PCs each            every request kind can be shed. Predicts are ``cold_start`` in lockstep, figures in
-     holding a young new key the limit was                  shed below 4 free queue entries and          section 9; top ``shed_slow_memory`` with
-     reached with the request queue empty, and              trainings only when none is free. A shed     sheds required and every trained new key's
-     coverage fell on every workload (on                    new-key training inserts nothing (sections   row checked; ``make unit-model`` cases of
-     ``listwalk_ctx`` from 0.574 to 0.451, on               4.2 and 4.3).                                shedding and insertion at training
-     ``cold_start`` from 0.180 to 0.098).
+     trainings of every PC entry against one                training is queued, H accesses later, and    ``hash_chain`` and ``aliased`` in
+     limit of four. With more than four PCs each            every request kind can be shed. Predicts are lockstep, figures as in section 9; top
+     holding a young new key the limit was                  shed below 4 free queue entries and          ``shed_slow_memory`` with sheds required
+     reached with the request queue empty, and              trainings only when none is free. A shed     and every trained new key's row checked;
+     coverage fell on every workload (on                    new-key training inserts nothing (sections   ``make unit-model`` cases of shedding and
+     ``listwalk_ctx`` from 0.574 to 0.451, on               4.2 and 4.3).                                insertion at training. Not covered:
+     ``cold_start`` from 0.180 to 0.098).                                                                ``cold_start``, whose run timed out.
 64   The 65,536-node walk of 32 PCs is bound by   target    None in the method. The bound is stated with top ``perf_listwalk`` prints the figure
      the metadata reads. An MSHR is held 247                the measured coverage, and no coverage       and its limits. Not covered: no target
      cycles on average, 92% of it in the DRAM               target applies to this walk.                 applies.
@@ -456,8 +456,9 @@ No.  Failing case                                 Severity  Fix                 
      is 0.180.
 65   Trainings held in replay at a flush or an    learning  The completion of a command and the          top ``relearn_after_fence`` (a flush and
      invalidate are discarded by the fence, while           re-enabling of a partition clear both filter an invalidate, each with at least four
-     their keys stay filter members. Later                  banks (sections 4.3 and 6.2).                trainings outstanding, coverage of the next
-     trainings of those keys are member trainings                                                        pass against the pass before)
+     their keys stay filter members. Later                  banks (sections 4.3 and 6.2).                trainings outstanding, coverage of the
+     trainings of those keys are member trainings                                                        second pass after against the pass
+                                                                                                         before). It fails on ``WB_DISCARD``.
      on rows that were never written, and the
      tag check discards them, so the keys never
      learn again.
@@ -519,6 +520,8 @@ short sampled mode   ``--test run --gen listwalk:nodes=2048:pcs=4:passes=3
 For section 8, ``make unit-model`` passed, and the full harness was built on
 the merge of the PC table and metadata cache changes of this round. It ran
 the top-level tests named in that section on the full build only, each in
-lockstep with the reference model. Figures are listed with the tests in
+lockstep with the reference model, and none diverged from it.
+``cold_start`` timed out, and ``relearn_after_fence`` fails on the count of
+``WB_DISCARD``. Figures are listed with the tests in
 *Wryneck-PF Top-Level Verification*, section 10.6. ``make test`` was
 not run for these rows.

@@ -85,7 +85,9 @@ Option                      Meaning
 ``--full-from N``           pass N (counted from 1) and every later pass must
                             be processed in full mode and issue prefetches
 ``--max-drops N``           more than N dropped accesses fail the run
-``--min-withheld N``        fewer than N withheld lines fail the run
+``--min-shed N``            fewer than N shed requests fail the run
+``--phase-offset N``        in the throttle test, start the uncorrelated
+                            phase N events into an epoch
 ``--flush-check``           flush every partition at the end and compare
                             its DRAM rows with the model
 ``--key-check``             flush at the end and check the row of every new
@@ -269,10 +271,12 @@ The model takes each cycle in the order below.
    acceptance cycle. Register writes, bus errors and walk completions are
    placed among the events by the edge at which they happened.
 2. The ``obs_acc`` record of the cycle, which processes the access in the
-   mode, with the shed requests and with the withheld flag it reports. A
-   withheld flag is legal only on a line that the model's key decision
-   would make a new key. The line is then processed as a non-key. It is not
-   inserted into the filter, issues no predict and gets no training.
+   mode and with the shed requests it reports. A shed flag is legal only for
+   a request the access issued. A training shed by an access whose predict
+   was queued is a divergence, because a queued predict leaves at least
+   three entries free for it. A new key is inserted into the model's filter
+   by the access that queues its training, and a shed training of a new key
+   inserts nothing.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
    with its cycle and record number).
@@ -374,8 +378,9 @@ Counter                                Expected
                                        ``CTRL.SECURE_TRAIN`` clear
 ``EV_FEEDBACK``, ``PF_UNUSED``         type 2 events
 ``EV_TRAINED``                         ``obs_acc`` records
-``SHED_PREDICT``, ``SHED_TRAIN``       shed flags of ``obs_acc``
-``KEYS_WITHHELD``                      withheld flags of ``obs_acc``
+``SHED_PREDICT``                       shed predict flags of ``obs_acc``
+``SHED_TRAIN``, ``SHED_TRAIN_NEW``     shed training flags of ``obs_acc``,
+                                       against the sum of the two
 ``PF_USEFUL``, ``PF_LATE``             type 1 events, and those with ``late``
 ``PF_ISSUED``                          prefetch transfers
 ``FILLS``, ``DRAM_READ_BYTES``         read transactions, 64 bytes each
@@ -390,6 +395,18 @@ number of error responses. With nothing in flight, ``EV_ACCEPTED`` must equal
 the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the three filter counters and
 ``EV_DROP_FULL``.
 
+The model predicts counters 0 to 12, 24 to 38 and 44 to 50, and each is
+compared with it. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
+model, which knows whether the shed training was of a new key.
+``WB_DISCARD`` is predicted as the number of rows of the partition whose
+trained state differs from DRAM when an invalidate completes, so a row is
+counted once whether it was cached or waited in the writeback buffer. It is
+not compared after a bus error or while an invalidate is in progress, because
+a write answered with an error leaves a row that differs from DRAM without
+being discarded. Counters 13 to 23 and 39 to 43 depend on the cache contents
+and memory timing and are not compared with the model. Every run prints the
+names of the counters compared and of those that were not.
+
 4.5 Rows after a flush
 ----------------------
 
@@ -398,11 +415,13 @@ run and compares every DRAM row of it, and every row its accesses could have
 trained, with the model. ``--key-check`` does the same and then replays the
 ``obs_acc`` records through the key decision of the specification (its own
 two-bank filter, the sparsity counter per PC entry and the sample class).
-A line that its record reports as withheld is not inserted and is no key.
-The row of every new key whose H successors were processed on the same PC
-entry must hold the key's tag and each successor at its position. A row that
-a later new key took over is skipped and counted. The check assumes that no
-PC entry is reallocated during the run.
+A new key is inserted when the access H accesses later on the same
+allocation queues its training, and not when that training was shed. A PC
+entry that is reached by a different PC starts a new allocation. The row of
+every new key whose training was queued must hold the key's tag and each
+successor at its position. Rows that a later new key took over, shed
+trainings and keys whose entry was reallocated before age H are skipped and
+counted.
 
 4.6 Failures
 ------------
@@ -464,10 +483,10 @@ filter_rotation        main     ``FILTER.ROTATE`` 512, so the filter rotates
 mshr_new_keys          main     every MSHR busy (400-cycle memory, S 1) while
                                 new keys age, with a sampled-mode entry, every
                                 new key's row checked (4.5)
-withhold_slow_memory   main     list walks with rows off chip at one event per
+shed_slow_memory       main     list walks with rows off chip at one event per
                                 cycle and 300 to 400-cycle memory, no drop
-                                allowed and at least one line withheld, every
-                                new key's row checked
+                                allowed and at least one request shed, every
+                                trained new key's row checked
 drops_rows_off_chip    main     list walks at one event per two cycles with
                                 rows off chip, no drop allowed
 cold_start             main     65,536-node walk of 32 PCs from reset, full
@@ -494,10 +513,20 @@ invalidate_errors      main     invalidate of partition 0 with random error
                                 responses (0.5 %) at one event per cycle
 alias_burst_k4         main     aliased stream at k 4, l 4 in bursts, a line in
                                 both the trigger and merge batch of one access
+relearn_after_fence    main     a flush in pass 3 and an invalidate in pass 5 of
+                                a walk with 300 to 400-cycle memory, each
+                                written with at least four trainings
+                                outstanding, and the second pass after each
+                                must reach half the coverage of the pass
+                                before it
+self_successor_slow    main     self-successor walk at H 4 and S 4 with
+                                400-cycle fills
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
 perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
 perf_throttle          main     target 5
+throttle_mid_epoch     main     target 5 with the uncorrelated phase started
+                                8,192 events into an epoch
 =====================  =======  ==================================================
 
 5.1 Builds
@@ -523,7 +552,7 @@ point that stays at zero over the whole suite is a hole in the stimulus.
 Cover point                                 Seen at
 ==========================================  ===================================
 access processed in sampled mode, predict   ``obs_acc``
-shed, training shed, key withheld
+shed, training shed, new-key training shed
 batch after a merge, on the access count,   ``obs_batch``
 empty, of 16 lines
 merge done, stale, tag miss, filled row     ``obs_merge``
@@ -644,9 +673,10 @@ Target  Requirement                                  Measurement
         no drops while rows hit on chip              passes, then 100,000 events at
                                                      ``burst:32:32`` and 100,000 at ``every:2``.
                                                      Drops counted from ``obs_drop_o`` and
-                                                     ``EV_DROP_FULL``. A leg with accesses in
-                                                     sampled mode or a predict hit rate under
-                                                     0.95 is not a measurement.
+                                                     ``EV_DROP_FULL``, and shed requests from
+                                                     ``obs_acc``, and both must be zero. A leg
+                                                     with accesses in sampled mode or a predict
+                                                     hit rate under 0.95 is not a measurement.
 2       first prefetch within 12 cycles of a key     ``perf_latency``: after three passes of a
         event whose row is on chip                   1,024-node walk, events of the fourth pass
                                                      are offered one at a time. A key event with
@@ -674,7 +704,11 @@ Target  Requirement                                  Measurement
                                                      ``DATA_ACCESS`` is read every 1,024 events
                                                      of the uncorrelated phase, and accesses per
                                                      event in full mode are set against those in
-                                                     sampled mode.
+                                                     sampled mode. ``throttle_mid_epoch`` places
+                                                     the last warm pass so that the uncorrelated
+                                                     phase starts near the middle of an epoch,
+                                                     and entry is counted in events from the
+                                                     start of the phase over ``EPOCH_LEN``.
 ======  ===========================================  ============================================
 
 Every generator and perf run prints the figures below over the whole run and,
@@ -691,8 +725,8 @@ metadata bytes per demand byte     AXI bytes read and written over 64 bytes per
                                    type 0 and type 1 event
 row accesses per event             ``DATA_ACCESS`` over accepted events
 drops                              ``obs_drop_o`` pulses
-withheld                           ``obs_acc`` records with the withheld flag,
-                                   lines that were not made keys
+shed predicts, member trainings    shed flags of ``obs_acc``, with trainings of
+and new-key trainings              new keys told apart by the model
 full mode                          share of ``obs_acc`` records in full mode
 =================================  ==============================================
 
@@ -712,8 +746,8 @@ merged too old                     merges at an age of H or more, which add
                                    nothing to positions 1 to H
 stale and tag-miss merges          ``obs_merge`` outcomes
 predict misses in the metadata     ``PREDICT_MISS`` over ``PREDICTS``
-cache, shed predicts and           ``SHED_PREDICT``, ``SHED_TRAIN``
-trainings
+cache, shed predicts and           ``SHED_PREDICT``, ``SHED_TRAIN``,
+trainings                          ``SHED_TRAIN_NEW``
 metadata prefetching timeliness    ``MDPF_SENT``, ``MDPF_HIT``, ``MDPF_MISS``,
                                    ``MDPF_DROP_MSHR``, ``MDPF_DROP_WAIT``
 =================================  ==============================================
@@ -916,3 +950,79 @@ The 32 full-build runs took 2,587 s of CPU time with coverage, against about
 ``make test``. Running the suite once for both targets still costs less
 than running it again for coverage, which needs the same instrumented runs
 and a second full harness. A 2-core run of ``.ci/run`` was not made here.
+
+10.6 Runs of the shedding revision
+----------------------------------
+
+Sections 10.1 to 10.5 describe revision 9efb02f, which still withheld new
+keys. The runs below were made on the merge of this branch with the PC table
+change that inserts new keys at training (89ed035) and the metadata cache
+change that applies trainings to fill data (e383353). The full harness was
+built with ``make tb BUILD=full`` and each test was run alone from the test
+list, on the full build only. Tests of the list not named below were not
+run, and ``make test`` and ``make coverage`` were not run on this revision.
+The outcomes are listed below.
+
+======================  =======  ========  ========  ========  =====  =============  ======================
+Test                    Result   Coverage  Accuracy  Lateness  Drops  Shed (predict  Reason of a failure
+                                                                      member, new)
+======================  =======  ========  ========  ========  =====  =============  ======================
+smoke_listwalk          pass     0.560     0.846     0.699     0      0, 0, 0
+listwalk_ctx            pass     0.573     0.889     0.703     0      0, 0, 0
+tree_search             pass     0.507     0.442     0.443     0      0, 0, 0
+hash_chain              pass     0.485     0.393     0.477     0      0, 0, 0
+aliased                 pass     0.664     0.753     0.709     0      0, 0, 0
+drops_rows_off_chip     pass     0.000     0.000     0.000     0      8,267, 1,345,
+                                                                      3,914
+shed_slow_memory        pass     0.000     0.000     0.000     0      4,078, 276,
+                                                                      3,021
+self_successor_slow     pass     0.000     0.000     0.000     0      2,742, 824,
+                                                                      430
+registers               pass
+perf_throughput         pass     0.143     0.671     0.961     0      0, 0, 0
+perf_throttle           pass     0.180     0.858     0.724     0      516, 43, 0
+throttle_mid_epoch      fail     0.179     0.863     0.723     0      633, 40, 0     entry after 2.5 epochs
+invalidate_order        fail                                                         ``WB_DISCARD`` 7, model
+                                                                                     911
+flush_invalidate        fail                                                         ``WB_DISCARD`` 0, model
+                                                                                     263
+relearn_after_fence     fail                                                         ``WB_DISCARD`` 0, model
+                                                                                     871
+cold_start              timeout                                                      1,800 s limit reached
+                                                                                     after 503 s of CPU
+filter_rotation         timeout                                                      600 s limit reached
+                                                                                     after 90 s of CPU
+======================  =======  ========  ========  ========  =====  =============  ======================
+
+Coverage is back at the figures of revision ce04f16 (``listwalk_ctx`` 0.574,
+``tree_search`` 0.504, ``hash_chain`` 0.487, ``aliased`` 0.665) within 0.003
+on the four short workloads, and no request was shed on them. The cold walks
+with rows off chip shed requests of every kind and dropped no access. Their
+coverage over two passes is 0.000, against 0.014 for ``drops_rows_off_chip``
+on the revision that withheld new keys.
+
+The throttle figures are listed below. ``perf_throttle`` now meets all three
+targets, where the revision that withheld new keys cut data-array accesses
+only 2.6 times. With the uncorrelated phase started 8,192 events into an
+epoch, entry took 2.5 epochs, because the epoch of the change is not low and
+entry needs two low epochs running. This is case 39 of the review record.
+
+==================  ================  ===============================  ===========
+Test                Entry (epochs)    Data-array accesses per event,   Exit
+                                      full over sampled                (epochs)
+==================  ================  ===============================  ===========
+perf_throttle       2                 0.914 over 0.061 (15.0 times)    1
+throttle_mid_epoch  2.5, missed       0.889 over 0.062 (14.2 times)    1
+==================  ================  ===============================  ===========
+
+``perf_throughput`` dropped no event and shed no request in either leg with
+rows on chip. ``cold_start`` and ``filter_rotation`` reached their time limits
+while the machine ran at a load average of 20 to 30, after 503 s and 90 s of
+CPU time, so neither was decided and no ``cold_start`` figure was measured.
+
+Every failure on ``WB_DISCARD`` has the same cause. The design counts the
+dirty rows it discards from the writeback buffer but not the dirty rows that
+the invalidate walk drops from the cache, which the counter must also count.
+The model counts every row whose trained state never reached DRAM once per
+invalidate. No run diverged from the model in any record.
+

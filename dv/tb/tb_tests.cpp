@@ -270,7 +270,8 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   }
   printf("check  PMU counters against the model: %u compared (%s)\n", compared, with_model.c_str());
   printf("check  PMU counters not compared with the model: %s; they depend on cache contents and memory "
-         "timing%s\n",
+         "timing, and of them FILLS, WRITEBACKS, DRAM_READ_BYTES, DRAM_WRITE_BYTES and BUS_ERRORS are compared "
+         "with the AXI model%s\n",
          unchecked.c_str(), lockstep_.pmu_known(pmu::kWbDiscard) ? ""
                             : ", and WB_DISCARD is not known after a bus error or during an invalidate");
   return !failed();
@@ -445,7 +446,7 @@ void check_new_key_rows(Tb& tb, const Options& o) {
   unsigned rotate   = o.rotate > 0 ? unsigned(o.rotate) : 0x2000;
   const auto& accesses = tb.processed();
 
-  // One allocation of a PC entry: its accesses and key flags in order
+  // One allocation of a PC entry and its accesses
   struct Allocation {
     uint16_t pc = 0;
     uint8_t  part = 0;
@@ -1152,13 +1153,15 @@ int test_invalidate(Tb& tb, const Options& o) {
 // =============================================================================
 
 // A flush in pass 3 and an invalidate in pass 5, each written once trainings
-// are waiting on slow fills. The pass after each command must learn again,
-// which it cannot when the fence leaves filter members with untrained rows.
+// are waiting on slow fills. The completion clears the filter, so the next
+// pass makes its keys new again and the one after it must predict as well as
+// before the command. That fails when the fence leaves filter members with
+// untrained rows.
 int test_relearn(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
-  if (trace->passes() < 6) {
-    tb.fail("relearn needs a trace of at least 6 passes");
+  if (trace->passes() < 7) {
+    tb.fail("relearn needs a trace of at least 7 passes");
     return 1;
   }
   tb.reset();
@@ -1197,22 +1200,25 @@ int test_relearn(Tb& tb, const Options& o) {
   print_common(tb);
   print_passes(tb);
 
-  // Coverage of the pass after each command against the pass before it
+  // Coverage of the second pass after each command against the pass before it
   const auto& counts = tb.passes();
   auto coverage = [&](unsigned pass) {
     const Tb::PassCounts& c = counts[pass - 1];
     return ratio(double(c.useful), double(c.useful + c.misses));
   };
   for (const Command& command : commands) {
-    if (tb.failed() || counts.size() < command.pass + 1) break;
+    if (tb.failed() || counts.size() < command.pass + 2) break;
     double before = coverage(command.pass - 1);
-    double after  = coverage(command.pass + 1);
-    printf("check  %s in pass %u with %zu trainings outstanding: coverage %.3f in pass %u, %.3f in pass %u\n",
-           command.name, command.pass, command.pending, before, command.pass - 1, after, command.pass + 1);
+    double next   = coverage(command.pass + 1);
+    double after  = coverage(command.pass + 2);
+    printf("check  %s in pass %u with %zu trainings outstanding: coverage %.3f in pass %u, %.3f in pass %u, %.3f "
+           "in pass %u\n",
+           command.name, command.pass, command.pending, before, command.pass - 1, next, command.pass + 1, after,
+           command.pass + 2);
     if (before <= 0) {
       tb.flag(strf("pass %u before the %s learned nothing", command.pass - 1, command.name));
     } else if (after < 0.5 * before) {
-      tb.flag(strf("pass %u after the %s reached coverage %.3f, under half of the %.3f before it", command.pass + 1,
+      tb.flag(strf("pass %u after the %s reached coverage %.3f, under half of the %.3f before it", command.pass + 2,
                    command.name, after, before));
     }
   }
