@@ -520,7 +520,7 @@ short sampled mode   ``--test run --gen listwalk:nodes=2048:pcs=4:passes=3
 For section 8, ``make unit-model`` passed, and the full harness was built on
 the merge of the PC table and metadata cache changes of this round. It ran
 the top-level tests named in that section on the full build only, each in
-lockstep with the reference model, and none diverged from it.
+lockstep with the reference model, and no completed run diverged from it.
 ``cold_start`` timed out, and ``relearn_after_fence`` fails on the count of
 ``WB_DISCARD``. Figures are listed with the tests in
 *Wryneck-PF Top-Level Verification*, section 10.6. ``make test`` was

@@ -1024,5 +1024,5 @@ Every failure on ``WB_DISCARD`` has the same cause. The design counts the
 dirty rows it discards from the writeback buffer but not the dirty rows that
 the invalidate walk drops from the cache, which the counter must also count.
 The model counts every row whose trained state never reached DRAM once per
-invalidate. No run diverged from the model in any record.
+invalidate. No completed run diverged from the model in any record.
 
