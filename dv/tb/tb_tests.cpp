@@ -1005,6 +1005,20 @@ int test_walk(Tb& tb, const Options& o) {
   return 0;
 }
 
+// Rows of a partition that the model holds newer than DRAM, so dirty in the
+// cache or on their way to memory
+unsigned rows_newer_than_dram(Tb& tb, unsigned part) {
+  unsigned newer = 0;
+  for (uint32_t index : tb.rows_touched(part)) {
+    RowBytes expected = tb.lockstep().row(part, index);
+    RowBytes stored   = tb.mem().read_row(tb.part_base(part) + 64ull * index);
+    expected[63] &= 0x0f;
+    stored[63] &= 0x0f;
+    if (expected != stored) newer++;
+  }
+  return newer;
+}
+
 // Partition 1 fills evict the dirty rows of partition 0 while partition 0
 // is invalidated. The AXI model fails the run on any write of partition 0
 // raised on AW from the cycle after the command.
@@ -1016,6 +1030,15 @@ int test_invalidate(Tb& tb, const Options& o) {
   tb.configure();
   tb.write(reg::kIrqEnable, 0x0f);
 
+  // Error responses are held back until the command. An error before it
+  // invalidates partition 0 early and leaves no dirty row to discard.
+  AxiConfig quiet = o.axi;
+  quiet.error_read  = -1;
+  quiet.error_write = -1;
+  quiet.error_rate  = 0.0;
+  bool with_errors  = o.axi.error_read > 0 || o.axi.error_write > 0 || o.axi.error_rate > 0;
+  tb.mem().configure(quiet, o.seed);
+
   // Dirty rows of partition 0 in the cache
   tb.set_trace(dirty.get());
   run_traffic(tb);
@@ -1024,21 +1047,47 @@ int test_invalidate(Tb& tb, const Options& o) {
   // Fills of partition 1, then the invalidate in their midst
   tb.set_trace(fills.get());
   run_events(tb, 400);
+  unsigned dirty_rows = rows_newer_than_dram(tb, 0);
   tb.expect_walk(0);
   tb.write(reg::kCmd, 0u | 2u << 2);
   uint64_t command = tb.last_apb_edge();
+
+  // Errors from the command on, the Nth read or write counted from it
+  uint64_t errors_before = tb.counts().bus_errors;
+  if (with_errors) {
+    AxiConfig armed = o.axi;
+    if (armed.error_read > 0) armed.error_read += long(tb.mem().stats().reads);
+    if (armed.error_write > 0) armed.error_write += long(tb.mem().stats().writes);
+    tb.mem().configure(armed, o.seed + 2);
+  }
   wait_until(tb, [&] { return tb.walks_done() & 1; }, 400000, "invalidate completion");
+  uint64_t errors_in_walk = tb.counts().bus_errors - errors_before;
   uint32_t discarded = tb.read(reg::kPmu + 4 * pmu::kWbDiscard);
   uint32_t after     = tb.read(reg::kPmu + 4 * pmu::kWritebacks);
-  printf("check  invalidate at cycle %llu, completed by cycle %llu: %u dirty rows discarded, %u rows written "
-         "meanwhile, %llu partition 0 writes raised before the command and accepted after\n",
-         (unsigned long long)command, (unsigned long long)tb.now(), discarded, after - before,
-         (unsigned long long)tb.mem().stats().late_fenced);
+  printf("check  invalidate at cycle %llu, completed by cycle %llu: %u rows of partition 0 newer than DRAM at "
+         "the command, %u dirty rows discarded, %u rows written meanwhile, %llu error responses meanwhile, %llu "
+         "partition 0 writes raised before the command and accepted after\n",
+         (unsigned long long)command, (unsigned long long)tb.now(), dirty_rows, discarded, after - before,
+         (unsigned long long)errors_in_walk, (unsigned long long)tb.mem().stats().late_fenced);
+  if (!tb.failed() && dirty_rows == 0) {
+    tb.flag("invalidate: no row of partition 0 was newer than DRAM at the command, so none could be discarded");
+  }
   if (!tb.failed() && discarded == 0) {
     tb.flag("invalidate: no dirty row of partition 0 was discarded, so the ordering was not exercised");
   }
+  if (!tb.failed() && with_errors && errors_in_walk == 0) {
+    tb.flag("invalidate: no error response came while the invalidate was in progress");
+  }
   tb.clear_walks_done();
   tb.write(reg::kIrqStatus, 0x0f);
+
+  // Invalidates started by the errors, then the rest without errors
+  if (with_errors) {
+    wait_until(tb, [&] { return ((tb.read(reg::kStatus) >> 8) & 15) == 0; }, 400000, "every partition idle");
+    tb.mem().configure(quiet, o.seed + 3);
+    tb.clear_walks_done();
+    tb.write(reg::kIrqStatus, 0xff);
+  }
 
   run_traffic(tb);
   tb.pause(true);
@@ -1189,8 +1238,24 @@ int test_registers(Tb& tb, const Options&) {
 }  // namespace
 
 // =============================================================================
-// METHOD rewritten after the degree was lowered
+// METHOD and CTRL rewritten mid-run
 // =============================================================================
+
+// Deepest position held with confidence in the model's rows of the accesses
+// seen so far
+unsigned deepest_position(Tb& tb) {
+  unsigned deepest = 0;
+  for (unsigned part = 0; part < 4; part++) {
+    for (uint32_t index : tb.rows_touched(part)) {
+      RowBytes row = tb.lockstep().row(part, index);
+      for (unsigned j = 0; j < 11; j++) {
+        if (row_field(row, 44 * j + 41, 3) == 0) continue;
+        deepest = std::max(deepest, unsigned(row_field(row, 44 * j + 38, 3)) + 1);
+      }
+    }
+  }
+  return deepest;
+}
 
 int test_method(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
@@ -1199,29 +1264,65 @@ int test_method(Tb& tb, const Options& o) {
   tb.configure();
   tb.set_trace(trace.get());
 
-  // Same value as configure() wrote, so only the reload differs
-  uint32_t method = (o.hist & 15) | (o.sparsity & 15) << 4 | (o.batch & 7) << 8 | (o.degree & 7) << 12 |
-                    uint32_t(o.thin_frac >= 0 ? o.thin_frac : 2) << 16 |
-                    uint32_t(o.prune_limit >= 0 ? o.prune_limit : 4) << 20;
+  // DEGREE keeps its configured value, so only the reload changes it
+  auto method_with = [&](unsigned hist) {
+    return (hist & 15) | (o.sparsity & 15) << 4 | (o.batch & 7) << 8 | (o.degree & 7) << 12 |
+           uint32_t(o.thin_frac >= 0 ? o.thin_frac : 2) << 16 |
+           uint32_t(o.prune_limit >= 0 ? o.prune_limit : 4) << 20;
+  };
+  const unsigned histories[] = {6, 2, 8, 3};
   unsigned configured = std::clamp<unsigned>(o.degree, 1, 4);
+  uint32_t ctrl       = tb.read(reg::kCtrl);
   unsigned rewrites   = 0;
   for (unsigned round = 0; round < 4 && !tb.failed(); round++) {
     wait_until(tb, [&] { return tb.traffic_done() || (!tb.sampled() && tb.degree() < configured); }, 4000000,
                "a lowered degree in full mode");
     if (tb.failed() || tb.traffic_done()) break;
-    unsigned before = tb.degree();
-    tb.write(reg::kMethod, method);
+
+    // New HIST and the other ordering
+    unsigned hist    = histories[round];
+    unsigned before  = tb.degree();
+    unsigned deepest = deepest_position(tb);
+    uint64_t batches = tb.lockstep().batches();
+    tb.write(reg::kMethod, method_with(hist));
+    ctrl ^= 1u << 2;
+    tb.write(reg::kCtrl, ctrl);
     tb.run(4);
-    printf("check  METHOD rewritten with DEGREE %u at degree %u, degree %u four cycles later\n", configured,
-           before, tb.degree());
+    printf("check  METHOD rewritten with HIST %u and DEGREE %u at degree %u, degree %u four cycles later; "
+           "ORDER_CTX now %u\n", hist, configured, before, tb.degree(), (ctrl >> 2) & 1);
     if (!tb.sampled() && tb.degree() != configured && tb.degree() >= before) {
       tb.flag(strf("degree %u after METHOD was rewritten with DEGREE %u", tb.degree(), configured));
     }
+    uint32_t method_read = tb.read(reg::kMethod);
+    uint32_t ctrl_read   = tb.read(reg::kCtrl);
+    if (method_read != method_with(hist)) {
+      tb.flag(strf("METHOD reads 0x%08x after a write of 0x%08x", method_read, method_with(hist)));
+    }
+    if (ctrl_read != ctrl) tb.flag(strf("CTRL reads 0x%02x after a write of 0x%02x", ctrl_read, ctrl));
     rewrites++;
+
+    // Batches and rows under the new values, both compared with the model
     run_events(tb, 2000);
+    uint64_t compared = tb.lockstep().batches() - batches;
+    unsigned deeper   = deepest_position(tb);
+    printf("check  %llu batches compared with the model since the rewrite; deepest row position %u before, "
+           "%u after\n", (unsigned long long)compared, deepest, deeper);
+    if (tb.failed()) break;
+    if (compared == 0) tb.flag(strf("no batch compared with the model after HIST %u was written", hist));
+    if (hist > deepest && deeper <= deepest) {
+      tb.flag(strf("HIST raised to %u, and no row gained a position beyond %u", hist, deepest));
+    }
   }
-  if (!tb.failed() && rewrites == 0) tb.flag("the degree was never lowered in full mode, so no reload was tried");
+  if (!tb.failed() && rewrites == 0) tb.flag("the degree was never lowered in full mode, so no rewrite was tried");
   run_traffic(tb);
+
+  // Rows trained under every HIST, in DRAM after a flush
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  for (unsigned part = 0; part < 4 && !tb.failed(); part++) {
+    if (tb.rows_touched(part).empty()) continue;
+    if (flush_partition(tb, part)) compare_partition(tb, part, "flush");
+  }
   finish_run(tb);
   print_common(tb);
   return 0;
@@ -1272,6 +1373,308 @@ int test_part_move(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Decay with an epoch end after every event
+// =============================================================================
+
+// Trainings seen in the model's rows, sorted by what decay had done to the
+// row before them
+struct DecayWatch {
+  std::unordered_map<uint64_t, RowBytes> last;
+  unsigned written   = 0;
+  unsigned retrained = 0;
+  unsigned emptied   = 0;
+
+  static unsigned peak(const RowBytes& row) {
+    unsigned highest = 0;
+    for (unsigned j = 0; j < 11; j++) highest = std::max(highest, unsigned(row_field(row, 44 * j + 41, 3)));
+    return highest;
+  }
+
+  void poll(Tb& tb) {
+    for (unsigned part = 0; part < 4; part++) {
+      for (uint32_t index : tb.rows_touched(part)) {
+        RowBytes row = tb.lockstep().row(part, index);
+        auto found   = last.emplace(uint64_t(part) << 32 | index, row);
+        if (found.second || found.first->second == row) continue;
+        const RowBytes& old = found.first->second;
+        written++;
+
+        // Same key, aged by at least one decay epoch, with confidence to lose
+        unsigned elapsed  = unsigned(row_field(row, 504, 4) - row_field(old, 504, 4)) & 15;
+        bool     same_key = row_field(row, 484, 20) == row_field(old, 484, 20);
+        unsigned old_peak = peak(old);
+        if (same_key && elapsed > 0 && old_peak > 0) {
+          if (peak(row) > 0) retrained++;
+          if ((old_peak >> std::min(elapsed, 3u)) == 0) emptied++;
+        }
+        found.first->second = row;
+      }
+    }
+  }
+};
+
+int test_decay(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+  if (!tb.feature(2)) {
+    tb.fail("decay is not built in, so no row can be decayed");
+    return 1;
+  }
+  Window begin = snapshot(tb);
+  tb.set_trace(trace.get());
+
+  DecayWatch watch;
+  while (!tb.failed() && !tb.traffic_done()) {
+    tb.step();
+    watch.poll(tb);
+  }
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  watch.poll(tb);
+  Window end = snapshot(tb);
+
+  for (unsigned part = 0; part < 4 && !tb.failed(); part++) {
+    if (tb.rows_touched(part).empty()) continue;
+    if (flush_partition(tb, part)) compare_partition(tb, part, "flush");
+  }
+  finish_run(tb);
+  print_common(tb);
+  Figures whole = figures_between(begin, end);
+  print_figures("whole", whole);
+  print_limits("whole", begin, end);
+  printf("check  decay: %u row writes in the model, %u of a row aged by decay that still held confidence after "
+         "the training, %u of a row that decay had emptied\n", watch.written, watch.retrained, watch.emptied);
+  if (tb.failed()) return 0;
+  if (whole.useful == 0) tb.flag("decay: coverage 0, no prefetched line was used");
+  if (watch.retrained == 0) tb.flag("decay: no row was decayed and trained again");
+  return 0;
+}
+
+// =============================================================================
+// Moving a partition with metadata prefetches in flight at its disable
+// =============================================================================
+
+struct MdpfCounts {
+  uint32_t sent = 0;
+  uint32_t hit  = 0;
+  uint32_t miss = 0;
+
+  bool operator==(const MdpfCounts& other) const {
+    return sent == other.sent && hit == other.hit && miss == other.miss;
+  }
+};
+
+MdpfCounts read_mdpf(Tb& tb) {
+  MdpfCounts counts;
+  counts.sent = tb.read(reg::kPmu + 4 * pmu::kMdpfSent);
+  counts.hit  = tb.read(reg::kPmu + 4 * pmu::kMdpfHit);
+  counts.miss = tb.read(reg::kPmu + 4 * pmu::kMdpfMiss);
+  return counts;
+}
+
+// Every DRAM row of a partition's region at the given base, and every row its
+// accesses could have trained, against the model's row
+void compare_region(Tb& tb, unsigned part, uint64_t base, const char* after) {
+  std::unordered_set<uint32_t> rows;
+  for (const auto& entry : tb.mem().rows()) {
+    uint64_t address = entry.first << 6;
+    if (tb.mem().part_of(address) == int(part)) rows.insert(uint32_t((address - base) >> 6));
+  }
+  for (uint32_t index : tb.rows_touched(part)) rows.insert(index);
+  unsigned compared = 0, differ = 0;
+  for (uint32_t index : rows) {
+    RowBytes expected = tb.lockstep().row(part, index);
+    RowBytes stored   = tb.mem().read_row(base + 64ull * index);
+    expected[63] &= 0x0f;
+    stored[63] &= 0x0f;
+    compared++;
+    if (expected != stored && differ++ == 0) {
+      tb.flag(strf("after %s, row %u of partition %u in DRAM is {%s}, the model has {%s}", after, index, part,
+                   row_text(stored).c_str(), row_text(expected).c_str()));
+    }
+  }
+  printf("check  %s of partition %u: %u rows compared with the model, %u differ\n", after, part, compared, differ);
+}
+
+int test_part_move_mdpf(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+  if (!tb.feature(0)) {
+    tb.fail("metadata prefetching is not built in, so none can be in flight");
+    return 1;
+  }
+  tb.write(reg::kIrqEnable, 0x0f);
+  tb.set_trace(trace.get());
+
+  // Rows learned over two passes
+  tb.stop_at(2);
+  run_traffic(tb);
+  tb.stop_at(0);
+
+  // Disable just after a metadata prefetch read DRAM, which memory holds
+  // for 300 cycles or more
+  const unsigned part   = 0;
+  uint32_t       cfg    = reg::kPartCfg + part * reg::kPartStride;
+  unsigned       size   = tb.part_size(part);
+  uint32_t       misses = tb.read(reg::kPmu + 4 * pmu::kMdpfMiss);
+  bool           caught = false;
+  while (!tb.failed() && !tb.traffic_done()) {
+    uint32_t now_misses = tb.read(reg::kPmu + 4 * pmu::kMdpfMiss);
+    if (now_misses != misses && tb.mem().reads_outstanding() > 0) {
+      caught = true;
+      break;
+    }
+    misses = now_misses;
+  }
+  if (!caught) {
+    if (!tb.failed()) tb.flag("no metadata prefetch read DRAM before the trace ended");
+    finish_run(tb);
+    print_common(tb);
+    return 0;
+  }
+  tb.pause(true);
+  tb.write(cfg, size << 8);
+  uint64_t disabled_at = tb.last_apb_edge();
+  unsigned reads       = tb.mem().reads_outstanding();
+
+  // Rows of predicts in flight still merge and issue lines of the partition
+  tb.run(8);
+  MdpfCounts settled = read_mdpf(tb);
+  tb.run(2000);
+  MdpfCounts disabled = read_mdpf(tb);
+
+  // Invalidate, so the partition is clean
+  tb.expect_walk(part);
+  tb.write(reg::kCmd, part | 2u << 2);
+  wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "invalidate completion");
+  tb.clear_walks_done();
+  tb.write(reg::kIrqStatus, 0x0f);
+  tb.run(64);
+  MdpfCounts clean = read_mdpf(tb);
+  printf("check  partition %u disabled at cycle %llu with %u reads outstanding; metadata prefetches sent, hit "
+         "and read DRAM: %u %u %u after 8 cycles, %u %u %u after 2,000, %u %u %u once clean\n",
+         part, (unsigned long long)disabled_at, reads, settled.sent, settled.hit, settled.miss, disabled.sent,
+         disabled.hit, disabled.miss, clean.sent, clean.hit, clean.miss);
+  if (!tb.failed() && !(clean == settled)) {
+    tb.flag(strf("metadata prefetches made while partition %u was disabled: %u sent, %u hit, %u read DRAM", part,
+                 clean.sent - settled.sent, clean.hit - settled.hit, clean.miss - settled.miss));
+  }
+
+  // Moved 64 MB up with SIZE written again, then enabled on the same lines
+  uint64_t old_base = tb.part_base(part);
+  uint64_t new_base = old_base + (1ull << 26);
+  tb.write(cfg - 8, uint32_t(new_base & 0xffffffc0u));
+  tb.write(cfg - 4, uint32_t(new_base >> 32) & 0xfff);
+  tb.write(cfg, size << 8);
+  tb.mem().set_region(part, new_base, size);
+  uint32_t base_read = tb.read(cfg - 8);
+  if (base_read != uint32_t(new_base & 0xffffffc0u)) {
+    tb.flag(strf("PART_BASE_LO reads 0x%08x after the move to 0x%08x", base_read, uint32_t(new_base)));
+  }
+  tb.write(cfg, size << 8 | 1);
+  tb.pause(false);
+  run_traffic(tb);
+
+  // Rows in the new region after a flush
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  tb.write(reg::kIrqEnable, 0x0f);
+  tb.expect_walk(part);
+  tb.write(reg::kCmd, part | 1u << 2);
+  wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "flush completion");
+  tb.clear_walks_done();
+  tb.write(reg::kIrqStatus, 1u << part);
+  if (!tb.failed()) tb.drain();
+  if (!tb.failed()) compare_region(tb, part, new_base, "move and flush");
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
+// Predict fills held across several sampled-mode entries
+// =============================================================================
+
+int test_sampled_fill(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+
+  // Reads in issue order, with the mode and the entries into sampled mode
+  // counted at issue
+  struct Read {
+    uint64_t entries;
+    bool     sampled;
+  };
+  std::deque<Read> reads;
+  uint64_t entries = 0, issued = 0, retired = 0, last_change = 0;
+  bool     sampled = false;
+  auto     chained = tb.mem().on_read;
+  tb.mem().on_read = [&](uint64_t address, uint64_t now) {
+    if (chained) chained(address, now);
+    reads.push_back({entries, tb.sampled()});
+    issued++;
+  };
+
+  // Fills issued in full mode and back in full mode, by entries spanned.
+  // Reads are retired in issue order, which a fixed memory latency keeps to
+  // within a few cycles, so returns close to a mode change are left out.
+  std::map<uint64_t, uint64_t> spans;
+  uint64_t near_change = 0;
+  auto account = [&] {
+    if (tb.sampled() != sampled) {
+      sampled = tb.sampled();
+      if (sampled) entries++;
+      last_change = tb.now();
+    }
+    uint64_t done = issued - tb.mem().reads_outstanding();
+    for (; retired < done && !reads.empty(); retired++) {
+      Read read = reads.front();
+      reads.pop_front();
+      if (read.sampled || sampled || entries == read.entries) continue;
+      if (tb.now() - last_change < 16) {
+        near_change++;
+        continue;
+      }
+      spans[entries - read.entries]++;
+    }
+  };
+
+  tb.set_trace(trace.get());
+  while (!tb.failed() && !tb.traffic_done()) {
+    tb.step();
+    account();
+  }
+  tb.pause(true);
+  wait_until(tb, [&] {
+    account();
+    return tb.quiet();
+  }, 400000, "the last fill");
+  finish_run(tb);
+  tb.mem().on_read = chained;
+  print_common(tb);
+
+  uint64_t four_or_more = 0;
+  std::string histogram;
+  for (const auto& span : spans) {
+    histogram += strf(" %llu:%llu", (unsigned long long)span.first, (unsigned long long)span.second);
+    if (span.first >= 4) four_or_more += span.second;
+  }
+  printf("check  fills issued in full mode and returned in full mode, by sampled-mode entries spanned "
+         "(entries:fills):%s; %llu returned within 16 cycles of a mode change\n",
+         histogram.empty() ? " none" : histogram.c_str(), (unsigned long long)near_change);
+  if (!tb.failed() && four_or_more == 0) {
+    tb.flag("no fill issued in full mode was held across four or more sampled-mode entries");
+  }
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1295,6 +1698,9 @@ int run_test(Tb& tb, const Options& o) {
     {"registers",  test_registers},
     {"method",     test_method},
     {"part_move",  test_part_move},
+    {"decay",      test_decay},
+    {"part_move_mdpf", test_part_move_mdpf},
+    {"sampled_fill", test_sampled_fill},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {
