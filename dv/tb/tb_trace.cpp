@@ -413,6 +413,55 @@ private:
   Rng rng_;
 };
 
+// A list walk on one PC, each of its accesses followed by an uncorrelated
+// line on a second PC, so trainings that match and trainings that do not
+// arrive together
+class Blend : public TraceGen {
+public:
+  Blend(const TraceSpec& spec, uint64_t seed) : walk_(with_one_pc(spec), seed, false), rng_(seed ^ 0xb1e4dull) {
+    auto streams = make_streams(spec, 2, seed);
+    other_ = streams[1];
+    fresh_ = std::max<uint64_t>(1, spec.get("fresh", 1));
+    LinePool pool(seed ^ 0x40711ull);
+    hot_lines_ = pool.take(spec.get("hot", 0));
+  }
+
+  // The second PC takes one of the hot lines, whose rows stay on chip, and
+  // a fresh line every fresh-th turn
+  bool next(Access& access) override {
+    if (random_turn_) {
+      random_turn_ = false;
+      bool fresh   = hot_lines_.empty() || ++turns_ % fresh_ == 0;
+      access.line  = fresh ? rng_.next() & kLineMask : hot_lines_[rng_.range(0, hot_lines_.size() - 1)];
+      access.pc    = other_.pc;
+      access.part  = other_.part;
+      access.ns    = other_.ns;
+      return true;
+    }
+    if (!walk_.next(access)) return false;
+    random_turn_ = true;
+    return true;
+  }
+
+  unsigned pass() const override { return walk_.pass(); }
+  unsigned passes() const override { return walk_.passes(); }
+  uint64_t length() const override { return 2 * walk_.length(); }
+
+private:
+  static TraceSpec with_one_pc(TraceSpec spec) {
+    spec.options["pcs"] = "1";
+    return spec;
+  }
+
+  ListWalk              walk_;
+  Rng                   rng_;
+  StreamId              other_{};
+  std::vector<uint64_t> hot_lines_;
+  uint64_t              fresh_       = 1;
+  uint64_t              turns_       = 0;
+  bool                  random_turn_ = false;
+};
+
 }  // namespace
 
 // =============================================================================
@@ -477,6 +526,7 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
     {"random",     {"count", "pcs", "lines", "sameset", "part", "parts", "ns"}},
     {"phase",      {"warm", "count", "nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
     {"conflict",   {"lines", "passes", "part", "ns"}},
+    {"blend",      {"nodes", "passes", "chunk", "hot", "fresh", "part", "ns"}},
   };
   auto entry = known.find(spec.name);
   if (entry == known.end()) {
@@ -499,5 +549,6 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
   if (spec.name == "shared") return std::make_unique<SharedKey>(spec, seed);
   if (spec.name == "random") return std::make_unique<RandomLines>(spec, seed, 65536);
   if (spec.name == "conflict") return std::make_unique<SetConflict>(spec, seed);
+  if (spec.name == "blend") return std::make_unique<Blend>(spec, seed);
   return std::make_unique<Phased>(spec, seed);
 }
