@@ -138,6 +138,11 @@ Generator       Options                          Access pattern
                                                  then the same walk again
 ``conflict``    lines, passes                    a loop over lines whose rows
                                                  share one metadata cache set
+``blend``       nodes, passes, hot, fresh        a list walk on one PC, each
+                                                 access followed by one of a
+                                                 second PC to a hot line, or
+                                                 to a fresh line every
+                                                 ``fresh``-th time
 ==============  ===============================  ===============================
 
 Every generator also takes ``part``, ``parts`` (PCs spread over partitions)
@@ -475,37 +480,74 @@ cold_start             main     65,536-node walk of 32 PCs from reset, full
 registers              main     reset values, ``pslverr`` on unmapped addresses
                                 and read-only registers, legal ranges, base and
                                 size refused while enabled
-decay_every_cycle      main     rows of one cache set at one event per cycle
-                                with ``EPOCH_LEN`` 1, so an event follows every
-                                epoch end in the next cycle
+decay_every_cycle      main     a 64-line loop in bursts of 8 events with
+                                ``EPOCH_LEN`` 1, so an event follows every
+                                epoch end in the next cycle, and
+                                ``DECAY.SHIFT`` 7, so about half of the
+                                trainings meet a row aged by decay; a used
+                                prefetch and a row decayed and trained again
+                                are required
 batch_one_listwalk     main     k 1 on a list walk, so the allocating access
                                 triggers its batch
 batch_one_tree         main     k 1 on the tree generator
 sampled_short_epoch    main     ``EPOCH_LEN`` 1, with predicts issued before a
                                 sampled-mode entry returning after its exit
-method_rewrite         main     ``METHOD`` rewritten with the same value after
-                                the degree was lowered, the degree reloaded
+method_rewrite         main     ``METHOD`` rewritten with a new ``HIST`` (6, 2,
+                                8, then 3) and ``CTRL.ORDER_CTX`` flipped,
+                                each after the degree was lowered: the degree
+                                reloaded, batches compared after each write, a
+                                raised ``HIST`` deepening the model's rows, and
+                                every row compared after a flush
 part_move_unclean      main     a disabled partition with rows cached refuses
                                 base and size changes and an enable during its
                                 invalidate, and accepts them once clean
 bus_error_rate         main     random error responses (1 %), every error
                                 invalidate passed to the model
-invalidate_errors      main     invalidate of partition 0 with random error
-                                responses (0.5 %) at one event per cycle
+invalidate_errors      main     invalidate of partition 0 at one event per
+                                cycle with error responses from the command on
+                                (the second read after it, and 0.5 % at
+                                random) until every partition is idle. Rows of
+                                partition 0 are newer than DRAM at the
+                                command, ``WB_DISCARD`` is above zero and an
+                                error comes during the walk
 alias_burst_k4         main     aliased stream at k 4, l 4 in bursts, a line in
                                 both the trigger and merge batch of one access
+part_move_mdpf         main     partition 0 disabled just after a metadata
+                                prefetch read DRAM (300 to 400-cycle memory),
+                                then invalidated, moved 64 MB up and enabled.
+                                ``MDPF_SENT``, ``MDPF_HIT`` and ``MDPF_MISS``
+                                must not rise from 8 cycles after the disable
+                                until the partition is clean, and the walk
+                                goes on in lockstep under the new base
+sampled_fill           main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so
+                                fills issued in full mode return in full mode
+                                after several sampled-mode entries; at least
+                                one must span four or more entries
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
 perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
 perf_throttle          main     target 5
 =====================  =======  ==================================================
 
+``sampled_fill`` runs the ``blend`` generator, in which every access of a
+list walk on one PC is followed by an access of a second PC to one of 64 hot
+lines or, every fourth time, to a fresh line whose row is off chip. Matching
+and unmatched trainings then alternate and the mode changes often, while the
+predicts of fresh lines wait 1,500 cycles for their rows. The harness takes
+the sampled-mode entries from ``obs_sampled_o`` and retires the reads in
+issue order, which the fixed latency keeps to within a few cycles, so a read
+that returns within 16 cycles of a mode change is not counted. A predict of
+such a fill must be discarded without a record (interface 5.2), which the
+model checks.
+
 5.1 Builds
 ----------
 
 The smoke and main suites run on every build, each against the model built
 with the same features left out, because the model takes the build from the
-harness. Every test applies to every build. Five tests run on the full build
+harness. Every test applies to every build except two that need a feature:
+``decay_every_cycle`` does not run on ``no_decay`` and ``part_move_mdpf``
+does not run on ``no_mdpf``. Five tests run on the full build
 only, because the 20-minute budget of ``make test`` does not hold six copies
 of them: ``cold_start`` and the four perf tests. They can be run on any other
 build with ``make top-suite``, and their targets are stated for the block as
@@ -916,3 +958,38 @@ The 32 full-build runs took 2,587 s of CPU time with coverage, against about
 ``make test``. Running the suite once for both targets still costs less
 than running it again for coverage, which needs the same instrumented runs
 and a second full harness. A 2-core run of ``.ci/run`` was not made here.
+
+10.6 Tests of this revision
+---------------------------
+
+The five tests below were added or changed in this revision. Each was run
+alone on the full build from the command line of the test list, and not yet
+through ``make test`` or on the other builds. The results on the RTL of
+revision 3ac8b06 are listed below.
+
+=====================  ======  ====================================================
+Test                   Result  Figures
+=====================  ======  ====================================================
+invalidate_errors      pass    888 rows of partition 0 newer than DRAM at the
+                               command, ``WB_DISCARD`` 4, one error response
+                               during the walk, 15,850 rows compared after it
+decay_every_cycle      pass    coverage 0.096, 1,918 row writes in the model, 944
+                               of them to a row aged by decay that kept
+                               confidence
+method_rewrite         pass    four rewrites (``HIST`` 6, 2, 8, 3), 301 to 1,081
+                               batches compared after each, deepest row position
+                               4 to 6 and 6 to 8 after the raises, 4,063 rows
+                               compared after a flush
+part_move_mdpf         pass    9 reads outstanding at the disable, no metadata
+                               prefetch made after it, 8,080 rows compared in
+                               the new region
+sampled_fill           fail    a fill spanning four entries, then an ``obs_merge``
+                               record (stale) for a predict the model had
+                               discarded at the entry (seq 3181)
+=====================  ======  ====================================================
+
+``part_move_mdpf`` made no metadata prefetch after the disable on this RTL
+either, so it does not yet reach the case of interface 4.9 that the RTL of
+this revision gets wrong. ``invalidate_errors`` no longer misses its case
+and passes, so it left the known failures. ``sampled_fill`` is listed there
+with its divergence.
