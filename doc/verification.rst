@@ -963,33 +963,38 @@ and a second full harness. A 2-core run of ``.ci/run`` was not made here.
 ---------------------------
 
 The five tests below were added or changed in this revision. Each was run
-alone on the full build from the command line of the test list, and not yet
-through ``make test`` or on the other builds. The results on the RTL of
-revision 3ac8b06 are listed below.
+alone on the full build from the command line of the test list, on the RTL
+of revision 3ac8b06 and on that revision with the metadata cache fixes of
+revision 3a07e68 merged. They were not yet run through ``make test`` or on
+the other builds. The results are listed below.
 
-=====================  ======  ====================================================
-Test                   Result  Figures
-=====================  ======  ====================================================
-invalidate_errors      pass    888 rows of partition 0 newer than DRAM at the
-                               command, ``WB_DISCARD`` 4, one error response
-                               during the walk, 15,850 rows compared after it
-decay_every_cycle      pass    coverage 0.096, 1,918 row writes in the model, 944
-                               of them to a row aged by decay that kept
-                               confidence
-method_rewrite         pass    four rewrites (``HIST`` 6, 2, 8, 3), 301 to 1,081
-                               batches compared after each, deepest row position
-                               4 to 6 and 6 to 8 after the raises, 4,063 rows
-                               compared after a flush
-part_move_mdpf         pass    9 reads outstanding at the disable, no metadata
-                               prefetch made after it, 8,080 rows compared in
-                               the new region
-sampled_fill           fail    a fill spanning four entries, then an ``obs_merge``
-                               record (stale) for a predict the model had
-                               discarded at the entry (seq 3181)
-=====================  ======  ====================================================
+=====================  =======  =======  ============================================
+Test                   3ac8b06  3a07e68  Figures
+=====================  =======  =======  ============================================
+invalidate_errors      pass     pass     888 rows of partition 0 newer than DRAM at
+                                         the command, one error response during the
+                                         walk, ``WB_DISCARD`` 4 on 3ac8b06 and 879 on
+                                         3a07e68, 15,850 rows compared after the walk
+decay_every_cycle      pass     pass     coverage 0.096, 1,918 row writes in the
+                                         model, 944 of them to a row aged by decay
+                                         that kept confidence
+method_rewrite         pass     pass     four rewrites (``HIST`` 6, 2, 8, 3), 301 to
+                                         1,081 batches compared after each, deepest
+                                         row position 4 to 6 and 6 to 8 after the
+                                         raises, 4,063 rows compared after a flush
+part_move_mdpf         pass     pass     9 reads outstanding at the disable, no
+                                         metadata prefetch made after it, 8,080 rows
+                                         compared in the new region
+sampled_fill           fail     not run  a fill spanning four entries, then an
+                                         ``obs_merge`` record (stale) for a predict
+                                         that the model had discarded at the entry
+                                         (seq 3181)
+=====================  =======  =======  ============================================
 
-``part_move_mdpf`` made no metadata prefetch after the disable on this RTL
-either, so it does not yet reach the case of interface 4.9 that the RTL of
-this revision gets wrong. ``invalidate_errors`` no longer misses its case
-and passes, so it left the known failures. ``sampled_fill`` is listed there
-with its divergence.
+``part_move_mdpf`` made no metadata prefetch after the disable on 3ac8b06
+either, so it does not reach the case of interface 4.9 that 3ac8b06 gets
+wrong. The stimulus was also tried with memory of 60 to 100 cycles and with
+the default latency at S 2, with the same outcome. ``invalidate_errors`` no
+longer misses its case and passes, so it left the known failures.
+``sampled_fill`` is listed there with its divergence. It was not run on a
+branch with the fix of interface 5.2, because none was available.
