@@ -998,3 +998,38 @@ the default latency at S 2, with the same outcome. ``invalidate_errors`` no
 longer misses its case and passes, so it left the known failures.
 ``sampled_fill`` is listed there with its divergence. It was not run on a
 branch with the fix of interface 5.2, because none was available.
+
+10.7 Lateness of the perf_listwalk window
+-----------------------------------------
+
+Lateness in the ``perf_listwalk`` window rose from 0.630 on revision ce04f16
+to 0.711 on revision 3ac8b06. Both were run again from the command line of
+the test, on harnesses without coverage. The run of 3ac8b06 had the metadata
+cache fixes of 3a07e68 merged and gave the window figures of 10.3 exactly.
+The window figures of the two runs are listed below.
+
+============================================  ========  ========
+Window figure (passes 9 to 16)                ce04f16   3ac8b06
+============================================  ========  ========
+prefetched hits                               98,725    94,369
+of them late                                  62,224    67,139
+of them in time                               36,501    27,230
+cycles with a line ready and no credit        36,567    7,910
+lines dropped as stale                        120       2
+rows merged from DRAM, mean age               42,161,   43,653,
+                                              1.88      1.76
+merges with a tag miss                        45,651    48,802
+predicts issued, shed                         87,953,   92,598,
+                                              122,338   99,556
+trainings issued, shed                        85,249,   90,626,
+                                              125,042   101,524
+============================================  ========  ========
+
+Prefetched hits in time fell by a quarter and late ones rose by 8%, while
+the issue stage waited far less for credits, fewer lines went stale and rows
+merged younger, so the delay is not in the issue stage or in the metadata
+reads. Over the whole run the keys fell from 393,284 to 296,954, and
+48,367 lines were withheld from becoming new keys on 3ac8b06. Fewer keys,
+and so fewer rows merged right at a key, would explain prefetches that come
+closer to their demand, but the revisions between the two were not run one
+by one, so the cause was not traced.
