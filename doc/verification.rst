@@ -1029,7 +1029,6 @@ Prefetched hits in time fell by a quarter and late ones rose by 8%, while
 the issue stage waited far less for credits, fewer lines went stale and rows
 merged younger, so the delay is not in the issue stage or in the metadata
 reads. Over the whole run the keys fell from 393,284 to 296,954, and
-48,367 lines were withheld from becoming new keys on 3ac8b06. Fewer keys,
-and so fewer rows merged right at a key, would explain prefetches that come
-closer to their demand, but the revisions between the two were not run one
-by one, so the cause was not traced.
+48,367 lines were withheld from becoming new keys on 3ac8b06, but the rows
+merged in the window did not fall. The revisions between the two were not
+run one by one, so the cause was not traced.
