@@ -140,6 +140,11 @@ Generator       Options                          Access pattern
                                                  then the same walk again
 ``conflict``    lines, passes                    a loop over lines whose rows
                                                  share one metadata cache set
+``blend``       nodes, passes, hot, fresh        a list walk on one PC, each
+                                                 access followed by one of a
+                                                 second PC to a hot line, or
+                                                 to a fresh line every
+                                                 ``fresh``-th time
 ==============  ===============================  ===============================
 
 Every generator also takes ``part``, ``parts`` (PCs spread over partitions)
@@ -494,23 +499,36 @@ cold_start             main     65,536-node walk of 32 PCs from reset, full
 registers              main     reset values, ``pslverr`` on unmapped addresses
                                 and read-only registers, legal ranges, base and
                                 size refused while enabled
-decay_every_cycle      main     rows of one cache set at one event per cycle
-                                with ``EPOCH_LEN`` 1, so an event follows every
-                                epoch end in the next cycle
+decay_every_cycle      main     a 64-line loop in bursts of 8 events with
+                                ``EPOCH_LEN`` 1, so an event follows every
+                                epoch end in the next cycle, and
+                                ``DECAY.SHIFT`` 7, so about half of the
+                                trainings meet a row aged by decay; a used
+                                prefetch and a row decayed and trained again
+                                are required
 batch_one_listwalk     main     k 1 on a list walk, so the allocating access
                                 triggers its batch
 batch_one_tree         main     k 1 on the tree generator
 sampled_short_epoch    main     ``EPOCH_LEN`` 1, with predicts issued before a
                                 sampled-mode entry returning after its exit
-method_rewrite         main     ``METHOD`` rewritten with the same value after
-                                the degree was lowered, the degree reloaded
+method_rewrite         main     ``METHOD`` rewritten with a new ``HIST`` (6, 2,
+                                8, then 3) and ``CTRL.ORDER_CTX`` flipped,
+                                each after the degree was lowered: the degree
+                                reloaded, batches compared after each write, a
+                                raised ``HIST`` deepening the model's rows, and
+                                every row compared after a flush
 part_move_unclean      main     a disabled partition with rows cached refuses
                                 base and size changes and an enable during its
                                 invalidate, and accepts them once clean
 bus_error_rate         main     random error responses (1 %), every error
                                 invalidate passed to the model
-invalidate_errors      main     invalidate of partition 0 with random error
-                                responses (0.5 %) at one event per cycle
+invalidate_errors      main     invalidate of partition 0 at one event per
+                                cycle with error responses from the command on
+                                (the second read after it, and 0.5 % at
+                                random) until every partition is idle. Rows of
+                                partition 0 are newer than DRAM at the
+                                command, ``WB_DISCARD`` is above zero and an
+                                error comes during the walk
 alias_burst_k4         main     aliased stream at k 4, l 4 in bursts, a line in
                                 both the trigger and merge batch of one access
 relearn_after_fence    main     a flush in pass 3 and an invalidate in pass 5 of
@@ -521,6 +539,17 @@ relearn_after_fence    main     a flush in pass 3 and an invalidate in pass 5 of
                                 before it
 self_successor_slow    main     self-successor walk at H 4 and S 4 with
                                 400-cycle fills
+part_move_mdpf         main     partition 0 disabled just after a metadata
+                                prefetch read DRAM (300 to 400-cycle memory),
+                                then invalidated, moved 64 MB up and enabled.
+                                ``MDPF_SENT``, ``MDPF_HIT`` and ``MDPF_MISS``
+                                must not rise from 8 cycles after the disable
+                                until the partition is clean, and the walk
+                                goes on in lockstep under the new base
+sampled_fill           main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so
+                                fills issued in full mode return in full mode
+                                after several sampled-mode entries; at least
+                                one must span four or more entries
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
 perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
@@ -528,6 +557,17 @@ perf_throttle          main     target 5
 throttle_mid_epoch     main     target 5 with the uncorrelated phase started
                                 8,192 events into an epoch
 =====================  =======  ==================================================
+
+``sampled_fill`` runs the ``blend`` generator, in which every access of a
+list walk on one PC is followed by an access of a second PC to one of 64 hot
+lines or, every fourth time, to a fresh line whose row is off chip. Matching
+and unmatched trainings then alternate and the mode changes often, while the
+predicts of fresh lines wait 1,500 cycles for their rows. The harness takes
+the sampled-mode entries from ``obs_sampled_o`` and retires the reads in
+issue order, which the fixed latency keeps to within a few cycles, so a read
+that returns within 16 cycles of a mode change is not counted. A predict of
+such a fill must be discarded without a record (interface 5.2), which the
+model checks.
 
 5.1 Builds
 ----------
@@ -552,8 +592,7 @@ so every main test runs on the full build and on at least one reduced build.
 A new test in the list joins this selection without any change to the
 makefiles. The feature tests of each build are listed below.
 
-============  =================================================================
-Build         Feature tests
+============  ==========================================================Build         Feature tests
 ============  =================================================================
 ``no_mdpf``   registers, no_probe_ctrl, replay_slow_fill, pc_set_thrash,
               mshr_new_keys, drops_rows_off_chip
@@ -573,6 +612,18 @@ there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
 is 233 runs at present against 130 in ``make test``. It is not part of CI and
 must pass before a release.
+=======
+The smoke and main suites run on every build, each against the model built
+with the same features left out, because the model takes the build from the
+harness. Every test applies to every build except two that need a feature:
+``decay_every_cycle`` does not run on ``no_decay`` and ``part_move_mdpf``
+does not run on ``no_mdpf``. Five tests run on the full build
+only, because the 20-minute budget of ``make test`` does not hold six copies
+of them: ``cold_start`` and the four perf tests. They can be run on any other
+build with ``make top-suite``, and their targets are stated for the block as
+shipped. A test that sets a ``CTRL`` bit of a feature that is left out
+(``no_probe_ctrl`` on ``no_probe`` and ``no_mdpf``) runs with the feature
+absent, which the model follows.
 
 6. Cover points
 ===============
@@ -1049,8 +1100,7 @@ list, on the full build only. Tests of the list not named below were not
 run, and ``make test`` and ``make coverage`` were not run on this revision.
 The outcomes are listed below.
 
-======================  =======  ========  ========  ========  =====  =============  ======================
-Test                    Result   Coverage  Accuracy  Lateness  Drops  Shed (predict  Reason of a failure
+======================  =======  ========  ========  ========  =====  =============  ===============Test                    Result   Coverage  Accuracy  Lateness  Drops  Shed (predict  Reason of a failure
                                                                       member, new)
 ======================  =======  ========  ========  ========  =====  =============  ======================
 smoke_listwalk          pass     0.560     0.846     0.699     0      0, 0, 0
@@ -1121,3 +1171,79 @@ the invalidate walk drops from the cache, which the counter must also count.
 The model counts every row whose trained state never reached DRAM once per
 invalidate. No completed run diverged from the model in any record.
 
+=======
+and a second full harness. A 2-core run of ``.ci/run`` was not made here.
+
+10.6 Tests of this revision
+---------------------------
+
+The five tests below were added or changed in this revision. Each was run
+alone on the full build from the command line of the test list, on the RTL
+of revision 3ac8b06 and on that revision with the metadata cache fixes of
+revision 3a07e68 merged. They were not yet run through ``make test`` or on
+the other builds. The results are listed below.
+
+=====================  =======  =======  ============================================
+Test                   3ac8b06  3a07e68  Figures
+=====================  =======  =======  ============================================
+invalidate_errors      pass     pass     888 rows of partition 0 newer than DRAM at
+                                         the command, one error response during the
+                                         walk, ``WB_DISCARD`` 4 on 3ac8b06 and 879 on
+                                         3a07e68, 15,850 rows compared after the walk
+decay_every_cycle      pass     pass     coverage 0.096, 1,918 row writes in the
+                                         model, 944 of them to a row aged by decay
+                                         that kept confidence
+method_rewrite         pass     pass     four rewrites (``HIST`` 6, 2, 8, 3), 301 to
+                                         1,081 batches compared after each, deepest
+                                         row position 4 to 6 and 6 to 8 after the
+                                         raises, 4,063 rows compared after a flush
+part_move_mdpf         pass     pass     9 reads outstanding at the disable, no
+                                         metadata prefetch made after it, 8,080 rows
+                                         compared in the new region
+sampled_fill           fail     not run  a fill spanning four entries, then an
+                                         ``obs_merge`` record (stale) for a predict
+                                         that the model had discarded at the entry
+                                         (seq 3181)
+=====================  =======  =======  ============================================
+
+``part_move_mdpf`` made no metadata prefetch after the disable on 3ac8b06
+either, so it does not reach the case of interface 4.9 that 3ac8b06 gets
+wrong. The stimulus was also tried with memory of 60 to 100 cycles and with
+the default latency at S 2, with the same outcome. ``invalidate_errors`` no
+longer misses its case and passes, so it left the known failures.
+``sampled_fill`` is listed there with its divergence. It was not run on a
+branch with the fix of interface 5.2, because none was available.
+
+10.7 Lateness of the perf_listwalk window
+-----------------------------------------
+
+Lateness in the ``perf_listwalk`` window rose from 0.630 on revision ce04f16
+to 0.711 on revision 3ac8b06. Both were run again from the command line of
+the test, on harnesses without coverage. The run of 3ac8b06 had the metadata
+cache fixes of 3a07e68 merged and gave the window figures of 10.3 exactly.
+The window figures of the two runs are listed below.
+
+============================================  ========  ========
+Window figure (passes 9 to 16)                ce04f16   3ac8b06
+============================================  ========  ========
+prefetched hits                               98,725    94,369
+of them late                                  62,224    67,139
+of them in time                               36,501    27,230
+cycles with a line ready and no credit        36,567    7,910
+lines dropped as stale                        120       2
+rows merged from DRAM, mean age               42,161,   43,653,
+                                              1.88      1.76
+merges with a tag miss                        45,651    48,802
+predicts issued, shed                         87,953,   92,598,
+                                              122,338   99,556
+trainings issued, shed                        85,249,   90,626,
+                                              125,042   101,524
+============================================  ========  ========
+
+Prefetched hits in time fell by a quarter and late ones rose by 8%, while
+the issue stage waited far less for credits, fewer lines went stale and rows
+merged younger, so the delay is not in the issue stage or in the metadata
+reads. Over the whole run the keys fell from 393,284 to 296,954, and
+48,367 lines were withheld from becoming new keys on 3ac8b06, but the rows
+merged in the window did not fall. The revisions between the two were not
+run one by one, so the cause was not traced.

@@ -911,6 +911,7 @@ void Tb::drive() {
 // Pins from the current state, without advancing any model
 void Tb::apply_pins() {
   Vwry_top& t = *top_;
+  t.scan_mode_i = 0;
   t.ev_valid_i = ev_valid_;
   t.ev_i       = ev_valid_ ? ev_bits_ : ev_noise_;
 
