@@ -480,8 +480,61 @@ No.  Failing case                                 Severity  Fix                 
      from fill data that lack it.
 ==== ============================================ ========= ============================================ ==========================================
 
-9. Runs behind this record
-==========================
+9. Findings on the shedding specification
+=========================================
+
+The revised sections 3, 4.2, 4.3, 4.9, 5.2, 6.1, 7 and 8.6 of the interface
+datasheet were given alone to a reader who had no part in them. The cases
+below are those it showed. The fixes are in the datasheet.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+69   A dirty row waits in the writeback buffer    data      A row filled from the writeback buffer is    ``make unit-mdc`` case
+     and a training of it misses. The training              installed dirty when a training changed it   ``training_behind_fill_one_write``; top
+     is applied to the fill from the buffer, the            on its way in (section 6.1).                 ``invalidate_order`` and ``rows_same_set``
+     row is installed clean, and the buffered                                                            compare every row written
+     write sends the untrained data.
+70   A command completes while an access of its   learning  A command completes only once the PC table   top ``relearn_after_fence``,
+     partition, accepted before the fence, is               has processed every access of the partition  ``flush_invalidate``
+     still in the event pipeline. Its new-key               accepted before the fence (section 6.2).
+     training then inserts the key after the                The partition busy signals of the intake
+     filter clear.                                          and the PC table already cover them.
+71   A fill with an error beat reaches a waiting  data      A row with any error beat is never           top ``bus_error_read``,
+     predict or training in the cycles before the           installed, merged or trained, and its        ``bus_error_rate``
+     fence is raised.                                       waiters are discarded as fenced (6.3).
+72   Which in-flight accesses see a filter clear  ambiguity None. The order is free (section 6.4), and   Not covered: the tests clear the filter
+     is free, and ``obs_acc`` carries no key                the tests leave no access of a PC in flight  only while no access is in flight, and a
+     flag, so the model cannot follow an access             across a clear.                              run that meets such an access may
+     that meets the clear.                                                                               diverge. Listed as a known weakness.
+73   The shed threshold was stated twice, as 4    ambiguity One rule: requests of a cycle are pushed in  ``make unit-pctab`` (thresholds); the
+     free entries and as the last four entries,             event order, a predict is shed below 4 free  model checks each flag for legality only.
+     and a flag for any request the access issued           entries and a training only when none is     Not covered: the free count is not
+     was legal.                                             free (section 4.2).                          observed, listed as a known weakness.
+74   The training condition *i* ≥ H is            learning  The condition is judged on the true access   ``make unit-pctab`` (counter wrap)
+     undefined once the 8-bit access counter                count since allocation (section 4.2).
+     wraps.
+75   The register map ended at counter 49 while   data      The map gives ``PMU[0..50]`` (section 8.1).  top ``registers``
+     counter 50 exists.
+76   A training that waits on a fill was both     ambiguity Trainings that wait on the fill are          ``make unit-mdc`` case
+     applied to the fill data and replayed after            applied to it in order, and only other       ``repeated_training_one_install``
+     it, by two rules of section 6.1.                       requests are replayed (section 6.1).
+77   Section 3 said ``ev_ready_o`` followed the   ambiguity ``ev_ready_o`` stays high out of reset, and  top ``perf_throughput``; the drop rule is
+     skid buffer, while section 2.1 holds it high.          the drop rule of a full skid buffer remains  not reached in operation (coverage
+                                                            as a safeguard (section 3).                  exclusion with its reason)
+78   A ``METHOD`` write that changes H leaves     learning  Such a key is never trained, never inserted  top ``method_rewrite``
+     pending new keys that never reach age H.               and not counted as shed (section 4.2).
+79   Where a metadata prefetch of a partition     ambiguity The partition is judged at the filter        ``make unit-pfq``; top ``part_move_mdpf``
+     being fenced is dropped, and which counter             lookup, and a fence by the time it reaches
+     counts it, was not stated.                             the cache discards it as ``FENCED_DISCARD``
+                                                            (section 4.9). Metadata prefetches do not
+                                                            use the request queue.
+80   The live flag of the tag array was not       ambiguity Defined in section 6.1.                      ``make unit-mdc``
+     defined.
+==== ============================================ ========= ============================================ ==========================================
+
+10. Runs behind this record
+===========================
 
 For sections 2 to 6, every unit target named there and ``make model`` were
 run on the tree of that record, and every named case passed. The two protocol models ran to

@@ -113,7 +113,8 @@ The configuration has three further parts.
   partitions. The option ``bits`` keeps the partitions per bit, because the
   eqy partitioner crashes on the merged ``wry_mdc_lookup``.
 * The option ``zero`` runs ``setundef -zero`` on both sides, so that an
-  out-of-range read is taken as zero (see M22).
+  out-of-range read is taken as zero. No row uses it, because no array of
+  the RTL is read out of range.
 
 The rows proved this way are listed below. The depth is the induction depth
 of both strategies.
@@ -126,10 +127,11 @@ M10   ``wry_mdc_lookup``   ``tw_valid_q`` is read only together with      4
                            both load on the first edge
 M13   ``wry_rank``         on a tie the running maximum of ``ctx`` is     4
                            written again with the same value
-M22   ``wry_mdc_wb``       the two extra iterations of the issue          4
-                           selection read ``state_q``, ``data_ok_q`` and
-                           ``key_q`` past their last entry, which never
-                           selects an entry
+M22   ``wry_mdc_wb``       the entries are read through an index of the   4
+                           entry width, so the two extra iterations of
+                           the issue selection examine entries 1 and 0,
+                           which the later iterations examine again, and
+                           the lowest pending entry is still chosen
 M23   ``wry_rank_matrix``  the extra key lies past the end of the array   4
                            and its write is discarded
 M28   ``wry_pctab``        the extra reset iteration writes index         4
@@ -148,7 +150,7 @@ M10   2 sets, 4 MSHRs, 2 writeback entries, 8 waiter   none                  bit
       slots
 M13   5 candidates (``STREAM_CANDS=3``,                ``u_matrix``,         none
       ``ROW_ENTRIES=2``)                               ``u_place``
-M22   2 writeback entries                              none                  zero
+M22   2 writeback entries                              none                  none
 M23   none                                             none                  none
 M28   8 entries (``PC_SETS=2``)                        ``u_reqbuf``,         none
                                                        ``u_hist``,
@@ -160,14 +162,6 @@ proves the outputs of the pair together by induction rather than each flop
 alone. The reasons of M13, M23 and M28 do not depend on the sizes. For M28,
 Yosys gives the mutated ``wry_pctab`` the same netlist as the tree, because
 slang drops the out-of-range write.
-
-For M22 the language gives an out-of-range read of a packed array the value
-X, so the condition of the extra iterations is X and a four-state simulator
-does not take the branch. Verilator reads zero (``WB_FREE``), which does not
-select the entry either. eqy, in contrast, treats the X as a free value in the
-gate and finds a difference in ``issue_idx``, so the proof reads the value as
-zero on both sides. Note that this covers simulation only. A synthesis tool
-that resolves the X otherwise could issue a wrong entry.
 
 4. Waivers
 ==========

@@ -146,7 +146,9 @@ module wry_pfq
   assign head_valid = ent_valid_q[head_q];
   assign head_state = ent_state_q[head_q];
   assign head_stale = (cfg_i.stale_limit != '0) && (ent_age_q[head_q] >= cfg_i.stale_limit);
-  assign issue = pf_valid_q && pf_ready_i;
+  // The request registered before sampled mode began is withdrawn in its
+  // first cycle, because entering the mode drops every queued line.
+  assign issue = pf_valid_q && !sampled_i && pf_ready_i;
 
   assign head_drop = head_valid && !issue &&
                      ((head_state == ENT_HIT) || ent_flush_q[head_q] || head_stale);
@@ -443,7 +445,7 @@ module wry_pfq
     end
   end
 
-  assign pf_valid_o = pf_valid_q;
+  assign pf_valid_o = pf_valid_q && !sampled_i;
   assign pf_o       = pf_q;
 
   // ===========================================================================
@@ -595,7 +597,7 @@ module wry_pfq
       pfq_head_matches,
       pf_valid_o |-> (head_valid && (ent_q[head_q].pf == pf_o) && (head_state == ENT_READY || head_state == ENT_UNPROBED)))
   `WRY_ASSERT(pfq_pf_stable, (pf_valid_o && !pf_ready_i) |=> (!pf_valid_o || $stable(pf_o)))
-  `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop))
+  `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop || sampled_i))
   `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
   `WRY_ASSERT(pfq_probe_off, (!probe_active && !probe_req_valid_o) |=> !probe_req_valid_o)

@@ -527,23 +527,23 @@ module tb_csr;
     rd(12'h188, 32'd2, 0, "PF_RECENT with two lines in one cycle");
     rd(12'h18C, 32'd24, 0, "PF_DROP_FULL with lost lines");
 
-    // A withheld line counts only in KEYS_WITHHELD
+    // Shed new-key trainings count in SHED_TRAIN_NEW alone
     @(posedge clk);
     for (int i = 0; i < 5; i++) begin
-      pmu_pctab.access       <= 1'b1;
-      pmu_pctab.key_withheld <= i != 2;
-      pmu_pctab.key          <= i == 2;
-      pmu_pctab.key_new      <= i == 2;
+      pmu_pctab.access         <= 1'b1;
+      pmu_pctab.shed_train_new <= i != 2;
+      pmu_pctab.key            <= i == 2;
+      pmu_pctab.key_new        <= i == 2;
       @(posedge clk);
     end
     pmu_pctab <= '0;
     repeat (3) @(posedge clk);
-    rd(12'h1C8, 32'd4, 0, "KEYS_WITHHELD");
+    rd(12'h1C8, 32'd4, 0, "SHED_TRAIN_NEW");
     rd(12'h11C, 32'd5, 0, "EV_TRAINED");
-    rd(12'h120, 32'd1, 0, "KEYS without withheld lines");
-    rd(12'h124, 32'd1, 0, "KEYS_NEW without withheld lines");
+    rd(12'h120, 32'd1, 0, "KEYS beside shed new-key trainings");
+    rd(12'h124, 32'd1, 0, "KEYS_NEW beside shed new-key trainings");
     wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear");
-    rd(12'h1C8, 32'd0, 0, "KEYS_WITHHELD cleared");
+    rd(12'h1C8, 32'd0, 0, "SHED_TRAIN_NEW cleared");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);

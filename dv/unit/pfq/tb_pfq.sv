@@ -472,8 +472,9 @@ module tb_pfq;
       must_retire_id = queue_q[0].id;
     end
 
-    // A request withdrawn without a transfer must be dropped at once
-    if (prev_pf_valid && !prev_pf_ready && !pf_valid &&
+    // A request withdrawn without a transfer must be dropped at once, unless
+    // sampled mode has just begun
+    if (prev_pf_valid && !prev_pf_ready && !pf_valid && !sampled &&
         (must_retire_id < 0 || queue_q[0].pf != prev_pf)) begin
       fail("prefetch request withdrawn without a drop");
     end
