@@ -365,55 +365,45 @@ shared build machine (eight cores, 23 GB) while other builds were running.
 
    make synth DESIGN=wry_top NUM_CORES=4
 
-The run had not finished after 90 minutes, when the figures below were
-taken. Nine of the eleven unit runs had finished. The mapping pass of
-``wry_rank`` and ``wry_combine`` was still running, at about a third of a
-core each (25 minutes of processor time in 85 minutes), because the load
-average of the machine stood between 30 and 43. The top therefore has no
-figures, and the paths between units are not yet timed in the top (section
-6.2).
+The run finished in 8,653 s of wall time (2 h 24 min) and 10,620 s of
+processor time. The largest process held 4.3 GB (the peak resident size
+that ``/usr/bin/time -v`` reported for the run), and the processes of the run
+held at most 4.4 GB together while it was sampled every 20 s. Four unit runs
+at a time fit in the memory left by the other builds. More would not
+shorten the run, whose length is set by the mapping of ``wry_combine`` and
+``wry_rank`` (8,319 s and 7,465 s on a machine at a load average of 30 to
+43). The RTL of ``wry_pctab``, ``wry_keyflt``, ``wry_mdc``, ``wry_pfq``,
+``wry_thr`` and ``wry_combine`` changed after this revision. Only the PC
+table and filter were synthesized again (section 6.5).
 
-Each unit run is one Yosys process on one core. The memory of the run was
-sampled every 20 s from its 24th minute on. The processes of the run held
-at most 4.4 GB together, and the largest single process (the Yosys run of
-``wry_rank``) 1.0 GB. A unit run with its timing takes at most about 1.6 GB,
-so four runs at a time (``NUM_CORES=4``) fit in the memory left by the other
-builds, which fell to about 4 GB free during the run. More runs at a time
-would not shorten the run, because its length is set by the mapping of the
-two largest units. The wall time and peak memory of the whole run are not
-known, because it did not finish.
+The units of the run are listed below. Area includes the macros.
 
-The units of the run are listed below. Area includes the macros, and the
-wall time is that of the unit run, which shared the machine with the other
-unit runs and builds.
+===============  ========  ==========  ======  ==============  =========
+Unit                Cells  Area (um2)  Macros  Check problems  Wall time
+===============  ========  ==========  ======  ==============  =========
+``wry_rank``      113,822      13,692       0               0    7,465 s
+``wry_combine``   123,069      20,640      22               0    8,319 s
+``wry_mdc``        86,970      37,160      20               0    2,537 s
+``wry_pctab``      58,027      12,262      19               0      346 s
+``wry_pfq``        78,605       9,394       0               0    3,786 s
+``wry_rowupd``     44,110       5,958       0               0    1,765 s
+``wry_csr``        12,557       1,752       0               0      360 s
+``wry_keyflt``     14,197       3,908       8               0      528 s
+``wry_mdmem``      10,760       1,998       2               0      278 s
+``wry_evin``        7,057       1,018       0               0      250 s
+``wry_thr``         4,533         636       0               0      216 s
+``wry_top``       553,746     108,428      71               0    8,653 s
+===============  ========  ==========  ======  ==============  =========
 
-===============  ============  ==========  ======  ==============  =========
-Unit                    Cells  Area (um2)  Macros  Check problems  Wall time
-===============  ============  ==========  ======  ==============  =========
-``wry_rank``     not finished
-``wry_combine``  not finished
-``wry_mdc``            86,970      37,160      20               0    2,537 s
-``wry_pctab``          58,027      12,262      19               0      346 s
-``wry_pfq``            78,605       9,394       0               0    3,786 s
-``wry_rowupd``         44,110       5,958       0               0    1,765 s
-``wry_csr``            12,557       1,752       0               0      360 s
-``wry_keyflt``         14,197       3,908       8               0      528 s
-``wry_mdmem``          10,760       1,998       2               0      278 s
-``wry_evin``            7,057       1,018       0               0      250 s
-``wry_thr``             4,533         636       0               0      216 s
-``wry_top``      not finished
-===============  ============  ==========  ======  ==============  =========
-
-The worst slack of the same runs is listed below in picoseconds. The
-register-to-register column holds the internal class of section 3. The other
-columns cover every path of the unit, including its ports with the budget of
-section 2.1.
+The worst slack of the same runs is listed below in picoseconds. A unit
+alone sees its ports with the budgets of section 2.1, and the top run times
+the paths between units with the logic on both sides.
 
 ===============  ============  ================  ========  =======  =======
 Unit                 Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
 ===============  ============  ================  ========  =======  =======
-``wry_rank``     not finished
-``wry_combine``  not finished
+``wry_rank``            720.7            1135.4    1197.2     -9.5     -5.5
+``wry_combine``         -99.7             306.9     769.9     -2.1    -51.9
 ``wry_mdc``             136.9             136.9    1098.1     -6.9    -47.6
 ``wry_pctab``           578.4             578.4    1130.7    -50.0    -50.0
 ``wry_pfq``             266.2             566.6     960.0    -18.9    -12.0
@@ -423,12 +413,22 @@ Unit                 Setup WC  Setup WC reg-reg  Setup BC  Hold WC  Hold BC
 ``wry_mdmem``           733.8            1241.9    1030.9    -50.0    -50.0
 ``wry_evin``           1008.5            1942.2    1109.6      1.7    -19.2
 ``wry_thr``             952.8            1269.1    1416.1      8.8    -19.2
-``wry_top``      not finished
+``wry_top``              -1.7              -1.7     954.5    -50.0    -51.9
 ===============  ============  ================  ========  =======  =======
 
-No path of the finished units fails setup at either corner. Every negative
-hold slack is of the kinds described in section 3 and is left to the hold
-repair of the layout flow.
+The top fails setup at the slow corner by 1.7 ps on two paths, both from
+``read_idx_q`` of ``wry_combine`` back into ``read_idx_q``. The path passes
+the compare of the next-read selection and a buffer tree of 120 loads, and
+ends in one ``AOI21x1`` cell that drives 32 loads with 151 fF. That cell
+alone takes 972 ps with a 2,088 ps output slew, because the netlist is not
+yet sized or buffered for load. The failure is listed in the known issues
+of the README. The fix belongs in the RTL (a registered, duplicated select
+for the 32 index bits) and was not made, because the combiner takes more
+than two hours to synthesize again. The ``-99.7`` ps of ``wry_combine`` alone
+is the same index leaving through ``keys_rd_idx_o`` with the 625 ps output
+budget, which the top replaces with the real path (section 6.2). Every
+negative hold slack is of the kinds described in section 3 and is left to
+the hold repair of the layout flow.
 
 6.2 Paths between units
 -----------------------
@@ -448,7 +448,7 @@ Crossing (source unit)                   Into                     Slack WC  Leve
 ``ev_o``, ``ev_valid_o`` (``wry_evin``)  filter read address        1148.9      11  ``wry_syn_evin_keyflt``, 61d5827
 ``ev_ready_o`` (``wry_pctab``)           ``wry_evin``               1675.2      15  ``wry_syn_evin_keyflt``, 61d5827
 ``member_o`` (``wry_keyflt``)            ``wry_pctab``               355.4      33  ``wry_syn_evin_keyflt``, 61d5827
-``keys_rd_idx_o`` (``wry_combine``)      key array read address  not timed          ``wry_syn_combine_pctab``, not run
+``keys_rd_idx_o`` (``wry_combine``)      key array index flop         47.7          ``wry_top``, 4730ad9
 ``keys_rd_data_o`` (``wry_pctab``)       ``wry_combine``         not timed          ``wry_syn_combine_pctab``, not run
 ``acc_*_o`` (``wry_evin``)               ``wry_thr``             not timed          none
 ``md_req_o`` (``wry_pctab``)             ``wry_mdc``             not timed          none
@@ -465,20 +465,11 @@ filter hash of ``wry_pctab`` (3 cells) and the read port selection of
 key-to-prefetch latency stays at 12 cycles.
 
 ``keys_rd_idx_o`` is taken straight from the next-read selection of
-``wry_combine`` and drives the read address of the key array macros of
-``wry_pctab`` without a cell in between. The ``wry_pctab`` run of 4730ad9
-leaves 1775.0 ps from that input to the macro after the 625 ps input budget,
-so the address may arrive up to 2400 ps after the clock. In the
-``wry_combine`` run of ce04f16 (section 6.4) the latest output from its own
-flops arrives at 1588.3 ps (``trig_rd_ptr_q``, slack 236.7 ps against the
-625 ps output budget). The path from ``pred_i`` arrives at 1640.6 ps with the
-full input budget, but ``pred_o`` of ``wry_mdc`` leaves a flop after six
-cells (section 7), which brings it to about 1370 ps in the top. Together the
-two unit runs leave about 810 ps. This is a sum of unit runs on different
-revisions and not a timed path. The wrapper ``wry_syn_combine_pctab`` times
-the crossing directly and was not run, because ``wry_combine`` had not
-finished synthesis in the top run. No failure is known, so the address
-stays unregistered.
+``wry_combine``. In the top run of 4730ad9 it ends at the index register of
+the key array in ``wry_pctab`` with 47.7 ps of slack at the slow corner, on
+the same unsized 32-load cell as the failing path of section 6.1. The
+remaining crossings of the table were not timed with both sides on the
+current RTL.
 
 The ``member_o`` figure is the path from ``cfg_i`` with the full input
 budget. In the top the configuration comes from the registers of

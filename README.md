@@ -46,18 +46,18 @@ ASAP7 SRAM and register-file macros when `WRY_ASAP7_MACROS` is defined.
 * Event intake with a 16-entry skid buffer, classification and counted drops.
 * 64-entry 4-way PC table with a 16-access history ring, key list and
   sparsity-based key sampling through a two-bank Bloom filter with rotation.
-  The PC table never waits for the metadata cache on behalf of a member key.
-  Member requests that find too little queue room are shed and counted, and
-  new-key trainings are never shed. A line that would become a new key is
-  withheld, and counted, while the new-key trainings still owed and the
-  queued requests reach four, so a cold walk with rows off chip drops no
-  event.
+  A new key enters the filter only when its training is queued, H accesses
+  later. The PC table never waits for the metadata cache. Every predict and
+  training that finds too little room in the 8-entry request queue is shed
+  and counted by kind, and a shed new-key training inserts nothing, so no
+  line becomes a member without its row.
 * 1,024-row 8-way metadata cache with tag-before-data lookup, key tags and a
   live flag in the tag array (a key that does not own its row costs no data
   read), 16 MSHRs, a 32-entry replay queue, an 8-entry writeback buffer with
   forwarding, a clean victim while that buffer is full, admission with
-  reserved resources, flush and invalidate walks. An invalidate discards the
-  partition's dirty rows instead of writing them.
+  reserved resources, flush and invalidate walks. A training that misses is
+  applied to the fill data before the row is written, so a missed row is
+  written once, already trained.
 * Pipelined row update with decay, insert or increment, thinning before
   pruning, and same-row forwarding.
 * AXI4 manager with 16 reads and 8 writes outstanding, interleaved read
@@ -66,9 +66,11 @@ ASAP7 SRAM and register-file macros when `WRY_ASAP7_MACROS` is defined.
   selection in both orderings through comparison matrices of 14-bit keys, with
   ties broken by slot order.
 * Issue stage that handles four batch lines a cycle, with a 16 x 4 recent
-  filter, tag probe, credits, staleness and metadata prefetching.
+  filter, tag probe, credits, staleness and metadata prefetching. No metadata
+  prefetch is made for a partition that is disabled or fenced.
 * Epoch throttle with degree control, key-class sampled mode (one key class
-  in eight trains, no prediction), clock gating of the prediction path, and
+  in eight trains, no prediction), entry after one very low epoch or two low
+  ones, clock gating of the prediction path with a scan test-mode input, and
   APB4 registers with 51 PMU counters and interrupts. A partition can be
   moved or resized only after an invalidate while it was disabled.
 
@@ -82,8 +84,8 @@ The documents are in `doc/`: the interface and method datasheet
 of each unit (`design/`), the verification plan and results
 (`verification.rst`), coverage (`coverage.rst`), the protocol models
 (`protocol_model.rst`), the formal proofs (`formal.rst`), the mutant table
-(`mutants.rst`) and synthesis (`synthesis.rst`). The register header for
-software is `include/wry_regs.h`.
+(`mutants.rst`) and synthesis and layout (`synthesis.rst`). The register
+header for software is `include/wry_regs.h`.
 
 ## Use
 
@@ -93,14 +95,17 @@ The test command, which CI runs through `.ci/run`, is:
 make lint elab test coverage formal mutants
 ```
 
-`make test` runs the unit tests and the top-level suite on all six builds in
-lockstep with the reference model. The full build's harness is built first
-and carries line and branch coverage, and each build's runs start as soon as
-its harness is built. The last line counts the passed and the unexpectedly
-failed runs, with the expected failures of `dv/tests/known_failures.txt`
-apart. `make coverage` then merges and judges the coverage data of the
-full-build runs of `make test`. `make tb BUILD=no_thin` builds the harness of
-one build option into `obj_dir/wry_tb`. A top-level run looks like this:
+`make test` runs the unit tests and the top-level tests in lockstep with the
+reference model on all six builds. The full build runs every test of
+`dv/tests/cases/top_tests.txt` except `cold_start`. Each reduced build runs
+the smoke suite, the tests of its own feature and one in three of the other
+main tests, so every main test runs on the full build and on at least one
+reduced build (`doc/verification.rst` section 5.1). The last line counts the
+passed and the unexpectedly failed runs, with the expected failures of
+`dv/tests/known_failures.txt` apart. `make coverage` then merges and judges
+the coverage data of the full-build runs of `make test`. `make tb
+BUILD=no_thin` builds the harness of one build option into `obj_dir/wry_tb`.
+A top-level run looks like this:
 
 ```
 obj_dir/wry_tb --gen listwalk:nodes=65536:pcs=32 --hist 4 --sparsity 4 --batch 2 --degree 2 --order context --seed 3
@@ -113,21 +118,14 @@ The targets below are also available.
 | `make coverage` | line and branch coverage of `rtl/` and the plan's cover points, from the full-build runs of `make test` (`doc/coverage.rst`) | yes |
 | `make formal` | SymbiYosys proofs of the metadata cache (`doc/formal.rst`) | yes |
 | `make mutants` | the planted test faults of `dv/mutants/mutants.tsv`, with eqy proofs of the equivalent ones (`doc/mutants.rst`) | yes |
+| `make test-all` | every top-level test, `cold_start` included, on all six builds, with the unit tests | no, required before a release |
 | `make model` | Murphi models of the metadata ordering (Debian package rumur) | no |
-| `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of one unit or of a synthesis wrapper | no |
+| `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of the top, a unit or a synthesis wrapper | no |
+| `make pnr` | OpenROAD layout of the units, one at a time, with routed timing at both corners | no |
+| `make gate DESIGN=<unit>` | a synthesized netlist started from X in Icarus, failing on any unknown control output after reset | no |
 
-On a clean clone on 8 cores, `.ci/run` without its mutant step took 1,631 s:
-lint 25 s, elab 40 s, test 1,324 s, coverage 1 s and formal 238 s. In its
-first ten minutes a two-core run held two of the cores. `make test` ended
-with "232 passed, 0 failed, 13 expected failures": 12 unit targets and 233
-top-level runs on six builds. `make mutants` passed whole on a clean clone of
-the same RTL and unit tests in 2,080 s, with 3 jobs at the lowest priority
-beside the other runs: 28 rows killed or proved equivalent and 2 waived.
-`.ci/run` as a whole, with the mutant step last, was not timed in one run. The
-sum of the two is 3,711 s. With two cores (`taskset -c 6,7`, raised priority,
-on a machine loaded by other builds) an earlier revision of the flow took
-7,420 s without mutants, of which test took 6,379 s, most of it in compiling
-the six harnesses.
+`.ci/run` runs lint and elab, then test, formal and mutants at the same time,
+then coverage. CI_TIMES_PARAGRAPH
 
 ## Measured results
 
