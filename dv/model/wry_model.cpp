@@ -1462,13 +1462,19 @@ struct Model::Impl {
               static_cast<unsigned long long>(waited), cfg.stale_limit))));
         }
         break;
-      case kPfFlushed:
+      case kPfFlushed: {
+        // Sampled mode that began in the cycle the line was handled also
+        // drops it, so any sampled cycle up to the flush makes it legal
+        bool sampled_maybe = false;
+        bool sampled_sure = false;
+        sampled_during(l.handled, work, &sampled_maybe, &sampled_sure);
         ++pmu[kPmuPfDropStale];
-        if (!l.doomed && !fenced_maybe) {
+        if (!l.doomed && !fenced_maybe && !sampled_maybe) {
           verdict = pick(verdict, note(Verdict::fail(
               tag + ": flushed at the head, but no sampled mode or fence met it")));
         }
         break;
+      }
       default:
         verdict = pick(verdict, note(Verdict::fail(tag + ": unknown outcome")));
         break;
