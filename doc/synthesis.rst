@@ -674,12 +674,12 @@ Their contents start unknown, and their read data is unknown in every cycle
 after one without a read, because the macros are not known to hold it. A
 control output that depends on stale read data therefore fails the check.
 
-The top netlist is joined only at the end of the top run, which did not
-finish, so the check was run on the unit netlists of that run instead. A top
-run leaves them in ``build/syn/<unit>/``, where ``make gate`` finds them.
-Each netlist below comes from the top run of revision 4730ad9 (section 6.1)
-and was checked by ``scripts/gate.py``, the script of ``make gate``. The
-``wry_rank`` and ``wry_combine`` netlists did not exist yet.
+The unit netlists below were checked while the top run of revision 4730ad9
+(section 6.1) was still mapping ``wry_rank`` and ``wry_combine``. Once the run
+finished, the joined top netlist was checked with the same script
+(``scripts/gate.py wry_top build/syn/wry_top/wry_top.v``, as ``make gate
+DESIGN=wry_top`` runs it). The netlists of ``wry_rank`` and ``wry_combine``
+were checked only as part of the top.
 
 ===============  ======  ===============  =======  =======
 Netlist           Cells  Control outputs  Unknown  Result
@@ -693,9 +693,9 @@ Netlist           Cells  Control outputs  Unknown  Result
 ``wry_mdmem``    10,760               11        0  pass
 ``wry_evin``      7,057                5        0  pass
 ``wry_thr``       4,533                8        0  pass
-``wry_rank``                                       not run
-``wry_combine``                                    not run
-``wry_top``                                        not run
+``wry_rank``                                       not run alone
+``wry_combine``                                    not run alone
+``wry_top``     553,746               22        0  pass
 ===============  ======  ===============  =======  =======
 
 10. Not run
@@ -703,20 +703,19 @@ Netlist           Cells  Control outputs  Unknown  Result
 
 The following were not run or not finished:
 
-* The top run of revision 4730ad9 (section 6.1), and with it the boundary
-  report of section 4 for the whole block and the timing of every crossing
-  of section 6.2 that no wrapper covers.
-* ``wry_syn_combine_pctab``, which times ``keys_rd_idx_o`` into the key
-  array macros. It needs the ``wry_combine`` netlist of the top run and can
-  reuse it (``WRY_REUSE="wry_combine wry_pctab"``) once that exists.
+* A top run on the current RTL. The top was synthesized on revision 4730ad9,
+  and ``wry_pctab``, ``wry_keyflt``, ``wry_mdc``, ``wry_pfq``, ``wry_thr`` and
+  ``wry_combine`` changed after it. Of these, only the PC table and the
+  filter were synthesized again, together (section 6.5).
+* The RTL fix of the 1.7 ps setup failure of section 6.1.
+* The timing of the crossings of section 6.2 that are marked as not timed
+  on the current RTL.
 * Every layout of section 8 except ``wry_thr``. The layout of ``wry_evin``
   was stopped in detailed routing, and the other units were not started.
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros, short by 51.7 ps at the fast corner before layout, was not
   checked after hold repair, because ``wry_combine`` was not laid out.
-* The gate-level check of the top netlist, which contains macros and did not
-  exist, and a top-level test of the gate-level netlist against the
-  reference model.
+* A top-level test of the gate-level netlist against the reference model.
 
 Timing before placement holds no wire delay and no clock tree, so the
 figures of section 6 are not a sign-off.
