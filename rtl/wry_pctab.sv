@@ -733,7 +733,7 @@ module wry_pctab
   `WRY_ASSERT(a_one_way_hit, a_fire |-> $onehot0(a_way_hit))
   `WRY_ASSERT(a_member_known, b_valid_q |-> !$isunknown(flt_member_i))
   `WRY_ASSERT(a_ready_out_of_reset, ready_q |=> ev_ready_o)
-  `WRY_ASSERT(a_train_after_predict, (train_push && predict && stamp_ok) |-> predict_push)
+  `WRY_ASSERT(a_train_after_predict, (train_push && predict) |-> predict_push)
   `WRY_ASSERT(a_no_predict_sampled, predict |-> !sampled_i)
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
   `WRY_ASSERT(a_insert_with_training, flt_insert_valid_o |-> $past(train_push && train_key.is_new))

@@ -805,6 +805,14 @@ struct Model::Impl {
           "seq %u: obs_acc sheds a training, but the access issues none", seq))));
     }
 
+    // A queued training leaves at least two entries free, so the predict
+    // pushed ahead of it in the same cycle cannot have been shed
+    if (trains && record.shed_predict && predicts_now && !record.shed_train) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: obs_acc sheds the predict but queued the training of key seq %u of the same "
+          "access, which needs 3 free entries",
+          seq, k->seq))));
+    }
     if (trains && record.shed_train) {
       ++pmu[k->new_key ? kPmuShedTrainNew : kPmuShedTrain];
       if (trace && k->new_key) {
