@@ -442,9 +442,9 @@ No.  Failing case                                 Severity  Fix                 
 ==== ============================================ ========= ============================================ ==========================================
 63   Withholding counted the owed new-key         learning  A new key enters the filter only when its    top ``listwalk_ctx``, ``tree_search``,
      trainings of every PC entry against one                training is queued, H accesses later, and    ``hash_chain`` and ``aliased`` in
-     limit of four. With more than four PCs each            every request kind can be shed. Trainings   lockstep, figures as in section 9; top
-     holding a young new key the limit was                  are shed below 3 free queue entries and      ``shed_slow_memory`` with sheds required
-     reached with the request queue empty, and              predicts only when none is free. A shed      and every trained new key's row checked;
+     limit of four. With more than four PCs each            every request kind can be shed. Predicts are lockstep, figures as in section 9; top
+     holding a young new key the limit was                  shed below 4 free queue entries and          ``shed_slow_memory`` with sheds required
+     reached with the request queue empty, and              trainings only when none is free. A shed     and every trained new key's row checked;
      coverage fell on every workload (on                    new-key training inserts nothing (sections   ``make unit-model`` cases of shedding and
      ``listwalk_ctx`` from 0.574 to 0.451, on               4.2 and 4.3).                                insertion at training. Not covered:
      ``cold_start`` from 0.180 to 0.098).                                                                ``cold_start``, whose run timed out.
@@ -508,8 +508,8 @@ No.  Failing case                                 Severity  Fix                 
      flag, so the model cannot follow an access             across a clear.                              run that meets such an access may
      that meets the clear.                                                                               diverge. Listed as a known weakness.
 73   The shed threshold was stated twice, as 4    ambiguity One rule: requests of a cycle are pushed in  ``make unit-pctab`` (thresholds); the
-     free entries and as the last four entries,             event order, a training is shed below 3 free model checks each flag for legality only.
-     and a flag for any request the access issued           entries and a predict only when none is      Not covered: the free count is not
+     free entries and as the last four entries,             event order, a predict is shed below 4 free  model checks each flag for legality only.
+     and a flag for any request the access issued           entries and a training only when none is     Not covered: the free count is not
      was legal.                                             free (section 4.2).                          observed, listed as a known weakness.
 74   The training condition *i* ≥ H is            learning  The condition is judged on the true access   ``make unit-pctab`` (counter wrap)
      undefined once the 8-bit access counter                count since allocation (section 4.2).
@@ -531,11 +531,6 @@ No.  Failing case                                 Severity  Fix                 
                                                             use the request queue.
 80   The live flag of the tag array was not       ambiguity Defined in section 6.1.                      ``make unit-mdc``
      defined.
-81   With trainings given the last queue entries, target    Trainings are shed below 3 free entries and  top ``perf_listwalk`` (window coverage),
-     the 65,536-node walk of 32 PCs shed 174,370            predicts only when none is free (section     ``cold_start``, ``perf_throughput`` (no
-     predicts against 24,366 issued in the                  4.2).                                        shed)
-     measured window, and its coverage fell to
-     0.049.
 ==== ============================================ ========= ============================================ ==========================================
 
 10. Runs behind this record

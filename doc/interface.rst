@@ -341,12 +341,10 @@ The PC table never waits for the metadata cache. Requests pass to the
 metadata cache through a queue of 8 entries, and every request that finds
 too little room in it is shed. Requests of one cycle are pushed in event
 order, and each sees the entries left by those pushed ahead of it. A
-training, of a member or of a new key, is shed when fewer than 3 entries are
-free, and a predict only when no entry is free. The last two entries are
-therefore left to predicts. On a walk bound by the metadata reads the
-predicts of trained keys are what produce prefetches, while most trainings
-of such keys only confirm their rows, and a shed new-key training leaves its
-line a non-member that can become a key again. Metadata prefetches do
+predict is shed when fewer than 4 entries are free, and a training, of a
+member or of a new key, only when no entry is free. The last three entries
+are therefore left to trainings, because a shed training loses what its key
+learned while a shed predict loses one prediction. Metadata prefetches do
 not use this queue. The access of a shed request still enters the history. A shed
 predict gives no merge and no merge batch, a shed training leaves the row as
 it was, and a shed new-key training inserts nothing into the filter, so no

@@ -1174,8 +1174,8 @@ invalidate. No completed run diverged from the model in any record.
 =======
 and a second full harness. A 2-core run of ``.ci/run`` was not made here.
 
-10.7 Directed tests of the shedding revision
---------------------------------------------
+10.6 Tests of this revision
+---------------------------
 
 The five tests below were added or changed in this revision. Each was run
 alone on the full build from the command line of the test list, on the RTL
@@ -1214,7 +1214,7 @@ longer misses its case and passes, so it left the known failures.
 ``sampled_fill`` is listed there with its divergence. It was not run on a
 branch with the fix of interface 5.2, because none was available.
 
-10.8 Lateness of the perf_listwalk window
+10.7 Lateness of the perf_listwalk window
 -----------------------------------------
 
 Lateness in the ``perf_listwalk`` window rose from 0.630 on revision ce04f16

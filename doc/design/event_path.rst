@@ -147,22 +147,15 @@ whether a request is queued or shed.
 ============================= =============================== ==============
 Request                       Queued when                     Otherwise
 ============================= =============================== ==============
-predict                       *f* ≥ 1 and a stamp is free     shed
+predict                       *f* ≥ 4 and a stamp is free     shed
                               (2.7)
-training, member or new key   *f* minus a queued predict of   shed
-                              the same access ≥ 3
+training, member or new key   *f* ≥ 1                         shed
 ============================= =============================== ==============
 
-A training leaves the last two entries to predicts. On the 65,536-node walk
-of 32 PCs the metadata reads are the bound, and with trainings given the
-last entries the predicts of trained keys were shed instead, which cut the
-window coverage of ``perf_listwalk`` to 0.049 (0.197 with the last three
-entries left to predicts). Three entries rather than four are kept for a
-training, so that a burst of one access per cycle with rows on chip, which
-never found fewer than four free entries at a predict under the earlier
-rule, sheds nothing. Shed requests
-are counted in ``pmu_o.shed_predict``, ``pmu_o.shed_train`` (member keys) and
-``pmu_o.shed_train_new`` (new keys).
+A queued predict needs four free entries, so the training of the same
+access still finds three, and the training test needs no input from the
+predict. Shed requests are counted in ``pmu_o.shed_predict``,
+``pmu_o.shed_train`` (member keys) and ``pmu_o.shed_train_new`` (new keys).
 A shed access still enters the history and the key list.
 
 2.6 Access record

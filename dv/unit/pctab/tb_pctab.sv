@@ -118,10 +118,10 @@ module tb_pctab;
   // Reference model of the PC table
   // ===========================================================================
   // Shedding rule of the request queue: with f entries free at the start of
-  // a cycle, the predict of the access in the key stage enters when f >= 1
-  // and its training, queued after it, when three entries are still free.
+  // a cycle, the predict of the access in the key stage enters when f >= 4
+  // and its training, queued after it, when one entry is still free.
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_RESERVE = 3;
+  localparam int unsigned QUEUE_RESERVE = 4;
 
   flt_model                       m_flt;
   bit                             m_valid         [PC_ENTRIES];
@@ -308,7 +308,7 @@ module tb_pctab;
       kline = m_hist_line[idx][k];
       if (sampled && m_hist_new[idx][k]) n_sampled_train_new++;
       if (sampled && in_class(kline)) n_sampled_train_class++;
-      if (m_free - int'(predict_pushed) >= int'(QUEUE_RESERVE)) begin
+      if (m_free - int'(predict_pushed) >= 1) begin
         r             = '0;
         r.op          = MD_TRAIN;
         r.part        = e.ev.part;
@@ -424,8 +424,8 @@ module tb_pctab;
         if (free) stamp_new = v;
       end
       stamp_ok = !m_due || stamp_new != 0;
-      if (m_free >= 1 && !stamp_ok) n_shed_stamp++;
-      if (m_free >= 1 && stamp_ok) begin
+      if (m_free >= int'(QUEUE_RESERVE) && !stamp_ok) n_shed_stamp++;
+      if (m_free >= int'(QUEUE_RESERVE) && stamp_ok) begin
         if (m_due) begin
           m_stamp = stamp_new;
           m_due   = 1'b0;
