@@ -1247,3 +1247,17 @@ reads. Over the whole run the keys fell from 393,284 to 296,954, and
 48,367 lines were withheld from becoming new keys on 3ac8b06, but the rows
 merged in the window did not fall. The revisions between the two were not
 run one by one, so the cause was not traced.
+
+10.9 Integrated revision
+------------------------
+
+Sections 10.6 and 10.7 were measured on branches before they were joined.
+On the joined RTL ``make test`` ran on all six builds and ended "154 passed,
+0 failed, 2 expected failures" (12 unit targets, 144 top-level runs). The two
+expected failures are ``relearn_after_fence`` on the full and ``no_decay``
+builds, where ``WB_DISCARD`` reads 872 against 871 in the model.
+``throttle_mid_epoch`` passes after the entry rule of one very low epoch
+(interface section 5.1) and measures 1.5 epochs, and ``sampled_fill`` passes
+after the prefetch port withdraws its request in the first cycle of sampled
+mode. ``cold_start``, which only ``make test-all`` runs, was run alone on the
+same harness and passed with coverage 0.207.

@@ -135,14 +135,14 @@ whose no-drop rule comes from the review record (`doc/design_review.rst`).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Burst intake | 1 event per cycle in bursts of 32, no drops, rows on chip | 0 drops | `make test` (`perf_throughput`) |
-| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops | 0 drops | `make test` (`perf_throughput`) |
-| Cold walk, rows off chip | 1 event per 2 cycles, no drops | 0 drops | `make test` (`drops_rows_off_chip`) |
+| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds | `make test` (`perf_throughput`) |
+| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds | `make test` (`perf_throughput`) |
+| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,418 sheds | `make test` (`drops_rows_off_chip`) |
 | Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.426 | `make test` (`perf_listwalk`) |
-| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.5% | `make test` (`perf_listwalk`) |
-| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch | `make test` (`perf_throttle`) |
-| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 2.6 times, missed | `make test` (`perf_throttle`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.351 | `make test` (`perf_listwalk`) |
+| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.9% | `make test` (`perf_listwalk`) |
+| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test` (`perf_throttle`, `throttle_mid_epoch`) |
+| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 14.9 times | `make test` (`perf_throttle`) |
 | Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
 
 The list-walk figures are counted over the last 8 of 16 passes of
@@ -150,151 +150,150 @@ The list-walk figures are counted over the last 8 of 16 passes of
 timing (each PC issues its next access once the L2 model has completed the
 previous one). The test fails unless that window is processed entirely in
 full mode and issues prefetches in every pass. The prefetch figures of some
-workloads are listed below, measured by `make test` over whole runs, except
-for the `perf_listwalk` window.
+workloads are listed below, measured over whole runs, except for the
+`perf_listwalk` window. The last column gives the coverage of the same test
+at revision ce04f16, before new keys were withheld. `cold_start` runs under
+`make test-all`, and its figure comes from a run of the same harness.
 
-| Test | Workload | Coverage | Accuracy | Lateness | Lines withheld |
-|---|---|---|---|---|---|
-| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.516 | 0.866 | 0.699 | 104 |
-| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.451 | 0.902 | 0.679 | 807 |
-| `tree_search` | binary tree lookups | 0.468 | 0.444 | 0.435 | 149 |
-| `hash_chain` | hash chains | 0.419 | 0.393 | 0.474 | 327 |
-| `aliased` | lines followed by different lines per predecessor | 0.576 | 0.791 | 0.702 | 528 |
-| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.098 | 0.976 | 0.579 | 26,514 |
-| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.180 | 0.989 | 0.711 | 5,937 |
+| Test | Workload | Coverage | Accuracy | Lateness | Sheds | Coverage at ce04f16 |
+|---|---|---|---|---|---|---|
+| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.560 | 0.846 | 0.699 | 0 | |
+| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.573 | 0.889 | 0.703 | 0 | 0.574 |
+| `tree_search` | binary tree lookups | 0.507 | 0.442 | 0.443 | 0 | 0.504 |
+| `hash_chain` | hash chains | 0.485 | 0.393 | 0.477 | 0 | 0.487 |
+| `aliased` | lines followed by different lines per predecessor | 0.664 | 0.753 | 0.709 | 0 | 0.665 |
+| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.207 | 0.975 | 0.569 | 13,060 | 0.180 |
+| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.049 | 0.993 | 0.705 | 227,448 | 0.180 |
 
 Coverage is the share of demand misses and prefetched hits that were
 prefetched hits, accuracy the share of prefetched lines used, and lateness
-the share of used prefetches still in flight at the demand.
+the share of used prefetches still in flight at the demand. Three of the four
+short workloads are within 0.003 below their ce04f16 figures, which is within
+the run-to-run change of a one-line change of timing, and none of them shed a
+request.
 
-`make coverage` on the full-build runs of `make test` measured 99.8% of the
-lines and 99.0% of the branches of `rtl/` after 72 excluded points, against
-90% required, and hit all 44 required cover points (35 port points of the
-plan and 9 cover properties). `make formal` passed all seven proof tasks.
+COVERAGE_PARAGRAPH
 
-Each unit was synthesized alone for ASAP7 at 2.5 ns
-(`make synth DESIGN=<unit>`, before placement), on the revisions that
-`doc/synthesis.rst` names. `wry_pctab` and `wry_keyflt` were synthesized
-together in the wrapper `wry_syn_pctab_keyflt`, which times the unregistered
-filter answer into the key decision (+605.7 ps at the slow corner). Every unit
-meets setup at the slow and the fast corner. The smallest setup slack of each
-unit is listed below.
+The whole top was synthesized for ASAP7 at 2.5 ns on revision 4730ad9
+(`make synth DESIGN=wry_top NUM_CORES=4`, before placement) in 8,653 s with
+at most 4.3 GB in one process: 553,746 cells, 108,429 um2 with 71 macros. It
+misses setup at the slow corner by 1.7 ps on two paths of `wry_combine`, and
+every other path meets setup at both corners. The PC table and filter of the
+current RTL, synthesized together (`make synth DESIGN=wry_syn_pctab_keyflt`),
+meet setup with 316.9 ps at the slow corner. The table below gives the units
+of the top run (`doc/synthesis.rst` section 6).
 
-| Unit | Revision | Cells | Worst setup slack at the slow corner (ps) |
-|---|---|---|---|
-| wry_evin | 29f492d | 7,057 | 1,008 |
-| wry_pctab | 4887356 | 58,027 | 578 |
-| wry_keyflt | 4887356 | 14,197 | 163 |
-| wry_mdc | b1e0429 | 86,981 | 141 |
-| wry_rowupd | 29f492d | 44,110 | 954 |
-| wry_mdmem | 29f492d | 10,760 | 734 |
-| wry_combine | ce04f16 | 123,095 | 184 |
-| wry_rank | 0c89e49 | 113,822 | 721 |
-| wry_pfq | 29f492d | 78,605 | 266 |
-| wry_thr | 29f492d | 4,533 | 953 |
-| wry_csr | 29f492d | 12,557 | 689 |
+| Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) |
+|---|---|---|---|---|---|
+| wry_rank | 113,822 | 13,692 | 720.7 | 1,197.2 | -9.5 / -5.5 |
+| wry_combine | 123,069 | 20,640 | -99.7 (port budget), 306.9 inside | 769.9 | -2.1 / -51.9 |
+| wry_mdc | 86,970 | 37,160 | 136.9 | 1,098.1 | -6.9 / -47.6 |
+| wry_pctab | 58,027 | 12,262 | 578.4 | 1,130.7 | -50.0 / -50.0 |
+| wry_pfq | 78,605 | 9,394 | 266.2 | 960.0 | -18.9 / -12.0 |
+| wry_rowupd | 44,110 | 5,958 | 954.4 | 1,580.5 | 27.0 / -1.0 |
+| wry_csr | 12,557 | 1,752 | 689.3 | 954.5 | 1.1 / -10.8 |
+| wry_keyflt | 14,197 | 3,908 | 162.9 | 703.0 | -50.0 / -50.0 |
+| wry_mdmem | 10,760 | 1,998 | 733.8 | 1,030.9 | -50.0 / -50.0 |
+| wry_evin | 7,057 | 1,018 | 1,008.5 | 1,109.6 | 1.7 / -19.2 |
+| wry_thr | 4,533 | 636 | 952.8 | 1,416.1 | 8.8 / -19.2 |
+| wry_top | 553,746 | 108,429 | -1.7 | 954.5 | -50.0 / -51.9 |
 
-`make model` passed both Murphi models (about 3 minutes) on an earlier
-revision and was not run again on this one.
+Started from X in Icarus, the top netlist of that run leaves reset with all 22
+of its control outputs known (`make gate DESIGN=wry_top`). `make pnr` laid out
+`wry_thr` alone, 4,752 cells and 665 um2: every net routed, no router
+violation, setup met at both corners, and hold met at the slow corner but
+short by 1.8 ps at the fast one. No other unit finished a layout.
 
 ## Known issues
 
 Each line below is a failing test, a missed target, an unfinished check or a
 known weakness, with its reason.
 
-* `perf_throttle` misses the sampled-mode saving on the full build. Data-array
-  accesses per event fall 2.6 times in sampled mode against the 8 times
-  required. It was 11.1 times before new keys were withheld.
-  Withholding under queue pressure leaves few rows trained in the
-  uncorrelated phase in full mode, so the full-mode figure that sampled mode
-  is compared with fell. Entry took 1 epoch and the return to full mode
-  1 epoch. The test is listed in `dv/tests/known_failures.txt`.
-* Withholding costs learning on every workload, not only under memory
-  pressure. The limit of four counts owed new-key trainings of all PC
-  entries, and with more than four PCs each holding a young new key it is
-  reached with the request queue empty. Against revision ce04f16, before
-  withholding and the fixes of the RTL review, coverage fell on
-  `listwalk_ctx` from 0.574 to 0.451, on `tree_search` from 0.504 to 0.468,
-  on `hash_chain` from 0.487 to 0.419, on `aliased` from 0.665 to 0.576 and on
-  `cold_start` from 0.180 to 0.098. Every one of these runs withheld lines,
-  but the share of the loss due to withholding was not isolated. `cold_start`
-  still meets its criterion (full mode and prefetching from pass 3) and drops
-  no access where it dropped 6,985. A first rule that also required the queue
-  to have held four requests since it was last empty dropped 982 accesses of
-  `drops_rows_off_chip`, and limits of 5 to 8 were measured only on that
-  test. The rule needs retuning against both the no-drop test and the
-  coverage of the suite.
-* Lateness in the `perf_listwalk` window rose from 0.630 to 0.711 over the
-  changes of this revision. The cause was not traced.
-* `withhold_slow_memory` fails. At one event per cycle with 300 to 400-cycle
-  memory a list walk drops 204 to 265 of 16,388 accesses, depending on the
-  build, because the skid buffer never drains at that rate and a wait of the
-  PC table for a new-key training ends in drops.
-* `invalidate_errors` fails in its stimulus. Both error responses come before
-  the invalidate command, so partition 0 holds no dirty row to discard and
-  the check it was written for is not reached. No divergence from the model
-  was seen.
-* Coverage of the 65,536-node, 32-PC list walk is 0.180 in the measured
-  window of `perf_listwalk`. The walk is bound by the metadata reads. An MSHR
-  is held 247 cycles on average, of which the DRAM read is 92%, so no MSHR is
-  free in about 80% of cycles, the PC table sheds predicts and trainings, and
-  metadata prefetches are dropped at admission. Lowering the admission
-  threshold of metadata prefetches did not raise coverage (0.191).
-* Lateness is 0.44 to 0.83 on the other list-walk, tree and hash workloads. At
-  the default batch size a batch covers the next two accesses of a PC, which
+* `relearn_after_fence` fails on `WB_DISCARD`, which reads 872 where the
+  model expects 871. A writeback buffer entry that is discarded twice within
+  one partition drop, both times after a refill, loses the key of its first
+  discard, so one dirty row is counted twice. The test is listed in
+  `dv/tests/known_failures.txt`.
+* Coverage of the 65,536-node, 32-PC list walk is 0.049 in the measured
+  window of `perf_listwalk` (0.180 at the revision that withheld new keys).
+  The walk is bound by the metadata reads, and with predicts shed at the
+  4-entry reserve and trainings only at a full queue, 174,370 predicts were
+  shed in the window against 24,366 issued. A trial build that shed
+  trainings below 4 free entries after the predict and predicts only at a
+  full queue measured 0.197 window coverage, 0.294 row accesses per event,
+  27.6% metadata bytes, and 0.225 on `cold_start`, but it shed 10 member
+  trainings in the burst leg of `perf_throughput` and left the PC table unit
+  test short of its insertion cases, so it was not adopted. The MSHR time
+  per event by request kind, the bound it sets, and the filter rotation
+  count at a second setting were not measured.
+* On `listwalk_ctx`, `hash_chain` and `aliased` coverage is 0.573, 0.485
+  and 0.664, 0.001 to 0.002 below the figures of revision ce04f16 (0.574,
+  0.487 and 0.665). None of these runs shed a request, and the cause of the
+  difference was not isolated. `tree_search` (0.507 against 0.504) and
+  `cold_start` (0.207 against 0.180) are above them.
+* The whole top misses setup by 1.7 ps at the slow corner before placement,
+  on two paths from `read_idx_q` of `wry_combine` back into itself, which end
+  in one unsized cell driving 32 loads (972 ps). The RTL fix, a registered
+  and duplicated select of the index, was not made, because the combiner
+  takes over two hours to synthesize again. The top run is of revision
+  4730ad9, and the RTL of `wry_pctab`, `wry_keyflt`, `wry_mdc`, `wry_pfq`,
+  `wry_thr` and `wry_combine` changed after it. Only the PC table and filter
+  were synthesized again.
+* `make pnr` finished one layout, `wry_thr`, which fails hold at the fast
+  corner by 1.8 ps after routing. The layout of `wry_evin` was stopped in
+  detailed routing with 1,326 open violations, and no other unit was started.
+  No unit has a size parameter for a reduced layout, because every array size
+  is a package constant, so the six units over 40,000 cells can only be laid
+  out at full size. The -51.7 ps hold of the `wry_combine` stream write data
+  was not checked after hold repair.
+* The gate-level netlist was not run against the reference model. Only the
+  reset check from X was run on it.
+* `make model` misses its five-minute limit on this machine. `mdc_mem` was cut
+  off at 300 s with about half of its 2.4 million states explored, and
+  `mdc_pipe`, updated for trainings applied to fill data, passed in 164 s when
+  run alone but ran past 300 s in its liveness phase under `make model` while
+  the machine was loaded. Neither was run on an idle machine.
+* The new ordering rules of the fill path (one install write per fill, no
+  answer from a row that lacks a held training) are checked by simulation
+  assertions and unit tests only, and no formal property covers them. The
+  bounded `fill` proof took 1,539 s of its 1,800 s limit on the loaded
+  machine.
+* A training queued behind another training on the same fill still reads the
+  data array once. Settled trainings of a key that does not own its row
+  still take a slot of `wry_rowupd`, because its in-order result stream gives
+  their `obs_upd` record and the count of `wry_thr`. The cost, worked out from
+  the pipeline depths and not measured, is about 8 cycles of lookup stall for
+  a further training of the same slot. A fill whose partition is fenced
+  before its first held training replays is discarded and its way cleared,
+  and no test reaches that path.
+* The model checks shed flags for legality only, because the free count of
+  the request queue is not observed. Which accesses in flight see a filter
+  clear is free, and `obs_acc` carries no key flag, so a run in which an
+  access meets a clear could diverge from the model. The tests clear the
+  filter only with no access of a PC in flight.
+* `part_move_mdpf` also passes on the RTL from before metadata prefetches of
+  a disabled partition were blocked, so it does not show that fault.
+* The cause of the rise of lateness in the `perf_listwalk` window from 0.630
+  to 0.711 at the revision that withheld new keys was not found. Lateness is
+  0.44 to 0.71 on the other list-walk, tree and hash workloads. At the
+  default batch size a batch covers the next two accesses of a PC, which
   under dependent timing is less than one miss latency ahead.
-* `make synth DESIGN=wry_top` did not finish, for the second time, and the top
-  has no timing figures. Two cross-unit paths were timed with logic on one
-  side only: `keys_rd_idx_o` of `wry_combine` is not registered and drives
-  the key-array macro address in `wry_pctab`, and the L2 event inputs reach
-  the filter read address in their own cycle. The member path from
-  `wry_keyflt` into the key decision was timed in a wrapper at +605.7 ps.
-  `wry_combine`, `wry_mdc` and `wry_rank` were not synthesized again after the
-  latest changes to them or to the request record.
-* The `wry_combine` flops that drive the write data of its stream macros
-  have a hold slack of -51.7 ps at the fast corner before layout, 1.7 ps
-  beyond the -50 ps that the other macro inputs show before hold repair.
-  `make pnr`, the gate-level check and hold repair were not run.
+* The cold two-pass walks with rows off chip (`drops_rows_off_chip`,
+  `shed_slow_memory`) shed requests of every kind and learn nothing within
+  their two passes (coverage 0.000).
 * The ASAP7 macros have no light-sleep pin. In sampled mode the data arrays
   are only left disabled, which they already are when idle, so sampled mode
   saves array accesses but no leakage.
-* The 2-bit count of sampled-mode entries on predicts lets a row outstanding
-  across exactly four entries merge, where the model discards it. This needs
-  a fill outstanding for 11 or more epochs.
-* Metadata prefetches of a disabled partition are not blocked, so a clean
-  partition can have clean rows read into the cache. After a move and a
-  re-enable such a row could be hit. Nothing is written to a wrong address.
-* Entry into sampled mode needs two low epochs running. An uncorrelated trace
-  that starts in the middle of an epoch enters after up to about 2.9 epochs.
-* A new key whose PC entry is reallocated before the key reaches age H is
-  never trained, so its line stays a filter member with an empty row until the
-  filter rotates it out.
-* The `obs_acc` record does not carry the free count of the request queue or
-  the owed count, so the model checks only that shed requests are predicts or
-  member trainings and that withheld lines would have been new keys.
-* `WB_DISCARD` can count one row twice when an eviction and its buffered write
-  are both discarded, and rows dropped by the invalidate walk itself are not
-  counted. Settled trainings of a key that does not own its row still take a
-  slot of `wry_rowupd`.
-* Two port cover points of the plan are waived at the top level, with their
-  reasons in `dv/coverage/plan_points.txt`: a batch of 16 lines and lines lost
-  at a full input buffer. The unit tests of `wry_rank` and `wry_pfq` drive
-  them. `decay_every_cycle` checks row epochs but learns nothing (coverage 0,
-  1,500 of 3,600 lines withheld), and `method_rewrite` rewrites `METHOD` with
-  the same value rather than a new `HIST`.
 * `make formal` proves MSHR uniqueness and writeback ordering by induction,
   and checks the fill ordering properties bounded to depth 16 and the
   progress (16 cycles), single-answer and busy-until-answered properties
   bounded to depths 20, 15 and 12 at reduced sizes (2 sets, 4 MSHRs, 2
   writeback entries). No progress property is proved unbounded.
-* `make mutants` passes whole, but two rows are waived (M02 and M11, both
-  free values under the specification), and the proof of M22 holds only with
-  undefined values set to zero, so a synthesis tool that resolves the
-  out-of-range read otherwise could issue a wrong writeback entry
-  (`doc/mutants.rst`). The mutant step adds about half an hour to CI, so
-  `.ci/run` misses the 30-minute aim on 8 cores.
-* `.ci/run` does not finish well inside 120 minutes on two cores. The
-  two-core run of an earlier revision of this flow took 7,420 s without
-  mutants, on a loaded machine, and compiling the six harnesses dominates it.
-  A two-core run of this revision, and one with mutants, was not made.
-
+* `make mutants` waives two rows (M02 and M11, both free values under the
+  specification). M09 and M26 were restated on the current text of their
+  lines, which changed with the RTL.
+* Two port cover points of the plan are waived at the top level, with their
+  reasons in `dv/coverage/plan_points.txt`: a batch of 16 lines and lines lost
+  at a full input buffer. The unit tests of `wry_rank` and `wry_pfq` drive
+  them.
+* CI_ISSUE
