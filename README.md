@@ -125,7 +125,18 @@ The targets below are also available.
 | `make gate DESIGN=<unit>` | a synthesized netlist started from X in Icarus, failing on any unknown control output after reset | no |
 
 `.ci/run` runs lint and elab, then test, formal and mutants at the same time,
-then coverage. CI_TIMES_PARAGRAPH
+then coverage. On a clean clone of this revision (less the last documentation
+commits) with an empty HOME on 8 cores, `.ci/run` took 1,367 s: lint 35 s,
+elab 44 s, then test 1,281 s, formal 472 s and mutants 1,273 s side by side,
+and coverage 1 s. Its coverage step first failed on the port cover point of
+a full skid buffer, which is now waived with its reason, and was then run
+again alone and passed. `make test` ended "154 passed, 0 failed, 2 expected
+failures" (12 unit targets and 144 top-level runs on six builds), and
+`make mutants` passed all 30 rows. On 2 cores (`taskset -c 0,1`) a clean
+clone of the same CI flow with the RTL before this revision's changes took
+5,455 s on a machine loaded by other builds: lint 235 s, elab 291 s, then
+test 4,921 s, formal 2,116 s and mutants 4,648 s side by side. The 2-core run
+was not repeated on this revision.
 
 ## Measured results
 
@@ -172,7 +183,11 @@ short workloads are within 0.003 below their ce04f16 figures, which is within
 the run-to-run change of a one-line change of timing, and none of them shed a
 request.
 
-COVERAGE_PARAGRAPH
+`make coverage` on the full-build runs of `make test` measured 99.4% of the
+lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
+43 required cover points. Three port points of the plan are waived with
+their reasons in `dv/coverage/plan_points.txt`. `make formal` passed all its
+proof tasks and `make mutants` all 30 rows, two of them waived.
 
 The whole top was synthesized for ASAP7 at 2.5 ns on revision 4730ad9
 (`make synth DESIGN=wry_top NUM_CORES=4`, before placement) in 8,653 s with
@@ -292,8 +307,11 @@ known weakness, with its reason.
 * `make mutants` waives two rows (M02 and M11, both free values under the
   specification). M09 and M26 were restated on the current text of their
   lines, which changed with the RTL.
-* Two port cover points of the plan are waived at the top level, with their
-  reasons in `dv/coverage/plan_points.txt`: a batch of 16 lines and lines lost
-  at a full input buffer. The unit tests of `wry_rank` and `wry_pfq` drive
-  them.
-* CI_ISSUE
+* Three port cover points of the plan are waived at the top level, with
+  their reasons in `dv/coverage/plan_points.txt`: a batch of 16 lines, lines
+  lost at a full input buffer, and an access dropped at a full skid buffer,
+  which the PC table no longer lets happen. The unit tests of `wry_rank`,
+  `wry_pfq` and `wry_evin` drive them.
+* `.ci/run` was not timed on 2 cores on this revision. The 2-core figure
+  (5,455 s) is of the same CI flow with the RTL before this revision's
+  changes, on a loaded machine.
