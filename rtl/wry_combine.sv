@@ -57,6 +57,7 @@ module wry_combine
   // ===========================================================================
   read_kind_e                          read_kind_q;
   logic             [    PC_IDX_W-1:0] read_idx_q;
+  logic             [    PC_IDX_W-1:0] state_idx_q;
   logic                                hold_valid_q;
   wry_pred_rsp_t                       hold_q;
   wry_batch_trig_t  [  TRIG_DEPTH-1:0] trig_mem_q;
@@ -98,7 +99,9 @@ module wry_combine
   logic                                stream_live;
   logic             [       ACC_W-1:0] stream_base;
 
-  assign state = pc_state_i[read_idx_q];
+  // The PC-state select has its own copy of the read index, so the wide mux
+  // tree does not load the index that the next-read compares start from.
+  assign state = pc_state_i[state_idx_q];
 
   // The newest write is forwarded whole. The write before it met this read in
   // the array, so a read of that entry is retried instead. Writes of one
@@ -374,6 +377,16 @@ module wry_combine
     end
   end
 
+  // Loaded only when a read starts, so synthesis cannot merge it with
+  // read_idx_q. An idle cycle keeps read_idx_q, so both always agree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_idx_q <= '0;
+    end else if (!sampled_i && read_kind_d != READ_IDLE) begin
+      state_idx_q <= read_idx_d;
+    end
+  end
+
   assign keys_rd_idx_o = read_idx_d;
 
   // ===========================================================================
@@ -500,6 +513,7 @@ module wry_combine
   `WRY_ASSERT(a_trig_no_overflow,
               trig_push |-> (trig_count_q < TRIG_CNT_W'(TRIG_DEPTH) || take_trig))
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
+  `WRY_ASSERT(a_state_idx_copy, state_idx_q == read_idx_q)
   `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
   `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
   `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
