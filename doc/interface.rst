@@ -869,12 +869,12 @@ record holds the line, partition, NS, the batch's ``seq`` and the outcome
 (0 written, 1 unchanged, 2 discarded). A training discarded by a partition
 fence never reaches the row update and has no record. The ``obs_acc`` record
 is given in the cycle the PC table has decided the access, in event order.
-It holds the PC entry index, the ``seq``, the mode the access was processed
-in, whether its predict and its training were shed (each flag is 0 when
-the access issued no such request). From the top, the 25-bit record holds
-the PC entry index (bits 24:19), the ``seq`` (bits 18:3), the mode (bit 2, 1
-for sampled) and the shed flags of the predict (bit 1) and the training (bit
-0).
+It holds the PC entry index, the ``seq``, the filter-clear flag, the mode the
+access was processed in, whether its predict and its training were shed
+(each flag is 0 when the access issued no such request). From the top, the
+26-bit record holds the PC entry index (bits 25:20), the ``seq`` (bits 19:4),
+the filter-clear flag (bit 3), the mode (bit 2, 1 for sampled) and the shed
+flags of the predict (bit 1) and the training (bit 0).
 
 The invariants below hold at every cycle:
 

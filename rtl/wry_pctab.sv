@@ -707,6 +707,7 @@ module wry_pctab
       if (b_valid_q) begin
         obs_q.idx          <= b_idx;
         obs_q.seq          <= b_ev_q.seq;
+        obs_q.filter_clear <= 1'b0;
         obs_q.sampled      <= sampled_i;
         obs_q.shed_predict <= predict_shed;
         obs_q.shed_train   <= train_shed;

@@ -372,6 +372,7 @@ package wry_pkg;
   typedef struct packed {
     logic [PC_IDX_W-1:0]                     idx;
     logic [SEQ_W-1:0]                        seq;
+    logic                                    filter_clear;
     logic                                    sampled;
     logic                                    shed_predict;
     logic                                    shed_train;

@@ -222,11 +222,12 @@ struct PfRecord {
 struct AccRecord {
   uint8_t  idx          = 0;           // PC entry index, {set, way}
   uint16_t seq          = 0;
+  bool     filter_clear = false;       // first access decided after a filter clear
   bool     sampled      = false;       // mode the access was processed in
   bool     shed_predict = false;
   bool     shed_train   = false;
 
-  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 25 bits
+  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 26 bits
 };
 
 struct UpdRecord {

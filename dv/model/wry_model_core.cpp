@@ -97,8 +97,9 @@ AccRecord AccRecord::from_bits(uint64_t bits) {
   record.shed_train   = bits & 1u;
   record.shed_predict = (bits >> 1) & 1u;
   record.sampled      = (bits >> 2) & 1u;
-  record.seq          = (bits >> 3) & 0xFFFFu;
-  record.idx          = (bits >> 19) & 0x3Fu;
+  record.filter_clear = (bits >> 3) & 1u;
+  record.seq          = (bits >> 4) & 0xFFFFu;
+  record.idx          = (bits >> 20) & 0x3Fu;
   return record;
 }
 

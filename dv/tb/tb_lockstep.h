@@ -36,13 +36,15 @@ struct ObsCycle {
 struct AccFields {
   unsigned idx;
   unsigned seq;
+  bool     filter_clear;
   bool     sampled;
   bool     shed_predict;
   bool     shed_train;
 };
 
 inline AccFields acc_fields(uint64_t bits) {
-  return {unsigned(get_bits(bits, 19, 6)), unsigned(get_bits(bits, 3, 16)), get_bits(bits, 2, 1) != 0,
+  return {unsigned(get_bits(bits, 20, 6)), unsigned(get_bits(bits, 4, 16)), get_bits(bits, 3, 1) != 0,
+          get_bits(bits, 2, 1) != 0,
           get_bits(bits, 1, 1) != 0, get_bits(bits, 0, 1) != 0};
 }
 
