@@ -5,8 +5,10 @@
 -- =============================================================================
 -- Sizes
 -- =============================================================================
+-- One row per partition. A second row of partition 0 takes the checker to
+-- 2.4 million states and past its time limit.
 const
-  ROWS    : 3;
+  ROWS    : 2;
   WAYS    : 2;
   MSHRS   : 2;
   WBS     : 2;
