@@ -540,12 +540,14 @@ relearn_after_fence    main     a flush in pass 3 and an invalidate in pass 5 of
 self_successor_slow    main     self-successor walk at H 4 and S 4 with
                                 400-cycle fills
 part_move_mdpf         main     partition 0 disabled just after a metadata
-                                prefetch read DRAM (300 to 400-cycle memory),
-                                then invalidated, moved 64 MB up and enabled.
+                                prefetch read DRAM (150 to 250-cycle memory),
+                                with the issue queue full of its lines, then
+                                invalidated, moved 64 MB up and enabled.
                                 ``MDPF_SENT``, ``MDPF_HIT`` and ``MDPF_MISS``
                                 must not rise from 8 cycles after the disable
-                                until the partition is clean, and the walk
-                                goes on in lockstep under the new base
+                                until the partition is clean, lines must be
+                                issued in that time, and the walk goes on in
+                                lockstep under the new base (10.10)
 sampled_fill           main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so
                                 fills issued in full mode return in full mode
                                 after several sampled-mode entries; at least
@@ -1209,7 +1211,8 @@ sampled_fill           fail     not run  a fill spanning four entries, then an
 ``part_move_mdpf`` made no metadata prefetch after the disable on 3ac8b06
 either, so it does not reach the case of interface 4.9 that 3ac8b06 gets
 wrong. The stimulus was also tried with memory of 60 to 100 cycles and with
-the default latency at S 2, with the same outcome. ``invalidate_errors`` no
+the default latency at S 2, with the same outcome. Its stimulus was changed
+later so that it reaches the case (10.10). ``invalidate_errors`` no
 longer misses its case and passes, so it left the known failures.
 ``sampled_fill`` is listed there with its divergence. It was not run on a
 branch with the fix of interface 5.2, because none was available.
@@ -1261,3 +1264,36 @@ builds, where ``WB_DISCARD`` reads 872 against 871 in the model.
 after the prefetch port withdraws its request in the first cycle of sampled
 mode. ``cold_start``, which only ``make test-all`` runs, was run alone on the
 same harness and passed with coverage 0.207.
+
+10.10 Metadata prefetches after a disable
+-----------------------------------------
+
+A metadata prefetch is looked up when its line is issued, so the case of
+interface 4.9 needs lines of the partition issued after its disable. A
+disabled partition is not fenced, so its lines already in the issue queue
+are still issued. With the default prefetch port the queue is nearly empty
+at the disable, and ``part_move_mdpf`` passed on the RTL from before the
+lookup checked the enable. The test now runs with ``pf_ready_i`` high in 5%
+of cycles and no stale limit (``--pf-ready 0.05 --stale 0``), so the queue
+holds lines of partition 0 at the disable and issues them over the next few
+hundred cycles. It also fails when no line is issued from 8 to 2,008 cycles
+after the disable, because the case is then not reached.
+
+The test was run from its line of the test list on a harness of the current
+RTL and on one of a copy of the tree in which the changes of
+``rtl/wry_pfq_mdpf.sv`` and ``rtl/wry_pfq.sv`` by revisions d3dcd29 and
+91ba2fc were reversed. Both harnesses were built like the full build, without
+the coverage instrumentation. The results are listed below.
+
+===============  =======  ==============  ================  =====================
+RTL              Result   Lines issued    Metadata          Reads outstanding
+                          after the       prefetches sent,  at the disable
+                          disable         hit and read
+                                          DRAM after it
+===============  =======  ==============  ================  =====================
+current          pass     9               0, 0, 0           2
+before d3dcd29   fail     9               7, 0, 7           2
+===============  =======  ==============  ================  =====================
+
+Both runs compared 8,080 rows with the model after the move and flush, with
+no difference and no divergence. Each took 48 s of CPU time.

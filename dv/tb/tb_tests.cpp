@@ -1692,7 +1692,12 @@ int test_part_move_mdpf(Tb& tb, const Options& o) {
   tb.stop_at(0);
 
   // Disable just after a metadata prefetch read DRAM, which memory holds
-  // for 300 cycles or more
+  // for 150 cycles or more. The test line keeps pf_ready_i mostly low and
+  // lifts the stale limit, so the issue queue is full of lines of the
+  // partition at the disable and issues them over the next few hundred
+  // cycles. A disable does not flush them, so only the enable check of the
+  // lookup keeps their metadata prefetches back. With that check reversed
+  // (revisions d3dcd29 and 91ba2fc) the test fails.
   const unsigned part   = 0;
   uint32_t       cfg    = reg::kPartCfg + part * reg::kPartStride;
   unsigned       size   = tb.part_size(part);
@@ -1717,11 +1722,14 @@ int test_part_move_mdpf(Tb& tb, const Options& o) {
   uint64_t disabled_at = tb.last_apb_edge();
   unsigned reads       = tb.mem().reads_outstanding();
 
-  // Rows of predicts in flight still merge and issue lines of the partition
+  // Queued lines and rows of predicts in flight still issue lines of the
+  // partition, which is only disabled and not fenced
   tb.run(8);
-  MdpfCounts settled = read_mdpf(tb);
+  MdpfCounts settled     = read_mdpf(tb);
+  uint64_t   issued_from = tb.counts().pf_issued;
   tb.run(2000);
-  MdpfCounts disabled = read_mdpf(tb);
+  MdpfCounts disabled    = read_mdpf(tb);
+  uint64_t   issued_late = tb.counts().pf_issued - issued_from;
 
   // Invalidate, so the partition is clean
   tb.expect_walk(part);
@@ -1735,6 +1743,12 @@ int test_part_move_mdpf(Tb& tb, const Options& o) {
          "and read DRAM: %u %u %u after 8 cycles, %u %u %u after 2,000, %u %u %u once clean\n",
          part, (unsigned long long)disabled_at, reads, settled.sent, settled.hit, settled.miss, disabled.sent,
          disabled.hit, disabled.miss, clean.sent, clean.hit, clean.miss);
+  printf("check  partition %u disabled: %llu lines issued from 8 to 2,008 cycles after the disable\n", part,
+         (unsigned long long)issued_late);
+  if (!tb.failed() && issued_late == 0) {
+    tb.flag(strf("no line of partition %u was issued after its disable, so no metadata prefetch lookup met the "
+                 "disabled partition", part));
+  }
   if (!tb.failed() && !(clean == settled)) {
     tb.flag(strf("metadata prefetches made while partition %u was disabled: %u sent, %u hit, %u read DRAM", part,
                  clean.sent - settled.sent, clean.hit - settled.hit, clean.miss - settled.miss));
