@@ -552,6 +552,14 @@ sampled_fill           main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so
                                 fills issued in full mode return in full mode
                                 after several sampled-mode entries; at least
                                 one must span four or more entries
+fence_fill             main     96 flushes, each placed 0 to 23 cycles after a
+                                400-cycle fill of a row falls due, with two or
+                                more trainings of that row processed while the
+                                fill was outstanding, and the DRAM rows compared
+                                with the model after each (10.12)
+listwalk_k4_l4         main     the walk of ``perf_listwalk`` at k 4 and l 4,
+                                for the trade of batch size against lateness,
+                                under ``make test-all`` only (10.11)
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
 perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
@@ -584,7 +592,7 @@ of a feature that is left out (``no_probe_ctrl`` on ``no_probe`` and
 ``no_mdpf``) runs with the feature absent, which the model follows.
 
 ``make test``, which CI runs, runs every test of the list on the full build
-except ``cold_start`` (``TB_RELEASE_ONLY``). On two processors that test
+except ``cold_start`` and ``listwalk_k4_l4`` (``TB_RELEASE_ONLY``). On two processors that test
 would add about 500 s of CPU to the full-build runs, which are the longest
 chain of the target. A reduced build runs the smoke suite, the tests of its own feature and one in
 three of the main tests that run on every build. The third is taken by
@@ -1297,3 +1305,36 @@ before d3dcd29   fail     9               7, 0, 7           2
 
 Both runs compared 8,080 rows with the model after the move and flush, with
 no difference and no divergence. Each took 48 s of CPU time.
+
+10.12 Fence after a fill with held trainings
+--------------------------------------------
+
+A fill whose partition is fenced before the first training held behind it
+replays is discarded and its way cleared. ``fence_fill`` aims a flush at that
+window from the ports. Six lines are accessed at random by two PCs at H 1 and
+S 1 (one event every 4 cycles), so every access trains the row of the
+previous access of its PC, with 400-cycle memory and AXI ready and valid
+always high. The harness takes the issue edge of every read of partition 0,
+counts the trainings of its row processed while it is outstanding, and waits
+for a read with two or more. It then times the ``CMD`` write so that the
+flush takes effect a chosen number of cycles after that read falls due. The
+trace is held until the flush completes, and every DRAM row of the
+partition is compared with the model. The offsets 0 to 23 are swept four
+times, because the four beats of up to six reads due in the same cycle
+leave one fill up to 24 cycles late. The test fails when fewer flushes than
+planned follow a fill with held trainings, and on any divergence.
+
+On the current RTL ``fence_fill`` passed in 4.2 s of CPU time. Every one of
+the 96 flushes landed at its planned offset after a read with at least two
+trainings of its row, 557 rows were read and every comparison with the
+model matched. Most trainings of the run were shed (7,876 member and 223
+new-key trainings against 2,050 issued), because the rows wait 400 cycles
+for their fills.
+
+The harness cannot show that any flush fell inside the window. The ports
+and observation records show neither when a fill is written nor when its
+first held training replays, and no cover point of the design marks the
+discard. The test therefore shows that fences in that neighbourhood leave
+rows and counters as the model expects, not that the path was taken. A
+cover point in ``wry_mdc`` on the discard would settle it. The test was run
+on the full build only.

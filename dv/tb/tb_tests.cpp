@@ -1865,6 +1865,127 @@ int test_sampled_fill(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Fence just after a fill with trainings of its row held behind it
+// =============================================================================
+
+int test_fence_fill(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  if (o.axi.latency_min != o.axi.latency_max || o.axi.valid < 1.0 || o.axi.ready < 1.0) {
+    tb.fail("fence_fill needs a fixed memory latency with AXI ready and valid always high");
+    return 1;
+  }
+  tb.reset();
+  tb.configure();
+  tb.keep_processed(true);
+  tb.set_trace(trace.get());
+
+  // Cycles from the start of an APB write to the edge it takes effect
+  uint64_t started = tb.now();
+  tb.write(reg::kIrqEnable, 0x0f);
+  uint64_t lead = tb.last_apb_edge() - started;
+
+  // Reads of the partition, with the trainings of their row processed since
+  const unsigned part    = 0;
+  const uint64_t latency = o.axi.latency_min;
+  struct Fill {
+    uint64_t issued;
+    uint32_t row;
+    unsigned trainings;
+  };
+  std::deque<Fill> fills;
+  auto chained = tb.mem().on_read;
+  tb.mem().on_read = [&](uint64_t address, uint64_t now) {
+    if (chained) chained(address, now);
+    if (tb.mem().part_of(address) == int(part)) {
+      fills.push_back({now, uint32_t(tb.mem().row_index(part, address)), 0});
+    }
+  };
+
+  // With H 1 an access trains the row of the previous access of its PC
+  std::unordered_map<uint16_t, uint32_t> last_row;
+  size_t seen = 0;
+  auto count_trainings = [&] {
+    const auto& records = tb.processed();
+    for (; seen < records.size(); seen++) {
+      const Tb::Processed& access = records[seen];
+      auto previous = last_row.find(access.pc);
+      if (previous != last_row.end() && !access.shed_train && !access.sampled) {
+        for (Fill& fill : fills) {
+          if (fill.row == previous->second) fill.trainings++;
+        }
+      }
+      last_row[access.pc] = spec_row_index(access.line, access.ns, tb.part_size(access.part));
+    }
+  };
+
+  // One flush per round, placed an offset after a fill of a row with two or
+  // more trainings behind it falls due. Its beats can come a few cycles late
+  // behind other reads, and the window is not seen at the ports, so the
+  // offsets are swept.
+  const unsigned rounds = 96, offsets = 24;
+  unsigned placed = 0, with_held = 0;
+  std::map<long, unsigned> by_offset;
+  for (unsigned round = 0; round < rounds && !tb.failed() && !tb.traffic_done(); round++) {
+    unsigned offset = round % offsets;
+    uint64_t fire   = 0;
+    uint32_t row    = 0;
+    while (!tb.failed() && !tb.traffic_done() && fire == 0) {
+      tb.step();
+      count_trainings();
+      while (!fills.empty() && fills.front().issued + latency + offset < tb.now() + lead) fills.pop_front();
+      for (const Fill& fill : fills) {
+        if (fill.trainings >= 2) {
+          fire = fill.issued + latency + offset;
+          row  = fill.row;
+          break;
+        }
+      }
+    }
+    if (fire == 0) break;
+    while (!tb.failed() && tb.now() + lead < fire) {
+      tb.step();
+      count_trainings();
+    }
+
+    // Flush, with the trace held until the partition is clean
+    tb.pause(true);
+    tb.expect_walk(part);
+    tb.write(reg::kCmd, part | 1u << 2);
+    long landed = long(tb.last_apb_edge()) - long(fire - offset);
+    unsigned held = 0;
+    for (const Fill& fill : fills) {
+      if (fill.row == row) held = std::max(held, fill.trainings);
+    }
+    placed++;
+    if (held >= 2) with_held++;
+    by_offset[landed]++;
+    wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "flush completion");
+    tb.clear_walks_done();
+    tb.write(reg::kIrqStatus, 1u << part);
+    if (!tb.failed()) tb.drain();
+    count_trainings();
+    fills.clear();
+    if (!tb.failed()) compare_partition(tb, part, strf("flush %u", round + 1).c_str());
+    tb.pause(false);
+  }
+  tb.mem().on_read = chained;
+  finish_run(tb);
+  print_common(tb);
+
+  std::string histogram;
+  for (const auto& entry : by_offset) histogram += strf(" %ld:%u", entry.first, entry.second);
+  printf("check  fence_fill: %u flushes, %u of them with two or more trainings of the fill's row processed while "
+         "it was outstanding; flushes by cycles after the read fell due (offset:flushes):%s\n",
+         placed, with_held, histogram.empty() ? " none" : histogram.c_str());
+  if (!tb.failed() && with_held < rounds) {
+    tb.flag(strf("fence_fill: only %u of %u flushes followed a fill with trainings held behind it", with_held,
+                 rounds));
+  }
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -1892,6 +2013,7 @@ int run_test(Tb& tb, const Options& o) {
     {"decay",      test_decay},
     {"part_move_mdpf", test_part_move_mdpf},
     {"sampled_fill", test_sampled_fill},
+    {"fence_fill",   test_fence_fill},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {
