@@ -1306,6 +1306,48 @@ before d3dcd29   fail     9               7, 0, 7           2
 Both runs compared 8,080 rows with the model after the move and flush, with
 no difference and no divergence. Each took 48 s of CPU time.
 
+10.11 Lateness and the batch size
+---------------------------------
+
+Under dependent timing a PC issues its next access only once its previous
+one has completed, so the accesses of one PC arrive about one miss latency
+apart. At the default batch size and degree (k 2, l 2) a batch covers the
+next two accesses of its PC. The prefetch of the next line is then issued
+less than one miss latency before its demand, and a prefetch fill takes 80
+to 200 cycles, so most used prefetches are still in flight when the demand
+arrives. A high lateness on list walks therefore follows from the workload
+and is not a fault.
+
+To show the trade, the walk of ``perf_listwalk`` (``listwalk:nodes=65536:pcs=32``,
+16 passes, H 4, S 4, seed 23) was run at k 4 and l 4 as ``listwalk_k4_l4``,
+which only ``make test-all`` runs. Both runs were made from their lines of
+the test list on one harness of the current RTL, built like the full build
+without the coverage instrumentation, which leaves the cycles and figures
+of a run unchanged. The window figures (passes 9 to 16) are listed below.
+
+================================  ====================  ====================
+Window figure                     k 2, l 2              k 4, l 4
+                                  (``perf_listwalk``)   (``listwalk_k4_l4``)
+================================  ====================  ====================
+coverage                          0.049                 0.048
+accuracy                          0.993                 0.993
+lateness                          0.705                 0.577
+prefetched hits, of them late     25,824, 18,196        25,161, 14,519
+prefetched hits in time           7,628                 10,642
+prefetches issued                 26,010                25,326
+lines per batch, empty batches    0.12, 0.930           0.22, 0.895
+metadata bytes per demand byte    0.329                 0.328
+row accesses per event            0.351                 0.349
+shed predicts                     174,370               174,178
+================================  ====================  ====================
+
+At k 4 and l 4 lateness falls from 0.705 to 0.577 and prefetched hits in
+time rise by 40%, at the same accuracy and metadata traffic. Coverage does
+not rise, because on this walk the prefetches are bound by the metadata
+reads. Both runs were in full mode over the whole window and passed. The
+runs took 367 s and 336 s of CPU time, and the default run gave the
+``perf_listwalk`` window figures of the README exactly.
+
 10.12 Fence after a fill with held trainings
 --------------------------------------------
 
