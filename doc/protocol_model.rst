@@ -123,7 +123,8 @@ The message model leaves out the following:
   partition.
 
 The model had three rows, two of them in partition 0, until its checker
-reached 2.4 million states and ran past the time limit of ``make model``. The
+reached 2.4 million states and ran past the time limit of ``make model`` on
+a loaded machine. The
 cut keeps the collisions of one row (a fill while a write of the row is sent
 or buffered, a miss served from the buffer, a newer eviction behind a sent
 write), a fill that meets a flush, invalidate or bus error of its partition,
@@ -275,9 +276,10 @@ mdc_pipe    1,782,342   5,185,614     128 s    no error
 Each checker was also run once on its own on one core (``taskset``).
 ``mdc_pipe`` took 42 s at a load average of 7 to 11. The three-row message
 model took 208 s for 2,408,448 states at a load average of 7 to 29, of which
-84 s were the search and the rest the liveness check. The run time of ``mdc_pipe`` depends mostly on the
-liveness check, which ran several times slower on the more heavily loaded
-core. Neither model was timed on an idle machine.
+84 s were the search and the rest the liveness check. The time of
+``mdc_pipe`` depends mostly on its liveness check, which ran several times
+slower on the more heavily loaded core. Neither model was timed on an idle
+machine.
 
 Before trainings were applied to fill data, the pipeline model was also run
 once with three trainings, outside ``make model``. It explored 6,166,794
