@@ -1279,10 +1279,10 @@ same harness and passed with coverage 0.207.
 A metadata prefetch is looked up when its line is issued, so the case of
 interface 4.9 needs lines of the partition issued after its disable. A
 disabled partition is not fenced, so its lines already in the issue queue
-are still issued. With the default prefetch port the queue is nearly empty
-at the disable, and ``part_move_mdpf`` passed on the RTL from before the
-lookup checked the enable. The test now runs with ``pf_ready_i`` high in 5%
-of cycles and no stale limit (``--pf-ready 0.05 --stale 0``), so the queue
+are still issued. With the default prefetch port the queue holds few lines
+at the disable, and whether any of them is issued late enough depends on
+the timing of the run. The test now runs with ``pf_ready_i`` high in 5% of
+cycles and no stale limit (``--pf-ready 0.05 --stale 0``), so the queue
 holds lines of partition 0 at the disable and issues them over the next few
 hundred cycles. It also fails when no line is issued from 8 to 2,008 cycles
 after the disable, because the case is then not reached.
@@ -1304,7 +1304,15 @@ before d3dcd29   fail     9               7, 0, 7           2
 ===============  =======  ==============  ================  =====================
 
 Both runs compared 8,080 rows with the model after the move and flush, with
-no difference and no divergence. Each took 48 s of CPU time.
+no difference and no divergence. Each took 48 s of CPU time. On a
+``no_probe`` harness of the current RTL the test passed with 11 lines issued
+after the disable. It was not run on the other reduced builds.
+
+The copy with the old lines was also run with the earlier line of the test
+(default prefetch port and stale limit, otherwise the same). It failed as
+well, with 5 lines issued after the disable and 2 metadata prefetches sent
+and read from DRAM. The pass recorded in 10.6 was on revision 3ac8b06 with
+the line of that time (300 to 400-cycle memory), which was not run again.
 
 10.11 Lateness and the batch size
 ---------------------------------
@@ -1378,5 +1386,6 @@ and observation records show neither when a fill is written nor when its
 first held training replays, and no cover point of the design marks the
 discard. The test therefore shows that fences in that neighbourhood leave
 rows and counters as the model expects, not that the path was taken. A
-cover point in ``wry_mdc`` on the discard would settle it. The test was run
-on the full build only.
+cover point in ``wry_mdc`` on the discard would settle it. The test also
+passed on a ``no_probe`` harness and was not run on the other reduced
+builds.
