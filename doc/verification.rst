@@ -1377,14 +1377,17 @@ planned follow a fill with held trainings, and on any divergence.
 On the current RTL ``fence_fill`` passed in 4.2 s of CPU time. Every one of
 the 96 flushes landed at its planned offset after a read with at least two
 trainings of its row, 557 rows were read and every comparison with the
-model matched. Most trainings of the run were shed (7,876 member and 223
-new-key trainings against 2,050 issued), because the rows wait 400 cycles
-for their fills.
+model matched. ``FENCED_DISCARD`` is read after every flush. The 96 flushes
+discarded 3,785 requests, 151 to 160 at each offset over its four flushes,
+so requests of the partition were still held at every offset. Most trainings of the run were
+shed (7,876 member and 223 new-key trainings against 2,050 issued), because
+the rows wait 400 cycles for their fills.
 
 The harness cannot show that any flush fell inside the window. The ports
 and observation records show neither when a fill is written nor when its
-first held training replays, and no cover point of the design marks the
-discard. The test therefore shows that fences in that neighbourhood leave
+first held training replays, ``FENCED_DISCARD`` does not tell a discarded
+fill from the requests held behind it, and no cover point of the design
+marks the discard. The test therefore shows that fences in that neighbourhood leave
 rows and counters as the model expects, not that the path was taken. A
 cover point in ``wry_mdc`` on the discard would settle it. The test also
 passed on a ``no_probe`` harness and was not run on the other reduced

@@ -1926,6 +1926,8 @@ int test_fence_fill(Tb& tb, const Options& o) {
   const unsigned rounds = 96, offsets = 24;
   unsigned placed = 0, with_held = 0;
   std::map<long, unsigned> by_offset;
+  std::map<long, uint32_t> discards_by_offset;
+  uint32_t fenced = tb.read(reg::kPmu + 4 * pmu::kFencedDiscard);
   for (unsigned round = 0; round < rounds && !tb.failed() && !tb.traffic_done(); round++) {
     unsigned offset = round % offsets;
     uint64_t fire   = 0;
@@ -1966,6 +1968,11 @@ int test_fence_fill(Tb& tb, const Options& o) {
     if (!tb.failed()) tb.drain();
     count_trainings();
     fills.clear();
+
+    // Nothing is fenced between rounds, so every discard belongs to this flush
+    uint32_t now_fenced = tb.read(reg::kPmu + 4 * pmu::kFencedDiscard);
+    discards_by_offset[landed] += now_fenced - fenced;
+    fenced = now_fenced;
     if (!tb.failed()) compare_partition(tb, part, strf("flush %u", round + 1).c_str());
     tb.pause(false);
   }
@@ -1973,11 +1980,14 @@ int test_fence_fill(Tb& tb, const Options& o) {
   finish_run(tb);
   print_common(tb);
 
-  std::string histogram;
+  std::string histogram, discards;
   for (const auto& entry : by_offset) histogram += strf(" %ld:%u", entry.first, entry.second);
+  for (const auto& entry : discards_by_offset) discards += strf(" %ld:%u", entry.first, entry.second);
   printf("check  fence_fill: %u flushes, %u of them with two or more trainings of the fill's row processed while "
          "it was outstanding; flushes by cycles after the read fell due (offset:flushes):%s\n",
          placed, with_held, histogram.empty() ? " none" : histogram.c_str());
+  printf("check  fence_fill: FENCED_DISCARD by offset (offset:requests):%s\n",
+         discards.empty() ? " none" : discards.c_str());
   if (!tb.failed() && with_held < rounds) {
     tb.flag(strf("fence_fill: only %u of %u flushes followed a fill with trainings held behind it", with_held,
                  rounds));
