@@ -273,6 +273,9 @@ mdc_mem     270,094     1,134,874     31 s     no error
 mdc_pipe    1,782,342   5,185,614     128 s    no error
 =========== =========== ============= ======== =========
 
+A second run of the target under ``taskset -c 5``, at a load average of 28
+to 30, took 20 s for ``mdc_mem`` and 59 s for ``mdc_pipe``.
+
 Each checker was also run once on its own on one core (``taskset``).
 ``mdc_pipe`` took 42 s at a load average of 7 to 11. The three-row message
 model took 208 s for 2,408,448 states at a load average of 7 to 29, of which
