@@ -267,6 +267,7 @@ class Env {
     bool walk_pulse = false;
     unsigned walk_kind = 0;
     unsigned walk_part = 0;
+    unsigned probe_set = 0;
     unsigned walk_done_count = 0;
     std::array<unsigned, PMU_BITS> pmu{};
 
@@ -406,6 +407,7 @@ class Env {
         d.walk_valid_i = walk_pulse;
         d.walk_kind_i = walk_kind;
         d.walk_part_i = walk_part;
+        d.probe_set_i = probe_set;
         walk_pulse = false;
     }
 
@@ -1288,6 +1290,117 @@ static void test_wb_discard_once(Result &res) {
     report(res, e, ok);
 }
 
+// =============================================================================
+// Fence before the install
+// =============================================================================
+// A training waits on the fill of a row of partition 1 behind three predicts,
+// in a set whose eight ways hold clean rows of partition 0. With pred_ready
+// low the third predict stalls in S1 and the installing training waits in
+// the replay register, and partition 1 is fenced there. The fill took a way
+// and wrote its tags but not its data, so that way must be invalid again and
+// nothing of the fill may be written or answered later. Every request taken
+// before the fence is either answered or counted once as a fenced discard.
+// With the way clear of the lookup stage removed on a copy of the tree, the
+// case fails on the valid ways, the predict that follows and the flush.
+static unsigned count_ways(unsigned valid) {
+    unsigned n = 0;
+    for (int w = 0; w < NUM_WAYS; w++) n += (valid >> w) & 1u;
+    return n;
+}
+
+static void test_fenced_install(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 100;
+    k.mem_lat_max = 100;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    Env e("fence_before_install", 25, k);
+    const unsigned set = 90;
+    const unsigned row = (9u << 7) | set;
+    const unsigned key = key_of(1, row);
+    const unsigned tag = default_tag(1, row);
+    e.probe_set = set;
+
+    // Clean rows of partition 0 in every way of the set
+    for (unsigned w = 0; w < NUM_WAYS; w++) {
+        unsigned r = ((w + 1) << 7) | set;
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    bool ok = e.run();
+    for (int i = 0; i < 4; i++) e.step();
+    if (count_ways(e.dut->probe_valid_o) != NUM_WAYS) e.fail("set not full before the fill", std::to_string(count_ways(e.dut->probe_valid_o)));
+
+    // Miss with a training behind three predicts, and one predict after it
+    unsigned fills_before = e.fills_seen;
+    e.k.pred_ready_pct = 0;
+    for (int i = 0; i < 3; i++) e.stim.push_back({OP_PREDICT, 1, row, tag, 0, 0});
+    e.stim.push_back({OP_TRAIN, 1, row, tag, 0, 0, 0});
+    e.stim.push_back({OP_PREDICT, 1, row, tag, 0, 0});
+    const unsigned taken = 5;
+    uint64_t start = e.cycle;
+    while (ok && !(e.fills_seen > fills_before && e.fills.empty() && !e.fill_rsp_active)) {
+        e.step();
+        if (e.cycle - start > 2000) {
+            e.fail("fill did not return", "");
+            ok = false;
+        }
+    }
+
+    // The fill is placed and the replays stall behind the response queue
+    std::array<unsigned, PMU_BITS> before = e.pmu;
+    unsigned preds_before = e.preds_out;
+    for (int i = 0; i < 16; i++) e.step();
+
+    e.fence = 2;
+    for (int i = 0; i < 16; i++) e.step();
+    e.k.pred_ready_pct = 100;
+    for (int i = 0; i < 40; i++) e.step();
+
+    unsigned answered = (preds_before - e.preds_out) + (e.trains_out == 0 ? 1 : 0);
+    unsigned discarded = e.pmu[PMU_FENCED_DISCARD] - before[PMU_FENCED_DISCARD];
+    printf("  answered %u, fenced discards %u, valid ways %u\n", answered, discarded, count_ways(e.dut->probe_valid_o));
+    if (e.trains_out != 1) e.fail("fenced installing training reached the update engine", "");
+    if (answered + discarded != taken) e.fail("requests answered plus discarded", std::to_string(answered + discarded));
+    if (discarded < 2) e.fail("too few fenced discards, the install was not reached", std::to_string(discarded));
+    if (count_ways(e.dut->probe_valid_o) != NUM_WAYS - 1) e.fail("way of the discarded fill still valid", "");
+    if (e.pmu[PMU_DATA_ACCESS] != before[PMU_DATA_ACCESS]) e.fail("data-array access for the discarded fill", std::to_string(e.pmu[PMU_DATA_ACCESS] - before[PMU_DATA_ACCESS]));
+    if (e.pmu[PMU_WB_DISCARD] != before[PMU_WB_DISCARD] || e.pmu[PMU_WRITEBACK] != before[PMU_WRITEBACK]) e.fail("clean victim written or discarded", "");
+    if (e.dut->part_busy_o & 2) e.fail("partition 1 busy after the fence", "");
+
+    // Requests that were discarded are forgotten, and the row keeps memory's copy
+    for (auto it = e.pred_exp.begin(); it != e.pred_exp.end();) {
+        if (it->second.part == 1) {
+            it = e.pred_exp.erase(it);
+            e.preds_out--;
+        } else {
+            ++it;
+        }
+    }
+    e.trains_out = 0;
+    e.train_before.clear();
+    e.train_tag_discard.clear();
+    e.ref[key] = e.mem[key];
+    e.versions[key].push_back(e.mem[key]);
+
+    // With the fence lifted the row must be read from memory again
+    e.fence = 0;
+    fills_before = e.fills_seen;
+    unsigned misses_before = e.pmu[PMU_PREDICT_MISS];
+    e.stim.push_back({OP_PREDICT, 1, row, tag, 0, 0});
+    if (ok) ok = e.run();
+    if (e.fills_seen != fills_before + 1) e.fail("row of the discarded fill answered without a read", "");
+    if (e.pmu[PMU_PREDICT_MISS] != misses_before + 1) e.fail("predict of the discarded fill did not miss", "");
+    e.stim.push_back({OP_TRAIN, 1, row, tag, 0, 0, 0});
+    e.stim.push_back({OP_PREDICT, 1, row, tag, 0, 0});
+    for (unsigned w = 0; w < NUM_WAYS; w++) {
+        unsigned r = ((w + 1) << 7) | set;
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    if (ok) ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -1325,6 +1438,7 @@ int main(int argc, char **argv) {
     if (want("invalidate_drop")) test_invalidate_drop(res);
     if (want("false_member")) test_false_member(res);
     if (want("wb_discard_once")) test_wb_discard_once(res);
+    if (want("fence_before_install")) test_fenced_install(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }

@@ -81,7 +81,10 @@ module tb_mdc
   input  logic [  PART_W-1:0] walk_part_i,
   output logic                walk_done_o,
   output logic [NUM_PART-1:0] part_busy_o,
-  output wry_pmu_mdc_t        pmu_o
+  output wry_pmu_mdc_t        pmu_o,
+
+  input  logic [MDC_SET_W-1:0] probe_set_i,
+  output logic [ MDC_WAYS-1:0] probe_valid_o
 );
 
   wry_md_req_t   req;
@@ -202,5 +205,8 @@ module tb_mdc
   assign wb_req_row_o    = wb_req.row;
   assign wb_req_data_o   = wb_req.data;
   assign pmu_o           = pmu;
+
+  // Valid bits of one set, read through the hierarchy
+  assign probe_valid_o   = u_dut.u_lookup.valid_q[probe_set_i];
 
 endmodule
