@@ -67,9 +67,6 @@ module wry_mdc_wb
   logic        [NUM_WB-1:0]            pinned_d;
   logic        [NUM_WB-1:0]            refilled_q;
   logic        [NUM_WB-1:0]            counted_q;
-  logic        [NUM_WB-1:0]            gone_valid_q;
-  logic        [NUM_WB-1:0][KEY_W-1:0] gone_key_q;
-  logic                                gone_hit;
   wry_row_t    [NUM_WB-1:0]            data_q;
 
   logic                                out_valid_q;
@@ -177,13 +174,27 @@ module wry_mdc_wb
   // Discard count
   // ===========================================================================
   // A row refilled from its entry can be cached dirty while the entry waits,
-  // so one row can be discarded twice, first from the buffer and then as an
-  // eviction of the cached copy. The key of a discarded refilled entry is
-  // kept until the drop ends, and an eviction of that key is not counted again.
+  // so it can be discarded from the buffer and again as an eviction of the
+  // cached copy. The row of a discarded refilled entry is kept per partition
+  // and entry until the drop of that partition ends, and its eviction is not
+  // counted again. A single slot per entry would be overwritten when the
+  // entry is refilled and discarded again by an overlapping drop of another
+  // partition.
+  logic [NUM_PART-1:0][NUM_WB-1:0]                gone_valid_q;
+  logic [NUM_PART-1:0][NUM_WB-1:0][ROW_IDX_W-1:0] gone_row_q;
+  logic                                           gone_hit;
+  logic [  PART_W-1:0]                            vic_part;
+  logic [  NUM_WB-1:0][PART_W-1:0]                entry_part;
+  logic [  NUM_WB-1:0]                            gone_set;
+
+  assign vic_part = vic_key_i[KEY_W-1:ROW_IDX_W];
+
   always_comb begin
     gone_hit = 1'b0;
     for (int i = 0; i < NUM_WB; i++) begin
-      if (gone_valid_q[i] && gone_key_q[i] == vic_key_i) begin
+      entry_part[i] = key_q[i][KEY_W-1:ROW_IDX_W];
+      gone_set[i]   = drop_entry[i] && (refilled_q[i] || (pin_valid_i && pin_idx_i == WB_W'(i)));
+      if (gone_valid_q[vic_part][i] && gone_row_q[vic_part][i] == vic_key_i[ROW_IDX_W-1:0]) begin
         gone_hit = 1'b1;
       end
     end
@@ -196,12 +207,15 @@ module wry_mdc_wb
       refilled_q   <= '0;
       counted_q    <= '0;
       gone_valid_q <= '0;
-      gone_key_q   <= '0;
+      gone_row_q   <= '0;
     end else begin
-      for (int i = 0; i < NUM_WB; i++) begin
-        if (!part_drop_i[gone_key_q[i][KEY_W-1:ROW_IDX_W]]) begin
-          gone_valid_q[i] <= 1'b0;
+      for (int p = 0; p < NUM_PART; p++) begin
+        if (!part_drop_i[p]) begin
+          gone_valid_q[p] <= '0;
         end
+      end
+
+      for (int i = 0; i < NUM_WB; i++) begin
         if (pin_valid_i && pin_idx_i == WB_W'(i)) begin
           refilled_q[i] <= 1'b1;
         end
@@ -209,9 +223,9 @@ module wry_mdc_wb
           refilled_q[i] <= 1'b0;
           counted_q[i]  <= gone_hit;
         end
-        if (drop_entry[i] && (refilled_q[i] || (pin_valid_i && pin_idx_i == WB_W'(i)))) begin
-          gone_valid_q[i] <= 1'b1;
-          gone_key_q[i]   <= key_q[i];
+        if (gone_set[i]) begin
+          gone_valid_q[entry_part[i]][i] <= 1'b1;
+          gone_row_q[entry_part[i]][i]   <= key_q[i][ROW_IDX_W-1:0];
         end
       end
     end
@@ -332,6 +346,11 @@ module wry_mdc_wb
   `WRY_ASSERT(a_wb_rsp_issued, wb_rsp_valid_i |-> state_q[wb_rsp_i.id] == WB_ISSUED)
   `WRY_ASSERT(a_wb_cap_pending, cap_valid_i |-> state_q[cap_idx_i] == WB_PENDING)
   `WRY_ASSERT(a_wb_done_pinned, state_q[vic_idx_o] == WB_DONE |-> pinned_q[vic_idx_o])
+
+  // A kept row is never overwritten within the drop of its partition
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_gone
+    `WRY_ASSERT(a_wb_gone_once, gone_set[i] |-> !gone_valid_q[entry_part[i]][i])
+  end
 
   // One buffered write per row
   for (genvar i = 0; i < NUM_WB; i++) begin : g_uniq

@@ -1401,6 +1401,104 @@ static void test_fenced_install(Result &res) {
     report(res, e, ok);
 }
 
+// =============================================================================
+// Discard count over two overlapping drops
+// =============================================================================
+// Row a of partition 0 waits in writeback entry 0 with its write held, is
+// refilled from there and trained, and partition 0 is dropped. Entry 0 then
+// takes row b of partition 1 the same way, and partition 1 is dropped while
+// partition 0 still is. The invalidate walk of partition 0 evicts the dirty
+// cached copy of a, which was already counted from the buffer. Each row must
+// be counted once, two in all. With the single kept row per entry of the
+// earlier writeback buffer, applied to a copy of the tree, the case counts
+// three, because the drop of b overwrites the row kept for a.
+static void make_refilled_dirty(Env &e, unsigned part, unsigned set, bool &ok) {
+    unsigned row = (1u << 7) | set;
+    unsigned tag = default_tag(part, row);
+
+    // The row is trained into way 0 and pushed out by seven clean rows and
+    // an eighth, which takes the pseudo-LRU way
+    e.stim.push_back({OP_TRAIN, part, row, tag, 0, 0, 0});
+    if (ok) ok = e.run();
+    for (unsigned w = 0; w < NUM_WAYS; w++) {
+        unsigned other = ((w + 2) << 7) | set;
+        e.stim.push_back({OP_PREDICT, 2, other, default_tag(2, other), 0, 0});
+    }
+    if (ok) ok = e.run();
+
+    // Refilled from the buffer, then trained again
+    unsigned fills = e.fills_seen;
+    e.stim.push_back({OP_PREDICT, part, row, tag, 0, 0});
+    e.stim.push_back({OP_TRAIN, part, row, tag, 0, 0, 0});
+    if (ok) ok = e.run();
+    if (e.fills_seen != fills) e.fail("row not refilled from the writeback buffer", std::to_string(row));
+}
+
+static void wait_walk(Env &e, unsigned kind, unsigned part, bool &ok) {
+    unsigned before = e.walk_done_count;
+    e.walk_kind = kind;
+    e.walk_part = part;
+    e.walk_pulse = true;
+    uint64_t start = e.cycle;
+    while (ok && e.walk_done_count == before) {
+        e.step();
+        if (e.cycle - start > 50000) {
+            e.fail("walk did not complete", std::to_string(part));
+            ok = false;
+        }
+    }
+}
+
+static void test_wb_discard_overlap(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 60;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    Env e("wb_discard_overlapping_drops", 26, k);
+    e.seq = 1000;
+    bool ok = true;
+
+    e.k.wb_block = true;
+    unsigned discards_before = e.pmu[PMU_WB_DISCARD];
+    make_refilled_dirty(e, 0, 100, ok);
+    e.fence = 1;
+    e.drop = 1;
+    for (int i = 0; i < 20; i++) e.step();
+
+    make_refilled_dirty(e, 1, 101, ok);
+    e.fence = 3;
+    e.drop = 3;
+    for (int i = 0; i < 20; i++) e.step();
+
+    wait_walk(e, 2, 0, ok);
+    wait_walk(e, 2, 1, ok);
+    for (int i = 0; i < 20; i++) e.step();
+
+    unsigned expected = 0;
+    for (auto &kv : e.ref) {
+        if ((kv.first >> 18) < 2 && kv.second != e.mem[kv.first]) expected++;
+    }
+    unsigned counted = e.pmu[PMU_WB_DISCARD] - discards_before;
+    printf("  rows never written %u, discards counted %u, writes %u\n", expected, counted, e.writes_seen);
+    if (expected != 2) e.fail("dirty rows at the drops", std::to_string(expected));
+    if (counted != expected) e.fail("WB_DISCARD differs from the rows never written", std::to_string(counted));
+
+    // The dropped rows keep memory's copy
+    e.fence = 0;
+    e.drop = 0;
+    e.k.wb_block = false;
+    for (auto &kv : e.ref) {
+        if ((kv.first >> 18) >= 2) continue;
+        kv.second = e.mem[kv.first];
+        e.versions[kv.first].push_back(kv.second);
+        e.written_ver[kv.first] = e.versions[kv.first].size() - 1;
+    }
+    if (ok) ok = e.run();
+    if (ok) ok = e.flush_and_compare(3);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -1439,6 +1537,7 @@ int main(int argc, char **argv) {
     if (want("false_member")) test_false_member(res);
     if (want("wb_discard_once")) test_wb_discard_once(res);
     if (want("fence_before_install")) test_fenced_install(res);
+    if (want("wb_discard_overlap")) test_wb_discard_overlap(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }
