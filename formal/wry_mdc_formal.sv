@@ -30,7 +30,8 @@ module wry_mdc_formal
   input logic                           walk_valid_i,
   input wry_walk_cmd_t                  walk_cmd_i,
   input logic          [ROW_IDX_W+1:0]  track_key_i,
-  input logic          [    SEQ_W-1:0]  track_seq_i
+  input logic          [    SEQ_W-1:0]  track_seq_i,
+  input logic          [    SEQ_W-1:0]  track_pred_seq_i
 );
 
   localparam int unsigned KEY_W     = PART_W + ROW_IDX_W;
@@ -157,6 +158,7 @@ module wry_mdc_formal
   // Update engine: two updates in flight, results in order
   // ===========================================================================
   logic [ENG_DEPTH-1:0][MDC_SLOT_W-1:0] eng_slot_q;
+  logic [ENG_DEPTH-1:0][     SEQ_W-1:0] eng_seq_q;
   logic [          1:0]                 eng_cnt_q;
   logic                                 eng_rptr_q;
   logic                                 eng_wptr_q;
@@ -164,6 +166,7 @@ module wry_mdc_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eng_slot_q <= '0;
+      eng_seq_q  <= '0;
       eng_cnt_q  <= '0;
       eng_rptr_q <= 1'b0;
       eng_wptr_q <= 1'b0;
@@ -171,6 +174,7 @@ module wry_mdc_formal
       eng_cnt_q <= eng_cnt_q + 2'(upd_take) - 2'(upd_res_valid_i);
       if (upd_take) begin
         eng_slot_q[eng_wptr_q] <= upd_cmd.slot;
+        eng_seq_q[eng_wptr_q]  <= upd_cmd.seq;
         eng_wptr_q             <= !eng_wptr_q;
       end
       if (upd_res_valid_i) begin
@@ -467,6 +471,119 @@ module wry_mdc_formal
             && wb_entry_key[mshr_wb_idx[i]] == mshr_key[i]));
   end
 
+`ifdef MDC_FILL_ORDER
+  // ===========================================================================
+  // One install write per fill
+  // ===========================================================================
+  // A fill is written by its fill operation, or by the result of the first
+  // training replayed after it when the fill was deferred. A fill whose way
+  // is still valid when its register is released must have been written.
+  logic                 fr_load;
+  logic                 install_now;
+  logic                 install_seen_q;
+  logic                 fr_kept;
+  logic [MDC_SET_W-1:0] fr_set;
+
+  assign fr_load     = u_dut.u_miss.fr_load_dram || u_dut.u_miss.fr_load_wb;
+  assign install_now = (u_dut.u_lookup.fill_done_o && u_dut.s1_wr)
+                     || (u_dut.u_lookup.ifq_push && u_dut.u_lookup.s1_install);
+  assign fr_set      = mshr_key[fr_mshr][MDC_SET_W-1:0];
+  assign fr_kept     = u_dut.u_miss.fr_release && u_dut.u_miss.fr_filled_q
+                     && u_dut.u_lookup.valid_q[fr_set][u_dut.u_miss.fr_way_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_seen_q <= 1'b0;
+    end else if (fr_load) begin
+      install_seen_q <= 1'b0;
+    end else if (install_now) begin
+      install_seen_q <= 1'b1;
+    end
+  end
+
+  a_fill_one_install : assert property (@(posedge clk_i)
+      !rst_ni || (!(install_now && install_seen_q)
+                  && !(fr_kept && !install_now && !install_seen_q)));
+
+  c_fill_deferred_install : cover property (@(posedge clk_i)
+      rst_ni && u_dut.u_lookup.ifq_push && u_dut.u_lookup.s1_install);
+
+  // ===========================================================================
+  // No answer behind a held training
+  // ===========================================================================
+  // A training of the tracked row and a predict of that row taken after it
+  // are chosen by their seq. Until the training's result has come back from
+  // the engine, or the training has been discarded, the predict must not be
+  // answered.
+  logic [SEQ_W-1:0] train_seq;
+  logic [SEQ_W-1:0] pred_seq;
+
+  always_ff @(posedge clk_i) begin
+    if (!started_q) begin
+      train_seq <= track_seq_i;
+      pred_seq  <= track_pred_seq_i;
+    end
+  end
+
+  logic        req_take;
+  logic        req_tracked_row;
+  logic        train_take;
+  logic        pred_take;
+  logic        train_seen_q;
+  logic        train_open_q;
+  logic        pred_behind_q;
+  logic        train_end;
+  wry_md_req_t pop_req;
+  logic        s1_request;
+  logic        pred_answer;
+
+  assign req_take        = req_valid_i && req_ready;
+  assign req_tracked_row = {req_i.part, req_i.row} == track_key;
+  assign train_take      = req_take && req_i.seq == train_seq;
+  assign pred_take       = req_take && req_i.seq == pred_seq;
+  assign pop_req         = wry_md_req_t'(u_dut.u_miss.u_wait_ram.mem[u_dut.u_miss.pop_idx]);
+  assign s1_request      = u_dut.s1_valid
+                         && (u_dut.s1_op.kind == MDC_OP_REQ || u_dut.s1_op.kind == MDC_OP_REPLAY);
+
+  assign train_end = (upd_res_valid_i && eng_seq_q[eng_rptr_q] == train_seq)
+                   || (u_dut.s1_discard && s1_request && u_dut.s1_op.req.seq == train_seq)
+                   || (u_dut.mh_discard && pop_req.seq == train_seq);
+
+  assign pred_answer = u_dut.out_load && u_dut.out_kind == MDC_OUT_PRED && s1_request
+                     && u_dut.s1_op.req.seq == pred_seq;
+
+  // Each tracked seq is carried by one request of the tracked row, which is
+  // a training and a predict, and never by a metadata prefetch.
+  am_train_seq : assume property (@(posedge clk_i)
+      !train_take || (req_i.op == MD_TRAIN && req_tracked_row && !train_seen_q));
+  am_pred_seq : assume property (@(posedge clk_i)
+      !pred_take || (req_i.op == MD_PREDICT && req_tracked_row && train_open_q && !pred_behind_q));
+  am_seq_apart : assume property (@(posedge clk_i) train_seq != pred_seq);
+  am_mdpf_seq : assume property (@(posedge clk_i) mdpf_i.seq != train_seq && mdpf_i.seq != pred_seq);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_seen_q  <= 1'b0;
+      train_open_q  <= 1'b0;
+      pred_behind_q <= 1'b0;
+    end else begin
+      if (train_take) begin
+        train_seen_q <= 1'b1;
+        train_open_q <= 1'b1;
+      end else if (train_end) begin
+        train_open_q <= 1'b0;
+      end
+      if (pred_take) begin
+        pred_behind_q <= 1'b1;
+      end
+    end
+  end
+
+  a_fill_held_training : assert property (@(posedge clk_i) !rst_ni || !(pred_answer && train_open_q));
+
+  c_fill_held_training : cover property (@(posedge clk_i) rst_ni && pred_answer && pred_behind_q);
+`endif
+
 `ifdef MDC_PROGRESS
   // ===========================================================================
   // Fair environment of the progress proof
@@ -644,6 +761,6 @@ module wry_mdc_formal
   logic unused;
 
   assign unused = ^{mdpf_ready, pred_next_valid, pred_next_idx, pred_valid, pred, upd_row,
-                    part_busy, pmu, ls_allow_i};
+                    part_busy, pmu, ls_allow_i, track_pred_seq_i};
 
 endmodule

@@ -8,6 +8,7 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 out="$root/${FORMAL_OUT:-build/formal}"
 task_limit="${FORMAL_TASK_LIMIT:-1800}"
 jobs="${FORMAL_JOBS:-1}"
+only="${FORMAL_ONLY:-}"
 export TMPDIR=/tmp
 
 if ! command -v sby >/dev/null 2>&1; then
@@ -140,12 +141,20 @@ for sby_file in "$root"/formal/*.sby; do
   for task in ${tasks:--}; do
     [ "$task" = "-" ] && task=""
     name="$(basename "$file" .sby)${task:+_$task}"
+    if [ -n "$only" ] && [[ ",$only," != *",$name,"* ]]; then
+      continue
+    fi
     names+=("$name")
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
     (run_task "$file" "$task" > "$out/$name.report"; echo $? > "$out/$name.rc") &
   done
 done
 wait
+
+if [ "${#names[@]}" -eq 0 ]; then
+  echo "formal: FAIL, no task matches FORMAL_ONLY=$only"
+  exit 1
+fi
 
 for name in "${names[@]}"; do
   cat "$out/$name.report"

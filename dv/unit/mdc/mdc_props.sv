@@ -22,7 +22,13 @@ module mdc_props
   input logic                         s1_discard,
   input wry_mdc_op_t                  s1_op,
   input logic                         mh_discard,
-  input wry_md_req_t                  pop_req
+  input wry_md_req_t                  pop_req,
+  input logic                         upd_res_valid_i,
+  input logic                         out_load,
+  input wry_mdc_out_e                 out_kind,
+  input logic                         fr_load,
+  input logic                         install_now,
+  input logic                         fr_kept
 );
 
   localparam int unsigned SEQS    = 1 << SEQ_W;
@@ -165,6 +171,92 @@ module mdc_props
       !take || (tail_q - head_q) < (ORDER_W + 1)'(ORDER))
     else $error("assertion a_req_order_room failed");
 
+  // ===========================================================================
+  // Fill order
+  // ===========================================================================
+  // A fill is written once, by its fill operation or by its installing
+  // training, and a fill still cached at its release has been written.
+  logic install_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_seen_q <= 1'b0;
+    end else if (fr_load) begin
+      install_seen_q <= 1'b0;
+    end else if (install_now) begin
+      install_seen_q <= 1'b1;
+    end
+  end
+
+  a_fill_one_install : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(install_now && install_seen_q) && !(fr_kept && !install_now && !install_seen_q))
+    else $error("assertion a_fill_one_install failed");
+
+  // Trainings are counted per row as they are taken and as they end. A
+  // predict must wait for every training of its row taken before it, so the
+  // end count of the row must reach the take count seen by the predict.
+  localparam int unsigned ENG_SLOTS = 16;
+
+  typedef logic [PART_W+ROW_IDX_W-1:0] row_key_t;
+
+  int unsigned            train_taken   [row_key_t];
+  int unsigned            train_ended   [row_key_t];
+  int unsigned            pred_need_q   [SEQS];
+  row_key_t               seq_key_q     [SEQS];
+  logic                   seq_train_q   [SEQS];
+  logic       [SEQ_W-1:0] eng_seq_q     [ENG_SLOTS];
+  logic       [      3:0] eng_head_q;
+  logic       [      3:0] eng_tail_q;
+  logic                   s1_request;
+  logic                   pred_answer;
+  row_key_t               s1_key;
+
+  assign s1_request  = s1_op.kind == MDC_OP_REQ || s1_op.kind == MDC_OP_REPLAY;
+  assign pred_answer = out_load && out_kind == MDC_OUT_PRED && s1_request;
+  assign s1_key      = {s1_op.req.part, s1_op.req.row};
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_taken.delete();
+      train_ended.delete();
+      eng_head_q <= '0;
+      eng_tail_q <= '0;
+    end else begin
+      // Training ends
+      if (upd_res_valid_i) begin
+        if (seq_train_q[eng_seq_q[eng_head_q]]) begin
+          train_ended[seq_key_q[eng_seq_q[eng_head_q]]] += 1;
+        end
+        eng_head_q <= eng_head_q + 4'd1;
+      end
+      if (answer_s1_drop && seq_train_q[s1_seq]) begin
+        train_ended[seq_key_q[s1_seq]] += 1;
+      end
+      if (answer_pop_drop && seq_train_q[pop_req.seq]) begin
+        train_ended[seq_key_q[pop_req.seq]] += 1;
+      end
+
+      if (answer_upd) begin
+        eng_seq_q[eng_tail_q] <= upd_cmd_o.seq;
+        eng_tail_q            <= eng_tail_q + 4'd1;
+      end
+
+      // Request takes
+      if (take) begin
+        seq_key_q[req_i.seq]   <= {req_i.part, req_i.row};
+        seq_train_q[req_i.seq] <= req_i.op == MD_TRAIN;
+        pred_need_q[req_i.seq] <= train_taken[{req_i.part, req_i.row}];
+        if (req_i.op == MD_TRAIN) begin
+          train_taken[{req_i.part, req_i.row}] += 1;
+        end
+      end
+    end
+  end
+
+  a_fill_held_training : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pred_answer || train_ended[s1_key] >= pred_need_q[s1_op.req.seq])
+    else $error("assertion a_fill_held_training failed for seq %0d", s1_op.req.seq);
+
   final begin
     $display("mdc_props: longest request %0d cycles, bound %0d", worst_q, PROGRESS_BOUND);
   end
@@ -172,20 +264,27 @@ module mdc_props
 endmodule
 
 bind wry_mdc mdc_props u_mdc_props (
-  .clk_i       (clk_i),
-  .rst_ni      (rst_ni),
-  .req_valid_i (req_valid_i),
-  .req_ready_o (req_ready_o),
-  .req_i       (req_i),
-  .pred_valid_o(pred_valid_o),
-  .pred_ready_i(pred_ready_i),
-  .pred_o      (pred_o),
-  .upd_valid_o (upd_valid_o),
-  .upd_ready_i (upd_ready_i),
-  .upd_cmd_o   (upd_cmd_o),
-  .part_busy_o (part_busy_o),
-  .s1_discard  (s1_discard),
-  .s1_op       (s1_op),
-  .mh_discard  (mh_discard),
-  .pop_req     (wry_md_req_t'(u_miss.u_wait_ram.mem[u_miss.pop_idx]))
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .req_valid_i    (req_valid_i),
+  .req_ready_o    (req_ready_o),
+  .req_i          (req_i),
+  .pred_valid_o   (pred_valid_o),
+  .pred_ready_i   (pred_ready_i),
+  .pred_o         (pred_o),
+  .upd_valid_o    (upd_valid_o),
+  .upd_ready_i    (upd_ready_i),
+  .upd_cmd_o      (upd_cmd_o),
+  .part_busy_o    (part_busy_o),
+  .s1_discard     (s1_discard),
+  .s1_op          (s1_op),
+  .mh_discard     (mh_discard),
+  .pop_req        (wry_md_req_t'(u_miss.u_wait_ram.mem[u_miss.pop_idx])),
+  .upd_res_valid_i(upd_res_valid_i),
+  .out_load       (out_load),
+  .out_kind       (out_kind),
+  .fr_load        (u_miss.fr_load_dram || u_miss.fr_load_wb),
+  .install_now    ((u_lookup.fill_done_o && s1_wr) || (u_lookup.ifq_push && u_lookup.s1_install)),
+  .fr_kept        (u_miss.fr_release && u_miss.fr_filled_q
+                    && u_lookup.valid_q[u_miss.mshr_key_q[u_miss.fr_mshr_q][MDC_SET_W-1:0]][u_miss.fr_way_q])
 );
