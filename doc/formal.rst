@@ -13,11 +13,13 @@ and states the properties. It reads internal state by hierarchical reference,
 and the RTL is not changed for the proof. The properties already written in
 the RTL under ``FORMAL`` are proved with it.
 
-Two proof files share the harness. ``formal/mdc_order.sby`` proves ordering
-and exclusive ownership (MSHR uniqueness and writeback ordering), and
+Three proof files share the harness. ``formal/mdc_order.sby`` proves
+ordering and exclusive ownership (MSHR uniqueness and writeback ordering),
 ``formal/mdc_progress.sby`` proves progress and the accounting of requests
 under the fair environment of section 2.2, which it selects with the define
-``MDC_PROGRESS``.
+``MDC_PROGRESS``, and ``formal/mdc_small.sby`` checks the two ordering rules
+of the fill path (section 4.5), which it selects with the define
+``MDC_FILL_ORDER``.
 
 ``make formal`` runs every task of every ``.sby`` file in ``formal/`` under
 ``build/formal/`` and prints one line per property, with the copies made by a
@@ -30,7 +32,11 @@ Variable              Default Meaning
 ===================== ======= ===============================================
 ``FORMAL_JOBS``       1       tasks run at the same time
 ``FORMAL_TASK_LIMIT`` 1800    wall-clock limit of one task, in seconds
+``FORMAL_ONLY``       empty   comma-separated task names to run (such as
+                              ``mdc_small_fill``), every task when empty
 ===================== ======= ===============================================
+
+A name in ``FORMAL_ONLY`` that matches no task fails the target.
 
 2. Environment
 ==============
@@ -97,6 +103,24 @@ The unit only carries ``seq``, so the first request that carries the chosen
 value stands for any request. Because fences, walks and failed fills are
 excluded, every predict must end on ``pred_o`` and every training on
 ``upd_cmd_o``.
+
+2.3 Fill-order checks
+---------------------
+
+The fill-order task keeps the assumptions of 2.1, so fences, drops, walks,
+failed fills and memory latency stay free, and adds the assumptions below
+for the two requests it follows (4.5). Both seq values are chosen freely at
+reset, as is the tracked row.
+
+======================= =========================================================
+Input                   Assumption
+======================= =========================================================
+``req_i.seq``           the training value is carried by one training of the
+                        tracked row, the predict value by one predict of that
+                        row taken while the training is held, and neither by
+                        any other request
+``mdpf_i.seq``          never either value
+======================= =========================================================
 
 3. Reductions
 =============
@@ -246,6 +270,32 @@ Invariant                       Meaning
                                 to a busy, pinned entry of its row with data
 =============================== ===============================================
 
+4.5 Fill order
+--------------
+
+The two ordering rules of the fill path (Metadata Cache (wry_mdc) Design
+Notes, section 4.4) are stated as the properties below. A training is held
+from its handshake until its result returns from the update engine or it is
+discarded in S1 or at the pop of its waiter list.
+
+=============================== ===============================================
+Property                        Meaning
+=============================== ===============================================
+``a_fill_one_install``          a fill is written at most once, by its fill
+                                operation or by its installing training, and
+                                a fill whose way is still valid when the fill
+                                register is released has been written
+``a_fill_held_training``        the tracked predict is not answered in S1
+                                while the tracked training taken before it is
+                                held
+``c_fill_deferred_install``     cover: an installing training leaves S1
+``c_fill_held_training``        cover: the tracked predict is answered
+=============================== ===============================================
+
+The data array is cut, so these properties follow the decisions and writes
+of the unit, not the row contents. The contents are compared by the unit
+testbench.
+
 5. Simulation twins
 ===================
 
@@ -266,6 +316,11 @@ Assertion                       Form in simulation
 ``a_req_progress``              the oldest open request is at most 4,096
                                 cycles old
 ``a_req_seq_fresh``             the testbench never reuses an open ``seq``
+``a_fill_one_install``          the same expression as in the proof
+``a_fill_held_training``        trainings are counted per row as they are
+                                taken and as they end, and a predict answered
+                                in S1 finds the end count of its row at least
+                                the take count at its own handshake
 =============================== ===============================================
 
 The bound of 4,096 cycles is wider than in the proof because the unit
@@ -274,13 +329,15 @@ testbench answers reads after 40 to 400 cycles with random backpressure.
 Of the ordering properties, only the three ``f_`` properties have a concurrent
 twin in the RTL (``a_mshr_one_per_row``, ``a_wb_one_per_row``,
 ``a_fill_not_behind_write``) that runs in Verilator. The ``a_`` and ``h_``
-properties of 4.1, 4.2 and 4.4 run only in these proofs.
+properties of 4.1, 4.2 and 4.4 run only in these proofs. The properties of
+4.5 have the twins in ``dv/unit/mdc/mdc_props.sv`` listed above.
 
 6. Results
 ==========
 
 The ordering tasks use ``smtbmc`` with Bitwuzla at full size. The tasks of
-``formal/mdc_progress.sby`` use ``smtbmc`` with Yices at the reduced sizes
+``formal/mdc_progress.sby`` use ``smtbmc`` with Yices, and those of
+``formal/mdc_small.sby`` use ``smtbmc`` with Bitwuzla, at the reduced sizes
 below (and the index widths that go with them), which the script writes
 into a copy of the package before the run. At full size the progress proof
 took about three minutes per step from depth 13 on, so depth 20 was out of
@@ -360,15 +417,47 @@ Task          Result                            Run time
 ``cover``     reached at step 14                88 s
 ============= ================================= ========
 
+6.2 Fill order at the reduced sizes
+-----------------------------------
+
+The two tasks of ``formal/mdc_small.sby`` were run alone with
+``FORMAL_ONLY=mdc_small_fill,mdc_small_reach`` and ``FORMAL_JOBS=1``, on a
+machine loaded about four times over its cores. The ``fill`` task checks
+only the two properties of 4.5, and the ``reach`` task only their covers.
+
+===================== ========================================= ========
+Task                  Result                                    Run time
+===================== ========================================= ========
+``mdc_small_fill``    both properties bounded to depth 14       527 s
+``mdc_small_reach``   ``c_fill_held_training`` reached at step  615 s
+                      10, ``c_fill_deferred_install`` at 11
+===================== ========================================= ========
+
+From step 11 on, each step of the ``fill`` task took two to three times as
+long as the one before it (about 2 minutes for step 12 and 4.5 minutes for
+step 13), and depth 15 was not run. The two tasks add about 1,140 s of
+solver time to ``make formal``. A trace of 14 steps reaches a deferred
+install and an answer behind a training, as the covers show. A training
+that misses, is installed and is then followed by an answer of the same row
+needs about 15 steps by the pipeline depths, which was worked out and not
+checked, so that order is likely beyond the bound.
+
 7. Not covered
 ==============
 
 The following are not covered by these proofs:
 
-* the install path of a missed row, whose rules are concurrent assertions in
-  the RTL (``a_install_*``, ``a_settle_no_training``). The proofs read the
-  RTL with ``SYNTHESIS`` defined, which compiles those assertions out, so
-  they run only in simulation;
+* the remaining rules of the install path, which are concurrent assertions
+  in the RTL (``a_install_only_train``, ``a_settle_no_training``). The
+  proofs read the RTL with ``SYNTHESIS`` defined, which compiles those
+  assertions out, so they run only in simulation. The two rules of 4.5 are
+  bounded only at the reduced sizes and to depth 14 (section 6.2);
+* key tags that change freely between reads. The ``cutpoint`` line of the
+  key-tag array, which ``mdc_order.sby`` and ``mdc_small.sby`` share, names
+  the module ``wry_mdc_lookup``, which ``read_slang`` flattens away. Yosys
+  warns that the selection matches no module, and the cut is not made. The
+  tasks therefore read key tags from the array as written, starting from
+  free contents;
 * progress, duplication and hold of requests beyond the depths of 6, at full
   size, and under fences, walks, failed fills or slower memory than in 2.2;
 * the content of rows, because the data array is cut (forwarding, replay

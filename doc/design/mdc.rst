@@ -340,21 +340,36 @@ While ``part_drop_i`` of a partition is high, no row of it is handed to
 ===================================== =========================================
 Item of the dropped partition         Action
 ===================================== =========================================
-dirty victim of a fill                overwritten without a read, counted
+dirty victim of a fill                read into the buffer like any other,
+                                      then discarded as a pending entry
+dirty row met by a walker step        read into the buffer (an invalidate
+                                      walks as a flush), then discarded
 write in the write register, not yet  withdrawn (``wb_req_valid_o`` falls),
 handshaken                            entry freed, counted
 pending entry with its data captured  freed without a write, one per cycle,
                                       counted
 pending entry awaiting its data       freed in a later cycle, counted
 write already handshaken              completes
-flush walker step                     clears only, as an invalidate step
 ===================================== =========================================
 
 A freed entry that is pinned by a miss keeps its data in the done state until
 the fill register has copied it, so a miss served from it never reads a reused
 entry. Such a fill belongs to a fenced partition and is discarded. Each count
-is one pulse of ``pmu_o.wb_discard``. Rows cleared by the walker are not
+is one pulse of ``pmu_o.wb_discard``. Clean rows cleared by the walker are not
 counted.
+
+Every dirty row of a dropped partition therefore passes the buffer, which
+counts it. A row refilled from a buffer entry can also be cached dirty while
+the entry waits, and is then discarded twice, once from the entry and once
+as an eviction of the cached copy. The buffer keeps the row of each
+discarded refilled entry until the drop of its partition ends, and an
+eviction of a kept row is discarded without a count. The rows are kept in
+one slot per partition and entry (32 slots of 18 bits). No entry is refilled
+for a partition while it is dropped, because its requests are fenced, so a
+slot is written at most once per drop (``a_wb_gone_once``). The drops of two
+partitions can overlap, and one entry can then be refilled and discarded for
+each of them. An earlier buffer kept one row per entry, and the second
+discard overwrote the row of the first, so that row was counted twice.
 
 ``part_busy_o`` covers the hold register, S1, S2, the response and update
 queues, updates in flight, the replay register, MSHRs, waiters, the fill
@@ -394,6 +409,9 @@ Assertion                       Property
 ``a_hold_progress``             the hold register empties within 1,024 cycles
 ``a_mdpf_single_drop``          no admission drop in a cycle with an S1 drop
 ``a_walk_step_*``               one walker step in the pipeline at a time
+``a_wb_gone_once``              a kept row of a discarded refilled entry is
+                                not overwritten during the drop of its
+                                partition
 =============================== ===============================================
 
 The first three are also written, under ``FORMAL``, as clocked assertions of
@@ -406,6 +424,12 @@ from finishing.
 
 9. Verification
 ===============
+
+The two ordering rules of the fill path (one install write per fill, and no
+answer while a training of the row taken earlier is held) are stated as
+``a_fill_one_install`` and ``a_fill_held_training`` in the formal harness
+and, in the same form, in the assertions bound into the unit testbench
+(Metadata Cache Formal Proofs, sections 4.5 and 5).
 
 ``make unit-mdc`` runs a Verilator testbench with a flat reference store that
 applies trainings in request order. A stand-in update engine sets a counter
@@ -469,12 +493,25 @@ false member                        foreign-key predict and member training,
                                     data-array access and count as hits; a
                                     training behind a settled one sees the
                                     stored row
+fence before the install            a deferred fill is fenced while its
+                                    installing training waits to replay; its
+                                    way is invalid again, no data-array
+                                    access, write or discard is made for it,
+                                    every request taken before the fence is
+                                    answered or counted once, and the next
+                                    predict of the row reads memory
+overlapping drops                   a refilled and trained row of partition 0
+                                    and one of partition 1 pass one buffer
+                                    entry under two overlapping drops;
+                                    ``WB_DISCARD`` counts each once
 =================================== ==========================================
 
 ``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
-of ``formal/mdc_order.sby``. The key-tag array is cut there like the data
-array, so its read data is free and every settlement decision is open to the
-solver. Its outputs go to ``build/formal``, or to the
+of ``formal/mdc_order.sby`` and bounds the two fill-order rules of
+``formal/mdc_small.sby``. The data array is cut, so its read data is free.
+The key-tag array is meant to be cut in the same way, but the cut is not
+made (Metadata Cache Formal Proofs, section 7), so the proofs read key tags
+from the array as written, starting from free contents. The outputs go to ``build/formal``, or to the
 folder named by ``FORMAL_OUT`` relative to the repository.
 
 10. Limitations
@@ -519,6 +556,9 @@ folder named by ``FORMAL_OUT`` relative to the repository.
 * The bounded ``fill`` task of ``formal/mdc_order.sby`` (depth 16) took
   401 s and 647 s in two runs on a machine loaded three to four times over
   its cores, within the 1,800 s limit of ``scripts/formal.sh``.
+* The two fill-order rules are bounded only to depth 14 and only at the
+  reduced sizes of ``formal/mdc_small.sby`` (Metadata Cache Formal Proofs,
+  section 6.2). At full size they are checked in simulation only.
 
 11. MSHR hold time
 ==================
