@@ -274,7 +274,7 @@ Invariant                       Meaning
 --------------
 
 The two ordering rules of the fill path (Metadata Cache (wry_mdc) Design
-Notes, section 4.4) are stated as the properties below. A training is held
+Notes, sections 4.4 and 5) are stated as the properties below. A training is held
 from its handshake until its result returns from the update engine or it is
 discarded in S1 or at the pop of its waiter list.
 

@@ -368,8 +368,7 @@ one slot per partition and entry (32 slots of 18 bits). No entry is refilled
 for a partition while it is dropped, because its requests are fenced, so a
 slot is written at most once per drop (``a_wb_gone_once``). The drops of two
 partitions can overlap, and one entry can then be refilled and discarded for
-each of them. An earlier buffer kept one row per entry, and the second
-discard overwrote the row of the first, so that row was counted twice.
+each of them, which is why the slots are kept per partition.
 
 ``part_busy_o`` covers the hold register, S1, S2, the response and update
 queues, updates in flight, the replay register, MSHRs, waiters, the fill
@@ -494,15 +493,15 @@ false member                        foreign-key predict and member training,
                                     training behind a settled one sees the
                                     stored row
 fence before the install            a deferred fill is fenced while its
-                                    installing training waits to replay; its
-                                    way is invalid again, no data-array
-                                    access, write or discard is made for it,
-                                    every request taken before the fence is
-                                    answered or counted once, and the next
-                                    predict of the row reads memory
+                                    installing training waits to replay, and
+                                    its way is invalid again with no
+                                    data-array access, write or discard made
+                                    for it. Every request taken before the
+                                    fence is answered or counted once, and
+                                    the next predict of the row reads memory
 overlapping drops                   a refilled and trained row of partition 0
                                     and one of partition 1 pass one buffer
-                                    entry under two overlapping drops;
+                                    entry under two overlapping drops, and
                                     ``WB_DISCARD`` counts each once
 =================================== ==========================================
 
@@ -511,8 +510,9 @@ of ``formal/mdc_order.sby`` and bounds the two fill-order rules of
 ``formal/mdc_small.sby``. The data array is cut, so its read data is free.
 The key-tag array is meant to be cut in the same way, but the cut is not
 made (Metadata Cache Formal Proofs, section 7), so the proofs read key tags
-from the array as written, starting from free contents. The outputs go to ``build/formal``, or to the
-folder named by ``FORMAL_OUT`` relative to the repository.
+from the array as written, starting from free contents. The outputs go to
+``build/formal``, or to the folder named by ``FORMAL_OUT`` relative to the
+repository.
 
 10. Limitations
 ===============
