@@ -31,6 +31,22 @@ ifeq ($(filter $(BUILD),$(BUILDS)),)
 $(error BUILD must be one of $(BUILDS))
 endif
 
+# Array size set of lint, elab and the unit tests. The reduced layout set is
+# never run by the top-level tests, whose model knows the full set only.
+SIZE    ?= full
+SIZES   := full layout
+
+SIZE_DEFINES_full   :=
+SIZE_DEFINES_layout := -DWRY_SIZE_LAYOUT
+SIZE_DEFINES        := $(SIZE_DEFINES_$(SIZE))
+SIZE_TAG            := $(if $(filter full,$(SIZE)),,-$(SIZE))
+UNIT_OUT            := $(OUT)/unit$(SIZE_TAG)
+export WRY_SIZE      ?= $(SIZE)
+
+ifeq ($(filter $(SIZE),$(SIZES)),)
+$(error SIZE must be one of $(SIZES))
+endif
+
 .PHONY: all lint elab test test-all unit top model synth pnr gate mutants clean
 
 all: lint elab test
@@ -41,12 +57,12 @@ all: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	@$(MAKE) --no-print-directory lint-one BUILD=$*
+	@$(MAKE) --no-print-directory lint-one BUILD=$* SIZE=$(SIZE)
 
 lint-one:
-	@echo "lint: $(BUILD)"
-	verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt -f $(RTL_F) --top-module $(TOP) $(PARAMS)
-	slang -q -Irtl -f $(RTL_F) --top $(TOP) $(subst -G,-G ,$(PARAMS))
+	@echo "lint: $(BUILD)$(SIZE_TAG)"
+	verilator --lint-only -Wall -Irtl rtl/lint/waivers.vlt $(SIZE_DEFINES) -f $(RTL_F) --top-module $(TOP) $(PARAMS)
+	slang -q -Irtl $(SIZE_DEFINES) -f $(RTL_F) --top $(TOP) $(subst -G,-G ,$(PARAMS))
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the design and rejects latches, loops and bad nets
@@ -54,11 +70,11 @@ lint-one:
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	@$(MAKE) --no-print-directory elab-one BUILD=$*
+	@$(MAKE) --no-print-directory elab-one BUILD=$* SIZE=$(SIZE)
 
 elab-one:
 	@mkdir -p $(OUT)/elab
-	scripts/elab.sh $(BUILD) $(OUT)/elab "$(subst -G,,$(PARAMS))"
+	scripts/elab.sh $(BUILD)$(SIZE_TAG) $(OUT)/elab "$(subst -G,,$(PARAMS))" "$(SIZE_DEFINES)"
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -583,6 +583,7 @@ module wry_mdmem
   `WRY_ASSERT(
       a_r_issued,
       r_take |-> (rd_busy_q[r_id] && rd_issued_q[r_id] && !(ar_valid_q && (ar_id_q == r_id))))
+  `WRY_ASSERT(a_r_id_range, r_take |-> ((AXI_ID_W + 1)'(m_axi_rid_i) < (AXI_ID_W + 1)'(NUM_MSHR)))
   `WRY_ASSERT(a_b_issued, b_take |-> (m_axi_bid_i < AXI_ID_W'(NUM_WB)))
   `WRY_ASSERT(a_b_known_write,
               b_take |-> (wr_busy_q[WB_W'(m_axi_bid_i)] && wr_aw_done_q[WB_W'(m_axi_bid_i)]))

@@ -20,7 +20,7 @@ module wry_pfq_lbuf
 
   `include "wry_assert.svh"
 
-  localparam int unsigned DEPTH = 32;
+  localparam int unsigned DEPTH = LBUF_DEPTH;
   localparam int unsigned IDX_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = IDX_W + 1;
   localparam int unsigned PICK_W = $clog2(MAX_PICK);

@@ -19,7 +19,10 @@ module wry_pfq_recent
   localparam int unsigned WAY_W = $clog2(RECENT_WAYS);
 
   function automatic logic [SET_W-1:0] set_of(logic [15:0] low);
-    return low[3:0] ^ low[7:4] ^ low[11:8] ^ low[15:12];
+    set_of = '0;
+    for (int i = 0; i < 16 / SET_W; i++) begin
+      set_of = set_of ^ low[i*SET_W+:SET_W];
+    end
   endfunction
 
   wry_pf_t [RECENT_SETS-1:0][RECENT_WAYS-1:0] entry_q;

@@ -5,6 +5,32 @@
 package wry_pkg;
 
   // ===========================================================================
+  // Array sizes
+  // ===========================================================================
+  // WRY_SIZE_LAYOUT selects a reduced set for laying out the largest units
+  // alone. Every pipeline stage and the row format stay as in the full set,
+  // which is the only one that describes the block.
+`ifdef WRY_SIZE_LAYOUT
+  localparam int unsigned PC_SETS      = 4;
+  localparam int unsigned STREAM_CANDS = 6;
+  localparam int unsigned NUM_MSHR     = 4;
+  localparam int unsigned NUM_WB       = 2;
+  localparam int unsigned REPLAY_DEPTH = 8;
+  localparam int unsigned PFQ_DEPTH    = 8;
+  localparam int unsigned LBUF_DEPTH   = 16;
+  localparam int unsigned RECENT_SETS  = 4;
+`else
+  localparam int unsigned PC_SETS      = 16;
+  localparam int unsigned STREAM_CANDS = 24;
+  localparam int unsigned NUM_MSHR     = 16;
+  localparam int unsigned NUM_WB       = 8;
+  localparam int unsigned REPLAY_DEPTH = 32;
+  localparam int unsigned PFQ_DEPTH    = 16;
+  localparam int unsigned LBUF_DEPTH   = 32;
+  localparam int unsigned RECENT_SETS  = 16;
+`endif
+
+  // ===========================================================================
   // Address, identity and stamps
   // ===========================================================================
   localparam int unsigned PADDR_W     = 44;
@@ -19,20 +45,19 @@ package wry_pkg;
   // ===========================================================================
   // PC table
   // ===========================================================================
-  localparam int unsigned PC_SETS     = 16;
   localparam int unsigned PC_WAYS     = 4;
   localparam int unsigned PC_ENTRIES  = PC_SETS * PC_WAYS;
-  localparam int unsigned PC_SET_W    = 4;
-  localparam int unsigned PC_WAY_W    = 2;
+  localparam int unsigned PC_SET_W    = $clog2(PC_SETS);
+  localparam int unsigned PC_WAY_W    = $clog2(PC_WAYS);
   localparam int unsigned PC_IDX_W    = PC_SET_W + PC_WAY_W;
   localparam int unsigned PC_TAG_W    = PC_HASH_W - PC_SET_W + PART_W + 1;
   localparam int unsigned GEN_W       = 4;
   localparam int unsigned STAMP_W     = 2;
   localparam int unsigned ACC_W       = 8;
   localparam int unsigned RING_DEPTH  = 16;
-  localparam int unsigned RING_IDX_W  = 4;
+  localparam int unsigned RING_IDX_W  = $clog2(RING_DEPTH);
   localparam int unsigned KEY_SLOTS   = 8;
-  localparam int unsigned KEY_SLOT_W  = 3;
+  localparam int unsigned KEY_SLOT_W  = $clog2(KEY_SLOTS);
   localparam int unsigned MAX_HIST    = 8;
   localparam int unsigned SPARSE_W    = 4;
 
@@ -42,7 +67,7 @@ package wry_pkg;
   localparam int unsigned ROW_ENTRIES = 11;
   localparam int unsigned POS_W       = 3;
   localparam int unsigned CONF_W      = 3;
-  localparam int unsigned CONF_MAX    = 7;
+  localparam int unsigned CONF_MAX    = (1 << CONF_W) - 1;
   localparam int unsigned KEY_TAG_W   = 20;
   localparam int unsigned ROW_IDX_W   = 18;
   localparam int unsigned ROW_BITS    = 512;
@@ -52,16 +77,13 @@ package wry_pkg;
   // ===========================================================================
   localparam int unsigned MDC_SETS     = 128;
   localparam int unsigned MDC_WAYS     = 8;
-  localparam int unsigned MDC_SET_W    = 7;
-  localparam int unsigned MDC_WAY_W    = 3;
+  localparam int unsigned MDC_SET_W    = $clog2(MDC_SETS);
+  localparam int unsigned MDC_WAY_W    = $clog2(MDC_WAYS);
   localparam int unsigned MDC_SLOT_W   = MDC_SET_W + MDC_WAY_W;
   localparam int unsigned MDC_TAG_W    = PART_W + ROW_IDX_W - MDC_SET_W;
-  localparam int unsigned NUM_MSHR     = 16;
-  localparam int unsigned MSHR_W       = 4;
-  localparam int unsigned NUM_WB       = 8;
-  localparam int unsigned WB_W         = 3;
-  localparam int unsigned REPLAY_DEPTH = 32;
-  localparam int unsigned MDPF_MIN_FREE_MSHR = 4;
+  localparam int unsigned MSHR_W       = $clog2(NUM_MSHR);
+  localparam int unsigned WB_W         = $clog2(NUM_WB);
+  localparam int unsigned MDPF_MIN_FREE_MSHR = NUM_MSHR / 4;
 
   localparam int unsigned AXI_ADDR_W  = PADDR_W;
   localparam int unsigned AXI_DATA_W  = 128;
@@ -72,9 +94,8 @@ package wry_pkg;
   // ===========================================================================
   // Prediction path
   // ===========================================================================
-  localparam int unsigned STREAM_CANDS = 24;
   localparam int unsigned MERGE_CANDS  = STREAM_CANDS + ROW_ENTRIES;
-  localparam int unsigned CPOS_W       = 4;
+  localparam int unsigned CPOS_W       = $clog2(MAX_HIST + 1);
   localparam int unsigned SUMCONF_W    = 6;
   localparam int unsigned CTX_W        = 4;
   localparam int unsigned STREAM_ID_W  = $clog2(STREAM_CANDS);
@@ -83,14 +104,11 @@ package wry_pkg;
   localparam int unsigned MAX_BATCH    = 4;
   localparam int unsigned MAX_DEGREE   = 4;
   localparam int unsigned MAX_PICK     = MAX_BATCH * MAX_DEGREE;
-  localparam int unsigned PICK_CNT_W   = 5;
-  localparam int unsigned PFQ_DEPTH    = 16;
+  localparam int unsigned PICK_CNT_W   = $clog2(MAX_PICK + 1);
   localparam int unsigned PFQ_LANES    = 4;
-  localparam int unsigned PFQ_LANE_W   = 3;
+  localparam int unsigned PFQ_LANE_W   = $clog2(PFQ_LANES + 1);
   localparam int unsigned PFQ_OBS_RECS = PFQ_LANES + 1;
-  localparam int unsigned RECENT_DEPTH = 64;
-  localparam int unsigned RECENT_SETS  = 16;
-  localparam int unsigned RECENT_WAYS  = RECENT_DEPTH / RECENT_SETS;
+  localparam int unsigned RECENT_WAYS  = 4;
   localparam int unsigned MAX_PROBES   = 4;
   localparam int unsigned CREDIT_W     = 5;
 
@@ -571,9 +589,9 @@ package wry_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned FLT_WORDS  = 512;
-  localparam int unsigned FLT_WORD_W = 9;
+  localparam int unsigned FLT_WORD_W = $clog2(FLT_WORDS);
   localparam int unsigned FLT_BITS   = 64;
-  localparam int unsigned FLT_BIT_W  = 6;
+  localparam int unsigned FLT_BIT_W  = $clog2(FLT_BITS);
 
   typedef struct packed {
     logic [FLT_WORD_W-1:0]                   word;

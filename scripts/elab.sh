@@ -7,6 +7,7 @@ set -euo pipefail
 build="$1"
 out="$2"
 params="$3"
+defines="${4:-}"
 log="$out/$build.log"
 
 gopts=""
@@ -17,7 +18,7 @@ done
 # Elaborate and run the structural checks. The only intended latch is the
 # enable latch inside the clock-gate wrapper.
 if ! yosys -l "$log" -p "
-  read_slang -D SYNTHESIS -Irtl -f rtl/wry.f --top wry_top $gopts
+  read_slang -D SYNTHESIS $defines -Irtl -f rtl/wry.f --top wry_top $gopts
   hierarchy -check -top wry_top
   proc
   flatten

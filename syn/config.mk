@@ -26,6 +26,7 @@ export VERILOG_FILES        = $(addprefix $(WRY_ROOT)/,$(shell cat $(WRY_ROOT)/r
                               $(if $(filter $(DESIGN_NAME),$(WRY_WRAPPERS)),$(WRY_ROOT)/syn/$(DESIGN_NAME).sv)
 export VERILOG_INCLUDE_DIRS = $(WRY_ROOT)/rtl
 export VERILOG_DEFINES      = -D SYNTHESIS -D WRY_ASAP7_MACROS -D WRY_ASAP7_CELLS
+export VERILOG_DEFINES     += $(if $(filter layout,$(WRY_SIZE)),-D WRY_SIZE_LAYOUT,$(if $(filter-out full,$(WRY_SIZE)),$(error WRY_SIZE must be full or layout)))
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 # The sorting and merge loops unroll past the front end's default limit of 4,000.
