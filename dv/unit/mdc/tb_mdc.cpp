@@ -27,7 +27,16 @@ static constexpr int KEY_TAG_LSB = 484;
 static constexpr int EPOCH_LSB   = 504;
 static constexpr int NUM_WAYS    = 8;
 static constexpr int NUM_SETS    = 128;
+#ifdef WRY_SIZE_LAYOUT
+static constexpr unsigned PC_ENTRIES     = 16;
+static constexpr unsigned NUM_MSHR       = 4;
+static constexpr unsigned NUM_WB_ENTRIES = 2;
+#else
+static constexpr unsigned PC_ENTRIES     = 64;
+static constexpr unsigned NUM_MSHR       = 16;
 static constexpr unsigned NUM_WB_ENTRIES = 8;
+#endif
+static constexpr unsigned MDPF_MIN_FREE  = NUM_MSHR / 4;
 
 // PMU increment bits, wry_pmu_mdc_t from its last field up
 enum PmuBit {
@@ -336,7 +345,7 @@ class Env {
         d.req_new_key_i = cur.new_key >= 0 ? cur.new_key : (seq % 5) == 0;
         d.req_epoch_i = cur.epoch;
         d.req_seq_i = seq & 0xffff;
-        d.req_pc_idx_i = seq & 63;
+        d.req_pc_idx_i = seq % PC_ENTRIES;
         d.req_succ_i = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
 
         if (!mdpf_active && !mdpf_q.empty()) {
@@ -426,7 +435,7 @@ class Env {
                 e.tag_ok = row_tag(r) == cur.tag;
                 e.live = row_live(r);
                 e.part = cur.part;
-                e.pc_idx = seq & 63;
+                e.pc_idx = seq % PC_ENTRIES;
                 e.fence_ok = fenced;
                 if (!fenced) pred_exp[s] = e;
                 if (!fenced) preds_out++;
@@ -899,14 +908,14 @@ static void test_clean_victim(Result &res) {
     report(res, e, ok);
 }
 
-// Metadata prefetches are dropped when fewer than four MSHRs are free
+// Metadata prefetches are dropped when fewer than a quarter of the MSHRs are free
 static void test_mdpf_drop(Result &res) {
     Knobs k;
     k.mem_lat_min = 2000;
     k.mem_lat_max = 2000;
     k.fill_req_ready_pct = 100;
     Env e("mdpf_drop_few_mshrs", 15, k);
-    for (unsigned i = 0; i < 13; i++) {
+    for (unsigned i = 0; i < NUM_MSHR - MDPF_MIN_FREE + 1; i++) {
         unsigned r = ((i + 1) << 7) | (40 + i);
         e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
     }
@@ -929,12 +938,12 @@ static void test_mdpf_drop_waiting(Result &res) {
     k.mem_lat_max = 2000;
     k.fill_req_ready_pct = 100;
     Env e("mdpf_drop_behind_waiting_request", 24, k);
-    for (unsigned i = 0; i < 17; i++) {
+    for (unsigned i = 0; i < NUM_MSHR + 1; i++) {
         unsigned r = ((i + 1) << 7) | (40 + i);
         e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
     }
     for (int i = 0; i < 60; i++) e.step();
-    if (!e.stim_active || e.dut->req_ready_o) e.fail("seventeenth predict not waiting", "");
+    if (!e.stim_active || e.dut->req_ready_o) e.fail("predict beyond the MSHRs not waiting", "");
     for (unsigned i = 0; i < 3; i++) e.mdpf_q.push_back({0, ((i + 1) << 7) | (90 + i)});
     int cycles = 0;
     while ((e.mdpf_active || !e.mdpf_q.empty()) && cycles < 100) {

@@ -3,14 +3,14 @@
 # =============================================================================
 
 MDMEM_DIR  := dv/unit/mdmem
-MDMEM_OUT  := $(OUT)/unit/mdmem
+MDMEM_OUT  := $(UNIT_OUT)/mdmem
 MDMEM_RTL  := rtl/wry_pkg.sv rtl/wry_ram_1r1w.sv rtl/wry_mdmem.sv
 MDMEM_DEPS := $(MDMEM_RTL) rtl/wry_assert.svh $(wildcard $(MDMEM_DIR)/*.cpp)
 MDMEM_SEED := 11
 
 $(MDMEM_OUT)/Vwry_mdmem: $(MDMEM_DEPS)
 	@mkdir -p $(MDMEM_OUT)
-	verilator --cc --exe --build -j 2 --assert -O2 -Irtl \
+	verilator --cc $(SIZE_DEFINES) --exe --build -j 2 --assert -O2 -Irtl \
 	  --top-module wry_mdmem --Mdir $(MDMEM_OUT) -o Vwry_mdmem -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
 	  $(MDMEM_RTL) $(abspath $(MDMEM_DIR)/tb_mdmem.cpp) > $(MDMEM_OUT)/build.log 2>&1 \
 	  || { tail -30 $(MDMEM_OUT)/build.log; exit 1; }

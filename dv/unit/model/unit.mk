@@ -2,7 +2,7 @@
 # unit.mk : self-test of the reference model
 # =============================================================================
 
-MODEL_UNIT_DIR := $(OUT)/unit/model
+MODEL_UNIT_DIR := $(UNIT_OUT)/model
 MODEL_SOURCES  := dv/model/wry_model.cpp dv/model/wry_model_core.cpp
 MODEL_HEADERS  := dv/model/wry_model.h
 

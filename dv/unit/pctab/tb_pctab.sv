@@ -258,8 +258,8 @@ module tb_pctab;
     bit [PC_TAG_W-1:0] tag;
     int                idx;
 
-    set = int'(e.ev.pc_hash[3:0]);
-    tag = {e.ev.pc_hash[15:4], e.ev.part, e.ev.ns};
+    set = int'(e.ev.pc_hash[PC_SET_W-1:0]);
+    tag = {e.ev.pc_hash[PC_HASH_W-1:PC_SET_W], e.ev.part, e.ev.ns};
     way = -1;
     for (int w = 0; w < PC_WAYS; w++) begin
       if (m_valid[set*PC_WAYS+w] && m_tag[set*PC_WAYS+w] == tag) way = w;
@@ -755,7 +755,7 @@ module tb_pctab;
     b_valid = fire;
     if (fire) begin
       int set;
-      set = int'(ev.ev.pc_hash[3:0]);
+      set = int'(ev.ev.pc_hash[PC_SET_W-1:0]);
       if (set == prev_fire_idx) n_same_pc++;
       prev_fire_idx = set;
       b_ev          = ev;
@@ -829,7 +829,7 @@ module tb_pctab;
       parts[p] = PART_W'($urandom_range(NUM_PART - 1));
     end
     // Six PCs share one set, so allocation and pseudo-LRU replacement run
-    for (int p = 0; p < 6; p++) pcs[p][3:0] = 4'h5;
+    for (int p = 0; p < 6; p++) pcs[p][PC_SET_W-1:0] = PC_SET_W'(5);
     for (int i = 0; i < LINE_POOL; i++) lines[i] = LINE_W'({$urandom(), $urandom()});
 
     // Random traffic at several operating points

@@ -6,11 +6,12 @@ module tb_pfq;
   import wry_pkg::*;
 
   localparam int unsigned SEED = 5;
-  localparam int unsigned LBUF_LINES = 32;
-  localparam int unsigned LANES = 4;
-  localparam int unsigned QUEUE_LINES = 16;
-  localparam int unsigned SETS = 16;
-  localparam int unsigned WAYS = 4;
+  localparam int unsigned LBUF_LINES = LBUF_DEPTH;
+  localparam int unsigned LANES = PFQ_LANES;
+  localparam int unsigned QUEUE_LINES = PFQ_DEPTH;
+  localparam int unsigned SETS = RECENT_SETS;
+  localparam int unsigned WAYS = RECENT_WAYS;
+  localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned TIMEOUT_NS = 20000000;
   localparam int unsigned DRAIN_MAX = 3000;
 
@@ -267,9 +268,12 @@ module tb_pfq;
     return -1;
   endfunction
 
-  // Recent filter: 16 sets of 4 ways, oldest line of the set replaced
+  // Recent filter: low 16 line bits folded to the set, oldest line replaced
   function automatic int recent_set(wry_pf_t p);
-    return int'(p.line[3:0] ^ p.line[7:4] ^ p.line[11:8] ^ p.line[15:12]);
+    int set;
+    set = 0;
+    for (int i = 0; i < 16; i += SET_W) set = set ^ int'(p.line[i+:SET_W]);
+    return set;
   endfunction
 
   function automatic bit in_recent(wry_pf_t p);
@@ -860,11 +864,28 @@ module tb_pfq;
   function automatic wry_pf_t line_in_set(int set, int tag);
     wry_pf_t p;
     p.line = '0;
-    p.line[3:0] = 4'(set);
+    p.line[SET_W-1:0] = SET_W'(set);
     p.line[37:16] = 22'(tag + 1);
     p.part = 2'd2;
     p.ns = 1'b1;
     return p;
+  endfunction
+
+  // Input buffer rule applied to equal batches, one every gap + 1 cycles
+  function automatic int buffer_loss(int batches, int size, int gap);
+    int waiting;
+    int lost;
+    waiting = 0;
+    lost    = 0;
+    for (int i = 0; i < batches * (gap + 1); i++) begin
+      int n;
+      n = (i % (gap + 1) == 0) ? size : 0;
+      if (waiting + n > int'(LBUF_LINES + LANES)) lost += waiting + n - int'(LBUF_LINES + LANES);
+      waiting = waiting + n - int'(LANES);
+      if (waiting < 0) waiting = 0;
+      if (waiting > int'(LBUF_LINES)) waiting = int'(LBUF_LINES);
+    end
+    return lost;
   endfunction
 
   // Batches of a fixed size in every cycle, or every other cycle
@@ -1033,13 +1054,13 @@ module tb_pfq;
 
     latency_case();
 
-    // Default batches of 4 in bursts and sustained lose nothing. Batches of
-    // 16 lose 0, 0, 4, then 12 each back to back, and 0, 0, 0, 4, then 8
-    // each one cycle apart.
+    // Default batches of 4 in bursts and sustained lose nothing. At full size
+    // batches of 16 lose 0, 0, 4, then 12 each back to back, and 0, 0, 0, 4,
+    // then 8 each one cycle apart.
     back_to_back("burst 4", 32, 4, 0, 0);
     back_to_back("sustained 4", 2000, 4, 0, 0);
-    back_to_back("overload 16", 100, 16, 0, 4 + 12 * 97);
-    back_to_back("overload 16/2", 100, 16, 1, 4 + 8 * 96);
+    back_to_back("overload 16", 100, 16, 0, buffer_loss(100, 16, 0));
+    back_to_back("overload 16/2", 100, 16, 1, buffer_loss(100, 16, 1));
     recent_case();
 
     run_phase("mixed", 3000);
@@ -1147,7 +1168,8 @@ module tb_pfq;
 
     // Partitions disabled or fenced while their prefetches wait. A disabled
     // partition is never fenced here, as after its invalidate has completed.
-    for (int i = 0; i < 48; i++) begin
+    // A reduced queue holds fewer waiting prefetches, so it gets more rounds.
+    for (int i = 0; i < 48 * 16 / QUEUE_LINES; i++) begin
       k_flt_ready_pct  = 60;
       k_mdpf_ready_pct = 20;
       k_ready_pct      = 90;

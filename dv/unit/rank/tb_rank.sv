@@ -171,7 +171,7 @@ module tb_rank;
     wry_pool_in_t p;
     int unsigned  fill;
     p                 = '0;
-    p.hdr.idx         = PC_IDX_W'(rnd(64));
+    p.hdr.idx         = PC_IDX_W'(rnd(PC_ENTRIES));
     p.hdr.acc         = ACC_W'(rnd(256));
     p.hdr.seq         = SEQ_W'(rnd(65536));
     p.hdr.part        = PART_W'(rnd(4));
@@ -191,6 +191,12 @@ module tb_rank;
       c.conf  = rnd(4) == 0 ? SUMCONF_W'(rnd(64)) : SUMCONF_W'(rnd(4));
       c.ctx   = rnd(4) == 0 ? CTX_W'(rnd(16)) : CTX_W'(rnd(3));
       c.valid = (i < fill) || rnd(8) == 0;
+      // A reduced pool fills a batch only when nearly every candidate is
+      // pooled with a line of its own, so its full pools are drawn that way.
+      if (style == 1 && NUM_CANDS < 2 * MAX_PICK) begin
+        c.line = {rnd(64) [5:0], 32'(rnd(32'hffff_ffff))};
+        c.pos  = CPOS_W'(1 + rnd(MAX_BATCH));
+      end
       // Keep valid candidates unique per line and position
       do begin
         clash = 0;

@@ -3,7 +3,7 @@
 # =============================================================================
 
 ROWUPD_DIR      := dv/unit/rowupd
-ROWUPD_OUT      := $(OUT)/unit/rowupd
+ROWUPD_OUT      := $(UNIT_OUT)/rowupd
 ROWUPD_RTL      := rtl/wry_pkg.sv rtl/wry_rowupd.sv
 ROWUPD_DEPS     := $(ROWUPD_RTL) rtl/wry_assert.svh $(wildcard $(ROWUPD_DIR)/*.cpp $(ROWUPD_DIR)/*.h)
 ROWUPD_VARIANTS := full no_thin no_decay
@@ -20,7 +20,7 @@ ROWUPD_ARGS_no_decay   := --no-decay
 define ROWUPD_BUILD
 $(ROWUPD_OUT)/$(1)/Vwry_rowupd: $(ROWUPD_DEPS)
 	@mkdir -p $(ROWUPD_OUT)/$(1)
-	verilator --cc --exe --build -j 2 --assert -O2 -Irtl \
+	verilator --cc $(SIZE_DEFINES) --exe --build -j 2 --assert -O2 -Irtl \
 	  --top-module wry_rowupd $(ROWUPD_PARAMS_$(1)) \
 	  --Mdir $(ROWUPD_OUT)/$(1) -o Vwry_rowupd \
 	  -CFLAGS "-I$(abspath $(ROWUPD_DIR))" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
