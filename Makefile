@@ -47,6 +47,12 @@ ifeq ($(filter $(SIZE),$(SIZES)),)
 $(error SIZE must be one of $(SIZES))
 endif
 
+ifneq ($(SIZE),full)
+ifneq ($(filter test test-all top coverage,$(MAKECMDGOALS)),)
+$(error the top-level tests and coverage run at full size only)
+endif
+endif
+
 .PHONY: all lint elab test test-all unit top model synth pnr gate mutants clean
 
 all: lint elab test
