@@ -654,6 +654,112 @@ size parameter, because every array size is a package constant of
 ``wry_pkg``. ``wry_rowupd``, ``wry_pctab``, ``wry_pfq``, ``wry_mdc``,
 ``wry_rank`` and ``wry_combine`` can therefore be laid out only at full size.
 
+8.1 Layout size sets
+--------------------
+
+The array sizes of ``wry_pkg`` come in two sets. The full set is the block
+as specified, and every document, model and top-level test describes it.
+The layout set is selected by the define ``WRY_SIZE_LAYOUT`` and shrinks the
+arrays of the largest units, so that each can be laid out alone on the
+shared machine. Only the number of entries changes. Every pipeline stage and
+register boundary, the row format (11 entries in 64 bytes), the history
+length and every field width that does not follow from an array size stay as
+in the full set, and all widths are derived from the sizes in the package.
+
+``SIZE=layout`` selects the set for ``make lint``, ``make elab`` and the unit
+tests, whose results go to ``build/unit-layout/``. ``syn/config.mk`` turns
+``WRY_SIZE=layout`` into the define for synthesis and layout, and the
+``Makefile`` passes ``SIZE`` on as ``WRY_SIZE``. Note that ``make synth``
+writes to ``build/syn/<unit>/`` at either size.
+
+.. code-block:: sh
+
+   make lint SIZE=layout
+   make elab SIZE=layout
+   make unit-rank SIZE=layout
+   make synth DESIGN=wry_rank WRY_SIZE=layout
+
+The sizes that differ between the sets are listed below. The metadata
+prefetch threshold (``MDPF_MIN_FREE_MSHR``) is a quarter of the MSHRs, so it
+falls from 4 to 1 with them.
+
+================  ===========  ===========  ===================================
+Constant          Full         Layout       Units
+================  ===========  ===========  ===================================
+``PC_SETS``       16 (64 PCs)  4 (16 PCs)   ``wry_pctab``, ``wry_combine``
+``STREAM_CANDS``  24 (35 pool) 6 (17 pool)  ``wry_combine``, ``wry_rank``
+``NUM_MSHR``      16           4            ``wry_mdc``, ``wry_mdmem``
+``NUM_WB``        8            2            ``wry_mdc``, ``wry_mdmem``
+``REPLAY_DEPTH``  32           8            ``wry_mdc``
+``PFQ_DEPTH``     16           8            ``wry_pfq``
+``LBUF_DEPTH``    32           16           ``wry_pfq``
+``RECENT_SETS``   16 (64)      4 (16)       ``wry_pfq``
+================  ===========  ===========  ===================================
+
+The pool is the stream candidates plus the 11 row entries. The recent filter
+keeps its 4 ways, and its set index folds the low 16 line bits into as many
+bits as the set count needs.
+
+The six units that were over 40,000 cells in the top run are listed below.
+The full-size figures are those of the top run of revision 4730ad9 (section
+6.1), and the layout figures are from ``make synth DESIGN=<unit>
+WRY_SIZE=layout`` on revision 8564e7f, both before placement. Setup is the
+worst slow-corner slack of any path, with the port budgets of section 2.1,
+and reg-reg the worst from flop to flop, both in picoseconds.
+
+===============  ==========  ==========  ============  ============  ============  ==============
+Unit             Full cells  Full setup  Full reg-reg  Layout cells  Layout setup  Layout reg-reg
+===============  ==========  ==========  ============  ============  ============  ==============
+``wry_rank``        113,822       720.7        1135.4        36,034         815.5          1354.9
+``wry_combine``     123,069       -99.7         306.9        34,941         427.2           872.4
+``wry_mdc``          86,970       136.9         136.9        58,906         449.3           449.3
+``wry_pfq``          78,605       266.2         566.6        37,422         383.7           783.9
+``wry_pctab``        58,027       578.4         578.4        37,379         549.2           606.1
+``wry_rowupd``       44,110       954.4         954.4
+===============  ==========  ==========  ============  ============  ============  ==============
+
+The reduced ``wry_rank``, ``wry_combine``, ``wry_pfq`` and ``wry_pctab`` are
+below 40,000 cells. ``wry_mdc`` keeps 58,906 cells at the layout set,
+with about 10,600 flops. Its stages carry whole rows and requests with their
+eight successor lines, which no array of the size set changes, so the unit
+stays above 40,000 cells. It is laid out at the layout set all the same.
+
+Every reduced unit meets setup at both corners before placement. The
+slow-corner slack is larger than at full size in every unit but
+``wry_pctab``, whose RTL changed after the top run (section 6.1), so its two
+figures are not of the same logic. Every negative hold slack is of the kinds
+described in section 3 and is left to the hold repair of the layout flow.
+The runs took between 832 s and 3,753 s of wall time on the shared machine
+at a load average near 25, with at most 0.45 GB in one process.
+
+The reduced units keep the timing shape of the full ones, because each
+stage holds the same logic over fewer entries. The deep paths of these
+units are compares of fixed width, followed by selects, priority picks and
+OR or adder trees over the entries, and only the trees become shallower, by
+about one level per halving of the entries. The layout slack of the same
+RTL is therefore larger than at full size, and the full-size figures remain
+the ones that count for timing. The differences by unit are:
+
+* ``wry_rank`` compares the same 14-bit keys for every pair. The win count
+  tree has 32 inputs in place of 64, and the placement OR spans 17
+  candidates in place of 35, so each is one level shorter.
+* ``wry_combine`` selects the PC state from 16 entries in place of 64, two
+  mux levels fewer. Its merge compares and its cut are those of ``wry_rank``
+  at the smaller pool, and the stream array is 6 macros wide in place of 22.
+* ``wry_mdc`` compares the same row keys in its MSHRs and writeback buffer,
+  and picks among 4 and 2 entries in place of 16 and 8. The replay queue and
+  the data and tag arrays are macros of the same shape at both sizes.
+* ``wry_pfq`` checks 4 lanes against 8 queue entries in place of 16 and
+  selects the recent set from 4 in place of 16, one and two levels fewer.
+  Each lane takes its line from 16 buffer slots in place of 32.
+* ``wry_pctab`` keeps its per-entry state for 16 PCs in place of 64, and its
+  macros stay 64 words deep, because the register-file wrapper pads a
+  shallower array to the macro.
+
+``wry_rowupd`` has no array of the size set. Its size comes from the row
+format and the eight history steps, which also fix its five stages, so it
+keeps its full size of 44,110 cells and is laid out as it is.
+
 9. Gate-level check
 ===================
 
