@@ -16,6 +16,13 @@ $(MDMEM_OUT)/Vwry_mdmem: $(MDMEM_DEPS)
 	  || { tail -30 $(MDMEM_OUT)/build.log; exit 1; }
 
 .PHONY: unit-mdmem
+
+# The testbench drives 16 read and 8 write IDs, as many as the full set has
+# MSHRs and writeback entries, so at the layout set it fails at once.
+ifneq ($(SIZE),full)
+unit-mdmem:
+	@echo "unit-mdmem: FAILED, the testbench runs at full size only"; exit 1
+else
 unit-mdmem: $(MDMEM_OUT)/Vwry_mdmem
 	@timeout 300 $(MDMEM_OUT)/Vwry_mdmem --seed=$(MDMEM_SEED) > $(MDMEM_OUT)/run.log 2>&1; \
 	status=$$?; \
@@ -29,5 +36,6 @@ unit-mdmem: $(MDMEM_OUT)/Vwry_mdmem
 	  tail -40 $(MDMEM_OUT)/run.log; \
 	  exit 1; \
 	fi
+endif
 
 UNIT_TESTS += unit-mdmem
