@@ -683,18 +683,18 @@ The sizes that differ between the sets are listed below. The metadata
 prefetch threshold (``MDPF_MIN_FREE_MSHR``) is a quarter of the MSHRs, so it
 falls from 4 to 1 with them.
 
-================  ===========  ===========  ===================================
-Constant          Full         Layout       Units
-================  ===========  ===========  ===================================
-``PC_SETS``       16 (64 PCs)  4 (16 PCs)   ``wry_pctab``, ``wry_combine``
-``STREAM_CANDS``  24 (35 pool) 6 (17 pool)  ``wry_combine``, ``wry_rank``
-``NUM_MSHR``      16           4            ``wry_mdc``, ``wry_mdmem``
-``NUM_WB``        8            2            ``wry_mdc``, ``wry_mdmem``
-``REPLAY_DEPTH``  32           8            ``wry_mdc``
-``PFQ_DEPTH``     16           8            ``wry_pfq``
-``LBUF_DEPTH``    32           16           ``wry_pfq``
-``RECENT_SETS``   16 (64)      4 (16)       ``wry_pfq``
-================  ===========  ===========  ===================================
+================  ============  ===========  ===============================
+Constant          Full          Layout       Units
+================  ============  ===========  ===============================
+``PC_SETS``       16 (64 PCs)   4 (16 PCs)   ``wry_pctab``, ``wry_combine``
+``STREAM_CANDS``  24 (35 pool)  6 (17 pool)  ``wry_combine``, ``wry_rank``
+``NUM_MSHR``      16            4            ``wry_mdc``, ``wry_mdmem``
+``NUM_WB``        8             2            ``wry_mdc``, ``wry_mdmem``
+``REPLAY_DEPTH``  32            8            ``wry_mdc``
+``PFQ_DEPTH``     16            8            ``wry_pfq``
+``LBUF_DEPTH``    32            16           ``wry_pfq``
+``RECENT_SETS``   16 (64)       4 (16)       ``wry_pfq``
+================  ============  ===========  ===============================
 
 The pool is the stream candidates plus the 11 row entries. The recent filter
 keeps its 4 ways, and its set index folds the low 16 line bits into as many
