@@ -670,7 +670,9 @@ in the full set, and all widths are derived from the sizes in the package.
 tests, whose results go to ``build/unit-layout/``. ``syn/config.mk`` turns
 ``WRY_SIZE=layout`` into the define for synthesis and layout, and the
 ``Makefile`` passes ``SIZE`` on as ``WRY_SIZE``. Note that ``make synth``
-writes to ``build/syn/<unit>/`` at either size.
+writes to ``build/syn/<unit>/`` at either size. The top-level tests run at
+full size only, and so does the unit test of ``wry_mdmem``, whose testbench
+drives the read and write IDs of the full set.
 
 .. code-block:: sh
 
@@ -729,8 +731,8 @@ slow-corner slack is larger than at full size in every unit but
 ``wry_pctab``, whose RTL changed after the top run (section 6.1), so its two
 figures are not of the same logic. Every negative hold slack is of the kinds
 described in section 3 and is left to the hold repair of the layout flow.
-The runs took between 832 s and 3,753 s of wall time on the shared machine
-at a load average near 25, with at most 0.45 GB in one process.
+The runs took between 832 s and 4,375 s of wall time on the shared machine
+at a load average near 25, with at most 0.65 GB in one process.
 
 The reduced units keep the timing shape of the full ones, because each
 stage holds the same logic over fewer entries. The deep paths of these
