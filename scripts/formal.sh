@@ -50,11 +50,13 @@ import re
 import sys
 source, target, sizes = sys.argv[1], sys.argv[2], sys.argv[3:]
 text = open(source).read()
+# A size of the size sets is defined once per set, and a derived width is an
+# expression, so every definition of a listed name is replaced whole.
 for size in sizes:
     name, value = size.split("=")
-    text, count = re.subn(r"(localparam int unsigned %s\s*=\s*)\d+;" % name, r"\g<1>%s;" % value, text)
-    if count != 1:
-        sys.exit(f"{name} is not defined once in {source}")
+    text, count = re.subn(r"(localparam int unsigned %s\s*=\s*)[^;]+;" % name, r"\g<1>%s;" % value, text)
+    if count < 1:
+        sys.exit(f"{name} is not defined in {source}")
 open(target, "w").write(text)
 PY
     then
