@@ -371,6 +371,16 @@ trained. Insertions are made when new-key trainings enter the request queue
 insertion made by earlier accesses, including one made by the access just
 before it.
 
+A clear takes effect at the key decision (4.2, step 1), between two accesses
+in event order. The first access decided after one or more clears finds both
+banks empty, bank 0 active and the insertion count at zero. Neither it nor
+any later access sees an insertion made by an access decided before the
+clear, even one that had not yet reached the banks. The ``obs_acc`` record
+of that first access carries the filter-clear flag, and any number of clears
+since the previous access give a single flag. An insertion made by the
+flagged access itself is the first one counted in the cleared bank 0.
+Section 7 gives the cycle from which the flag is due.
+
 4.4 Rows
 --------
 
@@ -805,8 +815,9 @@ completes. Enabling a partition clears the key filter.
 
 ``CTRL``, ``METHOD``, ``FILTER``, ``ISSUE`` and the throttle registers take
 effect for events accepted after the write. Writing them, enabling a
-partition or completing an invalidate while events are in flight is allowed,
-but which in-flight events see the old value or the old filter is free.
+partition or completing an invalidate while events are in flight is allowed.
+Which in-flight events see the old register value is free, while the filter
+clear meets them at the point given in 4.3.
 Accesses already in the skid buffer when a partition is fenced still update
 the PC table and the filter, and their requests are discarded.
 
@@ -845,15 +856,36 @@ mode and degree changes          ``obs_sampled_o``,  per 5.1
 the cycle a flush or invalidate  ``obs_walk_done_o`` only once the conditions
 completes and clears the key                         of 6.2 hold
 filter
+the first access to see a filter ``obs_acc``         the first record due
+clear                            ``filter_clear``    after a clear, as below
 ================================ =================== =========================
 
 ``obs_drop_o`` pulses once per dropped access, two cycles after its
 handshake, so the dropped events are known in acceptance order.
 ``obs_walk_done_o`` pulses for one cycle for every completed command of the
 partition, including an invalidate started by a bus error, in the cycle the
-key filter is cleared. Which accesses in flight at that cycle see the old
-filter is free, as section 6.4 states. When a merge
-and a batch of one PC entry fall on the same access count, the order of their
+key filter is cleared.
+
+The access decided in the cycle of a filter clear is the first to see it,
+and its ``obs_acc`` record is given one cycle later. The table below gives,
+for each kind of clear, the first cycle in which a record can carry its
+flag.
+
+========================================= =====================================
+Clear                                     First record that may carry the flag
+========================================= =====================================
+completion of a flush or invalidate       given 1 cycle after the
+                                          ``obs_walk_done_o`` pulse
+``PART_CFG`` write that enables a         given 2 cycles after the APB access
+disabled partition                        cycle (``psel_i`` and ``penable_i``
+                                          high) of the write
+========================================= =====================================
+
+No record given earlier carries the flag for that clear, and the first
+record given from that cycle on carries it. When no access is decided for
+some cycles the flag waits for the next one.
+
+When a merge and a batch of one PC entry fall on the same access count, the order of their
 records gives the order of the two (4.8). A merge record is given in the
 cycle its merge batch appears on ``obs_batch``, so a trigger batch includes
 exactly the merges of its entry reported before it. The ``obs_merge`` record
