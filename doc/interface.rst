@@ -203,6 +203,9 @@ Output                Record
                       completed and the key filter is cleared in this cycle
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
+``obs_req_o``         every cycle, the load of the request queue (4.2)
+``obs_mdc_o``         every cycle, the miss registers in use by request kind
+                      and what holds the metadata cache lookup
 ===================== ======================================================
 
 2.8 Test mode
@@ -341,11 +344,18 @@ The PC table never waits for the metadata cache. Requests pass to the
 metadata cache through a queue of 8 entries, and every request that finds
 too little room in it is shed. Requests of one cycle are pushed in event
 order, and each sees the entries left by those pushed ahead of it. A
-predict is shed when fewer than 4 entries are free, and a training, of a
-member or of a new key, only when no entry is free. The last three entries
-are therefore left to trainings, because a shed training loses what its key
-learned while a shed predict loses one prediction. Metadata prefetches do
-not use this queue. The access of a shed request still enters the history. A shed
+predict is shed only when no entry is free, and a training, of a member or
+of a new key, when fewer than 2 entries are free. The last entry is
+therefore left to predicts, and a training is never queued after the
+predict of its access was shed at a full queue. On a walk bound by metadata reads the queue
+stays nearly full while its head waits for a miss register. A predict of a
+key brings the key's row on chip, where the training of the same key finds
+it H accesses later, while a training whose predict was shed needs a DRAM
+read of its own. Keeping the predicts therefore gives more useful row reads
+from the same miss registers. With rows on chip a burst of 32 events at
+one per cycle leaves the queue short of the training limit, so nothing is
+shed (6.1.1 gives the measured load). Metadata prefetches do not use this
+queue. The access of a shed request still enters the history. A shed
 predict gives no merge and no merge batch, a shed training leaves the row as
 it was, and a shed new-key training inserts nothing into the filter, so no
 line ever becomes a member without its training. Which requests are shed
@@ -907,6 +917,34 @@ access was processed in, whether its predict and its training were shed
 26-bit record holds the PC entry index (bits 25:20), the ``seq`` (bits 19:4),
 the filter-clear flag (bit 3), the mode (bit 2, 1 for sampled) and the shed
 flags of the predict (bit 1) and the training (bit 0).
+
+``obs_req_o`` and ``obs_mdc_o`` report load, not decisions, and the model
+does not follow them. Both show the state of the previous cycle. The fields
+of the 7-bit ``obs_req_o`` are listed below.
+
+====== =========================================================================
+Bits   Meaning
+====== =========================================================================
+6:3    requests in the queue of 4.2
+2      the head request waits at admission to the metadata cache
+1:0    operation of the head request (0 predict, 1 training)
+====== =========================================================================
+
+The fields of the 19-bit ``obs_mdc_o`` are listed below. A request or replay
+held in the lookup stage sets exactly one of bits 3:0, the first in the
+order of the table whose condition holds in that cycle.
+
+====== =========================================================================
+Bits   Meaning
+====== =========================================================================
+18:14  miss registers in use, allocated by a predict
+13:9   miss registers in use, allocated by a training
+8:4    miss registers in use, allocated by a metadata prefetch
+3      a row-update write takes the data array port
+2      no row-update slot is free
+1      the row output to the combiner has no room
+0      none of the above, the request waits behind an earlier one of its row
+====== =========================================================================
 
 The invariants below hold at every cycle:
 
