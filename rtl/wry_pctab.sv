@@ -16,6 +16,7 @@ module wry_pctab
     input  logic            [    PART_W-1:0] pred_done_part_i,
     input  logic            [   STAMP_W-1:0] pred_done_stamp_i,
     input  logic            [  NUM_PART-1:0] walk_done_i,
+    input  logic                             flt_clear_i,
     output logic            [   STAMP_W-1:0] stamp_o,
     input  logic                             ev_valid_i,
     output logic                             ev_ready_o,
@@ -691,6 +692,25 @@ module wry_pctab
   end
 
   // ===========================================================================
+  // Filter clear flag
+  // ===========================================================================
+  // The filter applies a clear to the answer of the access in stage B in the
+  // same cycle and drops the insertion of the access before it, so the flag
+  // goes to that access, or waits for the next one.
+  logic clear_pending_q;
+  logic clear_seen;
+
+  assign clear_seen = flt_clear_i | clear_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_pending_q <= 1'b0;
+    end else begin
+      clear_pending_q <= clear_seen & ~b_valid_q;
+    end
+  end
+
+  // ===========================================================================
   // Access record and PMU pulses
   // ===========================================================================
   logic           obs_valid_q;
@@ -707,7 +727,7 @@ module wry_pctab
       if (b_valid_q) begin
         obs_q.idx          <= b_idx;
         obs_q.seq          <= b_ev_q.seq;
-        obs_q.filter_clear <= 1'b0;
+        obs_q.filter_clear <= clear_seen;
         obs_q.sampled      <= sampled_i;
         obs_q.shed_predict <= predict_shed;
         obs_q.shed_train   <= train_shed;

@@ -273,6 +273,7 @@ module wry_top
     .pred_done_part_i   (pred.part),
     .pred_done_stamp_i  (pred.pc.stamp),
     .walk_done_i        (walk_done_part),
+    .flt_clear_i        (flt_clear),
     .stamp_o            (pred_stamp),
     .ev_valid_i         (pev_valid),
     .ev_ready_o         (pev_ready),

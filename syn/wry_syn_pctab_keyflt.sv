@@ -74,6 +74,7 @@ module wry_syn_pctab_keyflt
       .pred_done_part_i  (pred_done_part_i),
       .pred_done_stamp_i (pred_done_stamp_i),
       .walk_done_i       (walk_done_i),
+      .flt_clear_i       (clear_i),
       .stamp_o           (stamp_o),
       .ev_valid_i        (ev_valid_i),
       .ev_ready_o        (ev_ready_o),

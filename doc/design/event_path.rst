@@ -169,6 +169,8 @@ Field             Value
 ================= ==============================================================
 ``idx``           PC entry index, set × 4 + way
 ``seq``           sequence number of the access
+``filter_clear``  1 on the first access decided after one or more filter
+                  clears
 ``sampled``       1 when the access was processed in sampled mode
 ``shed_predict``  1 when the access made a predict and it was shed
 ``shed_train``    1 when the access made a training, of a member or a new key,
@@ -257,6 +259,17 @@ Rotation drops the held insertion of the bank it clears, and ``clear_i``
 drops both. Assertions check that no write meets the read of its word and
 that a held word is valid.
 
+``clear_i`` comes from a flop of wry_csr, set in the cycle after a command
+completes (the cycle of ``obs_walk_done_o``) or after the APB access cycle of
+a write that enables a partition. Because the answer is built after the clear
+of the answer cycle, the access in stage B of the PC table in the clear cycle
+finds the filter empty, and the insertion of the access before it, which is
+applied in that cycle, is lost. The clear thus falls exactly between two
+accesses. The PC table takes the same flop on ``flt_clear_i`` and sets
+``filter_clear`` in the record of the access in stage B, or, when stage B is
+empty, keeps the flag in ``clear_pending_q`` for the next access. Several
+clears before one access set the flag once.
+
 4. Unit tests
 =============
 
@@ -280,7 +293,7 @@ Target           Checks                                                         
                  reads of their word and merged; a held whole-word write over
                  stale bits; ``clear_i`` with a same-cycle insertion; filter
                  lookups held off by event queries
-``unit-pctab``   every request, filter insertion, trigger, access record,       25 of 25
+``unit-pctab``   every request, filter insertion, trigger, access record,       30 of 30
                  stamp, ``pc_state_o``, ``keys_rd_data_o`` and ``ev_ready_o``
                  on every cycle against a model with the rules of 2.4, 2.5
                  and 2.7, at four operating points; long metadata stalls
@@ -289,8 +302,10 @@ Target           Checks                                                         
                  see the insertion of the access just before; new keys found
                  no member before their training; rows held across four or
                  more entries never matching the stamp, and predicts shed for
-                 want of a stamp; one PC back to back with ready never low;
-                 PMU totals
+                 want of a stamp; filter clears at one access per cycle and
+                 with gaps, with clears that drop the insertion of the
+                 access before and several clears before one access; one PC
+                 back to back with ready never low; PMU totals
 ``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
                  two low epochs running, exit at degree 1, the epoch after an
                  exit, decay epoch, clock enables and counter pulses

@@ -24,6 +24,7 @@ module tb_pctab;
   logic            [    PART_W-1:0] pred_done_part;
   logic            [   STAMP_W-1:0] pred_done_stamp;
   logic            [  NUM_PART-1:0] walk_done;
+  logic                             flt_clear;
   logic            [   STAMP_W-1:0] stamp;
   logic                             ev_valid;
   logic                             ev_ready;
@@ -60,6 +61,7 @@ module tb_pctab;
       .pred_done_part_i  (pred_done_part),
       .pred_done_stamp_i (pred_done_stamp),
       .walk_done_i       (walk_done),
+      .flt_clear_i       (flt_clear),
       .stamp_o           (stamp),
       .ev_valid_i        (ev_valid),
       .ev_ready_o        (ev_ready),
@@ -89,7 +91,7 @@ module tb_pctab;
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg),
-      .clear_i          (1'b0),
+      .clear_i          (flt_clear),
       .query_valid_i    (fq_valid),
       .query_i          (fq_hash),
       .member_o         (fq_member),
@@ -176,6 +178,11 @@ module tb_pctab;
   bit                             b_valid;
   wry_event_t                     b_ev;
   int                             m_free;
+  bit                             m_clear_pending;
+  int                             n_clear;
+  int                             n_clear_flag;
+  int                             n_clear_drop_insert;
+  int                             clear_pct;
 
   int                             errors;
   int                             n_events;
@@ -243,6 +250,7 @@ module tb_pctab;
     b_valid        = 1'b0;
     m_free         = QUEUE_DEPTH;
     last_idx       = -1;
+    m_clear_pending = 1'b0;
   endfunction
 
   function automatic bit in_class(bit [LINE_W-1:0] line);
@@ -461,6 +469,9 @@ module tb_pctab;
     exp_obs_valid        = 1'b1;
     exp_obs.idx          = PC_IDX_W'(idx);
     exp_obs.seq          = e.seq;
+    exp_obs.filter_clear = m_clear_pending;
+    if (m_clear_pending) n_clear_flag++;
+    m_clear_pending = 1'b0;
     exp_obs.sampled      = sampled;
     exp_obs.shed_predict = shed_predict;
     exp_obs.shed_train   = shed_train;
@@ -531,6 +542,7 @@ module tb_pctab;
     pred_done_part   = '0;
     pred_done_stamp  = '0;
     walk_done        = '0;
+    flt_clear        = 1'b0;
     cfg              = '0;
     cfg.hist         = 4'(hist);
     cfg.sparsity     = 4'(sparsity);
@@ -690,6 +702,7 @@ module tb_pctab;
       if (pick >= 0 && issued[pick].part == PART_W'(p)) busy = 1'b1;
       if (!busy) walk_done[p] = 1'b1;
     end
+    flt_clear = !drain && $urandom_range(999) < clear_pct;
     #1;
 
     // Request leaving now, ahead of this cycle's pushes
@@ -721,6 +734,13 @@ module tb_pctab;
       end
     end
     last_access_idx = -1;
+    if (flt_clear) begin
+      if (last_insert_valid) n_clear_drop_insert++;
+      m_flt.clear();
+      last_insert_valid = 1'b0;
+      m_clear_pending   = 1'b1;
+      n_clear++;
+    end
     if (b_valid) model_key_stage(b_ev);
     if (pick >= 0) begin
       m_out[issued[pick].part][issued[pick].stamp]--;
@@ -821,6 +841,7 @@ module tb_pctab;
     stalls          = 0;
     stall_left      = 0;
     stall_permille  = 0;
+    clear_pct       = 0;
     last_access_idx = -1;
     prev_fire_idx   = -1;
     ev_fired        = 1'b0;
@@ -905,6 +926,21 @@ module tb_pctab;
     run("insertion seen next cycle H1 S1 k4", 4000, 1, 1, 4, 1, passed, failed);
     check_count("queries that see the insertion of the cycle before",
                 n_insert_next - insert_next_start, 200, passed, failed);
+
+    // Filter clears among accesses at one per cycle and with gaps, so a clear
+    // meets an insertion not yet written and several clears meet one access
+    clear_pct = 20;
+    run("filter clears H1 S1 k4", 6000, 1, 1, 4, 7, passed, failed);
+    event_pct = 30;
+    clear_pct = 150;
+    run("filter clears with gaps H2 S1 k2", 6000, 2, 1, 2, 50, passed, failed);
+    event_pct = 100;
+    clear_pct = 0;
+    check_count("accesses flagged after a clear", n_clear_flag, 100, passed, failed);
+    check_count("clears that drop the insertion of the access before", n_clear_drop_insert, 20,
+                passed, failed);
+    check_count("clears folded into the flag of one access", n_clear - n_clear_flag, 5, passed,
+                failed);
     for (int i = 0; i < LINE_POOL; i++) lines[i] = LINE_W'({$urandom(), $urandom()});
     check_count("new keys not yet inserted found no member", n_new_not_member, 100, passed,
                 failed);
@@ -948,6 +984,8 @@ module tb_pctab;
              n_returned, n_shed_stamp, n_old_checks, n_old_four);
     $display("tb_pctab: %0d allocations, %0d triggers, %0d same-set back to back, %0d stalls",
              n_alloc, n_trig, n_same_pc, stalls);
+    $display("tb_pctab: %0d filter clears, %0d flagged accesses, %0d dropped an insertion",
+             n_clear, n_clear_flag, n_clear_drop_insert);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
