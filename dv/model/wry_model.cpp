@@ -335,6 +335,20 @@ struct Model::Impl {
   };
   ModeChange change;
 
+  // Filter clears not yet taken by a flagged access, and flagged accesses
+  // seen before their clear reached the model
+  struct ClearFlag {
+    uint64_t cycle = 0;
+    uint16_t seq   = 0;
+  };
+  std::deque<uint64_t>  clears;
+  std::deque<ClearFlag> early_flags;
+  uint64_t last_flag      = 0;
+  bool     flag_seen      = false;
+  uint64_t last_unflagged = 0;
+  bool     unflagged_seen = false;
+  uint16_t unflagged_seq  = 0;
+
   // Invalidate in progress per partition
   static constexpr uint64_t kNoCycle = Model::kNoCycle;
   std::array<bool, 4>     invalidating{};
@@ -451,7 +465,7 @@ struct Model::Impl {
 
     uint8_t part = ev.part & 3u;
     bool off = model_off(part);
-    Verdict legal = Verdict::pass();
+    Verdict legal = late_flags();
     if (part_off >= 0) {
       bool seen = (unsigned(part_off) >> part) & 1u;
       int64_t since = static_cast<int64_t>(cycle) - filter_change[part];
@@ -668,8 +682,79 @@ struct Model::Impl {
       if (record.sampled != sampled) set_sampled(record.sampled, kNoCycle);
     }
 
+    Verdict cleared = take_clear(record);
+    if (verdict.ok) verdict = cleared;
     Verdict processed = access(acc, record);
     return verdict.ok ? processed : verdict;
+  }
+
+  // ===========================================================================
+  // Filter clears, interface 4.3 and 7
+  // ===========================================================================
+  // due is the first cycle whose obs_acc record must carry the flag. The
+  // harness passes a walk completion to the model two cycles after its
+  // pulse, so a flag can arrive before its clear and waits kClearReport
+  // cycles for it.
+  void note_clear(uint64_t due) {
+    if (!early_flags.empty() && due <= early_flags.front().cycle) {
+      early_flags.pop_front();
+      return;
+    }
+    if (flag_seen && due <= last_flag) return;
+    clears.push_back(due);
+    if (trace) std::fprintf(stderr, "model: filter clear due from cycle %llu\n",
+                            static_cast<unsigned long long>(due));
+
+    // A record without the flag passed on before the clear reached the model
+    if (unflagged_seen && last_unflagged >= due && (!flag_seen || last_unflagged > last_flag)) {
+      note(Verdict::fail(format(
+          "seq %u: obs_acc record at cycle %llu carries no filter-clear flag, due from cycle %llu",
+          unflagged_seq, static_cast<unsigned long long>(last_unflagged),
+          static_cast<unsigned long long>(due))));
+      clears.clear();
+    }
+  }
+
+  Verdict late_flags() {
+    if (early_flags.empty() || now <= early_flags.front().cycle + kClearReport) {
+      return Verdict::pass();
+    }
+    ClearFlag flag = early_flags.front();
+    early_flags.pop_front();
+    return note(Verdict::fail(format(
+        "seq %u: obs_acc record at cycle %llu carries the filter-clear flag, but no clear is due "
+        "by then",
+        flag.seq, static_cast<unsigned long long>(flag.cycle))));
+  }
+
+  Verdict take_clear(const AccRecord& record) {
+    uint64_t cycle = record.cycle == Model::kNoCycle ? now : record.cycle;
+    see_cycle(cycle);
+    Verdict verdict = late_flags();
+    if (record.filter_clear) {
+      bool owned = false;
+      while (!clears.empty() && clears.front() <= cycle) {
+        clears.pop_front();
+        owned = true;
+      }
+      if (!owned) early_flags.push_back(ClearFlag{cycle, record.seq});
+      flag_seen = true;
+      last_flag = cycle;
+      filter.clear();
+      if (trace) std::fprintf(stderr, "model: seq %u clears the filter\n", record.seq);
+      return verdict;
+    }
+    unflagged_seen = true;
+    last_unflagged = cycle;
+    unflagged_seq = record.seq;
+    if (!clears.empty() && clears.front() <= cycle && verdict.ok) {
+      verdict = note(Verdict::fail(format(
+          "seq %u: obs_acc record at cycle %llu carries no filter-clear flag, due from cycle %llu",
+          record.seq, static_cast<unsigned long long>(cycle),
+          static_cast<unsigned long long>(clears.front()))));
+      clears.clear();
+    }
+    return verdict;
   }
 
   std::shared_ptr<Alloc> lookup(const Event& ev) {
@@ -1639,7 +1724,7 @@ struct Model::Impl {
         if (size != cfg.part_size[part]) forget_rows(part);
         cfg.part_size[part] = size;
         if (enabling) {
-          filter.clear();
+          note_clear(cycle + kClearAfterEnable);
           error[part] = false;
           clean[part] = false;
           forget_rows(part);
@@ -1712,8 +1797,9 @@ struct Model::Impl {
     return verdict;
   }
 
-  Verdict walk_done(uint8_t part) {
+  Verdict walk_done(uint8_t part, uint64_t cycle) {
     part &= 3u;
+    note_clear((cycle == kNoCycle ? now : cycle) + kClearAfterWalk);
     uint8_t kind = walk[part];
     if (kind == kWalkNone) {
       return note(Verdict::fail(format("walk completion on partition %u with no command", part)));
@@ -1769,7 +1855,6 @@ struct Model::Impl {
         ++it;
       }
     }
-    filter.clear();
     return verdict;
   }
 
@@ -1848,6 +1933,11 @@ struct Model::Impl {
   Verdict finish() {
     Verdict mode = settle_change(true);
     if (!mode.ok) return mode;
+    if (!early_flags.empty()) {
+      now = std::max(now, early_flags.front().cycle + kClearReport + 1);
+      Verdict flags = late_flags();
+      if (!flags.ok) return flags;
+    }
     if (!pending_access.empty()) {
       return note(Verdict::fail(format("seq %u: access never reported on obs_acc",
                                        pending_access.front().seq)));
@@ -1931,6 +2021,10 @@ struct Model::Impl {
     walk = {};
     error = {};
     filter_change.fill(kNoChange);
+    clears.clear();
+    early_flags.clear();
+    flag_seen = false;
+    unflagged_seen = false;
     pmu.fill(0);
     pending_access.clear();
     early_acc.clear();
@@ -2009,7 +2103,7 @@ bool Model::decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const {
   return impl_->decode(addr, part, row);
 }
 
-Verdict Model::walk_done(uint8_t part) { return impl_->walk_done(part); }
+Verdict Model::walk_done(uint8_t part, uint64_t cycle) { return impl_->walk_done(part, cycle); }
 void Model::bus_error(uint8_t part, uint64_t cycle) { impl_->bus_error(part, cycle); }
 uint32_t Model::status() const { return impl_->status(); }
 

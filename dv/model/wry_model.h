@@ -34,6 +34,9 @@ constexpr unsigned kSkidDepth     = 16;
 constexpr unsigned kPmuCounters   = 51;
 constexpr unsigned kInFlightMax   = 24;
 constexpr int64_t  kFilterSettle  = 8;
+constexpr uint64_t kClearAfterWalk   = 1;
+constexpr uint64_t kClearAfterEnable = 2;
+constexpr uint64_t kClearReport      = 4;
 
 constexpr uint64_t kLineMask = (uint64_t(1) << kLineBits) - 1;
 
@@ -226,6 +229,7 @@ struct AccRecord {
   bool     sampled      = false;       // mode the access was processed in
   bool     shed_predict = false;
   bool     shed_train   = false;
+  uint64_t cycle        = ~uint64_t(0);  // harness cycle the record appeared, all ones when unknown
 
   static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 26 bits
 };
@@ -386,7 +390,11 @@ class Model {
   // request the model did not issue, a training is shed while the predict
   // of the same access was queued, or the mode changes where the epoch
   // rules of 5.1 do not allow it. A new key enters the filter when its
-  // training is queued, and a shed one never does.
+  // training is queued, and a shed one never does. The filter is cleared
+  // at a record with the filter-clear flag. The flag is due on the first
+  // record from kClearAfterWalk cycles after an obs_walk_done_o pulse, or
+  // kClearAfterEnable cycles after an enabling PART_CFG write, and a flag
+  // on any other record fails.
   Verdict on_acc(const AccRecord& record);
 
   // obs_sampled_o changed in cycle, the first cycle it shows the new value.
@@ -433,9 +441,11 @@ class Model {
   // Partition and row index of a DRAM address under the current bases
   bool decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const;
 
-  // Completion of the command in progress on part (IRQ_STATUS.WALK_DONE).
-  // Work of the partition still unreported is taken as discarded by the fence.
-  Verdict walk_done(uint8_t part);
+  // Completion of the command in progress on part (IRQ_STATUS.WALK_DONE),
+  // seen on obs_walk_done_o in cycle. Work of the partition still unreported
+  // is taken as discarded by the fence. The key filter is not cleared here
+  // but at the next obs_acc record that carries the filter-clear flag.
+  Verdict walk_done(uint8_t part, uint64_t cycle = kNoCycle);
 
   // STATUS fields the model knows (interface 8.5): ENABLED, BUSY, ERROR and
   // CMD_BUSY. SAMPLED and DEGREE are left 0.

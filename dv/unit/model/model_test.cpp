@@ -67,6 +67,17 @@ Verdict feed(Model& model, const Event& ev, unsigned way = 0, bool sampled = fal
   return verdict.ok ? processed : verdict;
 }
 
+// An access whose record carries the filter-clear flag
+Verdict feed_clear(Model& model, const Event& ev, unsigned way = 0) {
+  Verdict verdict = model.event(ev, false, false);
+  AccRecord record;
+  record.idx = static_cast<uint8_t>(pc_set(ev.pc_hash) * kPcWays + way);
+  record.seq = static_cast<uint16_t>((model.accepted() - 1) & 0xFFFFu);
+  record.filter_clear = true;
+  Verdict processed = model.on_acc(record);
+  return verdict.ok ? processed : verdict;
+}
+
 Event access_of(uint64_t line, uint16_t pc_hash = 0x0010) {
   Event ev;
   ev.line = line;
@@ -489,7 +500,42 @@ void test_filter() {
   check_ok(feed(model, access_of(0x778, 0x0001)), "its successor queues the training");
   check(model.filter_member(0x777, 0, true), "trained new key is a member");
   check(model.write_reg(0x058, 0x1201), "enable partition 1");
-  check(!model.filter_member(0x777, 0, true), "enabling a partition clears the filter");
+  check(model.filter_member(0x777, 0, true), "the filter keeps its keys until a flagged access");
+  AccRecord flagged;
+  check_ok(model.event(access_of(0x779, 0x0001), false, false), "access after the enable");
+  flagged.idx = static_cast<uint8_t>(pc_set(0x0001) * kPcWays);
+  flagged.seq = static_cast<uint16_t>((model.accepted() - 1) & 0xFFFFu);
+  flagged.filter_clear = true;
+  check_ok(model.on_acc(flagged), "the first access after the enable carries the flag");
+  check(!model.filter_member(0x777, 0, true), "the flagged access clears the filter");
+
+  // A flag with no clear before it, and a clear that no flag follows
+  Model early;
+  early.set_config(cfg);
+  check_ok(early.event(access_of(0x900, 0x0001), false, false, -1, 10), "access of line 0x900");
+  flagged.seq = 0;
+  flagged.cycle = 12;
+  early.on_acc(flagged);
+  check_fails(early.event(access_of(0x901, 0x0001), false, false, -1, 20), "a flag with no clear fails");
+
+  Model late;
+  late.set_config(cfg);
+  check(late.write_reg(0x058, 0x1201, 100), "enable partition 1 at cycle 100");
+  check_ok(late.event(access_of(0x900, 0x0001), false, false, -1, 100), "access of line 0x900");
+  AccRecord plain;
+  plain.idx = flagged.idx;
+  plain.seq = 0;
+  plain.cycle = 100 + kClearAfterEnable;
+  check_fails(late.on_acc(plain), "the first record due after the enable without the flag fails");
+
+  Model soon;
+  soon.set_config(cfg);
+  check(soon.write_reg(0x058, 0x1201, 100), "enable partition 1 at cycle 100");
+  check_ok(soon.event(access_of(0x900, 0x0001), false, false, -1, 100), "access of line 0x900");
+  flagged.seq = 0;
+  flagged.cycle = 100 + kClearAfterEnable - 1;
+  soon.on_acc(flagged);
+  check_fails(soon.finish(), "a flag before it is due fails");
 }
 
 // =============================================================================
@@ -848,6 +894,8 @@ void test_special() {
     check_ok(model->on_row_write(0x1004 * 64, trained), "flush writes the row");
     check_ok(model->walk_done(0), "flush completes");
     check(model->dram_read(0x1004 * 64) == trained, "DRAM image holds the flushed row");
+    check(model->filter_member(l1, 0, true), "the filter waits for the flagged access");
+    check_ok(feed_clear(*model, access_of(l2)), "the next access carries the flag");
     check(!model->filter_member(l1, 0, true), "flush completion clears the filter");
   }
 
@@ -866,8 +914,9 @@ void test_special() {
     check_ok(model->walk_done(0), "invalidate completes");
     check(model->row(0, 0x1004) == Row() && model->row(0, 0x2004) == Row(),
           "invalidated rows read from DRAM again");
-    check(!model->filter_member(l1, 0, true), "invalidate completion clears the filter");
     check_fails(model->on_upd(UpdRecord{2, 0, kUpdWritten}), "record of a fenced training");
+    check_ok(feed_clear(*model, access_of(l2)), "the next access carries the flag");
+    check(!model->filter_member(l1, 0, true), "invalidate completion clears the filter");
   }
 
   // Sampled mode entry discards predicts, merges and trigger batches
@@ -899,13 +948,15 @@ void test_special() {
 // Access records
 // =============================================================================
 void test_acc_record() {
-  uint64_t bits = uint64_t(0x2A) << 19 | uint64_t(0x1234) << 3 | 1u << 2 | 1u;
+  uint64_t bits = uint64_t(0x2A) << 20 | uint64_t(0x1234) << 4 | 1u << 2 | 1u;
   AccRecord record = AccRecord::from_bits(bits);
   check(record.idx == 0x2A && record.seq == 0x1234 && record.sampled && !record.shed_predict &&
-            record.shed_train,
+            record.shed_train && !record.filter_clear,
         "obs_acc record decode");
   check(AccRecord::from_bits(2).shed_predict, "shed predict is bit 1");
-  check(AccRecord::from_bits(uint64_t(1) << 24).idx == 0x20, "entry index ends at bit 24");
+  check(AccRecord::from_bits(8).filter_clear && AccRecord::from_bits(8).seq == 0,
+        "filter-clear flag is bit 3");
+  check(AccRecord::from_bits(uint64_t(1) << 25).idx == 0x20, "entry index ends at bit 25");
 
   // Sample class: XOR of every other 3-bit group of L[32:0]
   check(in_sample_class(0x0) && !in_sample_class(0x1), "lines 0 and 1");
@@ -1329,8 +1380,10 @@ void test_invalidate() {
   both->event(access_of(l1), false, false);
   check(both->last_class() == kClassDisabled, "the invalidate still fences the partition");
   check_ok(both->walk_done(0), "invalidate completes");
-  check(both->row(0, 0x1004) == Row() && !both->filter_member(l1, 0, true),
-        "row as in DRAM and the filter cleared");
+  check(both->row(0, 0x1004) == Row(), "row as in DRAM");
+  check(both->write_reg(0x048, 0x1201, 400), "partition enabled again");
+  check_ok(feed_clear(*both, access_of(l2)), "one flag takes both completions and the enable");
+  check(!both->filter_member(l1, 0, true), "the filter cleared");
   check_fails(both->walk_done(0), "a third completion");
 }
 
