@@ -281,7 +281,8 @@ The model takes each cycle in the order below.
    was queued is a divergence, because a queued predict leaves at least
    three entries free for it. A new key is inserted into the model's filter
    by the access that queues its training, and a shed training of a new key
-   inserts nothing.
+   inserts nothing. A record with the filter-clear flag empties the model's
+   filter before its key decision.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
    with its cycle and record number).
@@ -294,6 +295,15 @@ hold the same line, and only the position tells the copy that was dropped.
 Walk completions are taken from ``obs_walk_done_o``, one per pulse and
 partition, so the invalidate of every bus error reaches the model, also one
 whose completion raises no new edge on ``irq_o``.
+
+The model clears its filter only at a flagged ``obs_acc`` record and checks
+the flag against the clears it knows. A walk completion makes the flag due
+from the cycle after its pulse, and a ``PART_CFG`` write that enables a
+disabled partition from the second cycle after its APB access cycle. The
+first record given from that cycle on must carry the flag, and a flag on any
+other record is a divergence. A walk completion reaches the model two cycles
+after its pulse, so a flagged record may arrive first and then waits up to
+4 cycles for its clear. Accesses of every PC may be in flight at a clear.
 
 Every ``STATUS`` read is compared with the model's ``ENABLED``, ``BUSY`` and
 ``ERROR`` fields, and with ``CMD_BUSY`` where the model has no command. A read
@@ -421,8 +431,9 @@ trained, with the model. ``--key-check`` does the same and then replays the
 ``obs_acc`` records through the key decision of the specification (its own
 two-bank filter, the sparsity counter per PC entry and the sample class).
 A new key is inserted when the access H accesses later on the same
-allocation queues its training, and not when that training was shed. A PC
-entry that is reached by a different PC starts a new allocation. The row of
+allocation queues its training, and not when that training was shed. A
+record with the filter-clear flag empties that filter as well. A PC entry
+that is reached by a different PC starts a new allocation. The row of
 every new key whose training was queued must hold the key's tag and each
 successor at its position. Rows that a later new key took over, shed
 trainings and keys whose entry was reallocated before age H are skipped and
@@ -480,6 +491,14 @@ bus_error_write        main     SLVERR on a write, as above
 flush_invalidate       main     flush then invalidate of a partition with its
                                 traffic in flight, every DRAM row of the
                                 partition compared with the model after each
+clear_in_flight        main     8 PCs on two partitions at one event per cycle
+                                throughout, while the filter is cleared by a
+                                flush and an invalidate of partition 1, by
+                                enabling it again after a disable and by
+                                enabling the partition of a bus error again.
+                                Accesses must be in flight at each clear and
+                                every PC must decide an access within 64
+                                cycles of it
 invalidate_order       main     partition 1 fills evict dirty rows of partition
                                 0 while it is invalidated, with the write fence
                                 of 6.2 and ``WB_DISCARD`` above zero

@@ -583,7 +583,10 @@ void Tb::process(const Sample& s) {
     if (event.type <= 1) {
       if ((s.obs.part_off >> (event.part & 3)) & 1) counts_.filt_disabled++;
       else if (!event.ns && !secure_train_) counts_.filt_secure++;
-      else counts_.access_in++;
+      else {
+        counts_.access_in++;
+        in_flight_.push_back({uint16_t(seq), event.pc});
+      }
       rows_touched_[event.part & 3].insert(spec_row_index(event.line, event.ns, part_size_[event.part & 3]));
     }
   }
@@ -668,6 +671,7 @@ void Tb::process(const Sample& s) {
     unsigned part = error.first;
     uint64_t at   = error.second;
     defer([this, part, at] { lockstep_.bus_error(part, at); });
+    enabled_parts_ &= ~(1u << part);
     status_edge_ = edge_;
     mem_.fence_writes(part, at + 2);
     log(strf("bus error, partition %u", part));
@@ -719,8 +723,17 @@ void Tb::process_records(const Sample& s) {
     if (acc.shed_train) hit("training shed");
     if (acc.sampled) hit("access processed in sampled mode");
     if (keep_processed_) {
-      processed_.push_back({info.line, acc.idx, info.part, info.ns, info.pc, acc.sampled, acc.shed_train});
+      processed_.push_back({info.line, acc.idx, info.part, info.ns, info.pc, acc.sampled, acc.shed_train,
+                            acc.filter_clear, edge_, uint16_t(acc.seq)});
     }
+    if (acc.filter_clear) {
+      counts_.filter_clears++;
+      hit("access after a filter clear");
+    }
+
+    // Accesses ahead of this one that never reached the PC table were dropped
+    while (!in_flight_.empty() && in_flight_.front().seq != acc.seq) in_flight_.pop_front();
+    if (!in_flight_.empty()) in_flight_.pop_front();
   }
 
   if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid ||
@@ -849,9 +862,18 @@ void Tb::apply_deferred(uint64_t up_to) {
   }
 }
 
+void Tb::note_clear(bool walk, unsigned part, uint64_t edge) {
+  ClearSeen clear{edge, walk, part, unsigned(in_flight_.size()), {}};
+  for (const InFlight& access : in_flight_) clear.pcs.insert(access.pc);
+  clears_seen_.push_back(clear);
+  if (!in_flight_.empty()) hit("filter clear with accesses in flight");
+}
+
 void Tb::complete_walk(unsigned part) {
+  note_clear(true, part, edge_);
   status_edge_ = edge_;
-  defer([this, part] { lockstep_.walk_done(part); });
+  uint64_t at  = edge_;
+  defer([this, part, at] { lockstep_.walk_done(part, at); });
   walks_pending_ &= ~(1u << part);
   walks_done_ |= 1u << part;
   mem_.lift_fence(part);
@@ -964,6 +986,9 @@ void Tb::reset_assert() {
   lockstep_.reset();
   counts_      = Counts();
   shed_new_seen_ = 0;
+  in_flight_.clear();
+  enabled_parts_ = 0;
+  clears_seen_.clear();
   credits_     = int(credit_reload_ = 16);
   sampled_     = false;
   degree_      = 0;
@@ -1058,6 +1083,13 @@ void Tb::write(uint32_t address, uint32_t value) {
     }
   });
   if (result.error) return;
+  if (address >= reg::kPartCfg && address < reg::kPartCfg + 4 * reg::kPartStride &&
+      (address - reg::kPartCfg) % reg::kPartStride == 0) {
+    unsigned part = (address - reg::kPartCfg) / reg::kPartStride;
+    bool     was  = (enabled_parts_ >> part) & 1;
+    if ((value & 1) && !was) note_clear(false, part, at);
+    enabled_parts_ = (value & 1) ? (enabled_parts_ | 1u << part) : (enabled_parts_ & ~(1u << part));
+  }
   if (address == reg::kIssue) {
     unsigned credits = std::clamp<unsigned>(value & 31, 1, 31);
     credit_reload_ = credits;

@@ -220,6 +220,7 @@ public:
     uint64_t pf_outcome[8] = {0, 0, 0, 0, 0, 0, 0, 0};
     uint64_t credit_stall  = 0;  // cycles with a line ready and no credit
     uint64_t sampled_cycles = 0;
+    uint64_t filter_clears = 0;  // obs_acc records with the filter-clear flag
   };
   const Counts& counts() const { return counts_; }
 
@@ -268,9 +269,22 @@ public:
     uint16_t pc;
     bool     sampled;
     bool     shed_train;
+    bool     filter_clear;
+    uint64_t edge;
+    uint16_t seq;
   };
   void keep_processed(bool on) { keep_processed_ = on; }
   const std::vector<Processed>& processed() const { return processed_; }
+
+  // Filter clears seen at the ports, with the accesses in flight at each
+  struct ClearSeen {
+    uint64_t           edge;
+    bool               walk;       // walk completion, else an enabling write
+    unsigned           part;
+    unsigned           in_flight;
+    std::set<uint16_t> pcs;
+  };
+  const std::vector<ClearSeen>& clears_seen() const { return clears_seen_; }
 
   // Walk completions the harness expects, reported to the model on obs_walk_done_o
   void expect_walk(unsigned part) { walks_pending_ |= 1u << part; }
@@ -403,6 +417,16 @@ private:
   bool                      keep_processed_ = false;
   uint32_t                  shed_new_seen_  = 0;
   std::vector<Processed>    processed_;
+
+  // Accesses accepted and not yet decided, and the filter clears
+  struct InFlight {
+    uint16_t seq;
+    uint16_t pc;
+  };
+  std::deque<InFlight>      in_flight_;
+  unsigned                  enabled_parts_ = 0;
+  std::vector<ClearSeen>    clears_seen_;
+  void note_clear(bool walk, unsigned part, uint64_t edge);
 
   // Trace look-ahead, so that a run can stop at a pass or phase boundary
   bool                      exhausted_   = false;

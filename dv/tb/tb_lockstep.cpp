@@ -49,7 +49,9 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
 
   // Access record first, so the mode of the access is known to the rest
   if (obs.acc_valid) {
-    wry::Verdict result = model.on_acc(wry::AccRecord::from_bits(obs.acc));
+    wry::AccRecord record = wry::AccRecord::from_bits(obs.acc);
+    record.cycle = cycle;
+    wry::Verdict result = model.on_acc(record);
     accesses_++;
     verdict(result.ok, result.what);
   }
@@ -111,8 +113,8 @@ void Lockstep::row_write(uint64_t address, const RowBytes& data, bool applied) {
   verdict(result.ok, result.what);
 }
 
-void Lockstep::walk_done(unsigned part) {
-  wry::Verdict result = impl_->model->walk_done(uint8_t(part));
+void Lockstep::walk_done(unsigned part, uint64_t cycle) {
+  wry::Verdict result = impl_->model->walk_done(uint8_t(part), cycle);
   verdict(result.ok, result.what);
 }
 

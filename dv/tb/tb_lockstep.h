@@ -79,7 +79,7 @@ public:
   void event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle);
   void observe(const ObsCycle& obs, bool sampled_changed, bool degree_changed, uint64_t cycle);
   void row_write(uint64_t address, const RowBytes& data, bool applied);
-  void walk_done(unsigned part);
+  void walk_done(unsigned part, uint64_t cycle);
   void bus_error(unsigned part, uint64_t cycle);
   uint32_t status() const;
 

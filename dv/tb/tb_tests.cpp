@@ -402,6 +402,12 @@ public:
     return false;
   }
 
+  void clear() {
+    for (auto& bank : valid_) bank.fill(false);
+    active_ = 0;
+    count_  = 0;
+  }
+
   void insert(uint64_t line, unsigned part, unsigned ns, unsigned rotate) {
     Hash h = hash(line, part, ns);
     if (!valid_[active_][h.word]) words_[active_][h.word] = 0;
@@ -476,6 +482,7 @@ void check_new_key_rows(Tb& tb, const Options& o) {
       entry.ns = access.ns;
     }
 
+    if (access.filter_clear) filter.clear();
     if (filter.query(access.line, access.part, access.ns)) {
       entry.counter = 0;
     } else if (++entry.counter >= sparsity) {
@@ -1198,6 +1205,119 @@ int test_invalidate(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Filter clears with accesses in flight
+// =============================================================================
+
+// Every PC of the trace must have an access decided this many cycles after
+// each clear, so that no PC was held back around it
+constexpr uint64_t kClearWindow = 64;
+
+// Traffic of every PC runs at one event per cycle throughout. The filter is
+// cleared by a flush and an invalidate of partition 1, by enabling it again
+// after a disable, and by enabling the partition of a bus error again.
+int test_clear_in_flight(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.write(reg::kIrqEnable, 0xff);
+  tb.keep_processed(true);
+  tb.set_trace(trace.get());
+  const unsigned part = 1;
+  std::vector<std::pair<size_t, std::string>> judged;
+
+  // Flush and invalidate completing
+  for (unsigned kind : {1u, 2u}) {
+    if (tb.failed()) break;
+    run_events(tb, 3000);
+    tb.expect_walk(part);
+    tb.write(reg::kCmd, part | kind << 2);
+    wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000,
+               kind == 1 ? "flush completion" : "invalidate completion");
+    if (tb.failed()) break;
+    judged.push_back({tb.clears_seen().size() - 1, kind == 1 ? "flush" : "invalidate"});
+    tb.clear_walks_done();
+    tb.write(reg::kIrqStatus, 1u << part);
+  }
+
+  // Enabled again after a disable
+  uint32_t config = reg::kPartCfg + part * reg::kPartStride;
+  if (!tb.failed()) {
+    run_events(tb, 3000);
+    tb.write(config, tb.part_size(part) << 8);
+    run_events(tb, 500);
+    tb.write(config, tb.part_size(part) << 8 | 1);
+    judged.push_back({tb.clears_seen().size() - 1, "enable after a disable"});
+  }
+
+  // Enabled again after an error response to the next read
+  if (!tb.failed()) {
+    run_events(tb, 3000);
+    AxiConfig quiet = o.axi;
+    quiet.error_read  = -1;
+    quiet.error_write = -1;
+    quiet.error_rate  = 0.0;
+    AxiConfig armed = quiet;
+    armed.error_read = long(tb.mem().stats().reads) + 1;
+    tb.mem().configure(armed, o.seed + 1);
+    wait_until(tb, [&] { return tb.irq(); }, 400000, "the bus error interrupt");
+    tb.mem().configure(quiet, o.seed + 2);
+    unsigned errors = (tb.read(reg::kIrqStatus) >> 4) & 15;
+    unsigned failed = errors ? unsigned(__builtin_ctz(errors)) : 0;
+    tb.expect_walk(failed);
+    wait_until(tb, [&] { return (tb.walks_done() >> failed) & 1; }, 400000, "the invalidate after the error");
+    wait_until(tb, [&] { return ((tb.read(reg::kStatus) >> 8) & 15) == 0; }, 400000, "every partition idle");
+    tb.clear_walks_done();
+    tb.write(reg::kIrqStatus, 0xff);
+    run_events(tb, 500);
+    tb.write(reg::kPartCfg + failed * reg::kPartStride, tb.part_size(failed) << 8 | 1);
+    if (!tb.failed()) judged.push_back({tb.clears_seen().size() - 1, "enable after a bus error"});
+  }
+  run_events(tb, 2000);
+  finish_run(tb);
+  print_common(tb);
+
+  // Each clear against the records decided around it
+  const auto& decided = tb.processed();
+  std::set<uint16_t> every_pc;
+  for (const Tb::Processed& access : decided) every_pc.insert(access.pc);
+  std::vector<bool> required(tb.clears_seen().size(), false);
+  for (const auto& entry : judged) required[entry.first] = true;
+  for (size_t i = 0; i < tb.clears_seen().size(); i++) {
+    const Tb::ClearSeen& clear = tb.clears_seen()[i];
+    uint64_t due = clear.edge + (clear.walk ? 1 : 2);
+    const Tb::Processed* flagged = nullptr;
+    std::set<uint16_t> after;
+    for (const Tb::Processed& access : decided) {
+      if (access.edge < due) continue;
+      if (!flagged) flagged = &access;
+      if (access.edge >= due + kClearWindow) break;
+      after.insert(access.pc);
+    }
+    std::string name = clear.walk ? strf("walk of partition %u", clear.part) : strf("enable of partition %u", clear.part);
+    for (const auto& entry : judged) {
+      if (entry.first == i) name = entry.second + ", " + name;
+    }
+    printf("check  filter clear by %s at cycle %llu: %u accesses of %zu PCs in flight, first record due from "
+           "cycle %llu is %s at cycle %llu%s, %zu of %zu PCs decided within %llu cycles\n",
+           name.c_str(), (unsigned long long)clear.edge, clear.in_flight, clear.pcs.size(), (unsigned long long)due,
+           flagged ? strf("seq %u", unsigned(flagged->seq)).c_str() : "none",
+           flagged ? (unsigned long long)flagged->edge : 0ull, flagged && flagged->filter_clear ? " with the flag" : "",
+           after.size(), every_pc.size(), (unsigned long long)kClearWindow);
+    if (!required[i] || tb.failed()) continue;
+    if (clear.in_flight == 0) tb.flag(strf("no access in flight at the %s", name.c_str()));
+    if (after.size() < every_pc.size()) {
+      tb.flag(strf("%zu of %zu PCs decided an access within %llu cycles of the %s", after.size(), every_pc.size(),
+                   (unsigned long long)kClearWindow, name.c_str()));
+    }
+  }
+  if (judged.size() < 4 && !tb.failed()) tb.flag("not every clear of the test was reached");
+  printf("count  filter-clear flags %llu, filter clears seen %zu\n", (unsigned long long)tb.counts().filter_clears,
+         tb.clears_seen().size());
+  return 0;
+}
+
+// =============================================================================
 // Flush and invalidate with trainings outstanding, then learning again
 // =============================================================================
 
@@ -1870,6 +1990,7 @@ int run_test(Tb& tb, const Options& o) {
     {"reset_axi",  [](Tb& t, const Options& p) { return test_reset(t, p, true); }},
     {"bus_error",  test_bus_error},
     {"walk",       test_walk},
+    {"clear_in_flight", test_clear_in_flight},
     {"invalidate", test_invalidate},
     {"registers",  test_registers},
     {"method",     test_method},
