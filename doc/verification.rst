@@ -277,9 +277,9 @@ The model takes each cycle in the order below.
    placed among the events by the edge at which they happened.
 2. The ``obs_acc`` record of the cycle, which processes the access in the
    mode and with the shed requests it reports. A shed flag is legal only for
-   a request the access issued. A training shed by an access whose predict
-   was queued is a divergence, because a queued predict leaves at least
-   three entries free for it. A new key is inserted into the model's filter
+   a request the access issued. A training queued by an access whose
+   predict was shed is a divergence, because a predict is shed only at a
+   full queue, where the training is shed as well. A new key is inserted into the model's filter
    by the access that queues its training, and a shed training of a new key
    inserts nothing. A record with the filter-clear flag empties the model's
    filter before its key decision.
@@ -1280,3 +1280,43 @@ builds, where ``WB_DISCARD`` reads 872 against 871 in the model.
 after the prefetch port withdraws its request in the first cycle of sampled
 mode. ``cold_start``, which only ``make test-all`` runs, was run alone on the
 same harness and passed with coverage 0.207.
+
+10.10 Filter rotation count
+---------------------------
+
+``FILTER.ROTATE`` sets how many insertions the active bank of the key filter
+takes before the other bank is cleared and made active, 8,192 by default
+(interface section 8). Four short workloads and the window of
+``perf_listwalk`` were run at 8,192 and at 4,096 on the full harness of
+revision 85cb64f, each with the arguments of its line in the test list and
+``--rotate`` added, for example:
+
+::
+
+   build/tb/full/wry_tb --test run --gen listwalk:nodes=4096:pcs=8:passes=4 \
+       --l2-kb 32 --order context --seed 3 --rotate 4096
+
+A false-member read is a predict or a training that the metadata cache
+settles at the tag compare, because its key does not own the row. They are
+counted as tag-miss merges (``obs_merge`` outcome 2) and as trainings
+discarded by the tag check (``obs_upd`` outcome 2, ``UPD_DISCARDED``). The
+predict of a new key also misses the tag, because the row is not yet its
+own, so the new keys (``KEYS_NEW``) are listed beside them. The results are
+listed below.
+
+=====================  ======  ========  ========  ========  =========
+Test                   Rotate  Coverage  New keys  Tag-miss  Discarded
+                                                   merges    trainings
+=====================  ======  ========  ========  ========  =========
+listwalk_ctx           8,192   0.576     1,024     1,047     23
+listwalk_ctx           4,096   0.576     1,024     1,047     23
+tree_search            8,192   0.505     330       330       0
+tree_search            4,096   0.505     330       330       0
+hash_chain             8,192   0.486     584       596       12
+hash_chain             4,096   0.486     584       596       12
+aliased                8,192   0.665     283       288       5
+aliased                4,096   0.665     283       288       5
+=====================  ======  ========  ========  ========  =========
+
+The short workloads make at most 1,024 new keys, so their filter never
+rotates at either count and every figure is the same.

@@ -890,12 +890,12 @@ struct Model::Impl {
           "seq %u: obs_acc sheds a training, but the access issues none", seq))));
     }
 
-    // A queued predict leaves at least three entries free for the training
-    // pushed after it in the same cycle, so that training cannot be shed
-    if (trains && record.shed_train && predicts_now && !record.shed_predict) {
+    // A predict is shed only at a full queue, where the training pushed
+    // after it in the same cycle finds fewer than 2 free entries as well
+    if (trains && !record.shed_train && predicts_now && record.shed_predict) {
       verdict = pick(verdict, note(Verdict::fail(format(
-          "seq %u: obs_acc sheds the training of key seq %u but queued the predict of the same "
-          "access, which needs 4 free entries",
+          "seq %u: obs_acc sheds the predict at a full queue but queued the training of key seq "
+          "%u of the same access, which needs 2 free entries",
           seq, k->seq))));
     }
     if (trains && record.shed_train) {

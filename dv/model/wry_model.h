@@ -387,8 +387,8 @@ class Model {
   // The PC table processed the oldest queued access. A record that comes
   // before event() has reported its access waits for it. Fails when the seq
   // is not that access, the entry index differs, a shed flag is set on a
-  // request the model did not issue, a training is shed while the predict
-  // of the same access was queued, or the mode changes where the epoch
+  // request the model did not issue, a training is queued while the predict
+  // of the same access was shed, or the mode changes where the epoch
   // rules of 5.1 do not allow it. A new key enters the filter when its
   // training is queued, and a shed one never does. The filter is cleared
   // at a record with the filter-clear flag. The flag is due on the first

@@ -1042,11 +1042,13 @@ void test_shed() {
 
   // Third pass: member trainings
   check_ok(feed(model, access_of(l1), 0, false, both), "training of member key L2 shed");
-  check_fails(feed(model, access_of(l2), 0, false, train),
-              "training shed while the predict of the same access was queued");
-  check(model.pmu(4) == 3 && model.pmu(48) == 2 && model.pmu(50) == 1,
-        "three predicts, two member trainings and one new-key training shed");
-  check(model.pmu(10) == 5 && model.pmu(11) == 3, "five predicts and three trainings issued");
+  check_ok(feed(model, access_of(l2), 0, false, train),
+           "training shed after the predict of the same access took the last entry");
+  check_fails(feed(model, access_of(l3), 0, false, predict),
+              "predict shed at a full queue while the training of the same access was queued");
+  check(model.pmu(4) == 4 && model.pmu(48) == 2 && model.pmu(50) == 1,
+        "four predicts, two member trainings and one new-key training shed");
+  check(model.pmu(10) == 5 && model.pmu(11) == 4, "five predicts and four trainings issued");
   check_fails(model.on_merge(MergeRecord{0, 0, 0, true, kMergeTagMiss}),
               "a shed predict has no merge record");
   check_fails(model.on_upd(UpdRecord{2, 0, kUpdWritten}), "a shed training has no record");
