@@ -277,11 +277,12 @@ The model takes each cycle in the order below.
    placed among the events by the edge at which they happened.
 2. The ``obs_acc`` record of the cycle, which processes the access in the
    mode and with the shed requests it reports. A shed flag is legal only for
-   a request the access issued. A training shed by an access whose predict
-   was queued is a divergence, because a queued predict leaves at least
-   three entries free for it. A new key is inserted into the model's filter
+   a request the access issued. A training queued by an access whose
+   predict was shed is a divergence, because a predict is shed only at a
+   full queue, where the training is shed as well. A new key is inserted into the model's filter
    by the access that queues its training, and a shed training of a new key
-   inserts nothing.
+   inserts nothing. A record with the filter-clear flag empties the model's
+   filter before its key decision.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
    with its cycle and record number).
@@ -294,6 +295,15 @@ hold the same line, and only the position tells the copy that was dropped.
 Walk completions are taken from ``obs_walk_done_o``, one per pulse and
 partition, so the invalidate of every bus error reaches the model, also one
 whose completion raises no new edge on ``irq_o``.
+
+The model clears its filter only at a flagged ``obs_acc`` record and checks
+the flag against the clears it knows. A walk completion makes the flag due
+from the cycle after its pulse, and a ``PART_CFG`` write that enables a
+disabled partition from the second cycle after its APB access cycle. The
+first record given from that cycle on must carry the flag, and a flag on any
+other record is a divergence. A walk completion reaches the model two cycles
+after its pulse, so a flagged record may arrive first and then waits up to
+4 cycles for its clear. Accesses of every PC may be in flight at a clear.
 
 Every ``STATUS`` read is compared with the model's ``ENABLED``, ``BUSY`` and
 ``ERROR`` fields, and with ``CMD_BUSY`` where the model has no command. A read
@@ -421,8 +431,9 @@ trained, with the model. ``--key-check`` does the same and then replays the
 ``obs_acc`` records through the key decision of the specification (its own
 two-bank filter, the sparsity counter per PC entry and the sample class).
 A new key is inserted when the access H accesses later on the same
-allocation queues its training, and not when that training was shed. A PC
-entry that is reached by a different PC starts a new allocation. The row of
+allocation queues its training, and not when that training was shed. A
+record with the filter-clear flag empties that filter as well. A PC entry
+that is reached by a different PC starts a new allocation. The row of
 every new key whose training was queued must hold the key's tag and each
 successor at its position. Rows that a later new key took over, shed
 trainings and keys whose entry was reallocated before age H are skipped and
@@ -480,6 +491,14 @@ bus_error_write        main     SLVERR on a write, as above
 flush_invalidate       main     flush then invalidate of a partition with its
                                 traffic in flight, every DRAM row of the
                                 partition compared with the model after each
+clear_in_flight        main     8 PCs on two partitions at one event per cycle
+                                throughout, while the filter is cleared by a
+                                flush and an invalidate of partition 1, by
+                                enabling it again after a disable and by
+                                enabling the partition of a bus error again.
+                                Accesses must be in flight at each clear and
+                                every PC must decide an access within 64
+                                cycles of it
 invalidate_order       main     partition 1 fills evict dirty rows of partition
                                 0 while it is invalidated, with the write fence
                                 of 6.2 and ``WB_DISCARD`` above zero
@@ -1261,3 +1280,43 @@ builds, where ``WB_DISCARD`` reads 872 against 871 in the model.
 after the prefetch port withdraws its request in the first cycle of sampled
 mode. ``cold_start``, which only ``make test-all`` runs, was run alone on the
 same harness and passed with coverage 0.207.
+
+10.10 Filter rotation count
+---------------------------
+
+``FILTER.ROTATE`` sets how many insertions the active bank of the key filter
+takes before the other bank is cleared and made active, 8,192 by default
+(interface section 8). Four short workloads and the window of
+``perf_listwalk`` were run at 8,192 and at 4,096 on the full harness of
+revision 85cb64f, each with the arguments of its line in the test list and
+``--rotate`` added, for example:
+
+::
+
+   build/tb/full/wry_tb --test run --gen listwalk:nodes=4096:pcs=8:passes=4 \
+       --l2-kb 32 --order context --seed 3 --rotate 4096
+
+A false-member read is a predict or a training that the metadata cache
+settles at the tag compare, because its key does not own the row. They are
+counted as tag-miss merges (``obs_merge`` outcome 2) and as trainings
+discarded by the tag check (``obs_upd`` outcome 2, ``UPD_DISCARDED``). The
+predict of a new key also misses the tag, because the row is not yet its
+own, so the new keys (``KEYS_NEW``) are listed beside them. The results are
+listed below.
+
+=====================  ======  ========  ========  ========  =========
+Test                   Rotate  Coverage  New keys  Tag-miss  Discarded
+                                                   merges    trainings
+=====================  ======  ========  ========  ========  =========
+listwalk_ctx           8,192   0.576     1,024     1,047     23
+listwalk_ctx           4,096   0.576     1,024     1,047     23
+tree_search            8,192   0.505     330       330       0
+tree_search            4,096   0.505     330       330       0
+hash_chain             8,192   0.486     584       596       12
+hash_chain             4,096   0.486     584       596       12
+aliased                8,192   0.665     283       288       5
+aliased                4,096   0.665     283       288       5
+=====================  ======  ========  ========  ========  =========
+
+The short workloads make at most 1,024 new keys, so their filter never
+rotates at either count and every figure is the same.
