@@ -43,7 +43,8 @@ module wry_mdc
   input  wry_walk_cmd_t                walk_cmd_i,
   output logic                         walk_done_o,
   output logic          [NUM_PART-1:0] part_busy_o,
-  output wry_pmu_mdc_t                 pmu_o
+  output wry_pmu_mdc_t                 pmu_o,
+  output wry_obs_mdc_t                 obs_o
 );
 
   `include "wry_assert.svh"
@@ -264,6 +265,20 @@ module wry_mdc
   assign res_changed = upd_res_valid_i && (upd_res_i.outcome == UPD_CHANGED);
   assign res_write   = res_changed || (upd_res_valid_i && res_install);
 
+  // Load observation
+  logic [     3:0] obs_hold;
+  logic [MSHR_W:0] obs_mshr_predict;
+  logic [MSHR_W:0] obs_mshr_train;
+  logic [MSHR_W:0] obs_mshr_mdpf;
+
+  assign obs_o.mshr_predict = obs_mshr_predict;
+  assign obs_o.mshr_train   = obs_mshr_train;
+  assign obs_o.mshr_mdpf    = obs_mshr_mdpf;
+  assign obs_o.hold_port    = obs_hold[0];
+  assign obs_o.hold_slots   = obs_hold[1];
+  assign obs_o.hold_out     = obs_hold[2];
+  assign obs_o.hold_order   = obs_hold[3];
+
   // Dirty victims and walk rows of a dropped partition go to the writeback
   // buffer like any other, so that it discards and counts each row once.
   wry_mdc_lookup u_lookup (
@@ -324,7 +339,8 @@ module wry_mdc
       .ifq_busy_o        (ifq_busy),
       .discard_o         (s1_discard),
       .wb_discard_o      (s1_wb_discard),
-      .pmu_o             (pmu_s1)
+      .pmu_o             (pmu_s1),
+      .obs_hold_o        (obs_hold)
   );
 
   // ===========================================================================
@@ -430,7 +446,10 @@ module wry_mdc
       .part_busy_o     (mh_busy),
       .fr_busy_o       (mh_fr_busy),
       .fill_o          (mh_fill),
-      .discard_o       (mh_discard)
+      .discard_o       (mh_discard),
+      .obs_predict_o   (obs_mshr_predict),
+      .obs_train_o     (obs_mshr_train),
+      .obs_mdpf_o      (obs_mshr_mdpf)
   );
 
   wry_mdc_wb u_wb (

@@ -78,7 +78,8 @@ module wry_mdc_lookup
   output logic         [NUM_PART-1:0] ifq_busy_o,
   output logic                        discard_o,
   output logic                        wb_discard_o,
-  output wry_pmu_mdc_t                pmu_o
+  output wry_pmu_mdc_t                pmu_o,
+  output logic         [         3:0] obs_hold_o
 );
 
   `include "wry_assert.svh"
@@ -724,6 +725,31 @@ module wry_mdc_lookup
     for (int i = 0; i < IFQ_DEPTH; i++) begin
       if (ifq_valid_q[i]) begin
         ifq_busy_o[ifq_part_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Observation
+  // ===========================================================================
+  // A request or replay held in stage 1, by the first cause found: the data
+  // array port, the row-update slots, the row-out space, or ordering.
+  logic s1_held;
+
+  assign s1_held = s1_valid_q && !s1_adv &&
+                   (s1_q.kind == MDC_OP_REQ || s1_q.kind == MDC_OP_REPLAY);
+
+  always_comb begin
+    obs_hold_o = '0;
+    if (s1_held) begin
+      if (res_write_i) begin
+        obs_hold_o[0] = 1'b1;
+      end else if (ifq_full || !upd_space_i) begin
+        obs_hold_o[1] = 1'b1;
+      end else if (!pred_space_i) begin
+        obs_hold_o[2] = 1'b1;
+      end else begin
+        obs_hold_o[3] = 1'b1;
       end
     end
   end

@@ -64,7 +64,10 @@ module wry_mdc_miss
   output logic [NUM_PART-1:0] part_busy_o,
   output logic [NUM_PART-1:0] fr_busy_o,
   output logic                fill_o,
-  output logic                discard_o
+  output logic                discard_o,
+  output logic [ CNT_W-1:0]   obs_predict_o,
+  output logic [ CNT_W-1:0]   obs_train_o,
+  output logic [ CNT_W-1:0]   obs_mdpf_o
 );
 
   `include "wry_assert.svh"
@@ -95,6 +98,7 @@ module wry_mdc_miss
   logic          [    NUM_MSHR-1:0]             mshr_need_req_q;
   logic          [    NUM_MSHR-1:0]             mshr_loaded_q;
   logic          [    NUM_MSHR-1:0]             mshr_train_q;
+  wry_md_op_e    [    NUM_MSHR-1:0]             mshr_op_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] head_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] tail_q;
   logic          [    NUM_MSHR-1:0]             listed_q;
@@ -338,6 +342,7 @@ module wry_mdc_miss
       mshr_need_req_q <= '0;
       mshr_loaded_q   <= '0;
       mshr_train_q    <= '0;
+      mshr_op_q       <= '0;
       head_q          <= '0;
       tail_q          <= '0;
       listed_q        <= '0;
@@ -355,6 +360,7 @@ module wry_mdc_miss
         mshr_need_req_q[free_idx_o] <= !alloc_from_wb_i;
         mshr_loaded_q[free_idx_o]   <= 1'b0;
         mshr_train_q[free_idx_o]    <= 1'b0;
+        mshr_op_q[free_idx_o]       <= wait_valid_i ? wait_req_i.op : MD_MDPF;
       end
       if (freq_load) begin
         mshr_need_req_q[freq_sel] <= 1'b0;
@@ -448,6 +454,24 @@ module wry_mdc_miss
     for (int i = 0; i < REPLAY_DEPTH; i++) begin
       if (wslot_valid_q[i]) begin
         part_busy_o[wslot_part_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Observation
+  // ===========================================================================
+  always_comb begin
+    obs_predict_o = '0;
+    obs_train_o   = '0;
+    obs_mdpf_o    = '0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (mshr_valid_q[i]) begin
+        unique case (mshr_op_q[i])
+          MD_PREDICT: obs_predict_o = obs_predict_o + 1'b1;
+          MD_TRAIN:   obs_train_o = obs_train_o + 1'b1;
+          default:    obs_mdpf_o = obs_mdpf_o + 1'b1;
+        endcase
       end
     end
   end

@@ -29,6 +29,7 @@ module wry_pctab
     output logic                             md_req_valid_o,
     input  logic                             md_req_ready_i,
     output wry_md_req_t                      md_req_o,
+    output logic            [ REQ_CNT_W-1:0] req_count_o,
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
     input  logic            [  PC_IDX_W-1:0] keys_rd_idx_i,
     output wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data_o,
@@ -47,9 +48,7 @@ module wry_pctab
   // ===========================================================================
   // Sizes and local types
   // ===========================================================================
-  localparam int unsigned REQ_DEPTH = 8;
-  localparam int unsigned REQ_CNT_W = $clog2(REQ_DEPTH + 1);
-  localparam int unsigned REQ_RESERVE = 4;
+  localparam int unsigned TRAIN_RESERVE = 2;
   localparam int unsigned BATCH_W = 3;
   localparam int unsigned PLRU_W = PC_WAYS - 1;
   localparam int unsigned STREAM_SPAN = MAX_HIST;
@@ -263,7 +262,7 @@ module wry_pctab
   assign new_slot.line     = b_ev_q.ev.line;
 
   assign predict      = b_valid_q & is_key & ~sampled_i;
-  assign predict_room = (req_free >= REQ_CNT_W'(REQ_RESERVE)) & stamp_ok;
+  assign predict_room = (req_free != '0) & stamp_ok;
   assign predict_push = predict & predict_room;
   assign predict_shed = predict & ~predict_room;
 
@@ -580,9 +579,16 @@ module wry_pctab
   assign train      = b_valid_q & hist_ok & train_key.key &
                       (~sampled_i | train_key.is_new | train_key.in_class);
 
-  // The predict of the same access enters first. It needs four free entries,
-  // so the training finds room whenever one entry was free at the start.
-  assign train_room = req_free != '0;
+  // The predict of the same access enters first and needs one free entry. A
+  // training needs two after it, so the last entry is kept for predicts.
+  // Both compares come from the count flops, and the predict only selects.
+  logic train_room_alone;
+  logic train_room_after;
+
+  assign train_room_alone = req_free >= REQ_CNT_W'(TRAIN_RESERVE);
+  assign train_room_after = req_free >= REQ_CNT_W'(TRAIN_RESERVE + 1);
+  assign train_room       = predict_push ? train_room_after : train_room_alone;
+
   assign train_push = train & train_room;
   assign train_shed = train & ~train_room;
 
@@ -649,6 +655,8 @@ module wry_pctab
   assign req_in_valid[1] = predict_push & train_push;
   assign req_in[0]       = predict_push ? predict_req : train_req;
   assign req_in[1]       = train_req;
+
+  assign req_count_o = req_count;
 
   wry_pctab_reqbuf #(
       .DEPTH(REQ_DEPTH),
@@ -754,12 +762,13 @@ module wry_pctab
   `WRY_ASSERT(a_one_way_hit, a_fire |-> $onehot0(a_way_hit))
   `WRY_ASSERT(a_member_known, b_valid_q |-> !$isunknown(flt_member_i))
   `WRY_ASSERT(a_ready_out_of_reset, ready_q |=> ev_ready_o)
-  `WRY_ASSERT(a_train_after_predict, (predict_push && train) |-> train_push)
+  `WRY_ASSERT(a_predict_before_train, (train_push && predict && stamp_ok) |-> predict_push)
   `WRY_ASSERT(a_no_predict_sampled, predict |-> !sampled_i)
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
   `WRY_ASSERT(a_insert_with_training, flt_insert_valid_o |-> $past(train_push && train_key.is_new))
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
-  `WRY_ASSERT(a_shed_train_only_full, (b_valid_q && train_shed) |-> (req_count == REQ_CNT_W'(REQ_DEPTH)))
+  `WRY_ASSERT(a_shed_predict_only_full,
+              (b_valid_q && predict_shed && stamp_ok) |-> (req_count == REQ_CNT_W'(REQ_DEPTH)))
   `WRY_ASSERT(a_stamp_given, predict_push |-> (stamp_next != '0))
   `WRY_ASSERT(a_stamp_done_known, pred_done_i |-> (pred_done_stamp_i != '0))
   `WRY_ASSERT(a_stamp_no_overflow,

@@ -368,6 +368,28 @@ package wry_pkg;
     wry_upd_outcome_e                        outcome;
   } wry_obs_upd_t;
 
+  // Request path occupancy and admission wait, every cycle
+  localparam int unsigned REQ_DEPTH = 8;
+  localparam int unsigned REQ_CNT_W = $clog2(REQ_DEPTH + 1);
+
+  typedef struct packed {
+    logic [REQ_CNT_W-1:0]                    count;
+    logic                                    admit_wait;
+    wry_md_op_e                              head_op;
+  } wry_obs_req_t;
+
+  // Busy miss registers by the kind that allocated them, and what holds the
+  // lookup stage, every cycle
+  typedef struct packed {
+    logic [MSHR_W:0]                         mshr_predict;
+    logic [MSHR_W:0]                         mshr_train;
+    logic [MSHR_W:0]                         mshr_mdpf;
+    logic                                    hold_port;
+    logic                                    hold_slots;
+    logic                                    hold_out;
+    logic                                    hold_order;
+  } wry_obs_mdc_t;
+
   // One record per access processed by the PC table, in event order
   typedef struct packed {
     logic [PC_IDX_W-1:0]                     idx;

@@ -99,7 +99,9 @@ module wry_top
   output logic [NUM_PART-1:0]      obs_part_off_o,
   output logic [NUM_PART-1:0]      obs_walk_done_o,
   output logic                     obs_sampled_o,
-  output logic [2:0]               obs_degree_o
+  output logic [2:0]               obs_degree_o,
+  output wry_obs_req_t             obs_req_o,
+  output wry_obs_mdc_t             obs_mdc_o
 );
 
   // ===========================================================================
@@ -232,6 +234,8 @@ module wry_top
   wry_pmu_evin_t                    pmu_evin;
   wry_pmu_pctab_t                   pmu_pctab;
   wry_pmu_mdc_t                     pmu_mdc;
+  wry_obs_mdc_t                     obs_mdc;
+  logic [REQ_CNT_W-1:0]             req_count;
   wry_pmu_upd_t                     pmu_upd;
   wry_pmu_pred_t                    pmu_pred;
   wry_pmu_pred_t                    pmu_pred_batch;
@@ -286,6 +290,7 @@ module wry_top
     .md_req_valid_o     (mreq_valid),
     .md_req_ready_i     (mreq_ready),
     .md_req_o           (mreq),
+    .req_count_o        (req_count),
     .pc_state_o         (pc_state),
     .keys_rd_idx_i      (keys_rd_idx),
     .keys_rd_data_o     (keys_rd_data),
@@ -358,7 +363,8 @@ module wry_top
     .walk_cmd_i       (walk_cmd),
     .walk_done_o      (walk_done),
     .part_busy_o      (busy_mdc),
-    .pmu_o            (pmu_mdc)
+    .pmu_o            (pmu_mdc),
+    .obs_o            (obs_mdc)
   );
 
   wry_rowupd #(
@@ -617,6 +623,19 @@ module wry_top
   always_comb begin
     for (int p = 0; p < NUM_PART; p++) begin
       walk_done_part[p] = walk_done && (walk_cmd.part == PART_W'(p));
+    end
+  end
+
+  // Request path load, one cycle late
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      obs_req_o <= '0;
+      obs_mdc_o <= '0;
+    end else begin
+      obs_req_o.count      <= req_count;
+      obs_req_o.admit_wait <= mreq_valid && !mreq_ready;
+      obs_req_o.head_op    <= mreq.op;
+      obs_mdc_o            <= obs_mdc;
     end
   end
 

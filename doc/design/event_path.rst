@@ -147,14 +147,21 @@ whether a request is queued or shed.
 ============================= =============================== ==============
 Request                       Queued when                     Otherwise
 ============================= =============================== ==============
-predict                       *f* ≥ 4 and a stamp is free     shed
+predict                       *f* ≥ 1 and a stamp is free     shed
                               (2.7)
-training, member or new key   *f* ≥ 1                         shed
+training, member or new key   *f* ≥ 2, or *f* ≥ 3 when the     shed
+                              predict of the same access was
+                              queued
 ============================= =============================== ==============
 
-A queued predict needs four free entries, so the training of the same
-access still finds three, and the training test needs no input from the
-predict. Shed requests are counted in ``pmu_o.shed_predict``,
+A predict is therefore shed only at a full queue, and the last entry is kept
+for predicts. On the list walk the head of the queue waits for a miss
+register most of the time, and a predict that is queued brings the row that
+the key's own training hits H accesses later. Both training tests are
+compared from the count flops, and ``predict_push`` only selects one of
+them after the filter answer. The 8 entries are flops (about 3,400 bits),
+below the size at which the queue would move to a register-file macro.
+Shed requests are counted in ``pmu_o.shed_predict``,
 ``pmu_o.shed_train`` (member keys) and ``pmu_o.shed_train_new`` (new keys).
 A shed access still enters the history and the key list.
 

@@ -189,6 +189,15 @@ lookups expire. A prefetch dropped this way is counted in
 cycle while S1 holds a prefetch, because both can drop in one cycle and the
 counter takes one pulse.
 
+The load of the unit is reported on ``obs_o`` for the measurements of the
+list walk, and no logic reads it back. Each MSHR keeps the operation of the
+request that allocated it (``mshr_op_q``), a metadata prefetch when the
+allocation came without a waiter, and ``wry_mdc_miss`` counts the busy MSHRs
+of each operation. ``wry_mdc_lookup`` gives one cause for a request or replay
+that stays in S1: the data-array port taken by a row-update result, no
+row-update slot, no room in the row output, or else a wait behind an earlier
+request of the row. ``wry_top`` registers both before the port.
+
 4.4 Fills and replays
 ---------------------
 

@@ -48,6 +48,7 @@ module tb_pctab;
   logic                             obs_valid;
   wry_obs_acc_t                     obs;
   wry_pmu_pctab_t                   pmu;
+  logic            [ REQ_CNT_W-1:0] req_count;
   logic                             pq_ready;
   logic                             pq_member_valid;
   logic                             pq_member;
@@ -74,6 +75,7 @@ module tb_pctab;
       .md_req_valid_o    (req_valid),
       .md_req_ready_i    (req_ready),
       .md_req_o          (req),
+      .req_count_o       (req_count),
       .pc_state_o        (pc_state),
       .keys_rd_idx_i     (keys_idx),
       .keys_rd_data_o    (keys_data),
@@ -120,10 +122,10 @@ module tb_pctab;
   // Reference model of the PC table
   // ===========================================================================
   // Shedding rule of the request queue: with f entries free at the start of
-  // a cycle, the predict of the access in the key stage enters when f >= 4
-  // and its training, queued after it, when one entry is still free.
+  // a cycle, the predict of the access in the key stage enters when f >= 1
+  // and its training, queued after it, when two entries are still free.
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_RESERVE = 4;
+  localparam int unsigned TRAIN_RESERVE = 2;
 
   flt_model                       m_flt;
   bit                             m_valid         [PC_ENTRIES];
@@ -316,7 +318,7 @@ module tb_pctab;
       kline = m_hist_line[idx][k];
       if (sampled && m_hist_new[idx][k]) n_sampled_train_new++;
       if (sampled && in_class(kline)) n_sampled_train_class++;
-      if (m_free - int'(predict_pushed) >= 1) begin
+      if (m_free - int'(predict_pushed) >= int'(TRAIN_RESERVE)) begin
         r             = '0;
         r.op          = MD_TRAIN;
         r.part        = e.ev.part;
@@ -432,8 +434,8 @@ module tb_pctab;
         if (free) stamp_new = v;
       end
       stamp_ok = !m_due || stamp_new != 0;
-      if (m_free >= int'(QUEUE_RESERVE) && !stamp_ok) n_shed_stamp++;
-      if (m_free >= int'(QUEUE_RESERVE) && stamp_ok) begin
+      if (m_free >= 1 && !stamp_ok) n_shed_stamp++;
+      if (m_free >= 1 && stamp_ok) begin
         if (m_due) begin
           m_stamp = stamp_new;
           m_due   = 1'b0;
@@ -641,6 +643,10 @@ module tb_pctab;
     sampled_prev = sampled;
 
     m_free = int'(QUEUE_DEPTH) - exp_req.size();
+    if (req_count !== REQ_CNT_W'(exp_req.size())) begin
+      errors++;
+      if (errors < 20) $display("%0t: queue count %0d, expected %0d", $time, req_count, exp_req.size());
+    end
     if (ev_ready !== 1'b1) begin
       errors++;
       n_not_ready++;
@@ -865,8 +871,8 @@ module tb_pctab;
     ready_pct = 20;
     run("backpressure H2 S2 k3", 15000, 2, 2, 3, 40, passed, failed);
 
-    // Long stalls of the metadata cache: predicts are shed first, then
-    // trainings of members and of new keys, and no access waits
+    // Long stalls of the metadata cache: trainings of members and of new
+    // keys are shed first, then predicts, and no access waits
     ready_pct      = 90;
     event_pct      = 60;
     fresh_pct      = 60;
@@ -911,10 +917,12 @@ module tb_pctab;
     check_count("predicts shed for want of a stamp", n_shed_stamp, 10, passed, failed);
     check_count("rows outstanding across four entries checked", n_old_four, 100, passed, failed);
 
-    // One PC at one event per cycle over a small pool with H 1 and S 1, so
-    // an access often meets the line its predecessor inserted a cycle before
+    // One PC over a small pool with H 1 and S 1, so an access often meets the
+    // line its predecessor inserted a cycle before. Every access sends two
+    // requests, so events come at half rate to keep the trainings from the
+    // reserve.
     ready_pct         = 100;
-    event_pct         = 100;
+    event_pct         = 50;
     fresh_pct         = 0;
     same_pc_pct       = 100;
     sampled_pct       = 0;
