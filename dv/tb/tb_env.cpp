@@ -195,6 +195,7 @@ void Tb::invariant(unsigned number, const std::string& text) {
 }
 
 void Tb::print_invariants() const {
+  meter_.print();
   static const char* const names[] = {
     "prefetch lines in the rows of the PC's keys",
     "no read older than a write issued before it",
@@ -377,7 +378,10 @@ bool Tb::drain(unsigned quiet_cycles) {
   uint64_t start = edge_;
   uint64_t limit = std::max<uint64_t>(200000, options_.watchdog * 4ull);
   while (!failed()) {
-    if (quiet() && edge_ - last_activity_ >= quiet_cycles) return true;
+    if (quiet() && edge_ - last_activity_ >= quiet_cycles) {
+      meter_.split();
+      return true;
+    }
     if (edge_ - start > limit) {
       fail(strf("drain: no quiet point within %llu cycles (%u reads, %u writes, %u probes outstanding)",
                 (unsigned long long)limit, mem_.reads_outstanding(), mem_.writes_outstanding(),
@@ -460,6 +464,9 @@ void Tb::sample(Sample& s) {
   o.part_off    = t.obs_part_off_o;
   o.walk_done   = t.obs_walk_done_o;
   o.degree      = t.obs_degree_o;
+
+  meter_.sample({t.ev_valid_i && t.ev_ready_o, t.obs_req_o, t.obs_mdc_o, o.acc_valid, o.acc, o.merge_valid,
+                 o.merge});
 }
 
 void Tb::step() {

@@ -18,6 +18,7 @@
 #include "tb_axi.h"
 #include "tb_l2.h"
 #include "tb_lockstep.h"
+#include "tb_meter.h"
 #include "tb_trace.h"
 #include "tb_util.h"
 
@@ -314,6 +315,7 @@ private:
   Vwry_top*                 top_ = nullptr;
   L2Model                   l2_;
   AxiMem                    mem_;
+  Meter                     meter_;
   Lockstep                  lockstep_;
   Rng                       rng_;
 
