@@ -759,6 +759,63 @@ entered before it, and were found necessary by model checking:
   eviction of a row whose write is already issued waits for that write's
   response before its own write is issued.
 
+6.1.1 Miss register bound on the list walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the 65,536-node walk of 32 PCs (H 4, S 4) nearly every key misses the
+cache, because the walk has far more rows than the cache holds, and the 16
+miss registers set the rate of row reads. A miss register is held about 245
+cycles per read, so the 16 registers give at most one row read per 15.3
+cycles. The table below gives the figures measured in the window of
+``perf_listwalk`` (``make top-suite BUILD=full ONLY=perf_listwalk``, last 8
+of 16 passes) from ``obs_req_o``, ``obs_mdc_o``, ``obs_acc`` and
+``obs_merge``, with the queue rule of 4.2 and with the earlier rule that
+shed predicts below 4 free entries and trainings only at a full queue.
+False-member predicts are predict misses whose row belonged to another key
+(merge outcome 2), counted at the mean hold time of a predict miss.
+
+=========================================== =========== ============
+Quantity                                    Rule of 4.2 Earlier rule
+=========================================== =========== ============
+accesses per cycle                          0.244       0.223
+miss register cycles per access             64.5        70.8
+of which key predicts                       27.8        5.4
+of which false-member predicts              30.0        5.9
+of which trainings                          6.6         59.4
+of which metadata prefetches                0.05        0.05
+miss registers busy, mean of 16             15.8        15.8
+predicts per access                         0.377       0.379
+predicts with the row on chip               0.3 %       0.1 %
+predicts shed                               37.1 %      87.7 %
+predicts that missed                        62.6 %      12.2 %
+mean requests in the queue                  6.8         6.3
+cycles with the queue head waiting at       91 %        92 %
+admission
+window coverage                             0.204       0.049
+=========================================== =========== ============
+
+The bound follows from these figures. At the measured rate of the rule of
+4.2 the registers give 16 / (0.244 × 245) = 0.27 row reads per access,
+against 0.377 predicts per access, so at most 71 % of predicts can be served,
+and only when their trainings find the rows that the predicts brought.
+Serving every predict would hold the walk to 16 / (0.377 × 245) = 0.17
+accesses per cycle. With 62.9 % of predicts served the window coverage was
+0.204, or 0.32 per served predict, so the coverage that 16 registers allow
+on this walk is about 0.71 × 0.32 = 0.23, and the measured 0.204 is 0.89 of
+it. Under the earlier rule 84 % of the register time went to trainings
+whose predicts had been shed. Under the rule of 4.2 nearly half of it goes
+to predicts of false members, which only a lower false-member rate of the
+filter would return to real keys.
+
+With rows on chip, the burst leg of ``perf_throughput`` (bursts of 32 events
+at one per cycle, ``make top-suite BUILD=full ONLY=perf_throughput``) leaves
+at most 6 requests in the queue over 3,125 bursts, 2.4 on average. A
+training is shed at 7 queued requests, or at 6 when the predict of its
+access enters in the same cycle, so the margin of this run is at most one
+entry. There the lookup is held for row-output
+room in 3.8 % of cycles and for the data array port in 0.4 %, the head
+waits at admission in 1.5 % of cycles, and no request is shed.
+
 6.2 Partitions, flush and invalidate
 ------------------------------------
 
