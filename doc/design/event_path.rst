@@ -293,13 +293,14 @@ Target           Checks                                                         
 ``unit-evin``    every output on every cycle against a cycle model, order and   5 of 5
                  loss scoring, skid fill and drop, pass-through with ready
                  held high, resets in traffic and the first cycle after them
-``unit-keyflt``  random queries, filter lookups and insertions of any word,     6 of 6
+``unit-keyflt``  random queries, filter lookups and insertions of any word,     7 of 7
                  many of them into the word read in the same cycle, at ROTATE
                  1, 37 and 400; a word filled before its bank was cleared; a
                  key that is its own successor; insertions held behind twelve
                  reads of their word and merged; a held whole-word write over
-                 stale bits; ``clear_i`` with a same-cycle insertion; filter
-                 lookups held off by event queries
+                 stale bits; ``clear_i`` with a same-cycle insertion; a clear
+                 that drops a held insertion, then rotation after exactly
+                 ROTATE insertions; filter lookups held off by event queries
 ``unit-pctab``   every request, filter insertion, trigger, access record,       30 of 30
                  stamp, ``pc_state_o``, ``keys_rd_data_o`` and ``ev_ready_o``
                  on every cycle against a model with the rules of 2.4, 2.5

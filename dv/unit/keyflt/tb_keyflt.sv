@@ -430,6 +430,42 @@ module tb_keyflt;
     flush_checks();
   endtask
 
+  // A clear between two accesses of the PC table: the insertion of the first
+  // access, still held behind reads of its word, is lost, and the count
+  // restarts so that rotation comes after exactly ROTATE new insertions.
+  task automatic run_clear_held();
+    wry_flt_hash_t x;
+    wry_flt_hash_t y;
+
+    reset_dut(3);
+    x = make_hash(30, 4, 5, 6);
+    y = make_hash(30, 7, 8, 9);
+    step(1'b0, '0, 1'b1, make_hash(31, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(32, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b1, y, 1'b1, x, 1'b0, 1'b0, '0);
+    step(1'b1, y, 1'b0, '0, 1'b1, 1'b0, '0);
+    checks++;
+    if (exp_ev_member !== 1'b0) errors++;
+    idle();
+    checks++;
+    if (exp_ev_member !== 1'b0) errors++;
+    expect_member(x, 1'b0, "held insertion before the clear");
+    expect_member(make_hash(31, 1, 2, 3), 1'b0, "insertion before the clear");
+
+    // Three insertions fill bank 0 and rotate, and three more clear it
+    step(1'b0, '0, 1'b1, make_hash(40, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(41, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(42, 1, 2, 3), 1'b0, 1'b0, '0);
+    expect_member(make_hash(40, 1, 2, 3), 1'b1, "first line after the clear, bank 0");
+    step(1'b0, '0, 1'b1, make_hash(43, 1, 2, 3), 1'b0, 1'b0, '0);
+    step(1'b0, '0, 1'b1, make_hash(44, 1, 2, 3), 1'b0, 1'b0, '0);
+    expect_member(make_hash(40, 1, 2, 3), 1'b1, "first line after the clear, before rotation");
+    step(1'b0, '0, 1'b1, make_hash(45, 1, 2, 3), 1'b0, 1'b0, '0);
+    expect_member(make_hash(40, 1, 2, 3), 1'b0, "first line after the clear, after rotation");
+    expect_member(make_hash(43, 1, 2, 3), 1'b1, "line of bank 1");
+    flush_checks();
+  endtask
+
   // Filter lookups of the issue queue wait while event queries use the port
   task automatic run_pf_priority();
     wry_flt_hash_t a;
@@ -525,6 +561,14 @@ module tb_keyflt;
     else begin
       failed++;
       $display("clear: %0d errors", errors - errors_start);
+    end
+
+    errors_start = errors;
+    run_clear_held();
+    if (errors == errors_start) passed++;
+    else begin
+      failed++;
+      $display("clear with a held insertion: %0d errors", errors - errors_start);
     end
 
     errors_start = errors;
