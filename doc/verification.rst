@@ -1320,3 +1320,27 @@ aliased                4,096   0.665     283       288       5
 
 The short workloads make at most 1,024 new keys, so their filter never
 rotates at either count and every figure is the same.
+
+The ``perf_listwalk`` runs were started from the same command line as the
+test (``--test efficiency``, 16 passes of ``listwalk:nodes=65536:pcs=32``).
+Coverage, tag-miss merges, shed predicts and row accesses per event are
+those of the window (passes 9 to 16), and the new keys and discarded
+trainings are counted over the whole run, as the harness prints them. Both
+runs passed their targets. Each took about 940 s of CPU.
+
+======  ========  ========  ========  =========  ========  ========
+Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row
+                            merges    trainings  predicts  accesses
+======  ========  ========  ========  =========  ========  ========
+8,192   0.047     15,789    12,080    135,128    176,742   0.351
+4,096   0.010     212,495   2,474     15,030     132,503   0.348
+======  ========  ========  ========  =========  ========  ========
+
+At 8,192 about half of the 270,985 trainings of the run are discarded at the
+tag compare, so the filter holds many lines that own no row. Halving the
+count cuts those false members ninefold, but a bank then holds too few of
+the 16,384 keys of a pass. Most keys are made new again on every pass, new
+keys rise from 15,789 to 212,495, and window coverage falls from 0.047 to
+0.010. The default of 8,192 should therefore be kept. A count that keeps
+the keys of one pass while cutting false members would need larger banks,
+which was not tried.
