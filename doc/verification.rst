@@ -301,9 +301,11 @@ the flag against the clears it knows. A walk completion makes the flag due
 from the cycle after its pulse, and a ``PART_CFG`` write that enables a
 disabled partition from the second cycle after its APB access cycle. The
 first record given from that cycle on must carry the flag, and a flag on any
-other record is a divergence. A walk completion reaches the model two cycles
-after its pulse, so a flagged record may arrive first and then waits up to
-4 cycles for its clear. Accesses of every PC may be in flight at a clear.
+other record is a divergence. The fence of a walk is lifted in the cycle of
+its pulse, so the completion is passed to the model ahead of the events
+accepted in that cycle. A flagged record that reaches the model before its
+clear waits up to 4 cycles for it. Accesses of every PC may be in flight at
+a clear.
 
 Every ``STATUS`` read is compared with the model's ``ENABLED``, ``BUSY`` and
 ``ERROR`` fields, and with ``CMD_BUSY`` where the model has no command. A read

@@ -691,10 +691,9 @@ struct Model::Impl {
   // ===========================================================================
   // Filter clears, interface 4.3 and 7
   // ===========================================================================
-  // due is the first cycle whose obs_acc record must carry the flag. The
-  // harness passes a walk completion to the model two cycles after its
-  // pulse, so a flag can arrive before its clear and waits kClearReport
-  // cycles for it.
+  // due is the first cycle whose obs_acc record must carry the flag. A
+  // flag that arrives before the model has heard of its clear waits
+  // kClearReport cycles for it.
   void note_clear(uint64_t due) {
     if (!early_flags.empty() && due <= early_flags.front().cycle) {
       early_flags.pop_front();
@@ -1723,11 +1722,13 @@ struct Model::Impl {
         if (enabling && !idle) return false;
         if (size != cfg.part_size[part]) forget_rows(part);
         cfg.part_size[part] = size;
+        // Rows of a partition that was only disabled stay cached, dirty ones
+        // included, so only a clean partition starts again from DRAM
         if (enabling) {
           note_clear(cycle + kClearAfterEnable);
           error[part] = false;
+          if (clean[part]) forget_rows(part);
           clean[part] = false;
-          forget_rows(part);
         }
         cfg.part_enable[part] = enable;
         return true;

@@ -873,7 +873,11 @@ void Tb::complete_walk(unsigned part) {
   note_clear(true, part, edge_);
   status_edge_ = edge_;
   uint64_t at  = edge_;
-  defer([this, part, at] { lockstep_.walk_done(part, at); });
+
+  // The fence is lifted in the cycle of the pulse, so an event accepted in
+  // that cycle is already an access. The completion therefore goes to the
+  // model ahead of the events of its own edge.
+  deferred_.push_back({edge_ - 1, [this, part, at] { lockstep_.walk_done(part, at); }});
   walks_pending_ &= ~(1u << part);
   walks_done_ |= 1u << part;
   mem_.lift_fence(part);

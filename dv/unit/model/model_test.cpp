@@ -1387,6 +1387,24 @@ void test_invalidate() {
   check_ok(feed_clear(*both, access_of(l2)), "one flag takes both completions and the enable");
   check(!both->filter_member(l1, 0, true), "the filter cleared");
   check_fails(both->walk_done(0), "a third completion");
+
+  // Disabled without an invalidate, the trained row stays cached
+  std::unique_ptr<Model> off(new Model);
+  Config cfg;
+  cfg.enable = true;
+  cfg.hist = 2;
+  cfg.sparsity = 1;
+  cfg.batch = 2;
+  cfg.degree = 1;
+  off->set_config(cfg);
+  check(off->write_reg(0x048, 0x1201, 10), "partition 0 enabled");
+  for (uint64_t line : {l1, l2, l3}) feed(*off, access_of(line));
+  check_ok(off->on_upd(UpdRecord{2, 0, kUpdWritten}), "training of L1");
+  Row kept = off->row(0, 0x1004);
+  check(off->write_reg(0x048, 0x1200, 500), "partition 0 disabled");
+  check(off->write_reg(0x048, 0x1201, 600), "partition 0 enabled again");
+  check(off->row(0, 0x1004) == kept && kept != Row(), "the trained row survives the disable");
+  check_ok(off->on_row_write(0x1004 * 64, kept), "its writeback holds the training");
 }
 
 // =============================================================================
