@@ -494,7 +494,8 @@ flush_invalidate       main     flush then invalidate of a partition with its
                                 traffic in flight, every DRAM row of the
                                 partition compared with the model after each
 clear_in_flight        main     8 PCs on two partitions at one event per cycle
-                                throughout, while the filter is cleared by a
+                                throughout (S 8, 40 to 60-cycle memory),
+                                while the filter is cleared by a
                                 flush and an invalidate of partition 1, by
                                 enabling it again after a disable and by
                                 enabling the partition of a bus error again.
@@ -1346,3 +1347,37 @@ keys rise from 15,789 to 212,495, and window coverage falls from 0.047 to
 0.010. The default of 8,192 should therefore be kept. A count that keeps
 the keys of one pass while cutting false members would need larger banks,
 which was not tried.
+
+10.11 Filter clears with accesses in flight
+-------------------------------------------
+
+The filter-clear rule of interface sections 4.3 and 7 was run on revision
+f104b9f, which holds the RTL of the rule, with the model and harness of
+revision 0de762a. Each harness was built with ``make tb BUILD=<build>``, and
+``clear_in_flight`` was run alone from its line in the test list. On
+revision 85cb64f, where the flag is always 0, the test fails at its first
+access (seq 0), whose record carries no flag although the enabling writes of
+the configuration made it due. Every other test fails there in the same way.
+
+The clears of the full-build run and the first record due after each are
+listed below. Cycles are harness cycles.
+
+==================================  ======  =========  ========  ========
+Clear                               Cycle   Accesses   Flag due  Flagged
+                                            in flight  from      record
+==================================  ======  =========  ========  ========
+flush of partition 1                4,627   1          4,628     4,629
+invalidate of partition 1           8,148   2          8,149     8,149
+enable of partition 1 after a       11,654  1          11,656    11,657
+disable
+invalidate after a bus error on     15,639  1          15,640    15,640
+partition 0
+enable of partition 0 after the     16,145  1          16,147    16,148
+bus error
+==================================  ======  =========  ========  ========
+
+At one event per cycle the PC table decides one access a cycle and the skid
+buffer stays empty, so only one or two accesses are in flight at a clear.
+Every one of the 8 PCs decided an access within 64 cycles of each clear
+except the invalidate after the bus error, where partition 0 was still
+disabled. The run shed 217 predicts and 15 new-key trainings.
