@@ -1381,3 +1381,20 @@ buffer stays empty, so only one or two accesses are in flight at a clear.
 Every one of the 8 PCs decided an access within 64 cycles of each clear
 except the invalidate after the bus error, where partition 0 was still
 disabled. The run shed 217 predicts and 15 new-key trainings.
+
+The test passed on all six builds. The results are listed below.
+
+========  ======  =======  ===================
+Build     Result  CPU (s)  Flagged records
+========  ======  =======  ===================
+full      pass    2.7      6 of 9 clears
+no_mdpf   pass    1.1      6 of 9 clears
+no_thin   pass    0.8      6 of 9 clears
+no_decay  pass    0.8      6 of 9 clears
+no_probe  pass    0.9      6 of 9 clears
+no_vote   pass    1.4      6 of 9 clears
+========  ======  =======  ===================
+
+The four enabling writes of the configuration come before the first access
+and share its flag, so 9 clears give 6 flagged records. The full-build time
+includes the coverage instrumentation.
