@@ -1346,7 +1346,10 @@ the 16,384 keys of a pass. Most keys are made new again on every pass, new
 keys rise from 15,789 to 212,495, and window coverage falls from 0.047 to
 0.010. The default of 8,192 should therefore be kept. A count that keeps
 the keys of one pass while cutting false members would need larger banks,
-which was not tried.
+which was not tried. These runs used the earlier queue rule (predicts shed
+below 4 free entries). Under the rule of interface 4.2 more of the miss
+register time goes to false-member predicts, and neither count was measured
+on that RTL.
 
 10.11 Filter clears with accesses in flight
 -------------------------------------------
@@ -1398,3 +1401,39 @@ no_vote   pass    1.4      6 of 9 clears
 The four enabling writes of the configuration come before the first access
 and share its flag, so 9 clears give 6 flagged records. The full-build time
 includes the coverage instrumentation.
+
+10.12 Request queue rule
+------------------------
+
+The model follows the queue rule of interface 4.2, under which a predict is
+shed only at a full queue and a training below 2 free entries. A training
+queued by an access whose predict was shed is therefore a divergence. On
+revision f104b9f, which did not yet have the RTL of that rule,
+``shed_slow_memory``, ``drops_rows_off_chip``, ``perf_throughput``,
+``flush_invalidate``, ``bus_error_read`` and ``part_move_unclean`` diverged
+on it within their first 120 events, where a predict was shed below 4 free
+entries and its training was queued. The tests that shed requests were run
+again on the full build of revision 2487cbe, which merges the RTL of the rule
+(``make tb BUILD=full``, each test alone from its line in the test list). The
+results are listed below.
+
+====================  ======  ========  ========  =========  =========
+Test                  Result  Coverage  Shed      Shed       Shed
+                                        predicts  member     new-key
+                                                  trainings  trainings
+====================  ======  ========  ========  =========  =========
+smoke_listwalk        pass    0.560     0         0          0
+listwalk_ctx          pass    0.573     0         0          0
+shed_slow_memory      pass    0.000     3,307     11         4,051
+drops_rows_off_chip   pass    0.000     1,982     0          4,049
+perf_throughput       pass    0.146,    0         0          0
+                              0.136
+clear_in_flight       pass    0.000     67        0          94
+====================  ======  ========  ========  =========  =========
+
+The two coverage figures of ``perf_throughput`` are those of its burst leg
+and its leg at one event per two cycles, and both legs met their targets of
+no drop and no shed. ``shed_slow_memory`` queued 18 trainings against 4,051
+new-key trainings shed, and ``drops_rows_off_chip`` 523 against 4,049, so
+on these cold walks with rows off chip almost no new key is trained and
+neither learns anything within its two passes.
