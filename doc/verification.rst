@@ -301,9 +301,11 @@ the flag against the clears it knows. A walk completion makes the flag due
 from the cycle after its pulse, and a ``PART_CFG`` write that enables a
 disabled partition from the second cycle after its APB access cycle. The
 first record given from that cycle on must carry the flag, and a flag on any
-other record is a divergence. A walk completion reaches the model two cycles
-after its pulse, so a flagged record may arrive first and then waits up to
-4 cycles for its clear. Accesses of every PC may be in flight at a clear.
+other record is a divergence. The fence of a walk is lifted in the cycle of
+its pulse, so the completion is passed to the model ahead of the events
+accepted in that cycle. A flagged record that reaches the model before its
+clear waits up to 4 cycles for it. Accesses of every PC may be in flight at
+a clear.
 
 Every ``STATUS`` read is compared with the model's ``ENABLED``, ``BUSY`` and
 ``ERROR`` fields, and with ``CMD_BUSY`` where the model has no command. A read
@@ -492,7 +494,8 @@ flush_invalidate       main     flush then invalidate of a partition with its
                                 traffic in flight, every DRAM row of the
                                 partition compared with the model after each
 clear_in_flight        main     8 PCs on two partitions at one event per cycle
-                                throughout, while the filter is cleared by a
+                                throughout (S 8, 40 to 60-cycle memory),
+                                while the filter is cleared by a
                                 flush and an invalidate of partition 1, by
                                 enabling it again after a disable and by
                                 enabling the partition of a bus error again.
@@ -1320,3 +1323,117 @@ aliased                4,096   0.665     283       288       5
 
 The short workloads make at most 1,024 new keys, so their filter never
 rotates at either count and every figure is the same.
+
+The ``perf_listwalk`` runs were started from the same command line as the
+test (``--test efficiency``, 16 passes of ``listwalk:nodes=65536:pcs=32``).
+Coverage, tag-miss merges, shed predicts and row accesses per event are
+those of the window (passes 9 to 16), and the new keys and discarded
+trainings are counted over the whole run, as the harness prints them. Both
+runs passed their targets. Each took about 940 s of CPU.
+
+======  ========  ========  ========  =========  ========  ========
+Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row
+                            merges    trainings  predicts  accesses
+======  ========  ========  ========  =========  ========  ========
+8,192   0.047     15,789    12,080    135,128    176,742   0.351
+4,096   0.010     212,495   2,474     15,030     132,503   0.348
+======  ========  ========  ========  =========  ========  ========
+
+At 8,192 about half of the 270,985 trainings of the run are discarded at the
+tag compare, so the filter holds many lines that own no row. Halving the
+count cuts those false members ninefold, but a bank then holds too few of
+the 16,384 keys of a pass. Most keys are made new again on every pass, new
+keys rise from 15,789 to 212,495, and window coverage falls from 0.047 to
+0.010. The default of 8,192 should therefore be kept. A count that keeps
+the keys of one pass while cutting false members would need larger banks,
+which was not tried. These runs used the earlier queue rule (predicts shed
+below 4 free entries). Under the rule of interface 4.2 more of the miss
+register time goes to false-member predicts, and neither count was measured
+on that RTL.
+
+10.11 Filter clears with accesses in flight
+-------------------------------------------
+
+The filter-clear rule of interface sections 4.3 and 7 was run on revision
+f104b9f, which holds the RTL of the rule, with the model and harness of
+revision 0de762a. Each harness was built with ``make tb BUILD=<build>``, and
+``clear_in_flight`` was run alone from its line in the test list. On
+revision 85cb64f, where the flag is always 0, the test fails at its first
+access (seq 0), whose record carries no flag although the enabling writes of
+the configuration made it due. Every other test fails there in the same way.
+
+The clears of the full-build run and the first record due after each are
+listed below. Cycles are harness cycles.
+
+==================================  ======  =========  ========  ========
+Clear                               Cycle   Accesses   Flag due  Flagged
+                                            in flight  from      record
+==================================  ======  =========  ========  ========
+flush of partition 1                4,627   1          4,628     4,629
+invalidate of partition 1           8,148   2          8,149     8,149
+enable of partition 1 after a       11,654  1          11,656    11,657
+disable
+invalidate after a bus error on     15,639  1          15,640    15,640
+partition 0
+enable of partition 0 after the     16,145  1          16,147    16,148
+bus error
+==================================  ======  =========  ========  ========
+
+At one event per cycle the PC table decides one access a cycle and the skid
+buffer stays empty, so only one or two accesses are in flight at a clear.
+Every one of the 8 PCs decided an access within 64 cycles of each clear
+except the invalidate after the bus error, where partition 0 was still
+disabled. The run shed 217 predicts and 15 new-key trainings.
+
+The test passed on all six builds. The results are listed below.
+
+========  ======  =======  ===================
+Build     Result  CPU (s)  Flagged records
+========  ======  =======  ===================
+full      pass    2.7      6 of 9 clears
+no_mdpf   pass    1.1      6 of 9 clears
+no_thin   pass    0.8      6 of 9 clears
+no_decay  pass    0.8      6 of 9 clears
+no_probe  pass    0.9      6 of 9 clears
+no_vote   pass    1.4      6 of 9 clears
+========  ======  =======  ===================
+
+The four enabling writes of the configuration come before the first access
+and share its flag, so 9 clears give 6 flagged records. The full-build time
+includes the coverage instrumentation.
+
+10.12 Request queue rule
+------------------------
+
+The model follows the queue rule of interface 4.2, under which a predict is
+shed only at a full queue and a training below 2 free entries. A training
+queued by an access whose predict was shed is therefore a divergence. On
+revision f104b9f, which did not yet have the RTL of that rule,
+``shed_slow_memory``, ``drops_rows_off_chip``, ``perf_throughput``,
+``flush_invalidate``, ``bus_error_read`` and ``part_move_unclean`` diverged
+on it within their first 120 events, where a predict was shed below 4 free
+entries and its training was queued. The tests that shed requests were run
+again on the full build of revision 2487cbe, which merges the RTL of the rule
+(``make tb BUILD=full``, each test alone from its line in the test list). The
+results are listed below.
+
+====================  ======  ========  ========  =========  =========
+Test                  Result  Coverage  Shed      Shed       Shed
+                                        predicts  member     new-key
+                                                  trainings  trainings
+====================  ======  ========  ========  =========  =========
+smoke_listwalk        pass    0.560     0         0          0
+listwalk_ctx          pass    0.573     0         0          0
+shed_slow_memory      pass    0.000     3,307     11         4,051
+drops_rows_off_chip   pass    0.000     1,982     0          4,049
+perf_throughput       pass    0.146,    0         0          0
+                              0.136
+clear_in_flight       pass    0.000     67        0          94
+====================  ======  ========  ========  =========  =========
+
+The two coverage figures of ``perf_throughput`` are those of its burst leg
+and its leg at one event per two cycles, and both legs met their targets of
+no drop and no shed. ``shed_slow_memory`` queued 18 trainings against 4,051
+new-key trainings shed, and ``drops_rows_off_chip`` 523 against 4,049, so
+on these cold walks with rows off chip almost no new key is trained and
+neither learns anything within its two passes.
