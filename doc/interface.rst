@@ -203,6 +203,9 @@ Output                Record
                       completed and the key filter is cleared in this cycle
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
+``obs_req_o``         every cycle, the load of the request queue (4.2)
+``obs_mdc_o``         every cycle, the miss registers in use by request kind
+                      and what holds the metadata cache lookup
 ===================== ======================================================
 
 2.8 Test mode
@@ -341,11 +344,18 @@ The PC table never waits for the metadata cache. Requests pass to the
 metadata cache through a queue of 8 entries, and every request that finds
 too little room in it is shed. Requests of one cycle are pushed in event
 order, and each sees the entries left by those pushed ahead of it. A
-predict is shed when fewer than 4 entries are free, and a training, of a
-member or of a new key, only when no entry is free. The last three entries
-are therefore left to trainings, because a shed training loses what its key
-learned while a shed predict loses one prediction. Metadata prefetches do
-not use this queue. The access of a shed request still enters the history. A shed
+predict is shed only when no entry is free, and a training, of a member or
+of a new key, when fewer than 2 entries are free. The last entry is
+therefore left to predicts, and a training is never queued after the
+predict of its access was shed at a full queue. On a walk bound by metadata reads the queue
+stays nearly full while its head waits for a miss register. A predict of a
+key brings the key's row on chip, where the training of the same key finds
+it H accesses later, while a training whose predict was shed needs a DRAM
+read of its own. Keeping the predicts therefore gives more useful row reads
+from the same miss registers. With rows on chip a burst of 32 events at
+one per cycle leaves the queue short of the training limit, so nothing is
+shed (6.1.1 gives the measured load). Metadata prefetches do not use this
+queue. The access of a shed request still enters the history. A shed
 predict gives no merge and no merge batch, a shed training leaves the row as
 it was, and a shed new-key training inserts nothing into the filter, so no
 line ever becomes a member without its training. Which requests are shed
@@ -370,6 +380,16 @@ trained. Insertions are made when new-key trainings enter the request queue
 (4.2) and count towards rotation as they are made. A query sees every
 insertion made by earlier accesses, including one made by the access just
 before it.
+
+A clear takes effect at the key decision (4.2, step 1), between two accesses
+in event order. The first access decided after one or more clears finds both
+banks empty, bank 0 active and the insertion count at zero. Neither it nor
+any later access sees an insertion made by an access decided before the
+clear, even one that had not yet reached the banks. The ``obs_acc`` record
+of that first access carries the filter-clear flag, and any number of clears
+since the previous access give a single flag. An insertion made by the
+flagged access itself is the first one counted in the cleared bank 0.
+Section 7 gives the cycle from which the flag is due.
 
 4.4 Rows
 --------
@@ -739,6 +759,63 @@ entered before it, and were found necessary by model checking:
   eviction of a row whose write is already issued waits for that write's
   response before its own write is issued.
 
+6.1.1 Miss register bound on the list walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the 65,536-node walk of 32 PCs (H 4, S 4) nearly every key misses the
+cache, because the walk has far more rows than the cache holds, and the 16
+miss registers set the rate of row reads. A miss register is held about 245
+cycles per read, so the 16 registers give at most one row read per 15.3
+cycles. The table below gives the figures measured in the window of
+``perf_listwalk`` (``make top-suite BUILD=full ONLY=perf_listwalk``, last 8
+of 16 passes) from ``obs_req_o``, ``obs_mdc_o``, ``obs_acc`` and
+``obs_merge``, with the queue rule of 4.2 and with the earlier rule that
+shed predicts below 4 free entries and trainings only at a full queue.
+False-member predicts are predict misses whose row belonged to another key
+(merge outcome 2), counted at the mean hold time of a predict miss.
+
+=========================================== =========== ============
+Quantity                                    Rule of 4.2 Earlier rule
+=========================================== =========== ============
+accesses per cycle                          0.244       0.223
+miss register cycles per access             64.5        70.8
+of which key predicts                       27.8        5.4
+of which false-member predicts              30.0        5.9
+of which trainings                          6.6         59.4
+of which metadata prefetches                0.05        0.05
+miss registers busy, mean of 16             15.8        15.8
+predicts per access                         0.377       0.379
+predicts with the row on chip               0.3 %       0.1 %
+predicts shed                               37.1 %      87.7 %
+predicts that missed                        62.6 %      12.2 %
+mean requests in the queue                  6.8         6.3
+cycles with the queue head waiting at       91 %        92 %
+admission
+window coverage                             0.204       0.049
+=========================================== =========== ============
+
+The bound follows from these figures. At the measured rate of the rule of
+4.2 the registers give 16 / (0.244 × 245) = 0.27 row reads per access,
+against 0.377 predicts per access, so at most 71 % of predicts can be served,
+and only when their trainings find the rows that the predicts brought.
+Serving every predict would hold the walk to 16 / (0.377 × 245) = 0.17
+accesses per cycle. With 62.9 % of predicts served the window coverage was
+0.204, or 0.32 per served predict, so the coverage that 16 registers allow
+on this walk is about 0.71 × 0.32 = 0.23, and the measured 0.204 is 0.89 of
+it. Under the earlier rule 84 % of the register time went to trainings
+whose predicts had been shed. Under the rule of 4.2 nearly half of it goes
+to predicts of false members, which only a lower false-member rate of the
+filter would return to real keys.
+
+With rows on chip, the burst leg of ``perf_throughput`` (bursts of 32 events
+at one per cycle, ``make top-suite BUILD=full ONLY=perf_throughput``) leaves
+at most 6 requests in the queue over 3,125 bursts, 2.4 on average. A
+training is shed at 7 queued requests, or at 6 when the predict of its
+access enters in the same cycle, so the margin of this run is at most one
+entry. There the lookup is held for row-output
+room in 3.8 % of cycles and for the data array port in 0.4 %, the head
+waits at admission in 1.5 % of cycles, and no request is shed.
+
 6.2 Partitions, flush and invalidate
 ------------------------------------
 
@@ -805,8 +882,9 @@ completes. Enabling a partition clears the key filter.
 
 ``CTRL``, ``METHOD``, ``FILTER``, ``ISSUE`` and the throttle registers take
 effect for events accepted after the write. Writing them, enabling a
-partition or completing an invalidate while events are in flight is allowed,
-but which in-flight events see the old value or the old filter is free.
+partition or completing an invalidate while events are in flight is allowed.
+Which in-flight events see the old register value is free, while the filter
+clear meets them at the point given in 4.3.
 Accesses already in the skid buffer when a partition is fenced still update
 the PC table and the filter, and their requests are discarded.
 
@@ -845,15 +923,36 @@ mode and degree changes          ``obs_sampled_o``,  per 5.1
 the cycle a flush or invalidate  ``obs_walk_done_o`` only once the conditions
 completes and clears the key                         of 6.2 hold
 filter
+the first access to see a filter ``obs_acc``         the first record due
+clear                            ``filter_clear``    after a clear, as below
 ================================ =================== =========================
 
 ``obs_drop_o`` pulses once per dropped access, two cycles after its
 handshake, so the dropped events are known in acceptance order.
 ``obs_walk_done_o`` pulses for one cycle for every completed command of the
 partition, including an invalidate started by a bus error, in the cycle the
-key filter is cleared. Which accesses in flight at that cycle see the old
-filter is free, as section 6.4 states. When a merge
-and a batch of one PC entry fall on the same access count, the order of their
+key filter is cleared.
+
+The access decided in the cycle of a filter clear is the first to see it,
+and its ``obs_acc`` record is given one cycle later. The table below gives,
+for each kind of clear, the first cycle in which a record can carry its
+flag.
+
+========================================= =====================================
+Clear                                     First record that may carry the flag
+========================================= =====================================
+completion of a flush or invalidate       given 1 cycle after the
+                                          ``obs_walk_done_o`` pulse
+``PART_CFG`` write that enables a         given 2 cycles after the APB access
+disabled partition                        cycle (``psel_i`` and ``penable_i``
+                                          high) of the write
+========================================= =====================================
+
+No record given earlier carries the flag for that clear, and the first
+record given from that cycle on carries it. When no access is decided for
+some cycles the flag waits for the next one.
+
+When a merge and a batch of one PC entry fall on the same access count, the order of their
 records gives the order of the two (4.8). A merge record is given in the
 cycle its merge batch appears on ``obs_batch``, so a trigger batch includes
 exactly the merges of its entry reported before it. The ``obs_merge`` record
@@ -875,6 +974,34 @@ access was processed in, whether its predict and its training were shed
 26-bit record holds the PC entry index (bits 25:20), the ``seq`` (bits 19:4),
 the filter-clear flag (bit 3), the mode (bit 2, 1 for sampled) and the shed
 flags of the predict (bit 1) and the training (bit 0).
+
+``obs_req_o`` and ``obs_mdc_o`` report load, not decisions, and the model
+does not follow them. Both show the state of the previous cycle. The fields
+of the 7-bit ``obs_req_o`` are listed below.
+
+====== =========================================================================
+Bits   Meaning
+====== =========================================================================
+6:3    requests in the queue of 4.2
+2      the head request waits at admission to the metadata cache
+1:0    operation of the head request (0 predict, 1 training)
+====== =========================================================================
+
+The fields of the 19-bit ``obs_mdc_o`` are listed below. A request or replay
+held in the lookup stage sets exactly one of bits 3:0, the first in the
+order of the table whose condition holds in that cycle.
+
+====== =========================================================================
+Bits   Meaning
+====== =========================================================================
+18:14  miss registers in use, allocated by a predict
+13:9   miss registers in use, allocated by a training
+8:4    miss registers in use, allocated by a metadata prefetch
+3      a row-update write takes the data array port
+2      no row-update slot is free
+1      the row output to the combiner has no room
+0      none of the above, the request waits behind an earlier one of its row
+====== =========================================================================
 
 The invariants below hold at every cycle:
 

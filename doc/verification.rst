@@ -277,11 +277,12 @@ The model takes each cycle in the order below.
    placed among the events by the edge at which they happened.
 2. The ``obs_acc`` record of the cycle, which processes the access in the
    mode and with the shed requests it reports. A shed flag is legal only for
-   a request the access issued. A training shed by an access whose predict
-   was queued is a divergence, because a queued predict leaves at least
-   three entries free for it. A new key is inserted into the model's filter
+   a request the access issued. A training queued by an access whose
+   predict was shed is a divergence, because a predict is shed only at a
+   full queue, where the training is shed as well. A new key is inserted into the model's filter
    by the access that queues its training, and a shed training of a new key
-   inserts nothing.
+   inserts nothing. A record with the filter-clear flag empties the model's
+   filter before its key decision.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
    with its cycle and record number).
@@ -294,6 +295,17 @@ hold the same line, and only the position tells the copy that was dropped.
 Walk completions are taken from ``obs_walk_done_o``, one per pulse and
 partition, so the invalidate of every bus error reaches the model, also one
 whose completion raises no new edge on ``irq_o``.
+
+The model clears its filter only at a flagged ``obs_acc`` record and checks
+the flag against the clears it knows. A walk completion makes the flag due
+from the cycle after its pulse, and a ``PART_CFG`` write that enables a
+disabled partition from the second cycle after its APB access cycle. The
+first record given from that cycle on must carry the flag, and a flag on any
+other record is a divergence. The fence of a walk is lifted in the cycle of
+its pulse, so the completion is passed to the model ahead of the events
+accepted in that cycle. A flagged record that reaches the model before its
+clear waits up to 4 cycles for it. Accesses of every PC may be in flight at
+a clear.
 
 Every ``STATUS`` read is compared with the model's ``ENABLED``, ``BUSY`` and
 ``ERROR`` fields, and with ``CMD_BUSY`` where the model has no command. A read
@@ -421,8 +433,9 @@ trained, with the model. ``--key-check`` does the same and then replays the
 ``obs_acc`` records through the key decision of the specification (its own
 two-bank filter, the sparsity counter per PC entry and the sample class).
 A new key is inserted when the access H accesses later on the same
-allocation queues its training, and not when that training was shed. A PC
-entry that is reached by a different PC starts a new allocation. The row of
+allocation queues its training, and not when that training was shed. A
+record with the filter-clear flag empties that filter as well. A PC entry
+that is reached by a different PC starts a new allocation. The row of
 every new key whose training was queued must hold the key's tag and each
 successor at its position. Rows that a later new key took over, shed
 trainings and keys whose entry was reallocated before age H are skipped and
@@ -480,6 +493,15 @@ bus_error_write        main     SLVERR on a write, as above
 flush_invalidate       main     flush then invalidate of a partition with its
                                 traffic in flight, every DRAM row of the
                                 partition compared with the model after each
+clear_in_flight        main     8 PCs on two partitions at one event per cycle
+                                throughout (S 8, 40 to 60-cycle memory),
+                                while the filter is cleared by a
+                                flush and an invalidate of partition 1, by
+                                enabling it again after a disable and by
+                                enabling the partition of a bus error again.
+                                Accesses must be in flight at each clear and
+                                every PC must decide an access within 64
+                                cycles of it
 invalidate_order       main     partition 1 fills evict dirty rows of partition
                                 0 while it is invalidated, with the write fence
                                 of 6.2 and ``WB_DISCARD`` above zero
@@ -584,8 +606,10 @@ model checks.
 
 Every test runs against the model built with the same features left out,
 because the model takes the build from the harness. Every test applies to
-every build. Five tests run on the full build only, because six copies of
-them do not fit the time of ``make test``: ``cold_start`` and the four perf
+every build except two that need a feature: ``decay_every_cycle`` does not
+run on ``no_decay`` and ``part_move_mdpf`` does not run on ``no_mdpf``. Seven
+tests run on the full build only, because six copies of them do not fit the
+time of ``make test``: ``cold_start``, ``listwalk_k4_l4`` and the five perf
 tests. They can be run on any other build with ``make top-suite``, and their
 targets are stated for the block as shipped. A test that sets a ``CTRL`` bit
 of a feature that is left out (``no_probe_ctrl`` on ``no_probe`` and
@@ -602,7 +626,8 @@ so every main test runs on the full build and on at least one reduced build.
 A new test in the list joins this selection without any change to the
 makefiles. The feature tests of each build are listed below.
 
-============  ==========================================================Build         Feature tests
+============  =================================================================
+Build         Feature tests
 ============  =================================================================
 ``no_mdpf``   registers, no_probe_ctrl, replay_slow_fill, pc_set_thrash,
               mshr_new_keys, drops_rows_off_chip
@@ -622,18 +647,6 @@ there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
 is 233 runs at present against 130 in ``make test``. It is not part of CI and
 must pass before a release.
-=======
-The smoke and main suites run on every build, each against the model built
-with the same features left out, because the model takes the build from the
-harness. Every test applies to every build except two that need a feature:
-``decay_every_cycle`` does not run on ``no_decay`` and ``part_move_mdpf``
-does not run on ``no_mdpf``. Five tests run on the full build
-only, because the 20-minute budget of ``make test`` does not hold six copies
-of them: ``cold_start`` and the four perf tests. They can be run on any other
-build with ``make top-suite``, and their targets are stated for the block as
-shipped. A test that sets a ``CTRL`` bit of a feature that is left out
-(``no_probe_ctrl`` on ``no_probe`` and ``no_mdpf``) runs with the feature
-absent, which the model follows.
 
 6. Cover points
 ===============
@@ -1110,7 +1123,8 @@ list, on the full build only. Tests of the list not named below were not
 run, and ``make test`` and ``make coverage`` were not run on this revision.
 The outcomes are listed below.
 
-======================  =======  ========  ========  ========  =====  =============  ===============Test                    Result   Coverage  Accuracy  Lateness  Drops  Shed (predict  Reason of a failure
+======================  =======  ========  ========  ========  =====  =============  ======================
+Test                    Result   Coverage  Accuracy  Lateness  Drops  Shed (predict  Reason of a failure
                                                                       member, new)
 ======================  =======  ========  ========  ========  =====  =============  ======================
 smoke_listwalk          pass     0.560     0.846     0.699     0      0, 0, 0
@@ -1181,11 +1195,8 @@ the invalidate walk drops from the cache, which the counter must also count.
 The model counts every row whose trained state never reached DRAM once per
 invalidate. No completed run diverged from the model in any record.
 
-=======
-and a second full harness. A 2-core run of ``.ci/run`` was not made here.
-
-10.6 Tests of this revision
----------------------------
+10.7 Tests of revision 3ac8b06
+------------------------------
 
 The five tests below were added or changed in this revision. Each was run
 alone on the full build from the command line of the test list, on the RTL
@@ -1225,7 +1236,7 @@ longer misses its case and passes, so it left the known failures.
 ``sampled_fill`` is listed there with its divergence. It was not run on a
 branch with the fix of interface 5.2, because none was available.
 
-10.7 Lateness of the perf_listwalk window
+10.8 Lateness of the perf_listwalk window
 -----------------------------------------
 
 Lateness in the ``perf_listwalk`` window rose from 0.630 on revision ce04f16
@@ -1392,3 +1403,157 @@ rows and counters as the model expects, not that the path was taken. A
 cover point in ``wry_mdc`` on the discard would settle it. The test also
 passed on a ``no_probe`` harness and was not run on the other reduced
 builds.
+
+10.13 Filter rotation count
+---------------------------
+
+``FILTER.ROTATE`` sets how many insertions the active bank of the key filter
+takes before the other bank is cleared and made active, 8,192 by default
+(interface section 8). Four short workloads and the window of
+``perf_listwalk`` were run at 8,192 and at 4,096 on the full harness of
+revision 85cb64f, each with the arguments of its line in the test list and
+``--rotate`` added, for example:
+
+::
+
+   build/tb/full/wry_tb --test run --gen listwalk:nodes=4096:pcs=8:passes=4 \
+       --l2-kb 32 --order context --seed 3 --rotate 4096
+
+A false-member read is a predict or a training that the metadata cache
+settles at the tag compare, because its key does not own the row. They are
+counted as tag-miss merges (``obs_merge`` outcome 2) and as trainings
+discarded by the tag check (``obs_upd`` outcome 2, ``UPD_DISCARDED``). The
+predict of a new key also misses the tag, because the row is not yet its
+own, so the new keys (``KEYS_NEW``) are listed beside them. The results are
+listed below.
+
+=====================  ======  ========  ========  ========  =========
+Test                   Rotate  Coverage  New keys  Tag-miss  Discarded
+                                                   merges    trainings
+=====================  ======  ========  ========  ========  =========
+listwalk_ctx           8,192   0.576     1,024     1,047     23
+listwalk_ctx           4,096   0.576     1,024     1,047     23
+tree_search            8,192   0.505     330       330       0
+tree_search            4,096   0.505     330       330       0
+hash_chain             8,192   0.486     584       596       12
+hash_chain             4,096   0.486     584       596       12
+aliased                8,192   0.665     283       288       5
+aliased                4,096   0.665     283       288       5
+=====================  ======  ========  ========  ========  =========
+
+The short workloads make at most 1,024 new keys, so their filter never
+rotates at either count and every figure is the same.
+
+The ``perf_listwalk`` runs were started from the same command line as the
+test (``--test efficiency``, 16 passes of ``listwalk:nodes=65536:pcs=32``).
+Coverage, tag-miss merges, shed predicts and row accesses per event are
+those of the window (passes 9 to 16), and the new keys and discarded
+trainings are counted over the whole run, as the harness prints them. Both
+runs passed their targets. Each took about 940 s of CPU.
+
+======  ========  ========  ========  =========  ========  ========
+Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row
+                            merges    trainings  predicts  accesses
+======  ========  ========  ========  =========  ========  ========
+8,192   0.047     15,789    12,080    135,128    176,742   0.351
+4,096   0.010     212,495   2,474     15,030     132,503   0.348
+======  ========  ========  ========  =========  ========  ========
+
+At 8,192 about half of the 270,985 trainings of the run are discarded at the
+tag compare, so the filter holds many lines that own no row. Halving the
+count cuts those false members ninefold, but a bank then holds too few of
+the 16,384 keys of a pass. Most keys are made new again on every pass, new
+keys rise from 15,789 to 212,495, and window coverage falls from 0.047 to
+0.010. The default of 8,192 should therefore be kept. A count that keeps
+the keys of one pass while cutting false members would need larger banks,
+which was not tried. These runs used the earlier queue rule (predicts shed
+below 4 free entries). Under the rule of interface 4.2 more of the miss
+register time goes to false-member predicts, and neither count was measured
+on that RTL.
+
+10.14 Filter clears with accesses in flight
+-------------------------------------------
+
+The filter-clear rule of interface sections 4.3 and 7 was run on revision
+f104b9f, which holds the RTL of the rule, with the model and harness of
+revision 0de762a. Each harness was built with ``make tb BUILD=<build>``, and
+``clear_in_flight`` was run alone from its line in the test list. On
+revision 85cb64f, where the flag is always 0, the test fails at its first
+access (seq 0), whose record carries no flag although the enabling writes of
+the configuration made it due. Every other test fails there in the same way.
+
+The clears of the full-build run and the first record due after each are
+listed below. Cycles are harness cycles.
+
+==================================  ======  =========  ========  ========
+Clear                               Cycle   Accesses   Flag due  Flagged
+                                            in flight  from      record
+==================================  ======  =========  ========  ========
+flush of partition 1                4,627   1          4,628     4,629
+invalidate of partition 1           8,148   2          8,149     8,149
+enable of partition 1 after a       11,654  1          11,656    11,657
+disable
+invalidate after a bus error on     15,639  1          15,640    15,640
+partition 0
+enable of partition 0 after the     16,145  1          16,147    16,148
+bus error
+==================================  ======  =========  ========  ========
+
+At one event per cycle the PC table decides one access a cycle and the skid
+buffer stays empty, so only one or two accesses are in flight at a clear.
+Every one of the 8 PCs decided an access within 64 cycles of each clear
+except the invalidate after the bus error, where partition 0 was still
+disabled. The run shed 217 predicts and 15 new-key trainings.
+
+The test passed on all six builds. The results are listed below.
+
+========  ======  =======  ===================
+Build     Result  CPU (s)  Flagged records
+========  ======  =======  ===================
+full      pass    2.7      6 of 9 clears
+no_mdpf   pass    1.1      6 of 9 clears
+no_thin   pass    0.8      6 of 9 clears
+no_decay  pass    0.8      6 of 9 clears
+no_probe  pass    0.9      6 of 9 clears
+no_vote   pass    1.4      6 of 9 clears
+========  ======  =======  ===================
+
+The four enabling writes of the configuration come before the first access
+and share its flag, so 9 clears give 6 flagged records. The full-build time
+includes the coverage instrumentation.
+
+10.15 Request queue rule
+------------------------
+
+The model follows the queue rule of interface 4.2, under which a predict is
+shed only at a full queue and a training below 2 free entries. A training
+queued by an access whose predict was shed is therefore a divergence. On
+revision f104b9f, which did not yet have the RTL of that rule,
+``shed_slow_memory``, ``drops_rows_off_chip``, ``perf_throughput``,
+``flush_invalidate``, ``bus_error_read`` and ``part_move_unclean`` diverged
+on it within their first 120 events, where a predict was shed below 4 free
+entries and its training was queued. The tests that shed requests were run
+again on the full build of revision 2487cbe, which merges the RTL of the rule
+(``make tb BUILD=full``, each test alone from its line in the test list). The
+results are listed below.
+
+====================  ======  ========  ========  =========  =========
+Test                  Result  Coverage  Shed      Shed       Shed
+                                        predicts  member     new-key
+                                                  trainings  trainings
+====================  ======  ========  ========  =========  =========
+smoke_listwalk        pass    0.560     0         0          0
+listwalk_ctx          pass    0.573     0         0          0
+shed_slow_memory      pass    0.000     3,307     11         4,051
+drops_rows_off_chip   pass    0.000     1,982     0          4,049
+perf_throughput       pass    0.146,    0         0          0
+                              0.136
+clear_in_flight       pass    0.000     67        0          94
+====================  ======  ========  ========  =========  =========
+
+The two coverage figures of ``perf_throughput`` are those of its burst leg
+and its leg at one event per two cycles, and both legs met their targets of
+no drop and no shed. ``shed_slow_memory`` queued 18 trainings against 4,051
+new-key trainings shed, and ``drops_rows_off_chip`` 523 against 4,049, so
+on these cold walks with rows off chip almost no new key is trained and
+neither learns anything within its two passes.

@@ -147,14 +147,21 @@ whether a request is queued or shed.
 ============================= =============================== ==============
 Request                       Queued when                     Otherwise
 ============================= =============================== ==============
-predict                       *f* ≥ 4 and a stamp is free     shed
+predict                       *f* ≥ 1 and a stamp is free     shed
                               (2.7)
-training, member or new key   *f* ≥ 1                         shed
+training, member or new key   *f* ≥ 2, or *f* ≥ 3 when the     shed
+                              predict of the same access was
+                              queued
 ============================= =============================== ==============
 
-A queued predict needs four free entries, so the training of the same
-access still finds three, and the training test needs no input from the
-predict. Shed requests are counted in ``pmu_o.shed_predict``,
+A predict is therefore shed only at a full queue, and the last entry is kept
+for predicts. On the list walk the head of the queue waits for a miss
+register most of the time, and a predict that is queued brings the row that
+the key's own training hits H accesses later. Both training tests are
+compared from the count flops, and ``predict_push`` only selects one of
+them after the filter answer. The 8 entries are flops (about 3,400 bits),
+below the size at which the queue would move to a register-file macro.
+Shed requests are counted in ``pmu_o.shed_predict``,
 ``pmu_o.shed_train`` (member keys) and ``pmu_o.shed_train_new`` (new keys).
 A shed access still enters the history and the key list.
 
@@ -169,6 +176,8 @@ Field             Value
 ================= ==============================================================
 ``idx``           PC entry index, set × 4 + way
 ``seq``           sequence number of the access
+``filter_clear``  1 on the first access decided after one or more filter
+                  clears
 ``sampled``       1 when the access was processed in sampled mode
 ``shed_predict``  1 when the access made a predict and it was shed
 ``shed_train``    1 when the access made a training, of a member or a new key,
@@ -257,6 +266,17 @@ Rotation drops the held insertion of the bank it clears, and ``clear_i``
 drops both. Assertions check that no write meets the read of its word and
 that a held word is valid.
 
+``clear_i`` comes from a flop of wry_csr, set in the cycle after a command
+completes (the cycle of ``obs_walk_done_o``) or after the APB access cycle of
+a write that enables a partition. Because the answer is built after the clear
+of the answer cycle, the access in stage B of the PC table in the clear cycle
+finds the filter empty, and the insertion of the access before it, which is
+applied in that cycle, is lost. The clear thus falls exactly between two
+accesses. The PC table takes the same flop on ``flt_clear_i`` and sets
+``filter_clear`` in the record of the access in stage B, or, when stage B is
+empty, keeps the flag in ``clear_pending_q`` for the next access. Several
+clears before one access set the flag once.
+
 4. Unit tests
 =============
 
@@ -273,14 +293,15 @@ Target           Checks                                                         
 ``unit-evin``    every output on every cycle against a cycle model, order and   5 of 5
                  loss scoring, skid fill and drop, pass-through with ready
                  held high, resets in traffic and the first cycle after them
-``unit-keyflt``  random queries, filter lookups and insertions of any word,     6 of 6
+``unit-keyflt``  random queries, filter lookups and insertions of any word,     7 of 7
                  many of them into the word read in the same cycle, at ROTATE
                  1, 37 and 400; a word filled before its bank was cleared; a
                  key that is its own successor; insertions held behind twelve
                  reads of their word and merged; a held whole-word write over
-                 stale bits; ``clear_i`` with a same-cycle insertion; filter
-                 lookups held off by event queries
-``unit-pctab``   every request, filter insertion, trigger, access record,       25 of 25
+                 stale bits; ``clear_i`` with a same-cycle insertion; a clear
+                 that drops a held insertion, then rotation after exactly
+                 ROTATE insertions; filter lookups held off by event queries
+``unit-pctab``   every request, filter insertion, trigger, access record,       30 of 30
                  stamp, ``pc_state_o``, ``keys_rd_data_o`` and ``ev_ready_o``
                  on every cycle against a model with the rules of 2.4, 2.5
                  and 2.7, at four operating points; long metadata stalls
@@ -289,8 +310,10 @@ Target           Checks                                                         
                  see the insertion of the access just before; new keys found
                  no member before their training; rows held across four or
                  more entries never matching the stamp, and predicts shed for
-                 want of a stamp; one PC back to back with ready never low;
-                 PMU totals
+                 want of a stamp; filter clears at one access per cycle and
+                 with gaps, with clears that drop the insertion of the
+                 access before and several clears before one access; one PC
+                 back to back with ready never low; PMU totals
 ``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
                  two low epochs running, exit at degree 1, the epoch after an
                  exit, decay epoch, clock enables and counter pulses

@@ -195,6 +195,7 @@ void Tb::invariant(unsigned number, const std::string& text) {
 }
 
 void Tb::print_invariants() const {
+  meter_.print();
   static const char* const names[] = {
     "prefetch lines in the rows of the PC's keys",
     "no read older than a write issued before it",
@@ -377,7 +378,10 @@ bool Tb::drain(unsigned quiet_cycles) {
   uint64_t start = edge_;
   uint64_t limit = std::max<uint64_t>(200000, options_.watchdog * 4ull);
   while (!failed()) {
-    if (quiet() && edge_ - last_activity_ >= quiet_cycles) return true;
+    if (quiet() && edge_ - last_activity_ >= quiet_cycles) {
+      meter_.split();
+      return true;
+    }
     if (edge_ - start > limit) {
       fail(strf("drain: no quiet point within %llu cycles (%u reads, %u writes, %u probes outstanding)",
                 (unsigned long long)limit, mem_.reads_outstanding(), mem_.writes_outstanding(),
@@ -460,6 +464,9 @@ void Tb::sample(Sample& s) {
   o.part_off    = t.obs_part_off_o;
   o.walk_done   = t.obs_walk_done_o;
   o.degree      = t.obs_degree_o;
+
+  meter_.sample({t.ev_valid_i && t.ev_ready_o, t.obs_req_o, t.obs_mdc_o, o.acc_valid, o.acc, o.merge_valid,
+                 o.merge});
 }
 
 void Tb::step() {
@@ -583,7 +590,10 @@ void Tb::process(const Sample& s) {
     if (event.type <= 1) {
       if ((s.obs.part_off >> (event.part & 3)) & 1) counts_.filt_disabled++;
       else if (!event.ns && !secure_train_) counts_.filt_secure++;
-      else counts_.access_in++;
+      else {
+        counts_.access_in++;
+        in_flight_.push_back({uint16_t(seq), event.pc});
+      }
       rows_touched_[event.part & 3].insert(spec_row_index(event.line, event.ns, part_size_[event.part & 3]));
     }
   }
@@ -668,6 +678,7 @@ void Tb::process(const Sample& s) {
     unsigned part = error.first;
     uint64_t at   = error.second;
     defer([this, part, at] { lockstep_.bus_error(part, at); });
+    enabled_parts_ &= ~(1u << part);
     status_edge_ = edge_;
     mem_.fence_writes(part, at + 2);
     log(strf("bus error, partition %u", part));
@@ -719,8 +730,17 @@ void Tb::process_records(const Sample& s) {
     if (acc.shed_train) hit("training shed");
     if (acc.sampled) hit("access processed in sampled mode");
     if (keep_processed_) {
-      processed_.push_back({info.line, acc.idx, info.part, info.ns, info.pc, acc.sampled, acc.shed_train});
+      processed_.push_back({info.line, acc.idx, info.part, info.ns, info.pc, acc.sampled, acc.shed_train,
+                            acc.filter_clear, edge_, uint16_t(acc.seq)});
     }
+    if (acc.filter_clear) {
+      counts_.filter_clears++;
+      hit("access after a filter clear");
+    }
+
+    // Accesses ahead of this one that never reached the PC table were dropped
+    while (!in_flight_.empty() && in_flight_.front().seq != acc.seq) in_flight_.pop_front();
+    if (!in_flight_.empty()) in_flight_.pop_front();
   }
 
   if (options_.model_trace && (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid ||
@@ -849,9 +869,22 @@ void Tb::apply_deferred(uint64_t up_to) {
   }
 }
 
+void Tb::note_clear(bool walk, unsigned part, uint64_t edge) {
+  ClearSeen clear{edge, walk, part, unsigned(in_flight_.size()), {}};
+  for (const InFlight& access : in_flight_) clear.pcs.insert(access.pc);
+  clears_seen_.push_back(clear);
+  if (!in_flight_.empty()) hit("filter clear with accesses in flight");
+}
+
 void Tb::complete_walk(unsigned part) {
+  note_clear(true, part, edge_);
   status_edge_ = edge_;
-  defer([this, part] { lockstep_.walk_done(part); });
+  uint64_t at  = edge_;
+
+  // The fence is lifted in the cycle of the pulse, so an event accepted in
+  // that cycle is already an access. The completion therefore goes to the
+  // model ahead of the events of its own edge.
+  deferred_.push_back({edge_ - 1, [this, part, at] { lockstep_.walk_done(part, at); }});
   walks_pending_ &= ~(1u << part);
   walks_done_ |= 1u << part;
   mem_.lift_fence(part);
@@ -964,6 +997,9 @@ void Tb::reset_assert() {
   lockstep_.reset();
   counts_      = Counts();
   shed_new_seen_ = 0;
+  in_flight_.clear();
+  enabled_parts_ = 0;
+  clears_seen_.clear();
   credits_     = int(credit_reload_ = 16);
   sampled_     = false;
   degree_      = 0;
@@ -1058,6 +1094,13 @@ void Tb::write(uint32_t address, uint32_t value) {
     }
   });
   if (result.error) return;
+  if (address >= reg::kPartCfg && address < reg::kPartCfg + 4 * reg::kPartStride &&
+      (address - reg::kPartCfg) % reg::kPartStride == 0) {
+    unsigned part = (address - reg::kPartCfg) / reg::kPartStride;
+    bool     was  = (enabled_parts_ >> part) & 1;
+    if ((value & 1) && !was) note_clear(false, part, at);
+    enabled_parts_ = (value & 1) ? (enabled_parts_ | 1u << part) : (enabled_parts_ & ~(1u << part));
+  }
   if (address == reg::kIssue) {
     unsigned credits = std::clamp<unsigned>(value & 31, 1, 31);
     credit_reload_ = credits;

@@ -24,6 +24,7 @@ module tb_pctab;
   logic            [    PART_W-1:0] pred_done_part;
   logic            [   STAMP_W-1:0] pred_done_stamp;
   logic            [  NUM_PART-1:0] walk_done;
+  logic                             flt_clear;
   logic            [   STAMP_W-1:0] stamp;
   logic                             ev_valid;
   logic                             ev_ready;
@@ -47,6 +48,7 @@ module tb_pctab;
   logic                             obs_valid;
   wry_obs_acc_t                     obs;
   wry_pmu_pctab_t                   pmu;
+  logic            [ REQ_CNT_W-1:0] req_count;
   logic                             pq_ready;
   logic                             pq_member_valid;
   logic                             pq_member;
@@ -60,6 +62,7 @@ module tb_pctab;
       .pred_done_part_i  (pred_done_part),
       .pred_done_stamp_i (pred_done_stamp),
       .walk_done_i       (walk_done),
+      .flt_clear_i       (flt_clear),
       .stamp_o           (stamp),
       .ev_valid_i        (ev_valid),
       .ev_ready_o        (ev_ready),
@@ -72,6 +75,7 @@ module tb_pctab;
       .md_req_valid_o    (req_valid),
       .md_req_ready_i    (req_ready),
       .md_req_o          (req),
+      .req_count_o       (req_count),
       .pc_state_o        (pc_state),
       .keys_rd_idx_i     (keys_idx),
       .keys_rd_data_o    (keys_data),
@@ -89,7 +93,7 @@ module tb_pctab;
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg),
-      .clear_i          (1'b0),
+      .clear_i          (flt_clear),
       .query_valid_i    (fq_valid),
       .query_i          (fq_hash),
       .member_o         (fq_member),
@@ -118,10 +122,10 @@ module tb_pctab;
   // Reference model of the PC table
   // ===========================================================================
   // Shedding rule of the request queue: with f entries free at the start of
-  // a cycle, the predict of the access in the key stage enters when f >= 4
-  // and its training, queued after it, when one entry is still free.
+  // a cycle, the predict of the access in the key stage enters when f >= 1
+  // and its training, queued after it, when two entries are still free.
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned QUEUE_RESERVE = 4;
+  localparam int unsigned TRAIN_RESERVE = 2;
 
   flt_model                       m_flt;
   bit                             m_valid         [PC_ENTRIES];
@@ -176,6 +180,11 @@ module tb_pctab;
   bit                             b_valid;
   wry_event_t                     b_ev;
   int                             m_free;
+  bit                             m_clear_pending;
+  int                             n_clear;
+  int                             n_clear_flag;
+  int                             n_clear_drop_insert;
+  int                             clear_pct;
 
   int                             errors;
   int                             n_events;
@@ -243,6 +252,7 @@ module tb_pctab;
     b_valid        = 1'b0;
     m_free         = QUEUE_DEPTH;
     last_idx       = -1;
+    m_clear_pending = 1'b0;
   endfunction
 
   function automatic bit in_class(bit [LINE_W-1:0] line);
@@ -308,7 +318,7 @@ module tb_pctab;
       kline = m_hist_line[idx][k];
       if (sampled && m_hist_new[idx][k]) n_sampled_train_new++;
       if (sampled && in_class(kline)) n_sampled_train_class++;
-      if (m_free - int'(predict_pushed) >= 1) begin
+      if (m_free - int'(predict_pushed) >= int'(TRAIN_RESERVE)) begin
         r             = '0;
         r.op          = MD_TRAIN;
         r.part        = e.ev.part;
@@ -424,8 +434,8 @@ module tb_pctab;
         if (free) stamp_new = v;
       end
       stamp_ok = !m_due || stamp_new != 0;
-      if (m_free >= int'(QUEUE_RESERVE) && !stamp_ok) n_shed_stamp++;
-      if (m_free >= int'(QUEUE_RESERVE) && stamp_ok) begin
+      if (m_free >= 1 && !stamp_ok) n_shed_stamp++;
+      if (m_free >= 1 && stamp_ok) begin
         if (m_due) begin
           m_stamp = stamp_new;
           m_due   = 1'b0;
@@ -461,6 +471,9 @@ module tb_pctab;
     exp_obs_valid        = 1'b1;
     exp_obs.idx          = PC_IDX_W'(idx);
     exp_obs.seq          = e.seq;
+    exp_obs.filter_clear = m_clear_pending;
+    if (m_clear_pending) n_clear_flag++;
+    m_clear_pending = 1'b0;
     exp_obs.sampled      = sampled;
     exp_obs.shed_predict = shed_predict;
     exp_obs.shed_train   = shed_train;
@@ -531,6 +544,7 @@ module tb_pctab;
     pred_done_part   = '0;
     pred_done_stamp  = '0;
     walk_done        = '0;
+    flt_clear        = 1'b0;
     cfg              = '0;
     cfg.hist         = 4'(hist);
     cfg.sparsity     = 4'(sparsity);
@@ -629,6 +643,10 @@ module tb_pctab;
     sampled_prev = sampled;
 
     m_free = int'(QUEUE_DEPTH) - exp_req.size();
+    if (req_count !== REQ_CNT_W'(exp_req.size())) begin
+      errors++;
+      if (errors < 20) $display("%0t: queue count %0d, expected %0d", $time, req_count, exp_req.size());
+    end
     if (ev_ready !== 1'b1) begin
       errors++;
       n_not_ready++;
@@ -690,6 +708,7 @@ module tb_pctab;
       if (pick >= 0 && issued[pick].part == PART_W'(p)) busy = 1'b1;
       if (!busy) walk_done[p] = 1'b1;
     end
+    flt_clear = !drain && $urandom_range(999) < clear_pct;
     #1;
 
     // Request leaving now, ahead of this cycle's pushes
@@ -721,6 +740,13 @@ module tb_pctab;
       end
     end
     last_access_idx = -1;
+    if (flt_clear) begin
+      if (last_insert_valid) n_clear_drop_insert++;
+      m_flt.clear();
+      last_insert_valid = 1'b0;
+      m_clear_pending   = 1'b1;
+      n_clear++;
+    end
     if (b_valid) model_key_stage(b_ev);
     if (pick >= 0) begin
       m_out[issued[pick].part][issued[pick].stamp]--;
@@ -821,6 +847,7 @@ module tb_pctab;
     stalls          = 0;
     stall_left      = 0;
     stall_permille  = 0;
+    clear_pct       = 0;
     last_access_idx = -1;
     prev_fire_idx   = -1;
     ev_fired        = 1'b0;
@@ -844,8 +871,8 @@ module tb_pctab;
     ready_pct = 20;
     run("backpressure H2 S2 k3", 15000, 2, 2, 3, 40, passed, failed);
 
-    // Long stalls of the metadata cache: predicts are shed first, then
-    // trainings of members and of new keys, and no access waits
+    // Long stalls of the metadata cache: trainings of members and of new
+    // keys are shed first, then predicts, and no access waits
     ready_pct      = 90;
     event_pct      = 60;
     fresh_pct      = 60;
@@ -890,10 +917,12 @@ module tb_pctab;
     check_count("predicts shed for want of a stamp", n_shed_stamp, 10, passed, failed);
     check_count("rows outstanding across four entries checked", n_old_four, 100, passed, failed);
 
-    // One PC at one event per cycle over a small pool with H 1 and S 1, so
-    // an access often meets the line its predecessor inserted a cycle before
+    // One PC over a small pool with H 1 and S 1, so an access often meets the
+    // line its predecessor inserted a cycle before. Every access sends two
+    // requests, so events come at half rate to keep the trainings from the
+    // reserve.
     ready_pct         = 100;
-    event_pct         = 100;
+    event_pct         = 50;
     fresh_pct         = 0;
     same_pc_pct       = 100;
     sampled_pct       = 0;
@@ -905,6 +934,21 @@ module tb_pctab;
     run("insertion seen next cycle H1 S1 k4", 4000, 1, 1, 4, 1, passed, failed);
     check_count("queries that see the insertion of the cycle before",
                 n_insert_next - insert_next_start, 200, passed, failed);
+
+    // Filter clears among accesses at one per cycle and with gaps, so a clear
+    // meets an insertion not yet written and several clears meet one access
+    clear_pct = 20;
+    run("filter clears H1 S1 k4", 6000, 1, 1, 4, 7, passed, failed);
+    event_pct = 30;
+    clear_pct = 150;
+    run("filter clears with gaps H2 S1 k2", 6000, 2, 1, 2, 50, passed, failed);
+    event_pct = 100;
+    clear_pct = 0;
+    check_count("accesses flagged after a clear", n_clear_flag, 100, passed, failed);
+    check_count("clears that drop the insertion of the access before", n_clear_drop_insert, 20,
+                passed, failed);
+    check_count("clears folded into the flag of one access", n_clear - n_clear_flag, 5, passed,
+                failed);
     for (int i = 0; i < LINE_POOL; i++) lines[i] = LINE_W'({$urandom(), $urandom()});
     check_count("new keys not yet inserted found no member", n_new_not_member, 100, passed,
                 failed);
@@ -948,6 +992,8 @@ module tb_pctab;
              n_returned, n_shed_stamp, n_old_checks, n_old_four);
     $display("tb_pctab: %0d allocations, %0d triggers, %0d same-set back to back, %0d stalls",
              n_alloc, n_trig, n_same_pc, stalls);
+    $display("tb_pctab: %0d filter clears, %0d flagged accesses, %0d dropped an insertion",
+             n_clear, n_clear_flag, n_clear_drop_insert);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
