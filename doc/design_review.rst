@@ -11,15 +11,16 @@ cases through it and reported only faults they could show. A second reading of
 the plan and the requirements added the cases of section 3. Every fault is
 kept here with its fix and the test or run that covers it. Sections 5 and 6
 keep the same record for the faults found after the first build, section 7
-for those of an independent review of the RTL, and section 8 for those of the
-review of shedding and new-key withholding.
+for those of an independent review of the RTL, section 8 for those of the
+review of shedding and new-key withholding, and section 10 for those of the
+review of the request queue and filter clear.
 
 The column *Covered by* names a make target with its case, a top-level test
 of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
 Every test named there was read to confirm that it builds the failing case.
 Where no test covers a fault, or a test covers only part of it, the row says
 *not covered* and gives the reason. The runs behind the column are listed in
-section 9.
+section 11.
 
 2. Findings on the plan
 =======================
@@ -533,7 +534,142 @@ No.  Failing case                                 Severity  Fix                 
      defined.
 ==== ============================================ ========= ============================================ ==========================================
 
-10. Runs behind this record
+10. Findings on the request queue and filter clear
+==================================================
+
+The revised sections 2.7, 4.2, 4.3, 6.4 and 7 of the interface datasheet were
+given alone, with the requirements, to a reader who had no part in them. The
+cases below are those it showed, each worked through cycle by cycle. Their
+fixes are proposed for the datasheet and not yet made.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+81   H 4 and S 1, one PC, a loop of cached rows   target    The claim of section 4.2 is removed. The     Not covered, to be written: top
+     on its second pass at one access per cycle,            drain is specified (at most one request per  ``burst_aligned_keys`` (32 cached PCs, H
+     so every access is a key and so was the                cycle into the lookup, none in a cycle a     4, S 4, keys at one index, no shed
+     access H earlier (with H 4 and S 4 the same            row-update write takes the data-array port). allowed) and a ``make unit-pctab`` case at
+     burst comes whenever 32 PCs with cached rows           The queue is sized for 32 accesses of two    S 1 and one access per cycle.
+     reach a key in the same round). Each access            requests each (34 entries with no write
+     pushes a predict and a training and the                cycles), or the first target is listed as
+     lookup takes one request per cycle. In cycle           missed for bursts whose requests exceed the
+     k of the burst the queue holds k − 1 after             lookups by more than six.
+     the pop, the predict makes k, and the
+     training sees the 8 − k entries left. In
+     cycle 7 it sees 1 and is shed, and so is
+     every later one, so 26 of 32 trainings are
+     shed with every row on chip. A row-update
+     write that takes the data-array port sheds
+     them earlier.
+82   First pass of a walk bound by metadata       learning  The reservation returns to trainings. A      Not covered, to be written: top
+     reads, one event per 2 cycles, H 4 and S 4,            predict is shed when fewer than 4 entries    ``shed_read_bound_walk`` (65,536 nodes, 32
+     so a new key every 8 cycles pushes a predict           are free and a training only when none is    PCs, fills of 300 to 400 cycles, two
+     and the new-key training of the key 4                  free. The argument for keeping predicts is   passes) that requires new-key trainings to
+     accesses back. A miss register frees every             removed from section 4.2, which instead      be queued at the admission rate and
+     14 cycles on average and the queue holds 8             states the shed mix on a walk bound by       members to be found on the second pass.
+     requests waiting at admission. Cycle 0, an             metadata reads.
+     admission leaves 7. Cycle 2, the predict
+     takes the last entry and the training sees
+     none free and is shed. Cycle 10, both are
+     shed. Cycle 14, an admission leaves 7. Cycle
+     18, predict kept, training shed. The queue
+     never falls below 7 between two keys, so
+     every training is shed, no key is inserted,
+     and every later pass finds all keys new. The
+     kept predicts read rows that no training
+     uses.
+83   Section 4.2 sheds a predict only when no     ambiguity Section 4.2 names both causes of a shed      Not covered, to be written: top
+     entry is free, while section 5.2 sheds a               predict, the full queue and the rule of 5.2, ``short_sampled_shed`` (``EPOCH_LEN`` 1,
+     predict made after a sampled-mode exit while           and section 7 gives both as legal for the    400-cycle fills) in lockstep, with the
+     a predict of an earlier period is                      predict flag of ``obs_acc``.                 cause of every shed predict checked.
+     outstanding. Predict P1 misses, sampled mode
+     is entered and left within its 400-cycle
+     fill, and the next key's predict P2 meets an
+     empty queue. A design that sheds P2, as 5.2
+     allows, breaks the rule of 4.2, so a model
+     that checks that rule fails a correct
+     design.
+84   The queue holds 8 at the start of cycle c,   ambiguity Section 4.2 states that an entry freed by    Not covered, to be written: a ``make
+     the head enters the lookup in c, and the               the head in a cycle is free for the pushes   unit-pctab`` case at a full queue with a
+     access decided in c pushes a predict and a             of that cycle. Bits 6:3 of ``obs_req_o``     pop in the cycle of the push, and the
+     training. If the freed entry counts, the               give the count at the start of the cycle, a  check of every shed flag in the lockstep
+     predict is kept and the training shed, and             new bit gives the pop, and the model checks  model of every top-level test.
+     if it does not, both are shed. Section 4.2             every shed flag against them.
+     decides neither. ``obs_req_o`` shows the
+     previous cycle without saying whether before
+     or after its pop and pushes, and the model
+     does not follow it, so it accepts either
+     outcome and also a design that sheds a
+     training with 5 entries free.
+85   Section 4.3 counts reset among the clears,   ambiguity Section 7 states that reset sets no flag,    Not covered, to be written: top
+     and the first access decided after a clear             because the model starts from an empty       ``reset_first_access`` (an access in the
+     carries the flag, but section 7 gives the              filter.                                      first cycle after reset, bit 3 compared),
+     cycle only for a command completion and an                                                          in mid-traffic and after an idle reset.
+     enable write. The access accepted in the
+     first cycle after reset may carry bit 3 of
+     ``obs_acc`` or not, and a correct design
+     diverges from a model that chose the other.
+86   Section 7 gives the ``obs_acc`` record in    ambiguity One statement, that the record is given in   Not covered, to be written: top
+     the cycle the PC table has decided the                 the cycle after the decision.                ``clear_in_flight`` (a walk-done clear and
+     access, and also one cycle after the                                                                an enabling write met by an access in
+     decision. An access is decided in the cycle                                                         every cycle around them, flag compared).
+     t of an ``obs_walk_done_o`` pulse. By the
+     first reading its record is given at t,
+     before the first cycle allowed for the flag,
+     and lacks it. By the second it is given at t
+     + 1 and carries it.
+87   Section 4.2 refers to 6.1.1 for the measured ambiguity The reference is deleted, and the figure is  Not covered: a text fix, no test applies.
+     queue load, and the datasheet has no section           given with its run in the verification
+     6.1.1. A measured figure is a result and               document.
+     cannot support a rule of the datasheet.
+88   Nine rows of one set miss in turn. Eight     ambiguity ``obs_mdc_o`` gets a bit for a set with no   Not covered, to be written: a ``make
+     ways hold fills with requests waiting, so              victim, bit 0 keeps its one cause, and bits  unit-mdc`` case of nine misses to one set
+     none can be a victim, and the ninth request            1:0 of ``obs_req_o`` read 0 for an empty     and a full writeback buffer, with
+     is held for a way. The same holds when the             queue, with values 2 and 3 unused.           ``obs_mdc_o`` checked.
+     writeback buffer is full and every way is
+     dirty. None of bits 3:1 of ``obs_mdc_o``
+     applies, so bit 0 is set and reads as a wait
+     behind its own row. Bits 1:0 of
+     ``obs_req_o`` have no value for an empty
+     queue.
+==== ============================================ ========= ============================================ ==========================================
+
+
+The cases below were also worked through and held.
+
+* An insertion by the flagged access itself is counted first in the cleared
+  bank 0, also at ``ROTATE`` 1, where it rotates at once.
+* An insertion by an access decided before the clear and still in flight is
+  lost, while its training still trains the row, and nothing is corrupted.
+* A rotation brought on by an insertion made before the clear, in the cycle
+  of the clear, still leaves bank 0 active with a count of zero.
+* Two clears in one cycle, or a walk-done clear and an enabling write one
+  cycle apart, give one flag or two exactly as the accesses fall.
+* A clear in a cycle with no access flags the next access decided.
+* A refused ``PART_CFG`` write, or one to an enabled partition, clears
+  nothing, and an access of the partition being enabled cannot be decided
+  before the clear, because its events were filtered while it was disabled.
+* A flush with accesses of the partition in the skid buffer lets their
+  insertions land before the clear, and the clear removes them.
+* A new-key training shed while its predict was kept inserts nothing, and
+  the predict ends as a tag miss with no merge.
+* A training is never queued after its own access's predict was shed at a
+  full queue, because that queue leaves no entry.
+* A key that is its own successor is still a non-member at its second
+  access, because it is inserted only at step 4, and a shed training leaves
+  it out of the filter.
+* The accounting of section 3 holds with sheds, and the bound of 24 accesses
+  in flight is unchanged because the PC table never waits.
+* The three invariants of the requirements are untouched by the queue rule
+  and by the clear, because a shed predict gives no merge and a clear moves
+  no row.
+* With every miss register busy, the head waits at admission
+  (``obs_req_o`` bit 2) and the PC table keeps taking one access per cycle.
+* The widths of ``obs_req_o`` (count to 8) and ``obs_mdc_o`` (counts to 16)
+  suffice.
+
+
+11. Runs behind this record
 ===========================
 
 For sections 2 to 6, every unit target named there and ``make model`` were
@@ -578,3 +714,6 @@ lockstep with the reference model, and no completed run diverged from it.
 ``WB_DISCARD``. Figures are listed with the tests in
 *Wryneck-PF Top-Level Verification*, section 10.6. ``make test`` was
 not run for these rows.
+
+Nothing was run for section 10. Its rows name the tests still to be
+written.
