@@ -230,6 +230,7 @@ struct Model::Impl {
 
   struct RowState {
     Row committed;
+    bool dirty = false;                // changed since its content last reached DRAM
     std::deque<PendingTrain> pending;
     const Row& latest() const { return pending.empty() ? committed : pending.back().result.row; }
   };
@@ -962,6 +963,7 @@ struct Model::Impl {
       fence_rows[part].emplace(ri, state.committed);
     }
     state.committed = t.result.row;
+    if (t.result.outcome == kUpdWritten) state.dirty = true;
 
     // Throttle counts of the open epoch
     if (t.result.outcome != kUpdDiscarded) {
@@ -1708,7 +1710,12 @@ struct Model::Impl {
       verdict = note(Verdict::fail(format("row write %u:0x%x expected %s, seen %s", part, index,
                                           expected->str().c_str(), data.str().c_str())));
     }
-    if (applied) dram[addr] = data;
+    // A write of older data, such as a buffered eviction of a row trained
+    // again since, leaves the row dirty
+    if (applied) {
+      dram[addr] = data;
+      if (data == state.committed) state.dirty = false;
+    }
     return verdict;
   }
 
@@ -1735,20 +1742,15 @@ struct Model::Impl {
     }
 
     // Unreported trainings and predicts of the partition were fenced. An
-    // invalidate discards every row whose trained state never reached DRAM,
-    // whether it was cached or waiting in the writeback buffer.
+    // invalidate discards every dirty row, cached or in the writeback buffer.
+    // A row trained back to its DRAM content is still dirty and counted.
     Verdict verdict = Verdict::pass();
     for (auto& entry : rows) {
       if ((entry.first >> 32) != part) continue;
       RowState& state = entry.second;
       for (const PendingTrain& t : state.pending) unindex(t.part, t.seq, entry.first);
       state.pending.clear();
-      if (kind == kWalkInvalidate) {
-        uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
-        auto mem = dram.find(row_addr(part, index));
-        Row stored = mem == dram.end() ? Row() : mem->second;
-        if (stored != state.committed) ++pmu[kPmuWbDiscard];
-      }
+      if (kind == kWalkInvalidate && state.dirty) ++pmu[kPmuWbDiscard];
       if (kind == kWalkFlush && !follow) {
         uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
         auto mem = dram.find(row_addr(part, index));

@@ -458,7 +458,7 @@ class Model {
   // the model knows it exactly at this point; the others return 0.
   // WB_DISCARD is known only with no bus error since the last reset or
   // counter clear and no invalidate in progress, because a failed write
-  // leaves a row that differs from DRAM without being discarded.
+  // leaves a row dirty without being discarded.
   uint32_t pmu(unsigned n) const;
   bool pmu_known(unsigned n) const;
 
