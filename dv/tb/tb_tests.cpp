@@ -1201,16 +1201,24 @@ int test_invalidate(Tb& tb, const Options& o) {
 // Flush and invalidate with trainings outstanding, then learning again
 // =============================================================================
 
-// A flush in pass 3 and an invalidate in pass 5, each written once trainings
-// are waiting on slow fills. The completion clears the filter, so the next
-// pass makes its keys new again and the one after it must predict as well as
-// before the command. That fails when the fence leaves filter members with
-// untrained rows.
+// A flush and then an invalidate, each written once trainings are waiting on
+// slow fills. The completion clears the filter, so the keys are made new again
+// over the next trace pass and the pass after that must predict as well as the
+// last whole pass before the write. That fails when the fence leaves filter
+// members with untrained rows.
+//
+// The judged pass is counted from the pass of the completion, because the
+// wait for four trainings can carry the write late into a pass, and the pass
+// after a late completion is then still mostly relearning. The invalidate is
+// written only after the judged pass of the flush, to keep its own relearning
+// out of that pass. Passes are read from the accesses processed, since the
+// trace generator runs up to kLookahead accesses ahead of them.
 int test_relearn(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
-  if (trace->passes() < 7) {
-    tb.fail("relearn needs a trace of at least 7 passes");
+  const unsigned passes = trace->passes();
+  if (passes < 8) {
+    tb.fail("relearn needs a trace of at least 8 passes");
     return 1;
   }
   tb.reset();
@@ -1219,22 +1227,35 @@ int test_relearn(Tb& tb, const Options& o) {
   tb.set_trace(trace.get());
 
   struct Command {
-    unsigned    pass;
     unsigned    kind;
     const char* name;
-    size_t      pending;
+    unsigned    written   = 0;
+    unsigned    completed = 0;
+    size_t      pending   = 0;
   };
-  Command commands[] = {{3, 1, "flush", 0}, {5, 2, "invalidate", 0}};
+  Command commands[] = {{1, "flush"}, {2, "invalidate"}};
   const unsigned part = 0;
+
+  // Flush and invalidate, one after the other
+  unsigned earliest = 3;
   for (Command& command : commands) {
     if (tb.failed()) break;
-    tb.stop_at(command.pass - 1);
+    if (earliest + 2 > passes) {
+      tb.flag(strf("the %s cannot be judged, as its earliest pass %u leaves no second pass after it in a %u-pass "
+                   "trace",
+                   command.name, earliest, passes));
+      break;
+    }
+    tb.stop_at(earliest - 1);
     run_traffic(tb);
     tb.stop_at(0);
     run_events(tb, 1000);
-    wait_until(tb, [&] { return tb.lockstep().trainings_pending() >= 4; }, 100000, "four trainings outstanding");
+    // Rows are mostly cached once relearned, so four trainings can take
+    // several passes to line up
+    wait_until(tb, [&] { return tb.lockstep().trainings_pending() >= 4; }, 250000, "four trainings outstanding");
     if (tb.failed()) break;
     command.pending = tb.lockstep().trainings_pending();
+    command.written = unsigned(tb.passes().size());
     tb.hold_part(part, true);
     tb.expect_walk(part);
     tb.write(reg::kCmd, part | command.kind << 2);
@@ -1243,32 +1264,48 @@ int test_relearn(Tb& tb, const Options& o) {
     tb.clear_walks_done();
     tb.write(reg::kIrqStatus, 1u << part);
     tb.hold_part(part, false);
+
+    // Pass of the first access processed after the release
+    uint64_t processed = tb.counts().processed;
+    wait_until(tb, [&] { return tb.counts().processed > processed || tb.traffic_done(); }, 100000,
+               "an access after the " + std::string(command.name));
+    if (tb.failed()) break;
+    command.completed = unsigned(tb.passes().size());
+    earliest = command.completed + 3;
   }
   run_traffic(tb);
   finish_run(tb);
   print_common(tb);
   print_passes(tb);
 
-  // Coverage of the second pass after each command against the pass before it
+  // Coverage of the second pass after each completion against the last whole
+  // pass before the write
   const auto& counts = tb.passes();
   auto coverage = [&](unsigned pass) {
     const Tb::PassCounts& c = counts[pass - 1];
     return ratio(double(c.useful), double(c.useful + c.misses));
   };
   for (const Command& command : commands) {
-    if (tb.failed() || counts.size() < command.pass + 2) break;
-    double before = coverage(command.pass - 1);
-    double next   = coverage(command.pass + 1);
-    double after  = coverage(command.pass + 2);
-    printf("check  %s in pass %u with %zu trainings outstanding: coverage %.3f in pass %u, %.3f in pass %u, %.3f "
-           "in pass %u\n",
-           command.name, command.pass, command.pending, before, command.pass - 1, next, command.pass + 1, after,
-           command.pass + 2);
-    if (before <= 0) {
-      tb.flag(strf("pass %u before the %s learned nothing", command.pass - 1, command.name));
-    } else if (after < 0.5 * before) {
-      tb.flag(strf("pass %u after the %s reached coverage %.3f, under half of the %.3f before it", command.pass + 2,
-                   command.name, after, before));
+    if (tb.failed() || !command.completed) break;
+    unsigned before = command.written - 1;
+    unsigned judged = command.completed + 2;
+    if (judged > counts.size()) {
+      tb.flag(strf("the %s completed in pass %u, so pass %u is judged, past the %zu passes run", command.name,
+                   command.completed, judged, counts.size()));
+      break;
+    }
+    double ahead = coverage(before);
+    double next  = coverage(command.completed + 1);
+    double after = coverage(judged);
+    printf("check  %s written in pass %u with %zu trainings outstanding, completed in pass %u: coverage %.3f in "
+           "pass %u, %.3f in pass %u, %.3f in pass %u\n",
+           command.name, command.written, command.pending, command.completed, ahead, before, next,
+           command.completed + 1, after, judged);
+    if (ahead <= 0) {
+      tb.flag(strf("pass %u before the %s learned nothing", before, command.name));
+    } else if (after < 0.5 * ahead) {
+      tb.flag(strf("pass %u after the %s reached coverage %.3f, under half of the %.3f before it", judged,
+                   command.name, after, ahead));
     }
   }
   return 0;
