@@ -403,12 +403,17 @@ the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the three filter counters and
 The model predicts counters 0 to 12, 24 to 38 and 44 to 50, and each is
 compared with it. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
 model, which knows whether the shed training was of a new key.
-``WB_DISCARD`` is predicted as the number of rows of the partition whose
-trained state differs from DRAM when an invalidate completes, so a row is
-counted once whether it was cached or waited in the writeback buffer. It is
-not compared after a bus error or while an invalidate is in progress, because
-a write answered with an error leaves a row that differs from DRAM without
-being discarded. Counters 13 to 23 and 39 to 43 depend on the cache contents
+``WB_DISCARD`` is predicted from a dirty flag that the model keeps for each
+row. A training that changes the row sets it, and a completed write whose data
+equal the row's current content clears it. A write of older data, such as a
+buffered eviction of a row that was trained again in the meantime, leaves the
+flag set. The count is the number of dirty rows of the partition when an
+invalidate completes, so a row is counted once whether it was cached or
+waited in the writeback buffer. A row that later trainings brought back to
+its DRAM content is still dirty and is counted, as interface section 4.6
+requires. The counter is not compared after a bus error or while an
+invalidate is in progress, because a write answered with an error leaves a
+row dirty without being discarded. Counters 13 to 23 and 39 to 43 depend on the cache contents
 and memory timing and are not compared with the model. Every run prints the
 names of the counters compared and of those that were not.
 
@@ -531,12 +536,12 @@ invalidate_errors      main     invalidate of partition 0 at one event per
                                 error comes during the walk
 alias_burst_k4         main     aliased stream at k 4, l 4 in bursts, a line in
                                 both the trigger and merge batch of one access
-relearn_after_fence    main     a flush in pass 3 and an invalidate in pass 5 of
-                                a walk with 300 to 400-cycle memory, each
+relearn_after_fence    main     a flush from pass 3 and an invalidate of an
+                                14-pass walk with 300 to 400-cycle memory, each
                                 written with at least four trainings
-                                outstanding, and the second pass after each
-                                must reach half the coverage of the pass
-                                before it
+                                outstanding. The second pass after the pass of
+                                each completion must reach half the coverage
+                                of the last pass before the write
 self_successor_slow    main     self-successor walk at H 4 and S 4 with
                                 400-cycle fills
 part_move_mdpf         main     partition 0 disabled just after a metadata
@@ -1392,3 +1397,60 @@ rows and counters as the model expects, not that the path was taken. A
 cover point in ``wry_mdc`` on the discard would settle it. The test also
 passed on a ``no_probe`` harness and was not run on the other reduced
 builds.
+
+10.13 Dirty rows and relearning after a fence
+---------------------------------------------
+
+A row becomes dirty when a training changes it in any bit, and it stays dirty
+until its current content is written to memory (interface section 4.6). The
+model used to count in ``WB_DISCARD`` only the rows whose content differed
+from DRAM at the invalidate. A row trained three times after its last
+write-back and brought back to its DRAM content by the last of them was
+therefore counted by the design and not by the model, and
+``relearn_after_fence`` read 872 against 871 on the full, ``no_decay`` and
+``no_thin`` builds. The model now keeps a dirty flag per row as described in
+section 4.4.
+
+On ``no_probe`` the coverage check of ``relearn_after_fence`` failed because
+it judged a fixed pass. The flush is written once four trainings are
+outstanding, which on that build happened only late in pass 4, and it
+completed at the end of that pass. Pass 5 was then the pass in which the keys
+were made new again (coverage 0.255) and pass 6 reached 0.761, against 0.742
+in pass 3. The relearning itself behaved as on the full build, so this was a
+fault of the check and not of the design. The test now judges the second pass
+after the pass of each completion against the last whole pass before the
+write, and it writes the invalidate only after the judged pass of the flush.
+The original schedule also judged the flush on the pass that held the
+invalidate. The walk was lengthened from 7 to 14 passes to hold both
+commands, and the wait for four trainings from 100,000 to 250,000 cycles,
+because they line up rarely once the rows are cached again.
+
+The runs below were made on harnesses built from this revision. Each line
+gives the pass in which each command was written and completed, the coverage
+of the pass before the write and of the judged pass, and ``WB_DISCARD``,
+which the model matched in every run.
+
+==========  ======================  ======================  ===========  ======
+Build       Flush written,          Invalidate written,     WB_DISCARD   Result
+            completed, coverage     completed, coverage
+==========  ======================  ======================  ===========  ======
+full        3, 3, 0.684 to 0.707    7, 7, 0.670 to 0.702    869          pass
+no_probe    4, 4, 0.742 to 0.761    9, 9, 0.720 to 0.756    865          pass
+==========  ======================  ======================  ===========  ======
+
+On the full build the tests that read ``WB_DISCARD`` or write rows under an
+invalidate were run with the new model, and all passed. The counter is
+compared with the model in ``invalidate_order``, ``flush_invalidate`` and
+``part_move_unclean``, and is not compared in ``invalidate_errors``,
+``bus_error_read`` and ``bus_error_write``, which meet bus errors.
+
+==================  ===========  ======
+Test                WB_DISCARD   Result
+==================  ===========  ======
+invalidate_order    873          pass
+flush_invalidate    263          pass
+part_move_unclean   734          pass
+invalidate_errors   912          pass
+bus_error_read      52           pass
+bus_error_write     587          pass
+==================  ===========  ======
