@@ -1413,8 +1413,9 @@ section 4.4.
 
 On ``no_probe`` the coverage check of ``relearn_after_fence`` failed because
 it judged a fixed pass. The flush is written once four trainings are
-outstanding, which on that build happened only late in pass 4, and it
-completed at the end of that pass. Pass 5 was then the pass in which the keys
+outstanding, which on that build happened only after 1,787 of the 4,096
+accesses of pass 4, and the rest of that pass was held until it completed.
+Pass 5 was then the pass in which the keys
 were made new again (coverage 0.255) and pass 6 reached 0.761, against 0.742
 in pass 3. The relearning itself behaved as on the full build, so this was a
 fault of the check and not of the design. The test now judges the second pass
