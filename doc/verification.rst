@@ -1385,22 +1385,24 @@ Every one of the 8 PCs decided an access within 64 cycles of each clear
 except the invalidate after the bus error, where partition 0 was still
 disabled. The run shed 217 predicts and 15 new-key trainings.
 
-The test passed on all six builds. The results are listed below.
+The test passed on all six builds of f104b9f. After the RTL of the queue
+rule of 10.12 was merged (revision 2487cbe), it was run again on the full
+and ``no_mdpf`` builds only, for want of time. The results are listed below.
 
-========  ======  =======  ===================
-Build     Result  CPU (s)  Flagged records
-========  ======  =======  ===================
-full      pass    2.7      6 of 9 clears
-no_mdpf   pass    1.1      6 of 9 clears
-no_thin   pass    0.8      6 of 9 clears
-no_decay  pass    0.8      6 of 9 clears
-no_probe  pass    0.9      6 of 9 clears
-no_vote   pass    1.4      6 of 9 clears
-========  ======  =======  ===================
+========  =======  =======  =======
+Build     f104b9f  CPU (s)  2487cbe
+========  =======  =======  =======
+full      pass     2.7      pass
+no_mdpf   pass     1.1      pass
+no_thin   pass     0.8      not run
+no_decay  pass     0.8      not run
+no_probe  pass     0.9      not run
+no_vote   pass     1.4      not run
+========  =======  =======  =======
 
-The four enabling writes of the configuration come before the first access
-and share its flag, so 9 clears give 6 flagged records. The full-build time
-includes the coverage instrumentation.
+In every run 6 of the 9 clears were taken by a flagged record, because the
+four enabling writes of the configuration come before the first access and
+share its flag. The full-build time includes the coverage instrumentation.
 
 10.12 Request queue rule
 ------------------------
