@@ -1339,17 +1339,39 @@ Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row
 4,096   0.010     212,495   2,474     15,030     132,503   0.348
 ======  ========  ========  ========  =========  ========  ========
 
-At 8,192 about half of the 270,985 trainings of the run are discarded at the
-tag compare, so the filter holds many lines that own no row. Halving the
-count cuts those false members ninefold, but a bank then holds too few of
-the 16,384 keys of a pass. Most keys are made new again on every pass, new
-keys rise from 15,789 to 212,495, and window coverage falls from 0.047 to
-0.010. The default of 8,192 should therefore be kept. A count that keeps
-the keys of one pass while cutting false members would need larger banks,
-which was not tried. These runs used the earlier queue rule (predicts shed
-below 4 free entries). Under the rule of interface 4.2 more of the miss
-register time goes to false-member predicts, and neither count was measured
-on that RTL.
+On revision 85cb64f, about half of the 270,985 trainings at 8,192 are
+discarded at the tag compare, so the filter holds many lines that own no
+row. Halving the count cuts those false members ninefold, but a bank then
+holds too few of the 16,384 keys of a pass, new keys rise from 15,789 to
+212,495, and window coverage falls from 0.047 to 0.010. That revision sheds
+predicts below 4 free queue entries.
+
+Both counts were run again on revision 2487cbe, which has the queue rule of
+interface 4.2, with the same command on a full harness built without the
+coverage instrumentation (``make tb BUILD=full OUT=build/nocov
+TB_COVER=``), which does not change the figures. The columns are counted
+as in the table above, and metadata bytes per demand byte are those of the
+window. The results are listed below.
+
+======  ========  ========  ========  =========  ========  ========  ========
+Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row       Metadata
+                            merges    trainings  predicts  accesses  bytes
+======  ========  ========  ========  =========  ========  ========  ========
+8,192   0.202     31,228    64,979    40,835     73,517    0.335     0.295
+4,096   0.275     181,568   36,496    13,637     31,070    0.523     0.355
+======  ========  ========  ========  =========  ========  ========  ========
+
+Under this queue rule the predicts are kept, so a false member costs a DRAM
+read of a row that is then discarded. At 4,096 the tag-miss merges of the
+window fall by 44% and window coverage rises from 0.202 to 0.275. Row
+accesses per event rise to 0.523 and metadata bytes per demand byte to
+0.355, both within their targets (1.0 and 0.40), though the second with a
+margin of 0.045. Each run took about 240 s of CPU.
+
+On the RTL with the queue rule of interface 4.2, the default should
+therefore be changed to 4,096. The only workload that rotates its filter is
+the ``perf_listwalk`` walk, so the recommendation rests on that one walk,
+and ``cold_start`` and the other long runs were not measured at 4,096.
 
 10.11 Filter clears with accesses in flight
 -------------------------------------------
