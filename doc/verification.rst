@@ -1409,7 +1409,8 @@ disabled. The run shed 217 predicts and 15 new-key trainings.
 
 The test passed on all six builds of f104b9f. After the RTL of the queue
 rule of 10.12 was merged (revision 2487cbe), it was run again on the full,
-``no_mdpf`` and ``no_thin`` builds, and the others were not reached in time. The results are listed below.
+``no_mdpf``, ``no_thin`` and ``no_decay`` builds, and the others were not
+reached in time. The results are listed below.
 
 ========  =======  =======  =======
 Build     f104b9f  CPU (s)  2487cbe
@@ -1417,7 +1418,7 @@ Build     f104b9f  CPU (s)  2487cbe
 full      pass     2.7      pass
 no_mdpf   pass     1.1      pass
 no_thin   pass     0.8      pass
-no_decay  pass     0.8      not run
+no_decay  pass     0.8      pass
 no_probe  pass     0.9      not run
 no_vote   pass     1.4      not run
 ========  =======  =======  =======
