@@ -47,10 +47,14 @@ ASAP7 SRAM and register-file macros when `WRY_ASAP7_MACROS` is defined.
 * 64-entry 4-way PC table with a 16-access history ring, key list and
   sparsity-based key sampling through a two-bank Bloom filter with rotation.
   A new key enters the filter only when its training is queued, H accesses
-  later. The PC table never waits for the metadata cache. Every predict and
-  training that finds too little room in the 8-entry request queue is shed
-  and counted by kind, and a shed new-key training inserts nothing, so no
-  line becomes a member without its row.
+  later. The PC table never waits for the metadata cache. Requests pass
+  through an 8-entry queue whose last entry is kept for predicts, so a walk
+  bound by metadata reads keeps the predicts of trained keys. A training is
+  shed below two free entries and a predict only at a full queue, each
+  counted by kind, and a shed new-key training inserts nothing, so no line
+  becomes a member without its row. A filter clear takes effect at the key
+  decision, between two accesses in event order, and the access record
+  marks the first access that sees it.
 * 1,024-row 8-way metadata cache with tag-before-data lookup, key tags and a
   live flag in the tag array (a key that does not own its row costs no data
   read), 16 MSHRs, a 32-entry replay queue, an 8-entry writeback buffer with
@@ -97,7 +101,8 @@ make lint elab test coverage formal mutants
 
 `make test` runs the unit tests and the top-level tests in lockstep with the
 reference model on all six builds. The full build runs every test of
-`dv/tests/cases/top_tests.txt` except `cold_start`. Each reduced build runs
+`dv/tests/cases/top_tests.txt` except `cold_start` and `listwalk_k4_l4`.
+Each reduced build runs
 the smoke suite, the tests of its own feature and one in three of the other
 main tests, so every main test runs on the full build and on at least one
 reduced build (`doc/verification.rst` section 5.1). The last line counts the
@@ -118,7 +123,7 @@ The targets below are also available.
 | `make coverage` | line and branch coverage of `rtl/` and the plan's cover points, from the full-build runs of `make test` (`doc/coverage.rst`) | yes |
 | `make formal` | SymbiYosys proofs of the metadata cache (`doc/formal.rst`) | yes |
 | `make mutants` | the planted test faults of `dv/mutants/mutants.tsv`, with eqy proofs of the equivalent ones (`doc/mutants.rst`) | yes |
-| `make test-all` | every top-level test, `cold_start` included, on all six builds, with the unit tests | no, required before a release |
+| `make test-all` | every top-level test, `cold_start` and `listwalk_k4_l4` included, on all six builds, with the unit tests | no, required before a release |
 | `make model` | Murphi models of the metadata ordering (Debian package rumur) | no |
 | `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of the top, a unit or a synthesis wrapper | no |
 | `make pnr` | OpenROAD layout of the units, one at a time, with routed timing at both corners | no |
@@ -148,10 +153,10 @@ whose no-drop rule comes from the review record (`doc/design_review.rst`).
 |---|---|---|---|
 | Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds | `make test` (`perf_throughput`) |
 | Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds | `make test` (`perf_throughput`) |
-| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,418 sheds | `make test` (`drops_rows_off_chip`) |
+| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test` (`drops_rows_off_chip`) |
 | Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.351 | `make test` (`perf_listwalk`) |
-| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 32.9% | `make test` (`perf_listwalk`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.339 | `make test` (`perf_listwalk`) |
+| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test` (`perf_listwalk`) |
 | Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test` (`perf_throttle`, `throttle_mid_epoch`) |
 | Throttle saving | data-array accesses cut at least 8 times in sampled mode | 14.9 times | `make test` (`perf_throttle`) |
 | Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
@@ -163,25 +168,52 @@ previous one). The test fails unless that window is processed entirely in
 full mode and issues prefetches in every pass. The prefetch figures of some
 workloads are listed below, measured over whole runs, except for the
 `perf_listwalk` window. The last column gives the coverage of the same test
-at revision ce04f16, before new keys were withheld. `cold_start` runs under
-`make test-all`, and its figure comes from a run of the same harness.
+before the request queue kept its last entry for predicts. `cold_start` runs
+under `make test-all`, and its figure comes from a run of the same harness.
 
-| Test | Workload | Coverage | Accuracy | Lateness | Sheds | Coverage at ce04f16 |
+| Test | Workload | Coverage | Accuracy | Lateness | Sheds | Coverage before |
 |---|---|---|---|---|---|---|
-| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.560 | 0.846 | 0.699 | 0 | |
-| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.573 | 0.889 | 0.703 | 0 | 0.574 |
-| `tree_search` | binary tree lookups | 0.507 | 0.442 | 0.443 | 0 | 0.504 |
-| `hash_chain` | hash chains | 0.485 | 0.393 | 0.477 | 0 | 0.487 |
-| `aliased` | lines followed by different lines per predecessor | 0.664 | 0.753 | 0.709 | 0 | 0.665 |
-| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.207 | 0.975 | 0.569 | 13,060 | 0.180 |
-| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.049 | 0.993 | 0.705 | 227,448 | 0.180 |
+| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.560 | 0.846 | 0.699 | 0 | 0.560 |
+| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.573 | 0.889 | 0.703 | 0 | 0.573 |
+| `tree_search` | binary tree lookups | 0.507 | 0.442 | 0.443 | 0 | 0.507 |
+| `hash_chain` | hash chains | 0.485 | 0.393 | 0.477 | 0 | 0.485 |
+| `aliased` | lines followed by different lines per predecessor | 0.664 | 0.753 | 0.709 | 0 | 0.664 |
+| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.224 | 0.973 | 0.565 | 11,980 | 0.207 |
+| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.204 | 0.988 | 0.713 | 231,230 | 0.049 |
+| `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.048 | 0.993 | 0.577 | | |
 
 Coverage is the share of demand misses and prefetched hits that were
 prefetched hits, accuracy the share of prefetched lines used, and lateness
-the share of used prefetches still in flight at the demand. Three of the four
-short workloads are within 0.003 below their ce04f16 figures, which is within
-the run-to-run change of a one-line change of timing, and none of them shed a
-request.
+the share of used prefetches still in flight at the demand. The
+`listwalk_k4_l4` run was made on the RTL before the queue change, where the
+same walk at the default batch and degree measured 0.049, 0.993 and 0.705.
+
+The `perf_listwalk` walk is bound by the 16 miss registers. In its window the
+miss registers are busy 15.75 of 16 on average, predicts hold 57.8 and
+trainings 6.6 register-cycles per access, false-member predicts about 30 of
+those, and 99.6% of issued predicts miss the metadata cache. The bound of
+the datasheet (section 6.1.1) allows a coverage of about 0.23 on this walk,
+and the measured 0.204 is 0.89 of it. The request queue averages 6.8 of 8
+entries there, while in the burst leg of `perf_throughput` its peak per burst
+stays at 6 or below and nothing is shed. The figures come from the `meter`
+lines that every perf run prints.
+
+Lateness on list walks follows from the workload and is not a fault. Under
+dependent timing a PC issues its next access only once its previous one has
+completed, so its accesses arrive about one miss latency apart. At the
+default batch size and degree (k 2, l 2) a batch covers the next two
+accesses of its PC, so the prefetch of the next line is issued less than
+one miss latency before its demand, and most used prefetches are still in
+flight when the demand arrives. At k 4 and l 4 (`listwalk_k4_l4`) lateness
+falls from 0.705 to 0.577 at the same accuracy, and coverage does not rise
+because the walk is bound by the metadata reads.
+
+The filter rotation count was measured at 8,192 and 4,096 insertions
+(`doc/verification.rst` section 10.13). The four short workloads never
+rotate and give the same figures at both. On the `perf_listwalk` window,
+4,096 cut the false members ninefold but made most keys new again on every
+pass, and coverage fell from 0.047 to 0.010, so the default of 8,192 is
+kept. Those two runs were made on the RTL before the queue change.
 
 `make coverage` on the full-build runs of `make test` measured 99.4% of the
 lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
