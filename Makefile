@@ -141,5 +141,22 @@ GATE_NETLIST = $(if $(filter $(TOP),$(DESIGN)),$(OUT)/syn/$(TOP)/$(TOP).v,\
 gate:
 	scripts/gate.py $(DESIGN) $(GATE_NETLIST) $(OUT)/gate
 
+# -----------------------------------------------------------------------------
+# Top-level test of a top netlist against the model, outside CI
+# -----------------------------------------------------------------------------
+# The harness, model and test list are taken from GATE_REVISION, which must be
+# the commit the netlist was synthesized from. GATE_UNITS adds unit netlists to
+# a top whose units are black boxes, and the units not given run as RTL.
+NETLIST       ?= $(GATE_NETLIST)
+GATE_REVISION ?= HEAD
+GATE_TEST     ?= smoke_listwalk
+GATE_UNITS    ?=
+GATE_JOBS     ?= 2
+
+.PHONY: gate-test
+gate-test:
+	dv/gate/gate_test.py --netlist $(NETLIST) --revision $(GATE_REVISION) --test $(GATE_TEST) \
+	  $(addprefix --unit ,$(GATE_UNITS)) --jobs $(GATE_JOBS) --out $(OUT)/gate/test
+
 clean:
 	rm -rf $(OUT) obj_dir
