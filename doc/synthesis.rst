@@ -654,8 +654,11 @@ size parameter, because every array size is a package constant of
 ``wry_pkg``. ``wry_rowupd``, ``wry_pctab``, ``wry_pfq``, ``wry_mdc``,
 ``wry_rank`` and ``wry_combine`` can therefore be laid out only at full size.
 
-9. Gate-level check
-===================
+9. Gate-level checks
+====================
+
+9.1 Reset check
+---------------
 
 ``make gate DESIGN=<unit>`` simulates the netlist of ``make synth
 DESIGN=<unit>`` in Icarus Verilog with the Verilog models of the ASAP7 cells.
@@ -697,6 +700,74 @@ Netlist           Cells  Control outputs  Unknown  Result
 ``wry_combine``                                    not run alone
 ``wry_top``     553,746               22        0  pass
 ===============  ======  ===============  =======  =======
+
+@RESET@
+
+9.2 Test against the model
+--------------------------
+
+``make gate-test`` runs one test of ``dv/tests/cases/top_tests.txt`` on a top
+netlist in Verilator, in lockstep with the reference model, with the C++
+harness of the RTL tests. The netlist keeps the port names and widths of
+``wry_top``, with packed structures as plain vectors, so the harness links to
+it unchanged. The test passes when the harness exits with status 0 and its
+last result line is ``result PASS``. A divergence from the model, an
+assertion of an RTL unit, a crash, a build error or a run longer than 7,200 s
+fails it. The variables below select the run.
+
+=================  ==================  =====================================
+Variable           Default             Use
+=================  ==================  =====================================
+``NETLIST``        ``GATE_NETLIST``    netlist holding ``wry_top``
+``GATE_REVISION``  ``HEAD``            commit the netlist was synthesized from
+``GATE_TEST``      ``smoke_listwalk``  test of the list
+``GATE_UNITS``     (none)              unit netlists added to a top netlist
+                                       whose units are black boxes
+``GATE_JOBS``      2                   Verilator and compiler jobs
+=================  ==================  =====================================
+
+The harness, the model, the RTL and the test list are exported from
+``GATE_REVISION`` into ``build/gate/test/tree``, because the observation
+records of the top change between revisions. The ports of the netlist top
+are compared with those of the RTL top of that revision, elaborated by slang,
+and any difference in name, direction or width stops the run. For example,
+the 25-bit ``obs_acc_o`` of 0f57725 does not match the 26-bit record of the
+next revision.
+
+The ASAP7 Verilog models are built on UDP tables, which Verilator does not
+read. The combinational cells are therefore written by Yosys from the RVT TT
+Liberty files at every run, and the flops and the clock gate are modelled in
+``dv/gate/wry_gate_cells.v`` after the ff and latch groups of the same
+library. The RAM macros use ``syn/wry_macro_models.v``, in which unknown read
+data becomes a random value under ``--x-assign unique``. A cell or macro of
+the netlist without a model stops the run. Every flop and every macro word
+starts at a random value (``+verilator+rand+reset+2``), and the harness
+applies the reset of the RTL tests.
+
+Every unit netlist is verilated alone into a static library with a wrapper
+module (``verilator --lib-create``), up to ``GATE_JOBS`` units at a time, and
+the glue logic of ``wry_top`` is verilated with the harness around the
+wrappers. A library is kept while its netlist, the cell models and the
+options are unchanged, so the units can be built as their netlists appear and
+only the last ones are left once the top run ends. Verilator verilated the
+glue, ``wry_pctab`` and ``wry_mdc`` in one piece (140,682 instances, the
+other units in RTL) in 1,177 s, which did not scale to the whole netlist in
+the time available. A library runs its unit model on every change of its
+inputs and on every clock edge, so a combinational path through several units
+settles in the scheduling loop of the harness.
+
+A unit missing from the netlists runs as the RTL of ``GATE_REVISION``. The
+parameters that the top netlist sets on an RTL unit are kept where its module
+header declares them. This allows the flow to run on the netlist of a top run
+whose large units are still being mapped, for example:
+
+.. code-block:: sh
+
+   make gate-test DESIGN=wry_top GATE_REVISION=0f57725 \
+     NETLIST=$SYN/wry_top/results/asap7/wry_top/base/1_2_yosys.v \
+     GATE_UNITS="$SYN/wry_pctab/results/asap7/wry_pctab/base/1_2_yosys.v"
+
+@TEST@
 
 10. Not run
 ===========

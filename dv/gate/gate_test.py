@@ -3,6 +3,8 @@
 # gate_test.py : top-level test of a netlist against the model
 # =============================================================================
 import argparse
+import concurrent.futures
+import hashlib
 import json
 import os
 import re
@@ -21,6 +23,9 @@ LIBERTY = ["asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz", "asap7sc7p5t_INVBUF_RVT_T
            "asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz", "asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz"]
 TREE_PATHS = ["rtl", "dv/tb", "dv/model", "dv/tests/cases"]
 PLUSARGS = ["+verilator+rand+reset+2"]
+LIBRARY_PREFIX = "gate_"
+VERILATOR_FLAGS = ["--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                   "-Wno-MULTIDRIVEN"]
 
 
 def fail(message):
@@ -197,34 +202,49 @@ def header_parameters(path):
 
 
 def edit_glue(text, gate, rtl_files):
-    """Drops the parameters of instances built as netlists, which have none,
-    and those that RTL units declare only as local parameters."""
+    """Points the instances of unit netlists at their library wrappers, which
+    take no parameters, and keeps only the parameters that an RTL unit
+    declares in its module header."""
     lines = text.split("\n")
     result = []
     number = 0
     while number < len(lines):
         line = lines[number]
-        opening = re.match(r"^(\s*)(\w+) #\($", line)
-        if not opening:
+        opening = re.match(r"^(\s*)(\w+) #\($", line) or re.match(r"^(\s*)(\w+) (\S+) \($", line)
+        if not opening or opening.group(2) not in set(gate) | set(rtl_files):
             result.append(line)
             number += 1
             continue
-        indent, kind = opening.groups()
+        indent, kind = opening.group(1), opening.group(2)
         block = []
-        number += 1
-        while not re.match(r"^\s*\) \S+ \($", lines[number]):
-            block.append(lines[number])
+        if line.endswith("#("):
             number += 1
-        instance = lines[number].split()[1]
+            while not re.match(r"^\s*\) \S+ \($", lines[number]):
+                block.append(lines[number])
+                number += 1
+        instance = lines[number].split()[-2]
         number += 1
-        keep = [] if kind in gate else [entry for entry in block if
-                                        re.match(r"\s*\.(\w+)", entry).group(1) in rtl_files[kind]]
+        if kind in gate:
+            result.append(f"{indent}{LIBRARY_PREFIX}{kind} {instance} (")
+            continue
+        keep = [entry.rstrip().rstrip(",") for entry in block
+                if re.match(r"\s*\.(\w+)", entry).group(1) in rtl_files[kind]]
         if keep:
-            keep = [entry.rstrip().rstrip(",") for entry in keep]
             result += [f"{indent}{kind} #(", ",\n".join(keep), f"{indent}) {instance} ("]
         else:
             result.append(f"{indent}{kind} {instance} (")
     return "\n".join(result)
+
+
+def split_modules(text):
+    """Module name to its text, for a netlist of several modules."""
+    result = {}
+    for match in MODULE.finditer(text):
+        end = re.compile(r"^endmodule\b.*$", re.M).search(text, match.start())
+        if not end:
+            fail(f"module {match.group(1)} has no endmodule")
+        result[match.group(1)] = text[match.start():end.end()] + "\n"
+    return result
 
 
 # =============================================================================
@@ -252,6 +272,48 @@ def cell_models(flow_home, out):
 
 
 # =============================================================================
+# Unit libraries
+# =============================================================================
+def build_library(unit, text, models, out, jobs, opt):
+    """Verilates one unit netlist into a static library and its wrapper
+    module. A library whose netlist, models and options are unchanged is kept,
+    so the units can be built one by one as their netlists appear."""
+    folder = out / unit
+    name = LIBRARY_PREFIX + unit
+    library = folder / "obj" / f"lib{name}.a"
+    wrapper = folder / "obj" / f"{name}.sv"
+    figures = folder / "figures.txt"
+    key = hashlib.sha256(text.encode())
+    for path in models:
+        key.update(path.read_bytes())
+    key.update(" ".join(VERILATOR_FLAGS + [opt]).encode())
+    stamp = folder / "key.txt"
+    if stamp.is_file() and stamp.read_text() == key.hexdigest() and library.is_file() and figures.is_file():
+        return unit, library, wrapper, figures.read_text().strip() + " (built earlier)", None
+
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    netlist = folder / f"{unit}.v"
+    netlist.write_text(text)
+    log = folder / "build.log"
+    verilate = ["verilator", "--cc", "--lib-create", name, "--top-module", unit, "-Mdir", folder / "obj"]
+    code, wall, cpu, memory = measured(verilate + VERILATOR_FLAGS + [netlist] + models, log)
+    if code != 0:
+        return unit, None, None, "", f"verilator failed on {unit}, see {log}"
+    compile_run = ["make", "-j", str(jobs), "-C", folder / "obj", "-f", f"V{unit}.mk", f"lib{name}.a",
+                   f"OPT_FAST={opt}", "OPT_SLOW=-O0", f"OPT_GLOBAL={opt}", "VM_PARALLEL_BUILDS=1"]
+    code, compile_wall, compile_cpu, compile_memory = measured(compile_run, log)
+    if code != 0 or not library.is_file():
+        return unit, None, None, "", f"{unit} library did not compile, see {log}"
+    result = (f"verilated in {wall:.0f} s, compiled in {compile_wall:.0f} s, {cpu + compile_cpu:.0f} s CPU, "
+              f"{max(memory, compile_memory):.0f} MB")
+    figures.write_text(result + "\n")
+    stamp.write_text(key.hexdigest())
+    return unit, library, wrapper, result, None
+
+
+# =============================================================================
 # Main
 # =============================================================================
 def main():
@@ -262,8 +324,12 @@ def main():
     parser.add_argument("--test", default="smoke_listwalk")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--opt", default="-O1", help="C++ optimization of the harness and design")
+    parser.add_argument("--opt", default="-O1", help="C++ optimization of the harness and the glue")
+    # gcc takes about seven times as long on the netlist code at -O1, so the
+    # unit libraries are built without optimization
+    parser.add_argument("--unit-opt", default="-O0", help="C++ optimization of the unit libraries")
     parser.add_argument("--timeout", type=int, default=7200, help="seconds the test may run")
+    parser.add_argument("--build-only", action="store_true", help="build the unit libraries and stop")
     args = parser.parse_args()
 
     flow_home = os.environ.get("FLOW_HOME")
@@ -284,57 +350,72 @@ def main():
     say(f"revision {commit}, test {args.test}: {' '.join(arguments)}")
 
     # Netlists and the units left in RTL
-    top_text = args.netlist.read_text()
-    defined = modules_of(top_text)
-    if TOP not in defined:
+    texts = split_modules(args.netlist.read_text())
+    if TOP not in texts:
         fail(f"no module {TOP} in {args.netlist}")
     for path in args.unit:
-        unit_modules = modules_of(path.read_text())
-        clash = set(unit_modules) & set(defined)
+        unit_texts = split_modules(path.read_text())
+        clash = set(unit_texts) & set(texts)
         if clash:
             fail(f"{path} defines {', '.join(sorted(clash))} again")
-        defined.update(unit_modules)
+        texts.update(unit_texts)
+    defined = {name: modules_of(text)[name] for name, text in texts.items()}
     rtl_list = [tree / line for line in (tree / "rtl/wry.f").read_text().split()]
     rtl_by_module = {path.stem: path for path in rtl_list}
     units = sorted(kind for kind in defined[TOP] if kind in rtl_by_module)
     gate_units = [unit for unit in units if unit in defined]
     rtl_units = [unit for unit in units if unit not in defined]
+    for unit in gate_units:
+        nested = sorted(defined[unit] & set(defined))
+        if nested:
+            fail(f"{unit} is not flat, it holds {', '.join(nested)}")
     say(f"gate-level: {TOP} glue{''.join(' ' + unit for unit in gate_units)}")
     say(f"RTL: {' '.join(rtl_units) if rtl_units else 'none'}")
 
-    check_ports(netlist_ports(top_text), rtl_ports(tree, out))
+    check_ports(netlist_ports(texts[TOP]), rtl_ports(tree, out))
     say("ports of the netlist match the RTL of the revision")
-
-    design = out / "design.v"
-    rtl_params = {unit: header_parameters(rtl_by_module[unit]) for unit in rtl_units}
-    design.write_text(edit_glue(top_text, set(gate_units), rtl_params))
-    rtl_files = []
-    if rtl_units:
-        rtl_files = [path for path in rtl_list if path.stem != TOP and path.stem not in defined]
 
     # Every cell must have a model
     comb = cell_models(flow_home, out)
+    models = [ROOT / "dv/gate/wry_gate_cells.v", ROOT / "syn/wry_macro_models.v", comb]
     cells = set()
     for name in defined:
         cells |= defined[name]
     cells -= set(defined) | set(rtl_by_module)
-    own = [ROOT / "dv/gate/wry_gate_cells.v", ROOT / "syn/wry_macro_models.v"]
     modelled = set()
-    for path in own + [comb]:
+    for path in models:
         modelled |= set(MODULE.findall(path.read_text()))
     missing = sorted(cells - modelled)
     if missing:
         fail(f"no simulation model of {', '.join(missing)}")
-    counts = {}
-    for match in re.finditer(r"^\s+(\w+)\s+\\?\S+\s+\($", top_text, re.M):
-        counts[match.group(1)] = counts.get(match.group(1), 0) + 1
-    for path in args.unit:
-        for match in re.finditer(r"^\s+(\w+)\s+\\?\S+\s+\($", path.read_text(), re.M):
-            counts[match.group(1)] = counts.get(match.group(1), 0) + 1
-    cell_count = sum(count for kind, count in counts.items() if kind in cells)
-    say(f"{cell_count} cell and macro instances of {len(cells)} types")
+    instances = sum(len(re.findall(r"^\s+(?:\w+)\s+\\?\S+\s+\($", texts[name], re.M)) for name in
+                    [TOP] + gate_units)
+    say(f"{instances} instances of {len(cells)} cell and macro types")
 
-    # Verilate
+    # One library per unit netlist, the largest first
+    order = sorted(gate_units, key=lambda unit: -len(texts[unit]))
+    workers = max(1, min(args.jobs, len(order)))
+    libraries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = [pool.submit(build_library, unit, texts[unit], models, out / "lib",
+                               max(1, args.jobs // workers), args.unit_opt) for unit in order]
+        for future in concurrent.futures.as_completed(futures):
+            unit, library, wrapper, figures, error = future.result()
+            if error:
+                fail(error)
+            libraries[unit] = (library, wrapper)
+            say(f"{unit}: {figures}")
+    if args.build_only:
+        say("unit libraries built")
+        return
+
+    # Harness around the glue, the RTL units and the unit libraries
+    design = out / "design.v"
+    rtl_params = {unit: header_parameters(rtl_by_module[unit]) for unit in rtl_units}
+    design.write_text(edit_glue(texts[TOP], set(gate_units), rtl_params))
+    rtl_files = []
+    if rtl_units:
+        rtl_files = [path for path in rtl_list if path.stem != TOP and path.stem not in defined]
     sources = [tree / "dv/tb" / name for name in sorted(os.listdir(tree / "dv/tb")) if name.endswith(".cpp")]
     sources += [tree / "dv/model" / name for name in sorted(os.listdir(tree / "dv/model"))
                 if name.endswith(".cpp") and not re.search(r"_(test|selftest|main)\.cpp$", name)]
@@ -342,23 +423,20 @@ def main():
     if obj.exists():
         shutil.rmtree(obj)
     cflags = f"-std=c++17 -I{tree / 'dv/tb'} -I{tree / 'dv/model'} -DTB_BUILD=\\\"full\\\""
-    verilate = ["verilator", "--cc", "--exe", "--assert", "--x-assign", "unique", "--x-initial", "unique",
-                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN", "-j", str(args.jobs),
-                "-I" + str(tree / "rtl"), "--top-module", TOP, "-Mdir", obj, "-o", "wry_tb", "-CFLAGS", cflags]
-    verilate += [str(path) for path in rtl_files] + [design] + args.unit + own + [comb] + sources
+    verilate = ["verilator", "--cc", "--exe", "--assert", "-j", str(args.jobs), "-I" + str(tree / "rtl"),
+                "--top-module", TOP, "-Mdir", obj, "-o", "wry_tb", "-CFLAGS", cflags] + VERILATOR_FLAGS
+    verilate += rtl_files + [design] + models + [libraries[unit][1] for unit in gate_units]
+    verilate += sources + [libraries[unit][0] for unit in gate_units]
     code, wall, cpu, memory = measured(verilate, log)
     if code != 0:
         fail(f"verilator failed, see {log}")
-    say(f"verilated in {wall:.0f} s, {cpu:.0f} s CPU, {memory:.0f} MB")
-    verilate_wall, verilate_memory = wall, memory
-
     compile_run = ["make", "-j", str(args.jobs), "-C", obj, "-f", "Vwry_top.mk", f"OPT_FAST={args.opt}",
                    "OPT_SLOW=-O0", f"OPT_GLOBAL={args.opt}", "VM_PARALLEL_BUILDS=1"]
-    code, wall, cpu, memory = measured(compile_run, log)
+    code, compile_wall, compile_cpu, compile_memory = measured(compile_run, log)
     if code != 0 or not (obj / "wry_tb").is_file():
         fail(f"the harness did not compile, see {log}")
-    say(f"compiled in {wall:.0f} s, {cpu:.0f} s CPU, {memory:.0f} MB in the largest process")
-    say(f"build {verilate_wall + wall:.0f} s, peak {max(verilate_memory, memory):.0f} MB in one process")
+    say(f"harness verilated in {wall:.0f} s, compiled in {compile_wall:.0f} s, {cpu + compile_cpu:.0f} s CPU, "
+        f"{max(memory, compile_memory):.0f} MB")
 
     # Run
     run_log = out / f"{args.test}.log"

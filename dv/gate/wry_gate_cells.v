@@ -50,6 +50,14 @@ module DFFHQNx3_ASAP7_75t_R (
   always @(posedge CLK) QN <= ~D;
 endmodule
 
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+  always @(posedge CLK) Q <= D;
+endmodule
+
 // -----------------------------------------------------------------------------
 // Clock gate
 // -----------------------------------------------------------------------------

@@ -123,6 +123,7 @@ The targets below are also available.
 | `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of the top, a unit or a synthesis wrapper | no |
 | `make pnr` | OpenROAD layout of the units, one at a time, with routed timing at both corners | no |
 | `make gate DESIGN=<unit>` | a synthesized netlist started from X in Icarus, failing on any unknown control output after reset | no |
+| `make gate-test NETLIST=<file> GATE_REVISION=<commit>` | one top-level test (`smoke_listwalk` by default) on a top netlist in Verilator, in lockstep with the reference model | no |
 
 `.ci/run` runs lint and elab, then test, formal and mutants at the same time,
 then coverage. On a clean clone of this revision (less the last documentation
