@@ -701,8 +701,6 @@ Netlist           Cells  Control outputs  Unknown  Result
 ``wry_top``     553,746               22        0  pass
 ===============  ======  ===============  =======  =======
 
-@RESET@
-
 9.2 Test against the model
 --------------------------
 
@@ -767,7 +765,25 @@ whose large units are still being mapped, for example:
      NETLIST=$SYN/wry_top/results/asap7/wry_top/base/1_2_yosys.v \
      GATE_UNITS="$SYN/wry_pctab/results/asap7/wry_pctab/base/1_2_yosys.v"
 
-@TEST@
+The runs below were made on the netlists of the top run of revision 0f57725,
+with the harness, model and RTL of that revision, on the shared build machine
+at a load average near 28. Each ran ``smoke_listwalk`` (2,048-node list walk
+of 4 PCs through a 16 KB L2, seed 1) to its end. The units not listed as
+gate-level ran as RTL. Build time is the wall time of the unit libraries and
+the harness, and memory is the peak resident size of the largest process.
+
+===  ===================================  =========  =========  ===========  =========  ======
+Run  Gate-level                           Instances  Build      Memory       Test       Result
+===  ===================================  =========  =========  ===========  =========  ======
+1    glue, ``wry_pctab``                     53,622     586 s     1,607 MB       29 s  pass
+2    glue, ``wry_pctab``, ``wry_mdc``       140,682   1,615 s     3,790 MB       43 s  pass
+===  ===================================  =========  =========  ===========  =========  ======
+
+Every run took 152,238 cycles. Run 1 was built in one piece, before the
+libraries were used, and run 2 built its libraries at ``-O1``. As a check of
+the flow, run 1 was built again with the ``AO21x1`` model changed from an AND
+to an OR of ``A1`` and ``A2``, and the test failed at cycle 155 with a model
+divergence on the ``obs_acc`` record.
 
 10. Not run
 ===========
