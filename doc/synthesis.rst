@@ -777,10 +777,14 @@ Run  Gate-level                           Instances  Build      Memory       Tes
 ===  ===================================  =========  =========  ===========  =========  ======
 1    glue, ``wry_pctab``                     53,622     586 s     1,607 MB       29 s  pass
 2    glue, ``wry_pctab``, ``wry_mdc``       140,682   1,615 s     3,790 MB       43 s  pass
+3    glue and every unit except             313,290   1,854 s     1,839 MB      657 s  pass
+     ``wry_rank`` and ``wry_combine``
 ===  ===================================  =========  =========  ===========  =========  ======
 
 Every run took 152,238 cycles. Run 1 was built in one piece, before the
-libraries were used, and run 2 built its libraries at ``-O1``. As a check of
+libraries were used, and run 2 built its libraries at ``-O1``. The build
+time of run 3 is the sum over its nine libraries, built one after another
+at ``-O0`` as their netlists appeared, and its harness. As a check of
 the flow, run 1 was built again with the ``AO21x1`` model changed from an AND
 to an OR of ``A1`` and ``A2``, and the test failed at cycle 155 with a model
 divergence on the ``obs_acc`` record.

@@ -37,7 +37,7 @@ def say(message):
     print(f"gate-test: {message}", flush=True)
 
 
-def measured(command, log, cwd=None, timeout=None, env=None):
+def measured(command, log, timeout=None):
     """Runs a command into a log and returns its status, wall time, CPU time
     and the peak resident memory of its largest process in MB."""
     start = time.time()
@@ -45,8 +45,7 @@ def measured(command, log, cwd=None, timeout=None, env=None):
     with open(log, "a", encoding="utf-8") as handle:
         handle.write("$ " + " ".join(shlex.quote(str(part)) for part in command) + "\n")
         handle.flush()
-        process = subprocess.Popen([str(part) for part in command], stdout=handle, stderr=subprocess.STDOUT,
-                                   cwd=cwd, env=env)
+        process = subprocess.Popen([str(part) for part in command], stdout=handle, stderr=subprocess.STDOUT)
         timer = None
         if timeout:
             timer = threading.Timer(timeout, lambda: (timed_out.set(), process.kill()))
