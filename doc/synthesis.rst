@@ -747,10 +747,11 @@ module (``verilator --lib-create``), up to ``GATE_JOBS`` units at a time, and
 the glue logic of ``wry_top`` is verilated with the harness around the
 wrappers. A library is kept while its netlist, the cell models and the
 options are unchanged, so the units can be built as their netlists appear and
-only the last ones are left once the top run ends. Verilator verilated the
-glue, ``wry_pctab`` and ``wry_mdc`` in one piece (140,682 instances, the
-other units in RTL) in 1,177 s, which did not scale to the whole netlist in
-the time available. A library runs its unit model on every change of its
+only the last ones are left once the top run ends. The whole netlist is not
+verilated in one piece, because the time grows faster than the netlist. With
+the other units in RTL, the glue and ``wry_pctab`` (53,622 instances) took
+115 s, and the glue, ``wry_pctab`` and ``wry_mdc`` (140,682 instances) took
+1,177 s and 3.1 GB. A library runs its unit model on every change of its
 inputs and on every clock edge, so a combinational path through several units
 settles in the scheduling loop of the harness.
 
