@@ -762,8 +762,11 @@ the ones that count for timing. The differences by unit are:
 format and the eight history steps, which also fix its five stages, so it
 keeps its full size of 44,110 cells and is laid out as it is.
 
-9. Gate-level check
-===================
+9. Gate-level checks
+====================
+
+9.1 Reset check
+---------------
 
 ``make gate DESIGN=<unit>`` simulates the netlist of ``make synth
 DESIGN=<unit>`` in Icarus Verilog with the Verilog models of the ASAP7 cells.
@@ -805,6 +808,95 @@ Netlist           Cells  Control outputs  Unknown  Result
 ``wry_combine``                                    not run alone
 ``wry_top``     553,746               22        0  pass
 ===============  ======  ===============  =======  =======
+
+9.2 Test against the model
+--------------------------
+
+``make gate-test`` runs one test of ``dv/tests/cases/top_tests.txt`` on a top
+netlist in Verilator, in lockstep with the reference model, with the C++
+harness of the RTL tests. The netlist keeps the port names and widths of
+``wry_top``, with packed structures as plain vectors, so the harness links to
+it unchanged. The test passes when the harness exits with status 0 and its
+last result line is ``result PASS``. A divergence from the model, an
+assertion of an RTL unit, a crash, a build error or a run longer than 7,200 s
+fails it. The variables below select the run.
+
+=================  ==================  =====================================
+Variable           Default             Use
+=================  ==================  =====================================
+``NETLIST``        ``GATE_NETLIST``    netlist holding ``wry_top``
+``GATE_REVISION``  ``HEAD``            commit the netlist was synthesized from
+``GATE_TEST``      ``smoke_listwalk``  test of the list
+``GATE_UNITS``     (none)              unit netlists added to a top netlist
+                                       whose units are black boxes
+``GATE_JOBS``      2                   Verilator and compiler jobs
+=================  ==================  =====================================
+
+The harness, the model, the RTL and the test list are exported from
+``GATE_REVISION`` into ``build/gate/test/tree``, because the observation
+records of the top change between revisions. The ports of the netlist top
+are compared with those of the RTL top of that revision, elaborated by slang,
+and any difference in name, direction or width stops the run. For example,
+the 25-bit ``obs_acc_o`` of 0f57725 does not match the 26-bit record of the
+next revision.
+
+The ASAP7 Verilog models are built on UDP tables, which Verilator does not
+read. The combinational cells are therefore written by Yosys from the RVT TT
+Liberty files at every run, and the flops and the clock gate are modelled in
+``dv/gate/wry_gate_cells.v`` after the ff and latch groups of the same
+library. The RAM macros use ``syn/wry_macro_models.v``, in which unknown read
+data becomes a random value under ``--x-assign unique``. A cell or macro of
+the netlist without a model stops the run. Every flop and every macro word
+starts at a random value (``+verilator+rand+reset+2``), and the harness
+applies the reset of the RTL tests.
+
+Every unit netlist is verilated alone into a static library with a wrapper
+module (``verilator --lib-create``), up to ``GATE_JOBS`` units at a time, and
+the glue logic of ``wry_top`` is verilated with the harness around the
+wrappers. A library is kept while its netlist, the cell models and the
+options are unchanged, so the units can be built as their netlists appear and
+only the last ones are left once the top run ends. The whole netlist is not
+verilated in one piece, because the time grows faster than the netlist. With
+the other units in RTL, the glue and ``wry_pctab`` (53,622 instances) took
+115 s, and the glue, ``wry_pctab`` and ``wry_mdc`` (140,682 instances) took
+1,177 s and 3.1 GB. A library runs its unit model on every change of its
+inputs and on every clock edge, so a combinational path through several units
+settles in the scheduling loop of the harness.
+
+A unit missing from the netlists runs as the RTL of ``GATE_REVISION``. The
+parameters that the top netlist sets on an RTL unit are kept where its module
+header declares them. This allows the flow to run on the netlist of a top run
+whose large units are still being mapped, for example:
+
+.. code-block:: sh
+
+   make gate-test DESIGN=wry_top GATE_REVISION=0f57725 \
+     NETLIST=$SYN/wry_top/results/asap7/wry_top/base/1_2_yosys.v \
+     GATE_UNITS="$SYN/wry_pctab/results/asap7/wry_pctab/base/1_2_yosys.v"
+
+The runs below were made on the netlists of the top run of revision 0f57725,
+with the harness, model and RTL of that revision, on the shared build machine
+at a load average near 28. Each ran ``smoke_listwalk`` (2,048-node list walk
+of 4 PCs through a 16 KB L2, seed 1) to its end. The units not listed as
+gate-level ran as RTL. Build time is the wall time of the unit libraries and
+the harness, and memory is the peak resident size of the largest process.
+
+===  ===================================  =========  =========  ===========  =========  ======
+Run  Gate-level                           Instances  Build      Memory       Test       Result
+===  ===================================  =========  =========  ===========  =========  ======
+1    glue, ``wry_pctab``                     53,622     586 s     1,607 MB       29 s  pass
+2    glue, ``wry_pctab``, ``wry_mdc``       140,682   1,615 s     3,790 MB       43 s  pass
+3    glue and every unit except             313,290   1,854 s     1,839 MB      657 s  pass
+     ``wry_rank`` and ``wry_combine``
+===  ===================================  =========  =========  ===========  =========  ======
+
+Every run took 152,238 cycles. Run 1 was built in one piece, before the
+libraries were used, and run 2 built its libraries at ``-O1``. The build
+time of run 3 is the sum over its nine libraries, built one after another
+at ``-O0`` as their netlists appeared, and its harness. As a check of
+the flow, run 1 was built again with the ``AO21x1`` model changed from an AND
+to an OR of ``A1`` and ``A2``, and the test failed at cycle 155 with a model
+divergence on the ``obs_acc`` record.
 
 10. Not run
 ===========
