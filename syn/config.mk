@@ -49,3 +49,9 @@ export ADDER_MAP_FILE :=
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
+
+# Timing repair
+# Hold is repaired to 20 ps above zero after clock tree synthesis and global
+# routing, because detailed routing still moves short paths at the fast corner
+# after the last repair (wry_thr lost 1.8 ps of a zero-margin repair).
+export HOLD_SLACK_MARGIN ?= 20
