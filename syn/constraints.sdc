@@ -13,10 +13,17 @@ set out_min      50
 create_clock -name clk -period $clk_period [get_ports -quiet {clk_i clk_gated_i}]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set_input_delay  -max $in_max  -clock clk [all_inputs -no_clocks]
-set_input_delay  -min $in_min  -clock clk [all_inputs -no_clocks]
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+# Port delays are measured from the clock pin of one flop rather than from the
+# clock port. With ideal clocks the two are the same. After clock tree
+# synthesis the neighbouring units see the same insertion delay, and measuring
+# from the port would demand that delay as extra hold on every input path.
+set reference_pin [lindex [all_registers -clock clk -clock_pins -edge_triggered] 0]
+set reference     [expr {[llength $reference_pin] ? [list -reference_pin $reference_pin] : {}}]
+
+set_input_delay  -max $in_max  -clock clk {*}$reference [all_inputs -no_clocks]
+set_input_delay  -min $in_min  -clock clk {*}$reference [all_inputs -no_clocks]
+set_output_delay -max $out_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $out_min -clock clk {*}$reference [all_outputs]
 
 # The reset is asynchronous and released through the internal synchronizer.
 set reset_port [get_ports -quiet rst_ni]
