@@ -14,6 +14,14 @@ root="$(cd "$(dirname "$0")/.." && pwd)"
 export TMPDIR=/tmp
 start=$SECONDS
 
+# The revision is read before the flow, since the checkout may move on during
+# a run of an hour or more.
+if [ -n "${WRY_REVISION:-}" ]; then
+  revision=$WRY_REVISION
+else
+  revision=$(git -C "$root" describe --always --dirty 2>/dev/null || echo unknown)
+fi
+
 fail() {
   echo "pnr: $design: $*" >&2
   exit 1
@@ -61,9 +69,4 @@ WRY_ODB="$results/6_final.odb" WRY_SDC="$results/6_final.sdc" \
   openroad -no_init -no_splash -exit "$root/syn/pnr_sta.tcl" > "$out/sta_pnr.log" 2>&1 ||
   fail "routed timing failed, see $out/sta_pnr.log"
 
-if [ -n "${WRY_REVISION:-}" ]; then
-  revision=$WRY_REVISION
-else
-  revision=$(git -C "$root" describe --always --dirty 2>/dev/null || echo unknown)
-fi
 printf 'revision %s\nwall_s %d\n' "$revision" $((SECONDS - start)) > "$out/run.txt"

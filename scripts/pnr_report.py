@@ -6,11 +6,12 @@ import re
 import sys
 from pathlib import Path
 
-RESULT_KEYS = ["routed", "cells", "macros", "area_um2",
+RESULT_KEYS = ["routed", "unrouted", "cells", "macros", "area_um2",
                "WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]
 RUN_KEYS = ["revision", "wall_s"]
 DRC_LINE = re.compile(r"\s*(violation type:|srcs:|bbox|congestion|comment|id:)")
 NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?$")
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)")
 
 
 def read_pairs(path, prefix, keys):
@@ -43,8 +44,21 @@ def drc_count(path):
     return count
 
 
+def progress(base, unit):
+    logs = sorted((base / "logs" / "asap7" / unit / "base").glob("[0-9]_*.log"))
+    if not logs:
+        return "not started"
+    step = logs[-1].stem.removesuffix(".tmp")
+    counts = ROUTE_VIOLATIONS.findall(logs[-1].read_text(errors="replace"))
+    if counts:
+        return f"not finished, in {step} at {counts[-1]} violations"
+    return f"not finished, in {step}"
+
+
 def unit_row(outdir, unit):
     base = outdir / unit
+    if not (base / "run.txt").is_file():
+        raise ValueError(progress(base, unit))
     run = read_pairs(base / "run.txt", "", RUN_KEYS)
     result = read_pairs(base / "sta_pnr.log", "wry_result ", RESULT_KEYS)
     for key in RESULT_KEYS:
@@ -53,8 +67,8 @@ def unit_row(outdir, unit):
     drc = drc_count(base / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
 
     problems = []
-    if result["routed"] != "1":
-        problems.append("unrouted nets")
+    if result["routed"] != "1" or result["unrouted"] != "0":
+        problems.append(f"{result['unrouted']} unrouted nets")
     if drc:
         problems.append(f"{drc} DRC violations")
     for key in ["WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]:
@@ -62,7 +76,7 @@ def unit_row(outdir, unit):
             problems.append(f"negative {key}")
     row = [unit, run["revision"], result["cells"], result["macros"], result["area_um2"],
            result["WC_setup_ps"], result["WC_hold_ps"], result["BC_setup_ps"],
-           result["BC_hold_ps"], str(drc), run["wall_s"]]
+           result["BC_hold_ps"], str(drc), result["unrouted"], run["wall_s"]]
     return row, problems
 
 
@@ -71,15 +85,15 @@ def main():
         sys.exit("usage: pnr_report.py OUTDIR UNIT...")
     outdir = Path(sys.argv[1])
     header = ["unit", "revision", "cells", "macros", "area_um2", "WC_setup", "WC_hold",
-              "BC_setup", "BC_hold", "drc", "wall_s"]
-    line = "{:<12} {:>10} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>7}  {}"
+              "BC_setup", "BC_hold", "drc", "unrouted", "wall_s"]
+    line = "{:<12} {:>10} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7}  {}"
     print(line.format(*header, "result"))
     failed = 0
     for unit in sys.argv[2:]:
         try:
             row, problems = unit_row(outdir, unit)
         except ValueError as error:
-            print(line.format(unit, *["-"] * 10, f"FAIL {error}"))
+            print(line.format(unit, *["-"] * 11, f"FAIL {error}"))
             failed += 1
             continue
         failed += bool(problems)

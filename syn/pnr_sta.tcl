@@ -36,6 +36,22 @@ foreach inst [$block getInsts] {
 }
 
 # -----------------------------------------------------------------------------
+# Unrouted nets
+# -----------------------------------------------------------------------------
+# A signal net with two or more terminals and no wire is unrouted.
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set terms [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  set wire [$net getWire]
+  if {$terms >= 2 && ($wire eq "NULL" || $wire eq "")} {
+    incr unrouted
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Worst slack by corner
 # -----------------------------------------------------------------------------
 proc worst {delay corner} {
@@ -54,6 +70,7 @@ foreach corner {WC BC} {
 
 puts ""
 puts "wry_result routed [expr {[design_is_routed] ? 1 : 0}]"
+puts "wry_result unrouted $unrouted"
 puts "wry_result cells $cells"
 puts "wry_result macros $macros"
 puts [format "wry_result area_um2 %.1f" $area]
