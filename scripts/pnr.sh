@@ -69,4 +69,5 @@ WRY_ODB="$results/6_final.odb" WRY_SDC="$results/6_final.sdc" \
   openroad -no_init -no_splash -exit "$root/syn/pnr_sta.tcl" > "$out/sta_pnr.log" 2>&1 ||
   fail "routed timing failed, see $out/sta_pnr.log"
 
-printf 'revision %s\nwall_s %d\n' "$revision" $((SECONDS - start)) > "$out/run.txt"
+printf 'revision %s\nsize %s\nwall_s %d\n' "$revision" "${WRY_SIZE:-full}" $((SECONDS - start)) \
+  > "$out/run.txt"

@@ -8,7 +8,7 @@ from pathlib import Path
 
 RESULT_KEYS = ["routed", "unrouted", "cells", "macros", "area_um2",
                "WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]
-RUN_KEYS = ["revision", "wall_s"]
+RUN_KEYS = ["revision", "size", "wall_s"]
 DRC_LINE = re.compile(r"\s*(violation type:|srcs:|bbox|congestion|comment|id:)")
 NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?$")
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)")
@@ -74,8 +74,8 @@ def unit_row(outdir, unit):
     for key in ["WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]:
         if float(result[key]) < 0:
             problems.append(f"negative {key}")
-    row = [unit, run["revision"], result["cells"], result["macros"], result["area_um2"],
-           result["WC_setup_ps"], result["WC_hold_ps"], result["BC_setup_ps"],
+    row = [unit, run["revision"], run["size"], result["cells"], result["macros"],
+           result["area_um2"], result["WC_setup_ps"], result["WC_hold_ps"], result["BC_setup_ps"],
            result["BC_hold_ps"], str(drc), result["unrouted"], run["wall_s"]]
     return row, problems
 
@@ -84,16 +84,16 @@ def main():
     if len(sys.argv) < 3:
         sys.exit("usage: pnr_report.py OUTDIR UNIT...")
     outdir = Path(sys.argv[1])
-    header = ["unit", "revision", "cells", "macros", "area_um2", "WC_setup", "WC_hold",
+    header = ["unit", "revision", "size", "cells", "macros", "area_um2", "WC_setup", "WC_hold",
               "BC_setup", "BC_hold", "drc", "unrouted", "wall_s"]
-    line = "{:<12} {:>10} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7}  {}"
+    line = "{:<12} {:>10} {:>6} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7}  {}"
     print(line.format(*header, "result"))
     failed = 0
     for unit in sys.argv[2:]:
         try:
             row, problems = unit_row(outdir, unit)
         except ValueError as error:
-            print(line.format(unit, *["-"] * 11, f"FAIL {error}"))
+            print(line.format(unit, *["-"] * 12, f"FAIL {error}"))
             failed += 1
             continue
         failed += bool(problems)
