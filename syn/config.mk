@@ -52,7 +52,9 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
 # Timing repair
-# Hold is repaired to 20 ps above zero after clock tree synthesis and global
-# routing, because detailed routing still moves short paths at the fast corner
-# after the last repair (wry_thr lost 1.8 ps of a zero-margin repair).
-export HOLD_SLACK_MARGIN ?= 20
+# Hold is repaired to 10 ps above zero after global routing, because detailed
+# routing still moves short paths at the fast corner (wry_thr lost 1.8 ps of a
+# zero-margin repair). The repair after clock tree synthesis keeps zero margin,
+# because a margin there makes every enabled flop that feeds itself take two or
+# more buffers and stops the repair at its buffer limit (wry_evin, wry_csr).
+export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),10,0)
