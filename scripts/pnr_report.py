@@ -11,7 +11,7 @@ RESULT_KEYS = ["routed", "unrouted", "cells", "macros", "area_um2",
 RUN_KEYS = ["revision", "size", "wall_s"]
 DRC_LINE = re.compile(r"\s*(violation type:|srcs:|bbox|congestion|comment|id:)")
 NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?$")
-ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)")
+ROUTE_VIOLATIONS = re.compile(r"Number of violations = ([0-9]+)|Completing [0-9]+% with ([0-9]+) violations")
 
 
 def read_pairs(path, prefix, keys):
@@ -51,7 +51,8 @@ def progress(base, unit):
     step = logs[-1].stem.removesuffix(".tmp")
     counts = ROUTE_VIOLATIONS.findall(logs[-1].read_text(errors="replace"))
     if counts:
-        return f"not finished, in {step} at {counts[-1]} violations"
+        violations = "".join(counts[-1])
+        return f"not finished, in {step} at {violations} violations"
     return f"not finished, in {step}"
 
 
