@@ -609,50 +609,90 @@ Output                    Unit            Levels  Output slack (ps)
 =========
 
 Every unit is laid out alone by the OpenROAD flow of the platform, from the
-same ``syn/config.mk`` and SDC as synthesis, with a core utilization of 40 %
-and a placement density of 0.55. The flow repairs setup and hold after clock
-tree synthesis and again after global routing, with both corners loaded. The
-units are laid out with the command below, two at a time.
+same ``syn/config.mk`` and SDC as synthesis. The flow repairs setup and hold
+after clock tree synthesis and again after global routing, with both corners
+loaded. The five smaller units are laid out at full size, and the six units of
+more than 40,000 cells at the layout size set (``WRY_SIZE=layout``), as below.
 
 .. code-block:: sh
 
-   make -j2 pnr PNR_UNITS="wry_thr wry_evin" NUM_CORES=2
+   make -j3 pnr PNR_UNITS="wry_thr wry_evin wry_csr" NUM_CORES=2
+   make -j2 pnr PNR_UNITS="wry_rowupd wry_pctab" NUM_CORES=2 WRY_SIZE=layout
 
 ``scripts/pnr.sh`` runs the flow steps from synthesis to the final report in
-``build/pnr/<unit>/``, leaving out the GDS merge. The routed database is then
-timed at both corners with the extracted parasitics and propagated clocks
-(``syn/pnr_sta.tcl``). ``scripts/pnr_report.py`` reads the results of every
-unit and fails the target when a report, a section or a summary line is
-missing or a line cannot be parsed, and when a unit has unrouted nets, any
-violation in the detailed router report, or negative setup or hold slack at
-either corner. Cells exclude fill, tap and end cells, and area includes the
-macros.
+``build/pnr/<unit>/``, leaving out the GDS merge, and records the revision at
+the start of the run and the size set. The routed database is then timed at
+both corners with the extracted parasitics and propagated clocks
+(``syn/pnr_sta.tcl``), which also counts the unrouted nets, that is, the
+signal nets with two or more terminals and no wire. ``scripts/pnr_report.py``
+reads the results of every unit and fails the target when a report, a section
+or a summary line is missing or a line cannot be parsed, and when a unit has
+an unrouted net, any violation in the detailed router report, or negative
+setup or hold slack at either corner. A unit without a result is reported with
+the last flow step it reached and, in detailed routing, the last violation
+count of the router. Cells exclude fill, tap and end cells, and area includes
+the macros.
 
-``wry_thr`` and ``wry_evin`` were laid out first, on revision 3ac8b06 (the
-RTL of both units is the same as at 4730ad9), with ``NUM_CORES=2`` on the
-shared machine at a load average near 40. The results read by
-``scripts/pnr_report.py`` are listed below, with slack in picoseconds.
+8.1 Settings
+------------
 
-============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
-Unit          Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Wall time  Result
-============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
-``wry_thr``   4,752       665.1     901.7     33.7    1409.3     -1.8    0    5,512 s  fail
-``wry_evin``                                                                           not finished
-============  =====  ==========  ========  =======  ========  =======  ===  =========  ============
+The settings of the layout flow that differ from its defaults are listed
+below.
 
-Every net of ``wry_thr`` is routed and the detailed router reports no
-violation, but one hold path fails at the fast corner after routing, from
-``s2_high_terms_q[56]`` to ``s3_high_q[28]`` by 1.8 ps. The flow repaired
-hold with zero margin before routing, and the routed wires moved this path
-below zero. The layout therefore fails the check. ``wry_evin`` was still in
-detailed routing with 1,326 open violations when it was stopped, and
-``wry_mdmem``, ``wry_csr`` and ``wry_keyflt`` were not started.
+======================  =====================  ===============================
+Setting                 Value                  Step
+======================  =====================  ===============================
+Core utilization        40 %                   floorplan
+Placement density       0.55                   global placement
+Hold margin             0 ps                   repair after clock tree
+Hold margin             10 ps                  repair after global routing
+Port delay reference    clock pin of one flop  every step
+======================  =====================  ===============================
 
-Units of more than about 40,000 cells take too long to route on the shared
-machine and are meant to be laid out at reduced size. None of the units has a
-size parameter, because every array size is a package constant of
-``wry_pkg``. ``wry_rowupd``, ``wry_pctab``, ``wry_pfq``, ``wry_mdc``,
-``wry_rank`` and ``wry_combine`` can therefore be laid out only at full size.
+The port budget of section 2.1 is measured from the clock pin of one flop of
+the unit, which is given to ``set_input_delay`` and ``set_output_delay`` as
+the reference pin. With ideal clocks, as in synthesis, the reference pin sees
+the clock edge of the port, so the figures of section 6 do not change. After
+clock tree synthesis the clock reaches the flops of ``wry_evin`` 106 ps after
+the port at BC and 165 ps at WC. Measured from the port, every path from an
+input to a flop would lack this insertion delay as hold slack, although the
+neighbouring units in the top are clocked by the same tree. In a run of the
+flow steps of ``make pnr`` on ``wry_evin`` with the port as reference, 1,326
+endpoints were below a hold margin of 20 ps after clock tree synthesis, most of them
+flops of the skid buffer fed from ``ev_i``, and the worst was short by 131 ps
+at WC. The repair stopped at its limit of 1,749 buffers, and the step failed. With the flop as reference, the worst hold
+slack of that unit after clock tree synthesis is -18 ps, between two flops.
+The ports are not the cause, because the pin placer found 2,124 slots for the
+449 ports of ``wry_evin``, of which 174 have a sink. The earlier run of
+``wry_evin`` that stopped in detailed routing was not examined.
+
+Hold is repaired with a margin of 10 ps after global routing, because
+detailed routing still moves short paths at the fast corner. The routed
+``wry_thr`` of revision 3ac8b06 failed BC hold by 1.8 ps, from
+``s2_high_terms_q[56]`` to ``s3_high_q[28]``, after a repair with zero
+margin. The repair after clock tree synthesis keeps zero margin. Every
+enabled flop that feeds itself through its multiplexer is short of hold
+before layout (section 3), and with a margin of 20 ps at that step these
+flops took about two buffers each. The repair then stopped at its buffer
+limit in ``wry_evin`` (1,748 buffers) and ``wry_csr`` (3,075 buffers).
+
+8.2 Results
+-----------
+
+The results read by ``scripts/pnr_report.py`` (``make pnr``) are listed
+below, with slack in picoseconds. Each unit was run with ``NUM_CORES=2`` on
+the shared machine, three to five layouts at a time, at a load average near
+25.
+
+=============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+Unit           Size  Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
+=============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+``wry_thr``    full  4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
+=============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+
+The worst BC hold path of ``wry_thr`` lost 4.4 ps of its 10 ps margin in
+detailed routing. ``wry_evin``, ``wry_csr``, ``wry_mdmem``, ``wry_keyflt``
+and ``wry_combine`` were still running when this table was written.
 
 9. Gate-level check
 ===================
