@@ -688,11 +688,14 @@ the shared machine, three to five layouts at a time, at a load average near
 Unit           Size  Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
 =============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 ``wry_thr``    full  4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
+``wry_evin``   full  8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
 =============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
-The worst BC hold path of ``wry_thr`` lost 4.4 ps of its 10 ps margin in
-detailed routing. ``wry_evin``, ``wry_csr``, ``wry_mdmem``, ``wry_keyflt``
-and ``wry_combine`` were still running when this table was written.
+The 10 ps hold margin after global routing lost 4.4 ps in detailed routing in
+``wry_thr`` and 5.6 ps in ``wry_evin``. The hold repair of ``wry_evin`` took
+893 buffers after clock tree synthesis and 397 after global routing.
+``wry_csr``, ``wry_mdmem``, ``wry_keyflt`` and ``wry_combine`` were still
+running when this table was written.
 
 9. Gate-level check
 ===================
