@@ -652,29 +652,31 @@ Port delay reference    clock pin of one flop  every step
 The port budget of section 2.1 is measured from the clock pin of one flop of
 the unit, which is given to ``set_input_delay`` and ``set_output_delay`` as
 the reference pin. With ideal clocks, as in synthesis, the reference pin sees
-the clock edge of the port, so the figures of section 6 do not change. After
-clock tree synthesis the clock reaches the flops of ``wry_evin`` 106 ps after
-the port at BC and 165 ps at WC. Measured from the port, every path from an
-input to a flop would lack this insertion delay as hold slack, although the
-neighbouring units in the top are clocked by the same tree. In a run of the
-flow steps of ``make pnr`` on ``wry_evin`` with the port as reference, 1,326
-endpoints were below a hold margin of 20 ps after clock tree synthesis, most of them
-flops of the skid buffer fed from ``ev_i``, and the worst was short by 131 ps
-at WC. The repair stopped at its limit of 1,749 buffers, and the step failed. With the flop as reference, the worst hold
-slack of that unit after clock tree synthesis is -18 ps, between two flops.
-The ports are not the cause, because the pin placer found 2,124 slots for the
-449 ports of ``wry_evin``, of which 174 have a sink. The earlier run of
-``wry_evin`` that stopped in detailed routing was not examined.
+the clock edge of the port, so the figures of section 6 do not change. The
+reference is the first flop that OpenSTA lists, so the budget of a port moves
+by the clock skew between that flop and the flops on its paths. Measured from
+the port after clock tree synthesis, every path from an input to a flop would
+lack the insertion delay of the tree as hold slack, although the neighbouring
+units in the top are clocked by the same tree. This was the failure of
+``wry_evin``. In a run of the flow steps of ``make pnr`` on ``wry_evin`` at
+revision 2c44288, with the port as reference, the clock reached the flops 106
+ps after the port at BC and 165 ps at WC. After clock tree synthesis 1,326
+endpoints were below a hold margin of 20 ps, most of them flops of the skid
+buffer fed from ``ev_i``, and the worst was short by 131 ps at WC. The repair
+stopped at its limit of 1,749 buffers, and the step failed. The ports are not
+the cause, because the pin placer found 2,124 slots for the 449 ports of
+``wry_evin``, of which 174 have a sink. The earlier run of ``wry_evin`` that
+stopped in detailed routing was not examined.
 
-Hold is repaired with a margin of 10 ps after global routing, because
-detailed routing still moves short paths at the fast corner. The routed
-``wry_thr`` of revision 3ac8b06 failed BC hold by 1.8 ps, from
-``s2_high_terms_q[56]`` to ``s3_high_q[28]``, after a repair with zero
-margin. The repair after clock tree synthesis keeps zero margin. Every
-enabled flop that feeds itself through its multiplexer is short of hold
-before layout (section 3), and with a margin of 20 ps at that step these
-flops took about two buffers each. The repair then stopped at its buffer
-limit in ``wry_evin`` (1,748 buffers) and ``wry_csr`` (3,075 buffers).
+Hold is repaired with a margin of 10 ps after global routing, because detailed
+routing still moves short paths at the fast corner. The routed ``wry_thr`` of
+revision 3ac8b06 failed BC hold by 1.8 ps, from ``s2_high_terms_q[56]`` to
+``s3_high_q[28]``, after a repair with zero margin. The repair after clock
+tree synthesis keeps zero margin. Every enabled flop that feeds itself through
+its multiplexer is short of hold before layout (section 3), and with a margin
+of 20 ps at that step these flops took about two buffers each. The repair then
+stopped at its buffer limit in ``wry_evin`` (1,748 buffers) and ``wry_csr``
+(3,075 buffers).
 
 8.2 Results
 -----------
@@ -691,8 +693,8 @@ Unit           Size  Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DR
 ``wry_evin``   full  8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
 =============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
-The 10 ps hold margin after global routing lost 4.4 ps in detailed routing in
-``wry_thr`` and 5.6 ps in ``wry_evin``. The hold repair of ``wry_evin`` took
+Hold was repaired to 10 ps after global routing, and the worst BC hold slack
+after detailed routing is 5.6 ps in ``wry_thr`` and 4.4 ps in ``wry_evin``. The hold repair of ``wry_evin`` took
 893 buffers after clock tree synthesis and 397 after global routing.
 ``wry_csr``, ``wry_mdmem``, ``wry_keyflt`` and ``wry_combine`` were still
 running when this table was written.
