@@ -672,11 +672,12 @@ Hold is repaired with a margin of 10 ps after global routing, because detailed
 routing still moves short paths at the fast corner. The routed ``wry_thr`` of
 revision 3ac8b06 failed BC hold by 1.8 ps, from ``s2_high_terms_q[56]`` to
 ``s3_high_q[28]``, after a repair with zero margin. The repair after clock
-tree synthesis keeps zero margin. Every enabled flop that feeds itself through
-its multiplexer is short of hold before layout (section 3), and with a margin
-of 20 ps at that step these flops took about two buffers each. The repair then
-stopped at its buffer limit in ``wry_evin`` (1,748 buffers) and ``wry_csr``
-(3,075 buffers).
+tree synthesis keeps zero margin. Flops that feed themselves through an
+enable multiplexer or a counter are close to or below zero hold slack before
+layout (section 3), and with a margin of 20 ps at that step they took one to
+two buffers each. The repair then stopped at its buffer limit in ``wry_evin``
+(1,748 buffers for 1,311 endpoints) and ``wry_csr`` (3,075 buffers for 1,571
+endpoints).
 
 8.2 Results
 -----------
