@@ -692,13 +692,16 @@ Unit           Size  Cells  Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DR
 =============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 ``wry_thr``    full  4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
 ``wry_evin``   full  8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
+``wry_csr``    full  14,157    1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
 =============  ====  =====  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 Hold was repaired to 10 ps after global routing, and the worst BC hold slack
-after detailed routing is 5.6 ps in ``wry_thr`` and 4.4 ps in ``wry_evin``. The hold repair of ``wry_evin`` took
-893 buffers after clock tree synthesis and 397 after global routing.
-``wry_csr``, ``wry_mdmem``, ``wry_keyflt`` and ``wry_combine`` were still
-running when this table was written.
+after detailed routing is 5.6 ps in ``wry_thr``, 4.4 ps in ``wry_evin`` and
+1.1 ps in ``wry_csr``, so detailed routing took up to 8.9 ps of the margin.
+The hold repairs after clock tree synthesis and after global routing took 893
+and 397 buffers in ``wry_evin`` and 168 and 1,405 buffers in ``wry_csr``.
+``wry_mdmem``, ``wry_keyflt`` and ``wry_combine`` were still running when
+this table was written.
 
 9. Gate-level check
 ===================
