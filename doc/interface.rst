@@ -341,28 +341,57 @@ when the event is accepted, and the ``obs_acc`` record of the access reports
 the mode it was processed in.
 
 The PC table never waits for the metadata cache. Requests pass to the
-metadata cache through a queue of 8 entries, and every request that finds
-too little room in it is shed. Requests of one cycle are pushed in event
-order, and each sees the entries left by those pushed ahead of it. A
-predict is shed only when no entry is free, and a training, of a member or
-of a new key, when fewer than 2 entries are free. The last entry is
-therefore left to predicts, and a training is never queued after the
-predict of its access was shed at a full queue. On a walk bound by metadata reads the queue
-stays nearly full while its head waits for a miss register. A predict of a
-key brings the key's row on chip, where the training of the same key finds
-it H accesses later, while a training whose predict was shed needs a DRAM
-read of its own. Keeping the predicts therefore gives more useful row reads
-from the same miss registers. With rows on chip a burst of 32 events at
-one per cycle leaves the queue short of the training limit, so nothing is
-shed (6.1.1 gives the measured load). Metadata prefetches do not use this
-queue. The access of a shed request still enters the history. A shed
-predict gives no merge and no merge batch, a shed training leaves the row as
-it was, and a shed new-key training inserts nothing into the filter, so no
-line ever becomes a member without its training. Which requests are shed
-depends on memory timing and is reported in the ``obs_acc`` record of the
-access. Shed requests are counted in ``SHED_PREDICT``, ``SHED_TRAIN`` (member
-keys) and ``SHED_TRAIN_NEW`` (new keys), and not in ``PREDICTS`` or
-``TRAININGS``.
+metadata cache through a queue of 8 entries, which takes up to two requests
+per cycle and gives one per cycle to the metadata cache. Requests of one
+cycle are pushed in event order, the predict of an access ahead of its
+training. The free entries *f* are counted at the start of the cycle, before
+the head leaves, so an entry that the head leaves in a cycle is free only
+from the next cycle on. Each request sees *f* less the requests pushed ahead
+of it in the same cycle. The table below gives when a request is queued. A
+request that is not queued is shed.
+
+============================ ==================================================
+Request                      Queued when
+============================ ==================================================
+predict                      *f* ≥ 1, unless the rule of 5.2 sheds it
+training, member or new key  *f* ≥ 2, or *f* ≥ 3 when the predict of the same
+                             access is queued
+============================ ==================================================
+
+A predict is thus shed for one of two causes. Either no entry is free, or it
+is made after a sampled-mode exit while predicts of earlier periods of full
+mode are still outstanding (5.2). A training can be queued after the predict
+of its access was shed only in the second case, because a full queue leaves
+no room for it. The last entry is left to predicts. On a walk bound by
+metadata reads the queue stays nearly full while its head waits for a miss
+register. A predict of a key brings the key's row on chip, where the
+training of the same key finds it H accesses later, while a training whose
+predict was shed needs a DRAM read of its own. Keeping the predicts
+therefore gives more useful row reads from the same miss registers. On a
+cold walk of that kind, where every key is new, the queue seldom has room
+for a training, so almost every new-key training is shed and few keys enter
+the filter.
+
+With rows on chip at the default H 4 and S 4, a burst of 32 events at one
+per cycle leaves the queue below the training limit, so nothing is shed
+(6.1.2 gives the load that ``perf_throughput`` measures). The intake target
+of no drop and no shed in such bursts is stated at this default point only.
+Closer keys break this. At S 1 every access is a key, so once a loop is
+learned each access of a burst pushes a predict and a training while the
+lookup takes one request per cycle. The queue reaches the training limit at
+the sixth access, and every later training of the burst is shed although its
+row is on chip. Many PCs with cached rows that reach a key in the same burst
+give the same result, and a row-update write that takes the data-array port
+makes the sheds start earlier.
+
+Metadata prefetches do not use this queue. The access of a shed request still
+enters the history. A shed predict gives no merge and no merge batch, a shed
+training leaves the row as it was, and a shed new-key training inserts
+nothing into the filter, so no line ever becomes a member without its
+training. Which requests are shed depends on memory timing and is reported in
+the ``obs_acc`` record of the access. Shed requests are counted in
+``SHED_PREDICT``, ``SHED_TRAIN`` (member keys) and ``SHED_TRAIN_NEW`` (new
+keys), and not in ``PREDICTS`` or ``TRAININGS``.
 
 4.3 Key filter
 --------------
@@ -385,11 +414,14 @@ A clear takes effect at the key decision (4.2, step 1), between two accesses
 in event order. The first access decided after one or more clears finds both
 banks empty, bank 0 active and the insertion count at zero. Neither it nor
 any later access sees an insertion made by an access decided before the
-clear, even one that had not yet reached the banks. The ``obs_acc`` record
-of that first access carries the filter-clear flag, and any number of clears
-since the previous access give a single flag. An insertion made by the
-flagged access itself is the first one counted in the cleared bank 0.
-Section 7 gives the cycle from which the flag is due.
+clear, even one that had not yet reached the banks. The ``obs_acc`` record of
+that first access carries the filter-clear flag, and any number of clears
+since the previous access give a single flag. Reset empties the banks as a
+clear does but raises no flag, so the first access after reset is flagged
+only for a clear made after reset, such as the write that enabled its
+partition. An insertion made by the flagged access itself is the first one
+counted in the cleared bank 0. Section 7 gives the cycle from which the flag
+is due.
 
 4.4 Rows
 --------
@@ -807,14 +839,17 @@ whose predicts had been shed. Under the rule of 4.2 nearly half of it goes
 to predicts of false members, which only a lower false-member rate of the
 filter would return to real keys.
 
-With rows on chip, the burst leg of ``perf_throughput`` (bursts of 32 events
-at one per cycle, ``make top-suite BUILD=full ONLY=perf_throughput``) leaves
-at most 6 requests in the queue over 3,125 bursts, 2.4 on average. A
-training is shed at 7 queued requests, or at 6 when the predict of its
-access enters in the same cycle, so the margin of this run is at most one
-entry. There the lookup is held for row-output
-room in 3.8 % of cycles and for the data array port in 0.4 %, the head
-waits at admission in 1.5 % of cycles, and no request is shed.
+6.1.2 Request queue load in bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The burst leg of ``perf_throughput`` (bursts of 32 events at one per cycle
+from 4 PCs at H 4 and S 4, rows on chip, ``make top-suite BUILD=full
+ONLY=perf_throughput``) left at most 6 requests in the queue of 4.2 over
+3,125 bursts, 2.4 on average, and shed no request. A training is shed from 6
+queued requests when the predict of its access is queued in the same cycle,
+so the margin of this run is at most one entry. The lookup was held for
+row-output room in 3.8 % of cycles and for the data array port in 0.4 %, and
+the head waited at admission in 1.5 % of cycles.
 
 6.2 Partitions, flush and invalidate
 ------------------------------------
@@ -933,10 +968,9 @@ handshake, so the dropped events are known in acceptance order.
 partition, including an invalidate started by a bus error, in the cycle the
 key filter is cleared.
 
-The access decided in the cycle of a filter clear is the first to see it,
-and its ``obs_acc`` record is given one cycle later. The table below gives,
-for each kind of clear, the first cycle in which a record can carry its
-flag.
+The access decided in the cycle of a filter clear is the first to see it. The
+table below gives, for each kind of clear, the first cycle in which a record
+can carry its flag.
 
 ========================================= =====================================
 Clear                                     First record that may carry the flag
@@ -967,7 +1001,8 @@ record holds the line, partition, NS, the batch's ``seq`` and the outcome
 ``obs_upd`` record holds the training's ``seq``, partition and outcome
 (0 written, 1 unchanged, 2 discarded). A training discarded by a partition
 fence never reaches the row update and has no record. The ``obs_acc`` record
-is given in the cycle the PC table has decided the access, in event order.
+of an access is given in the cycle after the PC table decides it, in event
+order.
 It holds the PC entry index, the ``seq``, the filter-clear flag, the mode the
 access was processed in, whether its predict and its training were shed
 (each flag is 0 when the access issued no such request). From the top, the
@@ -976,8 +1011,12 @@ the filter-clear flag (bit 3), the mode (bit 2, 1 for sampled) and the shed
 flags of the predict (bit 1) and the training (bit 0).
 
 ``obs_req_o`` and ``obs_mdc_o`` report load, not decisions, and the model
-does not follow them. Both show the state of the previous cycle. The fields
-of the 7-bit ``obs_req_o`` are listed below.
+does not follow them. Both are registered, so in cycle *c* they show cycle
+*c* − 1. Bits 6:3 of ``obs_req_o`` give the count at the start of that
+cycle, before its pop and pushes, which is the count from which the free
+entries of 4.2 were judged for the access decided in it. That access has its
+``obs_acc`` record in cycle *c*, beside this value. The fields of the 7-bit
+``obs_req_o`` are listed below.
 
 ====== =========================================================================
 Bits   Meaning
@@ -986,6 +1025,10 @@ Bits   Meaning
 2      the head request waits at admission to the metadata cache
 1:0    operation of the head request (0 predict, 1 training)
 ====== =========================================================================
+
+Bits 1:0 mean something only while bits 6:3 are nonzero. With an empty queue
+they repeat the operation of an earlier request (0 after reset), and values
+2 and 3 never occur.
 
 The fields of the 19-bit ``obs_mdc_o`` are listed below. A request or replay
 held in the lookup stage sets exactly one of bits 3:0, the first in the
@@ -1000,8 +1043,15 @@ Bits   Meaning
 3      a row-update write takes the data array port
 2      no row-update slot is free
 1      the row output to the combiner has no room
-0      none of the above, the request waits behind an earlier one of its row
+0      none of the above, the request waits for an update of its own row
+       that is still in flight
 ====== =========================================================================
+
+Bits 3:0 cover requests and replays only. A fill that waits in the lookup
+stage for a victim, because every way of its set has an update in flight or
+the writeback buffer has no entry for a dirty victim, sets none of them. The
+requests behind such a fill wait at admission, which bit 2 of ``obs_req_o``
+shows.
 
 The invariants below hold at every cycle:
 

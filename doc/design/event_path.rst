@@ -154,8 +154,9 @@ training, member or new key   *f* ≥ 2, or *f* ≥ 3 when the     shed
                               queued
 ============================= =============================== ==============
 
-A predict is therefore shed only at a full queue, and the last entry is kept
-for predicts. On the list walk the head of the queue waits for a miss
+A predict is therefore shed at a full queue or when no stamp is free, and
+the last entry is kept for predicts. Only a predict shed for want of a stamp
+can be followed by a queued training of the same access. On the list walk the head of the queue waits for a miss
 register most of the time, and a predict that is queued brings the row that
 the key's own training hits H accesses later. Both training tests are
 compared from the count flops, and ``predict_push`` only selects one of
