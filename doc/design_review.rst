@@ -521,8 +521,8 @@ No.  Failing case                                 Severity  Fix                 
      applied to the fill data and replayed after            applied to it in order, and only other       ``repeated_training_one_install``
      it, by two rules of section 6.1.                       requests are replayed (section 6.1).
 77   Section 3 said ``ev_ready_o`` followed the   ambiguity ``ev_ready_o`` stays high out of reset, and  top ``perf_throughput``; the drop rule is
-     skid buffer, while section 2.1 holds it high.          the drop rule of a full skid buffer remains  not reached in operation (coverage
-                                                            as a safeguard (section 3).                  exclusion with its reason)
+     skid buffer, while section 2.1 holds it                the drop rule of a full skid buffer remains  not reached in operation (coverage
+     high.                                                  as a safeguard (section 3).                  exclusion with its reason)
 78   A ``METHOD`` write that changes H leaves     learning  Such a key is never trained, never inserted  top ``method_rewrite``
      pending new keys that never reach age H.               and not counted as shed (section 4.2).
 79   Where a metadata prefetch of a partition     ambiguity The partition is judged at the filter        ``make unit-pfq``; top ``part_move_mdpf``
@@ -539,21 +539,26 @@ No.  Failing case                                 Severity  Fix                 
 
 The revised sections 2.7, 4.2, 4.3, 6.4 and 7 of the interface datasheet were
 given alone, with the requirements, to a reader who had no part in them. The
-cases below are those it showed, each worked through cycle by cycle. Their
-fixes are proposed for the datasheet and not yet made.
+cases below are those it showed, each worked through cycle by cycle. Each
+was then judged against the RTL of ``wry_pctab``, ``wry_pctab_reqbuf``,
+``wry_keyflt``, ``wry_mdc_lookup``, ``wry_mdc_miss`` and ``wry_top`` and
+against the measured runs. Cases 81 and 83 to 88 are faults of the text,
+which now states what the RTL does. No RTL was changed, so where a case
+proposed a new bit or value, the text describes the existing one instead.
+Case 82 is a weakness of the queue rule, which is kept for now.
 
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
-81   H 4 and S 1, one PC, a loop of cached rows   target    The claim of section 4.2 is removed. The     Not covered, to be written: top
-     on its second pass at one access per cycle,            drain is specified (at most one request per  ``burst_aligned_keys`` (32 cached PCs, H
-     so every access is a key and so was the                cycle into the lookup, none in a cycle a     4, S 4, keys at one index, no shed
-     access H earlier (with H 4 and S 4 the same            row-update write takes the data-array port). allowed) and a ``make unit-pctab`` case at
-     burst comes whenever 32 PCs with cached rows           The queue is sized for 32 accesses of two    S 1 and one access per cycle.
-     reach a key in the same round). Each access            requests each (34 entries with no write
-     pushes a predict and a training and the                cycles), or the first target is listed as
-     lookup takes one request per cycle. In cycle           missed for bursts whose requests exceed the
-     k of the burst the queue holds k − 1 after             lookups by more than six.
+81   H 4 and S 1, one PC, a loop of cached rows   target    Text. Section 4.2 states the claim for rows  top ``perf_throughput`` (``make test``) at
+     on its second pass at one access per cycle,            on chip at the default H 4 and S 4, where    the default point. Not covered: no test
+     so every access is a key and so was the                the intake target is stated, and gives the   bursts at S 1 or with many PCs meeting
+     access H earlier (with H 4 and S 4 the same            measured load in 6.1.2. It states that       keys at once, a known weakness.
+     burst comes whenever 32 PCs with cached rows           trainings are shed from the sixth access of
+     reach a key in the same round). Each access            a burst with every row on chip when S is 1
+     pushes a predict and a training and the                or many PCs with cached rows meet a key in
+     lookup takes one request per cycle. In cycle           one burst. The queue size and the drain are
+     k of the burst the queue holds k − 1 after             unchanged.
      the pop, the predict makes k, and the
      training sees the 8 − k entries left. In
      cycle 7 it sees 1 and is shed, and so is
@@ -561,77 +566,78 @@ No.  Failing case                                 Severity  Fix                 
      shed with every row on chip. A row-update
      write that takes the data-array port sheds
      them earlier.
-82   First pass of a walk bound by metadata       learning  The reservation returns to trainings. A      Not covered, to be written: top
-     reads, one event per 2 cycles, H 4 and S 4,            predict is shed when fewer than 4 entries    ``shed_read_bound_walk`` (65,536 nodes, 32
-     so a new key every 8 cycles pushes a predict           are free and a training only when none is    PCs, fills of 300 to 400 cycles, two
-     and the new-key training of the key 4                  free. The argument for keeping predicts is   passes) that requires new-key trainings to
-     accesses back. A miss register frees every             removed from section 4.2, which instead      be queued at the admission rate and
-     14 cycles on average and the queue holds 8             states the shed mix on a walk bound by       members to be found on the second pass.
-     requests waiting at admission. Cycle 0, an             metadata reads.
-     admission leaves 7. Cycle 2, the predict
-     takes the last entry and the training sees
-     none free and is shed. Cycle 10, both are
-     shed. Cycle 14, an admission leaves 7. Cycle
-     18, predict kept, training shed. The queue
-     never falls below 7 between two keys, so
-     every training is shed, no key is inserted,
-     and every later pass finds all keys new. The
-     kept predicts read rows that no training
-     uses.
-83   Section 4.2 sheds a predict only when no     ambiguity Section 4.2 names both causes of a shed      Not covered, to be written: top
-     entry is free, while section 5.2 sheds a               predict, the full queue and the rule of 5.2, ``short_sampled_shed`` (``EPOCH_LEN`` 1,
-     predict made after a sampled-mode exit while           and section 7 gives both as legal for the    400-cycle fills) in lockstep, with the
-     a predict of an earlier period is                      predict flag of ``obs_acc``.                 cause of every shed predict checked.
-     outstanding. Predict P1 misses, sampled mode
-     is entered and left within its 400-cycle
-     fill, and the next key's predict P2 meets an
-     empty queue. A design that sheds P2, as 5.2
+82   First pass of a walk bound by metadata       learning  Design. Not fixed, the rule of 4.2 is kept,  none, because the weakness is kept.
+     reads, one event per 2 cycles, H 4 and S 4,            and 4.2 states that on a cold walk bound by  ``shed_slow_memory`` and
+     so a new key every 8 cycles pushes a predict           metadata reads almost every new-key training ``drops_rows_off_chip`` (``make test``)
+     and the new-key training of the key 4                  is shed. Measured: ``cold_start`` coverage   show it in their shed counts but require
+     accesses back. A miss register frees every             0.224 against 0.207 before the rule, and     no learning. A known weakness.
+     14 cycles on average and the queue holds 8             ``shed_slow_memory`` and
+     requests waiting at admission. Cycle 0, an             ``drops_rows_off_chip`` queued 18 and 523
+     admission leaves 7. Cycle 2, the predict               trainings against 4,051 and 4,049 new-key
+     takes the last entry and the training sees             trainings shed and learned nothing in their
+     none free and is shed. Cycle 10, both are              two passes (coverage 0.000), as before the
+     shed. Cycle 14, an admission leaves 7. Cycle           rule (*Wryneck-PF Top-Level Verification*,
+     18, predict kept, training shed. The queue             sections 10.14 and 10.15). Proposed for
+     never falls below 7 between two keys, so               later: a predict of a new key is shed below
+     every training is shed, no key is inserted,            4 free entries as before, and only a predict
+     and every later pass finds all keys new. The           of a member key takes the last entry, so
+     kept predicts read rows that no training               new-key trainings keep room on a cold walk
+     uses.                                                  while trained keys keep their predicts.
+83   Section 4.2 sheds a predict only when no     ambiguity Text. Section 4.2 names both causes of a     ``make unit-pctab``, whose model sheds
+     entry is free, while section 5.2 sheds a               shed predict, a full queue and the rule of   predicts on the count and the stamps,
+     predict made after a sampled-mode exit while           5.2, and states that a training can be       compares every record and request, and
+     a predict of an earlier period is                      queued after its predict was shed only in    requires at least 10 predicts shed for
+     outstanding. Predict P1 misses, sampled mode           the second case, as ``wry_pctab`` does.      want of a stamp. Not covered at the top:
+     is entered and left within its 400-cycle                                                            the reference model fails a training
+     fill, and the next key's predict P2 meets an                                                        queued after a shed predict, which 5.2
+     empty queue. A design that sheds P2, as 5.2                                                         allows, a known fault of the model.
      allows, breaks the rule of 4.2, so a model
      that checks that rule fails a correct
      design.
-84   The queue holds 8 at the start of cycle c,   ambiguity Section 4.2 states that an entry freed by    Not covered, to be written: a ``make
-     the head enters the lookup in c, and the               the head in a cycle is free for the pushes   unit-pctab`` case at a full queue with a
-     access decided in c pushes a predict and a             of that cycle. Bits 6:3 of ``obs_req_o``     pop in the cycle of the push, and the
-     training. If the freed entry counts, the               give the count at the start of the cycle, a  check of every shed flag in the lockstep
-     predict is kept and the training shed, and             new bit gives the pop, and the model checks  model of every top-level test.
-     if it does not, both are shed. Section 4.2             every shed flag against them.
-     decides neither. ``obs_req_o`` shows the
-     previous cycle without saying whether before
+84   The queue holds 8 at the start of cycle c,   ambiguity Text. Section 4.2 states that free entries   ``make unit-pctab``, whose model judges
+     the head enters the lookup in c, and the               are counted at the start of the cycle, so an every push on the count before the pop of
+     access decided in c pushes a predict and a             entry left by the head in a cycle is free    its cycle, pops the head at random over
+     training. If the freed entry counts, the               only from the next cycle, as in              full queues and compares every record. Not
+     predict is kept and the training shed, and             ``wry_pctab_reqbuf``. Section 7 states that  covered at the top, where ``obs_req_o`` is
+     if it does not, both are shed. Section 4.2             bits 6:3 of ``obs_req_o`` in cycle c give    not checked, a known weakness.
+     decides neither. ``obs_req_o`` shows the               that count for the access whose ``obs_acc``
+     previous cycle without saying whether before           record is given in c. No pop bit was added.
      or after its pop and pushes, and the model
      does not follow it, so it accepts either
      outcome and also a design that sheds a
      training with 5 entries free.
-85   Section 4.3 counts reset among the clears,   ambiguity Section 7 states that reset sets no flag,    Not covered, to be written: top
-     and the first access decided after a clear             because the model starts from an empty       ``reset_first_access`` (an access in the
-     carries the flag, but section 7 gives the              filter.                                      first cycle after reset, bit 3 compared),
-     cycle only for a command completion and an                                                          in mid-traffic and after an idle reset.
-     enable write. The access accepted in the
+85   Section 4.3 counts reset among the clears,   ambiguity Text. Section 4.3 states that reset empties  ``make unit-pctab``, whose model raises no
+     and the first access decided after a clear             the filter but raises no flag, as the reset  flag at reset and compares the first
+     carries the flag, but section 7 gives the              values of ``clear_pending_q`` in             record after every reset. Not covered at
+     cycle only for a command completion and an             ``wry_pctab`` and of the clear flop of       the top, where every test enables its
+     enable write. The access accepted in the               ``wry_csr`` give.                            partitions before the first access.
      first cycle after reset may carry bit 3 of
      ``obs_acc`` or not, and a correct design
      diverges from a model that chose the other.
-86   Section 7 gives the ``obs_acc`` record in    ambiguity One statement, that the record is given in   Not covered, to be written: top
-     the cycle the PC table has decided the                 the cycle after the decision.                ``clear_in_flight`` (a walk-done clear and
-     access, and also one cycle after the                                                                an enabling write met by an access in
-     decision. An access is decided in the cycle                                                         every cycle around them, flag compared).
+86   Section 7 gives the ``obs_acc`` record in    ambiguity Text. Section 7 gives the record once, in    top ``clear_in_flight`` (``make test``),
+     the cycle the PC table has decided the                 the cycle after the PC table decides the     which compares the flag of every record
+     access, and also one cycle after the                   access, which is when ``wry_pctab``          around walk-done clears and enabling
+     decision. An access is decided in the cycle            registers it.                                writes.
      t of an ``obs_walk_done_o`` pulse. By the
      first reading its record is given at t,
      before the first cycle allowed for the flag,
      and lacks it. By the second it is given at t
      + 1 and carries it.
-87   Section 4.2 refers to 6.1.1 for the measured ambiguity The reference is deleted, and the figure is  Not covered: a text fix, no test applies.
-     queue load, and the datasheet has no section           given with its run in the verification
-     6.1.1. A measured figure is a result and               document.
-     cannot support a rule of the datasheet.
-88   Nine rows of one set miss in turn. Eight     ambiguity ``obs_mdc_o`` gets a bit for a set with no   Not covered, to be written: a ``make
-     ways hold fills with requests waiting, so              victim, bit 0 keeps its one cause, and bits  unit-mdc`` case of nine misses to one set
-     none can be a victim, and the ninth request            1:0 of ``obs_req_o`` read 0 for an empty     and a full writeback buffer, with
-     is held for a way. The same holds when the             queue, with values 2 and 3 unused.           ``obs_mdc_o`` checked.
-     writeback buffer is full and every way is
-     dirty. None of bits 3:1 of ``obs_mdc_o``
-     applies, so bit 0 is set and reads as a wait
-     behind its own row. Bits 1:0 of
-     ``obs_req_o`` have no value for an empty
-     queue.
+87   Section 4.2 refers to 6.1.1 for the measured ambiguity Text. The burst load moved to a section      none, a text fix with no behaviour to
+     queue load, and the datasheet has no section           6.1.2 of its own, to which 4.2 refers, with  test.
+     6.1.1. A measured figure is a result and               its make target. The rule of 4.2 does not
+     cannot support a rule of the datasheet.                rest on the figure, which only shows the
+                                                            margin at the default point.
+88   Nine rows of one set miss in turn. Eight     ambiguity Text. Bit 0 of ``obs_mdc_o`` covers a        none, because no test or model checks
+     ways hold fills with requests waiting, so              request waiting for an update of its own row ``obs_req_o`` or ``obs_mdc_o``, which only
+     none can be a victim, and the ninth request            still in flight. A fill waiting for a victim the harness meter reads. A known weakness.
+     is held for a way. The same holds when the             or for a writeback entry sets none of bits
+     writeback buffer is full and every way is              3:0, and the requests behind it show as an
+     dirty. None of bits 3:1 of ``obs_mdc_o``               admission wait. Bits 1:0 of ``obs_req_o``
+     applies, so bit 0 is set and reads as a wait           carry no information with an empty queue,
+     behind its own row. Bits 1:0 of                        and 2 and 3 never occur. The RTL is
+     ``obs_req_o`` have no value for an empty               unchanged, so no bit was added and an empty
+     queue.                                                 queue does not read 0.
 ==== ============================================ ========= ============================================ ==========================================
 
 
