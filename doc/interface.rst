@@ -342,8 +342,8 @@ the mode it was processed in.
 
 The PC table never waits for the metadata cache. Requests pass to the
 metadata cache through a queue of 8 entries, which takes up to two requests
-per cycle and gives one per cycle to the metadata cache. Requests of one
-cycle are pushed in event order, the predict of an access ahead of its
+per cycle and gives at most one per cycle to the metadata cache. Requests of
+one cycle are pushed in event order, the predict of an access ahead of its
 training. The free entries *f* are counted at the start of the cycle, before
 the head leaves, so an entry that the head leaves in a cycle is free only
 from the next cycle on. Each request sees *f* less the requests pushed ahead
