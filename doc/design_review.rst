@@ -725,8 +725,11 @@ For section 10 the RTL named in its introduction was read, and no test was
 written or changed. ``make unit-pctab`` was run on the tree of this record and
 passed all 30 of its checks. It shed 34,093 predicts, 16,557 of them for want
 of a stamp, and 16,705 trainings, and flagged 805 accesses after 1,044
-filter clears. ``perf_throughput``, ``clear_in_flight``, ``shed_slow_memory``
-and ``drops_rows_off_chip`` were not run again, and their figures are those
-of the verification document. ``make test`` was not run for these rows. The
+filter clears. ``cold_start`` was run alone on the full build from its line
+in the test list (``make tb BUILD=full``) and passed, with whole-run coverage
+0.224, accuracy 0.973, no drop, and 2,892 predicts, 7,899 member trainings
+and 1,189 new-key trainings shed. ``perf_throughput``, ``clear_in_flight``,
+``shed_slow_memory`` and ``drops_rows_off_chip`` were not run again, and
+their figures are those of the verification document. ``make test`` was not run for these rows. The
 interface datasheet and this record were parsed with docutils, which
 reported no error.
