@@ -705,26 +705,25 @@ and 5.1 GB for ``wry_csr``.
 
 The other units had not finished when this section was written. Their runs
 continue in ``build/pnr/<unit>/``, and the state of each, as read by
-``scripts/pnr_report.py``, is listed below with the cell count of the
-synthesis step of the layout flow. Every unit was started on revision
+``scripts/pnr_report.py``, is listed below. The cell counts of the layout
+size set are given in section 8.3. Every unit was started on revision
 98b52f0 or on a later revision with the same flow settings and RTL.
 
-===============  ======  ======  ================================
-Unit             Size     Cells  State at the time of writing
-===============  ======  ======  ================================
-``wry_mdmem``    full    10,760  detailed routing, 243 violations
-``wry_keyflt``   full    13,041  detailed routing, 952 violations
-``wry_combine``  layout  34,941  global routing
-``wry_rank``     layout  36,034  placement
-``wry_pctab``    layout  37,379  not started
-``wry_pfq``      layout  37,422  not started
-``wry_rowupd``   layout  44,110  not started
-``wry_mdc``      layout  58,906  not started
-===============  ======  ======  ================================
+===============  ======  ================================
+Unit             Size    State at the time of writing
+===============  ======  ================================
+``wry_mdmem``    full    detailed routing, 243 violations
+``wry_keyflt``   full    detailed routing, 952 violations
+``wry_combine``  layout  global routing
+``wry_rank``     layout  placement
+``wry_pctab``    layout  not started
+``wry_pfq``      layout  not started
+``wry_rowupd``   layout  not started
+``wry_mdc``      layout  not started
+===============  ======  ================================
 
 ``wry_pctab``, ``wry_pfq``, ``wry_rowupd`` and ``wry_mdc`` were not started
-in the time available. Note that the layout size set leaves ``wry_rowupd`` at
-its full size and ``wry_mdc`` at 58,906 cells, both above 40,000.
+in the time available.
 
 The write data of the ``wry_combine`` stream macros, short of BC hold by
 51.7 ps before layout (section 6.4), was checked after the hold repair of
@@ -734,7 +733,7 @@ The worst path, from ``u_cut.wr_stream_o[67]`` to ``wdata_in[3]`` of a
 repair after global routing, with its 10 ps margin, had not run on this unit
 when this section was written, and the path was not checked after routing.
 
-8.1 Layout size sets
+8.3 Layout size sets
 --------------------
 
 The array sizes of ``wry_pkg`` come in two sets. The full set is the block
