@@ -700,10 +700,40 @@ after detailed routing is 5.6 ps in ``wry_thr``, 4.4 ps in ``wry_evin`` and
 1.1 ps in ``wry_csr``, so detailed routing took up to 8.9 ps of the margin.
 The hold repairs after clock tree synthesis and after global routing took 893
 and 397 buffers in ``wry_evin`` and 168 and 1,405 buffers in ``wry_csr``.
-``wry_mdmem``, ``wry_keyflt`` and ``wry_combine`` were still running when
-this table was written.
+Detailed routing peaked at 2.2 GB for ``wry_thr``, 3.2 GB for ``wry_evin``
+and 5.1 GB for ``wry_csr``.
 
-8.1 Layout size sets
+The other units had not finished when this section was written. Their runs
+continue in ``build/pnr/<unit>/``, and the state of each, as read by
+``scripts/pnr_report.py``, is listed below. The cell counts of the layout
+size set are given in section 8.3. Every unit was started on revision
+98b52f0 or on a later revision with the same flow settings and RTL.
+
+===============  ======  ================================
+Unit             Size    State at the time of writing
+===============  ======  ================================
+``wry_mdmem``    full    detailed routing, 243 violations
+``wry_keyflt``   full    detailed routing, 952 violations
+``wry_combine``  layout  global routing
+``wry_rank``     layout  placement
+``wry_pctab``    layout  not started
+``wry_pfq``      layout  not started
+``wry_rowupd``   layout  not started
+``wry_mdc``      layout  not started
+===============  ======  ================================
+
+``wry_pctab``, ``wry_pfq``, ``wry_rowupd`` and ``wry_mdc`` were not started
+in the time available.
+
+The write data of the ``wry_combine`` stream macros, short of BC hold by
+51.7 ps before layout (section 6.4), was checked after the hold repair of
+clock tree synthesis, at the layout size set and with placement parasitics.
+The worst path, from ``u_cut.wr_stream_o[67]`` to ``wdata_in[3]`` of a
+``u_stream`` macro, passes six hold buffers and is short by 0.2 ps. The
+repair after global routing, with its 10 ps margin, had not run on this unit
+when this section was written, and the path was not checked after routing.
+
+8.3 Layout size sets
 --------------------
 
 The array sizes of ``wry_pkg`` come in two sets. The full set is the block
