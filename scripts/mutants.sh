@@ -56,9 +56,11 @@ source, target, sizes = sys.argv[1], sys.argv[2], sys.argv[3:]
 text = open(source).read()
 for size in sizes:
     name, value = size.split("=")
-    text, count = re.subn(r"(localparam int unsigned %s\s*=\s*)\d+;" % name, r"\g<1>%s;" % value, text)
-    if count != 1:
-        sys.exit(f"{name} is not defined once in {source}")
+    # Every definition is replaced whole, as the size sets define a size
+    # once per set and derive the widths from it.
+    text, count = re.subn(r"(localparam int unsigned %s\s*=\s*)[^;]+;" % name, r"\g<1>%s;" % value, text)
+    if count < 1:
+        sys.exit(f"{name} is not defined in {source}")
 open(target, "w").write(text)
 PY
   fi

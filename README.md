@@ -255,96 +255,73 @@ short by 1.8 ps at the fast one. No other unit finished a layout.
 ## Known issues
 
 Each line below is a failing test, a missed target, an unfinished check or a
-known weakness, with its reason.
+known weakness, with its reason. `dv/tests/known_failures.txt` lists no
+failing test.
 
-* `relearn_after_fence` fails on `WB_DISCARD`, which reads 872 where the
-  model expects 871. A writeback buffer entry that is discarded twice within
-  one partition drop, both times after a refill, loses the key of its first
-  discard, so one dirty row is counted twice. The test is listed in
-  `dv/tests/known_failures.txt`.
-* Coverage of the 65,536-node, 32-PC list walk is 0.049 in the measured
-  window of `perf_listwalk` (0.180 at the revision that withheld new keys).
-  The walk is bound by the metadata reads, and with predicts shed at the
-  4-entry reserve and trainings only at a full queue, 174,370 predicts were
-  shed in the window against 24,366 issued. A trial build that shed
-  trainings below 4 free entries after the predict and predicts only at a
-  full queue measured 0.197 window coverage, 0.294 row accesses per event,
-  27.6% metadata bytes, and 0.225 on `cold_start`, but it shed 10 member
-  trainings in the burst leg of `perf_throughput` and left the PC table unit
-  test short of its insertion cases, so it was not adopted. The MSHR time
-  per event by request kind, the bound it sets, and the filter rotation
-  count at a second setting were not measured.
-* On `listwalk_ctx`, `hash_chain` and `aliased` coverage is 0.573, 0.485
-  and 0.664, 0.001 to 0.002 below the figures of revision ce04f16 (0.574,
-  0.487 and 0.665). None of these runs shed a request, and the cause of the
-  difference was not isolated. `tree_search` (0.507 against 0.504) and
-  `cold_start` (0.207 against 0.180) are above them.
-* The whole top misses setup by 1.7 ps at the slow corner before placement,
-  on two paths from `read_idx_q` of `wry_combine` back into itself, which end
-  in one unsized cell driving 32 loads (972 ps). The RTL fix, a registered
-  and duplicated select of the index, was not made, because the combiner
-  takes over two hours to synthesize again. The top run is of revision
-  4730ad9, and the RTL of `wry_pctab`, `wry_keyflt`, `wry_mdc`, `wry_pfq`,
-  `wry_thr` and `wry_combine` changed after it. Only the PC table and filter
-  were synthesized again.
-* `make pnr` finished one layout, `wry_thr`, which fails hold at the fast
-  corner by 1.8 ps after routing. The layout of `wry_evin` was stopped in
-  detailed routing with 1,326 open violations, and no other unit was started.
-  No unit has a size parameter for a reduced layout, because every array size
-  is a package constant, so the six units over 40,000 cells can only be laid
-  out at full size. The -51.7 ps hold of the `wry_combine` stream write data
-  was not checked after hold repair.
-* The gate-level netlist was not run against the reference model. Only the
-  reset check from X was run on it.
-* `make model` misses its five-minute limit on this machine. `mdc_mem` was cut
-  off at 300 s with about half of its 2.4 million states explored, and
-  `mdc_pipe`, updated for trainings applied to fill data, passed in 164 s when
-  run alone but ran past 300 s in its liveness phase under `make model` while
-  the machine was loaded. Neither was run on an idle machine.
-* The new ordering rules of the fill path (one install write per fill, no
-  answer from a row that lacks a held training) are checked by simulation
-  assertions and unit tests only, and no formal property covers them. The
-  bounded `fill` proof took 1,539 s of its 1,800 s limit on the loaded
-  machine.
-* A training queued behind another training on the same fill still reads the
-  data array once. Settled trainings of a key that does not own its row
-  still take a slot of `wry_rowupd`, because its in-order result stream gives
-  their `obs_upd` record and the count of `wry_thr`. The cost, worked out from
-  the pipeline depths and not measured, is about 8 cycles of lookup stall for
-  a further training of the same slot. A fill whose partition is fenced
-  before its first held training replays is discarded and its way cleared,
-  and no test reaches that path.
-* The model checks shed flags for legality only, because the free count of
-  the request queue is not observed. Which accesses in flight see a filter
-  clear is free, and `obs_acc` carries no key flag, so a run in which an
-  access meets a clear could diverge from the model. The tests clear the
-  filter only with no access of a PC in flight.
-* `part_move_mdpf` also passes on the RTL from before metadata prefetches of
-  a disabled partition were blocked, so it does not show that fault.
-* The cause of the rise of lateness in the `perf_listwalk` window from 0.630
-  to 0.711 at the revision that withheld new keys was not found. Lateness is
-  0.44 to 0.71 on the other list-walk, tree and hash workloads. At the
-  default batch size a batch covers the next two accesses of a PC, which
-  under dependent timing is less than one miss latency ahead.
-* The cold two-pass walks with rows off chip (`drops_rows_off_chip`,
-  `shed_slow_memory`) shed requests of every kind and learn nothing within
-  their two passes (coverage 0.000).
+* On cold walks bound by metadata reads, keeping the last queue entry for
+  predicts sheds almost every new-key training, so `shed_slow_memory` and
+  `drops_rows_off_chip` learn nothing in their two passes (4,051 and 4,049
+  new-key trainings shed). They learned nothing before the rule either, and
+  `cold_start` rose from 0.207 to 0.224. The refinement proposed in the
+  review record (section 10, case 82) sheds the predict of a new key below 4
+  free entries as before and gives the last entry only to predicts of member
+  keys. It was not built.
+* The request queue has no margin for a burst that meets keys at its peak.
+  At H 4 and S 4 the burst leg of `perf_throughput` peaks at 6 of 8 entries
+  and sheds nothing, but at S 1, or when many PCs reach a key in one burst,
+  trainings are shed with every row on chip (datasheet section 6.1.2). No
+  test runs such a burst.
+* On the `perf_listwalk` walk, predicts of false filter members take about
+  30 of the 64.5 miss-register cycles per access, because their rows are
+  not on chip and the key tag is only checked once the fill returns.
+* `FILTER.ROTATE` 4,096 measured a better `perf_listwalk` window on the
+  current RTL than the default 8,192 (coverage 0.275 against 0.202, row
+  accesses 0.523 against 0.335, metadata bytes 35.5% against 29.5%), the
+  reverse of the RTL before the queue change (0.010 against 0.047). The
+  default stays at 8,192, because `cold_start` and the short workloads were
+  not measured at 4,096 on this RTL and the metadata traffic would come
+  within 4.5 points of its limit (`doc/verification.rst` section 10.13).
+* The model checks shed flags for legality only and does not use the queue
+  load of `obs_req_o`. It also treats a training queued after its access's
+  predict was shed as a divergence, which is wrong when the predict was shed
+  for want of a sampled-mode stamp with entries free (datasheet section 4.2).
+  No run has met that case. No top-level test checks `obs_req_o` or
+  `obs_mdc_o`, which only the harness meter reads, and `obs_mdc_o` sets no
+  cause bit for a fill that waits for a victim way (review record, cases 84
+  and 88).
+* `fence_fill` times flushes around fills with held trainings, but the ports
+  cannot show that a flush fell between a fill and its first held replay.
+  The unit test of `wry_mdc` reaches that path and checks it.
+* `relearn_after_fence` waits up to 250,000 cycles for four trainings to be
+  outstanding before each command. Another seed or timing can time out
+  there, or move the judged pass past the 14 passes of its walk, and the
+  test then fails and says so.
+* After a divergence stops a run, an APB transfer in progress is abandoned
+  after its setup phase, and the design's APB assertion is reported as the
+  failure. The first divergence is still printed on the run's `divergence`
+  line.
+* `listwalk_k4_l4` and the rotation figures at 8,192 and 4,096 on revision
+  85cb64f were measured on the RTL before the queue change. The earlier-rule
+  column of datasheet section 6.1.1 was measured on an uncommitted copy of
+  that RTL with the observation outputs added.
+* The fill-order properties of `make formal` (one install write per fill, no
+  answer from a row that lacks a held training) are bounded to depth 14 at
+  the reduced size, which is about one step short of a training that misses,
+  is installed and is followed by an answer. The key-tag array is not cut in
+  any proof. MSHR uniqueness and writeback ordering are proved by induction,
+  and no progress property is proved unbounded.
+* `make model` passed within its five-minute limit (`mdc_mem` 31 s and 20 s,
+  `mdc_pipe` 128 s and 59 s) on a machine loaded by other builds, and was not
+  timed on an idle one. `mdc_mem` is cut to one row per partition
+  (`doc/protocol_model.rst`).
 * The ASAP7 macros have no light-sleep pin. In sampled mode the data arrays
   are only left disabled, which they already are when idle, so sampled mode
   saves array accesses but no leakage.
-* `make formal` proves MSHR uniqueness and writeback ordering by induction,
-  and checks the fill ordering properties bounded to depth 16 and the
-  progress (16 cycles), single-answer and busy-until-answered properties
-  bounded to depths 20, 15 and 12 at reduced sizes (2 sets, 4 MSHRs, 2
-  writeback entries). No progress property is proved unbounded.
 * `make mutants` waives two rows (M02 and M11, both free values under the
-  specification). M09 and M26 were restated on the current text of their
-  lines, which changed with the RTL.
+  specification).
 * Three port cover points of the plan are waived at the top level, with
   their reasons in `dv/coverage/plan_points.txt`: a batch of 16 lines, lines
   lost at a full input buffer, and an access dropped at a full skid buffer,
   which the PC table no longer lets happen. The unit tests of `wry_rank`,
   `wry_pfq` and `wry_evin` drive them.
-* `.ci/run` was not timed on 2 cores on this revision. The 2-core figure
-  (5,455 s) is of the same CI flow with the RTL before this revision's
-  changes, on a loaded machine.
+@SYNTH@
