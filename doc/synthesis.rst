@@ -687,13 +687,14 @@ below, with slack in picoseconds. Each unit was run with ``NUM_CORES=2`` on
 the shared machine, three to five layouts at a time, at a load average near
 25.
 
-============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
-Unit          Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
-============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
-``wry_thr``   full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
-``wry_evin``  full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
-``wry_csr``   full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
-============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+Unit           Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
+=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+``wry_thr``    full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
+``wry_evin``   full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
+``wry_csr``    full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
+``wry_mdmem``  full  13,300     2,250.0     492.2     14.5    1012.7     -6.0    0         0    9,821 s  98b52f0   fail
+=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 Hold was repaired to 10 ps after global routing, and the worst BC hold slack
 after detailed routing is 5.6 ps in ``wry_thr``, 4.4 ps in ``wry_evin`` and
@@ -703,24 +704,31 @@ and 397 buffers in ``wry_evin`` and 168 and 1,405 buffers in ``wry_csr``.
 Detailed routing peaked at 2.2 GB for ``wry_thr``, 3.2 GB for ``wry_evin``
 and 5.1 GB for ``wry_csr``.
 
+The layout of ``wry_mdmem`` fails BC hold by 6.0 ps after routing, from the input
+``m_axi_rid_i[2]`` through two hold buffers to ``waddr_in[4]`` of a
+``u_beat_buf`` macro. Every net is routed and the router reports no
+violation. The clock reaches the macro at 153.2 ps, and the path is timed
+against the reference flop of the port budget, so the skew between that flop
+and the macro clock pin counts against the path. The path was not traced
+further.
+
 The other units had not finished when this section was written. Their runs
 continue in ``build/pnr/<unit>/``, and the state of each, as read by
 ``scripts/pnr_report.py``, is listed below. The cell counts of the layout
 size set are given in section 8.3. Every unit was started on revision
 98b52f0 or on a later revision with the same flow settings and RTL.
 
-===============  ======  ================================
+===============  ======  ==================================
 Unit             Size    State at the time of writing
-===============  ======  ================================
-``wry_mdmem``    full    detailed routing, 243 violations
-``wry_keyflt``   full    detailed routing, 952 violations
+===============  ======  ==================================
+``wry_keyflt``   full    detailed routing, 1,811 violations
 ``wry_combine``  layout  global routing
 ``wry_rank``     layout  placement
 ``wry_pctab``    layout  not started
 ``wry_pfq``      layout  not started
 ``wry_rowupd``   layout  not started
 ``wry_mdc``      layout  not started
-===============  ======  ================================
+===============  ======  ==================================
 
 ``wry_pctab``, ``wry_pfq``, ``wry_rowupd`` and ``wry_mdc`` were not started
 in the time available.
