@@ -780,13 +780,19 @@ Run  Gate-level                           Instances  Build      Memory       Tes
 2    glue, ``wry_pctab``, ``wry_mdc``       140,682   1,615 s     3,790 MB       43 s  pass
 3    glue and every unit except             313,290   1,854 s     1,839 MB      657 s  pass
      ``wry_rank`` and ``wry_combine``
+4    glue and every unit except             427,112   2,809 s     2,710 MB    1,319 s  pass
+     ``wry_combine``
 ===  ===================================  =========  =========  ===========  =========  ======
 
 Every run took 152,238 cycles. Run 1 was built in one piece, before the
 libraries were used, and run 2 built its libraries at ``-O1``. The build
-time of run 3 is the sum over its nine libraries, built one after another
-at ``-O0`` as their netlists appeared, and its harness. As a check of
-the flow, run 1 was built again with the ``AO21x1`` model changed from an AND
+time of runs 3 and 4 is the sum over their libraries, built one after
+another at ``-O0`` as their netlists appeared, and their harness.
+``wry_combine`` had not finished mapping when run 4 was started. The run
+of the whole top netlist, started once its library was built, had not
+finished when these results were written.
+
+As a check of the flow, run 1 was built again with the ``AO21x1`` model changed from an AND
 to an OR of ``A1`` and ``A2``, and the test failed at cycle 155 with a model
 divergence on the ``obs_acc`` record.
 
@@ -807,7 +813,10 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros, short by 51.7 ps at the fast corner before layout, was not
   checked after hold repair, because ``wry_combine`` was not laid out.
-* A top-level test of the gate-level netlist against the reference model.
+* The test of section 9.2 on the whole top netlist of 0f57725 did not finish
+  in time for these results, and the reset check of section 9.1 was not run
+  on that netlist. Run 4 of section 9.2 holds every unit netlist except
+  ``wry_combine``, which ran as RTL.
 
 Timing before placement holds no wire delay and no clock tree, so the
 figures of section 6 are not a sign-off.

@@ -262,8 +262,12 @@ known weakness, with its reason.
   is a package constant, so the six units over 40,000 cells can only be laid
   out at full size. The -51.7 ps hold of the `wry_combine` stream write data
   was not checked after hold repair.
-* The gate-level netlist was not run against the reference model. Only the
-  reset check from X was run on it.
+* The whole gate-level top was not run against the reference model. In
+  Verilator, `smoke_listwalk` passed in lockstep with the model on the
+  netlists of revision 0f57725 with every unit but `wry_combine` gate-level
+  (`make gate-test`, Synthesis and Timing, section 9.2). `wry_combine` ran as
+  RTL, because its netlist was not finished. The reset check from X was not
+  repeated on the netlist of 0f57725.
 * `make model` misses its five-minute limit on this machine. `mdc_mem` was cut
   off at 300 s with about half of its 2.4 million states explored, and
   `mdc_pipe`, updated for trainings applied to fill data, passed in 164 s when
