@@ -792,9 +792,9 @@ another at ``-O0`` as their netlists appeared, and their harness.
 of the whole top netlist, started once its library was built, had not
 finished when these results were written.
 
-As a check of the flow, run 1 was built again with the ``AO21x1`` model changed from an AND
-to an OR of ``A1`` and ``A2``, and the test failed at cycle 155 with a model
-divergence on the ``obs_acc`` record.
+As a check of the flow, run 1 was built again with the ``AO21x1`` model
+changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at
+cycle 155 with a model divergence on the ``obs_acc`` record.
 
 10. Not run
 ===========
