@@ -26,30 +26,6 @@ module DFFASRHQNx1_ASAP7_75t_R (
   end
 endmodule
 
-module DFFHQNx1_ASAP7_75t_R (
-    output reg QN,
-    input      D,
-    input      CLK
-);
-  always @(posedge CLK) QN <= ~D;
-endmodule
-
-module DFFHQNx2_ASAP7_75t_R (
-    output reg QN,
-    input      D,
-    input      CLK
-);
-  always @(posedge CLK) QN <= ~D;
-endmodule
-
-module DFFHQNx3_ASAP7_75t_R (
-    output reg QN,
-    input      D,
-    input      CLK
-);
-  always @(posedge CLK) QN <= ~D;
-endmodule
-
 module DFFHQx4_ASAP7_75t_R (
     output reg Q,
     input      D,
