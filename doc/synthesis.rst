@@ -559,6 +559,44 @@ and adds wires. The
 path from ``cfg_i`` assumes that the configuration arrives 625 ps after the
 clock. In the top it comes from the registers of ``wry_csr``.
 
+6.6 Top run of revision 0f57725
+-------------------------------
+
+The top was synthesized again on revision 0f57725, which gives
+``wry_combine`` a second copy of its read index for the PC-state select, so
+that the next-read compares start from a register with few loads. The run
+used ``make synth DESIGN=wry_top NUM_CORES=4`` on the shared machine at a
+load average of 20 to 30. Every unit finished, and the units are listed
+below with slack in picoseconds. The figures of ``wry_combine`` were read
+from its timing logs, because its summary was not yet written, and its wall
+time is that of its mapping step.
+
+===============  ========  ==========  ========  ========  =======  =======  =========
+Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
+===============  ========  ==========  ========  ========  =======  =======  =========
+``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    9,101 s
+``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7   10,499 s
+``wry_mdc``        87,060      37,277     299.9    1076.9     -6.9    -47.5    5,373 s
+``wry_pctab``      53,582      11,683     464.6    1052.5    -50.0    -50.0      258 s
+``wry_pfq``        80,548       9,473     297.5     954.4    -18.9    -12.1    5,505 s
+``wry_rowupd``     44,110       5,959     954.4    1580.5     27.0     -1.0    1,261 s
+``wry_csr``        12,557       1,753     689.3     954.5      1.1    -10.8      305 s
+``wry_keyflt``     13,041       3,783     361.2     798.3    -18.9    -16.3      390 s
+``wry_mdmem``      10,760       1,998     733.8    1030.9    -50.0    -50.0      209 s
+``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2      135 s
+``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2      122 s
+===============  ========  ==========  ========  ========  =======  =======  =========
+
+Every unit meets setup at both corners. The internal setup slack of
+``wry_combine`` at the slow corner rose from 306.9 ps to 642.0 ps, and
+``keys_rd_idx_o`` leaves it with 276.1 ps of its output budget, against
+-99.7 ps before. The worst slow-corner path of the unit is now a
+feedthrough with 101.0 ps. The timing of the joined top netlist had not
+finished when this section was written, so the paths between units, among
+them the index into the PC-table macros, have no figure on this revision.
+``wry_pctab`` and ``wry_mdc`` changed after 0f57725 and were not synthesized
+again in time.
+
 7. Paths to check
 =================
 
@@ -712,26 +750,27 @@ against the reference flop of the port budget, so the skew between that flop
 and the macro clock pin counts against the path. The path was not traced
 further.
 
-The other units had not finished when this section was written. Their runs
-continue in ``build/pnr/<unit>/``, and the state of each, as read by
+The other units did not finish. The state of each, as read by
 ``scripts/pnr_report.py``, is listed below. The cell counts of the layout
 size set are given in section 8.3. Every unit was started on revision
 98b52f0 or on a later revision with the same flow settings and RTL.
 
 ===============  ======  ==================================
-Unit             Size    State at the time of writing
+Unit             Size    State when stopped
 ===============  ======  ==================================
-``wry_keyflt``   full    detailed routing, 1,811 violations
+``wry_keyflt``   full    detailed routing, 2,752 violations
 ``wry_combine``  layout  global routing
-``wry_rank``     layout  placement
+``wry_rank``     layout  clock tree synthesis
 ``wry_pctab``    layout  not started
 ``wry_pfq``      layout  not started
 ``wry_rowupd``   layout  not started
 ``wry_mdc``      layout  not started
 ===============  ======  ==================================
 
-``wry_pctab``, ``wry_pfq``, ``wry_rowupd`` and ``wry_mdc`` were not started
-in the time available.
+The runs of ``wry_keyflt``, ``wry_combine`` and ``wry_rank`` were stopped
+so that the machine could run the checks of the revision, at the states read
+by ``scripts/pnr_report.py`` above. ``wry_pctab``, ``wry_pfq``,
+``wry_rowupd`` and ``wry_mdc`` were not started in the time available.
 
 The write data of the ``wry_combine`` stream macros, short of BC hold by
 51.7 ps before layout (section 6.4), was checked after the hold repair of
@@ -879,22 +918,22 @@ finished, the joined top netlist was checked with the same script
 DESIGN=wry_top`` runs it). The netlists of ``wry_rank`` and ``wry_combine``
 were checked only as part of the top.
 
-===============  ======  ===============  =======  =======
-Netlist           Cells  Control outputs  Unknown  Result
-===============  ======  ===============  =======  =======
-``wry_mdc``      86,970               11        0  pass
-``wry_pctab``    58,027                8        0  pass
-``wry_pfq``      78,605               10        0  pass
-``wry_rowupd``   44,110                3        0  pass
-``wry_csr``      12,557               10        0  pass
-``wry_keyflt``   14,197                2        0  pass
-``wry_mdmem``    10,760               11        0  pass
-``wry_evin``      7,057                5        0  pass
-``wry_thr``       4,533                8        0  pass
-``wry_rank``                                       not run alone
-``wry_combine``                                    not run alone
-``wry_top``     553,746               22        0  pass
-===============  ======  ===============  =======  =======
+===============  =======  ===============  =======  =======
+Netlist            Cells  Control outputs  Unknown  Result
+===============  =======  ===============  =======  =======
+``wry_mdc``       86,970               11        0  pass
+``wry_pctab``     58,027                8        0  pass
+``wry_pfq``       78,605               10        0  pass
+``wry_rowupd``    44,110                3        0  pass
+``wry_csr``       12,557               10        0  pass
+``wry_keyflt``    14,197                2        0  pass
+``wry_mdmem``     10,760               11        0  pass
+``wry_evin``       7,057                5        0  pass
+``wry_thr``        4,533                8        0  pass
+``wry_rank``                                        not run alone
+``wry_combine``                                     not run alone
+``wry_top``      553,746               22        0  pass
+===============  =======  ===============  =======  =======
 
 9.2 Test against the model
 --------------------------
@@ -971,21 +1010,25 @@ the harness, and memory is the peak resident size of the largest process.
 ===  ===================================  =========  =========  ===========  =========  ======
 Run  Gate-level                           Instances  Build      Memory       Test       Result
 ===  ===================================  =========  =========  ===========  =========  ======
-1    glue, ``wry_pctab``                     53,622     586 s     1,607 MB       29 s  pass
-2    glue, ``wry_pctab``, ``wry_mdc``       140,682   1,615 s     3,790 MB       43 s  pass
-3    glue and every unit except             313,290   1,854 s     1,839 MB      657 s  pass
+1    glue, ``wry_pctab``                     53,622     586 s     1,607 MB       29 s    pass
+2    glue, ``wry_pctab``, ``wry_mdc``       140,682   1,615 s     3,790 MB       43 s    pass
+3    glue and every unit except             313,290   1,854 s     1,839 MB      657 s    pass
      ``wry_rank`` and ``wry_combine``
-4    glue and every unit except             427,112   2,809 s     2,710 MB    1,319 s  pass
+4    glue and every unit except             427,112   2,809 s     2,710 MB    1,319 s    pass
      ``wry_combine``
+5    glue and every unit                    549,427   3,816 s     2,877 MB    1,158 s    pass
 ===  ===================================  =========  =========  ===========  =========  ======
 
 Every run took 152,238 cycles. Run 1 was built in one piece, before the
 libraries were used, and run 2 built its libraries at ``-O1``. The build
 time of runs 3 and 4 is the sum over their libraries, built one after
 another at ``-O0`` as their netlists appeared, and their harness.
-``wry_combine`` had not finished mapping when run 4 was started. The run
-of the whole top netlist, started once its library was built, had not
-finished when these results were written.
+``wry_combine`` had not finished mapping when run 4 was started. Run 5 is
+the whole top, with no unit in RTL. It took the glue netlist and the eleven
+unit netlists that the joined top netlist is made of, because the joined
+file is written only after the top timing, which had not finished. Its build
+time is that of run 4 plus the library of ``wry_combine`` (376 s to
+verilate and 532 s to compile) and the harness (99 s).
 
 As a check of the flow, run 1 was built again with the ``AO21x1`` model
 changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at

@@ -179,7 +179,8 @@ module tb_mdc
       .walk_cmd_i       (walk_cmd),
       .walk_done_o      (walk_done_o),
       .part_busy_o      (part_busy_o),
-      .pmu_o            (pmu)
+      .pmu_o            (pmu),
+      .obs_o            ()
   );
 
   // Responses and requests out

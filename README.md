@@ -131,18 +131,17 @@ The targets below are also available.
 | `make gate-test NETLIST=<file> GATE_REVISION=<commit>` | one top-level test (`smoke_listwalk` by default) on a top netlist in Verilator, in lockstep with the reference model | no |
 
 `.ci/run` runs lint and elab, then test, formal and mutants at the same time,
-then coverage. On a clean clone of this revision (less the last documentation
-commits) with an empty HOME on 8 cores, `.ci/run` took 1,367 s: lint 35 s,
-elab 44 s, then test 1,281 s, formal 472 s and mutants 1,273 s side by side,
-and coverage 1 s. Its coverage step first failed on the port cover point of
-a full skid buffer, which is now waived with its reason, and was then run
-again alone and passed. `make test` ended "154 passed, 0 failed, 2 expected
-failures" (12 unit targets and 144 top-level runs on six builds), and
-`make mutants` passed all 30 rows. On 2 cores (`taskset -c 0,1`) a clean
-clone of the same CI flow with the RTL before this revision's changes took
-5,455 s on a machine loaded by other builds: lint 235 s, elab 291 s, then
-test 4,921 s, formal 2,116 s and mutants 4,648 s side by side. The 2-core run
-was not repeated on this revision.
+then coverage. On 2 cores (`taskset -c 0,1`, with every other process of the
+machine kept off those two cores) a clean clone of revision f0985dd, before
+the request-queue change, with an empty HOME took 4,342 s: lint 71 s, elab
+91 s, then test 4,172 s, formal 1,268 s and mutants 3,925 s side by side, and
+coverage 1 s. That run failed two steps for causes that are fixed on this
+revision: the model's self-test still decoded the 25-bit access record, and
+the four mutant rows proved equivalent by eqy could not set their reduced
+package sizes. On 8 cores the previous revision took 1,367 s. A clean clone
+of this revision's RTL was started on 6 cores of the same loaded machine,
+and it had passed lint, elab and `perf_listwalk` when this revision was
+landed.
 
 ## Measured results
 
@@ -222,35 +221,47 @@ lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
 their reasons in `dv/coverage/plan_points.txt`. `make formal` passed all its
 proof tasks and `make mutants` all 30 rows, two of them waived.
 
-The whole top was synthesized for ASAP7 at 2.5 ns on revision 4730ad9
-(`make synth DESIGN=wry_top NUM_CORES=4`, before placement) in 8,653 s with
-at most 4.3 GB in one process: 553,746 cells, 108,429 um2 with 71 macros. It
-misses setup at the slow corner by 1.7 ps on two paths of `wry_combine`, and
-every other path meets setup at both corners. The PC table and filter of the
-current RTL, synthesized together (`make synth DESIGN=wry_syn_pctab_keyflt`),
-meet setup with 316.9 ps at the slow corner. The table below gives the units
-of the top run (`doc/synthesis.rst` section 6).
+The whole top was synthesized for ASAP7 at 2.5 ns on revision 0f57725,
+which holds the duplicated read index of `wry_combine`, with `make synth
+DESIGN=wry_top NUM_CORES=4` (before placement, on a machine at a load average
+of 20 to 30). Every unit finished and meets setup at both corners. `wry_combine` now has 642.0 ps of internal setup slack at the slow corner (306.9 ps before the change) and 276.1 ps on the index leaving through `keys_rd_idx_o` (-99.7 ps before). Its mapping took 2 h 55 min, and the timing of the joined top netlist had not finished when this revision was landed, so the paths between units were not timed. The RTL of `wry_pctab` and `wry_mdc` changed after
+that revision (request queue, filter clear, writeback discard count), and so
+did the size declarations of the package, whose full-size values are the
+same. `wry_pctab` of the final RTL was synthesized alone (`make synth
+DESIGN=wry_pctab`), but that run had not finished either. The table below gives the units of the top run
+(`doc/synthesis.rst` section 6).
 
-| Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) |
-|---|---|---|---|---|---|
-| wry_rank | 113,822 | 13,692 | 720.7 | 1,197.2 | -9.5 / -5.5 |
-| wry_combine | 123,069 | 20,640 | -99.7 (port budget), 306.9 inside | 769.9 | -2.1 / -51.9 |
-| wry_mdc | 86,970 | 37,160 | 136.9 | 1,098.1 | -6.9 / -47.6 |
-| wry_pctab | 58,027 | 12,262 | 578.4 | 1,130.7 | -50.0 / -50.0 |
-| wry_pfq | 78,605 | 9,394 | 266.2 | 960.0 | -18.9 / -12.0 |
-| wry_rowupd | 44,110 | 5,958 | 954.4 | 1,580.5 | 27.0 / -1.0 |
-| wry_csr | 12,557 | 1,752 | 689.3 | 954.5 | 1.1 / -10.8 |
-| wry_keyflt | 14,197 | 3,908 | 162.9 | 703.0 | -50.0 / -50.0 |
-| wry_mdmem | 10,760 | 1,998 | 733.8 | 1,030.9 | -50.0 / -50.0 |
-| wry_evin | 7,057 | 1,018 | 1,008.5 | 1,109.6 | 1.7 / -19.2 |
-| wry_thr | 4,533 | 636 | 952.8 | 1,416.1 | 8.8 / -19.2 |
-| wry_top | 553,746 | 108,429 | -1.7 | 954.5 | -50.0 / -51.9 |
+| Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) | Wall time |
+|---|---|---|---|---|---|---|
+| wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 9,101 s |
+| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 10,499 s (mapping) |
+| wry_mdc | 87,060 | 37,277 | 299.9 | 1076.9 | -6.9 / -47.5 | 5,373 s |
+| wry_pctab | 53,582 | 11,683 | 464.6 | 1052.5 | -50.0 / -50.0 | 258 s |
+| wry_pfq | 80,548 | 9,473 | 297.5 | 954.4 | -18.9 / -12.1 | 5,505 s |
+| wry_rowupd | 44,110 | 5,959 | 954.4 | 1580.5 | 27.0 / -1.0 | 1,261 s |
+| wry_csr | 12,557 | 1,753 | 689.3 | 954.5 | 1.1 / -10.8 | 305 s |
+| wry_keyflt | 13,041 | 3,783 | 361.2 | 798.3 | -18.9 / -16.3 | 390 s |
+| wry_mdmem | 10,760 | 1,998 | 733.8 | 1030.9 | -50.0 / -50.0 | 209 s |
+| wry_evin | 7,057 | 1,018 | 1008.5 | 1109.6 | 1.7 / -19.2 | 135 s |
+| wry_thr | 4,535 | 636 | 1001.0 | 1436.7 | 1.2 / -19.2 | 122 s |
+| wry_top | 549,427 instances in the gate-level run | | not timed | not timed | | |
 
-Started from X in Icarus, the top netlist of that run leaves reset with all 22
-of its control outputs known (`make gate DESIGN=wry_top`). `make pnr` laid out
-`wry_thr` alone, 4,752 cells and 665 um2: every net routed, no router
-violation, setup met at both corners, and hold met at the slow corner but
-short by 1.8 ps at the fast one. No other unit finished a layout.
+`make pnr` laid out `wry_thr`, `wry_evin` and `wry_csr` at full size, each
+with every net routed, no router violation and setup and hold met at both
+corners (worst BC hold 5.6, 4.4 and 1.1 ps after a repair to 10 ps).
+`wry_mdmem` routed clean but misses BC hold by 6.0 ps (`doc/synthesis.rst`
+section 8.2). The six units over 40,000 cells are laid out at the layout size
+set (`WRY_SIZE=layout`, section 8.3), which brings `wry_rank`, `wry_combine`,
+`wry_pfq` and `wry_pctab` to 34,941 to 37,422 cells with setup met at both
+corners before placement.
+
+In Verilator, `smoke_listwalk` passed in lockstep with the model on the top
+netlist of revision 0f57725 with every unit but `wry_combine` gate-level
+(`make gate-test`, `doc/synthesis.rst` section 9.2), and then on the whole
+top, glue and all eleven unit netlists (549,427 instances, 152,238 cycles in
+1,158 s). The reset check from X (`make gate DESIGN=wry_top`) was not
+repeated on this netlist, because the joined netlist file is written only
+after the top timing.
 
 ## Known issues
 
@@ -324,4 +335,32 @@ failing test.
   lost at a full input buffer, and an access dropped at a full skid buffer,
   which the PC table no longer lets happen. The unit tests of `wry_rank`,
   `wry_pfq` and `wry_evin` drive them.
-@SYNTH@
+* The joined top of revision 0f57725 was not timed, so the paths between
+  units have no figure on this RTL. Every unit of that run meets setup at
+  both corners. `wry_pctab` and `wry_mdc` changed after 0f57725, and neither
+  was synthesized again on the final RTL in time (the `wry_pctab` run was
+  still in timing and the `wry_mdc` run was stopped). This is the second
+  attempt at a top run on current RTL.
+* `make pnr` finished four layouts. `wry_thr`, `wry_evin` and `wry_csr` pass,
+  with thin BC hold after routing (5.6, 4.4 and 1.1 ps). `wry_mdmem` routes
+  clean but misses BC hold by 6.0 ps, on a path from `m_axi_rid_i` into a
+  fill-buffer macro, because the port budget is referred to one flop and the
+  macro clock arrives 153 ps later. `wry_keyflt` was stopped in detailed
+  routing at 2,752 violations, `wry_combine` (layout size) in global routing
+  and `wry_rank` (layout size) in clock tree synthesis, and `wry_pctab`,
+  `wry_pfq`, `wry_rowupd` and `wry_mdc` were not started. The stream write
+  data of `wry_combine` is short of BC hold by 0.2 ps after the repair that
+  follows clock tree synthesis, and was not checked after routing.
+* The layout size set leaves `wry_mdc` at 58,906 cells, because its stages
+  carry whole rows and requests with eight successor lines, and it cannot
+  reduce `wry_rowupd` (44,110 cells), whose size is set by the row format and
+  the history length. The ways of the PC table and the metadata cache (4 and
+  8) are still written into their pseudo-LRU logic, and the unit test of
+  `wry_mdmem` runs at full size only.
+* `.ci/run` on 2 cores (`taskset -c 0,1`, every other process kept off those
+  cores) took 4,342 s on revision f0985dd, before the queue change: lint
+  71 s, elab 91 s, then test 4,172 s, formal 1,268 s and mutants 3,925 s side
+  by side. In that run `unit-model` still decoded the old 25-bit access
+  record, and the four rows that are proved equivalent by eqy could not set
+  their reduced package sizes. Both are fixed, and the 2-core run was not
+  repeated on the final revision.
