@@ -567,15 +567,13 @@ The top was synthesized again on revision 0f57725, which gives
 that the next-read compares start from a register with few loads. The run
 used ``make synth DESIGN=wry_top NUM_CORES=4`` on the shared machine at a
 load average of 20 to 30. Every unit finished, and the units are listed
-below with slack in picoseconds. The figures of ``wry_combine`` were read
-from its timing logs, because its summary was not yet written, and its wall
-time is that of its mapping step.
+below with slack in picoseconds.
 
 ===============  ========  ==========  ========  ========  =======  =======  =========
 Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
 ===============  ========  ==========  ========  ========  =======  =======  =========
 ``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    9,101 s
-``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7   10,499 s
+``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7   12,890 s
 ``wry_mdc``        87,060      37,277     299.9    1076.9     -6.9    -47.5    5,373 s
 ``wry_pctab``      53,582      11,683     464.6    1052.5    -50.0    -50.0      258 s
 ``wry_pfq``        80,548       9,473     297.5     954.4    -18.9    -12.1    5,505 s

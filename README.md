@@ -141,7 +141,8 @@ the four mutant rows proved equivalent by eqy could not set their reduced
 package sizes. On 8 cores the previous revision took 1,367 s. A clean clone
 of this revision's RTL was started on 6 cores of the same loaded machine,
 and it had passed lint, elab and `perf_listwalk` when this revision was
-landed.
+landed. After the fixes, `unit-mdc`, `unit-keyflt` and `unit-model` passed and
+the four eqy rows of `make mutants` were proved equivalent, each run alone.
 
 ## Measured results
 
@@ -224,7 +225,7 @@ proof tasks and `make mutants` all 30 rows, two of them waived.
 The whole top was synthesized for ASAP7 at 2.5 ns on revision 0f57725,
 which holds the duplicated read index of `wry_combine`, with `make synth
 DESIGN=wry_top NUM_CORES=4` (before placement, on a machine at a load average
-of 20 to 30). Every unit finished and meets setup at both corners. `wry_combine` now has 642.0 ps of internal setup slack at the slow corner (306.9 ps before the change) and 276.1 ps on the index leaving through `keys_rd_idx_o` (-99.7 ps before). Its mapping took 2 h 55 min, and the timing of the joined top netlist had not finished when this revision was landed, so the paths between units were not timed. The RTL of `wry_pctab` and `wry_mdc` changed after
+of 20 to 30). Every unit finished and meets setup at both corners. `wry_combine` now has 642.0 ps of internal setup slack at the slow corner (306.9 ps before the change) and 276.1 ps on the index leaving through `keys_rd_idx_o` (-99.7 ps before). Its mapping took 2 h 55 min and its whole run 12,890 s, and the timing of the joined top netlist had not finished when this revision was landed, so the paths between units were not timed. The RTL of `wry_pctab` and `wry_mdc` changed after
 that revision (request queue, filter clear, writeback discard count), and so
 did the size declarations of the package, whose full-size values are the
 same. `wry_pctab` of the final RTL was synthesized alone (`make synth
@@ -234,7 +235,7 @@ DESIGN=wry_pctab`), but that run had not finished either. The table below gives 
 | Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) | Wall time |
 |---|---|---|---|---|---|---|
 | wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 9,101 s |
-| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 10,499 s (mapping) |
+| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 12,890 s |
 | wry_mdc | 87,060 | 37,277 | 299.9 | 1076.9 | -6.9 / -47.5 | 5,373 s |
 | wry_pctab | 53,582 | 11,683 | 464.6 | 1052.5 | -50.0 / -50.0 | 258 s |
 | wry_pfq | 80,548 | 9,473 | 297.5 | 954.4 | -18.9 / -12.1 | 5,505 s |
