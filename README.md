@@ -260,9 +260,9 @@ In Verilator, `smoke_listwalk` passed in lockstep with the model on the top
 netlist of revision 0f57725 with every unit but `wry_combine` gate-level
 (`make gate-test`, `doc/synthesis.rst` section 9.2), and then on the whole
 top, glue and all eleven unit netlists (549,427 instances, 152,238 cycles in
-1,158 s). The reset check from X (`make gate DESIGN=wry_top`) was not
-repeated on this netlist, because the joined netlist file is written only
-after the top timing.
+1,158 s). Started from X in Icarus, the joined top netlist of 0f57725 leaves
+reset with all 22 of its control outputs known (`scripts/gate.py`, as `make
+gate DESIGN=wry_top` runs it).
 
 ## Known issues
 
