@@ -1049,10 +1049,9 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros, short by 51.7 ps at the fast corner before layout, was not
   checked after hold repair, because ``wry_combine`` was not laid out.
-* The test of section 9.2 on the whole top netlist of 0f57725 did not finish
-  in time for these results, and the reset check of section 9.1 was not run
-  on that netlist. Run 4 of section 9.2 holds every unit netlist except
-  ``wry_combine``, which ran as RTL.
+* The timing of the joined top netlist of 0f57725 (section 6.6). Its reset
+  check of section 9.1 passed, with all 22 control outputs known, and run 5
+  of section 9.2 passed on the whole top.
 
 Timing before placement holds no wire delay and no clock tree, so the
 figures of section 6 are not a sign-off.
