@@ -431,21 +431,29 @@ module wry_pctab
   // ===========================================================================
   // A stream is dead once the entry has moved STREAM_SPAN accesses past its
   // base, since every candidate position has then fallen below 1. The check
-  // runs on every access, so the base distance can never wrap.
+  // runs on every access, so the base distance can never wrap. Only the entry
+  // in stage B is checked, so one subtractor takes the new access count, and
+  // a stream written in the same cycle is checked against its new base.
   logic [ACC_W-1:0] stream_base_d[PC_ENTRIES];
   logic             stream_live_d[PC_ENTRIES];
+  logic [ACC_W-1:0] b_stream_base;
+  logic [ACC_W-1:0] b_stream_distance;
+  logic             b_stream_end;
+
+  assign b_stream_base     = (stream_wr_valid_i && (stream_wr_i.idx == b_idx)) ? stream_wr_i.base :
+                                                                                 stream_base_q[b_idx];
+  assign b_stream_distance = acc_next - b_stream_base;
+  assign b_stream_end      = b_valid_q & (b_stream_distance >= ACC_W'(STREAM_SPAN));
 
   always_comb begin
     for (int e = 0; e < PC_ENTRIES; e++) begin
-      logic [ACC_W-1:0] distance;
       stream_base_d[e] = stream_base_q[e];
       stream_live_d[e] = stream_live_q[e];
       if (stream_wr_valid_i && (stream_wr_i.idx == PC_IDX_W'(e))) begin
         stream_base_d[e] = stream_wr_i.base;
         stream_live_d[e] = 1'b1;
       end
-      distance = acc_next - stream_base_d[e];
-      if (b_valid_q && (b_idx == PC_IDX_W'(e)) && (distance >= ACC_W'(STREAM_SPAN))) begin
+      if (b_stream_end && (b_idx == PC_IDX_W'(e))) begin
         stream_live_d[e] = 1'b0;
       end
       if (sampled_i || (b_alloc && (b_idx == PC_IDX_W'(e)))) begin

@@ -277,6 +277,14 @@ struct Model::Impl {
   bool     sampled = false;
   unsigned degree = 2;
 
+  // Sampled-mode stamps of interface 5.2, for the legality of a predict shed
+  // with entries free. A new stamp is due after any sampled period and is
+  // taken by the next queued predict; a stamp can run out only once three
+  // periods of full mode have queued predicts (two stamp bits, stamp 0 never
+  // given), and only while a stamp is due.
+  bool     stamp_due     = false;
+  uint64_t stamp_periods = 1;
+
   std::array<PcSet, kPcSets> sets{};
   uint64_t alloc_serial = 0;
   std::array<std::deque<std::shared_ptr<Alloc>>, kPcSets * kPcWays> by_idx{};
@@ -854,9 +862,12 @@ struct Model::Impl {
       verdict = pick(verdict, note(Verdict::fail(format(
           "seq %u: obs_acc sheds a predict, but the access issues none", seq))));
     }
+    if (sampled_now || sampled) stamp_due = true;
     if (predicts_now && record.shed_predict) {
       ++pmu[kPmuShedPredict];
     } else if (predicts_now) {
+      if (stamp_due) ++stamp_periods;
+      stamp_due = false;
       uint32_t ri = row_index(line, ev.ns, m.part_size);
       Predict p;
       p.alloc = alloc;
@@ -890,9 +901,11 @@ struct Model::Impl {
           "seq %u: obs_acc sheds a training, but the access issues none", seq))));
     }
 
-    // A predict is shed only at a full queue, where the training pushed
-    // after it in the same cycle finds fewer than 2 free entries as well
-    if (trains && !record.shed_train && predicts_now && record.shed_predict) {
+    // A predict is shed at a full queue, where the training pushed after it
+    // in the same cycle finds fewer than 2 free entries as well, or for want
+    // of a stamp, which leaves the queue free for the training
+    bool stamp_shed_legal = stamp_due && stamp_periods >= 3;
+    if (trains && !record.shed_train && predicts_now && record.shed_predict && !stamp_shed_legal) {
       verdict = pick(verdict, note(Verdict::fail(format(
           "seq %u: obs_acc sheds the predict at a full queue but queued the training of key seq "
           "%u of the same access, which needs 2 free entries",
@@ -1596,6 +1609,7 @@ struct Model::Impl {
       end_exact = exact;
       return;
     }
+    stamp_due = true;
     spans.push_back(SampledSpan{exact ? cycle : now, ~uint64_t(0), exact});
     if (spans.size() > 8) spans.erase(spans.begin());
 
@@ -2004,6 +2018,8 @@ struct Model::Impl {
     completed_epochs = 0;
     last_class = kClassAccess;
     sampled = false;
+    stamp_due = false;
+    stamp_periods = 1;
     degree = cfg.degree;
     sets = {};
     alloc_serial = 0;
