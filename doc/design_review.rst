@@ -675,7 +675,33 @@ The cases below were also worked through and held.
   suffice.
 
 
-11. Runs behind this record
+11. Findings of the full test run
+=================================
+
+A clean clone ran the whole test suite and diverged from the model in two
+tests that had passed before the request-queue rule of section 10. Both come
+from predicts that now stay outstanding longer under slow memory. Each case
+was traced in the run log and the RTL.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+89   After a sampled-mode exit with predicts of   ambiguity Model. It treated a predict shed with        top ``sampled_fill`` (``make test``),
+     three earlier periods of full mode still               entries free as impossible. It now accepts   which diverged on the old model and
+     outstanding, no stamp is free, so the                  the shed while a stamp is due and three      passes on the new one, and
+     predict of the next key is shed while the              periods of full mode have queued predicts,   ``make unit-pctab``, whose model sheds
+     queue has room, and the training of the                which is when section 4.2 allows it.         16,557 predicts for want of a stamp.
+     same access is queued.
+90   Two PCs, every access a key, memory latency  ambiguity Text. Section 4.7 states that key            top ``replay_slow_fill`` (``make test``),
+     400 cycles: a predict stays outstanding                indices are held modulo 256, so a listed     which diverged on the old model at the
+     for more than 256 accesses of its PC, whose            key of the same line at a congruent index    merge and passes on the new one.
+     key list by then holds the same line at an             counts as the key, and the model follows
+     index 256 higher. The row merges at the                it. The RTL is unchanged. Merging an old
+     later key's age, where the text asked for              row of the same key line can only add
+     a stale record.                                        candidates that row once held.
+==== ============================================ ========= ============================================ ==========================================
+
+12. Runs behind this record
 ===========================
 
 For sections 2 to 6, every unit target named there and ``make model`` were

@@ -504,7 +504,12 @@ position falls below 1 is removed. Sampled mode entry empties every stream.
 
 A predict returns the decayed row to the PC entry that issued it. The row is
 merged only if the entry has not been reallocated since and its key list
-still holds the key with the same index; otherwise it is stale. A row whose
+still holds the key with the same index; otherwise it is stale. Key indices
+and access counters are held modulo 256, so a listed key of the same line
+whose index is congruent to *i* modulo 256 counts as the key. A row that
+returns 256 or more accesses of its PC after its predict can thus merge into
+a later key of the same line, at that key's age. The model follows this
+rule, and ``replay_slow_fill`` reaches it. A row whose
 key tag differs from the key's is not merged (tag miss). When the merge
 happens the key's age *a* is *A* − 1 − *i*, where *i* is the key's index and
 *A* the entry's counter at that moment. A row that hits in the metadata cache

@@ -1153,6 +1153,25 @@ struct Model::Impl {
           "expected)",
           record.seq, p.part, p.row_index, p.row.key_tag, p.key_tag)));
     }
+    // The key index is held modulo 256 (datasheet 4.7), so the merge count is
+    // the latest count congruent to i + 1 + a that the entry has reached, and
+    // the listed key it merges into is the one of the key's line whose index
+    // is congruent to i. Accesses in flight are far fewer than 256, so the
+    // count is unique. Below 256 accesses this is the key itself.
+    int64_t merged_index = p.index;
+    if (count <= a.count) {
+      auto line_it = a.key_lines.find(p.index);
+      count += (a.count - count) / 256 * 256;
+      int64_t listed = count - 1 - int64_t(record.age);
+      auto alias = a.key_lines.find(listed);
+      if (listed != p.index && line_it != a.key_lines.end() && alias != a.key_lines.end() &&
+          alias->second == line_it->second) {
+        leave = a.leave_count(listed);
+        merged_index = listed;
+      } else if (listed != p.index) {
+        count = p.index + 1 + record.age;
+      }
+    }
     // A hit merges at age 0 unless later accesses of the PC have already
     // passed the PC table, which the access-count bound below covers.
     if (count > a.count) {
@@ -1179,7 +1198,7 @@ struct Model::Impl {
     a.merge_batches.push_back(MergeBatch{count, p.seq, a.stream, p.batch, p.order_ctx});
     cut_stream(a.stream, count, p.order_ctx);
     a.last_merge = count;
-    a.merged_rows.push_back({p.index, p.row});
+    a.merged_rows.push_back({merged_index, p.row});
     while (a.merged_rows.size() > 2 * RING_KEEP) a.merged_rows.pop_front();
     ++a.outstanding;
     if (trace) std::fprintf(stderr, "model: seq %u merged into entry %u at count %lld\n",

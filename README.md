@@ -294,10 +294,17 @@ failing test.
   not measured at 4,096 on this RTL and the metadata traffic would come
   within 4.5 points of its limit (`doc/verification.rst` section 10.13).
 * The model checks shed flags for legality only and does not use the queue
-  load of `obs_req_o`. It also treats a training queued after its access's
-  predict was shed as a divergence, which is wrong when the predict was shed
-  for want of a sampled-mode stamp with entries free (datasheet section 4.2).
-  No run has met that case. No top-level test checks `obs_req_o` or
+  load of `obs_req_o`. It accepts a predict shed ahead of a queued training
+  whenever a sampled-mode stamp is due and three periods of full mode have
+  queued predicts, which is looser than the RTL's count of outstanding
+  predicts per stamp (datasheet section 4.2). `sampled_fill` meets that case.
+* Key indices are held modulo 256 (datasheet section 4.7). A row that returns
+  256 or more accesses of its PC after its predict merges into a later key of
+  the same line at a congruent index, at that key's age, where an exact index
+  would call it stale. `replay_slow_fill` meets this under 400-cycle memory
+  with every access a key. The model accepts a stale record whenever the
+  exact key has left the list, without checking for such a later key.
+* No top-level test checks `obs_req_o` or
   `obs_mdc_o`, which only the harness meter reads, and `obs_mdc_o` sets no
   cause bit for a fill that waits for a victim way (review record, cases 84
   and 88).
