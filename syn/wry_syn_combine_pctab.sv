@@ -11,7 +11,13 @@ module wry_syn_combine_pctab
     input logic                     rst_ni,
     input wry_cfg_t                 cfg_i,
     input logic                     sampled_i,
-    input logic     [SAMPLED_W-1:0] sampled_entries_i,
+    input logic                     clear_i,
+
+    // Rows handed on and completed commands
+    input logic                 pred_done_i,
+    input logic [ PART_W-1:0]   pred_done_part_i,
+    input logic [STAMP_W-1:0]   pred_done_stamp_i,
+    input logic [NUM_PART-1:0]  walk_done_i,
 
     // Events and filter
     input  logic          ev_valid_i,
@@ -27,6 +33,7 @@ module wry_syn_combine_pctab
     output logic                         md_req_valid_o,
     input  logic                         md_req_ready_i,
     output wry_md_req_t                  md_req_o,
+    output logic         [REQ_CNT_W-1:0] req_count_o,
     input  logic                         pred_next_valid_i,
     input  logic          [PC_IDX_W-1:0] pred_next_idx_i,
     input  logic                         pred_valid_i,
@@ -56,6 +63,7 @@ module wry_syn_combine_pctab
   wry_stream_wr_t                   stream_wr;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
+  logic            [   STAMP_W-1:0] stamp;
 
   // ===========================================================================
   // Units
@@ -65,7 +73,12 @@ module wry_syn_combine_pctab
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .sampled_i         (sampled_i),
-      .sampled_entries_i (sampled_entries_i),
+      .pred_done_i       (pred_done_i),
+      .pred_done_part_i  (pred_done_part_i),
+      .pred_done_stamp_i (pred_done_stamp_i),
+      .walk_done_i       (walk_done_i),
+      .flt_clear_i       (clear_i),
+      .stamp_o           (stamp),
       .ev_valid_i        (ev_valid_i),
       .ev_ready_o        (ev_ready_o),
       .ev_i              (ev_i),
@@ -77,6 +90,7 @@ module wry_syn_combine_pctab
       .md_req_valid_o    (md_req_valid_o),
       .md_req_ready_i    (md_req_ready_i),
       .md_req_o          (md_req_o),
+      .req_count_o       (req_count_o),
       .pc_state_o        (pc_state),
       .keys_rd_idx_i     (keys_rd_idx),
       .keys_rd_data_o    (keys_rd_data),
@@ -95,7 +109,7 @@ module wry_syn_combine_pctab
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
       .sampled_i        (sampled_i),
-      .sampled_entries_i(sampled_entries_i),
+      .stamp_i          (stamp),
       .pred_next_valid_i(pred_next_valid_i),
       .pred_next_idx_i  (pred_next_idx_i),
       .pred_valid_i     (pred_valid_i),

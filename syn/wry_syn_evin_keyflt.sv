@@ -11,8 +11,14 @@ module wry_syn_evin_keyflt
     input logic                     rst_ni,
     input wry_cfg_t                 cfg_i,
     input logic                     sampled_i,
-    input logic     [SAMPLED_W-1:0] sampled_entries_i,
     input logic                     clear_i,
+
+    // Rows handed on and completed commands
+    input  logic                 pred_done_i,
+    input  logic [ PART_W-1:0]   pred_done_part_i,
+    input  logic [STAMP_W-1:0]   pred_done_stamp_i,
+    input  logic [NUM_PART-1:0]  walk_done_i,
+    output logic [STAMP_W-1:0]   stamp_o,
 
     // L2 events
     input  logic                         ev_valid_i,
@@ -27,9 +33,10 @@ module wry_syn_evin_keyflt
     output wry_pmu_evin_t                evin_pmu_o,
 
     // Metadata requests
-    output logic        md_req_valid_o,
-    input  logic        md_req_ready_i,
-    output wry_md_req_t md_req_o,
+    output logic                 md_req_valid_o,
+    input  logic                 md_req_ready_i,
+    output wry_md_req_t          md_req_o,
+    output logic [REQ_CNT_W-1:0] req_count_o,
 
     // Streams and triggers
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
@@ -93,7 +100,12 @@ module wry_syn_evin_keyflt
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .sampled_i         (sampled_i),
-      .sampled_entries_i (sampled_entries_i),
+      .pred_done_i       (pred_done_i),
+      .pred_done_part_i  (pred_done_part_i),
+      .pred_done_stamp_i (pred_done_stamp_i),
+      .walk_done_i       (walk_done_i),
+      .flt_clear_i       (clear_i),
+      .stamp_o           (stamp_o),
       .ev_valid_i        (pev_valid),
       .ev_ready_o        (pev_ready),
       .ev_i              (pev),
@@ -105,6 +117,7 @@ module wry_syn_evin_keyflt
       .md_req_valid_o    (md_req_valid_o),
       .md_req_ready_i    (md_req_ready_i),
       .md_req_o          (md_req_o),
+      .req_count_o       (req_count_o),
       .pc_state_o        (pc_state_o),
       .keys_rd_idx_i     (keys_rd_idx_i),
       .keys_rd_data_o    (keys_rd_data_o),

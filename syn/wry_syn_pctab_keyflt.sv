@@ -26,9 +26,10 @@ module wry_syn_pctab_keyflt
     input  wry_event_t ev_i,
 
     // Metadata requests
-    output logic        md_req_valid_o,
-    input  logic        md_req_ready_i,
-    output wry_md_req_t md_req_o,
+    output logic                 md_req_valid_o,
+    input  logic                 md_req_ready_i,
+    output wry_md_req_t          md_req_o,
+    output logic [REQ_CNT_W-1:0] req_count_o,
 
     // Streams and triggers
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
@@ -87,6 +88,7 @@ module wry_syn_pctab_keyflt
       .md_req_valid_o    (md_req_valid_o),
       .md_req_ready_i    (md_req_ready_i),
       .md_req_o          (md_req_o),
+      .req_count_o       (req_count_o),
       .pc_state_o        (pc_state_o),
       .keys_rd_idx_i     (keys_rd_idx_i),
       .keys_rd_data_o    (keys_rd_data_o),
