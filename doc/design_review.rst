@@ -12,15 +12,17 @@ the plan and the requirements added the cases of section 3. Every fault is
 kept here with its fix and the test or run that covers it. Sections 5 and 6
 keep the same record for the faults found after the first build, section 7
 for those of an independent review of the RTL, section 8 for those of the
-review of shedding and new-key withholding, and section 10 for those of the
-review of the request queue and filter clear.
+review of shedding and new-key withholding, section 10 for those of the
+review of the request queue and filter clear, section 11 for those of the
+full test run, and section 12 for those of the review of the modulo key rule
+and the stamp shed.
 
 The column *Covered by* names a make target with its case, a top-level test
 of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
 Every test named there was read to confirm that it builds the failing case.
 Where no test covers a fault, or a test covers only part of it, the row says
 *not covered* and gives the reason. The runs behind the column are listed in
-section 11.
+section 13.
 
 2. Findings on the plan
 =======================
@@ -701,7 +703,182 @@ No.  Failing case                                 Severity  Fix                 
      a stale record.                                        candidates that row once held.
 ==== ============================================ ========= ============================================ ==========================================
 
-12. Runs behind this record
+12. Findings on the modulo key rule and the stamp shed
+======================================================
+
+Sections 4.2, 4.7 and 5.2 of the interface datasheet, as changed for key
+indices held modulo 256 and for the predict shed after a sampled-mode exit,
+were read with the rest of the datasheet and the requirements. Nothing else of
+the project was opened before the cases below were written down. Each case was
+worked through by hand with the figures of the datasheet. No test was run and
+no RTL was read for this section. Tests named in the last column are named
+from the datasheet or from earlier rows of this record and were not read. The
+fixes are proposed as text and are not applied.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+91   H 4 and S 4. The request queue holds 5 at    ambiguity Text. State the table on the count that each none
+     the start of cycle c, so *f* is 3. The                 request sees. A predict is queued when it
+     access decided in c is a member key, and so            sees at least 1 free entry, and a training
+     was the access 4 back. Its predict sees 3              when it sees at least 2, where a request
+     free entries and is queued. By the table of            sees *f* less the requests pushed ahead of
+     4.2 the training is then queued too, because           it in the same cycle. This keeps the burst
+     *f* is 3 with its predict queued. By the               figure of 4.2 and the margin of 6.1.2.
+     sentence before the table it sees *f* less
+     the predict pushed ahead of it, which is 2,
+     so the condition *f* ≥ 3 fails and it is
+     shed. The burst of 4.2, whose first training
+     is shed at the sixth access, fits the first
+     reading, while the second sheds it at the
+     fifth.
+92   One PC walks a loop of 256 lines at one      accuracy  Text and design. A key-list slot takes at    none. Section 4.7 names
+     access per cycle, H 4 and S 4, and its fills           most one row. A row of an earlier predict    ``replay_slow_fill`` for the merge into a
+     take about 260 cycles. Member key X at index           counts for a later key of the same line only later key, and whether the later key's own
+     *j* issues predict P1, which misses. Its               when that key's own predict was shed, as its predict also merged there was not checked.
+     training, issued at *j* + 4, waits on the              ``obs_acc`` flag shows, and is stale
+     fill. At *j* + 256 X is a key again, and its           otherwise. Every key then votes once, with
+     predict P2 waits behind that training. The             its own row where one was read.
+     fill returns just after access *j* + 256
+     (*A* = *j* + 257). P1 takes the fill data,
+     finds X listed at the congruent index
+     *j* + 256 and merges at age 0. P2 is
+     replayed behind the training and merges at
+     *A* = *j* + 258, age 1. P1's candidates have
+     fallen one position by then, so P2's entries
+     at positions 2 to 4 land on them, and each
+     of those lines gets the confidence of both
+     reads and context 2 from one key. P1's row
+     also lacks the training of X at *j* and is
+     decayed to the epoch of access *j*. Without
+     voting the stream keeps the row that merges
+     last, and section 7 leaves the order of
+     pending merges free, so it can keep P1's
+     older row.
+93   P1 of X at index *j* misses, as in case 92.  test      Observation and text. Stale and tag-miss     none
+     X leaves the key list by *j* + 32, once 8              records are ordered with the batch records
+     later keys are made at S 4, and is listed              of their entry, as merge records are, and
+     again from *j* + 256 to about *j* + 288. The           carry *A* − 1 − *i* modulo 256 for the
+     row returns at *j* + 258. A design that                predict's own index *i*. Section 7 allows
+     still compares the exact index reports it              stale only if, at that count, the entry was
+     stale, where 4.7 asks for a merge at age 1.            reallocated or lists no key of the line at a
+     A stale record carries no age, its cycle is            congruent index.
+     not tied to the batch records of its entry,
+     and section 7 allows stale whenever the
+     entry changed, which it did at *j* + 32. The
+     model cannot tell this record from a legal
+     stale one at *j* + 40, so a design that
+     keeps the old rule passes in lockstep.
+94   P1 of X at index *j* merges into the key of  ambiguity Text. The record carries the ``seq`` of the  none. Case 90 reports that
+     X at *j* + 256, as in case 92. Section 7               access that issued the predict, and its age  ``replay_slow_fill`` passes on the model,
+     gives its ``obs_merge`` record the ``seq``             is that of the listed key that took the row. so the design and the model take one
+     of the key access. That is either the                                                               reading, which the text does not name.
+     ``seq`` of access *j*, which issued P1, or
+     that of access *j* + 256, whose key took the
+     row. Under the second reading P1 and P2
+     report the same ``seq``, and when P2 was
+     shed the record names a predict that was
+     never made. A model that pairs records with
+     predicts by ``seq`` pairs them differently
+     under the two readings.
+95   ``EPOCH_LEN`` 1 and 400-cycle fills. Predict test      Observation and text. A row discarded for an none. Case 89 reports stamp sheds in
+     P1 misses in full mode, the block enters               earlier period gets an ``obs_merge`` record  ``sampled_fill``, and as the text stands
+     sampled mode and leaves it a few epochs                with a new outcome (3, earlier period) and a no check can tell a wrong one.
+     later, and P1 is still outstanding. The next           PMU count, so the model knows which predicts
+     key meets a queue with 5 entries free. By              are still outstanding. Section 5.2 gives the
+     5.2 its predict can be shed, and its                   exact condition for the shed (case 96), and
+     training is then queued. P1's row is later             the model then requires it.
+     discarded with no record and no counter, so
+     no output shows when P1 stops being
+     outstanding. A design that sheds every
+     predict made after an exit, or one whose
+     period stamp sticks and sheds them for ever,
+     shows only shed predict flags beside queued
+     trainings. A model written from the text
+     must accept each of them, because it does
+     not follow ``obs_req_o`` and cannot see that
+     no earlier predict is still out.
+96   Section 5.2 allows the shed while predicts   ambiguity Text. Section 5.2 states the shed exactly. A none
+     of any earlier period of full mode are                 predict made after an exit is shed with
+     outstanding. Case 89 describes the design              entries free exactly when predicts of three
+     and the model as shedding only once predicts           earlier periods of full mode are still
+     of three earlier periods are outstanding and           outstanding, so that no period stamp is
+     no stamp is free. With one earlier period              free, and in no other case. Sections 4.2 and
+     out, as in case 95, a design that sheds P2             7 refer to that rule.
+     as 5.2 allows diverges from that model, and
+     a model written from 5.2 alone accepts a
+     design that sheds whenever one period is
+     out. The text leaves a choice that the
+     design and the model do not have.
+97   S 4 and H 4. In sampled mode a member key M  ambiguity Text. Step 1 states that the class rule of   none
+     outside the sampled class is decided at                sampled mode applies to new keys only. A
+     index *i* − 4, and an exit lets access *i*             member is a key in either mode and is
+     be processed in full mode. Step 1 of 4.2               trained under the conditions of step 4. The
+     says that in sampled mode a line outside the           key lists then match in both modes, and
+     class is not made a key. If that covers                sampled mode gains no data-array access,
+     members, M is not a key, enters no key list            because such a key is neither predicted nor
+     and is never trained. If it covers new keys            trained there.
+     only, as the class condition of step 4
+     suggests, M is a key, and access *i* issues
+     its training in full mode, with an
+     ``obs_upd`` record and possibly a row write.
+     ``KEYS`` differs as well. The two readings
+     write different rows after every exit.
+98   PCs A and B share a PC set, A in partition 0 invariant Design, where the RTL has no other check.    none. The RTL was not read, so whether it
+     and B in partition 1, and both walk one list           The predict carries the generation of its    compares a generation at the merge is
+     from its head. A's key X at index 5 issues a           entry (case 48) or its PC tag, and the merge open. ``pc_set_thrash`` (case 8)
+     predict that misses, and B then takes A's              compares it, so every reallocation gives a   reallocates entries with fills
+     way and reaches X as a key at index 5.                 stale record as 4.7 states. The text is      outstanding, and whether it meets one line
+     Section 4.7 makes the row stale, because the           right as it stands.                          at one index in both PCs was not checked.
+     entry was reallocated. The check of case 8,
+     where a request carries its key line and
+     index and merges if the key list still holds
+     that key, finds X at index 5 and merges the
+     row of partition 0 into B's stream. B then
+     prefetches lines learned in partition 0 as
+     partition 1, which breaks the first
+     invariant. The key tag holds the NS bit, so
+     a change of NS alone ends as a tag miss.
+
+==== ============================================ ========= ============================================ ==========================================
+
+The cases below were also worked through and held.
+
+* In full mode a key is made at least every S accesses, so a key leaves the
+  list of 8 within 8 × 15 = 120 accesses of its PC. A merge therefore never
+  needs an age of 256 or more, and the age modulo 256 in ``obs_merge`` is the
+  age of the listed key that took the row.
+* Sparse keys held for more than 256 accesses in sampled mode, such as one key
+  per pass of a 256-line loop, fill the list with one line at congruent
+  indices. After an exit the predict of that line merges once, and the age
+  taken modulo 256 is that of its own key, whichever copy matches.
+* A row of a predict made before a sampled period never merges into a later
+  key of the same line, because section 5.2 discards it after the exit, and a
+  row that returns during sampled mode is discarded as well.
+* A merge into a later congruent key can be placed by the model from the order
+  of its record among the trigger batches of its entry, which fall every k
+  accesses in full mode, although its age and access count are both given
+  modulo 256.
+* The training of an access whose predict was shed by the stamp rule needs
+  2 free entries and enters the queue alone. With 1 free entry both are shed,
+  and after a shed at a full queue no training can follow, as 4.2 states.
+* A new-key training queued after a stamp-shed predict inserts its key into
+  the filter as every queued training does, so no line becomes a member
+  without its training.
+* A stamp shed changes neither the accounting of section 3 nor the sum of
+  ``PREDICTS`` and ``SHED_PREDICT``, which still equals the keys decided in
+  full mode. A stamp-shed predict gives no merge and no merge batch, and the
+  trigger batches of its entry still fall every k accesses.
+* At the default ``EPOCH_LEN`` of 16,384 events a sampled period lasts at
+  least 16,384 cycles, far longer than a predict waits for its row, so no
+  stamp shed can occur in the bursts of the intake target with rows on chip.
+* Within one PC entry the first invariant holds for a merge into a later key
+  of the same line, because the row is a row of a key listed for that PC, read
+  earlier. Case 98 is the exception across a reallocation. Neither rule moves a
+  read or a write of a row, so the second invariant is untouched.
+
+
+13. Runs behind this record
 ===========================
 
 For sections 2 to 6, every unit target named there and ``make model`` were
@@ -759,3 +936,7 @@ and 1,189 new-key trainings shed. ``perf_throughput``, ``clear_in_flight``,
 their figures are those of the verification document. ``make test`` was not run for these rows. The
 interface datasheet and this record were parsed with docutils, which
 reported no error.
+
+For section 12 the interface datasheet and the requirements were read, and no
+test, model or synthesis run was made. This record was parsed with docutils,
+which reported no error.
