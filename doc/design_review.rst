@@ -713,7 +713,9 @@ the project was opened before the cases below were written down. Each case was
 worked through by hand with the figures of the datasheet. No test was run and
 no RTL was read for this section. Tests named in the last column are named
 from the datasheet or from earlier rows of this record and were not read. The
-fixes are proposed as text and are not applied.
+fixes are proposed as text and are not applied. The reference model was read
+once the cases were written, and what it does in each case is given after the
+list of cases that held.
 
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
@@ -800,16 +802,18 @@ No.  Failing case                                 Severity  Fix                 
      no earlier predict is still out.
 96   Section 5.2 allows the shed while predicts   ambiguity Text. Section 5.2 states the shed exactly. A none
      of any earlier period of full mode are                 predict made after an exit is shed with
-     outstanding. Case 89 describes the design              entries free exactly when predicts of three
-     and the model as shedding only once predicts           earlier periods of full mode are still
-     of three earlier periods are outstanding and           outstanding, so that no period stamp is
-     no stamp is free. With one earlier period              free, and in no other case. Sections 4.2 and
-     out, as in case 95, a design that sheds P2             7 refer to that rule.
-     as 5.2 allows diverges from that model, and
-     a model written from 5.2 alone accepts a
-     design that sheds whenever one period is
-     out. The text leaves a choice that the
-     design and the model do not have.
+     outstanding. Case 89 describes the design as           entries free exactly when predicts of three
+     shedding once predicts of three earlier                earlier periods of full mode are still
+     periods are outstanding and no stamp is                outstanding, so that no period stamp is
+     free, and its model accepts the shed only              free, and in no other case. Sections 4.2 and
+     after three periods of full mode have queued           7 refer to that rule.
+     predicts. With one earlier period out, as in
+     case 95, a design that sheds P2 as 5.2
+     allows diverges from that model, and a model
+     written from 5.2 alone accepts a design that
+     sheds whenever one period is out. The text
+     leaves a choice that the design and the
+     model do not have.
 97   S 4 and H 4. In sampled mode a member key M  ambiguity Text. Step 1 states that the class rule of   none
      outside the sampled class is decided at                sampled mode applies to new keys only. A
      index *i* − 4, and an exit lets access *i*             member is a key in either mode and is
@@ -839,15 +843,17 @@ No.  Failing case                                 Severity  Fix                 
      partition 1, which breaks the first
      invariant. The key tag holds the NS bit, so
      a change of NS alone ends as a tag miss.
-
 ==== ============================================ ========= ============================================ ==========================================
 
 The cases below were also worked through and held.
 
-* In full mode a key is made at least every S accesses, so a key leaves the
-  list of 8 within 8 × 15 = 120 accesses of its PC. A merge therefore never
-  needs an age of 256 or more, and the age modulo 256 in ``obs_merge`` is the
-  age of the listed key that took the row.
+* In full mode a key is made at least once in every S accesses, so a key
+  leaves the list of 8 within 8 × 15 = 120 accesses of its PC. A merge
+  therefore never needs an age of 256 or more, and the age modulo 256 in
+  ``obs_merge`` is the age of the listed key that took the row.
+* A list that holds one line at two indices less than 256 apart, as a loop
+  of 4 lines at S 1 gives, lists two keys, and each merges its own row at its
+  own age, as voting over several keys intends.
 * Sparse keys held for more than 256 accesses in sampled mode, such as one key
   per pass of a 256-line loop, fill the list with one line at congruent
   indices. After an exit the predict of that line merges once, and the age
@@ -877,6 +883,37 @@ The cases below were also worked through and held.
   earlier. Case 98 is the exception across a reallocation. Neither rule moves a
   read or a write of a row, so the second invariant is untouched.
 
+The reference model, read after the cases above were written, handles them
+as listed below.
+
+===== ======================================================================
+Case  Reference model
+===== ======================================================================
+91    It does not judge the free count, so it accepts either reading.
+92    It follows the text and merges both rows, so it expects the double
+      vote. A design with the proposed fix diverges until the model changes
+      with it.
+93    It accepts a stale record once the predict's own key has left the
+      list, whatever later key of the line is listed, so a design that keeps
+      the exact index passes.
+94    It pairs records with predicts by the ``seq`` of the access that
+      issued the predict, the first reading.
+95    It tracks no outstanding predict. A stamp is due after every sampled
+      period until the next queued predict, so once three periods of full
+      mode have queued predicts, a design that sheds every predict made
+      after any later exit keeps the stamp due and passes. A predict shed at
+      an access that queues no training is accepted at any queue load.
+96    It accepts a stamp shed beside a queued training only once three
+      periods of full mode have queued predicts, and never asks whether
+      earlier predicts are outstanding. It is narrower than 5.2 on the
+      number of periods and wider on the outstanding condition.
+97    It takes the second reading. A member is a key in sampled mode and the
+      class rule applies to new keys only, as the proposed fix states.
+98    It accepts a stale record after a reallocation. It does not refuse a
+      merge after one but applies it to the stream of the old entry, so such
+      a merge fails only on the access-count bound or on the batch lines
+      that follow.
+===== ======================================================================
 
 13. Runs behind this record
 ===========================
@@ -937,6 +974,7 @@ their figures are those of the verification document. ``make test`` was not run 
 interface datasheet and this record were parsed with docutils, which
 reported no error.
 
-For section 12 the interface datasheet and the requirements were read, and no
-test, model or synthesis run was made. This record was parsed with docutils,
-which reported no error.
+For section 12 the interface datasheet and the requirements were read, and
+the reference model was read after the cases were written. No test, model or
+synthesis run was made. This record was parsed with docutils, which reported
+no error.
