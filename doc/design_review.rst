@@ -708,9 +708,9 @@ No.  Failing case                                 Severity  Fix                 
 
 Sections 4.2, 4.7 and 5.2 of the interface datasheet, as changed for key
 indices held modulo 256 and for the predict shed after a sampled-mode exit,
-were read with the rest of the datasheet and the requirements. Nothing else of
-the project was opened before the cases below were written down. Each case was
-worked through by hand with the figures of the datasheet. No test was run and
+were read with the rest of the datasheet, the requirements and this record.
+Nothing else of the project was opened before the cases below were written
+down. Each case was worked through by hand with the figures of the datasheet. No test was run and
 no RTL was read for this section. Tests named in the last column are named
 from the datasheet or from earlier rows of this record and were not read. The
 fixes are proposed as text and are not applied. The reference model was read
@@ -974,7 +974,7 @@ their figures are those of the verification document. ``make test`` was not run 
 interface datasheet and this record were parsed with docutils, which
 reported no error.
 
-For section 12 the interface datasheet and the requirements were read, and
-the reference model was read after the cases were written. No test, model or
+For section 12 the interface datasheet, the requirements and this record were
+read, and the reference model was read after the cases were written. No test, model or
 synthesis run was made. This record was parsed with docutils, which reported
 no error.
