@@ -915,6 +915,17 @@ Case  Reference model
       that follow.
 ===== ======================================================================
 
+The text fixes of cases 91, 94, 96 and 97 were then applied to the
+datasheet, in the rule table of 4.2, the ``obs_merge`` record of section 7,
+the stamp rule of 5.2 and step 1 of 4.2. For case 96 section 5.2 now gives
+the rule of ``wry_pctab``: three stamps, and a shed only when every stamp is
+in use, which needs outstanding predicts of two periods before the last one.
+Case 98 is closed by the generation compare of the merge (case 48). The
+generation has 4 bits, so a predict outstanding across 16 reallocations of
+its way could still meet it, and the README lists this. Cases 92, 93 and 95
+are kept as known weaknesses in the README, because 92 needs a design change
+and 93 and 95 need new record fields. No test was added for this section.
+
 13. Runs behind this record
 ===========================
 

@@ -306,9 +306,9 @@ An access of line ``L`` to an entry is processed in these steps:
 1. **Key decision.** ``L`` is a member when the key filter (4.3) holds it. A
    member is a key and resets the sparsity counter to 0. Otherwise the
    counter advances by one, and when it is S or more the counter resets to
-   0 and ``L`` becomes a new key. In sampled mode a line outside the sampled
-   class (4.1) is not made a key, although the counter resets as usual. A
-   member key is not new. A new key is not inserted into the filter here but
+   0 and ``L`` becomes a new key. In sampled mode a non-member outside the
+   sampled class (4.1) is not made a key, although the counter resets as
+   usual, while a member is a key in either mode. A member key is not new. A new key is not inserted into the filter here but
    when its training enters the queue (step 4), so until then the line is a
    key only in this entry's history and every access to it, from any PC,
    finds it a non-member.
@@ -347,15 +347,16 @@ one cycle are pushed in event order, the predict of an access ahead of its
 training. The free entries *f* are counted at the start of the cycle, before
 the head leaves, so an entry that the head leaves in a cycle is free only
 from the next cycle on. Each request sees *f* less the requests pushed ahead
-of it in the same cycle. The table below gives when a request is queued. A
-request that is not queued is shed.
+of it in the same cycle, so a training whose predict was queued in the same
+cycle sees *f* − 1. The table below gives when a request is queued, in terms
+of the free entries it sees. A request that is not queued is shed.
 
 ============================ ==================================================
-Request                      Queued when
+Request                      Queued when it sees
 ============================ ==================================================
-predict                      *f* ≥ 1, unless the rule of 5.2 sheds it
-training, member or new key  *f* ≥ 2, or *f* ≥ 3 when the predict of the same
-                             access is queued
+predict                      at least 1 free entry, unless the rule of 5.2
+                             sheds it
+training, member or new key  at least 2 free entries
 ============================ ==================================================
 
 A predict is thus shed for one of two causes. Either no entry is free, or it
@@ -739,9 +740,13 @@ record. Merges and batches in flight are discarded. The row of a predict
 issued before the most recent entry into sampled mode is also discarded
 without a record when it returns after the block has left sampled mode
 again, however many entries into sampled mode it stayed outstanding
-across. To keep this exact, a predict made after an exit can also be shed
-while predicts of earlier periods of full mode are still outstanding, and
-it is reported and counted as a shed predict (4.2). The clocks of the
+across. To keep this exact, each period of full mode that queues a predict
+takes a period stamp of its own. Three stamps exist. The first predict queued
+after an exit takes a stamp that differs from the stamp of the last period
+and that no outstanding predict carries. When every stamp is in use, which
+needs outstanding predicts of two earlier periods besides the last one, the
+predict is shed, reported and counted as a shed predict (4.2), and the next
+predict tries again. The clocks of the
 prediction units stop once their pipelines are empty, the clock of the issue
 queue once no probe is outstanding, and the metadata data arrays are held in
 light sleep while idle.
@@ -995,7 +1000,9 @@ When a merge and a batch of one PC entry fall on the same access count, the orde
 records gives the order of the two (4.8). A merge record is given in the
 cycle its merge batch appears on ``obs_batch``, so a trigger batch includes
 exactly the merges of its entry reported before it. The ``obs_merge`` record
-holds the PC entry index, the ``seq`` of the key access, the age modulo 256,
+holds the PC entry index, the ``seq`` of the key access that issued the
+predict (also when the row merges into a later key of the same line), the age
+modulo 256,
 a hit flag and the outcome (0 merged, 1 stale, 2 tag miss). The age of a
 stale record carries no information.
 The ``obs_batch`` record holds the PC entry index, the access count *A* at

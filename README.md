@@ -303,7 +303,19 @@ failing test.
   the same line at a congruent index, at that key's age, where an exact index
   would call it stale. `replay_slow_fill` meets this under 400-cycle memory
   with every access a key. The model accepts a stale record whenever the
-  exact key has left the list, without checking for such a later key.
+  exact key has left the list, without checking for such a later key, and a
+  stale record carries no age, so a design that kept the exact index would
+  pass (review record, case 93). When the later key's own predict also
+  returns, one key votes with two rows (case 92); the proposed fix lets a
+  key-list slot take one row only.
+* A row discarded because it belongs to an earlier period of full mode has no
+  record and no counter, so the model cannot tell when a predict stops being
+  outstanding and accepts any stamp shed once three periods have queued
+  predicts (review record, case 95).
+* The merge compares a 4-bit generation of the PC entry, so a predict that
+  stays outstanding across 16 reallocations of its way could merge into a
+  new PC that lists the same line at a congruent index (review record,
+  case 98). No test reaches it.
 * No top-level test checks `obs_req_o` or
   `obs_mdc_o`, which only the harness meter reads, and `obs_mdc_o` sets no
   cause bit for a fill that waits for a victim way (review record, cases 84
