@@ -167,7 +167,7 @@ module wry_pctab
       b_valid_q <= 1'b0;
       b_ev_q    <= '0;
       b_hit_q   <= 1'b0;
-      b_way_q     <= '0;
+      b_way_q   <= '0;
     end else begin
       b_valid_q <= a_fire;
       if (a_fire) begin
@@ -526,10 +526,35 @@ module wry_pctab
   logic       [  PC_IDX_W-1:0] ring_fwd_idx_q;
   hist_slot_t [RING_DEPTH-1:0] b_ring;
   hist_slot_t [RING_DEPTH-1:0] ring_next;
+  logic       [RING_IDX_W-1:0] a_slot;
+  logic       [RING_IDX_W-1:0] b_slot_q;
   logic       [RING_IDX_W-1:0] b_slot_idx;
   logic       [    RING_W-1:0] ring_wmask;
 
-  assign b_slot_idx = e_acc[RING_IDX_W-1:0];
+  // Ring slot of the access, taken in stage A so that the write mask of the
+  // history macros comes from a flop. The access in stage B moves the count
+  // of its own entry at the same edge, so its new count is used there.
+  always_comb begin
+    a_slot = '0;
+    for (int w = 0; w < PC_WAYS; w++) begin
+      if (a_hit && (a_hit_way == PC_WAY_W'(w))) begin
+        a_slot = acc_q[{a_set, PC_WAY_W'(w)}][RING_IDX_W-1:0];
+        if (a_same_set && (b_way_q == PC_WAY_W'(w))) begin
+          a_slot = acc_next[RING_IDX_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_slot_q <= '0;
+    end else if (a_fire) begin
+      b_slot_q <= a_slot;
+    end
+  end
+
+  assign b_slot_idx = b_slot_q;
 
   wry_ram_1r1w #(
       .DEPTH(PC_ENTRIES),
@@ -777,6 +802,7 @@ module wry_pctab
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
   `WRY_ASSERT(a_shed_predict_only_full,
               (b_valid_q && predict_shed && stamp_ok) |-> (req_count == REQ_CNT_W'(REQ_DEPTH)))
+  `WRY_ASSERT(a_slot_of_count, b_valid_q |-> (b_slot_q == e_acc[RING_IDX_W-1:0]))
   `WRY_ASSERT(a_stamp_given, predict_push |-> (stamp_next != '0))
   `WRY_ASSERT(a_stamp_done_known, pred_done_i |-> (pred_done_stamp_i != '0))
   `WRY_ASSERT(a_stamp_no_overflow,
