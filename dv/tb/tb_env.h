@@ -247,6 +247,7 @@ public:
   L2Model&       l2() { return l2_; }
   AxiMem&        mem() { return mem_; }
   Lockstep&      lockstep() { return lockstep_; }
+  const Vwry_top& top() const { return *top_; }
   const Options& options() const { return options_; }
   bool           sampled() const { return sampled_; }
   unsigned       degree() const { return degree_; }

@@ -2153,6 +2153,223 @@ int test_fence_fill(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Request queue in bursts whose accesses are all keys
+// =============================================================================
+
+// Access at which the queue of 4.2 reaches the training limit in a burst at
+// one access per cycle, each access pushing a predict and a training
+constexpr unsigned kFirstShed = 6;
+constexpr unsigned kMinBursts = 16;
+
+struct BurstSeen {
+  unsigned accesses     = 0;
+  unsigned predicts     = 0;  // queued or shed, as the model counts them
+  unsigned trainings    = 0;
+  unsigned shed_predict = 0;
+  unsigned shed_train   = 0;
+  unsigned first_shed   = 0;  // access of the first shed training, 1-based
+  unsigned kept_after   = 0;  // trainings queued after the first shed
+  unsigned start_load   = 0;
+  unsigned peak_load    = 0;
+  unsigned port_hold    = 0;  // lookup cycles held before the first shed
+  unsigned other_hold   = 0;
+  unsigned first_port   = 0;  // first access decided after a row-update write held the lookup
+  bool     sampled      = false;
+  bool     spread       = false;  // not decided at one access per cycle
+  uint64_t last_edge    = 0;
+  uint64_t reads        = 0;
+  std::vector<unsigned> loads;
+};
+
+std::string histogram_text(const std::map<unsigned, unsigned>& counts) {
+  std::string text;
+  for (const auto& entry : counts) text += strf(" %u:%u", entry.first, entry.second);
+  return text.empty() ? " none" : text;
+}
+
+std::string loads_text(const BurstSeen& burst) {
+  std::string text;
+  for (unsigned load : burst.loads) text += strf(" %u", load);
+  return text;
+}
+
+// The loop or the PCs are learned at a slow pace, then the last window of
+// passes runs in bursts. Every burst whose accesses all issued a predict and
+// a training, with no row read from DRAM, is held to the claim of 4.2.
+int test_burst(Tb& tb, const Options& o, bool many_pcs) {
+  unsigned length = 0, gap = 0;
+  if (sscanf(o.pace.c_str(), "burst:%u:%u", &length, &gap) != 2 || length < 2 * kFirstShed) {
+    tb.fail(strf("burst test needs --pace burst:N:GAP with N of %u or more", 2 * kFirstShed));
+    return 1;
+  }
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  unsigned passes = trace->passes();
+  if (passes <= o.window) {
+    tb.fail(strf("burst test needs more passes than the window of %u", o.window));
+    return 1;
+  }
+  tb.reset();
+  tb.configure();
+  tb.keep_processed(true);
+  tb.set_trace(trace.get());
+
+  // Learn
+  tb.set_pace("every:4");
+  tb.stop_at(passes - o.window);
+  run_traffic(tb);
+  if (!tb.failed()) tb.drain();
+  tb.stop_at(0);
+
+  // Bursts
+  Lockstep& model = tb.lockstep();
+  auto predicts_issued  = [&] { return model.pmu(pmu::kPredicts) + model.pmu(pmu::kShedPredict); };
+  auto trainings_issued = [&] {
+    return model.pmu(pmu::kTrainings) + model.pmu(pmu::kShedTrain) + model.pmu(pmu::kShedTrainNew);
+  };
+  std::vector<BurstSeen> bursts;
+  size_t   first     = tb.processed().size();
+  uint64_t drops     = tb.counts().drops;
+  uint64_t reads     = tb.mem().stats().reads;
+  uint64_t shed      = tb.counts().shed_predict;
+  uint32_t predicts  = predicts_issued();
+  uint32_t trainings = trainings_issued();
+  tb.set_pace(o.pace);
+  while (!tb.failed() && !tb.traffic_done()) {
+    const Vwry_top& top = tb.top();
+    bool     acc_port = top.obs_acc_valid_o;
+    unsigned load     = (top.obs_req_o >> 3) & 15;
+    unsigned hold     = top.obs_mdc_o & 15;
+    size_t   before   = tb.processed().size();
+    tb.step();
+    if (tb.failed()) break;
+
+    if (tb.processed().size() != before) {
+      if (!acc_port || tb.processed().size() != before + 1) {
+        tb.fail("obs_acc record taken by the harness differs from the port read beside it");
+        break;
+      }
+      const Tb::Processed& record = tb.processed().back();
+      unsigned position = unsigned((before - first) % length) + 1;
+      if (position == 1) {
+        if (!bursts.empty()) bursts.back().reads = tb.mem().stats().reads - reads;
+        reads = tb.mem().stats().reads;
+        bursts.emplace_back();
+      }
+      BurstSeen& burst = bursts.back();
+      uint32_t predicts_now  = predicts_issued();
+      uint32_t trainings_now = trainings_issued();
+      bool     training      = trainings_now != trainings;
+      burst.accesses++;
+      burst.predicts += predicts_now != predicts;
+      burst.trainings += training;
+      burst.shed_predict += unsigned(tb.counts().shed_predict - shed);
+      predicts  = predicts_now;
+      trainings = trainings_now;
+      shed      = tb.counts().shed_predict;
+      burst.sampled |= record.sampled;
+      if (position == 1) burst.start_load = load;
+      else if (record.edge != burst.last_edge + 1) burst.spread = true;
+      burst.last_edge = record.edge;
+      burst.peak_load = std::max(burst.peak_load, load);
+      burst.loads.push_back(load);
+      if (record.shed_train) {
+        burst.shed_train++;
+        if (!burst.first_shed) burst.first_shed = position;
+      } else if (training && burst.first_shed) {
+        burst.kept_after++;
+      }
+    }
+
+    // A hold seen now delays the accesses decided from this cycle on
+    if (!bursts.empty() && bursts.back().accesses < length) {
+      BurstSeen& burst = bursts.back();
+      if ((hold & 8) && !burst.first_port) burst.first_port = burst.accesses + 1;
+      if (!burst.first_shed && (hold & 8)) burst.port_hold++;
+      else if (!burst.first_shed && hold) burst.other_hold++;
+    }
+  }
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  if (!bursts.empty()) bursts.back().reads = tb.mem().stats().reads - reads;
+  if (!tb.failed() && tb.counts().drops != drops) {
+    tb.flag(strf("%llu accesses dropped in the bursts, so the access positions are unknown",
+                 (unsigned long long)(tb.counts().drops - drops)));
+  }
+  finish_run(tb);
+  print_common(tb);
+
+  // Claims
+  std::map<std::string, unsigned> skipped;
+  std::map<unsigned, unsigned>    first_at, first_at_held, shed_per_burst, port_at;
+  unsigned keyed = 0, held = 0, other = 0, wrong = 0, shed_predicts = 0, peak = 0;
+  const BurstSeen* example = nullptr;
+  std::string      first_wrong;
+  for (size_t b = 0; b < bursts.size(); b++) {
+    const BurstSeen& burst = bursts[b];
+    if (burst.accesses != length || burst.predicts != length || burst.trainings != length) continue;
+    keyed++;
+    const char* skip = burst.spread       ? "not at one access per cycle"
+                     : burst.sampled      ? "sampled mode"
+                     : burst.reads        ? "row read from DRAM"
+                     : burst.start_load   ? "queue not empty at the first access"
+                     : nullptr;
+    if (skip) {
+      skipped[skip]++;
+      continue;
+    }
+    if (!example) example = &burst;
+    bool port = burst.port_hold > 0;
+    held += port;
+    other += !port && burst.other_hold > 0;
+    (port ? first_at_held : first_at)[burst.first_shed]++;
+    shed_per_burst[burst.shed_train]++;
+    port_at[burst.first_port]++;
+    shed_predicts += burst.shed_predict;
+    peak = std::max(peak, burst.peak_load);
+
+    bool good = burst.kept_after == 0;
+    if (many_pcs && port) good &= burst.first_shed >= 1 && burst.first_shed <= kFirstShed;
+    else good &= burst.first_shed == kFirstShed;
+    if (!good && wrong++ == 0) {
+      first_wrong = strf("burst %zu: first shed training at access %u, %u shed, %u queued after it, lookup "
+                         "held %u cycles by a row-update write and %u by other causes, queue load%s",
+                         b + 1, burst.first_shed, burst.shed_train, burst.kept_after, burst.port_hold,
+                         burst.other_hold, loads_text(burst).c_str());
+    }
+  }
+  unsigned qualified = keyed;
+  std::string skip_text;
+  for (const auto& entry : skipped) {
+    qualified -= entry.second;
+    skip_text += strf(", %u %s", entry.second, entry.first.c_str());
+  }
+
+  printf("figure bursts  %zu bursts of %u, %u with every access a key, %u held to the claim%s  (make %s)\n",
+         bursts.size(), length, keyed, qualified, skip_text.c_str(), o.target.c_str());
+  printf("figure bursts  first shed training at access (access:bursts):%s; with a row-update write holding the "
+         "lookup before it:%s  (make %s)\n",
+         histogram_text(first_at).c_str(), histogram_text(first_at_held).c_str(), o.target.c_str());
+  printf("figure bursts  trainings shed per burst (shed:bursts):%s; predicts shed %u; lookup held before the first "
+         "shed by a row-update write in %u bursts and by other causes only in %u; peak queue load %u  (make %s)\n",
+         histogram_text(shed_per_burst).c_str(), shed_predicts, held, other, peak, o.target.c_str());
+  printf("figure bursts  first access decided after a row-update write held the lookup (access:bursts, 0 "
+         "none):%s  (make %s)\n", histogram_text(port_at).c_str(), o.target.c_str());
+  if (example) printf("check  queue load at each access of the first burst held to the claim:%s\n",
+                      loads_text(*example).c_str());
+  printf("check  claim of 4.2: first shed training at access %u%s, and every later training of the burst shed\n",
+         kFirstShed, many_pcs ? ", or earlier after a row-update write took the data array port" : "");
+
+  if (tb.failed()) return 0;
+  if (qualified < kMinBursts) {
+    tb.flag(strf("only %u bursts could be held to the claim, %u are needed", qualified, kMinBursts));
+  }
+  if (wrong) tb.flag(strf("%u of %u bursts differ from the claim of 4.2, first %s", wrong, qualified,
+                          first_wrong.c_str()));
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -2182,6 +2399,8 @@ int run_test(Tb& tb, const Options& o) {
     {"part_move_mdpf", test_part_move_mdpf},
     {"sampled_fill", test_sampled_fill},
     {"fence_fill",   test_fence_fill},
+    {"burst_loop",   [](Tb& t, const Options& p) { return test_burst(t, p, false); }},
+    {"burst_pcs",    [](Tb& t, const Options& p) { return test_burst(t, p, true); }},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {

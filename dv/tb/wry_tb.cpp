@@ -19,7 +19,7 @@ void usage() {
     "usage: wry_tb [options] [+verilator+...]\n"
     "  --test NAME          run (default), efficiency, throughput, latency, throttle,\n"
     "                       reset, reset_axi, bus_error, walk, invalidate, registers,\n"
-    "                       method, part_move, relearn\n"
+    "                       method, part_move, relearn, burst_loop, burst_pcs\n"
     "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
     "                       generators: listwalk interleave tree hash alias selfloop\n"
     "                       shared random phase conflict\n"
