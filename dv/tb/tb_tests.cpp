@@ -2153,7 +2153,7 @@ int test_fence_fill(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
-// Request queue in bursts whose accesses are all keys
+// Request queue in bursts of keys
 // =============================================================================
 
 // Access at which the queue of 4.2 reaches the training limit in a burst at
@@ -2165,6 +2165,7 @@ struct BurstSeen {
   unsigned accesses     = 0;
   unsigned predicts     = 0;  // queued or shed, as the model counts them
   unsigned trainings    = 0;
+  unsigned keyed_run    = 0;  // accesses from the first on that issued both
   unsigned shed_predict = 0;
   unsigned shed_train   = 0;
   unsigned first_shed   = 0;  // access of the first shed training, 1-based
@@ -2193,9 +2194,11 @@ std::string loads_text(const BurstSeen& burst) {
   return text;
 }
 
-// The loop or the PCs are learned at a slow pace, then the last window of
-// passes runs in bursts. Every burst whose accesses all issued a predict and
-// a training, with no row read from DRAM, is held to the claim of 4.2.
+// A burst is held to the claim of 4.2 when it starts with at least twice
+// kFirstShed accesses that each issued a predict and a training, at one per
+// cycle from an empty queue, with no row read from DRAM. Many PCs may shed
+// earlier once a row-update write takes the data array port, which the
+// stagger trace provokes with the keys of its lead PCs just before a burst.
 int test_burst(Tb& tb, const Options& o, bool many_pcs) {
   unsigned length = 0, gap = 0;
   if (sscanf(o.pace.c_str(), "burst:%u:%u", &length, &gap) != 2 || length < 2 * kFirstShed) {
@@ -2259,9 +2262,11 @@ int test_burst(Tb& tb, const Options& o, bool many_pcs) {
       BurstSeen& burst = bursts.back();
       uint32_t predicts_now  = predicts_issued();
       uint32_t trainings_now = trainings_issued();
+      bool     predict       = predicts_now != predicts;
       bool     training      = trainings_now != trainings;
+      if (predict && training && burst.keyed_run == burst.accesses) burst.keyed_run++;
       burst.accesses++;
-      burst.predicts += predicts_now != predicts;
+      burst.predicts += predict;
       burst.trainings += training;
       burst.shed_predict += unsigned(tb.counts().shed_predict - shed);
       predicts  = predicts_now;
@@ -2307,9 +2312,10 @@ int test_burst(Tb& tb, const Options& o, bool many_pcs) {
   std::string      first_wrong;
   for (size_t b = 0; b < bursts.size(); b++) {
     const BurstSeen& burst = bursts[b];
-    if (burst.accesses != length || burst.predicts != length || burst.trainings != length) continue;
+    if (burst.keyed_run < 2 * kFirstShed) continue;
     keyed++;
-    const char* skip = burst.spread       ? "not at one access per cycle"
+    const char* skip = burst.accesses != length ? "incomplete"
+                     : burst.spread       ? "not at one access per cycle"
                      : burst.sampled      ? "sampled mode"
                      : burst.reads        ? "row read from DRAM"
                      : burst.start_load   ? "queue not empty at the first access"
@@ -2345,8 +2351,8 @@ int test_burst(Tb& tb, const Options& o, bool many_pcs) {
     skip_text += strf(", %u %s", entry.second, entry.first.c_str());
   }
 
-  printf("figure bursts  %zu bursts of %u, %u with every access a key, %u held to the claim%s  (make %s)\n",
-         bursts.size(), length, keyed, qualified, skip_text.c_str(), o.target.c_str());
+  printf("figure bursts  %zu bursts of %u, %u starting with %u or more keys, %u held to the claim%s  (make %s)\n",
+         bursts.size(), length, keyed, 2 * kFirstShed, qualified, skip_text.c_str(), o.target.c_str());
   printf("figure bursts  first shed training at access (access:bursts):%s; with a row-update write holding the "
          "lookup before it:%s  (make %s)\n",
          histogram_text(first_at).c_str(), histogram_text(first_at_held).c_str(), o.target.c_str());
@@ -2363,6 +2369,9 @@ int test_burst(Tb& tb, const Options& o, bool many_pcs) {
   if (tb.failed()) return 0;
   if (qualified < kMinBursts) {
     tb.flag(strf("only %u bursts could be held to the claim, %u are needed", qualified, kMinBursts));
+  }
+  if (many_pcs && held == 0) {
+    tb.flag("no burst held to the claim had its lookup held by a row-update write before the first shed");
   }
   if (wrong) tb.flag(strf("%u of %u bursts differ from the claim of 4.2, first %s", wrong, qualified,
                           first_wrong.c_str()));

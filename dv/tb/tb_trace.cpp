@@ -462,6 +462,63 @@ private:
   bool                  random_turn_ = false;
 };
 
+// One scattered loop per PC, one access of each PC in turn. The last lead
+// PCs give their first shift turns to a spare PC, so their accesses and keys
+// run shift turns behind the others for the whole trace.
+class Staggered : public TraceGen {
+public:
+  Staggered(const TraceSpec& spec, uint64_t seed) {
+    unsigned pcs = unsigned(std::max<uint64_t>(1, spec.get("pcs", 32)));
+    nodes_   = unsigned(std::max<uint64_t>(1, spec.get("nodes", 32)));
+    passes_  = unsigned(std::max<uint64_t>(1, spec.get("passes", 16)));
+    lead_    = unsigned(std::min<uint64_t>(pcs, spec.get("lead", 0)));
+    shift_   = unsigned(spec.get("shift", 0));
+    streams_ = make_streams(spec, pcs + 1, seed);
+    LinePool pool(seed);
+    lists_.resize(pcs);
+    for (auto& list : lists_) list = pool.take(nodes_);
+    spare_ = pool.take(std::max(1u, lead_ * shift_));
+  }
+
+  bool next(Access& access) override {
+    unsigned pcs   = unsigned(lists_.size());
+    uint64_t turn  = position_ / pcs;
+    unsigned slot  = unsigned(position_ % pcs);
+    if (turn >= uint64_t(nodes_) * passes_) return false;
+    position_++;
+    const StreamId* stream = &streams_[slot];
+    if (slot < pcs - lead_) {
+      access.line = lists_[slot][turn % nodes_];
+    } else if (turn < shift_) {
+      stream      = &streams_[pcs];
+      access.line = spare_[spare_used_++];
+    } else {
+      access.line = lists_[slot][(turn - shift_) % nodes_];
+    }
+    access.pc   = stream->pc;
+    access.part = stream->part;
+    access.ns   = stream->ns;
+    pass_       = unsigned(turn / nodes_);
+    return true;
+  }
+
+  unsigned pass() const override { return pass_; }
+  unsigned passes() const override { return passes_; }
+  uint64_t length() const override { return uint64_t(lists_.size()) * nodes_ * passes_; }
+
+private:
+  std::vector<StreamId>              streams_;
+  std::vector<std::vector<uint64_t>> lists_;
+  std::vector<uint64_t>              spare_;
+  unsigned                           nodes_      = 32;
+  unsigned                           passes_     = 16;
+  unsigned                           lead_       = 0;
+  unsigned                           shift_      = 0;
+  unsigned                           pass_       = 0;
+  size_t                             spare_used_ = 0;
+  uint64_t                           position_   = 0;
+};
+
 }  // namespace
 
 // =============================================================================
@@ -527,6 +584,7 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
     {"phase",      {"warm", "count", "nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
     {"conflict",   {"lines", "passes", "part", "ns"}},
     {"blend",      {"nodes", "passes", "chunk", "hot", "fresh", "part", "ns"}},
+    {"stagger",    {"nodes", "pcs", "passes", "lead", "shift", "part", "ns"}},
   };
   auto entry = known.find(spec.name);
   if (entry == known.end()) {
@@ -550,5 +608,6 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
   if (spec.name == "random") return std::make_unique<RandomLines>(spec, seed, 65536);
   if (spec.name == "conflict") return std::make_unique<SetConflict>(spec, seed);
   if (spec.name == "blend") return std::make_unique<Blend>(spec, seed);
+  if (spec.name == "stagger") return std::make_unique<Staggered>(spec, seed);
   return std::make_unique<Phased>(spec, seed);
 }

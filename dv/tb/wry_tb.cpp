@@ -22,7 +22,7 @@ void usage() {
     "                       method, part_move, relearn, burst_loop, burst_pcs\n"
     "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
     "                       generators: listwalk interleave tree hash alias selfloop\n"
-    "                       shared random phase conflict\n"
+    "                       shared random phase conflict blend stagger\n"
     "  --seed N             seed of the trace and every port model\n"
     "  --hist N --sparsity N --batch N --degree N --order conf|context\n"
     "  --thin-frac N --prune-limit N\n"
