@@ -1650,3 +1650,83 @@ invalidate_errors   912          pass
 bus_error_read      52           pass
 bus_error_write     587          pass
 ==================  ===========  ======
+
+10.17 Request queue in bursts of keys
+-------------------------------------
+
+Section 4.2 of the datasheet states three things about bursts of 32 events at
+one per cycle with rows on chip. At H 4 and S 4 nothing is shed, which
+``perf_throughput`` measures. At S 1, once a loop is learned, the queue
+reaches the training limit at the sixth access of a burst and every later
+training of the burst is shed. Many PCs that reach a key in one burst give
+the same result, and a row-update write that takes the data array port makes
+the sheds start earlier. The last two statements are held by the tests below.
+
+=================  ===========  ===================================================
+Test               Test kind    Stimulus
+=================  ===========  ===================================================
+``burst_s1_loop``  burst_loop   ``listwalk`` loop of 256 lines on one PC, H 4 and
+                                S 1, bursts of 32 with 64 idle cycles
+``burst_many_pcs`` burst_pcs    ``stagger`` trace of 32 PCs with 32 lines each, H 4
+                                and S 4, bursts of 32 with 7 idle cycles
+=================  ===========  ===================================================
+
+The ``stagger`` generator (options nodes, pcs, passes, lead and shift) loops
+each PC over its own lines, one access of each PC in turn, so a burst holds
+one access of every PC and every fourth burst is a key at each access. The
+last ``lead`` PCs give their first ``shift`` turns to a spare PC and run that
+many accesses behind the others. With lead 4 and shift 3 their keys fall at
+the end of the burst before, and the row-update writes of their trainings
+reach the data array port early in the next burst.
+
+Both tests run every demand as a miss event (``--l2-bypass``) with
+``CTRL.THROTTLE_EN`` clear, so the block stays in full mode. The trace is
+learned at one event per 4 cycles, and its last 16 passes run in bursts. From
+the ``obs_acc`` records the test takes the access of each burst at which the
+first training is shed and the number of trainings shed. It takes the queue
+load of each access from bits 6:3 of ``obs_req_o`` and the holds of the
+lookup from bits 3:0 of ``obs_mdc_o``. Which accesses issued a predict and a
+training is taken from the model, which runs in lockstep as in every test.
+
+A burst is judged when it starts with at least 12 accesses that each issued
+a predict and a training, when its accesses were decided in consecutive
+cycles from an empty queue, and when no row was read on AXI from its first
+access to the next burst. The expected first shed is the sixth access, and
+no training after it may be queued. In ``burst_pcs`` a burst whose lookup was
+held by a row-update write before its first shed (bit 3 of ``obs_mdc_o``)
+only needs its first shed at the sixth access or earlier, and the test fails
+unless at least one such burst is judged. Either test fails when fewer than
+16 bursts can be judged or when an access is dropped.
+
+The results of ``make top-suite BUILD=full ONLY=burst_s1_loop,burst_many_pcs``
+are listed below. Predicts shed are counted over the judged bursts.
+
+==================  ======  ======  =============  ======================  ========  ======
+Test                Bursts  Judged  First shed at  Trainings shed per      Predicts  Wall
+                                    (bursts)       burst (bursts)          shed      time
+==================  ======  ======  =============  ======================  ========  ======
+burst_s1_loop       128     128     6 (128)        27 (128)                1,349     8.1 s
+burst_many_pcs      512     128     6 (118),       23 (118), 24 (10)       1,910     15.4 s
+                                    5 (10)
+==================  ======  ======  =============  ======================  ========  ======
+
+On the ``no_mdpf`` build (``make top-suite BUILD=no_mdpf`` with the same
+tests) both tests passed with the same figures, in 3.1 s and 5.4 s. The other
+reduced builds were not run.
+
+Both statements hold on these runs. In ``burst_many_pcs`` the 10 bursts that
+shed from the fifth access are exactly those whose lookup was held by a
+row-update write, first seen at the fourth access. A burst of keys from an
+empty queue cannot shed early through its own trainings, because the first
+of their writes took the port at the 13th access or later in every burst of
+``burst_s1_loop``. Only writes of trainings queued before the burst move the
+first shed forward.
+
+From about the 13th access the lookup also waits for room in the row output
+to the combiner (2,252 cycles over the 128 bursts of ``burst_s1_loop``), so
+the queue reaches 8 entries and predicts are shed as well. The queue load at
+the accesses of the first burst of ``burst_s1_loop`` was 0, 2, 3, 4, 5, then
+6 up to the 12th access and 7 or 8 after it. About 10.5 predicts of each
+burst of that test were shed, and 14.9 of each burst of keys of
+``burst_many_pcs``, with every row on chip. Section 4.2 of the datasheet
+states no shed predicts for these bursts.

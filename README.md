@@ -280,9 +280,15 @@ failing test.
   keys. It was not built.
 * The request queue has no margin for a burst that meets keys at its peak.
   At H 4 and S 4 the burst leg of `perf_throughput` peaks at 6 of 8 entries
-  and sheds nothing, but at S 1, or when many PCs reach a key in one burst,
-  trainings are shed with every row on chip (datasheet section 6.1.2). No
-  test runs such a burst.
+  and sheds nothing. At S 1, and when many PCs reach a key in one burst,
+  `burst_s1_loop` and `burst_many_pcs` shed the first training at the sixth
+  access of every burst with every row on chip, or at the fifth when a
+  row-update write of an earlier training takes the data array port, and
+  then every later training of the burst (datasheet section 4.2). From about
+  the 13th access the lookup also waits for row-output room, so the queue
+  fills and 10.5 predicts per burst are shed in `burst_s1_loop` (`make
+  top-suite BUILD=full ONLY=burst_s1_loop`), which the datasheet does not
+  state (verification document, section 10.17).
 * On the `perf_listwalk` walk, predicts of false filter members take about
   30 of the 64.5 miss-register cycles per access, because their rows are
   not on chip and the key tag is only checked once the fill returns.
