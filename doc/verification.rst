@@ -1662,14 +1662,14 @@ training of the burst is shed. Many PCs that reach a key in one burst give
 the same result, and a row-update write that takes the data array port makes
 the sheds start earlier. The last two statements are held by the tests below.
 
-=================  ===========  ===================================================
-Test               Test kind    Stimulus
-=================  ===========  ===================================================
-``burst_s1_loop``  burst_loop   ``listwalk`` loop of 256 lines on one PC, H 4 and
+==================  ==========  ===================================================
+Test                Test kind   Stimulus
+==================  ==========  ===================================================
+``burst_s1_loop``   burst_loop  ``listwalk`` loop of 256 lines on one PC, H 4 and
                                 S 1, bursts of 32 with 64 idle cycles
-``burst_many_pcs`` burst_pcs    ``stagger`` trace of 32 PCs with 32 lines each, H 4
-                                and S 4, bursts of 32 with 7 idle cycles
-=================  ===========  ===================================================
+``burst_many_pcs``  burst_pcs   ``stagger`` trace of 32 PCs with 32 lines each,
+                                H 4 and S 4, bursts of 32 with 7 idle cycles
+==================  ==========  ===================================================
 
 The ``stagger`` generator (options nodes, pcs, passes, lead and shift) loops
 each PC over its own lines, one access of each PC in turn, so a burst holds
