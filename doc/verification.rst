@@ -1714,6 +1714,11 @@ On the ``no_mdpf`` build (``make top-suite BUILD=no_mdpf`` with the same
 tests) both tests passed with the same figures, in 3.1 s and 5.4 s. The other
 reduced builds were not run.
 
+The checks were also run against bursts that break the claim, with the
+harness of the full build called directly. The ``burst_loop`` kind on the
+trace of ``burst_many_pcs`` fails on the 10 bursts that shed from the fifth
+access, and ``burst_s1_loop`` at S 2 fails because no burst can be judged.
+
 Both statements hold on these runs. In ``burst_many_pcs`` the 10 bursts that
 shed from the fifth access are exactly those whose lookup was held by a
 row-update write, first seen at the fourth access. A burst of keys from an
