@@ -278,8 +278,9 @@ The model takes each cycle in the order below.
 2. The ``obs_acc`` record of the cycle, which processes the access in the
    mode and with the shed requests it reports. A shed flag is legal only for
    a request the access issued. A training queued by an access whose
-   predict was shed is a divergence, because a predict is shed only at a
-   full queue, where the training is shed as well. A new key is inserted into the model's filter
+   predict was shed is a divergence unless a sampled-mode stamp can be due
+   (datasheet section 5.2), because a full queue sheds the training as well.
+   A new key is inserted into the model's filter
    by the access that queues its training, and a shed training of a new key
    inserts nothing. A record with the filter-clear flag empties the model's
    filter before its key decision.
