@@ -285,6 +285,14 @@ struct Model::Impl {
   bool     stamp_due     = false;
   uint64_t stamp_periods = 1;
 
+  // Predicts queued in the current period of full mode and in any earlier
+  // one since reset, for the requests handed to the harness
+  bool     period_predict  = false;
+  bool     earlier_predict = false;
+  // A harness that takes none leaves the oldest to fall away
+  static constexpr size_t kRequestsKept = 65536;
+  std::deque<AccRequests> requests_out;
+
   std::array<PcSet, kPcSets> sets{};
   uint64_t alloc_serial = 0;
   std::array<std::deque<std::shared_ptr<Alloc>>, kPcSets * kPcWays> by_idx{};
@@ -863,6 +871,12 @@ struct Model::Impl {
           "seq %u: obs_acc sheds a predict, but the access issues none", seq))));
     }
     if (sampled_now || sampled) stamp_due = true;
+    if (sampled_now) end_period();
+    AccRequests requests;
+    requests.seq = seq;
+    requests.predict = predicts_now;
+    requests.stamp_possible = predicts_now && earlier_predict;
+    if (predicts_now && !record.shed_predict) (sampled ? earlier_predict : period_predict) = true;
     if (predicts_now && record.shed_predict) {
       ++pmu[kPmuShedPredict];
     } else if (predicts_now) {
@@ -896,6 +910,10 @@ struct Model::Impl {
     unsigned hist = m.hist;
     const AccessRec* k = index >= int64_t(hist) ? a.find(index - hist) : nullptr;
     bool trains = k && k->key && (!sampled_now || k->new_key || in_sample_class(k->line));
+    requests.train = trains;
+    requests.new_key = trains && k->new_key;
+    requests_out.push_back(requests);
+    if (requests_out.size() > kRequestsKept) requests_out.pop_front();
     if (record.shed_train && !trains) {
       verdict = pick(verdict, note(Verdict::fail(format(
           "seq %u: obs_acc sheds a training, but the access issues none", seq))));
@@ -951,6 +969,11 @@ struct Model::Impl {
     }
     trim(a);
     return verdict;
+  }
+
+  void end_period() {
+    earlier_predict = earlier_predict || period_predict;
+    period_predict = false;
   }
 
   static Verdict pick(const Verdict& first, const Verdict& second) {
@@ -1629,6 +1652,7 @@ struct Model::Impl {
       return;
     }
     stamp_due = true;
+    end_period();
     spans.push_back(SampledSpan{exact ? cycle : now, ~uint64_t(0), exact});
     if (spans.size() > 8) spans.erase(spans.begin());
 
@@ -2039,6 +2063,9 @@ struct Model::Impl {
     sampled = false;
     stamp_due = false;
     stamp_periods = 1;
+    period_predict = false;
+    earlier_predict = false;
+    requests_out.clear();
     degree = cfg.degree;
     sets = {};
     alloc_serial = 0;
@@ -2180,6 +2207,13 @@ size_t Model::trainings_pending() const {
 
 uint64_t Model::accepted() const { return impl_->accepted; }
 uint8_t Model::stamped_epoch() const { return impl_->stamp(); }
+
+bool Model::next_requests(AccRequests* requests) {
+  if (impl_->requests_out.empty()) return false;
+  *requests = impl_->requests_out.front();
+  impl_->requests_out.pop_front();
+  return true;
+}
 
 bool Model::filter_member(uint64_t line, uint8_t part, bool ns) const {
   return impl_->filter.query(line, part, ns);

@@ -234,6 +234,17 @@ struct AccRecord {
   static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 26 bits
 };
 
+// Requests of one processed access, for the request queue check of the
+// harness. A predict with entries free may be shed only while a predict of an
+// earlier period of full mode can still be outstanding (interface 5.2).
+struct AccRequests {
+  uint16_t seq            = 0;
+  bool     predict        = false;
+  bool     train          = false;
+  bool     new_key        = false;
+  bool     stamp_possible = false;
+};
+
 struct UpdRecord {
   uint16_t seq     = 0;
   uint8_t  part    = 0;
@@ -491,6 +502,11 @@ class Model {
 
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry
+
+  // Requests of the accesses processed since the last call, oldest first.
+  // Returns false when none is waiting.
+  bool next_requests(AccRequests* requests);
+
   bool     filter_member(uint64_t line, uint8_t part, bool ns) const;
 
   // Optional trace of every model step to stderr

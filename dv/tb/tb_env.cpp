@@ -118,6 +118,8 @@ struct Tb::Sample {
   bool     psel = false, penable = false, pready = false, pslverr = false;
   uint32_t prdata = 0;
   bool     irq = false;
+  uint32_t req = 0;
+  uint32_t mdc = 0;
   ObsCycle obs;
 };
 
@@ -196,6 +198,7 @@ void Tb::invariant(unsigned number, const std::string& text) {
 
 void Tb::print_invariants() const {
   meter_.print();
+  queue_check_.print();
   static const char* const names[] = {
     "prefetch lines in the rows of the PC's keys",
     "no read older than a write issued before it",
@@ -380,6 +383,10 @@ bool Tb::drain(unsigned quiet_cycles) {
   while (!failed()) {
     if (quiet() && edge_ - last_activity_ >= quiet_cycles) {
       meter_.split();
+      if (queue_check_.undecided()) {
+        fail(strf("queue: %u obs_acc records still wait for the model at a quiet point", queue_check_.undecided()));
+        return false;
+      }
       return true;
     }
     if (edge_ - start > limit) {
@@ -464,6 +471,8 @@ void Tb::sample(Sample& s) {
   o.part_off    = t.obs_part_off_o;
   o.walk_done   = t.obs_walk_done_o;
   o.degree      = t.obs_degree_o;
+  s.req         = t.obs_req_o;
+  s.mdc         = t.obs_mdc_o;
 
   meter_.sample({t.ev_valid_i && t.ev_ready_o, t.obs_req_o, t.obs_mdc_o, o.acc_valid, o.acc, o.merge_valid,
                  o.merge});
@@ -751,6 +760,16 @@ void Tb::process_records(const Sample& s) {
   uint64_t key_lines  = lockstep_.key_row_lines();
   lockstep_.observe(s.obs, sampled_changed, degree_changed, edge_);
 
+  // Request queue and miss registers, with the requests the model decided
+  queue_check_.sample(edge_, s.req, s.mdc, s.obs.acc_valid, s.obs.acc, mem_.reads_outstanding(),
+                      build_reg_ != 0 && !feature(0));
+  AccessRequests requests;
+  while (lockstep_.next_requests(&requests)) queue_check_.decided(requests);
+  if (!queue_check_.failure().empty() && !queue_reported_) {
+    queue_reported_ = true;
+    fail("queue: " + queue_check_.failure());
+  }
+
   // New-key sheds, told apart by the model
   uint32_t shed_new = lockstep_.pmu(pmu::kShedTrainNew);
   if (shed_new > shed_new_seen_) {
@@ -995,6 +1014,7 @@ void Tb::reset_assert() {
   mem_.reset();
   l2_.reset_ports();
   lockstep_.reset();
+  queue_check_.reset();
   counts_      = Counts();
   shed_new_seen_ = 0;
   in_flight_.clear();

@@ -19,6 +19,7 @@
 #include "tb_l2.h"
 #include "tb_lockstep.h"
 #include "tb_meter.h"
+#include "tb_queue.h"
 #include "tb_trace.h"
 #include "tb_util.h"
 
@@ -316,6 +317,8 @@ private:
   L2Model                   l2_;
   AxiMem                    mem_;
   Meter                     meter_;
+  QueueCheck                queue_check_;
+  bool                      queue_reported_ = false;
   Lockstep                  lockstep_;
   Rng                       rng_;
 

@@ -130,6 +130,13 @@ bool Lockstep::pmu_known(unsigned index) const { return impl_->model->pmu_known(
 
 size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pending(); }
 
+bool Lockstep::next_requests(AccessRequests* requests) {
+  wry::AccRequests decided;
+  if (!impl_->model->next_requests(&decided)) return false;
+  *requests = {decided.seq, decided.predict, decided.train, decided.new_key, decided.stamp_possible};
+  return true;
+}
+
 uint32_t Lockstep::pmu(unsigned index) const { return impl_->model->pmu(index); }
 
 uint32_t Lockstep::pmu_slack(unsigned index) const { return impl_->model->pmu_slack(index); }

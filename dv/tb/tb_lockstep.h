@@ -48,6 +48,15 @@ inline AccFields acc_fields(uint64_t bits) {
           get_bits(bits, 1, 1) != 0, get_bits(bits, 0, 1) != 0};
 }
 
+// Requests of one processed access, as the model decided them
+struct AccessRequests {
+  unsigned seq            = 0;
+  bool     predict        = false;
+  bool     train          = false;
+  bool     new_key        = false;
+  bool     stamp_possible = false;  // a predict shed with entries free is legal
+};
+
 // obs_pf carries five records of 61 bits, each with its own valid bit
 constexpr unsigned kPfRecords    = 5;
 constexpr unsigned kPfRecordBits = 61;
@@ -90,6 +99,9 @@ public:
   uint32_t pmu_slack(unsigned index) const;
   RowBytes row(unsigned part, uint32_t index) const;
   size_t trainings_pending() const;
+
+  // Requests of the next processed access not yet taken, false when none
+  bool next_requests(AccessRequests* requests);
 
   // First divergence, empty while in step
   const std::string& divergence() const { return divergence_; }
