@@ -1650,3 +1650,110 @@ invalidate_errors   912          pass
 bus_error_read      52           pass
 bus_error_write     587          pass
 ==================  ===========  ======
+
+10.17 Request queue and miss register checks
+--------------------------------------------
+
+The harness keeps a copy of the request queue of interface section 4.2,
+holding the operation of each queued request, and checks ``obs_req_o``,
+``obs_mdc_o`` and the shed flags of ``obs_acc`` against it in every cycle out
+of reset. The model tells the harness which requests each access issues and
+whether a predict of it may be shed under the rule of interface section 5.2.
+The cycles are aligned as interface section 7 gives them, so the count shown
+beside an ``obs_acc`` record is the count from which the free entries *f* of
+that access were judged. A cycle is checked once the next cycle shows the
+count it led to.
+
+The checks are listed below. A failing check stops the run with a message
+that starts with ``queue:``, and every run prints its figures on its
+``queue`` lines.
+
+=====  ===========================================================  =========
+Check  Rule                                                         Interface
+                                                                    section
+=====  ===========================================================  =========
+1      bits 6:3 of ``obs_req_o`` are at most 8                      4.2
+2      bits 1:0 are never 2 or 3, and with a queue that is not      7
+       empty they give the operation of the oldest request of
+       the copy
+3      bit 2 is set only with a queue that is not empty             7
+4      the count equals the size of the copy, which takes the       4.2, 7
+       requests queued by each record and at most one pop a cycle
+5      a pop removes a head present at the start of its cycle       4.2, 7
+       that did not wait at admission
+6      a predict is queued exactly when *f* is at least 1, except   4.2, 5.2
+       that it may be shed with entries free while a predict of
+       an earlier period of full mode can be outstanding
+7      a training is queued exactly when *f*, less 1 when the       4.2
+       predict of its access was queued, is at least 2
+8      the miss registers of ``obs_mdc_o`` are at most 16 in all    2.4, 6.1
+       and at least the AXI reads outstanding after the previous
+       edge, because ``ARID`` is the miss register index
+9      at most one of the hold bits 3:0 is set                      7
+10     hold bits 3, 2 and 0 appear only once a training has been    7
+       queued since reset, and bit 1 only once a predict has
+11     no miss register is held by a metadata prefetch on a build   1.2
+       without metadata prefetching
+=====  ===========================================================  =========
+
+The datasheet leaves some points open, and they are checked loosely or not at
+all:
+
+* The ports do not show when a predict of an earlier period of full mode
+  completes, because its row is discarded without a record. Check 6
+  therefore accepts a predict shed with entries free for any access in full
+  mode once a predict has been queued in a period of full mode that has
+  ended since reset. The model keeps its own, narrower test of this case for
+  a predict shed ahead of a queued training (section 4.1).
+* Checks 3 and 5 read "the head request" and "before its pop and pushes" of
+  interface section 7 as a head present at the start of the cycle. The
+  datasheet does not say so outright.
+* The datasheet does not say whether the requests of a fenced partition
+  enter the queue and leave through its head. The harness counts them as any
+  other request, and the runs with fences below followed the count exactly.
+* The hold bits are not timed against ``obs_upd`` or ``obs_merge``, the
+  number of row-update slots is not given, and the kind of a miss register is
+  not compared with any record. These fields are therefore checked only by
+  checks 8 to 11. A fill that waits for a victim sets no hold bit.
+
+The full-build harness of revision d6ad496 was built with the rule behind
+``make tb BUILD=full``, and each test below was run alone from its line in
+the test list, as ``make top-suite BUILD=full ONLY=<name>`` runs it. Every
+run passed every check. The figures come from the ``queue`` lines. Cycles
+are the cycles checked, and free-entry sheds are predicts shed with entries
+free.
+
+======================  =========  ====  =========  ========  ===========  =========
+Test                    Cycles     Peak  Cycles at  Predicts  Free-entry   Trainings
+                                         8          shed at   sheds        shed
+                                                    8
+======================  =========  ====  =========  ========  ===========  =========
+smoke_listwalk          152,226    3     0          0         0            0
+shed_slow_memory        18,185     8     14,083     3,307     0            4,062
+drops_rows_off_chip     66,237     8     20,256     1,982     0            4,049
+clear_in_flight         18,381     8     571        67        0            94
+replay_slow_fill        6,437      8     3,590      3,589     0            5,993
+sampled_fill            119,192    8     1,396      87        60           90
+perf_throughput         405,299    8     1,499      141       0            293
+perf_listwalk           4,374,876  8     1,360,140  124,623   0            275,395
+======================  =========  ====  =========  ========  ===========  =========
+
+Check 6 allowed a free-entry shed for 780 of the 877 predicts of
+``sampled_fill`` and for 354,354 of the 358,474 predicts of
+``perf_listwalk``, which leaves sampled mode in its second pass, so in that
+test a free-entry shed would have been accepted for the rest of the run.
+Seven of these tests fill the queue and shed predicts and trainings in the
+same run, so no test was added for that case. The sheds of
+``perf_throughput`` fall in its warm-up passes, while most rows are still
+off chip, and not in the two legs its targets judge. ``perf_listwalk`` took
+890 s of CPU against its time limit of 3,600 s.
+
+The same check, built before its failure messages were reworded, was also
+run on ``reset_mid_traffic``, ``reset_axi_writes``, ``bus_error_read``,
+``bus_error_write``, ``flush_invalidate``, ``invalidate_order``,
+``part_move_unclean``, ``invalidate_errors``, ``bus_error_rate``,
+``fence_fill``, ``relearn_after_fence``, ``sampled_short_epoch``,
+``method_rewrite``, ``mshr_new_keys``, ``pc_set_thrash``,
+``fixed_rate_stress``, ``smoke_interleave``, ``self_successor_slow``,
+``perf_throttle`` and ``throttle_mid_epoch``, and all of them passed. The
+other tests of the list and the reduced builds were not run with it.

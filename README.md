@@ -293,19 +293,28 @@ failing test.
   default stays at 8,192, because `cold_start` and the short workloads were
   not measured at 4,096 on this RTL and the metadata traffic would come
   within 4.5 points of its limit (`doc/verification.rst` section 10.13).
-* The model checks shed flags for legality only and does not use the queue
-  load of `obs_req_o`. It accepts a predict shed ahead of a queued training
-  whenever a sampled-mode stamp is due and three periods of full mode have
-  queued predicts, which is looser than the RTL's count of outstanding
-  predicts per stamp (datasheet section 4.2). `sampled_fill` meets that case.
+* A predict shed with entries free is legal only while predicts of earlier
+  periods of full mode are outstanding (datasheet section 5.2), and the ports
+  do not show when such a predict completes. The harness therefore accepts
+  that shed for any access in full mode once a predict has been queued in a
+  period of full mode that has ended since reset. The model accepts it ahead
+  of a queued training whenever a sampled-mode stamp is due and three periods
+  of full mode have queued predicts, which is looser than the RTL's count of
+  outstanding predicts per stamp. `sampled_fill` meets that case.
 * Key indices are held modulo 256 (datasheet section 4.7). A row that returns
   256 or more accesses of its PC after its predict merges into a later key of
   the same line at a congruent index, at that key's age, where an exact index
   would call it stale. `replay_slow_fill` meets this under 400-cycle memory
   with every access a key. The model accepts a stale record whenever the
   exact key has left the list, without checking for such a later key.
-* No top-level test checks `obs_req_o` or
-  `obs_mdc_o`, which only the harness meter reads, and `obs_mdc_o` sets no
+* Every top-level test follows the request queue on `obs_req_o`. Each shed
+  flag of `obs_acc` is checked against the free entries of its cycle, and the
+  count and head operation against the pushes and pops (verification
+  document, section 10.17). Of `obs_mdc_o` only the miss register total (at
+  most 16 and at least the AXI reads outstanding) and the hold bits (at most
+  one, and only after a request of their kind was queued) are checked. The
+  kind of a miss register and the cycle of a hold are compared with nothing,
+  because the datasheet gives no timing for them, and `obs_mdc_o` sets no
   cause bit for a fill that waits for a victim way (review record, cases 84
   and 88).
 * `fence_fill` times flushes around fills with held trainings, but the ports
