@@ -1755,5 +1755,8 @@ run on ``reset_mid_traffic``, ``reset_axi_writes``, ``bus_error_read``,
 ``fence_fill``, ``relearn_after_fence``, ``sampled_short_epoch``,
 ``method_rewrite``, ``mshr_new_keys``, ``pc_set_thrash``,
 ``fixed_rate_stress``, ``smoke_interleave``, ``self_successor_slow``,
-``perf_throttle`` and ``throttle_mid_epoch``, and all of them passed. The
-other tests of the list and the reduced builds were not run with it.
+``perf_throttle`` and ``throttle_mid_epoch``, and all of them passed. On the
+``no_mdpf`` build, where check 11 applies, ``smoke_listwalk``,
+``replay_slow_fill``, ``drops_rows_off_chip`` and ``mshr_new_keys`` passed on
+the harness of revision d6ad496. The other tests of the list and the other
+reduced builds were not run with the check.
