@@ -15,9 +15,13 @@ module wry_mdc_data
   output wry_row_t                  rdata_o
 );
 
+  // A bank is never made shallower than the macro, because the RAM wrapper
+  // has no macro of a smaller depth. Sets of a reduced size set leave the
+  // upper rows unused.
+  localparam int unsigned MACRO_ROWS = 256;
   localparam int unsigned BANKS = MDC_WAYS / 2;
   localparam int unsigned BANK_W = $clog2(BANKS);
-  localparam int unsigned BANK_ROWS = 2 * MDC_SETS;
+  localparam int unsigned BANK_ROWS = (2 * MDC_SETS > MACRO_ROWS) ? 2 * MDC_SETS : MACRO_ROWS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_ROWS);
   localparam int unsigned HALF_W = ROW_BITS / 2;
 
@@ -32,7 +36,7 @@ module wry_mdc_data
   assign set  = slot_i[MDC_SLOT_W-1:MDC_WAY_W];
   assign way  = slot_i[MDC_WAY_W-1:0];
   assign bank = way[MDC_WAY_W-1:1];
-  assign addr = {way[0], set};
+  assign addr = BANK_ADDR_W'({way[0], set});
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic bank_ce;

@@ -19,6 +19,7 @@ package wry_pkg;
   localparam int unsigned PFQ_DEPTH    = 8;
   localparam int unsigned LBUF_DEPTH   = 16;
   localparam int unsigned RECENT_SETS  = 4;
+  localparam int unsigned MDC_SETS     = 16;
 `else
   localparam int unsigned PC_SETS      = 16;
   localparam int unsigned STREAM_CANDS = 24;
@@ -28,6 +29,7 @@ package wry_pkg;
   localparam int unsigned PFQ_DEPTH    = 16;
   localparam int unsigned LBUF_DEPTH   = 32;
   localparam int unsigned RECENT_SETS  = 16;
+  localparam int unsigned MDC_SETS     = 128;
 `endif
 
   // ===========================================================================
@@ -75,7 +77,6 @@ package wry_pkg;
   // ===========================================================================
   // Metadata cache and memory port
   // ===========================================================================
-  localparam int unsigned MDC_SETS     = 128;
   localparam int unsigned MDC_WAYS     = 8;
   localparam int unsigned MDC_SET_W    = $clog2(MDC_SETS);
   localparam int unsigned MDC_WAY_W    = $clog2(MDC_WAYS);
