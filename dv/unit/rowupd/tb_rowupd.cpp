@@ -24,7 +24,11 @@ namespace {
 // Packed struct layout (offsets from bit 0, matching wry_pkg)
 // =============================================================================
 constexpr int kLineW  = 38;
+#ifdef WRY_SIZE_LAYOUT
+constexpr int kSlotW  = 7;
+#else
 constexpr int kSlotW  = 10;
+#endif
 constexpr int kSlots  = 1 << kSlotW;
 constexpr int kEntryW = 44;
 
@@ -823,7 +827,7 @@ void directed(Harness& h, Tally& tally, int& seq) {
     h.drain();
     Row r;
     r.key_tag = kTag;
-    for (int s = 200; s < 264; s++) h.load(s, r);
+    for (int s = 200; s < 264; s++) h.load(s % kSlots, r);
     Training t;
     t.key_tag = kTag;
     t.new_key = true;
@@ -832,7 +836,7 @@ void directed(Harness& h, Tally& tally, int& seq) {
     uint64_t start = h.cycle();
     for (int s = 200; s < 264; s++) {
       Command c;
-      c.slot = s;
+      c.slot = s % kSlots;
       c.seq = seq++ & 0xffff;
       c.t = t;
       while (!h.step(&c)) {

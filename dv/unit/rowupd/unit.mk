@@ -20,7 +20,8 @@ ROWUPD_ARGS_no_decay   := --no-decay
 define ROWUPD_BUILD
 $(ROWUPD_OUT)/$(1)/Vwry_rowupd: $(ROWUPD_DEPS)
 	@mkdir -p $(ROWUPD_OUT)/$(1)
-	verilator --cc $(SIZE_DEFINES) --exe --build -j 2 --assert -O2 -Irtl \
+	verilator --cc $(SIZE_DEFINES) $(if $(SIZE_DEFINES),-CFLAGS "$(SIZE_DEFINES)") --exe --build -j 2 \
+	  --assert -O2 -Irtl \
 	  --top-module wry_rowupd $(ROWUPD_PARAMS_$(1)) \
 	  --Mdir $(ROWUPD_OUT)/$(1) -o Vwry_rowupd \
 	  -CFLAGS "-I$(abspath $(ROWUPD_DIR))" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0" \
