@@ -26,12 +26,13 @@ static constexpr int LINE_BITS   = 38;
 static constexpr int KEY_TAG_LSB = 484;
 static constexpr int EPOCH_LSB   = 504;
 static constexpr int NUM_WAYS    = 8;
-static constexpr int NUM_SETS    = 128;
 #ifdef WRY_SIZE_LAYOUT
+static constexpr int NUM_SETS    = 16;
 static constexpr unsigned PC_ENTRIES     = 16;
 static constexpr unsigned NUM_MSHR       = 4;
 static constexpr unsigned NUM_WB_ENTRIES = 2;
 #else
+static constexpr int NUM_SETS    = 128;
 static constexpr unsigned PC_ENTRIES     = 64;
 static constexpr unsigned NUM_MSHR       = 16;
 static constexpr unsigned NUM_WB_ENTRIES = 8;
@@ -1328,7 +1329,7 @@ static void test_fenced_install(Result &res) {
     const unsigned row = (9u << 7) | set;
     const unsigned key = key_of(1, row);
     const unsigned tag = default_tag(1, row);
-    e.probe_set = set;
+    e.probe_set = set % NUM_SETS;
 
     // Clean rows of partition 0 in every way of the set
     for (unsigned w = 0; w < NUM_WAYS; w++) {
