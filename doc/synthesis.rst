@@ -820,35 +820,57 @@ Constant          Full          Layout       Units
 ``PFQ_DEPTH``     16            8            ``wry_pfq``
 ``LBUF_DEPTH``    32            16           ``wry_pfq``
 ``RECENT_SETS``   16 (64)       4 (16)       ``wry_pfq``
+``MDC_SETS``      128 (1,024)   16 (128)     ``wry_mdc``, ``wry_rowupd``
 ================  ============  ===========  ===============================
 
 The pool is the stream candidates plus the 11 row entries. The recent filter
 keeps its 4 ways, and its set index folds the low 16 line bits into as many
 bits as the set count needs.
 
-The six units that were over 40,000 cells in the top run are listed below.
-The full-size figures are those of the top run of revision 4730ad9 (section
-6.1), and the layout figures are from ``make synth DESIGN=<unit>
-WRY_SIZE=layout`` on revision 8564e7f, both before placement. Setup is the
-worst slow-corner slack of any path, with the port budgets of section 2.1,
-and reg-reg the worst from flop to flop, both in picoseconds.
+The metadata cache keeps its 8 ways, so it holds 128 rows in place of 1,024.
+The slot number narrows from 10 to 7 bits, in the update commands and
+results of ``wry_rowupd`` as well, and the address tag widens from 13 to 16
+bits. The valid, dirty and pseudo-LRU bits are flops, so they shrink with
+the sets. The data banks stay 256 rows deep, because the RAM wrapper has a
+macro of that depth only, and the rows above the 16 sets are not used. The
+two tag arrays become register files of 64 words in place of 128, of the
+same width, so the unit keeps its 20 macros.
 
-===============  ==========  ==========  ============  ============  ============  ==============
-Unit             Full cells  Full setup  Full reg-reg  Layout cells  Layout setup  Layout reg-reg
-===============  ==========  ==========  ============  ============  ============  ==============
-``wry_rank``        113,822       720.7        1135.4        36,034         815.5          1354.9
-``wry_combine``     123,069       -99.7         306.9        34,941         427.2           872.4
-``wry_mdc``          86,970       136.9         136.9        58,906         449.3           449.3
-``wry_pfq``          78,605       266.2         566.6        37,422         383.7           783.9
-``wry_pctab``        58,027       578.4         578.4        37,379         549.2           606.1
-``wry_rowupd``       44,110       954.4         954.4
-===============  ==========  ==========  ============  ============  ============  ==============
+The six units that were over 40,000 cells in the top run are listed below,
+all before placement. The full-size figures are those of the top run of
+revision 4730ad9 (section 6.1). The layout figures are from ``make synth
+DESIGN=<unit> WRY_SIZE=layout``, on revision 8564e7f for ``wry_rank``,
+``wry_combine``, ``wry_pfq`` and ``wry_pctab`` and on revision 042c86a for
+``wry_mdc`` and ``wry_rowupd``. The summaries of the last two runs name
+042c86a-dirty, because edits of the unit testbenches were not yet
+committed. The RTL and flow files were those of 042c86a. Setup is the worst
+slack of any path at the slow corner (WC), with the port budgets of section
+2.1, reg-reg the worst from flop to flop at that corner, and BC setup the
+worst slack of any path at the fast corner, all in picoseconds. The BC setup
+slack of the four runs on 8564e7f was not recorded.
+
+===============  ==========  ==========  ============  ============  ============  ==============  ===============
+Unit             Full cells  Full setup  Full reg-reg  Layout cells  Layout setup  Layout reg-reg  Layout BC setup
+===============  ==========  ==========  ============  ============  ============  ==============  ===============
+``wry_rank``        113,822       720.7        1135.4        36,034         815.5          1354.9     not recorded
+``wry_combine``     123,069       -99.7         306.9        34,941         427.2           872.4     not recorded
+``wry_mdc``          86,970       136.9         136.9        47,005         496.7           530.1            952.8
+``wry_pfq``          78,605       266.2         566.6        37,422         383.7           783.9     not recorded
+``wry_pctab``        58,027       578.4         578.4        37,379         549.2           606.1     not recorded
+``wry_rowupd``       44,110       954.4         954.4        44,107         985.4           985.4           1585.3
+===============  ==========  ==========  ============  ============  ============  ==============  ===============
 
 The reduced ``wry_rank``, ``wry_combine``, ``wry_pfq`` and ``wry_pctab`` are
-below 40,000 cells. ``wry_mdc`` keeps 58,906 cells at the layout set,
-with about 10,600 flops. Its stages carry whole rows and requests with their
-eight successor lines, which no array of the size set changes, so the unit
-stays above 40,000 cells. It is laid out at the layout set all the same.
+below 40,000 cells. ``wry_mdc`` falls from 58,906 cells with 128 sets to
+47,005 with 16, of which 8,108 are flops, and stays above 40,000. Most of
+what is left carries a whole row or a request with its eight successor
+lines: the stage registers, the two entries each of the response and update
+queues, the fill register and the writeback entries. The row format, the
+history length and the queue depths are the same at both sizes, so no size
+of the set reduces them further. ``wry_rowupd`` keeps 44,107 cells. Its only
+size of the set is the slot number, and the rest follows from the row
+format and the eight history steps, which also fix its five stages. Both
+units go to layout at the layout set all the same.
 
 Every reduced unit meets setup at both corners before placement. The
 slow-corner slack is larger than at full size in every unit but
@@ -856,7 +878,9 @@ slow-corner slack is larger than at full size in every unit but
 figures are not of the same logic. Every negative hold slack is of the kinds
 described in section 3 and is left to the hold repair of the layout flow.
 The runs took between 832 s and 4,375 s of wall time on the shared machine
-at a load average near 25, with at most 0.65 GB in one process.
+at a load average near 25, with at most 0.65 GB in one process. The runs of
+``wry_mdc`` and ``wry_rowupd`` on 042c86a took 1,546 s and 1,132 s, side by
+side and with one core each, at a load average of 16 to 27.
 
 The reduced units keep the timing shape of the full ones, because each
 stage holds the same logic over fewer entries. The deep paths of these
@@ -873,8 +897,17 @@ the ones that count for timing. The differences by unit are:
   mux levels fewer. Its merge compares and its cut are those of ``wry_rank``
   at the smaller pool, and the stream array is 6 macros wide in place of 22.
 * ``wry_mdc`` compares the same row keys in its MSHRs and writeback buffer,
-  and picks among 4 and 2 entries in place of 16 and 8. The replay queue and
-  the data and tag arrays are macros of the same shape at both sizes.
+  and picks among 4 and 2 entries in place of 16 and 8. Its address tag is 3
+  bits wider, so the tag compare of the 8 ways is not shorter. The valid,
+  dirty and pseudo-LRU bits are read from 16 sets in place of 128 and
+  written through a decode of 16 sets, three levels fewer. The worst
+  full-size path runs from the set number of the stage 1 request into a
+  dirty bit (section 7). At the layout set the paths from the same start
+  into the valid and dirty bits have 865.2 ps of slack or more, and the
+  worst paths end at the stage 1 tag word (530.1 ps) and at ``obs_o``
+  (496.7 ps). The replay queue and the data array are macros of the same
+  shape at both sizes, and the tag arrays are register files of 64 words in
+  place of 128.
 * ``wry_pfq`` checks 4 lanes against 8 queue entries in place of 16 and
   selects the recent set from 4 in place of 16, one and two levels fewer.
   Each lane takes its line from 16 buffer slots in place of 32.
@@ -882,9 +915,15 @@ the ones that count for timing. The differences by unit are:
   macros stay 64 words deep, because the register-file wrapper pads a
   shallower array to the macro.
 
-``wry_rowupd`` has no array of the size set. Its size comes from the row
-format and the eight history steps, which also fix its five stages, so it
-keeps its full size of 44,110 cells and is laid out as it is.
+``wry_rowupd`` differs from its full size only in the slot number, of 7
+bits in place of 10. Its worst path at both sizes starts at the slot of
+stage 0, which is compared with the slot on the output to select the
+stored row, and ends at the stage 1 register. The path is one level
+shorter (28 levels in place of 29) and has 31.0 ps more slack at the slow
+corner. Apart from the width of the slot compare, its logic is the same at
+both sizes. A full-size run of
+``make synth DESIGN=wry_rowupd`` on revision ea8a0d2 gave the 44,110 cells
+and 954.4 ps of the top run.
 
 9. Gate-level checks
 ====================

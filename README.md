@@ -359,12 +359,17 @@ failing test.
   `wry_pfq`, `wry_rowupd` and `wry_mdc` were not started. The stream write
   data of `wry_combine` is short of BC hold by 0.2 ps after the repair that
   follows clock tree synthesis, and was not checked after routing.
-* The layout size set leaves `wry_mdc` at 58,906 cells, because its stages
-  carry whole rows and requests with eight successor lines, and it cannot
-  reduce `wry_rowupd` (44,110 cells), whose size is set by the row format and
-  the history length. The ways of the PC table and the metadata cache (4 and
-  8) are still written into their pseudo-LRU logic, and the unit test of
-  `wry_mdmem` runs at full size only.
+* At the layout size set `wry_mdc` has 47,005 cells and `wry_rowupd` 44,107
+  (`make synth DESIGN=<unit> WRY_SIZE=layout`, Synthesis and Timing section
+  8.3), so both stay above the 40,000 cells past which the specification
+  lays a block out at reduced sizes. The set gives the metadata cache 16 sets
+  in place of 128, which took `wry_mdc` down from 58,906 cells. What is left
+  in both units carries whole rows and requests with their eight successor
+  lines through stage registers and two-entry queues, and the row format,
+  the history length and the stage count are the same at both sizes. The
+  ways of the PC table and the metadata cache (4 and 8) are still written
+  into their pseudo-LRU logic, and the unit test of `wry_mdmem` runs at full
+  size only.
 * `.ci/run` on 2 cores (`taskset -c 0,1`, every other process kept off those
   cores) took 4,342 s on revision f0985dd, before the queue change: lint
   71 s, elab 91 s, then test 4,172 s, formal 1,268 s and mutants 3,925 s side
