@@ -921,9 +921,9 @@ stage 0, which is compared with the slot on the output to select the
 stored row, and ends at the stage 1 register. The path is one level
 shorter (28 levels in place of 29) and has 31.0 ps more slack at the slow
 corner. Apart from the width of the slot compare, its logic is the same at
-both sizes. A full-size run of
-``make synth DESIGN=wry_rowupd`` on revision ea8a0d2 gave the 44,110 cells
-and 954.4 ps of the top run.
+both sizes. A run of ``make synth DESIGN=wry_rowupd WRY_SIZE=layout`` on
+revision ea8a0d2, whose layout set left the unit at full size, gave the
+44,110 cells and 954.4 ps of the top run.
 
 9. Gate-level checks
 ====================
