@@ -867,7 +867,9 @@ what is left carries a whole row or a request with its eight successor
 lines: the stage registers, the two entries each of the response and update
 queues, the fill register and the writeback entries. The row format, the
 history length and the queue depths are the same at both sizes, so no size
-of the set reduces them further. ``wry_rowupd`` keeps 44,107 cells. Its only
+of the set reduces them further. Halving the MSHRs and replay entries again,
+to 2 and 4, was tried on a copy of the tree and gave 45,218 cells, so it was
+not taken into the set. ``wry_rowupd`` keeps 44,107 cells. Its only
 size of the set is the slot number, and the rest follows from the row
 format and the eight history steps, which also fix its five stages. Both
 units go to layout at the layout set all the same.

@@ -361,13 +361,13 @@ failing test.
   follows clock tree synthesis, and was not checked after routing.
 * At the layout size set `wry_mdc` has 47,005 cells and `wry_rowupd` 44,107
   (`make synth DESIGN=<unit> WRY_SIZE=layout`, Synthesis and Timing section
-  8.3), so both stay above the 40,000 cells past which the specification
-  lays a block out at reduced sizes. The set gives the metadata cache 16 sets
-  in place of 128, which took `wry_mdc` down from 58,906 cells. What is left
-  in both units carries whole rows and requests with their eight successor
-  lines through stage registers and two-entry queues, and the row format,
-  the history length and the stage count are the same at both sizes. The
-  ways of the PC table and the metadata cache (4 and 8) are still written
+  8.3), so both stay above the 40,000 cells past which the specification has a
+  block laid out at reduced sizes or unit by unit. The set gives the metadata
+  cache 16 sets in place of 128, which took `wry_mdc` down from 58,906 cells.
+  What is left in both units carries whole rows and requests with their eight
+  successor lines through stage registers and two-entry queues, and the row
+  format, the history length and the stage count are the same at both sizes.
+  The ways of the PC table and the metadata cache (4 and 8) are still written
   into their pseudo-LRU logic, and the unit test of `wry_mdmem` runs at full
   size only.
 * `.ci/run` on 2 cores (`taskset -c 0,1`, every other process kept off those
