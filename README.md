@@ -277,7 +277,16 @@ failing test.
   `cold_start` rose from 0.207 to 0.224. The refinement proposed in the
   review record (section 10, case 82) sheds the predict of a new key below 4
   free entries as before and gives the last entry only to predicts of member
-  keys. It was not built.
+  keys. It was built and measured on a branch. It queued 730 and 2,248
+  trainings on the two walks (18 and 523 under the present rule), but
+  `shed_slow_memory` covered only 0.006 and `drops_rows_off_chip` 0.000,
+  whose second pass runs in sampled mode under either rule, while
+  `perf_listwalk`, `perf_throughput`, `perf_throttle`, `cold_start` and the
+  other workloads kept their figures (`make top-suite BUILD=full`). A gain
+  that small did not justify a new PC table run before this revision, so the
+  rule was not adopted. Limits of 6 free entries, and a limit of 4 with the
+  last entry open to new-key trainings, did no better (coverage 0.004 and
+  0.002). Cold walks bound by metadata reads still learn next to nothing.
 * The request queue has no margin for a burst that meets keys at its peak.
   At H 4 and S 4 the burst leg of `perf_throughput` peaks at 6 of 8 entries
   and sheds nothing. At S 1, and when many PCs reach a key in one burst,
