@@ -707,8 +707,8 @@ The refinement proposed for case 82 was built on a copy of the PC table and
 measured on the full build. A predict of a new key shed below 4 free entries
 queued 730 and 2,248 trainings on ``shed_slow_memory`` and
 ``drops_rows_off_chip`` (18 and 523 under the rule of 4.2), but their
-coverage became only 0.006 and 0.000, while every other figure of the
-request-queue round stayed within 0.001 of its value. The rule of 4.2 was
+coverage became only 0.006 and 0.000, while the other figures of the
+request-queue round held within measurement noise. The rule of 4.2 was
 kept, and case 82 stays a known weakness.
 
 12. Findings on the modulo key rule and the stamp shed
