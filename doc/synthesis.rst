@@ -108,8 +108,9 @@ git would otherwise describe the checkout that holds the copy.
 A top or wrapper run synthesizes again every unit except those named in
 ``WRY_REUSE``, whose netlist and summary already in ``build/syn/<unit>/`` are
 joined as they are. The reused runs must come from the same commit, for
-example from an unfinished top run, and their own summaries keep their
-revision.
+example from an unfinished top run, or from a commit whose RTL of that unit
+and whose package widths are the same, as in section 6.7. Their own
+summaries keep their revision.
 
 .. code-block:: sh
 
@@ -589,11 +590,57 @@ Every unit meets setup at both corners. The internal setup slack of
 ``wry_combine`` at the slow corner rose from 306.9 ps to 642.0 ps, and
 ``keys_rd_idx_o`` leaves it with 276.1 ps of its output budget, against
 -99.7 ps before. The worst slow-corner path of the unit is now a
-feedthrough with 101.0 ps. The timing of the joined top netlist had not
-finished when this section was written, so the paths between units, among
-them the index into the PC-table macros, have no figure on this revision.
-``wry_pctab`` and ``wry_mdc`` changed after 0f57725 and were not synthesized
-again in time.
+feedthrough with 101.0 ps. The joined top netlist of this run was timed
+later, with a worst slow-corner setup slack of 127.3 ps (an input path) and
+299.9 ps between registers, and 954.5 ps at the fast corner.
+``wry_pctab`` and ``wry_mdc`` changed after 0f57725, so section 6.7 gives the
+final RTL.
+
+6.7 Top run of the final RTL
+----------------------------
+
+The units were synthesized again on the final RTL, and the joined top was
+built and timed from their netlists with ``WRY_REUSE`` (section 1.3). The
+unit runs are those of ``make synth DESIGN=wry_top`` on revision 79c350f,
+except ``wry_pctab``, which was run alone (``make synth DESIGN=wry_pctab``) on
+revision b84715d, and ``wry_combine``, taken from the run of 0f57725 in
+section 6.6. The RTL of every unit, and the widths of the package at full
+size, are the same in those revisions as in the final one. The units are
+listed below with slack in picoseconds.
+
+===============  ========  ==========  ========  ========  =======  =======  =========
+Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
+===============  ========  ==========  ========  ========  =======  =======  =========
+``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    5,854 s
+``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7   12,890 s
+``wry_mdc``        88,563      37,646     184.5     984.5     -6.9    -47.6    4,048 s
+``wry_pctab``      51,414      11,485     675.4    1027.8    -50.0    -50.0    1,619 s
+``wry_pfq``        81,120       9,537     355.1     943.0    -18.9    -12.0    3,863 s
+``wry_rowupd``     44,110       5,959     954.4    1580.5     27.0     -1.0      772 s
+``wry_csr``        12,557       1,753     689.3     954.5      1.1    -10.8      224 s
+``wry_keyflt``     13,041       3,783     361.2     798.3    -18.9    -16.3      252 s
+``wry_mdmem``      10,760       1,998     733.8    1030.9    -50.0    -50.0      134 s
+``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2      109 s
+``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2       77 s
+``wry_top``       549,388     108,126      81.0     954.5    -50.0    -51.7      823 s
+===============  ========  ==========  ========  ========  =======  =======  =========
+
+The joined top has no failing setup path at either corner. Its worst
+slow-corner path runs from ``ev_i`` through ``wry_evin`` and ``wry_pctab``
+into a write-mask pin of a filter macro, with 81.0 ps, and its worst path
+between registers has 348.7 ps. The wall time of the top row is the joining
+and timing alone.
+
+The first run of ``wry_pctab`` on the final RTL failed setup by 349.7 ps at
+the slow corner. A single unsized inverter drove 46 loads, most of them
+write-mask pins of the history macros, whose input load the mapper does not
+see, and it took 1.35 ns. The slot of the history ring that an access writes
+was decoded from its entry's access count, read through the stage-B entry
+select. That slot is now read in stage A, with the count of an access in
+stage B to the same entry taken over, and held in a flop, so the mask decode
+starts from a register. The stream-end check was also cut to the entry in
+stage B, which removed 32 subtractors on the same count. The unit then meets
+setup with 675.4 ps.
 
 7. Paths to check
 =================

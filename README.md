@@ -222,30 +222,38 @@ lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
 their reasons in `dv/coverage/plan_points.txt`. `make formal` passed all its
 proof tasks and `make mutants` all 30 rows, two of them waived.
 
-The whole top was synthesized for ASAP7 at 2.5 ns on revision 0f57725,
-which holds the duplicated read index of `wry_combine`, with `make synth
-DESIGN=wry_top NUM_CORES=4` (before placement, on a machine at a load average
-of 20 to 30). Every unit finished and meets setup at both corners. `wry_combine` now has 642.0 ps of internal setup slack at the slow corner (306.9 ps before the change) and 276.1 ps on the index leaving through `keys_rd_idx_o` (-99.7 ps before). Its mapping took 2 h 55 min and its whole run 12,890 s, and the timing of the joined top netlist had not finished when this revision was landed, so the paths between units were not timed. The RTL of `wry_pctab` and `wry_mdc` changed after
-that revision (request queue, filter clear, writeback discard count), and so
-did the size declarations of the package, whose full-size values are the
-same. `wry_pctab` of the final RTL was synthesized alone (`make synth
-DESIGN=wry_pctab`), but that run had not finished either. The table below gives the units of the top run
-(`doc/synthesis.rst` section 6).
+The whole top of the final RTL was synthesized for ASAP7 at 2.5 ns and timed
+as one joined netlist (`make synth DESIGN=wry_top`, before placement, on a
+machine at a load average of 15 to 25). No setup path fails at either corner:
+the worst slow-corner slack of the top is 81.0 ps, on the path from `ev_i`
+through `wry_evin` and `wry_pctab` into a write mask of the filter macros,
+and 348.7 ps between registers. Ten unit netlists come from runs of revisions
+79c350f and b84715d, whose RTL of those units is the same as the final one
+at full size. `wry_combine`, whose RTL and package widths have not changed
+since, was taken from the run of 0f57725. The joined netlist was built and
+timed with `WRY_REUSE` (`doc/synthesis.rst` section 6.7). Hold before layout
+is left to the layout flow (section 3 of that document).
 
 | Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) | Wall time |
 |---|---|---|---|---|---|---|
-| wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 9,101 s |
+| wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 5,854 s |
 | wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 12,890 s |
-| wry_mdc | 87,060 | 37,277 | 299.9 | 1076.9 | -6.9 / -47.5 | 5,373 s |
-| wry_pctab | 53,582 | 11,683 | 464.6 | 1052.5 | -50.0 / -50.0 | 258 s |
-| wry_pfq | 80,548 | 9,473 | 297.5 | 954.4 | -18.9 / -12.1 | 5,505 s |
-| wry_rowupd | 44,110 | 5,959 | 954.4 | 1580.5 | 27.0 / -1.0 | 1,261 s |
-| wry_csr | 12,557 | 1,753 | 689.3 | 954.5 | 1.1 / -10.8 | 305 s |
-| wry_keyflt | 13,041 | 3,783 | 361.2 | 798.3 | -18.9 / -16.3 | 390 s |
-| wry_mdmem | 10,760 | 1,998 | 733.8 | 1030.9 | -50.0 / -50.0 | 209 s |
-| wry_evin | 7,057 | 1,018 | 1008.5 | 1109.6 | 1.7 / -19.2 | 135 s |
-| wry_thr | 4,535 | 636 | 1001.0 | 1436.7 | 1.2 / -19.2 | 122 s |
-| wry_top | 549,427 instances in the gate-level run | | not timed | not timed | | |
+| wry_mdc | 88,563 | 37,646 | 184.5 | 984.5 | -6.9 / -47.6 | 4,048 s |
+| wry_pctab | 51,414 | 11,485 | 675.4 | 1027.8 | -50.0 / -50.0 | 1,619 s |
+| wry_pfq | 81,120 | 9,537 | 355.1 | 943.0 | -18.9 / -12.0 | 3,863 s |
+| wry_rowupd | 44,110 | 5,959 | 954.4 | 1580.5 | 27.0 / -1.0 | 772 s |
+| wry_csr | 12,557 | 1,753 | 689.3 | 954.5 | 1.1 / -10.8 | 224 s |
+| wry_keyflt | 13,041 | 3,783 | 361.2 | 798.3 | -18.9 / -16.3 | 252 s |
+| wry_mdmem | 10,760 | 1,998 | 733.8 | 1030.9 | -50.0 / -50.0 | 134 s |
+| wry_evin | 7,057 | 1,018 | 1008.5 | 1109.6 | 1.7 / -19.2 | 109 s |
+| wry_thr | 4,535 | 636 | 1001.0 | 1436.7 | 1.2 / -19.2 | 77 s |
+| wry_top (joined) | 549,388 | 108,126 | 81.0 | 954.5 | -50.0 / -51.7 | 823 s to join and time |
+
+The PC table failed setup on its first run of the final RTL (-349.7 ps, then
+-54.4 ps after the stream-end check was cut to the entry in stage B), on a
+select that drives the write mask of its history macros with an unsized
+cell. Its ring slot is now taken in stage A, so the mask comes from a flop,
+and the unit has 675.4 ps of slack.
 
 `make pnr` laid out `wry_thr`, `wry_evin` and `wry_csr` at full size, each
 with every net routed, no router violation and setup and hold met at both
@@ -379,12 +387,10 @@ failing test.
   lost at a full input buffer, and an access dropped at a full skid buffer,
   which the PC table no longer lets happen. The unit tests of `wry_rank`,
   `wry_pfq` and `wry_evin` drive them.
-* The joined top of revision 0f57725 was not timed, so the paths between
-  units have no figure on this RTL. Every unit of that run meets setup at
-  both corners. `wry_pctab` and `wry_mdc` changed after 0f57725, and neither
-  was synthesized again on the final RTL in time (the `wry_pctab` run was
-  still in timing and the `wry_mdc` run was stopped). This is the second
-  attempt at a top run on current RTL.
+* The joined top netlist of the final RTL was timed with `wry_combine` taken
+  from the run of 0f57725, whose unit RTL and package widths are unchanged
+  since, rather than from one run of one revision. The slack figures are
+  before placement, with ideal clocks and no wires.
 * `make pnr` finished four layouts. `wry_thr`, `wry_evin` and `wry_csr` pass,
   with thin BC hold after routing (5.6, 4.4 and 1.1 ps). `wry_mdmem` routes
   clean but misses BC hold by 6.0 ps, on a path from `m_axi_rid_i` into a
