@@ -1021,6 +1021,10 @@ Netlist            Cells  Control outputs  Unknown  Result
 ``wry_top``      553,746               22        0  pass
 ===============  =======  ===============  =======  =======
 
+The joined top netlists of revision 0f57725 (section 6.6) and of the final
+RTL (section 6.7, 549,388 cells) were checked the same way, and each left
+reset with all 22 control outputs known.
+
 9.2 Test against the model
 --------------------------
 

@@ -268,9 +268,9 @@ In Verilator, `smoke_listwalk` passed in lockstep with the model on the top
 netlist of revision 0f57725 with every unit but `wry_combine` gate-level
 (`make gate-test`, `doc/synthesis.rst` section 9.2), and then on the whole
 top, glue and all eleven unit netlists (549,427 instances, 152,238 cycles in
-1,158 s). Started from X in Icarus, the joined top netlist of 0f57725 leaves
-reset with all 22 of its control outputs known (`scripts/gate.py`, as `make
-gate DESIGN=wry_top` runs it).
+1,158 s). Started from X in Icarus, the joined top netlist of the final RTL
+(section 6.7 of the synthesis document) leaves reset with all 22 of its
+control outputs known (`make gate DESIGN=wry_top`), as that of 0f57725 did.
 
 ## Known issues
 
