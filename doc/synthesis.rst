@@ -603,16 +603,19 @@ The units were synthesized again on the final RTL, and the joined top was
 built and timed from their netlists with ``WRY_REUSE`` (section 1.3). The
 unit runs are those of ``make synth DESIGN=wry_top`` on revision 79c350f,
 except ``wry_pctab``, which was run alone (``make synth DESIGN=wry_pctab``) on
-revision b84715d, and ``wry_combine``, taken from the run of 0f57725 in
-section 6.6. The RTL of every unit, and the widths of the package at full
-size, are the same in those revisions as in the final one. The units are
-listed below with slack in picoseconds.
+revision b84715d. A join with ``wry_combine`` of the run of 0f57725 gave the
+same cells and slack. The RTL of every unit, and the widths of the package at full
+size, are the same in those revisions as in the final one, except the bank
+depth of the ``wry_mdc`` data arrays, which was rewritten for the layout size
+set afterwards. Its full-size elaboration of the whole top in Yosys has the
+same cell and flop counts before and after. The units are listed below with
+slack in picoseconds.
 
 ===============  ========  ==========  ========  ========  =======  =======  =========
 Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
 ===============  ========  ==========  ========  ========  =======  =======  =========
 ``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    5,854 s
-``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7   12,890 s
+``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7    7,604 s
 ``wry_mdc``        88,563      37,646     184.5     984.5     -6.9    -47.6    4,048 s
 ``wry_pctab``      51,414      11,485     675.4    1027.8    -50.0    -50.0    1,619 s
 ``wry_pfq``        81,120       9,537     355.1     943.0    -18.9    -12.0    3,863 s
@@ -622,7 +625,7 @@ Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wal
 ``wry_mdmem``      10,760       1,998     733.8    1030.9    -50.0    -50.0      134 s
 ``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2      109 s
 ``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2       77 s
-``wry_top``       549,388     108,126      81.0     954.5    -50.0    -51.7      823 s
+``wry_top``       549,388     108,126      81.0     954.5    -50.0    -51.7      598 s
 ===============  ========  ==========  ========  ========  =======  =======  =========
 
 The joined top has no failing setup path at either corner. Its worst

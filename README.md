@@ -227,17 +227,17 @@ as one joined netlist (`make synth DESIGN=wry_top`, before placement, on a
 machine at a load average of 15 to 25). No setup path fails at either corner:
 the worst slow-corner slack of the top is 81.0 ps, on the path from `ev_i`
 through `wry_evin` and `wry_pctab` into a write mask of the filter macros,
-and 348.7 ps between registers. Ten unit netlists come from runs of revisions
-79c350f and b84715d, whose RTL of those units is the same as the final one
-at full size. `wry_combine`, whose RTL and package widths have not changed
-since, was taken from the run of 0f57725. The joined netlist was built and
-timed with `WRY_REUSE` (`doc/synthesis.rst` section 6.7). Hold before layout
+and 348.7 ps between registers. Ten unit netlists come from the top run of
+revision 79c350f and `wry_pctab` from a run of b84715d, and the RTL of each
+unit is the same in its revision as in the final one at full size. The
+joined netlist was built and timed with `WRY_REUSE` (`doc/synthesis.rst`
+section 6.7). Hold before layout
 is left to the layout flow (section 3 of that document).
 
 | Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) | Wall time |
 |---|---|---|---|---|---|---|
 | wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 5,854 s |
-| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 12,890 s |
+| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 7,604 s |
 | wry_mdc | 88,563 | 37,646 | 184.5 | 984.5 | -6.9 / -47.6 | 4,048 s |
 | wry_pctab | 51,414 | 11,485 | 675.4 | 1027.8 | -50.0 / -50.0 | 1,619 s |
 | wry_pfq | 81,120 | 9,537 | 355.1 | 943.0 | -18.9 / -12.0 | 3,863 s |
@@ -247,7 +247,7 @@ is left to the layout flow (section 3 of that document).
 | wry_mdmem | 10,760 | 1,998 | 733.8 | 1030.9 | -50.0 / -50.0 | 134 s |
 | wry_evin | 7,057 | 1,018 | 1008.5 | 1109.6 | 1.7 / -19.2 | 109 s |
 | wry_thr | 4,535 | 636 | 1001.0 | 1436.7 | 1.2 / -19.2 | 77 s |
-| wry_top (joined) | 549,388 | 108,126 | 81.0 | 954.5 | -50.0 / -51.7 | 823 s to join and time |
+| wry_top (joined) | 549,388 | 108,126 | 81.0 | 954.5 | -50.0 / -51.7 | 598 s to join and time |
 
 The PC table failed setup on its first run of the final RTL (-349.7 ps, then
 -54.4 ps after the stream-end check was cut to the entry in stage B), on a
@@ -387,9 +387,9 @@ failing test.
   lost at a full input buffer, and an access dropped at a full skid buffer,
   which the PC table no longer lets happen. The unit tests of `wry_rank`,
   `wry_pfq` and `wry_evin` drive them.
-* The joined top netlist of the final RTL was timed with `wry_combine` taken
-  from the run of 0f57725, whose unit RTL and package widths are unchanged
-  since, rather than from one run of one revision. The slack figures are
+* The units of the joined top of the final RTL come from two revisions,
+  79c350f and b84715d, whose unit RTL is the same as the final one at full
+  size, rather than from one run of one revision. The slack figures are
   before placement, with ideal clocks and no wires.
 * `make pnr` finished four layouts. `wry_thr`, `wry_evin` and `wry_csr` pass,
   with thin BC hold after routing (5.6, 4.4 and 1.1 ps). `wry_mdmem` routes
