@@ -132,17 +132,12 @@ The targets below are also available.
 
 `.ci/run` runs lint and elab, then test, formal and mutants at the same time,
 then coverage. On 2 cores (`taskset -c 0,1`, with every other process of the
-machine kept off those two cores) a clean clone of revision f0985dd, before
-the request-queue change, with an empty HOME took 4,342 s: lint 71 s, elab
-91 s, then test 4,172 s, formal 1,268 s and mutants 3,925 s side by side, and
-coverage 1 s. That run failed two steps for causes that are fixed on this
-revision: the model's self-test still decoded the 25-bit access record, and
-the four mutant rows proved equivalent by eqy could not set their reduced
-package sizes. On 8 cores the previous revision took 1,367 s. A clean clone
-of this revision's RTL was started on 6 cores of the same loaded machine,
-and it had passed lint, elab and `perf_listwalk` when this revision was
-landed. After the fixes, `unit-mdc`, `unit-keyflt` and `unit-model` passed and
-the four eqy rows of `make mutants` were proved equivalent, each run alone.
+machine kept off those two cores) a clean clone of revision 3b86802, whose
+RTL, testbench and CI scripts are those of this revision, with an empty HOME
+passed in 4,864 s: lint
+81 s, elab 130 s, then test 4,647 s, formal 2,027 s and mutants 4,477 s side
+by side, and coverage 1 s. The other six cores were busy with synthesis and
+layout runs during it.
 
 ## Measured results
 
@@ -412,10 +407,3 @@ failing test.
   The ways of the PC table and the metadata cache (4 and 8) are still written
   into their pseudo-LRU logic, and the unit test of `wry_mdmem` runs at full
   size only.
-* `.ci/run` on 2 cores (`taskset -c 0,1`, every other process kept off those
-  cores) took 4,342 s on revision f0985dd, before the queue change: lint
-  71 s, elab 91 s, then test 4,172 s, formal 1,268 s and mutants 3,925 s side
-  by side. In that run `unit-model` still decoded the old 25-bit access
-  record, and the four rows that are proved equivalent by eqy could not set
-  their reduced package sizes. Both are fixed, and the 2-core run was not
-  repeated on the final revision.
