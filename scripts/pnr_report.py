@@ -8,13 +8,13 @@ from pathlib import Path
 
 RESULT_KEYS = ["routed", "unrouted", "cells", "macros", "area_um2",
                "WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]
-RUN_KEYS = ["revision", "size", "wall_s"]
+RUN_KEYS = ["revision", "size", "resumed", "wall_s"]
 DRC_LINE = re.compile(r"\s*(violation type:|srcs:|bbox|congestion|comment|id:)")
 NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?$")
 ROUTE_VIOLATIONS = re.compile(r"Number of violations = ([0-9]+)|Completing [0-9]+% with ([0-9]+) violations")
 
 
-def read_pairs(path, prefix, keys):
+def read_pairs(path, prefix, keys, defaults=None):
     if not path.is_file():
         raise ValueError(f"missing report {path}")
     values = {}
@@ -25,6 +25,8 @@ def read_pairs(path, prefix, keys):
         if len(fields) != 2 or fields[0] not in keys or fields[0] in values:
             raise ValueError(f"unparsed line in {path}: {line}")
         values[fields[0]] = fields[1]
+    for key, value in (defaults or {}).items():
+        values.setdefault(key, value)
     missing = [key for key in keys if key not in values]
     if missing:
         raise ValueError(f"{path} lacks {' '.join(missing)}")
@@ -60,7 +62,8 @@ def unit_row(outdir, unit):
     base = outdir / unit
     if not (base / "run.txt").is_file():
         raise ValueError(progress(base, unit))
-    run = read_pairs(base / "run.txt", "", RUN_KEYS)
+    # Runs from before resuming was possible have no resumed line.
+    run = read_pairs(base / "run.txt", "", RUN_KEYS, {"resumed": "none"})
     result = read_pairs(base / "sta_pnr.log", "wry_result ", RESULT_KEYS)
     for key in RESULT_KEYS:
         if not NUMBER.match(result[key]):
@@ -77,7 +80,7 @@ def unit_row(outdir, unit):
             problems.append(f"negative {key}")
     row = [unit, run["revision"], run["size"], result["cells"], result["macros"],
            result["area_um2"], result["WC_setup_ps"], result["WC_hold_ps"], result["BC_setup_ps"],
-           result["BC_hold_ps"], str(drc), result["unrouted"], run["wall_s"]]
+           result["BC_hold_ps"], str(drc), result["unrouted"], run["wall_s"], run["resumed"]]
     return row, problems
 
 
@@ -86,15 +89,15 @@ def main():
         sys.exit("usage: pnr_report.py OUTDIR UNIT...")
     outdir = Path(sys.argv[1])
     header = ["unit", "revision", "size", "cells", "macros", "area_um2", "WC_setup", "WC_hold",
-              "BC_setup", "BC_hold", "drc", "unrouted", "wall_s"]
-    line = "{:<12} {:>10} {:>6} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7}  {}"
+              "BC_setup", "BC_hold", "drc", "unrouted", "wall_s", "resumed"]
+    line = "{:<12} {:>10} {:>6} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7} {:>12}  {}"
     print(line.format(*header, "result"))
     failed = 0
     for unit in sys.argv[2:]:
         try:
             row, problems = unit_row(outdir, unit)
         except ValueError as error:
-            print(line.format(unit, *["-"] * 12, f"FAIL {error}"))
+            print(line.format(unit, *["-"] * 13, f"FAIL {error}"))
             failed += 1
             continue
         failed += bool(problems)
