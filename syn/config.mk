@@ -58,3 +58,13 @@ export PLACE_DENSITY    ?= 0.55
 # because a margin there makes every enabled flop that feeds itself take two or
 # more buffers and stops the repair at its buffer limit (wry_evin, wry_csr).
 export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),10,0)
+
+# Macro clock pins get 70 ps of hold uncertainty in the repair after global
+# routing, 20 ps above the clock's. Their insertion delay moves against that of
+# the flops between the global-route estimate and extraction. In wry_mdmem the
+# reference flop of the port budget came 14.5 ps after the beat-buffer write
+# clock in the estimate and 4.1 ps after it when extracted, and an input that
+# the repair had left 10 ps above zero ended 6.0 ps short.
+export WRY_MACRO_HOLD_UNCERTAINTY = 70
+export PRE_GLOBAL_ROUTE_TCL       = $(WRY_ROOT)/syn/pnr_macro_hold.tcl
+export POST_GLOBAL_ROUTE_TCL      = $(WRY_ROOT)/syn/pnr_macro_hold.tcl

@@ -1,0 +1,32 @@
+# =============================================================================
+# pnr_macro_hold.tcl : macro hold uncertainty for the routing repair
+# =============================================================================
+
+# Sourced before and after global routing. The first call raises the hold
+# uncertainty of every macro clock pin for the repair, the second takes it off
+# again, so the SDC written for detailed routing and sign-off keeps the 50 ps
+# of the constraints.
+if {![info exists ::wry_macro_clock_pins]} {
+  set ::wry_macro_clock_pins {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {![[$inst getMaster] isBlock]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects [get_cells [$inst getName]]] {
+      if {[get_property $pin is_clock]} {
+        lappend ::wry_macro_clock_pins $pin
+      }
+    }
+  }
+  if {[llength $::wry_macro_clock_pins]} {
+    set_clock_uncertainty -hold $::env(WRY_MACRO_HOLD_UNCERTAINTY) $::wry_macro_clock_pins
+  }
+  puts "wry: hold uncertainty $::env(WRY_MACRO_HOLD_UNCERTAINTY) ps on\
+    [llength $::wry_macro_clock_pins] macro clock pins"
+} else {
+  if {[llength $::wry_macro_clock_pins]} {
+    unset_clock_uncertainty -hold $::wry_macro_clock_pins
+  }
+  unset ::wry_macro_clock_pins
+  puts "wry: macro hold uncertainty taken off"
+}
