@@ -669,6 +669,21 @@ the last flow step it reached and, in detailed routing, the last violation
 count of the router. Cells exclude fill, tap and end cells, and area includes
 the macros.
 
+A stopped run can be resumed from its first unfinished step. ``WRY_RESUME``
+names the folder of the earlier run, which is copied to
+``build/pnr/<unit>/``, and ``WRY_RESUME_AT`` can name an earlier step to run
+again (``5_1_grt``, for example). Every step from there on is run with the
+settings of the checkout, and its logs, reports and results are first removed
+from the copy. The revision and size set are those of the earlier run, read
+from its ``start.txt``. A run made before ``start.txt`` was written must be
+given both as ``WRY_REVISION`` and ``WRY_SIZE``. The wall time of a resumed
+run covers the resumed steps only.
+
+.. code-block:: sh
+
+   WRY_RESUME=<folder>/wry_mdmem WRY_RESUME_AT=5_1_grt \
+     WRY_REVISION=98b52f0 WRY_SIZE=full make pnr PNR_UNITS=wry_mdmem
+
 8.1 Settings
 ------------
 
@@ -682,6 +697,7 @@ Core utilization        40 %                   floorplan
 Placement density       0.55                   global placement
 Hold margin             0 ps                   repair after clock tree
 Hold margin             10 ps                  repair after global routing
+Macro hold uncertainty  70 ps                  repair after global routing
 Port delay reference    clock pin of one flop  every step
 ======================  =====================  ===============================
 
@@ -715,6 +731,15 @@ two buffers each. The repair then stopped at its buffer limit in ``wry_evin``
 (1,748 buffers for 1,311 endpoints) and ``wry_csr`` (3,075 buffers for 1,571
 endpoints).
 
+The clock pins of the macros are given a hold uncertainty of 70 ps in place
+of 50 ps for the repair after global routing, which covers every path into
+a macro input. The insertion delay of a macro clock pin moves against that of
+the flops between the global-route estimate and extraction, and the repair
+only sees the estimate. The extra uncertainty is set by
+``syn/pnr_macro_hold.tcl`` at the start of the step and removed before its
+SDC is written, so detailed routing and the routed timing use the clock
+uncertainty of section 2.
+
 8.2 Results
 -----------
 
@@ -740,13 +765,18 @@ and 397 buffers in ``wry_evin`` and 168 and 1,405 buffers in ``wry_csr``.
 Detailed routing peaked at 2.2 GB for ``wry_thr``, 3.2 GB for ``wry_evin``
 and 5.1 GB for ``wry_csr``.
 
-The layout of ``wry_mdmem`` fails BC hold by 6.0 ps after routing, from the input
-``m_axi_rid_i[2]`` through two hold buffers to ``waddr_in[4]`` of a
-``u_beat_buf`` macro. Every net is routed and the router reports no
-violation. The clock reaches the macro at 153.2 ps, and the path is timed
-against the reference flop of the port budget, so the skew between that flop
-and the macro clock pin counts against the path. The path was not traced
-further.
+The layout of ``wry_mdmem`` at 98b52f0 failed BC hold by 6.0 ps after
+routing, from the input ``m_axi_rid_i[2]`` through two hold buffers to
+``waddr_in[4]`` of a ``u_beat_buf`` macro. Every net was routed and the router
+reported no violation. The same path was timed on the database after global
+routing, with the parasitics estimated from the global routes as the repair
+sees them, and had 7.8 ps of slack. The clock reached the reference flop of
+the port budget (``ar_key_q[0]``) at 126.5 ps and the macro write clock at
+112.1 ps in the estimate, and at 107.3 ps and 103.2 ps after extraction, both
+at BC. The skew in favour of the path fell from 14.5 ps to 4.1 ps, and the
+data path became 3.5 ps shorter. The five worst endpoints are all write
+addresses and write data of the same macro. This is the reason for the macro
+hold uncertainty of section 8.1.
 
 The other units did not finish. The state of each, as read by
 ``scripts/pnr_report.py``, is listed below. The cell counts of the layout
