@@ -745,8 +745,9 @@ uncertainty of section 2.
 
 The results read by ``scripts/pnr_report.py`` (``make pnr``) are listed
 below, with slack in picoseconds. Each unit was run with ``NUM_CORES=2`` on
-the shared machine, three to five layouts at a time, at a load average near
-25.
+the shared machine. ``wry_thr``, ``wry_evin`` and ``wry_csr`` ran three to five
+layouts at a time at a load average near 25. The resumed runs shared three
+cores, two or three layouts at a time, at a load average between 4 and 27.
 
 =============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 Unit           Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
@@ -754,7 +755,7 @@ Unit           Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  D
 ``wry_thr``    full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
 ``wry_evin``   full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
 ``wry_csr``    full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
-``wry_mdmem``  full  13,300     2,250.0     492.2     14.5    1012.7     -6.0    0         0    9,821 s  98b52f0   fail
+``wry_mdmem``  full  13,544     2,267.8     482.7     14.7    1013.0      5.8    0         0    7,870 s  98b52f0   pass
 =============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 Hold was repaired to 10 ps after global routing, and the worst BC hold slack
@@ -765,7 +766,7 @@ and 397 buffers in ``wry_evin`` and 168 and 1,405 buffers in ``wry_csr``.
 Detailed routing peaked at 2.2 GB for ``wry_thr``, 3.2 GB for ``wry_evin``
 and 5.1 GB for ``wry_csr``.
 
-The layout of ``wry_mdmem`` at 98b52f0 failed BC hold by 6.0 ps after
+The first layout of ``wry_mdmem`` at 98b52f0 failed BC hold by 6.0 ps after
 routing, from the input ``m_axi_rid_i[2]`` through two hold buffers to
 ``waddr_in[4]`` of a ``u_beat_buf`` macro. Every net was routed and the router
 reported no violation. The same path was timed on the database after global
@@ -777,6 +778,19 @@ at BC. The skew in favour of the path fell from 14.5 ps to 4.1 ps, and the
 data path became 3.5 ps shorter. The five worst endpoints are all write
 addresses and write data of the same macro. This is the reason for the macro
 hold uncertainty of section 8.1.
+
+The ``wry_mdmem`` row above is that run resumed at global routing
+(``WRY_RESUME_AT=5_1_grt``) with the macro hold uncertainty, so its wall
+time covers global routing, detailed routing and the final steps. The repair
+after global routing took 1,736 hold buffers, against 1,492 in the first run.
+Detailed routing took 79 minutes and 4.8 GB, and its violation count fell
+from 3,180 after the first pass to 240, 174 and 0. The worst BC hold path now
+runs from the flop ``rd_err_q[10]`` back to itself. The worst macro input is
+``waddr_in[5]`` of the same ``u_beat_buf`` macro, fed from
+``m_axi_rid_i[3]`` through three hold buffers, with 8.3 ps at BC. It had 29.6
+ps in the global-route estimate, so detailed routing took 21.3 ps of the 30
+ps that the repair aimed for at the macro inputs, and the margin left there is
+small.
 
 The other units did not finish. The state of each, as read by
 ``scripts/pnr_report.py``, is listed below. The cell counts of the layout
