@@ -756,6 +756,7 @@ Unit           Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  D
 ``wry_evin``   full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
 ``wry_csr``    full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
 ``wry_mdmem``  full  13,544     2,267.8     482.7     14.7    1013.0      5.8    0         0    7,870 s  98b52f0   pass
+``wry_keyflt`` full  15,026     4,037.7      15.3     69.6     637.6      4.4    0         0    8,822 s  98b52f0   pass
 =============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 Hold was repaired to 10 ps after global routing, and the worst BC hold slack
@@ -792,6 +793,18 @@ ps in the global-route estimate, so detailed routing took 21.3 ps of the 30
 ps that the repair aimed for at the macro inputs, and the margin left there is
 small.
 
+The ``wry_keyflt`` row is the run of 98b52f0 resumed at detailed routing, so
+its wall time covers detailed routing and the final steps. The earlier run
+had been stopped within the first pass of the router, at 2,752 violations.
+The first pass ended at 4,553 violations, and the next four passes left 579,
+437, 4 and 0, so the router converges on this floorplan and its settings were
+not changed. Detailed routing took 144 minutes and 6.1 GB. The worst WC setup
+path is the feedthrough from ``insert_i[20]`` to ``member_o``, and the worst
+BC hold path runs from the flop ``word_valid_q[338]`` back to itself. The
+global routing of this run came before the macro hold uncertainty, and its
+worst macro input is ``raddr_in[1]`` of a ``g_bank[1]`` macro, fed from
+``query_i``, with 5.9 ps at BC.
+
 The other units did not finish. The state of each, as read by
 ``scripts/pnr_report.py``, is listed below. The cell counts of the layout
 size set are given in section 8.3. Every unit was started on revision
@@ -800,7 +813,6 @@ size set are given in section 8.3. Every unit was started on revision
 ===============  ======  ==================================
 Unit             Size    State when stopped
 ===============  ======  ==================================
-``wry_keyflt``   full    detailed routing, 2,752 violations
 ``wry_combine``  layout  global routing
 ``wry_rank``     layout  clock tree synthesis
 ``wry_pctab``    layout  not started
@@ -809,9 +821,8 @@ Unit             Size    State when stopped
 ``wry_mdc``      layout  not started
 ===============  ======  ==================================
 
-The runs of ``wry_keyflt``, ``wry_combine`` and ``wry_rank`` were stopped
-so that the machine could run the checks of the revision, at the states read
-by ``scripts/pnr_report.py`` above. ``wry_pctab``, ``wry_pfq``,
+The earlier runs of ``wry_combine`` and ``wry_rank`` were stopped so that
+the machine could run the checks of the revision. ``wry_pctab``, ``wry_pfq``,
 ``wry_rowupd`` and ``wry_mdc`` were not started in the time available.
 
 The write data of the ``wry_combine`` stream macros, short of BC hold by
