@@ -749,15 +749,15 @@ the shared machine. ``wry_thr``, ``wry_evin`` and ``wry_csr`` ran three to five
 layouts at a time at a load average near 25. The resumed runs shared three
 cores, two or three layouts at a time, at a load average between 4 and 27.
 
-=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
-Unit           Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
-=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
-``wry_thr``    full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
-``wry_evin``   full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
-``wry_csr``    full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
-``wry_mdmem``  full  13,544     2,267.8     482.7     14.7    1013.0      5.8    0         0    7,870 s  98b52f0   pass
-``wry_keyflt`` full  15,026     4,037.7      15.3     69.6     637.6      4.4    0         0    8,822 s  98b52f0   pass
-=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+Unit             Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+``wry_thr``      full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
+``wry_evin``     full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
+``wry_csr``      full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
+``wry_mdmem``    full  13,544     2,267.8     482.7     14.7    1013.0      5.8    0         0    7,870 s  98b52f0   pass
+``wry_keyflt``   full  15,026     4,037.7      15.3     69.6     637.6      4.4    0         0    8,822 s  98b52f0   pass
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 Hold was repaired to 10 ps after global routing, and the worst BC hold slack
 after detailed routing is 5.6 ps in ``wry_thr``, 4.4 ps in ``wry_evin`` and
