@@ -719,6 +719,21 @@ the last flow step it reached and, in detailed routing, the last violation
 count of the router. Cells exclude fill, tap and end cells, and area includes
 the macros.
 
+A stopped run can be resumed from its first unfinished step. ``WRY_RESUME``
+names the folder of the earlier run, which is copied to
+``build/pnr/<unit>/``, and ``WRY_RESUME_AT`` can name an earlier step to run
+again (``5_1_grt``, for example). Every step from there on is run with the
+settings of the checkout, and its logs, reports and results are first removed
+from the copy. The revision and size set are those of the earlier run, read
+from its ``start.txt``. A run made before ``start.txt`` was written must be
+given both as ``WRY_REVISION`` and ``WRY_SIZE``. The wall time of a resumed
+run covers the resumed steps only.
+
+.. code-block:: sh
+
+   WRY_RESUME=<folder>/wry_mdmem WRY_RESUME_AT=5_1_grt \
+     WRY_REVISION=98b52f0 WRY_SIZE=full make pnr PNR_UNITS=wry_mdmem
+
 8.1 Settings
 ------------
 
@@ -732,6 +747,7 @@ Core utilization        40 %                   floorplan
 Placement density       0.55                   global placement
 Hold margin             0 ps                   repair after clock tree
 Hold margin             10 ps                  repair after global routing
+Macro hold uncertainty  70 ps                  repair after global routing
 Port delay reference    clock pin of one flop  every step
 ======================  =====================  ===============================
 
@@ -765,22 +781,33 @@ two buffers each. The repair then stopped at its buffer limit in ``wry_evin``
 (1,748 buffers for 1,311 endpoints) and ``wry_csr`` (3,075 buffers for 1,571
 endpoints).
 
+The clock pins of the macros are given a hold uncertainty of 70 ps in place
+of 50 ps for the repair after global routing, which covers every path into
+a macro input. The insertion delay of a macro clock pin moves against that of
+the flops between the global-route estimate and extraction, and the repair
+only sees the estimate. The extra uncertainty is set by
+``syn/pnr_macro_hold.tcl`` at the start of the step and removed before its
+SDC is written, so detailed routing and the routed timing use the clock
+uncertainty of section 2.
+
 8.2 Results
 -----------
 
 The results read by ``scripts/pnr_report.py`` (``make pnr``) are listed
 below, with slack in picoseconds. Each unit was run with ``NUM_CORES=2`` on
-the shared machine, three to five layouts at a time, at a load average near
-25.
+the shared machine. ``wry_thr``, ``wry_evin`` and ``wry_csr`` ran three to five
+layouts at a time at a load average near 25. The resumed runs shared three
+cores, two or three layouts at a time, at a load average between 4 and 27.
 
-=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
-Unit           Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
-=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
-``wry_thr``    full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
-``wry_evin``   full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
-``wry_csr``    full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
-``wry_mdmem``  full  13,300     2,250.0     492.2     14.5    1012.7     -6.0    0         0    9,821 s  98b52f0   fail
-=============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+Unit             Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+``wry_thr``      full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    3,460 s  98b52f0   pass
+``wry_evin``     full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    5,124 s  98b52f0   pass
+``wry_csr``      full  14,157     1,929.0     572.4     29.0     896.8      1.1    0         0    7,508 s  98b52f0   pass
+``wry_mdmem``    full  13,544     2,267.8     482.7     14.7    1013.0      5.8    0         0    7,870 s  98b52f0   pass
+``wry_keyflt``   full  15,026     4,037.7      15.3     69.6     637.6      4.4    0         0    8,822 s  98b52f0   pass
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 Hold was repaired to 10 ps after global routing, and the worst BC hold slack
 after detailed routing is 5.6 ps in ``wry_thr``, 4.4 ps in ``wry_evin`` and
@@ -790,13 +817,43 @@ and 397 buffers in ``wry_evin`` and 168 and 1,405 buffers in ``wry_csr``.
 Detailed routing peaked at 2.2 GB for ``wry_thr``, 3.2 GB for ``wry_evin``
 and 5.1 GB for ``wry_csr``.
 
-The layout of ``wry_mdmem`` fails BC hold by 6.0 ps after routing, from the input
-``m_axi_rid_i[2]`` through two hold buffers to ``waddr_in[4]`` of a
-``u_beat_buf`` macro. Every net is routed and the router reports no
-violation. The clock reaches the macro at 153.2 ps, and the path is timed
-against the reference flop of the port budget, so the skew between that flop
-and the macro clock pin counts against the path. The path was not traced
-further.
+The first layout of ``wry_mdmem`` at 98b52f0 failed BC hold by 6.0 ps after
+routing, from the input ``m_axi_rid_i[2]`` through two hold buffers to
+``waddr_in[4]`` of a ``u_beat_buf`` macro. Every net was routed and the router
+reported no violation. The same path was timed on the database after global
+routing, with the parasitics estimated from the global routes as the repair
+sees them, and had 7.8 ps of slack. The clock reached the reference flop of
+the port budget (``ar_key_q[0]``) at 126.5 ps and the macro write clock at
+112.1 ps in the estimate, and at 107.3 ps and 103.2 ps after extraction, both
+at BC. The skew in favour of the path fell from 14.5 ps to 4.1 ps, and the
+data path became 3.5 ps shorter. The five worst endpoints are all write
+addresses and write data of the same macro. This is the reason for the macro
+hold uncertainty of section 8.1.
+
+The ``wry_mdmem`` row above is that run resumed at global routing
+(``WRY_RESUME_AT=5_1_grt``) with the macro hold uncertainty, so its wall
+time covers global routing, detailed routing and the final steps. The repair
+after global routing took 1,736 hold buffers, against 1,492 in the first run.
+Detailed routing took 79 minutes and 4.8 GB, and its violation count fell
+from 3,180 after the first pass to 240, 174 and 0. The worst BC hold path now
+runs from the flop ``rd_err_q[10]`` back to itself. The worst macro input is
+``waddr_in[5]`` of the same ``u_beat_buf`` macro, fed from
+``m_axi_rid_i[3]`` through three hold buffers, with 8.3 ps at BC. It had 29.6
+ps in the global-route estimate, so detailed routing took 21.3 ps of the 30
+ps that the repair aimed for at the macro inputs, and the margin left there is
+small.
+
+The ``wry_keyflt`` row is the run of 98b52f0 resumed at detailed routing, so
+its wall time covers detailed routing and the final steps. The earlier run
+had been stopped within the first pass of the router, at 2,752 violations.
+The first pass ended at 4,553 violations, and the next four passes left 579,
+437, 4 and 0, so the router converges on this floorplan and its settings were
+not changed. Detailed routing took 144 minutes and 6.1 GB. The worst WC setup
+path is the feedthrough from ``insert_i[20]`` to ``member_o``, and the worst
+BC hold path runs from the flop ``word_valid_q[338]`` back to itself. The
+global routing of this run came before the macro hold uncertainty, and its
+worst macro input is ``raddr_in[1]`` of a ``g_bank[1]`` macro, fed from
+``query_i``, with 5.9 ps at BC.
 
 The other units did not finish. The state of each, as read by
 ``scripts/pnr_report.py``, is listed below. The cell counts of the layout
@@ -806,7 +863,6 @@ size set are given in section 8.3. Every unit was started on revision
 ===============  ======  ==================================
 Unit             Size    State when stopped
 ===============  ======  ==================================
-``wry_keyflt``   full    detailed routing, 2,752 violations
 ``wry_combine``  layout  global routing
 ``wry_rank``     layout  clock tree synthesis
 ``wry_pctab``    layout  not started
@@ -815,9 +871,8 @@ Unit             Size    State when stopped
 ``wry_mdc``      layout  not started
 ===============  ======  ==================================
 
-The runs of ``wry_keyflt``, ``wry_combine`` and ``wry_rank`` were stopped
-so that the machine could run the checks of the revision, at the states read
-by ``scripts/pnr_report.py`` above. ``wry_pctab``, ``wry_pfq``,
+The earlier runs of ``wry_combine`` and ``wry_rank`` were stopped so that
+the machine could run the checks of the revision. ``wry_pctab``, ``wry_pfq``,
 ``wry_rowupd`` and ``wry_mdc`` were not started in the time available.
 
 The write data of the ``wry_combine`` stream macros, short of BC hold by
