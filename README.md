@@ -250,11 +250,11 @@ select that drives the write mask of its history macros with an unsized
 cell. Its ring slot is now taken in stage A, so the mask comes from a flop,
 and the unit has 675.4 ps of slack.
 
-`make pnr` laid out `wry_thr`, `wry_evin` and `wry_csr` at full size, each
-with every net routed, no router violation and setup and hold met at both
-corners (worst BC hold 5.6, 4.4 and 1.1 ps after a repair to 10 ps).
-`wry_mdmem` routed clean but misses BC hold by 6.0 ps (`doc/synthesis.rst`
-section 8.2). The six units over 40,000 cells are laid out at the layout size
+`make pnr` laid out `wry_thr`, `wry_evin`, `wry_csr`, `wry_mdmem` and
+`wry_keyflt` at full size, each with every net routed, no router violation
+and setup and hold met at both corners (worst WC setup 797.6, 792.7, 572.4,
+482.7 and 15.3 ps, worst BC hold 5.6, 4.4, 1.1, 5.8 and 4.4 ps after a repair
+to 10 ps, `doc/synthesis.rst` section 8.2). The six units over 40,000 cells are laid out at the layout size
 set (`WRY_SIZE=layout`, section 8.3), which brings `wry_rank`, `wry_combine`,
 `wry_pfq` and `wry_pctab` to 34,941 to 37,422 cells with setup met at both
 corners before placement.
@@ -386,16 +386,18 @@ failing test.
   79c350f and b84715d, whose unit RTL is the same as the final one at full
   size, rather than from one run of one revision. The slack figures are
   before placement, with ideal clocks and no wires.
-* `make pnr` finished four layouts. `wry_thr`, `wry_evin` and `wry_csr` pass,
-  with thin BC hold after routing (5.6, 4.4 and 1.1 ps). `wry_mdmem` routes
-  clean but misses BC hold by 6.0 ps, on a path from `m_axi_rid_i` into a
-  fill-buffer macro, because the port budget is referred to one flop and the
-  macro clock arrives 153 ps later. `wry_keyflt` was stopped in detailed
-  routing at 2,752 violations, `wry_combine` (layout size) in global routing
-  and `wry_rank` (layout size) in clock tree synthesis, and `wry_pctab`,
-  `wry_pfq`, `wry_rowupd` and `wry_mdc` were not started. The stream write
-  data of `wry_combine` is short of BC hold by 0.2 ps after the repair that
-  follows clock tree synthesis, and was not checked after routing.
+* `make pnr` finished five layouts, all passing: `wry_thr`, `wry_evin`,
+  `wry_csr`, `wry_mdmem` and `wry_keyflt`, with every net routed, no router
+  violation and worst BC hold of 5.6, 4.4, 1.1, 5.8 and 4.4 ps
+  (`doc/synthesis.rst` section 8.2). `wry_mdmem` passes since the hold repair
+  after global routing gives the macro clock pins 70 ps of hold uncertainty,
+  and `wry_keyflt` converged to no violation once detailed routing ran to its
+  end. `wry_combine` and `wry_rank` (layout size) were in global routing when
+  this revision was landed, and `wry_pctab`, `wry_pfq`, `wry_rowupd` and
+  `wry_mdc` were not started. This is the second attempt at the layouts, so
+  the six large units are left without a routed figure. The stream write
+  data hold of `wry_combine` (-0.2 ps after the repair that follows clock
+  tree synthesis) was not checked after routing.
 * At the layout size set `wry_mdc` has 47,005 cells and `wry_rowupd` 44,107
   (`make synth DESIGN=<unit> WRY_SIZE=layout`, Synthesis and Timing section
   8.3), so both stay above the 40,000 cells past which the specification has a
