@@ -806,32 +806,47 @@ worst macro input is ``raddr_in[1]`` of a ``g_bank[1]`` macro, fed from
 ``query_i``, with 5.9 ps at BC.
 
 The other units did not finish. The state of each, as read by
-``scripts/pnr_report.py``, is listed below. The cell counts of the layout
-size set are given in section 8.3. Every unit was started on revision
-98b52f0 or on a later revision with the same flow settings and RTL.
+``scripts/pnr_report.py`` when this section was written, is listed below.
+The cell counts of the layout size set are given in section 8.3. Every unit
+was started on revision 98b52f0 or on a later revision with the same flow
+settings and RTL.
 
-===============  ======  ==================================
-Unit             Size    State when stopped
-===============  ======  ==================================
-``wry_combine``  layout  global routing
-``wry_rank``     layout  clock tree synthesis
+===============  ======  ==========================================
+Unit             Size    State
+===============  ======  ==========================================
+``wry_combine``  layout  detailed routing, before its first pass ends
+``wry_rank``     layout  detailed routing, before its first pass ends
 ``wry_pctab``    layout  not started
 ``wry_pfq``      layout  not started
 ``wry_rowupd``   layout  not started
 ``wry_mdc``      layout  not started
-===============  ======  ==================================
+===============  ======  ==========================================
 
 The earlier runs of ``wry_combine`` and ``wry_rank`` were stopped so that
-the machine could run the checks of the revision. ``wry_pctab``, ``wry_pfq``,
+the machine could run the checks of the revision. ``wry_combine`` was then
+resumed at global routing and ``wry_rank`` at clock tree synthesis, and both
+were left running. A first resumed run of ``wry_combine`` was stopped in the
+hold repair after global routing to keep the layouts within the memory set
+aside for them, and was started again. ``wry_pctab``, ``wry_pfq``,
 ``wry_rowupd`` and ``wry_mdc`` were not started in the time available.
+
+In ``wry_rank`` the hold repair after clock tree synthesis took 345 buffers
+for 342 endpoints, and the repair after global routing took 1,210 buffers
+for 1,702 endpoints. The unit has no macros. In ``wry_combine`` the repair
+after global routing took 2,487 buffers for 2,922 endpoints.
 
 The write data of the ``wry_combine`` stream macros, short of BC hold by
 51.7 ps before layout (section 6.4), was checked after the hold repair of
 clock tree synthesis, at the layout size set and with placement parasitics.
 The worst path, from ``u_cut.wr_stream_o[67]`` to ``wdata_in[3]`` of a
 ``u_stream`` macro, passes six hold buffers and is short by 0.2 ps. The
-repair after global routing, with its 10 ps margin, had not run on this unit
-when this section was written, and the path was not checked after routing.
+check was repeated after the hold repair of global routing, with the macro
+hold uncertainty of section 8.1 in the repair, and with the parasitics
+estimated from the global routes and the 50 ps of the SDC in the check. The
+worst write input of the stream macros is then ``wdata_in[61]`` of
+``g_col[2]``, from ``u_cut.wr_stream_o[189]`` through five hold buffers,
+with 30.0 ps at BC. The path was not checked after detailed routing, which
+took 21.3 ps from a path of this kind in ``wry_mdmem``.
 
 8.3 Layout size sets
 --------------------
