@@ -1193,6 +1193,12 @@ file is written only after the top timing, which had not finished. Its build
 time is that of run 4 plus the library of ``wry_combine`` (376 s to
 verilate and 532 s to compile) and the harness (99 s).
 
+The joined top netlist of the final RTL (section 6.7, 549,399 instances)
+was run the same way with the harness, model and RTL of revision 03f347d,
+whose code is that of the final revision. ``smoke_listwalk`` passed, with
+152,238 cycles in 1,031 s. The unit libraries of ``wry_combine``, the largest,
+took 195 s to verilate and 332 s to compile.
+
 As a check of the flow, run 1 was built again with the ``AO21x1`` model
 changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at
 cycle 155 with a model divergence on the ``obs_acc`` record.

@@ -259,11 +259,11 @@ set (`WRY_SIZE=layout`, section 8.3), which brings `wry_rank`, `wry_combine`,
 `wry_pfq` and `wry_pctab` to 34,941 to 37,422 cells with setup met at both
 corners before placement.
 
-In Verilator, `smoke_listwalk` passed in lockstep with the model on the top
-netlist of revision 0f57725 with every unit but `wry_combine` gate-level
-(`make gate-test`, `doc/synthesis.rst` section 9.2), and then on the whole
-top, glue and all eleven unit netlists (549,427 instances, 152,238 cycles in
-1,158 s). Started from X in Icarus, the joined top netlist of the final RTL
+In Verilator, `smoke_listwalk` passed in lockstep with the model on the
+joined top netlist of the final RTL, glue and all eleven unit netlists
+(549,399 instances, 152,238 cycles in 1,031 s, `make gate-test`,
+`doc/synthesis.rst` section 9.2), as it had on that of revision 0f57725.
+Started from X in Icarus, the joined top netlist of the final RTL
 (section 6.7 of the synthesis document) leaves reset with all 22 of its
 control outputs known (`make gate DESIGN=wry_top`), as that of 0f57725 did.
 
