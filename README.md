@@ -392,12 +392,13 @@ failing test.
   (`doc/synthesis.rst` section 8.2). `wry_mdmem` passes since the hold repair
   after global routing gives the macro clock pins 70 ps of hold uncertainty,
   and `wry_keyflt` converged to no violation once detailed routing ran to its
-  end. `wry_combine` and `wry_rank` (layout size) were in global routing when
-  this revision was landed, and `wry_pctab`, `wry_pfq`, `wry_rowupd` and
-  `wry_mdc` were not started. This is the second attempt at the layouts, so
-  the six large units are left without a routed figure. The stream write
-  data hold of `wry_combine` (-0.2 ps after the repair that follows clock
-  tree synthesis) was not checked after routing.
+  end. `wry_combine` and `wry_rank` (layout size) were in detailed routing,
+  before its first pass ended, when this revision was landed, and
+  `wry_pctab`, `wry_pfq`, `wry_rowupd` and `wry_mdc` were not started. This
+  is the second attempt at the layouts, so the six large units are left
+  without a routed figure. The stream write data of `wry_combine` has 30.0 ps
+  of BC hold after the repair that follows global routing, and was not
+  timed after detailed routing.
 * At the layout size set `wry_mdc` has 47,005 cells and `wry_rowupd` 44,107
   (`make synth DESIGN=<unit> WRY_SIZE=layout`, Synthesis and Timing section
   8.3), so both stay above the 40,000 cells past which the specification has a
