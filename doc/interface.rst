@@ -383,7 +383,10 @@ lookup takes one request per cycle. The queue reaches the training limit at
 the sixth access, and every later training of the burst is shed although its
 row is on chip. Many PCs with cached rows that reach a key in the same burst
 give the same result, and a row-update write that takes the data-array port
-makes the sheds start earlier.
+makes the sheds start earlier. Later in such a burst the lookup also waits
+for room in the row output to the combiner, so the queue fills and predicts
+are shed as well, with every row on chip. The number shed depends on how
+long the combiner holds its input and is not bounded here.
 
 Metadata prefetches do not use this queue. The access of a shed request still
 enters the history. A shed predict gives no merge and no merge batch, a shed

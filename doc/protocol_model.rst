@@ -281,8 +281,11 @@ Each checker was also run once on its own on one core (``taskset``).
 model took 208 s for 2,408,448 states at a load average of 7 to 29, of which
 84 s were the search and the rest the liveness check. The time of
 ``mdc_pipe`` depends mostly on its liveness check, which ran several times
-slower on the more heavily loaded core. Neither model was timed on an idle
-machine.
+slower on the more heavily loaded core. A third run of the target, with no
+``taskset`` and the two threads free to use any core, took 7 s for
+``mdc_mem`` and 22 s for ``mdc_pipe`` (37 s of wall time for the whole
+target, compilation included). It ran in the first minutes of a four-way
+top-level synthesis run, so the machine was not idle then either.
 
 Before trainings were applied to fill data, the pipeline model was also run
 once with three trainings, outside ``make model``. It explored 6,166,794

@@ -1735,7 +1735,8 @@ the accesses of the first burst of ``burst_s1_loop`` was 0, 2, 3, 4, 5, then
 6 up to the 12th access and 7 or 8 after it. About 10.5 predicts of each
 burst of that test were shed, and 14.9 of each burst of keys of
 ``burst_many_pcs``, with every row on chip. Section 4.2 of the datasheet
-states no shed predicts for these bursts.
+states that these bursts shed predicts too, without a bound on their number,
+and the tests do not judge them.
 
 10.18 Request queue and miss register checks
 --------------------------------------------

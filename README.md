@@ -299,8 +299,9 @@ failing test.
   then every later training of the burst (datasheet section 4.2). From about
   the 13th access the lookup also waits for row-output room, so the queue
   fills and 10.5 predicts per burst are shed in `burst_s1_loop` (`make
-  top-suite BUILD=full ONLY=burst_s1_loop`), which the datasheet does not
-  state (verification document, section 10.17).
+  top-suite BUILD=full ONLY=burst_s1_loop`). The datasheet states that such
+  bursts shed predicts but gives no bound, and no test judges their number
+  (verification document, section 10.17).
 * On the `perf_listwalk` walk, predicts of false filter members take about
   30 of the 64.5 miss-register cycles per access, because their rows are
   not on chip and the key tag is only checked once the fill returns.
@@ -368,9 +369,9 @@ failing test.
   is installed and is followed by an answer. The key-tag array is not cut in
   any proof. MSHR uniqueness and writeback ordering are proved by induction,
   and no progress property is proved unbounded.
-* `make model` passed within its five-minute limit (`mdc_mem` 31 s and 20 s,
-  `mdc_pipe` 128 s and 59 s) on a machine loaded by other builds, and was not
-  timed on an idle one. `mdc_mem` is cut to one row per partition
+* `make model` passed within its five-minute limit (`mdc_mem` 31 s, 20 s
+  and 7 s, `mdc_pipe` 128 s, 59 s and 22 s) on a machine loaded by other
+  builds, and was not timed on an idle one. `mdc_mem` is cut to one row per partition
   (`doc/protocol_model.rst`).
 * The ASAP7 macros have no light-sleep pin. In sampled mode the data arrays
   are only left disabled, which they already are when idle, so sampled mode
