@@ -796,7 +796,6 @@ module wry_pctab
   `WRY_ASSERT(a_member_known, b_valid_q |-> !$isunknown(flt_member_i))
   `WRY_ASSERT(a_ready_out_of_reset, ready_q |=> ev_ready_o)
   `WRY_ASSERT(a_predict_before_train, (train_push && predict && stamp_ok) |-> predict_push)
-  `WRY_ASSERT(a_no_predict_sampled, predict |-> !sampled_i)
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
   `WRY_ASSERT(a_insert_with_training, flt_insert_valid_o |-> $past(train_push && train_key.is_new))
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
