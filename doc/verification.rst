@@ -1415,47 +1415,85 @@ builds.
 
 ``FILTER.ROTATE`` sets how many insertions the active bank of the key filter
 takes before the other bank is cleared and made active, 8,192 by default
-(interface section 8). Four short workloads and the window of
-``perf_listwalk`` were run at 8,192 and at 4,096 on the full harness of
-revision 85cb64f, each with the arguments of its line in the test list and
-``--rotate`` added, for example:
+(interface section 8). The count was measured at 8,192 and 4,096 on revision
+c4076d2, on a full harness built without the coverage instrumentation
+(``make tb BUILD=full OUT=build/meas TB_COVER=``), which leaves the cycles and
+figures of a run unchanged. Each test was run with the arguments of its line
+in the test list and ``--rotate`` added, for example:
 
 ::
 
-   build/tb/full/wry_tb --test run --gen listwalk:nodes=4096:pcs=8:passes=4 \
-       --l2-kb 32 --order context --seed 3 --rotate 4096
+   build/meas/tb/full/wry_tb --test run --gen listwalk:nodes=4096:pcs=8:passes=4 \
+       --l2-kb 32 --order context --seed 3 --rotate 4096 +verilator+rand+reset+2
+
+The runs at 8,192 write the register as well, so that both counts start from
+the same configuration sequence. That extra register write changes the timing
+of the run, so their figures differ slightly from those of the test lines
+without it (``cold_start`` coverage 0.223 against 0.224).
 
 A false-member read is a predict or a training that the metadata cache
 settles at the tag compare, because its key does not own the row. They are
 counted as tag-miss merges (``obs_merge`` outcome 2) and as trainings
 discarded by the tag check (``obs_upd`` outcome 2, ``UPD_DISCARDED``). The
 predict of a new key also misses the tag, because the row is not yet its
-own, so the new keys (``KEYS_NEW``) are listed beside them. The results are
-listed below.
+own, so the new keys (``KEYS_NEW``) are listed beside them. New keys and
+discarded trainings are counted over the whole run, as the harness prints
+them. The other figures of ``perf_listwalk`` are those of its window (passes
+9 to 16), and those of the other tests are whole-run figures. Full mode is
+the share of accesses processed in full mode over the same span. The results
+are listed below.
 
-=====================  ======  ========  ========  ========  =========
-Test                   Rotate  Coverage  New keys  Tag-miss  Discarded
-                                                   merges    trainings
-=====================  ======  ========  ========  ========  =========
-listwalk_ctx           8,192   0.576     1,024     1,047     23
-listwalk_ctx           4,096   0.576     1,024     1,047     23
-tree_search            8,192   0.505     330       330       0
-tree_search            4,096   0.505     330       330       0
-hash_chain             8,192   0.486     584       596       12
-hash_chain             4,096   0.486     584       596       12
-aliased                8,192   0.665     283       288       5
-aliased                4,096   0.665     283       288       5
-=====================  ======  ========  ========  ========  =========
+=============  ======  ========  ========  ========  ========  ========  =========  ========  ========  ========  ========
+Test           Rotate  Coverage  Accuracy  Lateness  New keys  Tag-miss  Discarded  Shed      Row       Metadata  Full
+                                                               merges    trainings  predicts  accesses  bytes     mode
+=============  ======  ========  ========  ========  ========  ========  =========  ========  ========  ========  ========
+perf_listwalk  8,192   0.202     0.987     0.716     31,228    64,979    40,835     73,517    0.335     0.295     1.000
+perf_listwalk  4,096   0.275     0.975     0.717     181,568   36,496    13,637     31,070    0.523     0.355     1.000
+cold_start     8,192   0.223     0.973     0.564     13,744    43,095    28,971     2,877     0.635     0.400     0.750
+cold_start     4,096   0.081     0.978     0.564     30,886    30,639    6,432      592       0.537     0.306     0.562
+listwalk_ctx   8,192   0.576     0.891     0.709     1,024     1,047     23         0         0.861     0.244     1.000
+listwalk_ctx   4,096   0.576     0.891     0.709     1,024     1,047     23         0         0.861     0.244     1.000
+tree_search    8,192   0.505     0.432     0.457     330       330       0          0         0.815     0.046     1.000
+tree_search    4,096   0.505     0.432     0.457     330       330       0          0         0.815     0.046     1.000
+hash_chain     8,192   0.486     0.392     0.488     584       596       12         0         0.642     0.080     1.000
+hash_chain     4,096   0.486     0.392     0.488     584       596       12         0         0.642     0.080     1.000
+aliased        8,192   0.665     0.753     0.709     283       288       5          0         0.721     0.043     1.000
+aliased        4,096   0.665     0.753     0.709     283       288       5          0         0.721     0.043     1.000
+=============  ======  ========  ========  ========  ========  ========  =========  ========  ========  ========  ========
 
 The short workloads make at most 1,024 new keys, so their filter never
-rotates at either count and every figure is the same.
+rotates at either count and every figure is the same. Both ``perf_listwalk``
+windows and every short run were processed entirely in full mode, and each of
+those runs passed. Each ``perf_listwalk`` run took about 250 s of CPU,
+``cold_start`` about 100 s and each short run 11 s or less.
 
-The ``perf_listwalk`` runs were started from the same command line as the
-test (``--test efficiency``, 16 passes of ``listwalk:nodes=65536:pcs=32``).
-Coverage, tag-miss merges, shed predicts and row accesses per event are
-those of the window (passes 9 to 16), and the new keys and discarded
-trainings are counted over the whole run, as the harness prints them. Both
-runs passed their targets. Each took about 940 s of CPU.
+The whole-run figures of ``cold_start`` are not a measurement of full mode at
+either count. The throttle is in sampled mode for most of the first pass and
+part of the second, 65,537 accesses at 8,192 and 67,273 at 4,096. At
+4,096 it entered sampled mode again in the third pass (47,415 of 65,459
+accesses), and the run failed its check that passes 3 and 4 run in full mode.
+The fourth pass ran in full mode at both counts, and its coverage, from the
+pass lines of the same runs, was 0.411 at 8,192 and 0.172 at 4,096.
+
+On the ``perf_listwalk`` window 4,096 cuts the tag-miss merges by 44% and
+raises coverage from 0.202 to 0.275, at a lower accuracy (0.975 against
+0.987). Row accesses per event rise to 0.523 and metadata bytes per demand
+byte to 0.355, within the limits of the specification (1.0 and 0.40). These
+limits are judged on the ``perf_listwalk`` window only, so the whole-run
+0.400 of ``cold_start`` at 8,192 (0.3995 before rounding) is not held against
+them. On ``cold_start`` the same count more than doubles the new keys, sends
+the run back to sampled mode in its third pass and cuts the coverage of its
+fourth pass from 0.411 to 0.172. 4,096 is therefore not better on every
+workload, and the default of 8,192 stays. Only these two walks rotate their
+filter, so no other workload bears on the choice.
+
+On revision 2487cbe, which has the same queue rule, both ``perf_listwalk``
+runs gave the same coverage, new keys, tag-miss merges, discarded trainings,
+shed predicts, row accesses and metadata bytes as above, and ``cold_start``
+was not run at 4,096. On revision 85cb64f, which shed predicts below 4 free queue entries,
+the short workloads gave the same coverage, new keys, tag-miss merges and
+discarded trainings as above, and the ``perf_listwalk`` runs (about 940 s of
+CPU each) gave the figures below.
 
 ======  ========  ========  ========  =========  ========  ========
 Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row
@@ -1465,39 +1503,10 @@ Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row
 4,096   0.010     212,495   2,474     15,030     132,503   0.348
 ======  ========  ========  ========  =========  ========  ========
 
-On revision 85cb64f, about half of the 270,985 trainings at 8,192 are
-discarded at the tag compare, so the filter holds many lines that own no
-row. Halving the count cuts those false members ninefold, but a bank then
-holds too few of the 16,384 keys of a pass, new keys rise from 15,789 to
-212,495, and window coverage falls from 0.047 to 0.010. That revision sheds
-predicts below 4 free queue entries.
-
-Both counts were run again on revision 2487cbe, which has the queue rule of
-interface 4.2, with the same command on a full harness built without the
-coverage instrumentation (``make tb BUILD=full OUT=build/nocov
-TB_COVER=``), which does not change the figures. The columns are counted
-as in the table above, and metadata bytes per demand byte are those of the
-window. The results are listed below.
-
-======  ========  ========  ========  =========  ========  ========  ========
-Rotate  Coverage  New keys  Tag-miss  Discarded  Shed      Row       Metadata
-                            merges    trainings  predicts  accesses  bytes
-======  ========  ========  ========  =========  ========  ========  ========
-8,192   0.202     31,228    64,979    40,835     73,517    0.335     0.295
-4,096   0.275     181,568   36,496    13,637     31,070    0.523     0.355
-======  ========  ========  ========  =========  ========  ========  ========
-
-Under this queue rule the predicts are kept, so a false member costs a DRAM
-read of a row that is then discarded. At 4,096 the tag-miss merges of the
-window fall by 44% and window coverage rises from 0.202 to 0.275. Row
-accesses per event rise to 0.523 and metadata bytes per demand byte to
-0.355, both within their targets (1.0 and 0.40), though the second with a
-margin of 0.045. Each run took about 240 s of CPU.
-
-On the RTL with the queue rule of interface 4.2, the default should
-therefore be changed to 4,096. The only workload that rotates its filter is
-the ``perf_listwalk`` walk, so the recommendation rests on that one walk,
-and ``cold_start`` and the other long runs were not measured at 4,096.
+At 8,192 about half of the 270,985 trainings of that run were discarded at
+the tag compare. Halving the count cut those false members ninefold, but a
+bank then held too few of the 16,384 keys of a pass, and window coverage fell
+from 0.047 to 0.010.
 
 10.14 Filter clears with accesses in flight
 -------------------------------------------

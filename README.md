@@ -176,13 +176,14 @@ under `make test-all`, and its figure comes from a run of the same harness.
 | `aliased` | lines followed by different lines per predecessor | 0.664 | 0.753 | 0.709 | 0 | 0.664 |
 | `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.224 | 0.973 | 0.565 | 11,980 | 0.207 |
 | `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.204 | 0.988 | 0.713 | 231,230 | 0.049 |
-| `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.048 | 0.993 | 0.577 | | |
+| `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.198 | 0.991 | 0.619 | 232,523 | 0.048 |
 
 Coverage is the share of demand misses and prefetched hits that were
 prefetched hits, accuracy the share of prefetched lines used, and lateness
 the share of used prefetches still in flight at the demand. The
-`listwalk_k4_l4` run was made on the RTL before the queue change, where the
-same walk at the default batch and degree measured 0.049, 0.993 and 0.705.
+`listwalk_k4_l4` figures come from its line of the test list, run on a full
+harness of revision c4076d2 built without coverage (`make tb BUILD=full
+OUT=build/meas TB_COVER=`), which leaves the figures of a run unchanged.
 
 The `perf_listwalk` walk is bound by the 16 miss registers. In its window the
 miss registers are busy 15.75 of 16 on average, predicts hold 57.8 and
@@ -201,15 +202,22 @@ default batch size and degree (k 2, l 2) a batch covers the next two
 accesses of its PC, so the prefetch of the next line is issued less than
 one miss latency before its demand, and most used prefetches are still in
 flight when the demand arrives. At k 4 and l 4 (`listwalk_k4_l4`) lateness
-falls from 0.705 to 0.577 at the same accuracy, and coverage does not rise
-because the walk is bound by the metadata reads.
+falls from 0.713 to 0.619 in the window and accuracy stays at 0.99, while
+coverage does not rise (0.198 against 0.204), because the walk is bound by
+the metadata reads.
 
-The filter rotation count was measured at 8,192 and 4,096 insertions
-(`doc/verification.rst` section 10.13). The four short workloads never
-rotate and give the same figures at both. On the `perf_listwalk` window,
-4,096 cut the false members ninefold but made most keys new again on every
-pass, and coverage fell from 0.047 to 0.010, so the default of 8,192 is
-kept. Those two runs were made on the RTL before the queue change.
+The filter rotation count was measured at 8,192 and 4,096 insertions on
+revision c4076d2, with each test run from its line of the test list and
+`--rotate` added, on the harness above (verification document, section
+10.13). The four short workloads never rotate and give the same figures at
+both. The runs at 8,192 write the register as well, which moves their
+timing a little, so their figures differ slightly from those of the table
+above. On the `perf_listwalk` window 4,096 raised coverage from 0.202 to
+0.275 at a lower accuracy (0.975 against 0.987), with 0.355 metadata bytes
+per demand byte. On `cold_start` it sent the throttle back to sampled mode in
+the third pass, so the run failed its check of full mode, and it cut the
+coverage of the fourth pass from 0.411 to 0.172. The default of 8,192 is
+therefore kept.
 
 `make coverage` on the full-build runs of `make test` measured 99.4% of the
 lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
@@ -304,13 +312,16 @@ failing test.
 * On the `perf_listwalk` walk, predicts of false filter members take about
   30 of the 64.5 miss-register cycles per access, because their rows are
   not on chip and the key tag is only checked once the fill returns.
-* `FILTER.ROTATE` 4,096 measured a better `perf_listwalk` window on the
-  current RTL than the default 8,192 (coverage 0.275 against 0.202, row
-  accesses 0.523 against 0.335, metadata bytes 35.5% against 29.5%), the
-  reverse of the RTL before the queue change (0.010 against 0.047). The
-  default stays at 8,192, because `cold_start` and the short workloads were
-  not measured at 4,096 on this RTL and the metadata traffic would come
-  within 4.5 points of its limit (`doc/verification.rst` section 10.13).
+* Neither measured `FILTER.ROTATE` count is the better one on both long
+  walks. On revision c4076d2, with `--rotate` added to the test lines, 4,096
+  gives the `perf_listwalk` window a coverage of 0.275 against 0.202 at the
+  default 8,192, at an accuracy of 0.975 against 0.987, with row accesses of
+  0.523 and metadata bytes of 35.5% of demand bytes, within the
+  specification's limits. On `cold_start` the same count more than doubles
+  the new keys (30,886 against 13,744), the throttle returns to sampled mode
+  in the third pass, so the run fails its check of full mode, and the fourth
+  pass covers 0.172 against 0.411. The default therefore stays at 8,192
+  (verification document, section 10.13).
 * A predict shed with entries free is legal only while predicts of earlier
   periods of full mode are outstanding (datasheet section 5.2), and the ports
   do not show when such a predict completes. The harness therefore accepts
@@ -358,10 +369,11 @@ failing test.
   after its setup phase, and the design's APB assertion is reported as the
   failure. The first divergence is still printed on the run's `divergence`
   line.
-* `listwalk_k4_l4` and the rotation figures at 8,192 and 4,096 on revision
-  85cb64f were measured on the RTL before the queue change. The earlier-rule
-  column of datasheet section 6.1.1 was measured on an uncommitted copy of
-  that RTL with the observation outputs added.
+* The `listwalk_k4_l4` figures of section 10.11 of the verification
+  document were measured on the RTL before the queue change, and those of
+  this README on revision c4076d2. The earlier-rule column of datasheet
+  section 6.1.1 was measured on an uncommitted copy of the RTL before the
+  queue change, with the observation outputs added.
 * The fill-order properties of `make formal` (one install write per fill, no
   answer from a row that lacks a held training) are bounded to depth 14 at
   the reduced size, which is about one step short of a training that misses,
