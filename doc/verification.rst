@@ -1346,32 +1346,31 @@ and is not a fault.
 To show the trade, the walk of ``perf_listwalk`` (``listwalk:nodes=65536:pcs=32``,
 16 passes, H 4, S 4, seed 23) was run at k 4 and l 4 as ``listwalk_k4_l4``,
 which only ``make test-all`` runs. Both runs were made from their lines of
-the test list on one harness of the current RTL, built like the full build
-without the coverage instrumentation, which leaves the cycles and figures
-of a run unchanged. The window figures (passes 9 to 16) are listed below.
+the test list on one full harness of revision c4076d2, built without the
+coverage instrumentation (``make tb BUILD=full OUT=build/meas TB_COVER=``),
+which leaves the cycles and figures of a run unchanged. The window figures
+(passes 9 to 16) are listed below.
 
 ================================  ====================  ====================
 Window figure                     k 2, l 2              k 4, l 4
                                   (``perf_listwalk``)   (``listwalk_k4_l4``)
 ================================  ====================  ====================
-coverage                          0.049                 0.048
-accuracy                          0.993                 0.993
-lateness                          0.705                 0.577
-prefetched hits, of them late     25,824, 18,196        25,161, 14,519
-prefetched hits in time           7,628                 10,642
-prefetches issued                 26,010                25,326
-lines per batch, empty batches    0.12, 0.930           0.22, 0.895
-metadata bytes per demand byte    0.329                 0.328
-row accesses per event            0.351                 0.349
-shed predicts                     174,370               174,178
+coverage                          0.204                 0.198
+accuracy                          0.988                 0.991
+lateness                          0.713                 0.619
+row accesses per event            0.339                 0.332
+metadata bytes per demand byte    0.296                 0.291
+shed requests                     231,230               232,523
 ================================  ====================  ====================
 
-At k 4 and l 4 lateness falls from 0.705 to 0.577 and prefetched hits in
-time rise by 40%, at the same accuracy and metadata traffic. Coverage does
-not rise, because on this walk the prefetches are bound by the metadata
-reads. Both runs were in full mode over the whole window and passed. The
-runs took 367 s and 336 s of CPU time, and the default run gave the
-``perf_listwalk`` window figures of the README exactly.
+At k 4 and l 4 lateness falls from 0.713 to 0.619 at the same accuracy and
+metadata traffic. Coverage does not rise, because on this walk the
+prefetches are bound by the metadata reads. Both runs were in full mode over
+the whole window and passed, and took 250 s and 224 s of CPU time.
+
+On the RTL before the request queue kept its last entry for predicts, the
+same pair of runs gave a coverage of 0.049 and 0.048 and a lateness of 0.705
+and 0.577.
 
 10.12 Fence after a fill with held trainings
 --------------------------------------------

@@ -370,9 +370,7 @@ failing test.
   after its setup phase, and the design's APB assertion is reported as the
   failure. The first divergence is still printed on the run's `divergence`
   line.
-* The `listwalk_k4_l4` figures of section 10.11 of the verification
-  document were measured on the RTL before the queue change, and those of
-  this README on revision c4076d2. The earlier-rule column of datasheet
+* The earlier-rule column of datasheet
   section 6.1.1 was measured on an uncommitted copy of the RTL before the
   queue change, with the observation outputs added.
 * The fill-order properties of `make formal` (one install write per fill, no
