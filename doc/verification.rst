@@ -1846,3 +1846,208 @@ run on ``reset_mid_traffic``, ``reset_axi_writes``, ``bus_error_read``,
 ``replay_slow_fill``, ``drops_rows_off_chip`` and ``mshr_new_keys`` passed on
 the harness of revision d6ad496. The other tests of the list and the other
 reduced builds were not run with the check.
+
+10.19 Seed and stress probes
+----------------------------
+
+The smoke, generator, burst, shed and batch tests of the list were run again
+with other seeds, other port behaviour and parameters that the list does not
+use, to look for faults that their fixed seeds miss. The control and
+directed tests (registers, resets, bus errors, flushes, invalidates,
+partition moves, method rewrites, fences, sampled mode and decay) were left
+out of this sweep. Every run was in lockstep with the model, so every
+expected value came from the model. The harnesses were built without
+coverage instrumentation, and each run called the binary directly, two runs
+at a time, as below.
+
+::
+
+   make tb BUILD=full OUT=build/probe TB_COVER=
+   build/probe/tb/full/wry_tb <arguments of the run> +verilator+rand+reset+2
+
+10.19.1 Warm test kind
+~~~~~~~~~~~~~~~~~~~~~~
+
+A ``run`` test at ``--pace every:1`` from reset reads almost every row from
+DRAM, so the queue of interface section 4.2 fills and most requests are shed
+before any row is on chip. The test kind ``warm`` was added to
+``dv/tb/tb_tests.cpp`` to drive learned rows at a fixed rate. It runs the
+passes before the window at dependent pacing, drains the block and runs the
+window at the pace given by ``--pace``. With no more passes than the window
+it fails. The other test kinds are unchanged, and ``wry_tb --help`` does not
+list the new kind.
+
+10.19.2 Runs
+~~~~~~~~~~~~
+
+The runs are listed below. A variant run took the arguments of its test's
+line with a new seed and the options of the variant appended, which
+override those of the line.
+
+=================================================  ========  ====  ======
+Sweep                                              Build     Runs  Failed
+=================================================  ========  ====  ======
+18 tests, seeds 101, 202, 303, 404, 505 and 606    full      108   0
+16 tests, each with 6 of the 12 variants below     full      96    0
+18 tests, seeds 111 and 222                        no_vote   36    0
+18 tests, seeds 333 and 444                        no_mdpf   36    0
+40 parameter probes of ``run``                     full      40    0
+24 probes of ``warm`` at one event per cycle       full      24    1
+10 further probes of ``run``                       full      10    2
+reductions of the two cases below                  four      95    34
+=================================================  ========  ====  ======
+
+The 18 tests are ``smoke_listwalk``, ``smoke_interleave``, ``listwalk_ctx``,
+``tree_search``, ``hash_chain``, ``aliased``, ``random_lines``,
+``params_k4_l4``, ``no_probe_ctrl``, ``slow_ports``, ``fixed_rate_stress``,
+``shed_slow_memory``, ``drops_rows_off_chip``, ``burst_s1_loop``,
+``burst_many_pcs``, ``batch_one_listwalk``, ``batch_one_tree`` and
+``alias_burst_k4``. The variant sweep left out the two burst tests, whose
+pace is part of their claim. The reductions ran on the ``full``,
+``no_vote``, ``no_mdpf`` and ``no_thin`` builds. The variants are listed below.
+
+===============  ==================================================
+Variant          Options
+===============  ==================================================
+every cycle      ``--pace every:1``
+bursts           ``--pace burst:32:32``
+fast memory      ``--axi-lat 40:40 --axi-ready 1 --axi-valid 1``
+slow memory      ``--axi-lat 300:1200``
+one credit       ``--credits 1 --pf-ready 0.2``
+31 credits       ``--credits 31 --pf-ready 1``
+slow AXI ports   ``--axi-ready 0.1 --axi-valid 0.1``
+bus errors       ``--axi-err rate:0.003``
+slow probe       ``--probe-lat 40 --probe-ready 0.3``
+stale limit 1    ``--stale 1``
+fast L2          ``--hit-lat 1 --pf-lat 1:3``
+L2 bypass        ``--l2-bypass``
+===============  ==================================================
+
+The parameter probes set partition sizes 0, 2, 6 and 9, k and l up to 4 at
+S 1 and H 8, H 1 with S 15, ``THIN_FRAC`` 7 with ``PRUNE_LIMIT`` 1 and
+``THIN_FRAC`` 0 with ``PRUNE_LIMIT`` 11, ``FILTER.ROTATE`` 1 and 3,
+``DECAY.SHIFT`` 0 with epochs of 16 and 64 events, secure events with
+``CTRL.SECURE_TRAIN`` set and clear, PCs spread over four partitions, PCs on
+one PC-table set, ``MDPF_WAIT`` 1 and 255, a 1 KB L2 and 1 to 3-cycle
+memory. The further probes added 70 to 128 PCs, H 8 with S 15 at k 4 and
+l 4, and k 4 with l 4 on a 1 KB L2. Another 24 runs of ``warm`` used an L2
+that held the whole trace, so their windows held no events, and they are not
+counted above.
+
+10.19.3 Cases
+~~~~~~~~~~~~~
+
+Two faults were found. Both are taken as faults of the design, because the
+datasheet sections named give the expected behaviour. Neither was traced
+into a unit.
+
+**Case 1. Merges starve at k 1 and one event per cycle.** The shortest
+failing run found is shown below.
+
+::
+
+   build/probe/tb/full/wry_tb --test run --gen listwalk:nodes=640:pcs=1:passes=3 \
+       --window 2 --l2-bypass --batch 1 --pace every:1 --seed 1 +verilator+rand+reset+2
+
+The first pass is learned, the block is drained, and the last two passes run
+at one event per cycle from cycle 1401. In that leg the lookup is held for
+row-output room (bit 1 of ``obs_mdc_o``) in 1,023 cycles, the request queue
+holds 8 entries in 96 % of cycles, and 251 of its 252 predicts are shed. At
+cycle 2444 the design assertion ``a_hold_progress`` of ``wry_mdc`` fires,
+and the run ends with ``result FAIL: cycle 2444: assertion failed in the
+design`` and ``divergence none``. Datasheet section 4.2 has the PC table take
+one access per cycle and the lookup take one request per cycle, and section
+4.3 of this document fails any design assertion. The lockstep comparison
+found no divergence, because every shed was legal at a full queue.
+
+The same run fails at cycle 2444 on ``no_vote``, ``no_mdpf`` and
+``no_thin``. It also fails with 4 PCs, on the ``interleave`` generator, at
+H 8, S 1, l 4, with metadata prefetching and the probe off, and through the
+``warm`` kind on a 1 KB L2. It passes at k 2 and 3, and with the same trace
+at ``every:2``, ``burst:32:1``, ``burst:64:8`` and ``random:0.9``, so in
+these runs one idle cycle in 33 let the merges go on. Runs from reset with
+no learned leg passed with up to 3,072 accesses at one event per cycle, but
+in them almost every request was shed and no row was merged.
+
+**Case 2. A batch keeps the old degree after a degree change.** The
+shortest failing run found is shown below.
+
+::
+
+   build/probe/tb/full/wry_tb --test run --gen tree:depth=12:lookups=512:passes=3:pcs=16 \
+       --l2-kb 1 --batch 4 --degree 4 --epoch-len 1024 --seed 11 +verilator+rand+reset+2
+
+The first epoch ends at event 1,023, the degree is halved from 4 to 2 and
+``obs_degree_o`` shows the change. The merge batch of seq 1021 (PC entry 0,
+count 54) then leaves with 16 lines, k 4 times l 4, where the model takes 8
+lines at the degree of 2 then in force. The run stops at cycle 7533 with the
+divergence below, shortened here.
+
+::
+
+   divergence seq 1021: batch of entry 0 at count 54 (merge) expected
+   [0xe0ae8feea 0x846e62297 0x133db5f932 0x19059556d7 0xc54480abd
+   0x35ed3517a1 0x300ec40add 0x2ac3206185], seen [the same 8 lines, then
+   0x3605289aed 0x285925c06e 0x34237a6590 0x17abea401 0x160fefaac6
+   0x3e5260c278 0x25a9cf5770 0xad3226b07]
+
+Datasheet section 4.7 applies the degree in force when a merge or a batch is
+computed, and section 7 does not list the degree of a batch among the
+points where timing may change the outcome. In a longer run of the same kind
+(depth 14, 1,024 lookups, the default ``EPOCH_LEN``, seed 908) the event
+that ended the epoch was accepted at cycle 82314, a merge batch of 12 lines
+passed at cycle 82316, and the failing merge batch of seq 16381 left at
+cycle 82321. The model therefore took the new degree from ``obs_degree_o``
+between cycles 82317 and 82320, before the batch left. The harness does not
+print the cycle of a degree change, and the cycle at which the design
+computed the batch is not observable, so a short pipeline delay that the
+datasheet does not state cannot be ruled out.
+
+Every failing batch came from an access 1 or 2 events before the end of an
+epoch. Six of 24 seeds of the short trace failed, at epochs of 1,024 and
+2,048 events. A trigger batch fails in the same way (``--batch 2 --degree 4``
+on the longer run, seq 16381, 8 lines against 4). The short run fails on
+``no_mdpf`` in the same way. It passes on ``no_vote`` and ``no_thin``, where
+the same seed gives other streams, and two more seeds on each of those
+builds also passed.
+
+10.19.4 Test lines
+~~~~~~~~~~~~~~~~~~
+
+The probes below were added to the test list. The two failing ones are
+listed in ``dv/tests/known_failures.txt`` and run on the builds where they
+were seen to fail. The passing ones run on the full build only. Their times
+were taken with the command below on the shared machine under load, with
+``--builds`` set to each build in turn.
+
+::
+
+   python3 dv/tb/run_tests.py --list dv/tests/cases/top_tests.txt \
+       --known dv/tests/known_failures.txt --bins build/probe/tb \
+       --builds full --jobs 2 --plusargs "+verilator+rand+reset+2" --only <names>
+
+===================  ================  =======  =======  ====================================
+Test                 Builds            Verdict  Time     Condition reached
+===================  ================  =======  =======  ====================================
+batch_one_rate       full, no_mdpf,    XFAIL    0.1 to   case 1
+                     no_thin, no_vote           0.4 s
+degree_at_epoch_end  full, no_mdpf     XFAIL    0.5 s    case 2
+input_buffer_loss    full              PASS     22.7 s   batches of 16 lines and lines lost at
+                                                         a full input buffer, throttle off
+one_row_partition    full              PASS     11.7 s   ``PART_CFG.SIZE`` 0, so every key of
+                                                         the partition shares one row, rows
+                                                         compared after a flush
+secure_four_parts    full              PASS     5.4 s    secure events trained in all four
+                                                         partitions, rows compared after a
+                                                         flush
+warm_every_cycle     full              PASS     2.5 s    learned rows at one event per cycle,
+                                                         k 2, l 4, S 1 and H 8
+prune_thin_limits    full              PASS     4.2 s    ``THIN_FRAC`` 7 and ``PRUNE_LIMIT`` 1
+===================  ================  =======  =======  ====================================
+
+``input_buffer_loss`` gave 9,328 batches of 16 lines and lost 3,128 lines at
+a full input buffer, two port cover points that ``dv/coverage/plan_points.txt``
+waives at the top level, and the model checked each loss against the rule of
+datasheet section 4.9. ``make coverage`` was not run with the new lines, so
+the waivers were left as they are. ``make test`` was not run. No probe ran
+on ``no_decay`` or ``no_probe``, whose harnesses were not built.

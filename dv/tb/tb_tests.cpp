@@ -590,7 +590,7 @@ void print_passes(Tb& tb) {
   }
 }
 
-int test_run(Tb& tb, const Options& o, bool efficiency_targets) {
+int test_run(Tb& tb, const Options& o, bool efficiency_targets, bool warm = false) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
   tb.reset();
@@ -603,11 +603,16 @@ int test_run(Tb& tb, const Options& o, bool efficiency_targets) {
   unsigned start  = passes > o.window ? passes - o.window : 0;
   Window   steady = begin;
   if (start > 0) {
+    if (warm) tb.set_pace("dep");
     tb.stop_at(start);
     run_traffic(tb);
     if (!tb.failed()) tb.drain();
     if (!tb.failed()) steady = snapshot(tb);
     tb.stop_at(0);
+    if (warm) tb.set_pace(o.pace);
+  } else if (warm) {
+    tb.fail(strf("warm test needs more passes than the window of %u", o.window));
+    return 1;
   }
   run_traffic(tb);
   tb.pause(true);
@@ -2391,6 +2396,7 @@ int run_test(Tb& tb, const Options& o) {
   static const std::map<std::string, std::function<int(Tb&, const Options&)>> tests = {
     {"run",        [](Tb& t, const Options& p) { return test_run(t, p, false); }},
     {"efficiency", [](Tb& t, const Options& p) { return test_run(t, p, true); }},
+    {"warm",       [](Tb& t, const Options& p) { return test_run(t, p, false, true); }},
     {"throughput", test_throughput},
     {"latency",    test_latency},
     {"throttle",   test_throttle},
