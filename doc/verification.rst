@@ -1894,6 +1894,9 @@ Sweep                                              Build     Runs  Failed
 40 parameter probes of ``run``                     full      40    0
 24 probes of ``warm`` at one event per cycle       full      24    1
 10 further probes of ``run``                       full      10    2
+23 passing ``warm`` probes, 3 more seeds each      full      69    0
+k 4 and l 4 on four generators, short epochs       full      24    0
+20 mixed probes                                    full      20    0
 reductions of the two cases below                  four      95    34
 =================================================  ========  ====  ======
 
@@ -1930,7 +1933,12 @@ S 1 and H 8, H 1 with S 15, ``THIN_FRAC`` 7 with ``PRUNE_LIMIT`` 1 and
 ``CTRL.SECURE_TRAIN`` set and clear, PCs spread over four partitions, PCs on
 one PC-table set, ``MDPF_WAIT`` 1 and 255, a 1 KB L2 and 1 to 3-cycle
 memory. The further probes added 70 to 128 PCs, H 8 with S 15 at k 4 and
-l 4, and k 4 with l 4 on a 1 KB L2. Another 24 runs of ``warm`` used an L2
+l 4, and k 4 with l 4 on a 1 KB L2. The short-epoch runs used the
+``listwalk``, ``alias``, ``hash`` and ``interleave`` generators on a 1 KB L2
+with epochs of 512, 1,024 and 2,048 events. The mixed probes added bus errors
+over four partitions, secure events with bus errors, k 1 at ``random:0.5``
+and ``burst:32:32`` after learning, and H 1 at k 4 and l 4 at one event per
+cycle. Another 24 runs of ``warm`` used an L2
 that held the whole trace, so their windows held no events, and they are not
 counted above.
 
@@ -2005,7 +2013,7 @@ datasheet does not state cannot be ruled out.
 
 Every failing batch came from an access 1 or 2 events before the end of an
 epoch. Six of 24 seeds of the short trace failed, at epochs of 1,024 and
-2,048 events. A trigger batch fails in the same way (``--batch 2 --degree 4``
+2,048 events, while the 24 short-epoch runs on the other generators passed. A trigger batch fails in the same way (``--batch 2 --degree 4``
 on the longer run, seq 16381, 8 lines against 4). The short run fails on
 ``no_mdpf`` in the same way. It passes on ``no_vote`` and ``no_thin``, where
 the same seed gives other streams, and two more seeds on each of those
