@@ -1897,6 +1897,7 @@ Sweep                                              Build     Runs  Failed
 23 passing ``warm`` probes, 3 more seeds each      full      69    0
 k 4 and l 4 on four generators, short epochs       full      24    0
 20 mixed probes                                    full      20    0
+16 probes of many PCs, fast fills, short epochs    full      16    0
 reductions of the two cases below                  four      95    34
 =================================================  ========  ====  ======
 
@@ -1938,6 +1939,9 @@ l 4, and k 4 with l 4 on a 1 KB L2. The short-epoch runs used the
 with epochs of 512, 1,024 and 2,048 events. The mixed probes added bus errors
 over four partitions, secure events with bus errors, k 1 at ``random:0.5``
 and ``burst:32:32`` after learning, and H 1 at k 4 and l 4 at one event per
+cycle. The last 16 probes ran 80 PCs over the 64 PC-table entries at one
+event per cycle and at dependent pacing, 1-cycle prefetch fills with 31
+credits, and the ``phase`` trace with epochs of 256 events at one event per
 cycle. Another 24 runs of ``warm`` used an L2
 that held the whole trace, so their windows held no events, and they are not
 counted above.
