@@ -528,7 +528,9 @@ position *p* (the ``pos`` field plus one) contributes when *p* ≤ H and
 candidate with confidence *c* and context 1 is created at position *q*.
 Without voting, the stream is first emptied, so it holds only this row's
 contributions. The parameters H, k, the ordering and the degree in force when
-a merge or a batch is computed are the ones that apply to it.
+a merge or a batch is computed are the ones that apply to it. A batch is
+ranked three cycles before its ``obs_batch`` record, so it takes the degree
+that ``obs_degree_o`` showed three cycles before the record.
 
 The stream is an ordered list of slots. Merging keeps the stream's surviving
 candidates in their slot order and appends each new candidate after them, in

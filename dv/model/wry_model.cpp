@@ -276,6 +276,9 @@ struct Model::Impl {
   EventClass last_class = kClassAccess;
   bool     sampled = false;
   unsigned degree = 2;
+  unsigned degree_base = 2;
+  std::deque<std::pair<uint64_t, unsigned>> degree_log;
+  static constexpr uint64_t kRankDepth = 3;
 
   // Sampled-mode stamps of interface 5.2, for the legality of a predict shed
   // with entries free. A new stamp is due after any sampled period and is
@@ -390,6 +393,31 @@ struct Model::Impl {
     degree = value;
     EpochStats& open = epoch_stats[completed_epochs];
     open.min_degree = std::min(open.min_degree, value);
+  }
+
+  // A batch is ranked three cycles before its record, with the degree that
+  // obs_degree_o showed then, so recent changes are kept with their cycle
+  void degree_seen(unsigned value, uint64_t cycle) {
+    if (cycle == kNoCycle) {
+      degree_log.clear();
+    } else {
+      if (degree_log.empty()) degree_base = degree;
+      degree_log.push_back({cycle, value});
+      if (degree_log.size() > 8) {
+        degree_base = degree_log.front().second;
+        degree_log.pop_front();
+      }
+    }
+    use_degree(value);
+  }
+
+  unsigned degree_of_batch(uint64_t record_cycle) const {
+    if (record_cycle == kNoCycle || degree_log.empty()) return degree;
+    uint64_t ranked = record_cycle >= kRankDepth ? record_cycle - kRankDepth : 0;
+    for (auto it = degree_log.rbegin(); it != degree_log.rend(); ++it) {
+      if (it->first <= ranked) return it->second;
+    }
+    return degree_base;
   }
 
   uint8_t stamp() const {
@@ -1257,7 +1285,7 @@ struct Model::Impl {
       owner->merge_batches.pop_front();
       --owner->outstanding;
       count = mb.count;
-      lines = select_batch(mb.pool, count, mb.batch, degree, mb.order_ctx);
+      lines = select_batch(mb.pool, count, mb.batch, degree_of_batch(record.cycle), mb.order_ctx);
       if ((count & 0xFF) != record.acc) {
         note(Verdict::fail(format("seq %u: merge batch pooled at count %u, expected %lld mod 256",
                                   record.seq, record.acc, static_cast<long long>(count & 0xFF))));
@@ -1341,7 +1369,8 @@ struct Model::Impl {
       }
 
       // Pool from the stream as every merge reported so far left it
-      *lines = select_batch(a.stream, pooled, trigger.batch, degree, trigger.order_ctx);
+      *lines = select_batch(a.stream, pooled, trigger.batch, degree_of_batch(record.cycle),
+                            trigger.order_ctx);
       a.last_pool = pooled;
       *owner = *it;
       *count = pooled;
@@ -2067,6 +2096,7 @@ struct Model::Impl {
     earlier_predict = false;
     requests_out.clear();
     degree = cfg.degree;
+    degree_log.clear();
     sets = {};
     alloc_serial = 0;
     for (auto& list : by_idx) list.clear();
@@ -2141,7 +2171,7 @@ Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, 
 EventClass Model::last_class() const { return impl_->last_class; }
 
 void Model::set_sampled(bool sampled, uint64_t cycle) { impl_->set_sampled(sampled, cycle); }
-void Model::set_degree(unsigned degree) { impl_->use_degree(degree); }
+void Model::set_degree(unsigned degree, uint64_t cycle) { impl_->degree_seen(degree, cycle); }
 
 Verdict Model::on_acc(const AccRecord& record) { return impl_->on_acc(record); }
 Verdict Model::on_upd(const UpdRecord& record) { return impl_->on_upd(record); }

@@ -414,8 +414,9 @@ class Model {
   // Without the cycle the flush of the issue stage is checked loosely.
   void set_sampled(bool sampled, uint64_t cycle = kNoCycle);
 
-  // obs_degree_o changed; used by batches pooled from now on
-  void set_degree(unsigned degree);
+  // obs_degree_o changed in cycle, the first cycle it shows the new value.
+  // A batch uses the degree shown three cycles before its record.
+  void set_degree(unsigned degree, uint64_t cycle = kNoCycle);
 
   // ---------------------------------------------------------------------------
   // Observation records

@@ -100,7 +100,7 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
     verdict(result.ok, result.what);
   }
   if (sampled_changed) model.set_sampled(obs.sampled);
-  if (degree_changed) model.set_degree(obs.degree);
+  if (degree_changed) model.set_degree(obs.degree, cycle);
 }
 
 // =============================================================================
