@@ -92,6 +92,7 @@ module wry_pfq
 
   // Issue, credits and probe tracking, on the free-running clock
   logic                                         pf_valid_q;
+  logic                                         pf_held_q;
   wry_pf_t                                      pf_q;
   logic       [   CREDIT_W-1:0]                 credit_q;
   logic       [   CREDIT_W-1:0]                 credit_d;
@@ -140,15 +141,19 @@ module wry_pfq
   logic            head_stale;
   logic            head_drop;
   wry_pf_outcome_e head_outcome;
+  logic            pf_offer;
   logic            issue;
   logic            pop;
 
   assign head_valid = ent_valid_q[head_q];
   assign head_state = ent_state_q[head_q];
   assign head_stale = (cfg_i.stale_limit != '0) && (ent_age_q[head_q] >= cfg_i.stale_limit);
-  // The request registered before sampled mode began is withdrawn in its
-  // first cycle, because entering the mode drops every queued line.
-  assign issue = pf_valid_q && !sampled_i && pf_ready_i;
+  // A request first raised in the cycle sampled mode or a fence of its
+  // partition begins is withdrawn, because that drops the line. One already
+  // offered and held by pf_ready_i stays up in that cycle, since a raised
+  // valid must not fall before its handshake. It is flushed from the next.
+  assign pf_offer = pf_valid_q && (pf_held_q || !(sampled_i || part_fence_i[pf_q.part]));
+  assign issue    = pf_offer && pf_ready_i;
 
   assign head_drop = head_valid && !issue &&
                      ((head_state == ENT_HIT) || ent_flush_q[head_q] || head_stale);
@@ -438,14 +443,16 @@ module wry_pfq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_valid_q <= 1'b0;
+      pf_held_q  <= 1'b0;
       pf_q       <= '0;
     end else begin
       pf_valid_q <= (count_d != '0) && next_ready && !next_flush && !next_stale && (credit_d != '0);
-      pf_q <= next_pf;
+      pf_held_q  <= pf_offer && !pf_ready_i;
+      pf_q       <= next_pf;
     end
   end
 
-  assign pf_valid_o = pf_valid_q && !sampled_i;
+  assign pf_valid_o = pf_offer;
   assign pf_o       = pf_q;
 
   // ===========================================================================
@@ -597,7 +604,7 @@ module wry_pfq
       pfq_head_matches,
       pf_valid_o |-> (head_valid && (ent_q[head_q].pf == pf_o) && (head_state == ENT_READY || head_state == ENT_UNPROBED)))
   `WRY_ASSERT(pfq_pf_stable, (pf_valid_o && !pf_ready_i) |=> (!pf_valid_o || $stable(pf_o)))
-  `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop || sampled_i))
+  `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop))
   `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
   `WRY_ASSERT(pfq_probe_off, (!probe_active && !probe_req_valid_o) |=> !probe_req_valid_o)

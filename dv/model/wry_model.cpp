@@ -311,6 +311,10 @@ struct Model::Impl {
   std::array<std::deque<PfLine>, kRecentSets> recent;
   std::vector<SampledSpan> spans;
   bool end_exact = true;
+  // The line already offered at sampled-mode entry may still be issued in
+  // that first cycle, so the first head record after entry is let through.
+  // The harness checks the cycle and the earlier offer on the port.
+  bool entry_head_open = false;
   std::array<std::vector<FenceSpan>, 4> fences;
 
   std::array<uint8_t, 4> walk{};
@@ -1560,6 +1564,8 @@ struct Model::Impl {
     }
     PfLine l = *head;
     bool at_head = head == queue.begin();
+    bool first_after_entry = entry_head_open;
+    entry_head_open = false;
     queue.erase(head);
     uint64_t waited = work >= l.handled ? work - l.handled : 0;
     if (!at_head) {
@@ -1578,7 +1584,7 @@ struct Model::Impl {
         std::deque<PfLine>& set = recent[recent_set(l.line)];
         set.push_back(l);
         if (set.size() > kRecentWays) set.pop_front();
-        if (l.doomed) {
+        if (l.doomed && !(at_head && first_after_entry)) {
           verdict = pick(verdict, note(Verdict::fail(tag + ": issued after sampled mode began")));
         } else if (fenced_sure) {
           verdict = pick(verdict, note(Verdict::fail(tag + ": issued, its partition was fenced")));
@@ -1675,6 +1681,7 @@ struct Model::Impl {
     }
 
     for (PfLine& l : queue) l.doomed = true;
+    entry_head_open = true;
   }
 
   // ===========================================================================
@@ -2082,6 +2089,7 @@ struct Model::Impl {
     for (auto& set : recent) set.clear();
     spans.clear();
     end_exact = true;
+    entry_head_open = false;
     for (auto& list : fences) list.clear();
     walk = {};
     error = {};

@@ -95,6 +95,19 @@ PfFields pf_fields(uint64_t bits) {
 // obs_pf: outcome [2:0], seq [18:3], pf [59:19]
 constexpr unsigned kObsPfOutcomeLsb = 0;
 constexpr unsigned kObsPfPfLsb      = 19;
+constexpr uint64_t kPfMask          = (1ull << 41) - 1;
+
+// Prefetch port of the previous cycle, for the held-request check. It lives
+// here rather than in Tb, and one harness runs per process.
+struct PfPortSeen {
+  bool     held     = false;           // offered and not taken
+  uint64_t pf       = 0;
+  bool     sampled  = false;
+  bool     drop_due = false;           // head drop record expected in this cycle
+  uint64_t drop_pf  = 0;
+};
+
+PfPortSeen pf_port_seen;
 
 }  // namespace
 
@@ -547,6 +560,7 @@ void Tb::process(const Sample& s) {
   }
   if (in_rst) {
     pf_valid_seen_ = false;
+    pf_port_seen   = PfPortSeen();
     return;
   }
 
@@ -631,6 +645,39 @@ void Tb::process(const Sample& s) {
   }
   pf_valid_seen_ = s.pf_valid;
   if (s.credit) credits_ = std::min(31, credits_ + 1);
+
+  // Held request. It may leave pf_o without a handshake only as a drop of
+  // its line at the head, seen in the obs_pf head record one cycle later.
+  // The fence that makes such a drop legal is not visible at the ports, so
+  // the flush itself is left to the model.
+  PfPortSeen& port   = pf_port_seen;
+  uint64_t    pf_now = s.pf & kPfMask;
+  if (port.drop_due) {
+    uint64_t head    = pf_record(s.obs.pf, 4);
+    unsigned outcome = unsigned(get_bits(head, kObsPfOutcomeLsb, 3));
+    bool     dropped = s.obs.pf_valid && pf_record_valid(head) &&
+                       get_bits(head, kObsPfPfLsb, 41) == port.drop_pf &&
+                       (outcome == 3 || outcome == 4 || outcome == 5);
+    if (!dropped) {
+      fail(strf("prefetch %010llx left pf_o without a handshake, and the head record does not drop it",
+                (unsigned long long)pf_fields(port.drop_pf).line));
+    }
+    port.drop_due = false;
+  }
+  if (port.held && (!s.pf_valid || pf_now != port.pf)) {
+    port.drop_due = true;
+    port.drop_pf  = port.pf;
+  }
+
+  // Sampled mode offers nothing but the request held when it began, and
+  // that one only in its first cycle
+  if (s.obs.sampled && s.pf_valid && (port.sampled || !port.held || pf_now != port.pf)) {
+    fail(strf("prefetch %010llx offered in sampled mode", (unsigned long long)pf_fields(pf_now).line));
+  }
+  port.held    = s.pf_valid && !s.pf_ready;
+  port.pf      = pf_now;
+  port.sampled = s.obs.sampled;
+
   while (!issued_obs_.empty() && !issued_port_.empty()) {
     if (issued_obs_.front().second != issued_port_.front().second) {
       PfFields seen = pf_fields(issued_port_.front().second);

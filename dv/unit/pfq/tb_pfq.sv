@@ -476,9 +476,9 @@ module tb_pfq;
       must_retire_id = queue_q[0].id;
     end
 
-    // A request withdrawn without a transfer must be dropped at once, unless
-    // sampled mode has just begun
-    if (prev_pf_valid && !prev_pf_ready && !pf_valid && !sampled &&
+    // A request withdrawn without a transfer must be dropped at once, also
+    // in the first cycle of sampled mode
+    if (prev_pf_valid && !prev_pf_ready && !pf_valid &&
         (must_retire_id < 0 || queue_q[0].pf != prev_pf)) begin
       fail("prefetch request withdrawn without a drop");
     end
@@ -494,6 +494,10 @@ module tb_pfq;
         if (e.pf != pf) fail($sformatf("issued %s, head is %s", pf_str(pf), pf_str(e.pf)));
         if (probe_on() && e.probe != 3) fail("line issued before its probe missed");
         if (e.flushed) fail("flushed line issued");
+        if ((sampled || fence[e.pf.part]) &&
+            !(prev_pf_valid && !prev_pf_ready && prev_pf == e.pf)) begin
+          fail("line issued as sampled mode or its fence began, without an earlier offer");
+        end
         if (is_stale(e)) fail("stale line issued");
         next_rec = '{valid: 1'b1, pf: e.pf, seq: e.seq, outcome: PF_ISSUED};
         count_by_outcome[PF_ISSUED]++;
@@ -846,6 +850,69 @@ module tb_pfq;
   endtask
 
   // ===========================================================================
+  // Held request at sampled-mode entry or at a fence
+  // ===========================================================================
+  // One line, probe off, held by pf_ready low for four cycles. Sampled mode
+  // or a fence of its partition then begins with pf_ready at ready_at_start.
+  task automatic held_case(string name, bit use_fence, bit ready_at_start);
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      flushed_before;
+    int      errors_before;
+    int      held;
+    int      waited;
+    errors_before = errors;
+    k_batches_on  = 1'b0;
+    k_ready_pct   = 0;
+    k_credit_pct  = 0;
+    repeat (4) step();
+
+    issued_before  = count_by_outcome[PF_ISSUED];
+    flushed_before = count_by_outcome[PF_FLUSHED];
+    lines.push_back('{line: LINE_W'(32'h00A1_0000 + 64 * seq_q), part: 2'd3, ns: 1'b1});
+    directed_q.push_back(make_batch(lines));
+    held   = 0;
+    waited = 0;
+    while (held < 4 && waited < 40) begin
+      step();
+      held   = pf_valid ? held + 1 : 0;
+      waited++;
+    end
+    checks++;
+    if (held < 4) fail($sformatf("%s: request not held", name));
+
+    // Start in the cycle after the next edge, with pf_ready set for it
+    k_ready_pct = ready_at_start ? 100 : 0;
+    if (use_fence) begin
+      step();
+      fence <= 4'b1000;
+      k_ready_pct = 0;
+      step();
+      fence <= '0;
+    end else begin
+      sampled_next = 1'b1;
+      step();
+      k_ready_pct = 0;
+      step();
+      repeat (6) step();
+      sampled_next = 1'b0;
+    end
+    drain(name);
+    k_batches_on = 1'b0;
+
+    checks++;
+    if (count_by_outcome[PF_ISSUED] - issued_before != int'(ready_at_start) ||
+        count_by_outcome[PF_FLUSHED] - flushed_before != int'(!ready_at_start)) begin
+      fail($sformatf("%s: %0d issued, %0d flushed, expected %0d issued", name,
+                     count_by_outcome[PF_ISSUED] - issued_before,
+                     count_by_outcome[PF_FLUSHED] - flushed_before, ready_at_start));
+    end
+    $display("tb_pfq: %-14s %0d issued, %0d flushed, %0d errors", name,
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_FLUSHED] - flushed_before, errors - errors_before);
+  endtask
+
+  // ===========================================================================
   // Directed batches
   // ===========================================================================
   function automatic wry_batch_t make_batch(wry_pf_t lines[$]);
@@ -1195,6 +1262,12 @@ module tb_pfq;
     cfg.probe_en <= 1'b0;
     k_batches_on = 1'b1;
     run_phase("probe off", 3000);
+
+    // Held requests, with the probe still off
+    held_case("held sampled", 1'b0, 1'b1);
+    held_case("held sampled 0", 1'b0, 1'b0);
+    held_case("held fence", 1'b1, 1'b1);
+    held_case("held fence 0", 1'b1, 1'b0);
     cfg.probe_en <= 1'b1;
 
     // Checks at the end
