@@ -672,13 +672,24 @@ order.
 **Metadata prefetch.** With metadata prefetching built in and enabled
 (``CTRL.MDPF_EN``), every issued line is looked up in the key filter in the
 filter's idle cycles. A member issues a metadata prefetch of its row, which
-reads the row into the metadata cache without merging it. A lookup that
-waits ``ISSUE.MDPF_WAIT`` cycles, or a metadata prefetch that finds fewer
-than four free miss registers, is dropped and counted. A metadata prefetch
-of a partition that is disabled or fenced when its lookup is made is never
-sent, and one whose partition is fenced by the time it reaches the metadata
-cache is discarded as fenced (``FENCED_DISCARD``), so no row of a partition
-is read while its mapping may change.
+reads the row into the metadata cache without merging it. Lookups wait in
+issue order in a queue of four entries. An issued line whose partition is
+disabled or fenced in its issue cycle gets no lookup and is not counted.
+The issue of a prefetch never waits for the lookup queue, so a lookup is
+dropped without a query in any of these cases:
+
+* its line is issued while all four entries are taken and none leaves in
+  that cycle;
+* its partition is disabled or fenced while it is at the head of the queue;
+* it has waited ``ISSUE.MDPF_WAIT`` cycles.
+
+Each dropped lookup is counted once in ``MDPF_DROP_WAIT``. A metadata
+prefetch that finds fewer than four free miss registers is dropped and
+counted in ``MDPF_DROP_MSHR``. A metadata prefetch of a partition that is
+disabled or fenced when its lookup is made is never sent, and one whose
+partition is fenced by the time it reaches the metadata cache is discarded
+as fenced (``FENCED_DISCARD``), so no row of a partition is read while its
+mapping may change.
 
 5. Throttling and power
 =======================
@@ -1224,7 +1235,9 @@ n   Name                  Counts
 37  PF_DROP_STALE         lines dropped as stale, flushed or fenced
 38  PF_ISSUED             prefetches issued
 39  MDPF_SENT             metadata prefetches sent
-40  MDPF_DROP_WAIT        metadata prefetch lookups dropped
+40  MDPF_DROP_WAIT        metadata prefetch lookups dropped at a full lookup
+                          queue, at the head while their partition is off, or
+                          after ``ISSUE.MDPF_WAIT`` cycles
 41  DRAM_READ_BYTES       bytes read from DRAM (64 per row)
 42  DRAM_WRITE_BYTES      bytes written to DRAM (64 per row)
 43  BUS_ERRORS            error responses
