@@ -39,8 +39,7 @@ module wry_csr
     output logic                          walk_valid_o,
     output wry_walk_cmd_t                 walk_cmd_o,
     input  logic                          walk_done_i,
-    input  logic                          bus_err_valid_i,
-    input  logic           [  PART_W-1:0] bus_err_part_i,
+    input  logic           [NUM_PART-1:0] bus_err_i,
     input  wry_pmu_evin_t                 pmu_evin_i,
     input  wry_pmu_pctab_t                pmu_pctab_i,
     input  wry_pmu_mdc_t                  pmu_mdc_i,
@@ -364,7 +363,7 @@ module wry_csr
   logic [NUM_PART-1:0] enable_write;
   logic [NUM_PART-1:0] enable_rise;
   logic [NUM_PART-1:0] err_hit;
-  logic                err_covered;
+  logic [NUM_PART-1:0] err_covered;
 
   assign cmd_write = wr_ok && (paddr_i == ADDR_CMD);
 
@@ -384,14 +383,14 @@ module wry_csr
     for (int p = 0; p < NUM_PART; p++) begin
       enable_write[p] = wr_ok && in_part && (part_reg == PART_CFG) && (part_sel == PART_W'(p));
       enable_rise[p]  = enable_write[p] && pwdata_i[0] && !part_en_q[p];
-      err_hit[p]      = bus_err_valid_i && (bus_err_part_i == PART_W'(p));
+      err_hit[p]      = bus_err_i[p];
+
+      // An error on a partition whose invalidate has not started its walk
+      // yet needs no second invalidate.
+      err_covered[p]  = cmd_active_q && !cmd_walked_q && (cmd_kind_q == WALK_INVALIDATE) &&
+                        (cmd_part_q == PART_W'(p));
     end
   end
-
-  // An error on a partition whose invalidate has not started its walk yet
-  // needs no second invalidate.
-  assign err_covered = cmd_active_q && !cmd_walked_q && (cmd_kind_q == WALK_INVALIDATE) &&
-                       (cmd_part_q == bus_err_part_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,7 +472,7 @@ module wry_csr
           part_err_q[p] <= 1'b1;
           fence_q[p]    <= 1'b1;
           drop_q[p]     <= 1'b1;
-          if (!err_covered) begin
+          if (!err_covered[p]) begin
             err_pending_q[p] <= 1'b1;
           end
         end
@@ -497,9 +496,7 @@ module wry_csr
     if (walk_end) begin
       irq_set[IRQ_IDX_W'(cmd_part_q)] = 1'b1;
     end
-    if (bus_err_valid_i) begin
-      irq_set[IRQ_IDX_W'(NUM_PART)+IRQ_IDX_W'(bus_err_part_i)] = 1'b1;
-    end
+    irq_set[IRQ_W-1:NUM_PART] = bus_err_i;
   end
 
   assign irq_clear = (wr_ok && (paddr_i == ADDR_IRQ_STATUS)) ? pwdata_i[IRQ_W-1:0] : '0;

@@ -25,8 +25,7 @@ module wry_mdmem
     input  wry_wb_req_t                    wb_req_i,
     output logic                           wb_rsp_valid_o,
     output wry_wb_rsp_t                    wb_rsp_o,
-    output logic                           err_valid_o,
-    output logic          [    PART_W-1:0] err_part_o,
+    output logic          [  NUM_PART-1:0] err_mask_o,
     output logic                           m_axi_awvalid_o,
     input  logic                           m_axi_awready_i,
     output logic          [  AXI_ID_W-1:0] m_axi_awid_o,
@@ -72,10 +71,8 @@ module wry_mdmem
   localparam int unsigned BUF_DEPTH   = NUM_MSHR * AXI_BEATS;
   localparam int unsigned BUF_ADDR_W  = MSHR_W + BEAT_W;
   localparam int unsigned DONE_CNT_W  = MSHR_W + 1;
-  localparam int unsigned ERR_DEPTH   = 4;
-  localparam int unsigned ERR_PTR_W   = $clog2(ERR_DEPTH);
-  localparam int unsigned ERR_CNT_W   = ERR_PTR_W + 1;
-  localparam int unsigned ERR_PUSHES  = 2;
+  localparam int unsigned OWED_MAX    = NUM_MSHR + NUM_WB;
+  localparam int unsigned OWED_W      = $clog2(OWED_MAX + 1);
 
   localparam logic [7:0] AXI_LEN        = 8'(AXI_BEATS - 1);
   localparam logic [2:0] AXI_SIZE       = 3'($clog2(AXI_STRB_W));
@@ -299,9 +296,8 @@ module wry_mdmem
   logic                  buf_re;
   logic [BUF_ADDR_W-1:0] buf_raddr;
   logic [AXI_DATA_W-1:0] buf_rdata;
-  logic                  err_room;
 
-  assign m_axi_rready_o = live_q && err_room;
+  assign m_axi_rready_o = live_q;
 
   wry_ram_1r1w #(
       .DEPTH(BUF_DEPTH),
@@ -486,7 +482,7 @@ module wry_mdmem
   logic        wb_rsp_valid_q;
   wry_wb_rsp_t wb_rsp_q;
 
-  assign m_axi_bready_o = live_q && err_room && !aw_drop;
+  assign m_axi_bready_o = live_q && !aw_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -512,39 +508,35 @@ module wry_mdmem
   // ===========================================================================
   // Bus errors
   // ===========================================================================
-  // A read error and a write error can finish in one cycle, so errors queue
-  // here and leave one per cycle. R and B stall while the queue is nearly
-  // full.
-  logic [ERR_DEPTH-1:0][PART_W-1:0] err_part_q;
-  logic [ERR_PTR_W-1:0]             err_wptr_q;
-  logic [ERR_PTR_W-1:0]             err_rptr_q;
-  logic [ERR_CNT_W-1:0]             err_cnt_q;
-  logic [ERR_PTR_W-1:0]             err_b_slot;
-  logic                             err_pop;
+  // A read and a write can fail in one cycle, so the partitions go out as a
+  // mask and both are fenced together.
+  logic [NUM_PART-1:0] err_hit;
+  logic [NUM_PART-1:0] err_mask_q;
+  logic [  OWED_W-1:0] err_owed_q;
+  logic                err_pulse;
 
-  assign err_room   = err_cnt_q <= ERR_CNT_W'(ERR_DEPTH - ERR_PUSHES);
-  assign err_pop    = err_cnt_q != '0;
-  assign err_b_slot = err_wptr_q + ERR_PTR_W'(r_error);
+  always_comb begin
+    err_hit = '0;
+    if (r_error) err_hit[rd_key_q[r_id].part] = 1'b1;
+    if (b_error) err_hit[wr_key_q[WB_W'(m_axi_bid_i)].part] = 1'b1;
+  end
+
+  // The PMU takes one error a cycle, so the second error of a cycle is
+  // counted later. The backlog stays below OWED_MAX because every read and
+  // write moves four beats, and only transactions in flight can bunch up.
+  assign err_pulse = err_owed_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_wptr_q <= '0;
-      err_rptr_q <= '0;
-      err_cnt_q  <= '0;
+      err_mask_q <= '0;
+      err_owed_q <= '0;
     end else begin
-      err_wptr_q <= err_wptr_q + ERR_PTR_W'(r_error) + ERR_PTR_W'(b_error);
-      if (err_pop) err_rptr_q <= err_rptr_q + 1'b1;
-      err_cnt_q <= err_cnt_q + ERR_CNT_W'(r_error) + ERR_CNT_W'(b_error) - ERR_CNT_W'(err_pop);
+      err_mask_q <= err_hit;
+      err_owed_q <= err_owed_q + OWED_W'(r_error) + OWED_W'(b_error) - OWED_W'(err_pulse);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r_error) err_part_q[err_wptr_q] <= rd_key_q[r_id].part;
-    if (b_error) err_part_q[err_b_slot] <= wr_key_q[WB_W'(m_axi_bid_i)].part;
-  end
-
-  assign err_valid_o = err_pop;
-  assign err_part_o  = err_part_q[err_rptr_q];
+  assign err_mask_o = err_mask_q;
 
   // ===========================================================================
   // PMU
@@ -564,7 +556,7 @@ module wry_mdmem
 
   assign pmu_o.dram_rd_row = rd_row_q;
   assign pmu_o.dram_wr_row = wr_row_q;
-  assign pmu_o.bus_error   = err_pop;
+  assign pmu_o.bus_error   = err_pulse;
 
   // ===========================================================================
   // Assertions
@@ -594,11 +586,53 @@ module wry_mdmem
   `WRY_ASSERT(a_buf_no_collision, (buf_re && r_take) |-> (buf_raddr != {r_id, rd_beat_q[r_id]}))
   `WRY_ASSERT(a_ar_one_per_id, ar_load |-> !rd_issued_q[ar_sel])
   `WRY_ASSERT(a_done_bound, done_cnt_q <= DONE_CNT_W'(NUM_MSHR))
-  `WRY_ASSERT(a_err_bound, err_cnt_q <= ERR_CNT_W'(ERR_DEPTH))
+  `WRY_ASSERT(a_err_owed_bound, err_owed_q < OWED_W'(OWED_MAX))
   `WRY_ASSERT(a_rsp_owned, rsp_valid_q |-> rsp_owned_q)
   `WRY_ASSERT(a_drop_no_b, aw_drop |-> !b_take)
   `WRY_ASSERT(a_drop_no_w, aw_drop |-> !w_take)
   `WRY_ASSERT(a_aw_not_dropped, m_axi_awvalid_o |-> (aw_shown_q || !part_drop_i[aw_key_q.part]))
+
+`ifndef SYNTHESIS
+  // Error fence as seen on the AXI responses
+  logic [NUM_PART-1:0] check_resp_err;
+  logic [NUM_PART-1:0] check_resp_err_q;
+  logic [NUM_PART-1:0] check_fenced_q;
+  logic [NUM_PART-1:0] check_drop_q;
+  logic [NUM_PART-1:0] check_fenced;
+
+  // A partition counts as fenced from the second cycle after its error
+  // response until part_drop_i falls, which ends the invalidate. The flags
+  // are taken from the R and B ports, not from err_mask_o.
+  always_comb begin
+    check_resp_err = '0;
+    for (int p = 0; p < NUM_PART; p++) begin
+      if (r_last && (rd_err_q[r_id] || (m_axi_rresp_i != AXI_RESP_OKAY)) &&
+          (rd_key_q[r_id].part == PART_W'(p))) begin
+        check_resp_err[p] = 1'b1;
+      end
+      if (b_take && (m_axi_bresp_i != AXI_RESP_OKAY) &&
+          (wr_key_q[WB_W'(m_axi_bid_i)].part == PART_W'(p))) begin
+        check_resp_err[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_resp_err_q <= '0;
+      check_fenced_q   <= '0;
+      check_drop_q     <= '0;
+    end else begin
+      check_resp_err_q <= check_resp_err;
+      check_fenced_q   <= (check_fenced_q & ~(check_drop_q & ~part_drop_i)) | check_resp_err_q;
+      check_drop_q     <= part_drop_i;
+    end
+  end
+
+  assign check_fenced = check_fenced_q & ~(check_drop_q & ~part_drop_i);
+
+  `WRY_ASSERT(a_aw_after_error, (m_axi_awvalid_o && !aw_shown_q) |-> !check_fenced[aw_key_q.part])
+`endif
 
   // One tracked write per row, and no read issued over a write of its row
   for (genvar w = 0; w < NUM_WB; w++) begin : g_assert_write

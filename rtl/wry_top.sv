@@ -152,8 +152,7 @@ module wry_top
   logic                             walk_valid;
   wry_walk_cmd_t                    walk_cmd;
   logic                             walk_done;
-  logic                             bus_err_valid;
-  logic [PART_W-1:0]                bus_err_part;
+  logic [NUM_PART-1:0]              bus_err;
 
   logic                             sampled;
   logic [STAMP_W-1:0]               pred_stamp;
@@ -399,8 +398,7 @@ module wry_top
     .wb_req_i         (wb_req),
     .wb_rsp_valid_o   (wb_rsp_valid),
     .wb_rsp_o         (wb_rsp),
-    .err_valid_o      (bus_err_valid),
-    .err_part_o       (bus_err_part),
+    .err_mask_o        (bus_err),
     .m_axi_awvalid_o  (m_axi_awvalid_o),
     .m_axi_awready_i  (m_axi_awready_i),
     .m_axi_awid_o     (m_axi_awid_o),
@@ -595,8 +593,7 @@ module wry_top
     .walk_valid_o  (walk_valid),
     .walk_cmd_o    (walk_cmd),
     .walk_done_i   (walk_done),
-    .bus_err_valid_i (bus_err_valid),
-    .bus_err_part_i  (bus_err_part),
+    .bus_err_i     (bus_err),
     .pmu_evin_i    (pmu_evin),
     .pmu_pctab_i   (pmu_pctab),
     .pmu_mdc_i     (pmu_mdc),

@@ -25,6 +25,7 @@ module tb_csr;
   logic                         sampled;
   logic          [         2:0] degree;
   logic          [NUM_PART-1:0] fence;
+  logic          [NUM_PART-1:0] drop;
   logic          [NUM_PART-1:0] part_busy;
   logic                         flt_clear;
   logic                         credit_load;
@@ -32,8 +33,7 @@ module tb_csr;
   logic                         walk_valid;
   wry_walk_cmd_t                walk_cmd;
   logic                         walk_done;
-  logic                         bus_err_valid;
-  logic          [  PART_W-1:0] bus_err_part;
+  logic          [NUM_PART-1:0] bus_err;
   wry_pmu_evin_t                pmu_evin;
   wry_pmu_pctab_t               pmu_pctab;
   wry_pmu_pfq_t                 pmu_pfq;
@@ -64,6 +64,7 @@ module tb_csr;
       .sampled_i      (sampled),
       .degree_i       (degree),
       .part_fence_o   (fence),
+      .part_drop_o    (drop),
       .part_busy_i    (part_busy),
       .flt_clear_o    (flt_clear),
       .credit_load_o  (credit_load),
@@ -71,8 +72,7 @@ module tb_csr;
       .walk_valid_o   (walk_valid),
       .walk_cmd_o     (walk_cmd),
       .walk_done_i    (walk_done),
-      .bus_err_valid_i(bus_err_valid),
-      .bus_err_part_i (bus_err_part),
+      .bus_err_i      (bus_err),
       .pmu_evin_i     (pmu_evin),
       .pmu_pctab_i    (pmu_pctab),
       .pmu_mdc_i      ('0),
@@ -195,10 +195,10 @@ module tb_csr;
 
   task automatic pulse_bus_err(input int p);
     @(posedge clk);
-    bus_err_valid <= 1'b1;
-    bus_err_part  <= PART_W'(p);
+    bus_err    <= '0;
+    bus_err[p] <= 1'b1;
     @(posedge clk);
-    bus_err_valid <= 1'b0;
+    bus_err <= '0;
   endtask
 
   // ===========================================================================
@@ -224,8 +224,7 @@ module tb_csr;
     degree        = 3'd2;
     part_busy     = '0;
     walk_done     = 1'b0;
-    bus_err_valid = 1'b0;
-    bus_err_part  = '0;
+    bus_err       = '0;
     pmu_evin      = '0;
     pmu_pctab     = '0;
     pmu_pfq       = '0;
@@ -477,6 +476,38 @@ module tb_csr;
     wr(12'h068, 32'h0000_0A01, 0, "enable accepted once idle");
     wr(12'h068, 32'h0000_0A00, 0, "disable partition 2");
     wr(12'h024, 32'hFF, 0, "clear all");
+
+    // Errors of two partitions in one cycle fence both at the next edge
+    walks_before = walks;
+    @(posedge clk);
+    bus_err <= 4'b1010;
+    #1;
+    check(drop == '0 && fence == '0, "no partition dropped in the cycle of the errors");
+    @(posedge clk);
+    bus_err <= '0;
+    #1;
+    check(drop == 4'b1010 && fence == 4'b1010, "both partitions dropped at the next edge");
+    check(!cfg.part_en[1] && !cfg.part_en[3], "both partitions disabled");
+    rd(12'h024, 32'h0000_00A0, 0, "BUS_ERR[1] and BUS_ERR[3] set");
+    rd(12'h020, 32'h0001_AA14, 0, "STATUS error and busy for both partitions");
+    repeat (4) @(posedge clk);
+    check(walks == walks_before + 1 && walk_cmd.kind == WALK_INVALIDATE && walk_cmd.part == 2'd1,
+          "invalidate of partition 1 first");
+    pulse_walk_done();
+    repeat (6) @(posedge clk);
+    check(drop == 4'b1000, "partition 1 released, partition 3 still dropped");
+    check(walks == walks_before + 2 && walk_cmd.kind == WALK_INVALIDATE && walk_cmd.part == 2'd3,
+          "invalidate of partition 3 next");
+    pulse_walk_done();
+    @(posedge clk);
+    check(drop == '0 && fence == '0, "both invalidates complete");
+    rd(12'h024, 32'h0000_00AA, 0, "WALK_DONE and BUS_ERR of both partitions");
+    wr(12'h024, 32'hFF, 0, "clear all");
+    wr(12'h058, 32'h0000_1201, 0, "enable partition 1 again");
+    wr(12'h078, 32'h0000_1201, 0, "enable partition 3 again");
+    rd(12'h020, 32'h0000_00B4, 0, "errors cleared on enable");
+    wr(12'h058, 32'h0000_1200, 0, "disable partition 1");
+    wr(12'h078, 32'h0000_1200, 0, "disable partition 3");
 
     // Sampled mode and degree in STATUS. BUSY has no metadata-cache term.
     sampled  <= 1'b1;

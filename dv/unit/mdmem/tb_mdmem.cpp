@@ -138,9 +138,11 @@ struct Knobs {
   bool wb_over_fill = false;
   int fill_on_b_pct = 0;
   int drop_flip_per_mille = 0;
+  int force_part = -1;
 };
 
 constexpr uint64_t kReleaseBound = 200;
+constexpr uint64_t kNever = UINT64_MAX;
 
 // =============================================================================
 // Harness acting as the metadata cache and the memory
@@ -159,11 +161,6 @@ struct Writeback {
   int part = 0;
   int row = 0;
   RowData data{};
-};
-
-struct Expected {
-  int part;
-  uint64_t due;
 };
 
 class Harness {
@@ -213,13 +210,16 @@ class Harness {
   int interleaved = 0;
   int writes_dropped = 0;
   int shown_then_fenced = 0;
+  int error_pairs = 0;
+  int aw_after_error = 0;
+  int pmu_errors() const { return pmu_err_; }
 
-  // Partitions being invalidated, as wry_csr drives part_drop_i
+  // Partitions invalidated by command. Error invalidates are added on top.
   void set_drop(int mask) { drop_mask_ = mask; }
 
   bool quiet() const {
     return fills_.empty() && wbs_.empty() && reads_.empty() && writes_.empty() && !fill_offer_ &&
-           !wb_offer_ && err_expect_.empty();
+           !wb_offer_ && err_due_ == 0 && err_drop_ == 0;
   }
 
   void reset(int cycles) {
@@ -230,7 +230,7 @@ class Harness {
       top_->eval();
       if (top_->m_axi_arvalid_o || top_->m_axi_awvalid_o || top_->m_axi_wvalid_o ||
           top_->m_axi_rready_o || top_->m_axi_bready_o || top_->fill_rsp_valid_o ||
-          top_->wb_rsp_valid_o || top_->err_valid_o || top_->fill_req_ready_o ||
+          top_->wb_rsp_valid_o || top_->err_mask_o || top_->fill_req_ready_o ||
           top_->wb_req_ready_o) {
         error("valid or ready high in reset");
       }
@@ -257,7 +257,10 @@ class Harness {
     b_cur_ = -1;
     fill_offer_ = false;
     wb_offer_ = false;
-    err_expect_.clear();
+    err_due_ = 0;
+    err_drop_ = 0;
+    err_rise_ = 0;
+    for (int p = 0; p < kNumPart; p++) fence_from_[p] = kNever;
     pending_rsp_.clear();
     pending_b_.clear();
     aw_order_.clear();
@@ -285,8 +288,18 @@ class Harness {
         static_cast<int>(rng_() % 1000) < knobs.drop_flip_per_mille) {
       drop_mask_ ^= 1 << (rng_() % kNumPart);
     }
-    drop_used_ = drop_mask_;
-    top_->part_drop_i = drop_mask_;
+    // Error invalidates, raised and later completed as wry_csr would
+    for (int p = 0; p < kNumPart; p++) {
+      if (((err_drop_ >> p) & 1) && release_at_[p] <= cycle_) {
+        err_drop_ &= ~(1 << p);
+        fence_from_[p] = kNever;
+      }
+    }
+    err_drop_ |= err_rise_;
+    err_rise_ = 0;
+
+    drop_used_ = drop_mask_ | err_drop_;
+    top_->part_drop_i = drop_used_;
     top_->eval();
 
     check_outputs_before();
@@ -313,8 +326,8 @@ class Harness {
     for (int i = 0; i < 4; i++) step(false);
     if (!quiet()) {
       char buf[128];
-      snprintf(buf, sizeof buf, "did not drain: fills %zu wbs %zu reads %zu writes %zu errs %zu",
-               fills_.size(), wbs_.size(), reads_.size(), writes_.size(), err_expect_.size());
+      snprintf(buf, sizeof buf, "did not drain: fills %zu wbs %zu reads %zu writes %zu errs %x",
+               fills_.size(), wbs_.size(), reads_.size(), writes_.size(), err_due_ | err_drop_);
       error(buf);
     }
     if (pmu_rd_ != rd_rows_ || pmu_wr_ != wr_rows_ || pmu_err_ != bus_errors_) {
@@ -335,6 +348,14 @@ class Harness {
  private:
   bool pct(int p) { return static_cast<int>(rng_() % 100) < p; }
   int lat() { return knobs.lat_min + static_cast<int>(rng_() % (knobs.lat_max - knobs.lat_min + 1)); }
+  uint64_t invalidate_cycles() { return 10 + rng_() % 50; }
+
+  // An error response in this cycle must reach err_mask_o in the next one
+  void note_error(int part) {
+    err_due_ |= 1 << part;
+    if (fence_from_[part] == kNever) fence_from_[part] = cycle_ + 2;
+    release_at_[part] = std::max(release_at_[part], cycle_ + 2 + invalidate_cycles());
+  }
 
   uint64_t addr_of(int part, int row) const {
     return ((base_[part] + static_cast<uint64_t>(row)) & ((1ull << kRowAddrW) - 1)) << 6;
@@ -367,6 +388,7 @@ class Harness {
 
   void pick_row(int* part, int* row) {
     *part = static_cast<int>(rng_() % kNumPart);
+    if (knobs.force_part >= 0) *part = knobs.force_part;
     if (rng_() % 10 == 0) {
       *row = static_cast<int>(rng_() % (1 << kRowIdxW));
     } else {
@@ -498,6 +520,8 @@ class Harness {
   // ---------------------------------------------------------------------------
   void handshakes() {
     char buf[256];
+    bool r_failed = false;
+    bool b_failed = false;
 
     // Request ports
     if (fill_offer_ && top_->fill_req_ready_o) {
@@ -570,6 +594,19 @@ class Harness {
       if (reads_.size() > kNumMshr) error("more than 16 reads outstanding");
     }
 
+    // No AW of a partition raised from the second cycle after its error
+    // response until its invalidate completes
+    if (top_->m_axi_awvalid_o && !aw_prev_valid_) {
+      auto it = wbs_.find(top_->m_axi_awid_o);
+      if (it != wbs_.end() && cycle_ >= fence_from_[it->second.part]) {
+        aw_after_error++;
+        snprintf(buf, sizeof buf, "AW id %d of partition %d raised %llu cycles after its error response",
+                 static_cast<int>(top_->m_axi_awid_o), it->second.part,
+                 static_cast<unsigned long long>(cycle_ - fence_from_[it->second.part] + 2));
+        error(buf);
+      }
+    }
+
     // AW
     if (top_->m_axi_awvalid_o && top_->m_axi_awready_i) {
       int id = top_->m_axi_awid_o;
@@ -581,7 +618,7 @@ class Harness {
         error("AW for an id with no writeback");
       } else if (addr != addr_of(it->second.part, it->second.row)) {
         error("AW address");
-      } else if ((drop_mask_ >> it->second.part) & 1) {
+      } else if ((drop_used_ >> it->second.part) & 1) {
         // Only an AW raised before the drop may still complete
         if (aw_prev_valid_) {
           shown_then_fenced++;
@@ -625,7 +662,8 @@ class Harness {
         if (t.err) {
           read_errors++;
           bus_errors_++;
-          if (it != fills_.end()) err_expect_.push_back({it->second.part, cycle_ + 12});
+          r_failed = true;
+          if (it != fills_.end()) note_error(it->second.part);
         }
         pending_rsp_[t.id] = t.err;
         reads_.erase(reads_.begin() + r_cur_);
@@ -646,7 +684,8 @@ class Harness {
       if (err) {
         write_errors++;
         bus_errors_++;
-        if (it != wbs_.end()) err_expect_.push_back({it->second.part, cycle_ + 12});
+        b_failed = true;
+        if (it != wbs_.end()) note_error(it->second.part);
         // The row never took the data, so reads waiting for it see old contents
         unknown_addr_[t.addr] = true;
         for (auto& kv : fills_) {
@@ -658,6 +697,7 @@ class Harness {
       pending_b_.push_back({t.id, err});
       b_cur_ = -1;
     }
+    if (r_failed && b_failed) error_pairs++;
 
     // Fill response
     if (top_->fill_rsp_valid_o && top_->fill_rsp_ready_i) {
@@ -765,8 +805,13 @@ class Harness {
       latest_[addr] = mem_read(addr);
       for (auto& kv : fills_) {
         if (kv.second.held_by == id && kv.second.released_at == 0) kv.second.released_at = cycle_;
-        // The row never took the data
-        if (addr_of(kv.second.part, kv.second.row) == addr) kv.second.allowed = {latest_[addr]};
+        // The row never took the data. A fill issued before an earlier
+        // write of the row may still return what the row held before it.
+        if (addr_of(kv.second.part, kv.second.row) == addr) {
+          auto& allowed = kv.second.allowed;
+          allowed.erase(std::remove(allowed.begin(), allowed.end(), wb.data), allowed.end());
+          allowed.push_back(latest_[addr]);
+        }
       }
       wbs_.erase(id);
       writes_dropped++;
@@ -797,22 +842,18 @@ class Harness {
     }
     if (directed_stage_ == 5 && fills_.empty()) directed_stage_ = 0;
 
-    // Bus errors, in any order within a bound
-    if (top_->err_valid_o) {
-      int part = top_->err_part_o;
-      auto it = std::find_if(err_expect_.begin(), err_expect_.end(),
-                             [&](const Expected& e) { return e.part == part; });
-      if (it == err_expect_.end()) {
-        snprintf(buf, sizeof buf, "unexpected bus error on partition %d", part);
-        error(buf);
-      } else {
-        err_expect_.erase(it);
-      }
+    // Bus errors, every partition of a cycle together, one cycle later. The
+    // reported mask starts the error invalidates, as in wry_csr.
+    int err_mask = top_->err_mask_o;
+    if (err_mask != err_due_) {
+      snprintf(buf, sizeof buf, "err_mask_o %x, expected %x", err_mask, err_due_);
+      error(buf);
     }
-    for (auto& e : err_expect_) {
-      if (e.due < cycle_) {
-        error("bus error not reported");
-        e.due = UINT64_MAX;
+    err_due_ = 0;
+    err_rise_ = err_mask;
+    for (int p = 0; p < kNumPart; p++) {
+      if ((err_mask >> p) & 1) {
+        release_at_[p] = std::max(release_at_[p], cycle_ + 1 + invalidate_cycles());
       }
     }
 
@@ -840,7 +881,11 @@ class Harness {
   std::vector<WriteTxn> writes_;
   std::deque<int> aw_order_;
   std::deque<std::pair<std::array<uint32_t, 4>, bool>> w_beats_;
-  std::vector<Expected> err_expect_;
+  int err_due_ = 0;
+  int err_drop_ = 0;
+  int err_rise_ = 0;
+  uint64_t fence_from_[kNumPart] = {kNever, kNever, kNever, kNever};
+  uint64_t release_at_[kNumPart] = {};
 
   bool fill_offer_ = false;
   int fill_offer_id_ = 0;
@@ -953,6 +998,61 @@ int main(int argc, char** argv) {
     tally.record("write with AW raised before the drop completes",
                  h.errors() == e0 && h.directed_done() && h.writes_done == writes0 + 1 &&
                      h.shown_then_fenced == shown0 + 1);
+  }
+
+  // A read of partition 0 and a write of partition 1 fail in one cycle, and
+  // a write of partition 1 taken in the next cycle must not reach AW
+  {
+    int e0 = h.errors();
+    int pairs0 = h.error_pairs;
+    int dropped0 = h.writes_dropped;
+    int pmu0 = h.pmu_errors();
+    Knobs quiet;
+    quiet.ar_ready_pct = 100;
+    quiet.aw_ready_pct = 100;
+    quiet.w_ready_pct = 100;
+    quiet.r_valid_pct = 0;
+    quiet.b_valid_pct = 0;
+    quiet.rsp_ready_pct = 100;
+    quiet.fill_pct = 0;
+    quiet.wb_pct = 0;
+    quiet.lat_min = 5;
+    quiet.lat_max = 5;
+    quiet.r_err_per_mille = 0;
+    quiet.b_err_per_mille = 0;
+    h.knobs = quiet;
+
+    h.knobs.force_part = 1;
+    h.knobs.wb_pct = 100;
+    h.step(true);
+    h.knobs = quiet;
+    h.knobs.force_part = 0;
+    h.knobs.fill_pct = 100;
+    h.step(true);
+    h.knobs = quiet;
+    for (int i = 0; i < 40; i++) h.step(false);
+
+    // Three good beats, then the last beat and the B, both SLVERR
+    h.knobs.r_valid_pct = 100;
+    for (int i = 0; i < 3; i++) h.step(false);
+    h.knobs.b_valid_pct = 100;
+    h.knobs.r_err_per_mille = 1000;
+    h.knobs.b_err_per_mille = 1000;
+    h.step(false);
+
+    h.knobs = quiet;
+    h.knobs.force_part = 1;
+    h.knobs.wb_pct = 100;
+    h.step(true);
+    h.knobs = quiet;
+    for (int i = 0; i < 20; i++) h.step(false);
+    h.knobs.r_valid_pct = 100;
+    h.knobs.b_valid_pct = 100;
+    h.drain(2000);
+    tally.record("errors of two partitions in one cycle fence both",
+                 h.errors() == e0 && h.error_pairs == pairs0 + 1 &&
+                     h.writes_dropped == dropped0 + 1 && h.aw_after_error == 0 &&
+                     h.pmu_errors() == pmu0 + 2);
   }
 
   // Random traffic under several shapes
