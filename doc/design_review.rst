@@ -14,15 +14,16 @@ keep the same record for the faults found after the first build, section 7
 for those of an independent review of the RTL, section 8 for those of the
 review of shedding and new-key withholding, section 10 for those of the
 review of the request queue and filter clear, section 11 for those of the
-full test run, and section 12 for those of the review of the modulo key rule
-and the stamp shed.
+full test run, section 12 for those of the review of the modulo key rule
+and the stamp shed, and section 13 for those of a second review of the RTL
+and of top-level probes with other seeds.
 
 The column *Covered by* names a make target with its case, a top-level test
 of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
 Every test named there was read to confirm that it builds the failing case.
 Where no test covers a fault, or a test covers only part of it, the row says
 *not covered* and gives the reason. The runs behind the column are listed in
-section 13.
+section 14.
 
 2. Findings on the plan
 =======================
@@ -934,7 +935,68 @@ its way could still meet it, and the README lists this. Cases 92, 93 and 95
 are kept as known weaknesses in the README, because 92 needs a design change
 and 93 and 95 need new record fields. No test was added for this section.
 
-13. Runs behind this record
+13. Findings of the second RTL review and the seed probes
+=========================================================
+
+The RTL was read in full against the interface datasheet by a reviewer who
+made no change to it, and the cases below from that reading were each
+reproduced in a unit bench before they were fixed. Two further cases came
+from top-level runs with seeds, port timing and parameters that the test
+list did not use (*Wryneck-PF Top-Level Verification*, section 10.19).
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+99   A prefetch is held on ``pf_valid_o`` by      protocol  Design. A flop records that the request was  ``make unit-pfq`` held-request cases at
+     ``pf_ready_i`` low for four cycles, and                offered and not taken. Such a request stays  sampled and fence entry, with
+     sampled mode begins with ``pf_ready_i``                up in the first cycle of sampled mode and is ``pf_ready_i`` high and low, which fail on
+     high. The valid falls without a handshake,             issued if ready, as 4.9 states. A request    the old lines; assertion
+     and the line is flushed two cycles later.              first raised in the cycle its partition is   ``pfq_pf_fall_drops`` no longer excuses
+     A request first raised in the cycle its                fenced is withdrawn.                         sampled mode; harness check of the
+     partition is fenced could be issued.                                                                prefetch port in every top test
+100  An issued line finds the 4-entry lookup      text      Text. Section 4.9 and counter 40 of 8.6      ``make unit-pfq`` lookup drop count
+     queue of metadata prefetching full, and is             state the lookup queue, the drop at a full
+     dropped at once. A lookup whose partition              queue and at a head whose partition is off,
+     is off at the head is dropped without a                and that each drop is counted once. Holding
+     query. Both are counted in                             the issue port for the filter is not wanted.
+     ``MDPF_DROP_WAIT``, and 4.9 named only the
+     drop after ``ISSUE.MDPF_WAIT`` cycles.
+101  A read of partition 0 ends with SLVERR and   protocol  Design. The memory port passes the errors of ``make unit-mdmem`` case of errors of two
+     a write response of partition 1 with SLVERR            a cycle to the register block as a mask of   partitions in one cycle and
+     in the same cycle *t*. The second error                partitions, registered once, and every       ``make unit-csr`` case of the same, both
+     left the error queue one cycle later, so               partition in it is fenced at *t* + 2. The    failing on the old lines; assertion
+     partition 1 was fenced at *t* + 3, and a               error queue and its R and B stall are        ``a_aw_after_error``; top
+     writeback of it taken at *t* + 1 raised                removed, and the PMU counts both errors.     ``bus_error_read``, ``bus_error_write``,
+     AW at *t* + 2, against 6.3.                                                                         ``bus_error_rate``
+102  An epoch ends one or two events after an     ambiguity Model and text. The degree of a batch is     top ``degree_at_epoch_end``, which
+     access whose merge batch is being ranked,              the one ``obs_degree_o`` showed three        diverged on the old model and passes on
+     and the degree is halved. The batch leaves             cycles before its record, when the batch is  the new one, and 24 seeds of its trace
+     with the old degree three cycles later,                ranked. Section 4.7 states this, and the
+     while the model applied the new degree as              model keeps the recent degree changes with
+     soon as ``obs_degree_o`` showed it.                    their cycles.
+103  One PC at k 1 with learned rows and one      hang      Not fixed. At k 1 every access triggers a    top ``batch_one_rate``, listed as a known
+     event per cycle for 1,000 cycles. Every                batch, and trigger batches that wait take    failure
+     access triggers a batch, so the combiner               the combiner ahead of rows, so rows wait
+     takes a trigger batch in every cycle and no            without bound. Proposed: a row that has
+     row. The lookup waits for row-output room              waited a bounded time takes the combiner
+     without bound, and ``a_hold_progress``                 ahead of trigger batches. The stimulus is
+     fires after 1,024 cycles.                              above the sustained intake of one event per
+                                                            2 cycles, and a learned burst of 32 passes.
+104  An assertion of the PC table checks that a   review    Removed.                                     none needed
+     predict is never made in sampled mode,
+     which its own condition already excludes.
+105  Some units declare their own enums and       review    Not changed. The types are local to one      none, listed in the README
+     structs (queue entry states, read kinds,               unit and cross no port.
+     walker states and stage records) instead
+     of taking them from the package.
+==== ============================================ ========= ============================================ ==========================================
+
+The reviewer also listed three long paths of 33 to 36 logic levels, in the
+metadata cache, the combiner and the prefetch queue, with 140.8 to 266.2 ps
+of slow-corner slack before placement, and the port path into the filter
+macros with 81.0 ps. These meet 2.5 ns in synthesis and are left as they are.
+
+14. Runs behind this record
 ===========================
 
 For sections 2 to 6, every unit target named there and ``make model`` were

@@ -588,6 +588,18 @@ fence_fill             main     96 flushes, each placed 0 to 23 cycles after a
 listwalk_k4_l4         main     the walk of ``perf_listwalk`` at k 4 and l 4,
                                 for the trade of batch size against lateness,
                                 under ``make test-all`` only (10.11)
+batch_one_rate         main     learned rows at k 1 and one event per cycle,
+                                a known failure (10.19)
+degree_at_epoch_end    main     batches ranked around a halving of the degree
+                                at the end of an epoch (10.19)
+input_buffer_loss      main     batches of 16 lines and lines lost at a full
+                                input buffer (10.19)
+one_row_partition      main     ``PART_CFG.SIZE`` 0, every key of the partition
+                                in one row, rows compared after a flush (10.19)
+secure_four_parts      main     secure events trained in four partitions (10.19)
+warm_every_cycle       main     learned rows at one event per cycle, k 2, l 4,
+                                S 1 and H 8 (10.19)
+prune_thin_limits      main     ``THIN_FRAC`` 7 and ``PRUNE_LIMIT`` 1 (10.19)
 perf_throughput        main     target 1 (section 8)
 perf_latency           main     target 2
 perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
@@ -1287,7 +1299,9 @@ builds, where ``WB_DISCARD`` reads 872 against 871 in the model.
 ``throttle_mid_epoch`` passes after the entry rule of one very low epoch
 (interface section 5.1) and measures 1.5 epochs, and ``sampled_fill`` passes
 after the prefetch port withdraws its request in the first cycle of sampled
-mode. ``cold_start``, which only ``make test-all`` runs, was run alone on the
+mode. A request already held on the port is issued in that cycle if
+``pf_ready_i`` is high (review record, case 99). ``cold_start``, which only
+``make test-all`` runs, was run alone on the
 same harness and passed with coverage 0.207.
 
 10.10 Metadata prefetches after a disable
@@ -2031,6 +2045,16 @@ on the longer run, seq 16381, 8 lines against 4). The short run fails on
 ``no_mdpf`` in the same way. It passes on ``no_vote`` and ``no_thin``, where
 the same seed gives other streams, and two more seeds on each of those
 builds also passed.
+
+Case 2 was traced to the model. The rank stage takes the degree when the
+batch enters it, three cycles before the ``obs_batch`` record, while the
+model applied a change of ``obs_degree_o`` at once. Datasheet section 4.7
+now states the three cycles, and the model keeps the recent degree changes
+with their cycles. On a full harness of the joined revision the short run
+above and the longer run of seed 908 at ``--batch 2`` passed, as did seeds
+1 to 24 of the short trace, and ``degree_at_epoch_end`` is no longer a
+known failure. Case 1 is listed in the README known issues and in the
+review record (case 103).
 
 10.19.4 Test lines
 ~~~~~~~~~~~~~~~~~~
