@@ -1846,3 +1846,219 @@ run on ``reset_mid_traffic``, ``reset_axi_writes``, ``bus_error_read``,
 ``replay_slow_fill``, ``drops_rows_off_chip`` and ``mshr_new_keys`` passed on
 the harness of revision d6ad496. The other tests of the list and the other
 reduced builds were not run with the check.
+
+10.20 Control probes
+--------------------
+
+The control and directed tests of the list were run again with other seeds
+and other port timing, to look for faults of the design through the top-level
+testbench alone. No RTL body was read. Harnesses were built with ``make tb
+BUILD=<build> OUT=build/probe TB_COVER=`` for the full, ``no_mdpf``,
+``no_thin`` and ``no_decay`` builds. The ``no_probe`` and ``no_vote`` builds
+were not built, so nothing below was run on them. Each run called the
+harness directly with the arguments of the test's line, with the seed
+replaced and the options of the table below appended, and with
+``+verilator+rand+reset+2``. The workload tests (smoke, generators, burst
+and shed tests) were left out.
+
+The option sets are listed below.
+
+====================  ===================================================
+Option set            Options appended
+====================  ===================================================
+fast memory           ``--axi-lat 2:12 --axi-ready 1 --axi-valid 1``
+slow prefetch ports   ``--credits 1 --pf-ready 0.2 --probe-ready 0.2
+                      --probe-lat 30 --stale 16``
+slow AXI handshakes   ``--axi-ready 0.1 --axi-valid 0.15``
+fixed rate            ``--pace every:1``
+random rate           ``--pace random:0.3``
+one credit            ``--credits 1 --pf-ready 0.3``
+====================  ===================================================
+
+The runs are listed below. A run that passed ended with ``result PASS``.
+
+====================  =======  =====  ========  ====  ======
+Option set            Seeds    Tests  Builds    Runs  Passed
+====================  =======  =====  ========  ====  ======
+none                  101-106  21     full      126   118
+none                  111-113  13     3 others  117   115
+fast memory           201-204  16     full      64    60
+slow prefetch ports   301-304  13     full      52    39
+slow AXI handshakes   401-403  9      full      27    24
+fixed rate            501-503  9      full      27    21
+random rate           601-603  8      full      24    17
+one credit            701-702  2      full      4     3
+====================  =======  =====  ========  ====  ======
+
+The other builds of the second line are ``no_mdpf``, ``no_thin`` and
+``no_decay``. Tests whose line fixes an option were run with the appended
+value in its place. No divergence from the model was seen in the reset, bus
+error, flush, invalidate, partition move, filter rotation, row aging and
+stalled prefetch port tests. Every divergence came from a ``METHOD`` write
+or from a mode change at ``EPOCH_LEN`` 1. In cases 1 to 3 below the design
+follows the datasheet and the model does not, and case 4 is not decided by
+the datasheet. The cases are given in order of importance.
+
+**Case 1, METHOD applied by acceptance.** The model takes ``HIST`` and
+``BATCH`` of ``METHOD``, and ``ORDER_CTX`` of ``CTRL``, as they stood at the
+edge that accepted the access, and it computes a merge with the values of
+the access that issued the predict. Datasheet section 4.7 states that the H, k,
+ordering and degree in force when a merge or a batch is computed apply to
+it, and section 6.4 leaves free which in-flight events see the old value.
+The shortest run found is shown below, and it fails in 0.5 s.
+
+::
+
+   wry_tb --test method --gen listwalk:nodes=4096:pcs=8:passes=4 --l2-kb 16 \
+       --degree 4 --epoch-len 256 --pace every:1 --seed 501
+
+The predict of seq 9475 is accepted at edge 9528, and a ``METHOD`` write that
+lowers ``HIST`` from 6 to 2 completes at edge 9531. The row merges at age 3
+after the write. At H 2 no entry of the row qualifies (position at most H
+and at least age plus 1), so the merge batch is empty. The design gave an
+empty batch and the model expected two lines, with the divergence line
+``seq 9475: batch of entry 24 at count 1203 (merge) expected [0x2ecde7df6c
+0x35544a276f], seen []``. The same fault was first seen with
+``method_rewrite`` at ``--seed 303`` and the slow prefetch port options,
+where a predict accepted two cycles before a write that raised ``HIST`` from 2
+to 8 gave a trigger batch of two lines against one in the model, and again at
+``--seed 701`` with ``--credits 1 --pf-ready 0.3``. The run at seed 501
+fails on the full, ``no_mdpf``, ``no_thin`` and ``no_decay`` builds. The
+test line is ``probe_method_merge_h``.
+
+**Case 2, an access accepted at the edge of a METHOD write.** The run below
+fails in 0.6 s.
+
+::
+
+   wry_tb --test method --gen listwalk:nodes=4096:pcs=8:passes=4 --l2-kb 16 \
+       --degree 4 --epoch-len 256 --pace every:1 --seed 503
+
+Seq 11490 (entry 16, index 1351) is accepted at edge 11543, the edge at which
+a ``METHOD`` write raises ``HIST`` from 2 to 8. The design judged its
+training at H 8 and reported it shed, while the model judged it at H 2 and
+found no training, with the divergence line ``seq 11490: obs_acc sheds a
+training, but the access issues none``. Datasheet section 6.4 allows either
+value for an access in flight at the write, so the model is narrower than
+the datasheet. With ``--seed 104`` and dependent pacing, ``method_rewrite``
+fails the same way at seq 10706, accepted at edge 183741 with the write
+(the request queue check of 10.18 fires first, at cycle 183744). Both runs
+fail on the four builds. The test line is ``probe_method_same_edge``. The
+test can avoid both method cases by writing ``METHOD`` only while no access
+is in flight and no predict is outstanding, but the model must still follow
+section 4.7 for merges.
+
+**Case 3, two mode changes on consecutive epoch ends.** The run below fails
+on the full, ``no_mdpf`` and ``no_thin`` builds and passes on
+``no_decay``.
+
+::
+
+   wry_tb --test run --gen listwalk:nodes=2048:pcs=4:passes=3 --l2-kb 16 \
+       --epoch-len 1 --seed 112
+
+At ``EPOCH_LEN`` 1 epoch *n* is ended by the event of seq *n*. The training
+of seq 4523 (a new key, no match) is reported on ``obs_upd`` at
+cycle 155264 and that of seq 4524 (a match) at cycle 155267, one cycle after
+seq 4525 is accepted. The design entered sampled mode after 4,526 accepted
+events, at the end of epoch 4525, and left it after 4,527, at the end of
+epoch 4526. Datasheet section 5.1 allows both changes, because the first
+epoch held one training without a match and the second one training with a
+match (``THROTTLE`` at reset, ``MATCH_HIGH`` 3). The model gave epoch end
+4526 to the entry, trying the newest end first, and then found no later end
+with a match, giving ``seq 4527: obs_acc reports full mode, which no epoch
+end allows: epoch 4530 cannot have a high match rate (trainings 0, matches
+0)``. Had it given end 4525 to the entry, end 4526 would have been legal for
+the exit. The test line is ``probe_mode_flip_epoch``. A run of
+``sampled_short_epoch`` at ``--pace random:0.3 --seed 602`` diverged with the
+same message at seq 5026 and was not traced.
+
+**Case 4, mode change latency at one event per cycle.** The run below fails
+at seq 138 on all four builds.
+
+::
+
+   wry_tb --test run --gen listwalk:nodes=2048:pcs=4:passes=3 --l2-kb 16 \
+       --epoch-len 1 --pace every:1 --seed 501
+
+The only training that can make an epoch low (seq 62) is reported on
+``obs_upd`` at cycle 289, when the model has counted the events up to seq
+132, so the model places it in epoch 133. Seq 138 is the first access
+processed in sampled mode, and for it the model tries epoch ends 138 to 141,
+each over itself and the epoch before, which gives ``seq 138: obs_acc reports
+sampled mode, which no epoch end allows: epoch 141 cannot be low``. Datasheet
+section 5.1 applies the rules at the end of each epoch but gives no latency
+from an epoch end to the change seen on ``obs_acc``, and section 7 allows the
+changes that 5.1 allows. Neither side is shown wrong. The datasheet needs to
+bound the latency, and the model's look-back of 4 epoch ends must then cover
+it. The test line is ``probe_mode_epoch_rate``.
+
+The harness shows a fault of its own in cases 1 and 2. After the first
+failure, ``Tb::apb`` stops stepping the clock and leaves an access phase
+open, so the next transfer trips the design's ``csr_apb_setup_then_access``
+and ``csr_apb_address_held`` assertions and the register reads that follow
+return wrong data. The closing line then names the assertion, a few cycles
+after the divergence, and only the divergence line of the log gives the
+first failure.
+
+The failures below come from stimulus that no longer reaches the condition
+its test requires, and no divergence from the model was seen in them.
+
+=======================  ===================  =========  =================================
+Test                     Option set           Seeds      Failure
+=======================  ===================  =========  =================================
+``invalidate_errors``    none                 101, 102,  no error response while the
+                                              103, 105   invalidate was in progress, which
+                                                         completed about 300 cycles after
+                                                         the command
+``sampled_fill``         none                 101, 103,  no fill held across four or more
+                                              106        sampled-mode entries
+``fence_fill``           fast memory          201-204    refused at cycle 0, because the
+                                                         test needs a fixed latency
+``part_move_mdpf``       slow prefetch ports  301-304    no metadata prefetch read DRAM
+``part_move_mdpf``       random rate          601-603    as above
+``relearn_after_fence``  slow prefetch ports  301-304    four trainings never outstanding
+                                                         within 250,000 cycles
+``decay_every_cycle``    slow prefetch ports  301-304    no prefetched line used
+``reset_axi_writes``     slow AXI handshakes  401-403    no AXI write with beats missing
+                                                         within 400,000 cycles (2 writes)
+``clear_in_flight``      random rate          601-603    no access in flight at a clear
+=======================  ===================  =========  =================================
+
+With the slow prefetch port options every queued line went stale before its
+probe was answered (probe latency 30 against a limit of 16 cycles), so no
+prefetch was issued in those runs.
+
+Four passing probes were added to the list, each for a port behaviour that
+no other line uses. The new lines were run on the full build with the
+command below, two runs at a time, and the times in the table are its
+wall-clock times.
+
+::
+
+   python3 dv/tb/run_tests.py --list dv/tests/cases/top_tests.txt \
+       --known dv/tests/known_failures.txt --bins build/probe/tb --builds full \
+       --logs build/probe/rt --jobs 2 --plusargs +verilator+rand+reset+2 \
+       --only <the eight probe names>
+
+============================  =============================================  ======
+Test                          Condition                                      Time
+============================  =============================================  ======
+``probe_walk_fast_axi``       flush and invalidate with 2 to 12-cycle        4.2 s
+                              memory and AXI ready and valid always high
+                              (3,055 and 5,864 rows compared)
+``probe_inval_fast_axi``      ``invalidate_order`` with the same memory,     1.8 s
+                              9 dirty rows discarded
+``probe_sampled_one_credit``  ``EPOCH_LEN`` 1 with one credit and            8.1 s
+                              ``pf_ready_i`` high in 30 % of cycles
+                              (credits exhausted in 8,703 cycles)
+``probe_bus_error_slow_axi``  read error with ``ARREADY``, ``AWREADY`` and   2.4 s
+                              ``WREADY`` high in 10 % of cycles and R and B
+                              valid in 15 %
+============================  =============================================  ======
+
+The four failing probes are listed in ``dv/tests/known_failures.txt``, and
+the same command reported each as XFAIL. On the full build they fail in 0.0
+to 5.1 s. Their lines name the builds on which they were run and failed, and
+the same command with ``--builds no_mdpf``, ``no_thin`` and ``no_decay``
+reported XFAIL on each of them.
