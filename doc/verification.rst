@@ -1853,9 +1853,7 @@ reduced builds were not run with the check.
 The control and directed tests of the list were run again with other seeds
 and other port timing, to look for faults of the design through the top-level
 testbench alone. No RTL body was read. Harnesses were built with ``make tb
-BUILD=<build> OUT=build/probe TB_COVER=`` for the full, ``no_mdpf``,
-``no_thin`` and ``no_decay`` builds. The ``no_probe`` and ``no_vote`` builds
-were not built, so nothing below was run on them. Each run called the
+BUILD=<build> OUT=build/probe TB_COVER=`` for all six builds. Each run called the
 harness directly with the arguments of the test's line, with the seed
 replaced and the options of the table below appended, and with
 ``+verilator+rand+reset+2``. The workload tests (smoke, generators, burst
@@ -1882,6 +1880,7 @@ Option set            Seeds    Tests  Builds    Runs  Passed
 ====================  =======  =====  ========  ====  ======
 none                  101-106  21     full      126   118
 none                  111-113  13     3 others  117   115
+none                  111-113  13     2 others  78    76
 fast memory           201-204  16     full      64    60
 slow prefetch ports   301-304  13     full      52    39
 slow AXI handshakes   401-403  9      full      27    24
@@ -1891,7 +1890,10 @@ one credit            701-702  2      full      4     3
 ====================  =======  =====  ========  ====  ======
 
 The other builds of the second line are ``no_mdpf``, ``no_thin`` and
-``no_decay``. Tests whose line fixes an option were run with the appended
+``no_decay``, and those of the third are ``no_probe`` and ``no_vote``. On
+``no_probe``, ``method_rewrite`` at seed 113 failed the request queue check
+at cycle 184505 (``obs_req_o count moved from 0 to 2 with 1 pushes``) and
+was not traced. Seed 113 passes on the full build. Tests whose line fixes an option were run with the appended
 value in its place. No divergence from the model was seen in the reset, bus
 error, flush, invalidate, partition move, filter rotation, row aging and
 stalled prefetch port tests. Every divergence came from a ``METHOD`` write
@@ -1923,7 +1925,7 @@ empty batch and the model expected two lines, with the divergence line
 where a predict accepted two cycles before a write that raised ``HIST`` from 2
 to 8 gave a trigger batch of two lines against one in the model, and again at
 ``--seed 701`` with ``--credits 1 --pf-ready 0.3``. The run at seed 501
-fails on the full, ``no_mdpf``, ``no_thin`` and ``no_decay`` builds. The
+fails on all six builds. The
 test line is ``probe_method_merge_h``.
 
 **Case 2, an access accepted at the edge of a METHOD write.** The run below
@@ -1935,22 +1937,25 @@ fails in 0.6 s.
        --degree 4 --epoch-len 256 --pace every:1 --seed 503
 
 Seq 11490 (entry 16, index 1351) is accepted at edge 11543, the edge at which
-a ``METHOD`` write raises ``HIST`` from 2 to 8. The design judged its
-training at H 8 and reported it shed, while the model judged it at H 2 and
-found no training, with the divergence line ``seq 11490: obs_acc sheds a
-training, but the access issues none``. Datasheet section 6.4 allows either
-value for an access in flight at the write, so the model is narrower than
-the datasheet. With ``--seed 104`` and dependent pacing, ``method_rewrite``
-fails the same way at seq 10706, accepted at edge 183741 with the write
-(the request queue check of 10.18 fires first, at cycle 183744). Both runs
-fail on the four builds. The test line is ``probe_method_same_edge``. The
-test can avoid both method cases by writing ``METHOD`` only while no access
-is in flight and no predict is outstanding, but the model must still follow
-section 4.7 for merges.
+a ``METHOD`` write raises ``HIST`` from 2 to 8. At H 8 the key at index 1343,
+a new key, is due for training, and the design reported that training shed,
+while the model judged the access at H 2 and found no training, with the
+divergence line ``seq 11490: obs_acc sheds a training, but the access issues
+none``.
+Datasheet section 6.4 allows either value for an access in flight at the
+write, so the model is narrower than the datasheet. With ``--seed 104`` and
+dependent pacing, ``method_rewrite`` fails the same way at seq 10706, accepted
+at edge 183741 with the write (the request queue check of 10.18 fires first,
+at cycle 183744). The run at seed 503 fails on all six builds, and the one at
+seed 104 on the four builds it was run on (full, ``no_mdpf``, ``no_thin`` and
+``no_decay``). The test line is ``probe_method_same_edge``. The test can avoid
+both method cases by writing ``METHOD`` only while no access is in flight and
+no predict is outstanding, but the model must still follow section 4.7 for
+merges.
 
 **Case 3, two mode changes on consecutive epoch ends.** The run below fails
-on the full, ``no_mdpf`` and ``no_thin`` builds and passes on
-``no_decay``.
+on the full, ``no_mdpf``, ``no_thin`` and ``no_vote`` builds and passes on
+``no_decay`` and ``no_probe``.
 
 ::
 
@@ -1974,7 +1979,7 @@ the exit. The test line is ``probe_mode_flip_epoch``. A run of
 same message at seq 5026 and was not traced.
 
 **Case 4, mode change latency at one event per cycle.** The run below fails
-at seq 138 on all four builds.
+at seq 138 on all six builds.
 
 ::
 
@@ -2059,6 +2064,6 @@ Test                          Condition                                      Tim
 
 The four failing probes are listed in ``dv/tests/known_failures.txt``, and
 the same command reported each as XFAIL. On the full build they fail in 0.0
-to 5.1 s. Their lines name the builds on which they were run and failed, and
-the same command with ``--builds no_mdpf``, ``no_thin`` and ``no_decay``
-reported XFAIL on each of them.
+to 5.1 s. Their lines name the builds on which they fail, and the same
+command with each of the five other builds reported XFAIL on every probe
+that its line names for that build.
