@@ -125,7 +125,7 @@ after the request at the earliest.
 
 R beats of different IDs may interleave. Each beat is written into the beat
 buffer, a 64 x 128 1R1W RAM addressed by ID and beat. ``m_axi_rready_o`` is
-high except in reset and while the error queue is nearly full. The beat count,
+high except in reset. The beat count,
 not RLAST, marks the end of a row, and an assertion checks that the two agree.
 A finished row joins a 16-entry queue. Its four beats are read into the
 response register one per cycle, and ``fill_rsp_valid_o`` rises once the last
@@ -175,10 +175,10 @@ Reads are not affected.
 
 A read with any beat other than OKAY completes with ``err`` set on its fill
 response, and a B other than OKAY sets ``err`` on its write response. Each
-failed transaction also queues its partition, taken from the slot of its ID.
-The queue holds four entries and emits one per cycle on ``err_valid_o`` and
-``err_part_o``, because a read and a write can fail in the same cycle. R and B
-are stalled while it holds more than two.
+failed transaction also sets the bit of its partition, taken from the slot of
+its ID, in ``err_mask_o`` one cycle after the response, so a read and a write
+that fail in the same cycle are reported together and both partitions are
+fenced in the same cycle. R and B are never stalled for errors.
 
 The PMU pulses are listed below.
 
@@ -187,7 +187,8 @@ Pulse           Event
 =============== ==========================================================
 ``dram_rd_row`` the last beat of a read arrived, one cycle later
 ``dram_wr_row`` a B response arrived, one cycle later
-``bus_error``   an error leaves the error queue, with ``err_valid_o``
+``bus_error``   a failed transaction, one cycle later, or two cycles later
+                for the second failure of a cycle
 =============== ==========================================================
 
 In reset every valid and both ``m_axi_rready_o`` and ``m_axi_bready_o`` are
