@@ -206,6 +206,12 @@ M03   left the table, because its line (``if (count_q != '0) begin`` in
       per cycle
 M31   drawn to replace M03 with ``mutant_draw.py --count 1 --kind control``
       across all eleven units, so that 15 rows stay in control logic
+M12   its line (the write slot of a second error in one cycle) is gone since
+      errors leave ``wry_mdmem`` as a partition mask, and the row now turns
+      the count of write errors still owed to the PMU from an add into a
+      subtract
+M18   its line (the read pointer of the error queue) is gone for the same
+      reason, and the row now clears the mask bit of a failed write
 ===== ======================================================================
 
 In every moved or renamed row the operator and the fault are those of the
@@ -242,13 +248,13 @@ M08 wry_mdc_resp.sv:156      data    unit-mdc     KILLED                605 KILL
 M09 wry_pfq_mdpf.sv:86       control unit-pfq     KILLED               2076 not run
 M10 wry_mdc_lookup.sv:615    control unit-mdc     EQUIVALENT, eqy      1177 EQUIVALENT, eqy
 M11 wry_combine_merge.sv:129 data    unit-combine SURVIVED, waived     1234 not run
-M12 wry_mdmem.sv:527         data    unit-mdmem   KILLED                 29 KILLED
+M12 wry_mdmem.sv:535         data    unit-mdmem   KILLED                 13 KILLED, old line
 M13 wry_rank.sv:101          data    unit-rank    EQUIVALENT, eqy       905 TIMEOUT
 M14 wry_mdc.sv:399           control unit-mdc     KILLED                395 KILLED
 M15 wry_pfq_mdpf.sv:103      data    unit-pfq     KILLED               2042 not run
 M16 wry_mdc_miss.sv:174      control unit-mdc     KILLED                476 KILLED
 M17 wry_rank.sv:118          control unit-rank    KILLED                383 not run
-M18 wry_mdmem.sv:536         data    unit-mdmem   KILLED                 37 not run
+M18 wry_mdmem.sv:521         data    unit-mdmem   KILLED                 13 not run
 M19 wry_pfq.sv:463           control unit-pfq     KILLED               1972 not run
 M20 wry_mdc_miss.sv:128      data    unit-mdc     KILLED                543 KILLED
 M21 wry_pfq_mdpf.sv:110      data    unit-pfq     KILLED               1781 not run
@@ -275,3 +281,7 @@ had the status of the table above, and M27 and M30 were killed. The longest
 rows were the ``unit-pfq`` rows M09, M15 and M19 (about 1,170 s each while
 the machine was busiest) and M28 (396 s). The target was not run on two
 cores.
+
+Once M12 and M18 were redrawn, the five ``unit-mdmem`` rows were run alone
+(``MUTANT_ONLY=M06,M12,M18,M24,M29 MUTANT_JOBS=3 scripts/mutants.sh``) and all
+five were killed, in 6 to 13 s each.
