@@ -728,6 +728,12 @@ sampled trainings > 0 and 8 × matches ≥ MATCH_HIGH ×          full mode at
         trainings                                             degree 1
 ======= ===================================================== =================
 
+A training counts in the epoch that is open in the cycle of its ``obs_upd``
+record, and the cycle that accepts the event ending an epoch still belongs to
+that epoch. The mode that an epoch end gives applies to every access whose
+``obs_acc`` record is given 6 cycles or more after the acceptance of the event
+that ended the epoch, and to no access whose record is given earlier.
+
 The degree in force starts at ``METHOD.DEGREE`` and is reloaded by every
 accepted write of ``METHOD``, also one that leaves ``DEGREE`` unchanged. The decay epoch is the number of completed epochs
 shifted right by ``DECAY.SHIFT``, and its low four bits are stamped on every

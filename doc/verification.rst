@@ -2228,6 +2228,15 @@ the exit. The test line is ``probe_mode_flip_epoch``. A run of
 ``sampled_short_epoch`` at ``--pace random:0.3 --seed 602`` diverged with the
 same message at seq 5026 and was not traced.
 
+The model now tries the unused epoch ends oldest first and gives the change
+to the first end that allows it. An earlier end leaves every end open to the
+next change that a later one would, so no sequence that section 5.1 allows is
+refused for the choice. With the timing of case 4 the ends open to two
+successive changes do not overlap. The run above now passes in 8.6 s on the
+full build, and its model trace (``--model-trace``) gives the entry to epoch
+end 4525 and the exit to epoch end 4526. The run of ``sampled_short_epoch``
+at ``--pace random:0.3 --seed 602`` passes in 0.9 s.
+
 **Case 4, mode change latency at one event per cycle.** The run below fails
 at seq 138 on all six builds.
 
@@ -2247,6 +2256,30 @@ from an epoch end to the change seen on ``obs_acc``, and section 7 allows the
 changes that 5.1 allows. Neither side is shown wrong. The datasheet needs to
 bound the latency, and the model's look-back of 4 epoch ends must then cover
 it. The test line is ``probe_mode_epoch_rate``.
+
+The latency was taken from the throttle unit and the epoch count of the
+intake, the only RTL read for this case, and from the top-level ports. The
+event that ends an epoch is counted in its acceptance cycle, the four rule
+stages decide 4 cycles later, and the mode register changes at the end of
+that cycle. The runs of case 3, of this case and of ``sampled_short_epoch``
+at ``--pace random:0.3 --seed 602`` were traced on the full build, with 150,
+51 and 31 mode changes. At every change ``obs_sampled_o`` moved 5 cycles after
+the acceptance of an epoch-ending event, every ``obs_acc`` record given up to
+that cycle was in the old mode and every later one in the new mode. A script
+written for this check and not kept in the repository counted each training
+in the epoch open in the cycle of its ``obs_upd`` record, and found the match
+rate rules of section 5.1 met at all 232 epoch ends. Counted a cycle earlier,
+9 of the 31 changes at seed 602 were left unexplained. Datasheet section 5.1
+now states both rules.
+
+The model now tries exactly the unused epoch ends whose event was accepted 6
+cycles or more before the record of the change and less than 6 cycles before
+the record ahead of it, and all of them are known when the record arrives.
+The harness passes no cycle with an ``obs_upd`` record, so the model still
+files a training by the events it has been told of, at most one epoch early,
+and judges an epoch on the trainings filed in it and in the epoch before.
+The training counts therefore remain a necessary condition. The run above now
+passes in 0.4 s, with the entry at seq 138 given to epoch end 134.
 
 The harness shows a fault of its own in cases 1 and 2. After the first
 failure, ``Tb::apb`` stops stepping the clock and leaves an access phase

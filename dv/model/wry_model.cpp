@@ -343,11 +343,24 @@ struct Model::Impl {
     uint64_t matches    = 0;
     unsigned min_degree = 0;
     uint64_t end_access = 0;           // accesses accepted when the epoch ended
+    uint64_t end_cycle  = 0;           // cycle that accepted the event ending it
   };
   std::map<uint64_t, EpochStats> epoch_stats;
   bool     acc_sampled = false;        // mode of the last access processed
   int64_t  used_end    = -1;           // epoch end of the last mode change
   int64_t  first_low   = 0;            // first epoch that may count as low
+  uint64_t acc_cycle   = Model::kNoCycle;  // cycle of the last obs_acc record
+  uint64_t epochs_lost = 0;                 // epochs dropped by the size limit
+
+  // An access whose obs_acc record comes kModeLatency cycles or more after
+  // the acceptance of an epoch-ending event is processed in the mode that
+  // the epoch end gave, and an access whose record comes earlier is not
+  // (interface 5.1). The mode register changes 5 cycles after that
+  // acceptance, and the record of an access decided from then on follows
+  // a cycle after the decision.
+  static constexpr uint64_t kModeLatency = 6;
+  static constexpr size_t   kEpochsKept  = 8;
+  static constexpr size_t   kEpochsMax   = 65536;
 
   struct ModeChange {
     bool        open       = false;
@@ -355,6 +368,8 @@ struct Model::Impl {
     uint16_t    seq        = 0;
     uint64_t    number     = 0;        // access number of the first access in the new mode
     uint64_t    deadline   = 0;        // accepted events by which an epoch end must come
+    uint64_t    cycle      = Model::kNoCycle;  // record of the first access in the new mode
+    uint64_t    before     = Model::kNoCycle;  // record of the access before it
     std::string why;
   };
   ModeChange change;
@@ -566,11 +581,13 @@ struct Model::Impl {
     // effect at once. The specification leaves both open.
     if (++epoch_events >= std::max(cfg.epoch_len, 1u)) {
       epoch_events = 0;
-      epoch_stats[completed_epochs].end_access = access_number;
+      EpochStats& ended = epoch_stats[completed_epochs];
+      ended.end_access = access_number;
+      ended.end_cycle = cycle;
       ++completed_epochs;
       EpochStats& next = epoch_stats[completed_epochs];
       next.min_degree = degree;
-      while (epoch_stats.size() > 8) epoch_stats.erase(epoch_stats.begin());
+      trim_epochs();
     }
 
     if (dropped && cls != kClassDropped) {
@@ -595,10 +612,12 @@ struct Model::Impl {
   // ===========================================================================
   // Mode changes seen on obs_acc, interface 5.1
   // ===========================================================================
-  // Counts of trainings are taken from records of epochs e - 1 and e, because
-  // a record may reach the model a few cycles away from the epoch end the
-  // design counted it in. The checks below are therefore necessary
-  // conditions of the rules, not the rules themselves.
+  // A training counts in the epoch open in the cycle of its obs_upd record.
+  // The model hears of events two cycles after acceptance and has no cycle
+  // for the record, so it files the training one epoch early at most, and
+  // epoch e is judged on the trainings filed in e - 1 and e. The checks
+  // below are therefore necessary conditions of the rules, not the rules
+  // themselves.
   void window(uint64_t end, uint64_t* trainings, uint64_t* matches) const {
     *trainings = 0;
     *matches = 0;
@@ -673,26 +692,68 @@ struct Model::Impl {
     return may_be_low(end, why) && may_be_low(end - 1, why);
   }
 
-  // Tries the epoch ends not yet used, newest first. With final set, an
+  // Keeps every epoch that a later mode change can still name, and the two
+  // before the oldest of them for the low rules
+  void trim_epochs() {
+    while (epoch_stats.size() > kEpochsKept) {
+      auto third = std::next(epoch_stats.begin(), 3);
+      bool named = acc_cycle != Model::kNoCycle &&
+                   third->second.end_cycle + kModeLatency > acc_cycle;
+      if (named && epoch_stats.size() <= kEpochsMax) break;
+      if (named) epochs_lost = epoch_stats.begin()->first + 1;
+      epoch_stats.erase(epoch_stats.begin());
+    }
+  }
+
+  // Tries the epoch ends not yet used, oldest first, and gives the change
+  // to the first that allows it. An earlier end never narrows what the next
+  // change may use, so no later change is refused for this choice. With
+  // record cycles the ends are those that kModeLatency allows, and all of
+  // them are known when the record arrives. Without cycles the last four
+  // ends are tried until two more events have come, and with final set an
   // open change that found none is reported.
   Verdict settle_change(bool final) {
     if (!change.open) return Verdict::pass();
-    for (uint64_t back = 1; back <= 4 && back <= completed_epochs; ++back) {
-      uint64_t end = completed_epochs - back;
-      if (int64_t(end) <= used_end) break;
-      std::string why;
-      bool legal = change_legal(change.to_sampled, end, change.number, &why);
-      if (back == 1) change.why = why;
-      if (legal) {
-        change.open = false;
-        used_end = int64_t(end);
-        if (!change.to_sampled) first_low = int64_t(end) + 2;
-        if (trace) std::fprintf(stderr, "model: mode change at seq %u follows epoch end %llu\n",
-                                change.seq, static_cast<unsigned long long>(end));
-        return Verdict::pass();
+    bool timed = change.cycle != Model::kNoCycle;
+    bool after = change.before != Model::kNoCycle;
+    uint64_t oldest = completed_epochs > 4 ? completed_epochs - 4 : 0;
+    bool tried = false;
+    for (const auto& [end, stats] : epoch_stats) {
+      if (end >= completed_epochs) break;
+      if (int64_t(end) <= used_end) continue;
+      if (timed) {
+        if (stats.end_cycle + kModeLatency > change.cycle) break;
+        if (after && stats.end_cycle + kModeLatency <= change.before) continue;
+      } else if (end < oldest) {
+        continue;
       }
+      tried = true;
+      std::string why;
+      if (!change_legal(change.to_sampled, end, change.number, &why)) {
+        change.why = why;
+        continue;
+      }
+      change.open = false;
+      used_end = int64_t(end);
+      if (!change.to_sampled) first_low = int64_t(end) + 2;
+      if (trace) std::fprintf(stderr, "model: mode change at seq %u follows epoch end %llu\n",
+                              change.seq, static_cast<unsigned long long>(end));
+      return Verdict::pass();
     }
-    if (!final && accepted <= change.deadline) return Verdict::pass();
+
+    // Ends dropped by the size limit could have given the change
+    if (timed && epochs_lost > 0 &&
+        (!after || epoch_stats.begin()->second.end_cycle + kModeLatency > change.before)) {
+      change.why = format("epoch ends before %llu were dropped by the model's limit of %zu epochs",
+                          static_cast<unsigned long long>(epochs_lost), kEpochsMax);
+    } else if (timed && !tried) {
+      uint64_t first = after && change.before >= kModeLatency ? change.before + 1 - kModeLatency : 0;
+      uint64_t last = change.cycle >= kModeLatency ? change.cycle - kModeLatency : 0;
+      change.why = format("no unused epoch end was accepted from cycle %llu to cycle %llu",
+                          static_cast<unsigned long long>(first),
+                          static_cast<unsigned long long>(last));
+    }
+    if (!timed && !final && accepted <= change.deadline) return Verdict::pass();
     change.open = false;
     return note(Verdict::fail(format("seq %u: obs_acc reports %s mode, which no epoch end allows: %s",
                                      change.seq, change.to_sampled ? "sampled" : "full",
@@ -725,11 +786,13 @@ struct Model::Impl {
     if (record.sampled != acc_sampled) {
       if (change.open) verdict = settle_change(true);
       acc_sampled = record.sampled;
-      change = ModeChange{true, record.sampled, record.seq, acc.number, accepted + 2, ""};
+      change = ModeChange{true, record.sampled, record.seq, acc.number, accepted + 2,
+                          record.cycle, acc_cycle, ""};
       Verdict settled = settle_change(false);
       if (verdict.ok) verdict = settled;
       if (record.sampled != sampled) set_sampled(record.sampled, kNoCycle);
     }
+    acc_cycle = record.cycle;
 
     Verdict cleared = take_clear(record);
     if (verdict.ok) verdict = cleared;
@@ -1122,6 +1185,9 @@ struct Model::Impl {
       EpochStats& open = epoch_stats[completed_epochs];
       ++open.trainings;
       if (t.result.match) ++open.matches;
+      if (trace) std::fprintf(stderr, "model: seq %u training filed in epoch %llu%s\n", record.seq,
+                              static_cast<unsigned long long>(completed_epochs),
+                              t.result.match ? " match" : "");
     }
 
     switch (t.result.outcome) {
@@ -2137,6 +2203,8 @@ struct Model::Impl {
     acc_sampled = false;
     used_end = -1;
     first_low = 0;
+    acc_cycle = kNoCycle;
+    epochs_lost = 0;
     change = ModeChange();
     invalidating = {};
     invalidate_next = {};

@@ -388,7 +388,8 @@ class Model {
   // model more than kFilterSettle cycles after the last CTRL, CMD or PART_CFG
   // write or bus error of the partition, when more than kInFlightMax
   // accesses wait for their obs_acc record, or when a mode change seen on
-  // obs_acc found no epoch end within the next two events.
+  // an obs_acc record without a cycle found no epoch end within the next
+  // two events. A record with a cycle is judged at once (on_acc).
   Verdict event(const Event& ev, bool dropped, bool sampled, int part_off = -1,
                 uint64_t cycle = 0);
 
@@ -400,12 +401,14 @@ class Model {
   // is not that access, the entry index differs, a shed flag is set on a
   // request the model did not issue, a training is queued while the predict
   // of the same access was shed, or the mode changes where the epoch
-  // rules of 5.1 do not allow it. A new key enters the filter when its
-  // training is queued, and a shed one never does. The filter is cleared
-  // at a record with the filter-clear flag. The flag is due on the first
-  // record from kClearAfterWalk cycles after an obs_walk_done_o pulse, or
-  // kClearAfterEnable cycles after an enabling PART_CFG write, and a flag
-  // on any other record fails.
+  // rules of 5.1 do not allow it. With record.cycle given, the epoch end
+  // must have been accepted 6 cycles or more before this record and less
+  // than 6 before the record ahead of it. A new key enters the filter when
+  // its training is queued, and a shed one never does. The filter is
+  // cleared at a record with the filter-clear flag. The flag is due on the
+  // first record from kClearAfterWalk cycles after an obs_walk_done_o
+  // pulse, or kClearAfterEnable cycles after an enabling PART_CFG write,
+  // and a flag on any other record fails.
   Verdict on_acc(const AccRecord& record);
 
   // obs_sampled_o changed in cycle, the first cycle it shows the new value.
