@@ -401,10 +401,14 @@ failures.
   read kinds, walker states, stage records) instead of taking them from the
   package. They are local to one unit and cross no port (review record,
   case 105).
-* Two runs of the control probes diverged and were not traced:
-  `method_rewrite` at `--seed 113` on the `no_probe` build (request queue
-  check at cycle 184,505), and `sampled_short_epoch` at `--pace random:0.3
-  --seed 602` (verification document, section 10.20).
+* A run of `method_rewrite` at `--seed 113` on the `no_probe` build failed
+  the request queue check at cycle 184,505 and was not traced (verification
+  document, section 10.20).
+* The model files a training in an epoch by the events it has seen when the
+  training's `obs_upd` record arrives, because the harness passes no cycle
+  with that record, so a training can be filed one epoch early. An epoch is
+  judged on the trainings of itself and the epoch before, so the match-rate
+  check of datasheet section 5.1 is necessary but not exact.
 * The ASAP7 macros have no light-sleep pin. In sampled mode the data arrays
   are only left disabled, which they already are when idle, so sampled mode
   saves array accesses but no leakage.
