@@ -599,40 +599,42 @@ final RTL.
 6.7 Top run of the final RTL
 ----------------------------
 
-The units were synthesized again on the final RTL, and the joined top was
-built and timed from their netlists with ``WRY_REUSE`` (section 1.3). The
-unit runs are those of ``make synth DESIGN=wry_top`` on revision 79c350f,
-except ``wry_pctab``, which was run alone (``make synth DESIGN=wry_pctab``) on
-revision b84715d. A join with ``wry_combine`` of the run of 0f57725 gave the
-same cells and slack. The RTL of every unit, and the widths of the package at full
-size, are the same in those revisions as in the final one, except the bank
-depth of the ``wry_mdc`` data arrays, which was rewritten for the layout size
-set afterwards. Its full-size elaboration of the whole top in Yosys has the
-same cell and flop counts before and after. The units are listed below with
-slack in picoseconds.
+The whole top was synthesized on revision c4076d2 in one run of
+``make synth DESIGN=wry_top NUM_CORES=4`` on a copy of that commit (section
+1.3), which took 4,412 s of wall time. Revision d65950c then changed the RTL
+of ``wry_pfq``, ``wry_mdmem``, ``wry_csr`` and the wiring of ``wry_top`` (a
+prefetch request held on the port at a sampled-mode entry, and bus errors
+passed as a mask of partitions). Those three units and the top were
+synthesized again on a copy of d65950c with the eight other unit runs of
+c4076d2 reused (``WRY_REUSE``), whose RTL is the same in both revisions.
+The units are listed below with slack in picoseconds, and the wall time is
+that of each unit in its run.
 
-===============  ========  ==========  ========  ========  =======  =======  =========
-Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
-===============  ========  ==========  ========  ========  =======  =======  =========
-``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    5,854 s
-``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7    7,604 s
-``wry_mdc``        88,563      37,646     184.5     984.5     -6.9    -47.6    4,048 s
-``wry_pctab``      51,414      11,485     675.4    1027.8    -50.0    -50.0    1,619 s
-``wry_pfq``        81,120       9,537     355.1     943.0    -18.9    -12.0    3,863 s
-``wry_rowupd``     44,110       5,959     954.4    1580.5     27.0     -1.0      772 s
-``wry_csr``        12,557       1,753     689.3     954.5      1.1    -10.8      224 s
-``wry_keyflt``     13,041       3,783     361.2     798.3    -18.9    -16.3      252 s
-``wry_mdmem``      10,760       1,998     733.8    1030.9    -50.0    -50.0      134 s
-``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2      109 s
-``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2       77 s
-``wry_top``       549,388     108,126      81.0     954.5    -50.0    -51.7      598 s
-===============  ========  ==========  ========  ========  =======  =======  =========
+===============  ========  ==========  ========  ========  =======  =======  =========  ========
+Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time  Revision
+===============  ========  ==========  ========  ========  =======  =======  =========  ========
+``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    2,750 s  c4076d2
+``wry_combine``   122,315      20,601     101.0     724.3     -1.7    -51.7    3,828 s  c4076d2
+``wry_mdc``        88,563      37,646     184.5     984.5     -6.9    -47.6    1,223 s  c4076d2
+``wry_pctab``      51,414      11,485     675.4    1027.8    -50.0    -50.0      248 s  c4076d2
+``wry_pfq``        81,829       9,633     329.0     944.6    -18.9    -12.0      714 s  d65950c
+``wry_rowupd``     44,110       5,959     954.4    1580.5     27.0     -1.0      350 s  c4076d2
+``wry_csr``        12,288       1,725     665.1     949.5    -11.1    -11.9       45 s  d65950c
+``wry_keyflt``     13,041       3,783     361.2     798.3    -18.9    -16.3      146 s  c4076d2
+``wry_mdmem``      10,777       1,999     891.5    1049.6    -50.0    -50.0       37 s  d65950c
+``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2       73 s  c4076d2
+``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2       60 s  c4076d2
+``wry_top``       549,845     108,194      81.0     949.5    -50.0    -51.7    1,331 s  d65950c
+===============  ========  ==========  ========  ========  =======  =======  =========  ========
 
 The joined top has no failing setup path at either corner. Its worst
 slow-corner path runs from ``ev_i`` through ``wry_evin`` and ``wry_pctab``
 into a write-mask pin of a filter macro, with 81.0 ps, and its worst path
-between registers has 348.7 ps. The wall time of the top row is the joining
-and timing alone.
+between registers has 348.7 ps. The wall time of the top row covers the
+three unit runs, the joining and the timing. The whole-top run of c4076d2
+gave the same figures for the eight reused units and 549,388 cells, 81.0 ps
+and 954.5 ps for the top, the same as the earlier join of units from
+revisions 79c350f and b84715d, whose unit RTL is that of c4076d2.
 
 The first run of ``wry_pctab`` on the final RTL failed setup by 349.7 ps at
 the slow corner. A single unsized inverter drove 46 loads, most of them

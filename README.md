@@ -225,32 +225,34 @@ lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
 their reasons in `dv/coverage/plan_points.txt`. `make formal` passed all its
 proof tasks and `make mutants` all 30 rows, two of them waived.
 
-The whole top of the final RTL was synthesized for ASAP7 at 2.5 ns and timed
-as one joined netlist (`make synth DESIGN=wry_top`, before placement, on a
-machine at a load average of 15 to 25). No setup path fails at either corner:
-the worst slow-corner slack of the top is 81.0 ps, on the path from `ev_i`
-through `wry_evin` and `wry_pctab` into a write mask of the filter macros,
-and 348.7 ps between registers. Ten unit netlists come from the top run of
-revision 79c350f and `wry_pctab` from a run of b84715d, and the RTL of each
-unit is the same in its revision as in the final one at full size. The
-joined netlist was built and timed with `WRY_REUSE` (`doc/synthesis.rst`
-section 6.7). Hold before layout
-is left to the layout flow (section 3 of that document).
+The whole top was synthesized for ASAP7 at 2.5 ns in one run of
+`make synth DESIGN=wry_top` on revision c4076d2 (before placement, 4,412 s
+of wall time). The prefetch queue, the memory port, the register block and
+the top wiring changed after it, so those three units and the top were run
+again on revision d65950c, joined with the eight other unit netlists of the
+c4076d2 run (`WRY_REUSE`, the same RTL in both revisions) and timed as one
+netlist (`doc/synthesis.rst` section 6.7). No setup path fails at either
+corner: the worst slow-corner slack of the top is 81.0 ps, on the path from
+`ev_i` through `wry_evin` and `wry_pctab` into a write mask of the filter
+macros, and 348.7 ps between registers. Hold before layout is left to the
+layout flow (section 3 of that document). Wall times are those of each unit
+in its run, with four units synthesized at a time in the run of c4076d2 and
+three in that of d65950c.
 
-| Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) | Wall time |
-|---|---|---|---|---|---|---|
-| wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 5,854 s |
-| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 7,604 s |
-| wry_mdc | 88,563 | 37,646 | 184.5 | 984.5 | -6.9 / -47.6 | 4,048 s |
-| wry_pctab | 51,414 | 11,485 | 675.4 | 1027.8 | -50.0 / -50.0 | 1,619 s |
-| wry_pfq | 81,120 | 9,537 | 355.1 | 943.0 | -18.9 / -12.0 | 3,863 s |
-| wry_rowupd | 44,110 | 5,959 | 954.4 | 1580.5 | 27.0 / -1.0 | 772 s |
-| wry_csr | 12,557 | 1,753 | 689.3 | 954.5 | 1.1 / -10.8 | 224 s |
-| wry_keyflt | 13,041 | 3,783 | 361.2 | 798.3 | -18.9 / -16.3 | 252 s |
-| wry_mdmem | 10,760 | 1,998 | 733.8 | 1030.9 | -50.0 / -50.0 | 134 s |
-| wry_evin | 7,057 | 1,018 | 1008.5 | 1109.6 | 1.7 / -19.2 | 109 s |
-| wry_thr | 4,535 | 636 | 1001.0 | 1436.7 | 1.2 / -19.2 | 77 s |
-| wry_top (joined) | 549,388 | 108,126 | 81.0 | 954.5 | -50.0 / -51.7 | 598 s to join and time |
+| Unit | Cells | Area (um2) | Worst setup WC (ps) | Worst setup BC (ps) | Hold WC / BC before layout (ps) | Wall time | Revision |
+|---|---|---|---|---|---|---|---|
+| wry_rank | 113,822 | 13,692 | 720.7 | 1197.2 | -9.5 / -5.5 | 2,750 s | c4076d2 |
+| wry_combine | 122,315 | 20,601 | 101.0 | 724.3 | -1.7 / -51.7 | 3,828 s | c4076d2 |
+| wry_mdc | 88,563 | 37,646 | 184.5 | 984.5 | -6.9 / -47.6 | 1,223 s | c4076d2 |
+| wry_pctab | 51,414 | 11,485 | 675.4 | 1027.8 | -50.0 / -50.0 | 248 s | c4076d2 |
+| wry_pfq | 81,829 | 9,633 | 329.0 | 944.6 | -18.9 / -12.0 | 714 s | d65950c |
+| wry_rowupd | 44,110 | 5,959 | 954.4 | 1580.5 | 27.0 / -1.0 | 350 s | c4076d2 |
+| wry_csr | 12,288 | 1,725 | 665.1 | 949.5 | -11.1 / -11.9 | 45 s | d65950c |
+| wry_keyflt | 13,041 | 3,783 | 361.2 | 798.3 | -18.9 / -16.3 | 146 s | c4076d2 |
+| wry_mdmem | 10,777 | 1,999 | 891.5 | 1049.6 | -50.0 / -50.0 | 37 s | d65950c |
+| wry_evin | 7,057 | 1,018 | 1008.5 | 1109.6 | 1.7 / -19.2 | 73 s | c4076d2 |
+| wry_thr | 4,535 | 636 | 1001.0 | 1436.7 | 1.2 / -19.2 | 60 s | c4076d2 |
+| wry_top (joined) | 549,845 | 108,194 | 81.0 | 949.5 | -50.0 / -51.7 | 1,331 s | d65950c |
 
 The PC table failed setup on its first run of the final RTL (-349.7 ps, then
 -54.4 ps after the stream-end check was cut to the entry in stage B), on a
@@ -419,10 +421,11 @@ failures.
   lost at a full input buffer, and an access dropped at a full skid buffer,
   which the PC table no longer lets happen. The unit tests of `wry_rank`,
   `wry_pfq` and `wry_evin` drive them.
-* The units of the joined top of the final RTL come from two revisions,
-  79c350f and b84715d, whose unit RTL is the same as the final one at full
-  size, rather than from one run of one revision. The slack figures are
-  before placement, with ideal clocks and no wires.
+* The joined top of the final RTL takes eight unit netlists from the
+  whole-top run of revision c4076d2 and three from a run of d65950c, so it
+  is not one run of one revision, although the RTL of every unit is that of
+  the final revision. The slack figures are before placement, with ideal
+  clocks and no wires.
 * `make pnr` finished five layouts, all passing: `wry_thr`, `wry_evin`,
   `wry_csr`, `wry_mdmem` and `wry_keyflt`, with every net routed, no router
   violation and worst BC hold of 5.6, 4.4, 1.1, 5.8 and 4.4 ps
