@@ -2178,6 +2178,17 @@ to 8 gave a trigger batch of two lines against one in the model, and again at
 fails on all six builds. The
 test line is ``probe_method_merge_h``.
 
+The model now follows sections 4.7 and 6.4 for merges and batches. A merge
+or batch of an access accepted after a ``METHOD`` or ``CTRL`` write takes the
+new ``HIST``, ``BATCH`` and ``ORDER_CTX``. A merge or batch of an access in
+flight at the write may take the values at acceptance or those left by any
+later write that the model has seen before the record. The model keeps one stream per PC
+entry for every outcome still legal, and each merge or trigger batch record
+keeps only the streams that give its lines. A PC entry with more than 64
+such streams fails the run. With this change ``probe_method_merge_h`` passes
+on the full build. The merge of seq 9475 left three streams, and the empty
+merge batch matched at least one of them.
+
 **Case 2, an access accepted at the edge of a METHOD write.** The run below
 fails in 0.6 s.
 
@@ -2202,6 +2213,50 @@ seed 104 on the four builds it was run on (full, ``no_mdpf``, ``no_thin`` and
 both method cases by writing ``METHOD`` only while no access is in flight and
 no predict is outstanding, but the model must still follow section 4.7 for
 merges.
+
+The model now judges an access in flight at a ``METHOD`` or ``CTRL`` write
+with the value at acceptance and with every value written since. It drops
+the values that the shed flags of the ``obs_acc`` record rule out and
+processes the access with the newest one left. The merge of its predict and
+its batches may take any value from the oldest one left on, as in case 1.
+At seq 11490 only H 8 is left. Note that the record cannot tell
+every pair of values apart, because a training that is not shed shows only
+on ``obs_upd``. An access that the design processed with an older value can
+then still diverge later. The harness gives a write to the model two cycles
+after its edge, so a write at the edge before a record is not among the
+values tried for that record. With this change ``probe_method_same_edge``
+passes on the full build. In the run of ``method_rewrite`` at ``--seed 104``
+the record of seq 10706 allows both H 2 and H 8. With H 8 the run passes.
+Built with H 2 preferred for such a record, the model gave no divergence,
+but the request queue check failed at cycle 183744 as before, because the
+model queued a training that H 8 does not issue.
+
+The runs below were made on the full build after the change. The list
+tests were run with the ``run_tests.py`` command given later in this section
+and ``--only`` naming them. The other list tests are ``params_k4_l4``,
+``batch_one_listwalk``, ``batch_one_tree``, ``alias_burst_k4``,
+``degree_at_epoch_end``, ``perf_throttle``, ``throttle_mid_epoch``,
+``sampled_fill``, ``smoke_listwalk`` and ``listwalk_ctx``. The
+``method_rewrite`` seeds were run with the harness called directly, as above.
+The model self-test (``make unit-model``) passed 500 of 500 checks.
+
+==============================  =================================  ======
+Run                             Options                            Result
+==============================  =================================  ======
+``probe_method_merge_h``        as listed                          PASS
+``probe_method_same_edge``      as listed                          PASS
+``method_rewrite``              as listed                          PASS
+other list tests                as listed                          PASS
+``method_rewrite`` seed 303     ``--credits 1 --pf-ready 0.3``     PASS
+``method_rewrite`` seed 303     slow prefetch ports                FAIL
+``method_rewrite`` seed 701     ``--credits 1 --pf-ready 0.3``     PASS
+``method_rewrite`` seed 104     none                               PASS
+==============================  =================================  ======
+
+With the slow prefetch port options, seed 303 showed no divergence from the
+model, but the test failed its own check ``no batch compared with the model
+after HIST 3 was written``, because no batch record appeared in the 2,000
+events after the last rewrite. The cause was not traced.
 
 **Case 3, two mode changes on consecutive epoch ends.** The run below fails
 on the full, ``no_mdpf``, ``no_thin`` and ``no_vote`` builds and passes on

@@ -99,6 +99,17 @@ struct Model::Impl {
   // ---------------------------------------------------------------------------
   // PC table
   // ---------------------------------------------------------------------------
+  // Fields of a merge or a batch that a METHOD or CTRL write can change
+  struct Params {
+    unsigned hist;
+    unsigned batch;
+    bool     order_ctx;
+
+    bool operator==(const Params& other) const {
+      return hist == other.hist && batch == other.batch && order_ctx == other.order_ctx;
+    }
+  };
+
   struct AccessRec {
     uint64_t line;
     uint16_t seq;
@@ -106,6 +117,8 @@ struct Model::Impl {
     bool     new_key;
     bool     sampled;
     unsigned batch;
+    Params   legal;                    // earliest METHOD and CTRL its batch may take
+    uint64_t serial;
   };
 
   // METHOD, FILTER and PART_CFG.SIZE as the access was accepted
@@ -118,6 +131,18 @@ struct Model::Impl {
     unsigned rotate;
     unsigned part_size;
     bool     order_ctx;
+    uint64_t serial;                   // METHOD and CTRL writes applied so far
+  };
+
+  // METHOD and CTRL fields after one write of either register
+  struct MethodWrite {
+    uint64_t serial;
+    unsigned hist;
+    unsigned sparsity;
+    unsigned batch;
+    unsigned prune_limit;
+    unsigned thin_frac;
+    bool     order_ctx;
   };
 
   struct PendingAccess {
@@ -129,11 +154,22 @@ struct Model::Impl {
   };
 
   struct MergeBatch {
-    int64_t                count;
-    uint16_t               seq;
-    std::vector<Candidate> pool;
+    int64_t  count;
+    uint16_t seq;
+  };
+
+  // Uncut stream of a merge and the parameters its merge batch takes
+  struct Pool {
+    std::vector<Candidate> stream;
     unsigned               batch;
     bool                   order_ctx;
+  };
+
+  // One stream the design may hold, with the pools of its merge batches
+  // not yet seen, in the order of merge_batches
+  struct Branch {
+    std::vector<Candidate> stream;
+    std::deque<Pool>       pools;
   };
 
   struct Trigger {
@@ -141,6 +177,8 @@ struct Model::Impl {
     uint16_t seq;
     unsigned batch;
     bool     order_ctx;
+    Params   legal;
+    uint64_t serial;
   };
 
   struct Alloc {
@@ -160,8 +198,11 @@ struct Model::Impl {
     int64_t last_batch = -1;
     std::map<int64_t, bool> order_ctx_at;      // order in force per access, sparse
 
-    // Stream, advanced only by merge and batch records
-    std::vector<Candidate>  stream;
+    // Streams, advanced only by merge and batch records. Every branch is a
+    // stream that the METHOD and CTRL values legal so far can give, and
+    // batch records remove the branches they contradict. Branch 0 gives the
+    // expected lines of a failure.
+    std::vector<Branch>     branches{Branch()};
     int64_t                 last_merge = 0;
     int64_t                 last_pool = 0;
     std::deque<MergeBatch>  merge_batches;
@@ -211,9 +252,8 @@ struct Model::Impl {
     uint32_t row_index;
     uint32_t key_tag;
     Row      row;
-    unsigned hist;
-    unsigned batch;
-    bool     order_ctx;
+    Params   legal;
+    uint64_t serial;
   };
 
   // ---------------------------------------------------------------------------
@@ -334,6 +374,12 @@ struct Model::Impl {
   std::deque<PendingAccess> pending_access;
   std::deque<AccRecord> early_acc;
   uint64_t access_number = 0;
+
+  // METHOD and CTRL writes, for events in flight at a write (datasheet 6.4)
+  static constexpr size_t kMethodLog = 256;
+  static constexpr size_t kBranchMax = 64;
+  std::deque<MethodWrite> method_log;
+  uint64_t method_serial = 0;
 
   // Throttle view of interface 5.1, by epoch number
   struct EpochStats {
@@ -550,7 +596,8 @@ struct Model::Impl {
 
     if (cls == kClassAccess) {
       Method method{cfg.hist,      cfg.sparsity, cfg.batch,           cfg.prune_limit,
-                    cfg.thin_frac, cfg.rotate,   cfg.part_size[part], cfg.order_ctx};
+                    cfg.thin_frac, cfg.rotate,   cfg.part_size[part], cfg.order_ctx,
+                    method_serial};
       pending_access.push_back(PendingAccess{ev, seq, epoch, access_number++, method});
       if (pending_access.size() > kInFlightMax) {
         PendingAccess lost = pending_access.front();
@@ -700,6 +747,81 @@ struct Model::Impl {
   }
 
   // ===========================================================================
+  // METHOD and CTRL writes in flight, datasheet 4.7 and 6.4
+  // ===========================================================================
+  void log_method() {
+    method_log.push_back(MethodWrite{++method_serial, cfg.hist, cfg.sparsity, cfg.batch,
+                                     cfg.prune_limit, cfg.thin_frac, cfg.order_ctx});
+    while (method_log.size() > kMethodLog) method_log.pop_front();
+  }
+
+  // base and every distinct value written after serial, oldest first
+  std::vector<Params> params_since(const Params& base, uint64_t serial) const {
+    std::vector<Params> out{base};
+    for (const MethodWrite& w : method_log) {
+      if (w.serial <= serial) continue;
+      Params p{w.hist, w.batch, w.order_ctx};
+      if (std::find(out.begin(), out.end(), p) == out.end()) out.push_back(p);
+    }
+    return out;
+  }
+
+  // Requests of an access under one METHOD value, and whether its record
+  // allows them
+  bool record_allows(const Alloc& a, int64_t index, bool filter_hit, bool sampled_now,
+                     uint64_t line, const Method& m, const AccRecord& record) const {
+    bool key = filter_hit ||
+               (a.sparsity + 1 >= m.sparsity && (!sampled_now || in_sample_class(line)));
+    bool predicts = key && !sampled_now;
+    const AccessRec* k = index >= int64_t(m.hist) ? a.find(index - m.hist) : nullptr;
+    bool trains = k && k->key && (!sampled_now || k->new_key || in_sample_class(k->line));
+    bool stamp_shed_legal = (stamp_due || sampled_now || sampled) && stamp_periods >= 3;
+    if (record.shed_predict && !predicts) return false;
+    if (record.shed_train && !trains) return false;
+    return !(trains && !record.shed_train && predicts && record.shed_predict && !stamp_shed_legal);
+  }
+
+  // An access in flight at a METHOD or CTRL write may be processed with the
+  // value at acceptance or with any value written since. Values its record
+  // rules out are dropped and the newest one left is taken. The record
+  // cannot tell every pair apart (a training that is not shed, for one), so
+  // an access that the design processed with an older value can still
+  // diverge later. legal receives the oldest value left, from which the
+  // access's merges and batches may choose.
+  Method choose_method(const PendingAccess& acc, const AccRecord& record, const Alloc& a,
+                       int64_t index, bool filter_hit, uint64_t line, Params* legal,
+                       uint64_t* legal_serial) {
+    std::vector<Method> options{acc.method};
+    for (const MethodWrite& w : method_log) {
+      if (w.serial <= acc.method.serial) continue;
+      Method m = acc.method;
+      m.hist = w.hist;
+      m.sparsity = w.sparsity;
+      m.batch = w.batch;
+      m.prune_limit = w.prune_limit;
+      m.thin_frac = w.thin_frac;
+      m.order_ctx = w.order_ctx;
+      m.serial = w.serial;
+      options.push_back(m);
+    }
+
+    std::vector<Method> allowed;
+    for (const Method& m : options) {
+      if (record_allows(a, index, filter_hit, record.sampled, line, m, record)) allowed.push_back(m);
+    }
+    Method chosen = allowed.empty() ? acc.method : allowed.back();
+    const Method& oldest = allowed.empty() ? acc.method : allowed.front();
+    *legal = Params{oldest.hist, oldest.batch, oldest.order_ctx};
+    *legal_serial = oldest.serial;
+    if (trace && options.size() > 1) {
+      std::fprintf(stderr, "model: seq %u in flight at a METHOD or CTRL write, %zu of %zu values "
+                   "allowed, H %u k %u taken\n", acc.seq, allowed.size(), options.size(),
+                   chosen.hist, chosen.batch);
+    }
+    return chosen;
+  }
+
+  // ===========================================================================
   // PC table
   // ===========================================================================
   // The PC table can decide an access before event() reports it, so a
@@ -846,7 +968,6 @@ struct Model::Impl {
 
   Verdict access(const PendingAccess& acc, const AccRecord& record) {
     const Event& ev = acc.ev;
-    const Method& m = acc.method;
     uint16_t seq = acc.seq;
     bool sampled_now = record.sampled;
     std::shared_ptr<Alloc> alloc = lookup(ev);
@@ -855,6 +976,11 @@ struct Model::Impl {
     uint64_t line = ev.line & kLineMask;
     uint8_t part = ev.part & 3u;
     ++pmu[kPmuEvTrained];
+
+    bool filter_hit = filter.query(line, part, ev.ns);
+    Params legal;
+    uint64_t legal_serial = 0;
+    const Method m = choose_method(acc, record, a, index, filter_hit, line, &legal, &legal_serial);
 
     Verdict verdict = Verdict::pass();
     if (record.idx != a.idx()) {
@@ -866,7 +992,7 @@ struct Model::Impl {
     // SPARSITY takes effect at once; the specification says "reaches". A
     // new key is not inserted here but when its training is queued.
     bool key = false, new_key = false;
-    if (filter.query(line, part, ev.ns)) {
+    if (filter_hit) {
       key = true;
       a.sparsity = 0;
     } else if (++a.sparsity >= m.sparsity) {
@@ -885,9 +1011,11 @@ struct Model::Impl {
                    record.shed_predict ? " shed-predict" : "", record.shed_train ? " shed-train" : "");
     }
 
-    // History. BATCH, HIST and ORDER_CTX are taken from the access that
-    // triggers, predicts or trains, since METHOD applies per accepted event.
-    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, m.batch});
+    // History. The access's own BATCH and HIST set its trigger and its
+    // training. Its batches and the merge of its predict may also take any
+    // value legal from legal on (datasheet 4.7 and 6.4).
+    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, m.batch, legal,
+                                 legal_serial});
     if (a.order_ctx_at.empty() || a.order_ctx_at.rbegin()->second != m.order_ctx) {
       a.order_ctx_at[index] = m.order_ctx;
     }
@@ -923,9 +1051,8 @@ struct Model::Impl {
       p.row_index = ri;
       p.key_tag = key_tag(line, ev.ns);
       p.row = decay_row(row_state(part, ri).latest(), acc.epoch, build.decay);
-      p.hist = m.hist;
-      p.batch = m.batch;
-      p.order_ctx = m.order_ctx;
+      p.legal = legal;
+      p.serial = legal_serial;
       ++pmu[kPmuPredicts];
 
       // A full-mode access reported after sampled mode began has its row
@@ -1050,6 +1177,8 @@ struct Model::Impl {
         out->batch = rec.batch;
         auto it = a.order_ctx_at.upper_bound(index);
         out->order_ctx = it == a.order_ctx_at.begin() ? cfg.order_ctx : std::prev(it)->second;
+        out->legal = rec.legal;
+        out->serial = rec.serial;
         return true;
       }
     }
@@ -1248,17 +1377,60 @@ struct Model::Impl {
           static_cast<long long>(std::max(a.last_merge, a.last_pool)))));
     }
 
-    // Merge, keep the uncut stream for the merge batch, then cut
-    merge_row(a.stream, p.row, count, record.age, p.hist, build.vote);
-    a.merge_batches.push_back(MergeBatch{count, p.seq, a.stream, p.batch, p.order_ctx});
-    cut_stream(a.stream, count, p.order_ctx);
+    // Merge every branch under every value legal for the predict, keep the
+    // uncut stream for the merge batch, then cut
+    std::vector<Params> options = params_since(p.legal, p.serial);
+    std::vector<Branch> merged;
+    for (const Branch& branch : a.branches) {
+      for (const Params& option : options) {
+        Branch next = branch;
+        merge_row(next.stream, p.row, count, record.age, option.hist, build.vote);
+        next.pools.push_back(Pool{next.stream, option.batch, option.order_ctx});
+        cut_stream(next.stream, count, option.order_ctx);
+        add_branch(merged, std::move(next));
+      }
+    }
+    Verdict verdict = Verdict::pass();
+    if (merged.size() > kBranchMax) {
+      merged.resize(kBranchMax);
+      verdict = note(Verdict::fail(format(
+          "seq %u: more than %zu streams of entry %u are legal after METHOD and CTRL writes, the "
+          "model cannot follow them all",
+          record.seq, kBranchMax, a.idx())));
+    }
+    a.branches = std::move(merged);
+    a.merge_batches.push_back(MergeBatch{count, p.seq});
     a.last_merge = count;
     a.merged_rows.push_back({merged_index, p.row});
     while (a.merged_rows.size() > 2 * RING_KEEP) a.merged_rows.pop_front();
     ++a.outstanding;
-    if (trace) std::fprintf(stderr, "model: seq %u merged into entry %u at count %lld\n",
-                            record.seq, a.idx(), static_cast<long long>(count));
-    return Verdict::pass();
+    if (trace) std::fprintf(stderr, "model: seq %u merged into entry %u at count %lld, %zu streams\n",
+                            record.seq, a.idx(), static_cast<long long>(count), a.branches.size());
+    return verdict;
+  }
+
+  static bool same_stream(const std::vector<Candidate>& x, const std::vector<Candidate>& y) {
+    return std::equal(x.begin(), x.end(), y.begin(), y.end(),
+                      [](const Candidate& c, const Candidate& d) {
+                        return c.line == d.line && c.due == d.due && c.conf == d.conf &&
+                               c.ctx == d.ctx;
+                      });
+  }
+
+  static void add_branch(std::vector<Branch>& branches, Branch&& branch) {
+    for (const Branch& held : branches) {
+      if (!same_stream(held.stream, branch.stream) || held.pools.size() != branch.pools.size()) {
+        continue;
+      }
+      bool same = true;
+      for (size_t i = 0; i < held.pools.size() && same; ++i) {
+        same = same_stream(held.pools[i].stream, branch.pools[i].stream) &&
+               held.pools[i].batch == branch.pools[i].batch &&
+               held.pools[i].order_ctx == branch.pools[i].order_ctx;
+      }
+      if (same) return;
+    }
+    branches.push_back(std::move(branch));
   }
 
   // ===========================================================================
@@ -1289,7 +1461,24 @@ struct Model::Impl {
       owner->merge_batches.pop_front();
       --owner->outstanding;
       count = mb.count;
-      lines = select_batch(mb.pool, count, mb.batch, degree_of_batch(record.cycle), mb.order_ctx);
+
+      // Keep the branches whose pool gives the lines seen
+      unsigned degree_used = degree_of_batch(record.cycle);
+      std::vector<Branch> kept;
+      for (Branch& branch : owner->branches) {
+        Pool pool = std::move(branch.pools.front());
+        branch.pools.pop_front();
+        std::vector<uint64_t> found =
+            select_batch(pool.stream, count, pool.batch, degree_used, pool.order_ctx);
+        if (&branch == &owner->branches.front()) lines = found;
+        if (found == record.lines) kept.push_back(std::move(branch));
+      }
+      if (!kept.empty()) {
+        lines = record.lines;
+        owner->branches = std::move(kept);
+      } else {
+        owner->branches.resize(1);
+      }
       if ((count & 0xFF) != record.acc) {
         note(Verdict::fail(format("seq %u: merge batch pooled at count %u, expected %lld mod 256",
                                   record.seq, record.acc, static_cast<long long>(count & 0xFF))));
@@ -1372,9 +1561,32 @@ struct Model::Impl {
         continue;
       }
 
-      // Pool from the stream as every merge reported so far left it
-      *lines = select_batch(a.stream, pooled, trigger.batch, degree_of_batch(record.cycle),
-                            trigger.order_ctx);
+      // Pool from each stream as every merge reported so far left it, with
+      // the batch size and ordering of the trigger first, then the other
+      // values legal for the triggering access
+      std::vector<Params> options = params_since(trigger.legal, trigger.serial);
+      auto own = std::find_if(options.begin(), options.end(), [&](const Params& option) {
+        return option.batch == trigger.batch && option.order_ctx == trigger.order_ctx;
+      });
+      if (own != options.end()) std::rotate(options.begin(), own, own + 1);
+      unsigned degree_used = degree_of_batch(record.cycle);
+      std::vector<Branch> kept;
+      for (size_t b = 0; b < a.branches.size(); ++b) {
+        bool match = false;
+        for (const Params& option : options) {
+          std::vector<uint64_t> found = select_batch(a.branches[b].stream, pooled, option.batch,
+                                                     degree_used, option.order_ctx);
+          if (b == 0 && &option == &options.front()) *lines = found;
+          match = match || found == record.lines;
+        }
+        if (match) kept.push_back(std::move(a.branches[b]));
+      }
+      if (!kept.empty()) {
+        *lines = record.lines;
+        a.branches = std::move(kept);
+      } else {
+        a.branches.resize(1);
+      }
       a.last_pool = pooled;
       *owner = *it;
       *count = pooled;
@@ -1703,7 +1915,7 @@ struct Model::Impl {
         Trigger ignored;
         while (next_trigger(a, a.count, &ignored)) {
         }
-        a.stream.clear();
+        a.branches.assign(1, Branch());
         a.last_merge = a.count;
         a.last_pool = a.count;
       }
@@ -1736,6 +1948,7 @@ struct Model::Impl {
         cfg.mdpf_en      = (value >> 3) & 1u;
         cfg.probe_en     = (value >> 4) & 1u;
         cfg.throttle_en  = (value >> 5) & 1u;
+        log_method();
         return true;
       case 0x008:
         cfg.hist        = clamp(value & 0xFu, 1, 8);
@@ -1745,6 +1958,7 @@ struct Model::Impl {
         cfg.thin_frac   = (value >> 16) & 0x7u;
         cfg.prune_limit = clamp((value >> 20) & 0xFu, 1, 11);
         use_degree(cfg.degree);
+        log_method();
         return true;
       case 0x00C:
         cfg.rotate = value & 0xFFFFu;
@@ -2132,6 +2346,7 @@ struct Model::Impl {
     pending_access.clear();
     early_acc.clear();
     access_number = 0;
+    method_log.clear();
     epoch_stats.clear();
     epoch_stats[0].min_degree = degree;
     acc_sampled = false;
