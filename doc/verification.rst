@@ -2258,6 +2258,12 @@ model, but the test failed its own check ``no batch compared with the model
 after HIST 3 was written``, because no batch record appeared in the 2,000
 events after the last rewrite. The cause was not traced.
 
+On each of the five other builds, ``probe_method_merge_h``,
+``probe_method_same_edge`` and ``method_rewrite`` passed with the same
+``run_tests.py`` command, and ``method_rewrite`` at ``--seed 104`` passed
+with the harness called directly. The other runs of the table were not made
+on those builds.
+
 **Case 3, two mode changes on consecutive epoch ends.** The run below fails
 on the full, ``no_mdpf``, ``no_thin`` and ``no_vote`` builds and passes on
 ``no_decay`` and ``no_probe``.
