@@ -2406,8 +2406,8 @@ Test                          Condition                                      Tim
                               valid in 15 %
 ============================  =============================================  ======
 
-The four failing probes are listed in ``dv/tests/known_failures.txt``, and
-the same command reported each as XFAIL. On the full build they fail in 0.0
-to 5.1 s. Their lines name the builds on which they fail, and the same
-command with each of the five other builds reported XFAIL on every probe
-that its line names for that build.
+The four probes of cases 1 to 4 first failed, and the same command reported
+each as XFAIL on every build its line names. Once the model was changed as
+described under each case, all four passed on the full build and are no
+longer listed in ``dv/tests/known_failures.txt``. Their lines still name the
+builds on which they first failed, and they run there in ``make test``.
