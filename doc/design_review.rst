@@ -1059,3 +1059,11 @@ For section 12 the interface datasheet, the requirements and this record were
 read, and the reference model was read after the cases were written. No test, model or
 synthesis run was made. This record was parsed with docutils, which reported
 no error.
+
+For section 13 the RTL was read for cases 99 to 101, 104 and 105, and each of
+cases 99 and 101 was first reproduced in a unit bench. ``make unit-pfq``,
+``make unit-mdmem`` and ``make unit-csr`` passed on the fixed RTL, and their
+new cases failed on a copy with the old lines. The top-level tests named for
+cases 99 to 103 were run on the full build alone, from their lines in the
+test list, and ``batch_one_rate`` is the only one that fails. Cases 102 and
+103 came from the probes of the verification document, section 10.19.
