@@ -1210,21 +1210,22 @@ cycle 155 with a model divergence on the ``obs_acc`` record.
 
 The following were not run or not finished:
 
-* A top run on the current RTL. The top was synthesized on revision 4730ad9,
-  and ``wry_pctab``, ``wry_keyflt``, ``wry_mdc``, ``wry_pfq``, ``wry_thr`` and
-  ``wry_combine`` changed after it. Of these, only the PC table and the
-  filter were synthesized again, together (section 6.5).
-* The RTL fix of the 1.7 ps setup failure of section 6.1.
-* The timing of the crossings of section 6.2 that are marked as not timed
-  on the current RTL.
-* Every layout of section 8 except ``wry_thr``. The layout of ``wry_evin``
-  was stopped in detailed routing, and the other units were not started.
+* The layouts of ``wry_combine``, ``wry_rank``, ``wry_pctab``, ``wry_pfq``,
+  ``wry_rowupd`` and ``wry_mdc`` at the layout size set (section 8.2). The
+  first two reached detailed routing in an earlier run, and the others were
+  not started.
 * The hold of the ``wry_combine`` flops that drive the write data of its
-  stream macros, short by 51.7 ps at the fast corner before layout, was not
-  checked after hold repair, because ``wry_combine`` was not laid out.
-* The timing of the joined top netlist of 0f57725 (section 6.6). Its reset
-  check of section 9.1 passed, with all 22 control outputs known, and run 5
-  of section 9.2 passed on the whole top.
+  stream macros after detailed routing. It was checked after the hold
+  repairs of clock tree synthesis and global routing only (section 8.2).
+* A top run of one revision whose RTL is the final one. The joined top of
+  section 6.7 takes eight units from the whole-top run of c4076d2 and three
+  from a run of d65950c, with the RTL of every unit that of the final
+  revision.
+
+The crossings of section 6.2 marked as not timed, and the 1.7 ps failure of
+section 6.1, belong to the top run of revision 4730ad9. Every path between
+units is timed in the joined top of section 6.7, which has no failing setup
+path.
 
 Timing before placement holds no wire delay and no clock tree, so the
 figures of section 6 are not a sign-off.
