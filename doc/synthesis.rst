@@ -1096,9 +1096,10 @@ Netlist            Cells  Control outputs  Unknown  Result
 ``wry_top``      553,746               22        0  pass
 ===============  =======  ===============  =======  =======
 
-The joined top netlists of revision 0f57725 (section 6.6) and of the final
-RTL (section 6.7, 549,388 cells) were checked the same way, and each left
-reset with all 22 control outputs known.
+The joined top netlists of revision 0f57725 (section 6.6), of the whole-top
+run of c4076d2 (549,388 cells) and of the final RTL (section 6.7, 549,845
+cells) were checked the same way, and each left reset with all 22 control
+outputs known.
 
 9.2 Test against the model
 --------------------------
@@ -1195,11 +1196,14 @@ file is written only after the top timing, which had not finished. Its build
 time is that of run 4 plus the library of ``wry_combine`` (376 s to
 verilate and 532 s to compile) and the harness (99 s).
 
-The joined top netlist of the final RTL (section 6.7, 549,399 instances)
-was run the same way with the harness, model and RTL of revision 03f347d,
-whose code is that of the final revision. ``smoke_listwalk`` passed, with
-152,238 cycles in 1,031 s. The unit libraries of ``wry_combine``, the largest,
-took 195 s to verilate and 332 s to compile.
+The joined top netlist of the final RTL (section 6.7, 549,856 instances)
+was run the same way with the harness, model and RTL of revision d65950c
+(``make gate-test GATE_REVISION=d65950c``), whose RTL is that of the final
+revision. ``smoke_listwalk`` passed, with 152,238 cycles in 853 s. The unit
+library of ``wry_combine``, the largest, took 155 s to verilate and 219 s to
+compile. The joined netlist of an earlier join with the same RTL for every
+unit but ``wry_pfq``, ``wry_mdmem`` and ``wry_csr`` (549,399 instances,
+revision 03f347d) had passed the same test in 1,031 s.
 
 As a check of the flow, run 1 was built again with the ``AO21x1`` model
 changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at

@@ -271,11 +271,10 @@ corners before placement.
 
 In Verilator, `smoke_listwalk` passed in lockstep with the model on the
 joined top netlist of the final RTL, glue and all eleven unit netlists
-(549,399 instances, 152,238 cycles in 1,031 s, `make gate-test`,
-`doc/synthesis.rst` section 9.2), as it had on that of revision 0f57725.
-Started from X in Icarus, the joined top netlist of the final RTL
-(section 6.7 of the synthesis document) leaves reset with all 22 of its
-control outputs known (`make gate DESIGN=wry_top`), as that of 0f57725 did.
+(549,856 instances, 152,238 cycles in 853 s, `make gate-test
+GATE_REVISION=d65950c`, `doc/synthesis.rst` section 9.2). Started from X in
+Icarus, the same netlist leaves reset with all 22 of its control outputs
+known (`make gate DESIGN=wry_top`).
 
 ## Known issues
 
