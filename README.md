@@ -131,13 +131,16 @@ The targets below are also available.
 | `make gate-test NETLIST=<file> GATE_REVISION=<commit>` | one top-level test (`smoke_listwalk` by default) on a top netlist in Verilator, in lockstep with the reference model | no |
 
 `.ci/run` runs lint and elab, then test, formal and mutants at the same time,
-then coverage. On 2 cores (`taskset -c 0,1`, with every other process of the
-machine kept off those two cores) a clean clone of revision 3b86802, whose
-RTL, testbench and CI scripts are those of this revision, with an empty HOME
-passed in 4,864 s: lint
-81 s, elab 130 s, then test 4,647 s, formal 2,027 s and mutants 4,477 s side
-by side, and coverage 1 s. The other six cores were busy with synthesis and
-layout runs during it.
+then coverage. A clean clone of revision e23f9cc with an empty HOME passed
+in 1,595 s on six cores of the machine (lint 22 s, elab 31 s, then test
+1,314 s, formal 714 s and mutants 1,538 s side by side, and coverage 1 s),
+while the other two cores ran the two-core run below. On 2 cores
+(`taskset -c 0,1`, with every other process of the machine kept off those
+two cores) a clean clone of revision 84ddfc0 passed in 3,856 s: lint 50 s,
+elab 72 s, then test 3,729 s, formal 1,479 s and mutants 3,645 s side by
+side, and coverage 1 s. Its RTL, harness and CI scripts are those of
+e23f9cc, and the later commits changed the reference model, the expected
+failures and documents only.
 
 ## Measured results
 
@@ -219,9 +222,9 @@ the third pass, so the run failed its check of full mode, and it cut the
 coverage of the fourth pass from 0.411 to 0.172. The default of 8,192 is
 therefore kept.
 
-`make coverage` on the full-build runs of `make test` measured 99.4% of the
-lines and 98.5% of the branches of `rtl/` against 90% required, and hit all
-43 required cover points. Three port points of the plan are waived with
+`make coverage` on the full-build runs of `make test` measured 99.5% of the
+lines and 98.6% of the branches of `rtl/` against 90% required, and hit all
+43 required cover points (CI run of revision e23f9cc). Three port points of the plan are waived with
 their reasons in `dv/coverage/plan_points.txt`. `make formal` passed all its
 proof tasks and `make mutants` all 30 rows, two of them waived.
 
