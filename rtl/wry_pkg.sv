@@ -102,6 +102,10 @@ package wry_pkg;
   localparam int unsigned STREAM_ID_W  = $clog2(STREAM_CANDS);
   localparam int unsigned LINE_ID_W    = $clog2(MERGE_CANDS);
   localparam int unsigned RANK_DEPTH   = 3;
+  localparam int unsigned TRIG_DEPTH   = 16;
+  localparam int unsigned TRIG_CNT_W   = $clog2(TRIG_DEPTH + 1);
+  localparam int unsigned ROW_TURN     = 8;
+  localparam int unsigned ROW_WAIT_MAX = 16;
   localparam int unsigned MAX_BATCH    = 4;
   localparam int unsigned MAX_DEGREE   = 4;
   localparam int unsigned MAX_PICK     = MAX_BATCH * MAX_DEGREE;
@@ -415,9 +419,16 @@ package wry_pkg;
     logic [SEQ_W-1:0]                        seq;
     logic                                    filter_clear;
     logic                                    sampled;
+    logic                                    shed_batch;
     logic                                    shed_predict;
     logic                                    shed_train;
   } wry_obs_acc_t;
+
+  // Key-list slot whose key took a row in a merge
+  typedef struct packed {
+    logic [PC_IDX_W-1:0]                     idx;
+    logic [KEY_SLOT_W-1:0]                   slot;
+  } wry_key_take_t;
 
   // ===========================================================================
   // PC entry state seen by the prediction path
@@ -516,6 +527,7 @@ package wry_pkg;
     logic shed_predict;
     logic shed_train;
     logic shed_train_new;
+    logic shed_batch;
   } wry_pmu_pctab_t;
 
   typedef struct packed {

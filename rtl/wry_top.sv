@@ -194,6 +194,9 @@ module wry_top
   wry_stream_wr_t                   swr;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
+  logic [TRIG_CNT_W-1:0]            trig_count;
+  logic                             key_take_valid;
+  wry_key_take_t                    key_take;
 
   logic                             pred_next_valid;
   logic [PC_IDX_W-1:0]              pred_next_idx;
@@ -297,6 +300,9 @@ module wry_top
     .stream_wr_i        (swr),
     .trig_valid_o       (trig_valid),
     .trig_o             (trig),
+    .trig_count_i       (trig_count),
+    .key_take_valid_i   (key_take_valid),
+    .key_take_i         (key_take),
     .obs_acc_valid_o    (obs_acc_valid_o),
     .obs_acc_o          (obs_acc_o),
     .part_busy_o        (busy_pctab),
@@ -460,6 +466,9 @@ module wry_top
     .pred_i             (pred),
     .trig_valid_i       (trig_valid),
     .trig_i             (trig),
+    .trig_count_o       (trig_count),
+    .key_take_valid_o   (key_take_valid),
+    .key_take_o         (key_take),
     .pc_state_i         (pc_state),
     .keys_rd_idx_o      (keys_rd_idx),
     .keys_rd_data_i     (keys_rd_data),
