@@ -331,7 +331,9 @@ An access of line ``L`` to an entry is processed in these steps:
    trained, never inserted and not counted as shed.
 5. **Batch trigger.** In full mode, the batch counter advances by one, and
    when it is k or more a batch is triggered (4.8) and the counter resets.
-   In sampled mode the counter keeps its value.
+   In sampled mode the counter keeps its value. The trigger is shed when the
+   trigger queue of the combiner has no room for it (4.8). A shed trigger
+   still resets the counter, but no batch follows.
 
 The predict of an access is ordered before its training. Every request
 carries the ``seq`` and the stamped decay epoch of the access that issued it.
@@ -386,7 +388,8 @@ give the same result, and a row-update write that takes the data-array port
 makes the sheds start earlier. Later in such a burst the lookup also waits
 for room in the row output to the combiner, so the queue fills and predicts
 are shed as well, with every row on chip. The number shed depends on how
-long the combiner holds its input and is not bounded here.
+long the combiner holds its input, at most 16 cycles a row (4.8), and is not
+bounded here.
 
 Metadata prefetches do not use this queue. The access of a shed request still
 enters the history. A shed predict gives no merge and no merge batch, a shed
@@ -521,6 +524,12 @@ merges at age 0 unless later accesses of the same PC have already passed the
 PC table. A row that comes from DRAM merges at the age reached when it
 returns.
 
+Each slot of the key list takes at most one row. A row that merges (outcome
+0) takes the slot that holds its key, and a later row that finds that slot
+taken is stale, so a key votes with one row only. Stale rows and tag misses
+take nothing. A key written into a slot clears the slot's flag. The first row
+to merge is thus the one that counts, whichever of the two predicts issued it.
+
 Row entries are applied in index order. An entry with confidence *c* > 0 and
 position *p* (the ``pos`` field plus one) contributes when *p* ≤ H and
 *q* = *p* − *a* ≥ 1. If a candidate with the same line has current position
@@ -559,6 +568,19 @@ Slot order is that of 4.7: the stream's slots first, then a merged row's new
 candidates in entry order. A combined candidate takes the slot of its copy
 at the nearest position. Every comparison is therefore over 14 bits of
 confidence, context and position, and never needs the line address.
+
+The combiner reads one stream per cycle, for a returned row or for a batch
+trigger. Triggers wait in a queue of 16. They go ahead of rows while four or
+more wait or the oldest has waited 8 cycles, which keeps prefetches timely.
+A row that has waited 8 cycles at the combiner's input goes ahead of every
+trigger, so a row offered to the combiner is taken within 16 cycles and the
+metadata cache never waits on it longer. The PC table sheds a trigger (4.2)
+when the queue holds 16 triggers, counted at the start of the cycle of its
+decision together with a trigger decided in the cycle before. With k 1 and
+more than one event per two cycles, triggers and rows together can need more
+than one stream read per cycle, and triggers are then shed. Shed triggers are
+counted in ``SHED_BATCH`` and reported in the ``obs_acc`` record of the
+access. At the default operating point nothing is shed.
 
 The first k × l lines of the ordering form the batch, where l is the degree in
 force (5.1). A merge batch pools from the stream as merged, before the cut to
@@ -978,9 +1000,10 @@ entry, which sets slot order                         that are pending
 the order of trainings and       ``obs_upd``         event order per row
 their outcome
 the mode an access was processed ``obs_acc``         changes only as 5.1
-in, and its shed requests                            allows; a flag only for
-                                                     a request that the
-                                                     access would issue
+in, its shed requests and its                        allows; a flag only for
+shed batch trigger                                   a request or a trigger
+                                                     that the access would
+                                                     issue
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
 the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
@@ -1025,8 +1048,11 @@ exactly the merges of its entry reported before it. The ``obs_merge`` record
 holds the PC entry index, the ``seq`` of the key access that issued the
 predict (also when the row merges into a later key of the same line), the age
 modulo 256,
-a hit flag and the outcome (0 merged, 1 stale, 2 tag miss). The age of a
-stale record carries no information.
+a hit flag and the outcome (0 merged, 1 stale, 2 tag miss). A stale record
+whose PC entry was not reallocated since the predict carries the age *A* − 1
+− *i* modulo 256 as a merge does, and stale and tag-miss records are ordered
+with the batch records of their entry as merge records are. Otherwise the age
+of a stale record carries no information.
 The ``obs_batch`` record holds the PC entry index, the access count *A* at
 which it pooled, the ``seq`` of the access or key that caused it, partition,
 NS, a merge flag, the number of lines and the lines in order. The ``obs_pf``
@@ -1038,11 +1064,12 @@ fence never reaches the row update and has no record. The ``obs_acc`` record
 of an access is given in the cycle after the PC table decides it, in event
 order.
 It holds the PC entry index, the ``seq``, the filter-clear flag, the mode the
-access was processed in, whether its predict and its training were shed
-(each flag is 0 when the access issued no such request). From the top, the
-26-bit record holds the PC entry index (bits 25:20), the ``seq`` (bits 19:4),
-the filter-clear flag (bit 3), the mode (bit 2, 1 for sampled) and the shed
-flags of the predict (bit 1) and the training (bit 0).
+access was processed in, and whether its batch trigger, its predict and its
+training were shed (each flag is 0 when the access made no such trigger or
+request). From the top, the 27-bit record holds the PC entry index (bits
+26:21), the ``seq`` (bits 20:5), the filter-clear flag (bit 4), the mode (bit
+3, 1 for sampled) and the shed flags of the batch trigger (bit 2), the
+predict (bit 1) and the training (bit 0).
 
 ``obs_req_o`` and ``obs_mdc_o`` report load, not decisions, and the model
 does not follow them. Both are registered, so in cycle *c* they show cycle
@@ -1123,13 +1150,14 @@ Offset Name             Type Reset        Fields
                                           (1 flush, 2 invalidate)
 0x030  BUILD            RO   build        [0] MDPF, [1] THIN, [2] DECAY,
                                           [3] PROBE, [4] VOTE
+0x034  VERSION          RO   0x00000100   [7:0] MINOR, [15:8] MAJOR
 0x040  PART_BASE_LO[0]  RW   0x00000000   [31:6] base address bits 31:6
 0x044  PART_BASE_HI[0]  RW   0x00000000   [11:0] base address bits 43:32
 0x048  PART_CFG[0]      RW   0x00001200   [0] ENABLE, [12:8] SIZE
 0x050  partition 1      RW                as partition 0, stride 0x10
 0x060  partition 2      RW                as partition 0
 0x070  partition 3      RW                as partition 0
-0x100  PMU[0..50]       RO   0            counters, see 8.6
+0x100  PMU[0..51]       RO   0            counters, see 8.6
 0x1FC  PMU_CTRL         WO   0            [0] clear every counter
 ====== ================ ==== ============ ================================
 
@@ -1256,4 +1284,5 @@ n   Name                  Counts
 48  SHED_TRAIN            member-key trainings shed at the PC table
 49  WB_DISCARD            dirty rows discarded by an invalidate
 50  SHED_TRAIN_NEW        new-key trainings shed at the PC table
+51  SHED_BATCH            batch triggers shed at the PC table
 === ===================== =====================================================
