@@ -2411,3 +2411,124 @@ each as XFAIL on every build its line names. Once the model was changed as
 described under each case, all four passed on the full build and are no
 longer listed in ``dv/tests/known_failures.txt``. Their lines still name the
 builds on which they first failed, and they run there in ``make test``.
+
+11. Release checks and known issues
+===================================
+
+11.1 CI runs
+------------
+
+``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test``,
+``make formal`` and ``make mutants`` side by side, then ``make coverage``.
+Clean clones of the two revisions below were run with an empty home folder,
+and both runs passed. The six-core run used six cores of the shared machine
+while the other two ran the two-core run. The two-core run was held to cores
+0 and 1 (``taskset -c 0,1``), and every other process of the machine was kept
+off those two cores. Revision 84ddfc0 has the RTL, harness and CI scripts of
+e23f9cc, and the commits between them changed only the reference model, the
+expected failures and documents. The wall times of the steps are listed
+below.
+
+==================  ============  ============
+Step                e23f9cc,      84ddfc0,
+                    six cores     two cores
+==================  ============  ============
+``make lint``       22 s          50 s
+``make elab``       31 s          72 s
+``make test``       1,314 s       3,729 s
+``make formal``     714 s         1,479 s
+``make mutants``    1,538 s       3,645 s
+``make coverage``   1 s           1 s
+whole run           1,595 s       3,856 s
+==================  ============  ============
+
+The two-core run is within the 100 minutes of section 10.5. Neither revision
+was run on all 8 cores, and section 10.1 gives such a run of the earlier
+revision 9efb02f.
+
+In the run of e23f9cc ``make coverage`` measured 99.5 % of the lines and
+98.6 % of the branches of ``rtl/``, against 90 % required, and all 43
+required cover points were hit. Three port cover points of the plan are
+waived at the top level, with their reasons in
+``dv/coverage/plan_points.txt``. ``make formal`` passed every proof task, and
+``make mutants`` passed all 30 rows, two of them waived (*Wryneck-PF
+Mutants*, section 4).
+
+11.2 Workload figures
+---------------------
+
+The sheds of the workload runs and their coverage before the request queue
+kept its last entry for predicts (datasheet section 4.2) are listed below,
+beside the present coverage. Sheds count predicts and trainings of both
+kinds. The figures are over whole runs, except for the window (passes 9 to
+16) of the ``perf_listwalk`` walk and of ``listwalk_k4_l4``. ``cold_start``
+and ``listwalk_k4_l4`` run under ``make test-all`` only. The ``cold_start``
+figures come from a run of the same harness, and those of
+``listwalk_k4_l4`` from its line of the test list on the harness of revision
+c4076d2 (section 10.11). The earlier coverage figures are those of sections
+10.6, 10.9 and 10.11.
+
+=========================  ========  ========  ===============
+Test                       Coverage  Sheds     Coverage before
+=========================  ========  ========  ===============
+``smoke_listwalk``         0.560     0         0.560
+``listwalk_ctx``           0.573     0         0.573
+``tree_search``            0.507     0         0.507
+``hash_chain``             0.485     0         0.485
+``aliased``                0.664     0         0.664
+``cold_start``             0.224     11,980    0.207
+``perf_listwalk`` window   0.204     231,230   0.049
+``listwalk_k4_l4`` window  0.198     232,523   0.048
+=========================  ========  ========  ===============
+
+The ``perf_listwalk`` walk is bound by the 16 miss registers (datasheet
+section 6.1.1). In its window the miss registers are busy 15.75 of 16 on
+average. Predicts hold 57.8 and trainings 6.6 register-cycles per access,
+and predicts of false filter members take about 30 of them. Of the issued
+predicts, 99.6 % miss the metadata cache. The bound of datasheet section
+6.1.1 allows a coverage of about 0.23 on this walk, and the measured 0.204
+is 0.89 of it. The request queue holds 6.8 of its 8 entries on average in
+the window, while in the burst leg of ``perf_throughput`` its peak per burst
+stays at 6 or below and nothing is shed. These figures come from the
+``meter`` lines that every perf run prints.
+
+11.3 Cold walks bound by metadata reads
+---------------------------------------
+
+On cold walks with rows off chip, the last queue entry kept for predicts
+sheds almost every new-key training. ``shed_slow_memory`` and
+``drops_rows_off_chip`` shed 4,051 and 4,049 new-key trainings and learn
+nothing in their two passes (section 10.15). They learned nothing under the
+earlier rule either, while ``cold_start`` rose from 0.207 to 0.224.
+
+The refinement proposed as case 82 of the *Design Review Record* (section
+10) sheds the predict of a new key below 4 free entries as before and gives
+the last entry only to predicts of member keys. It was built and measured on
+a branch (*Design Review Record*, section 11). It queued 730 and 2,248
+trainings on the two walks, against 18 and 523 under the present rule, but
+``shed_slow_memory`` covered only 0.006 and ``drops_rows_off_chip`` 0.000.
+The second pass of ``drops_rows_off_chip`` runs in sampled mode under either
+rule. ``perf_listwalk``, ``perf_throughput``, ``perf_throttle``,
+``cold_start`` and the other workloads kept their figures (``make top-suite
+BUILD=full``). A limit of 6 free entries, and a limit of 4 with the last
+entry open to new-key trainings, did no better, with a coverage of 0.004 and
+0.002. A gain that small did not justify changing the PC table again, so
+the rule was not adopted.
+
+11.4 Predict sheds with entries free
+------------------------------------
+
+Datasheet section 5.2 allows a predict to be shed with entries free only
+while predicts of earlier periods of full mode are outstanding, and the
+ports do not show when such a predict completes. Check 6 of section 10.18
+therefore accepts that shed for any access in full mode once a predict has
+been queued in a period of full mode that has ended since reset. The model
+accepts it ahead of a queued training whenever a sampled-mode stamp is due
+and three periods of full mode have queued predicts, which is looser than
+the count of outstanding predicts per stamp that the RTL keeps.
+``sampled_fill`` meets this case.
+
+A row discarded because it belongs to an earlier period of full mode has no
+record and no counter. The model therefore cannot tell when a predict stops
+being outstanding, and it accepts any stamp shed once three periods of full
+mode have queued predicts (*Design Review Record*, section 12, case 95).
