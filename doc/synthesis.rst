@@ -422,11 +422,10 @@ The top fails setup at the slow corner by 1.7 ps on two paths, both from
 the compare of the next-read selection and a buffer tree of 120 loads, and
 ends in one ``AOI21x1`` cell that drives 32 loads with 151 fF. That cell
 alone takes 972 ps with a 2,088 ps output slew, because the netlist is not
-yet sized or buffered for load. The failure is listed in the known issues
-of the README. The fix belongs in the RTL (a registered, duplicated select
-for the 32 index bits) and was not made, because the combiner takes more
-than two hours to synthesize again. The ``-99.7`` ps of ``wry_combine`` alone
-is the same index leaving through ``keys_rd_idx_o`` with the 625 ps output
+yet sized or buffered for load. Revision 0f57725 gave the combiner a second
+copy of its read index, and the top runs that followed have no failing setup
+path (sections 6.6 and 6.7). The ``-99.7`` ps of ``wry_combine`` alone is
+the same index leaving through ``keys_rd_idx_o`` with the 625 ps output
 budget, which the top replaces with the real path (section 6.2). Every
 negative hold slack is of the kinds described in section 3 and is left to
 the hold repair of the layout flow.
@@ -607,8 +606,9 @@ prefetch request held on the port at a sampled-mode entry, and bus errors
 passed as a mask of partitions). Those three units and the top were
 synthesized again on a copy of d65950c with the eight other unit runs of
 c4076d2 reused (``WRY_REUSE``), whose RTL is the same in both revisions.
-The units are listed below with slack in picoseconds, and the wall time is
-that of each unit in its run.
+The units are listed below with slack in picoseconds. The wall time is
+that of each unit in its run, with four units synthesized at a time in the
+run of c4076d2 and three in that of d65950c.
 
 ===============  ========  ==========  ========  ========  =======  =======  =========  ========
 Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time  Revision
@@ -641,11 +641,11 @@ the slow corner. A single unsized inverter drove 46 loads, most of them
 write-mask pins of the history macros, whose input load the mapper does not
 see, and it took 1.35 ns. The slot of the history ring that an access writes
 was decoded from its entry's access count, read through the stage-B entry
-select. That slot is now read in stage A, with the count of an access in
-stage B to the same entry taken over, and held in a flop, so the mask decode
-starts from a register. The stream-end check was also cut to the entry in
-stage B, which removed 32 subtractors on the same count. The unit then meets
-setup with 675.4 ps.
+select. The stream-end check was first cut to the entry in stage B, which
+removed 32 subtractors on the same count and left -54.4 ps. The slot is now
+read in stage A, with the count of an access in stage B to the same entry
+taken over, and held in a flop, so the mask decode starts from a register.
+The unit then meets setup with 675.4 ps.
 
 7. Paths to check
 =================
@@ -993,14 +993,18 @@ of the set reduces them further. Halving the MSHRs and replay entries again,
 to 2 and 4, was tried on a copy of the tree and gave 45,218 cells, so it was
 not taken into the set. ``wry_rowupd`` keeps 44,107 cells. Its only
 size of the set is the slot number, and the rest follows from the row
-format and the eight history steps, which also fix its five stages. Both
-units go to layout at the layout set all the same.
+format and the eight history steps, which also fix its five stages. The
+ways of the PC table and of the metadata cache (4 and 8) are written into
+their pseudo-LRU logic and are the same in both sets. Both units go to
+layout at the layout set all the same.
 
-Every reduced unit meets setup at both corners before placement. The
-slow-corner slack is larger than at full size in every unit but
-``wry_pctab``, whose RTL changed after the top run (section 6.1), so its two
-figures are not of the same logic. Every negative hold slack is of the kinds
-described in section 3 and is left to the hold repair of the layout flow.
+Every reduced unit meets setup at the slow corner before placement, and
+``wry_mdc`` and ``wry_rowupd`` at the fast corner as well. The fast-corner
+setup slack of the other four was not recorded. The slow-corner slack is
+larger than at full size in every unit but ``wry_pctab``, whose RTL changed
+after the top run (section 6.1), so its two figures are not of the same
+logic. Every negative hold slack is of the kinds described in section 3 and
+is left to the hold repair of the layout flow.
 The runs took between 832 s and 4,375 s of wall time on the shared machine
 at a load average near 25, with at most 0.65 GB in one process. The runs of
 ``wry_mdc`` and ``wry_rowupd`` on 042c86a took 1,546 s and 1,132 s, side by
