@@ -15,8 +15,9 @@ for those of an independent review of the RTL, section 8 for those of the
 review of shedding and new-key withholding, section 10 for those of the
 review of the request queue and filter clear, section 11 for those of the
 full test run, section 12 for those of the review of the modulo key rule
-and the stamp shed, and section 13 for those of a second review of the RTL
-and of top-level probes with other seeds.
+and the stamp shed, section 13 for those of a second review of the RTL and
+of top-level probes with other seeds, and section 15 for those of the review
+of the trigger queue and the key-list slot rule.
 
 The column *Covered by* names a make target with its case, a top-level test
 of ``make test`` (marked *top*), or a run outside CI such as ``make model``.
@@ -1067,3 +1068,172 @@ new cases failed on a copy with the old lines. The top-level tests named for
 cases 99 to 103 were run on the full build alone, from their lines in the
 test list, and ``batch_one_rate`` is the only one that fails. Cases 102 and
 103 came from the probes of the verification document, section 10.19.
+
+15. Findings on the trigger queue and the key-list slot rule
+============================================================
+
+Sections 4.2, 4.7, 4.8, 7, 8.1 and 8.6 of the *Wryneck-PF Interface and
+Method Datasheet*, as changed for the trigger queue of the combiner, the
+one-row rule of the key list, the age of stale records, the ``VERSION``
+register and the ``SHED_BATCH`` counter, were read with the rest of the
+datasheet, the requirements and this record by a reviewer who had no part in
+the change. Each case below was worked through by hand with the figures of the
+datasheet. Where a figure depends on a pipeline depth that the datasheet does
+not give, the case uses a lower bound taken from the stages it names, and the
+combiner's input is taken to hold one row. The fixes are proposed as text and
+are not applied, and the last column says *to be added* where no test builds
+the case.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+106  Default point (H 4, S 4, k 2, l 2) with rows target    Design, or text if the rule stays. Rows go   to be added. The burst leg of
+     on chip. 32 PCs, as in the example run of              ahead of triggers until the trigger queue is ``perf_throughput`` drives 4 PCs (6.1.2).
+     the requirements, take turns in bursts of 32           nearly full (12 waiting, for example). The
+     events at one per cycle, so in every second            excess of this burst, about 8 reads, then
+     burst of 32 each PC's batch counter reaches            waits in the trigger queue and no row on
+     2 and every access triggers a batch. About             chip waits for a trigger at the default
+     one access in four is a key. Triggers arrive           point. If the rule stays, 4.8 states that
+     at one per cycle, and each row read leaves             the latency of the requirements holds only
+     one more trigger waiting, so from the fourth           while fewer than four triggers wait, and the
+     key of the burst on four triggers wait and             target is listed as missed for many PCs in
+     go ahead of rows. Each later row waits 8               phase.
+     cycles at the combiner, and the row behind
+     it waits about 5 cycles longer still. The
+     stages that the datasheet names (event
+     pipeline and PC table, tag then data read,
+     ranking three cycles before the record,
+     issue) take at least 7 cycles, so the first
+     prefetch of such a key leaves 15 or more
+     cycles after its event, against the 12 of
+     the requirements.
+107  k 1, one event per cycle, rows on chip and   ambiguity Text. State the bound that the rule gives (a to be added. An assertion on the wait of
+     four or more triggers waiting. A row is                row offered in cycle *t* is taken by *t* +   the offered row.
+     offered at the combiner's input in cycle               8), or state what else holds the combiner's
+     *t*. Triggers go ahead of it until *t* + 8,            input so that 16 follows, and give the one
+     when it has waited 8 cycles and goes ahead             figure in 4.2 and 4.8.
+     of every trigger, so the stated rule has it
+     taken by *t* + 8. Section 4.8 concludes a
+     bound of 16 cycles from that rule, and 4.2
+     repeats it. Nothing in the text (a deeper
+     input, a stall of the combiner) accounts for
+     the other 8 cycles. An assertion written
+     from the rule fails on a design that meets
+     16, and one written from the bound passes a
+     design that holds a row for 15 cycles.
+108  k 1 and one event per cycle until the        test      Observation and text. ``obs_req_o`` gains    to be added. A harness check of each shed
+     trigger queue fills and triggers are shed              the trigger count at the start of the cycle  flag against ``obs_req_o``.
+     (4.8). A design that takes 15 waiting                  and a bit for a trigger queued in the cycle
+     triggers as full, or one that sheds every              before, with the timing of its request
+     trigger at k 1, sets bit 2 of ``obs_acc``              count. Section 4.8 counts a trigger queued,
+     for triggers that had room. Section 7                  not shed, in the cycle before, and section 7
+     accepts the flag for any access that would             allows the shed flag exactly when the two
+     trigger, and no output shows the trigger               sum to 16.
+     queue as ``obs_req_o`` shows the request
+     queue, so the model drops those batches as
+     the design does and the run passes in
+     lockstep. The count is also unclear. With 16
+     waiting at the start of cycle *c* − 1 and
+     one leaving in it, the trigger decided in
+     *c* − 1 is shed. In *c* 15 wait, and the
+     trigger of *c* is shed if the shed trigger
+     of *c* − 1 counts as decided, and queued if
+     only a queued one counts.
+109  ``EPOCH_LEN`` 4, k 1 and one event per       ambiguity Text. Entering sampled mode empties the      to be added
+     cycle, with 10 triggers waiting. Trigger T             trigger queue, so a trigger decided before
+     of PC entry E is decided in full mode in               the entry gives no batch unless its record
+     cycle *c* and waits about 11 cycles. One               appeared before ``obs_sampled_o`` rose.
+     epoch end puts the accesses decided from               Section 7 gives this as the legal values of
+     about *c* + 2 in sampled mode, and the next            a missing trigger batch.
+     returns those from about *c* + 7 to full
+     mode. Section 5.2 empties every stream at
+     the entry and discards merges and batches in
+     flight, but does not name the trigger queue
+     of 4.8. T is either discarded, or it pools
+     at about *c* + 11 from the emptied stream
+     and the merges made after the exit, and its
+     record has a count between the trigger and
+     the current count, as section 7 allows. The
+     model cannot tell which is due, so it must
+     also accept a design that loses triggers
+     near a mode change.
+110  k 1 and l 2, with triggers waiting. A        ambiguity Text, and design if needed. A trigger pools  to be added
+     ``METHOD`` write sets k to 4 while trigger T           with the k and ordering that its access was
+     of PC entry E, decided under k 1, waits.               processed with, and a merge applies the H of
+     Section 4.7 pools a batch with the k in                the access that issued its predict. Section
+     force when it is computed, and section 6.4             6.4 gives the ``obs_acc`` record from which
+     leaves free which events in flight see the             a ``METHOD`` or ``CTRL`` write applies, as
+     old value. T pools over position 1 and takes           5.1 does for the mode.
+     at most 2 lines, or over positions 1 to 4
+     and takes up to 8. The degree that the write
+     reloads is shown on ``obs_degree_o``, but no
+     output shows from which cycle the combiner
+     uses the new k, nor the new H for a row that
+     waits at the combiner across a write of H.
+     The model cannot tell a right record from a
+     wrong one.
+111  S 15, one PC. The row of key X at index *j*  ambiguity Text. A row takes the slot of the newest     to be added
+     merges and takes X's slot. The block spends            listed key of its line at a congruent index,
+     most of the next 256 accesses of the PC in             and older copies are not looked at. The row
+     sampled mode, where its lines, non-members             of an earlier predict of the same line then
+     outside the sampled class, make no key, and            still shares one slot with the later key's
+     leaves it before *j* + 256. X at *j* + 256             own row.
+     is a member key processed in full mode, so
+     the list of 8 holds X at *j* with its slot
+     taken and X at *j* + 256 with its slot free,
+     at congruent indices. The row of the new key
+     hits, and 4.7 does not say which of the two
+     slots holds its key. A design that takes the
+     first match in slot order finds a taken slot
+     and reports the row stale, and one that
+     takes the newest match merges it at age 0.
+112  S 1 and H 4, one PC with rows on chip. The   test      Text and model. Section 7 gives the outcome  to be added
+     row of key X, listed in slot 2, is a hit               exactly. A record is stale when, at the
+     held at the combiner behind triggers, and it           count given by its age and its place among
+     merges in the cycle in which the access 8              the batch records of its entry, the entry
+     keys later writes key Y into slot 2. A                 was reallocated, no key of the line is
+     design whose flag write from the merge lands           listed at a congruent index, or that key's
+     after the clear of the key write leaves slot           slot was taken by an earlier merge record,
+     2 taken, so the row of Y is reported stale             and it is merged otherwise. The model
+     although Y is listed and no row took its               requires this, which completes the fix of
+     slot. A design that never clears a flag                case 93.
+     loses every row once each slot has been
+     taken. Section 7 still allows stale whenever
+     the entry changed, which every access does,
+     so the model accepts both designs in
+     lockstep, and only the coverage falls.
+==== ============================================ ========= ============================================ ==========================================
+
+The cases below were also worked through and held.
+
+* The shed rule never lets more than 16 triggers wait. At most one trigger is
+  decided per cycle, and a trigger that enters the queue by the end of the
+  cycle after its decision is in the count of every later decision, either in
+  the queue or as the trigger of the cycle before.
+* The stimulus of case 103 cannot hang under the new rule. At k 1, one event
+  per cycle and S 4, four triggers wait after a few cycles, each row is then
+  read after 8 cycles and leaves one more trigger waiting, and after roughly
+  120 cycles triggers are shed, as 4.8 states. A row is read at least once in 9 cycles, so the lookup
+  regains room in the row output and nothing waits without bound.
+* At one event per two cycles an access issues at most one trigger and one
+  predict, so triggers and rows never need more than one read per cycle on
+  average. In a burst of 32 at one event per cycle, four triggers wait after
+  at most three row reads and only a row read every 9 cycles adds one more,
+  so at most about 8 wait when the burst ends and none is shed at the default
+  point, as 4.8 states. Case 106 is such a burst.
+* Two rows for one slot in adjacent cycles, as in case 92, are settled by the
+  order of their ``obs_merge`` records, which section 7 reports. The first
+  takes the slot and the second is stale and carries its age, so the key
+  votes once and the model can follow it.
+* A reallocation while a trigger waits drops the trigger without a record,
+  and one while a row waits makes the row stale with no age. The model places
+  both from the allocations that it follows and the order of the records.
+* The ``obs_acc`` record adds up to 6 + 16 + 1 + 1 + 3 = 27 bits. ``VERSION``
+  at 0x034 and counter 51 at 0x1CC take addresses that were unmapped, and
+  both lie below ``PMU_CTRL``.
+
+For this section the interface datasheet, including the change of its
+sections 4.2, 4.7, 4.8, 7, 8.1 and 8.6, the requirements and this record were
+read. No RTL, testbench, reference model or design note was opened, and no
+test, model or synthesis run was made. This record was parsed with docutils,
+which reported no error.
