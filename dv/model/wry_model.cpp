@@ -85,7 +85,8 @@ enum Pmu : unsigned {
   kPmuModeChanges    = 47,
   kPmuShedTrain      = 48,
   kPmuWbDiscard      = 49,
-  kPmuShedTrainNew   = 50
+  kPmuShedTrainNew   = 50,
+  kPmuShedBatch      = 51
 };
 
 enum Walk : uint8_t { kWalkNone = 0, kWalkFlush = 1, kWalkInvalidate = 2 };
@@ -116,6 +117,7 @@ struct Model::Impl {
     bool     key;
     bool     new_key;
     bool     sampled;
+    bool     shed_batch;               // its trigger resets the counter and forms no batch
     unsigned batch;
     Params   legal;                    // earliest METHOD and CTRL its batch may take
     uint64_t serial;
@@ -208,9 +210,15 @@ struct Model::Impl {
     std::deque<MergeBatch>  merge_batches;
     std::deque<std::pair<int64_t, Row>> merged_rows;
 
-    // Batch counter, evaluated lazily up to the batch records
+    // Batch counter, evaluated lazily up to the batch records, and the same
+    // counter kept at every access to judge the batch shed flag
     int64_t                 counter_count = 0;
     unsigned                counter = 0;
+    unsigned                access_counter = 0;
+
+    // Key-list slots taken by a merged row, by key index, with the count of
+    // the merge and the seq of the row's predict
+    std::map<int64_t, std::pair<int64_t, uint16_t>> taken;
 
     unsigned outstanding = 0;
 
@@ -247,6 +255,7 @@ struct Model::Impl {
   struct Predict {
     std::shared_ptr<Alloc> alloc;
     int64_t  index;
+    uint64_t line;
     uint16_t seq;
     uint8_t  part;
     uint32_t row_index;
@@ -368,6 +377,7 @@ struct Model::Impl {
   std::array<int64_t, 4> filter_change{{kNoChange, kNoChange, kNoChange, kNoChange}};
 
   std::array<uint64_t, kPmuCounters> pmu{};
+  MergeCounts merges;
 
   // Accesses waiting for their obs_acc record, and records ahead of their event
   static constexpr size_t kEarlyMax = 4;
@@ -836,7 +846,9 @@ struct Model::Impl {
     bool predicts = key && !sampled_now;
     const AccessRec* k = index >= int64_t(m.hist) ? a.find(index - m.hist) : nullptr;
     bool trains = k && k->key && (!sampled_now || k->new_key || in_sample_class(k->line));
+    bool triggers = !sampled_now && a.access_counter + 1 >= m.batch;
     bool stamp_shed_legal = (stamp_due || sampled_now || sampled) && stamp_periods >= 3;
+    if (record.shed_batch && !triggers) return false;
     if (record.shed_predict && !predicts) return false;
     if (record.shed_train && !trains) return false;
     return !(trains && !record.shed_train && predicts && record.shed_predict && !stamp_shed_legal);
@@ -1068,16 +1080,32 @@ struct Model::Impl {
     if (key) ++pmu[kPmuKeys];
     if (new_key) ++pmu[kPmuKeysNew];
     if (trace) {
-      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s%s%s%s\n", seq,
+      std::fprintf(stderr, "model: seq %u access entry %u index %lld line 0x%llx%s%s%s%s%s%s\n", seq,
                    a.idx(), static_cast<long long>(index), static_cast<unsigned long long>(line),
                    key ? " key" : "", new_key ? " new" : "", sampled_now ? " sampled" : "",
-                   record.shed_predict ? " shed-predict" : "", record.shed_train ? " shed-train" : "");
+                   record.shed_predict ? " shed-predict" : "", record.shed_train ? " shed-train" : "",
+                   record.shed_batch ? " shed-batch" : "");
     }
+
+    // Batch trigger, judged here for the shed flag. A shed trigger still
+    // resets the counter, and next_trigger() passes over it.
+    bool triggers = false;
+    if (!sampled_now && ++a.access_counter >= m.batch) {
+      a.access_counter = 0;
+      triggers = true;
+    }
+    if (record.shed_batch && !triggers) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: obs_acc sheds a batch trigger, but the access triggers none%s", seq,
+          sampled_now ? " in sampled mode" : ""))));
+    }
+    bool shed_batch = record.shed_batch && triggers;
+    if (shed_batch) ++pmu[kPmuShedBatch];
 
     // History. The access's own BATCH and HIST set its trigger and its
     // training. Its batches and the merge of its predict may also take any
     // value legal from legal on (datasheet 4.7 and 6.4).
-    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, m.batch, legal,
+    a.access.push_back(AccessRec{line, seq, key, new_key, sampled_now, shed_batch, m.batch, legal,
                                  legal_serial});
     if (a.order_ctx_at.empty() || a.order_ctx_at.rbegin()->second != m.order_ctx) {
       a.order_ctx_at[index] = m.order_ctx;
@@ -1109,6 +1137,7 @@ struct Model::Impl {
       Predict p;
       p.alloc = alloc;
       p.index = index;
+      p.line = line;
       p.seq = seq;
       p.part = part;
       p.row_index = ri;
@@ -1214,6 +1243,7 @@ struct Model::Impl {
     }
     while (a.keys.size() > 4 * kKeySlots && a.keys[kKeySlots] < keep) {
       a.key_lines.erase(a.keys.front());
+      a.taken.erase(a.keys.front());
       a.keys.pop_front();
     }
   }
@@ -1235,6 +1265,7 @@ struct Model::Impl {
       // "At least k", so that a lowered BATCH takes effect at once
       if (++a.counter >= rec.batch) {
         a.counter = 0;
+        if (rec.shed_batch) continue;
         out->count = index + 1;
         out->seq = rec.seq;
         out->batch = rec.batch;
@@ -1340,6 +1371,29 @@ struct Model::Impl {
   // ===========================================================================
   // Merge records
   // ===========================================================================
+  static bool slot_taken_at(const Alloc& a, int64_t index, int64_t count) {
+    auto taken = a.taken.find(index);
+    return taken != a.taken.end() && taken->second.first <= count;
+  }
+
+  // Key of the predict's line listed at count at an index congruent to the
+  // predict's modulo 256, or -1. The design presents a taken slot as empty,
+  // so an untaken key is preferred.
+  static int64_t listed_key(const Alloc& a, const Predict& p, int64_t count) {
+    int64_t found = -1;
+    auto it = std::lower_bound(a.keys.begin(), a.keys.end(), count);
+    for (unsigned slots = 0; it != a.keys.begin() && slots < kKeySlots; ++slots) {
+      int64_t index = *--it;
+      if (index < p.index) break;
+      if ((index - p.index) % 256 != 0) continue;
+      auto line = a.key_lines.find(index);
+      if (line == a.key_lines.end() || line->second != p.line) continue;
+      if (!slot_taken_at(a, index, count)) return index;
+      found = index;
+    }
+    return found;
+  }
+
   Verdict on_merge(const MergeRecord& record) {
     auto it = std::find_if(predicts.begin(), predicts.end(),
                            [&](const Predict& p) { return p.seq == record.seq; });
@@ -1358,28 +1412,49 @@ struct Model::Impl {
                                        record.seq, a.idx(), record.idx)));
     }
 
+    // The age wraps at 256 accesses (datasheet 4.7), so the count of the
+    // merge is the latest count congruent to i + 1 + a that the entry has
+    // reached. Accesses in flight are far fewer than 256, so it is unique.
     int64_t count = p.index + 1 + record.age;
-    int64_t leave = a.leave_count(p.index);
-
-    // The age field wraps at 256 accesses, so a stale record is legal when
-    // the key has left the list by the entry's present count.
-    bool key_gone = leave <= a.count;
+    if (count <= a.count) count += (a.count - count) / 256 * 256;
     bool tag_miss = p.row.key_tag != p.key_tag;
+    int64_t listed = listed_key(a, p, count);
+    bool slot_taken = listed >= 0 && slot_taken_at(a, listed, count);
+    auto taken = listed >= 0 ? a.taken.find(listed) : a.taken.end();
 
     if (record.outcome == kMergeStale) {
       ++pmu[kPmuMergeStale];
-      if (a.live && !key_gone) {
+      if (!a.live) {
+        ++merges.stale_moved;
+        return Verdict::pass();
+      }
+      if (count > a.count) {
         return note(Verdict::fail(format(
-            "seq %u: merge reported stale at age %u, but entry %u is not reallocated and still "
-            "lists the key (index %lld, access count %lld)",
-            record.seq, record.age, a.idx(), static_cast<long long>(p.index),
+            "seq %u: stale at age %u means access count %lld, entry %u has only reached %lld",
+            record.seq, record.age, static_cast<long long>(count), a.idx(),
             static_cast<long long>(a.count))));
       }
-      return Verdict::pass();
+      if (listed < 0) {
+        ++merges.stale_gone;
+        return Verdict::pass();
+      }
+      if (slot_taken) {
+        ++merges.stale_taken;
+        if (trace) std::fprintf(stderr, "model: seq %u stale, slot of key index %lld taken by seq %u\n",
+                                record.seq, static_cast<long long>(listed), taken->second.second);
+        return Verdict::pass();
+      }
+      return note(Verdict::fail(format(
+          "seq %u: merge reported stale at age %u (access count %lld), but entry %u is not "
+          "reallocated and lists key index %lld of the key's line with its slot untaken (merge "
+          "expected)",
+          record.seq, record.age, static_cast<long long>(count), a.idx(),
+          static_cast<long long>(listed))));
     }
 
     if (record.outcome == kMergeTagMiss) {
       ++pmu[kPmuMergeStale];
+      ++merges.tag_miss;
       if (!tag_miss) {
         return note(Verdict::fail(format(
             "seq %u: merge reported tag miss, row %u:0x%x holds the key's tag 0x%05x", record.seq,
@@ -1395,7 +1470,9 @@ struct Model::Impl {
                                        merge_name(record.outcome))));
     }
 
-    // Legality of a merge
+    // Legality of a merge. A hit merges at age 0 unless later accesses of
+    // the PC have already passed the PC table, which the access-count bound
+    // below covers.
     ++pmu[kPmuMergeDone];
     if (tag_miss) {
       return note(Verdict::fail(format(
@@ -1403,38 +1480,25 @@ struct Model::Impl {
           "expected)",
           record.seq, p.part, p.row_index, p.row.key_tag, p.key_tag)));
     }
-    // The key index is held modulo 256 (datasheet 4.7), so the merge count is
-    // the latest count congruent to i + 1 + a that the entry has reached, and
-    // the listed key it merges into is the one of the key's line whose index
-    // is congruent to i. Accesses in flight are far fewer than 256, so the
-    // count is unique. Below 256 accesses this is the key itself.
-    int64_t merged_index = p.index;
-    if (count <= a.count) {
-      auto line_it = a.key_lines.find(p.index);
-      count += (a.count - count) / 256 * 256;
-      int64_t listed = count - 1 - int64_t(record.age);
-      auto alias = a.key_lines.find(listed);
-      if (listed != p.index && line_it != a.key_lines.end() && alias != a.key_lines.end() &&
-          alias->second == line_it->second) {
-        leave = a.leave_count(listed);
-        merged_index = listed;
-      } else if (listed != p.index) {
-        count = p.index + 1 + record.age;
-      }
-    }
-    // A hit merges at age 0 unless later accesses of the PC have already
-    // passed the PC table, which the access-count bound below covers.
     if (count > a.count) {
       return note(Verdict::fail(format(
           "seq %u: merge at age %u means access count %lld, entry %u has only reached %lld",
           record.seq, record.age, static_cast<long long>(count), a.idx(),
           static_cast<long long>(a.count))));
     }
-    if (leave <= count) {
+    if (listed < 0) {
       return note(Verdict::fail(format(
-          "seq %u: merge at age %u, but the key left the key list of entry %u at access count "
-          "%lld (stale expected)",
-          record.seq, record.age, a.idx(), static_cast<long long>(leave))));
+          "seq %u: merge at age %u (access count %lld), but entry %u lists no key of the key's "
+          "line at an index congruent to %lld (stale expected)",
+          record.seq, record.age, static_cast<long long>(count), a.idx(),
+          static_cast<long long>(p.index))));
+    }
+    if (slot_taken) {
+      return note(Verdict::fail(format(
+          "seq %u: merge at age %u (access count %lld) into key index %lld of entry %u, whose slot "
+          "the row of seq %u took at access count %lld (stale expected)",
+          record.seq, record.age, static_cast<long long>(count), static_cast<long long>(listed),
+          a.idx(), taken->second.second, static_cast<long long>(taken->second.first))));
     }
     if (count < a.last_merge || count < a.last_pool) {
       return note(Verdict::fail(format(
@@ -1442,6 +1506,10 @@ struct Model::Impl {
           record.seq, static_cast<long long>(count), a.idx(),
           static_cast<long long>(std::max(a.last_merge, a.last_pool)))));
     }
+    int64_t merged_index = listed;
+    a.taken[listed] = {count, p.seq};
+    ++merges.merged;
+    if (listed != p.index) ++merges.alias_merged;
 
     // Merge every branch under every value legal for the predict, keep the
     // uncut stream for the merge batch, then cut
@@ -2409,6 +2477,7 @@ struct Model::Impl {
     flag_seen = false;
     unflagged_seen = false;
     pmu.fill(0);
+    merges = MergeCounts();
     pending_access.clear();
     early_acc.clear();
     access_number = 0;
@@ -2497,6 +2566,8 @@ Verdict Model::finish() { return impl_->finish(); }
 
 const std::string& Model::divergence() const { return impl_->first_divergence; }
 
+const MergeCounts& Model::merge_counts() const { return impl_->merges; }
+
 bool Model::pmu_known(unsigned n) const {
   if (n == kPmuWbDiscard) {
     const Impl& m = *impl_;
@@ -2504,7 +2575,7 @@ bool Model::pmu_known(unsigned n) const {
            std::none_of(m.invalidating.begin(), m.invalidating.end(), [](bool busy) { return busy; });
   }
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
-         (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuShedTrainNew;
+         (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuShedTrainNew || n == kPmuShedBatch;
 }
 
 uint32_t Model::pmu_slack(unsigned) const { return 0; }

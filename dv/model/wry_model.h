@@ -31,7 +31,7 @@ constexpr unsigned kInputDepth    = 32;
 constexpr unsigned kRecentDepth   = 64;
 constexpr unsigned kFilterWords   = 512;
 constexpr unsigned kSkidDepth     = 16;
-constexpr unsigned kPmuCounters   = 51;
+constexpr unsigned kPmuCounters   = 52;
 constexpr unsigned kInFlightMax   = 24;
 constexpr int64_t  kFilterSettle  = 8;
 constexpr uint64_t kClearAfterWalk   = 1;
@@ -227,11 +227,12 @@ struct AccRecord {
   uint16_t seq          = 0;
   bool     filter_clear = false;       // first access decided after a filter clear
   bool     sampled      = false;       // mode the access was processed in
+  bool     shed_batch   = false;       // its batch trigger was shed
   bool     shed_predict = false;
   bool     shed_train   = false;
   uint64_t cycle        = ~uint64_t(0);  // harness cycle the record appeared, all ones when unknown
 
-  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 26 bits
+  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 27 bits
 };
 
 // Requests of one processed access, for the request queue check of the
@@ -243,6 +244,19 @@ struct AccRequests {
   bool     train          = false;
   bool     new_key        = false;
   bool     stamp_possible = false;
+};
+
+// How the model judged the obs_merge records so far. A row merged into a
+// later key of its line at a congruent index is an alias merge, and a stale
+// row of an entry that was not reallocated is either without a listed key of
+// its line at a congruent index or finds that key's slot taken.
+struct MergeCounts {
+  uint64_t merged       = 0;
+  uint64_t alias_merged = 0;
+  uint64_t stale_moved  = 0;             // entry reallocated since the predict
+  uint64_t stale_gone   = 0;             // no congruent key of the line listed
+  uint64_t stale_taken  = 0;             // the congruent key's slot was taken
+  uint64_t tag_miss     = 0;
 };
 
 struct UpdRecord {
@@ -399,7 +413,8 @@ class Model {
   // The PC table processed the oldest queued access. A record that comes
   // before event() has reported its access waits for it. Fails when the seq
   // is not that access, the entry index differs, a shed flag is set on a
-  // request the model did not issue, a training is queued while the predict
+  // request the model did not issue or on a batch trigger of an access that
+  // triggers none in full mode, a training is queued while the predict
   // of the same access was shed, or the mode changes where the epoch
   // rules of 5.1 do not allow it. With record.cycle given, the epoch end
   // must have been accepted 6 cycles or more before this record and less
@@ -425,6 +440,10 @@ class Model {
   // Observation records
   // ---------------------------------------------------------------------------
   Verdict on_upd(const UpdRecord& record);
+
+  // A merged row takes the key-list slot it matched, and a stale one is
+  // legal only when its entry was reallocated or no untaken slot of the
+  // key's line at a congruent index is listed at the count its age gives.
   Verdict on_merge(const MergeRecord& record);
 
   // expected receives the model's batch lines (compared with record.lines).
@@ -503,6 +522,8 @@ class Model {
 
   // Trainings issued and not yet reported on obs_upd
   size_t trainings_pending() const;
+
+  const MergeCounts& merge_counts() const;
 
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry

@@ -96,10 +96,11 @@ AccRecord AccRecord::from_bits(uint64_t bits) {
   AccRecord record;
   record.shed_train   = bits & 1u;
   record.shed_predict = (bits >> 1) & 1u;
-  record.sampled      = (bits >> 2) & 1u;
-  record.filter_clear = (bits >> 3) & 1u;
-  record.seq          = (bits >> 4) & 0xFFFFu;
-  record.idx          = (bits >> 20) & 0x3Fu;
+  record.shed_batch   = (bits >> 2) & 1u;
+  record.sampled      = (bits >> 3) & 1u;
+  record.filter_clear = (bits >> 4) & 1u;
+  record.seq          = (bits >> 5) & 0xFFFFu;
+  record.idx          = (bits >> 21) & 0x3Fu;
   return record;
 }
 

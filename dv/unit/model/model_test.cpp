@@ -50,6 +50,7 @@ Candidate cand(uint64_t line, int64_t count, int64_t position, unsigned conf, un
 struct Shed {
   bool predict = false;
   bool train   = false;
+  bool batch   = false;
 };
 
 // One event, and for an access its obs_acc record in the given way and mode
@@ -63,6 +64,7 @@ Verdict feed(Model& model, const Event& ev, unsigned way = 0, bool sampled = fal
   record.sampled = sampled;
   record.shed_predict = shed.predict;
   record.shed_train = shed.train;
+  record.shed_batch = shed.batch;
   Verdict processed = model.on_acc(record);
   return verdict.ok ? processed : verdict;
 }
@@ -948,15 +950,17 @@ void test_special() {
 // Access records
 // =============================================================================
 void test_acc_record() {
-  uint64_t bits = uint64_t(0x2A) << 20 | uint64_t(0x1234) << 4 | 1u << 2 | 1u;
+  uint64_t bits = uint64_t(0x2A) << 21 | uint64_t(0x1234) << 5 | 1u << 3 | 1u;
   AccRecord record = AccRecord::from_bits(bits);
   check(record.idx == 0x2A && record.seq == 0x1234 && record.sampled && !record.shed_predict &&
-            record.shed_train && !record.filter_clear,
+            record.shed_train && !record.filter_clear && !record.shed_batch,
         "obs_acc record decode");
   check(AccRecord::from_bits(2).shed_predict, "shed predict is bit 1");
-  check(AccRecord::from_bits(8).filter_clear && AccRecord::from_bits(8).seq == 0,
-        "filter-clear flag is bit 3");
-  check(AccRecord::from_bits(uint64_t(1) << 25).idx == 0x20, "entry index ends at bit 25");
+  check(AccRecord::from_bits(4).shed_batch && !AccRecord::from_bits(4).sampled,
+        "shed batch is bit 2");
+  check(AccRecord::from_bits(16).filter_clear && AccRecord::from_bits(16).seq == 0,
+        "filter-clear flag is bit 4");
+  check(AccRecord::from_bits(uint64_t(1) << 26).idx == 0x20, "entry index ends at bit 26");
 
   // Sample class: XOR of every other 3-bit group of L[32:0]
   check(in_sample_class(0x0) && !in_sample_class(0x1), "lines 0 and 1");
@@ -996,7 +1000,7 @@ void test_acc_record() {
   reserved.type = kReserved;
   check_fails(model.event(reserved, false, false), "obs_acc record of a filtered event");
   check(model.pmu_known(4) && model.pmu_known(48) && model.pmu_known(49) && model.pmu_known(50) &&
-            !model.pmu_known(13) && kPmuCounters == 51,
+            model.pmu_known(51) && !model.pmu_known(13) && kPmuCounters == 52,
         "shed and writeback-discard counters known, cache counters not");
 }
 
@@ -1344,6 +1348,140 @@ void test_trigger_pool() {
 }
 
 // =============================================================================
+// Batch triggers shed at a full trigger queue
+// =============================================================================
+// H 2, S 1, k 2: accesses at counts 2 and 4 trigger
+void test_batch_shed() {
+  const uint64_t l1 = 0x1000, l2 = 0x2000, l3 = 0x3000, l4 = 0x4000;
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = 2;
+  cfg.sparsity = 1;
+  cfg.batch = 2;
+  cfg.degree = 1;
+  Shed shed;
+  shed.batch = true;
+
+  Model model;
+  model.set_config(cfg);
+  check_ok(feed(model, access_of(l1)), "L1");
+  check_ok(feed(model, access_of(l2), 0, false, shed), "trigger at count 2 shed");
+  check_ok(feed(model, access_of(l3)), "L3");
+  check_ok(feed(model, access_of(l4)), "trigger at count 4");
+  check(model.pmu(51) == 1, "shed trigger counted in SHED_BATCH");
+
+  // The shed trigger reset the counter and has no batch
+  BatchRecord batch;
+  batch.acc = 2;
+  batch.seq = 1;
+  batch.cycle = 10;
+  check_fails(model.on_batch(batch), "batch record of a shed trigger");
+  batch.acc = 4;
+  batch.seq = 3;
+  batch.cycle = 11;
+  check_ok(model.on_batch(batch), "trigger at count 4 after the shed one");
+  check(model.pmu(32) == 1, "a shed trigger is not counted in BATCHES");
+
+  // Flags on accesses that trigger nothing
+  Model early;
+  early.set_config(cfg);
+  Verdict verdict = feed(early, access_of(l1), 0, false, shed);
+  check(!verdict.ok && verdict.what.find("batch trigger") != std::string::npos,
+        "batch shed flag on an access below the batch count");
+  check(early.pmu(51) == 0, "an illegal flag is not counted");
+
+  Model sampled;
+  sampled.set_config(cfg);
+  feed(sampled, access_of(l1));
+  verdict = feed(sampled, access_of(l2), 0, true, shed);
+  check(!verdict.ok && verdict.what.find("batch trigger") != std::string::npos,
+        "batch shed flag in sampled mode");
+}
+
+// =============================================================================
+// One row per key-list slot
+// =============================================================================
+// One PC loops 256 lines with S 1 and H 1, so every access is a key, and a
+// line is a key again 256 accesses later at a congruent index. Rows of the
+// second pass hold the key's tag.
+uint64_t loop_line(unsigned j) { return 0x100000 + uint64_t(j % 256) * 0x1040; }
+
+Model* loop_model(unsigned accesses) {
+  Model* model = new Model;
+  Config cfg;
+  cfg.enable = true;
+  cfg.part_enable[0] = true;
+  cfg.hist = 1;
+  cfg.sparsity = 1;
+  cfg.batch = 4;
+  cfg.degree = 1;
+  model->set_config(cfg);
+  for (unsigned n = 0; n < accesses; ++n) feed(*model, access_of(loop_line(n)));
+  return model;
+}
+
+void test_slot_take() {
+  // A late row takes the slot of the later key, whose own row is then stale
+  {
+    std::unique_ptr<Model> model(loop_model(524));
+    check_ok(model->on_merge(MergeRecord{0, 256, 1, false, kMergeDone}),
+             "row of seq 256 merges at count 514 into key 512");
+    check(model->merge_counts().alias_merged == 1, "counted as a merge into a later key");
+    check_fails(model->on_merge(MergeRecord{0, 512, 1, false, kMergeDone}),
+                "row of seq 512 merges into the taken slot");
+  }
+  {
+    std::unique_ptr<Model> model(loop_model(524));
+    check_ok(model->on_merge(MergeRecord{0, 256, 1, false, kMergeDone}), "late row takes key 512");
+    check_ok(model->on_merge(MergeRecord{0, 512, 1, true, kMergeStale}),
+             "row of seq 512 stale at the taken slot");
+    check_ok(model->on_merge(MergeRecord{0, 520, 0, true, kMergeDone}),
+             "key 520 written over the slot merges");
+    const MergeCounts& counts = model->merge_counts();
+    check(counts.stale_taken == 1 && counts.merged == 2 && counts.stale_gone == 0,
+          "stale for a taken slot counted");
+    check(model->divergence().empty(), "no divergence when the first row takes the slot");
+  }
+
+  // The key's own row first, then the late row finds the slot taken
+  {
+    std::unique_ptr<Model> model(loop_model(516));
+    check_ok(model->on_merge(MergeRecord{0, 512, 0, true, kMergeDone}), "row of seq 512 at age 0");
+    check_fails(model->on_merge(MergeRecord{0, 256, 1, false, kMergeDone}),
+                "late row merges into the slot its later key took");
+  }
+  {
+    std::unique_ptr<Model> model(loop_model(516));
+    check_ok(model->on_merge(MergeRecord{0, 512, 0, true, kMergeDone}), "row of seq 512 at age 0");
+    check_ok(model->on_merge(MergeRecord{0, 256, 1, false, kMergeStale}),
+             "late row stale at the slot its later key took");
+  }
+
+  // Stale is judged at the count its age gives
+  {
+    std::unique_ptr<Model> model(loop_model(516));
+    check_fails(model->on_merge(MergeRecord{0, 256, 1, false, kMergeStale}),
+                "late row stale while the congruent key's slot is free");
+  }
+  {
+    std::unique_ptr<Model> model(loop_model(516));
+    check_ok(model->on_merge(MergeRecord{0, 256, 20, false, kMergeStale}),
+             "row stale once its key left the list and before the line returns");
+    check(model->merge_counts().stale_gone == 1, "stale without a listed key counted");
+    check_fails(model->on_merge(MergeRecord{0, 257, 20, false, kMergeDone}),
+                "merge once the key left the list");
+  }
+  {
+    std::unique_ptr<Model> model(loop_model(300));
+    check_fails(model->on_merge(MergeRecord{0, 256, 100, false, kMergeStale}),
+                "stale at an age past the entry's count");
+    check_fails(model->on_merge(MergeRecord{0, 257, 0, true, kMergeStale}),
+                "stale of a listed key at age 0");
+  }
+}
+
+// =============================================================================
 // Invalidate
 // =============================================================================
 void test_invalidate() {
@@ -1667,6 +1805,8 @@ int main() {
   test_sampled();
   test_exit();
   test_trigger_pool();
+  test_batch_shed();
+  test_slot_take();
   test_invalidate();
   test_partition_rules();
   test_input_buffer();
