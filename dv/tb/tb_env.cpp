@@ -21,6 +21,7 @@ const char* const kNames[kCount] = {
   "PF_RECENT", "PF_DROP_FULL", "PF_DROP_PROBE", "PF_DROP_STALE", "PF_ISSUED", "MDPF_SENT",
   "MDPF_DROP_WAIT", "DRAM_READ_BYTES", "DRAM_WRITE_BYTES", "BUS_ERRORS", "PF_USEFUL",
   "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD", "SHED_TRAIN_NEW",
+  "SHED_BATCH",
 };
 }  // namespace pmu
 
@@ -780,10 +781,12 @@ void Tb::process_records(const Sample& s) {
     }
     counts_.shed_predict += acc.shed_predict;
     counts_.shed_train += acc.shed_train;
+    counts_.shed_batch += acc.shed_batch;
     pass.shed_predict += acc.shed_predict;
     pass.shed_train += acc.shed_train;
     if (acc.shed_predict) hit("predict shed");
     if (acc.shed_train) hit("training shed");
+    if (acc.shed_batch) hit("batch trigger shed");
     if (acc.sampled) hit("access processed in sampled mode");
     if (keep_processed_) {
       processed_.push_back({info.line, acc.idx, info.part, info.ns, info.pc, acc.sampled, acc.shed_train,

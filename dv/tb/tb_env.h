@@ -43,6 +43,7 @@ constexpr uint32_t kIrqStatus  = 0x024;
 constexpr uint32_t kIrqEnable  = 0x028;
 constexpr uint32_t kCmd        = 0x02C;
 constexpr uint32_t kBuild      = 0x030;
+constexpr uint32_t kVersion    = 0x034;
 constexpr uint32_t kPartBaseLo = 0x040;
 constexpr uint32_t kPartBaseHi = 0x044;
 constexpr uint32_t kPartCfg    = 0x048;
@@ -61,7 +62,7 @@ enum : unsigned {
   kUpdInsDropped, kUpdThinned, kUpdPruned, kMergeDone, kMergeStale, kBatches,
   kPfCandidates, kPfRecent, kPfDropFull, kPfDropProbe, kPfDropStale, kPfIssued,
   kMdpfSent, kMdpfDropWait, kDramReadBytes, kDramWriteBytes, kBusErrors, kPfUseful,
-  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kShedTrainNew, kCount
+  kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kShedTrainNew, kShedBatch, kCount
 };
 extern const char* const kNames[kCount];
 }  // namespace pmu
@@ -108,6 +109,7 @@ struct Options {
   unsigned full_from   = 0;      // first pass (1-based) that must run in full mode, 0 none
   unsigned max_drops   = ~0u;    // drops allowed over the run
   unsigned min_shed    = 0;      // shed requests the run must see
+  unsigned min_taken   = 0;      // rows the model must judge stale at a taken key-list slot
   long     phase_offset = -1;    // events into an epoch at which the throttle test's second phase starts
   bool     flush_check = false;  // flush and compare every row in DRAM at the end
   bool     key_check   = false;  // every new key's row holds its successors
@@ -205,6 +207,7 @@ public:
     uint64_t shed_predict  = 0;
     uint64_t shed_train    = 0;  // member and new-key trainings
     uint64_t shed_train_new = 0; // new-key trainings, as the model classed them
+    uint64_t shed_batch    = 0;  // batch triggers
     uint64_t pf_issued     = 0;
     uint64_t probes        = 0;
     uint64_t ar            = 0;

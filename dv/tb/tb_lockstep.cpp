@@ -139,6 +139,11 @@ bool Lockstep::next_requests(AccessRequests* requests) {
 
 uint32_t Lockstep::pmu(unsigned index) const { return impl_->model->pmu(index); }
 
+Lockstep::MergeJudged Lockstep::merges_judged() const {
+  const wry::MergeCounts& m = impl_->model->merge_counts();
+  return {m.merged, m.alias_merged, m.stale_moved, m.stale_gone, m.stale_taken, m.tag_miss};
+}
+
 uint32_t Lockstep::pmu_slack(unsigned index) const { return impl_->model->pmu_slack(index); }
 
 RowBytes Lockstep::row(unsigned part, uint32_t index) const {

@@ -38,14 +38,15 @@ struct AccFields {
   unsigned seq;
   bool     filter_clear;
   bool     sampled;
+  bool     shed_batch;
   bool     shed_predict;
   bool     shed_train;
 };
 
 inline AccFields acc_fields(uint64_t bits) {
-  return {unsigned(get_bits(bits, 20, 6)), unsigned(get_bits(bits, 4, 16)), get_bits(bits, 3, 1) != 0,
-          get_bits(bits, 2, 1) != 0,
-          get_bits(bits, 1, 1) != 0, get_bits(bits, 0, 1) != 0};
+  return {unsigned(get_bits(bits, 21, 6)), unsigned(get_bits(bits, 5, 16)), get_bits(bits, 4, 1) != 0,
+          get_bits(bits, 3, 1) != 0,   get_bits(bits, 2, 1) != 0,
+          get_bits(bits, 1, 1) != 0,   get_bits(bits, 0, 1) != 0};
 }
 
 // Requests of one processed access, as the model decided them
@@ -113,6 +114,17 @@ public:
   uint64_t key_row_lines() const { return key_row_lines_; }
   uint64_t key_row_misses() const { return key_row_misses_; }
   const std::string& key_row_first() const { return key_row_first_; }
+
+  // How the model judged the obs_merge records
+  struct MergeJudged {
+    uint64_t merged       = 0;
+    uint64_t alias_merged = 0;
+    uint64_t stale_moved  = 0;
+    uint64_t stale_gone   = 0;
+    uint64_t stale_taken  = 0;
+    uint64_t tag_miss     = 0;
+  };
+  MergeJudged merges_judged() const;
 
 private:
   void verdict(bool ok, const std::string& what);

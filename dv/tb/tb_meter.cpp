@@ -64,6 +64,7 @@ void Meter::sample(const MeterCycle& c) {
     s.accesses++;
     if (get_bits(c.acc, 1, 1)) s.shed_predict++;
     if (get_bits(c.acc, 0, 1)) s.shed_train++;
+    if (get_bits(c.acc, 2, 1)) s.shed_batch++;
   }
   if (c.merge_valid) {
     bool hit     = get_bits(c.merge, 2, 1) != 0;
@@ -115,7 +116,8 @@ void Meter::print() const {
            n + 1, (unsigned long long)predicts, per(s.merge_hit, predicts), per(s.shed_predict, predicts),
            per(s.merge_miss, predicts), (unsigned long long)s.false_member_miss,
            (unsigned long long)s.false_member_hit, per(held * s.false_member_miss, accesses), held);
-    printf("meter  segment %zu shed trainings %llu\n", n + 1, (unsigned long long)s.shed_train);
+    printf("meter  segment %zu shed trainings %llu, shed batch triggers %llu\n", n + 1,
+           (unsigned long long)s.shed_train, (unsigned long long)s.shed_batch);
 
     // Request queue
     uint64_t sum = 0;

@@ -37,6 +37,7 @@ private:
     uint64_t accesses = 0;
     uint64_t shed_predict = 0;
     uint64_t shed_train = 0;
+    uint64_t shed_batch = 0;
     uint64_t merge_hit = 0;
     uint64_t merge_miss = 0;
     uint64_t false_member_miss = 0;

@@ -53,6 +53,7 @@ struct Figures {
   uint64_t shed_predict   = 0;
   uint64_t shed_train     = 0;   // member keys
   uint64_t shed_train_new = 0;
+  uint64_t shed_batch     = 0;
   uint64_t processed  = 0;
   uint64_t sampled    = 0;
   bool     pmu_read   = false;
@@ -79,6 +80,7 @@ Figures figures_between(const Window& from, const Window& to) {
   f.shed_predict   = to.counts.shed_predict - from.counts.shed_predict;
   f.shed_train_new = to.counts.shed_train_new - from.counts.shed_train_new;
   f.shed_train     = to.counts.shed_train - from.counts.shed_train - f.shed_train_new;
+  f.shed_batch     = to.counts.shed_batch - from.counts.shed_batch;
   f.processed  = to.counts.processed - from.counts.processed;
   f.sampled    = to.counts.processed_sampled - from.counts.processed_sampled;
   return f;
@@ -88,10 +90,11 @@ void print_figures(const char* label, const Figures& f) {
   std::string access = f.pmu_read ? strf("%.3f", f.access_per_event()) : std::string("unread");
   printf("figure %-7s events %llu  coverage %.3f  accuracy %.3f  lateness %.3f  metadata bytes per demand "
          "byte %.3f  row accesses per event %s  drops %llu  shed predicts %llu  shed member trainings %llu  "
-         "shed new-key trainings %llu  full mode %.3f\n",
+         "shed new-key trainings %llu  shed batch triggers %llu  full mode %.3f\n",
          label, (unsigned long long)f.events, f.coverage(), f.accuracy(), f.lateness(), f.md_per_demand(),
          access.c_str(), (unsigned long long)f.drops, (unsigned long long)f.shed_predict,
-         (unsigned long long)f.shed_train, (unsigned long long)f.shed_train_new, f.full_share());
+         (unsigned long long)f.shed_train, (unsigned long long)f.shed_train_new,
+         (unsigned long long)f.shed_batch, f.full_share());
 }
 
 // What keeps misses from becoming prefetched hits
@@ -219,6 +222,7 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   check_counter(*this, pmu::kTrained, n.processed, c, "obs_acc");
   check_counter(*this, pmu::kShedPredict, n.shed_predict, c, "obs_acc");
   check_counter(*this, pmu::kShedTrainNew, n.shed_train_new, c, "the model on obs_acc");
+  check_counter(*this, pmu::kShedBatch, n.shed_batch, c, "obs_acc");
   uint32_t shed_trainings = c[pmu::kShedTrain] + c[pmu::kShedTrainNew];
   if (shed_trainings != uint32_t(n.shed_train)) {
     flag(strf("PMU SHED_TRAIN plus SHED_TRAIN_NEW is %u, obs_acc shed %llu trainings", shed_trainings,
@@ -300,15 +304,20 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   if (shed < o.min_shed) {
     tb.flag(strf("%llu requests shed, at least %u required", (unsigned long long)shed, o.min_shed));
   }
+  uint64_t taken = tb.lockstep().merges_judged().stale_taken;
+  if (taken < o.min_taken) {
+    tb.flag(strf("%llu rows judged stale at a taken key-list slot, at least %u required",
+                 (unsigned long long)taken, o.min_taken));
+  }
   if (!tb.failed()) {
     const PmuSnapshot& c = final_counters;
     printf("pmu    accepted %u trained %u keys %u (new %u) predicts %u (hit %u) trainings %u fills %u "
            "writebacks %u data accesses %u batches %u issued %u shed predicts %u member trainings %u new-key "
-           "trainings %u wb discarded %u\n",
+           "trainings %u batch triggers %u wb discarded %u\n",
            c[pmu::kAccepted], c[pmu::kTrained], c[pmu::kKeys], c[pmu::kKeysNew], c[pmu::kPredicts],
            c[pmu::kPredictHit], c[pmu::kTrainings], c[pmu::kFills], c[pmu::kWritebacks],
            c[pmu::kDataAccess], c[pmu::kBatches], c[pmu::kPfIssued], c[pmu::kShedPredict],
-           c[pmu::kShedTrain], c[pmu::kShedTrainNew], c[pmu::kWbDiscard]);
+           c[pmu::kShedTrain], c[pmu::kShedTrainNew], c[pmu::kShedBatch], c[pmu::kWbDiscard]);
   }
   if (counters) *counters = final_counters;
 }
@@ -317,12 +326,13 @@ void print_common(Tb& tb) {
   const Tb::Counts& n = tb.counts();
   const AxiStats&   a = tb.mem().stats();
   printf("count  events %llu (miss %llu, prefetch hit %llu, unused %llu), dropped %llu, shed predicts %llu, "
-         "shed member trainings %llu, shed new-key trainings %llu, batches %llu, prefetches %llu, probes %llu\n",
+         "shed member trainings %llu, shed new-key trainings %llu, shed batch triggers %llu, batches %llu, "
+         "prefetches %llu, probes %llu\n",
          (unsigned long long)n.accepted, (unsigned long long)n.by_type[0],
          (unsigned long long)n.by_type[1], (unsigned long long)n.by_type[2],
          (unsigned long long)n.drops, (unsigned long long)n.shed_predict,
          (unsigned long long)(n.shed_train - n.shed_train_new), (unsigned long long)n.shed_train_new,
-         (unsigned long long)n.batches,
+         (unsigned long long)n.shed_batch, (unsigned long long)n.batches,
          (unsigned long long)n.pf_issued, (unsigned long long)n.probes);
   printf("count  AXI reads %llu, writes %llu, errors %llu, most outstanding %u reads %u writes, "
          "interleaved beats %llu, writes accepted after their fence %llu\n",
@@ -336,6 +346,12 @@ void print_common(Tb& tb) {
   printf("model  accesses %llu, batches compared %llu, rows compared %llu\n",
          (unsigned long long)tb.lockstep().accesses(), (unsigned long long)tb.lockstep().batches(),
          (unsigned long long)tb.lockstep().rows_checked());
+  Lockstep::MergeJudged m = tb.lockstep().merges_judged();
+  printf("model  rows merged %llu (into a later key of the line %llu), stale %llu (entry reallocated %llu, "
+         "no congruent key listed %llu, key-list slot taken %llu), tag miss %llu\n",
+         (unsigned long long)m.merged, (unsigned long long)m.alias_merged,
+         (unsigned long long)(m.stale_moved + m.stale_gone + m.stale_taken), (unsigned long long)m.stale_moved,
+         (unsigned long long)m.stale_gone, (unsigned long long)m.stale_taken, (unsigned long long)m.tag_miss);
   tb.print_invariants();
   if (a.interleaved) tb.hit("read beats interleaved across IDs", a.interleaved);
   if (a.overlap_reads) tb.hit("read issued with a write in flight", a.overlap_reads);
@@ -701,23 +717,35 @@ int test_throughput(Tb& tb, const Options& o) {
     uint64_t sampled = after.counts.processed_sampled - before.counts.processed_sampled;
     uint64_t shed    = (after.counts.shed_predict + after.counts.shed_train) -
                     (before.counts.shed_predict + before.counts.shed_train);
-    printf("perf   %s: %llu events, %llu dropped (PMU %u), %llu requests shed, predict hits %u misses %u, %llu "
-           "accesses in sampled mode\n", leg.name, (unsigned long long)events, (unsigned long long)drops, pmu_drop,
-           (unsigned long long)shed, hits, misses, (unsigned long long)sampled);
+    uint64_t shed_batch = after.counts.shed_batch - before.counts.shed_batch;
+    uint32_t pmu_batch  = after.pmu[pmu::kShedBatch] - before.pmu[pmu::kShedBatch];
+    printf("perf   %s: %llu events, %llu dropped (PMU %u), %llu requests shed, %llu batch triggers shed (PMU %u), "
+           "predict hits %u misses %u, %llu accesses in sampled mode\n", leg.name, (unsigned long long)events,
+           (unsigned long long)drops, pmu_drop, (unsigned long long)shed, (unsigned long long)shed_batch, pmu_batch,
+           hits, misses, (unsigned long long)sampled);
     if (events < 100000) tb.flag(strf("only %llu of 100000 events offered", (unsigned long long)events));
     if (pmu_drop != uint32_t(drops)) {
       tb.flag(strf("EV_DROP_FULL rose by %u, obs_drop_o pulsed %llu times", pmu_drop, (unsigned long long)drops));
     }
-    for (bool drop_target : {true, false}) {
-      std::string name = std::string(drop_target ? "drops at " : "sheds at ") + leg.name;
+    if (pmu_batch != uint32_t(shed_batch)) {
+      tb.flag(strf("SHED_BATCH rose by %u, obs_acc shed %llu batch triggers", pmu_batch,
+                   (unsigned long long)shed_batch));
+    }
+
+    // Requests and batch triggers are both judged with rows on chip
+    for (unsigned kind = 0; kind < 3; kind++) {
+      static const char* const prefixes[] = {"drops at ", "sheds at ", "batch sheds at "};
+      std::string name = std::string(prefixes[kind]) + leg.name;
       if (sampled) {
         target_not_measured(tb, name, "accesses were processed in sampled mode");
       } else if (hits + misses == 0 || misses * 20 > hits + misses) {
         target_not_measured(tb, name, strf("rows were not on chip (predict hit rate %.3f)", ratio(hits, hits + misses)));
-      } else if (drop_target) {
+      } else if (kind == 0) {
         report_target(tb, name, double(drops), "<=", 0, "events");
-      } else {
+      } else if (kind == 1) {
         report_target(tb, name, double(shed), "<=", 0, "requests");
+      } else {
+        report_target(tb, name, double(pmu_batch), "<=", 0, "triggers");
       }
     }
   }
@@ -1453,6 +1481,7 @@ int test_registers(Tb& tb, const Options&) {
     {reg::kEpochLen, 0x4000, "EPOCH_LEN"},  {reg::kDecay, 6, "DECAY"},
     {reg::kIssue, 0x00104010, "ISSUE"},     {reg::kThrottle, 0x312, "THROTTLE"},
     {reg::kIrqStatus, 0, "IRQ_STATUS"},     {reg::kIrqEnable, 0, "IRQ_ENABLE"},
+    {reg::kVersion, 0x00000100, "VERSION"},
   };
   unsigned checked = 0;
   for (const Reset& r : resets) {
@@ -1482,7 +1511,7 @@ int test_registers(Tb& tb, const Options&) {
   if (build & ~0x1fu) tb.flag(strf("BUILD 0x%08x has bits above 4", build));
 
   // Unmapped addresses answer pslverr on reads and writes, and change nothing
-  std::vector<uint32_t> unmapped = {0x034, 0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1CC, 0x1F8, 0x200, 0x400, 0xFFC};
+  std::vector<uint32_t> unmapped = {0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1D0, 0x1F8, 0x200, 0x400, 0xFFC};
   for (uint32_t offset : unmapped) {
     Tb::ApbResult r = tb.apb(false, offset, 0);
     Tb::ApbResult w = tb.apb(true, offset, 0xffffffff);
@@ -1492,7 +1521,8 @@ int test_registers(Tb& tb, const Options&) {
   }
 
   // Read-only registers refuse writes
-  for (uint32_t offset : {reg::kId, reg::kStatus, reg::kBuild, reg::kPmu, reg::kPmu + 4 * (pmu::kCount - 1)}) {
+  for (uint32_t offset : {reg::kId, reg::kStatus, reg::kBuild, reg::kVersion, reg::kPmu,
+                          reg::kPmu + 4 * (pmu::kCount - 1)}) {
     uint32_t before = tb.read(offset);
     Tb::ApbResult w = tb.apb(true, offset, ~before);
     checked++;
