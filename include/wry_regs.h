@@ -21,6 +21,7 @@
 #define WRY_IRQ_ENABLE            0x028u
 #define WRY_CMD                   0x02Cu
 #define WRY_BUILD                 0x030u
+#define WRY_VERSION               0x034u
 #define WRY_PART_BASE_LO(p)       (0x040u + 0x10u * (p))
 #define WRY_PART_BASE_HI(p)       (0x044u + 0x10u * (p))
 #define WRY_PART_CFG(p)           (0x048u + 0x10u * (p))
@@ -28,12 +29,13 @@
 #define WRY_PMU_CTRL              0x1FCu
 
 #define WRY_NUM_PART              4u
-#define WRY_NUM_PMU               51u
+#define WRY_NUM_PMU               52u
 
 /* -----------------------------------------------------------------------------
  * Reset values
  * ----------------------------------------------------------------------------- */
 #define WRY_ID_VALUE              0x57525950u
+#define WRY_VERSION_VALUE         0x00000100u
 #define WRY_CTRL_RESET            0x00000038u
 #define WRY_METHOD_RESET          0x00422244u
 #define WRY_FILTER_RESET          0x00002000u
@@ -171,6 +173,14 @@
 #define WRY_BUILD_VOTE_MASK           0x00000010u
 
 /* -----------------------------------------------------------------------------
+ * VERSION
+ * ----------------------------------------------------------------------------- */
+#define WRY_VERSION_MINOR_SHIFT       0u
+#define WRY_VERSION_MINOR_MASK        0x000000FFu
+#define WRY_VERSION_MAJOR_SHIFT       8u
+#define WRY_VERSION_MAJOR_MASK        0x0000FF00u
+
+/* -----------------------------------------------------------------------------
  * Partitions
  * ----------------------------------------------------------------------------- */
 #define WRY_PART_BASE_LO_SHIFT        6u
@@ -242,5 +252,6 @@
 #define WRY_PMU_SHED_TRAIN            48u
 #define WRY_PMU_WB_DISCARD            49u
 #define WRY_PMU_SHED_TRAIN_NEW        50u
+#define WRY_PMU_SHED_BATCH            51u
 
 #endif /* WRY_REGS_H */

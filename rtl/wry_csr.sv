@@ -68,6 +68,7 @@ module wry_csr
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h028;
   localparam logic [11:0] ADDR_CMD = 12'h02C;
   localparam logic [11:0] ADDR_BUILD = 12'h030;
+  localparam logic [11:0] ADDR_VERSION = 12'h034;
   localparam logic [11:0] ADDR_PMU_CTRL = 12'h1FC;
 
   // Partition blocks at 0x040 + 0x10 * p, PMU counters at 0x100 + 4 * n
@@ -76,10 +77,12 @@ module wry_csr
   localparam logic [1:0] PART_BASE_HI = 2'd1;
   localparam logic [1:0] PART_CFG = 2'd2;
   localparam logic [3:0] PMU_REGION = 4'h1;
-  localparam int unsigned NUM_COUNTERS = 51;
+  localparam int unsigned NUM_COUNTERS = 52;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5752_5950;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
 
   // Reset values
   localparam logic [5:0] CTRL_RESET = 6'h38;
@@ -178,7 +181,7 @@ module wry_csr
     read_only = 1'b0;
     if (aligned) begin
       unique case (paddr_i)
-        ADDR_ID, ADDR_STATUS, ADDR_BUILD: begin
+        ADDR_ID, ADDR_STATUS, ADDR_BUILD, ADDR_VERSION: begin
           mapped    = 1'b1;
           read_only = 1'b1;
         end
@@ -580,6 +583,7 @@ module wry_csr
         ADDR_IRQ_STATUS: rdata = 32'(irq_status_q);
         ADDR_IRQ_ENABLE: rdata = 32'(irq_enable_q);
         ADDR_BUILD:      rdata = {27'd0, VOTE_EN, PROBE_EN, DECAY_EN, THIN_EN, MDPF_EN};
+        ADDR_VERSION:    rdata = {16'd0, VERSION_MAJOR, VERSION_MINOR};
         default: begin
           if (in_part) begin
             unique case (part_reg)

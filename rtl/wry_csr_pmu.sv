@@ -5,7 +5,7 @@
 module wry_csr_pmu
   import wry_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = 51,
+    parameter int unsigned NUM_COUNTERS = 52,
     parameter int unsigned COUNTER_W    = 32
 ) (
     input  logic                                             clk_i,
@@ -74,6 +74,7 @@ module wry_csr_pmu
   localparam int unsigned CNT_SHED_TRAIN = 48;
   localparam int unsigned CNT_WB_DISCARD = 49;
   localparam int unsigned CNT_SHED_TRAIN_NEW = 50;
+  localparam int unsigned CNT_SHED_BATCH = 51;
 
   // ===========================================================================
   // Increment map
@@ -138,6 +139,7 @@ module wry_csr_pmu
     amount_d[CNT_SHED_TRAIN]       = AMT_W'(pmu_pctab_i.shed_train);
     amount_d[CNT_WB_DISCARD]       = AMT_W'(pmu_mdc_i.wb_discard);
     amount_d[CNT_SHED_TRAIN_NEW]   = AMT_W'(pmu_pctab_i.shed_train_new);
+    amount_d[CNT_SHED_BATCH]       = AMT_W'(pmu_pctab_i.shed_batch);
   end
 
 

@@ -20,7 +20,7 @@ File                  Contents
 ``wry_pfq_mdpf.sv``   key lookups and metadata prefetch requests
 ``wry_thr.sv``        epoch counts, rule pipeline, sampling, clock enables
 ``wry_csr.sv``        APB decode, registers, commands, interrupts
-``wry_csr_pmu.sv``    51 counters of 32 bits
+``wry_csr_pmu.sv``    52 counters of 32 bits
 ===================== =====================================================
 
 2. Issue queue
@@ -202,9 +202,11 @@ unit-pfq    every line of every batch against an issue model of the
 unit-thr    417 epochs against the epoch rule table, directed entry after
             two low epochs running, exit at degree 1 and the epoch after an
             exit, decay epoch, clock enables and counter pulses
-unit-csr    reset values, access in reset, clamping, error responses, W1C,
-            commands with a busy event path, bus errors, counters with
-            lost lines
+unit-csr    reset values, ``VERSION`` before and after a refused write,
+            access in reset, clamping, error responses, W1C, commands with
+            a busy event path, bus errors, counters with lost lines, shed
+            batch triggers counted apart from ``BATCHES`` and cleared by
+            ``PMU_CTRL``
 =========== ===============================================================
 
 The issue model takes the cycle of each line check from the design and

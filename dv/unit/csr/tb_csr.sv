@@ -284,12 +284,13 @@ module tb_csr;
     rd(12'h024, 32'h0, 0, "IRQ_STATUS reset");
     rd(12'h028, 32'h0, 0, "IRQ_ENABLE reset");
     rd(12'h030, 32'h0000_0015, 0, "BUILD");
+    rd(12'h034, 32'h0000_0100, 0, "VERSION 1.0");
     for (int p = 0; p < NUM_PART; p++) begin
       rd(12'(12'h040 + 16 * p), 32'h0, 0, "PART_BASE_LO reset");
       rd(12'(12'h044 + 16 * p), 32'h0, 0, "PART_BASE_HI reset");
       rd(12'(12'h048 + 16 * p), 32'h0000_1200, 0, "PART_CFG reset");
     end
-    for (int n = 0; n < 51; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
+    for (int n = 0; n < 52; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
     check(
         cfg.credits == 5'd16 && cfg.mdpf_en && cfg.probe_en && cfg.throttle_en &&
           cfg.epoch_len == 24'h4000 && cfg.part_size[3] == 5'd18,
@@ -340,12 +341,17 @@ module tb_csr;
     wr(12'h020, 32'h1, 1, "STATUS is read-only");
     wr(12'h030, 32'h0, 1, "BUILD is read-only");
     wr(12'h104, 32'h5, 1, "PMU is read-only");
-    rd(12'h034, 32'h0, 1, "unmapped 0x034");
+    wr(12'h034, 32'hFFFF_FEFF, 1, "VERSION is read-only");
+    rd(12'h034, 32'h0000_0100, 0, "VERSION unchanged by a write");
+    wr(12'h1CC, 32'h5, 1, "last PMU counter is read-only");
+    rd(12'h1CC, 32'h0, 0, "last PMU counter unchanged by a write");
+    rd(12'h038, 32'h0, 1, "unmapped 0x038");
     rd(12'h04C, 32'h0, 1, "unmapped 0x04C");
-    rd(12'h1CC, 32'h0, 1, "unmapped 0x1CC");
+    rd(12'h1D0, 32'h0, 1, "unmapped 0x1D0");
     rd(12'h800, 32'h0, 1, "unmapped 0x800");
     rd(12'h005, 32'h0, 1, "unaligned 0x005");
-    wr(12'h034, 32'h1, 1, "unmapped write");
+    rd(12'h035, 32'h0, 1, "unaligned 0x035");
+    wr(12'h038, 32'h1, 1, "unmapped write");
     rd(12'h02C, 32'h0, 0, "CMD reads zero");
     rd(12'h1FC, 32'h0, 0, "PMU_CTRL reads zero");
     wr(12'h02C, 32'h0000_0000, 1, "CMD kind 0 refused");
@@ -575,6 +581,32 @@ module tb_csr;
     rd(12'h124, 32'd1, 0, "KEYS_NEW beside shed new-key trainings");
     wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear");
     rd(12'h1C8, 32'd0, 0, "SHED_TRAIN_NEW cleared");
+
+    // Shed batch triggers count in SHED_BATCH alone
+    @(posedge clk);
+    for (int i = 0; i < 9; i++) begin
+      pmu_pctab.access     <= 1'b1;
+      pmu_pctab.shed_batch <= i inside {0, 1, 2, 5, 8};
+      @(posedge clk);
+    end
+    pmu_pctab <= '0;
+    repeat (3) @(posedge clk);
+    rd(12'h1CC, 32'd5, 0, "SHED_BATCH");
+    rd(12'h11C, 32'd9, 0, "EV_TRAINED beside shed batches");
+    rd(12'h180, 32'd0, 0, "BATCHES untouched by shed batches");
+    rd(12'h110, 32'd0, 0, "SHED_PREDICT untouched by shed batches");
+    rd(12'h1C0, 32'd0, 0, "SHED_TRAIN untouched by shed batches");
+    rd(12'h1C8, 32'd0, 0, "SHED_TRAIN_NEW untouched by shed batches");
+    wr(12'h1FC, 32'h0, 0, "PMU_CTRL without clear");
+    rd(12'h1CC, 32'd5, 0, "SHED_BATCH kept");
+    wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear");
+    rd(12'h1CC, 32'd0, 0, "SHED_BATCH cleared");
+    @(posedge clk);
+    pmu_pctab.shed_batch <= 1'b1;
+    repeat (2) @(posedge clk);
+    pmu_pctab.shed_batch <= 1'b0;
+    repeat (3) @(posedge clk);
+    rd(12'h1CC, 32'd2, 0, "SHED_BATCH counts again after the clear");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
