@@ -203,7 +203,8 @@ Output                Record
                       completed and the key filter is cleared in this cycle
 ``obs_sampled_o``     the block is in sampled mode
 ``obs_degree_o``      the degree in force
-``obs_req_o``         every cycle, the load of the request queue (4.2)
+``obs_req_o``         every cycle, the load of the request queue (4.2) and
+                      of the trigger queue (4.8)
 ``obs_mdc_o``         every cycle, the miss registers in use by request kind
                       and what holds the metadata cache lookup
 ===================== ======================================================
@@ -524,11 +525,13 @@ merges at age 0 unless later accesses of the same PC have already passed the
 PC table. A row that comes from DRAM merges at the age reached when it
 returns.
 
-Each slot of the key list takes at most one row. A row that merges (outcome
-0) takes the slot that holds its key, and a later row that finds that slot
-taken is stale, so a key votes with one row only. Stale rows and tag misses
-take nothing. A key written into a slot clears the slot's flag. The first row
-to merge is thus the one that counts, whichever of the two predicts issued it.
+Each slot of the key list takes at most one row. A row matches the slots
+that hold its key's line at an index congruent to its key's index and have
+not taken a row. It is stale when it matches none, and a row that merges
+(outcome 0) takes every slot it matches, so a key votes with one row only.
+Stale rows and tag misses take nothing. A key written into a slot frees the
+slot again. The first row to merge is thus the one that counts, whichever of
+the two predicts issued it.
 
 Row entries are applied in index order. An entry with confidence *c* > 0 and
 position *p* (the ``pos`` field plus one) contributes when *p* ≤ H and
@@ -570,17 +573,21 @@ at the nearest position. Every comparison is therefore over 14 bits of
 confidence, context and position, and never needs the line address.
 
 The combiner reads one stream per cycle, for a returned row or for a batch
-trigger. Triggers wait in a queue of 16. They go ahead of rows while four or
-more wait or the oldest has waited 8 cycles, which keeps prefetches timely.
-A row that has waited 8 cycles at the combiner's input goes ahead of every
-trigger, so a row offered to the combiner is taken within 16 cycles and the
+trigger. Triggers wait in a queue of 16. Rows go first, so the merge batch
+of a key whose row is on chip is not held up by triggers, except while 12 or
+more triggers wait or the oldest has waited 32 cycles. A row that has waited
+8 cycles at the combiner's input goes ahead of every trigger. It can then
+still wait for a stream write of its own PC entry and for a row taken before
+it, so a row offered to the combiner is taken within 16 cycles, and the
 metadata cache never waits on it longer. The PC table sheds a trigger (4.2)
-when the queue holds 16 triggers, counted at the start of the cycle of its
-decision together with a trigger decided in the cycle before. With k 1 and
-more than one event per two cycles, triggers and rows together can need more
-than one stream read per cycle, and triggers are then shed. Shed triggers are
-counted in ``SHED_BATCH`` and reported in the ``obs_acc`` record of the
-access. At the default operating point nothing is shed.
+when the queue is full, that is, when the triggers waiting at the start of
+the cycle of its decision and a trigger queued in the cycle before add up to
+16. A shed trigger is not queued, so it does not count for the next
+decision. With k 1 and more than one event per two cycles, triggers and rows
+together can need more than one stream read per cycle, and triggers are then
+shed. Shed triggers are counted in ``SHED_BATCH`` and reported in the
+``obs_acc`` record of the access. At the default operating point nothing is
+shed. Entering sampled mode empties the trigger queue (5.2).
 
 The first k × l lines of the ordering form the batch, where l is the degree in
 force (5.1). A merge batch pools from the stream as merged, before the cut to
@@ -778,9 +785,11 @@ A correlated workload that starts from reset looks uncorrelated on its first
 pass, because every key is new. Its second pass shows matches and returns
 the block to full mode, and from its third pass it stays there.
 
-Entering sampled mode drops every queued prefetch and empties every stream,
-and rows that return for predicts are discarded without an observation
-record. Merges and batches in flight are discarded. The row of a predict
+Entering sampled mode drops every queued prefetch and every waiting batch
+trigger and empties every stream, and rows that return for predicts are
+discarded without an observation record. Merges and batches in flight are
+discarded, so a trigger whose batch record has not appeared by the cycle in
+which ``obs_sampled_o`` rises gives no batch. The row of a predict
 issued before the most recent entry into sampled mode is also discarded
 without a record when it returns after the block has left sampled mode
 again, however many entries into sampled mode it stayed outstanding
@@ -1052,7 +1061,11 @@ a hit flag and the outcome (0 merged, 1 stale, 2 tag miss). A stale record
 whose PC entry was not reallocated since the predict carries the age *A* − 1
 − *i* modulo 256 as a merge does, and stale and tag-miss records are ordered
 with the batch records of their entry as merge records are. Otherwise the age
-of a stale record carries no information.
+of a stale record carries no information. The outcome is exact. A record is
+stale when, at the count given by its age and its place among the batch
+records of its entry, the entry was reallocated since the predict or the row
+matches no slot of the key list (4.7). Otherwise it merges, or is a tag miss
+when the row's key tag differs.
 The ``obs_batch`` record holds the PC entry index, the access count *A* at
 which it pooled, the ``seq`` of the access or key that caused it, partition,
 NS, a merge flag, the number of lines and the lines in order. The ``obs_pf``
@@ -1076,12 +1089,16 @@ does not follow them. Both are registered, so in cycle *c* they show cycle
 *c* − 1. Bits 6:3 of ``obs_req_o`` give the count at the start of that
 cycle, before its pop and pushes, which is the count from which the free
 entries of 4.2 were judged for the access decided in it. That access has its
-``obs_acc`` record in cycle *c*, beside this value. The fields of the 7-bit
-``obs_req_o`` are listed below.
+``obs_acc`` record in cycle *c*, beside this value. Bits 12:8 and 7 give the
+trigger queue of 4.8 in the same way. A batch trigger of the access decided
+in cycle *c* − 1 is shed exactly when the two add up to 16. The fields of
+the 13-bit ``obs_req_o`` are listed below.
 
 ====== =========================================================================
 Bits   Meaning
 ====== =========================================================================
+12:8   batch triggers waiting in the combiner (4.8)
+7      a batch trigger queued in the cycle before, not yet in bits 12:8
 6:3    requests in the queue of 4.2
 2      the head request waits at admission to the metadata cache
 1:0    operation of the head request (0 predict, 1 training)
