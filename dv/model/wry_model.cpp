@@ -860,10 +860,11 @@ struct Model::Impl {
   // cannot tell every pair apart (a training that is not shed, for one), so
   // an access that the design processed with an older value can still
   // diverge later. legal receives the oldest value left, from which the
-  // access's merges and batches may choose.
+  // access's merges and batches may choose. batch_varies is set when the
+  // values left differ in BATCH.
   Method choose_method(const PendingAccess& acc, const AccRecord& record, const Alloc& a,
                        int64_t index, bool filter_hit, uint64_t line, Params* legal,
-                       uint64_t* legal_serial) {
+                       uint64_t* legal_serial, bool* batch_varies) {
     std::vector<Method> options{acc.method};
     for (const MethodWrite& w : method_log) {
       if (w.serial <= acc.method.serial) continue;
@@ -884,6 +885,8 @@ struct Model::Impl {
     }
     Method chosen = allowed.empty() ? acc.method : allowed.back();
     const Method& oldest = allowed.empty() ? acc.method : allowed.front();
+    *batch_varies = std::any_of(allowed.begin(), allowed.end(),
+                                [&](const Method& m) { return m.batch != chosen.batch; });
     *legal = Params{oldest.hist, oldest.batch, oldest.order_ctx};
     *legal_serial = oldest.serial;
     if (trace && options.size() > 1) {
@@ -1055,7 +1058,9 @@ struct Model::Impl {
     bool filter_hit = filter.query(line, part, ev.ns);
     Params legal;
     uint64_t legal_serial = 0;
-    const Method m = choose_method(acc, record, a, index, filter_hit, line, &legal, &legal_serial);
+    bool batch_varies = false;
+    const Method m =
+        choose_method(acc, record, a, index, filter_hit, line, &legal, &legal_serial, &batch_varies);
 
     Verdict verdict = Verdict::pass();
     if (record.idx != a.idx()) {
@@ -1125,6 +1130,8 @@ struct Model::Impl {
     if (sampled_now) end_period();
     AccRequests requests;
     requests.seq = seq;
+    requests.trigger = triggers;
+    requests.trigger_known = !batch_varies;
     requests.predict = predicts_now;
     requests.stamp_possible = predicts_now && earlier_predict;
     if (predicts_now && !record.shed_predict) (sampled ? earlier_predict : period_predict) = true;
@@ -1371,16 +1378,14 @@ struct Model::Impl {
   // ===========================================================================
   // Merge records
   // ===========================================================================
-  static bool slot_taken_at(const Alloc& a, int64_t index, int64_t count) {
-    auto taken = a.taken.find(index);
-    return taken != a.taken.end() && taken->second.first <= count;
-  }
-
-  // Key of the predict's line listed at count at an index congruent to the
-  // predict's modulo 256, or -1. The design presents a taken slot as empty,
-  // so an untaken key is preferred.
-  static int64_t listed_key(const Alloc& a, const Predict& p, int64_t count) {
-    int64_t found = -1;
+  // Keys listed at count that the predict's row matches: the predict's line
+  // at an index congruent to the predict's modulo 256, in a slot that has
+  // not taken a row. taken_seen is set when such a key was listed with its
+  // slot taken.
+  static std::vector<int64_t> matching_keys(const Alloc& a, const Predict& p, int64_t count,
+                                            bool* taken_seen) {
+    std::vector<int64_t> found;
+    *taken_seen = false;
     auto it = std::lower_bound(a.keys.begin(), a.keys.end(), count);
     for (unsigned slots = 0; it != a.keys.begin() && slots < kKeySlots; ++slots) {
       int64_t index = *--it;
@@ -1388,8 +1393,12 @@ struct Model::Impl {
       if ((index - p.index) % 256 != 0) continue;
       auto line = a.key_lines.find(index);
       if (line == a.key_lines.end() || line->second != p.line) continue;
-      if (!slot_taken_at(a, index, count)) return index;
-      found = index;
+      auto taken = a.taken.find(index);
+      if (taken != a.taken.end() && taken->second.first <= count) {
+        *taken_seen = true;
+        continue;
+      }
+      found.push_back(index);
     }
     return found;
   }
@@ -1413,103 +1422,91 @@ struct Model::Impl {
     }
 
     // The age wraps at 256 accesses (datasheet 4.7), so the count of the
-    // merge is the latest count congruent to i + 1 + a that the entry has
+    // record is the latest count congruent to i + 1 + a that the entry has
     // reached. Accesses in flight are far fewer than 256, so it is unique.
     int64_t count = p.index + 1 + record.age;
     if (count <= a.count) count += (a.count - count) / 256 * 256;
     bool tag_miss = p.row.key_tag != p.key_tag;
-    int64_t listed = listed_key(a, p, count);
-    bool slot_taken = listed >= 0 && slot_taken_at(a, listed, count);
-    auto taken = listed >= 0 ? a.taken.find(listed) : a.taken.end();
-
-    if (record.outcome == kMergeStale) {
-      ++pmu[kPmuMergeStale];
-      if (!a.live) {
-        ++merges.stale_moved;
-        return Verdict::pass();
-      }
-      if (count > a.count) {
-        return note(Verdict::fail(format(
-            "seq %u: stale at age %u means access count %lld, entry %u has only reached %lld",
-            record.seq, record.age, static_cast<long long>(count), a.idx(),
-            static_cast<long long>(a.count))));
-      }
-      if (listed < 0) {
-        ++merges.stale_gone;
-        return Verdict::pass();
-      }
-      if (slot_taken) {
-        ++merges.stale_taken;
-        if (trace) std::fprintf(stderr, "model: seq %u stale, slot of key index %lld taken by seq %u\n",
-                                record.seq, static_cast<long long>(listed), taken->second.second);
-        return Verdict::pass();
-      }
-      return note(Verdict::fail(format(
-          "seq %u: merge reported stale at age %u (access count %lld), but entry %u is not "
-          "reallocated and lists key index %lld of the key's line with its slot untaken (merge "
-          "expected)",
-          record.seq, record.age, static_cast<long long>(count), a.idx(),
-          static_cast<long long>(listed))));
-    }
-
-    if (record.outcome == kMergeTagMiss) {
-      ++pmu[kPmuMergeStale];
-      ++merges.tag_miss;
-      if (!tag_miss) {
-        return note(Verdict::fail(format(
-            "seq %u: merge reported tag miss, row %u:0x%x holds the key's tag 0x%05x", record.seq,
-            p.part, p.row_index, p.key_tag)));
-      }
-      return Verdict::pass();
-    }
+    bool taken_seen = false;
+    std::vector<int64_t> matches = matching_keys(a, p, count, &taken_seen);
 
     // Outcome 3 exists in the package, but sampled mode discards rows
-    // without a record, so any record other than the three above diverges
-    if (record.outcome != kMergeDone) {
+    // without a record, so any record other than these three diverges
+    if (record.outcome != kMergeDone && record.outcome != kMergeStale &&
+        record.outcome != kMergeTagMiss) {
       return note(Verdict::fail(format("seq %u: merge outcome %s is not allowed here", record.seq,
                                        merge_name(record.outcome))));
     }
+    if (record.outcome == kMergeDone) {
+      ++pmu[kPmuMergeDone];
+    } else {
+      ++pmu[kPmuMergeStale];
+    }
 
-    // Legality of a merge. A hit merges at age 0 unless later accesses of
-    // the PC have already passed the PC table, which the access-count bound
-    // below covers.
-    ++pmu[kPmuMergeDone];
-    if (tag_miss) {
-      return note(Verdict::fail(format(
-          "seq %u: row %u:0x%x merged, but its tag 0x%05x differs from the key's 0x%05x (tag miss "
-          "expected)",
-          record.seq, p.part, p.row_index, p.row.key_tag, p.key_tag)));
+    // A reallocated entry gives no age, and the model cannot tell whether
+    // the record was decided before the reallocation, so a stale record is
+    // legal and the others are judged on the old allocation as far as it
+    // went.
+    if (!a.live && record.outcome == kMergeStale) {
+      ++merges.stale_moved;
+      return Verdict::pass();
     }
     if (count > a.count) {
       return note(Verdict::fail(format(
-          "seq %u: merge at age %u means access count %lld, entry %u has only reached %lld",
-          record.seq, record.age, static_cast<long long>(count), a.idx(),
-          static_cast<long long>(a.count))));
+          "seq %u: %s at age %u means access count %lld, entry %u has only reached %lld",
+          record.seq, merge_name(record.outcome), record.age, static_cast<long long>(count),
+          a.idx(), static_cast<long long>(a.count))));
     }
-    if (listed < 0) {
+
+    // The outcome is exact: stale without a matching slot, else a tag miss
+    // when the key tag differs, else merged (datasheet 7)
+    uint8_t expected = matches.empty() ? kMergeStale : tag_miss ? kMergeTagMiss : kMergeDone;
+    if (record.outcome != expected) {
+      std::string why;
+      if (expected == kMergeStale) {
+        why = format("entry %u lists no key of the key's line at an index congruent to %lld%s",
+                     a.idx(), static_cast<long long>(p.index),
+                     taken_seen ? " whose slot has not taken a row" : "");
+      } else if (expected == kMergeTagMiss) {
+        why = format("row %u:0x%x holds tag 0x%05x, the key's is 0x%05x", p.part, p.row_index,
+                     p.row.key_tag, p.key_tag);
+      } else {
+        why = format("entry %u lists key index %lld of the key's line with its slot free and row "
+                     "%u:0x%x holds the key's tag",
+                     a.idx(), static_cast<long long>(matches.front()), p.part, p.row_index);
+      }
       return note(Verdict::fail(format(
-          "seq %u: merge at age %u (access count %lld), but entry %u lists no key of the key's "
-          "line at an index congruent to %lld (stale expected)",
-          record.seq, record.age, static_cast<long long>(count), a.idx(),
-          static_cast<long long>(p.index))));
+          "seq %u: %s at age %u (access count %lld), %s expected: %s", record.seq,
+          merge_name(record.outcome), record.age, static_cast<long long>(count),
+          merge_name(expected), why.c_str())));
     }
-    if (slot_taken) {
-      return note(Verdict::fail(format(
-          "seq %u: merge at age %u (access count %lld) into key index %lld of entry %u, whose slot "
-          "the row of seq %u took at access count %lld (stale expected)",
-          record.seq, record.age, static_cast<long long>(count), static_cast<long long>(listed),
-          a.idx(), taken->second.second, static_cast<long long>(taken->second.first))));
+    if (record.outcome == kMergeStale) {
+      ++(taken_seen ? merges.stale_taken : merges.stale_gone);
+      if (trace && taken_seen) {
+        std::fprintf(stderr, "model: seq %u stale at count %lld, its slot already took a row\n",
+                     record.seq, static_cast<long long>(count));
+      }
+      return Verdict::pass();
     }
+    if (record.outcome == kMergeTagMiss) {
+      ++merges.tag_miss;
+      return Verdict::pass();
+    }
+
+    // A hit merges at age 0 unless later accesses of the PC have already
+    // passed the PC table, which the access-count bound above covers
     if (count < a.last_merge || count < a.last_pool) {
       return note(Verdict::fail(format(
           "seq %u: merge at access count %lld of entry %u arrived after stream work at count %lld",
           record.seq, static_cast<long long>(count), a.idx(),
           static_cast<long long>(std::max(a.last_merge, a.last_pool)))));
     }
-    int64_t merged_index = listed;
-    a.taken[listed] = {count, p.seq};
+
+    // The row takes every slot it matches
+    for (int64_t index : matches) a.taken[index] = {count, p.seq};
+    int64_t merged_index = matches.front();
     ++merges.merged;
-    if (listed != p.index) ++merges.alias_merged;
+    if (merged_index != p.index) ++merges.alias_merged;
 
     // Merge every branch under every value legal for the predict, keep the
     // uncut stream for the merge batch, then cut

@@ -244,6 +244,8 @@ struct AccRequests {
   bool     train          = false;
   bool     new_key        = false;
   bool     stamp_possible = false;
+  bool     trigger        = false;     // a batch trigger in full mode
+  bool     trigger_known  = true;      // no BATCH written in flight leaves it open
 };
 
 // How the model judged the obs_merge records so far. A row merged into a
@@ -441,9 +443,10 @@ class Model {
   // ---------------------------------------------------------------------------
   Verdict on_upd(const UpdRecord& record);
 
-  // A merged row takes the key-list slot it matched, and a stale one is
-  // legal only when its entry was reallocated or no untaken slot of the
-  // key's line at a congruent index is listed at the count its age gives.
+  // The outcome is judged exactly at the count the age gives: stale when
+  // the entry was reallocated or no key-list slot that has not taken a row
+  // holds the key's line at a congruent index, else a tag miss when the key
+  // tag differs, else merged. A merged row takes every slot it matched.
   Verdict on_merge(const MergeRecord& record);
 
   // expected receives the model's batch lines (compared with record.lines).

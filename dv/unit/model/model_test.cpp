@@ -1479,6 +1479,18 @@ void test_slot_take() {
     check_fails(model->on_merge(MergeRecord{0, 257, 0, true, kMergeStale}),
                 "stale of a listed key at age 0");
   }
+
+  // First-pass rows hold no tag: a tag miss while the key is listed, stale after
+  {
+    std::unique_ptr<Model> model(loop_model(300));
+    check_ok(model->on_merge(MergeRecord{0, 5, 0, false, kMergeTagMiss}), "tag miss of a listed key");
+    check_fails(model->on_merge(MergeRecord{0, 6, 0, false, kMergeStale}),
+                "stale where the listed key's row is a tag miss");
+    check_fails(model->on_merge(MergeRecord{0, 7, 30, false, kMergeTagMiss}),
+                "tag miss once the key left the list");
+    check_ok(model->on_merge(MergeRecord{0, 8, 30, false, kMergeStale}),
+             "stale once the key left the list, whatever the tag");
+  }
 }
 
 // =============================================================================
