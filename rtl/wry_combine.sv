@@ -22,6 +22,9 @@ module wry_combine
     input  wry_pred_rsp_t                    pred_i,
     input  logic                             trig_valid_i,
     input  wry_batch_trig_t                  trig_i,
+    output logic            [TRIG_CNT_W-1:0] trig_count_o,
+    output logic                             key_take_valid_o,
+    output wry_key_take_t                    key_take_o,
     input  wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_i,
     output logic            [  PC_IDX_W-1:0] keys_rd_idx_o,
     input  wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data_i,
@@ -38,12 +41,11 @@ module wry_combine
   `include "wry_assert.svh"
 
   localparam int unsigned STREAM_W = STREAM_CANDS * $bits(wry_stream_cand_t);
-  localparam int unsigned TRIG_DEPTH = 16;
   localparam int unsigned TRIG_PTR_W = $clog2(TRIG_DEPTH);
-  localparam int unsigned TRIG_CNT_W = TRIG_PTR_W + 1;
   localparam int unsigned TRIG_URGENT = 4;
   localparam int unsigned TRIG_WAIT_MAX = 8;
   localparam int unsigned TRIG_WAIT_W = $clog2(TRIG_WAIT_MAX + 1);
+  localparam int unsigned ROW_WAIT_W = $clog2(ROW_TURN + 1);
 
   typedef enum logic [1:0] {
     READ_IDLE = 2'd0,
@@ -65,12 +67,14 @@ module wry_combine
   logic             [  TRIG_PTR_W-1:0] trig_wr_ptr_q;
   logic             [  TRIG_CNT_W-1:0] trig_count_q;
   logic             [ TRIG_WAIT_W-1:0] trig_wait_q;
+  logic             [  ROW_WAIT_W-1:0] row_wait_q;
   logic                                pool_valid_q;
   logic                                pool_write_q;
   logic             [       GEN_W-1:0] pool_gen_q;
   wry_pool_in_t                        pool_q;
   logic                                obs_valid_q;
   wry_obs_merge_t                      obs_q;
+  logic             [  KEY_SLOT_W-1:0] key_slot_q;
   logic                                wprev_valid_q;
   logic             [    PC_IDX_W-1:0] wprev_idx_q;
 
@@ -121,6 +125,7 @@ module wry_combine
   // Consumers
   // ===========================================================================
   logic            trig_urgent;
+  logic            row_turn;
   logic            row_in;
   logic            take_row;
   logic            take_hold;
@@ -134,7 +139,13 @@ module wry_combine
 
   assign trig_urgent  = trig_count_q >= TRIG_CNT_W'(TRIG_URGENT) ||
                         trig_wait_q == TRIG_WAIT_W'(TRIG_WAIT_MAX);
-  assign pred_ready_o = !hold_valid_q && !trig_urgent && !(read_kind_q == READ_ROW && hazard);
+  // A row on its turn is taken past urgent triggers, into the hold register
+  // unless its own read is back, and the hold read then goes first. No merge
+  // can start while the row waits, so by its turn the hold is empty and every
+  // hazard has cleared, and the row is taken in its first turn cycle.
+  assign row_turn = row_wait_q == ROW_WAIT_W'(ROW_TURN);
+  assign pred_ready_o = !hold_valid_q && (!trig_urgent || row_turn) &&
+                        !(read_kind_q == READ_ROW && hazard);
 
   assign row_in = pred_valid_i && pred_ready_o;
   assign take_row = row_in && read_kind_q == READ_ROW && pred_i.pc.idx == read_idx_q;
@@ -154,28 +165,33 @@ module wry_combine
   // ===========================================================================
   // Merge checks and shifts
   // ===========================================================================
-  logic                           key_listed;
-  logic                           stale;
-  logic                           tag_miss;
-  logic                           merge_ok;
-  logic               [ACC_W-1:0] age;
-  logic               [ACC_W-1:0] since_base;
-  logic               [ACC_W-1:0] since_trig;
-  logic                           base_later;
-  logic               [ACC_W-1:0] trig_acc;
-  logic                           pool_live;
-  logic               [ACC_W-1:0] shift;
-  wry_merge_outcome_e             outcome;
+  logic               [ KEY_SLOTS-1:0] key_match;
+  logic                                key_listed;
+  logic               [KEY_SLOT_W-1:0] key_slot;
+  logic                                stale;
+  logic                                tag_miss;
+  logic                                merge_ok;
+  logic               [     ACC_W-1:0] age;
+  logic               [     ACC_W-1:0] since_base;
+  logic               [     ACC_W-1:0] since_trig;
+  logic                                base_later;
+  logic               [     ACC_W-1:0] trig_acc;
+  logic                                pool_live;
+  logic               [     ACC_W-1:0] shift;
+  wry_merge_outcome_e                  outcome;
 
+  // Two slots can match only across an index wrap, and the lower one then
+  // takes the row.
   always_comb begin
-    key_listed = 1'b0;
-    for (int s = 0; s < KEY_SLOTS; s++) begin
-      if (keys_rd_data_i[s].valid && keys_rd_data_i[s].line == rsp.pc.key_line &&
-          keys_rd_data_i[s].acc == rsp.pc.key_acc) begin
-        key_listed = 1'b1;
-      end
+    key_slot = '0;
+    for (int s = KEY_SLOTS - 1; s >= 0; s--) begin
+      key_match[s] = keys_rd_data_i[s].valid && keys_rd_data_i[s].line == rsp.pc.key_line &&
+                     keys_rd_data_i[s].acc == rsp.pc.key_acc;
+      if (key_match[s]) key_slot = KEY_SLOT_W'(s);
     end
   end
+
+  assign key_listed = |key_match;
 
   assign stale      = !state.valid || state.gen != rsp.pc.gen || !key_listed;
   assign tag_miss   = !rsp.tag_ok;
@@ -243,6 +259,7 @@ module wry_combine
       obs_q.age     <= age;
       obs_q.hit     <= rsp.hit;
       obs_q.outcome <= outcome;
+      key_slot_q    <= key_slot;
     end
   end
 
@@ -283,6 +300,19 @@ module wry_combine
 
   always_ff @(posedge clk_i) begin
     if (to_hold) hold_q <= pred_i;
+  end
+
+  // ===========================================================================
+  // Row turn
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_wait_q <= '0;
+    end else if (sampled_i || !pred_valid_i || pred_ready_o) begin
+      row_wait_q <= '0;
+    end else if (!row_turn) begin
+      row_wait_q <= row_wait_q + ROW_WAIT_W'(1);
+    end
   end
 
   // ===========================================================================
@@ -446,6 +476,7 @@ module wry_combine
   assign stream_wr_valid_o = wr_en;
   assign stream_wr_o.idx = wr_idx;
   assign stream_wr_o.base = wr_base;
+  assign trig_count_o = trig_count_q;
   assign pool_valid_o = pool_valid_q && !sampled_i;
   assign pool_o = pool_q;
   assign obs_valid_o = record_valid_q[RANK_DEPTH-1] && !sampled_i;
@@ -453,6 +484,9 @@ module wry_combine
   assign pmu_o.merge_done = obs_valid_o && obs_o.outcome == MERGE_DONE;
   assign pmu_o.merge_stale = obs_valid_o && obs_o.outcome != MERGE_DONE;
   assign pmu_o.batch = pool_valid_o;
+  assign key_take_valid_o = pool_valid_q && pool_write_q && !sampled_i;
+  assign key_take_o.idx = pool_q.hdr.idx;
+  assign key_take_o.slot = key_slot_q;
   assign idle_o = !(hold_valid_q || trig_count_q != '0 || pool_valid_q || obs_valid_q ||
                     record_valid_q != '0 ||
                     order_valid || wr_valid);
@@ -493,15 +527,25 @@ module wry_combine
   logic             sampled_last_q;
   logic [GEN_W-1:0] trig_gen_lag;
 
+  // Cycles the offered row has waited, up to the bound
+  localparam int unsigned ROW_AGE_W = $clog2(ROW_WAIT_MAX + 1);
+  logic [ROW_AGE_W-1:0] row_age_q;
+
   assign trig_gen_lag = pc_state_i[trig_i.idx].gen - trig_i.gen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rows_pending_q <= '0;
       sampled_last_q <= 1'b0;
+      row_age_q      <= '0;
     end else begin
       rows_pending_q <= sampled_i ? '0 : rows_pending_q + 2'(row_in) - 2'(take_row) - 2'(take_hold);
       sampled_last_q <= sampled_i;
+      if (sampled_i || !pred_valid_i || pred_ready_o) begin
+        row_age_q <= '0;
+      end else if (row_age_q != ROW_AGE_W'(ROW_WAIT_MAX)) begin
+        row_age_q <= row_age_q + ROW_AGE_W'(1);
+      end
     end
   end
 `endif
@@ -510,6 +554,8 @@ module wry_combine
   `WRY_ASSERT(a_pred_stable,
               (pred_valid_i && !pred_ready_o) |=> (sampled_i || (pred_valid_i && $stable(pred_i))))
   `WRY_ASSERT(a_pred_row_unique, (pred_valid_i && pred_i.tag_ok) |-> row_unique(pred_i.row.entry))
+  `WRY_ASSERT(a_row_turn_taken, (pred_valid_i && row_turn) |-> pred_ready_o)
+  `WRY_ASSERT(a_row_wait_bound, pred_valid_i |-> row_age_q < ROW_AGE_W'(ROW_WAIT_MAX))
   `WRY_ASSERT(a_trig_no_overflow,
               trig_push |-> (trig_count_q < TRIG_CNT_W'(TRIG_DEPTH) || take_trig))
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
@@ -518,6 +564,12 @@ module wry_combine
   `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
   `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
   `WRY_ASSERT(a_write_spacing, !(wr_valid && wprev_valid_q && wr_idx == wprev_idx_q))
+
+  // The PC table marks a taken slot at the edge after the take. A merged
+  // row's pool-stage hazard keeps every read of its entry from being judged
+  // before that edge.
+  `WRY_ASSERT(a_take_before_judge,
+              (pool_valid_q && pool_write_q) |-> !(merge_go && read_idx_q == key_take_o.idx))
   `WRY_ASSERT(a_stream_write_sane, wr_en |-> stream_sane(wr_stream))
   `WRY_ASSERT(a_no_output_after_sampled,
               sampled_last_q |-> !(pool_valid_o || obs_valid_o || stream_wr_valid_o))

@@ -67,6 +67,34 @@ tie keeps the earlier slot. After placement each kept candidate takes as its
 id the first slot that holds the same pool id (276 compares of 6 bits). Ids
 stored in the array are therefore slot numbers below 24.
 
+A row that merges takes the key-list slot that listed its key, and
+``wry_pctab`` then presents that slot as not valid, so a later row of the
+same key finds it unlisted and is stale. Stale rows and tag misses take
+nothing. The slot is encoded from the eight key compares that already decide
+whether the key is listed. Two slots match only when two keys of one line
+have indices that differ by a multiple of 256, and the lower slot is then
+taken. The take leaves on the ports below in the cycle after the merge.
+
+==================== ===== ================================================
+Port                 Bits  Meaning
+==================== ===== ================================================
+``key_take_valid_o`` 1     a row merged in the cycle before
+``key_take_o.idx``   6     PC entry of that merge
+``key_take_o.slot``  3     key-list slot taken by it
+==================== ===== ================================================
+
+``wry_pctab`` sets the taken flag at the edge after ``key_take_valid_o``
+and masks the valid bits of the key read with flags held in flops. A row
+merged in cycle *M* blocks every read of its entry judged in *M* + 1 and
+*M* + 2 (the hazard of section 3), so the next row of that entry is judged
+in *M* + 3 or later and sees the slot taken. An assertion checks that no row
+of the entry is judged in *M* + 1.
+
+The take names the slot as the merge read it. An access that writes a new
+key into that slot in the merge cycle has replaced the key before the flag
+is set, so ``wry_pctab`` must drop a take of a slot written in the cycle
+before. A write in the take cycle wins over the take.
+
 3. Stream read port
 ===================
 
@@ -90,6 +118,26 @@ consumer then re-reads. The write in progress is forwarded whole, together
 with its base, when its entry still has the generation it was merged under.
 Two merges of one PC are therefore at least three cycles apart.
 
+A row that has waited ``ROW_TURN`` (8) cycles at the input is no longer held
+back by an urgent queue. It is accepted in that cycle, into the hold register
+unless its own read is back, and the held row's read then goes ahead of every
+trigger. A 4-bit counter of the cycles the input row has waited, cleared on
+its handshake, gives the turn.
+
+Because the row is always accepted in its first turn cycle, a row first
+offered in cycle *t* is taken by *t* + 8. No merge can start while a row waits
+at the input, because merges come only from that row and from the hold
+register, and the hold register cannot be refilled without it. A held row
+entered the register in *t* − 1 at the latest and is merged within two
+cycles, because with merges of one entry three cycles apart its read meets a
+hazard at most once. The last merge is therefore made in *t* + 1 at the
+latest, and its hazards fall in *t* + 2, *t* + 3 and *t* + 5. In *t* + 8 the
+hold register is empty and no read meets a hazard, so the row is accepted.
+Assertions check this turn and the bound of the datasheet, that a row is
+taken within ``ROW_WAIT_MAX`` (16) cycles of its first offer, the cycle of
+the offer counted as the first. Sampled mode withdraws the row and clears
+the counter.
+
 The hazard, ``pred_ready_o`` and the read address use no field of
 ``pc_state_i``, so none of the three outputs follows the 64-entry state bus.
 The bus is selected by ``read_idx_q`` in the merge cycle, by ``trig_i.idx``
@@ -108,8 +156,13 @@ before *A* − base can wrap.
 
 Triggers are queued in a 16-entry FIFO. The queue becomes urgent at four
 entries or when its head has waited eight cycles. An urgent queue takes the
-read port and holds ``pred_ready_o`` low, so triggers drain at one per cycle
-and the queue never overflows, which an assertion checks.
+read port and holds ``pred_ready_o`` low except for a row on its turn, so
+triggers drain at one per cycle between rows. With a trigger in every cycle
+the rows' reads let the queue fill. Its count at the start of the cycle
+leaves from a flop (``trig_count_o``), and ``wry_pctab`` sheds a trigger
+whose decision finds that count, plus one for a trigger decided in the cycle
+before, at 16. The queue therefore never overflows, which an assertion
+checks.
 
 A trigger raised at count *T* pools at *T* when the stream's base is *T* or
 earlier. When a merge of the entry was written after the trigger was raised,
@@ -147,6 +200,14 @@ batch record are therefore exactly the merges that the batch pooled after. A
 merge batch reports *A* of its merge in ``hdr.acc``, and the record's age is
 *A* − 1 − the key's index at that moment.
 
+Stale and tag-miss records take their age in the same way, with *A* the
+count of the entry in the cycle the row is checked. When the entry was not
+reallocated since the predict, that is the entry's own count, so a stale
+record carries *A* − 1 − *i* as a merge would. After a reallocation *A*
+belongs to the new owner and the age means nothing. These records pass
+through the same delay as merge records, so they leave in order with the
+batch records of their entry.
+
 When ``sampled_i`` is high, every record, pool and stream write of that cycle
 is suppressed, and the held row, the trigger queue, the record delay and both
 pipelines are cleared. ``wry_rank`` clears its stages in the same cycles, so
@@ -181,6 +242,8 @@ combine write       1,410  24 stored candidates, entry, base,
                            generation
 combine triggers    560    16 queued triggers, generations and live flags
 combine owner bits  64     low generation bit of every entry
+combine row turn    7      cycles the input row has waited, slot of
+                           the last merge's key
 combine records     102    three merge records in delay
 rank stage 1        2,105  header, ordering, pick count, 35 candidates
 rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
@@ -241,18 +304,28 @@ Test               Coverage
                    and pooled after the stream died, triggers whose entry is
                    reallocated in the trigger cycle or while queued,
                    sampled-mode discard, wrong and missing early indexes,
-                   line ids checked against lines in every pool; run with
-                   and without voting
+                   line ids checked against lines in every pool, a
+                   trigger in every cycle while rows wait until the queue
+                   is full and triggers are shed, two rows of one key back
+                   to back and apart, a tag miss followed by another row
+                   of its key, two keys of one line 256 accesses apart;
+                   run with and without voting
 ================== ========================================================
 
 The combine testbench models ``wry_pctab`` and the row source. It checks
-every pool in slot order, every base announcement, and every merge record in
-the cycle ``RANK_DEPTH`` after its pool, and it requires each case above to
-be reached. A trigger pool must sit at the later of its own count and the
+every pool in slot order, every base announcement, every merge record in
+the cycle ``RANK_DEPTH`` after its pool, the wait of every row against
+``ROW_WAIT_MAX`` and every key take against the lowest free slot that lists
+the key, and it requires each case above to be reached. Its model of the PC
+table pushes a trigger only under the shed rule of section 4, and marks a
+slot taken only when it still holds the key the merge read. A trigger pool must sit at the later of its own count and the
 count of the last merge pooled before it. ``unit-rank`` was also run against
 the former matrix with line-address ties, and ``unit-combine`` against copies
 with the earlier trigger live flag, without the record delay, with
-line-address ties and without id renumbering. Every copy failed.
+line-address ties and without id renumbering. Every copy failed. Against
+the combiner before the row turn, the row wait check failed in the existing
+trigger bursts and in the case with a trigger every cycle, where a row
+waited 778 cycles.
 
 8. Issue stage
 ==============

@@ -33,6 +33,9 @@ module tb_combine;
   wry_pred_rsp_t                    pred;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
+  logic            [TRIG_CNT_W-1:0] trig_count;
+  logic                             key_take_valid;
+  wry_key_take_t                    key_take;
   wry_pc_state_t   [PC_ENTRIES-1:0] pc_state;
   logic            [  PC_IDX_W-1:0] keys_rd_idx;
   wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data;
@@ -62,6 +65,9 @@ module tb_combine;
       .pred_i           (pred),
       .trig_valid_i     (trig_valid),
       .trig_i           (trig),
+      .trig_count_o     (trig_count),
+      .key_take_valid_o (key_take_valid),
+      .key_take_o       (key_take),
       .pc_state_i       (pc_state),
       .keys_rd_idx_o    (keys_rd_idx),
       .keys_rd_data_i   (keys_rd_data),
@@ -90,10 +96,14 @@ module tb_combine;
   // ===========================================================================
   // PC table model: entry state, key lists, stream base
   // ===========================================================================
+  // A slot takes at most one row. Its serial counts the keys written into it,
+  // so a take is applied only to the key that the merge read.
   typedef struct {
     bit                valid;
     logic [LINE_W-1:0] line;
     longint            acc;
+    bit                taken;
+    int                serial;
   } key_t;
 
   typedef struct {
@@ -254,7 +264,6 @@ module tb_combine;
   bit            stamp_due = 0;
   int            cov_due_rows = 0;
 
-  assign stamp_in = stamp_due ? '0 : STAMP_W'(stamp);
   int            cov_old_rows = 0;
   int            cycle = 0;
   int            passed = 0;
@@ -279,8 +288,22 @@ module tb_combine;
   int            cov_cut_slot_tie = 0;
   int            cov_sampled_drop = 0;
   int            cov_fast_merge = 0;
+  int            cov_trig_shed = 0;
+  int            cov_trig_full = 0;
+  int            cov_row_turn = 0;
+  int            cov_take = 0;
+  int            cov_take_two = 0;
+  int            cov_take_rewritten = 0;
+  int            cov_stale_taken = 0;
+  int            row_wait_max = 0;
+  int            row_offer_cycle = -1;
+  bit            trig_sent = 0;
+  bit            must_stale                [int];
+  bit            must_merge                [int];
   int            last_merge_idx = -1;
   int            last_merge_cycle = -10;
+
+  assign stamp_in = stamp_due ? '0 : STAMP_W'(stamp);
 
   task automatic fail(input string msg);
     failed++;
@@ -317,35 +340,53 @@ module tb_combine;
 
   // One access of a PC entry, optionally a key that sends a row back
   task automatic access (input int idx, input bit key, input int latency, input int style,
-                         input bit tag_ok);
+                         input bit tag_ok, input bit line_given = 0,
+                         input logic [LINE_W-1:0] line_in = '0);
     longint index = ent[idx].acc;
     if (key) begin
-      row_req_t r;
-      logic [LINE_W-1:0] line = LINE_W'(rnd(1 << 30));
-      ent[idx].keys[ent[idx].key_next] = '{valid: 1, line: line, acc: index};
-      ent[idx].key_next                = (ent[idx].key_next + 1) % KEY_SLOTS;
-      r.rsp                            = '0;
-      r.rsp.pc.idx                     = PC_IDX_W'(idx);
-      r.rsp.pc.gen                     = GEN_W'(ent[idx].gen);
+      row_req_t              r;
+      int                    slot = ent[idx].key_next;
+      logic     [LINE_W-1:0] line = line_given ? line_in : LINE_W'(rnd(1 << 30));
+      ent[idx].keys[slot].valid  = 1;
+      ent[idx].keys[slot].line   = line;
+      ent[idx].keys[slot].acc    = index;
+      ent[idx].keys[slot].taken  = 0;
+      ent[idx].keys[slot].serial = ent[idx].keys[slot].serial + 1;
+      ent[idx].key_next          = (ent[idx].key_next + 1) % KEY_SLOTS;
+      r.rsp                      = '0;
+      r.rsp.pc.idx               = PC_IDX_W'(idx);
+      r.rsp.pc.gen               = GEN_W'(ent[idx].gen);
       if (stamp_due) begin
         stamp     = stamp % 3 + 1;
         stamp_due = 0;
       end
-      r.rsp.pc.stamp                   = STAMP_W'(stamp);
-      r.rsp.pc.key_line                = line;
-      r.rsp.pc.key_acc                 = ACC_W'(index);
-      r.rsp.seq                        = SEQ_W'(seq_next++);
-      r.rsp.part                       = ent[idx].part;
-      r.rsp.ns                         = ent[idx].ns;
-      r.rsp.hit                        = latency <= 1;
-      r.rsp.tag_ok                     = tag_ok;
-      r.rsp.row                        = make_row(idx, style);
-      r.due                            = cycle + latency;
-      r.hint_mode                      = rnd(10);
+      r.rsp.pc.stamp    = STAMP_W'(stamp);
+      r.rsp.pc.key_line = line;
+      r.rsp.pc.key_acc  = ACC_W'(index);
+      r.rsp.seq         = SEQ_W'(seq_next++);
+      r.rsp.part        = ent[idx].part;
+      r.rsp.ns          = ent[idx].ns;
+      r.rsp.hit         = latency <= 1;
+      r.rsp.tag_ok      = tag_ok;
+      r.rsp.row         = make_row(idx, style);
+      r.due             = cycle + latency;
+      r.hint_mode       = rnd(10);
       row_queue.push_back(r);
     end
     ent[idx].acc++;
     if (ent[idx].live && ent[idx].acc - ent[idx].base >= LIVE_SPAN) ent[idx].live = 0;
+  endtask
+
+  // Another row of the last predict's key, as a late copy would bring
+  task automatic repeat_row(input int latency, input bit tag_ok, input bit stale);
+    row_req_t r = row_queue[$];
+    r.rsp.seq    = SEQ_W'(seq_next++);
+    r.rsp.hit    = latency <= 1;
+    r.rsp.tag_ok = tag_ok;
+    r.due        = cycle + latency;
+    row_queue.push_back(r);
+    if (stale) must_stale[int'(r.rsp.seq)] = 1;
+    else must_merge[int'(r.rsp.seq)] = 1;
   endtask
 
   task automatic allocate(input int idx);
@@ -354,12 +395,21 @@ module tb_combine;
     ent[idx].acc      = 0;
     ent[idx].live     = 0;
     ent[idx].key_next = 0;
-    foreach (ent[idx].keys[s]) ent[idx].keys[s].valid = 0;
+    foreach (ent[idx].keys[s]) begin
+      ent[idx].keys[s].valid = 0;
+      ent[idx].keys[s].taken = 0;
+    end
     clear_next.push_back(idx);
   endtask
 
+  // The PC table sheds a trigger when the queue count of the cycle and the
+  // triggers not yet pushed leave no room.
   task automatic trigger(input int idx);
     trig_req_t t;
+    if (int'(trig_count) + trig_next_q.size() + int'(trig_sent) >= TRIG_DEPTH) begin
+      cov_trig_shed++;
+      return;
+    end
     t.trig.idx     = PC_IDX_W'(idx);
     t.trig.gen     = GEN_W'(ent[idx].gen);
     t.trig.acc     = ACC_W'(ent[idx].acc);
@@ -416,7 +466,7 @@ module tb_combine;
     pred_next_idx   = PC_IDX_W'(next_idx);
 
     for (int s = 0; s < KEY_SLOTS; s++) begin
-      keys_rd_data[s].valid = ent[keys_idx_q].keys[s].valid;
+      keys_rd_data[s].valid = ent[keys_idx_q].keys[s].valid && !ent[keys_idx_q].keys[s].taken;
       keys_rd_data[s].line  = ent[keys_idx_q].keys[s].line;
       keys_rd_data[s].acc   = ACC_W'(ent[keys_idx_q].keys[s].acc);
     end
@@ -493,26 +543,68 @@ module tb_combine;
     end
   endtask
 
+  // Slots that list the row's key, or only the free ones
+  function automatic int key_matches(input wry_pred_rsp_t r, input entry_t e, input bit free_only);
+    int count = 0;
+    foreach (e.keys[s]) begin
+      if (e.keys[s].valid && (!free_only || !e.keys[s].taken) &&
+          e.keys[s].line == r.pc.key_line && ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Lowest free slot that lists the row's key, -1 when none
+  function automatic int key_take_slot(input wry_pred_rsp_t r, input entry_t e);
+    foreach (e.keys[s]) begin
+      if (e.keys[s].valid && !e.keys[s].taken && e.keys[s].line == r.pc.key_line &&
+          ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
   // Outcome of a row against the entry state of its merge cycle
   function automatic wry_merge_outcome_e judge_row(input wry_pred_rsp_t r, input entry_t e,
                                                    output int age);
-    bit listed = 0;
-    foreach (e.keys[s]) begin
-      if (e.keys[s].valid && e.keys[s].line == r.pc.key_line &&
-          ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
-        listed = 1;
-      end
-    end
     age = int'(ACC_W'(e.acc - 1 - longint'(r.pc.key_acc)));
-    if (!e.valid || e.gen != int'(r.pc.gen) || !listed) return MERGE_STALE;
+    if (!e.valid || e.gen != int'(r.pc.gen) || key_take_slot(r, e) < 0) return MERGE_STALE;
     if (!r.tag_ok) return MERGE_TAG_MISS;
     return MERGE_DONE;
   endfunction
 
   task automatic check_outputs();
+    bit take_due = 0;
+
+    // Row wait, from the first cycle a row is offered to its handshake
+    if (sampled || !pred_valid) begin
+      row_offer_cycle = -1;
+    end else begin
+      int waited;
+      if (row_offer_cycle < 0) row_offer_cycle = cycle;
+      waited = cycle - row_offer_cycle;
+      if (pred_ready) begin
+        row_offer_cycle = -1;
+        if (waited > row_wait_max) row_wait_max = waited;
+        if (waited >= ROW_TURN) cov_row_turn++;
+        if (waited >= ROW_WAIT_MAX) begin
+          fail($sformatf(
+               "row of seq %0d taken %0d cycles after it was first offered", pred.seq, waited));
+        end
+      end else if (waited == ROW_WAIT_MAX) begin
+        fail($sformatf(
+             "row of seq %0d still waits %0d cycles after it was first offered", pred.seq, waited));
+      end
+    end
+    if (trig_count == TRIG_CNT_W'(TRIG_DEPTH)) cov_trig_full++;
+
     // Records are discarded in sampled mode
     if (sampled) begin
-      if (pool_valid || obs_valid || stream_wr_valid) fail("output in sampled mode");
+      if (pool_valid || obs_valid || stream_wr_valid || key_take_valid) begin
+        fail("output in sampled mode");
+      end
       return;
     end
 
@@ -590,6 +682,33 @@ module tb_combine;
           end
           compare_pool("merge", expect_list);
 
+          // The key's slot is taken in the model from the merge on. A key
+          // written into the slot in the merge cycle is newer and stays free.
+          begin
+            int slot = key_take_slot(r, e);
+            take_due = 1;
+            if (!key_take_valid || int'(key_take.idx) != idx || int'(key_take.slot) != slot) begin
+              fail($sformatf(
+                   "key take of seq %0d: valid %0d idx %0d slot %0d, expected %0d %0d",
+                   seq,
+                   key_take_valid,
+                   key_take.idx,
+                   key_take.slot,
+                   idx,
+                   slot
+                   ));
+            end else begin
+              passed++;
+            end
+            cov_take++;
+            if (key_matches(r, e, 1) > 1) cov_take_two++;
+            if (ent[idx].keys[slot].valid && ent[idx].keys[slot].serial == e.keys[slot].serial) begin
+              ent[idx].keys[slot].taken = 1;
+            end else begin
+              cov_take_rewritten++;
+            end
+          end
+
           writes_open.push_back('{idx: idx, base: e.acc, gen: e.gen});
           records_due.push_back('{seq: seq, idx: idx, age: age, hit: r.hit,
                                 due: cycle + RANK_DEPTH});
@@ -597,11 +716,15 @@ module tb_combine;
       end
     end
 
+    if (key_take_valid && !take_due) fail("key take without a merge");
+
     // Merge record, in the cycle the merge batch leaves the ranking stage
     if (obs_valid) begin
       int seq = int'(obs.seq);
       if (records_due.size() > 0 && records_due[0].seq == seq) begin
         record_t d = records_due.pop_front();
+        if (must_stale.exists(seq)) fail($sformatf("seq %0d merged into a taken slot", seq));
+        must_merge.delete(seq);
         if (d.due != cycle || int'(obs.idx) != d.idx || obs.outcome != MERGE_DONE ||
             obs.hit != d.hit || obs.age != ACC_W'(d.age)) begin
           fail($sformatf(
@@ -626,6 +749,7 @@ module tb_combine;
         entry_t             e = ent_ring[(cycle-1-RANK_DEPTH)%HIST_DEPTH][idx];
         int                 age;
         wry_merge_outcome_e outcome = judge_row(r, e, age);
+        bit                 listed;
 
         rows_open.delete(seq);
         if (outcome == MERGE_DONE || int'(obs.idx) != idx || obs.outcome != outcome ||
@@ -642,6 +766,12 @@ module tb_combine;
                ));
         end else begin
           passed++;
+        end
+        if (must_merge.exists(seq)) fail($sformatf("seq %0d not merged with its slot free", seq));
+        if (must_stale.exists(seq) && obs.outcome == MERGE_STALE) must_stale.delete(seq);
+        listed = key_matches(r, e, 0) > 0;
+        if (outcome == MERGE_STALE && e.valid && e.gen == int'(r.pc.gen) && listed) begin
+          cov_stale_taken++;
         end
         if (outcome == MERGE_STALE) begin
           if (e.valid && e.gen == int'(r.pc.gen) && wrap_key_line.exists(seq)) cov_stale_gen_wrap++;
@@ -731,6 +861,7 @@ module tb_combine;
     if (trig_valid) begin
       trig_req_t t = trig_next_q.pop_front();
       trigs_open[int'(t.trig.seq)] = t;
+      trig_sent = 1;
     end
     if (!sampled && stream_wr_valid) begin
       foreach (trigs_open[q]) begin
@@ -775,9 +906,9 @@ module tb_combine;
                       input int style, input int pcs);
     @(negedge clk);
     cycle++;
-    sampled = sampled_next;
+    trig_sent = 0;
+    sampled   = sampled_next;
     drive_inputs();
-    ent_ring[cycle%HIST_DEPTH] = ent;
     #1;
     check_outputs();
     if (!sampled) retire_orphans();
@@ -786,7 +917,8 @@ module tb_combine;
       model_base[clear_next[n]]   = -1000;
     end
     clear_next = {};
-    ent_prev   = ent;
+    ent_prev = ent;
+    ent_ring[cycle%HIST_DEPTH] = ent;
     if (sampled) enter_sampled();
     sampled_prev = sampled;
 
@@ -833,7 +965,8 @@ module tb_combine;
       ent[i].live  = 0;
       ent[i].part  = PART_W'(i % 4);
       ent[i].ns    = i[0];
-      foreach (ent[i].keys[s]) ent[i].keys[s] = '{valid: 0, line: '0, acc: 0};
+      foreach (ent[i].keys[s])
+      ent[i].keys[s] = '{valid: 0, line: '0, acc: 0, taken: 0, serial: 0};
       ent[i].key_next = 0;
     end
     for (int n = 0; n < NUM_PCS; n++) allocate(pc_of(n));
@@ -947,7 +1080,51 @@ module tb_combine;
     for (int n = 0; n < 600; n++) step(100, 60, 100, 0, 10, 0, 0, 2);
     drain();
 
+    // A trigger every cycle while rows wait, pushed only when the queue has
+    // room as the PC table judges it
+    begin
+      automatic int turns = cov_row_turn;
+      automatic int sheds = cov_trig_shed;
+      automatic int full = cov_trig_full;
+      for (int n = 0; n < 800; n++) step(100, 50, 100, 0, 20, 0, 0, 3);
+      drain();
+      if (cov_row_turn == turns) fail("no row reached its turn under a trigger every cycle");
+      if (cov_trig_shed == sheds || cov_trig_full == full) fail("trigger queue never full");
+    end
+
+    // Two rows of one key, back to back and apart: the second is stale
+    access (pc_of(1), 1, 0, 0, 1);
+    must_merge[seq_next-1] = 1;
+    repeat_row(0, 1, 1);
+    drain();
+    access (pc_of(1), 1, 6, 0, 1);
+    must_merge[seq_next-1] = 1;
+    repeat_row(30, 1, 1);
+    drain();
+
+    // A tag miss takes nothing, so the next row of its key merges
+    access (pc_of(3), 1, 0, 0, 0);
+    repeat_row(0, 1, 0);
+    drain();
+
+    // Two keys of one line 256 accesses apart: the first row takes the lower
+    // slot and the second row the other
+    access (pc_of(4), 1, 30, 0, 1, 1, LINE_W'(38'h1234567));
+    must_merge[seq_next-1] = 1;
+    for (int n = 0; n < 255; n++) access (pc_of(4), 0, 0, 0, 1);
+    step(0, 0, 0, 0, 0, 0, 0, 1);
+    access (pc_of(4), 1, 0, 0, 1, 1, LINE_W'(38'h1234567));
+    must_merge[seq_next-1] = 1;
+    drain();
+
     // Closing checks
+    if (must_stale.size() != 0 || must_merge.size() != 0) begin
+      fail($sformatf(
+           "%0d rows of a taken key and %0d other key-take rows not judged as required",
+           must_stale.size(),
+           must_merge.size()
+           ));
+    end
     if (rows_open.size() != 0) fail($sformatf("%0d rows never merged", rows_open.size()));
     foreach (rows_open[q]) begin
       $display("  seq %0d of entry %0d accepted in cycle %0d", q, rows_open[q].pc.idx,
@@ -966,10 +1143,16 @@ module tb_combine;
     $display("  sampled drops %0d, merged on arrival %0d, rows from before an entry %0d",
              cov_sampled_drop, cov_fast_merge, cov_old_rows);
     $display("  rows met while the stamp was due %0d", cov_due_rows);
+    $display("  rows at their turn %0d, longest row wait %0d, triggers shed %0d, full queue %0d,",
+             cov_row_turn, row_wait_max, cov_trig_shed, cov_trig_full);
+    $display("  key takes %0d (two free slots %0d, slot rewritten %0d), stale on a taken slot %0d",
+             cov_take, cov_take_two, cov_take_rewritten, cov_stale_taken);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
         cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 || cov_due_rows == 0 ||
+        cov_row_turn == 0 || cov_trig_shed == 0 || cov_take == 0 || cov_take_two == 0 ||
+        cov_stale_taken == 0 ||
         (VOTE_EN && (cov_cut_tie == 0 || cov_cut_slot_tie == 0))) begin
       fail("a required case was not reached");
     end
