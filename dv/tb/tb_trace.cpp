@@ -391,12 +391,14 @@ private:
   unsigned    phase_ = 0;
 };
 
-// Lines whose rows share one metadata cache set, walked in a loop, so that
-// rows are evicted and read again while their writes may be in flight
+// Lines whose rows share one metadata cache set, or a few consecutive ones,
+// walked in a loop, so that rows are evicted and read again while their
+// writes may be in flight
 class SetConflict : public Replay {
 public:
   SetConflict(const TraceSpec& spec, uint64_t seed) : rng_(seed ^ 0xc0f1c7ull) {
-    unsigned count = unsigned(std::clamp<uint64_t>(spec.get("lines", 12), 2, 64));
+    unsigned count = unsigned(std::clamp<uint64_t>(spec.get("lines", 12), 2, 1024));
+    unsigned sets  = unsigned(std::clamp<uint64_t>(spec.get("sets", 1), 1, 128));
     passes_ = unsigned(std::max<uint64_t>(1, spec.get("passes", 64)));
     auto streams = make_streams(spec, 1, seed);
     uint32_t set = uint32_t(rng_.range(0, 127));
@@ -404,7 +406,7 @@ public:
     while (sequence_.size() < count) {
       uint64_t line  = rng_.next() & kLineMask;
       uint32_t index = spec_row_index(line, streams[0].ns, 18);
-      if ((index & 127) != set || !rows.insert(index).second) continue;
+      if (((index - set) & 127) >= sets || !rows.insert(index).second) continue;
       sequence_.push_back({line, streams[0].pc, streams[0].part, streams[0].ns});
     }
   }
@@ -582,7 +584,7 @@ std::unique_ptr<TraceGen> make_trace(const std::string& text, uint64_t seed, std
     {"shared",     {"nodes", "offset", "passes", "part", "ns"}},
     {"random",     {"count", "pcs", "lines", "sameset", "part", "parts", "ns"}},
     {"phase",      {"warm", "count", "nodes", "pcs", "passes", "chunk", "sameset", "part", "parts", "ns"}},
-    {"conflict",   {"lines", "passes", "part", "ns"}},
+    {"conflict",   {"lines", "sets", "passes", "part", "ns"}},
     {"blend",      {"nodes", "passes", "chunk", "hot", "fresh", "part", "ns"}},
     {"stagger",    {"nodes", "pcs", "passes", "lead", "shift", "part", "ns"}},
   };
