@@ -42,8 +42,8 @@ module wry_combine
 
   localparam int unsigned STREAM_W = STREAM_CANDS * $bits(wry_stream_cand_t);
   localparam int unsigned TRIG_PTR_W = $clog2(TRIG_DEPTH);
-  localparam int unsigned TRIG_URGENT = 4;
-  localparam int unsigned TRIG_WAIT_MAX = 8;
+  localparam int unsigned TRIG_URGENT = 12;
+  localparam int unsigned TRIG_WAIT_MAX = 32;
   localparam int unsigned TRIG_WAIT_W = $clog2(TRIG_WAIT_MAX + 1);
   localparam int unsigned ROW_WAIT_W = $clog2(ROW_TURN + 1);
 

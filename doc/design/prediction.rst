@@ -154,11 +154,12 @@ before *A* − base can wrap.
 4. Trigger batches
 ==================
 
-Triggers are queued in a 16-entry FIFO. The queue becomes urgent at four
-entries or when its head has waited eight cycles. An urgent queue takes the
-read port and holds ``pred_ready_o`` low except for a row on its turn, so
-triggers drain at one per cycle between rows. With a trigger in every cycle
-the rows' reads let the queue fill. Its count at the start of the cycle
+Triggers are queued in a 16-entry FIFO. Rows go first, so the merge batch of
+a key whose row is on chip is not held back by triggers. The queue becomes
+urgent at 12 entries or when its head has waited 32 cycles, counted from the
+last pop. An urgent queue takes the read port and holds ``pred_ready_o`` low
+except for a row on its turn, so triggers drain at one per cycle between
+rows. With a trigger in every cycle the rows' reads let the queue fill. Its count at the start of the cycle
 leaves from a flop (``trig_count_o``), and ``wry_pctab`` sheds a trigger
 whose decision finds that count, plus one for a trigger decided in the cycle
 before, at 16. The queue therefore never overflows, which an assertion
@@ -185,9 +186,15 @@ Each trigger carries the generation of the access that raised it, taken by
 keeps it. A trigger whose entry has another generation when it reaches the
 head is dropped without a pool, because a later allocation emptied the
 stream it was raised for. The trigger of an allocating access (possible when
-``METHOD.BATCH`` is 1) therefore carries the new generation and is pooled. A trigger waits a few tens of cycles at most, while 16
-allocations of one way take more than 40 accesses of its set under the tree
-pseudo-LRU, so the 4-bit generation cannot wrap under a waiting trigger.
+``METHOD.BATCH`` is 1) therefore carries the new generation and is pooled.
+
+Because rows go first, a trigger behind ten others can wait about 11 × 33
+cycles while rows take the read port in every cycle. Sixteen allocations of
+one way take more than 40 accesses of its set under the tree pseudo-LRU, so
+the 4-bit generation can wrap under such a trigger, which then pools from
+the new owner's stream. This needs a set thrashed by new PCs whose accesses
+trigger no batch (``METHOD.BATCH`` 2 or more) while their rows, on chip,
+fill the read port, and no test reaches it.
 
 5. Ordering rules seen by the model
 ===================================
@@ -304,9 +311,10 @@ Test               Coverage
                    and pooled after the stream died, triggers whose entry is
                    reallocated in the trigger cycle or while queued,
                    sampled-mode discard, wrong and missing early indexes,
-                   line ids checked against lines in every pool, a
-                   trigger in every cycle while rows wait until the queue
-                   is full and triggers are shed, two rows of one key back
+                   line ids checked against lines in every pool, rows
+                   taken ahead of 4 to 11 waiting triggers, a trigger in
+                   every cycle while rows wait until the queue is full and
+                   triggers are shed, two rows of one key back
                    to back and apart, a tag miss followed by another row
                    of its key, two keys of one line 256 accesses apart;
                    run with and without voting

@@ -232,6 +232,7 @@ module tb_combine;
     int              gen;
     bit              live_at_push;
     bit              write_behind;
+    int              push_cycle;
   } trig_req_t;
 
   typedef struct {
@@ -296,6 +297,8 @@ module tb_combine;
   int            cov_take_rewritten = 0;
   int            cov_stale_taken = 0;
   int            row_wait_max = 0;
+  int            trig_wait_max = 0;
+  int            cov_row_ahead = 0;
   int            row_offer_cycle = -1;
   bit            trig_sent = 0;
   bit            must_stale                [int];
@@ -589,6 +592,7 @@ module tb_combine;
         row_offer_cycle = -1;
         if (waited > row_wait_max) row_wait_max = waited;
         if (waited >= ROW_TURN) cov_row_turn++;
+        if (trig_count >= 4 && trig_count < 12) cov_row_ahead++;
         if (waited >= ROW_WAIT_MAX) begin
           fail($sformatf(
                "row of seq %0d taken %0d cycles after it was first offered", pred.seq, waited));
@@ -800,6 +804,7 @@ module tb_combine;
         view_t     expect_list                                                     [$];
         trigs_open.delete(seq);
         cov_trig++;
+        if (cycle - 1 - t.push_cycle > trig_wait_max) trig_wait_max = cycle - 1 - t.push_cycle;
         if (int'(pool.hdr.idx) != idx || pool.hdr.part != e.part || pool.hdr.ns != e.ns) begin
           fail($sformatf("trigger pool header of seq %0d", seq));
         end else if (!e.valid || e.gen != t.gen) begin
@@ -860,8 +865,9 @@ module tb_combine;
     end
     if (trig_valid) begin
       trig_req_t t = trig_next_q.pop_front();
+      t.push_cycle                 = cycle;
       trigs_open[int'(t.trig.seq)] = t;
-      trig_sent = 1;
+      trig_sent                    = 1;
     end
     if (!sampled && stream_wr_valid) begin
       foreach (trigs_open[q]) begin
@@ -1145,14 +1151,16 @@ module tb_combine;
     $display("  rows met while the stamp was due %0d", cov_due_rows);
     $display("  rows at their turn %0d, longest row wait %0d, triggers shed %0d, full queue %0d,",
              cov_row_turn, row_wait_max, cov_trig_shed, cov_trig_full);
+    $display("  rows ahead of 4 to 11 triggers %0d, longest trigger wait %0d", cov_row_ahead,
+             trig_wait_max);
     $display("  key takes %0d (two free slots %0d, slot rewritten %0d), stale on a taken slot %0d",
              cov_take, cov_take_two, cov_take_rewritten, cov_stale_taken);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
         cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 || cov_due_rows == 0 ||
-        cov_row_turn == 0 || cov_trig_shed == 0 || cov_take == 0 || cov_take_two == 0 ||
-        cov_stale_taken == 0 ||
+        cov_row_turn == 0 || cov_row_ahead == 0 || cov_trig_shed == 0 || cov_take == 0 ||
+        cov_take_two == 0 || cov_stale_taken == 0 ||
         (VOTE_EN && (cov_cut_tie == 0 || cov_cut_slot_tie == 0))) begin
       fail("a required case was not reached");
     end
