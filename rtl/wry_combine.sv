@@ -74,7 +74,7 @@ module wry_combine
   wry_pool_in_t                        pool_q;
   logic                                obs_valid_q;
   wry_obs_merge_t                      obs_q;
-  logic             [  KEY_SLOT_W-1:0] key_slot_q;
+  logic             [   KEY_SLOTS-1:0] key_match_q;
   logic                                wprev_valid_q;
   logic             [    PC_IDX_W-1:0] wprev_idx_q;
 
@@ -165,29 +165,24 @@ module wry_combine
   // ===========================================================================
   // Merge checks and shifts
   // ===========================================================================
-  logic               [ KEY_SLOTS-1:0] key_match;
-  logic                                key_listed;
-  logic               [KEY_SLOT_W-1:0] key_slot;
-  logic                                stale;
-  logic                                tag_miss;
-  logic                                merge_ok;
-  logic               [     ACC_W-1:0] age;
-  logic               [     ACC_W-1:0] since_base;
-  logic               [     ACC_W-1:0] since_trig;
-  logic                                base_later;
-  logic               [     ACC_W-1:0] trig_acc;
-  logic                                pool_live;
-  logic               [     ACC_W-1:0] shift;
-  wry_merge_outcome_e                  outcome;
+  logic               [KEY_SLOTS-1:0] key_match;
+  logic                               key_listed;
+  logic                               stale;
+  logic                               tag_miss;
+  logic                               merge_ok;
+  logic               [    ACC_W-1:0] age;
+  logic               [    ACC_W-1:0] since_base;
+  logic               [    ACC_W-1:0] since_trig;
+  logic                               base_later;
+  logic               [    ACC_W-1:0] trig_acc;
+  logic                               pool_live;
+  logic               [    ACC_W-1:0] shift;
+  wry_merge_outcome_e                 outcome;
 
-  // Two slots can match only across an index wrap, and the lower one then
-  // takes the row.
   always_comb begin
-    key_slot = '0;
-    for (int s = KEY_SLOTS - 1; s >= 0; s--) begin
+    for (int s = 0; s < KEY_SLOTS; s++) begin
       key_match[s] = keys_rd_data_i[s].valid && keys_rd_data_i[s].line == rsp.pc.key_line &&
                      keys_rd_data_i[s].acc == rsp.pc.key_acc;
-      if (key_match[s]) key_slot = KEY_SLOT_W'(s);
     end
   end
 
@@ -259,7 +254,7 @@ module wry_combine
       obs_q.age     <= age;
       obs_q.hit     <= rsp.hit;
       obs_q.outcome <= outcome;
-      key_slot_q    <= key_slot;
+      key_match_q   <= key_match;
     end
   end
 
@@ -486,7 +481,7 @@ module wry_combine
   assign pmu_o.batch = pool_valid_o;
   assign key_take_valid_o = pool_valid_q && pool_write_q && !sampled_i;
   assign key_take_o.idx = pool_q.hdr.idx;
-  assign key_take_o.slot = key_slot_q;
+  assign key_take_o.mask = key_match_q;
   assign idle_o = !(hold_valid_q || trig_count_q != '0 || pool_valid_q || obs_valid_q ||
                     record_valid_q != '0 ||
                     order_valid || wr_valid);

@@ -424,10 +424,10 @@ package wry_pkg;
     logic                                    shed_train;
   } wry_obs_acc_t;
 
-  // Key-list slot whose key took a row in a merge
+  // Key-list slots whose key took a row in a merge
   typedef struct packed {
     logic [PC_IDX_W-1:0]                     idx;
-    logic [KEY_SLOT_W-1:0]                   slot;
+    logic [KEY_SLOTS-1:0]                    mask;
   } wry_key_take_t;
 
   // ===========================================================================

@@ -67,20 +67,20 @@ tie keeps the earlier slot. After placement each kept candidate takes as its
 id the first slot that holds the same pool id (276 compares of 6 bits). Ids
 stored in the array are therefore slot numbers below 24.
 
-A row that merges takes the key-list slot that listed its key, and
-``wry_pctab`` then presents that slot as not valid, so a later row of the
+A row that merges takes every key-list slot that lists its key, and
+``wry_pctab`` then presents those slots as not valid, so a later row of the
 same key finds it unlisted and is stale. Stale rows and tag misses take
-nothing. The slot is encoded from the eight key compares that already decide
-whether the key is listed. Two slots match only when two keys of one line
-have indices that differ by a multiple of 256, and the lower slot is then
-taken. The take leaves on the ports below in the cycle after the merge.
+nothing. The slots are the eight key compares that already decide whether
+the key is listed, registered as a mask. Two slots match only when two keys
+of one line have indices that differ by a multiple of 256. The take leaves
+on the ports below in the cycle after the merge.
 
 ==================== ===== ================================================
 Port                 Bits  Meaning
 ==================== ===== ================================================
 ``key_take_valid_o`` 1     a row merged in the cycle before
 ``key_take_o.idx``   6     PC entry of that merge
-``key_take_o.slot``  3     key-list slot taken by it
+``key_take_o.mask``  8     key-list slots taken by it
 ==================== ===== ================================================
 
 ``wry_pctab`` sets the taken flag at the edge after ``key_take_valid_o``
@@ -90,10 +90,10 @@ merged in cycle *M* blocks every read of its entry judged in *M* + 1 and
 in *M* + 3 or later and sees the slot taken. An assertion checks that no row
 of the entry is judged in *M* + 1.
 
-The take names the slot as the merge read it. An access that writes a new
-key into that slot in the merge cycle has replaced the key before the flag
-is set, so ``wry_pctab`` must drop a take of a slot written in the cycle
-before. A write in the take cycle wins over the take.
+The take names the slots as the merge read them. An access that writes a
+new key into one of them in the merge cycle has replaced the key before the
+flag is set, so ``wry_pctab`` must drop that slot from a take that follows
+the write by one cycle. A write in the take cycle wins over the take.
 
 3. Stream read port
 ===================
@@ -249,7 +249,7 @@ combine write       1,410  24 stored candidates, entry, base,
                            generation
 combine triggers    560    16 queued triggers, generations and live flags
 combine owner bits  64     low generation bit of every entry
-combine row turn    7      cycles the input row has waited, slot of
+combine row turn    12     cycles the input row has waited, slots of
                            the last merge's key
 combine records     102    three merge records in delay
 rank stage 1        2,105  header, ordering, pick count, 35 candidates
@@ -323,8 +323,8 @@ Test               Coverage
 The combine testbench models ``wry_pctab`` and the row source. It checks
 every pool in slot order, every base announcement, every merge record in
 the cycle ``RANK_DEPTH`` after its pool, the wait of every row against
-``ROW_WAIT_MAX`` and every key take against the lowest free slot that lists
-the key, and it requires each case above to be reached. Its model of the PC
+``ROW_WAIT_MAX`` and every key take against the free slots that list the
+key, and it requires each case above to be reached. Its model of the PC
 table pushes a trigger only under the shed rule of section 4, and marks a
 slot taken only when it still holds the key the merge read. A trigger pool must sit at the later of its own count and the
 count of the last merge pooled before it. ``unit-rank`` was also run against

@@ -558,22 +558,23 @@ module tb_combine;
     return count;
   endfunction
 
-  // Lowest free slot that lists the row's key, -1 when none
-  function automatic int key_take_slot(input wry_pred_rsp_t r, input entry_t e);
+  // Free slots that list the row's key
+  function automatic logic [KEY_SLOTS-1:0] key_take_mask(input wry_pred_rsp_t r, input entry_t e);
+    logic [KEY_SLOTS-1:0] mask = '0;
     foreach (e.keys[s]) begin
       if (e.keys[s].valid && !e.keys[s].taken && e.keys[s].line == r.pc.key_line &&
           ACC_W'(e.keys[s].acc) == r.pc.key_acc) begin
-        return s;
+        mask[s] = 1'b1;
       end
     end
-    return -1;
+    return mask;
   endfunction
 
   // Outcome of a row against the entry state of its merge cycle
   function automatic wry_merge_outcome_e judge_row(input wry_pred_rsp_t r, input entry_t e,
                                                    output int age);
     age = int'(ACC_W'(e.acc - 1 - longint'(r.pc.key_acc)));
-    if (!e.valid || e.gen != int'(r.pc.gen) || key_take_slot(r, e) < 0) return MERGE_STALE;
+    if (!e.valid || e.gen != int'(r.pc.gen) || key_take_mask(r, e) == '0) return MERGE_STALE;
     if (!r.tag_ok) return MERGE_TAG_MISS;
     return MERGE_DONE;
   endfunction
@@ -686,30 +687,33 @@ module tb_combine;
           end
           compare_pool("merge", expect_list);
 
-          // The key's slot is taken in the model from the merge on. A key
-          // written into the slot in the merge cycle is newer and stays free.
+          // The key's slots are taken in the model from the merge on. A key
+          // written into a slot in the merge cycle is newer and stays free.
           begin
-            int slot = key_take_slot(r, e);
+            logic [KEY_SLOTS-1:0] mask = key_take_mask(r, e);
             take_due = 1;
-            if (!key_take_valid || int'(key_take.idx) != idx || int'(key_take.slot) != slot) begin
+            if (!key_take_valid || int'(key_take.idx) != idx || key_take.mask != mask) begin
               fail($sformatf(
-                   "key take of seq %0d: valid %0d idx %0d slot %0d, expected %0d %0d",
+                   "key take of seq %0d: valid %0d idx %0d mask %b, expected %0d %b",
                    seq,
                    key_take_valid,
                    key_take.idx,
-                   key_take.slot,
+                   key_take.mask,
                    idx,
-                   slot
+                   mask
                    ));
             end else begin
               passed++;
             end
             cov_take++;
-            if (key_matches(r, e, 1) > 1) cov_take_two++;
-            if (ent[idx].keys[slot].valid && ent[idx].keys[slot].serial == e.keys[slot].serial) begin
-              ent[idx].keys[slot].taken = 1;
-            end else begin
-              cov_take_rewritten++;
+            if ($countones(mask) > 1) cov_take_two++;
+            foreach (mask[s]) begin
+              if (!mask[s]) continue;
+              if (ent[idx].keys[s].valid && ent[idx].keys[s].serial == e.keys[s].serial) begin
+                ent[idx].keys[s].taken = 1;
+              end else begin
+                cov_take_rewritten++;
+              end
             end
           end
 
@@ -1113,14 +1117,14 @@ module tb_combine;
     repeat_row(0, 1, 0);
     drain();
 
-    // Two keys of one line 256 accesses apart: the first row takes the lower
-    // slot and the second row the other
+    // Two keys of one line 256 accesses apart: the first row takes both
+    // slots and the second row is stale
     access (pc_of(4), 1, 30, 0, 1, 1, LINE_W'(38'h1234567));
     must_merge[seq_next-1] = 1;
     for (int n = 0; n < 255; n++) access (pc_of(4), 0, 0, 0, 1);
     step(0, 0, 0, 0, 0, 0, 0, 1);
     access (pc_of(4), 1, 0, 0, 1, 1, LINE_W'(38'h1234567));
-    must_merge[seq_next-1] = 1;
+    must_stale[seq_next-1] = 1;
     drain();
 
     // Closing checks
@@ -1153,7 +1157,7 @@ module tb_combine;
              cov_row_turn, row_wait_max, cov_trig_shed, cov_trig_full);
     $display("  rows ahead of 4 to 11 triggers %0d, longest trigger wait %0d", cov_row_ahead,
              trig_wait_max);
-    $display("  key takes %0d (two free slots %0d, slot rewritten %0d), stale on a taken slot %0d",
+    $display("  key takes %0d (two slots %0d, slot rewritten %0d), stale on a taken slot %0d",
              cov_take, cov_take_two, cov_take_rewritten, cov_stale_taken);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
