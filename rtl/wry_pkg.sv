@@ -391,11 +391,13 @@ package wry_pkg;
     wry_upd_outcome_e                        outcome;
   } wry_obs_upd_t;
 
-  // Request path occupancy and admission wait, every cycle
+  // Request and trigger queue occupancy and admission wait, every cycle
   localparam int unsigned REQ_DEPTH = 8;
   localparam int unsigned REQ_CNT_W = $clog2(REQ_DEPTH + 1);
 
   typedef struct packed {
+    logic [TRIG_CNT_W-1:0]                   trig_count;
+    logic                                    trig_queued;
     logic [REQ_CNT_W-1:0]                    count;
     logic                                    admit_wait;
     wry_md_op_e                              head_op;

@@ -638,9 +638,11 @@ module wry_top
       obs_req_o <= '0;
       obs_mdc_o <= '0;
     end else begin
-      obs_req_o.count      <= req_count;
-      obs_req_o.admit_wait <= mreq_valid && !mreq_ready;
-      obs_req_o.head_op    <= mreq.op;
+      obs_req_o.trig_count  <= trig_count;
+      obs_req_o.trig_queued <= trig_valid;
+      obs_req_o.count       <= req_count;
+      obs_req_o.admit_wait  <= mreq_valid && !mreq_ready;
+      obs_req_o.head_op     <= mreq.op;
       obs_mdc_o            <= obs_mdc;
     end
   end

@@ -63,6 +63,9 @@ module wry_syn_combine_pctab
   wry_stream_wr_t                   stream_wr;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
+  logic            [TRIG_CNT_W-1:0] trig_count;
+  logic                             key_take_valid;
+  wry_key_take_t                    key_take;
   logic            [   STAMP_W-1:0] stamp;
 
   // ===========================================================================
@@ -98,6 +101,9 @@ module wry_syn_combine_pctab
       .stream_wr_i       (stream_wr),
       .trig_valid_o      (trig_valid),
       .trig_o            (trig),
+      .trig_count_i      (trig_count),
+      .key_take_valid_i  (key_take_valid),
+      .key_take_i        (key_take),
       .obs_acc_valid_o   (obs_acc_valid_o),
       .obs_acc_o         (obs_acc_o),
       .part_busy_o       (part_busy_o),
@@ -117,6 +123,9 @@ module wry_syn_combine_pctab
       .pred_i           (pred_i),
       .trig_valid_i     (trig_valid),
       .trig_i           (trig),
+      .trig_count_o     (trig_count),
+      .key_take_valid_o (key_take_valid),
+      .key_take_o       (key_take),
       .pc_state_i       (pc_state),
       .keys_rd_idx_o    (keys_rd_idx),
       .keys_rd_data_i   (keys_rd_data),
