@@ -37,6 +37,9 @@ module wry_pctab
     input  wry_stream_wr_t                   stream_wr_i,
     output logic                             trig_valid_o,
     output wry_batch_trig_t                  trig_o,
+    input  logic            [TRIG_CNT_W-1:0] trig_count_i,
+    input  logic                             key_take_valid_i,
+    input  wry_key_take_t                    key_take_i,
     output logic            [  NUM_PART-1:0] part_busy_o,
     output logic                             obs_acc_valid_o,
     output wry_obs_acc_t                     obs_acc_o,
@@ -81,6 +84,7 @@ module wry_pctab
   logic    [   BATCH_W-1:0] batch_q      [PC_ENTRIES];
   logic    [KEY_SLOT_W-1:0] key_ptr_q    [PC_ENTRIES];
   logic    [ KEY_SLOTS-1:0] key_valid_q  [PC_ENTRIES];
+  logic    [ KEY_SLOTS-1:0] key_taken_q  [PC_ENTRIES];
   logic    [     ACC_W-1:0] stream_base_q[PC_ENTRIES];
   logic                     stream_live_q[PC_ENTRIES];
   logic    [    PLRU_W-1:0] plru_q       [   PC_SETS];
@@ -366,21 +370,39 @@ module wry_pctab
 
   assign stamp_o = stamp_due_q ? '0 : stamp_q;
 
-  // Batch trigger, full mode only
+  // ===========================================================================
+  // Batch trigger
+  // ===========================================================================
   logic            [BATCH_W-1:0] batch_step;
   logic                          batch_reached;
+  logic                          batch_trig;
+  logic                          batch_room_alone;
+  logic                          batch_room_after;
+  logic                          batch_room;
+  logic                          batch_push;
+  logic                          batch_shed;
   logic                          trig_valid_q;
   wry_batch_trig_t               trig_q;
 
-  assign batch_step    = e_batch + 1'b1;
-  assign batch_reached = batch_step >= cfg_i.batch;
+  assign batch_step       = e_batch + 1'b1;
+  assign batch_reached    = batch_step >= cfg_i.batch;
+  assign batch_trig       = b_valid_q & ~sampled_i & batch_reached;
+
+  // The trigger held in trig_valid_q enters the combiner's queue at the next
+  // edge, after trig_count_i was counted, so it takes one place. Both
+  // compares start from flops, and trig_valid_q only selects.
+  assign batch_room_alone = trig_count_i < TRIG_CNT_W'(TRIG_DEPTH);
+  assign batch_room_after = trig_count_i < TRIG_CNT_W'(TRIG_DEPTH - 1);
+  assign batch_room       = trig_valid_q ? batch_room_after : batch_room_alone;
+  assign batch_push       = batch_trig & batch_room;
+  assign batch_shed       = batch_trig & ~batch_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trig_valid_q <= 1'b0;
       trig_q       <= '0;
     end else begin
-      trig_valid_q <= b_valid_q & ~sampled_i & batch_reached;
+      trig_valid_q <= batch_push;
       if (b_valid_q) begin
         trig_q.idx <= b_idx;
         trig_q.gen <= e_gen;
@@ -491,13 +513,16 @@ module wry_pctab
   // ===========================================================================
   // Key list
   // ===========================================================================
+  logic                          key_write;
   logic          [ PC_IDX_W-1:0] keys_idx_q;
   wry_key_slot_t [KEY_SLOTS-1:0] keys_data;
+
+  assign key_write = b_valid_q & is_key;
 
   wry_pctab_keys u_keys (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .we_i     (b_valid_q & is_key),
+      .we_i     (key_write),
       .widx_i   (b_idx),
       .wslot_i  (e_key_ptr),
       .wline_i  (b_ev_q.ev.line),
@@ -507,10 +532,56 @@ module wry_pctab
       .rd_data_o(keys_data)
   );
 
+  // Taken slots
+  // A take arrives one cycle after its merge, which read the slot before the
+  // access of that cycle wrote it. A take of a slot written in the cycle
+  // before therefore names the key that was replaced, and it is dropped. A
+  // write in the take cycle wins over the take.
+  logic                  key_write_last_q;
+  logic [  PC_IDX_W-1:0] key_write_idx_q;
+  logic [KEY_SLOT_W-1:0] key_write_slot_q;
+  logic                  take_replaced;
+  logic                  take_keep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_write_last_q <= 1'b0;
+      key_write_idx_q  <= '0;
+      key_write_slot_q <= '0;
+    end else begin
+      key_write_last_q <= key_write;
+      if (key_write) begin
+        key_write_idx_q  <= b_idx;
+        key_write_slot_q <= e_key_ptr;
+      end
+    end
+  end
+
+  assign take_replaced = key_write_last_q && (key_write_idx_q == key_take_i.idx) &&
+                         (key_write_slot_q == key_take_i.slot);
+  assign take_keep = key_take_valid_i & ~take_replaced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < PC_ENTRIES; e++) begin
+        key_taken_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < PC_ENTRIES; e++) begin
+        logic [KEY_SLOTS-1:0] set;
+        logic [KEY_SLOTS-1:0] clear;
+        set   = (take_keep && (key_take_i.idx == PC_IDX_W'(e))) ? KEY_SLOTS'(1) << key_take_i.slot :
+                                                                   '0;
+        clear = (key_write && (b_idx == PC_IDX_W'(e))) ? KEY_SLOTS'(1) << e_key_ptr : '0;
+        key_taken_q[e] <= (key_taken_q[e] | set) & ~clear;
+      end
+    end
+  end
+
   always_comb begin
     keys_rd_data_o = keys_data;
     for (int s = 0; s < KEY_SLOTS; s++) begin
-      keys_rd_data_o[s].valid = key_valid_q[keys_idx_q][s];
+      keys_rd_data_o[s].valid = key_valid_q[keys_idx_q][s] & ~key_taken_q[keys_idx_q][s];
     end
   end
 
@@ -770,6 +841,7 @@ module wry_pctab
         obs_q.seq          <= b_ev_q.seq;
         obs_q.filter_clear <= clear_seen;
         obs_q.sampled      <= sampled_i;
+        obs_q.shed_batch   <= batch_shed;
         obs_q.shed_predict <= predict_shed;
         obs_q.shed_train   <= train_shed;
       end
@@ -781,6 +853,7 @@ module wry_pctab
       pmu_q.train          <= train_push;
       pmu_q.shed_train     <= train_shed & ~train_key.is_new;
       pmu_q.shed_train_new <= train_shed & train_key.is_new;
+      pmu_q.shed_batch     <= batch_shed;
       pmu_q.pc_alloc       <= b_alloc;
     end
   end
@@ -809,6 +882,34 @@ module wry_pctab
   `WRY_ASSERT(a_stamp_no_underflow,
               (pred_done_i && !walk_done_i[pred_done_part_i]) |->
               (outstanding_q[pred_done_part_i][pred_done_stamp_i] != '0))
+  `WRY_ASSERT(a_trig_room, trig_valid_o |-> (trig_count_i < TRIG_CNT_W'(TRIG_DEPTH)))
+  `WRY_ASSERT(a_shed_batch_full, (obs_acc_valid_o && obs_acc_o.shed_batch) |-> !obs_acc_o.sampled)
+  `WRY_ASSERT(a_shed_batch_alone, pmu_o.shed_batch |-> !trig_valid_o)
+  `WRY_ASSERT(a_written_slot_free,
+              key_write_last_q |-> !key_taken_q[key_write_idx_q][key_write_slot_q])
+  `WRY_ASSERT_KNOWN(a_take_known, key_take_valid_i)
   `WRY_ASSERT_KNOWN(a_ready_known, ev_ready_o)
+
+`ifndef SYNTHESIS
+  // Slots as the combiner saw them in the cycle before, when the row of a
+  // take merged
+  logic [KEY_SLOTS-1:0] key_listed_q[PC_ENTRIES];
+  logic [KEY_SLOTS-1:0] read_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < PC_ENTRIES; e++) key_listed_q[e] <= '0;
+    end else begin
+      for (int e = 0; e < PC_ENTRIES; e++) key_listed_q[e] <= key_valid_q[e] & ~key_taken_q[e];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < KEY_SLOTS; s++) read_valid[s] = keys_rd_data_o[s].valid;
+  end
+
+  `WRY_ASSERT(a_take_listed, key_take_valid_i |-> key_listed_q[key_take_i.idx][key_take_i.slot])
+  `WRY_ASSERT(a_read_masked, read_valid == (key_valid_q[keys_idx_q] & ~key_taken_q[keys_idx_q]))
+`endif
 
 endmodule

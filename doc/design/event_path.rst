@@ -54,8 +54,9 @@ Cycle Stage Step
 0     A     access taken, filter query issued, tag match and way choice,
             history read issued
 1     B     filter answer, key decision, entry counters, pseudo-LRU update,
-            key list and history slot written, batch counter, predict and
-            training queued or shed, filter insertion registered
+            key list and history slot written, batch counter, predict,
+            training and batch trigger queued or shed, filter insertion
+            registered
 2     --    predict on ``md_req_valid_o`` when the queue was empty, then the
             training, ``flt_insert_valid_o``, ``trig_valid_o``,
             ``obs_acc_valid_o``, and ``pc_state_o`` shows the new count
@@ -96,6 +97,7 @@ sparsity counter        4        flops                allocation
 batch counter           3        flops                allocation, batch done
 key pointer             3        flops                allocation
 key-list valid          8        flops                allocation
+key-list taken          8        flops                reset, key write
 stream base, live       8 + 1    flops                live: allocation, sampled
 pseudo-LRU (per set)    3        flops                reset
 history ring            64 x 656 wry_ram_1r1w         not cleared
@@ -148,7 +150,7 @@ whether a request is queued or shed.
 Request                       Queued when                     Otherwise
 ============================= =============================== ==============
 predict                       *f* ≥ 1 and a stamp is free     shed
-                              (2.7)
+                              (2.8)
 training, member or new key   *f* ≥ 2, or *f* ≥ 3 when the     shed
                               predict of the same access was
                               queued
@@ -166,7 +168,29 @@ Shed requests are counted in ``pmu_o.shed_predict``,
 ``pmu_o.shed_train`` (member keys) and ``pmu_o.shed_train_new`` (new keys).
 A shed access still enters the history and the key list.
 
-2.6 Access record
+2.6 Batch triggers
+------------------
+
+A batch trigger is decided in stage B and leaves on ``trig_valid_o`` in the
+next cycle, from ``trig_valid_q``, for the 16-entry trigger queue of
+wry_combine. The combiner gives the count of that queue at the start of
+every cycle on ``trig_count_i``, from a flop. The trigger in
+``trig_valid_q`` enters the queue at the end of the cycle and is not yet in
+that count. A trigger is therefore queued only when the count, plus one
+while ``trig_valid_q`` is set, is below 16, and it is shed otherwise. The two
+compares (count below 16 and below 15) start from the count flop, and
+``trig_valid_q`` only selects one of them, as ``predict_push`` does for the
+training room of 2.5.
+
+A shed trigger resets the batch counter as a queued one does, so the next
+trigger of the entry falls k accesses later. It leaves ``trig_valid_q`` low
+and so takes no place in the next decision. It sets ``shed_batch`` in the
+access record and pulses ``pmu_o.shed_batch``, and it is not counted as a
+batch. A queued trigger always finds a place, so the queue never overflows,
+which ``a_trig_room`` checks. In sampled mode no trigger is made, and the
+combiner empties its queue.
+
+2.7 Access record
 -----------------
 
 One ``obs_acc`` record is given per access, in event order, in the cycle
@@ -180,12 +204,13 @@ Field             Value
 ``filter_clear``  1 on the first access decided after one or more filter
                   clears
 ``sampled``       1 when the access was processed in sampled mode
+``shed_batch``    1 when the access triggered a batch and the trigger was shed
 ``shed_predict``  1 when the access made a predict and it was shed
 ``shed_train``    1 when the access made a training, of a member or a new key,
                   and it was shed
 ================= ==============================================================
 
-2.7 Sampled-mode stamps
+2.8 Sampled-mode stamps
 -----------------------
 
 Every predict carries a 2-bit stamp, and wry_combine discards a row whose
@@ -208,8 +233,40 @@ When no value is free the predict is shed and flagged as such in its
 three different periods of full mode, so it is rare. The free test reads the
 counter flops only and is settled before the filter answer arrives.
 
-2.8 Hazards and bypasses
-------------------------
+2.9 Key-list takes
+------------------
+
+Each key-list slot carries a taken flag, so that one key votes with one row.
+The flags are flops (64 × 8), cleared by reset. wry_combine reports a row
+that merged on ``key_take_valid_i``, with the entry and slot on
+``key_take_i``, in the cycle after the merge, and the flag is set at the end
+of that cycle. ``keys_rd_data_o`` shows a taken slot as not valid, so a
+later row of the same key finds its key unlisted and is stale. The combiner
+reads no stream of a merged entry for two cycles after the merge, so the
+next row of the entry is judged with the flag in place.
+
+Writing a key into a slot clears its flag, and the write wins over a take of
+the same slot in the same cycle. The take names the slot as the merge read
+it, a cycle earlier. When the access in stage B wrote that slot in the merge
+cycle, the key that the row matched has already been replaced, so the take
+is dropped. A register of the last key write (entry and slot) gives this
+compare. An allocation clears the valid bits and leaves the flags, because
+a slot becomes valid again only through a write, which clears its flag.
+
+The assertions below cover the flags.
+
+======================= =======================================================
+Assertion               Property
+======================= =======================================================
+``a_take_listed``       a take names a slot that was valid and not taken in
+                        the merge cycle
+``a_written_slot_free`` a slot written in the cycle before is not taken
+``a_read_masked``       every valid bit on ``keys_rd_data_o`` is the key-list
+                        valid bit of its slot with the taken flag removed
+======================= =======================================================
+
+2.10 Hazards and bypasses
+-------------------------
 
 The cases in which two operations meet on one piece of state are listed
 below with their outcome.
@@ -227,6 +284,13 @@ stream write meets an access of the entry  write first, then the distance
                                            entry clears the stream flag
 ``keys_rd_idx_i`` meets a key-list write   the written slot is forwarded, other
 of the same entry                          slots are read from their own arrays
+key take meets a key write of the same     the write wins, and the slot stays
+slot                                       valid with the new key
+key take of a slot written in the merge    the take is dropped
+cycle
+key take of an entry allocated in the      the flag is set on a slot that is
+merge cycle                                not valid, and the next key write
+                                           into the slot clears it
 ========================================== ====================================
 
 3. Key filter
@@ -283,10 +347,11 @@ clears before one access set the flag once.
 
 The tests are SystemVerilog testbenches built with ``verilator --binary
 --assert`` on fixed seeds. The models are written from the specification and
-from the rules of this document. The results below are from ``make
-unit-keyflt unit-pctab unit-thr unit-combine``. ``unit-evin`` was not run
-again after the PC table changes, because wry_evin is unchanged, and its
-row gives the result of the earlier run.
+from the rules of this document. The ``unit-pctab`` row is from a run of
+``make unit-pctab`` after the batch shed and the taken flags were added. The
+other rows give the results of the earlier run of ``make unit-keyflt
+unit-pctab unit-thr unit-combine`` (``unit-evin`` of the run before it), and
+those targets were not run again for this change.
 
 ================ ============================================================== ========
 Target           Checks                                                         Result
@@ -302,10 +367,17 @@ Target           Checks                                                         
                  stale bits; ``clear_i`` with a same-cycle insertion; a clear
                  that drops a held insertion, then rotation after exactly
                  ROTATE insertions; filter lookups held off by event queries
-``unit-pctab``   every request, filter insertion, trigger, access record,       30 of 30
-                 stamp, ``pc_state_o``, ``keys_rd_data_o`` and ``ev_ready_o``
-                 on every cycle against a model with the rules of 2.4, 2.5
-                 and 2.7, at four operating points; long metadata stalls
+``unit-pctab``   every request, filter insertion, trigger, access record,       40 of 40
+                 stamp, shed pulse, ``pc_state_o``, ``keys_rd_data_o`` and
+                 ``ev_ready_o`` on every cycle against a model with the rules
+                 of 2.4 to 2.9, at four operating points; a model of the
+                 combiner's trigger queue, held at times so that it fills,
+                 and a run with a trigger on every access against a queue
+                 that drains at half rate, with triggers queued into the last
+                 place and shed at 15 and at 16; takes in 30% of cycles, with
+                 taken slots read back as not valid, rewritten slots read
+                 back as valid, and takes that meet a key write in their own
+                 cycle or in their merge cycle; long metadata stalls
                  with shed predicts, member trainings and new-key trainings;
                  sampled mode throughout and with mode changes; queries that
                  see the insertion of the access just before; new keys found
@@ -314,7 +386,8 @@ Target           Checks                                                         
                  want of a stamp; filter clears at one access per cycle and
                  with gaps, with clears that drop the insertion of the
                  access before and several clears before one access; one PC
-                 back to back with ready never low; PMU totals
+                 back to back with ready never low; PMU totals, shed
+                 batches included
 ``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
                  two low epochs running, exit at degree 1, the epoch after an
                  exit, decay epoch, clock enables and counter pulses
@@ -322,3 +395,23 @@ Target           Checks                                                         
                  stamp reads 0 after an exit, among the merge checks of the
                  combiner
 ================ ============================================================== ========
+
+``unit-pctab`` was also run against the PC table of the revision before the
+batch shed and the taken flags, with the three new ports left open in a
+copy of the testbench. It failed 15 of its 40 checks. The trigger, access
+record and shed pulse checks each found 27,429 mismatches, one for every
+shed, the PMU totals differed in the shed count, and the key-slot check
+found 170,260 taken slots read as valid. Four copies of the new PC table,
+each with one rule changed, failed as listed below.
+
+============================================ ==================================
+Change                                       First failure
+============================================ ==================================
+take of a slot written in the merge cycle    key-slot check, then
+kept                                         ``a_take_listed``
+take wins over a key write in its cycle      ``a_written_slot_free``
+trigger in ``trig_valid_q`` left out of the  trigger, access record and shed
+room                                         pulse checks, then ``a_trig_room``
+batch counter not reset by a shed            access record and shed pulse
+                                             checks, then ``a_trig_room``
+============================================ ==================================

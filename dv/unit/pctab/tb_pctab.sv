@@ -44,6 +44,9 @@ module tb_pctab;
   wry_stream_wr_t                   swr;
   logic                             trig_valid;
   wry_batch_trig_t                  trig;
+  logic            [TRIG_CNT_W-1:0] trig_count;
+  logic                             take_valid;
+  wry_key_take_t                    take;
   logic            [  NUM_PART-1:0] part_busy;
   logic                             obs_valid;
   wry_obs_acc_t                     obs;
@@ -83,6 +86,9 @@ module tb_pctab;
       .stream_wr_i       (swr),
       .trig_valid_o      (trig_valid),
       .trig_o            (trig),
+      .trig_count_i      (trig_count),
+      .key_take_valid_i  (take_valid),
+      .key_take_i        (take),
       .part_busy_o       (part_busy),
       .obs_acc_valid_o   (obs_valid),
       .obs_acc_o         (obs),
@@ -140,6 +146,8 @@ module tb_pctab;
   bit              [  LINE_W-1:0] m_key_line      [PC_ENTRIES] [ KEY_SLOTS];
   bit              [   ACC_W-1:0] m_key_acc       [PC_ENTRIES] [ KEY_SLOTS];
   int                             m_key_count     [PC_ENTRIES];
+  bit                             m_key_taken     [PC_ENTRIES] [ KEY_SLOTS];
+  bit                             m_key_rewritten [PC_ENTRIES] [ KEY_SLOTS];
   bit              [  LINE_W-1:0] m_hist_line     [PC_ENTRIES] [RING_DEPTH];
   bit                             m_hist_key      [PC_ENTRIES] [RING_DEPTH];
   bit                             m_hist_new      [PC_ENTRIES] [RING_DEPTH];
@@ -172,6 +180,40 @@ module tb_pctab;
   bit                             m_due_seen;
   bit                             sampled_prev;
 
+  // Trigger queue of the combiner: its count at the start of a cycle, the
+  // trigger the PC table pushes at the end of it, and the pops
+  int                             m_trig_count;
+  bit                             m_trig_push;
+  int                             trig_pop_pct;
+  int                             trig_hold_permille;
+  int                             trig_hold_left;
+  bit                             exp_shed_batch;
+  int                             n_shed_batch;
+  int                             n_pmu_shed_batch;
+  int                             n_trig_last_place;
+  int                             n_shed_one_place;
+  int                             n_shed_full;
+
+  // Key-slot takes. A row takes its slot when it merges, in event order
+  // ahead of the access in the key stage of that cycle. The combiner gives
+  // the take one cycle later, and the slot reads as taken from the cycle
+  // after that.
+  typedef struct {
+    bit valid;
+    int idx;
+    int slot;
+  } take_t;
+
+  take_t                          take_merge;
+  take_t                          take_given;
+  int                             take_pct;
+  int                             n_take;
+  int                             n_take_read_invalid;
+  int                             n_take_read_again;
+  int                             n_take_write_same;
+  int                             n_take_write_merge;
+  int                             n_take_realloc;
+
   wry_md_req_t                    exp_req         [         $];
   logic                           exp_trig_valid;
   wry_batch_trig_t                exp_trig;
@@ -187,6 +229,11 @@ module tb_pctab;
   int                             clear_pct;
 
   int                             errors;
+  int                             n_err_keys;
+  int                             n_err_trig;
+  int                             n_err_record;
+  int                             n_err_record_shed_batch;
+  int                             n_err_shed_pulse;
   int                             n_events;
   int                             n_keys;
   int                             n_new;
@@ -232,9 +279,20 @@ module tb_pctab;
       m_base[e]      = '0;
       m_live[e]      = 1'b0;
       m_key_count[e] = 0;
-      for (int s = 0; s < KEY_SLOTS; s++) m_key_valid[e][s] = 1'b0;
+      for (int s = 0; s < KEY_SLOTS; s++) begin
+        m_key_valid[e][s]     = 1'b0;
+        m_key_taken[e][s]     = 1'b0;
+        m_key_rewritten[e][s] = 1'b0;
+      end
     end
     for (int s = 0; s < PC_SETS; s++) m_plru[s] = '0;
+    m_trig_count     = 0;
+    m_trig_push      = 1'b0;
+    trig_hold_left   = 0;
+    exp_shed_batch   = 1'b0;
+    take_merge.valid = 1'b0;
+    take_given.valid = 1'b0;
+
     exp_insert_valid  = 1'b0;
     last_insert_valid = 1'b0;
     pending_new_line.delete();
@@ -288,7 +346,12 @@ module tb_pctab;
       m_batch[idx]     = 0;
       m_live[idx]      = 1'b0;
       m_key_count[idx] = 0;
-      for (int s = 0; s < KEY_SLOTS; s++) m_key_valid[idx][s] = 1'b0;
+      for (int s = 0; s < KEY_SLOTS; s++) begin
+        if (m_key_taken[idx][s]) n_take_realloc++;
+        m_key_valid[idx][s]     = 1'b0;
+        m_key_taken[idx][s]     = 1'b0;
+        m_key_rewritten[idx][s] = 1'b0;
+      end
       n_alloc++;
     end
     if (way < 2) begin
@@ -413,9 +476,16 @@ module tb_pctab;
     m_hist_key[idx][i%RING_DEPTH]  = key;
     m_hist_new[idx][i%RING_DEPTH]  = is_new;
     if (key) begin
-      m_key_valid[idx][m_key_count[idx]%KEY_SLOTS] = 1'b1;
-      m_key_line[idx][m_key_count[idx]%KEY_SLOTS]  = e.ev.line;
-      m_key_acc[idx][m_key_count[idx]%KEY_SLOTS]   = ACC_W'(i);
+      int slot;
+      slot = m_key_count[idx] % KEY_SLOTS;
+      if (take_given.valid && take_given.idx == idx && take_given.slot == slot) n_take_write_same++;
+      if (take_merge.valid && take_merge.idx == idx && take_merge.slot == slot)
+        n_take_write_merge++;
+      if (m_key_taken[idx][slot]) m_key_rewritten[idx][slot] = 1'b1;
+      m_key_taken[idx][slot] = 1'b0;
+      m_key_valid[idx][slot] = 1'b1;
+      m_key_line[idx][slot]  = e.ev.line;
+      m_key_acc[idx][slot]   = ACC_W'(i);
       m_key_count[idx]++;
       n_keys++;
       if (is_new) n_new++;
@@ -477,19 +547,32 @@ module tb_pctab;
     exp_obs.sampled      = sampled;
     exp_obs.shed_predict = shed_predict;
     exp_obs.shed_train   = shed_train;
+    exp_obs.shed_batch   = 1'b0;
 
+    // A trigger enters the combiner's queue only while a place is left after
+    // the trigger that enters at the end of this cycle. A shed trigger still
+    // restarts the batch counter.
     m_count[idx]   = i + 1;
     exp_trig_valid = 1'b0;
     if (!sampled) begin
       m_batch[idx]++;
       if (m_batch[idx] >= int'(cfg.batch)) begin
-        m_batch[idx]   = 0;
-        exp_trig_valid = 1'b1;
-        exp_trig.idx   = PC_IDX_W'(idx);
-        exp_trig.gen   = m_gen[idx];
-        exp_trig.acc   = ACC_W'(i + 1);
-        exp_trig.seq   = e.seq;
-        n_trig++;
+        m_batch[idx] = 0;
+        if (m_trig_count + int'(m_trig_push) < int'(TRIG_DEPTH)) begin
+          if (m_trig_count + int'(m_trig_push) == int'(TRIG_DEPTH) - 1) n_trig_last_place++;
+          exp_trig_valid = 1'b1;
+          exp_trig.idx   = PC_IDX_W'(idx);
+          exp_trig.gen   = m_gen[idx];
+          exp_trig.acc   = ACC_W'(i + 1);
+          exp_trig.seq   = e.seq;
+          n_trig++;
+        end else begin
+          if (m_trig_count < int'(TRIG_DEPTH)) n_shed_one_place++;
+          else n_shed_full++;
+          exp_obs.shed_batch = 1'b1;
+          exp_shed_batch     = 1'b1;
+          n_shed_batch++;
+        end
       end
     end
     last_access_idx = idx;
@@ -531,6 +614,54 @@ module tb_pctab;
     return e;
   endfunction
 
+  // Entry of a PC in the model, or -1
+  function automatic int model_find(wry_event_t e);
+    int                set;
+    bit [PC_TAG_W-1:0] tag;
+    set = int'(e.ev.pc_hash[PC_SET_W-1:0]);
+    tag = {e.ev.pc_hash[PC_HASH_W-1:PC_SET_W], e.ev.part, e.ev.ns};
+    for (int w = 0; w < PC_WAYS; w++) begin
+      if (m_valid[set*PC_WAYS+w] && m_tag[set*PC_WAYS+w] == tag) return set * PC_WAYS + w;
+    end
+    return -1;
+  endfunction
+
+  // A merge takes a listed slot that is not taken. It is steered to the slot
+  // that the access in the key stage writes now, or to the one the access
+  // taken now writes next, so that writes meet takes in both cycles.
+  function automatic take_t pick_take(bit drain);
+    take_t t;
+    int    choice;
+    int    idx;
+    int    slot;
+    t.valid = 1'b0;
+    t.idx   = 0;
+    t.slot  = 0;
+    if (drain || $urandom_range(99) >= take_pct) return t;
+    choice = $urandom_range(2);
+    idx    = -1;
+    if (choice == 0 && b_valid) idx = model_find(b_ev);
+    if (choice == 1 && ev_valid) idx = model_find(ev);
+    if (idx < 0) begin
+      idx = (last_access_idx >= 0 && $urandom_range(1) == 0) ? last_access_idx :
+          $urandom_range(PC_ENTRIES - 1);
+      choice = 2;
+    end
+    slot = (choice == 2) ? $urandom_range(KEY_SLOTS - 1) : m_key_count[idx] % KEY_SLOTS;
+    if (!m_key_valid[idx][slot] || m_key_taken[idx][slot]) begin
+      slot = -1;
+      for (int s = 0; s < KEY_SLOTS; s++) begin
+        if (m_key_valid[idx][s] && !m_key_taken[idx][s] && (slot < 0 || $urandom_range(1) == 0))
+          slot = s;
+      end
+    end
+    if (slot < 0) return t;
+    t.valid = 1'b1;
+    t.idx   = idx;
+    t.slot  = slot;
+    return t;
+  endfunction
+
   task automatic reset_dut(input int hist, input int sparsity, input int batch, input int rotate);
     rst_ni           = 1'b0;
     ev_valid         = 1'b0;
@@ -545,6 +676,9 @@ module tb_pctab;
     pred_done_stamp  = '0;
     walk_done        = '0;
     flt_clear        = 1'b0;
+    trig_count       = '0;
+    take_valid       = 1'b0;
+    take             = '0;
     cfg              = '0;
     cfg.hist         = 4'(hist);
     cfg.sparsity     = 4'(sparsity);
@@ -562,6 +696,7 @@ module tb_pctab;
     logic                fire;
     logic [PC_IDX_W-1:0] keys_idx_prev;
     int                  pick;
+    bit                  trig_pop;
 
     @(negedge clk_i);
 
@@ -580,19 +715,31 @@ module tb_pctab;
                    $time, e, pc_state[e], m_gen[e], m_count[e], m_live[e], m_base[e]);
       end
     end
+    // A slot taken by the merge of the cycle before still reads as listed
     keys_idx_prev = keys_idx;
     for (int s = 0; s < KEY_SLOTS; s++) begin
-      if (keys_data[s].valid !== m_key_valid[keys_idx_prev][s] ||
+      bit hidden;
+      bit listed;
+      hidden = take_merge.valid && take_merge.idx == int'(keys_idx_prev) && take_merge.slot == s;
+      listed = m_key_valid[keys_idx_prev][s] && (!m_key_taken[keys_idx_prev][s] || hidden);
+      if (keys_data[s].valid !== listed ||
           (m_key_valid[keys_idx_prev][s] &&
            (keys_data[s].line !== m_key_line[keys_idx_prev][s] ||
             keys_data[s].acc !== m_key_acc[keys_idx_prev][s]))) begin
         errors++;
+        n_err_keys++;
         if (errors < 20)
-          $display("%0t: key slot %0d of entry %0d differs", $time, s, keys_idx_prev);
+          $display("%0t: slot %0d.%0d valid %b", $time, keys_idx_prev, s, keys_data[s].valid);
+      end
+      if (m_key_valid[keys_idx_prev][s] && !listed) n_take_read_invalid++;
+      if (listed && m_key_rewritten[keys_idx_prev][s]) begin
+        n_take_read_again++;
+        m_key_rewritten[keys_idx_prev][s] = 1'b0;
       end
     end
     if (trig_valid !== exp_trig_valid || (exp_trig_valid && trig !== exp_trig)) begin
       errors++;
+      n_err_trig++;
       if (errors < 20)
         $display(
             "%0t: trigger %b %p, expected %b %p", $time, trig_valid, trig, exp_trig_valid, exp_trig
@@ -607,12 +754,23 @@ module tb_pctab;
     exp_insert_valid = 1'b0;
     if (obs_valid !== exp_obs_valid || (exp_obs_valid && obs !== exp_obs)) begin
       errors++;
+      n_err_record++;
+      if (exp_obs_valid && obs.shed_batch !== exp_obs.shed_batch) n_err_record_shed_batch++;
       if (errors < 20)
         $display("%0t: access record %b %p, expected %b %p", $time, obs_valid, obs,
                  exp_obs_valid, exp_obs);
     end
+    m_trig_push    = exp_trig_valid;
     exp_trig_valid = 1'b0;
     exp_obs_valid  = 1'b0;
+    if (pmu.shed_batch !== exp_shed_batch) begin
+      errors++;
+      n_err_shed_pulse++;
+      if (errors < 20)
+        $display("%0t: batch shed pulse %b, expected %b", $time, pmu.shed_batch, exp_shed_batch);
+    end
+    exp_shed_batch = 1'b0;
+    if (pmu.shed_batch) n_pmu_shed_batch++;
     if (pmu.access) n_pmu_access++;
     if (pmu.predict) n_pmu_predict++;
     if (pmu.train) n_pmu_train++;
@@ -709,6 +867,30 @@ module tb_pctab;
       if (!busy) walk_done[p] = 1'b1;
     end
     flt_clear = !drain && $urandom_range(999) < clear_pct;
+
+    // Trigger queue of the combiner, sometimes held so that it fills
+    trig_count = TRIG_CNT_W'(m_trig_count);
+    trig_pop   = 1'b0;
+    if (trig_hold_left != 0) begin
+      trig_hold_left--;
+    end else begin
+      trig_pop = m_trig_count != 0 && $urandom_range(99) < trig_pop_pct;
+      if (!drain && $urandom_range(999) < trig_hold_permille)
+        trig_hold_left = $urandom_range(200, 20);
+    end
+
+    // The take merged in the cycle before is given now, and a new one merges
+    take_given = take_merge;
+    take_valid = take_given.valid;
+    take.idx   = PC_IDX_W'(take_given.idx);
+    take.slot  = KEY_SLOT_W'(take_given.slot);
+    take_merge = pick_take(drain);
+    if (take_merge.valid) begin
+      m_key_taken[take_merge.idx][take_merge.slot] = 1'b1;
+      n_take++;
+    end
+    if (take_given.valid && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(take_given.idx);
+    else if (take_merge.valid && $urandom_range(7) == 0) keys_idx = PC_IDX_W'(take_merge.idx);
     #1;
 
     // Request leaving now, ahead of this cycle's pushes
@@ -748,6 +930,8 @@ module tb_pctab;
       n_clear++;
     end
     if (b_valid) model_key_stage(b_ev);
+    if (sampled) m_trig_count = 0;
+    else m_trig_count = m_trig_count + int'(m_trig_push) - int'(trig_pop);
     if (pick >= 0) begin
       m_out[issued[pick].part][issued[pick].stamp]--;
       issued.delete(pick);
@@ -859,7 +1043,12 @@ module tb_pctab;
     for (int p = 0; p < 6; p++) pcs[p][PC_SET_W-1:0] = PC_SET_W'(5);
     for (int i = 0; i < LINE_POOL; i++) lines[i] = LINE_W'({$urandom(), $urandom()});
 
-    // Random traffic at several operating points
+    // Random traffic at several operating points, with the trigger queue
+    // held full now and then and a take in every third cycle
+    trig_pop_pct       = 70;
+    trig_hold_permille = 4;
+    take_pct           = 30;
+
     ready_pct   = 60;
     event_pct   = 80;
     fresh_pct   = 30;
@@ -889,6 +1078,23 @@ module tb_pctab;
                 failed);
     check_count("member trainings shed", n_shed_train, 200, passed, failed);
     check_count("new-key trainings shed", n_shed_train_new, 200, passed, failed);
+
+    // A trigger on every access at full rate against a queue that drains at
+    // half that rate or stops, so it stays at or near its 16 places
+    ready_pct          = 100;
+    event_pct          = 100;
+    fresh_pct          = 30;
+    same_pc_pct        = 50;
+    trig_pop_pct       = 50;
+    trig_hold_permille = 20;
+    run("full trigger queue H4 S4 k1", 20000, 4, 4, 1, 300, passed, failed);
+    trig_pop_pct       = 70;
+    trig_hold_permille = 4;
+    check_count("batch triggers shed", n_shed_batch, 1000, passed, failed);
+    check_count("triggers queued into the last place", n_trig_last_place, 100, passed, failed);
+    check_count("triggers shed at 15 with the trigger before in flight", n_shed_one_place, 100,
+                passed, failed);
+    check_count("triggers shed at 16", n_shed_full, 100, passed, failed);
 
     // Queue held for 300 cycles while fresh lines arrive at full rate
     ready_pct  = 100;
@@ -965,16 +1171,26 @@ module tb_pctab;
       passed++;
     end
 
+    // Taken slots: read back as not listed, listed again once rewritten, and
+    // takes that meet a key write in the merge cycle or in their own cycle
+    check_count("key-slot takes", n_take, 10000, passed, failed);
+    check_count("taken slots read as not listed", n_take_read_invalid, 1000, passed, failed);
+    check_count("rewritten taken slots read as listed", n_take_read_again, 200, passed, failed);
+    check_count("takes given in the cycle their slot is written", n_take_write_same, 50, passed,
+                failed);
+    check_count("takes of a slot written in their merge cycle", n_take_write_merge, 50, passed,
+                failed);
+
     if (n_pmu_access != n_events || n_pmu_predict != n_predict || n_pmu_train != n_train ||
         n_pmu_alloc != n_alloc || n_pmu_shed_predict != n_shed_predict ||
         n_pmu_shed_train != n_shed_train || n_pmu_shed_train_new != n_shed_train_new ||
-        n_pmu_key != n_keys || n_pmu_new != n_new) begin
+        n_pmu_key != n_keys || n_pmu_new != n_new || n_pmu_shed_batch != n_shed_batch) begin
       failed++;
-      $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+      $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                n_pmu_access, n_pmu_predict, n_pmu_train, n_pmu_alloc, n_pmu_shed_predict,
-               n_pmu_shed_train, n_pmu_shed_train_new, n_pmu_key, n_pmu_new, n_events,
-               n_predict, n_train, n_alloc, n_shed_predict, n_shed_train, n_shed_train_new,
-               n_keys, n_new);
+               n_pmu_shed_train, n_pmu_shed_train_new, n_pmu_key, n_pmu_new, n_pmu_shed_batch,
+               n_events, n_predict, n_train, n_alloc, n_shed_predict, n_shed_train,
+               n_shed_train_new, n_keys, n_new, n_shed_batch);
     end else begin
       passed++;
     end
@@ -994,6 +1210,18 @@ module tb_pctab;
              n_alloc, n_trig, n_same_pc, stalls);
     $display("tb_pctab: %0d filter clears, %0d flagged accesses, %0d dropped an insertion",
              n_clear, n_clear_flag, n_clear_drop_insert);
+    $display("tb_pctab: %0d batch triggers shed, %0d at 15 with one in flight, %0d at 16",
+             n_shed_batch, n_shed_one_place, n_shed_full);
+    $display("tb_pctab: %0d triggers queued into the last place", n_trig_last_place);
+    $display("tb_pctab: %0d takes, %0d taken reads, %0d rewritten reads", n_take,
+             n_take_read_invalid, n_take_read_again);
+    $display("tb_pctab: takes met by a write %0d in their cycle, %0d in their merge cycle",
+             n_take_write_same, n_take_write_merge);
+    $display("tb_pctab: %0d taken slots cleared by reallocation", n_take_realloc);
+    $display("tb_pctab: mismatches: key slots %0d, triggers %0d, access records %0d", n_err_keys,
+             n_err_trig, n_err_record);
+    $display("tb_pctab: mismatches: record shed_batch %0d, batch shed pulses %0d",
+             n_err_record_shed_batch, n_err_shed_pulse);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
