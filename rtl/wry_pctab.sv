@@ -533,15 +533,15 @@ module wry_pctab
   );
 
   // Taken slots
-  // A take arrives one cycle after its merge, which read the slot before the
-  // access of that cycle wrote it. A take of a slot written in the cycle
-  // before therefore names the key that was replaced, and it is dropped. A
-  // write in the take cycle wins over the take.
+  // A take arrives one cycle after its merge, which read the slots before the
+  // access of that cycle wrote one of them. A slot written in the cycle
+  // before therefore holds a key that the row never matched, and it is
+  // dropped from the take. A write in the take cycle wins over the take.
   logic                  key_write_last_q;
   logic [  PC_IDX_W-1:0] key_write_idx_q;
   logic [KEY_SLOT_W-1:0] key_write_slot_q;
-  logic                  take_replaced;
-  logic                  take_keep;
+  logic [ KEY_SLOTS-1:0] take_replaced;
+  logic [ KEY_SLOTS-1:0] take_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,9 +557,9 @@ module wry_pctab
     end
   end
 
-  assign take_replaced = key_write_last_q && (key_write_idx_q == key_take_i.idx) &&
-                         (key_write_slot_q == key_take_i.slot);
-  assign take_keep = key_take_valid_i & ~take_replaced;
+  assign take_replaced = (key_write_last_q && (key_write_idx_q == key_take_i.idx)) ?
+                         KEY_SLOTS'(1) << key_write_slot_q : '0;
+  assign take_mask = key_take_valid_i ? key_take_i.mask & ~take_replaced : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -570,8 +570,7 @@ module wry_pctab
       for (int e = 0; e < PC_ENTRIES; e++) begin
         logic [KEY_SLOTS-1:0] set;
         logic [KEY_SLOTS-1:0] clear;
-        set   = (take_keep && (key_take_i.idx == PC_IDX_W'(e))) ? KEY_SLOTS'(1) << key_take_i.slot :
-                                                                   '0;
+        set   = (key_take_i.idx == PC_IDX_W'(e)) ? take_mask : '0;
         clear = (key_write && (b_idx == PC_IDX_W'(e))) ? KEY_SLOTS'(1) << e_key_ptr : '0;
         key_taken_q[e] <= (key_taken_q[e] | set) & ~clear;
       end
@@ -908,7 +907,9 @@ module wry_pctab
     for (int s = 0; s < KEY_SLOTS; s++) read_valid[s] = keys_rd_data_o[s].valid;
   end
 
-  `WRY_ASSERT(a_take_listed, key_take_valid_i |-> key_listed_q[key_take_i.idx][key_take_i.slot])
+  `WRY_ASSERT(a_take_listed,
+              key_take_valid_i |-> ((key_take_i.mask & ~key_listed_q[key_take_i.idx]) == '0))
+  `WRY_ASSERT(a_take_slot, key_take_valid_i |-> (key_take_i.mask != '0))
   `WRY_ASSERT(a_read_masked, read_valid == (key_valid_q[keys_idx_q] & ~key_taken_q[keys_idx_q]))
 `endif
 

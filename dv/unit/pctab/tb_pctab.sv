@@ -194,20 +194,21 @@ module tb_pctab;
   int                             n_shed_one_place;
   int                             n_shed_full;
 
-  // Key-slot takes. A row takes its slot when it merges, in event order
+  // Key-slot takes. A row takes its slots when it merges, in event order
   // ahead of the access in the key stage of that cycle. The combiner gives
-  // the take one cycle later, and the slot reads as taken from the cycle
+  // the take one cycle later, and the slots read as taken from the cycle
   // after that.
   typedef struct {
-    bit valid;
-    int idx;
-    int slot;
+    bit                 valid;
+    int                 idx;
+    bit [KEY_SLOTS-1:0] mask;
   } take_t;
 
   take_t                          take_merge;
   take_t                          take_given;
   int                             take_pct;
   int                             n_take;
+  int                             n_take_multi;
   int                             n_take_read_invalid;
   int                             n_take_read_again;
   int                             n_take_write_same;
@@ -478,9 +479,8 @@ module tb_pctab;
     if (key) begin
       int slot;
       slot = m_key_count[idx] % KEY_SLOTS;
-      if (take_given.valid && take_given.idx == idx && take_given.slot == slot) n_take_write_same++;
-      if (take_merge.valid && take_merge.idx == idx && take_merge.slot == slot)
-        n_take_write_merge++;
+      if (take_given.valid && take_given.idx == idx && take_given.mask[slot]) n_take_write_same++;
+      if (take_merge.valid && take_merge.idx == idx && take_merge.mask[slot]) n_take_write_merge++;
       if (m_key_taken[idx][slot]) m_key_rewritten[idx][slot] = 1'b1;
       m_key_taken[idx][slot] = 1'b0;
       m_key_valid[idx][slot] = 1'b1;
@@ -626,9 +626,10 @@ module tb_pctab;
     return -1;
   endfunction
 
-  // A merge takes a listed slot that is not taken. It is steered to the slot
-  // that the access in the key stage writes now, or to the one the access
-  // taken now writes next, so that writes meet takes in both cycles.
+  // A merge takes listed slots that are not taken, now and then two. It is
+  // steered to the slot that the access in the key stage writes now, or to
+  // the one the access taken now writes next, so that writes meet takes in
+  // both cycles.
   function automatic take_t pick_take(bit drain);
     take_t t;
     int    choice;
@@ -636,7 +637,7 @@ module tb_pctab;
     int    slot;
     t.valid = 1'b0;
     t.idx   = 0;
-    t.slot  = 0;
+    t.mask  = '0;
     if (drain || $urandom_range(99) >= take_pct) return t;
     choice = $urandom_range(2);
     idx    = -1;
@@ -656,9 +657,14 @@ module tb_pctab;
       end
     end
     if (slot < 0) return t;
-    t.valid = 1'b1;
-    t.idx   = idx;
-    t.slot  = slot;
+    t.valid      = 1'b1;
+    t.idx        = idx;
+    t.mask[slot] = 1'b1;
+    if ($urandom_range(3) == 0) begin
+      for (int s = 0; s < KEY_SLOTS; s++) begin
+        if (m_key_valid[idx][s] && !m_key_taken[idx][s] && $urandom_range(3) == 0) t.mask[s] = 1'b1;
+      end
+    end
     return t;
   endfunction
 
@@ -720,7 +726,7 @@ module tb_pctab;
     for (int s = 0; s < KEY_SLOTS; s++) begin
       bit hidden;
       bit listed;
-      hidden = take_merge.valid && take_merge.idx == int'(keys_idx_prev) && take_merge.slot == s;
+      hidden = take_merge.valid && take_merge.idx == int'(keys_idx_prev) && take_merge.mask[s];
       listed = m_key_valid[keys_idx_prev][s] && (!m_key_taken[keys_idx_prev][s] || hidden);
       if (keys_data[s].valid !== listed ||
           (m_key_valid[keys_idx_prev][s] &&
@@ -883,11 +889,14 @@ module tb_pctab;
     take_given = take_merge;
     take_valid = take_given.valid;
     take.idx   = PC_IDX_W'(take_given.idx);
-    take.slot  = KEY_SLOT_W'(take_given.slot);
+    take.mask  = take_given.mask;
     take_merge = pick_take(drain);
     if (take_merge.valid) begin
-      m_key_taken[take_merge.idx][take_merge.slot] = 1'b1;
+      for (int s = 0; s < KEY_SLOTS; s++) begin
+        if (take_merge.mask[s]) m_key_taken[take_merge.idx][s] = 1'b1;
+      end
       n_take++;
+      if ($countones(take_merge.mask) > 1) n_take_multi++;
     end
     if (take_given.valid && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(take_given.idx);
     else if (take_merge.valid && $urandom_range(7) == 0) keys_idx = PC_IDX_W'(take_merge.idx);
@@ -1174,6 +1183,7 @@ module tb_pctab;
     // Taken slots: read back as not listed, listed again once rewritten, and
     // takes that meet a key write in the merge cycle or in their own cycle
     check_count("key-slot takes", n_take, 10000, passed, failed);
+    check_count("takes of two or more slots", n_take_multi, 1000, passed, failed);
     check_count("taken slots read as not listed", n_take_read_invalid, 1000, passed, failed);
     check_count("rewritten taken slots read as listed", n_take_read_again, 200, passed, failed);
     check_count("takes given in the cycle their slot is written", n_take_write_same, 50, passed,
@@ -1213,8 +1223,8 @@ module tb_pctab;
     $display("tb_pctab: %0d batch triggers shed, %0d at 15 with one in flight, %0d at 16",
              n_shed_batch, n_shed_one_place, n_shed_full);
     $display("tb_pctab: %0d triggers queued into the last place", n_trig_last_place);
-    $display("tb_pctab: %0d takes, %0d taken reads, %0d rewritten reads", n_take,
-             n_take_read_invalid, n_take_read_again);
+    $display("tb_pctab: %0d takes (%0d of several slots), %0d taken reads, %0d rewritten reads",
+             n_take, n_take_multi, n_take_read_invalid, n_take_read_again);
     $display("tb_pctab: takes met by a write %0d in their cycle, %0d in their merge cycle",
              n_take_write_same, n_take_write_merge);
     $display("tb_pctab: %0d taken slots cleared by reallocation", n_take_realloc);
