@@ -238,28 +238,31 @@ counter flops only and is settled before the filter answer arrives.
 
 Each key-list slot carries a taken flag, so that one key votes with one row.
 The flags are flops (64 × 8), cleared by reset. wry_combine reports a row
-that merged on ``key_take_valid_i``, with the entry and slot on
-``key_take_i``, in the cycle after the merge, and the flag is set at the end
-of that cycle. ``keys_rd_data_o`` shows a taken slot as not valid, so a
-later row of the same key finds its key unlisted and is stale. The combiner
-reads no stream of a merged entry for two cycles after the merge, so the
-next row of the entry is judged with the flag in place.
+that merged on ``key_take_valid_i``, with the entry and a mask of the slots
+that listed its key on ``key_take_i``, in the cycle after the merge, and the
+flags are set at the end of that cycle. ``keys_rd_data_o`` shows a taken
+slot as not valid, so a later row of the same key finds its key unlisted and
+is stale. The combiner reads no stream of a merged entry for two cycles
+after the merge, so the next row of the entry is judged with the flags in
+place.
 
 Writing a key into a slot clears its flag, and the write wins over a take of
-the same slot in the same cycle. The take names the slot as the merge read
-it, a cycle earlier. When the access in stage B wrote that slot in the merge
-cycle, the key that the row matched has already been replaced, so the take
-is dropped. A register of the last key write (entry and slot) gives this
-compare. An allocation clears the valid bits and leaves the flags, because
-a slot becomes valid again only through a write, which clears its flag.
+the same slot in the same cycle. The take names the slots as the merge read
+them, a cycle earlier. When the access in stage B wrote one of them in the
+merge cycle, the key that the row matched there has already been replaced,
+so that slot is dropped from the take. A register of the last key write
+(entry and slot) gives this compare. An allocation clears the valid bits and
+leaves the flags, because a slot becomes valid again only through a write,
+which clears its flag.
 
 The assertions below cover the flags.
 
 ======================= =======================================================
 Assertion               Property
 ======================= =======================================================
-``a_take_listed``       a take names a slot that was valid and not taken in
-                        the merge cycle
+``a_take_listed``       every slot of a take was valid and not taken in the
+                        merge cycle
+``a_take_slot``         a take names at least one slot
 ``a_written_slot_free`` a slot written in the cycle before is not taken
 ``a_read_masked``       every valid bit on ``keys_rd_data_o`` is the key-list
                         valid bit of its slot with the taken flag removed
@@ -286,7 +289,7 @@ stream write meets an access of the entry  write first, then the distance
 of the same entry                          slots are read from their own arrays
 key take meets a key write of the same     the write wins, and the slot stays
 slot                                       valid with the new key
-key take of a slot written in the merge    the take is dropped
+key take of a slot written in the merge    the slot is dropped from the take
 cycle
 key take of an entry allocated in the      the flag is set on a slot that is
 merge cycle                                not valid, and the next key write
@@ -367,17 +370,18 @@ Target           Checks                                                         
                  stale bits; ``clear_i`` with a same-cycle insertion; a clear
                  that drops a held insertion, then rotation after exactly
                  ROTATE insertions; filter lookups held off by event queries
-``unit-pctab``   every request, filter insertion, trigger, access record,       40 of 40
+``unit-pctab``   every request, filter insertion, trigger, access record,       41 of 41
                  stamp, shed pulse, ``pc_state_o``, ``keys_rd_data_o`` and
                  ``ev_ready_o`` on every cycle against a model with the rules
                  of 2.4 to 2.9, at four operating points; a model of the
                  combiner's trigger queue, held at times so that it fills,
                  and a run with a trigger on every access against a queue
                  that drains at half rate, with triggers queued into the last
-                 place and shed at 15 and at 16; takes in 30% of cycles, with
-                 taken slots read back as not valid, rewritten slots read
-                 back as valid, and takes that meet a key write in their own
-                 cycle or in their merge cycle; long metadata stalls
+                 place and shed at 15 and at 16; takes in 30% of cycles, one
+                 in ten of several slots, with taken slots read back as not
+                 valid, rewritten slots read back as valid, and takes that
+                 meet a key write in their own cycle or in their merge
+                 cycle; long metadata stalls
                  with shed predicts, member trainings and new-key trainings;
                  sampled mode throughout and with mode changes; queries that
                  see the insertion of the access just before; new keys found
@@ -398,10 +402,10 @@ Target           Checks                                                         
 
 ``unit-pctab`` was also run against the PC table of the revision before the
 batch shed and the taken flags, with the three new ports left open in a
-copy of the testbench. It failed 15 of its 40 checks. The trigger, access
-record and shed pulse checks each found 27,429 mismatches, one for every
+copy of the testbench. It failed 15 of its 41 checks. The trigger, access
+record and shed pulse checks each found 26,070 mismatches, one for every
 shed, the PMU totals differed in the shed count, and the key-slot check
-found 170,260 taken slots read as valid. Four copies of the new PC table,
+found 203,016 taken slots read as valid. Four copies of the new PC table,
 each with one rule changed, failed as listed below.
 
 ============================================ ==================================
@@ -412,6 +416,7 @@ kept                                         ``a_take_listed``
 take wins over a key write in its cycle      ``a_written_slot_free``
 trigger in ``trig_valid_q`` left out of the  trigger, access record and shed
 room                                         pulse checks, then ``a_trig_room``
-batch counter not reset by a shed            access record and shed pulse
-                                             checks, then ``a_trig_room``
+batch counter not reset by a shed            access record, shed pulse and
+                                             trigger checks, then
+                                             ``a_trig_room``
 ============================================ ==================================
