@@ -812,7 +812,7 @@ void Tb::process_records(const Sample& s) {
 
   // Request queue and miss registers, with the requests the model decided
   queue_check_.sample(edge_, s.req, s.mdc, s.obs.acc_valid, s.obs.acc, mem_.reads_outstanding(),
-                      build_reg_ != 0 && !feature(0));
+                      build_reg_ != 0 && !feature(0), s.obs.sampled);
   AccessRequests requests;
   while (lockstep_.next_requests(&requests)) queue_check_.decided(requests);
   if (!queue_check_.failure().empty() && !queue_reported_) {

@@ -133,7 +133,8 @@ size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pend
 bool Lockstep::next_requests(AccessRequests* requests) {
   wry::AccRequests decided;
   if (!impl_->model->next_requests(&decided)) return false;
-  *requests = {decided.seq, decided.predict, decided.train, decided.new_key, decided.stamp_possible};
+  *requests = {decided.seq,     decided.predict,        decided.train,
+               decided.new_key, decided.stamp_possible, decided.trigger, decided.trigger_known};
   return true;
 }
 

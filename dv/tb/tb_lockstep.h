@@ -56,6 +56,8 @@ struct AccessRequests {
   bool     train          = false;
   bool     new_key        = false;
   bool     stamp_possible = false;  // a predict shed with entries free is legal
+  bool     trigger        = false;  // a batch trigger in full mode
+  bool     trigger_known  = true;   // no BATCH write in flight leaves it open
 };
 
 // obs_pf carries five records of 61 bits, each with its own valid bit

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_queue.cpp : request queue and miss register checks
+// tb_queue.cpp : request queue, trigger queue and miss register checks
 // =============================================================================
 #include "tb_queue.h"
 
@@ -24,6 +24,8 @@ void QueueCheck::reset() {
   queue_.clear();
   trainings_queued_ = false;
   predicts_queued_  = false;
+  sampled_          = false;
+  entry_cycle_      = ~uint64_t(0);
 }
 
 void QueueCheck::fail(uint64_t cycle, const std::string& text) {
@@ -31,23 +33,32 @@ void QueueCheck::fail(uint64_t cycle, const std::string& text) {
 }
 
 void QueueCheck::sample(uint64_t cycle, uint32_t req, uint32_t mdc, bool acc_valid, uint64_t acc, unsigned reads,
-                        bool mdpf_absent) {
+                        bool mdpf_absent, bool sampled) {
   Cycle now;
-  now.cycle     = cycle;
-  now.count     = unsigned(get_bits(req, 3, 4));
-  now.waiting   = get_bits(req, 2, 1) != 0;
-  now.head_op   = unsigned(get_bits(req, 0, 2));
-  now.causes    = unsigned(get_bits(mdc, 0, 4));
-  now.acc_valid = acc_valid;
+  now.cycle        = cycle;
+  now.trig_count   = unsigned(get_bits(req, 8, 5));
+  now.trig_pending = get_bits(req, 7, 1) != 0;
+  now.count        = unsigned(get_bits(req, 3, 4));
+  now.waiting      = get_bits(req, 2, 1) != 0;
+  now.head_op      = unsigned(get_bits(req, 0, 2));
+  now.causes       = unsigned(get_bits(mdc, 0, 4));
+  now.acc_valid    = acc_valid;
   if (acc_valid) {
     AccFields fields  = acc_fields(acc);
     now.seq           = fields.seq;
     now.shed_predict  = fields.shed_predict;
     now.shed_train    = fields.shed_train;
+    now.shed_batch    = fields.shed_batch;
   }
+  if (sampled && !sampled_) entry_cycle_ = cycle;
+  sampled_ = sampled;
 
   // Field ranges
   if (now.count > kEntries) fail(cycle, strf("obs_req_o shows %u requests in a queue of %u", now.count, kEntries));
+  if (now.trig_count + unsigned(now.trig_pending) > kTriggers) {
+    fail(cycle, strf("obs_req_o shows %u triggers waiting and %u queued in the cycle before, in a queue of %u",
+                     now.trig_count, unsigned(now.trig_pending), kTriggers));
+  }
   if (now.head_op > 1) fail(cycle, strf("obs_req_o shows head operation %u", now.head_op));
   if (now.waiting && now.count == 0) fail(cycle, "obs_req_o shows the head waiting at admission with the queue empty");
 
@@ -93,12 +104,13 @@ void QueueCheck::advance() {
   while (cycles_.size() >= 2 && failure_.empty()) {
     const Cycle& now = cycles_.front();
     if (now.acc_valid && decided_.empty()) return;
-    check(now, cycles_[1].count);
+    check(now, cycles_[1]);
     cycles_.pop_front();
   }
 }
 
-void QueueCheck::check(const Cycle& now, unsigned next_count) {
+void QueueCheck::check(const Cycle& now, const Cycle& next) {
+  unsigned next_count = next.count;
   cycles_checked_++;
   if (now.count > peak_) peak_ = now.count;
   if (now.count == kEntries) full_cycles_++;
@@ -125,13 +137,17 @@ void QueueCheck::check(const Cycle& now, unsigned next_count) {
 
   // Requests of the access decided in this cycle
   bool predict_in = false, train_in = false;
+  AccessRequests requests;
   if (now.acc_valid) {
-    AccessRequests requests = decided_.front();
+    requests = decided_.front();
     decided_.pop_front();
     if (requests.seq != (now.seq & 0xFFFF)) {
       fail(now.cycle, strf("obs_acc record of seq %u met the model's requests of seq %u", now.seq, requests.seq));
       return;
     }
+  }
+  check_triggers(now, next, now.acc_valid ? &requests : nullptr);
+  if (now.acc_valid) {
     records_++;
     unsigned free = kEntries - now.count;
 
@@ -194,6 +210,63 @@ void QueueCheck::check(const Cycle& now, unsigned next_count) {
 }
 
 // -----------------------------------------------------------------------------
+// Trigger queue of interface 4.8, one cycle behind the ports
+// -----------------------------------------------------------------------------
+// The trigger of the access decided in a cycle is shed exactly when the
+// triggers waiting at its start and the one queued in the cycle before make
+// 16, and a queued one shows as queued in the cycle before on the next
+// sample. The combiner takes at most one trigger a cycle, except that a
+// sampled-mode entry empties the queue.
+
+void QueueCheck::check_triggers(const Cycle& now, const Cycle& next, const AccessRequests* requests) {
+  unsigned waiting = now.trig_count + unsigned(now.trig_pending);
+  if (now.trig_count > trig_peak_) trig_peak_ = now.trig_count;
+  if (waiting >= kTriggers) trig_full_cycles_++;
+
+  // A BATCH write in flight leaves open whether the access triggered
+  if (requests && !requests->trigger_known) {
+    if (now.shed_batch) shed_batch_++;
+    return;
+  }
+
+  bool queued = false;
+  if (requests && requests->trigger) {
+    triggers_++;
+    bool full = waiting >= kTriggers;
+    if (full && !now.shed_batch) {
+      fail(now.cycle, strf("seq %u: batch trigger queued with %u triggers waiting and %u queued in the cycle before",
+                           now.seq, now.trig_count, unsigned(now.trig_pending)));
+      return;
+    }
+    if (!full && now.shed_batch) {
+      fail(now.cycle, strf("seq %u: batch trigger shed with %u triggers waiting and %u queued in the cycle before",
+                           now.seq, now.trig_count, unsigned(now.trig_pending)));
+      return;
+    }
+    if (now.shed_batch) shed_batch_++;
+    queued = !now.shed_batch;
+  } else if (requests && now.shed_batch) {
+    fail(now.cycle, strf("seq %u: batch trigger shed, and the access triggers none", now.seq));
+    return;
+  }
+
+  bool near_entry = entry_cycle_ != ~uint64_t(0) && now.cycle + kEntrySlack >= entry_cycle_ &&
+                    now.cycle <= entry_cycle_ + kEntrySlack;
+  if (next.trig_pending != queued && !(near_entry && !next.trig_pending)) {
+    fail(next.cycle, strf("obs_req_o shows %s trigger queued in the cycle before, where the access of cycle %llu %s",
+                          next.trig_pending ? "a" : "no", (unsigned long long)now.cycle,
+                          queued ? "queued one" : "queued none"));
+    return;
+  }
+  unsigned most  = now.trig_count + unsigned(now.trig_pending);
+  unsigned least = most > 0 ? most - 1 : 0;
+  if (next.trig_count > most || (next.trig_count < least && !near_entry)) {
+    fail(next.cycle, strf("obs_req_o trigger count moved from %u to %u with %u queued in the cycle before",
+                          now.trig_count, next.trig_count, unsigned(now.trig_pending)));
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Report
 // -----------------------------------------------------------------------------
 
@@ -206,6 +279,9 @@ void QueueCheck::print() const {
          "trainings shed %llu, of them %llu behind their own predict\n",
          (unsigned long long)shed_full_, (unsigned long long)shed_stamp_, (unsigned long long)stamp_possible_,
          (unsigned long long)shed_train_, (unsigned long long)shed_train_after_);
+  printf("queue  batch triggers %llu, shed %llu, most waiting %u, cycles with the trigger queue full %llu\n",
+         (unsigned long long)triggers_, (unsigned long long)shed_batch_, trig_peak_,
+         (unsigned long long)trig_full_cycles_);
   std::string holds;
   for (unsigned bit = 0; bit < 4; bit++) {
     holds += strf("%s %s %llu", bit ? "," : "", kHolds[bit], (unsigned long long)holds_[bit]);

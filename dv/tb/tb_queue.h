@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_queue.h : request queue and miss register checks
+// tb_queue.h : request queue, trigger queue and miss register checks
 // =============================================================================
 #pragma once
 
@@ -12,16 +12,20 @@
 
 class QueueCheck {
 public:
-  static constexpr unsigned kEntries = 8;
-  static constexpr unsigned kMshrs   = 16;
+  static constexpr unsigned kEntries  = 8;
+  static constexpr unsigned kTriggers = 16;
+  static constexpr unsigned kMshrs    = 16;
+
+  // Cycles around a sampled-mode entry in which the trigger queue may empty
+  static constexpr uint64_t kEntrySlack = 4;
 
   void reset();
 
   // One cycle out of reset. reads is the number of AXI reads outstanding
   // after the previous edge. mdpf_absent is set on a build without metadata
-  // prefetching.
+  // prefetching, and sampled is obs_sampled_o.
   void sample(uint64_t cycle, uint32_t req, uint32_t mdc, bool acc_valid, uint64_t acc, unsigned reads,
-              bool mdpf_absent);
+              bool mdpf_absent, bool sampled);
 
   // Requests of the next access the model processed, in record order
   void decided(const AccessRequests& requests);
@@ -43,10 +47,14 @@ private:
     unsigned seq        = 0;
     bool     shed_predict = false;
     bool     shed_train   = false;
+    bool     shed_batch   = false;
+    unsigned trig_count   = 0;
+    bool     trig_pending = false;
   };
 
   void advance();
-  void check(const Cycle& now, unsigned next_count);
+  void check(const Cycle& now, const Cycle& next);
+  void check_triggers(const Cycle& now, const Cycle& next, const AccessRequests* requests);
   void fail(uint64_t cycle, const std::string& text);
 
   std::deque<Cycle>          cycles_;
@@ -55,6 +63,8 @@ private:
   std::string                failure_;
   bool                       trainings_queued_ = false;
   bool                       predicts_queued_  = false;
+  bool                       sampled_          = false;
+  uint64_t                   entry_cycle_      = ~uint64_t(0);
 
   // Figures of the run
   uint64_t cycles_checked_    = 0;
@@ -66,6 +76,10 @@ private:
   uint64_t stamp_possible_    = 0;  // predicts for which that was legal
   uint64_t shed_train_        = 0;
   uint64_t shed_train_after_  = 0;  // shed behind a predict of the same access
+  uint64_t triggers_          = 0;
+  uint64_t shed_batch_        = 0;
+  uint64_t trig_full_cycles_  = 0;
+  unsigned trig_peak_         = 0;
   uint64_t full_cycles_       = 0;
   uint64_t pops_              = 0;
   unsigned peak_              = 0;

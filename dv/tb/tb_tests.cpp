@@ -140,21 +140,21 @@ void print_limits(const char* label, const Window& from, const Window& to) {
 bool report_target(Tb& tb, const std::string& name, double value, const char* relation,
                    double limit, const std::string& unit) {
   if (tb.failed()) {
-    printf("target %-38s not measured, the run failed  (make %s)\n", name.c_str(), tb.options().target.c_str());
+    printf("target %-44s not measured, the run failed  (make %s)\n", name.c_str(), tb.options().target.c_str());
     return false;
   }
   bool met = std::string(relation) == "<=" ? value <= limit
            : std::string(relation) == "<"  ? value < limit
            : std::string(relation) == ">=" ? value >= limit
            : false;
-  printf("target %-38s %10.3f %s %-8.3g %-10s %s  (make %s)\n", name.c_str(), value, relation,
+  printf("target %-44s %10.3f %s %-8.3g %-10s %s  (make %s)\n", name.c_str(), value, relation,
          limit, unit.c_str(), met ? "met" : "MISSED", tb.options().target.c_str());
   if (!met) tb.flag(strf("target missed: %s %.3f, required %s %g", name.c_str(), value, relation, limit));
   return met;
 }
 
 void target_not_measured(Tb& tb, const std::string& name, const std::string& why) {
-  printf("target %-38s not measured, %s  (make %s)\n", name.c_str(), why.c_str(), tb.options().target.c_str());
+  printf("target %-44s not measured, %s  (make %s)\n", name.c_str(), why.c_str(), tb.options().target.c_str());
   tb.flag(strf("target %s not measured: %s", name.c_str(), why.c_str()));
 }
 
