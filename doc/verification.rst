@@ -86,6 +86,8 @@ Option                      Meaning
                             be processed in full mode and issue prefetches
 ``--max-drops N``           more than N dropped accesses fail the run
 ``--min-shed N``            fewer than N shed requests fail the run
+``--min-taken N``           fewer than N rows that the model judges stale
+                            at a taken key-list slot fail the run
 ``--phase-offset N``        in the throttle test, start the uncorrelated
                             phase N events into an epoch
 ``--flush-check``           flush every partition at the end and compare
@@ -138,8 +140,9 @@ Generator       Options                          Access pattern
 ``phase``       warm, count, then as             ``warm`` passes of a list walk,
                 ``listwalk``                     ``count`` uncorrelated lines,
                                                  then the same walk again
-``conflict``    lines, passes                    a loop over lines whose rows
-                                                 share one metadata cache set
+``conflict``    lines, sets, passes              a loop over lines whose rows
+                                                 share one metadata cache set,
+                                                 or ``sets`` consecutive sets
 ``blend``       nodes, passes, hot, fresh        a list walk on one PC, each
                                                  access followed by one of a
                                                  second PC to a hot line, or
@@ -280,6 +283,9 @@ The model takes each cycle in the order below.
    a request the access issued. A training queued by an access whose
    predict was shed is a divergence unless a sampled-mode stamp can be due
    (datasheet section 5.2), because a full queue sheds the training as well.
+   The batch shed flag is legal only for an access that triggers a batch in
+   full mode. Such a trigger still resets the model's batch counter, and no
+   batch record may follow it.
    A new key is inserted into the model's filter
    by the access that queues its training, and a shed training of a new key
    inserts nothing. A record with the filter-clear flag empties the model's
@@ -289,6 +295,19 @@ The model takes each cycle in the order below.
    with its cycle and record number).
 4. Changes of ``obs_sampled_o`` and ``obs_degree_o``.
 5. Register writes, walk completions, bus errors and rows written on AXI.
+
+Every ``obs_merge`` record is judged exactly at the access count that its
+age gives, which is the latest count congruent to *i* + 1 + age modulo 256
+that the PC entry has reached (*i* is the predict's key index). The model
+keeps a taken flag for each listed key. A row matches the listed keys of its
+key's line at an index congruent to *i* whose flag is clear. It must be
+stale when its entry was reallocated or it matches none, a tag miss when its
+key tag differs, and merged otherwise, and a merged row sets the flag of
+every key it matched. A key that leaves the list takes its flag with it, so a
+new key in the slot starts clear. A stale record of a reallocated entry
+carries no age and is always accepted. The run prints how the records were
+judged on a ``model`` line, with the rows merged into a later key of their
+line and the rows stale because the slot had already taken a row.
 
 A drop in ``obs_pf`` records 0 to 3 is matched to the line handled in that
 position of its cycle. A trigger batch and a merge batch of one access can
@@ -399,6 +418,7 @@ Counter                                Expected
 ``SHED_PREDICT``                       shed predict flags of ``obs_acc``
 ``SHED_TRAIN``, ``SHED_TRAIN_NEW``     shed training flags of ``obs_acc``,
                                        against the sum of the two
+``SHED_BATCH``                         batch shed flags of ``obs_acc``
 ``PF_USEFUL``, ``PF_LATE``             type 1 events, and those with ``late``
 ``PF_ISSUED``                          prefetch transfers
 ``FILLS``, ``DRAM_READ_BYTES``         read transactions, 64 bytes each
@@ -413,7 +433,7 @@ number of error responses. With nothing in flight, ``EV_ACCEPTED`` must equal
 the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the three filter counters and
 ``EV_DROP_FULL``.
 
-The model predicts counters 0 to 12, 24 to 38 and 44 to 50, and each is
+The model predicts counters 0 to 12, 24 to 38 and 44 to 51, and each is
 compared with it. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
 model, which knows whether the shed training was of a new key.
 ``WB_DISCARD`` is predicted from a dirty flag that the model keeps for each
@@ -481,6 +501,10 @@ fixed_rate_stress      main     list walk of 8 PCs at one event per cycle
 self_successor         main     a key that is its own successor, S 1
 replay_slow_fill       main     repeated training of rows whose fill is
                                 outstanding, 400-cycle memory
+slot_one_row           main     one PC loops 256 lines whose rows share one
+                                metadata cache set, at one event per cycle
+                                with 260-cycle fills, so a late row meets the
+                                next key of its line (10.21)
 shared_key             main     two PCs sharing a key, training and predict of
                                 one row on consecutive cycles
 pc_set_thrash          main     five PCs on one PC-table set with slow fills
@@ -588,8 +612,11 @@ fence_fill             main     96 flushes, each placed 0 to 23 cycles after a
 listwalk_k4_l4         main     the walk of ``perf_listwalk`` at k 4 and l 4,
                                 for the trade of batch size against lateness,
                                 under ``make test-all`` only (10.11)
-batch_one_rate         main     learned rows at k 1 and one event per cycle,
-                                a known failure (10.19)
+batch_one_rate         main     learned rows at k 1 and one event per cycle
+                                (10.19, 10.21)
+batch_one_rate_l4      main     as ``batch_one_rate`` at degree 4, with 10,240
+                                events at one per cycle after two passes at
+                                dependent pace (10.21)
 degree_at_epoch_end    main     batches ranked around a halving of the degree
                                 at the end of an epoch (10.19)
 input_buffer_loss      main     batches of 16 lines and lines lost at a full
@@ -663,7 +690,7 @@ Build         Feature tests
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
-is 233 runs at present against 130 in ``make test``. It is not part of CI and
+is 328 runs at present against 179 in ``make test``. It is not part of CI and
 must pass before a release.
 
 6. Cover points
@@ -699,7 +726,9 @@ partition command completed                 ``irq_o``
 ==========================================  ===================================
 
 The points of this table are kept one per line, by the name the testbench
-prints, in ``dv/coverage/plan_points.txt``. ``make coverage`` sums them over
+prints, in ``dv/coverage/plan_points.txt``. The testbench also prints
+``batch trigger shed`` for the batch shed flag of ``obs_acc``, which is not a
+point of the plan. ``make coverage`` sums them over
 the full-build runs and fails when one of them stays at zero. The runs of the
 other builds are not counted. Line and branch coverage of the RTL and the
 cover properties bound into the design are described in *Wryneck-PF RTL
@@ -807,8 +836,10 @@ Target  Requirement                                  Measurement
         no drops while rows hit on chip              passes, then 100,000 events at
                                                      ``burst:32:32`` and 100,000 at ``every:2``.
                                                      Drops counted from ``obs_drop_o`` and
-                                                     ``EV_DROP_FULL``, and shed requests from
-                                                     ``obs_acc``, and both must be zero. A leg
+                                                     ``EV_DROP_FULL``, shed requests from
+                                                     ``obs_acc`` and shed batch triggers from
+                                                     ``SHED_BATCH``, and all three must be
+                                                     zero. A leg
                                                      with accesses in sampled mode or a predict
                                                      hit rate under 0.95 is not a measurement.
 2       first prefetch within 12 cycles of a key     ``perf_latency``: after three passes of a
@@ -1770,8 +1801,10 @@ of reset. The model tells the harness which requests each access issues and
 whether a predict of it may be shed under the rule of interface section 5.2.
 The cycles are aligned as interface section 7 gives them, so the count shown
 beside an ``obs_acc`` record is the count from which the free entries *f* of
-that access were judged. A cycle is checked once the next cycle shows the
-count it led to.
+that access were judged. The trigger queue of datasheet section 4.8, which
+``obs_req_o`` shows in bits 12:7 with the same timing, is checked against the
+batch shed flags in the same way. A cycle is checked once the next cycle
+shows the count it led to.
 
 The checks are listed below. A failing check stops the run with a message
 that starts with ``queue:``, and every run prints its figures on its
@@ -1803,6 +1836,14 @@ Check  Rule                                                         Interface
        queued since reset, and bit 1 only once a predict has
 11     no miss register is held by a metadata prefetch on a build   1.2
        without metadata prefetching
+12     bits 12:8 of ``obs_req_o`` and bit 7 add up to at most 16,   4.8, 7
+       and the batch trigger of an access is shed exactly when
+       they add up to 16
+13     bit 7 is set in the cycle after an ``obs_acc`` record        4.8, 7
+       exactly when that access queued a trigger
+14     bits 12:8 grow by no more than bit 7 and fall by at most     4.8, 5.2
+       one a cycle, except within 4 cycles of a rise of
+       ``obs_sampled_o``, which empties the trigger queue
 =====  ===========================================================  =========
 
 The datasheet leaves some points open, and they are checked loosely or not at
@@ -1820,6 +1861,9 @@ all:
 * The datasheet does not say whether the requests of a fenced partition
   enter the queue and leave through its head. The harness counts them as any
   other request, and the runs with fences below followed the count exactly.
+* The model tells the harness whether each access triggers a batch. When a
+  ``BATCH`` write in flight leaves that open, checks 12 to 14 skip the
+  access, because a trigger that is queued shows on no record.
 * The hold bits are not timed against ``obs_upd`` or ``obs_merge``, the
   number of row-update slots is not given, and the kind of a miss register is
   not compared with any record. These fields are therefore checked only by
@@ -2411,6 +2455,85 @@ each as XFAIL on every build its line names. Once the model was changed as
 described under each case, all four passed on the full build and are no
 longer listed in ``dv/tests/known_failures.txt``. Their lines still name the
 builds on which they first failed, and they run there in ``make test``.
+
+10.21 Trigger queue and key-list slot
+-------------------------------------
+
+The access record grew to 27 bits with the batch shed flag in bit 2, and
+``obs_req_o`` to 13 bits with the trigger queue of the combiner in bits 12:7.
+The model takes a shed trigger as made, so it resets the batch counter and
+no batch record may follow it, and it counts ``SHED_BATCH``. It judges every
+``obs_merge`` record exactly with the taken flags of section 4.1, and the
+harness checks each batch shed flag against the trigger queue (section
+10.18, checks 12 to 14). ``perf_throughput`` requires ``SHED_BATCH`` to stay
+at zero in both legs, with rows on chip, and the register test reads
+``VERSION`` and counter 51. The reference model passed its self-test
+(``make unit-model``, 534 checks).
+
+``slot_one_row`` builds case 92 of the *Design Review Record*. One PC loops
+256 lines whose rows share one metadata cache set, so a row is evicted
+before its line returns and every predict of a key reads DRAM for 260
+cycles. At S 15 a pass makes 17 keys. The row read for key X at index *j*
+returns after access *j* + 256, while X at *j* + 256 is listed, and merges
+there. The predict of X at *j* + 256 waits on the same fill and finds the slot
+taken. The run fails unless the model judges at least one row stale for that
+reason (``--min-taken 1``). At S 4, the figures of the review case, 64 keys
+a pass need more fills than 16 miss registers can give at 260 cycles, most
+predicts are shed, and the same stimulus at seed 70 met the case 1, 4 and 5
+times with the rows in 1, 2 and 4 sets. S 8 met it 48 times and S 15 79
+times.
+
+On the design before this change (revision b5d2984), ``slot_one_row`` failed
+at access count 1,069 with ``seq 766: merged at age 46 (access count 1069),
+stale expected``, a second row merged into a slot that had already taken
+one. That run used a copy of the testbench that decodes the 26-bit record of
+that revision and, because its stale records carry no age, accepts every
+stale record.
+
+The full-build harness of revision 04d4ba1 (RTL of 99d9b3c) was built with
+``make tb BUILD=full``, and each test below was run alone from its line in
+the test list. All passed with no divergence. Coverage, accuracy and
+lateness are over the whole run, sheds count the shed predicts and trainings
+of both kinds, and batch sheds the shed triggers. ``sampled_fill`` and ``method_rewrite`` print
+no lateness, and their coverage and accuracy come from their ``count`` line.
+The ``--l2-bypass`` tests send every demand as a miss, so they report no
+prefetched hit.
+
+========================  ========  ========  ========  ======  ======  ======  =====
+Test                      Coverage  Accuracy  Lateness  Sheds   Batch   Full    Slot
+                                                                sheds   mode    taken
+========================  ========  ========  ========  ======  ======  ======  =====
+smoke_listwalk            0.566     0.855     0.716     0       0       1.000   0
+batch_one_rate            0.000     0.000     0.000     726     144     1.000   0
+batch_one_rate_l4         0.000     0.000     0.000     3,958   1,146   1.000   0
+slot_one_row              0.000     0.000     0.000     65      0       1.000   79
+replay_slow_fill          0.000     0.000     0.000     9,585   0       1.000   0
+perf_throughput, burst    0.141     0.652     0.961     0       0       1.000   0
+perf_throughput, every2   0.137     0.640     0.962     0       0       1.000   0
+sampled_fill              0.000     0.273               237     0       0.082   0
+method_rewrite            0.027     0.993               0       0       0.250   0
+========================  ========  ========  ========  ======  ======  ======  =====
+
+``slot_one_row`` merged 186 rows, 72 of them into a later key of their line,
+and judged 79 rows stale at a taken slot and 53 stale with no key of their
+line listed. ``batch_one_rate``, ``batch_one_rate_l4`` and ``slot_one_row``
+also passed on the ``no_mdpf``, ``no_thin`` and ``no_vote`` harnesses of the
+same revision, and ``slot_one_row`` on ``no_decay`` and ``no_probe``, with the
+same merge figures. ``batch_one_rate`` is therefore no longer an expected failure.
+``perf_latency`` met its target at 12 cycles. The other tests of the list that
+run on the full build passed as well, one at a time, except ``cold_start``,
+``listwalk_k4_l4``, ``perf_listwalk``, ``perf_throttle`` and
+``throttle_mid_epoch``, which were not run.
+
+At k 1 and one event per cycle the combiner needs more than one stream read a
+cycle, and the design sheds triggers and holds rows as datasheet section 4.8
+describes. In the window of ``batch_one_rate_l4``, with every row on chip,
+the lookup waited for room at the row output in 9,072 of 10,345 cycles and
+the request queue held 7.6 of 8 entries on average. Of 2,560 predicts 1,410
+were shed, 11 merged and 1,139 were stale, because their key had left the
+list of 8 before the row reached the combiner. 2,548 member trainings and
+1,146 of 10,240 triggers were shed. This rate is above the sustained intake
+of one event per 2 cycles, where ``perf_throughput`` sheds nothing.
 
 11. Release checks and known issues
 ===================================
