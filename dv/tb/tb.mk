@@ -120,7 +120,7 @@ TB_RELEASE_ONLY     := cold_start listwalk_k4_l4
 TB_FEATURE_no_mdpf  := registers no_probe_ctrl replay_slow_fill pc_set_thrash mshr_new_keys drops_rows_off_chip
 TB_FEATURE_no_thin  := registers aliased alias_burst_k4 params_k4_l4 self_successor rows_same_set
 TB_FEATURE_no_decay := registers row_aging decay_every_cycle sampled_short_epoch method_rewrite rows_same_set
-TB_FEATURE_no_probe := registers no_probe_ctrl slow_ports pf_port_stalled alias_burst_k4
+TB_FEATURE_no_probe := registers no_probe_ctrl slow_ports pf_port_stalled alias_burst_k4 method_rewrite_s113
 TB_FEATURE_no_vote  := registers aliased alias_burst_k4 listwalk_ctx shared_key hash_chain batch_one_tree
 
 TB_COMMA     := ,

@@ -1117,7 +1117,7 @@ Tb::ApbResult Tb::apb(bool write, uint32_t address, uint32_t data) {
   step();
   penable_ = true;
   apply_pins();
-  while (!apb_done_ && !failed()) step();
+  while (!apb_done_ && apb_wait_ <= 16) step();
   psel_     = false;
   penable_  = false;
   apb_edge_ = edge_;
