@@ -2520,10 +2520,11 @@ line listed. ``batch_one_rate``, ``batch_one_rate_l4`` and ``slot_one_row``
 also passed on the ``no_mdpf``, ``no_thin`` and ``no_vote`` harnesses of the
 same revision, and ``slot_one_row`` on ``no_decay`` and ``no_probe``, with the
 same merge figures. ``batch_one_rate`` is therefore no longer an expected failure.
-``perf_latency`` met its target at 12 cycles. The other tests of the list that
-run on the full build passed as well, one at a time, except ``cold_start``,
-``listwalk_k4_l4``, ``perf_listwalk``, ``perf_throttle`` and
-``throttle_mid_epoch``, which were not run.
+``perf_latency`` met its target at 12 cycles, and ``perf_throttle`` entered
+sampled mode in 1 epoch, cut data-array accesses 14.9 times and returned in 1
+epoch. The other tests of the list that run on the full build passed as
+well, one at a time, except ``cold_start``, ``listwalk_k4_l4``,
+``perf_listwalk`` and ``throttle_mid_epoch``, which were not run.
 
 At k 1 and one event per cycle the combiner needs more than one stream read a
 cycle, and the design sheds triggers and holds rows as datasheet section 4.8
