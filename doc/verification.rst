@@ -690,7 +690,7 @@ Build         Feature tests
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
-is 328 runs at present against 179 in ``make test``. It is not part of CI and
+is 329 runs at present against 180 in ``make test``. It is not part of CI and
 must pass before a release.
 
 6. Cover points
