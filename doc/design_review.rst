@@ -1237,3 +1237,54 @@ sections 4.2, 4.7, 4.8, 7, 8.1 and 8.6, the requirements and this record were
 read. No RTL, testbench, reference model or design note was opened, and no
 test, model or synthesis run was made. This record was parsed with docutils,
 which reported no error.
+
+15.1 Resolution
+---------------
+
+The fixes taken for the cases of this section are listed below. The
+datasheet was changed before the RTL and the reference model, and the
+verification document gives the tests.
+
+==== ============================================== ============================================
+No.  Fix taken                                      Covered by
+==== ============================================== ============================================
+106  Design and text. Rows go ahead of triggers     ``make unit-combine`` (rows ahead of 4 to 11
+     while fewer than 12 triggers wait and the      waiting triggers); top ``perf_latency``,
+     oldest has waited less than 32 cycles, so a    ``perf_throughput`` (no batch trigger shed in
+     row on chip waits for triggers only when the   either leg)
+     queue is nearly full (datasheet 4.8).
+107  Text and design. A row that has waited 8       ``make unit-combine`` (a trigger every cycle
+     cycles goes first, and 4.8 names what it can   with rows waiting, ``a_row_wait_bound`` and
+     still wait for, so the bound is 16 cycles.     ``a_row_turn_taken``); top ``batch_one_rate``,
+     The design takes a row at the latest in the    ``batch_one_rate_l4``
+     eighth cycle of its wait, and an assertion
+     holds the bound of 16.
+108  Observation and text. ``obs_req_o`` carries    top, every test (the queue check compares
+     the trigger count at the start of the cycle    each ``obs_acc`` shed flag with the trigger
+     and a bit for a trigger queued in the cycle    count), ``make unit-pctab``
+     before. A shed trigger is not queued, and
+     the shed flag is due exactly when the two
+     add up to 16 (4.8, section 7).
+109  Text. Entering sampled mode empties the        top ``sampled_fill``, ``throttle_mid_epoch``,
+     trigger queue, and a trigger whose batch       ``perf_throttle`` (mode changes with
+     record has not appeared when                   triggers waiting)
+     ``obs_sampled_o`` rises gives no batch (5.2).
+110  none. Section 6.4 leaves free which events in  not covered. The model accepts either value
+     flight see a ``METHOD`` or ``CTRL`` write, and for a merge or batch in flight at a write,
+     the model accepts either value for a merge or  so a design that applied the write to an
+     batch in flight at the write.                  event it could not have reached would pass.
+111  Text and design. A row matches every free      ``make unit-combine`` (two rows for one slot,
+     slot that holds its key's line at a congruent  a tag miss that takes nothing),
+     index, and a merged row takes all of them      ``make unit-pctab`` (takes of several slots)
+     (4.7), so no ordering of the slots is needed.
+112  Text and model. Section 7 gives the merge      top ``slot_one_row`` (fails unless rows are
+     outcome exactly, and the model requires it at  judged stale at a taken slot),
+     the count that the record's age gives. The     ``replay_slow_fill``; ``make unit-pctab`` (a
+     PC table drops a slot written in the merge     write in the merge cycle and in the take
+     cycle from the take, and a write in the take   cycle)
+     cycle wins over the take.
+==== ============================================== ============================================
+
+For this resolution the unit targets of ``make unit`` and the top-level tests
+named in the verification document were run on the changed tree. The
+synthesis and the layout of the changed units were not run.

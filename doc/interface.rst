@@ -997,8 +997,8 @@ model takes it from there after checking that it is legal.
 Decision                         Observation         Legal values
 ================================ =================== =========================
 age at which a predict row       ``obs_merge``       age at least that of a
-merges, or that it is stale                          hit; stale only if the
-                                                     entry changed
+merges, or that it is stale                          hit; the outcome exactly
+                                                     as given below
 the access count at which a      ``obs_batch``       between the trigger and
 trigger batch pools              ``hdr.acc``         the current count
 prefetch line dropped as queue   ``obs_pf``          per the rules of 4.9

@@ -60,14 +60,16 @@ defined.
   pruning, and same-row forwarding.
 * AXI4 manager with 16 reads and 8 writes outstanding, interleaved read
   beats and a read-after-write hold per row.
-* Multi-key voting with lazy positions and a 24-candidate cut, and pooled
-  batch selection in both orderings through comparison matrices of 14-bit
-  keys.
+* Multi-key voting with lazy positions and a 24-candidate cut, one row per
+  key-list slot, and pooled batch selection in both orderings through
+  comparison matrices of 14-bit keys. The combiner takes a waiting row
+  within 16 cycles and sheds batch triggers, counted, when its 16-entry
+  trigger queue is full.
 * Issue stage that handles four batch lines a cycle, with a 16 x 4 recent
   filter, tag probe, credits, staleness and metadata prefetching.
 * Epoch throttle with degree control and a key-class sampled mode (one key
   class in eight trains, no prediction), clock gating of the prediction path
-  with a scan test-mode input, and APB4 registers with 51 PMU counters and
+  with a scan test-mode input, and APB4 registers with 52 PMU counters and
   interrupts.
 
 Five features can be left out at build time: metadata prefetching
@@ -185,119 +187,31 @@ runs, and *Wryneck-PF Top-Level Verification*, section 11.1, the CI runs.
 
 ## Known issues
 
-Each item below is a failing test, a missed target, an unfinished check or a
-known weakness, with its reason. The failing tests are also listed in
-`dv/tests/known_failures.txt`, so that `make test` reports them as expected
-failures. Sections without a document name are those of *Wryneck-PF
-Top-Level Verification*.
+Each item is a missed target, an unfinished check or a known weakness, with
+its reason. No test is an expected failure (`dv/tests/known_failures.txt` is
+empty), and no item is a hang or data corruption. Sections without a
+document name are those of *Wryneck-PF Top-Level Verification*, whose
+section 11 gives the detail.
 
-* `batch_one_rate` fails on the full, `no_mdpf`, `no_thin` and `no_vote`
-  builds. At k 1 every access triggers a batch, and with learned rows and
-  one event per cycle for 1,000 cycles the combiner takes a trigger batch
-  in every cycle and no row, because trigger batches that wait take it ahead
-  of rows. The lookup then waits for row-output room without bound, and the
-  assertion `a_hold_progress` of `wry_mdc` fires after 1,024 cycles (review
-  record, case 103). The stimulus is above the sustained intake of one event
-  per 2 cycles that the requirements set, and bursts of 32 pass, but the
-  block should not starve the row input. The proposed fix gives a row that
-  has waited a bounded time the combiner ahead of trigger batches. It was
-  not made, because it changes `wry_combine`, whose synthesis takes about
-  an hour and a half. <!-- pending -->
-* Cold walks bound by metadata reads learn next to nothing, because keeping
-  the last queue entry for predicts sheds almost every new-key training. The
-  refinement of case 82 of the *Design Review Record* gained too little to
-  be adopted (section 11.3).
-* A burst of keys at one event per cycle sheds trainings from the sixth
-  access (the fifth after a row-update write) and about 10.5 predicts per
-  burst in `burst_s1_loop`, because the 8-entry request queue has no margin
-  at its peak. The datasheet gives no bound on these predict sheds, and no
-  test judges their number (section 10.17).
-* On the `perf_listwalk` walk, predicts of false filter members take about
-  30 of the 64.5 miss-register cycles per access, because their rows are not
-  on chip and the key tag is only checked once the fill returns (datasheet
-  section 6.1.1).
-* Neither measured `FILTER.ROTATE` count is the better one on both long
-  walks. 4,096 raises the `perf_listwalk` window coverage from 0.202 to
-  0.275 but sends `cold_start` back to sampled mode in its third pass, so
-  the default stays at 8,192 (section 10.13).
-* The harness and the model accept a predict shed with entries free more
-  loosely than datasheet section 5.2 allows it, because the ports do not
-  show when a predict of an earlier period of full mode completes (section
-  11.4).
-* Key indices are held modulo 256 (datasheet section 4.7). A row that returns
-  256 or more accesses of its PC after its predict merges into a later key of
-  the same line at a congruent index, at that key's age, where an exact index
-  would call it stale. `replay_slow_fill` meets this under 400-cycle memory
-  with every access a key. The model accepts a stale record whenever the
-  exact key has left the list, without checking for such a later key, and a
-  stale record carries no age, so a design that kept the exact index would
-  pass (review record, case 93). When the later key's own predict also
-  returns, one key votes with two rows (case 92); the proposed fix lets a
-  key-list slot take one row only. <!-- pending -->
-* A row discarded because it belongs to an earlier period of full mode has
-  no record and no counter, so the model accepts any stamp shed once three
-  periods of full mode have queued predicts (*Design Review Record*, section
-  12, case 95).
-* The merge compares a 4-bit generation of the PC entry, so a predict that
-  stays outstanding across 16 reallocations of its way could merge into a
-  new PC that lists the same line at a congruent index. No test reaches it
-  (*Design Review Record*, section 12, case 98).
-* Of `obs_mdc_o` only the miss register total and the hold bits are checked,
-  because the datasheet gives no timing for the kind of a miss register or
-  the cycle of a hold, and a fill that waits for a victim way sets no cause
-  bit (section 10.18, and *Design Review Record*, section 10, cases 84 and
-  88).
-* `fence_fill` cannot show from the ports that a flush fell between a fill
-  and its first held replay. The unit test of `wry_mdc` reaches that path
-  and checks it (section 10.12).
-* `relearn_after_fence` waits up to 250,000 cycles for four trainings to be
-  outstanding before each command, so another seed or timing can time out
-  there or move the judged pass past the 14 passes of its walk, and the test
-  then fails and says so (section 10.16).
-* After a divergence stops a run, the harness abandons an APB transfer after
-  its setup phase and the design's APB assertion is reported as the failure.
-  The first divergence is still printed on the run's `divergence` line
-  (section 10.20).
-* The earlier-rule column of datasheet section 6.1.1 was measured on an
-  uncommitted copy of the RTL before the queue change, with the observation
-  outputs added.
-* The fill-order properties of `make formal` are bounded to depth 14 at the
-  reduced size, about one step short of a training that misses, is installed
-  and is then answered. The key-tag array is not cut in any proof, and no
-  progress property is proved unbounded (*Metadata Cache Formal Proofs*,
-  sections 6.2 and 7).
-* `make model` was timed only on a machine loaded by other builds, and its
-  `mdc_mem` model is cut to one row per partition (*Wryneck-PF Metadata
-  Ordering Model Checks*, sections 2.2 and 4).
-* Some units declare enums and structs of their own (queue entry states,
-  read kinds, walker states, stage records) instead of taking them from the
-  package. They are local to one unit and cross no port (*Design Review
-  Record*, section 13, case 105).
-* A run of `method_rewrite` at `--seed 113` on the `no_probe` build failed
-  the request queue check at cycle 184,505 and was not traced (verification
-  document, section 10.20). <!-- pending -->
-* The model files a training in an epoch by the events it has seen when the
-  training's `obs_upd` record arrives, because the harness passes no cycle
-  with that record, so the match-rate check of datasheet section 5.1 is
-  necessary but not exact (section 10.20).
-* The ASAP7 macros have no light-sleep pin, so sampled mode saves array
-  accesses but no leakage (*Wryneck-PF Synthesis and Timing*, section 5).
-* `make mutants` waives two rows, M02 and M11, whose changes are free values
-  under the specification (*Wryneck-PF Mutants*, section 4).
-* Three port cover points of the plan (a batch of 16 lines, lines lost at a
-  full input buffer, an access dropped at a full skid buffer) are waived at
-  the top level, with their reasons in `dv/coverage/plan_points.txt`. The
-  unit tests of `wry_rank`, `wry_pfq` and `wry_evin` drive them.
-* The joined top of the final RTL takes eight unit netlists from a run of
-  c4076d2 and three from a run of d65950c, so it is not one run of one
-  revision, and its slack figures are before placement (*Wryneck-PF
-  Synthesis and Timing*, section 6.7).
-* `make pnr` has routed five units and left the six large ones without a
-  routed figure, so the hold of the `wry_combine` stream write data after
-  detailed routing is not known either (*Wryneck-PF Synthesis and Timing*,
-  sections 8.2 and 10).
-* At the layout size set `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107)
-  stay above the 40,000 cells past which the specification has a block laid
-  out at reduced sizes or unit by unit, because what is left carries whole
-  rows through stage registers and queues (*Wryneck-PF Synthesis and
-  Timing*, section 8.3).
+* Cold walks bound by metadata reads learn next to nothing, because the last request-queue entry is kept for predicts and almost every new-key training is shed (section 11.3).
+* Bursts of keys at one event per cycle shed trainings from the sixth access and some predicts, because the 8-entry request queue has no margin at its peak, and no test bounds the predict sheds (section 10.17).
+* Predicts of false filter members take about 30 of 64.5 miss-register cycles per access on `perf_listwalk`, because the key tag is checked only once the fill returns (datasheet section 6.1.1).
+* Neither measured `FILTER.ROTATE` count is better on both long walks, so the default stays at 8,192 (section 10.13).
+* Predict sheds with entries free are accepted more loosely than datasheet section 5.2 allows, because the ports do not show when a predict of an earlier period of full mode completes (section 11.4, and *Design Review Record*, case 95).
+* A trigger or a predict that waits across 16 reallocations of its PC way could meet a new owner with the same 4-bit generation, and no test reaches it; under row pressure a trigger can wait several hundred cycles (*Design Review Record*, case 98, and the prediction path design notes).
+* At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops: most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
+* Which events in flight see a `METHOD` or `CTRL` write is free, and the model accepts either value, so a wrong choice there would pass (*Design Review Record*, case 110).
+* Of `obs_mdc_o` only the miss-register total and the hold bits are checked, because the datasheet gives no timing for the rest (section 10.18, *Design Review Record*, cases 84 and 88).
+* `fence_fill` cannot show from the ports that a flush fell between a fill and its first held replay, which only the unit test of `wry_mdc` checks (section 10.12).
+* `relearn_after_fence` can time out with another seed while it waits for trainings in flight, and then fails and says so (section 10.16).
+* The earlier-rule column of datasheet section 6.1.1 was measured on an uncommitted copy of the RTL.
+* The model files a training in an epoch by the events seen when its record arrives, so the match-rate check of datasheet section 5.1 is necessary but not exact (section 10.20).
+* The fill-order proofs of `make formal` are bounded to depth 14, and no progress property is proved unbounded (*Metadata Cache Formal Proofs*, sections 6.2 and 7).
+* `make model` was timed only on a loaded machine, and `mdc_mem` is cut to one row per partition (*Wryneck-PF Metadata Ordering Model Checks*, sections 2.2 and 4).
+* Some units declare local enums and structs for state that crosses no port (*Design Review Record*, case 105).
+* The ASAP7 macros have no light-sleep pin, so sampled mode saves array accesses but no leakage (*Wryneck-PF Synthesis and Timing*, section 5).
+* `make mutants` waives M02 and M11, whose changes are free values under the specification (*Wryneck-PF Mutants*, section 4).
+* Three port cover points are waived at the top level and driven by unit tests instead (`dv/coverage/plan_points.txt`).
+* The top synthesis figures come from unit netlists of two revisions joined before this round's RTL, not from one run of the release revision (*Wryneck-PF Synthesis and Timing*, section 6.7).
+* `make pnr` has routed five units, and the six large ones have no routed figure after this round's attempt (*Wryneck-PF Synthesis and Timing*, sections 8.2 and 8.4).
+* `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
