@@ -1053,6 +1053,43 @@ both sizes. A run of ``make synth DESIGN=wry_rowupd WRY_SIZE=layout`` on
 revision ea8a0d2, whose layout set left the unit at full size, gave the
 44,110 cells and 954.4 ps of the top run.
 
+8.4 Third layout attempt
+------------------------
+
+A third attempt laid out ``wry_rank`` and ``wry_pfq`` at the layout size set,
+started together on revision b5d2984 with four cores each (``NUM_CORES=4``).
+Beside them only edits, unit tests and single top-level tests ran. The steps
+up to global routing took about an hour for each unit, and the detailed
+router then needed about 10 GB per unit, against 2.2 to 6.1 GB for the units
+of section 8.2. The progress of each run is listed below, with times in
+minutes.
+
+===============  ======  ==============  ===========  =====================================  =========
+Unit             Cells   Synthesis to    Peak memory  Detailed routing when stopped          Stopped
+                         global routing  (GB)
+===============  ======  ==============  ===========  =====================================  =========
+``wry_pfq``      37,775  56              11.6         pass 0 done in 34 min with 12,778      pass 1
+                                                      violations, pass 1 at 40 %
+``wry_rank``     36,034  62              10.0         pass 0 at 50 % after 23 min with       pass 0
+                                                      9,186 violations
+===============  ======  ==============  ===========  =====================================  =========
+
+``wry_rank`` was stopped first, because the two routers together held 21.4
+GB of the machine's 23.5 GB and were still growing, above the 20 GB set aside
+for layouts. ``wry_pfq`` was stopped in its second pass so that the checks
+of the revision could run, since its remaining passes could not end within
+the time left. The hold repair of ``wry_rank`` took 345 buffers after clock
+tree synthesis and 1,210 after global routing, as in section 8.2.
+
+From these runs, one unit of about 36,000 cells needs about an hour to
+global routing and, at four cores, 30 to 40 minutes for each pass of the
+detailed router, so a layout of such a unit is estimated at three to four hours. Only
+one detailed router of this size fits within the 20 GB at a time. A pass
+count like that of ``wry_keyflt`` (five passes) puts ``wry_mdc`` and
+``wry_rowupd``, the two units above 40,000 cells, at four hours or more
+each, so every layout of the large units must start at the beginning of a
+session and run alone.
+
 9. Gate-level checks
 ====================
 
@@ -1219,9 +1256,10 @@ cycle 155 with a model divergence on the ``obs_acc`` record.
 The following were not run or not finished:
 
 * The layouts of ``wry_combine``, ``wry_rank``, ``wry_pctab``, ``wry_pfq``,
-  ``wry_rowupd`` and ``wry_mdc`` at the layout size set (section 8.2). The
-  first two reached detailed routing in an earlier run, and the others were
-  not started.
+  ``wry_rowupd`` and ``wry_mdc`` at the layout size set (sections 8.2 and
+  8.4). ``wry_rank`` and ``wry_pfq`` reached detailed routing in the third
+  attempt and were stopped there, and the other four were not started in
+  it.
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).

@@ -2186,8 +2186,16 @@ one credit            701-702  2      full      4     3
 The other builds of the second line are ``no_mdpf``, ``no_thin`` and
 ``no_decay``, and those of the third are ``no_probe`` and ``no_vote``. On
 ``no_probe``, ``method_rewrite`` at seed 113 failed the request queue check
-at cycle 184505 (``obs_req_o count moved from 0 to 2 with 1 pushes``) and
-was not traced. Seed 113 passes on the full build. Tests whose line fixes an option were run with the appended
+at cycle 184505 (``obs_req_o count moved from 0 to 2 with 1 pushes``). It
+was traced later on the revision of that run. A ``METHOD`` write raised H
+from 2 to 8 at the edge that accepted access 10705, a new key with a key 8
+accesses back. The design used H 8 and queued a predict and a training, as
+datasheet section 6.4 allows for an access in flight at a write, while the
+model of that revision applied the write only to later accesses and expected
+the predict alone. The model was at fault, and its later change that applies
+``METHOD`` and ``CTRL`` writes to accesses in flight already follows the
+design. The run is now the line ``method_rewrite_s113`` of the test list on
+``no_probe``, and it passes. Seed 113 passes on the full build. Tests whose line fixes an option were run with the appended
 value in its place. No divergence from the model was seen in the reset, bus
 error, flush, invalidate, partition move, filter rotation, row aging and
 stalled prefetch port tests. Every divergence came from a ``METHOD`` write
