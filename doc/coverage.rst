@@ -112,6 +112,12 @@ Lines      2,770 of 2,776  99.8%    90%
 Branches   1,163 of 1,175  99.0%    90%
 ========== =============== ======== ======
 
+On revision b01d27b, which added the trigger queue and key-list slot
+changes, ``make coverage`` merged the full-build runs of ``make test-all``
+and measured 99.5 % of the lines and 98.5 % of the branches, with all 43
+required cover points hit. The rest of this section gives the run of
+9efb02f.
+
 The exclusions of section 2 removed 72 points. Every cover property of
 section 3 was hit, with the counts below.
 

@@ -647,6 +647,30 @@ read in stage A, with the count of an access in stage B to the same entry
 taken over, and held in a flop, so the mask decode starts from a register.
 The unit then meets setup with 675.4 ps.
 
+6.8 wry_combine after the trigger queue change
+----------------------------------------------
+
+``wry_combine`` was synthesized alone at full size on revision 347c61c, whose
+RTL of the unit is that of the revision checked by CI, with ``make synth
+DESIGN=wry_combine``. The change added the row turn, the key-slot take and
+the trigger-queue count, and kept the separate read-index register of the
+PC-state select. The run gave 122,404 cells and 20,550 um2 in 3,836 s of
+wall time, beside other builds. No setup path fails at either corner. The
+worst path of each class at the slow corner is listed below.
+
+=============  ========================  ===========================  =====  ======
+Class          Start                     End                          Slack  Levels
+=============  ========================  ===========================  =====  ======
+feedthrough    ``pred_i[588]``           ``keys_rd_idx_o[4]``         107.8       8
+input          ``pc_state_i[1072]``      ``pool_o[1365]``             211.1      33
+output         ``trig_rd_ptr_q[1]``      ``keys_rd_idx_o[4]``         241.0      18
+internal       ``u_cut.wr_idx_o[5]``     ``pool_o[1365]``             561.9      33
+=============  ========================  ===========================  =====  ======
+
+At the fast corner the worst setup slack is 728.8 ps. Hold before layout is
+-1.7 ps at the slow corner and -51.7 ps at the fast one, on the write data of
+the stream macros as in section 6.4, and is left to the layout flow.
+
 7. Paths to check
 =================
 

@@ -2586,6 +2586,23 @@ waived at the top level, with their reasons in
 ``make mutants`` passed all 30 rows, two of them waived (*Wryneck-PF
 Mutants*, section 4).
 
+Revision b01d27b, with the trigger queue and key-list slot changes, was run
+the same way, with the six-core run on cores 2 to 7 and the two-core run on
+cores 0 and 1. A synthesis of ``wry_combine`` shared core 7 with the six-core
+run for its whole length. The two runs started their package installs at
+the same moment, and the two-core run found the package lock taken, so it ran
+without ``ccache`` and compiled every copy of the mutant run from nothing.
+In the six-core run ``make lint`` passed in 32 s, ``make elab`` in 49 s,
+``make test`` in 2,123 s (192 passed, 0 failed) and ``make formal`` in 1,318
+s. Its ``make mutants`` was stopped after about 50 minutes, with 20 of the
+rows done and each as the table expects, so that ``make test-all`` could use
+the cores, and its ``make coverage`` did not run. Neither figure is a run on
+all 8 cores of an otherwise idle machine. ``make test-all`` then passed on
+the code of b01d27b (12 unit targets and 329 top-level runs on six builds,
+6,464 s of CPU in the top-level runs), and ``make coverage`` on its
+full-build runs measured 99.5 % of the lines and 98.5 % of the branches of
+``rtl/`` and hit all 43 required cover points.
+
 11.2 Workload figures
 ---------------------
 

@@ -125,21 +125,21 @@ The make targets are listed below.
 ## Measured results
 
 Every figure below was measured by the make target named beside it, on the
-full build. The targets are the requirements' figures, except the cold walk,
+full build, in the CI run of revision b01d27b unless another is named. The targets are the requirements' figures, except the cold walk,
 whose no-drop rule comes from the *Design Review Record* (cases 62 and 67).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds | `make test` (`perf_throughput`) |
-| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds | `make test` (`perf_throughput`) |
+| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test` (`perf_throughput`) |
+| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test` (`perf_throughput`) |
 | Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test` (`drops_rows_off_chip`) |
 | Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.339 | `make test` (`perf_listwalk`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.338 | `make test` (`perf_listwalk`) |
 | Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test` (`perf_listwalk`) |
 | Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test` (`perf_throttle`, `throttle_mid_epoch`) |
 | Throttle saving | data-array accesses cut at least 8 times in sampled mode | 14.9 times | `make test` (`perf_throttle`) |
 | Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
-| Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.5% of lines, 98.6% of branches, 43 of 43 points | `make coverage` (CI run of e23f9cc) |
+| Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.5% of lines, 98.5% of branches, 43 of 43 points | `make coverage` (on the full-build runs of `make test-all`, b01d27b) |
 
 The list-walk figures are counted over the last 8 of 16 passes of
 `listwalk:nodes=65536:pcs=32` at the default operating point, with dependent
@@ -158,14 +158,14 @@ document).
 
 | Test | Workload | Coverage | Accuracy | Lateness |
 |---|---|---|---|---|
-| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.560 | 0.846 | 0.699 |
-| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.573 | 0.889 | 0.703 |
-| `tree_search` | binary tree lookups | 0.507 | 0.442 | 0.443 |
-| `hash_chain` | hash chains | 0.485 | 0.393 | 0.477 |
-| `aliased` | lines followed by different lines per predecessor | 0.664 | 0.753 | 0.709 |
-| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.224 | 0.973 | 0.565 |
-| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.204 | 0.988 | 0.713 |
-| `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.198 | 0.991 | 0.619 |
+| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.566 | 0.855 | 0.716 |
+| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.576 | 0.891 | 0.709 |
+| `tree_search` | binary tree lookups | 0.505 | 0.432 | 0.457 |
+| `hash_chain` | hash chains | 0.486 | 0.392 | 0.488 |
+| `aliased` | lines followed by different lines per predecessor | 0.665 | 0.753 | 0.709 |
+| `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.222 | 0.972 | 0.566 |
+| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.202 | 0.988 | 0.712 |
+| `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.197 | 0.991 | 0.618 |
 
 ## Sign-off
 
@@ -175,11 +175,12 @@ runs, and *Wryneck-PF Top-Level Verification*, section 11.1, the CI runs.
 
 | Check | Make target | Revision | Result |
 |---|---|---|---|
-| Every test on all six builds | `make test-all` | not run | not run |
+| Every test on all six builds | `make test-all` | b01d27b | pass, 12 unit targets and 329 top-level runs |
 | Metadata ordering models | `make model` | not recorded | pass, `mdc_mem` and `mdc_pipe` within the 300 s limit |
 | Formal proofs | `make formal` | e23f9cc | pass, every proof task (in `.ci/run`) |
-| Layout per unit | `make pnr` | 98b52f0 | 5 pass (`wry_thr`, `wry_evin`, `wry_csr`, `wry_mdmem`, `wry_keyflt`), 6 not routed (`wry_combine`, `wry_rank`, `wry_pctab`, `wry_pfq`, `wry_rowupd`, `wry_mdc`) |
+| Layout per unit | `make pnr` | 98b52f0, b5d2984 | 5 pass (`wry_thr`, `wry_evin`, `wry_csr`, `wry_mdmem`, `wry_keyflt`), 6 not routed (`wry_rank` and `wry_pfq` stopped in detailed routing, `wry_combine`, `wry_pctab`, `wry_rowupd`, `wry_mdc` not started in the last attempt) |
 | Synthesis of the top | `make synth DESIGN=wry_top` | c4076d2 and d65950c joined, not one run | no failing setup path, worst WC slack 81.0 ps before placement |
+| Synthesis of the changed combiner | `make synth DESIGN=wry_combine` | 347c61c (same unit RTL as b01d27b) | no failing setup path, worst WC slack 107.8 ps, BC 728.8 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | joined netlist of c4076d2 and d65950c | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test GATE_REVISION=d65950c` | joined netlist of c4076d2 and d65950c | pass, `smoke_listwalk` in 853 s |
 | CI on 8 cores | `.ci/run` | not run | not run (e23f9cc passed on six cores in 1,595 s) |
