@@ -2597,7 +2597,11 @@ In the six-core run ``make lint`` passed in 32 s, ``make elab`` in 49 s,
 s. Its ``make mutants`` was stopped after about 50 minutes, with 20 of the
 rows done and each as the table expects, so that ``make test-all`` could use
 the cores, and its ``make coverage`` did not run. Neither figure is a run on
-all 8 cores of an otherwise idle machine. ``make test-all`` then passed on
+all 8 cores of an otherwise idle machine. The two-core run had passed
+``make lint`` (79 s), ``make elab`` (141 s) and ``make formal`` (2,287 s)
+and was still running the unit targets of ``make test`` and row 22 of 31 of
+``make mutants`` after 92 minutes, when the session had to end, so this
+revision has no two-core figure. ``make test-all`` then passed on
 the code of b01d27b (12 unit targets and 329 top-level runs on six builds,
 6,464 s of CPU in the top-level runs), and ``make coverage`` on its
 full-build runs measured 99.5 % of the lines and 98.5 % of the branches of

@@ -183,8 +183,8 @@ runs, and *Wryneck-PF Top-Level Verification*, section 11.1, the CI runs.
 | Synthesis of the changed combiner | `make synth DESIGN=wry_combine` | 347c61c (same unit RTL as b01d27b) | no failing setup path, worst WC slack 107.8 ps, BC 728.8 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | joined netlist of c4076d2 and d65950c | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test GATE_REVISION=d65950c` | joined netlist of c4076d2 and d65950c | pass, `smoke_listwalk` in 853 s |
-| CI on 8 cores | `.ci/run` | not run | not run (e23f9cc passed on six cores in 1,595 s) |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | 84ddfc0 | pass in 3,856 s |
+| CI on 8 cores | `.ci/run` | b01d27b on six cores, with a synthesis on one | lint, elab, test (2,123 s, 192 passed) and formal (1,318 s) passed; mutants stopped at 20 of 31 rows, all as expected; no run on 8 idle cores |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | 84ddfc0; b01d27b unfinished | 84ddfc0 passed in 3,856 s; b01d27b ran without ccache and was still in test and mutants (22 of 31 rows) after 92 minutes |
 
 ## Known issues
 
@@ -213,6 +213,7 @@ section 11 gives the detail.
 * The ASAP7 macros have no light-sleep pin, so sampled mode saves array accesses but no leakage (*Wryneck-PF Synthesis and Timing*, section 5).
 * `make mutants` waives M02 and M11, whose changes are free values under the specification (*Wryneck-PF Mutants*, section 4).
 * Three port cover points are waived at the top level and driven by unit tests instead (`dv/coverage/plan_points.txt`).
+* The CI time of this revision on two cores is not known: its run lost `ccache` to a package lock and was past 92 minutes, against 3,856 s for 84ddfc0 with it (*Wryneck-PF Top-Level Verification*, section 11.1).
 * The top synthesis figures come from unit netlists of two revisions joined before this round's RTL, not from one run of the release revision (*Wryneck-PF Synthesis and Timing*, section 6.7).
 * `make pnr` has routed five units, and the six large ones have no routed figure after this round's attempt (*Wryneck-PF Synthesis and Timing*, sections 8.2 and 8.4).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
