@@ -177,7 +177,7 @@ runs, and *Wryneck-PF Top-Level Verification*, section 11.1, the CI runs.
 |---|---|---|---|
 | Every test on all six builds | `make test-all` | b01d27b | pass, 12 unit targets and 329 top-level runs |
 | Metadata ordering models | `make model` | not recorded | pass, `mdc_mem` and `mdc_pipe` within the 300 s limit |
-| Formal proofs | `make formal` | e23f9cc | pass, every proof task (in `.ci/run`) |
+| Formal proofs | `make formal` | b01d27b | pass, every proof task (in both CI runs of `.ci/run`) |
 | Layout per unit | `make pnr` | 98b52f0, b5d2984 | 5 pass (`wry_thr`, `wry_evin`, `wry_csr`, `wry_mdmem`, `wry_keyflt`), 6 not routed (`wry_rank` and `wry_pfq` stopped in detailed routing, `wry_combine`, `wry_pctab`, `wry_rowupd`, `wry_mdc` not started in the last attempt) |
 | Synthesis of the top | `make synth DESIGN=wry_top` | c4076d2 and d65950c joined, not one run | no failing setup path, worst WC slack 81.0 ps before placement |
 | Synthesis of the changed combiner | `make synth DESIGN=wry_combine` | 347c61c (same unit RTL as b01d27b) | no failing setup path, worst WC slack 107.8 ps, BC 728.8 ps |
