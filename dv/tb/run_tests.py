@@ -120,10 +120,12 @@ class Slots:
 
     The runner's own make job is one slot. Every further run takes a token
     from the jobserver and gives it back when it ends, so the runners of all
-    builds, the harness builds and the unit tests share the -j limit.
+    builds, the harness builds and the unit tests share the -j limit. A
+    runner with reserved slots takes none, because a run that waits for a
+    token behind the other builds can hold back the whole of make test.
     """
 
-    def __init__(self, jobs):
+    def __init__(self, jobs, reserved=False):
         self.jobs = max(1, jobs)
         self.fd = None
         self.own_free = True
@@ -131,7 +133,7 @@ class Slots:
         self.tokens = []
         self.lock = threading.Condition()
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
-        if match:
+        if match and not reserved:
             try:
                 self.fd = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
             except OSError:
@@ -263,7 +265,7 @@ def run(args, builds):
 
     # Longest first, so that the perf tests do not finish the run alone
     order = sorted(tests, key=lambda test: -test[2])
-    slots = Slots(args.jobs)
+    slots = Slots(args.jobs, args.reserved)
     printing = threading.Lock()
     threads = []
     start = time.time()
@@ -376,6 +378,7 @@ def main():
     parser.add_argument("--release-only", default="", help="comma-separated tests left out of the CI scope")
     parser.add_argument("--logs", default="")
     parser.add_argument("--jobs", type=int, default=2, help="most runs at once")
+    parser.add_argument("--reserved", action="store_true", help="take the run slots beside the jobserver, not from it")
     parser.add_argument("--plusargs", default="")
     parser.add_argument("--only", default="")
     parser.add_argument("--results", default="", help="file to record one line per run in")

@@ -49,7 +49,10 @@ TB_DEPS      := $(TB_SRCS) $(TB_HDRS) $(TB_MODEL_SRCS) $(TB_MODEL_HDRS) $(TB_RTL
 # The full harness followed by perf_listwalk is the longest chain, so the full
 # harness is written first and its compilers run at normal priority. The
 # other harnesses wait for it, which also keeps the compilers within memory.
-# Everything but the full build runs at a lower priority.
+# Everything but the full build runs at a lower priority. The full runner
+# keeps half the processors as its own run slots beside the -j limit, because
+# with tokens of the jobserver alone the other runners and the unit targets
+# took nearly every free token and its runs went one at a time.
 TB_NICE       = $(if $(filter full,$(1)),,nice -n 10)
 TB_FULL_JOBS := $(shell echo $$(( $(TB_JOBS) > 1 ? $(TB_JOBS) / 2 : 1 )))
 
@@ -159,7 +162,7 @@ $(TB_OUT)/%/results.tsv: $(TB_DEPS) $(TB_LIST) $(TB_KNOWN) $(TB_DIR)/run_tests.p
 	@if [ -x $(TB_OUT)/$*/wry_tb ]; then \
 	   echo "tb: running the $* tests"; \
 	   $(call TB_NICE,$*) $(TB_RUN) --builds $* --results $@ \
-	     $(if $(filter full,$*),--jobs $(TB_FULL_JOBS) --cover-dir $(TB_COVER_DIR)); \
+	     $(if $(filter full,$*),--jobs $(TB_FULL_JOBS) --reserved --cover-dir $(TB_COVER_DIR)); \
 	 fi
 
 TB_RESULTS   := $(foreach build,$(BUILDS),$(TB_OUT)/$(build)/results.tsv)
