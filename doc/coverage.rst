@@ -26,8 +26,9 @@ record is missing or older than the sources of the harness.
 1. Reads the runner's record of the full-build runs and checks that every
    test of the list that applies to the full build has a record, that none
    failed unexpectedly and that every run left its data file. The tests that
-   ``make test`` leaves to ``make test-all`` (``cold_start``) are not
-   required, and their data is merged when a record of them is present.
+   ``make test`` leaves to ``make test-all`` (``cold_start`` and
+   ``listwalk_k4_l4``) are not required, and their data is merged when a
+   record of them is present.
 2. Merges the files with ``verilator_coverage`` and writes an lcov info file
    and annotated sources under ``build/coverage``.
 3. Reads the info file, removes the excluded lines, and prints the figures
@@ -101,9 +102,51 @@ does not list are reported with their counts and not judged.
 4. Results
 ==========
 
-The figures below come from ``make coverage`` as the coverage step of
-``.ci/run`` on a clean clone of revision 9efb02f on 8 cores, which merged the
-data of the 43 full-build runs of ``make test`` in 1 s and passed.
+The figures below come from ``make coverage`` on the full-build runs of
+``make test-all`` of revision b01d27b, which include ``cold_start`` and
+``listwalk_k4_l4``.
+
+========== ======== ======
+Metric     Coverage Target
+========== ======== ======
+Lines      99.5%    90%
+Branches   98.5%    90%
+========== ======== ======
+
+All 43 required cover points were hit, which are the 9 cover properties of
+section 3 and the 34 port cover points of the plan that are not waived.
+Three port cover points of the plan are waived at the top level, with their
+reasons in ``dv/coverage/plan_points.txt``. The target prints their counts
+without requiring them. The waived points are listed below.
+
+=========================================  ==============================================
+Waived cover point                         Reason
+=========================================  ==============================================
+``batch of 16 lines``                      no suite test formed 16 distinct lines in a
+                                           batch when the point was waived, and the unit
+                                           test of ``wry_rank`` drives such pools instead
+``lines lost at a full input buffer``      needs 16-line batches at more than four lines
+                                           a cycle, and the unit test of ``wry_pfq``
+                                           measures the loss instead
+``access dropped at a full skid buffer``   the PC table takes one access every cycle and
+                                           never waits for the metadata path, so one
+                                           event a cycle never fills the skid buffer, and
+                                           the unit test of ``wry_evin`` drives the drop
+=========================================  ==============================================
+
+``input_buffer_loss``, added to the test list after the first two waivers,
+forms batches of 16 lines and loses lines at a full input buffer on the full
+build (*Wryneck-PF Top-Level Verification*, section 10.19.4). The counts of
+the waived points, the counts of the cover properties and the lines not
+reached in the run of b01d27b are not given here.
+
+4.1 Run of revision 9efb02f
+---------------------------
+
+An earlier run of ``make coverage``, as the coverage step of ``.ci/run`` on a
+clean clone of revision 9efb02f on 8 cores, merged the data of the 43
+full-build runs of ``make test`` in 1 s and passed. Its figures are listed
+below.
 
 ========== =============== ======== ======
 Metric     Points hit      Coverage Target
@@ -111,12 +154,6 @@ Metric     Points hit      Coverage Target
 Lines      2,770 of 2,776  99.8%    90%
 Branches   1,163 of 1,175  99.0%    90%
 ========== =============== ======== ======
-
-On revision b01d27b, which added the trigger queue and key-list slot
-changes, ``make coverage`` merged the full-build runs of ``make test-all``
-and measured 99.5 % of the lines and 98.5 % of the branches, with all 43
-required cover points hit. The rest of this section gives the run of
-9efb02f.
 
 The exclusions of section 2 removed 72 points. Every cover property of
 section 3 was hit, with the counts below.
@@ -135,23 +172,10 @@ Cover property                  Count
 ``c_sampled_exit``              37
 =============================== ========
 
-Every one of the 35 required port cover points of the plan was hit, the
-least often ``line flushed`` (3, in ``pf_port_stalled``) and ``bus error
-response`` (7). Two points of the plan are waived, with their reasons in
-``dv/coverage/plan_points.txt``, and the target prints their counts without
-requiring them. Both were 0.
-
-======================================  ==============================================
-Waived cover point                      Reason
-======================================  ==============================================
-``batch of 16 lines``                   no suite test forms 16 distinct lines in a
-                                        batch, nor did list, alias and tree traces
-                                        tried at k 4 and l 4, and the unit test of
-                                        ``wry_rank`` drives such pools instead
-``lines lost at a full input buffer``   needs 16-line batches at more than four lines
-                                        a cycle, and the unit test of ``wry_pfq``
-                                        measures the loss instead
-======================================  ==============================================
+Every one of the 35 required port cover points of the plan at that revision
+was hit, the least often ``line flushed`` (3, in ``pf_port_stalled``) and
+``bus error response`` (7). The plan then waived only ``batch of 16 lines``
+and ``lines lost at a full input buffer``, and both counts were 0.
 
 The lines and branches not reached are the credit-sum saturation in
 ``wry_pfq``, a read waiting for a write of its row and a dropped AW in

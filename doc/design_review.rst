@@ -975,14 +975,15 @@ No.  Failing case                                 Severity  Fix                 
      with the old degree three cycles later,                ranked. Section 4.7 states this, and the
      while the model applied the new degree as              model keeps the recent degree changes with
      soon as ``obs_degree_o`` showed it.                    their cycles.
-103  One PC at k 1 with learned rows and one      hang      Not fixed. At k 1 every access triggers a    top ``batch_one_rate``, listed as a known
-     event per cycle for 1,000 cycles. Every                batch, and trigger batches that wait take    failure
-     access triggers a batch, so the combiner               the combiner ahead of rows, so rows wait
-     takes a trigger batch in every cycle and no            without bound. Proposed: a row that has
-     row. The lookup waits for row-output room              waited a bounded time takes the combiner
-     without bound, and ``a_hold_progress``                 ahead of trigger batches. The stimulus is
-     fires after 1,024 cycles.                              above the sustained intake of one event per
-                                                            2 cycles, and a learned burst of 32 passes.
+103  One PC at k 1 with learned rows and one      hang      Fixed by the trigger queue rules of section  top ``batch_one_rate``, a known failure
+     event per cycle for 1,000 cycles. Every                15.1. At k 1 every access triggers a batch,  until those rules and passing since
+     access triggers a batch, so the combiner               and trigger batches that wait take the       (*Wryneck-PF Top-Level Verification*,
+     takes a trigger batch in every cycle and no            combiner ahead of rows, so rows wait without section 10.21)
+     row. The lookup waits for row-output room              bound. Proposed: a row that has waited a
+     without bound, and ``a_hold_progress``                 bounded time takes the combiner ahead of
+     fires after 1,024 cycles.                              trigger batches. The stimulus is above the
+                                                            sustained intake of one event per 2 cycles,
+                                                            and a learned burst of 32 passes.
 104  An assertion of the PC table checks that a   review    Removed.                                     none needed
      predict is never made in sampled mode,
      which its own condition already excludes.

@@ -353,9 +353,14 @@ Constant                   Full     Reduced
 ``MDPF_MIN_FREE_MSHR``     4        2
 ========================== ======== ========
 
-The results of ``make formal`` with ``FORMAL_JOBS=2`` are listed below. The
-run times are wall-clock times on a machine shared with other builds, and
-are given only as a guide.
+``make formal`` passed every task on revision b01d27b in both CI runs of
+that revision, in 1,318 s on six cores and in 2,287 s on two (*Wryneck-PF
+Top-Level Verification*, section 11.1). The tables of this section give
+earlier runs with the time of each task.
+
+The results of an earlier run of ``make formal`` with ``FORMAL_JOBS=2`` are
+listed below. The run times are wall-clock times on a machine shared with
+other builds, and are given only as a guide.
 
 ============= ===================================== ====================== ========
 Task          Properties                            Result                 Run time
@@ -458,8 +463,9 @@ The following are not covered by these proofs:
   warns that the selection matches no module, and the cut is not made. The
   tasks therefore read key tags from the array as written, starting from
   free contents;
-* progress, duplication and hold of requests beyond the depths of 6, at full
-  size, and under fences, walks, failed fills or slower memory than in 2.2;
+* progress, duplication and hold of requests at full size, beyond the
+  depths of 20, 15 and 12 at the reduced sizes of section 6, and under
+  fences, walks, failed fills or slower memory than in 2.2;
 * the content of rows, because the data array is cut (forwarding, replay
   order and the update merge are left to the unit testbench);
 * reset after the first cycle, so reset with fills or writes in flight;

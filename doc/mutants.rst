@@ -46,8 +46,12 @@ Variable                 Default        Meaning
 
 Every unit testbench builds with ``verilator -j 2``, so the default number of
 rows keeps the machine about fully loaded. ``.ci/run`` starts the target
-beside ``make test`` at a lower priority with ``MUTANT_JOBS`` at a quarter of
-the processors, at least one. Every copy compiles through ccache with the
+beside ``make test`` and ``make formal`` at nice 5, with ``MUTANT_JOBS`` at
+half the processors (one on 2 cores), because the longest rows would
+otherwise end after the rest of the run. ``make formal`` gets a quarter of the
+processors, and the runner of the full build in ``make test`` keeps half as
+run slots of its own beside the ``-j`` limit of make (*Wryneck-PF Top-Level
+Verification*, section 10.5). Every copy compiles through ccache with the
 cache of the tree (``CCACHE_DIR``, ``build/ccache`` by default), so the
 Verilator run-time library and the files that a fault leaves unchanged are
 compiled only once in a run. In a trial on ``unit-mdmem`` a copy with M06
@@ -224,16 +228,23 @@ No text changed in that run.
 6. Results
 ==========
 
-The table below gives the status of every row on the tree of this change.
+The table below gives the status of every row in the runs recorded in
+revisions a1d5f38 and e355af9, and for M12 and M18 in revision 84ddfc0. Its
+line numbers are those of the mutant table of revision d0d821d and, for M12
+and M18, of 84ddfc0, and they are not the lines of the present tree. Later
+edits of the RTL moved many lines, and the mutant table holds the lines
+recorded since (M02 at line 649 and M28 at line 401, for example). The
+script applies each fault at the line nearest the recorded one that holds
+its old text (section 2).
+
 The rows were run by ``scripts/mutants.sh`` with its defaults on a machine
 with 8 cores (``MUTANT_JOBS=4``), except that M01, M06, M12, M18, M24, M25
-and M29 ran in a second call of the script at the same time
-(``MUTANT_ONLY`` with those ids, ``MUTANT_JOBS=2``). The machine was shared
-with other builds and held a load average of 27 to 50 throughout, so the
-times below are longer than on an idle machine. The column "Time"
-is the wall time of the row, from the copy to the end of the test or the
-proof. The column "Previous run" is the status this document reported
-before.
+and M29 ran in a second call of the script at the same time (``MUTANT_ONLY``
+with those ids, ``MUTANT_JOBS=2``). The machine was shared with other builds
+and held a load average of 27 to 50 throughout, so the times below are
+longer than on an idle machine. The column "Time" is the wall time of the
+row, from the copy to the end of the test or the proof. The column
+"Previous run" is the status this document reported before.
 
 === ======================== ======= ============ ================ ======== ==================
 Id  Line                     Kind    Test         This run         Time (s) Previous run
@@ -279,8 +290,9 @@ with ``MUTANT_JOBS=3`` and at the lowest priority beside other runs on the
 8-core machine. It ended with ``30 passed, 0 failed`` in 2,080 s. Every row
 had the status of the table above, and M27 and M30 were killed. The longest
 rows were the ``unit-pfq`` rows M09, M15 and M19 (about 1,170 s each while
-the machine was busiest) and M28 (396 s). The target was not run on two
-cores.
+the machine was busiest) and M28 (396 s). On two cores ``make mutants``
+passed in 3,645 s in the CI run of revision 84ddfc0 (*Wryneck-PF Top-Level
+Verification*, section 11.1).
 
 Once M12 and M18 were redrawn, the five ``unit-mdmem`` rows were run alone
 (``MUTANT_ONLY=M06,M12,M18,M24,M29 MUTANT_JOBS=3 scripts/mutants.sh``) and all

@@ -368,9 +368,9 @@ shared build machine (eight cores, 23 GB) while other builds were running.
 
 The run finished in 8,653 s of wall time (2 h 24 min) and 10,620 s of
 processor time. The largest process held 4.3 GB (the peak resident size
-that ``/usr/bin/time -v`` reported for the run), and the processes of the run
-held at most 4.4 GB together while it was sampled every 20 s. Four unit runs
-at a time fit in the memory left by the other builds. More would not
+that GNU time reported for the run), and the processes of the run held at
+most 4.4 GB together while it was sampled every 20 s. Four unit runs at a
+time fit in the memory left by the other builds. More would not
 shorten the run, whose length is set by the mapping of ``wry_combine`` and
 ``wry_rank`` (8,319 s and 7,465 s on a machine at a load average of 30 to
 43). The RTL of ``wry_pctab``, ``wry_keyflt``, ``wry_mdc``, ``wry_pfq``,
@@ -512,9 +512,10 @@ An earlier run of ``wry_combine``, on a checkout of 88bd46c with uncommitted
 changes, gave 122,491 cells and failed setup by 213.5 ps on three paths from
 ``pc_state_i`` to ``keys_rd_idx_o``. At ce04f16 no path from ``pc_state_i``
 reaches ``keys_rd_idx_o``, and the unit meets setup at both corners. Commit
-4795283 changed ``wry_combine`` again (triggers carry their generation), and
-that version has not been synthesized. The worst slow-corner paths of
-ce04f16 by class are listed below.
+4795283 changed ``wry_combine`` again (triggers carry their generation). That
+version was synthesized in the top run of section 6.1, and later versions in
+sections 6.6 to 6.8. The worst slow-corner paths of ce04f16 by class are
+listed below.
 
 =============  ===========================  ==============================  =====  ======
 Class          Start                        End                             Slack  Levels
@@ -592,11 +593,11 @@ Every unit meets setup at both corners. The internal setup slack of
 feedthrough with 101.0 ps. The joined top netlist of this run was timed
 later, with a worst slow-corner setup slack of 127.3 ps (an input path) and
 299.9 ps between registers, and 954.5 ps at the fast corner.
-``wry_pctab`` and ``wry_mdc`` changed after 0f57725, so section 6.7 gives the
-final RTL.
+``wry_pctab`` and ``wry_mdc`` changed after 0f57725, and section 6.7 gives
+the later runs.
 
-6.7 Top run of the final RTL
-----------------------------
+6.7 Top run of revisions c4076d2 and d65950c
+--------------------------------------------
 
 The whole top was synthesized on revision c4076d2 in one run of
 ``make synth DESIGN=wry_top NUM_CORES=4`` on a copy of that commit (section
@@ -636,8 +637,14 @@ gave the same figures for the eight reused units and 549,388 cells, 81.0 ps
 and 954.5 ps for the top, the same as the earlier join of units from
 revisions 79c350f and b84715d, whose unit RTL is that of c4076d2.
 
-The first run of ``wry_pctab`` on the final RTL failed setup by 349.7 ps at
-the slow corner. A single unsized inverter drove 46 loads, most of them
+``wry_combine``, ``wry_pctab``, ``wry_csr``, the package and the top changed
+after d65950c (the trigger queue of the combiner, the key-list slot take,
+the ``VERSION`` register and the ``SHED_BATCH`` counter), so these runs are
+not of the present RTL. Of the changed units only ``wry_combine`` was
+synthesized again (section 6.8).
+
+A first run of ``wry_pctab`` for these runs failed setup by 349.7 ps at the
+slow corner. A single unsized inverter drove 46 loads, most of them
 write-mask pins of the history macros, whose input load the mapper does not
 see, and it took 1.35 ns. The slot of the history ring that an access writes
 was decoded from its entry's access count, read through the stage-B entry
@@ -651,7 +658,8 @@ The unit then meets setup with 675.4 ps.
 ----------------------------------------------
 
 ``wry_combine`` was synthesized alone at full size on revision 347c61c, whose
-RTL of the unit is that of the revision checked by CI, with ``make synth
+RTL of the unit is that of revision b01d27b, which CI ran (*Wryneck-PF
+Top-Level Verification*, section 11.1), with ``make synth
 DESIGN=wry_combine``. The change added the row turn, the key-slot take and
 the trigger-queue count, and kept the separate read-index register of the
 PC-state select. The run gave 122,404 cells and 20,550 um2 in 3,836 s of
@@ -675,9 +683,14 @@ the stream macros as in section 6.4, and is left to the layout flow.
 =================
 
 No setup path over 2.5 ns was found in the units and the wrapper above. The
-paths below have the least margin before placement, so they are the first to
-be checked once wires are added and once the top is timed. They are listed
-with their slow-corner slack in picoseconds.
+paths below had the least margin in the unit runs of ``wry_keyflt`` on
+revision 16875c2, ``wry_mdc`` on b1e0429, ``wry_pfq`` on 29f492d and
+``wry_combine`` on ce04f16 (section 6.3). Later runs found less margin
+elsewhere, with 81.0 ps on the path into a filter macro in the joined top of
+section 6.7 and 107.8 ps on the feedthrough of ``wry_combine`` in section
+6.8. These paths and those of sections 6.7 and 6.8 are the first to be
+checked once wires are added. They are listed with their slow-corner slack
+in picoseconds.
 
 ===============  =======================  =========================  =====  ======
 Unit             Start                    End                        Slack  Levels
@@ -884,8 +897,10 @@ worst macro input is ``raddr_in[1]`` of a ``g_bank[1]`` macro, fed from
 The other units did not finish. The state of each, as read by
 ``scripts/pnr_report.py`` when this section was written, is listed below.
 The cell counts of the layout size set are given in section 8.3. Every unit
-was started on revision 98b52f0 or on a later revision with the same flow
-settings and RTL.
+of the table was started on revision 98b52f0 or on a later revision with the
+same flow settings and RTL. The third attempt of section 8.4 ran on revision
+b5d2984, whose RTL of ``wry_pfq`` and of the package and whose flow scripts
+differ from those of 98b52f0.
 
 ===============  ======  ==========================================
 Unit             Size    State
@@ -1111,8 +1126,8 @@ detailed router, so a layout of such a unit is estimated at three to four hours.
 one detailed router of this size fits within the 20 GB at a time. A pass
 count like that of ``wry_keyflt`` (five passes) puts ``wry_mdc`` and
 ``wry_rowupd``, the two units above 40,000 cells, at four hours or more
-each, so every layout of the large units must start at the beginning of a
-session and run alone.
+each, so every layout of the large units must run alone, with about four
+hours free.
 
 9. Gate-level checks
 ====================
@@ -1162,9 +1177,9 @@ Netlist            Cells  Control outputs  Unknown  Result
 ===============  =======  ===============  =======  =======
 
 The joined top netlists of revision 0f57725 (section 6.6), of the whole-top
-run of c4076d2 (549,388 cells) and of the final RTL (section 6.7, 549,845
-cells) were checked the same way, and each left reset with all 22 control
-outputs known.
+run of c4076d2 (549,388 cells) and of the join of d65950c (section 6.7,
+549,845 cells) were checked the same way, and each left reset with all 22
+control outputs known.
 
 9.2 Test against the model
 --------------------------
@@ -1261,14 +1276,14 @@ file is written only after the top timing, which had not finished. Its build
 time is that of run 4 plus the library of ``wry_combine`` (376 s to
 verilate and 532 s to compile) and the harness (99 s).
 
-The joined top netlist of the final RTL (section 6.7, 549,856 instances)
-was run the same way with the harness, model and RTL of revision d65950c
-(``make gate-test GATE_REVISION=d65950c``), whose RTL is that of the final
-revision. ``smoke_listwalk`` passed, with 152,238 cycles in 853 s. The unit
-library of ``wry_combine``, the largest, took 155 s to verilate and 219 s to
-compile. The joined netlist of an earlier join with the same RTL for every
-unit but ``wry_pfq``, ``wry_mdmem`` and ``wry_csr`` (549,399 instances,
-revision 03f347d) had passed the same test in 1,031 s.
+The joined top netlist of revision d65950c (section 6.7, 549,856 instances)
+was run the same way with the harness, model and RTL of that revision
+(``make gate-test GATE_REVISION=d65950c``). ``smoke_listwalk`` passed, with
+152,238 cycles in 853 s. The unit library of ``wry_combine``, the largest,
+took 155 s to verilate and 219 s to compile. The joined netlist of an
+earlier join with the same RTL for every unit but ``wry_pfq``, ``wry_mdmem``
+and ``wry_csr`` (549,399 instances, revision 03f347d) had passed the same
+test in 1,031 s.
 
 As a check of the flow, run 1 was built again with the ``AO21x1`` model
 changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at
@@ -1287,10 +1302,12 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
-* A top run of one revision whose RTL is the final one. The joined top of
-  section 6.7 takes eight units from the whole-top run of c4076d2 and three
-  from a run of d65950c, with the RTL of every unit that of the final
-  revision.
+* A top run, a gate-level reset check and a gate-level test of the present
+  RTL. The joined top of section 6.7 is of revision d65950c, with eight
+  units taken from the whole-top run of c4076d2, whose RTL of those units is
+  the same. ``wry_combine``, ``wry_pctab``, ``wry_csr``, the package and
+  the top changed after d65950c, and only ``wry_combine`` was synthesized
+  again (section 6.8).
 
 The crossings of section 6.2 marked as not timed, and the 1.7 ps failure of
 section 6.1, belong to the top run of revision 4730ad9. Every path between

@@ -650,26 +650,52 @@ model checks.
 ----------
 
 Every test runs against the model built with the same features left out,
-because the model takes the build from the harness. Every test applies to
-every build except two that need a feature: ``decay_every_cycle`` does not
-run on ``no_decay`` and ``part_move_mdpf`` does not run on ``no_mdpf``. Seven
-tests run on the full build only, because six copies of them do not fit the
-time of ``make test``: ``cold_start``, ``listwalk_k4_l4`` and the five perf
-tests. They can be run on any other build with ``make top-suite``, and their
-targets are stated for the block as shipped. A test that sets a ``CTRL`` bit
-of a feature that is left out (``no_probe_ctrl`` on ``no_probe`` and
-``no_mdpf``) runs with the feature absent, which the model follows.
+because the model takes the build from the harness. The builds of a test are
+named in its line of the test list, and most tests run on all six.
+``decay_every_cycle`` does not run on ``no_decay`` and ``part_move_mdpf``
+does not run on ``no_mdpf``, because each needs the feature that the build
+leaves out. Sixteen tests run on the full build only. They are
+``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
+``perf_latency``, ``perf_listwalk``, ``perf_throttle`` and
+``throttle_mid_epoch``, the probes ``input_buffer_loss``,
+``one_row_partition``, ``secure_four_parts``, ``warm_every_cycle`` and
+``prune_thin_limits`` of section 10.19, and the control probes
+``probe_walk_fast_axi``, ``probe_inval_fast_axi``,
+``probe_sampled_one_credit`` and ``probe_bus_error_slow_axi`` of section
+10.20. Five more run on some builds only, as listed below.
+
+=========================  ==============================================
+Test                       Builds
+=========================  ==============================================
+``batch_one_rate``         ``full``, ``no_mdpf``, ``no_thin``, ``no_vote``
+``batch_one_rate_l4``      ``full``, ``no_mdpf``, ``no_thin``, ``no_vote``
+``probe_mode_flip_epoch``  ``full``, ``no_mdpf``, ``no_thin``, ``no_vote``
+``degree_at_epoch_end``    ``full``, ``no_mdpf``
+``method_rewrite_s113``    ``no_probe``
+=========================  ==============================================
+
+A test can be run on a build that its line does not name by running the
+harness of that build with the arguments of the line (section 1.2). The
+targets of the perf tests are stated for the block as shipped. A test that
+sets a ``CTRL`` bit of a feature that is left out (``no_probe_ctrl`` on
+``no_probe`` and ``no_mdpf``) runs with the feature absent, which the model
+follows.
 
 ``make test``, which CI runs, runs every test of the list on the full build
-except ``cold_start`` and ``listwalk_k4_l4`` (``TB_RELEASE_ONLY``). On two processors that test
-would add about 500 s of CPU to the full-build runs, which are the longest
-chain of the target. A reduced build runs the smoke suite, the tests of its own feature and one in
-three of the main tests that run on every build. The third is taken by
-position in the list, from an offset that follows the place of the build in
-the order ``no_mdpf``, ``no_thin``, ``no_decay``, ``no_probe``, ``no_vote``,
-so every main test runs on the full build and on at least one reduced build.
-A new test in the list joins this selection without any change to the
-makefiles. The feature tests of each build are listed below.
+except ``cold_start`` and ``listwalk_k4_l4`` (``TB_RELEASE_ONLY``). On two
+processors ``cold_start`` alone would add about 500 s of CPU to the
+full-build runs, which are the longest chain of the target. A reduced build
+runs the smoke suite, the tests of its own feature and one in three of the
+main tests that run on every build. The third is taken by position in the
+list, from an offset that follows the place of the build in the order
+``no_mdpf``, ``no_thin``, ``no_decay``, ``no_probe``, ``no_vote``, so every
+main test that runs on all six builds also runs on at least one reduced
+build. A test whose line names only some builds takes the position of the
+test before it, so ``make test`` also runs ``batch_one_rate``,
+``batch_one_rate_l4`` and ``degree_at_epoch_end`` on ``no_mdpf`` and
+``part_move_mdpf`` on ``no_thin`` and ``no_vote``. A new test in the list
+joins this selection without any change to the makefiles. The feature tests
+of each build are listed below.
 
 ============  =================================================================
 Build         Feature tests
@@ -681,7 +707,7 @@ Build         Feature tests
 ``no_decay``  registers, row_aging, decay_every_cycle, sampled_short_epoch,
               method_rewrite, rows_same_set
 ``no_probe``  registers, no_probe_ctrl, slow_ports, pf_port_stalled,
-              alias_burst_k4
+              alias_burst_k4, method_rewrite_s113
 ``no_vote``   registers, aliased, alias_burst_k4, listwalk_ctx, shared_key,
               hash_chain, batch_one_tree
 ============  =================================================================
@@ -953,10 +979,12 @@ not repeated after the runs of section 10.
 10.1 What was run
 -----------------
 
-The results below come from one run of ``.ci/run`` on a clean clone of
-revision 9efb02f on 8 cores. ``make test`` ended with ``232 passed, 0 failed,
-13 expected failures``, which counts the 12 unit targets and 233 top-level
-runs on the six builds. ``drops_rows_off_chip`` passed on every build while it
+Sections 10.1 to 10.4 give the figures of revision 9efb02f, before the
+shedding revision of section 10.6, and are kept for comparison with the later
+runs. They come from one run of ``.ci/run`` on a clean clone of that revision
+on 8 cores. ``make test`` ended with ``232 passed, 0 failed, 13 expected
+failures``, which counts the 12 unit targets and 233 top-level runs on the
+six builds. ``drops_rows_off_chip`` passed on every build while it
 was still listed as a known failure, and it was taken off the list after this
 run. ``make coverage`` passed on the data of the same runs.
 
@@ -1026,9 +1054,9 @@ queued requests is reached whenever more than four PC entries hold a young
 new key, even with the request queue empty, so withholding is the likely
 cause, but its share was not isolated. In the ``perf_listwalk`` window almost
 every predict misses in the metadata cache, and an MSHR is held 247 cycles on
-average, 92% of it in the DRAM read (``doc/design/mdc.rst``), so the walk is
-bound by metadata reads. ``slow_ports`` (2 credits, staleness 8) prefetches
-nothing useful.
+average, 92% of it in the DRAM read (*Metadata Cache (wry_mdc) Design
+Notes*), so the walk is bound by metadata reads. ``slow_ports`` (2 credits,
+staleness 8) prefetches nothing useful.
 
 10.4 Tests per build
 --------------------
@@ -1061,11 +1089,20 @@ discard. ``perf_throttle`` misses the saving of 10.2.
 ``.ci/run`` must finish within 30 minutes on 8 cores and within 100 minutes
 on 2 cores, and CI stops it at 120 minutes. It runs ``make lint`` and
 ``make elab`` first. ``make test``, ``make formal`` and ``make mutants`` then
-run at the same time, the last two at a lower priority and with a quarter of
-the processors each, and ``make coverage`` follows ``make test``. The full
-harness and ``perf_listwalk`` are the longest chain, and the other work fills
-the processors around it. Every step prints its wall time and the CPU time
-of all its processes.
+run at the same time, and ``make coverage`` follows ``make test``.
+``make formal`` and ``make mutants`` run at nice 5, with a quarter and half
+of the processors (``FORMAL_JOBS`` and ``MUTANT_JOBS``, one each on 2 cores).
+The mutants get the larger share because their longest rows would otherwise
+end after everything else. In ``make test`` the reduced builds and the unit
+targets run at nice 10 and share the ``-j`` limit of make through its
+jobserver. The runner of the full build keeps half the processors as run
+slots of its own beside that limit (``--reserved`` of
+``dv/tb/run_tests.py``, set in ``dv/tb/tb.mk``), because with jobserver
+tokens alone the other runners and the unit targets took nearly every free
+token and the full-build runs went one at a time. The full harness and
+``perf_listwalk`` are the longest chain, and the other work fills the
+processors around it. Every step prints its wall time and the CPU time of all
+its processes.
 
 Every time below was taken on the shared 8-core machine, which held a load
 average of 20 to 30 from other builds throughout, so the CPU times are the
@@ -2097,8 +2134,8 @@ now states the three cycles, and the model keeps the recent degree changes
 with their cycles. On a full harness of the joined revision the short run
 above and the longer run of seed 908 at ``--batch 2`` passed, as did seeds
 1 to 24 of the short trace, and ``degree_at_epoch_end`` is no longer a
-known failure. Case 1 is listed in the README known issues and in the
-review record (case 103).
+known failure. Case 1 is case 103 of the *Design Review Record* (section
+13).
 
 10.19.4 Test lines
 ~~~~~~~~~~~~~~~~~~
@@ -2599,8 +2636,8 @@ rows done and each as the table expects, so that ``make test-all`` could use
 the cores, and its ``make coverage`` did not run. Neither figure is a run on
 all 8 cores of an otherwise idle machine. The two-core run had passed
 ``make lint`` (79 s), ``make elab`` (141 s) and ``make formal`` (2,287 s)
-and was still running the unit targets of ``make test`` and row 22 of 31 of
-``make mutants`` after 92 minutes, when the session had to end, so this
+and was still running the unit targets of ``make test`` and row 22 of the 30
+of ``make mutants`` after 92 minutes, when the run was stopped, so this
 revision has no two-core figure. ``make test-all`` then passed on
 the code of b01d27b (12 unit targets and 329 top-level runs on six builds,
 6,464 s of CPU in the top-level runs), and ``make coverage`` on its

@@ -9,7 +9,7 @@ TB_KNOWN     := dv/tests/known_failures.txt
 TB_JOBS      ?= $(shell nproc 2>/dev/null || echo 2)
 TB_PLUSARGS  := +verilator+rand+reset+2
 
-# The default folder keeps obj_dir/wry_tb where the README shows it
+# Default harness folder
 TB_BIN_DIR   := $(if $(filter build,$(OUT)),obj_dir,$(OUT)/obj_dir)
 
 TB_SRCS      := $(wildcard $(TB_DIR)/*.cpp)
