@@ -932,9 +932,14 @@ the rule of ``wry_pctab``: three stamps, and a shed only when every stamp is
 in use, which needs outstanding predicts of two periods before the last one.
 Case 98 is closed by the generation compare of the merge (case 48). The
 generation has 4 bits, so a predict outstanding across 16 reallocations of
-its way could still meet it, and the README lists this. Cases 92, 93 and 95
-are kept as known weaknesses in the README, because 92 needs a design change
-and 93 and 95 need new record fields. No test was added for this section.
+its way could still meet it. The *Wryneck-PF Prediction Path Design Notes*
+(section 4) state the same limit for a trigger that waits at the combiner.
+Cases 92, 93 and 95 were left open as known weaknesses, because 92 needed a
+design change and 93 and 95 needed new record fields. Cases 92 and 93 were
+closed later by the slot rule of datasheet section 4.7 and the exact merge
+outcome of section 7 (cases 111 and 112, section 15.1). Case 95 is still
+open, as *Wryneck-PF Top-Level Verification*, section 11.4, states. No test
+was added for this section.
 
 13. Findings of the second RTL review and the seed probes
 =========================================================
@@ -987,8 +992,8 @@ No.  Failing case                                 Severity  Fix                 
 104  An assertion of the PC table checks that a   review    Removed.                                     none needed
      predict is never made in sampled mode,
      which its own condition already excludes.
-105  Some units declare their own enums and       review    Not changed. The types are local to one      none, listed in the README
-     structs (queue entry states, read kinds,               unit and cross no port.
+105  Some units declare their own enums and       review    Not changed. The types are local to one      none, listed in the known-issues list of
+     structs (queue entry states, read kinds,               unit and cross no port.                      the release notes
      walker states and stage records) instead
      of taking them from the package.
 ==== ============================================ ========= ============================================ ==========================================

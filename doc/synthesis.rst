@@ -374,8 +374,12 @@ time fit in the memory left by the other builds. More would not
 shorten the run, whose length is set by the mapping of ``wry_combine`` and
 ``wry_rank`` (8,319 s and 7,465 s on a machine at a load average of 30 to
 43). The RTL of ``wry_pctab``, ``wry_keyflt``, ``wry_mdc``, ``wry_pfq``,
-``wry_thr`` and ``wry_combine`` changed after this revision. Only the PC
-table and filter were synthesized again (section 6.5).
+``wry_thr`` and ``wry_combine`` changed after this revision. Every unit was
+synthesized again in the top runs of revisions 0f57725 and c4076d2 (sections
+6.6 and 6.7). ``wry_pfq``, ``wry_mdmem``, ``wry_csr`` and the top were run
+once more on d65950c (section 6.7), and ``wry_combine`` alone on 347c61c
+(section 6.8). The wrapper run of the PC table and filter in section 6.5 is
+of the earlier revision 4887356.
 
 The units of the run are listed below. Area includes the macros.
 

@@ -483,157 +483,198 @@ The test list holds one test per line, with its suite, the builds it runs on,
 a time limit in seconds and its arguments. Every test uses a fixed seed and
 runs in lockstep. The tests are listed below.
 
-=====================  =======  ==================================================
-Test                   Suite    Purpose
-=====================  =======  ==================================================
-smoke_listwalk         smoke    list walk of 4 PCs
-smoke_interleave       smoke    8 PCs in round robin, bursts of 32
-listwalk_ctx           main     list walk, context-then-confidence ordering
-tree_search            main     binary search tree
-hash_chain             main     hash chains on two PCs
-aliased                main     aliased stream at H 8
-random_lines           main     uncorrelated lines, every key new
-params_k4_l4           main     k 4, l 4, H 6, S 2
-no_probe_ctrl          main     probe and metadata prefetch off in ``CTRL``
-slow_ports             main     2 credits, staleness 8, slow probe answers and
-                                ready
-fixed_rate_stress      main     list walk of 8 PCs at one event per cycle
-self_successor         main     a key that is its own successor, S 1
-replay_slow_fill       main     repeated training of rows whose fill is
-                                outstanding, 400-cycle memory
-slot_one_row           main     one PC loops 256 lines whose rows share one
-                                metadata cache set, at one event per cycle
-                                with 260-cycle fills, so a late row meets the
-                                next key of its line (10.21)
-shared_key             main     two PCs sharing a key, training and predict of
-                                one row on consecutive cycles
-pc_set_thrash          main     five PCs on one PC-table set with slow fills
-rows_same_set          main     12 keys whose rows share one metadata cache set,
-                                so rows are written back and read again at once
-reset_mid_traffic      main     reset in traffic, an event waiting from the
-                                release, an APB read whose setup phase falls on
-                                the third edge and a write completing at the
-                                third edge (refused), credits and probe answers
-                                in reset ignored
-reset_axi_writes       main     reset with an AXI write missing beats, the row
-                                left unchanged in DRAM
-bus_error_read         main     SLVERR on a read: partition disabled, interrupt,
-                                invalidate, write fence, re-enable
-bus_error_write        main     SLVERR on a write, as above
-flush_invalidate       main     flush then invalidate of a partition with its
-                                traffic in flight, every DRAM row of the
-                                partition compared with the model after each
-clear_in_flight        main     8 PCs on two partitions at one event per cycle
-                                throughout (S 8, 40 to 60-cycle memory),
-                                while the filter is cleared by a
-                                flush and an invalidate of partition 1, by
-                                enabling it again after a disable and by
-                                enabling the partition of a bus error again.
-                                Accesses must be in flight at each clear and
-                                every PC must decide an access within 64
-                                cycles of it
-invalidate_order       main     partition 1 fills evict dirty rows of partition
-                                0 while it is invalidated, with the write fence
-                                of 6.2 and ``WB_DISCARD`` above zero
-filter_rotation        main     ``FILTER.ROTATE`` 512, so the filter rotates
-                                eight times a pass, rows compared after a flush
-mshr_new_keys          main     every MSHR busy (400-cycle memory, S 1) while
-                                new keys age, with a sampled-mode entry, every
-                                new key's row checked (4.5)
-shed_slow_memory       main     list walks with rows off chip at one event per
-                                cycle and 300 to 400-cycle memory, no drop
-                                allowed and at least one request shed, every
-                                trained new key's row checked
-drops_rows_off_chip    main     list walks at one event per two cycles with
-                                rows off chip, no drop allowed
-cold_start             main     65,536-node walk of 32 PCs from reset, full
-                                mode and prefetches from the third pass on
-registers              main     reset values, ``pslverr`` on unmapped addresses
-                                and read-only registers, legal ranges, base and
-                                size refused while enabled
-decay_every_cycle      main     a 64-line loop in bursts of 8 events with
-                                ``EPOCH_LEN`` 1, so an event follows every
-                                epoch end in the next cycle, and
-                                ``DECAY.SHIFT`` 7, so about half of the
-                                trainings meet a row aged by decay; a used
-                                prefetch and a row decayed and trained again
-                                are required
-batch_one_listwalk     main     k 1 on a list walk, so the allocating access
-                                triggers its batch
-batch_one_tree         main     k 1 on the tree generator
-sampled_short_epoch    main     ``EPOCH_LEN`` 1, with predicts issued before a
-                                sampled-mode entry returning after its exit
-method_rewrite         main     ``METHOD`` rewritten with a new ``HIST`` (6, 2,
-                                8, then 3) and ``CTRL.ORDER_CTX`` flipped,
-                                each after the degree was lowered: the degree
-                                reloaded, batches compared after each write, a
-                                raised ``HIST`` deepening the model's rows, and
-                                every row compared after a flush
-part_move_unclean      main     a disabled partition with rows cached refuses
-                                base and size changes and an enable during its
-                                invalidate, and accepts them once clean
-bus_error_rate         main     random error responses (1 %), every error
-                                invalidate passed to the model
-invalidate_errors      main     invalidate of partition 0 at one event per
-                                cycle with error responses from the command on
-                                (the second read after it, and 0.5 % at
-                                random) until every partition is idle. Rows of
-                                partition 0 are newer than DRAM at the
-                                command, ``WB_DISCARD`` is above zero and an
-                                error comes during the walk
-alias_burst_k4         main     aliased stream at k 4, l 4 in bursts, a line in
-                                both the trigger and merge batch of one access
-relearn_after_fence    main     a flush from pass 3 and an invalidate of an
-                                14-pass walk with 300 to 400-cycle memory, each
-                                written with at least four trainings
-                                outstanding. The second pass after the pass of
-                                each completion must reach half the coverage
-                                of the last pass before the write
-self_successor_slow    main     self-successor walk at H 4 and S 4 with
-                                400-cycle fills
-part_move_mdpf         main     partition 0 disabled just after a metadata
-                                prefetch read DRAM (150 to 250-cycle memory),
-                                with the issue queue full of its lines, then
-                                invalidated, moved 64 MB up and enabled.
-                                ``MDPF_SENT``, ``MDPF_HIT`` and ``MDPF_MISS``
-                                must not rise from 8 cycles after the disable
-                                until the partition is clean, lines must be
-                                issued in that time, and the walk goes on in
-                                lockstep under the new base (10.10)
-sampled_fill           main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so
-                                fills issued in full mode return in full mode
-                                after several sampled-mode entries; at least
-                                one must span four or more entries
-fence_fill             main     96 flushes, each placed 0 to 23 cycles after a
-                                400-cycle fill of a row falls due, with two or
-                                more trainings of that row processed while the
-                                fill was outstanding, and the DRAM rows compared
-                                with the model after each (10.12)
-listwalk_k4_l4         main     the walk of ``perf_listwalk`` at k 4 and l 4,
-                                for the trade of batch size against lateness,
-                                under ``make test-all`` only (10.11)
-batch_one_rate         main     learned rows at k 1 and one event per cycle
-                                (10.19, 10.21)
-batch_one_rate_l4      main     as ``batch_one_rate`` at degree 4, with 10,240
-                                events at one per cycle after two passes at
-                                dependent pace (10.21)
-degree_at_epoch_end    main     batches ranked around a halving of the degree
-                                at the end of an epoch (10.19)
-input_buffer_loss      main     batches of 16 lines and lines lost at a full
-                                input buffer (10.19)
-one_row_partition      main     ``PART_CFG.SIZE`` 0, every key of the partition
-                                in one row, rows compared after a flush (10.19)
-secure_four_parts      main     secure events trained in four partitions (10.19)
-warm_every_cycle       main     learned rows at one event per cycle, k 2, l 4,
-                                S 1 and H 8 (10.19)
-prune_thin_limits      main     ``THIN_FRAC`` 7 and ``PRUNE_LIMIT`` 1 (10.19)
-perf_throughput        main     target 1 (section 8)
-perf_latency           main     target 2
-perf_listwalk          main     targets 3 and 4, full mode from pass 9 on
-perf_throttle          main     target 5
-throttle_mid_epoch     main     target 5 with the uncorrelated phase started
-                                8,192 events into an epoch
-=====================  =======  ==================================================
+=========================  =======  ==================================================
+Test                       Suite    Purpose
+=========================  =======  ==================================================
+smoke_listwalk             smoke    list walk of 4 PCs
+smoke_interleave           smoke    8 PCs in round robin, bursts of 32
+listwalk_ctx               main     list walk, context-then-confidence ordering
+tree_search                main     binary search tree
+hash_chain                 main     hash chains on two PCs
+aliased                    main     aliased stream at H 8
+random_lines               main     uncorrelated lines, every key new
+params_k4_l4               main     k 4, l 4, H 6, S 2
+no_probe_ctrl              main     probe and metadata prefetch off in ``CTRL``
+slow_ports                 main     2 credits, staleness 8, slow probe answers and
+                                    ready
+fixed_rate_stress          main     list walk of 8 PCs at one event per cycle
+self_successor             main     a key that is its own successor, S 1
+replay_slow_fill           main     repeated training of rows whose fill is
+                                    outstanding, 400-cycle memory
+slot_one_row               main     one PC loops 256 lines whose rows share one
+                                    metadata cache set, at one event per cycle with
+                                    260-cycle fills, so a late row meets the next key
+                                    of its line (10.21)
+shared_key                 main     two PCs sharing a key, training and predict of one
+                                    row on consecutive cycles
+pc_set_thrash              main     five PCs on one PC-table set with slow fills
+rows_same_set              main     12 keys whose rows share one metadata cache set,
+                                    so rows are written back and read again at once
+reset_mid_traffic          main     reset in traffic, an event waiting from the
+                                    release, an APB read whose setup phase falls on
+                                    the third edge and a write completing at the third
+                                    edge (refused), credits and probe answers in reset
+                                    ignored
+reset_axi_writes           main     reset with an AXI write missing beats, the row
+                                    left unchanged in DRAM
+bus_error_read             main     SLVERR on a read: partition disabled, interrupt,
+                                    invalidate, write fence, re-enable
+bus_error_write            main     SLVERR on a write, as above
+flush_invalidate           main     flush then invalidate of a partition with its
+                                    traffic in flight, every DRAM row of the partition
+                                    compared with the model after each
+clear_in_flight            main     8 PCs on two partitions at one event per cycle
+                                    throughout (S 8, 40 to 60-cycle memory), while the
+                                    filter is cleared by a flush and an invalidate of
+                                    partition 1, by enabling it again after a disable
+                                    and by enabling the partition of a bus error
+                                    again. Accesses must be in flight at each clear
+                                    and every PC must decide an access within 64
+                                    cycles of it
+invalidate_order           main     partition 1 fills evict dirty rows of partition 0
+                                    while it is invalidated, with the write fence of
+                                    6.2 and ``WB_DISCARD`` above zero
+filter_rotation            main     ``FILTER.ROTATE`` 512, so the filter rotates eight
+                                    times a pass, rows compared after a flush
+row_aging                  main     list walk with a decay epoch every 256 events
+                                    (``EPOCH_LEN`` 256, ``DECAY.SHIFT`` 0) and
+                                    throttling off, so a row is aged by about 32 decay
+                                    epochs between passes and the elapsed count wraps
+                                    (datasheet 4.5)
+mshr_new_keys              main     every MSHR busy (400-cycle memory, S 1) while new
+                                    keys age, with a sampled-mode entry, every new
+                                    key's row checked (4.5)
+shed_slow_memory           main     list walks with rows off chip at one event per
+                                    cycle and 300 to 400-cycle memory, no drop allowed
+                                    and at least one request shed, every trained new
+                                    key's row checked
+drops_rows_off_chip        main     list walks at one event per two cycles with rows
+                                    off chip, no drop allowed
+burst_s1_loop              main     loop of 256 lines on one PC at H 4 and S 1,
+                                    learned and then run in bursts of 32. In every
+                                    judged burst the first training is shed at the
+                                    sixth access and none is queued after it, and at
+                                    least 16 bursts must be judged (10.17)
+burst_many_pcs             main     as ``burst_s1_loop`` with 32 PCs of the
+                                    ``stagger`` generator at S 4. A burst whose lookup
+                                    was held by a row-update write may shed from an
+                                    earlier access, and at least one such burst is
+                                    required (10.17)
+cold_start                 main     65,536-node walk of 32 PCs from reset, full mode
+                                    and prefetches from the third pass on
+registers                  main     reset values, ``pslverr`` on unmapped addresses
+                                    and read-only registers, legal ranges, base and
+                                    size refused while enabled
+decay_every_cycle          main     a 64-line loop in bursts of 8 events with
+                                    ``EPOCH_LEN`` 1, so an event follows every epoch
+                                    end in the next cycle, and ``DECAY.SHIFT`` 7, so
+                                    about half of the trainings meet a row aged by
+                                    decay; a used prefetch and a row decayed and
+                                    trained again are required
+batch_one_listwalk         main     k 1 on a list walk, so the allocating access
+                                    triggers its batch
+batch_one_tree             main     k 1 on the tree generator
+sampled_short_epoch        main     ``EPOCH_LEN`` 1, with predicts issued before a
+                                    sampled-mode entry returning after its exit
+method_rewrite             main     ``METHOD`` rewritten with a new ``HIST`` (6, 2, 8,
+                                    then 3) and ``CTRL.ORDER_CTX`` flipped, each after
+                                    the degree was lowered: the degree reloaded,
+                                    batches compared after each write, a raised
+                                    ``HIST`` deepening the model's rows, and every row
+                                    compared after a flush
+method_rewrite_s113        main     ``method_rewrite`` at seed 113, where a ``METHOD``
+                                    write raises H from 2 to 8 at the edge that
+                                    accepts a new key (10.20)
+part_move_unclean          main     a disabled partition with rows cached refuses base
+                                    and size changes and an enable during its
+                                    invalidate, and accepts them once clean
+bus_error_rate             main     random error responses (1 %), every error
+                                    invalidate passed to the model
+invalidate_errors          main     invalidate of partition 0 at one event per cycle
+                                    with error responses from the command on (the
+                                    second read after it, and 0.5 % at random) until
+                                    every partition is idle. Rows of partition 0 are
+                                    newer than DRAM at the command, ``WB_DISCARD`` is
+                                    above zero and an error comes during the walk
+alias_burst_k4             main     aliased stream at k 4, l 4 in bursts, a line in
+                                    both the trigger and merge batch of one access
+pf_port_stalled            main     ``pf_ready_i`` never high and a staleness limit of
+                                    255 (k 4, l 4, H 8, S 1, throttling off) while
+                                    partition 0 is flushed and then invalidated, every
+                                    DRAM row of the partition compared with the model
+                                    after each
+relearn_after_fence        main     a flush from pass 3 and an invalidate of an
+                                    14-pass walk with 300 to 400-cycle memory, each
+                                    written with at least four trainings outstanding.
+                                    The second pass after the pass of each completion
+                                    must reach half the coverage of the last pass
+                                    before the write
+self_successor_slow        main     self-successor walk at H 4 and S 4 with 400-cycle
+                                    fills
+part_move_mdpf             main     partition 0 disabled just after a metadata
+                                    prefetch read DRAM (150 to 250-cycle memory), with
+                                    the issue queue full of its lines, then
+                                    invalidated, moved 64 MB up and enabled.
+                                    ``MDPF_SENT``, ``MDPF_HIT`` and ``MDPF_MISS`` must
+                                    not rise from 8 cycles after the disable until the
+                                    partition is clean, lines must be issued in that
+                                    time, and the walk goes on in lockstep under the
+                                    new base (10.10)
+sampled_fill               main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so fills
+                                    issued in full mode return in full mode after
+                                    several sampled-mode entries; at least one must
+                                    span four or more entries
+fence_fill                 main     96 flushes, each placed 0 to 23 cycles after a
+                                    400-cycle fill of a row falls due, with two or
+                                    more trainings of that row processed while the
+                                    fill was outstanding, and the DRAM rows compared
+                                    with the model after each (10.12)
+listwalk_k4_l4             main     the walk of ``perf_listwalk`` at k 4 and l 4, for
+                                    the trade of batch size against lateness, under
+                                    ``make test-all`` only (10.11)
+batch_one_rate             main     learned rows at k 1 and one event per cycle
+                                    (10.19, 10.21)
+batch_one_rate_l4          main     as ``batch_one_rate`` at degree 4, with 10,240
+                                    events at one per cycle after two passes at
+                                    dependent pace (10.21)
+degree_at_epoch_end        main     batches ranked around a halving of the degree at
+                                    the end of an epoch (10.19)
+input_buffer_loss          main     batches of 16 lines and lines lost at a full input
+                                    buffer (10.19)
+one_row_partition          main     ``PART_CFG.SIZE`` 0, every key of the partition in
+                                    one row, rows compared after a flush (10.19)
+secure_four_parts          main     secure events trained in four partitions (10.19)
+warm_every_cycle           main     learned rows at one event per cycle, k 2, l 4, S 1
+                                    and H 8 (10.19)
+prune_thin_limits          main     ``THIN_FRAC`` 7 and ``PRUNE_LIMIT`` 1 (10.19)
+probe_method_same_edge     main     ``method_rewrite`` at one event per cycle, with an
+                                    access accepted at the edge of a ``METHOD`` write
+                                    that raises H from 2 to 8 (10.20, case 2)
+probe_method_merge_h       main     ``method_rewrite`` at one event per cycle, with a
+                                    predict accepted before a ``METHOD`` write that
+                                    lowers H from 6 to 2 and merged after it (10.20,
+                                    case 1)
+probe_mode_flip_epoch      main     ``sampled_short_epoch`` at seed 112, which enters
+                                    and leaves sampled mode at two consecutive epoch
+                                    ends (10.20, case 3)
+probe_mode_epoch_rate      main     ``sampled_short_epoch`` at one event per cycle,
+                                    where the mode changes are judged by their latency
+                                    from the epoch end (10.20, case 4)
+probe_walk_fast_axi        main     ``flush_invalidate`` with 2 to 12-cycle memory and
+                                    AXI ready and valid always high (10.20)
+probe_inval_fast_axi       main     ``invalidate_order`` with the same memory (10.20)
+probe_sampled_one_credit   main     ``sampled_short_epoch`` with one credit and
+                                    ``pf_ready_i`` high in 30 % of cycles (10.20)
+probe_bus_error_slow_axi   main     ``bus_error_read`` with ``ARREADY``, ``AWREADY``
+                                    and ``WREADY`` high in 10 % of cycles and R and B
+                                    valid in 15 % (10.20)
+perf_throughput            main     target 1 (section 8)
+perf_latency               main     target 2
+perf_listwalk              main     targets 3 and 4, full mode from pass 9 on
+perf_throttle              main     target 5
+throttle_mid_epoch         main     target 5 with the uncorrelated phase started 8,192
+                                    events into an epoch
+=========================  =======  ==================================================
 
 ``sampled_fill`` runs the ``blend`` generator, in which every access of a
 list walk on one PC is followed by an access of a second PC to one of 64 hot
@@ -1158,9 +1199,10 @@ CPU. After 40 minutes the run had used 2,138 s of CPU: 1,117 s in
 ``make test``, which had built the full harness in 612 s and was running the
 full-build tests, 315 s in ``make formal``, which had passed the ``mshr`` and
 ``wb`` tasks, and 221 s in ``make mutants``, which had proved M10
-equivalent. It was then stopped, and a run of the final revision was
-started in its place. No run of ``.ci/run`` on 8 cores was made, because the
-machine was fully loaded by other builds.
+equivalent. It was then stopped so that a later revision could be run in
+its place, and the revision of that run was not recorded. Section 11.1
+gives later two-core runs. No run of ``.ci/run`` on 8 cores was made at that
+time, because the machine was fully loaded by other builds.
 
 The times of an unloaded machine are projected from the CPU times below,
 which are measured except where marked. ``make test`` needs about 1,830 s
@@ -2140,10 +2182,11 @@ known failure. Case 1 is case 103 of the *Design Review Record* (section
 10.19.4 Test lines
 ~~~~~~~~~~~~~~~~~~
 
-The probes below were added to the test list. The two failing ones are
-listed in ``dv/tests/known_failures.txt`` and run on the builds where they
-were seen to fail. The passing ones run on the full build only. Their times
-were taken with the command below on the shared machine under load, with
+The probes below were added to the test list at revision aed5267. The two
+that failed there were listed in ``dv/tests/known_failures.txt`` and run on
+the builds where they had been seen to fail, and the passing ones run on the
+full build only. The verdicts and times of the table are those of aed5267,
+taken with the command below on the shared machine under load, with
 ``--builds`` set to each build in turn.
 
 ::
@@ -2157,7 +2200,7 @@ Test                 Builds            Verdict  Time     Condition reached
 ===================  ================  =======  =======  ====================================
 batch_one_rate       full, no_mdpf,    XFAIL    0.1 to   case 1
                      no_thin, no_vote           0.4 s
-degree_at_epoch_end  full, no_mdpf     PASS     0.5 s    case 2, model fixed
+degree_at_epoch_end  full, no_mdpf     XFAIL    0.5 s    case 2
 input_buffer_loss    full              PASS     22.7 s   batches of 16 lines and lines lost at
                                                          a full input buffer, throttle off
 one_row_partition    full              PASS     11.7 s   ``PART_CFG.SIZE`` 0, so every key of
@@ -2175,8 +2218,16 @@ prune_thin_limits    full              PASS     4.2 s    ``THIN_FRAC`` 7 and ``P
 a full input buffer, two port cover points that ``dv/coverage/plan_points.txt``
 waives at the top level, and the model checked each loss against the rule of
 datasheet section 4.9. ``make coverage`` was not run with the new lines, so
-the waivers were left as they are. ``make test`` was not run. No probe ran
-on ``no_decay`` or ``no_probe``, whose harnesses were not built.
+the waivers were left as they are. ``make test`` was not run on aed5267, and
+no probe ran there on ``no_decay`` or ``no_probe``, whose harnesses were not
+built.
+
+Neither of the two is an expected failure now, and ``dv/tests/known_failures.txt``
+lists no test. ``degree_at_epoch_end`` has passed since the model change of
+case 2 (section 10.19.3). ``batch_one_rate`` was taken off the list at
+revision 04d4ba1, whose ``full``, ``no_mdpf``, ``no_thin`` and ``no_vote``
+harnesses it passed (section 10.21). ``make test-all`` passed every line of
+the list on the code of b01d27b (section 11.1).
 
 10.20 Control probes
 --------------------
