@@ -66,7 +66,8 @@ module wry_combine
   logic             [  TRIG_PTR_W-1:0] trig_rd_ptr_q;
   logic             [  TRIG_PTR_W-1:0] trig_wr_ptr_q;
   logic             [  TRIG_CNT_W-1:0] trig_count_q;
-  logic             [ TRIG_WAIT_W-1:0] trig_wait_q;
+  logic             [ TRIG_WAIT_W-1:0] trig_age_q    [TRIG_DEPTH];
+  logic             [  TRIG_DEPTH-1:0] trig_old_q;
   logic             [  ROW_WAIT_W-1:0] row_wait_q;
   logic                                pool_valid_q;
   logic                                pool_write_q;
@@ -78,7 +79,7 @@ module wry_combine
   logic                                wprev_valid_q;
   logic             [    PC_IDX_W-1:0] wprev_idx_q;
 
-  // Trigger owners
+  // Trigger streams live
   logic             [  TRIG_DEPTH-1:0] trig_live_q;
 
   // Cut pipeline
@@ -138,7 +139,7 @@ module wry_combine
   wry_batch_trig_t trig_head;
 
   assign trig_urgent  = trig_count_q >= TRIG_CNT_W'(TRIG_URGENT) ||
-                        trig_wait_q == TRIG_WAIT_W'(TRIG_WAIT_MAX);
+                        (trig_count_q != '0 && trig_old_q[trig_rd_ptr_q]);
   // A row on its turn is taken past urgent triggers, into the hold register
   // unless its own read is back, and the hold read then goes first. No merge
   // can start while the row waits, so by its turn the hold is empty and every
@@ -322,20 +323,33 @@ module wry_combine
       trig_rd_ptr_q <= '0;
       trig_wr_ptr_q <= '0;
       trig_count_q  <= '0;
-      trig_wait_q   <= '0;
     end else if (sampled_i) begin
       trig_rd_ptr_q <= '0;
       trig_wr_ptr_q <= '0;
       trig_count_q  <= '0;
-      trig_wait_q   <= '0;
     end else begin
       if (trig_push) trig_wr_ptr_q <= trig_wr_ptr_q + TRIG_PTR_W'(1);
       if (take_trig) trig_rd_ptr_q <= trig_rd_ptr_q + TRIG_PTR_W'(1);
       trig_count_q <= trig_count_q + TRIG_CNT_W'(trig_push) - TRIG_CNT_W'(take_trig);
-      if (take_trig || trig_count_q == '0) begin
-        trig_wait_q <= '0;
-      end else if (trig_wait_q != TRIG_WAIT_W'(TRIG_WAIT_MAX)) begin
-        trig_wait_q <= trig_wait_q + TRIG_WAIT_W'(1);
+    end
+  end
+
+  // Each entry counts its own wait from its push, so the head is urgent once
+  // the oldest trigger has waited TRIG_WAIT_MAX cycles, however long it stood
+  // behind others. The old flag is registered to keep pred_ready_o short.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < TRIG_DEPTH; q++) trig_age_q[q] <= '0;
+      trig_old_q <= '0;
+    end else begin
+      for (int q = 0; q < TRIG_DEPTH; q++) begin
+        if (trig_push && trig_wr_ptr_q == TRIG_PTR_W'(q)) begin
+          trig_age_q[q] <= '0;
+          trig_old_q[q] <= 1'b0;
+        end else if (trig_age_q[q] != TRIG_WAIT_W'(TRIG_WAIT_MAX)) begin
+          trig_age_q[q] <= trig_age_q[q] + TRIG_WAIT_W'(1);
+          trig_old_q[q] <= trig_age_q[q] == TRIG_WAIT_W'(TRIG_WAIT_MAX - 1);
+        end
       end
     end
   end
@@ -346,13 +360,17 @@ module wry_combine
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int q = 0; q < TRIG_DEPTH; q++) begin
-      if (wr_en && trig_mem_q[q].idx == wr_idx) trig_live_q[q] <= 1'b1;
-    end
-    if (trig_push) begin
-      trig_live_q[trig_wr_ptr_q] <= pc_state_i[trig_i.idx].stream_live ||
-                                    (wr_en && wr_idx == trig_i.idx);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_live_q <= '0;
+    end else begin
+      for (int q = 0; q < TRIG_DEPTH; q++) begin
+        if (wr_en && trig_mem_q[q].idx == wr_idx) trig_live_q[q] <= 1'b1;
+      end
+      if (trig_push) begin
+        trig_live_q[trig_wr_ptr_q] <= pc_state_i[trig_i.idx].stream_live ||
+                                      (wr_en && wr_idx == trig_i.idx);
+      end
     end
   end
 

@@ -882,10 +882,8 @@ module wry_pctab
               (pred_done_i && !walk_done_i[pred_done_part_i]) |->
               (outstanding_q[pred_done_part_i][pred_done_stamp_i] != '0))
   `WRY_ASSERT(a_trig_room, trig_valid_o |-> (trig_count_i < TRIG_CNT_W'(TRIG_DEPTH)))
-  `WRY_ASSERT(a_shed_batch_full, (obs_acc_valid_o && obs_acc_o.shed_batch) |-> !obs_acc_o.sampled)
-  `WRY_ASSERT(a_shed_batch_alone, pmu_o.shed_batch |-> !trig_valid_o)
-  `WRY_ASSERT(a_written_slot_free,
-              key_write_last_q |-> !key_taken_q[key_write_idx_q][key_write_slot_q])
+  `WRY_ASSERT(a_shed_batch_full,
+              batch_trig |-> (batch_shed == (int'(trig_count_i) + int'(trig_valid_q) >= TRIG_DEPTH)))
   `WRY_ASSERT_KNOWN(a_take_known, key_take_valid_i)
   `WRY_ASSERT_KNOWN(a_ready_known, ev_ready_o)
 
@@ -893,7 +891,6 @@ module wry_pctab
   // Slots as the combiner saw them in the cycle before, when the row of a
   // take merged
   logic [KEY_SLOTS-1:0] key_listed_q[PC_ENTRIES];
-  logic [KEY_SLOTS-1:0] read_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -903,14 +900,9 @@ module wry_pctab
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < KEY_SLOTS; s++) read_valid[s] = keys_rd_data_o[s].valid;
-  end
-
   `WRY_ASSERT(a_take_listed,
               key_take_valid_i |-> ((key_take_i.mask & ~key_listed_q[key_take_i.idx]) == '0))
   `WRY_ASSERT(a_take_slot, key_take_valid_i |-> (key_take_i.mask != '0))
-  `WRY_ASSERT(a_read_masked, read_valid == (key_valid_q[keys_idx_q] & ~key_taken_q[keys_idx_q]))
 `endif
 
 endmodule

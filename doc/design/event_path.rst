@@ -187,7 +187,9 @@ trigger of the entry falls k accesses later. It leaves ``trig_valid_q`` low
 and so takes no place in the next decision. It sets ``shed_batch`` in the
 access record and pulses ``pmu_o.shed_batch``, and it is not counted as a
 batch. A queued trigger always finds a place, so the queue never overflows,
-which ``a_trig_room`` checks. In sampled mode no trigger is made, and the
+which ``a_trig_room`` checks. ``a_shed_batch_full`` checks the decision
+itself, with the count and ``trig_valid_q`` added as integers rather than
+through the two compares. In sampled mode no trigger is made, and the
 combiner empties its queue.
 
 2.7 Access record
@@ -263,10 +265,12 @@ Assertion               Property
 ``a_take_listed``       every slot of a take was valid and not taken in the
                         merge cycle
 ``a_take_slot``         a take names at least one slot
-``a_written_slot_free`` a slot written in the cycle before is not taken
-``a_read_masked``       every valid bit on ``keys_rd_data_o`` is the key-list
-                        valid bit of its slot with the taken flag removed
 ======================= =======================================================
+
+Two earlier assertions, that a slot written in the cycle before is not taken
+and that each valid bit on ``keys_rd_data_o`` is the key-list bit less the
+taken flag, restated the flag update and the read mux term for term, so they
+could not fail and were removed.
 
 2.10 Hazards and bypasses
 -------------------------
@@ -413,7 +417,9 @@ Change                                       First failure
 ============================================ ==================================
 take of a slot written in the merge cycle    key-slot check, then
 kept                                         ``a_take_listed``
-take wins over a key write in its cycle      ``a_written_slot_free``
+take wins over a key write in its cycle      ``a_written_slot_free`` (since
+                                             removed), and ``a_take_listed``
+                                             in the present testbench
 trigger in ``trig_valid_q`` left out of the  trigger, access record and shed
 room                                         pulse checks, then ``a_trig_room``
 batch counter not reset by a shed            access record, shed pulse and

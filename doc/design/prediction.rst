@@ -156,8 +156,10 @@ before *A* − base can wrap.
 
 Triggers are queued in a 16-entry FIFO. Rows go first, so the merge batch of
 a key whose row is on chip is not held back by triggers. The queue becomes
-urgent at 12 entries or when its head has waited 32 cycles, counted from the
-last pop. An urgent queue takes the read port and holds ``pred_ready_o`` low
+urgent at 12 entries or when its oldest trigger has waited 32 cycles since
+its push. Every entry keeps its own saturating wait count and a registered
+flag that is set at 32, so ``pred_ready_o`` sees one flag through the read
+pointer's mux. An urgent queue takes the read port and holds ``pred_ready_o`` low
 except for a row on its turn, so triggers drain at one per cycle between
 rows. With a trigger in every cycle the rows' reads let the queue fill. Its count at the start of the cycle
 leaves from a flop (``trig_count_o``), and ``wry_pctab`` sheds a trigger

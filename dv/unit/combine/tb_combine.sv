@@ -120,6 +120,12 @@ module tb_combine;
 
   localparam int HIST_DEPTH = 8;
 
+  // Trigger urgency: queue count, and wait of the oldest trigger from its push
+  localparam int TRIG_URGENT_COUNT = 12;
+  localparam int TRIG_OLD_WAIT = 32;
+  // Cycles from the take of a trigger to its pool, when the harness retires it
+  localparam int TRIG_POOL_LAG = 4;
+
   entry_t ent[PC_ENTRIES];
   entry_t ent_prev[PC_ENTRIES];
   entry_t ent_ring[HIST_DEPTH][PC_ENTRIES];
@@ -594,6 +600,19 @@ module tb_combine;
         if (waited > row_wait_max) row_wait_max = waited;
         if (waited >= ROW_TURN) cov_row_turn++;
         if (trig_count >= 4 && trig_count < 12) cov_row_ahead++;
+        if (waited < ROW_TURN) begin
+          int oldest = -1;
+          foreach (trigs_open[q]) begin
+            if (oldest < 0 || trigs_open[q].push_cycle < oldest) oldest = trigs_open[q].push_cycle;
+          end
+          if (int'(trig_count) >= TRIG_URGENT_COUNT) begin
+            fail($sformatf("row of seq %0d taken before its turn with %0d triggers waiting",
+                           pred.seq, trig_count));
+          end else if (oldest >= 0 && cycle - oldest > TRIG_OLD_WAIT + 1 + TRIG_POOL_LAG) begin
+            fail($sformatf("row of seq %0d taken before its turn while a trigger waited %0d cycles",
+                           pred.seq, cycle - oldest));
+          end
+        end
         if (waited >= ROW_WAIT_MAX) begin
           fail($sformatf(
                "row of seq %0d taken %0d cycles after it was first offered", pred.seq, waited));
