@@ -48,6 +48,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 # Floorplan
+# wry_rank has no macros, and its cells carry many pins (AO222, AO32, MAJ). At
+# the common density its first router pass left about 1,080 violations per
+# 1,000 cells, most of them end-of-line keep-outs on M2 at cell pins, against
+# about 300 in the units that converged, so its cells are spread over the
+# whole core.
+ifeq ($(DESIGN_NAME),wry_rank)
+export PLACE_DENSITY = 0.48
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
 
