@@ -1573,6 +1573,10 @@ struct Model::Impl {
       return note(Verdict::fail(format("seq %u: batch entry index %u out of range", record.seq,
                                        record.idx)));
     }
+    if (record.count > kMaxPick) {
+      return note(Verdict::fail(format("seq %u: batch of entry %u reports %u lines, more than the %u that "
+                                       "k times l allows", record.seq, record.idx, record.count, kMaxPick)));
+    }
     auto& candidates = by_idx[record.idx];
     std::vector<uint64_t> lines;
     std::shared_ptr<Alloc> owner;

@@ -203,6 +203,7 @@ struct BatchRecord {
   uint8_t  part        = 0;
   bool     ns          = true;
   bool     after_merge = false;
+  unsigned count       = 0;            // line count as reported, up to 31
   std::vector<uint64_t> lines;         // first line of the batch first
   unsigned lost        = 0;            // obs_pfdrop_count_o in the batch's cycle
   uint64_t cycle       = 0;            // harness cycle the record appeared

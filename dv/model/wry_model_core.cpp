@@ -69,14 +69,16 @@ MergeRecord MergeRecord::from_bits(uint64_t bits) {
 
 BatchRecord BatchRecord::from_words(const uint32_t* words) {
   BatchRecord record;
-  unsigned count     = get_bits(words, 608, 5);
+  record.count       = get_bits(words, 608, 5);
   record.after_merge = get_bits(words, 613, 1);
   record.ns          = get_bits(words, 614, 1);
   record.part        = get_bits(words, 615, 2);
   record.seq         = get_bits(words, 617, 16);
   record.acc         = get_bits(words, 633, 8);
   record.idx         = get_bits(words, 641, 6);
-  count = std::min(count, kMaxPick);
+  // A count above kMaxPick is kept for on_batch to refuse, and only the
+  // lines the record holds are read
+  unsigned count = std::min(record.count, kMaxPick);
   // line[0], in the low bits, is taken as the first line of the batch
   for (unsigned j = 0; j < count; ++j) record.lines.push_back(get_bits(words, 38 * j, 38));
   return record;

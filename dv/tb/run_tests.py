@@ -95,21 +95,37 @@ def scope_of(args):
 
 
 def read_known(path):
+    """Map name or name@build to the failure reasons listed for it."""
     known = {}
     if not os.path.exists(path):
         raise SystemExit(f"run_tests: known-failures list {path} is missing")
     with open(path, encoding="utf-8") as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
             fields = line.split(None, 1)
-            known[fields[0]] = fields[1] if len(fields) > 1 else ""
+            reason = " ".join(fields[1].split()) if len(fields) > 1 else ""
+            if not reason:
+                raise SystemExit(f"{path}:{number}: {fields[0]} is listed without the reason of its failure")
+            known.setdefault(fields[0], []).append(reason)
     return known
 
 
-def listed(known, build, name):
-    return f"{name}@{build}" in known or name in known
+def listed_reasons(known, build, name):
+    return known.get(f"{name}@{build}", []) + known.get(name, [])
+
+
+# A failure is expected only for the reason it is listed with. The listed
+# text must appear in the failure reason of the run, with runs of white
+# space taken as one space, so a listed test that fails for another reason
+# is reported as a failure.
+def expected_reason(known, build, name, reason):
+    seen = " ".join(reason.split())
+    for listed in listed_reasons(known, build, name):
+        if listed in seen:
+            return listed
+    return None
 
 
 # =============================================================================
@@ -231,10 +247,14 @@ def run_one(binary, build, name, timeout, arguments, plusargs, logs):
 # Tally
 # =============================================================================
 def verdict_of(known, build, name, passed, reason):
-    expected = listed(known, build, name)
+    reasons = listed_reasons(known, build, name)
     if passed:
-        return ("XPASS", "passed, but listed as a known failure") if expected else ("PASS", "")
-    return ("XFAIL" if expected else "FAIL"), reason
+        return ("XPASS", "passed, but listed as a known failure") if reasons else ("PASS", "")
+    if expected_reason(known, build, name, reason) is not None:
+        return "XFAIL", reason
+    if reasons:
+        return "FAIL", f"{reason} (listed as a known failure for: {'; '.join(reasons)})"
+    return "FAIL", reason
 
 
 def closing_line(counts):

@@ -526,8 +526,12 @@ void Tb::process(const Sample& s) {
   // APB completion
   if (s.psel && s.penable) {
     if (s.pready) {
-      apb_done_   = true;
-      apb_result_ = {s.prdata, s.pslverr};
+      apb_done_    = true;
+      apb_result_  = {s.prdata, s.pslverr};
+      apb_sampled_ = s.obs.sampled;
+      apb_degree_  = s.obs.degree;
+      apb_sampled_before_ = sampled_;
+      apb_degree_before_  = degree_;
       if (in_rst && (!s.pslverr || s.prdata != 0)) {
         flag("apb: access in reset did not answer pslverr with zero data");
       }
@@ -599,6 +603,7 @@ void Tb::process(const Sample& s) {
     if (options_.model_trace) fprintf(stderr, "tb: cycle %llu accepted seq %u\n", (unsigned long long)edge_, seq);
     const L2Event& event = ev_current_;
     counts_.by_type[event.type & 3]++;
+    degree_check_.event(event.type & 3, edge_);
     if (event.type == 1 && event.late) counts_.late++;
     by_seq_[seq] = {event.line, event.pass, event.part, event.ns, event.pc};
     current_pass_ = std::max<unsigned>(current_pass_, event.pass);
@@ -837,6 +842,10 @@ void Tb::process_records(const Sample& s) {
   }
   if (sampled_changed) hit(s.obs.sampled ? "sampled mode entered" : "full mode resumed");
   if (degree_changed && degree_ != 0) hit(s.obs.degree < degree_ ? "degree halved" : "degree raised");
+
+  // Degree changes against the epoch rules, first failure flagged
+  degree_check_.sample(edge_, s.obs.sampled, s.obs.degree);
+  if (degree_check_.failures() && !degree_reported_++) flag("degree: " + degree_check_.failure());
   sampled_ = s.obs.sampled;
   degree_  = s.obs.degree;
   if (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid || s.obs.drop ||
@@ -1073,6 +1082,9 @@ void Tb::reset_assert() {
   credits_     = int(credit_reload_ = 16);
   sampled_     = false;
   degree_      = 0;
+  degree_check_.reset();
+  degree_reported_ = 0;
+  status_read_edge_ = 0;
   walks_pending_ = 0;
   secure_train_ = false;
   irq_enable_   = 0;
@@ -1136,8 +1148,25 @@ uint32_t Tb::read(uint32_t address) {
 // cycles away from their observation, so a read that close to a command,
 // completion, bus error or partition write is not compared. CMD_BUSY is
 // compared only where the model has no command at all.
+//
+// SAMPLED and DEGREE are compared on every read, with obs_sampled_o and
+// obs_degree_o of the access phase. The read completes without wait states,
+// so the data are those of the cycle whose closing edge samples them, and the
+// datasheet gives STATUS and the observation outputs no offset between them.
 void Tb::check_status(uint32_t seen) {
   uint64_t at = edge_;
+  uint32_t state = uint32_t(apb_sampled_) | (apb_degree_ & 7u) << 1;
+  status_modes_checked_++;
+  status_read_edge_    = at;
+  status_read_sampled_ = apb_sampled_;
+  status_read_degree_  = apb_degree_;
+  if ((seen & 0xFu) != state) {
+    uint32_t before = uint32_t(apb_sampled_before_) | (apb_degree_before_ & 7u) << 1;
+    flag(strf("STATUS read at cycle %llu: SAMPLED %u DEGREE %u, obs_sampled_o %u and obs_degree_o %u in the "
+              "access phase (%u and %u in the cycle before)%s", (unsigned long long)at, seen & 1u,
+              (seen >> 1) & 7u, unsigned(apb_sampled_), apb_degree_, unsigned(apb_sampled_before_),
+              apb_degree_before_, (seen & 0xFu) == before ? ", STATUS shows the cycle before the access phase" : ""));
+  }
   defer([this, seen, at] {
     uint32_t expected = lockstep_.status();
     if (at <= status_edge_ + kStatusSettle) return;
@@ -1151,10 +1180,17 @@ void Tb::check_status(uint32_t seen) {
   });
 }
 
+void Tb::watch_status() {
+  if (failed() || in_reset()) return;
+  bool moved = sampled_ != status_read_sampled_ || degree_ != status_read_degree_;
+  if (moved || edge_ >= status_read_edge_ + kStatusPeriod) read(reg::kStatus);
+}
+
 void Tb::write(uint32_t address, uint32_t value) {
   ApbResult result = apb(true, address, value);
   bool refused = result.error;
   uint64_t at = edge_;
+  if (!refused) degree_check_.write(address, value, at);
   if (address == reg::kCmd || (address >= 0x040 && address < 0x080)) status_edge_ = edge_;
   defer([this, address, value, refused, at] {
     bool refused_expected = !lockstep_.write_reg(address, value, at);

@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "tb_axi.h"
+#include "tb_degree.h"
 #include "tb_l2.h"
 #include "tb_lockstep.h"
 #include "tb_meter.h"
@@ -296,6 +297,12 @@ public:
   void expect_walk(unsigned part) { walks_pending_ |= 1u << part; }
   void complete_walk(unsigned part);
   uint64_t statuses_checked() const { return statuses_checked_; }
+  uint64_t status_modes_checked() const { return status_modes_checked_; }
+
+  // Read STATUS when the mode or degree moved since the last read, and at
+  // least every kStatusPeriod cycles
+  void watch_status();
+  const DegreeCheck& degree_check() const { return degree_check_; }
 
   void log(const std::string& text) const;
 
@@ -382,6 +389,10 @@ private:
   bool                      psel_ = false, penable_ = false, pwrite_ = false;
   uint32_t                  paddr_ = 0, pwdata_ = 0;
   uint64_t                  apb_edge_ = 0;
+  bool                      apb_sampled_ = false;  // obs_sampled_o in the access phase
+  unsigned                  apb_degree_  = 0;      // obs_degree_o in the access phase
+  bool                      apb_sampled_before_ = false;  // the same in the cycle before
+  unsigned                  apb_degree_before_  = 0;
 
   // Prefetch port
   int                       credits_ = 16;
@@ -408,7 +419,14 @@ private:
   unsigned                  walks_done_      = 0;
   uint64_t                  status_edge_     = 0;   // last command, completion or bus error
   uint64_t                  statuses_checked_ = 0;
+  uint64_t                  status_modes_checked_ = 0;
   static constexpr uint64_t kStatusSettle  = 8;
+  static constexpr uint64_t kStatusPeriod  = 1024;
+  uint64_t                  status_read_edge_    = 0;
+  bool                      status_read_sampled_ = false;
+  unsigned                  status_read_degree_  = 0;
+  DegreeCheck               degree_check_;
+  uint64_t                  degree_reported_ = 0;
   bool                      reset_noise_     = false;
 
   // Pass and line of each accepted event by seq

@@ -164,7 +164,10 @@ void target_not_measured(Tb& tb, const std::string& name, const std::string& why
 
 // Step until the trace stops or runs out
 void run_traffic(Tb& tb) {
-  while (!tb.failed() && !tb.traffic_done()) tb.step();
+  while (!tb.failed() && !tb.traffic_done()) {
+    tb.step();
+    tb.watch_status();
+  }
 }
 
 // Step until a number of further events has been accepted
@@ -353,6 +356,12 @@ void print_common(Tb& tb) {
          (unsigned long long)(m.stale_moved + m.stale_gone + m.stale_taken), (unsigned long long)m.stale_moved,
          (unsigned long long)m.stale_gone, (unsigned long long)m.stale_taken, (unsigned long long)m.tag_miss);
   tb.print_invariants();
+  const DegreeCheck& degree = tb.degree_check();
+  printf("check  STATUS read %llu times, SAMPLED and DEGREE compared on each; degree changes %llu, epoch ends "
+         "judged %llu, returns to full mode judged %llu, against the rules of 5.1, %llu failures\n",
+         (unsigned long long)tb.status_modes_checked(), (unsigned long long)degree.changes(),
+         (unsigned long long)degree.ends_judged(), (unsigned long long)degree.exits_judged(),
+         (unsigned long long)degree.failures());
   if (a.interleaved) tb.hit("read beats interleaved across IDs", a.interleaved);
   if (a.overlap_reads) tb.hit("read issued with a write in flight", a.overlap_reads);
   for (const auto& point : tb.cover()) {
