@@ -1238,6 +1238,8 @@ Bits    Field        Meaning
 ======= ============ ================================================
 
 ``ERROR`` of a partition is cleared when software enables the partition.
+``SAMPLED`` and ``DEGREE`` read as ``obs_sampled_o`` and ``obs_degree_o``
+stood in the setup phase of the read, the cycle before its access phase.
 
 8.6 PMU counters
 ----------------

@@ -1149,23 +1149,21 @@ uint32_t Tb::read(uint32_t address) {
 // completion, bus error or partition write is not compared. CMD_BUSY is
 // compared only where the model has no command at all.
 //
-// SAMPLED and DEGREE are compared on every read, with obs_sampled_o and
-// obs_degree_o of the access phase. The read completes without wait states,
-// so the data are those of the cycle whose closing edge samples them, and the
-// datasheet gives STATUS and the observation outputs no offset between them.
+// SAMPLED and DEGREE are compared on every read with obs_sampled_o and
+// obs_degree_o of the setup phase, the cycle before the access phase, as
+// datasheet section 8.5 gives them.
 void Tb::check_status(uint32_t seen) {
   uint64_t at = edge_;
-  uint32_t state = uint32_t(apb_sampled_) | (apb_degree_ & 7u) << 1;
+  uint32_t state = uint32_t(apb_sampled_before_) | (apb_degree_before_ & 7u) << 1;
   status_modes_checked_++;
   status_read_edge_    = at;
   status_read_sampled_ = apb_sampled_;
   status_read_degree_  = apb_degree_;
   if ((seen & 0xFu) != state) {
-    uint32_t before = uint32_t(apb_sampled_before_) | (apb_degree_before_ & 7u) << 1;
     flag(strf("STATUS read at cycle %llu: SAMPLED %u DEGREE %u, obs_sampled_o %u and obs_degree_o %u in the "
-              "access phase (%u and %u in the cycle before)%s", (unsigned long long)at, seen & 1u,
-              (seen >> 1) & 7u, unsigned(apb_sampled_), apb_degree_, unsigned(apb_sampled_before_),
-              apb_degree_before_, (seen & 0xFu) == before ? ", STATUS shows the cycle before the access phase" : ""));
+              "setup phase (%u and %u in the access phase)", (unsigned long long)at, seen & 1u,
+              (seen >> 1) & 7u, unsigned(apb_sampled_before_), apb_degree_before_, unsigned(apb_sampled_),
+              apb_degree_));
   }
   defer([this, seen, at] {
     uint32_t expected = lockstep_.status();
