@@ -1294,3 +1294,80 @@ No.  Fix taken                                      Covered by
 For this resolution the unit targets of ``make unit`` and the top-level tests
 named in the verification document were run on the changed tree. The
 synthesis and the layout of the changed units were not run.
+
+16. Findings of the release review
+==================================
+
+Before release 1.0 the RTL of ``wry_combine`` and ``wry_pctab`` and their
+wiring in ``wry_top`` were read against sections 4.2, 4.7, 4.8, 5.2, 7, 8.1
+and 8.6 of the datasheet by a reviewer who made no change to them, and the
+testbench, the reference model, the test list and the mutant table were read
+by a second reviewer, who worked from the datasheet and the port list and
+tried each suspect as a fault planted in a copy of the tree. The cases are
+listed below.
+
+====  ============================================  =========  ============================================  ==========================================
+No.   Failing case                                  Severity   Fix                                           Covered by
+====  ============================================  =========  ============================================  ==========================================
+113   One row is on offer in every cycle and        target     Design. Every queue entry counts its own      ``make unit-combine`` (a row taken before
+      triggers are pushed in cycles 9, 10 and 11.              wait from its push, saturating at 32, and a   its turn while the oldest trigger has
+      They are taken in cycles 43, 44 and 78,                  registered flag per entry marks 32, so the    waited over 37 cycles fails, and fails on
+      because the wait of 4.8 was counted at the               head is urgent once the oldest trigger has    the old lines at cycle 13,128 with a wait
+      head from the last pop, not from the push.               waited 32 cycles, as 4.8 states.              of 38). The longest trigger wait of the
+      With 11 triggers waiting the last waits                                                                unit run fell from 145 to 34 cycles.
+      about 11 × 33 cycles.
+114   ``a_shed_batch_full``,                        test       The first now compares the shed decision      ``make unit-pctab``. The planted rule
+      ``a_shed_batch_alone``,                                  with the trigger count and the trigger        "take wins over a key write" now fails
+      ``a_written_slot_free`` and                              queued the cycle before, added as integers.   first at ``a_take_listed``.
+      ``a_read_masked`` of ``wry_pctab`` restate               The other three were removed.
+      the logic they check, so none can fail.
+115   ``trig_live_q`` of ``wry_combine`` is a       style      Reset added and the label corrected. It is    lint and ``make unit-combine``
+      control flag without reset, under a wrong                read only for queued entries, so no
+      label.                                                   behaviour changes.
+116   Bit 2 of ``obs_req_o`` (the head waits at     test       none yet. The queue check rejects the bit     not covered. A design that never raises
+      admission) tied to 0 passes every test,                  where it cannot be set, but no check          the bit passes.
+      because no check requires the bit to be set.             requires it.
+117   STATUS bits 3:0 (``SAMPLED`` and ``DEGREE``)  test       Test and text. Every STATUS read compares     top, every test that runs traffic.
+      tied at ``wry_csr`` pass ``registers``,                  the two fields with ``obs_sampled_o`` and     ``sampled_short_epoch`` and
+      ``sampled_short_epoch`` and                              ``obs_degree_o`` of the setup phase, which    ``bus_error_read`` fail with the two
+      ``bus_error_read``, because the harness                  datasheet 8.5 now names, and the harness      inputs tied.
+      masks them on every read while the block                 reads STATUS whenever mode or degree has
+      runs.                                                    moved.
+118   The degree kept at 4 through every epoch end  test       Test. A degree check follows every change of  top ``degree_at_epoch_end`` (fails with
+      passes ``degree_at_epoch_end``, because the              ``obs_degree_o`` with the epoch counts of     the degree held, at the first halving).
+      model takes the degree of ``obs_degree_o``               the harness and the rules of 5.1, and
+      as given. Only ``make unit-thr`` checks the              requires the change an epoch end gives.
+      rule of 5.1.
+119   A listed known failure that fails for a new   test       Test. A listed failure is expected only when  the runner, shown with a stand-in harness
+      reason is counted as expected, because the               its listed reason is part of the run's        outside the tree. No committed test.
+      list is matched on the test name alone.                  failure reason.
+120   An ``obs_batch`` count of 17 to 31 over 16    test       Test. The model keeps the 5-bit count and     every test with batches. The refusal was
+      correct lines compares equal, because the                refuses a count above 16.                     shown with a program outside the tree.
+      decoder clamps the count to 16.
+121   Mutants M01 and M24 sit on continuation       test       none. The table keeps every drawn row, so     M01 is killed only by its own changed
+      lines of assertions, which the drawing                   both stay.                                    assertion, which says nothing of the
+      script does not skip, so a kill shows only                                                             test's strength.
+      that the changed assertion fires.
+122   ``perf_latency`` counts only key events with  test       none. The figure is the first prefetch of     not covered beyond the 12-cycle figure and
+      a prefetch within 48 cycles and needs 8 of               the events it counts, as the target asks.     the count of 8.
+      them, so a fault that delays some prefetches
+      past 48 cycles passes.
+====  ============================================  =========  ============================================  ==========================================
+
+The RTL and the verification files named above were read in full. The RTL
+of the other units, the layout flow and the documents other than the
+datasheet were not part of this review.
+
+16.1 Resolution
+---------------
+
+Cases 113, 114, 115 and 117 to 120 were fixed. The design changes of 113 to
+115 leave the datasheet as it was, and the text of 117 adds the read timing
+of two STATUS fields, which the datasheet had left open. The first run of
+the STATUS check read the setup-phase values, so the datasheet gives that
+cycle. Cases 116, 121 and 122 are kept as known weaknesses. For this
+resolution ``make unit-combine`` and ``make unit-pctab`` and the top-level
+tests named above were run on the changed tree, each planted fault on a copy
+of it. The whole-top synthesis and the test runs of the release revision are
+given in *Wryneck-PF Synthesis and Timing* and *Wryneck-PF Top-Level
+Verification*.

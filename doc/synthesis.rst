@@ -1133,6 +1133,49 @@ count like that of ``wry_keyflt`` (five passes) puts ``wry_mdc`` and
 each, so every layout of the large units must run alone, with about four
 hours free.
 
+8.5 Fourth layout attempt
+-------------------------
+
+The fourth attempt ran ``wry_rank`` alone on the machine, with seven threads
+(``NUM_CORES=7``), resumed at detailed routing from the global route of the
+run of section 8.4. That run was made on b5d2984, and its RTL of
+``wry_rank`` was checked against that of the release RTL by elaborating both
+with the flow's own first synthesis step: the two designs are the same, line
+for line, once the source-location attributes are removed. The router's
+progress is listed below.
+
+=============  ============  ==========  =========
+Step           Wall time     Violations  Peak (GB)
+=============  ============  ==========  =========
+pin access     3 min 42 s
+pass 0         32 min 52 s   38,854      13.8
+pass 1         34 min 51 s   18,066      15.7
+=============  ============  ==========  =========
+
+After pass 0, 26,349 violations lay on M2, 7,486 on M3, 3,290 on M4 and
+1,035 on the vias. By type there were 20,935 end-of-line keep-outs, 6,280
+shorts, 4,654 end-of-line spacings, 3,497 metal spacings and 785 cut
+spacings. Global routing had no overflow on any layer, and every standard
+cell pin had an access point. The first pass thus left about 1,080
+violations per 1,000 cells, against 338 in ``wry_pfq`` (section 8.4), 303 in
+``wry_keyflt`` and 235 in ``wry_mdmem``, whose routers converged. The
+placement of ``wry_rank`` reached a local pin density of 19 to 20 pins per
+square micrometre, and the unit has more many-pin cells (``AO222``,
+``AO32``, ``MAJ``) than the others, with 147,692 cell pins for 36,034 cells.
+Pass 1 removed about 55 % of the violations, where ``wry_keyflt`` kept 13 %
+of its first count after its second pass.
+
+The run was stopped after pass 1, after 72 minutes of detailed routing, so
+that the whole-top synthesis, the gate-level checks and the CI runs of the
+release revision could run on the free machine. At the rate of pass 1 the
+router was estimated to need another two to three hours. ``wry_rank`` is
+now placed at a density of 0.48 in place of 0.55 (``syn/config.mk``), which
+spreads its cells over the whole core and lowers the local pin density by
+about 15 %. Its setup slack before routing (815 ps at WC) leaves room for
+the longer wires. The new setting has not been run. ``wry_pfq``, whose
+first pass left a count close to those of the converged units, keeps the
+common settings.
+
 9. Gate-level checks
 ====================
 
