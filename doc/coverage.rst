@@ -102,9 +102,11 @@ does not list are reported with their counts and not judged.
 4. Results
 ==========
 
-The figures below come from ``make coverage`` on the full-build runs of
-``make test-all`` of revision b01d27b, which include ``cold_start`` and
-``listwalk_k4_l4``.
+The figures below come from ``make coverage`` on the 70 full-build runs of
+``make test-all`` of revision c945bd1, the candidate for release 1.0, which
+include ``cold_start`` and ``listwalk_k4_l4``. The runs of b01d27b gave the
+same percentages, and the 68 full-build runs of ``make test`` in the CI run
+of f068d2f did too.
 
 ========== ======== ======
 Metric     Coverage Target
@@ -138,7 +140,7 @@ Waived cover point                         Reason
 forms batches of 16 lines and loses lines at a full input buffer on the full
 build (*Wryneck-PF Top-Level Verification*, section 10.19.4). The counts of
 the waived points, the counts of the cover properties and the lines not
-reached in the run of b01d27b are not given here.
+reached are printed by the target and not repeated here.
 
 4.1 Run of revision 9efb02f
 ---------------------------
