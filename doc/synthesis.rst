@@ -683,6 +683,58 @@ At the fast corner the worst setup slack is 728.8 ps. Hold before layout is
 -1.7 ps at the slow corner and -51.7 ps at the fast one, on the write data of
 the stream macros as in section 6.4, and is left to the layout flow.
 
+6.9 Top run of release 1.0
+--------------------------
+
+The whole top of the release RTL was synthesized in one run of
+``make synth DESIGN=wry_top NUM_CORES=5`` on a copy of revision f068d2f,
+whose RTL and flow files are those of c945bd1, with no unit netlist taken
+from an earlier run. The run took 4,251 s of wall time on cores 2 to 7,
+beside the two-core CI run and ``make test-all``. The units are listed
+below with slack in picoseconds, and the wall time of each unit is that of
+its part of the run, with five units synthesized at a time.
+
+===============  ========  ==========  ========  ========  =======  =======  =========
+Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
+===============  ========  ==========  ========  ========  =======  =======  =========
+``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    2,300 s
+``wry_combine``   122,815      20,573     -36.6     663.7     -1.7    -51.7    3,655 s
+``wry_mdc``        88,563      37,646     184.5     984.5     -6.9    -47.6    1,158 s
+``wry_pctab``      55,246      11,919     377.7    1060.4    -50.0    -50.0      339 s
+``wry_pfq``        81,829       9,633     329.0     944.6    -18.9    -12.0    1,032 s
+``wry_rowupd``     44,110       5,959     954.4    1580.5     27.0     -1.0      294 s
+``wry_csr``        12,535       1,779     683.9     950.7      1.1    -13.1       69 s
+``wry_keyflt``     13,041       3,783     361.2     798.3    -18.9    -16.3       90 s
+``wry_mdmem``      10,777       1,999     891.5    1049.6    -50.0    -50.0       60 s
+``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2       45 s
+``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2       39 s
+``wry_top``       554,436     108,656    -186.4     950.7    -50.0    -51.7    4,251 s
+===============  ========  ==========  ========  ========  =======  =======  =========
+
+The top fails setup at the slow corner by 186.4 ps, on 64 paths between
+registers, and has no failing path at the fast corner (950.7 ps). Every
+failing path starts at ``u_cut.wr_idx_o`` of ``wry_combine`` and ends at
+``pc_state_o`` of ``wry_pctab``. The write index selects the entry state of
+the written entry, whose valid bit and generation form the stream write
+enable ``wr_en``. That enable is driven by an unsized ``INVx1`` that carries
+the write enables of the 22 stream macros and 110 fF, and it takes 722 ps.
+It leaves ``wry_combine`` as ``stream_wr_valid_o`` and updates the entry
+state in ``wry_pctab`` through about 550 ps of logic. The write index has a
+fanout of 25, mostly macro write addresses, and reaches the entry select
+through five buffers, another 600 ps. The same unit fails its own
+feedthrough budget by 36.6 ps on the enable alone. The logic of ``wr_en``
+has not changed since the run of section 6.8, where a ``BUFx2`` drove the
+same load in 403 ps, so the failure comes from the sizing of one net that
+carries macro pins, whose load the mapper does not see. The fix is in the RTL: the stream macros
+are written on ``wr_valid`` alone, since a stream whose entry has a new
+owner is not live and its contents are never read, and the entry select gets
+a copy of the write index of its own. This fix has not been made or run.
+
+The RTL of ``wry_pctab`` now meets setup with 377.7 ps, against 675.4 ps
+before the trigger shed and the taken flags. Hold before layout fails at
+both corners in most units, as in the earlier runs, and is left to the
+layout flow.
+
 7. Paths to check
 =================
 
@@ -1227,6 +1279,10 @@ The joined top netlists of revision 0f57725 (section 6.6), of the whole-top
 run of c4076d2 (549,388 cells) and of the join of d65950c (section 6.7,
 549,845 cells) were checked the same way, and each left reset with all 22
 control outputs known.
+The joined top netlist of release 1.0 (section 6.9, 554,436 cells) was
+checked with ``make gate DESIGN=wry_top`` on the output of that run, and it
+left reset with all 22 control outputs known, from the last reset cycle to
+16 cycles after release.
 
 9.2 Test against the model
 --------------------------
@@ -1332,6 +1388,11 @@ earlier join with the same RTL for every unit but ``wry_pfq``, ``wry_mdmem``
 and ``wry_csr`` (549,399 instances, revision 03f347d) had passed the same
 test in 1,031 s.
 
+The joined top netlist of release 1.0 (section 6.9) was run with
+``make gate-test GATE_REVISION=c945bd1 GATE_JOBS=4``. Every unit library was
+the one built from the same module text of the unit netlists while the top
+run went on, so only the glue and the harness were built for it. ``smoke_listwalk`` passed in lockstep with the model, with 151,882 cycles in 860 s.
+
 As a check of the flow, run 1 was built again with the ``AO21x1`` model
 changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at
 cycle 155 with a model divergence on the ``obs_acc`` record.
@@ -1342,24 +1403,22 @@ cycle 155 with a model divergence on the ``obs_acc`` record.
 The following were not run or not finished:
 
 * The layouts of ``wry_combine``, ``wry_rank``, ``wry_pctab``, ``wry_pfq``,
-  ``wry_rowupd`` and ``wry_mdc`` at the layout size set (sections 8.2 and
-  8.4). ``wry_rank`` and ``wry_pfq`` reached detailed routing in the third
-  attempt and were stopped there, and the other four were not started in
-  it.
+  ``wry_rowupd`` and ``wry_mdc`` at the layout size set (sections 8.2, 8.4
+  and 8.5). ``wry_rank`` was stopped after two passes of the detailed router
+  in the fourth attempt, ``wry_pfq`` after one in the third, and the other
+  four were not started in either.
+* ``make pnr`` of the five small units on the release RTL. Their routed
+  figures are of 98b52f0 (section 8.2).
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
-* A top run, a gate-level reset check and a gate-level test of the present
-  RTL. The joined top of section 6.7 is of revision d65950c, with eight
-  units taken from the whole-top run of c4076d2, whose RTL of those units is
-  the same. ``wry_combine``, ``wry_pctab``, ``wry_csr``, the package and
-  the top changed after d65950c, and only ``wry_combine`` was synthesized
-  again (section 6.8).
+* The RTL fix of the setup failure of the top run of release 1.0 (section
+  6.9) and a top run after it.
 
 The crossings of section 6.2 marked as not timed, and the 1.7 ps failure of
 section 6.1, belong to the top run of revision 4730ad9. Every path between
-units is timed in the joined top of section 6.7, which has no failing setup
-path.
+units is timed in the top run of section 6.9, whose only failing paths are
+those of its stream write enable.
 
 Timing before placement holds no wire delay and no clock tree, so the
 figures of section 6 are not a sign-off.

@@ -2773,3 +2773,67 @@ A row discarded because it belongs to an earlier period of full mode has no
 record and no counter. The model therefore cannot tell when a predict stops
 being outstanding, and it accepts any stamp shed once three periods of full
 mode have queued predicts (*Design Review Record*, section 12, case 95).
+
+11.5 Runs of release 1.0
+------------------------
+
+Release 1.0 is revision c945bd1, and the commits after it change documents
+only. Its RTL is that of 291c095, which made the trigger wait of each queue
+entry count from its push and reset the trigger live flags, and its harness
+adds the STATUS, degree and batch-count checks and the matching of known
+failures on their reason (*Design Review Record*, section 16).
+
+A clean clone of revision f068d2f was run through ``.ci/run`` with an empty
+home folder on all 8 cores, with nothing else running on the machine. Its
+RTL, flow and CI scripts are those of c945bd1, and its harness and test list
+are those before the checks named above. The steps are listed below with
+their wall and CPU times.
+
+==================  =========  ===========  =====================================
+Step                Wall time  CPU time     Result
+==================  =========  ===========  =====================================
+``make lint``       26 s       148 s        pass
+``make elab``       38 s       224 s        pass
+``make test``       1,472 s    5,980 s      192 passed, 0 failed
+``make formal``     1,126 s    973 s        every task passed
+``make mutants``    1,171 s    3,078 s      30 rows as the table expects
+``make coverage``   2 s        2 s          99.5 % of lines, 98.5 % of
+                                            branches, 43 of 43 points
+whole run           1,542 s                 pass
+==================  =========  ===========  =====================================
+
+The full-build runner now keeps four run slots of its own, so the 68
+full-build runs took 918 s, against 1,980 s in the six-core run of b01d27b,
+where they waited for tokens of the jobserver and ran one at a time for most
+of the run. The mutants ran with four jobs in 1,171 s.
+
+A clean clone of c945bd1 was run the same way under ``taskset -c 0,1``,
+with the whole-top synthesis and ``make test-all`` held to the other six
+cores, and passed in 4,982 s, within the 100 minutes of section 10.5. Its
+steps are listed below.
+
+==================  =========  ===========  =====================================
+Step                Wall time  CPU time     Result
+==================  =========  ===========  =====================================
+``make lint``       77 s       154 s        pass
+``make elab``       111 s      214 s        pass
+``make test``       4,788 s    5,733 s      192 passed, 0 failed
+``make formal``     2,445 s    1,007 s      every task passed
+``make mutants``    3,939 s    2,775 s      30 rows as the table expects
+``make coverage``   2 s        2 s          99.5 % of lines, 98.5 % of
+                                            branches, 43 of 43 points
+whole run           4,982 s                 pass
+==================  =========  ===========  =====================================
+
+``make test-all`` passed on a copy of c945bd1 (12 unit targets and 329
+top-level runs on six builds, 5,684 s of CPU in the top-level runs), run on
+six cores at a lower priority beside the whole-top synthesis. Its figures
+are those of the README results and workload tables, and they equal those of
+the eight-core CI run above. ``make coverage`` on its 70 full-build runs
+measured 99.5 % of the lines and 98.5 % of the branches of ``rtl/`` and hit
+all 43 required cover points.
+
+``make model`` passed on c945bd1 in 128 s of wall time, with 270,094 states
+for ``mdc_mem`` in 20 s and 1,782,342 states for ``mdc_pipe`` in 67 s, while
+the machine ran the whole-top synthesis and the two-core CI run at a load
+average near 16.

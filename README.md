@@ -8,6 +8,11 @@ prefetches. The method is that of *Exploiting Historical Context in
 Irregular Data Prefetching* (sections 5 to 7), with lazy epoch decay in
 place of continuous forgetting.
 
+Revision c945bd1 is the candidate for release 1.0, and later commits change
+documents only. It passes every test, but the release waits for the setup
+failure of its whole-top synthesis and for the layouts named under known
+issues.
+
 ## Block diagram
 
 ```
@@ -94,8 +99,8 @@ make lint elab test coverage formal mutants
 
 `make test` runs the unit tests and the top-level tests in lockstep with the
 reference model on all six builds. The full build runs every test of
-`dv/tests/cases/top_tests.txt` except `cold_start` and `listwalk_k4_l4`, and
-each reduced build runs a selection (*Wryneck-PF Top-Level Verification*,
+`dv/tests/cases/top_tests.txt` that names it, except `cold_start` and
+`listwalk_k4_l4`, and each reduced build runs a selection (*Wryneck-PF Top-Level Verification*,
 section 5.1). The last line counts the passed and the unexpectedly failed
 runs, with the expected failures of `dv/tests/known_failures.txt` apart.
 `make tb BUILD=no_thin` builds the harness of one build into
@@ -112,7 +117,7 @@ The make targets are listed below.
 | `make lint` | Verilator and slang lint of every build | yes |
 | `make elab` | Yosys elaboration of every build, rejecting latches, loops and bad nets | yes |
 | `make test` | unit tests and the top-level tests of the CI selection on all six builds | yes |
-| `make coverage` | line and branch coverage of `rtl/` and the plan's cover points, from the full-build runs of `make test` (*Wryneck-PF RTL Coverage*) | yes |
+| `make coverage` | line and branch coverage of `rtl/` and the required cover points of the test plan, from the full-build runs of `make test` (*Wryneck-PF RTL Coverage*) | yes |
 | `make formal` | SymbiYosys proofs of the metadata cache (*Metadata Cache Formal Proofs*) | yes |
 | `make mutants` | the planted test faults of `dv/mutants/mutants.tsv`, with eqy proofs of the equivalent ones (*Wryneck-PF Mutants*) | yes |
 | `make test-all` | every top-level test, `cold_start` and `listwalk_k4_l4` included, on all six builds, with the unit tests | no, required before a release |
@@ -124,37 +129,36 @@ The make targets are listed below.
 
 ## Measured results
 
-Every figure below was measured by the make target named beside it, on the
-full build, in the CI run of revision b01d27b unless another is named. The targets are the requirements' figures, except the cold walk,
-whose no-drop rule comes from the *Design Review Record* (cases 62 and 67).
+Every figure below was measured on the full build by the make target named
+beside it, in the run of `make test-all` on c945bd1, and `make test` in CI
+gives the same figures. The targets are the requirements' figures, except the cold walk, whose no-drop
+rule comes from the *Design Review Record* (cases 62 and 67).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test` (`perf_throughput`) |
-| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test` (`perf_throughput`) |
-| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test` (`drops_rows_off_chip`) |
-| Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.338 | `make test` (`perf_listwalk`) |
-| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test` (`perf_listwalk`) |
-| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test` (`perf_throttle`, `throttle_mid_epoch`) |
-| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 14.9 times | `make test` (`perf_throttle`) |
-| Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
-| Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.5% of lines, 98.5% of branches, 43 of 43 points | `make coverage` (on the full-build runs of `make test-all`, b01d27b) |
+| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test-all` (`perf_throughput`) |
+| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test-all` (`perf_throughput`) |
+| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test-all` (`drops_rows_off_chip`) |
+| Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test-all` (`perf_latency`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.338 | `make test-all` (`perf_listwalk`) |
+| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test-all` (`perf_listwalk`) |
+| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test-all` (`perf_throttle`, `throttle_mid_epoch`) |
+| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 14.9 times | `make test-all` (`perf_throttle`) |
+| Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test-all` (`perf_throttle`) |
+| Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.5% of lines, 98.5% of branches, 43 of 43 points | `make coverage` (on the full-build runs of `make test-all`) |
 
 The list-walk figures are counted over the last 8 of 16 passes of
 `listwalk:nodes=65536:pcs=32` at the default operating point, with dependent
-timing (*Wryneck-PF Top-Level Verification*, section 8).
+timing, all in full mode (*Wryneck-PF Top-Level Verification*, section 8).
 
 ## Workloads
 
-The prefetch figures of some workloads are listed below, over whole runs
-except for the two list-walk windows. Coverage, accuracy and lateness are
-defined in *Wryneck-PF Top-Level Verification*, section 8, and section 11.2
-of that document gives the sheds of each run and its coverage before the
-request queue kept its last entry for predicts. `cold_start` and
-`listwalk_k4_l4` run under `make test-all` only. Lateness on list walks
-follows from dependent timing and is not a fault (section 10.11 of the same
-document).
+The prefetch figures of some workloads are listed below, from the same run
+of `make test-all`, over whole runs except for the two list-walk windows.
+Coverage, accuracy and lateness are defined in *Wryneck-PF Top-Level
+Verification*, section 8. `cold_start` and `listwalk_k4_l4` run under
+`make test-all` only. Lateness on list walks follows from dependent timing
+and is not a fault (section 10.11 of the same document).
 
 | Test | Workload | Coverage | Accuracy | Lateness |
 |---|---|---|---|---|
@@ -169,40 +173,48 @@ document).
 
 ## Sign-off
 
-The release checks are listed below with the revision each last ran on.
-*Wryneck-PF Synthesis and Timing* gives the synthesis, layout and gate-level
-runs, and *Wryneck-PF Top-Level Verification*, section 11.1, the CI runs.
+The release checks are listed below with the revision each ran on. Where a
+check ran on an earlier revision, the RTL and flow files it read are those
+of c945bd1 unless the row says otherwise. *Wryneck-PF Synthesis and Timing*
+gives the synthesis, layout and gate-level runs, and *Wryneck-PF Top-Level
+Verification*, section 11.5, the test and CI runs.
 
 | Check | Make target | Revision | Result |
 |---|---|---|---|
-| Every test on all six builds | `make test-all` | b01d27b | pass, 12 unit targets and 329 top-level runs |
-| Metadata ordering models | `make model` | not recorded | pass, `mdc_mem` and `mdc_pipe` within the 300 s limit |
-| Formal proofs | `make formal` | b01d27b | pass, every proof task (in both CI runs of `.ci/run`) |
-| Layout per unit | `make pnr` | 98b52f0, b5d2984 | 5 pass (`wry_thr`, `wry_evin`, `wry_csr`, `wry_mdmem`, `wry_keyflt`), 6 not routed (`wry_rank` and `wry_pfq` stopped in detailed routing, `wry_combine`, `wry_pctab`, `wry_rowupd`, `wry_mdc` not started in the last attempt) |
-| Synthesis of the top | `make synth DESIGN=wry_top` | c4076d2 and d65950c joined, not one run | no failing setup path, worst WC slack 81.0 ps before placement |
-| Synthesis of the changed combiner | `make synth DESIGN=wry_combine` | 347c61c (same unit RTL as b01d27b) | no failing setup path, worst WC slack 107.8 ps, BC 728.8 ps |
-| Reset check of the top netlist | `make gate DESIGN=wry_top` | joined netlist of c4076d2 and d65950c | pass, 22 of 22 control outputs known |
-| Top netlist against the model | `make gate-test GATE_REVISION=d65950c` | joined netlist of c4076d2 and d65950c | pass, `smoke_listwalk` in 853 s |
-| CI on 8 cores | `.ci/run` | b01d27b on six cores, with a synthesis on one | lint, elab, test (2,123 s, 192 passed) and formal (1,318 s) passed; mutants stopped at 20 of 31 rows, all as expected; no run on 8 idle cores |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | 84ddfc0; b01d27b unfinished | 84ddfc0 passed in 3,856 s; b01d27b ran without ccache and was still in test and mutants (22 of 31 rows) after 92 minutes |
+| Every test on all six builds | `make test-all` | c945bd1 | pass, 12 unit targets and 329 top-level runs, none failed |
+| Code coverage | `make coverage` | c945bd1, runs of `make test-all` | pass, 99.5% of lines, 98.5% of branches, 43 of 43 points |
+| Metadata ordering models | `make model` | c945bd1 | pass, `mdc_mem` in 20 s and `mdc_pipe` in 67 s, within the 300 s limit |
+| Formal proofs | `make formal` | f068d2f and c945bd1, in the CI runs | pass, every proof task |
+| Layout per unit | `make pnr` | 98b52f0, with earlier RTL and flow | 5 small units routed on 98b52f0 and not repeated, 6 large units not routed |
+| Synthesis of the top | `make synth DESIGN=wry_top` | f068d2f | fail, WC setup -186.4 ps on 64 paths, BC 950.7 ps |
+| Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of that run | pass, 22 of 22 control outputs known |
+| Top netlist against the model | `make gate-test` | netlist of that run, harness of c945bd1 | pass, `smoke_listwalk` in 151,882 cycles and 860 s |
+| CI on 8 cores | `.ci/run` | f068d2f | pass in 1,542 s, limit 1,800 s |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | c945bd1 | pass in 4,982 s, limit 6,000 s |
 
 ## Known issues
 
 Each item is a missed target, an unfinished check or a known weakness, with
-its reason. No test is an expected failure (`dv/tests/known_failures.txt` is
-empty), and no item is a hang or data corruption. Sections without a
-document name are those of *Wryneck-PF Top-Level Verification*, whose
-section 11 gives the detail.
+its reason. No test is an expected failure (`dv/tests/known_failures.txt`
+lists none), and no item is a hang or data corruption. Sections without a
+document name are those of *Wryneck-PF Top-Level Verification*.
 
+* The whole-top synthesis fails setup at the slow corner by 186.4 ps, from the stream write index of `wry_combine` through its write enable into the PC-state registers of `wry_pctab`, because an unsized inverter drives the write enables of 22 macros. The RTL fix is known and not yet made (*Wryneck-PF Synthesis and Timing*, section 6.9).
+* The six large units have no routed layout. After two attempts in which one large layout ran alone on the machine, the best figure is that of `wry_rank`, stopped after its second detailed-routing pass with 18,066 violations and every net globally routed, and `wry_pfq` stopped after its first pass with 12,778. `wry_combine`, `wry_pctab`, `wry_rowupd` and `wry_mdc` were not started under these conditions, because each large layout needs three to four hours or more alone and 14 to 16 GB (*Wryneck-PF Synthesis and Timing*, sections 8.4 and 8.5).
+* `make pnr` of the five small units was not repeated on release 1.0. Their routed figures are of 98b52f0, whose RTL of `wry_csr`, `wry_mdmem` and the package and whose layout scripts differ (*Wryneck-PF Synthesis and Timing*, section 8.2).
+* `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
+* The eight-core CI figure is of f068d2f, whose harness lacks the STATUS, degree and batch-count checks of c945bd1 (section 11.5).
 * Cold walks bound by metadata reads learn next to nothing, because the last request-queue entry is kept for predicts and almost every new-key training is shed (section 11.3).
 * Bursts of keys at one event per cycle shed trainings from the sixth access and some predicts, because the 8-entry request queue has no margin at its peak, and no test bounds the predict sheds (section 10.17).
 * Predicts of false filter members take about 30 of 64.5 miss-register cycles per access on `perf_listwalk`, because the key tag is checked only once the fill returns (datasheet section 6.1.1).
 * Neither measured `FILTER.ROTATE` count is better on both long walks, so the default stays at 8,192 (section 10.13).
 * Predict sheds with entries free are accepted more loosely than datasheet section 5.2 allows, because the ports do not show when a predict of an earlier period of full mode completes (section 11.4, and *Design Review Record*, case 95).
-* A trigger or a predict that waits across 16 reallocations of its PC way could meet a new owner with the same 4-bit generation, and no test reaches it; under row pressure a trigger can wait several hundred cycles (*Design Review Record*, case 98, and the prediction path design notes).
-* At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops: most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
+* A trigger or a predict that waits across 16 reallocations of its PC way could meet a new owner with the same 4-bit generation, and no test reaches it (*Design Review Record*, case 98).
+* At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops, because most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
 * Which events in flight see a `METHOD` or `CTRL` write is free, and the model accepts either value, so a wrong choice there would pass (*Design Review Record*, case 110).
 * Of `obs_mdc_o` only the miss-register total and the hold bits are checked, because the datasheet gives no timing for the rest (section 10.18, *Design Review Record*, cases 84 and 88).
+* Bit 2 of `obs_req_o` is never required to be set, so a design that never raises it passes (*Design Review Record*, case 116).
+* `perf_latency` counts only key events with a prefetch within 48 cycles, so a fault that delays some prefetches past that passes (*Design Review Record*, case 122).
 * `fence_fill` cannot show from the ports that a flush fell between a fill and its first held replay, which only the unit test of `wry_mdc` checks (section 10.12).
 * `relearn_after_fence` can time out with another seed while it waits for trainings in flight, and then fails and says so (section 10.16).
 * The earlier-rule column of datasheet section 6.1.1 was measured on an uncommitted copy of the RTL.
@@ -211,9 +223,5 @@ section 11 gives the detail.
 * `make model` was timed only on a loaded machine, and `mdc_mem` is cut to one row per partition (*Wryneck-PF Metadata Ordering Model Checks*, sections 2.2 and 4).
 * Some units declare local enums and structs for state that crosses no port (*Design Review Record*, case 105).
 * The ASAP7 macros have no light-sleep pin, so sampled mode saves array accesses but no leakage (*Wryneck-PF Synthesis and Timing*, section 5).
-* `make mutants` waives M02 and M11, whose changes are free values under the specification (*Wryneck-PF Mutants*, section 4).
+* `make mutants` waives M02 and M11, whose changes are free values under the specification, and M01 and M24 sit on continuation lines of assertions, so their kills say nothing of the tests (*Wryneck-PF Mutants*, section 4, and *Design Review Record*, case 121).
 * Three port cover points are waived at the top level and driven by unit tests instead (`dv/coverage/plan_points.txt`).
-* The CI time of this revision on two cores is not known: its run lost `ccache` to a package lock and was past 92 minutes, against 3,856 s for 84ddfc0 with it (*Wryneck-PF Top-Level Verification*, section 11.1).
-* The top synthesis figures come from unit netlists of two revisions joined before this round's RTL, not from one run of the release revision (*Wryneck-PF Synthesis and Timing*, section 6.7).
-* `make pnr` has routed five units, and the six large ones have no routed figure after this round's attempt (*Wryneck-PF Synthesis and Timing*, sections 8.2 and 8.4).
-* `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
