@@ -950,24 +950,26 @@ global routing of this run came before the macro hold uncertainty, and its
 worst macro input is ``raddr_in[1]`` of a ``g_bank[1]`` macro, fed from
 ``query_i``, with 5.9 ps at BC.
 
-The other units did not finish. The state of each, as read by
-``scripts/pnr_report.py`` when this section was written, is listed below.
+The other units did not finish. The state of each is listed below.
 The cell counts of the layout size set are given in section 8.3. Every unit
 of the table was started on revision 98b52f0 or on a later revision with the
 same flow settings and RTL. The third attempt of section 8.4 ran on revision
 b5d2984, whose RTL of ``wry_pfq`` and of the package and whose flow scripts
 differ from those of 98b52f0.
 
-===============  ======  ==========================================
-Unit             Size    State
-===============  ======  ==========================================
-``wry_combine``  layout  detailed routing, before its first pass ends
-``wry_rank``     layout  detailed routing, before its first pass ends
+===============  ======  ==============================================
+Unit             Size    State after the attempts of sections 8.4 and 8.5
+===============  ======  ==============================================
+``wry_rank``     layout  stopped after two router passes, 18,066
+                         violations
+``wry_pfq``      layout  stopped after one router pass, 12,778
+                         violations
+``wry_combine``  layout  stopped in the first router pass of an earlier
+                         attempt, not started since
 ``wry_pctab``    layout  not started
-``wry_pfq``      layout  not started
 ``wry_rowupd``   layout  not started
 ``wry_mdc``      layout  not started
-===============  ======  ==========================================
+===============  ======  ==============================================
 
 The earlier runs of ``wry_combine`` and ``wry_rank`` were stopped so that
 the machine could run the checks of the revision. ``wry_combine`` was then
