@@ -78,6 +78,7 @@ module wry_combine
   logic             [   KEY_SLOTS-1:0] key_match_q;
   logic                                wprev_valid_q;
   logic             [    PC_IDX_W-1:0] wprev_idx_q;
+  logic             [    PC_IDX_W-1:0] wr_state_idx_q;
 
   // Trigger streams live
   logic             [  TRIG_DEPTH-1:0] trig_live_q;
@@ -455,10 +456,24 @@ module wry_combine
   );
 
   // A write whose entry was reallocated since its merge is dropped, so the
-  // old stream never reaches the new owner.
-  assign wr_en = wr_valid && pc_state_i[wr_idx].valid && pc_state_i[wr_idx].gen == wr_gen &&
-                 !sampled_i;
+  // old stream never reaches the new owner. The entry select takes its own
+  // copy of the write index, so the macro address pins do not load it. The
+  // copy is reset, so synthesis cannot merge it with the cut's index.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_state_idx_q <= '0;
+    end else if (order_valid) begin
+      wr_state_idx_q <= order_idx;
+    end
+  end
 
+  assign wr_en = wr_valid && pc_state_i[wr_state_idx_q].valid &&
+                 pc_state_i[wr_state_idx_q].gen == wr_gen && !sampled_i;
+
+  // The macros are written on wr_valid alone, because the owner check is too
+  // late for the write enables of 22 macros. A stream dropped by that check
+  // belongs to no live entry, and a stream is read only while its entry is
+  // live, so the stored data is never used.
   wry_ram_1r1w #(
       .DEPTH(PC_ENTRIES),
       .WIDTH(STREAM_W)
@@ -467,7 +482,7 @@ module wry_combine
       .re_i   (read_kind_d != READ_IDLE),
       .raddr_i(read_idx_d),
       .rdata_o(ram_rdata),
-      .we_i   (wr_en),
+      .we_i   (wr_valid),
       .waddr_i(wr_idx),
       .wmask_i({STREAM_W{1'b1}}),
       .wdata_i(wr_stream)
@@ -478,7 +493,7 @@ module wry_combine
       wprev_valid_q <= 1'b0;
       wprev_idx_q   <= '0;
     end else begin
-      wprev_valid_q <= wr_en;
+      wprev_valid_q <= wr_valid;
       wprev_idx_q   <= wr_idx;
     end
   end
@@ -573,6 +588,7 @@ module wry_combine
               trig_push |-> (trig_count_q < TRIG_CNT_W'(TRIG_DEPTH) || take_trig))
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
   `WRY_ASSERT(a_state_idx_copy, state_idx_q == read_idx_q)
+  `WRY_ASSERT(a_wr_state_idx_copy, wr_valid |-> wr_state_idx_q == wr_idx)
   `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
   `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
   `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
