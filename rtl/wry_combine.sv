@@ -388,6 +388,24 @@ module wry_combine
   assign trig_next     = take_trig ? trig_count_q > TRIG_CNT_W'(1) : trig_count_q != '0;
   assign trig_next_idx = take_trig ? trig_mem_q[trig_rd_ptr_q+TRIG_PTR_W'(1)].idx : trig_head.idx;
 
+  // Read select
+  logic sel_hold;
+  logic sel_urgent;
+  logic sel_row;
+  logic sel_next;
+  logic sel_trig;
+
+  assign sel_hold   = hold_next;
+  assign sel_urgent = !sel_hold && trig_urgent && trig_next;
+  assign sel_row    = !sel_hold && !sel_urgent && pred_valid_i && !pred_ready_o;
+  assign sel_next   = !sel_hold && !sel_urgent && !sel_row && pred_next_valid_i;
+  assign sel_trig   = !sel_hold && !sel_urgent && !sel_row && !sel_next && trig_next;
+
+  // The stream macros take the priority mux below, and the index registers
+  // and the key array of the PC table take the AND-OR copy after it. Each
+  // bit of the macro address carries 22 macro pins, which the mapper does not
+  // size for, so the registers are kept off that net. The two forms differ in
+  // structure so that synthesis keeps both.
   always_comb begin
     read_kind_d = READ_IDLE;
     read_idx_d  = read_idx_q;
@@ -409,6 +427,18 @@ module wry_combine
     end
   end
 
+  logic [PC_IDX_W-1:0] hold_idx;
+  logic [PC_IDX_W-1:0] reg_idx_d;
+  logic                reg_read_d;
+
+  assign hold_idx   = to_hold ? pred_i.pc.idx : hold_q.pc.idx;
+  assign reg_read_d = sel_hold || sel_urgent || sel_row || sel_next || sel_trig;
+  assign reg_idx_d  = ({PC_IDX_W{sel_hold}} & hold_idx) |
+                      ({PC_IDX_W{sel_urgent || sel_trig}} & trig_next_idx) |
+                      ({PC_IDX_W{sel_row}} & pred_i.pc.idx) |
+                      ({PC_IDX_W{sel_next}} & pred_next_idx_i) |
+                      ({PC_IDX_W{!reg_read_d}} & read_idx_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_kind_q <= READ_IDLE;
@@ -417,7 +447,7 @@ module wry_combine
       read_kind_q <= READ_IDLE;
     end else begin
       read_kind_q <= read_kind_d;
-      read_idx_q  <= read_idx_d;
+      read_idx_q  <= reg_idx_d;
     end
   end
 
@@ -426,12 +456,12 @@ module wry_combine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_idx_q <= '0;
-    end else if (!sampled_i && read_kind_d != READ_IDLE) begin
-      state_idx_q <= read_idx_d;
+    end else if (!sampled_i && reg_read_d) begin
+      state_idx_q <= reg_idx_d;
     end
   end
 
-  assign keys_rd_idx_o = read_idx_d;
+  assign keys_rd_idx_o = reg_idx_d;
 
   // ===========================================================================
   // Cut and stream array
@@ -589,6 +619,8 @@ module wry_combine
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
   `WRY_ASSERT(a_state_idx_copy, state_idx_q == read_idx_q)
   `WRY_ASSERT(a_wr_state_idx_copy, wr_valid |-> wr_state_idx_q == wr_idx)
+  `WRY_ASSERT(a_read_idx_copy, reg_idx_d == read_idx_d)
+  `WRY_ASSERT(a_read_kind_copy, reg_read_d == (read_kind_d != READ_IDLE))
   `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
   `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
   `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
