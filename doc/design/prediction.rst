@@ -141,13 +141,25 @@ the counter.
 The hazard, ``pred_ready_o`` and the read address use no field of
 ``pc_state_i``, so none of the three outputs follows the 64-entry state bus.
 The bus is selected by ``read_idx_q`` in the merge cycle, by ``trig_i.idx``
-at a trigger push and by the write stage's entry for the write enable. The
-first selection starts the merge path and is not registered, because a copy
-taken at the read edge would lag the key list, which ``wry_pctab`` forwards
-from the same edge.
+at a trigger push and by a copy of the write stage's index for the owner
+check of a write. The first selection starts the merge path and is not
+registered, because a copy taken at the read edge would lag the key list,
+which ``wry_pctab`` forwards from the same edge.
 
-A write whose entry was reallocated since its merge is dropped. The same rule
-is expected of ``wry_pctab``: a base announcement that meets an allocation of
+The next read index is built twice from the same read selects. The priority
+form drives the read address of the 22 stream macros and nothing else. An
+AND-OR form drives the index registers and ``keys_rd_idx_o``, so the key
+array of ``wry_pctab`` is not timed through a net that carries 132 macro
+pins. Assertions check that both forms agree in every cycle.
+
+A write whose entry was reallocated since its merge, or that meets sampled
+mode, is dropped. The drop applies to the base announcement, the live flags
+and the forward, but the stream macros are written on the write valid alone,
+because the owner check is too deep for the write enables of 22 macros. The
+stored stream then belongs to no live entry and is never read, since a new
+owner's stream becomes live only through a write of its own. Reads that meet
+any macro write in the array are retried as before. The same rule is
+expected of ``wry_pctab``: a base announcement that meets an allocation of
 the same entry in one cycle must lose, and ``stream_live`` must be cleared
 before *A* − base can wrap.
 
