@@ -92,6 +92,7 @@ module wry_combine
   logic             [       GEN_W-1:0] wr_gen;
   wry_stream_cand_t [STREAM_CANDS-1:0] wr_stream;
   logic                                wr_en;
+  logic                                stream_re;
 
   // ===========================================================================
   // Stream as seen by this cycle's consumer
@@ -404,11 +405,12 @@ module wry_combine
   // The stream macros take the priority mux below, and the index registers
   // and the key array of the PC table take the AND-OR copy after it. Each
   // bit of the macro address carries 22 macro pins, which the mapper does not
-  // size for, so the registers are kept off that net. The two forms differ in
-  // structure so that synthesis keeps both.
+  // size for, so the registers are kept off that net. The macro copy takes
+  // the next row's index in an idle cycle, where its value is unused, so the
+  // two differ in function and synthesis cannot merge them.
   always_comb begin
     read_kind_d = READ_IDLE;
-    read_idx_d  = read_idx_q;
+    read_idx_d  = pred_next_idx_i;
     if (hold_next) begin
       read_kind_d = READ_HOLD;
       read_idx_d  = to_hold ? pred_i.pc.idx : hold_q.pc.idx;
@@ -504,12 +506,17 @@ module wry_combine
   // late for the write enables of 22 macros. A stream dropped by that check
   // belongs to no live entry, and a stream is read only while its entry is
   // live, so the stored data is never used.
+  // The read enable is a superset of the read selects, two gate levels deep,
+  // because it carries 22 macro pins. A read that no consumer takes is
+  // harmless, since the data are used only in a read cycle.
+  assign stream_re = hold_valid_q || pred_valid_i || pred_next_valid_i || trig_count_q != '0;
+
   wry_ram_1r1w #(
       .DEPTH(PC_ENTRIES),
       .WIDTH(STREAM_W)
   ) u_stream (
       .clk_i  (clk_i),
-      .re_i   (read_kind_d != READ_IDLE),
+      .re_i   (stream_re),
       .raddr_i(read_idx_d),
       .rdata_o(ram_rdata),
       .we_i   (wr_valid),
@@ -619,8 +626,9 @@ module wry_combine
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
   `WRY_ASSERT(a_state_idx_copy, state_idx_q == read_idx_q)
   `WRY_ASSERT(a_wr_state_idx_copy, wr_valid |-> wr_state_idx_q == wr_idx)
-  `WRY_ASSERT(a_read_idx_copy, reg_idx_d == read_idx_d)
+  `WRY_ASSERT(a_read_idx_copy, reg_read_d |-> reg_idx_d == read_idx_d)
   `WRY_ASSERT(a_read_kind_copy, reg_read_d == (read_kind_d != READ_IDLE))
+  `WRY_ASSERT(a_read_enabled, reg_read_d |-> stream_re)
   `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
   `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
   `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
