@@ -361,6 +361,7 @@ struct Model::Impl {
   std::deque<PfLine> handled;          // handled lines whose outcome is not yet known
   std::deque<PfLine> queue;
   std::array<std::deque<PfLine>, kRecentSets> recent;
+  std::deque<BatchIssues> batch_log;
   std::vector<SampledSpan> spans;
   bool end_exact = true;
   // The line already offered at sampled-mode entry may still be issued in
@@ -1824,6 +1825,15 @@ struct Model::Impl {
           "%u",
           record.seq, lines.size(), held, lost, record.lost))));
     }
+    BatchIssues logged;
+    logged.seq = record.seq;
+    logged.after_merge = record.after_merge;
+    logged.cycle = record.cycle;
+    logged.lines = unsigned(lines.size());
+    logged.lost = unsigned(lost);
+    batch_log.push_back(logged);
+    if (batch_log.size() > Model::kBatchesKept) batch_log.pop_front();
+
     for (size_t j = 0; j + lost < lines.size(); ++j) {
       PfLine l;
       l.line = lines[j];
@@ -1957,6 +1967,7 @@ struct Model::Impl {
     switch (record.outcome) {
       case kPfIssued: {
         ++pmu[kPmuPfIssued];
+        log_issue(l, work);
         std::deque<PfLine>& set = recent[recent_set(l.line)];
         set.push_back(l);
         if (set.size() > kRecentWays) set.pop_front();
@@ -2003,6 +2014,52 @@ struct Model::Impl {
         break;
     }
     return verdict;
+  }
+
+  void log_issue(const PfLine& l, uint64_t cycle) {
+    for (auto it = batch_log.rbegin(); it != batch_log.rend(); ++it) {
+      if (it->seq != l.seq || it->cycle != l.batch_cycle) continue;
+      ++it->issued;
+      it->first_issue = std::min(it->first_issue, cycle);
+      return;
+    }
+  }
+
+  bool access_settled(uint16_t seq) {
+    for (const PendingAccess& p : pending_access) {
+      if (p.seq == seq) return false;
+    }
+    for (const AccRecord& r : early_acc) {
+      if (r.seq == seq) return false;
+    }
+    for (const Predict& p : predicts) {
+      if (p.seq == seq) return false;
+    }
+    for (const std::deque<PfLine>* lines : {&input, &handled, &queue}) {
+      for (const PfLine& l : *lines) {
+        if (l.seq == seq) return false;
+      }
+    }
+
+    // Triggers are counted lazily, so the counter is put back as finish() does
+    for (auto& list : by_idx) {
+      for (auto& alloc : list) {
+        Alloc& a = *alloc;
+        for (const MergeBatch& mb : a.merge_batches) {
+          if (mb.seq == seq) return false;
+        }
+        if (!a.live) continue;
+        int64_t saved_count = a.counter_count;
+        unsigned saved_counter = a.counter;
+        Trigger trigger;
+        bool owed = false;
+        while (!owed && next_trigger(a, a.count, &trigger)) owed = trigger.seq == seq;
+        a.counter_count = saved_count;
+        a.counter = saved_counter;
+        if (owed) return false;
+      }
+    }
+    return true;
   }
 
   // ===========================================================================
@@ -2466,6 +2523,7 @@ struct Model::Impl {
     handled.clear();
     queue.clear();
     for (auto& set : recent) set.clear();
+    batch_log.clear();
     spans.clear();
     end_exact = true;
     entry_head_open = false;
@@ -2613,5 +2671,9 @@ bool Model::filter_member(uint64_t line, uint8_t part, bool ns) const {
 }
 
 void Model::set_trace(bool on) { impl_->trace = on; }
+
+const std::deque<BatchIssues>& Model::batch_issues() const { return impl_->batch_log; }
+
+bool Model::access_settled(uint16_t seq) { return impl_->access_settled(seq); }
 
 }  // namespace wry

@@ -7,6 +7,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <memory>
 #include <string>
 #include <vector>
@@ -234,6 +235,18 @@ struct AccRecord {
   uint64_t cycle        = ~uint64_t(0);  // harness cycle the record appeared, all ones when unknown
 
   static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 27 bits
+};
+
+// One batch record and the prefetches the model paired with it. The trigger
+// batch and the merge batch of an access both carry the access's seq.
+struct BatchIssues {
+  uint16_t seq         = 0;
+  bool     after_merge = false;
+  uint64_t cycle       = 0;              // harness cycle the record appeared
+  unsigned lines       = 0;              // lost lines included
+  unsigned lost        = 0;
+  unsigned issued      = 0;
+  uint64_t first_issue = ~uint64_t(0);   // cycle of the first issue handshake
 };
 
 // Requests of one processed access, for the request queue check of the
@@ -537,6 +550,16 @@ class Model {
   bool next_requests(AccRequests* requests);
 
   bool     filter_member(uint64_t line, uint8_t part, bool ns) const;
+
+  // The last kBatchesKept batch records with their issued prefetches,
+  // oldest first
+  static constexpr size_t kBatchesKept = 4096;
+  const std::deque<BatchIssues>& batch_issues() const;
+
+  // True once the model expects nothing more of the access of seq apart
+  // from its training: its obs_acc record, the merge of its predict, its
+  // merge and trigger batches and an outcome for every line of them
+  bool access_settled(uint16_t seq);
 
   // Optional trace of every model step to stderr
   void set_trace(bool on);

@@ -138,6 +138,17 @@ bool Lockstep::next_requests(AccessRequests* requests) {
   return true;
 }
 
+std::vector<Lockstep::BatchIssued> Lockstep::batches_of(unsigned seq, uint64_t since) const {
+  std::vector<BatchIssued> found;
+  for (const wry::BatchIssues& batch : impl_->model->batch_issues()) {
+    if (batch.seq != (seq & 0xffffu) || batch.cycle < since) continue;
+    found.push_back({batch.after_merge, batch.cycle, batch.lines, batch.lost, batch.issued, batch.first_issue});
+  }
+  return found;
+}
+
+bool Lockstep::access_settled(unsigned seq) { return impl_->model->access_settled(uint16_t(seq)); }
+
 uint32_t Lockstep::pmu(unsigned index) const { return impl_->model->pmu(index); }
 
 Lockstep::MergeJudged Lockstep::merges_judged() const {

@@ -106,6 +106,21 @@ public:
   // Requests of the next processed access not yet taken, false when none
   bool next_requests(AccessRequests* requests);
 
+  // Batches of the access of seq recorded from cycle since on, with the
+  // prefetches the model paired with each
+  struct BatchIssued {
+    bool     after_merge = false;
+    uint64_t cycle       = 0;
+    unsigned lines       = 0;
+    unsigned lost        = 0;
+    unsigned issued      = 0;
+    uint64_t first_issue = ~uint64_t(0);  // issue handshake edge
+  };
+  std::vector<BatchIssued> batches_of(unsigned seq, uint64_t since) const;
+
+  // Nothing but a training is still owed for the access of seq
+  bool access_settled(unsigned seq);
+
   // First divergence, empty while in step
   const std::string& divergence() const { return divergence_; }
   uint64_t batches() const { return batches_; }

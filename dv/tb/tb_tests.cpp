@@ -768,6 +768,23 @@ int test_throughput(Tb& tb, const Options& o) {
 // Perf 2: first prefetch after a key event whose row is on chip
 // =============================================================================
 
+// Each access is settled before the next is offered, so a late batch is
+// waited for and never missed. The wait bound is ten times the longest
+// default DRAM read.
+constexpr uint64_t kLatencySettle  = 4000;
+constexpr size_t   kLatencyMinimum = 32;
+
+// obs_acc record of seq among those kept since index from
+bool find_processed(const Tb& tb, unsigned seq, size_t& from, uint64_t* line) {
+  const std::vector<Tb::Processed>& done = tb.processed();
+  for (; from < done.size(); from++) {
+    if (done[from].seq != (seq & 0xffffu)) continue;
+    *line = done[from].line;
+    return true;
+  }
+  return false;
+}
+
 int test_latency(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
@@ -779,38 +796,81 @@ int test_latency(Tb& tb, const Options& o) {
   tb.stop_at(passes - 1);
   run_traffic(tb);
   tb.drain();
+  tb.keep_processed(true);
 
-  // Events one at a time from the last pass, idle in between
+  // Accesses of the last pass one at a time
   std::vector<uint64_t> samples;
   unsigned keys_on_chip = 0;
-  for (unsigned n = 0; n < 400 && !tb.failed(); n++) {
+  unsigned without_prefetch = 0;
+  unsigned by_merge = 0;
+  size_t   processed_from = 0;
+  while (!tb.failed()) {
     Access access;
     if (!trace->next(access)) break;
     std::deque<L2Event> events;
     tb.l2().demand(access, tb.now(), events);
+    if (events.empty()) continue;
+
     uint32_t keys_before = tb.read(reg::kPmu + 4 * pmu::kKeys);
     uint32_t hits_before = tb.read(reg::kPmu + 4 * pmu::kPredictHit);
+    uint64_t first = tb.counts().accepted;
     for (const L2Event& event : events) tb.push_event(event);
-    uint64_t accepted = tb.counts().accepted + events.size();
+    uint64_t accepted = first + events.size();
     wait_until(tb, [&] { return tb.counts().accepted >= accepted; }, 1000, "event acceptance");
+    if (tb.failed()) break;
+
+    // The demand event comes last, after any unused-prefetch event
     uint64_t event_edge = tb.last_event_edge();
-    uint64_t pf_before  = tb.last_pf_edge();
-    tb.run(48);
+    unsigned seq        = unsigned((accepted - 1) & 0xffff);
+    uint64_t line       = 0;
+    wait_until(tb, [&] { return find_processed(tb, seq, processed_from, &line); }, kLatencySettle,
+               strf("the obs_acc record of seq %u", seq));
+    if (tb.failed()) break;
+    if (line != access.line) {
+      tb.fail(strf("latency: seq %u is line %010llx, the access offered was %010llx", seq,
+                   (unsigned long long)line, (unsigned long long)access.line));
+      break;
+    }
+    wait_until(tb, [&] { return tb.lockstep().access_settled(seq); }, kLatencySettle,
+               strf("the merge, batches and prefetches of seq %u", seq));
+    if (tb.failed()) break;
+
     uint32_t keys = tb.read(reg::kPmu + 4 * pmu::kKeys) - keys_before;
     uint32_t hits = tb.read(reg::kPmu + 4 * pmu::kPredictHit) - hits_before;
-    if (keys != 1 || hits != 1) continue;
-    keys_on_chip++;
-    if (tb.last_pf_edge() != pf_before && tb.last_pf_edge() > event_edge) {
-      // Only the first prefetch after the event counts, so track it directly
-      samples.push_back(tb.first_pf_after(event_edge) - event_edge);
+    if (keys == 1 && hits == 1) {
+      keys_on_chip++;
+
+      // First issue over the trigger and merge batches of the access
+      uint64_t issue = ~uint64_t(0);
+      bool     merge = false;
+      for (const Lockstep::BatchIssued& batch : tb.lockstep().batches_of(seq, event_edge)) {
+        if (!batch.issued || batch.first_issue >= issue) continue;
+        issue = batch.first_issue;
+        merge = batch.after_merge;
+      }
+      if (issue == ~uint64_t(0)) {
+        without_prefetch++;
+      } else if (tb.first_pf_after(issue - 1) != issue) {
+        tb.fail(strf("latency: the model issued a prefetch of seq %u at cycle %llu, pf_o shows no handshake there",
+                     seq, (unsigned long long)issue));
+        break;
+      } else {
+        samples.push_back(issue - event_edge);
+        by_merge += merge;
+      }
     }
     tb.drain(16);
   }
 
   printf("perf   key events with the row on chip %u, with a prefetch %zu\n", keys_on_chip, samples.size());
-  if (samples.size() < 8) {
-    tb.flag(strf("latency: only %zu key events with the row on chip produced a prefetch", samples.size()));
-    report_target(tb, "first prefetch after a key event", 0, ">=", 1, "cycles");
+  printf("perf   latency measured on %zu key events (%u led by the merge batch), %u issued no prefetch\n",
+         samples.size(), by_merge, without_prefetch);
+  if (tb.failed()) {
+    target_not_measured(tb, "first prefetch after a key event", "the run stopped on a failure");
+  } else if (samples.size() < kLatencyMinimum) {
+    target_not_measured(tb, "first prefetch after a key event",
+                        strf("only %zu key events with the row on chip issued a prefetch, %zu required",
+                             samples.size(), kLatencyMinimum));
   } else {
     uint64_t worst = *std::max_element(samples.begin(), samples.end());
     uint64_t best  = *std::min_element(samples.begin(), samples.end());
