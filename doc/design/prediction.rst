@@ -150,7 +150,13 @@ The next read index is built twice from the same read selects. The priority
 form drives the read address of the 22 stream macros and nothing else. An
 AND-OR form drives the index registers and ``keys_rd_idx_o``, so the key
 array of ``wry_pctab`` is not timed through a net that carries 132 macro
-pins. Assertions check that both forms agree in every cycle.
+pins. In a cycle that starts no read the macro form takes the next row's
+index and the register form keeps ``read_idx_q``. The two therefore differ
+in function, and the equivalence merging of the mapper cannot join them.
+Assertions check that both agree whenever a read starts. The macro read
+enable is the OR of the four sources of a read (a held row, a row on offer,
+the next row and a waiting trigger), which covers every read select in two
+gate levels, and a read that no consumer takes is ignored.
 
 A write whose entry was reallocated since its merge, or that meets sampled
 mode, is dropped. The drop applies to the base announcement, the live flags
