@@ -237,6 +237,18 @@ std::string Tb::failure() const {
   if (!failure_.empty()) return failure_;
   if (!lockstep_.divergence().empty()) return "model divergence: " + lockstep_.divergence();
   if (!flags_.empty()) return flags_.front();
+  return unmet();
+}
+
+std::string Tb::unmet() const {
+  if (queue_check_.required_waits() < options_.min_head_waits) {
+    return strf("queue: obs_req_o had to show the head waiting at admission in %llu cycles, at least %u required",
+                (unsigned long long)queue_check_.required_waits(), options_.min_head_waits);
+  }
+  if (counts_.shed_batch < options_.min_shed_batch) {
+    return strf("%llu batch triggers shed, at least %u required", (unsigned long long)counts_.shed_batch,
+                options_.min_shed_batch);
+  }
   return "";
 }
 

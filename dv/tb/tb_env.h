@@ -110,6 +110,8 @@ struct Options {
   unsigned full_from   = 0;      // first pass (1-based) that must run in full mode, 0 none
   unsigned max_drops   = ~0u;    // drops allowed over the run
   unsigned min_shed    = 0;      // shed requests the run must see
+  unsigned min_shed_batch = 0;   // shed batch triggers the run must see
+  unsigned min_head_waits = 0;   // cycles in which obs_req_o must show the head waiting at admission
   unsigned min_taken   = 0;      // rows the model must judge stale at a taken key-list slot
   long     phase_offset = -1;    // events into an epoch at which the throttle test's second phase starts
   bool     flush_check = false;  // flush and compare every row in DRAM at the end
@@ -188,8 +190,11 @@ public:
   void fail(const std::string& text);
   void flag(const std::string& text);
   bool failed() const;
-  bool passed() const { return !failed() && flags_.empty() && lockstep_.divergence().empty(); }
+  bool passed() const { return !failed() && flags_.empty() && lockstep_.divergence().empty() && unmet().empty(); }
   std::string failure() const;
+  // First requirement of the options on the whole run that is not met, judged
+  // with the result
+  std::string unmet() const;
   const std::vector<std::string>& flags() const { return flags_; }
   bool end_checks(const PmuSnapshot& counters);
   void print_invariants() const;

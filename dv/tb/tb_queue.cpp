@@ -199,6 +199,18 @@ void QueueCheck::check(const Cycle& now, const Cycle& next) {
     fail(now.cycle + 1, "obs_req_o shows a pop in a cycle whose head waited at admission");
     return;
   }
+
+  // A head present at the start of the cycle that is not popped waits at
+  // admission, and bit 2 must show it (interface 4.2 and 7)
+  if (now.count && !pop) {
+    required_waits_++;
+    if (!now.waiting) {
+      fail(now.cycle, strf("obs_req_o shows the head not waiting at admission, where the count moved from %u to %u "
+                           "with %u pushes, so the head was not popped", now.count, next_count, pushes));
+      return;
+    }
+  }
+  if (now.waiting) waits_++;
   if (pop) {
     queue_.pop_front();
     pops_++;
@@ -275,6 +287,8 @@ void QueueCheck::print() const {
          "full queue %llu, pops %llu\n",
          (unsigned long long)cycles_checked_, (unsigned long long)records_, (unsigned long long)predicts_,
          (unsigned long long)trainings_, peak_, (unsigned long long)full_cycles_, (unsigned long long)pops_);
+  printf("queue  cycles with the head waiting at admission %llu, required by a head not popped %llu\n",
+         (unsigned long long)waits_, (unsigned long long)required_waits_);
   printf("queue  predicts shed at a full queue %llu, shed with entries free %llu (legal for %llu predicts), "
          "trainings shed %llu, of them %llu behind their own predict\n",
          (unsigned long long)shed_full_, (unsigned long long)shed_stamp_, (unsigned long long)stamp_possible_,

@@ -33,6 +33,10 @@ public:
   // Records still waiting for the model at the end of a run
   unsigned undecided() const;
 
+  // Cycles checked in which the head was not popped, so bit 2 of obs_req_o
+  // had to show it waiting at admission
+  uint64_t required_waits() const { return required_waits_; }
+
   const std::string& failure() const { return failure_; }
   void print() const;
 
@@ -82,6 +86,8 @@ private:
   unsigned trig_peak_         = 0;
   uint64_t full_cycles_       = 0;
   uint64_t pops_              = 0;
+  uint64_t waits_             = 0;  // cycles with bit 2 of obs_req_o set
+  uint64_t required_waits_    = 0;  // cycles whose head was not popped
   unsigned peak_              = 0;
   unsigned most_mshrs_        = 0;
   unsigned most_reads_        = 0;

@@ -44,6 +44,9 @@ void usage() {
     "  --full-from N        fail unless pass N (1-based) and later run in full mode and prefetch\n"
     "  --max-drops N        fail once more than N accesses are dropped\n"
     "  --min-shed N         fail unless at least N requests are shed at the PC table\n"
+    "  --min-shed-batch N   fail unless at least N batch triggers are shed\n"
+    "  --min-head-waits N   fail unless obs_req_o must show the request queue head waiting at\n"
+    "                       admission (a head not popped) in at least N cycles\n"
     "  --min-taken N        fail unless the model judges at least N rows stale at a taken key-list slot\n"
     "  --phase-offset N     throttle test: the uncorrelated phase starts N events into an epoch\n"
     "  --flush-check        flush every partition at the end, compare DRAM with the model\n"
@@ -133,6 +136,8 @@ int main(int argc, char** argv) {
     else if (arg == "--full-from") options.full_from = unsigned(number);
     else if (arg == "--max-drops") options.max_drops = unsigned(number);
     else if (arg == "--min-shed") options.min_shed = unsigned(number);
+    else if (arg == "--min-shed-batch") options.min_shed_batch = unsigned(number);
+    else if (arg == "--min-head-waits") options.min_head_waits = unsigned(number);
     else if (arg == "--min-taken") options.min_taken = unsigned(number);
     else if (arg == "--phase-offset") options.phase_offset = number;
     else if (arg == "--watchdog") options.watchdog = unsigned(number);
