@@ -1324,9 +1324,13 @@ No.   Failing case                                  Severity   Fix              
 115   ``trig_live_q`` of ``wry_combine`` is a       style      Reset added and the label corrected. It is    lint and ``make unit-combine``
       control flag without reset, under a wrong                read only for queued entries, so no
       label.                                                   behaviour changes.
-116   Bit 2 of ``obs_req_o`` (the head waits at     test       none yet. The queue check rejects the bit     not covered. A design that never raises
-      admission) tied to 0 passes every test,                  where it cannot be set, but no check          the bit passes.
-      because no check requires the bit to be set.             requires it.
+116   Bit 2 of ``obs_req_o`` (the head waits at     test       Test. The queue check requires the bit in     top ``batch_one_rate``, where the rule
+      admission) tied to 0 passes every test,                  every cycle whose queue is not empty and      required the bit in 1,769 cycles and 144
+      because no check requires the bit to be set.             whose head is not popped, as the pushes and   batch triggers were shed. With the bit
+                                                               pops that follow show, so the bit is now      tied low at the port the test fails at
+                                                               fixed in every cycle. ``batch_one_rate``      cycle 222.
+                                                               fails unless the rule required the bit at
+                                                               least once and a batch trigger was shed.
 117   STATUS bits 3:0 (``SAMPLED`` and ``DEGREE``)  test       Test and text. Every STATUS read compares     top, every test that runs traffic.
       tied at ``wry_csr`` pass ``registers``,                  the two fields with ``obs_sampled_o`` and     ``sampled_short_epoch`` and
       ``sampled_short_epoch`` and                              ``obs_degree_o`` of the setup phase, which    ``bus_error_read`` fail with the two
@@ -1348,10 +1352,13 @@ No.   Failing case                                  Severity   Fix              
       lines of assertions, which the drawing                   both stay.                                    assertion, which says nothing of the
       script does not skip, so a kill shows only                                                             test's strength.
       that the changed assertion fires.
-122   ``perf_latency`` counts only key events with  test       none. The figure is the first prefetch of     not covered beyond the 12-cycle figure and
-      a prefetch within 48 cycles and needs 8 of               the events it counts, as the target asks.     the count of 8.
-      them, so a fault that delays some prefetches
-      past 48 cycles passes.
+122   ``perf_latency`` counts only key events with  test       Test. Each access of the last pass is         top ``perf_latency`` (256 key events, 12
+      a prefetch within 48 cycles and needs 8 of               offered alone and settled before the next.    cycles each). A planted stage of delay on
+      them, so a fault that delays some prefetches             Every key event with a predict hit whose      the issue path fails it at 13 cycles with
+      past 48 cycles passes.                                   merge or trigger batch issues a line is       the model in step.
+                                                               measured to the first issue, which the
+                                                               model attributes to its batch, and at least
+                                                               32 events are required.
 ====  ============================================  =========  ============================================  ==========================================
 
 The RTL and the verification files named above were read in full. The RTL
@@ -1365,7 +1372,8 @@ Cases 113, 114, 115 and 117 to 120 were fixed. The design changes of 113 to
 115 leave the datasheet as it was, and the text of 117 adds the read timing
 of two STATUS fields, which the datasheet had left open. The first run of
 the STATUS check read the setup-phase values, so the datasheet gives that
-cycle. Cases 116, 121 and 122 are kept as known weaknesses. For this
+cycle. Case 121 is kept as a known weakness, and cases 116 and 122 were
+fixed in the tests of the release candidate. For this
 resolution ``make unit-combine`` and ``make unit-pctab`` and the top-level
 tests named above were run on the changed tree, each planted fault on a copy
 of it. The whole-top synthesis and the test runs of the release revision are

@@ -910,13 +910,19 @@ Target  Requirement                                  Measurement
                                                      with accesses in sampled mode or a predict
                                                      hit rate under 0.95 is not a measurement.
 2       first prefetch within 12 cycles of a key     ``perf_latency``: after three passes of a
-        event whose row is on chip                   1,024-node walk, events of the fourth pass
-                                                     are offered one at a time. A key event with
+        event whose row is on chip                   1,024-node walk, the accesses of the fourth
+                                                     pass are offered one at a time, each settled
+                                                     in the model before the next, and a wait over
+                                                     4,000 cycles fails the test. A key event with
                                                      a predict hit (``KEYS`` and ``PREDICT_HIT``
-                                                     each rose by one) counts, from its handshake
-                                                     edge to the first prefetch handshake edge,
-                                                     with probes answered in the next cycle. The
-                                                     worst case is the figure.
+                                                     each rose by one) is measured when a line of
+                                                     its merge or trigger batch is issued, from
+                                                     its handshake edge to the first issue of
+                                                     those batches, which the model attributes.
+                                                     Probes are answered in the next cycle. Fewer
+                                                     than 32 measured events is not a
+                                                     measurement, and the worst case is the
+                                                     figure.
 3       at most 1.0 data-array row access per event  ``perf_listwalk``: 65,536 nodes, 32 PCs, 16
         at H 4, S 4 on a list walk                   passes at H 4 and S 4, dependent pacing.
                                                      ``DATA_ACCESS`` over accepted events over
@@ -1923,7 +1929,17 @@ Check  Rule                                                         Interface
 14     bits 12:8 grow by no more than bit 7 and fall by at most     4.8, 5.2
        one a cycle, except within 4 cycles of a rise of
        ``obs_sampled_o``, which empties the trigger queue
+15     bit 2 is set in every cycle whose queue is not empty and     4.2, 7
+       whose head is not popped, as the next count and the pushes
+       of the cycle show
 =====  ===========================================================  =========
+
+Checks 3, 5 and 15 together fix bit 2 in every cycle. Check 15 counts the
+cycles in which it requires the bit, and the options ``--min-head-waits N``
+and ``--min-shed-batch N`` fail a run in which fewer than *N* cycles require
+it or fewer than *N* batch triggers are shed. ``batch_one_rate`` uses both
+with *N* 1. A head pushed in its own cycle and the last cycle before a reset
+are not judged.
 
 The datasheet leaves some points open, and they are checked loosely or not at
 all:

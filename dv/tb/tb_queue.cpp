@@ -201,7 +201,7 @@ void QueueCheck::check(const Cycle& now, const Cycle& next) {
   }
 
   // A head present at the start of the cycle that is not popped waits at
-  // admission, and bit 2 must show it (interface 4.2 and 7)
+  // admission, and bit 2 must show it (datasheet 4.2 and 7)
   if (now.count && !pop) {
     required_waits_++;
     if (!now.waiting) {
