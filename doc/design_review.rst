@@ -1379,3 +1379,132 @@ tests named above were run on the changed tree, each planted fault on a copy
 of it. The whole-top synthesis and the test runs of the release revision are
 given in *Wryneck-PF Synthesis and Timing* and *Wryneck-PF Top-Level
 Verification*.
+
+17. Translation prefetching
+===========================
+
+The *Wryneck-PF Translation Prefetching Specification* was read, with the
+requirements only, by a reviewer who had no part in it, before any RTL. Cases
+123 to 136 are the faults it showed. Cases 137 to 140 were found when the
+plan of the feature was reviewed, and the specification already answered
+them. They are kept here with their fix as the specification now states it.
+Section numbers in the table are those of the specification unless the
+datasheet is named.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+123  A line of partition 2 is presented and the   hang      Lines in the translation queue and on the    a flush and an invalidate of the partition
+     MMU holds ``mmu_pf_ready_i`` low, and then a           translation prefetch port are not requests   with a line presented and the ready held
+     flush of partition 2 is written. If the line           of the partition for command completion      low, each completing with ``WALK_DONE``.
+     counted as a request of the partition, the             (sections 2, 10 and 13.7).                   Not yet run, the RTL is not built.
+     flush would never complete and ``CMD_BUSY``
+     would refuse every later command.
+124  With L2 events at one per two cycles and MMU ambiguity A free cycle is defined once (section 4): no ``perf_throughput`` with MMU events at one
+     events at one per 8, the L2 skid buffer                L2 handshake in it and no access in the skid per 8 cycles, no MMU event dropped and
+     could be judged empty before or after the              buffer of datasheet section 3 at its start.  every entry checked in lockstep. Not yet
+     pop of a cycle, and under one reading no               Bits 20:16 of ``obs_req_o`` give that        run, the RTL is not built.
+     cycle is free and MMU events are dropped. No           occupancy, against which bit 16 of
+     output showed the occupancy for the entry              ``obs_mmu_o`` is checked.
+     check.
+125  An MMU key access that enters just before a  target    Translation requests wait in a 4-entry queue ``perf_throughput`` with MMU events at one
+     burst pushes a predict and a training into             of their own and are shed, counted, when 4   per 8 cycles and rows of both classes on
+     the data queue, and their row-update write             are in flight. Data requests are admitted    chip, with no data request shed. Not yet
+     takes the data-array port in the burst.                first, and a translation row-update write    run, the RTL is not built.
+     Either adds one entry to the burst peak of             yields the port to data reads for at most 2
+     6, so a data training is shed.                         consecutive cycles (section 5). The
+                                                            remaining exposure is stated in section 12.
+126  An MMU key access that trains enters at t    target    The queue, admission and port rules of case  ``perf_latency`` with MMU events at one
+     and an L2 key event with its row on chip at            125, and a translation request is admitted   per 8 cycles. Not yet run, the RTL is not
+     t + 1, so the data predict reaches the                 only while no training of its row awaits its built.
+     metadata cache a cycle late behind the                 write. The claim is deleted, and section 12
+     translation predict and training, and the              gives the 12-cycle budget and why it holds
+     translation write can hold its data read. No           with MMU events at one per 8 cycles.
+     stage budget was given to check the latency
+     claim against.
+127  An epoch end returns the block to full mode. ambiguity The exit rule wins. A table in section 7     ``degree_at_epoch_end`` with MMU events,
+     The full-mode rule doubles the translation             gives the translation degree for each mode   across an exit with high translation
+     degree while the exit rule sets it to 1, and           change, and a return to full mode sets both  accuracy. Not yet run, the RTL is not
+     no order was given.                                    degrees to 1.                                built.
+128  The ready is held low past ``STALE_LIMIT``   ambiguity For translation lines, sampled mode is       the held-ready test of case 138, raising
+     and across an epoch end that enters sampled            ``obs_sampled_o`` of the cycle. A transfer   the ready in the entry cycle. Not yet run,
+     mode, then raised in the cycle in which                in the entry cycle is taken in sampled mode, the RTL is not built.
+     ``obs_sampled_o`` rises. Whether the                   counted as issued, with no insertion and no
+     transfer is in sampled mode decides the                lookup (section 6).
+     recent-filter insertion, the lookup and the
+     metadata-prefetch counters.
+129  Three of the four lookup entries are taken,  ambiguity The data lookup is queued first and the      ``xlat_lookup_full``: both ports issuing
+     none leaves, and both ports issue in one               translation lookup counts it. It is dropped  in every cycle with the lookup queue full,
+     cycle. The lookup queue receives two                   and counted when the entries taken, less one in lockstep. Not yet run, the RTL is not
+     entries, and the drop rule of datasheet                that leaves, plus the data lookup number     built.
+     section 4.9 was written for one issue per              four (section 6).
+     cycle, so ``MDPF_DROP_WAIT`` and the
+     metadata prefetches differ between readings.
+130  A data line and a translation page with the  ambiguity The data line is inserted first, and the     ``xlat_recent_same_set``: pairs of lines
+     same set index of the recent filter issue at           translation line becomes the newest of the   of one set issued at one edge, in
+     one edge into a full set. The order of the             set (section 6).                             lockstep. Not yet run, the RTL is not
+     two insertions, and so which lines the set                                                          built.
+     keeps, was undefined.
+131  Data trainings with a very low match rate    learning  Kept. Only data-class trainings decide the   top ``xlat_mode_data_idle``, which
+     run beside a well-matched page chase, so the           mode, and section 7 states as specified      requires the block to stay in sampled mode
+     block enters sampled mode and stops                    behaviour that translation prefetching stops with no translation line queued. Not yet
+     translation predicts. If the data then goes            in sampled mode and that the block stays     run, the RTL is not built.
+     idle, no data training fires the exit rule             there in this case.
+     and the learned chase stays off.
+132  Datasheet section 5.1 and ``EPOCH_LEN``      ambiguity Sections 13.1, 13.6, 13.9 and 13.11          ``xlat_epoch_numbering``: short epochs
+     counted accepted events and datasheet                  change datasheet sections 2.1, 5.1, 8.1 and  with MMU events filtered and dropped at
+     section 2.1 numbered every accepted event,             8.5. An epoch is ``EPOCH_LEN`` numbered      the handshake, epoch ends checked against
+     so MMU events filtered or dropped at the               events, an MMU event takes its number at     the model. Not yet run, the RTL is not
+     handshake would have shortened epochs. The             pipeline entry, and section 13.6 uses the    built.
+     low-accuracy rule of datasheet section 5.1             data degree.
+     named the degree in force without a class.
+133  Section 9 gave old widths of 21, 33 and 647  ambiguity Datasheet section 7 gives the three layouts, every lockstep test, which decodes the
+     bits for ``obs_upd_o``, ``obs_merge_o`` and            taken from its field lists and the package   three records with their class bits. Not
+     ``obs_batch_o``, which the datasheet never             of release 1.0. The ``obs_upd`` outcome is 3 yet run, the RTL is not built.
+     stated. The listed ``obs_upd`` fields added            bits wide.
+     up to 20 bits, and no layout of the three
+     records was given.
+134  ``CTRL.XLAT_EN`` is written while MMU events ambiguity Rule 2 takes ``XLAT_EN`` as it stood before  ``xlat_enable_edge``: writes toggling
+     arrive. Rule 2 had no effect edge, and bit             the handshake edge, so a handshake at the    ``XLAT_EN`` with an MMU event in every
+     18 of ``obs_mmu_o`` was not among the                  edge that ends the write's access cycle sees cycle, bit 18 checked per event. Not yet
+     decisions, so the model could not check it.            the old value (section 4). Bit 18 is then    run, the RTL is not built.
+                                                            exact and not a decision.
+135  Section 5 claimed that the share keeps       style     Reworded. The share bounds the translation   text only. The share assertion of case 140
+     translation work from taking the writeback             requests in flight and the miss registers    covers the bound. Not yet run, the RTL is
+     slots, but translation rows fill cache ways,           and replay entries they hold, and not cache  not built.
+     and their later evictions take writeback               ways or writeback entries (section 5).
+     entries, without any bound from the share.
+136  ``rst_ni`` falls near a rising edge while a  ambiguity An edge at which ``rst_ni`` is low lies      ``xlat_reset_presented``: reset asserted
+     translation prefetch is presented and the              within the reset and is no transfer on       with a line presented and the ready high,
+     ready is high, with an MMU that is not reset           either MMU port. An MMU not reset with the   the MMU model kept out of reset. Not yet
+     with the block. Whether that edge is a                 block must take none there (section 11).     run, the RTL is not built.
+     transfer was undefined.
+137  If MMU events took pipeline cycles ahead of  target    MMU events enter the pipeline only in free   ``perf_latency`` and ``perf_throughput``
+     L2 events, a 32-event L2 burst meeting MMU             cycles, from an 8-entry skid buffer whose    with MMU events at one per 8 cycles, the
+     events at one per 8 cycles would end 3                 overflow is dropped and counted (section 4). L2 latency unchanged and no MMU event
+     cycles late, and its last key events would             Section 12 gives the budget with translation dropped. Not yet run, the RTL is not
+     prefetch at cycles 13 to 15.                           work.                                        built.
+138  The MMU holds the ready low, and a           protocol  A presented line stays until it is taken,    a test that holds the translation ready
+     sampled-mode entry or the staleness limit              staleness and the sampled-mode flush remove  low across a sampled-mode entry and past
+     drops the presented line at the edge where             only the lines behind it, and its output     the staleness limit, then raises it, every
+     the ready rises, or the gated issue clock              register and handshake run on the ungated    transfer checked against the model with
+     stops the pop while the ready takes the                clock (sections 2 and 6).                    the handshake assertions on. Not yet run,
+     line. The line is withdrawn or sent twice.                                                          the RTL is not built.
+139  With both classes counted in the mode rules, target    The mode rules count data-class trainings    ``perf_throttle`` beside a learned
+     a learned list walk beside uncorrelated                and prefetches only, an epoch without a data translation stream, and a learned list
+     translations enters sampled mode.                      training keeps its mode, and translation     walk beside uncorrelated translations that
+     Uncorrelated data beside a learned page                counts set only the translation degree       stays in full mode. Not yet run, the RTL
+     chase can flip the mode every epoch, missing           (section 7).                                 is not built.
+     the return or the eightfold cut.
+140  With translation keys at one per 32 cycles   target    Translation requests wait in a queue of      a data walk with rows on chip beside a
+     and their rows off chip, translation fills             their own, at most 4 are in flight and the   cold translation workload, with no data
+     hold 7 to 13 of the 16 miss registers. Data            rest are shed and counted, and data requests request shed and an assertion that at most
+     predicts wait at admission, and the request            are admitted first (section 5).              4 translation requests are in flight. Not
+     queue sheds data requests.                                                                          yet run, the RTL is not built.
+==== ============================================ ========= ============================================ ==========================================
+
+Every fix above is now in the translation prefetching specification, which
+parses without warning in docutils. The fix of case 126 adds one admission
+condition beyond the review, so that no translation request waits in the
+lookup for an update of its own row. No test, model or synthesis was run for this section, because
+the RTL of the feature is not built.

@@ -1084,6 +1084,44 @@ request). From the top, the 27-bit record holds the PC entry index (bits
 3, 1 for sampled) and the shed flags of the batch trigger (bit 2), the
 predict (bit 1) and the training (bit 0).
 
+The fields of the 33-bit ``obs_merge_o`` record are listed below.
+
+====== =========================================================================
+Bits   Field
+====== =========================================================================
+32:27  PC entry index
+26:11  ``seq`` of the key access that issued the predict
+10:3   age modulo 256
+2      hit flag
+1:0    outcome (0 merged, 1 stale, 2 tag miss)
+====== =========================================================================
+
+The fields of the 21-bit ``obs_upd_o`` record are listed below.
+
+====== =========================================================================
+Bits   Field
+====== =========================================================================
+20:5   ``seq`` of the training
+4:3    partition
+2:0    outcome (0 written, 1 unchanged, 2 discarded)
+====== =========================================================================
+
+The fields of the 647-bit ``obs_batch_o`` record are listed below. Line
+fields at and past the number of lines carry no information.
+
+======== =======================================================================
+Bits     Field
+======== =======================================================================
+646:641  PC entry index
+640:633  access count *A* at which the batch pooled, modulo 256
+632:617  ``seq`` of the access or key that caused the batch
+616:615  partition
+614      NS
+613      merge flag, 1 for a merge batch
+612:608  number of lines, 0 to 16
+607:0    the lines in batch order, line *j* in bits 38 *j* + 37 to 38 *j*
+======== =======================================================================
+
 ``obs_req_o`` and ``obs_mdc_o`` report load, not decisions, and the model
 does not follow them. Both are registered, so in cycle *c* they show cycle
 *c* − 1. Bits 6:3 of ``obs_req_o`` give the count at the start of that

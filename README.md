@@ -83,11 +83,12 @@ filter (`no_probe`) and multi-key voting (`no_vote`). Ports are the same in
 every build.
 
 The documents in `doc/` are the *Wryneck-PF Interface and Method Datasheet*
-(the datasheet), the *Design Review Record*, *Wryneck-PF Top-Level
-Verification*, *Wryneck-PF RTL Coverage*, *Metadata Cache Formal Proofs*,
-*Wryneck-PF Metadata Ordering Model Checks*, *Wryneck-PF Mutants*,
-*Wryneck-PF Synthesis and Timing*, and the design notes of each unit. The
-register header for software is `include/wry_regs.h`.
+(the datasheet), the *Wryneck-PF Translation Prefetching Specification*, the
+*Design Review Record*, *Wryneck-PF Top-Level Verification*, *Wryneck-PF RTL
+Coverage*, *Metadata Cache Formal Proofs*, *Wryneck-PF Metadata Ordering Model
+Checks*, *Wryneck-PF Mutants*, *Wryneck-PF Synthesis and Timing*, and the
+design notes of each unit. The register header for software is
+`include/wry_regs.h`.
 
 ## Use
 
