@@ -728,12 +728,86 @@ same load in 403 ps, so the failure comes from the sizing of one net that
 carries macro pins, whose load the mapper does not see. The fix is in the RTL: the stream macros
 are written on ``wr_valid`` alone, since a stream whose entry has a new
 owner is not live and its contents are never read, and the entry select gets
-a copy of the write index of its own. This fix has not been made or run.
+a copy of the write index of its own. The fix was made in revision f37eddb
+and run in section 6.10.
 
 The RTL of ``wry_pctab`` now meets setup with 377.7 ps, against 675.4 ps
 before the trigger shed and the taken flags. Hold before layout fails at
 both corners in most units, as in the earlier runs, and is left to the
 layout flow.
+
+
+6.10 Top run of the release candidate
+-------------------------------------
+
+Revision f37eddb changes ``wry_combine`` in three ways. The stream macros
+are written on the write valid alone, and the owner check of a write, which
+still gates the base announcement, the live flags and the forward, selects
+its entry through a register copy of the write index. The next read index
+is built twice, a priority form for the 22 macro read addresses and an
+AND-OR form for the index registers and ``keys_rd_idx_o``, and the two take
+different values in a cycle that starts no read, so the equivalence merging
+of ABC cannot join them again. The macro read enable is a two-level OR of
+the four sources of a read. Before the change, the read address carried the
+macro pins and the key array index of ``wry_pctab`` on one unsized cell
+(section 6.2, 47.7 ps in the run of 4730ad9). The other nets of both units
+that drive more than four macro pins were listed from the RTL, and each is
+either taken from a flop or has more than 200 ps of slack in the unit runs
+below, so no other net was split.
+
+The whole top was synthesized in one run of ``make synth DESIGN=wry_top
+NUM_CORES=5`` on a copy of f37eddb, with no netlist taken from an earlier
+run, beside one layout of a small unit at two cores and single tests. The
+run took 2,638 s of wall time. Its units are listed below with slack in
+picoseconds, and each wall time is that of the unit's part of the run.
+
+===============  ========  ==========  ========  ========  =======  =======  =========
+Unit                Cells  Area (um2)  Setup WC  Setup BC  Hold WC  Hold BC  Wall time
+===============  ========  ==========  ========  ========  =======  =======  =========
+``wry_rank``      113,822      13,692     720.7    1197.2     -9.5     -5.5    1,344 s
+``wry_combine``   123,921      20,794     275.0     982.5     -1.7    -51.7    2,276 s
+``wry_mdc``        88,563      37,646     184.5     984.5     -6.9    -47.6      617 s
+``wry_pctab``      55,246      11,919     377.7    1060.4    -50.0    -50.0      214 s
+``wry_pfq``        81,829       9,633     329.0     944.6    -18.9    -12.0      704 s
+``wry_rowupd``     44,110       5,959     954.4    1580.5     27.0     -1.0      146 s
+``wry_csr``        12,535       1,779     683.9     950.7      1.1    -13.1       38 s
+``wry_keyflt``     13,041       3,783     361.2     798.3    -18.9    -16.3       45 s
+``wry_mdmem``      10,777       1,999     891.5    1049.6    -50.0    -50.0       30 s
+``wry_evin``        7,057       1,018    1008.5    1109.6      1.7    -19.2       22 s
+``wry_thr``         4,535         636    1001.0    1436.7      1.2    -19.2       20 s
+``wry_top``       555,542     108,877     135.1     950.7    -50.0    -51.7    2,638 s
+===============  ========  ==========  ========  ========  =======  =======  =========
+
+No setup path fails at either corner. The worst slow-corner path of the top
+is the input path from ``ev_i`` through the skid bypass of ``wry_evin`` and
+the filter hash of ``wry_pctab`` to a write mask of the filter banks, with
+135.1 ps against the 625 ps input budget, and the worst path between
+registers (348.7 ps) runs in ``wry_mdc`` from the lookup stage to the write
+mask of the key tag array. The crossings of section 6.2 that changed are
+listed below, from the boundary report of the same run.
+
+=======================================  ======================  =========  ======
+Crossing (source unit)                   Into                     Slack WC  Levels
+=======================================  ======================  =========  ======
+``stream_wr_valid_o`` (``wry_combine``)  PC-state registers         1103.9      28
+``stream_wr_o`` (``wry_combine``)        PC-state registers         1385.7      16
+``keys_rd_idx_o`` (``wry_combine``)      key array index flop       1328.5      16
+``pred_o`` (``wry_mdc``)                 pool registers              744.6      33
+``pc_state_o`` (``wry_pctab``)           pool registers              760.4      34
+=======================================  ======================  =========  ======
+
+In ``wry_combine`` the worst path at the slow corner now runs from ``pc_state_i``
+to the pool registers (275.0 ps against the input budget), and the
+feedthrough to ``keys_rd_idx_o`` has 743.0 ps, against 107.8 ps in section
+6.8. Hold before layout fails at both corners, as in the earlier runs, and
+is left to the layout flow.
+
+The combiner and PC-table wrapper was then run with ``make synth
+DESIGN=wry_syn_combine_pctab`` on the same copy, with the netlists of both
+units taken from the top run above (``WRY_REUSE``), in 847 s. It meets setup
+with 377.7 ps at the slow corner and 1060.4 ps at the fast one. The worst
+path through ``keys_rd_idx_o`` has 1057.1 ps at the slow corner, and
+1381.3 ps from registers.
 
 7. Paths to check
 =================
