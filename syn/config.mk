@@ -73,6 +73,11 @@ export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),10,0)
 # reference flop of the port budget came 14.5 ps after the beat-buffer write
 # clock in the estimate and 4.1 ps after it when extracted, and an input that
 # the repair had left 10 ps above zero ended 6.0 ps short.
-export WRY_MACRO_HOLD_UNCERTAINTY = 70
+#
+# wry_mdmem takes 110 ps, because its beat-buffer inputs come straight from
+# the read data port, whose budget follows a reference flop. On the release
+# candidate an input that the repair left 30 ps above zero at the sign-off
+# uncertainty ended 0.8 ps short after extraction.
+export WRY_MACRO_HOLD_UNCERTAINTY = $(if $(filter wry_mdmem,$(DESIGN_NAME)),110,70)
 export PRE_GLOBAL_ROUTE_TCL       = $(WRY_ROOT)/syn/pnr_macro_hold.tcl
 export POST_GLOBAL_ROUTE_TCL      = $(WRY_ROOT)/syn/pnr_macro_hold.tcl
