@@ -683,10 +683,10 @@ At the fast corner the worst setup slack is 728.8 ps. Hold before layout is
 -1.7 ps at the slow corner and -51.7 ps at the fast one, on the write data of
 the stream macros as in section 6.4, and is left to the layout flow.
 
-6.9 Top run of release 1.0
---------------------------
+6.9 Top run of the first release candidate
+------------------------------------------
 
-The whole top of the release RTL was synthesized in one run of
+The whole top of the first release candidate was synthesized in one run of
 ``make synth DESIGN=wry_top NUM_CORES=5`` on a copy of revision f068d2f,
 whose RTL and flow files are those of c945bd1, with no unit netlist taken
 from an earlier run. The run took 4,251 s of wall time on cores 2 to 7,
@@ -1304,6 +1304,56 @@ the longer wires. The new setting has not been run. ``wry_pfq``, whose
 first pass left a count close to those of the converged units, keeps the
 common settings.
 
+
+8.6 Small units on the release candidate
+----------------------------------------
+
+The five small units were laid out again with ``make pnr`` settings
+(``scripts/pnr.sh`` with ``NUM_CORES=2``), one or two at a time, on copies
+of revisions d93a65b and f37eddb, whose RTL of these units and of the
+package and whose flow files are those of the release candidate b001c76.
+They ran beside the whole-top synthesis of section 6.10 and the test and CI
+runs of the candidate, and the running layout was stopped while the
+eight-core CI run went on. The results are listed below with slack in
+picoseconds.
+
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+Unit             Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+``wry_thr``      full   4,718       661.2     797.6     22.7    1347.0      5.6    0         0    1,199 s  d93a65b   pass
+``wry_evin``     full   8,125     1,128.1     792.7     37.2    1022.1      4.4    0         0    1,149 s  f37eddb   pass
+``wry_csr``      full  14,256     1,963.9     523.5     24.1     872.9      1.9    0         0    2,814 s  f37eddb   pass
+``wry_mdmem``    full  13,370     2,255.1     712.4     17.1    1050.2     -0.8    0         0    3,856 s  f37eddb   fail
+``wry_mdmem``    full  13,823     2,288.1     714.4     19.6    1048.7      4.2    0         0    2,082 s  f37eddb   pass
+===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+
+``wry_thr`` and ``wry_evin`` give exactly the figures of section 8.2, as
+their RTL and the flow settings that act on them are unchanged. The wall time of ``wry_csr`` includes
+the 21 minutes for which it was stopped.
+
+The first run of ``wry_mdmem`` failed hold at the fast corner by 0.8 ps,
+from ``m_axi_rdata_i[40]`` through two hold buffers to the write data of a
+``u_beat_buf`` macro, with every net routed and no router violation. The
+repair after global routing had left every endpoint at least 10 ps above
+zero with 70 ps of uncertainty on the macro clock pins, so this input lost
+about 31 ps between the global-route estimate and extraction, as the input
+of section 8.2 did. The macro hold uncertainty of ``wry_mdmem`` alone was
+raised to 110 ps (``syn/config.mk``, revision fd66153), and the run was
+resumed at global routing (``WRY_RESUME_AT=5_1_grt``). The repair then
+took more hold buffers (453 more cells), the router left 4,016 violations
+after its first pass and none after its sixth, and the unit passes with 4.2 ps of hold at the fast
+corner, whose worst path now runs from the flop ``rd_err_q[4]`` back to
+itself. The second row is that resumed run, and its wall time covers global
+routing, detailed routing and the final steps. Detailed routing of the units
+peaked at 2.3 GB (``wry_thr``), 3.2 GB (``wry_evin``), 5.2 GB (``wry_csr``)
+and 5.2 GB (``wry_mdmem``).
+
+The layout of ``wry_keyflt`` was started on f37eddb after that of
+``wry_csr`` and was still in its first pass of detailed routing (3,355
+violations at 30 %) when the runs of the candidate ended, so its routed figures remain those
+of 98b52f0 in section 8.2, whose RTL of the unit is the same but whose
+package and flow files are older.
+
 9. Gate-level checks
 ====================
 
@@ -1355,10 +1405,13 @@ The joined top netlists of revision 0f57725 (section 6.6), of the whole-top
 run of c4076d2 (549,388 cells) and of the join of d65950c (section 6.7,
 549,845 cells) were checked the same way, and each left reset with all 22
 control outputs known.
-The joined top netlist of release 1.0 (section 6.9, 554,436 cells) was
+The joined top netlist of the first release candidate (section 6.9, 554,436
+cells) was
 checked with ``make gate DESIGN=wry_top`` on the output of that run, and it
 left reset with all 22 control outputs known, from the last reset cycle to
-16 cycles after release.
+16 cycles after release. The joined top netlist of the release candidate
+(section 6.10, 555,542 cells) was checked in the same way and also left
+reset with all 22 control outputs known.
 
 9.2 Test against the model
 --------------------------
@@ -1464,10 +1517,19 @@ earlier join with the same RTL for every unit but ``wry_pfq``, ``wry_mdmem``
 and ``wry_csr`` (549,399 instances, revision 03f347d) had passed the same
 test in 1,031 s.
 
-The joined top netlist of release 1.0 (section 6.9) was run with
+The joined top netlist of the first release candidate (section 6.9) was run
+with
 ``make gate-test GATE_REVISION=c945bd1 GATE_JOBS=4``. Every unit library was
 the one built from the same module text of the unit netlists while the top
 run went on, so only the glue and the harness were built for it. ``smoke_listwalk`` passed in lockstep with the model, with 151,882 cycles in 860 s.
+
+The joined top netlist of the release candidate (section 6.10, synthesized
+from f37eddb) was run with ``make gate-test GATE_REVISION=b001c76``, whose
+RTL is that of f37eddb and whose harness is that of the candidate. Every
+unit library was built anew, ``wry_combine`` in 350 s of Verilator and 279 s
+of compile at 2.9 GB. ``smoke_listwalk`` passed in lockstep with the model,
+with 151,882 cycles in 596 s, and the whole run took 23 minutes on two
+cores.
 
 As a check of the flow, run 1 was built again with the ``AO21x1`` model
 changed from an AND to an OR of ``A1`` and ``A2``, and the test failed at
@@ -1483,18 +1545,16 @@ The following were not run or not finished:
   and 8.5). ``wry_rank`` was stopped after two passes of the detailed router
   in the fourth attempt, ``wry_pfq`` after one in the third, and the other
   four were not started in either.
-* ``make pnr`` of the five small units on the release RTL. Their routed
-  figures are of 98b52f0 (section 8.2).
+* ``make pnr`` of ``wry_keyflt`` on the release candidate (section 8.6).
+  Its routed figures are of 98b52f0 (section 8.2).
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
-* The RTL fix of the setup failure of the top run of release 1.0 (section
-  6.9) and a top run after it.
 
 The crossings of section 6.2 marked as not timed, and the 1.7 ps failure of
 section 6.1, belong to the top run of revision 4730ad9. Every path between
-units is timed in the top run of section 6.9, whose only failing paths are
-those of its stream write enable.
+units is timed in the top runs of sections 6.9 and 6.10, and the second has
+no failing setup path.
 
 Timing before placement holds no wire delay and no clock tree, so the
 figures of section 6 are not a sign-off.

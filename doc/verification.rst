@@ -2790,11 +2790,11 @@ record and no counter. The model therefore cannot tell when a predict stops
 being outstanding, and it accepts any stamp shed once three periods of full
 mode have queued predicts (*Design Review Record*, section 12, case 95).
 
-11.5 Runs of release 1.0
-------------------------
+11.5 Runs of the first release candidate
+----------------------------------------
 
-Release 1.0 is revision c945bd1, and the commits after it change documents
-only. Its RTL is that of 291c095, which made the trigger wait of each queue
+The first candidate for release 1.0 was revision c945bd1, and the commits
+after it up to 84f0103 change documents only. Its RTL is that of 291c095, which made the trigger wait of each queue
 entry count from its push and reset the trigger live flags, and its harness
 adds the STATUS, degree and batch-count checks and the matching of known
 failures on their reason (*Design Review Record*, section 16).
@@ -2853,3 +2853,80 @@ all 43 required cover points.
 for ``mdc_mem`` in 20 s and 1,782,342 states for ``mdc_pipe`` in 67 s, while
 the machine ran the whole-top synthesis and the two-core CI run at a load
 average near 16.
+
+11.6 Runs of the release candidate
+----------------------------------
+
+The candidate for release 1.0 is now revision b001c76. Its RTL is that of
+f37eddb, which changes the stream write and read paths of ``wry_combine``
+for timing (*Wryneck-PF Synthesis and Timing*, section 6.10), and its harness
+adds check 15 of section 10.18 and the measurement of every key event in
+``perf_latency`` (section 8, target 2). Before the candidate was named,
+``make unit-combine`` and twelve full-build tests that reach the stream
+(``smoke_listwalk``, ``slot_one_row``, ``batch_one_rate``,
+``batch_one_rate_l4``, ``method_rewrite``, ``aliased``, ``listwalk_ctx``,
+``rows_same_set``, ``replay_slow_fill``, ``sampled_fill``,
+``clear_in_flight`` and ``perf_latency``) passed on the changed RTL.
+
+``make test-all`` passed on a clean clone of b001c76 on four cores beside
+the two-core CI run, with 12 unit targets and 329 top-level runs on six
+builds, none failed, in 28 minutes of wall time and 4,368 s of CPU in the
+top-level runs. Its figures are those of the README results and workload
+tables and equal those of section 11.5 to the last digit. ``perf_latency``
+measured 256 key events, each at 12 cycles. ``make coverage`` on its 70
+full-build runs measured 99.5 % of the lines and 98.5 % of the branches of
+``rtl/`` and hit all 43 required cover points.
+
+A clean clone of b001c76 was run through ``.ci/run`` with an empty home
+folder under ``taskset -c 0,1``, beside ``make test-all`` on four other
+cores, the gate-level test and a layout of a small unit on the last two.
+It passed in 3,362 s, within the 100 minutes of section 10.5. Its steps are
+listed below.
+
+==================  =========  ===========  =====================================
+Step                Wall time  CPU time     Result
+==================  =========  ===========  =====================================
+``make lint``       50 s       99 s         pass
+``make elab``       65 s       127 s        pass
+``make test``       3,240 s    3,938 s      192 passed, 0 failed
+``make formal``     1,510 s    598 s        every task passed
+``make mutants``    2,739 s    1,907 s      30 rows as the table expects
+``make coverage``   1 s        1 s          99.5 % of lines, 98.5 % of
+                                            branches, 43 of 43 points
+whole run           3,362 s                 pass
+==================  =========  ===========  =====================================
+
+A clean clone of b001c76 was then run through ``.ci/run`` with an empty home
+folder on all 8 cores, with the running layout of a small unit stopped
+for the whole run and nothing else running. It passed in 914 s, within the
+30 minutes of section 10.5. Its steps are listed below.
+
+==================  =========  ===========  =====================================
+Step                Wall time  CPU time     Result
+==================  =========  ===========  =====================================
+``make lint``       17 s       92 s         pass
+``make elab``       18 s       113 s        pass
+``make test``       876 s      4,108 s      192 passed, 0 failed
+``make formal``     610 s      522 s        every task passed
+``make mutants``    704 s      1,850 s      30 rows as the table expects
+``make coverage``   1 s        1 s          99.5 % of lines, 98.5 % of
+                                            branches, 43 of 43 points
+whole run           914 s                   pass
+==================  =========  ===========  =====================================
+
+The eight-core run took 914 s against 1,542 s for f068d2f in section 11.5.
+Both ran on an idle machine, and the test step alone fell from 1,472 s to
+876 s. The cause was not measured.
+
+``make model`` passed on d93a65b, whose model files are those of b001c76, in
+111 s of wall time, with 270,094 states for ``mdc_mem`` in 24 s and
+1,782,342 states for ``mdc_pipe`` in 62 s, beside the whole-top synthesis.
+
+The two tests that could not fail were each run against a deliberate test
+fault on a copy of the tree outside the repository. With bit 2 of
+``obs_req_o`` tied low at the port, ``batch_one_rate`` fails at cycle 222 on
+check 15. With one more stage between the queue and the prefetch port of
+``wry_pfq`` (the same-cycle paths of an enqueued line and of a probe miss
+into the port register removed), ``perf_latency`` fails the 12-cycle target
+at 13 cycles on all 256 events, with the model in step.
+

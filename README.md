@@ -8,10 +8,12 @@ prefetches. The method is that of *Exploiting Historical Context in
 Irregular Data Prefetching* (sections 5 to 7), with lazy epoch decay in
 place of continuous forgetting.
 
-Revision c945bd1 is the candidate for release 1.0, and later commits change
-documents only. It passes every test, but the release waits for the setup
-failure of its whole-top synthesis and for the layouts named under known
-issues.
+Revision b001c76 is the candidate for release 1.0, and later commits change
+documents and the hold repair setting of the `wry_mdmem` layout only. It
+passes every test and its whole-top synthesis meets timing at both corners,
+and the release waits for the layouts named under known issues. Translation
+prefetching for the MMU, the first item of the later work, is specified in
+its own document and not yet built.
 
 ## Block diagram
 
@@ -131,7 +133,7 @@ The make targets are listed below.
 ## Measured results
 
 Every figure below was measured on the full build by the make target named
-beside it, in the run of `make test-all` on c945bd1, and `make test` in CI
+beside it, in the run of `make test-all` on b001c76, and `make test` in CI
 gives the same figures. The targets are the requirements' figures, except the cold walk, whose no-drop
 rule comes from the *Design Review Record* (cases 62 and 67).
 
@@ -140,7 +142,7 @@ rule comes from the *Design Review Record* (cases 62 and 67).
 | Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test-all` (`perf_throughput`) |
 | Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test-all` (`perf_throughput`) |
 | Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test-all` (`drops_rows_off_chip`) |
-| Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles | `make test-all` (`perf_latency`) |
+| Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles on each of 256 key events | `make test-all` (`perf_latency`) |
 | Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.338 | `make test-all` (`perf_listwalk`) |
 | Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test-all` (`perf_listwalk`) |
 | Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test-all` (`perf_throttle`, `throttle_mid_epoch`) |
@@ -175,23 +177,42 @@ and is not a fault (section 10.11 of the same document).
 ## Sign-off
 
 The release checks are listed below with the revision each ran on. Where a
-check ran on an earlier revision, the RTL and flow files it read are those
-of c945bd1 unless the row says otherwise. *Wryneck-PF Synthesis and Timing*
-gives the synthesis, layout and gate-level runs, and *Wryneck-PF Top-Level
-Verification*, section 11.5, the test and CI runs.
+check ran on another revision, the files it read are those of b001c76
+unless the row says otherwise. *Wryneck-PF Synthesis and Timing* gives the
+synthesis, layout and gate-level runs, and *Wryneck-PF Top-Level
+Verification*, section 11.6, the test and CI runs.
 
 | Check | Make target | Revision | Result |
 |---|---|---|---|
-| Every test on all six builds | `make test-all` | c945bd1 | pass, 12 unit targets and 329 top-level runs, none failed |
-| Code coverage | `make coverage` | c945bd1, runs of `make test-all` | pass, 99.5% of lines, 98.5% of branches, 43 of 43 points |
-| Metadata ordering models | `make model` | c945bd1 | pass, `mdc_mem` in 20 s and `mdc_pipe` in 67 s, within the 300 s limit |
-| Formal proofs | `make formal` | f068d2f and c945bd1, in the CI runs | pass, every proof task |
-| Layout per unit | `make pnr` | 98b52f0, with earlier RTL and flow | 5 small units routed on 98b52f0 and not repeated, 6 large units not routed |
-| Synthesis of the top | `make synth DESIGN=wry_top` | f068d2f | fail, WC setup -186.4 ps on 64 paths, BC 950.7 ps |
+| Every test on all six builds | `make test-all` | b001c76 | pass, 12 unit targets and 329 top-level runs, none failed |
+| Code coverage | `make coverage` | b001c76, runs of `make test-all` | pass, 99.5% of lines, 98.5% of branches, 43 of 43 points |
+| Metadata ordering models | `make model` | d93a65b, same model files | pass, `mdc_mem` in 24 s and `mdc_pipe` in 62 s, within the 300 s limit |
+| Formal proofs | `make formal` | b001c76, in the CI runs | pass, every proof task |
+| Synthesis of the top | `make synth DESIGN=wry_top` | f37eddb, RTL and flow of b001c76 | pass, WC setup 135.1 ps, BC 950.7 ps, 555,542 cells, 2,638 s |
+| Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run | pass, WC setup 377.7 ps, BC 1060.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of that run | pass, 22 of 22 control outputs known |
-| Top netlist against the model | `make gate-test` | netlist of that run, harness of c945bd1 | pass, `smoke_listwalk` in 151,882 cycles and 860 s |
-| CI on 8 cores | `.ci/run` | f068d2f | pass in 1,542 s, limit 1,800 s |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | c945bd1 | pass in 4,982 s, limit 6,000 s |
+| Top netlist against the model | `make gate-test` | netlist of that run, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
+| CI on 8 cores | `.ci/run` | b001c76 | pass in 914 s, limit 1,800 s |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | b001c76 | pass in 3,362 s, limit 6,000 s |
+| Layout per unit | `make pnr` | table below | 4 of 11 units routed with the candidate's RTL, 7 not |
+
+The layout of each unit is listed below. A revision other than b001c76
+holds the same RTL of that unit and the same flow files, and main may have
+changed a unit since. Slack is in picoseconds at 2.5 ns.
+
+| Unit | Size | Revision | Result |
+|---|---|---|---|
+| `wry_thr` | full | d93a65b | pass, 4,718 cells, setup 797.6 WC and 1347.0 BC, hold 22.7 WC and 5.6 BC, no DRC, 1,199 s |
+| `wry_evin` | full | f37eddb | pass, 8,125 cells, setup 792.7 WC and 1022.1 BC, hold 37.2 WC and 4.4 BC, no DRC, 1,149 s |
+| `wry_mdmem` | full | f37eddb, flow of fd66153 | pass on the second attempt, resumed at global routing with a larger macro hold margin, 13,823 cells, setup 714.4 WC and 1048.7 BC, hold 19.6 WC and 4.2 BC, no DRC, 2,082 s. The first attempt failed BC hold by 0.8 ps |
+| `wry_csr` | full | f37eddb | pass, 14,256 cells, setup 523.5 WC and 872.9 BC, hold 24.1 WC and 1.9 BC, no DRC, 2,814 s |
+| `wry_keyflt` | full | 98b52f0 | pass with the unit's RTL and an earlier package and flow. Its run on the candidate was stopped in detailed routing at the end of the session |
+| `wry_rank` | layout | b5d2984 | not routed, 18,066 violations after two router passes, with the unit's RTL and an earlier package and flow |
+| `wry_pfq` | layout | b5d2984 | not routed, 12,778 violations after one router pass, with the unit's RTL and an earlier package and flow |
+| `wry_combine` | layout | none | not started |
+| `wry_pctab` | layout | none | not started |
+| `wry_rowupd` | layout | none | not started |
+| `wry_mdc` | layout | none | not started |
 
 ## Known issues
 
@@ -200,11 +221,10 @@ its reason. No test is an expected failure (`dv/tests/known_failures.txt`
 lists none), and no item is a hang or data corruption. Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
-* The whole-top synthesis fails setup at the slow corner by 186.4 ps, from the stream write index of `wry_combine` through its write enable into the PC-state registers of `wry_pctab`, because an unsized inverter drives the write enables of 22 macros. The RTL fix is known and not yet made (*Wryneck-PF Synthesis and Timing*, section 6.9).
 * The six large units have no routed layout. After two attempts in which one large layout ran alone on the machine, the best figure is that of `wry_rank`, stopped after its second detailed-routing pass with 18,066 violations and every net globally routed, and `wry_pfq` stopped after its first pass with 12,778. `wry_combine`, `wry_pctab`, `wry_rowupd` and `wry_mdc` were not started under these conditions, because each large layout needs three to four hours or more alone and 14 to 16 GB (*Wryneck-PF Synthesis and Timing*, sections 8.4 and 8.5).
-* `make pnr` of the five small units was not repeated on release 1.0. Their routed figures are of 98b52f0, whose RTL of `wry_csr`, `wry_mdmem` and the package and whose layout scripts differ (*Wryneck-PF Synthesis and Timing*, section 8.2).
+* `wry_keyflt` has no layout with the candidate's package and flow, because its run did not finish within the session, and its routed figures are of 98b52f0 (*Wryneck-PF Synthesis and Timing*, section 8.6).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
-* The eight-core CI figure is of f068d2f, whose harness lacks the STATUS, degree and batch-count checks of c945bd1 (section 11.5).
+* Translation prefetching is specified and not built, so its eighteen review cases have no test yet (*Wryneck-PF Translation Prefetching Specification*, and *Design Review Record*, section 17).
 * Cold walks bound by metadata reads learn next to nothing, because the last request-queue entry is kept for predicts and almost every new-key training is shed (section 11.3).
 * Bursts of keys at one event per cycle shed trainings from the sixth access and some predicts, because the 8-entry request queue has no margin at its peak, and no test bounds the predict sheds (section 10.17).
 * Predicts of false filter members take about 30 of 64.5 miss-register cycles per access on `perf_listwalk`, because the key tag is checked only once the fill returns (datasheet section 6.1.1).
@@ -214,8 +234,6 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops, because most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
 * Which events in flight see a `METHOD` or `CTRL` write is free, and the model accepts either value, so a wrong choice there would pass (*Design Review Record*, case 110).
 * Of `obs_mdc_o` only the miss-register total and the hold bits are checked, because the datasheet gives no timing for the rest (section 10.18, *Design Review Record*, cases 84 and 88).
-* Bit 2 of `obs_req_o` is never required to be set, so a design that never raises it passes (*Design Review Record*, case 116).
-* `perf_latency` counts only key events with a prefetch within 48 cycles, so a fault that delays some prefetches past that passes (*Design Review Record*, case 122).
 * `fence_fill` cannot show from the ports that a flush fell between a fill and its first held replay, which only the unit test of `wry_mdc` checks (section 10.12).
 * `relearn_after_fence` can time out with another seed while it waits for trainings in flight, and then fails and says so (section 10.16).
 * The earlier-rule column of datasheet section 6.1.1 was measured on an uncommitted copy of the RTL.
