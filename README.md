@@ -197,8 +197,9 @@ Verification*, section 11.6, the test and CI runs.
 | Layout per unit | `make pnr` | table below | 4 of 11 units routed with the candidate's RTL, 7 not |
 
 The layout of each unit is listed below. A revision other than b001c76
-holds the same RTL of that unit and the same flow files, and main may have
-changed a unit since. Slack is in picoseconds at 2.5 ns.
+holds the same RTL of that unit, a row says where the package or the flow
+files differ, and main may have changed a unit since. Slack is in
+picoseconds at 2.5 ns.
 
 | Unit | Size | Revision | Result |
 |---|---|---|---|
@@ -206,7 +207,7 @@ changed a unit since. Slack is in picoseconds at 2.5 ns.
 | `wry_evin` | full | f37eddb | pass, 8,125 cells, setup 792.7 WC and 1022.1 BC, hold 37.2 WC and 4.4 BC, no DRC, 1,149 s |
 | `wry_mdmem` | full | f37eddb, flow of fd66153 | pass on the second attempt, resumed at global routing with a larger macro hold margin, 13,823 cells, setup 714.4 WC and 1048.7 BC, hold 19.6 WC and 4.2 BC, no DRC, 2,082 s. The first attempt failed BC hold by 0.8 ps |
 | `wry_csr` | full | f37eddb | pass, 14,256 cells, setup 523.5 WC and 872.9 BC, hold 24.1 WC and 1.9 BC, no DRC, 2,814 s |
-| `wry_keyflt` | full | 98b52f0 | pass with the unit's RTL and an earlier package and flow. Its run on the candidate was stopped in detailed routing at the end of the session |
+| `wry_keyflt` | full | 98b52f0 | pass with the unit's RTL and an earlier package and flow. Its run on the candidate was stopped in its first pass of detailed routing |
 | `wry_rank` | layout | b5d2984 | not routed, 18,066 violations after two router passes, with the unit's RTL and an earlier package and flow |
 | `wry_pfq` | layout | b5d2984 | not routed, 12,778 violations after one router pass, with the unit's RTL and an earlier package and flow |
 | `wry_combine` | layout | none | not started |
@@ -222,7 +223,7 @@ lists none), and no item is a hang or data corruption. Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
 * The six large units have no routed layout. After two attempts in which one large layout ran alone on the machine, the best figure is that of `wry_rank`, stopped after its second detailed-routing pass with 18,066 violations and every net globally routed, and `wry_pfq` stopped after its first pass with 12,778. `wry_combine`, `wry_pctab`, `wry_rowupd` and `wry_mdc` were not started under these conditions, because each large layout needs three to four hours or more alone and 14 to 16 GB (*Wryneck-PF Synthesis and Timing*, sections 8.4 and 8.5).
-* `wry_keyflt` has no layout with the candidate's package and flow, because its run did not finish within the session, and its routed figures are of 98b52f0 (*Wryneck-PF Synthesis and Timing*, section 8.6).
+* `wry_keyflt` has no layout with the candidate's package and flow, because its run was stopped in its first pass of detailed routing, and its routed figures are of 98b52f0 (*Wryneck-PF Synthesis and Timing*, section 8.6).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is specified and not built, so its eighteen review cases have no test yet (*Wryneck-PF Translation Prefetching Specification*, and *Design Review Record*, section 17).
 * Cold walks bound by metadata reads learn next to nothing, because the last request-queue entry is kept for predicts and almost every new-key training is shed (section 11.3).
