@@ -247,11 +247,14 @@ module wry_combine
       pool_q.hdr.seq         <= merge_go ? rsp.seq : trig_head.seq;
       pool_q.hdr.part        <= merge_go ? rsp.part : state.part;
       pool_q.hdr.ns          <= merge_go ? rsp.ns : state.ns;
+      pool_q.hdr.xlat        <= state.xlat;
+      pool_q.hdr.ctx         <= {state.ctx_hi, read_idx_q[PC_IDX_W-1:PC_WAY_W]};
       pool_q.hdr.after_merge <= merge_go;
       pool_q.cand            <= merged;
       pool_gen_q             <= state.gen;
     end
     if (merge_go) begin
+      obs_q.xlat    <= rsp.xlat;
       obs_q.idx     <= read_idx_q;
       obs_q.seq     <= rsp.seq;
       obs_q.age     <= age;

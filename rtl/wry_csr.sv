@@ -30,6 +30,7 @@ module wry_csr
     output wry_cfg_t                      cfg_o,
     input  logic                          sampled_i,
     input  logic           [         2:0] degree_i,
+    input  logic           [         2:0] xdegree_i,
     output logic           [NUM_PART-1:0] part_fence_o,
     output logic           [NUM_PART-1:0] part_drop_o,
     input  logic           [NUM_PART-1:0] part_busy_i,
@@ -85,7 +86,7 @@ module wry_csr
   localparam logic [7:0] VERSION_MINOR = 8'd0;
 
   // Reset values
-  localparam logic [5:0] CTRL_RESET = 6'h38;
+  localparam logic [6:0] CTRL_RESET = 7'h38;
   localparam logic [15:0] ROTATE_RESET = 16'h2000;
   localparam logic [23:0] EPOCH_RESET = 24'h00_4000;
   localparam logic [4:0] SHIFT_RESET = 5'd6;
@@ -119,7 +120,7 @@ module wry_csr
   // ===========================================================================
   // Registers
   // ===========================================================================
-  logic      [            5:0]                 ctrl_q;
+  logic      [            6:0]                 ctrl_q;
   logic      [            3:0]                 hist_q;
   logic      [            3:0]                 sparsity_q;
   logic      [            2:0]                 batch_q;
@@ -287,7 +288,7 @@ module wry_csr
       part_size_q   <= {NUM_PART{SIZE_RESET}};
     end else if (wr_ok) begin
       unique case (paddr_i)
-        ADDR_CTRL:       ctrl_q <= pwdata_i[5:0];
+        ADDR_CTRL:       ctrl_q <= pwdata_i[6:0];
         ADDR_METHOD: begin
           hist_q        <= 4'(clamp(32'(pwdata_i[3:0]), 1, HIST_MAX));
           sparsity_q    <= 4'(clamp(32'(pwdata_i[7:4]), 1, SPARSITY_MAX));
@@ -335,6 +336,7 @@ module wry_csr
     cfg_o.mdpf_en      = ctrl_q[3];
     cfg_o.probe_en     = ctrl_q[4];
     cfg_o.throttle_en  = ctrl_q[5];
+    cfg_o.xlat_en      = ctrl_q[6];
     cfg_o.hist         = hist_q;
     cfg_o.sparsity     = sparsity_q;
     cfg_o.batch        = batch_q;
@@ -578,7 +580,16 @@ module wry_csr
         ADDR_ISSUE:      rdata = {8'd0, mdpf_wait_q, stale_limit_q, 3'd0, credits_q};
         ADDR_THROTTLE:   rdata = {20'd0, match_high_q, match_low_q, acc_low_q};
         ADDR_STATUS: begin
-          rdata = {15'd0, cmd_busy, part_err_q, status_busy, part_en_q, degree_i, sampled_i};
+          rdata = {
+            12'd0,
+            xdegree_i,
+            cmd_busy,
+            part_err_q,
+            status_busy,
+            part_en_q,
+            degree_i,
+            sampled_i
+          };
         end
         ADDR_IRQ_STATUS: rdata = 32'(irq_status_q);
         ADDR_IRQ_ENABLE: rdata = 32'(irq_enable_q);

@@ -16,13 +16,19 @@ module wry_evin
     input  logic                         ev_valid_i,
     output logic                         ev_ready_o,
     input  wry_l2_event_t                ev_i,
+    input  logic                         mmu_ev_valid_i,
+    output logic                         mmu_ev_ready_o,
+    input  wry_mmu_event_t               mmu_ev_i,
     output logic                         ev_valid_o,
     input  logic                         ev_ready_i,
     output wry_event_t                   ev_o,
     output logic                         acc_valid_o,
     output wry_ev_type_e                 acc_type_o,
     output logic                         acc_late_o,
+    output logic                         acc_xlat_o,
+    output logic     [L2_SKID_CNT_W-1:0] skid_count_o,
     output logic          [NUM_PART-1:0] part_busy_o,
+    output wry_obs_mmu_t                 obs_mmu_o,
     output wry_pmu_evin_t                pmu_o
 );
 
@@ -56,6 +62,7 @@ module wry_evin
   end
 
   assign ev_ready_o = ready_q;
+  assign mmu_ev_ready_o = ready_q;
   assign accept = ev_valid_i & ready_q;
 
   assign is_reserved = ev_i.ev_type == EV_RESERVED;
@@ -73,6 +80,7 @@ module wry_evin
   assign acc_valid_o = accept;
   assign acc_type_o = ev_i.ev_type;
   assign acc_late_o = ev_i.late;
+  assign acc_xlat_o = 1'b0;
 
   // ===========================================================================
   // Sequence number and stamping
@@ -88,6 +96,7 @@ module wry_evin
     end
   end
 
+  assign stamped.xlat  = 1'b0;
   assign stamped.ev    = ev_i;
   assign stamped.seq   = seq_q;
   assign stamped.epoch = decay_epoch_i;
@@ -108,6 +117,7 @@ module wry_evin
   logic                        push;
   logic                        drop;
 
+  assign skid_count_o = L2_SKID_CNT_W'(count_q);
   assign skid_empty = count_q == '0;
   assign skid_full  = count_q == SKID_CNT_W'(SKID_DEPTH);
 
@@ -177,10 +187,18 @@ module wry_evin
       pmu_q.filt_disabled <= class_disabled;
       pmu_q.filt_secure   <= class_secure;
       pmu_q.drop_full     <= drop_q;
+      pmu_q.x_accepted      <= 1'b0;
+      pmu_q.x_filt_reserved <= 1'b0;
+      pmu_q.x_filt_off      <= 1'b0;
+      pmu_q.x_drop_full     <= 1'b0;
+      pmu_q.x_feedback      <= 1'b0;
+      pmu_q.x_filt_disabled <= 1'b0;
+      pmu_q.x_filt_secure   <= 1'b0;
     end
   end
 
-  assign pmu_o = pmu_q;
+  assign pmu_o     = pmu_q;
+  assign obs_mmu_o = '0;
 
   // ===========================================================================
   // Assertions

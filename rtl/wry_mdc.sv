@@ -14,6 +14,10 @@ module wry_mdc
   input  logic                         req_valid_i,
   output logic                         req_ready_o,
   input  wry_md_req_t                  req_i,
+  input  logic                         xreq_valid_i,
+  output logic                         xreq_ready_o,
+  input  wry_md_req_t                  xreq_i,
+  output logic      [XSHARE_CNT_W-1:0] xlat_done_o,
   input  logic                         mdpf_valid_i,
   output logic                         mdpf_ready_o,
   input  wry_md_req_t                  mdpf_i,
@@ -581,11 +585,15 @@ module wry_mdc
 
   assign pmu_o = pmu_q;
 
+  // Translation requests
+  assign xreq_ready_o = 1'b0;
+  assign xlat_done_o  = '0;
+
   // Inputs and fields the cache does not use
   logic unused;
 
   assign unused = ^{cfg_i, s1_op.set, s1_op.slot, upd_res_i.part, upd_res_i.seq, upd_res_i.all_present,
-                    upd_res_i.ins_dropped};
+                    upd_res_i.ins_dropped, upd_res_i.xlat, xreq_valid_i, xreq_i};
 
   // ===========================================================================
   // Assertions

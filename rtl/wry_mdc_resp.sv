@@ -134,6 +134,7 @@ module wry_mdc_resp
   wry_pred_rsp_t                  pred_new;
 
   always_comb begin
+    pred_new.xlat   = s2_req_q.xlat;
     pred_new.pc     = s2_req_q.pc;
     pred_new.seq    = s2_req_q.seq;
     pred_new.part   = s2_req_q.part;
@@ -187,6 +188,7 @@ module wry_mdc_resp
   wry_upd_cmd_t                 upd_new;
 
   always_comb begin
+    upd_new.xlat    = s2_req_q.xlat;
     upd_new.slot    = s2_slot_q;
     upd_new.part    = s2_req_q.part;
     upd_new.key_tag = s2_req_q.key_tag;

@@ -30,6 +30,13 @@ module wry_pctab
     input  logic                             md_req_ready_i,
     output wry_md_req_t                      md_req_o,
     output logic            [ REQ_CNT_W-1:0] req_count_o,
+    output logic                             xreq_valid_o,
+    input  logic                             xreq_ready_i,
+    output wry_md_req_t                      xreq_o,
+    input  logic          [XSHARE_CNT_W-1:0] xlat_done_i,
+    input  logic                             xlat_mdpf_sent_i,
+    output logic                             xlat_room_o,
+    output logic          [XSHARE_CNT_W-1:0] xlat_inflight_o,
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
     input  logic            [  PC_IDX_W-1:0] keys_rd_idx_i,
     output wry_key_slot_t   [ KEY_SLOTS-1:0] keys_rd_data_o,
@@ -57,6 +64,7 @@ module wry_pctab
   localparam int unsigned STREAM_SPAN = MAX_HIST;
 
   typedef struct packed {
+    logic                          xlat;
     logic [PC_HASH_W-PC_SET_W-1:0] pc_high;
     logic [PART_W-1:0]             part;
     logic                          ns;
@@ -109,7 +117,7 @@ module wry_pctab
   assign a_fire            = ev_valid_i & ready_q;
 
   assign flt_query_valid_o = a_fire;
-  assign flt_query_o       = wry_flt_hash(ev_i.ev.line, ev_i.ev.part, ev_i.ev.ns);
+  assign flt_query_o       = wry_flt_hash(ev_i.ev.line, ev_i.ev.part, ev_i.ev.ns, ev_i.xlat);
 
   // The lookup runs here so that the history ring is read a stage early and
   // the key trained by an access is known before its filter insertion is
@@ -132,7 +140,7 @@ module wry_pctab
   logic [  PLRU_W-1:0] b_plru_next;
 
   assign a_set      = wry_pc_set(ev_i.ev.pc_hash);
-  assign a_tag      = pc_tag_t'(wry_pc_tag(ev_i.ev.pc_hash, ev_i.ev.part, ev_i.ev.ns));
+  assign a_tag      = pc_tag_t'(wry_pc_tag(ev_i.ev.pc_hash, ev_i.ev.part, ev_i.ev.ns, ev_i.xlat));
   assign a_same_set = b_valid_q & (b_set == a_set);
 
   always_comb begin
@@ -190,7 +198,8 @@ module wry_pctab
   logic [  PLRU_W-1:0] b_plru;
 
   assign b_set   = wry_pc_set(b_ev_q.ev.pc_hash);
-  assign b_tag   = pc_tag_t'(wry_pc_tag(b_ev_q.ev.pc_hash, b_ev_q.ev.part, b_ev_q.ev.ns));
+  assign b_tag   = pc_tag_t'(wry_pc_tag(b_ev_q.ev.pc_hash, b_ev_q.ev.part, b_ev_q.ev.ns,
+                                        b_ev_q.xlat));
   assign b_idx   = {b_set, b_way_q};
   assign b_alloc = b_valid_q & ~b_hit_q;
   assign b_plru  = plru_q[b_set];
@@ -272,12 +281,13 @@ module wry_pctab
 
   always_comb begin
     predict_req             = '0;
+    predict_req.xlat        = b_ev_q.xlat;
     predict_req.op          = MD_PREDICT;
     predict_req.part        = b_ev_q.ev.part;
     predict_req.ns          = b_ev_q.ev.ns;
-    predict_req.row         = wry_row_index(b_ev_q.ev.line, b_ev_q.ev.ns,
+    predict_req.row         = wry_row_index(b_ev_q.ev.line, b_ev_q.ev.ns, b_ev_q.xlat,
                                             cfg_i.part_size[b_ev_q.ev.part]);
-    predict_req.key_tag     = wry_key_tag(b_ev_q.ev.line, b_ev_q.ev.ns);
+    predict_req.key_tag     = wry_key_tag(b_ev_q.ev.line, b_ev_q.ev.ns, b_ev_q.xlat);
     predict_req.new_key     = make_new;
     predict_req.epoch       = b_ev_q.epoch;
     predict_req.seq         = b_ev_q.seq;
@@ -507,6 +517,8 @@ module wry_pctab
       pc_state_o[e].stream_live = stream_live_q[e];
       pc_state_o[e].part        = tag_q[e].part;
       pc_state_o[e].ns          = tag_q[e].ns;
+      pc_state_o[e].xlat        = tag_q[e].xlat;
+      pc_state_o[e].ctx_hi      = tag_q[e].pc_high;
     end
   end
 
@@ -698,12 +710,13 @@ module wry_pctab
   // Successor j sits at index i - H + 1 + j. The last one is the current line.
   always_comb begin
     train_req             = '0;
+    train_req.xlat        = b_ev_q.xlat;
     train_req.op          = MD_TRAIN;
     train_req.part        = b_ev_q.ev.part;
     train_req.ns          = b_ev_q.ev.ns;
-    train_req.row         = wry_row_index(train_key.line, b_ev_q.ev.ns,
+    train_req.row         = wry_row_index(train_key.line, b_ev_q.ev.ns, b_ev_q.xlat,
                                           cfg_i.part_size[b_ev_q.ev.part]);
-    train_req.key_tag     = wry_key_tag(train_key.line, b_ev_q.ev.ns);
+    train_req.key_tag     = wry_key_tag(train_key.line, b_ev_q.ev.ns, b_ev_q.xlat);
     train_req.new_key     = train_key.is_new;
     train_req.epoch       = b_ev_q.epoch;
     train_req.seq         = b_ev_q.seq;
@@ -739,7 +752,7 @@ module wry_pctab
     end else begin
       insert_valid_q <= train_push & train_key.is_new;
       if (train_push) begin
-        insert_q <= wry_flt_hash(train_key.line, b_ev_q.ev.part, b_ev_q.ev.ns);
+        insert_q <= wry_flt_hash(train_key.line, b_ev_q.ev.part, b_ev_q.ev.ns, b_ev_q.xlat);
       end
     end
   end
@@ -836,6 +849,7 @@ module wry_pctab
     end else begin
       obs_valid_q <= b_valid_q;
       if (b_valid_q) begin
+        obs_q.xlat         <= b_ev_q.xlat;
         obs_q.idx          <= b_idx;
         obs_q.seq          <= b_ev_q.seq;
         obs_q.filter_clear <= clear_seen;
@@ -854,12 +868,24 @@ module wry_pctab
       pmu_q.shed_train_new <= train_shed & train_key.is_new;
       pmu_q.shed_batch     <= batch_shed;
       pmu_q.pc_alloc       <= b_alloc;
+      pmu_q.x_trained      <= 1'b0;
+      pmu_q.x_share_shed   <= '0;
     end
   end
 
   assign obs_acc_valid_o = obs_valid_q;
   assign obs_acc_o       = obs_q;
   assign pmu_o           = pmu_q;
+
+  // Translation requests
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_xlat;
+  assign unused_xlat     = xreq_ready_i ^ xlat_mdpf_sent_i ^ (^xlat_done_i);
+  // verilator lint_on UNUSEDSIGNAL
+  assign xreq_valid_o    = 1'b0;
+  assign xreq_o          = '0;
+  assign xlat_room_o     = 1'b1;
+  assign xlat_inflight_o = '0;
 
   // ===========================================================================
   // Assertions

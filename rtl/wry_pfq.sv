@@ -21,6 +21,10 @@ module wry_pfq
     output wry_pf_t                        pf_o,
     input  logic                           pf_credit_i,
     input  logic                           credit_load_i,
+    output logic                           mmu_pf_valid_o,
+    input  logic                           mmu_pf_ready_i,
+    output wry_xpf_t                       mmu_pf_o,
+    input  logic                           xlat_room_i,
     output logic                           probe_req_valid_o,
     input  logic                           probe_req_ready_i,
     output wry_pf_t                        probe_req_o,
@@ -454,6 +458,17 @@ module wry_pfq
 
   assign pf_valid_o = pf_offer;
   assign pf_o       = pf_q;
+
+  // ===========================================================================
+  // Translation prefetch port
+  // ===========================================================================
+  // verilator lint_off UNUSEDSIGNAL
+  logic xlat_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign xlat_unused    = mmu_pf_ready_i ^ xlat_room_i;
+  assign mmu_pf_valid_o = 1'b0;
+  assign mmu_pf_o       = '0;
 
   // ===========================================================================
   // Probe request register and outstanding probes

@@ -99,7 +99,7 @@ module wry_pfq_mdpf
 
   assign flt_query_valid_o = head_valid && !head_off && !head_expired && room;
   assign flt_query_o = wry_flt_hash(
-      lookup_q[lookup_rd_q].pf.line, lookup_q[lookup_rd_q].pf.part, lookup_q[lookup_rd_q].pf.ns
+      lookup_q[lookup_rd_q].pf.line, lookup_q[lookup_rd_q].pf.part, lookup_q[lookup_rd_q].pf.ns, 1'b0
   );
 
   assign grant = flt_query_valid_o && flt_query_ready_i;
@@ -163,9 +163,9 @@ module wry_pfq_mdpf
   assign out_new.part = inflight_line_q.pf.part;
   assign out_new.ns = inflight_line_q.pf.ns;
   assign out_new.row = wry_row_index(
-      inflight_line_q.pf.line, inflight_line_q.pf.ns, cfg_i.part_size[inflight_line_q.pf.part]
+      inflight_line_q.pf.line, inflight_line_q.pf.ns, 1'b0, cfg_i.part_size[inflight_line_q.pf.part]
   );
-  assign out_new.key_tag = wry_key_tag(inflight_line_q.pf.line, inflight_line_q.pf.ns);
+  assign out_new.key_tag = wry_key_tag(inflight_line_q.pf.line, inflight_line_q.pf.ns, 1'b0);
   assign out_new.seq = inflight_line_q.seq;
 
   assign out_head_valid = out_count_q != '0;

@@ -52,7 +52,8 @@ package wry_pkg;
   localparam int unsigned PC_SET_W    = $clog2(PC_SETS);
   localparam int unsigned PC_WAY_W    = $clog2(PC_WAYS);
   localparam int unsigned PC_IDX_W    = PC_SET_W + PC_WAY_W;
-  localparam int unsigned PC_TAG_W    = PC_HASH_W - PC_SET_W + PART_W + 1;
+  localparam int unsigned PC_CTX_HI_W = PC_HASH_W - PC_SET_W;
+  localparam int unsigned PC_TAG_W    = 1 + PC_CTX_HI_W + PART_W + 1;
   localparam int unsigned GEN_W       = 4;
   localparam int unsigned STAMP_W     = 2;
   localparam int unsigned ACC_W       = 8;
@@ -112,10 +113,25 @@ package wry_pkg;
   localparam int unsigned PICK_CNT_W   = $clog2(MAX_PICK + 1);
   localparam int unsigned PFQ_LANES    = 4;
   localparam int unsigned PFQ_LANE_W   = $clog2(PFQ_LANES + 1);
-  localparam int unsigned PFQ_OBS_RECS = PFQ_LANES + 1;
+  localparam int unsigned PFQ_OBS_RECS = PFQ_LANES + 2;
+  localparam int unsigned PFQ_HEAD_REC = PFQ_LANES;
+  localparam int unsigned PFQ_XLAT_REC = PFQ_LANES + 1;
   localparam int unsigned RECENT_WAYS  = 4;
   localparam int unsigned MAX_PROBES   = 4;
   localparam int unsigned CREDIT_W     = 5;
+
+  // ===========================================================================
+  // Translation class
+  // ===========================================================================
+  localparam int unsigned XSKID_DEPTH   = 8;
+  localparam int unsigned XSKID_CNT_W   = $clog2(XSKID_DEPTH + 1);
+  localparam int unsigned XSHARE        = 4;
+  localparam int unsigned XSHARE_CNT_W  = $clog2(XSHARE + 1);
+  localparam int unsigned XPFQ_DEPTH    = 8;
+  localparam int unsigned XPFQ_CNT_W    = $clog2(XPFQ_DEPTH + 1);
+  localparam int unsigned XWRITE_YIELD  = 2;
+  localparam int unsigned L2_SKID_DEPTH = 16;
+  localparam int unsigned L2_SKID_CNT_W = $clog2(L2_SKID_DEPTH + 1);
 
   // ===========================================================================
   // Throttle and sampling
@@ -141,7 +157,20 @@ package wry_pkg;
     logic                   ns;
   } wry_l2_event_t;
 
+  // MMU events have the layout of L2 events, with the page number in the
+  // line field and the context identifier in the PC-hash field.
   typedef struct packed {
+    wry_ev_type_e           ev_type;
+    logic                   late;
+    logic [LINE_W-1:0]      vpn;
+    logic [PC_HASH_W-1:0]   ctx;
+    logic [PART_W-1:0]      part;
+    logic                   ns;
+  } wry_mmu_event_t;
+
+  // Events of both ports after numbering; xlat is the class (1 translation)
+  typedef struct packed {
+    logic                   xlat;
     wry_l2_event_t          ev;
     logic [SEQ_W-1:0]       seq;
     logic [EPOCH_W-1:0]     epoch;
@@ -184,6 +213,7 @@ package wry_pkg;
   } wry_md_op_e;
 
   typedef struct packed {
+    logic                                    xlat;
     wry_md_op_e                              op;
     logic [PART_W-1:0]                       part;
     logic                                    ns;
@@ -201,6 +231,7 @@ package wry_pkg;
   // Row update engine
   // ===========================================================================
   typedef struct packed {
+    logic                                    xlat;
     logic [MDC_SLOT_W-1:0]                   slot;
     logic [PART_W-1:0]                       part;
     logic [KEY_TAG_W-1:0]                    key_tag;
@@ -218,6 +249,7 @@ package wry_pkg;
   } wry_upd_outcome_e;
 
   typedef struct packed {
+    logic                                    xlat;
     logic [MDC_SLOT_W-1:0]                   slot;
     logic [PART_W-1:0]                       part;
     logic [SEQ_W-1:0]                        seq;
@@ -231,6 +263,7 @@ package wry_pkg;
   // Row responses to wry_combine
   // ===========================================================================
   typedef struct packed {
+    logic                                    xlat;
     wry_pc_ref_t                             pc;
     logic [SEQ_W-1:0]                        seq;
     logic [PART_W-1:0]                       part;
@@ -321,7 +354,11 @@ package wry_pkg;
     logic [CTX_W-1:0]                        ctx;
   } wry_stream_cand_t;
 
+  // ctx is the PC hash of the entry, the context identifier of a translation
+  // entry; it leaves the block only with translation prefetches.
   typedef struct packed {
+    logic                                    xlat;
+    logic [PC_HASH_W-1:0]                    ctx;
     logic [PC_IDX_W-1:0]                     idx;
     logic [ACC_W-1:0]                        acc;
     logic [SEQ_W-1:0]                        seq;
@@ -341,6 +378,20 @@ package wry_pkg;
     logic [MAX_PICK-1:0][LINE_W-1:0]         line;
   } wry_batch_t;
 
+  // Batch record of obs_batch_o: the batch without the context identifier,
+  // with the class in the top bit
+  typedef struct packed {
+    logic                                    xlat;
+    logic [PC_IDX_W-1:0]                     idx;
+    logic [ACC_W-1:0]                        acc;
+    logic [SEQ_W-1:0]                        seq;
+    logic [PART_W-1:0]                       part;
+    logic                                    ns;
+    logic                                    after_merge;
+    logic [PICK_CNT_W-1:0]                   count;
+    logic [MAX_PICK-1:0][LINE_W-1:0]         line;
+  } wry_obs_batch_t;
+
   // ===========================================================================
   // Prefetch, probe and metadata-prefetch records
   // ===========================================================================
@@ -349,6 +400,14 @@ package wry_pkg;
     logic [PART_W-1:0]                       part;
     logic                                    ns;
   } wry_pf_t;
+
+  // Translation prefetch: bits 56:0 of an MMU event
+  typedef struct packed {
+    logic [LINE_W-1:0]                       vpn;
+    logic [PC_HASH_W-1:0]                    ctx;
+    logic [PART_W-1:0]                       part;
+    logic                                    ns;
+  } wry_xpf_t;
 
   typedef enum logic [2:0] {
     PF_ISSUED       = 3'd0,
@@ -366,8 +425,11 @@ package wry_pkg;
     wry_pf_outcome_e                         outcome;
   } wry_obs_pf_rec_t;
 
-  // Records 0 to 3 are the lines handled in a cycle, record 4 the queue head
+  // Records 0 to 3 are the lines handled in a cycle, record 4 the head of the
+  // issue queue, record 5 the line that left the translation queue; bit r of
+  // xlat is the class of record r
   typedef struct packed {
+    logic [PFQ_OBS_RECS-1:0]                 xlat;
     wry_obs_pf_rec_t [PFQ_OBS_RECS-1:0]      rec;
   } wry_obs_pf_t;
 
@@ -378,6 +440,7 @@ package wry_pkg;
   } wry_merge_outcome_e;
 
   typedef struct packed {
+    logic                                    xlat;
     logic [PC_IDX_W-1:0]                     idx;
     logic [SEQ_W-1:0]                        seq;
     logic [ACC_W-1:0]                        age;
@@ -386,6 +449,7 @@ package wry_pkg;
   } wry_obs_merge_t;
 
   typedef struct packed {
+    logic                                    xlat;
     logic [SEQ_W-1:0]                        seq;
     logic [PART_W-1:0]                       part;
     wry_upd_outcome_e                        outcome;
@@ -396,6 +460,8 @@ package wry_pkg;
   localparam int unsigned REQ_CNT_W = $clog2(REQ_DEPTH + 1);
 
   typedef struct packed {
+    logic [L2_SKID_CNT_W-1:0]                skid_count;
+    logic [XSHARE_CNT_W-1:0]                 xlat_inflight;
     logic [TRIG_CNT_W-1:0]                   trig_count;
     logic                                    trig_queued;
     logic [REQ_CNT_W-1:0]                    count;
@@ -417,6 +483,7 @@ package wry_pkg;
 
   // One record per access processed by the PC table, in event order
   typedef struct packed {
+    logic                                    xlat;
     logic [PC_IDX_W-1:0]                     idx;
     logic [SEQ_W-1:0]                        seq;
     logic                                    filter_clear;
@@ -425,6 +492,14 @@ package wry_pkg;
     logic                                    shed_predict;
     logic                                    shed_train;
   } wry_obs_acc_t;
+
+  // MMU port, two cycles after the events it describes
+  typedef struct packed {
+    logic                                    filtered;
+    logic                                    dropped;
+    logic                                    entered;
+    logic [SEQ_W-1:0]                        seq;
+  } wry_obs_mmu_t;
 
   // Key-list slots whose key took a row in a merge
   typedef struct packed {
@@ -435,6 +510,7 @@ package wry_pkg;
   // ===========================================================================
   // PC entry state seen by the prediction path
   // ===========================================================================
+  // ctx_hi is the part of the PC hash above the set index
   typedef struct packed {
     logic                                    valid;
     logic [GEN_W-1:0]                        gen;
@@ -443,6 +519,8 @@ package wry_pkg;
     logic                                    stream_live;
     logic [PART_W-1:0]                       part;
     logic                                    ns;
+    logic                                    xlat;
+    logic [PC_CTX_HI_W-1:0]                  ctx_hi;
   } wry_pc_state_t;
 
   typedef struct packed {
@@ -468,6 +546,7 @@ package wry_pkg;
   // ===========================================================================
   typedef struct packed {
     logic                                    enable;
+    logic                                    xlat_en;
     logic                                    secure_train;
     logic                                    order_ctx;
     logic                                    mdpf_en;
@@ -510,6 +589,7 @@ package wry_pkg;
   // ===========================================================================
   // PMU increments, one group per unit
   // ===========================================================================
+  // The first six count the L2 port alone, the x_ fields the MMU port
   typedef struct packed {
     logic accepted;
     logic drop_full;
@@ -517,6 +597,13 @@ package wry_pkg;
     logic filt_secure;
     logic filt_reserved;
     logic feedback;
+    logic x_accepted;
+    logic x_filt_reserved;
+    logic x_filt_off;
+    logic x_drop_full;
+    logic x_feedback;
+    logic x_filt_disabled;
+    logic x_filt_secure;
   } wry_pmu_evin_t;
 
   typedef struct packed {
@@ -530,6 +617,8 @@ package wry_pkg;
     logic shed_train;
     logic shed_train_new;
     logic shed_batch;
+    logic x_trained;
+    logic [1:0] x_share_shed;
   } wry_pmu_pctab_t;
 
   typedef struct packed {
@@ -572,6 +661,13 @@ package wry_pkg;
     logic                  mdpf_sent;
     logic                  mdpf_drop;
     logic [PICK_CNT_W-1:0] drop_overflow;
+    logic [PFQ_LANE_W-1:0] x_candidate;
+    logic [PFQ_LANE_W-1:0] x_recent;
+    logic [PFQ_LANE_W-1:0] x_drop_full;
+    logic [PICK_CNT_W-1:0] x_drop_overflow;
+    logic [PFQ_LANE_W-1:0] x_drop_stale;
+    logic                  x_issued;
+    logic                  x_share_drop;
   } wry_pmu_pfq_t;
 
   typedef struct packed {
@@ -585,30 +681,36 @@ package wry_pkg;
     logic late;
     logic unused;
     logic mode_change;
+    logic x_useful;
+    logic x_late;
   } wry_pmu_thr_t;
 
   // ===========================================================================
   // Hashes
   // ===========================================================================
+  // xlat is the class: 0 data (line address), 1 translation (page number).
   function automatic logic [ROW_IDX_W-1:0] wry_row_hash(input logic [LINE_W-1:0] line,
-                                                        input logic              ns);
+                                                        input logic              ns,
+                                                        input logic              xlat);
     wry_row_hash = line[17:0]
                  ^ {line[26:18], line[35:27]}
-                 ^ {15'd0, ns, line[37:36]};
+                 ^ {14'd0, xlat, ns, line[37:36]};
   endfunction
 
   function automatic logic [ROW_IDX_W-1:0] wry_row_index(input logic [LINE_W-1:0] line,
                                                          input logic              ns,
+                                                         input logic              xlat,
                                                          input logic [4:0]        size);
     logic [ROW_IDX_W-1:0] mask;
     mask = ~({ROW_IDX_W{1'b1}} << size);
-    wry_row_index = wry_row_hash(line, ns) & mask;
+    wry_row_index = wry_row_hash(line, ns, xlat) & mask;
   endfunction
 
   function automatic logic [KEY_TAG_W-1:0] wry_key_tag(input logic [LINE_W-1:0] line,
-                                                       input logic              ns);
+                                                       input logic              ns,
+                                                       input logic              xlat);
     wry_key_tag = line[37:18]
-                ^ {line[7:0], line[17:8], ns, 1'b1};
+                ^ {line[7:0], line[17:8], ns, ~xlat};
   endfunction
 
   // ===========================================================================
@@ -637,10 +739,11 @@ package wry_pkg;
 
   function automatic wry_flt_hash_t wry_flt_hash(input logic [LINE_W-1:0] line,
                                                  input logic [PART_W-1:0] part,
-                                                 input logic              ns);
-    logic [40:0] x;
-    x = {part, ns, line};
-    wry_flt_hash.word      = x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {4'd0, x[40:36]};
+                                                 input logic              ns,
+                                                 input logic              xlat);
+    logic [41:0] x;
+    x = {xlat, part, ns, line};
+    wry_flt_hash.word      = x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {3'd0, x[41:36]};
     wry_flt_hash.bitpos[0] = x[5:0] ^ x[23:18] ^ x[40:35];
     wry_flt_hash.bitpos[1] = x[11:6] ^ x[29:24] ^ {x[34:30], x[17]};
     wry_flt_hash.bitpos[2] = x[17:12] ^ x[35:30] ^ x[10:5];
@@ -655,8 +758,9 @@ package wry_pkg;
 
   function automatic logic [PC_TAG_W-1:0] wry_pc_tag(input logic [PC_HASH_W-1:0] pc_hash,
                                                      input logic [PART_W-1:0]    part,
-                                                     input logic                 ns);
-    wry_pc_tag = {pc_hash[PC_HASH_W-1:PC_SET_W], part, ns};
+                                                     input logic                 ns,
+                                                     input logic                 xlat);
+    wry_pc_tag = {xlat, pc_hash[PC_HASH_W-1:PC_SET_W], part, ns};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -12,6 +12,7 @@ module wry_rank
     input  wry_cfg_t           cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [2:0] degree_i,
+    input  logic         [2:0] xdegree_i,
     input  logic               sampled_i,
     input  logic               pool_valid_i,
     input  wry_pool_in_t       pool_i,
@@ -111,7 +112,7 @@ module wry_rank
   wry_cand_t      [ NUM_CANDS-1:0] s1_cand_q;
   logic           [PICK_CNT_W-1:0] pick;
 
-  assign pick = PICK_CNT_W'(cfg_i.batch) * PICK_CNT_W'(degree_i);
+  assign pick = PICK_CNT_W'(cfg_i.batch) * PICK_CNT_W'(pool_i.hdr.xlat ? xdegree_i : degree_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -60,6 +60,7 @@ module wry_rowupd
 
   // Identity and stored confidences, carried to the outcome
   typedef struct packed {
+    logic                               xlat;
     logic [MDC_SLOT_W-1:0]              slot;
     logic [PART_W-1:0]                  part;
     logic [SEQ_W-1:0]                   seq;
@@ -392,6 +393,7 @@ module wry_rowupd
       end
     end
 
+    tag.xlat = a_cmd_q.xlat;
     tag.slot = a_cmd_q.slot;
     tag.part = a_cmd_q.part;
     tag.seq = a_cmd_q.seq;
@@ -457,6 +459,7 @@ module wry_rowupd
     differs = row_differs(last_state.row.entry, last_state.line_pos_diff, last_state.header_diff,
                           tag.stored_conf);
 
+    out_d.xlat = tag.xlat;
     out_d.slot = tag.slot;
     out_d.part = tag.part;
     out_d.seq = tag.seq;

@@ -14,6 +14,9 @@ module wry_thr
     input  logic                         acc_valid_i,
     input  wry_ev_type_e                 acc_type_i,
     input  logic                         acc_late_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                         acc_xlat_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                         method_load_i,
     input  logic                         upd_valid_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -26,6 +29,7 @@ module wry_thr
     output logic         [  EPOCH_W-1:0] decay_epoch_o,
     output logic                         sampled_o,
     output logic         [          2:0] degree_o,
+    output logic         [          2:0] xdegree_o,
     output logic                         cg_pred_en_o,
     output logic                         cg_pfq_en_o,
     output logic                         ls_allow_o,
@@ -290,6 +294,7 @@ module wry_thr
 
   assign sampled_o  = sampled_q;
   assign degree_o   = degree_q;
+  assign xdegree_o  = degree_q;
   assign ls_allow_o = sampled_q;
 
   // ===========================================================================
@@ -318,6 +323,8 @@ module wry_thr
       pmu_o.late        <= useful && acc_late_i;
       pmu_o.unused      <= unused;
       pmu_o.mode_change <= sampled_d != sampled_q;
+      pmu_o.x_useful    <= 1'b0;
+      pmu_o.x_late      <= 1'b0;
     end
   end
 

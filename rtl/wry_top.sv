@@ -26,6 +26,16 @@ module wry_top
   output wry_pf_t                  pf_o,
   input  logic                     pf_credit_i,
 
+  // MMU events
+  input  logic                     mmu_ev_valid_i,
+  output logic                     mmu_ev_ready_o,
+  input  wry_mmu_event_t           mmu_ev_i,
+
+  // Translation prefetches
+  output logic                     mmu_pf_valid_o,
+  input  logic                     mmu_pf_ready_i,
+  output wry_xpf_t                 mmu_pf_o,
+
   // L2 tag probe
   output logic                     probe_req_valid_o,
   input  logic                     probe_req_ready_i,
@@ -86,7 +96,7 @@ module wry_top
   output logic                     obs_merge_valid_o,
   output wry_obs_merge_t           obs_merge_o,
   output logic                     obs_batch_valid_o,
-  output wry_batch_t               obs_batch_o,
+  output wry_obs_batch_t           obs_batch_o,
   output logic                     obs_pf_valid_o,
   output wry_obs_pf_t              obs_pf_o,
   output logic                     obs_pfdrop_valid_o,
@@ -99,9 +109,10 @@ module wry_top
   output logic [NUM_PART-1:0]      obs_part_off_o,
   output logic [NUM_PART-1:0]      obs_walk_done_o,
   output logic                     obs_sampled_o,
-  output logic [2:0]               obs_degree_o,
+  output logic [5:0]               obs_degree_o,
   output wry_obs_req_t             obs_req_o,
-  output wry_obs_mdc_t             obs_mdc_o
+  output wry_obs_mdc_t             obs_mdc_o,
+  output wry_obs_mmu_t             obs_mmu_o
 );
 
   // ===========================================================================
@@ -159,11 +170,14 @@ module wry_top
   logic [NUM_PART-1:0]              walk_done_part;
   logic [EPOCH_W-1:0]               decay_epoch;
   logic [2:0]                       degree;
+  logic [2:0]                       xdegree;
   logic                             ls_allow;
 
   logic                             ev_acc_valid;
   wry_ev_type_e                     ev_acc_type;
   logic                             ev_acc_late;
+  logic                             ev_acc_xlat;
+  logic [L2_SKID_CNT_W-1:0]         skid_count;
 
   logic                             pev_valid;
   logic                             pev_ready;
@@ -186,6 +200,12 @@ module wry_top
   logic                             mdpf_valid;
   logic                             mdpf_ready;
   wry_md_req_t                      mdpf;
+  logic                             xreq_valid;
+  logic                             xreq_ready;
+  wry_md_req_t                      xreq;
+  logic [XSHARE_CNT_W-1:0]          xlat_done;
+  logic [XSHARE_CNT_W-1:0]          xlat_inflight;
+  logic                             xlat_room;
 
   wry_pc_state_t [PC_ENTRIES-1:0]   pc_state;
   logic [PC_IDX_W-1:0]              keys_rd_idx;
@@ -257,13 +277,19 @@ module wry_top
     .ev_valid_i     (ev_valid_i),
     .ev_ready_o     (ev_ready_o),
     .ev_i           (ev_i),
+    .mmu_ev_valid_i (mmu_ev_valid_i),
+    .mmu_ev_ready_o (mmu_ev_ready_o),
+    .mmu_ev_i       (mmu_ev_i),
     .ev_valid_o     (pev_valid),
     .ev_ready_i     (pev_ready),
     .ev_o           (pev),
     .acc_valid_o    (ev_acc_valid),
     .acc_type_o     (ev_acc_type),
     .acc_late_o     (ev_acc_late),
+    .acc_xlat_o     (ev_acc_xlat),
+    .skid_count_o   (skid_count),
     .part_busy_o    (busy_evin),
+    .obs_mmu_o      (obs_mmu_o),
     .pmu_o          (pmu_evin)
   );
 
@@ -293,6 +319,13 @@ module wry_top
     .md_req_ready_i     (mreq_ready),
     .md_req_o           (mreq),
     .req_count_o        (req_count),
+    .xreq_valid_o       (xreq_valid),
+    .xreq_ready_i       (xreq_ready),
+    .xreq_o             (xreq),
+    .xlat_done_i        (xlat_done),
+    .xlat_mdpf_sent_i   (mdpf_valid & mdpf_ready & mdpf.xlat),
+    .xlat_room_o        (xlat_room),
+    .xlat_inflight_o    (xlat_inflight),
     .pc_state_o         (pc_state),
     .keys_rd_idx_i      (keys_rd_idx),
     .keys_rd_data_o     (keys_rd_data),
@@ -339,6 +372,10 @@ module wry_top
     .req_valid_i      (mreq_valid),
     .req_ready_o      (mreq_ready),
     .req_i            (mreq),
+    .xreq_valid_i     (xreq_valid),
+    .xreq_ready_o     (xreq_ready),
+    .xreq_i           (xreq),
+    .xlat_done_o      (xlat_done),
     .mdpf_valid_i     (mdpf_valid),
     .mdpf_ready_o     (mdpf_ready),
     .mdpf_i           (mdpf),
@@ -487,6 +524,7 @@ module wry_top
     .rst_ni        (rst_n),
     .cfg_i         (cfg),
     .degree_i      (degree),
+    .xdegree_i     (xdegree),
     .sampled_i     (sampled),
     .pool_valid_i  (pool_valid),
     .pool_i        (pool),
@@ -503,7 +541,17 @@ module wry_top
   end
 
   assign obs_batch_valid_o = batch_valid;
-  assign obs_batch_o       = batch;
+  always_comb begin
+    obs_batch_o.xlat        = batch.hdr.xlat;
+    obs_batch_o.idx         = batch.hdr.idx;
+    obs_batch_o.acc         = batch.hdr.acc;
+    obs_batch_o.seq         = batch.hdr.seq;
+    obs_batch_o.part        = batch.hdr.part;
+    obs_batch_o.ns          = batch.hdr.ns;
+    obs_batch_o.after_merge = batch.hdr.after_merge;
+    obs_batch_o.count       = batch.count;
+    obs_batch_o.line        = batch.line;
+  end
 
   wry_pfq #(
     .MDPF_EN  (MDPF_EN),
@@ -522,6 +570,10 @@ module wry_top
     .pf_o                (pf_o),
     .pf_credit_i         (pf_credit_i),
     .credit_load_i       (credit_load),
+    .mmu_pf_valid_o      (mmu_pf_valid_o),
+    .mmu_pf_ready_i      (mmu_pf_ready_i),
+    .mmu_pf_o            (mmu_pf_o),
+    .xlat_room_i         (xlat_room),
     .probe_req_valid_o   (probe_req_valid_o),
     .probe_req_ready_i   (probe_req_ready_i),
     .probe_req_o         (probe_req_o),
@@ -554,6 +606,7 @@ module wry_top
     .acc_valid_i    (ev_acc_valid),
     .acc_type_i     (ev_acc_type),
     .acc_late_i     (ev_acc_late),
+    .acc_xlat_i     (ev_acc_xlat),
     .method_load_i  (method_load),
     .upd_valid_i    (upd_res_valid),
     .upd_res_i      (upd_res),
@@ -564,6 +617,7 @@ module wry_top
     .decay_epoch_o  (decay_epoch),
     .sampled_o      (sampled),
     .degree_o       (degree),
+    .xdegree_o      (xdegree),
     .cg_pred_en_o   (cg_pred_en),
     .cg_pfq_en_o    (cg_pfq_en),
     .ls_allow_o     (ls_allow),
@@ -593,6 +647,7 @@ module wry_top
     .cfg_o         (cfg),
     .sampled_i     (sampled),
     .degree_i      (degree),
+    .xdegree_i     (xdegree),
     .part_fence_o  (part_fence),
     .part_drop_o   (part_drop),
     .part_busy_i   (busy_evin | busy_pctab),
@@ -617,13 +672,14 @@ module wry_top
   // Training observation
   // ===========================================================================
   assign obs_upd_valid_o   = upd_res_valid;
+  assign obs_upd_o.xlat    = upd_res.xlat;
   assign obs_upd_o.seq     = upd_res.seq;
   assign obs_upd_o.part    = upd_res.part;
   assign obs_upd_o.outcome = upd_res.outcome;
   assign obs_drop_o        = pmu_evin.drop_full;
   assign obs_part_off_o    = ~cfg.part_en | part_fence | {NUM_PART{~cfg.enable}};
   assign obs_sampled_o     = sampled;
-  assign obs_degree_o      = degree;
+  assign obs_degree_o      = {xdegree, degree};
 
   // Command completion per partition, as the PC table counts predicts
   always_comb begin
@@ -638,6 +694,8 @@ module wry_top
       obs_req_o <= '0;
       obs_mdc_o <= '0;
     end else begin
+      obs_req_o.skid_count  <= skid_count;
+      obs_req_o.xlat_inflight <= xlat_inflight;
       obs_req_o.trig_count  <= trig_count;
       obs_req_o.trig_queued <= trig_valid;
       obs_req_o.count       <= req_count;
@@ -664,7 +722,7 @@ module wry_top
   `include "wry_assert.svh"
 
   localparam int unsigned PROBES_OUT_W = 4;
-  localparam int unsigned HEAD_REC = PFQ_OBS_RECS - 1;
+  localparam int unsigned HEAD_REC = PFQ_HEAD_REC;
 
 `ifndef SYNTHESIS
   logic                    pf_wait_q;

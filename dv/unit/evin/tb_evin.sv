@@ -24,13 +24,19 @@ module tb_evin;
   logic                         ev_valid_i;
   logic                         ev_ready_o;
   wry_l2_event_t                ev_i;
+  logic                         mmu_ev_valid_i;
+  logic                         mmu_ev_ready_o;
+  wry_mmu_event_t               mmu_ev_i;
   logic                         ev_valid_o;
   logic                         ev_ready_i;
   wry_event_t                   ev_o;
   logic                         acc_valid;
   wry_ev_type_e                 acc_type;
   logic                         acc_late;
+  logic                         acc_xlat;
+  logic     [L2_SKID_CNT_W-1:0] skid_count;
   logic          [NUM_PART-1:0] part_busy;
+  wry_obs_mmu_t                 obs_mmu;
   wry_pmu_evin_t                pmu;
 
   wry_evin u_dut (
@@ -42,13 +48,19 @@ module tb_evin;
       .ev_valid_i   (ev_valid_i),
       .ev_ready_o   (ev_ready_o),
       .ev_i         (ev_i),
+      .mmu_ev_valid_i(mmu_ev_valid_i),
+      .mmu_ev_ready_o(mmu_ev_ready_o),
+      .mmu_ev_i     (mmu_ev_i),
       .ev_valid_o   (ev_valid_o),
       .ev_ready_i   (ev_ready_i),
       .ev_o         (ev_o),
       .acc_valid_o  (acc_valid),
       .acc_type_o   (acc_type),
       .acc_late_o   (acc_late),
+      .acc_xlat_o   (acc_xlat),
+      .skid_count_o (skid_count),
       .part_busy_o  (part_busy),
+      .obs_mmu_o    (obs_mmu),
       .pmu_o        (pmu)
   );
 
@@ -567,6 +579,8 @@ module tb_evin;
     ev_valid_i   = 1'b0;
     ev_ready_i   = 1'b0;
     ev_i         = '0;
+    mmu_ev_valid_i = 1'b0;
+    mmu_ev_i     = '0;
     part_fence   = '0;
     decay_epoch  = '0;
     knobs        = default_knobs();

@@ -52,6 +52,13 @@ module tb_pctab;
   wry_obs_acc_t                     obs;
   wry_pmu_pctab_t                   pmu;
   logic            [ REQ_CNT_W-1:0] req_count;
+  logic                             xreq_valid;
+  logic                             xreq_ready;
+  wry_md_req_t                      xreq;
+  logic          [XSHARE_CNT_W-1:0] xlat_done;
+  logic                             xlat_mdpf_sent;
+  logic                             xlat_room;
+  logic          [XSHARE_CNT_W-1:0] xlat_inflight;
   logic                             pq_ready;
   logic                             pq_member_valid;
   logic                             pq_member;
@@ -79,6 +86,13 @@ module tb_pctab;
       .md_req_ready_i    (req_ready),
       .md_req_o          (req),
       .req_count_o       (req_count),
+      .xreq_valid_o      (xreq_valid),
+      .xreq_ready_i      (xreq_ready),
+      .xreq_o            (xreq),
+      .xlat_done_i       (xlat_done),
+      .xlat_mdpf_sent_i  (xlat_mdpf_sent),
+      .xlat_room_o       (xlat_room),
+      .xlat_inflight_o   (xlat_inflight),
       .pc_state_o        (pc_state),
       .keys_rd_idx_i     (keys_idx),
       .keys_rd_data_o    (keys_data),
@@ -328,7 +342,7 @@ module tb_pctab;
     int                idx;
 
     set = int'(e.ev.pc_hash[PC_SET_W-1:0]);
-    tag = {e.ev.pc_hash[PC_HASH_W-1:PC_SET_W], e.ev.part, e.ev.ns};
+    tag = {e.xlat, e.ev.pc_hash[PC_HASH_W-1:PC_SET_W], e.ev.part, e.ev.ns};
     way = -1;
     for (int w = 0; w < PC_WAYS; w++) begin
       if (m_valid[set*PC_WAYS+w] && m_tag[set*PC_WAYS+w] == tag) way = w;
@@ -387,8 +401,8 @@ module tb_pctab;
         r.op          = MD_TRAIN;
         r.part        = e.ev.part;
         r.ns          = e.ev.ns;
-        r.row         = wry_row_index(kline, e.ev.ns, cfg.part_size[e.ev.part]);
-        r.key_tag     = wry_key_tag(kline, e.ev.ns);
+        r.row         = wry_row_index(kline, e.ev.ns, e.xlat, cfg.part_size[e.ev.part]);
+        r.key_tag     = wry_key_tag(kline, e.ev.ns, e.xlat);
         r.new_key     = m_hist_new[idx][k];
         r.epoch       = e.epoch;
         r.seq         = e.seq;
@@ -404,7 +418,7 @@ module tb_pctab;
         n_train++;
         if (m_hist_new[idx][k]) begin
           exp_insert_valid = 1'b1;
-          exp_insert       = wry_flt_hash(kline, e.ev.part, e.ev.ns);
+          exp_insert       = wry_flt_hash(kline, e.ev.part, e.ev.ns, e.xlat);
           m_flt.insert(exp_insert);
           n_insert++;
           last_insert_valid = 1'b1;
@@ -440,7 +454,7 @@ module tb_pctab;
 
     idx    = model_lookup(e);
     i      = m_count[idx];
-    h      = wry_flt_hash(e.ev.line, e.ev.part, e.ev.ns);
+    h      = wry_flt_hash(e.ev.line, e.ev.part, e.ev.ns, e.xlat);
     member = m_flt.query(h);
     if (last_insert_valid && last_insert_hash == h) begin
       n_insert_next++;
@@ -516,8 +530,8 @@ module tb_pctab;
         r.op          = MD_PREDICT;
         r.part        = e.ev.part;
         r.ns          = e.ev.ns;
-        r.row         = wry_row_index(e.ev.line, e.ev.ns, cfg.part_size[e.ev.part]);
-        r.key_tag     = wry_key_tag(e.ev.line, e.ev.ns);
+        r.row         = wry_row_index(e.ev.line, e.ev.ns, e.xlat, cfg.part_size[e.ev.part]);
+        r.key_tag     = wry_key_tag(e.ev.line, e.ev.ns, e.xlat);
         r.new_key     = is_new;
         r.epoch       = e.epoch;
         r.seq         = e.seq;
@@ -619,7 +633,7 @@ module tb_pctab;
     int                set;
     bit [PC_TAG_W-1:0] tag;
     set = int'(e.ev.pc_hash[PC_SET_W-1:0]);
-    tag = {e.ev.pc_hash[PC_HASH_W-1:PC_SET_W], e.ev.part, e.ev.ns};
+    tag = {e.xlat, e.ev.pc_hash[PC_HASH_W-1:PC_SET_W], e.ev.part, e.ev.ns};
     for (int w = 0; w < PC_WAYS; w++) begin
       if (m_valid[set*PC_WAYS+w] && m_tag[set*PC_WAYS+w] == tag) return set * PC_WAYS + w;
     end
@@ -673,6 +687,9 @@ module tb_pctab;
     ev_valid         = 1'b0;
     ev               = '0;
     req_ready        = 1'b0;
+    xreq_ready       = 1'b0;
+    xlat_done        = '0;
+    xlat_mdpf_sent   = 1'b0;
     keys_idx         = '0;
     swr_valid        = 1'b0;
     swr              = '0;
