@@ -544,7 +544,7 @@ module wry_pfq
     pmu_d.drop_stale    = PFQ_LANE_W'(head_drop && (head_outcome != PF_PROBE_HIT));
     pmu_d.issued        = issue;
     pmu_d.mdpf_sent     = mdpf_sent;
-    pmu_d.mdpf_drop     = mdpf_drop;
+    pmu_d.mdpf_drop     = 2'(mdpf_drop);
     pmu_d.drop_overflow = lbuf_overflow;
     for (int lane = 0; lane < PFQ_LANES; lane++) begin
       pmu_d.candidate += PFQ_LANE_W'(lane_valid[lane]);

@@ -659,7 +659,7 @@ package wry_pkg;
     logic [PFQ_LANE_W-1:0] drop_stale;
     logic                  issued;
     logic                  mdpf_sent;
-    logic                  mdpf_drop;
+    logic [1:0]            mdpf_drop;
     logic [PICK_CNT_W-1:0] drop_overflow;
     logic [PFQ_LANE_W-1:0] x_candidate;
     logic [PFQ_LANE_W-1:0] x_recent;
