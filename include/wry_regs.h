@@ -30,12 +30,14 @@
 
 #define WRY_NUM_PART              4u
 #define WRY_NUM_PMU               52u
+#define WRY_PMU_XLAT_FIRST        64u
+#define WRY_NUM_PMU_XLAT          16u
 
 /* -----------------------------------------------------------------------------
  * Reset values
  * ----------------------------------------------------------------------------- */
 #define WRY_ID_VALUE              0x57525950u
-#define WRY_VERSION_VALUE         0x00000100u
+#define WRY_VERSION_VALUE         0x00000101u
 #define WRY_CTRL_RESET            0x00000038u
 #define WRY_METHOD_RESET          0x00422244u
 #define WRY_FILTER_RESET          0x00002000u
@@ -65,6 +67,8 @@
 #define WRY_CTRL_PROBE_EN_MASK        0x00000010u
 #define WRY_CTRL_THROTTLE_EN_SHIFT    5u
 #define WRY_CTRL_THROTTLE_EN_MASK     0x00000020u
+#define WRY_CTRL_XLAT_EN_SHIFT        6u
+#define WRY_CTRL_XLAT_EN_MASK         0x00000040u
 
 /* -----------------------------------------------------------------------------
  * METHOD
@@ -142,6 +146,8 @@
 #define WRY_STATUS_ERROR_MASK         0x0000F000u
 #define WRY_STATUS_CMD_BUSY_SHIFT     16u
 #define WRY_STATUS_CMD_BUSY_MASK      0x00010000u
+#define WRY_STATUS_XLAT_DEGREE_SHIFT  17u
+#define WRY_STATUS_XLAT_DEGREE_MASK   0x000E0000u
 
 /* -----------------------------------------------------------------------------
  * IRQ_STATUS and IRQ_ENABLE
@@ -253,5 +259,21 @@
 #define WRY_PMU_WB_DISCARD            49u
 #define WRY_PMU_SHED_TRAIN_NEW        50u
 #define WRY_PMU_SHED_BATCH            51u
+#define WRY_PMU_XLAT_EV_ACCEPTED      64u
+#define WRY_PMU_XLAT_EV_FILT_RESERVED 65u
+#define WRY_PMU_XLAT_EV_FILT_OFF      66u
+#define WRY_PMU_XLAT_EV_DROP_FULL     67u
+#define WRY_PMU_XLAT_EV_FEEDBACK      68u
+#define WRY_PMU_XLAT_EV_FILT_DISABLED 69u
+#define WRY_PMU_XLAT_EV_FILT_SECURE   70u
+#define WRY_PMU_XLAT_EV_TRAINED       71u
+#define WRY_PMU_XLAT_PF_CANDIDATES    72u
+#define WRY_PMU_XLAT_PF_RECENT        73u
+#define WRY_PMU_XLAT_PF_DROP_FULL     74u
+#define WRY_PMU_XLAT_PF_DROP_STALE    75u
+#define WRY_PMU_XLAT_PF_ISSUED        76u
+#define WRY_PMU_XLAT_PF_USEFUL        77u
+#define WRY_PMU_XLAT_PF_LATE          78u
+#define WRY_PMU_XLAT_SHARE_SHED       79u
 
 #endif /* WRY_REGS_H */

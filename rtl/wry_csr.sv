@@ -78,12 +78,15 @@ module wry_csr
   localparam logic [1:0] PART_BASE_HI = 2'd1;
   localparam logic [1:0] PART_CFG = 2'd2;
   localparam logic [3:0] PMU_REGION = 4'h1;
-  localparam int unsigned NUM_COUNTERS = 52;
+  localparam logic [3:0] XLAT_PMU_REGION = 4'h2;
+  localparam int unsigned DATA_COUNTERS = 52;
+  localparam int unsigned XLAT_COUNTERS = 16;
+  localparam int unsigned NUM_COUNTERS = 80;
   localparam int unsigned COUNTER_W = 32;
 
   localparam logic [31:0] ID_VALUE = 32'h5752_5950;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [7:0] VERSION_MINOR = 8'd1;
 
   // Reset values
   localparam logic [6:0] CTRL_RESET = 7'h38;
@@ -165,7 +168,7 @@ module wry_csr
   logic      [     PART_W-1:0]                 part_sel;
   logic      [            1:0]                 part_reg;
   logic                                        in_pmu;
-  logic      [            5:0]                 pmu_sel;
+  logic      [            6:0]                 pmu_sel;
   logic                                        mapped;
   logic                                        read_only;
 
@@ -174,8 +177,12 @@ module wry_csr
   assign in_part  = paddr_i[11:6] == PART_REGION;
   assign part_sel = paddr_i[5:4];
   assign part_reg = paddr_i[3:2];
-  assign in_pmu   = (paddr_i[11:8] == PMU_REGION) && (paddr_i[7:2] < 6'(NUM_COUNTERS));
-  assign pmu_sel  = paddr_i[7:2];
+  assign in_pmu   = ((paddr_i[11:8] == PMU_REGION) && (paddr_i[7:2] < 6'(DATA_COUNTERS))) ||
+                    ((paddr_i[11:8] == XLAT_PMU_REGION) && (paddr_i[7:2] < 6'(XLAT_COUNTERS)));
+
+  // Counter 64 + k sits at 0x200 + 4 k, so bit 9 of the address is bit 6 of
+  // the index.
+  assign pmu_sel  = {paddr_i[9], paddr_i[7:2]};
 
   always_comb begin
     mapped    = 1'b0;

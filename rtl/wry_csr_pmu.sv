@@ -5,7 +5,7 @@
 module wry_csr_pmu
   import wry_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = 52,
+    parameter int unsigned NUM_COUNTERS = 80,
     parameter int unsigned COUNTER_W    = 32
 ) (
     input  logic                                             clk_i,
@@ -75,6 +75,27 @@ module wry_csr_pmu
   localparam int unsigned CNT_WB_DISCARD = 49;
   localparam int unsigned CNT_SHED_TRAIN_NEW = 50;
   localparam int unsigned CNT_SHED_BATCH = 51;
+  localparam int unsigned CNT_XLAT_EV_ACCEPTED = 64;
+  localparam int unsigned CNT_XLAT_EV_FILT_RESERVED = 65;
+  localparam int unsigned CNT_XLAT_EV_FILT_OFF = 66;
+  localparam int unsigned CNT_XLAT_EV_DROP_FULL = 67;
+  localparam int unsigned CNT_XLAT_EV_FEEDBACK = 68;
+  localparam int unsigned CNT_XLAT_EV_FILT_DISABLED = 69;
+  localparam int unsigned CNT_XLAT_EV_FILT_SECURE = 70;
+  localparam int unsigned CNT_XLAT_EV_TRAINED = 71;
+  localparam int unsigned CNT_XLAT_PF_CANDIDATES = 72;
+  localparam int unsigned CNT_XLAT_PF_RECENT = 73;
+  localparam int unsigned CNT_XLAT_PF_DROP_FULL = 74;
+  localparam int unsigned CNT_XLAT_PF_DROP_STALE = 75;
+  localparam int unsigned CNT_XLAT_PF_ISSUED = 76;
+  localparam int unsigned CNT_XLAT_PF_USEFUL = 77;
+  localparam int unsigned CNT_XLAT_PF_LATE = 78;
+  localparam int unsigned CNT_XLAT_SHARE_SHED = 79;
+
+  // Indices 52 to 63 have no counter and read as zero
+  function automatic bit present(input int unsigned n);
+    return (n <= CNT_SHED_BATCH) || (n >= CNT_XLAT_EV_ACCEPTED);
+  endfunction
 
   // ===========================================================================
   // Increment map
@@ -140,6 +161,27 @@ module wry_csr_pmu
     amount_d[CNT_WB_DISCARD]       = AMT_W'(pmu_mdc_i.wb_discard);
     amount_d[CNT_SHED_TRAIN_NEW]   = AMT_W'(pmu_pctab_i.shed_train_new);
     amount_d[CNT_SHED_BATCH]       = AMT_W'(pmu_pctab_i.shed_batch);
+
+    // Translation class
+    amount_d[CNT_XLAT_EV_ACCEPTED]      = AMT_W'(pmu_evin_i.x_accepted);
+    amount_d[CNT_XLAT_EV_FILT_RESERVED] = AMT_W'(pmu_evin_i.x_filt_reserved);
+    amount_d[CNT_XLAT_EV_FILT_OFF]      = AMT_W'(pmu_evin_i.x_filt_off);
+    amount_d[CNT_XLAT_EV_DROP_FULL]     = AMT_W'(pmu_evin_i.x_drop_full);
+    amount_d[CNT_XLAT_EV_FEEDBACK]      = AMT_W'(pmu_evin_i.x_feedback);
+    amount_d[CNT_XLAT_EV_FILT_DISABLED] = AMT_W'(pmu_evin_i.x_filt_disabled);
+    amount_d[CNT_XLAT_EV_FILT_SECURE]   = AMT_W'(pmu_evin_i.x_filt_secure);
+    amount_d[CNT_XLAT_EV_TRAINED]       = AMT_W'(pmu_pctab_i.x_trained);
+    amount_d[CNT_XLAT_PF_CANDIDATES]    = AMT_W'(pmu_pfq_i.x_candidate) +
+                                          AMT_W'(pmu_pfq_i.x_drop_overflow);
+    amount_d[CNT_XLAT_PF_RECENT]        = AMT_W'(pmu_pfq_i.x_recent);
+    amount_d[CNT_XLAT_PF_DROP_FULL]     = AMT_W'(pmu_pfq_i.x_drop_full) +
+                                          AMT_W'(pmu_pfq_i.x_drop_overflow);
+    amount_d[CNT_XLAT_PF_DROP_STALE]    = AMT_W'(pmu_pfq_i.x_drop_stale);
+    amount_d[CNT_XLAT_PF_ISSUED]        = AMT_W'(pmu_pfq_i.x_issued);
+    amount_d[CNT_XLAT_PF_USEFUL]        = AMT_W'(pmu_thr_i.x_useful);
+    amount_d[CNT_XLAT_PF_LATE]          = AMT_W'(pmu_thr_i.x_late);
+    amount_d[CNT_XLAT_SHARE_SHED]       = AMT_W'(pmu_pctab_i.x_share_shed) +
+                                          AMT_W'(pmu_pfq_i.x_share_drop);
   end
 
 
@@ -159,7 +201,9 @@ module wry_csr_pmu
     end else begin
       amount_q <= amount_d;
       for (int n = 0; n < NUM_COUNTERS; n++) begin
-        count_o[n] <= count_o[n] + COUNTER_W'(amount_q[n]);
+        if (present(n)) begin
+          count_o[n] <= count_o[n] + COUNTER_W'(amount_q[n]);
+        end
       end
     end
   end
