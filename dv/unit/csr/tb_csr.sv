@@ -7,6 +7,9 @@ module tb_csr;
 
   localparam int unsigned TIMEOUT_NS = 2000000;
 
+  // XLAT_DEGREE (STATUS bits 19:17) at 2, its value outside the STATUS checks
+  localparam logic [31:0] STATUS_XDEGREE_2 = 32'h0004_0000;
+
   // ===========================================================================
   // DUT
   // ===========================================================================
@@ -24,6 +27,7 @@ module tb_csr;
   wry_cfg_t                     cfg;
   logic                         sampled;
   logic          [         2:0] degree;
+  logic          [         2:0] xdegree;
   logic          [NUM_PART-1:0] fence;
   logic          [NUM_PART-1:0] drop;
   logic          [NUM_PART-1:0] part_busy;
@@ -63,6 +67,7 @@ module tb_csr;
       .cfg_o          (cfg),
       .sampled_i      (sampled),
       .degree_i       (degree),
+      .xdegree_i      (xdegree),
       .part_fence_o   (fence),
       .part_drop_o    (drop),
       .part_busy_i    (part_busy),
@@ -186,6 +191,122 @@ module tb_csr;
     return lim(w[4:0], 1, 31) | (32'(w[15:8]) << 8) | (lim(w[23:16], 1, 255) << 16);
   endfunction
 
+  // ===========================================================================
+  // Translation counters and their sources
+  // ===========================================================================
+  // Each source field of the unit PMU groups feeds the counters that the
+  // counter table names. Lines lost at the input buffer were offered, so
+  // x_drop_overflow feeds XLAT_PF_CANDIDATES as well as XLAT_PF_DROP_FULL.
+  localparam int NUM_SOURCES = 19;
+
+  int unsigned expected[80];
+
+  function automatic int unsigned source_max(input int source);
+    case (source)
+      8, 9, 10, 12: return 4;
+      11:           return 16;
+      16, 18:       return 2;
+      default:      return 1;
+    endcase
+  endfunction
+
+  task automatic drive_source(input int source, input int unsigned value);
+    case (source)
+      0: begin
+        pmu_evin.x_accepted <= 1'(value);
+        expected[64] += value;
+      end
+      1: begin
+        pmu_evin.x_filt_reserved <= 1'(value);
+        expected[65] += value;
+      end
+      2: begin
+        pmu_evin.x_filt_off <= 1'(value);
+        expected[66] += value;
+      end
+      3: begin
+        pmu_evin.x_drop_full <= 1'(value);
+        expected[67] += value;
+      end
+      4: begin
+        pmu_evin.x_feedback <= 1'(value);
+        expected[68] += value;
+      end
+      5: begin
+        pmu_evin.x_filt_disabled <= 1'(value);
+        expected[69] += value;
+      end
+      6: begin
+        pmu_evin.x_filt_secure <= 1'(value);
+        expected[70] += value;
+      end
+      7: begin
+        pmu_pctab.x_trained <= 1'(value);
+        expected[71] += value;
+      end
+      8: begin
+        pmu_pfq.x_candidate <= 3'(value);
+        expected[72] += value;
+      end
+      9: begin
+        pmu_pfq.x_recent <= 3'(value);
+        expected[73] += value;
+      end
+      10: begin
+        pmu_pfq.x_drop_full <= 3'(value);
+        expected[74] += value;
+      end
+      11: begin
+        pmu_pfq.x_drop_overflow <= 5'(value);
+        expected[72] += value;
+        expected[74] += value;
+      end
+      12: begin
+        pmu_pfq.x_drop_stale <= 3'(value);
+        expected[75] += value;
+      end
+      13: begin
+        pmu_pfq.x_issued <= 1'(value);
+        expected[76] += value;
+      end
+      14: begin
+        pmu_thr.x_useful <= 1'(value);
+        expected[77] += value;
+      end
+      15: begin
+        pmu_thr.x_late <= 1'(value);
+        expected[78] += value;
+      end
+      16: begin
+        pmu_pctab.x_share_shed <= 2'(value);
+        expected[79] += value;
+      end
+      17: begin
+        pmu_pfq.x_share_drop <= 1'(value);
+        expected[79] += value;
+      end
+      default: begin
+        pmu_pfq.mdpf_drop <= 2'(value);
+        expected[40] += value;
+      end
+    endcase
+  endtask
+
+  task automatic idle_sources();
+    pmu_evin  <= '0;
+    pmu_pctab <= '0;
+    pmu_pfq   <= '0;
+    pmu_thr   <= '0;
+  endtask
+
+  task automatic check_counters(input string what);
+    for (int n = 0; n < 80; n++) begin
+      if (n < 52 || n >= 64) begin
+        rd(12'(12'h100 + 4 * n), 32'(expected[n]), 0, $sformatf("%s, counter %0d", what, n));
+      end
+    end
+  endtask
+
   task automatic pulse_walk_done();
     @(posedge clk);
     walk_done <= 1'b1;
@@ -222,6 +343,7 @@ module tb_csr;
     pwdata        = '0;
     sampled       = 1'b0;
     degree        = 3'd2;
+    xdegree       = 3'd2;
     part_busy     = '0;
     walk_done     = 1'b0;
     bus_err       = '0;
@@ -280,21 +402,24 @@ module tb_csr;
     rd(12'h014, 32'h0000_0006, 0, "DECAY reset");
     rd(12'h018, 32'h0010_4010, 0, "ISSUE reset");
     rd(12'h01C, 32'h0000_0312, 0, "THROTTLE reset");
-    rd(12'h020, 32'h0000_0004, 0, "STATUS reset with degree 2");
+    rd(12'h020, 32'h0000_0004 | STATUS_XDEGREE_2, 0, "STATUS reset with degree 2");
     rd(12'h024, 32'h0, 0, "IRQ_STATUS reset");
     rd(12'h028, 32'h0, 0, "IRQ_ENABLE reset");
     rd(12'h030, 32'h0000_0015, 0, "BUILD");
-    rd(12'h034, 32'h0000_0100, 0, "VERSION 1.0");
+    rd(12'h034, 32'h0000_0101, 0, "VERSION 1.1");
     for (int p = 0; p < NUM_PART; p++) begin
       rd(12'(12'h040 + 16 * p), 32'h0, 0, "PART_BASE_LO reset");
       rd(12'(12'h044 + 16 * p), 32'h0, 0, "PART_BASE_HI reset");
       rd(12'(12'h048 + 16 * p), 32'h0000_1200, 0, "PART_CFG reset");
     end
     for (int n = 0; n < 52; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "PMU reset");
+    for (int n = 64; n < 80; n++) rd(12'(12'h100 + 4 * n), 32'h0, 0, "translation PMU reset");
     check(
         cfg.credits == 5'd16 && cfg.mdpf_en && cfg.probe_en && cfg.throttle_en &&
           cfg.epoch_len == 24'h4000 && cfg.part_size[3] == 5'd18,
         "cfg after reset");
+    check(!cfg.xlat_en && !cfg.enable && !cfg.secure_train && !cfg.order_ctx,
+          "XLAT_EN and the other clear CTRL bits after reset");
 
     // Clamping
     foreach (clamp_words[i]) begin
@@ -336,18 +461,58 @@ module tb_csr;
     wr(12'h058, 32'h0000_0900, 0, "PART_CFG size 9");
     rd(12'h058, 32'h0000_0900, 0, "PART_CFG size 9 kept");
 
+    // XLAT_EN follows the write at the edge that ends its access cycle
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= 12'h004;
+    pwdata  <= 32'h0000_0078;
+    @(posedge clk);
+    penable <= 1'b1;
+    #1;
+    check(!cfg.xlat_en, "XLAT_EN still clear in the access cycle of its write");
+    @(posedge clk);
+    #1;
+    check(cfg.xlat_en && cfg.mdpf_en && cfg.probe_en && cfg.throttle_en && !cfg.enable,
+          "XLAT_EN set from the edge that ends the access cycle");
+    check(!pslverr, "CTRL write with XLAT_EN accepted");
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    rd(12'h004, 32'h0000_0078, 0, "CTRL with XLAT_EN");
+    wr(12'h004, 32'hFFFF_FFFF, 0, "CTRL all ones");
+    rd(12'h004, 32'h0000_007F, 0, "CTRL keeps bits 6:0");
+    check(cfg.xlat_en && cfg.enable && cfg.secure_train && cfg.order_ctx, "cfg of CTRL all ones");
+    wr(12'h004, 32'h0000_0038, 0, "CTRL back to its reset value");
+    rd(12'h004, 32'h0000_0038, 0, "XLAT_EN cleared");
+    check(!cfg.xlat_en, "cfg XLAT_EN cleared");
+    wr(12'h004, 32'h0000_0040, 0, "XLAT_EN alone");
+    rd(12'h004, 32'h0000_0040, 0, "XLAT_EN alone read back");
+    check(cfg.xlat_en && !cfg.mdpf_en && !cfg.probe_en && !cfg.throttle_en, "cfg XLAT_EN alone");
+    wr(12'h004, 32'h0000_0038, 0, "CTRL restore");
+
     // Error responses
     wr(12'h000, 32'h1, 1, "ID is read-only");
     wr(12'h020, 32'h1, 1, "STATUS is read-only");
     wr(12'h030, 32'h0, 1, "BUILD is read-only");
     wr(12'h104, 32'h5, 1, "PMU is read-only");
     wr(12'h034, 32'hFFFF_FEFF, 1, "VERSION is read-only");
-    rd(12'h034, 32'h0000_0100, 0, "VERSION unchanged by a write");
+    rd(12'h034, 32'h0000_0101, 0, "VERSION unchanged by a write");
     wr(12'h1CC, 32'h5, 1, "last PMU counter is read-only");
     rd(12'h1CC, 32'h0, 0, "last PMU counter unchanged by a write");
     rd(12'h038, 32'h0, 1, "unmapped 0x038");
     rd(12'h04C, 32'h0, 1, "unmapped 0x04C");
-    rd(12'h1D0, 32'h0, 1, "unmapped 0x1D0");
+    for (int n = 52; n < 63; n++) begin
+      rd(12'(12'h100 + 4 * n), 32'h0, 1, $sformatf("unmapped counter index %0d", n));
+    end
+    rd(12'h240, 32'h0, 1, "unmapped 0x240 after the translation counters");
+    rd(12'h2FC, 32'h0, 1, "unmapped 0x2FC");
+    rd(12'h300, 32'h0, 1, "unmapped 0x300");
+    wr(12'h200, 32'h5, 1, "first translation counter is read-only");
+    wr(12'h23C, 32'h5, 1, "last translation counter is read-only");
+    rd(12'h200, 32'h0, 0, "first translation counter unchanged by a write");
+    rd(12'h23C, 32'h0, 0, "last translation counter unchanged by a write");
+    wr(12'h1D0, 32'h5, 1, "unmapped 0x1D0 write");
     rd(12'h800, 32'h0, 1, "unmapped 0x800");
     rd(12'h005, 32'h0, 1, "unaligned 0x005");
     rd(12'h035, 32'h0, 1, "unaligned 0x035");
@@ -381,7 +546,7 @@ module tb_csr;
     wr(12'h02C, 32'h0000_0005, 0, "flush partition 1");
     #1;
     check(fence == 4'b0010, "fence rises with the command");
-    rd(12'h020, 32'h0001_0214, 0, "STATUS busy and command busy");
+    rd(12'h020, 32'h0001_0214 | STATUS_XDEGREE_2, 0, "STATUS busy and command busy");
     repeat (10) @(posedge clk);
     check(walks == walks_before, "no walk while the event path is busy");
     wr(12'h02C, 32'h0000_0006, 1, "second command refused");
@@ -424,7 +589,7 @@ module tb_csr;
     pulse_bus_err(0);
     @(posedge clk);
     check(!cfg.part_en[0], "bus error disables the partition");
-    rd(12'h020, 32'h0001_1104, 0, "STATUS error, busy, command busy");
+    rd(12'h020, 32'h0001_1104 | STATUS_XDEGREE_2, 0, "STATUS error, busy, command busy");
     rd(12'h024, 32'h0000_0010, 0, "BUS_ERR[0] set");
     pulse_walk_done();
     repeat (8) @(posedge clk);
@@ -436,11 +601,11 @@ module tb_csr;
     @(posedge clk);
     check(fence == '0, "fence clears after the invalidate");
     rd(12'h024, 32'h0000_0011, 0, "WALK_DONE[0] and BUS_ERR[0]");
-    rd(12'h020, 32'h0000_1004, 0, "error recorded, partition disabled");
+    rd(12'h020, 32'h0000_1004 | STATUS_XDEGREE_2, 0, "error recorded, partition disabled");
     wr(12'h040, 32'h0000_1000, 0, "base writable once disabled and idle");
     clears_before = clears;
     wr(12'h048, 32'h0000_1201, 0, "re-enable");
-    rd(12'h020, 32'h0000_0014, 0, "error cleared on enable");
+    rd(12'h020, 32'h0000_0014 | STATUS_XDEGREE_2, 0, "error cleared on enable");
     @(posedge clk);
     check(clears == clears_before + 1, "re-enable clears the filter");
     wr(12'h024, 32'hFF, 0, "clear all");
@@ -495,7 +660,8 @@ module tb_csr;
     check(drop == 4'b1010 && fence == 4'b1010, "both partitions dropped at the next edge");
     check(!cfg.part_en[1] && !cfg.part_en[3], "both partitions disabled");
     rd(12'h024, 32'h0000_00A0, 0, "BUS_ERR[1] and BUS_ERR[3] set");
-    rd(12'h020, 32'h0001_AA14, 0, "STATUS error and busy for both partitions");
+    rd(12'h020, 32'h0001_AA14 | STATUS_XDEGREE_2, 0,
+       "STATUS error and busy for both partitions");
     repeat (4) @(posedge clk);
     check(walks == walks_before + 1 && walk_cmd.kind == WALK_INVALIDATE && walk_cmd.part == 2'd1,
           "invalidate of partition 1 first");
@@ -511,16 +677,42 @@ module tb_csr;
     wr(12'h024, 32'hFF, 0, "clear all");
     wr(12'h058, 32'h0000_1201, 0, "enable partition 1 again");
     wr(12'h078, 32'h0000_1201, 0, "enable partition 3 again");
-    rd(12'h020, 32'h0000_00B4, 0, "errors cleared on enable");
+    rd(12'h020, 32'h0000_00B4 | STATUS_XDEGREE_2, 0, "errors cleared on enable");
     wr(12'h058, 32'h0000_1200, 0, "disable partition 1");
     wr(12'h078, 32'h0000_1200, 0, "disable partition 3");
 
     // Sampled mode and degree in STATUS. BUSY has no metadata-cache term.
     sampled  <= 1'b1;
     degree   <= 3'd1;
-    rd(12'h020, 32'h0000_0013, 0, "STATUS with sampled mode at degree 1");
+    rd(12'h020, 32'h0000_0013 | STATUS_XDEGREE_2, 0, "STATUS with sampled mode at degree 1");
     sampled  <= 1'b0;
     degree   <= 3'd2;
+    for (int d = 1; d <= 4; d++) begin
+      xdegree <= 3'(d);
+      rd(12'h020, 32'h0000_0014 | (32'(d) << 17), 0, $sformatf("STATUS XLAT_DEGREE %0d", d));
+    end
+
+    // DEGREE and XLAT_DEGREE are taken in the setup phase of the read
+    xdegree <= 3'd1;
+    degree  <= 3'd1;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= 12'h020;
+    xdegree <= 3'd3;
+    degree  <= 3'd4;
+    @(posedge clk);
+    penable <= 1'b1;
+    xdegree <= 3'd4;
+    degree  <= 3'd2;
+    @(posedge clk);
+    check(!pslverr && prdata == 32'h0006_0018,
+          $sformatf("STATUS degrees of the setup phase: 0x%08h", prdata));
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    xdegree <= 3'd2;
+    degree  <= 3'd2;
 
     // Counters
     @(posedge clk);
@@ -607,6 +799,48 @@ module tb_csr;
     pmu_pctab.shed_batch <= 1'b0;
     repeat (3) @(posedge clk);
     rd(12'h1CC, 32'd2, 0, "SHED_BATCH counts again after the clear");
+
+    // Translation counters, one source field at a time
+    wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear before the translation counters");
+    foreach (expected[n]) expected[n] = 0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      @(posedge clk);
+      for (int i = 0; i < 12; i++) begin
+        drive_source(source, (i == 0) ? source_max(source) : $urandom_range(source_max(source)));
+        @(posedge clk);
+      end
+      idle_sources();
+      repeat (3) @(posedge clk);
+      check_counters($sformatf("source %0d alone", source));
+    end
+
+    // Every source in every cycle
+    @(posedge clk);
+    for (int i = 0; i < 40; i++) begin
+      for (int source = 0; source < NUM_SOURCES; source++) begin
+        drive_source(source, $urandom_range(source_max(source)));
+      end
+      @(posedge clk);
+    end
+    idle_sources();
+    repeat (3) @(posedge clk);
+    check_counters("all sources together");
+    for (int n = 64; n < 80; n++) begin
+      check(expected[n] != 0, $sformatf("counter %0d was exercised", n));
+    end
+
+    wr(12'h1FC, 32'h0, 0, "PMU_CTRL without clear");
+    check_counters("translation counters kept");
+    wr(12'h1FC, 32'h1, 0, "PMU_CTRL clear");
+    foreach (expected[n]) expected[n] = 0;
+    check_counters("translation counters cleared");
+    @(posedge clk);
+    drive_source(16, 2);
+    drive_source(17, 1);
+    @(posedge clk);
+    idle_sources();
+    repeat (3) @(posedge clk);
+    rd(12'h23C, 32'd3, 0, "XLAT_SHARE_SHED takes two sheds and a drop in one cycle");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
