@@ -40,6 +40,15 @@ module wry_syn_combine_pctab
     output logic                         pred_ready_o,
     input  wry_pred_rsp_t                pred_i,
 
+    // Translation requests and share
+    output logic                          xreq_valid_o,
+    input  logic                          xreq_ready_i,
+    output wry_md_req_t                   xreq_o,
+    input  logic       [XSHARE_CNT_W-1:0] xlat_done_i,
+    input  logic                          xlat_mdpf_sent_i,
+    output logic                          xlat_room_o,
+    output logic       [XSHARE_CNT_W-1:0] xlat_inflight_o,
+
     // Pool and status
     output logic                          pool_valid_o,
     output wry_pool_in_t                  pool_o,
@@ -94,6 +103,13 @@ module wry_syn_combine_pctab
       .md_req_ready_i    (md_req_ready_i),
       .md_req_o          (md_req_o),
       .req_count_o       (req_count_o),
+      .xreq_valid_o      (xreq_valid_o),
+      .xreq_ready_i      (xreq_ready_i),
+      .xreq_o            (xreq_o),
+      .xlat_done_i       (xlat_done_i),
+      .xlat_mdpf_sent_i  (xlat_mdpf_sent_i),
+      .xlat_room_o       (xlat_room_o),
+      .xlat_inflight_o   (xlat_inflight_o),
       .pc_state_o        (pc_state),
       .keys_rd_idx_i     (keys_rd_idx),
       .keys_rd_data_o    (keys_rd_data),

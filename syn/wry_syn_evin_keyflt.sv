@@ -29,14 +29,31 @@ module wry_syn_evin_keyflt
     output logic                         acc_valid_o,
     output wry_ev_type_e                 acc_type_o,
     output logic                         acc_late_o,
+    output logic                         acc_xlat_o,
+    output logic     [L2_SKID_CNT_W-1:0] skid_count_o,
     output logic          [NUM_PART-1:0] evin_busy_o,
     output wry_pmu_evin_t                evin_pmu_o,
+
+    // MMU events
+    input  logic           mmu_ev_valid_i,
+    output logic           mmu_ev_ready_o,
+    input  wry_mmu_event_t mmu_ev_i,
+    output wry_obs_mmu_t   obs_mmu_o,
 
     // Metadata requests
     output logic                 md_req_valid_o,
     input  logic                 md_req_ready_i,
     output wry_md_req_t          md_req_o,
     output logic [REQ_CNT_W-1:0] req_count_o,
+
+    // Translation requests and share
+    output logic                          xreq_valid_o,
+    input  logic                          xreq_ready_i,
+    output wry_md_req_t                   xreq_o,
+    input  logic       [XSHARE_CNT_W-1:0] xlat_done_i,
+    input  logic                          xlat_mdpf_sent_i,
+    output logic                          xlat_room_o,
+    output logic       [XSHARE_CNT_W-1:0] xlat_inflight_o,
 
     // Streams and triggers
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
@@ -46,6 +63,9 @@ module wry_syn_evin_keyflt
     input  wry_stream_wr_t                   stream_wr_i,
     output logic                             trig_valid_o,
     output wry_batch_trig_t                  trig_o,
+    input  logic            [TRIG_CNT_W-1:0] trig_count_i,
+    input  logic                             key_take_valid_i,
+    input  wry_key_take_t                    key_take_i,
 
     // Prefetch queries
     input  logic          pf_query_valid_i,
@@ -77,22 +97,28 @@ module wry_syn_evin_keyflt
   // Units
   // ===========================================================================
   wry_evin u_evin (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .part_fence_i (part_fence_i),
-      .decay_epoch_i(decay_epoch_i),
-      .ev_valid_i   (ev_valid_i),
-      .ev_ready_o   (ev_ready_o),
-      .ev_i         (ev_i),
-      .ev_valid_o   (pev_valid),
-      .ev_ready_i   (pev_ready),
-      .ev_o         (pev),
-      .acc_valid_o  (acc_valid_o),
-      .acc_type_o   (acc_type_o),
-      .acc_late_o   (acc_late_o),
-      .part_busy_o  (evin_busy_o),
-      .pmu_o        (evin_pmu_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .part_fence_i   (part_fence_i),
+      .decay_epoch_i  (decay_epoch_i),
+      .ev_valid_i     (ev_valid_i),
+      .ev_ready_o     (ev_ready_o),
+      .ev_i           (ev_i),
+      .mmu_ev_valid_i (mmu_ev_valid_i),
+      .mmu_ev_ready_o (mmu_ev_ready_o),
+      .mmu_ev_i       (mmu_ev_i),
+      .ev_valid_o     (pev_valid),
+      .ev_ready_i     (pev_ready),
+      .ev_o           (pev),
+      .acc_valid_o    (acc_valid_o),
+      .acc_type_o     (acc_type_o),
+      .acc_late_o     (acc_late_o),
+      .acc_xlat_o     (acc_xlat_o),
+      .skid_count_o   (skid_count_o),
+      .part_busy_o    (evin_busy_o),
+      .obs_mmu_o      (obs_mmu_o),
+      .pmu_o          (evin_pmu_o)
   );
 
   wry_pctab u_pctab (
@@ -118,6 +144,13 @@ module wry_syn_evin_keyflt
       .md_req_ready_i    (md_req_ready_i),
       .md_req_o          (md_req_o),
       .req_count_o       (req_count_o),
+      .xreq_valid_o      (xreq_valid_o),
+      .xreq_ready_i      (xreq_ready_i),
+      .xreq_o            (xreq_o),
+      .xlat_done_i       (xlat_done_i),
+      .xlat_mdpf_sent_i  (xlat_mdpf_sent_i),
+      .xlat_room_o       (xlat_room_o),
+      .xlat_inflight_o   (xlat_inflight_o),
       .pc_state_o        (pc_state_o),
       .keys_rd_idx_i     (keys_rd_idx_i),
       .keys_rd_data_o    (keys_rd_data_o),
@@ -125,6 +158,9 @@ module wry_syn_evin_keyflt
       .stream_wr_i       (stream_wr_i),
       .trig_valid_o      (trig_valid_o),
       .trig_o            (trig_o),
+      .trig_count_i      (trig_count_i),
+      .key_take_valid_i  (key_take_valid_i),
+      .key_take_i        (key_take_i),
       .obs_acc_valid_o   (obs_acc_valid_o),
       .obs_acc_o         (obs_acc_o),
       .part_busy_o       (part_busy_o),

@@ -31,6 +31,15 @@ module wry_syn_pctab_keyflt
     output wry_md_req_t          md_req_o,
     output logic [REQ_CNT_W-1:0] req_count_o,
 
+    // Translation requests and share
+    output logic                          xreq_valid_o,
+    input  logic                          xreq_ready_i,
+    output wry_md_req_t                   xreq_o,
+    input  logic       [XSHARE_CNT_W-1:0] xlat_done_i,
+    input  logic                          xlat_mdpf_sent_i,
+    output logic                          xlat_room_o,
+    output logic       [XSHARE_CNT_W-1:0] xlat_inflight_o,
+
     // Streams and triggers
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
     input  logic            [  PC_IDX_W-1:0] keys_rd_idx_i,
@@ -39,6 +48,9 @@ module wry_syn_pctab_keyflt
     input  wry_stream_wr_t                   stream_wr_i,
     output logic                             trig_valid_o,
     output wry_batch_trig_t                  trig_o,
+    input  logic            [TRIG_CNT_W-1:0] trig_count_i,
+    input  logic                             key_take_valid_i,
+    input  wry_key_take_t                    key_take_i,
 
     // Prefetch queries
     input  logic          pf_query_valid_i,
@@ -89,6 +101,13 @@ module wry_syn_pctab_keyflt
       .md_req_ready_i    (md_req_ready_i),
       .md_req_o          (md_req_o),
       .req_count_o       (req_count_o),
+      .xreq_valid_o      (xreq_valid_o),
+      .xreq_ready_i      (xreq_ready_i),
+      .xreq_o            (xreq_o),
+      .xlat_done_i       (xlat_done_i),
+      .xlat_mdpf_sent_i  (xlat_mdpf_sent_i),
+      .xlat_room_o       (xlat_room_o),
+      .xlat_inflight_o   (xlat_inflight_o),
       .pc_state_o        (pc_state_o),
       .keys_rd_idx_i     (keys_rd_idx_i),
       .keys_rd_data_o    (keys_rd_data_o),
@@ -96,6 +115,9 @@ module wry_syn_pctab_keyflt
       .stream_wr_i       (stream_wr_i),
       .trig_valid_o      (trig_valid_o),
       .trig_o            (trig_o),
+      .trig_count_i      (trig_count_i),
+      .key_take_valid_i  (key_take_valid_i),
+      .key_take_i        (key_take_i),
       .obs_acc_valid_o   (obs_acc_valid_o),
       .obs_acc_o         (obs_acc_o),
       .part_busy_o       (part_busy_o),
