@@ -1192,7 +1192,7 @@ Offset Name             Type Reset        Fields
 0x004  CTRL             RW   0x00000038   see 8.2
 0x008  METHOD           RW   0x00422244   see 8.3
 0x00C  FILTER           RW   0x00002000   [15:0] ROTATE
-0x010  EPOCH_LEN        RW   0x00004000   [23:0] accepted events per epoch
+0x010  EPOCH_LEN        RW   0x00004000   [23:0] numbered events per epoch
 0x014  DECAY            RW   0x00000006   [4:0] SHIFT
 0x018  ISSUE            RW   0x00104010   see 8.4
 0x01C  THROTTLE         RW   0x00000312   [3:0] ACC_LOW, [7:4] MATCH_LOW,
@@ -1205,7 +1205,7 @@ Offset Name             Type Reset        Fields
                                           (1 flush, 2 invalidate)
 0x030  BUILD            RO   build        [0] MDPF, [1] THIN, [2] DECAY,
                                           [3] PROBE, [4] VOTE
-0x034  VERSION          RO   0x00000100   [7:0] MINOR, [15:8] MAJOR
+0x034  VERSION          RO   0x00000101   [7:0] MINOR, [15:8] MAJOR
 0x040  PART_BASE_LO[0]  RW   0x00000000   [31:6] base address bits 31:6
 0x044  PART_BASE_HI[0]  RW   0x00000000   [11:0] base address bits 43:32
 0x048  PART_CFG[0]      RW   0x00001200   [0] ENABLE, [12:8] SIZE
@@ -1214,11 +1214,18 @@ Offset Name             Type Reset        Fields
 0x070  partition 3      RW                as partition 0
 0x100  PMU[0..51]       RO   0            counters, see 8.6
 0x1FC  PMU_CTRL         WO   0            [0] clear every counter
+0x200  PMU[64..79]      RO   0            translation counters, see 8.6
 ====== ================ ==== ============ ================================
 
 A write of a field outside its legal range stores the nearest legal value.
 ``FILTER.ROTATE`` ranges from 1 to 65,535, ``EPOCH_LEN`` from 1 to
 2^24 − 1 and ``PART_CFG.SIZE`` from 0 to 18.
+
+``VERSION`` reads 0x00000101 (``MAJOR`` 1, ``MINOR`` 1) in a block with
+translation prefetching, and software can rely on ``CTRL.XLAT_EN``,
+``STATUS.XLAT_DEGREE`` and counters 64 to 79 from that value on. ``BUILD``
+has no bit for translation prefetching, because the feature is present in
+every build.
 
 8.2 CTRL
 --------
@@ -1233,6 +1240,8 @@ Bit Field          Reset Meaning
 3   MDPF_EN        1     metadata prefetching in use
 4   PROBE_EN       1     tag probe in use
 5   THROTTLE_EN    1     epoch rules of 5.1 in use
+6   XLAT_EN        0     MMU events are taken, by rule 2 at the
+                         handshake (9.4)
 === ============== ===== ==============================================
 
 8.3 METHOD
@@ -1268,22 +1277,26 @@ Bits   Field        Reset Range      Meaning
 Bits    Field        Meaning
 ======= ============ ================================================
 0       SAMPLED      sampled mode
-3:1     DEGREE       degree in force
+3:1     DEGREE       data degree in force
 7:4     ENABLED      partition enable per partition
 11:8    BUSY         partition fenced or command in progress
 15:12   ERROR        bus error recorded per partition
 16      CMD_BUSY     a command is in progress
+19:17   XLAT_DEGREE  translation degree in force
 ======= ============ ================================================
 
 ``ERROR`` of a partition is cleared when software enables the partition.
-``SAMPLED`` and ``DEGREE`` read as ``obs_sampled_o`` and ``obs_degree_o``
-stood in the setup phase of the read, the cycle before its access phase.
+``SAMPLED``, ``DEGREE`` and ``XLAT_DEGREE`` read as ``obs_sampled_o`` and
+bits 2:0 and 5:3 of ``obs_degree_o`` stood in the setup phase of the read,
+the cycle before its access phase.
 
 8.6 PMU counters
 ----------------
 
 Each counter is 32 bits, counts up and wraps. Counter *n* is at offset
-0x100 + 4 *n*.
+0x100 + 4 *n*, so counters 0 to 51 occupy 0x100 to 0x1CC and counters 64 to
+79 occupy 0x200 to 0x23C. Offsets 0x1D0 to 0x1F8 (indices 52 to 62) are
+unmapped. The counters are listed below.
 
 === ===================== =====================================================
 n   Name                  Counts
@@ -1342,4 +1355,29 @@ n   Name                  Counts
 49  WB_DISCARD            dirty rows discarded by an invalidate
 50  SHED_TRAIN_NEW        new-key trainings shed at the PC table
 51  SHED_BATCH            batch triggers shed at the PC table
+64  XLAT_EV_ACCEPTED      accepted MMU events
+65  XLAT_EV_FILT_RESERVED MMU events filtered by rule 1 at the handshake (9.4)
+66  XLAT_EV_FILT_OFF      MMU events filtered by rule 2 at the handshake
+67  XLAT_EV_DROP_FULL     MMU events dropped at a full translation skid buffer
+68  XLAT_EV_FEEDBACK      type 2 MMU events that took a number, which are the
+                          unused translation prefetches
+69  XLAT_EV_FILT_DISABLED MMU events filtered by rule 2 at pipeline entry
+70  XLAT_EV_FILT_SECURE   MMU events filtered by rule 3 at pipeline entry
+71  XLAT_EV_TRAINED       translation accesses processed by the PC table
+72  XLAT_PF_CANDIDATES    translation lines offered by batches
+73  XLAT_PF_RECENT        translation lines dropped as recent
+74  XLAT_PF_DROP_FULL     translation lines lost at the input buffer or
+                          dropped at a full translation queue
+75  XLAT_PF_DROP_STALE    translation lines dropped as stale or flushed
+76  XLAT_PF_ISSUED        translation prefetches taken by the MMU
+77  XLAT_PF_USEFUL        type 1 MMU events that took a number
+78  XLAT_PF_LATE          type 1 MMU events with the late flag that took a
+                          number
+79  XLAT_SHARE_SHED       translation requests shed, and translation metadata
+                          prefetches dropped, because 4 translation requests
+                          were in flight (9.5)
 === ===================== =====================================================
+
+Counters 0 to 3, 5 to 7, 33 to 38 and 44 to 46 count the data class alone,
+and counters 64 to 79 the translation class alone. The other counters count
+both classes.
