@@ -110,9 +110,15 @@ module wry_rank
   logic                            s1_order_ctx_q;
   logic           [PICK_CNT_W-1:0] s1_pick_q;
   wry_cand_t      [ NUM_CANDS-1:0] s1_cand_q;
+  logic           [PICK_CNT_W-1:0] data_pick;
+  logic           [PICK_CNT_W-1:0] xlat_pick;
   logic           [PICK_CNT_W-1:0] pick;
 
-  assign pick = PICK_CNT_W'(cfg_i.batch) * PICK_CNT_W'(pool_i.hdr.xlat ? xdegree_i : degree_i);
+  // The class selects between two products of registered values, so it adds
+  // one mux to the pick path and none to the multiply.
+  assign data_pick = PICK_CNT_W'(cfg_i.batch) * PICK_CNT_W'(degree_i);
+  assign xlat_pick = PICK_CNT_W'(cfg_i.batch) * PICK_CNT_W'(xdegree_i);
+  assign pick      = pool_i.hdr.xlat ? xlat_pick : data_pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -93,6 +93,17 @@ module tb_combine;
     return int'(rng_state[47:16] % 64'(range));
   endfunction
 
+  // Classes and contexts draw from their own sequence, so the traffic of
+  // the other cases does not depend on them
+  longint unsigned class_state = 64'h2f1b_4c3d_8e5a_6f07;
+
+  function automatic int rnd_class(input int range);
+    class_state = class_state ^ (class_state << 13);
+    class_state = class_state ^ (class_state >> 7);
+    class_state = class_state ^ (class_state << 17);
+    return int'(class_state[47:16] % 64'(range));
+  endfunction
+
   // ===========================================================================
   // PC table model: entry state, key lists, stream base
   // ===========================================================================
@@ -107,15 +118,17 @@ module tb_combine;
   } key_t;
 
   typedef struct {
-    bit                valid;
-    int                gen;
-    longint            acc;
-    longint            base;
-    bit                live;
-    logic [PART_W-1:0] part;
-    bit                ns;
-    key_t              keys[KEY_SLOTS];
-    int                key_next;
+    bit                   valid;
+    int                   gen;
+    longint               acc;
+    longint               base;
+    bit                   live;
+    logic [PART_W-1:0]    part;
+    bit                   ns;
+    bit                   xlat;
+    logic [PC_HASH_W-1:0] ctx;
+    key_t                 keys[KEY_SLOTS];
+    int                   key_next;
   } entry_t;
 
   localparam int HIST_DEPTH = 8;
@@ -247,6 +260,7 @@ module tb_combine;
     int age;
     bit hit;
     int due;
+    bit xlat;
   } record_t;
 
   typedef struct {
@@ -302,6 +316,8 @@ module tb_combine;
   int            cov_take_two = 0;
   int            cov_take_rewritten = 0;
   int            cov_stale_taken = 0;
+  int            cov_class_pool[2][2] = '{'{0, 0}, '{0, 0}};
+  int            cov_stale_other_class = 0;
   int            row_wait_max = 0;
   int            trig_wait_max = 0;
   int            cov_row_ahead = 0;
@@ -375,6 +391,7 @@ module tb_combine;
       r.rsp.seq         = SEQ_W'(seq_next++);
       r.rsp.part        = ent[idx].part;
       r.rsp.ns          = ent[idx].ns;
+      r.rsp.xlat        = ent[idx].xlat;
       r.rsp.hit         = latency <= 1;
       r.rsp.tag_ok      = tag_ok;
       r.rsp.row         = make_row(idx, style);
@@ -398,7 +415,11 @@ module tb_combine;
     else must_merge[int'(r.rsp.seq)] = 1;
   endtask
 
+  // A new owner takes a random class and context. The entry index is the
+  // set, the low four bits of the context, above the way.
   task automatic allocate(input int idx);
+    ent[idx].xlat     = rnd_class(2) == 1;
+    ent[idx].ctx      = {PC_CTX_HI_W'(rnd_class(1 << PC_CTX_HI_W)), PC_SET_W'(idx / PC_WAYS)};
     ent[idx].valid    = 1;
     ent[idx].gen      = (ent[idx].gen + 1) % GEN_MOD;
     ent[idx].acc      = 0;
@@ -449,6 +470,8 @@ module tb_combine;
       pc_state[i].stream_live = ent[i].live;
       pc_state[i].part        = ent[i].part;
       pc_state[i].ns          = ent[i].ns;
+      pc_state[i].xlat        = ent[i].xlat;
+      pc_state[i].ctx_hi      = ent[i].ctx[PC_HASH_W-1:PC_SET_W];
     end
 
     // Present the oldest row that is due
@@ -691,6 +714,13 @@ module tb_combine;
               pool.hdr.seq != r.seq || pool.hdr.part != r.part || pool.hdr.ns != r.ns) begin
             fail($sformatf("merge pool header of seq %0d", seq));
           end
+          if (pool.hdr.xlat != e.xlat || pool.hdr.xlat != r.xlat || pool.hdr.ctx != e.ctx) begin
+            fail($sformatf("merge pool of seq %0d: class %0d ctx %h, expected %0d %h", seq,
+                           pool.hdr.xlat, pool.hdr.ctx, e.xlat, e.ctx));
+          end else begin
+            passed++;
+            cov_class_pool[e.xlat][1]++;
+          end
           if (age == 0 && r.hit) cov_hit_age0++;
           if (age > 0) cov_late++;
           if (handshake_cycle[seq] == cycle - 1) cov_fast_merge++;
@@ -738,7 +768,7 @@ module tb_combine;
 
           writes_open.push_back('{idx: idx, base: e.acc, gen: e.gen});
           records_due.push_back('{seq: seq, idx: idx, age: age, hit: r.hit,
-                                due: cycle + RANK_DEPTH});
+                                due: cycle + RANK_DEPTH, xlat: r.xlat});
         end
       end
     end
@@ -753,7 +783,7 @@ module tb_combine;
         if (must_stale.exists(seq)) fail($sformatf("seq %0d merged into a taken slot", seq));
         must_merge.delete(seq);
         if (d.due != cycle || int'(obs.idx) != d.idx || obs.outcome != MERGE_DONE ||
-            obs.hit != d.hit || obs.age != ACC_W'(d.age)) begin
+            obs.hit != d.hit || obs.age != ACC_W'(d.age) || obs.xlat != d.xlat) begin
           fail($sformatf(
                "merge record seq %0d: idx %0d outcome %0d age %0d, expected %0d %0d %0d at cycle %0d",
                seq,
@@ -779,8 +809,10 @@ module tb_combine;
         bit                 listed;
 
         rows_open.delete(seq);
+        // The record takes the class of the predict's key access, also when
+        // the entry has a new owner of the other class by now.
         if (outcome == MERGE_DONE || int'(obs.idx) != idx || obs.outcome != outcome ||
-            obs.hit != r.hit || obs.age != ACC_W'(age)) begin
+            obs.hit != r.hit || obs.age != ACC_W'(age) || obs.xlat != r.xlat) begin
           fail($sformatf(
                "merge record seq %0d: idx %0d outcome %0d age %0d, expected %0d %0d %0d",
                seq,
@@ -805,6 +837,7 @@ module tb_combine;
           else if (e.valid && e.gen == int'(r.pc.gen)) cov_stale_key++;
         end
         if (outcome == MERGE_TAG_MISS) cov_tag_miss++;
+        if (e.valid && e.xlat != r.xlat) cov_stale_other_class++;
       end
     end
     if (records_due.size() > 0 && records_due[0].due < cycle) begin
@@ -828,8 +861,10 @@ module tb_combine;
         trigs_open.delete(seq);
         cov_trig++;
         if (cycle - 1 - t.push_cycle > trig_wait_max) trig_wait_max = cycle - 1 - t.push_cycle;
-        if (int'(pool.hdr.idx) != idx || pool.hdr.part != e.part || pool.hdr.ns != e.ns) begin
-          fail($sformatf("trigger pool header of seq %0d", seq));
+        if (int'(pool.hdr.idx) != idx || pool.hdr.part != e.part || pool.hdr.ns != e.ns ||
+            pool.hdr.xlat != e.xlat || pool.hdr.ctx != e.ctx) begin
+          fail($sformatf("trigger pool header of seq %0d: class %0d ctx %h, expected %0d %h", seq,
+                         pool.hdr.xlat, pool.hdr.ctx, e.xlat, e.ctx));
         end else if (!e.valid || e.gen != t.gen) begin
           fail($sformatf("trigger seq %0d pooled after its entry was reallocated", seq));
         end else if (at != expect_at) begin
@@ -842,6 +877,7 @@ module tb_combine;
                model_base[idx]
                ));
         end else begin
+          cov_class_pool[e.xlat][0]++;
           view_at(idx, at, expect_list);
           if (at != t.acc) cov_trig_after_merge++;
           if (!e.live && expect_list.size() > 0) begin
@@ -994,6 +1030,8 @@ module tb_combine;
       ent[i].live  = 0;
       ent[i].part  = PART_W'(i % 4);
       ent[i].ns    = i[0];
+      ent[i].xlat  = 0;
+      ent[i].ctx   = '0;
       foreach (ent[i].keys[s])
       ent[i].keys[s] = '{valid: 0, line: '0, acc: 0, taken: 0, serial: 0};
       ent[i].key_next = 0;
@@ -1178,12 +1216,19 @@ module tb_combine;
              trig_wait_max);
     $display("  key takes %0d (two slots %0d, slot rewritten %0d), stale on a taken slot %0d",
              cov_take, cov_take_two, cov_take_rewritten, cov_stale_taken);
+    $display("  data pools %0d merge %0d trigger, translation pools %0d merge %0d trigger,",
+             cov_class_pool[0][1], cov_class_pool[0][0], cov_class_pool[1][1],
+             cov_class_pool[1][0]);
+    $display("  records of a row whose entry now has the other class %0d",
+             cov_stale_other_class);
     if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
         cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 || cov_due_rows == 0 ||
         cov_row_turn == 0 || cov_row_ahead == 0 || cov_trig_shed == 0 || cov_take == 0 ||
-        cov_take_two == 0 || cov_stale_taken == 0 ||
+        cov_take_two == 0 || cov_stale_taken == 0 || cov_stale_other_class == 0 ||
+        cov_class_pool[0][0] == 0 || cov_class_pool[0][1] == 0 || cov_class_pool[1][0] == 0 ||
+        cov_class_pool[1][1] == 0 ||
         (VOTE_EN && (cov_cut_tie == 0 || cov_cut_slot_tie == 0))) begin
       fail("a required case was not reached");
     end

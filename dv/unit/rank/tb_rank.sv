@@ -18,6 +18,7 @@ module tb_rank;
   logic               rst_n = 1'b0;
   wry_cfg_t           cfg;
   logic         [2:0] degree;
+  logic         [2:0] xdegree;
   logic               sampled;
   logic               pool_valid;
   wry_pool_in_t       pool;
@@ -32,6 +33,7 @@ module tb_rank;
       .rst_ni       (rst_n),
       .cfg_i        (cfg),
       .degree_i     (degree),
+      .xdegree_i    (xdegree),
       .sampled_i    (sampled),
       .pool_valid_i (pool_valid),
       .pool_i       (pool),
@@ -177,6 +179,8 @@ module tb_rank;
     p.hdr.part        = PART_W'(rnd(4));
     p.hdr.ns          = rnd(2) == 1;
     p.hdr.after_merge = rnd(2) == 1;
+    p.hdr.xlat        = rnd(2) == 1;
+    p.hdr.ctx         = PC_HASH_W'(rnd(1 << PC_HASH_W));
     case (style)
       0:       fill = 0;
       1:       fill = NUM_CANDS;
@@ -239,6 +243,9 @@ module tb_rank;
   int unsigned sent_pools = 0;
   int unsigned empty_batches = 0;
   int unsigned full_batches = 0;
+
+  // Batches whose size tells the two degrees apart, by class
+  int unsigned decisive[2] = '{0, 0};
   bit          sampled_hist      [4];
 
   task automatic check_cycle();
@@ -301,6 +308,7 @@ module tb_rank;
     line_set[15] = '1;
     cfg          = '0;
     degree       = 3'd1;
+    xdegree      = 3'd1;
     sampled      = 1'b0;
     pool_valid   = 1'b0;
     pool         = '0;
@@ -319,22 +327,33 @@ module tb_rank;
         sampled = (phase == 2) && rnd(10) == 0;
         if (!sampled && (phase == 0 || rnd(3) != 0)) begin
           automatic int unsigned style = rnd(10);
+          automatic int unsigned l;
+          automatic wry_batch_t  other;
           cfg.batch     = 3'(1 + rnd(4));
           cfg.order_ctx = rnd(2) == 1;
           degree        = 3'(1 + rnd(4));
+          xdegree       = 3'(1 + rnd(4));
+          pool          = make_pool(style < 1 ? 0 : style < 3 ? 1 : 2);
           if (style == 1) begin
             cfg.batch = 3'(MAX_BATCH);
-            degree    = 3'(MAX_DEGREE);
+            if (pool.hdr.xlat) xdegree = 3'(MAX_DEGREE);
+            else degree = 3'(MAX_DEGREE);
           end
-          pool       = make_pool(style < 1 ? 0 : style < 3 ? 1 : 2);
           pool_valid = 1'b1;
-          expected.push_back('{batch: model(pool, cfg.batch, degree, cfg.order_ctx), sent: cycle,
+
+          // A batch takes the degree of its class in force in its pool cycle
+          l = pool.hdr.xlat ? xdegree : degree;
+          expected.push_back('{batch: model(pool, cfg.batch, l, cfg.order_ctx), sent: cycle,
                              killed: 0});
+          other = model(pool, cfg.batch, pool.hdr.xlat ? degree : xdegree, cfg.order_ctx);
+          if (other.count != expected[$].batch.count) decisive[pool.hdr.xlat]++;
           sent_pools++;
           budget--;
         end else begin
           pool_valid = 1'b0;
           pool       = make_pool(2);
+          degree     = 3'(1 + rnd(4));
+          xdegree    = 3'(1 + rnd(4));
         end
       end
     end
@@ -367,8 +386,15 @@ module tb_rank;
                stat_slot_ties, stat_three_copies);
       $display("  copy in a later slot (%0d)", stat_far_slot_first);
     end
+    if (decisive[0] < 100 || decisive[1] < 100) begin
+      failed++;
+      $display("FAIL: too few batches whose degree decides their size (data %0d, translation %0d)",
+               decisive[0], decisive[1]);
+    end
     $display("tb_rank: %0d pools sent, %0d empty and %0d full batches", sent_pools, empty_batches,
              full_batches);
+    $display("  sized by the degree of their class: data %0d, translation %0d", decisive[0],
+             decisive[1]);
     $display("  pairs tied up to the slot %0d, lines with three or more copies %0d,",
              stat_slot_ties, stat_three_copies);
     $display("  lines whose nearest copy follows a farther one %0d", stat_far_slot_first);
