@@ -120,15 +120,43 @@ Without the probe, ``pf_valid_o`` is high in cycle 1.
 3. Throttle
 ===========
 
-Useful, unused, training and match counts saturate at 24 bits and are
-cleared at each epoch end, which counts the event that ends it.
+Every event that ``acc_valid_i`` marks takes a place in the epoch, whatever
+its class, so an MMU event can end an epoch. The throttle keeps the counts
+below, each saturating at 24 bits and cleared at the epoch end, which counts
+the event that ends it.
+
+The counts are listed below.
+
+==================== ==========================================================
+Count                Increments on
+==================== ==========================================================
+data useful          ``acc_valid_i`` of type 1 with ``acc_xlat_i`` low
+data unused          ``acc_valid_i`` of type 2 with ``acc_xlat_i`` low
+data trainings       ``upd_valid_i`` with outcome written or unchanged and
+                     ``upd_res_i.xlat`` low
+data matches         such a training with ``all_present`` set
+translation useful   ``acc_valid_i`` of type 1 with ``acc_xlat_i`` high
+translation unused   ``acc_valid_i`` of type 2 with ``acc_xlat_i`` high
+==================== ==========================================================
+
+Issued and late prefetches and the trainings and matches of the translation
+class are not counted per epoch, because no rule reads them.
 
 The rules of the epoch table are evaluated in four pipelined stages after
-the epoch end, using shifts and adds for the ratios. The decision is applied
-in the fifth cycle with the mode and degree in force at that time. Every
-accepted write of ``METHOD``, marked by a one-cycle pulse from ``wry_csr``,
-reloads the degree from ``METHOD.DEGREE``, also when the value is unchanged,
-and takes precedence over a decision in the same cycle.
+the epoch end, using shifts and adds for the ratios. The translation accuracy
+has its own copy of the accuracy stages. The decision is applied in the fifth
+cycle with the mode and degrees in force at that time. Every accepted write of
+``METHOD``, marked by a one-cycle pulse from ``wry_csr``, reloads both degrees
+from ``METHOD.DEGREE``, also when the value is unchanged, and takes precedence
+over a decision in the same cycle. Reset loads both degrees with 2, the reset
+value of ``METHOD.DEGREE``, and clears every count.
+
+The mode and the data degree follow the data counts alone. An epoch without a
+data training is never low or very low, so translation work can neither enter
+nor leave sampled mode. The translation degree follows the table of the
+*Wryneck-PF Translation Prefetching Specification*, section 7. It moves with
+its own accuracy only while the block stays in full mode, is held across an
+entry and while sampled, and is set to 1 with the data degree at an exit.
 
 Whether an epoch was low is kept in one flop, updated at every epoch end
 whether or not ``CTRL.THROTTLE_EN`` is set, and entry needs that flop and the
@@ -137,6 +165,10 @@ epoch that ends after an exit started in sampled mode, because the exit takes
 effect a few cycles into it, so a second flop marks it and it counts as not
 low. Entry after an exit therefore needs the two epochs after that one to be
 low.
+
+The counter pulses ``useful``, ``late`` and ``unused`` are raised for data
+events only, and ``x_useful`` and ``x_late`` for MMU events.
+``mode_change`` counts every entry into and exit from sampled mode.
 
 A clock enable falls only when its units report idle, sampled mode has been
 active for a cycle and stays active. It rises at the edge that leaves
@@ -199,9 +231,14 @@ unit-pfq    every line of every batch against an issue model of the
             queue, batches larger than the free buffer, sampled periods,
             fences, lookups against a busy filter and the probe switched
             off, plus the three-cycle latency case
-unit-thr    417 epochs against the epoch rule table, directed entry after
-            two low epochs running, exit at degree 1 and the epoch after an
-            exit, decay epoch, clock enables and counter pulses
+unit-thr    454 epochs of both classes against the epoch rule table,
+            directed entry after two low epochs running, exit at degree 1
+            and the epoch after an exit, epochs without a data training
+            that keep the mode, translation events and trainings that
+            neither enter nor leave sampled mode, every row of the
+            translation degree table, ``METHOD`` reloads of both degrees,
+            reset in an epoch, decay epoch, clock enables and counter pulses
+            of each class
 unit-csr    reset values, ``VERSION`` before and after a refused write,
             access in reset, clamping, error responses, W1C, commands with
             a busy event path, bus errors, counters with lost lines, shed

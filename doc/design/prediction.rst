@@ -19,6 +19,14 @@ stream's last write. The access count of that write (the base) and a live
 flag are held by ``wry_pctab``, so the current position is the stored
 position minus (*A* − base), and an access never writes the array.
 
+Both classes share the path. The pool header carries the class and the
+context identifier of the PC entry into the batch, where ``wry_pfq`` takes
+them for a translation prefetch. ``wry_combine`` takes both in the merge or
+trigger cycle from the entry state it already selects, the class from
+``xlat`` and the context as ``ctx_hi`` above the set bits of the entry index.
+A merge takes them only from an entry of the generation that issued the
+predict, and a trigger only from the entry that raised it.
+
 Every ordering compare is 14 bits wide (confidence, context and position).
 Ties are broken by slot, so the line address never enters a compare. Lines
 are told apart by a line id that travels with each candidate. Candidates of
@@ -235,6 +243,11 @@ belongs to the new owner and the age means nothing. These records pass
 through the same delay as merge records, so they leave in order with the
 batch records of their entry.
 
+The class in a merge record comes with the row, which carries the class of
+the key access that issued the predict. A stale record of an entry that has
+since been given to a PC of the other class therefore keeps the class of its
+own predict.
+
 When ``sampled_i`` is high, every record, pool and stream write of that cycle
 is suppressed, and the held row, the trigger queue, the record delay and both
 pipelines are cleared. ``wry_rank`` clears its stages in the same cycles, so
@@ -256,13 +269,20 @@ earlier slot ahead on a tie. The third counts each candidate's losses with a
 balanced adder tree, places it in that slot, and keeps the first
 min(k × l, pool size) slots.
 
+The degree l is that of the pool's class, ``degree_i`` or ``xdegree_i``, as
+it stands in the cycle the pool enters, which is three cycles before the
+batch leaves. Both products k × l are formed from registered values, and the
+class of the pool selects one of them, so the class adds a single mux ahead
+of the stage 1 register. Registering the degrees instead would make a batch
+take the degree of the cycle before its pool.
+
 The data registers of the two units are listed below.
 
 =================== ====== ===========================================
 Stage               Bits   Contents
 =================== ====== ===========================================
-combine pool        2,103  header, 35 merged candidates, generation
-combine hold        589    one row response
+combine pool        2,120  header, 35 merged candidates, generation
+combine hold        592    one row response
 combine cut order   2,678  595 pair bits, 35 candidates, entry, base,
                            generation
 combine write       1,410  24 stored candidates, entry, base,
@@ -271,11 +291,11 @@ combine triggers    560    16 queued triggers, generations and live flags
 combine owner bits  64     low generation bit of every entry
 combine row turn    12     cycles the input row has waited, slots of
                            the last merge's key
-combine records     102    three merge records in delay
-rank stage 1        2,105  header, ordering, pick count, 35 candidates
-rank stage 2        1,999  header, count, 595 pair bits, 35 lines,
+combine records     105    three merge records in delay
+rank stage 1        2,122  header, ordering, pick count, 35 candidates
+rank stage 2        2,016  header, count, 595 pair bits, 35 lines,
                            valid flags
-rank stage 3        647    batch
+rank stage 3        664    batch
 =================== ====== ===========================================
 
 Synthesis of each unit alone with ``make synth DESIGN=wry_rank`` and
@@ -303,7 +323,8 @@ paths run from ``pc_state_i`` through that check to ``keys_rd_idx_o``. The
 hazard no longer uses ``pc_state_i`` (section 3), and ``wry_combine`` has not
 been synthesized again since. Its worst input path runs from ``pc_state_i``
 through the merge to the pool registers. Hold is not fixed before placement,
-and no clock tree was built.
+and no clock tree was built. Both runs predate the class and context fields
+of the header, which add 17 bits to the pool and to each ranking stage.
 
 7. Verification
 ===============
@@ -315,12 +336,14 @@ with position and slot as the last keys, and neither reads a line id.
 ================== ========================================================
 Test               Coverage
 ================== ========================================================
-``unit-rank``      6,000 random pools with duplicates and ties, both
-                   orderings, every k and l, back-to-back pools, empty and
-                   full batches, sampled mode in flight, latency and
-                   ``idle_o``, pairs tied up to the slot, lines with three
-                   or more copies, and lines whose nearest copy follows a
-                   farther one in slot order
+``unit-rank``      6,000 random pools of both classes with duplicates and
+                   ties, both orderings, every k and l, back-to-back pools,
+                   empty and full batches, sampled mode in flight, latency
+                   and ``idle_o``, pairs tied up to the slot, lines with
+                   three or more copies, and lines whose nearest copy
+                   follows a farther one in slot order. Both degrees are
+                   drawn afresh in every cycle, and each batch must take
+                   the degree of its class from its pool cycle
 ``unit-combine``   hit at age 0 merged on arrival, late rows, a stale row
                    after 16 reallocations (generation wrapped, key list
                    emptied), a key that left the list, tag miss, the cut at
@@ -336,7 +359,10 @@ Test               Coverage
                    every cycle while rows wait until the queue is full and
                    triggers are shed, two rows of one key back
                    to back and apart, a tag miss followed by another row
-                   of its key, two keys of one line 256 accesses apart;
+                   of its key, two keys of one line 256 accesses apart,
+                   merge and trigger pools of both classes with the class
+                   and context of their entry, and merge records of rows
+                   whose entry has passed to the other class;
                    run with and without voting
 ================== ========================================================
 
