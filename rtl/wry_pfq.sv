@@ -116,6 +116,9 @@ module wry_pfq
   logic       [  PFQ_LANES-1:0]                 lane_valid;
   wry_pf_t    [  PFQ_LANES-1:0]                 lane_pf;
   logic       [  PFQ_LANES-1:0][     SEQ_W-1:0] lane_seq;
+  logic       [  PFQ_LANES-1:0]                 lane_xlat;
+  logic       [  PFQ_LANES-1:0][ PC_HASH_W-1:0] lane_ctx;
+  wry_xpf_t   [  PFQ_LANES-1:0]                 lane_xpf;
   logic       [  PFQ_LANES-1:0]                 lane_flush;
   logic                                         lbuf_empty_next;
   logic       [ PICK_CNT_W-1:0]                 lbuf_overflow;
@@ -129,6 +132,8 @@ module wry_pfq
       .lane_valid_o (lane_valid),
       .lane_pf_o    (lane_pf),
       .lane_seq_o   (lane_seq),
+      .lane_xlat_o  (lane_xlat),
+      .lane_ctx_o   (lane_ctx),
       .lane_flush_o (lane_flush),
       .empty_next_o (lbuf_empty_next),
       .overflow_o   (lbuf_overflow)
@@ -136,6 +141,17 @@ module wry_pfq
 
   assign obs_drop_valid_o = lbuf_overflow != '0;
   assign obs_drop_count_o = lbuf_overflow;
+
+  always_comb begin
+    for (int lane = 0; lane < PFQ_LANES; lane++) begin
+      lane_xpf[lane] = '{
+          vpn: lane_pf[lane].line,
+          ctx: lane_ctx[lane],
+          part: lane_pf[lane].part,
+          ns: lane_pf[lane].ns
+      };
+    end
+  end
 
   // ===========================================================================
   // Head of queue
@@ -157,7 +173,7 @@ module wry_pfq
   // offered and held by pf_ready_i stays up in that cycle, since a raised
   // valid must not fall before its handshake. It is flushed from the next.
   assign pf_offer = pf_valid_q && (pf_held_q || !(sampled_i || part_fence_i[pf_q.part]));
-  assign issue    = pf_offer && pf_ready_i;
+  assign issue = pf_offer && pf_ready_i;
 
   assign head_drop = head_valid && !issue &&
                      ((head_state == ENT_HIT) || ent_flush_q[head_q] || head_stale);
@@ -177,63 +193,87 @@ module wry_pfq
   // ===========================================================================
   // Line check against the recent filter and the queue
   // ===========================================================================
-  logic            [PFQ_LANES-1:0]                 lane_filter_hit;
-  logic            [PFQ_LANES-1:0]                 lane_queued;
-  logic            [PFQ_LANES-1:0]                 lane_recent;
-  logic            [PFQ_LANES-1:0]                 lane_full;
-  logic            [PFQ_LANES-1:0]                 lane_enqueue;
-  logic            [PFQ_LANES-1:0]                 lane_drop;
-  wry_pf_outcome_e [PFQ_LANES-1:0]                 lane_outcome;
-  logic            [PFQ_LANES-1:0][LANE_IDX_W-1:0] lane_offset;
-  logic            [  COUNT_W-1:0]                 enqueue_count;
+  logic            [ PFQ_LANES-1:0]                 lane_filter_hit;
+  logic            [ PFQ_LANES-1:0]                 lane_queued;
+  logic            [ PFQ_LANES-1:0]                 lane_recent;
+  logic            [ PFQ_LANES-1:0]                 lane_full;
+  logic            [ PFQ_LANES-1:0]                 lane_enqueue;
+  logic            [ PFQ_LANES-1:0]                 lane_drop;
+  wry_pf_outcome_e [ PFQ_LANES-1:0]                 lane_outcome;
+  logic            [ PFQ_LANES-1:0][LANE_IDX_W-1:0] lane_offset;
+  logic            [   COUNT_W-1:0]                 enqueue_count;
+  logic            [ PFQ_LANES-1:0]                 lane_xlat_hit;
+  logic            [ PFQ_LANES-1:0]                 lane_xlat_enqueue;
+  logic            [XPFQ_CNT_W-1:0]                 xlat_count;
+  logic                                             xlat_transfer;
+  logic                                             xlat_insert;
+  wry_xpf_t                                         xlat_pf;
+  wry_pf_t                                          xlat_line;
 
   wry_pfq_recent u_recent (
-      .clk_i         (clk_gated_i),
-      .rst_ni        (rst_ni),
-      .lookup_i      (lane_pf),
-      .hit_o         (lane_filter_hit),
-      .insert_valid_i(issue),
-      .insert_i      (pf_q)
+      .clk_i              (clk_gated_i),
+      .rst_ni             (rst_ni),
+      .lookup_i           (lane_pf),
+      .lookup_xlat_i      (lane_xlat),
+      .lookup_ctx_i       (lane_ctx),
+      .hit_o              (lane_filter_hit),
+      .insert_valid_i     (issue),
+      .insert_i           (pf_q),
+      .xlat_insert_valid_i(xlat_insert),
+      .xlat_insert_i      (xlat_pf)
   );
 
   // Queued lines count whatever their probe state, because a line whose
   // probe hit stays in the queue until the head drops it.
   always_comb begin
     for (int lane = 0; lane < PFQ_LANES; lane++) begin
-      lane_queued[lane] = 1'b0;
+      logic data_hit;
+      data_hit = 1'b0;
       for (int i = 0; i < PFQ_DEPTH; i++) begin
         if (ent_valid_q[i] && (ent_q[i].pf == lane_pf[lane])) begin
-          lane_queued[lane] = 1'b1;
+          data_hit = 1'b1;
         end
       end
+      lane_queued[lane] = lane_xlat[lane] ? lane_xlat_hit[lane] : data_hit;
     end
   end
 
-  // Lanes in order, each seeing the lines enqueued by the lanes before it.
-  // A line leaving the head in this cycle makes no room until the next.
+  // Lanes in order, each seeing the lines of its class enqueued by the lanes
+  // before it. A line leaving a queue in this cycle makes no room until the
+  // next.
   always_comb begin
-    logic [PFQ_LANES-1:0] taken_lane;
-    logic [  COUNT_W-1:0] taken;
+    logic [ PFQ_LANES-1:0] taken_lane;
+    logic [   COUNT_W-1:0] taken;
+    logic [XPFQ_CNT_W-1:0] xlat_taken;
     taken_lane = '0;
     taken      = '0;
+    xlat_taken = '0;
     for (int lane = 0; lane < PFQ_LANES; lane++) begin
       logic duplicate;
       duplicate = 1'b0;
       for (int earlier = 0; earlier < lane; earlier++) begin
-        if (taken_lane[earlier] && (lane_pf[earlier] == lane_pf[lane])) begin
+        if (taken_lane[earlier] && (lane_pf[earlier] == lane_pf[lane]) &&
+            (lane_xlat[earlier] == lane_xlat[lane]) &&
+            (!lane_xlat[lane] || (lane_ctx[earlier] == lane_ctx[lane]))) begin
           duplicate = 1'b1;
         end
       end
       lane_recent[lane] = lane_filter_hit[lane] || lane_queued[lane] || duplicate;
-      lane_full[lane] = (count_q + taken) >= COUNT_W'(PFQ_DEPTH);
+      if (lane_xlat[lane]) begin
+        lane_full[lane] = (xlat_count + xlat_taken) >= XPFQ_CNT_W'(XPFQ_DEPTH);
+      end else begin
+        lane_full[lane] = (count_q + taken) >= COUNT_W'(PFQ_DEPTH);
+      end
       lane_drop[lane]   = lane_valid[lane] &&
                           (lane_flush[lane] || lane_recent[lane] || lane_full[lane]);
       taken_lane[lane] = lane_valid[lane] && !lane_drop[lane];
-      lane_offset[lane] = LANE_IDX_W'(taken);
-      taken = taken + COUNT_W'(taken_lane[lane]);
+      lane_offset[lane] = lane_xlat[lane] ? LANE_IDX_W'(xlat_taken) : LANE_IDX_W'(taken);
+      taken = taken + COUNT_W'(taken_lane[lane] && !lane_xlat[lane]);
+      xlat_taken = xlat_taken + XPFQ_CNT_W'(taken_lane[lane] && lane_xlat[lane]);
     end
-    lane_enqueue  = taken_lane;
-    enqueue_count = taken;
+    lane_enqueue      = taken_lane & ~lane_xlat;
+    lane_xlat_enqueue = taken_lane & lane_xlat;
+    enqueue_count     = taken;
   end
 
   always_comb begin
@@ -251,17 +291,28 @@ module wry_pfq
   // ===========================================================================
   // Enqueued lines packed in order
   // ===========================================================================
-  logic [PFQ_LANES-1:0] pack_valid;
-  ent_t [PFQ_LANES-1:0] pack;
-  logic                 enqueue;
+  logic     [PFQ_LANES-1:0]            pack_valid;
+  ent_t     [PFQ_LANES-1:0]            pack;
+  logic                                enqueue;
+  logic     [PFQ_LANES-1:0]            xlat_pack_valid;
+  wry_xpf_t [PFQ_LANES-1:0]            xlat_pack;
+  logic     [PFQ_LANES-1:0][SEQ_W-1:0] xlat_pack_seq;
 
   always_comb begin
-    pack_valid = '0;
-    pack       = '0;
+    pack_valid      = '0;
+    pack            = '0;
+    xlat_pack_valid = '0;
+    xlat_pack       = '0;
+    xlat_pack_seq   = '0;
     for (int lane = 0; lane < PFQ_LANES; lane++) begin
       if (lane_enqueue[lane]) begin
         pack_valid[lane_offset[lane]] = 1'b1;
         pack[lane_offset[lane]]       = '{pf: lane_pf[lane], seq: lane_seq[lane]};
+      end
+      if (lane_xlat_enqueue[lane]) begin
+        xlat_pack_valid[lane_offset[lane]] = 1'b1;
+        xlat_pack[lane_offset[lane]]       = lane_xpf[lane];
+        xlat_pack_seq[lane_offset[lane]]   = lane_seq[lane];
       end
     end
   end
@@ -451,8 +502,8 @@ module wry_pfq
       pf_q       <= '0;
     end else begin
       pf_valid_q <= (count_d != '0) && next_ready && !next_flush && !next_stale && (credit_d != '0);
-      pf_held_q  <= pf_offer && !pf_ready_i;
-      pf_q       <= next_pf;
+      pf_held_q <= pf_offer && !pf_ready_i;
+      pf_q <= next_pf;
     end
   end
 
@@ -460,15 +511,45 @@ module wry_pfq
   assign pf_o       = pf_q;
 
   // ===========================================================================
-  // Translation prefetch port
+  // Translation queue and port
   // ===========================================================================
-  // verilator lint_off UNUSEDSIGNAL
-  logic xlat_unused;
-  // verilator lint_on UNUSEDSIGNAL
+  logic                        xlat_empty_next;
+  logic            [SEQ_W-1:0] xlat_seq;
+  logic                        xlat_drop;
+  wry_pf_outcome_e             xlat_drop_outcome;
+  wry_pf_t                     xlat_drop_pf;
+  logic            [SEQ_W-1:0] xlat_drop_seq;
 
-  assign xlat_unused    = mmu_pf_ready_i ^ xlat_room_i;
-  assign mmu_pf_valid_o = 1'b0;
-  assign mmu_pf_o       = '0;
+  wry_pfq_xlat u_xlat (
+      .clk_i         (clk_i),
+      .clk_gated_i   (clk_gated_i),
+      .rst_ni        (rst_ni),
+      .stale_limit_i (cfg_i.stale_limit),
+      .sampled_i     (sampled_i),
+      .part_fence_i  (part_fence_i),
+      .lookup_i      (lane_xpf),
+      .hit_o         (lane_xlat_hit),
+      .count_o       (xlat_count),
+      .push_valid_i  (xlat_pack_valid),
+      .push_i        (xlat_pack),
+      .push_seq_i    (xlat_pack_seq),
+      .mmu_pf_valid_o(mmu_pf_valid_o),
+      .mmu_pf_ready_i(mmu_pf_ready_i),
+      .mmu_pf_o      (mmu_pf_o),
+      .transfer_o    (xlat_transfer),
+      .transfer_seq_o(xlat_seq),
+      .drop_o        (xlat_drop),
+      .drop_outcome_o(xlat_drop_outcome),
+      .drop_pf_o     (xlat_drop_pf),
+      .drop_seq_o    (xlat_drop_seq),
+      .empty_next_o  (xlat_empty_next)
+  );
+
+  // A transfer in sampled mode is issued, but enters no filter and gets no
+  // lookup.
+  assign xlat_pf     = mmu_pf_o;
+  assign xlat_line   = '{line: xlat_pf.vpn, part: xlat_pf.part, ns: xlat_pf.ns};
+  assign xlat_insert = xlat_transfer && !sampled_i;
 
   // ===========================================================================
   // Probe request register and outstanding probes
@@ -507,8 +588,9 @@ module wry_pfq
   // ===========================================================================
   // Metadata prefetch lookups
   // ===========================================================================
-  logic mdpf_sent;
-  logic mdpf_drop;
+  logic       mdpf_sent;
+  logic [1:0] mdpf_drop;
+  logic       mdpf_share_drop;
 
   wry_pfq_mdpf #(
       .MDPF_EN(MDPF_EN)
@@ -520,6 +602,10 @@ module wry_pfq
       .issue_valid_i     (issue),
       .issue_pf_i        (pf_q),
       .issue_seq_i       (ent_q[head_q].seq),
+      .xlat_issue_valid_i(xlat_insert),
+      .xlat_issue_pf_i   (xlat_line),
+      .xlat_issue_seq_i  (xlat_seq),
+      .xlat_room_i       (xlat_room_i),
       .flt_query_valid_o (flt_query_valid_o),
       .flt_query_ready_i (flt_query_ready_i),
       .flt_query_o       (flt_query_o),
@@ -529,7 +615,8 @@ module wry_pfq
       .mdpf_ready_i      (mdpf_ready_i),
       .mdpf_o            (mdpf_o),
       .sent_o            (mdpf_sent),
-      .drop_o            (mdpf_drop)
+      .drop_o            (mdpf_drop),
+      .share_drop_o      (mdpf_share_drop)
   );
 
   // ===========================================================================
@@ -539,18 +626,38 @@ module wry_pfq
   wry_obs_pf_t  obs_d;
 
   always_comb begin
-    pmu_d               = '0;
-    pmu_d.drop_probe    = head_drop && (head_outcome == PF_PROBE_HIT);
-    pmu_d.drop_stale    = PFQ_LANE_W'(head_drop && (head_outcome != PF_PROBE_HIT));
-    pmu_d.issued        = issue;
-    pmu_d.mdpf_sent     = mdpf_sent;
-    pmu_d.mdpf_drop     = 2'(mdpf_drop);
-    pmu_d.drop_overflow = lbuf_overflow;
+    pmu_d              = '0;
+    pmu_d.drop_probe   = head_drop && (head_outcome == PF_PROBE_HIT);
+    pmu_d.drop_stale   = PFQ_LANE_W'(head_drop && (head_outcome != PF_PROBE_HIT));
+    pmu_d.issued       = issue;
+    pmu_d.mdpf_sent    = mdpf_sent;
+    pmu_d.mdpf_drop    = mdpf_drop;
+    pmu_d.x_share_drop = mdpf_share_drop;
+    pmu_d.x_issued     = xlat_transfer;
+    pmu_d.x_drop_stale = PFQ_LANE_W'(xlat_drop);
+    if (batch_i.hdr.xlat) begin
+      pmu_d.x_drop_overflow = lbuf_overflow;
+    end else begin
+      pmu_d.drop_overflow = lbuf_overflow;
+    end
     for (int lane = 0; lane < PFQ_LANES; lane++) begin
-      pmu_d.candidate += PFQ_LANE_W'(lane_valid[lane]);
-      pmu_d.filt_recent += PFQ_LANE_W'(lane_drop[lane] && (lane_outcome[lane] == PF_RECENT));
-      pmu_d.drop_full += PFQ_LANE_W'(lane_drop[lane] && (lane_outcome[lane] == PF_QUEUE_FULL));
-      pmu_d.drop_stale += PFQ_LANE_W'(lane_drop[lane] && (lane_outcome[lane] == PF_FLUSHED));
+      logic recent;
+      logic full;
+      logic flushed;
+      recent  = lane_drop[lane] && (lane_outcome[lane] == PF_RECENT);
+      full    = lane_drop[lane] && (lane_outcome[lane] == PF_QUEUE_FULL);
+      flushed = lane_drop[lane] && (lane_outcome[lane] == PF_FLUSHED);
+      if (lane_xlat[lane]) begin
+        pmu_d.x_candidate += PFQ_LANE_W'(lane_valid[lane]);
+        pmu_d.x_recent += PFQ_LANE_W'(recent);
+        pmu_d.x_drop_full += PFQ_LANE_W'(full);
+        pmu_d.x_drop_stale += PFQ_LANE_W'(flushed);
+      end else begin
+        pmu_d.candidate += PFQ_LANE_W'(lane_valid[lane]);
+        pmu_d.filt_recent += PFQ_LANE_W'(recent);
+        pmu_d.drop_full += PFQ_LANE_W'(full);
+        pmu_d.drop_stale += PFQ_LANE_W'(flushed);
+      end
     end
   end
 
@@ -563,6 +670,7 @@ module wry_pfq
           seq: lane_seq[lane],
           outcome: lane_outcome[lane]
       };
+      obs_d.xlat[lane] = lane_drop[lane] && lane_xlat[lane];
     end
     if (issue) begin
       obs_d.rec[HEAD_REC] = '{
@@ -579,6 +687,22 @@ module wry_pfq
           outcome: head_outcome
       };
     end
+    if (xlat_transfer) begin
+      obs_d.rec[PFQ_XLAT_REC] = '{
+          valid: 1'b1,
+          pf: xlat_line,
+          seq: xlat_seq,
+          outcome: PF_ISSUED
+      };
+    end else if (xlat_drop) begin
+      obs_d.rec[PFQ_XLAT_REC] = '{
+          valid: 1'b1,
+          pf: xlat_drop_pf,
+          seq: xlat_drop_seq,
+          outcome: xlat_drop_outcome
+      };
+    end
+    obs_d.xlat[PFQ_XLAT_REC] = xlat_transfer || xlat_drop;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -589,10 +713,10 @@ module wry_pfq
       idle_o       <= 1'b1;
       probe_idle_o <= 1'b1;
     end else begin
-      obs_valid_o  <= issue || head_drop || (lane_drop != '0);
+      obs_valid_o  <= issue || head_drop || (lane_drop != '0) || xlat_transfer || xlat_drop;
       obs_o        <= obs_d;
       pmu_o        <= pmu_d;
-      idle_o       <= (count_d == '0) && lbuf_empty_next;
+      idle_o       <= (count_d == '0) && lbuf_empty_next && xlat_empty_next;
       probe_idle_o <= (probe_count_d == '0) && !(req_load || (probe_req_valid_q && !req_fire));
     end
   end

@@ -5,17 +5,19 @@
 module wry_pfq_lbuf
   import wry_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   sampled_i,
-    input  logic                                   batch_valid_i,
-    input  wry_batch_t                             batch_i,
-    output logic       [ PFQ_LANES-1:0]            lane_valid_o,
-    output wry_pf_t    [ PFQ_LANES-1:0]            lane_pf_o,
-    output logic       [ PFQ_LANES-1:0][SEQ_W-1:0] lane_seq_o,
-    output logic       [ PFQ_LANES-1:0]            lane_flush_o,
-    output logic                                   empty_next_o,
-    output logic       [PICK_CNT_W-1:0]            overflow_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       sampled_i,
+    input  logic                                       batch_valid_i,
+    input  wry_batch_t                                 batch_i,
+    output logic       [ PFQ_LANES-1:0]                lane_valid_o,
+    output wry_pf_t    [ PFQ_LANES-1:0]                lane_pf_o,
+    output logic       [ PFQ_LANES-1:0][    SEQ_W-1:0] lane_seq_o,
+    output logic       [ PFQ_LANES-1:0]                lane_xlat_o,
+    output logic       [ PFQ_LANES-1:0][PC_HASH_W-1:0] lane_ctx_o,
+    output logic       [ PFQ_LANES-1:0]                lane_flush_o,
+    output logic                                       empty_next_o,
+    output logic       [PICK_CNT_W-1:0]                overflow_o
 );
 
   `include "wry_assert.svh"
@@ -31,8 +33,10 @@ module wry_pfq_lbuf
   localparam int unsigned ROOM = DEPTH + PFQ_LANES;
 
   typedef struct packed {
-    wry_pf_t          pf;
-    logic [SEQ_W-1:0] seq;
+    logic                 xlat;
+    logic [PC_HASH_W-1:0] ctx;
+    wry_pf_t              pf;
+    logic [SEQ_W-1:0]     seq;
   } slot_t;
 
   slot_t [DEPTH-1:0] slot_q;
@@ -100,6 +104,8 @@ module wry_pfq_lbuf
         slot_q[e].pf.part <= batch_i.hdr.part;
         slot_q[e].pf.ns   <= batch_i.hdr.ns;
         slot_q[e].seq     <= batch_i.hdr.seq;
+        slot_q[e].xlat    <= batch_i.hdr.xlat;
+        slot_q[e].ctx     <= batch_i.hdr.ctx;
       end
     end
   end
@@ -129,6 +135,8 @@ module wry_pfq_lbuf
       if (CNT_W'(lane) < count_q) begin
         lane_pf_o[lane]    = slot_q[slot].pf;
         lane_seq_o[lane]   = slot_q[slot].seq;
+        lane_xlat_o[lane]  = slot_q[slot].xlat;
+        lane_ctx_o[lane]   = slot_q[slot].ctx;
         lane_flush_o[lane] = flush_q[slot] | sampled_i;
       end else begin
         lane_pf_o[lane] = '{
@@ -137,6 +145,8 @@ module wry_pfq_lbuf
             ns: batch_i.hdr.ns
         };
         lane_seq_o[lane] = batch_i.hdr.seq;
+        lane_xlat_o[lane] = batch_i.hdr.xlat;
+        lane_ctx_o[lane] = batch_i.hdr.ctx;
         lane_flush_o[lane] = sampled_i;
       end
     end

@@ -17,6 +17,10 @@ module wry_pfq_mdpf
     input  logic                         issue_valid_i,
     input  wry_pf_t                      issue_pf_i,
     input  logic          [   SEQ_W-1:0] issue_seq_i,
+    input  logic                         xlat_issue_valid_i,
+    input  wry_pf_t                      xlat_issue_pf_i,
+    input  logic          [   SEQ_W-1:0] xlat_issue_seq_i,
+    input  logic                         xlat_room_i,
     output logic                         flt_query_valid_o,
     input  logic                         flt_query_ready_i,
     output wry_flt_hash_t                flt_query_o,
@@ -26,7 +30,8 @@ module wry_pfq_mdpf
     input  logic                         mdpf_ready_i,
     output wry_md_req_t                  mdpf_o,
     output logic                         sent_o,
-    output logic                         drop_o
+    output logic          [         1:0] drop_o,
+    output logic                         share_drop_o
 );
 
   `include "wry_assert.svh"
@@ -39,11 +44,13 @@ module wry_pfq_mdpf
   localparam int unsigned WAIT_W = 8;
 
   typedef struct packed {
+    logic             xlat;
     wry_pf_t          pf;
     logic [SEQ_W-1:0] seq;
   } lookup_t;
 
   typedef struct packed {
+    logic                 xlat;
     logic [PART_W-1:0]    part;
     logic                 ns;
     logic [ROW_IDX_W-1:0] row;
@@ -63,6 +70,11 @@ module wry_pfq_mdpf
   logic    [    NUM_PART-1:0]             part_off;
   logic                                   push;
   logic                                   push_ok;
+  logic                                   push_in;
+  logic                                   xlat_push;
+  logic                                   xlat_push_ok;
+  logic                                   xlat_push_in;
+  logic    [LOOKUP_CNT_W-1:0]             kept;
   logic                                   head_valid;
   logic                                   head_off;
   logic                                   head_expired;
@@ -92,6 +104,8 @@ module wry_pfq_mdpf
   assign part_off = ~cfg_i.part_en | part_fence_i;
 
   assign push = MDPF_EN && cfg_i.mdpf_en && issue_valid_i && !part_off[issue_pf_i.part];
+  assign xlat_push = MDPF_EN && cfg_i.mdpf_en && xlat_issue_valid_i &&
+                     !part_off[xlat_issue_pf_i.part];
   assign head_valid = lookup_count_q != '0;
   assign head_off = part_off[lookup_q[lookup_rd_q].pf.part];
   assign head_expired = wait_q[lookup_rd_q] >= cfg_i.mdpf_wait;
@@ -99,7 +113,10 @@ module wry_pfq_mdpf
 
   assign flt_query_valid_o = head_valid && !head_off && !head_expired && room;
   assign flt_query_o = wry_flt_hash(
-      lookup_q[lookup_rd_q].pf.line, lookup_q[lookup_rd_q].pf.part, lookup_q[lookup_rd_q].pf.ns, 1'b0
+      lookup_q[lookup_rd_q].pf.line,
+      lookup_q[lookup_rd_q].pf.part,
+      lookup_q[lookup_rd_q].pf.ns,
+      lookup_q[lookup_rd_q].xlat
   );
 
   assign grant = flt_query_valid_o && flt_query_ready_i;
@@ -107,10 +124,23 @@ module wry_pfq_mdpf
   assign expire = head_valid && !head_off && head_expired;
   assign pop = grant || expire || skip;
   assign push_ok = (lookup_count_q != LOOKUP_CNT_W'(LOOKUP_DEPTH)) || pop;
+  assign push_in = push && push_ok;
+
+  // Translation lookup after the data lookup of the same cycle
+  assign kept = lookup_count_q - LOOKUP_CNT_W'(pop) + LOOKUP_CNT_W'(push_in);
+  assign xlat_push_ok = kept < LOOKUP_CNT_W'(LOOKUP_DEPTH);
+  assign xlat_push_in = xlat_push && xlat_push_ok;
 
   always_ff @(posedge clk_i) begin
-    if (push && push_ok) begin
-      lookup_q[lookup_wr_q] <= '{pf: issue_pf_i, seq: issue_seq_i};
+    if (push_in) begin
+      lookup_q[lookup_wr_q] <= '{xlat: 1'b0, pf: issue_pf_i, seq: issue_seq_i};
+    end
+    if (xlat_push_in) begin
+      lookup_q[lookup_wr_q+LOOKUP_IDX_W'(push_in)] <= '{
+          xlat: 1'b1,
+          pf: xlat_issue_pf_i,
+          seq: xlat_issue_seq_i
+      };
     end
   end
 
@@ -126,12 +156,15 @@ module wry_pfq_mdpf
           wait_q[i] <= wait_q[i] + 1'b1;
         end
       end
-      if (push && push_ok) begin
+      if (push_in) begin
         wait_q[lookup_wr_q] <= '0;
       end
+      if (xlat_push_in) begin
+        wait_q[lookup_wr_q+LOOKUP_IDX_W'(push_in)] <= '0;
+      end
       lookup_rd_q    <= lookup_rd_q + LOOKUP_IDX_W'(pop);
-      lookup_wr_q    <= lookup_wr_q + LOOKUP_IDX_W'(push && push_ok);
-      lookup_count_q <= lookup_count_q + LOOKUP_CNT_W'(push && push_ok) - LOOKUP_CNT_W'(pop);
+      lookup_wr_q    <= lookup_wr_q + LOOKUP_IDX_W'(push_in) + LOOKUP_IDX_W'(xlat_push_in);
+      lookup_count_q <= kept + LOOKUP_CNT_W'(xlat_push_in);
     end
   end
 
@@ -160,12 +193,18 @@ module wry_pfq_mdpf
   // ===========================================================================
   out_t out_new;
 
+  assign out_new.xlat = inflight_line_q.xlat;
   assign out_new.part = inflight_line_q.pf.part;
   assign out_new.ns = inflight_line_q.pf.ns;
   assign out_new.row = wry_row_index(
-      inflight_line_q.pf.line, inflight_line_q.pf.ns, 1'b0, cfg_i.part_size[inflight_line_q.pf.part]
+      inflight_line_q.pf.line,
+      inflight_line_q.pf.ns,
+      inflight_line_q.xlat,
+      cfg_i.part_size[inflight_line_q.pf.part]
   );
-  assign out_new.key_tag = wry_key_tag(inflight_line_q.pf.line, inflight_line_q.pf.ns, 1'b0);
+  assign out_new.key_tag = wry_key_tag(
+      inflight_line_q.pf.line, inflight_line_q.pf.ns, inflight_line_q.xlat
+  );
   assign out_new.seq = inflight_line_q.seq;
 
   assign out_head_valid = out_count_q != '0;
@@ -192,6 +231,7 @@ module wry_pfq_mdpf
 
   always_comb begin
     mdpf_o         = '0;
+    mdpf_o.xlat    = out_q[out_rd_q].xlat;
     mdpf_o.op      = MD_MDPF;
     mdpf_o.part    = out_q[out_rd_q].part;
     mdpf_o.ns      = out_q[out_rd_q].ns;
@@ -200,9 +240,16 @@ module wry_pfq_mdpf
     mdpf_o.seq     = out_q[out_rd_q].seq;
   end
 
-  assign mdpf_valid_o = out_head_valid && !out_head_off;
-  assign sent_o       = mdpf_valid_o && mdpf_ready_i;
-  assign drop_o       = expire || skip || (push && !push_ok);
+  // The share of the translation class is known late in the cycle, so it
+  // gates only the valid. A translation prefetch that the cache would take
+  // while the share is full is dropped instead of sent.
+  logic out_share_full;
+
+  assign out_share_full = out_q[out_rd_q].xlat && !xlat_room_i;
+  assign mdpf_valid_o = out_head_valid && !out_head_off && !out_share_full;
+  assign sent_o = mdpf_valid_o && mdpf_ready_i;
+  assign share_drop_o = out_head_valid && !out_head_off && out_share_full && mdpf_ready_i;
+  assign drop_o = 2'(expire || skip) + 2'(push && !push_ok) + 2'(xlat_push && !xlat_push_ok);
 
   // ===========================================================================
   // Assertions
@@ -211,11 +258,15 @@ module wry_pfq_mdpf
   `WRY_ASSERT(mdpf_answer_in_time, inflight_q |-> flt_member_valid_i)
   `WRY_ASSERT(mdpf_out_room, out_push |-> (out_count_q < OUT_CNT_W'(OUT_DEPTH)) || out_pop)
   `WRY_ASSERT(mdpf_single_drop, !((expire || skip) && push && !push_ok))
+  `WRY_ASSERT(mdpf_lookup_bound,
+              (kept + LOOKUP_CNT_W'(xlat_push_in)) <= LOOKUP_CNT_W'(LOOKUP_DEPTH))
+  `WRY_ASSERT(mdpf_share_held, (mdpf_valid_o && mdpf_o.xlat) |-> xlat_room_i)
   `WRY_ASSERT(mdpf_part_on, mdpf_valid_o |-> cfg_i.part_en[mdpf_o.part])
 
-  // The request is withdrawn when its partition is disabled, which the cache
-  // allows because it samples the request only in the cycle it takes it.
+  // The request is withdrawn when its partition is disabled or the share is
+  // full, which the cache allows because it samples the request only in the
+  // cycle it takes it.
   `WRY_ASSERT(mdpf_req_stable, (mdpf_valid_o && !mdpf_ready_i) |=> ((mdpf_valid_o && $stable
-                               (mdpf_o)) || out_head_off))
+                               (mdpf_o)) || out_head_off || out_share_full))
 
 endmodule

@@ -4,6 +4,7 @@
 
 PFQ_OUT := $(UNIT_OUT)/pfq
 PFQ_SRC := rtl/wry_pkg.sv rtl/wry_pfq_lbuf.sv rtl/wry_pfq_recent.sv rtl/wry_pfq_mdpf.sv \
+           rtl/wry_pfq_xlat.sv \
            rtl/wry_pfq.sv \
            dv/unit/pfq/tb_pfq.sv
 
