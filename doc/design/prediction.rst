@@ -372,23 +372,39 @@ head then skips them. The ring accepts up to 36 − *B* lines of a batch, where
 The drain rate never depends on the queue, credits or probes, so the loss of
 a batch follows from the batch cycles alone.
 
+Each slot also holds the class and the context identifier of its batch. The
+lanes therefore carry lines of both classes, and a cycle that takes buffered
+lines and a new batch can mix them. Lines lost at the buffer are counted in
+``drop_overflow`` or ``x_drop_overflow`` by the class of the batch.
+
 8.2 Line check and enqueue
 --------------------------
 
-Every lane compares its line with the 16 queue entries and looks it up in
-``wry_pfq_recent``, and each lane also compares with the earlier lanes that
-enqueue. The lanes then decide in order, each counting the lines the earlier
-lanes enqueued against the 16 entries. Enqueued lines are packed by their
+Every lane compares its line with the queue of its class and looks it up in
+``wry_pfq_recent``, and each lane also compares with the earlier lanes of its
+class that enqueue. A data lane compares with the 16 issue queue entries. A
+translation lane compares page number, context identifier, partition and NS
+with the waiting translation lines and the presented one. The lanes then
+decide in order, each counting the lines of its class that the earlier lanes
+enqueued, against 16 entries for data and 8 for translation. Enqueued lines are packed by their
 running count and written at the tail, up to four per cycle. The first
 packed line also feeds the probe request register and the prefetch request
 register when the probe pointer or the head is at the tail, which keeps the
 latency ledger of cycle 9 for the recent check, enqueue and probe request.
 
-``wry_pfq_recent`` is 16 sets of 4 ways in flops. The set index is the XOR
-of the four low nibbles of the line, and each set replaces its oldest way
-through a 2-bit pointer. A lookup is a 16-way mux of four entries per lane
-and four 41-bit compares, so four lookups cost 16 compares instead of the
-256 that a fully associative filter would need.
+``wry_pfq_recent`` is 16 sets of 4 ways in flops, shared by both classes.
+The set index is the XOR of the four low nibbles of the line or page, and
+each set replaces its oldest way through a 2-bit pointer. An entry holds the
+class and the context identifier besides the line, partition and NS. Data
+entries and data lookups use a zero context, so one 58-bit compare serves
+both classes. A lookup is a 16-way mux of four entries per lane and four
+compares, so four lookups cost 16 compares instead of the 256 that a fully
+associative filter would need.
+
+The filter has one insert port per class. When a data issue and a
+translation transfer fall in one set at the same edge, the data line is
+written to the oldest way, the page to the way after it, and the pointer
+advances by two.
 
 8.3 Queue head and observation
 ------------------------------
@@ -421,7 +437,70 @@ only after the event path holds no work of the partition, and a disabled
 partition takes no new events, so no request of a partition whose
 invalidate has completed reaches the cache.
 
-8.4 Verification
+8.4 Translation queue
+---------------------
+
+``wry_pfq_xlat`` holds the waiting translation lines in an 8-entry ring on
+the gated clock and the presented line in the port register on ``clk_i``.
+The line check counts the ring plus the port register against 8, so the two
+together never hold more than 8 lines. The registers are listed below.
+
+=================== ====== ================================================
+Register            Clock  Contents
+=================== ====== ================================================
+ring entries        gated  page, context, partition, NS, ``seq``
+ring state          gated  valid, 8-bit age and flush mark per entry,
+                           head, tail and count
+port register       free   valid, payload of ``mmu_pf_o`` and ``seq``
+=================== ====== ================================================
+
+The ring head is the next line. It is examined once per cycle and takes the
+first of flushed, stale, presented and stays. A flushed or stale line is held
+back in a cycle with a transfer, so one line at most leaves per cycle. Ages
+and flush marks follow the data queue, and a fence in the enqueue cycle
+marks the line. There is no bypass into the port register, so a line
+enqueued in cycle *t* is examined in *t* + 1 and presented from *t* + 2,
+one cycle after a data line without the probe would be offered.
+
+``mmu_pf_valid_o`` comes straight from the port register and is never
+withdrawn by the mode or a fence. The register has an asynchronous reset, so
+a presented line disappears as ``rst_ni`` falls. ``idle_o`` waits for the
+ring to empty but not for the port register, so the issue clock can stop
+while the MMU holds a line. The handshake, record 5 and the counters then
+still run on ``clk_i``. A transfer in full mode always finds the issue clock
+running, because the throttle enables it in every cycle of full mode, and
+only such a transfer writes the recent filter.
+
+A transfer in full mode also pushes a lookup into ``wry_pfq_mdpf`` behind
+the data lookup of the same cycle. The translation lookup is dropped when
+the four entries are taken after the pop and the data push of the cycle,
+and ``mdpf_drop`` counts up to two drops per cycle. Lookups and prefetches
+carry the class, which selects the class bit of the filter input, row hash
+and key tag and sets ``md_req.xlat``.
+
+``xlat_room_i`` arrives late from ``wry_pctab``, so it gates only
+``mdpf_valid_o``. The prefetch queue still pops on ``mdpf_ready_i``, and a
+translation prefetch at its head in a cycle without room is dropped and
+counted in ``x_share_drop``. The drop is taken only in a cycle in which the
+cache would take the request, so a prefetch that waits for the cache is not
+lost while the share is full.
+
+The translation PMU fields are listed below with the counters they feed.
+Lines lost at the input buffer count as offered and as dropped at a full
+queue, as for data.
+
+===================== =====================================================
+Field                 Counter
+===================== =====================================================
+``x_candidate``       72, together with ``x_drop_overflow``
+``x_recent``          73
+``x_drop_full``       74, together with ``x_drop_overflow``
+``x_drop_stale``      75, lanes flushed and lines dropped from the queue
+``x_issued``          76, every transfer in either mode
+``x_share_drop``      79, together with the sheds of ``wry_pctab``
+===================== =====================================================
+
+8.5 Verification
 ----------------
 
 ``unit-pfq`` checks every record, probe request, prefetch and counter

@@ -9,6 +9,8 @@ module tb_pfq;
   localparam int unsigned LBUF_LINES = LBUF_DEPTH;
   localparam int unsigned LANES = PFQ_LANES;
   localparam int unsigned QUEUE_LINES = PFQ_DEPTH;
+  localparam int unsigned XLAT_LINES = 8;
+  localparam int unsigned XLAT_REC = LANES + 1;
   localparam int unsigned SETS = RECENT_SETS;
   localparam int unsigned WAYS = RECENT_WAYS;
   localparam int unsigned SET_W = $clog2(SETS);
@@ -30,6 +32,10 @@ module tb_pfq;
   logic                           pf_ready;
   wry_pf_t                        pf;
   logic                           pf_credit;
+  logic                           mmu_pf_valid;
+  logic                           mmu_pf_ready;
+  wry_xpf_t                       mmu_pf;
+  logic                           xlat_room;
   logic                           probe_req_valid;
   logic                           probe_req_ready;
   wry_pf_t                        probe_req;
@@ -68,6 +74,10 @@ module tb_pfq;
       .pf_o              (pf),
       .pf_credit_i       (pf_credit),
       .credit_load_i     (1'b0),
+      .mmu_pf_valid_o    (mmu_pf_valid),
+      .mmu_pf_ready_i    (mmu_pf_ready),
+      .mmu_pf_o          (mmu_pf),
+      .xlat_room_i       (xlat_room),
       .probe_req_valid_o (probe_req_valid),
       .probe_req_ready_i (probe_req_ready),
       .probe_req_o       (probe_req),
@@ -123,30 +133,30 @@ module tb_pfq;
   // ===========================================================================
   // Independent hashes
   // ===========================================================================
-  function automatic wry_flt_hash_t ref_flt_hash(wry_pf_t p);
-    logic [40:0] x;
-    x                      = {p.part, p.ns, p.line};
-    ref_flt_hash.word      = x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {4'd0, x[40:36]};
+  function automatic wry_flt_hash_t ref_flt_hash(wry_pf_t p, bit c);
+    logic [41:0] x;
+    x                      = {c, p.part, p.ns, p.line};
+    ref_flt_hash.word      = x[8:0] ^ x[17:9] ^ x[26:18] ^ x[35:27] ^ {3'd0, x[41:36]};
     ref_flt_hash.bitpos[0] = x[5:0] ^ x[23:18] ^ x[40:35];
     ref_flt_hash.bitpos[1] = x[11:6] ^ x[29:24] ^ {x[34:30], x[17]};
     ref_flt_hash.bitpos[2] = x[17:12] ^ x[35:30] ^ x[10:5];
   endfunction
 
-  function automatic logic [17:0] ref_row(wry_pf_t p, int size);
+  function automatic logic [17:0] ref_row(wry_pf_t p, int size, bit c);
     logic [17:0] h;
     logic [37:0] l;
     l = p.line;
-    h = l[17:0] ^ {l[26:18], l[35:27]} ^ {15'd0, p.ns, l[37:36]};
+    h = l[17:0] ^ {l[26:18], l[35:27]} ^ {14'd0, c, p.ns, l[37:36]};
     for (int b = 0; b < 18; b++) begin
       if (b >= size) h[b] = 1'b0;
     end
     return h;
   endfunction
 
-  function automatic logic [19:0] ref_key_tag(wry_pf_t p);
+  function automatic logic [19:0] ref_key_tag(wry_pf_t p, bit c);
     logic [37:0] l;
     l = p.line;
-    return l[37:18] ^ {l[7:0], l[17:8], p.ns, 1'b1};
+    return l[37:18] ^ {l[7:0], l[17:8], p.ns, !c};
   endfunction
 
   // The filter model calls a line a key when this parity bit is set.
@@ -161,7 +171,22 @@ module tb_pfq;
     wry_pf_t          pf;
     logic [SEQ_W-1:0] seq;
     int               offered;
+    bit               xlat;
+    logic [15:0]      ctx;
   } line_t;
+
+  typedef struct {
+    wry_xpf_t         xpf;
+    logic [SEQ_W-1:0] seq;
+    int               enq;
+    bit               flushed;
+  } xentry_t;
+
+  typedef struct {
+    wry_pf_t pf;
+    bit      xlat;
+    int      at;
+  } lookup_t;
 
   // Probe state: 0 none, 1 requested, 2 outstanding, 3 missed, 4 hit
   typedef struct {
@@ -184,20 +209,38 @@ module tb_pfq;
     wry_pf_t          pf;
     logic [SEQ_W-1:0] seq;
     wry_pf_outcome_e  outcome;
+    bit               xlat;
   } rec_t;
+
+  localparam rec_t NO_REC = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED, xlat: 1'b0};
 
   line_t   offered_q          [$];
   entry_t  queue_q            [$];
   wry_pf_t recent_line        [SETS][WAYS];
+  bit      recent_xlat        [SETS][WAYS];
+  logic    [15:0] recent_ctx  [SETS][WAYS];
   bit      recent_valid       [SETS][WAYS];
+  xentry_t xq_q               [$];
+  bit      xpres_valid;
+  xentry_t xpres;
+  rec_t    expect_xrec;
+  int      xcount_by_outcome  [6];
+  int      xpmu_count         [8];
+  int      xlines_handled;
+  int      xlines_lost;
+  int      xlost_pmu;
+  int      xissued_sampled;
+  int      share_drops;
+  int      xlookups_taken;
+  int      both_set_inserts;
   int      recent_oldest      [SETS];
   wry_batch_t directed_q      [$];
   probe_t  l2_probe_q         [$];
-  wry_pf_t lookup_q           [$];
+  lookup_t lookup_q           [$];
   int      lookup_at_q        [$];
-  wry_pf_t mdpf_exp_q         [$];
+  lookup_t mdpf_exp_q         [$];
   bit      flt_answer_pending;
-  wry_pf_t flt_answer_pf;
+  lookup_t flt_answer_pf;
 
   int      cycle;
   int      errors;
@@ -244,6 +287,10 @@ module tb_pfq;
   bit      k_batches_on;
   bit      k_overflow;
   int      k_batch_min;
+  int      k_xlat_pct;
+  int      k_ctx_range;
+  int      k_mmu_ready_pct;
+  int      k_room_pct;
 
   function automatic void fail(string msg);
     errors++;
@@ -276,21 +323,49 @@ module tb_pfq;
     return set;
   endfunction
 
-  function automatic bit in_recent(wry_pf_t p);
+  // Entries hold the class, and translation entries the context as well
+  function automatic bit in_recent(wry_pf_t p, bit c = 1'b0, logic [15:0] ctx = '0);
     int set;
     set = recent_set(p);
     for (int way = 0; way < WAYS; way++) begin
-      if (recent_valid[set][way] && recent_line[set][way] == p) return 1'b1;
+      if (recent_valid[set][way] && recent_line[set][way] == p && recent_xlat[set][way] == c &&
+          (!c || recent_ctx[set][way] == ctx))
+        return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function automatic void recent_insert(wry_pf_t p);
+  function automatic void recent_insert(wry_pf_t p, bit c = 1'b0, logic [15:0] ctx = '0);
     int set;
     set = recent_set(p);
     recent_line[set][recent_oldest[set]]  = p;
+    recent_xlat[set][recent_oldest[set]]  = c;
+    recent_ctx[set][recent_oldest[set]]   = ctx;
     recent_valid[set][recent_oldest[set]] = 1'b1;
     recent_oldest[set]                    = (recent_oldest[set] + 1) % WAYS;
+  endfunction
+
+  function automatic wry_pf_t xpf_line(wry_xpf_t x);
+    return '{line: x.vpn, part: x.part, ns: x.ns};
+  endfunction
+
+  function automatic wry_xpf_t line_xpf(wry_pf_t p, logic [15:0] ctx);
+    return '{vpn: p.line, ctx: ctx, part: p.part, ns: p.ns};
+  endfunction
+
+  // Translation check: filter, queue with its presented line, and the lines
+  // enqueued earlier in the cycle, which the model has already queued
+  function automatic bit is_xrecent(wry_xpf_t x);
+    if (in_recent(xpf_line(x), 1'b1, x.ctx)) return 1'b1;
+    if (xpres_valid && xpres.xpf == x) return 1'b1;
+    foreach (xq_q[i]) begin
+      if (xq_q[i].xpf == x) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit xq_stale(xentry_t e);
+    return cfg.stale_limit != 0 && (cycle - e.enq - 1) >= int'(cfg.stale_limit);
   endfunction
 
   function automatic bit is_recent(wry_pf_t p);
@@ -331,7 +406,7 @@ module tb_pfq;
     bit   issue;
     int   idx;
 
-    next_rec = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    next_rec = NO_REC;
     issue    = pf_valid && pf_ready;
 
     // Line records of the previous cycle
@@ -341,14 +416,31 @@ module tb_pfq;
       if (expect_lane[lane].valid || r.valid) begin
         checks++;
         if (!r.valid || !expect_lane[lane].valid || r.pf != expect_lane[lane].pf ||
-            r.seq != expect_lane[lane].seq || r.outcome != expect_lane[lane].outcome) begin
+            r.seq != expect_lane[lane].seq || r.outcome != expect_lane[lane].outcome ||
+            obs.xlat[lane] != expect_lane[lane].xlat) begin
           fail($sformatf(
-               "record %0d: expected valid %0d %s seq %0d outcome %0d, got valid %0d %s seq %0d outcome %0d",
+               "record %0d: expected valid %0d %s seq %0d outcome %0d class %0d, got valid %0d %s seq %0d outcome %0d class %0d",
                lane, expect_lane[lane].valid, pf_str(expect_lane[lane].pf), expect_lane[lane].seq,
-               expect_lane[lane].outcome, r.valid, pf_str(r.pf), r.seq, r.outcome));
+               expect_lane[lane].outcome, expect_lane[lane].xlat, r.valid, pf_str(r.pf), r.seq,
+               r.outcome, obs.xlat[lane]));
         end
       end
     end
+
+    // Translation queue record of the previous cycle
+    if (expect_xrec.valid || obs.rec[XLAT_REC].valid) begin
+      wry_obs_pf_rec_t r;
+      r = obs.rec[XLAT_REC];
+      checks++;
+      if (!r.valid || !expect_xrec.valid || r.pf != expect_xrec.pf || r.seq != expect_xrec.seq ||
+          r.outcome != expect_xrec.outcome || !obs.xlat[XLAT_REC]) begin
+        fail($sformatf(
+             "record 5: expected valid %0d %s seq %0d outcome %0d, got valid %0d %s seq %0d outcome %0d class %0d",
+             expect_xrec.valid, pf_str(expect_xrec.pf), expect_xrec.seq, expect_xrec.outcome,
+             r.valid, pf_str(r.pf), r.seq, r.outcome, obs.xlat[XLAT_REC]));
+      end
+    end
+    if (obs.rec[LANES].valid && obs.xlat[LANES]) fail("record 4 marked as translation");
     begin
       bit any;
       any = 1'b0;
@@ -398,7 +490,7 @@ module tb_pfq;
     end else if (must_retire_id >= 0) begin
       fail("head that had to retire was kept");
     end
-    expect_rec     = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    expect_rec     = NO_REC;
     must_retire_id = -1;
 
     // Input buffer: the batch of this cycle queues behind the waiting lines,
@@ -413,10 +505,12 @@ module tb_pfq;
       keep = n - lost_expect;
       for (int i = 0; i < keep; i++) begin
         offered_q.push_back('{pf: '{line: batch.line[i], part: batch.hdr.part, ns: batch.hdr.ns},
-                            seq: batch.hdr.seq, offered: cycle});
+                            seq: batch.hdr.seq, offered: cycle, xlat: batch.hdr.xlat,
+                            ctx: batch.hdr.ctx});
       end
       lines_offered += keep;
-      lines_lost += lost_expect;
+      if (batch.hdr.xlat) xlines_lost += lost_expect;
+      else lines_lost += lost_expect;
     end
     if (lost_expect != 0 || obs_drop_valid) begin
       checks++;
@@ -441,20 +535,38 @@ module tb_pfq;
     // Lines handled in this cycle, checked against the queue and filter as
     // they stand before this edge
     for (int lane = 0; lane < LANES; lane++) begin
-      expect_lane[lane] = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+      expect_lane[lane] = NO_REC;
     end
     for (int lane = 0; lane < LANES && offered_q.size() != 0; lane++) begin
       line_t l;
       checks++;
       l = offered_q.pop_front();
+      if (l.xlat) begin
+        wry_xpf_t x;
+        x = line_xpf(l.pf, l.ctx);
+        xlines_handled++;
+        if (sampled_since(l.offered)) begin
+          expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED, xlat: 1'b1};
+        end else if (is_xrecent(x)) begin
+          expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT, xlat: 1'b1};
+        end else if (xq_q.size() + int'(xpres_valid) >= XLAT_LINES) begin
+          expect_lane[lane] = '{
+              valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL, xlat: 1'b1
+          };
+        end else begin
+          xq_q.push_back('{xpf: x, seq: l.seq, enq: cycle, flushed: 1'b0});
+        end
+        if (expect_lane[lane].valid) xcount_by_outcome[expect_lane[lane].outcome]++;
+        continue;
+      end
       lines_handled++;
       if (sampled_since(l.offered)) begin
-        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED};
+        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_FLUSHED, xlat: 1'b0};
       end else if (is_recent(l.pf)) begin
-        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT};
+        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_RECENT, xlat: 1'b0};
         recent_behind_hit += int'(behind_hit(l.pf));
       end else if (queue_q.size() >= QUEUE_LINES) begin
-        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL};
+        expect_lane[lane] = '{valid: 1'b1, pf: l.pf, seq: l.seq, outcome: PF_QUEUE_FULL, xlat: 1'b0};
       end else begin
         entry_t e;
         e.id      = next_id++;
@@ -499,16 +611,79 @@ module tb_pfq;
           fail("line issued as sampled mode or its fence began, without an earlier offer");
         end
         if (is_stale(e)) fail("stale line issued");
-        next_rec = '{valid: 1'b1, pf: e.pf, seq: e.seq, outcome: PF_ISSUED};
+        next_rec = '{valid: 1'b1, pf: e.pf, seq: e.seq, outcome: PF_ISSUED, xlat: 1'b0};
         count_by_outcome[PF_ISSUED]++;
         recent_insert(e.pf);
         if (cfg.mdpf_en && part_on(e.pf.part)) begin
-          lookup_q.push_back(e.pf);
+          lookup_q.push_back('{pf: e.pf, xlat: 1'b0, at: cycle});
           lookup_at_q.push_back(cycle);
         end
       end
     end
     expect_rec = next_rec;
+
+    // Translation port: the presented line must be exactly the model's
+    checks++;
+    if (mmu_pf_valid != xpres_valid) begin
+      fail($sformatf("translation prefetch valid %0d, expected %0d", mmu_pf_valid, xpres_valid));
+    end else if (mmu_pf_valid && mmu_pf != xpres.xpf) begin
+      fail($sformatf("translation prefetch %0h/%0h, expected %0h/%0h", mmu_pf.vpn, mmu_pf.ctx,
+                     xpres.xpf.vpn, xpres.xpf.ctx));
+    end
+    begin
+      bit      transfer;
+      bit      presented;
+      xentry_t taken;
+      transfer    = xpres_valid && mmu_pf_ready;
+      presented   = 1'b0;
+      expect_xrec = NO_REC;
+      taken       = xpres;
+
+      // Transfer, inserted and looked up in full mode only, after a data
+      // issue of the same cycle
+      if (transfer) begin
+        expect_xrec = '{valid: 1'b1, pf: xpf_line(taken.xpf), seq: taken.seq, outcome: PF_ISSUED,
+                        xlat: 1'b1};
+        xcount_by_outcome[PF_ISSUED]++;
+        if (sampled) begin
+          xissued_sampled++;
+        end else begin
+          if (issue && recent_set(pf) == recent_set(xpf_line(taken.xpf))) both_set_inserts++;
+          recent_insert(xpf_line(taken.xpf), 1'b1, taken.xpf.ctx);
+          if (cfg.mdpf_en && part_on(taken.xpf.part)) begin
+            lookup_q.push_back('{pf: xpf_line(taken.xpf), xlat: 1'b1, at: cycle});
+            lookup_at_q.push_back(cycle);
+          end
+        end
+      end
+
+      // Next line, examined once it was in the queue at the start of the cycle
+      if (xq_q.size() != 0 && xq_q[0].enq < cycle) begin
+        xentry_t e;
+        bit      flushed;
+        bit      stale;
+        e       = xq_q[0];
+        flushed = e.flushed || sampled || fence[e.xpf.part];
+        stale   = xq_stale(e);
+        if (flushed || stale) begin
+          if (!transfer) begin
+            expect_xrec = '{valid: 1'b1, pf: xpf_line(e.xpf), seq: e.seq,
+                            outcome: flushed ? PF_FLUSHED : PF_STALE, xlat: 1'b1};
+            xcount_by_outcome[expect_xrec.outcome]++;
+            void'(xq_q.pop_front());
+          end
+        end else if (!xpres_valid || transfer) begin
+          xpres     = xq_q.pop_front();
+          presented = 1'b1;
+        end
+      end
+      if (presented) xpres_valid = 1'b1;
+      else if (transfer) xpres_valid = 1'b0;
+
+      foreach (xq_q[i]) begin
+        if (sampled || fence[xq_q[i].xpf.part]) xq_q[i].flushed = 1'b1;
+      end
+    end
 
     // Issue progress: an eligible head with a credit is offered within a cycle
     if (queue_q.size() != 0 && model_credit != 0 && !queue_q[0].flushed && !is_stale(
@@ -577,15 +752,25 @@ module tb_pfq;
     if (mdpf_valid && !cfg.part_en[mdpf.part]) begin
       fail($sformatf("metadata prefetch offered for partition %0d while disabled", mdpf.part));
     end
-    if (mdpf_exp_q.size() != 0 && !cfg.part_en[mdpf_exp_q[0].part]) begin
+    if (mdpf_valid && mdpf.xlat && !xlat_room) fail("translation metadata prefetch without room");
+    if (mdpf_exp_q.size() != 0 && !cfg.part_en[mdpf_exp_q[0].pf.part]) begin
       void'(mdpf_exp_q.pop_front());
       mdpf_withdrawn++;
+    end else if (mdpf_exp_q.size() != 0 && mdpf_exp_q[0].at < cycle && mdpf_exp_q[0].xlat &&
+                 !xlat_room && mdpf_ready) begin
+      // Share full in a cycle the cache would take it
+      checks++;
+      if (mdpf_valid) fail("translation metadata prefetch offered while the share is full");
+      void'(mdpf_exp_q.pop_front());
+      share_drops++;
     end
 
     // Key lookups and metadata prefetches
     if (flt_answer_pending) begin
-      if (ref_member(ref_flt_hash(flt_answer_pf))) begin
-        if (cfg.part_en[flt_answer_pf.part]) mdpf_exp_q.push_back(flt_answer_pf);
+      if (ref_member(ref_flt_hash(flt_answer_pf.pf, flt_answer_pf.xlat))) begin
+        if (cfg.part_en[flt_answer_pf.pf.part]) begin
+          mdpf_exp_q.push_back('{pf: flt_answer_pf.pf, xlat: flt_answer_pf.xlat, at: cycle});
+        end
         else mdpf_blocked++;
       end
       flt_answer_pending = 1'b0;
@@ -597,14 +782,13 @@ module tb_pfq;
       // taken.
       skip = -1;
       foreach (lookup_q[i]) begin
-        if (skip < 0 && ref_flt_hash(
-                lookup_q[i]
-            ) == flt_query && cycle - lookup_at_q[i] - 1 < int'(cfg.mdpf_wait)) begin
+        if (skip < 0 && ref_flt_hash(lookup_q[i].pf, lookup_q[i].xlat) == flt_query &&
+            cycle - lookup_at_q[i] - 1 < int'(cfg.mdpf_wait)) begin
           skip = i;
         end
       end
       foreach (lookup_q[i]) begin
-        if (skip < 0 && ref_flt_hash(lookup_q[i]) == flt_query) skip = i;
+        if (skip < 0 && ref_flt_hash(lookup_q[i].pf, lookup_q[i].xlat) == flt_query) skip = i;
       end
       checks++;
       if (skip < 0) begin
@@ -620,6 +804,7 @@ module tb_pfq;
         end
         flt_answer_pending = 1'b1;
         lookups_taken++;
+        if (flt_answer_pf.xlat) xlookups_taken++;
       end
     end
     if (mdpf_valid && mdpf_ready) begin
@@ -627,14 +812,14 @@ module tb_pfq;
       if (mdpf_exp_q.size() == 0) begin
         fail("metadata prefetch with no member lookup");
       end else begin
+        lookup_t m;
         wry_pf_t p;
-        p = mdpf_exp_q.pop_front();
-        if (mdpf.op != MD_MDPF || mdpf.part != p.part || mdpf.ns != p.ns || mdpf.row != ref_row(
-                p, int'(cfg.part_size[p.part])
-            ) || mdpf.key_tag != ref_key_tag(
-                p
-            )) begin
-          fail($sformatf("metadata prefetch fields wrong for %s", pf_str(p)));
+        m = mdpf_exp_q.pop_front();
+        p = m.pf;
+        if (mdpf.op != MD_MDPF || mdpf.xlat != m.xlat || mdpf.part != p.part || mdpf.ns != p.ns ||
+            mdpf.row != ref_row(p, int'(cfg.part_size[p.part]), m.xlat) ||
+            mdpf.key_tag != ref_key_tag(p, m.xlat)) begin
+          fail($sformatf("metadata prefetch fields wrong for %s class %0d", pf_str(p), m.xlat));
         end
       end
     end
@@ -649,6 +834,13 @@ module tb_pfq;
     pmu_count[6] += int'(pmu.mdpf_sent);
     pmu_count[7] += int'(pmu.mdpf_drop);
     lost_pmu += int'(pmu.drop_overflow);
+    xpmu_count[0] += int'(pmu.x_candidate);
+    xpmu_count[1] += int'(pmu.x_recent);
+    xpmu_count[2] += int'(pmu.x_drop_full);
+    xpmu_count[4] += int'(pmu.x_drop_stale);
+    xpmu_count[5] += int'(pmu.x_issued);
+    xpmu_count[6] += int'(pmu.x_share_drop);
+    xlost_pmu += int'(pmu.x_drop_overflow);
 
     prev_pf_ready = pf_ready;
     prev_pf_valid = pf_valid;
@@ -708,6 +900,12 @@ module tb_pfq;
         b.hdr.ns   = lines[0].ns;
         b.count    = PICK_CNT_W'(n);
         foreach (lines[i]) b.line[i] = lines[i].line;
+        if (($urandom % 100) < k_xlat_pct) begin
+          b.hdr.xlat = 1'b1;
+          b.hdr.ctx  = PC_HASH_W'(16'h0A00 + ($urandom % k_ctx_range));
+        end else begin
+          b.hdr.ctx = PC_HASH_W'($urandom);
+        end
         seq_q++;
         batch_valid <= 1'b1;
         batch       <= b;
@@ -719,6 +917,8 @@ module tb_pfq;
     probe_req_ready <= ($urandom % 100) < k_probe_ready_pct;
     flt_ready       <= ($urandom % 100) < k_flt_ready_pct;
     mdpf_ready      <= ($urandom % 100) < k_mdpf_ready_pct;
+    mmu_pf_ready    <= ($urandom % 100) < k_mmu_ready_pct;
+    xlat_room       <= ($urandom % 100) < k_room_pct;
 
     // Probe answers in order, one per cycle
     if (l2_probe_q.size() != 0 && l2_probe_q[0].due <= cycle + 1) begin
@@ -761,6 +961,10 @@ module tb_pfq;
     k_mdpf_ready_pct  = 80;
     k_batches_on      = 1'b1;
     k_overflow        = 1'b0;
+    k_xlat_pct        = 25;
+    k_ctx_range       = 3;
+    k_mmu_ready_pct   = 70;
+    k_room_pct        = 70;
   endtask
 
   task automatic drain(string name);
@@ -771,12 +975,14 @@ module tb_pfq;
     k_probe_ready_pct = 100;
     k_flt_ready_pct   = 100;
     k_mdpf_ready_pct  = 100;
+    k_mmu_ready_pct   = 100;
+    k_room_pct        = 100;
     sampled_next      = 1'b0;
     fence       <= '0;
     cfg.part_en <= '1;
     n = 0;
     while ((directed_q.size() != 0 || offered_q.size() != 0 || queue_q.size() != 0 ||
-            l2_probe_q.size() != 0 ||
+            l2_probe_q.size() != 0 || xq_q.size() != 0 || xpres_valid ||
             mdpf_exp_q.size() != 0 || !idle || !probe_idle) && n < DRAIN_MAX) begin
       step();
       n++;
@@ -788,6 +994,7 @@ module tb_pfq;
            "%s: did not drain (%0d offered, %0d queued)", name, offered_q.size(), queue_q.size()));
       offered_q.delete();
       queue_q.delete();
+      xq_q.delete();
     end
     set_defaults();
   endtask
@@ -1063,6 +1270,389 @@ module tb_pfq;
   endtask
 
   // ===========================================================================
+  // Translation queue cases
+  // ===========================================================================
+  function automatic wry_batch_t make_xbatch(wry_pf_t lines[$], logic [15:0] ctx);
+    wry_batch_t b;
+    b          = make_batch(lines);
+    b.hdr.xlat = 1'b1;
+    b.hdr.ctx  = ctx;
+    return b;
+  endfunction
+
+  function automatic wry_pf_t page(int n, int part);
+    return '{line: LINE_W'(32'h0300_0000 + 32'h111 * n), part: PART_W'(part), ns: 1'b1};
+  endfunction
+
+  task automatic quiet();
+    k_batches_on    = 1'b0;
+    k_ready_pct     = 100;
+    k_credit_pct    = 100;
+    k_mmu_ready_pct = 100;
+    k_room_pct      = 100;
+    repeat (4) step();
+  endtask
+
+  task automatic step_until_x(int limit);
+    int n;
+    n = 0;
+    while (!mmu_pf_valid && n < limit) begin
+      step();
+      n++;
+    end
+  endtask
+
+  function automatic void expect_delta(string name, int got, int want);
+    checks++;
+    if (got != want) fail($sformatf("%s: %0d, expected %0d", name, got, want));
+  endfunction
+
+  // A page enqueued in cycle c is examined in c + 1 and presented from c + 2.
+  // Later a held line keeps its payload while ready stays low.
+  task automatic xlat_issue_case();
+    wry_pf_t lines[$];
+    int      start;
+    int      rise;
+    int      issued_before;
+    int      errors_before;
+    errors_before = errors;
+    quiet();
+    issued_before = xcount_by_outcome[PF_ISSUED];
+    lines.push_back(page(1, 1));
+    lines.push_back(page(2, 1));
+    @(posedge clk);
+    check_cycle();
+    drive_cycle();
+    batch_valid <= 1'b1;
+    batch       <= make_xbatch(lines, 16'h0B01);
+    cycle++;
+    start = cycle;
+    rise  = -1;
+    repeat (8) begin
+      step();
+      if (mmu_pf_valid && rise < 0) rise = cycle - 1 - start;
+    end
+    expect_delta("translation latency", rise, 2);
+    expect_delta("translation issued", xcount_by_outcome[PF_ISSUED] - issued_before, 2);
+
+    // Held for 20 cycles, then taken in order
+    k_mmu_ready_pct = 0;
+    lines.delete();
+    for (int i = 3; i < 6; i++) lines.push_back(page(i, 0));
+    directed_q.push_back(make_xbatch(lines, 16'h0B01));
+    issued_before = xcount_by_outcome[PF_ISSUED];
+    step_until_x(10);
+    begin
+      wry_xpf_t held;
+      held = mmu_pf;
+      repeat (20) begin
+        step();
+        checks++;
+        if (!mmu_pf_valid || mmu_pf != held) fail("held translation prefetch changed");
+      end
+    end
+    expect_delta("translation issued while held", xcount_by_outcome[PF_ISSUED] - issued_before, 0);
+    drain("xlat held");
+    expect_delta("translation issued after hold", xcount_by_outcome[PF_ISSUED] - issued_before, 3);
+    $display("tb_pfq: %-14s presented after %0d cycles, %0d errors", "xlat issue", rise,
+             errors - errors_before);
+  endtask
+
+  // A line address and a page number of equal value, and pages of two
+  // contexts, never match each other
+  task automatic xlat_recent_case();
+    wry_pf_t lines[$];
+    int      recent_before;
+    int      xrecent_before;
+    int      xissued_before;
+    int      errors_before;
+    errors_before = errors;
+    cfg.probe_en <= 1'b0;
+    quiet();
+    recent_before  = count_by_outcome[PF_RECENT];
+    xrecent_before = xcount_by_outcome[PF_RECENT];
+    xissued_before = xcount_by_outcome[PF_ISSUED];
+
+    lines.push_back(page(40, 2));
+    directed_q.push_back(make_batch(lines));
+    drain("xlat recent 1");
+    directed_q.push_back(make_xbatch(lines, 16'h0C01));
+    drain("xlat recent 2");
+    directed_q.push_back(make_xbatch(lines, 16'h0C01));
+    drain("xlat recent 3");
+    directed_q.push_back(make_xbatch(lines, 16'h0C02));
+    drain("xlat recent 4");
+    directed_q.push_back(make_batch(lines));
+    drain("xlat recent 5");
+
+    // Against the presented line, which is also no match for a data line
+    k_batches_on    = 1'b0;
+    k_mmu_ready_pct = 0;
+    lines.delete();
+    lines.push_back(page(41, 2));
+    directed_q.push_back(make_xbatch(lines, 16'h0C01));
+    step_until_x(10);
+    lines.push_back(page(42, 2));
+    directed_q.push_back(make_xbatch(lines, 16'h0C01));
+    lines.delete();
+    lines.push_back(page(41, 2));
+    directed_q.push_back(make_xbatch(lines, 16'h0C02));
+    directed_q.push_back(make_batch(lines));
+    repeat (6) step();
+    drain("xlat recent 6");
+
+    expect_delta("data recent", count_by_outcome[PF_RECENT] - recent_before, 1);
+    expect_delta("translation recent", xcount_by_outcome[PF_RECENT] - xrecent_before, 2);
+    expect_delta("translation issued", xcount_by_outcome[PF_ISSUED] - xissued_before, 5);
+    cfg.probe_en <= 1'b1;
+    $display("tb_pfq: %-14s %0d errors", "xlat recent", errors - errors_before);
+  endtask
+
+  // Twelve pages against a held port: eight are kept, the presented one
+  // among them
+  task automatic xlat_full_case();
+    wry_pf_t lines[$];
+    int      full_before;
+    int      issued_before;
+    int      errors_before;
+    errors_before = errors;
+    quiet();
+    k_mmu_ready_pct = 0;
+    full_before   = xcount_by_outcome[PF_QUEUE_FULL];
+    issued_before = xcount_by_outcome[PF_ISSUED];
+    for (int b = 0; b < 3; b++) begin
+      lines.delete();
+      for (int i = 0; i < 4; i++) lines.push_back(page(100 + 4 * b + i, 1));
+      directed_q.push_back(make_xbatch(lines, 16'h0D01));
+    end
+    repeat (12) step();
+    checks++;
+    if (xq_q.size() + int'(xpres_valid) != XLAT_LINES) fail("translation queue not full");
+    drain("xlat full");
+    expect_delta("translation queue full", xcount_by_outcome[PF_QUEUE_FULL] - full_before, 4);
+    expect_delta("translation issued", xcount_by_outcome[PF_ISSUED] - issued_before, 8);
+    $display("tb_pfq: %-14s %0d errors", "xlat full", errors - errors_before);
+  endtask
+
+  // A data and a translation line enter one full set at one edge. The data
+  // line replaces the oldest way and the page the next one.
+  task automatic xlat_same_set_case();
+    wry_pf_t lines[$];
+    wry_pf_t old[4];
+    wry_pf_t data_line;
+    wry_pf_t xlat_page;
+    int      both_before;
+    int      recent_before;
+    int      xrecent_before;
+    int      issued_before;
+    int      errors_before;
+    errors_before = errors;
+    cfg.probe_en <= 1'b0;
+    quiet();
+    for (int way = 0; way < 4; way++) begin
+      old[way] = line_in_set(6, 20 + way);
+      lines.delete();
+      lines.push_back(old[way]);
+      directed_q.push_back(make_batch(lines));
+      drain("xlat set fill");
+    end
+    data_line = line_in_set(6, 30);
+    xlat_page = line_in_set(6, 31);
+
+    k_batches_on    = 1'b0;
+    k_ready_pct     = 0;
+    k_mmu_ready_pct = 0;
+    lines.delete();
+    lines.push_back(data_line);
+    directed_q.push_back(make_batch(lines));
+    lines.delete();
+    lines.push_back(xlat_page);
+    directed_q.push_back(make_xbatch(lines, 16'h0E01));
+    begin
+      int n;
+      n = 0;
+      while (!(pf_valid && mmu_pf_valid) && n < 20) begin
+        step();
+        n++;
+      end
+    end
+    both_before     = both_set_inserts;
+    k_ready_pct     = 100;
+    k_mmu_ready_pct = 100;
+    repeat (3) step();
+    expect_delta("inserts into one set at one edge", both_set_inserts - both_before, 1);
+    drain("xlat set both");
+
+    recent_before  = count_by_outcome[PF_RECENT];
+    xrecent_before = xcount_by_outcome[PF_RECENT];
+    issued_before  = count_by_outcome[PF_ISSUED];
+    lines.delete();
+    lines.push_back(old[2]);
+    lines.push_back(old[3]);
+    lines.push_back(data_line);
+    directed_q.push_back(make_batch(lines));
+    lines.delete();
+    lines.push_back(xlat_page);
+    directed_q.push_back(make_xbatch(lines, 16'h0E01));
+    drain("xlat set kept");
+    lines.delete();
+    lines.push_back(old[0]);
+    lines.push_back(old[1]);
+    directed_q.push_back(make_batch(lines));
+    drain("xlat set lost");
+    expect_delta("data lines kept in the set", count_by_outcome[PF_RECENT] - recent_before, 3);
+    expect_delta("page kept in the set", xcount_by_outcome[PF_RECENT] - xrecent_before, 1);
+    expect_delta("data lines replaced", count_by_outcome[PF_ISSUED] - issued_before, 2);
+    cfg.probe_en <= 1'b1;
+    $display("tb_pfq: %-14s %0d errors", "xlat same set", errors - errors_before);
+  endtask
+
+  // Sampled mode begins with a presented line held by the MMU. The lines
+  // behind it are flushed, and the held line is taken in sampled mode
+  // without entering the filter.
+  task automatic xlat_sampled_case();
+    wry_pf_t lines[$];
+    int      flushed_before;
+    int      sampled_before;
+    int      issued_before;
+    int      recent_before;
+    int      errors_before;
+    int      stopped;
+    errors_before = errors;
+    quiet();
+    k_mmu_ready_pct = 0;
+    flushed_before  = xcount_by_outcome[PF_FLUSHED];
+    sampled_before  = xissued_sampled;
+    for (int i = 0; i < 4; i++) lines.push_back(page(200 + i, 2));
+    directed_q.push_back(make_xbatch(lines, 16'h0F01));
+    step_until_x(10);
+    sampled_next = 1'b1;
+    stopped = 0;
+    repeat (12) begin
+      step();
+      stopped += int'(!gate_latch);
+    end
+    checks++;
+    if (stopped == 0) fail("issue clock not stopped with a line presented");
+    expect_delta("lines flushed behind the held line",
+                 xcount_by_outcome[PF_FLUSHED] - flushed_before, 3);
+    k_mmu_ready_pct = 100;
+    repeat (4) step();
+    expect_delta("transfer in sampled mode", xissued_sampled - sampled_before, 1);
+    sampled_next = 1'b0;
+    repeat (4) step();
+    drain("xlat sampled");
+
+    recent_before = xcount_by_outcome[PF_RECENT];
+    issued_before = xcount_by_outcome[PF_ISSUED];
+    lines.delete();
+    lines.push_back(page(200, 2));
+    directed_q.push_back(make_xbatch(lines, 16'h0F01));
+    drain("xlat after sampled");
+    expect_delta("sampled transfer left out of the filter",
+                 xcount_by_outcome[PF_RECENT] - recent_before, 0);
+    expect_delta("page issued again", xcount_by_outcome[PF_ISSUED] - issued_before, 1);
+    $display("tb_pfq: %-14s %0d clock-stopped cycles, %0d errors", "xlat sampled", stopped,
+             errors - errors_before);
+  endtask
+
+  // Lines behind a held line go stale, and a fence flushes them
+  task automatic xlat_stale_case();
+    wry_pf_t lines[$];
+    int      stale_before;
+    int      flushed_before;
+    int      issued_before;
+    int      errors_before;
+    errors_before = errors;
+    quiet();
+    cfg.stale_limit <= 8'd5;
+    k_mmu_ready_pct = 0;
+    stale_before   = xcount_by_outcome[PF_STALE];
+    flushed_before = xcount_by_outcome[PF_FLUSHED];
+    issued_before  = xcount_by_outcome[PF_ISSUED];
+    for (int i = 0; i < 4; i++) lines.push_back(page(300 + i, 1));
+    directed_q.push_back(make_xbatch(lines, 16'h0A02));
+    repeat (20) step();
+    expect_delta("stale behind the held line", xcount_by_outcome[PF_STALE] - stale_before, 3);
+
+    cfg.stale_limit <= 8'd0;
+    lines.delete();
+    for (int i = 0; i < 3; i++) lines.push_back(page(310 + i, 3));
+    directed_q.push_back(make_xbatch(lines, 16'h0A02));
+    repeat (4) step();
+    fence <= 4'b1000;
+    step();
+    fence <= '0;
+    repeat (6) step();
+    expect_delta("flushed by the fence", xcount_by_outcome[PF_FLUSHED] - flushed_before, 3);
+    checks++;
+    if (!mmu_pf_valid || mmu_pf.vpn != page(300, 1).line) fail("held line lost at the fence");
+    drain("xlat stale");
+    expect_delta("held line issued", xcount_by_outcome[PF_ISSUED] - issued_before, 1);
+    $display("tb_pfq: %-14s %0d errors", "xlat stale", errors - errors_before);
+  endtask
+
+  // Reset withdraws a presented line at once. With ready held high through
+  // reset, no transfer happens until a new line is presented, and a batch in
+  // the first cycle after reset is issued as usual.
+  task automatic reset_case();
+    wry_pf_t lines[$];
+    int      errors_before;
+    int      rise;
+    errors_before = errors;
+    quiet();
+    k_mmu_ready_pct = 0;
+    lines.push_back(page(400, 0));
+    directed_q.push_back(make_xbatch(lines, 16'h0A01));
+    step_until_x(10);
+    checks++;
+    if (!mmu_pf_valid) fail("reset case: no line presented");
+
+    #2;
+    mmu_pf_ready     <= 1'b1;
+    flt_member_valid <= 1'b0;
+    rst_n = 1'b0;
+    #1;
+    checks++;
+    if (mmu_pf_valid) fail("presented line not withdrawn at reset");
+    repeat (3) begin
+      @(posedge clk);
+      checks++;
+      if (mmu_pf_valid) fail("translation prefetch valid in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // First cycle after reset: ready high, a one-page batch offered
+    lines.delete();
+    lines.push_back(page(401, 0));
+    batch_valid <= 1'b1;
+    batch       <= make_xbatch(lines, 16'h0A01);
+    rise = -1;
+    for (int c = 0; c < 8; c++) begin
+      @(posedge clk);
+      flt_member_valid <= flt_valid && flt_ready;
+      flt_member       <= 1'b0;
+      if (c == 0) begin
+        checks++;
+        if (mmu_pf_valid) fail("transfer in the first cycle after reset");
+      end
+      if (mmu_pf_valid && mmu_pf_ready && rise < 0) begin
+        rise = c;
+        checks++;
+        if (mmu_pf.vpn != page(401, 0).line || mmu_pf.ctx != 16'h0A01) begin
+          fail("wrong page after reset");
+        end
+      end
+      @(negedge clk);
+      batch_valid <= 1'b0;
+    end
+    expect_delta("first transfer after reset", rise, 2);
+    $display("tb_pfq: %-14s transfer %0d cycles after reset, %0d errors", "xlat reset", rise,
+             errors - errors_before);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1101,13 +1691,25 @@ module tb_pfq;
     next_id           = 0;
     model_credit      = 0;
     cfg_credit_seen   = 0;
-    expect_rec        = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    expect_rec        = NO_REC;
+    expect_xrec       = NO_REC;
     must_retire_id    = -1;
     buffer_peak       = 0;
     mdpf_withdrawn    = 0;
     mdpf_blocked      = 0;
-    foreach (expect_lane[i]) expect_lane[i] = '{valid: 1'b0, pf: '0, seq: '0, outcome: PF_ISSUED};
+    foreach (expect_lane[i]) expect_lane[i] = NO_REC;
     foreach (recent_valid[i, j]) recent_valid[i][j] = 1'b0;
+    foreach (recent_xlat[i, j]) recent_xlat[i][j] = 1'b0;
+    mmu_pf_ready      = 1'b0;
+    xlat_room         = 1'b0;
+    xpres_valid       = 1'b0;
+    xlines_handled    = 0;
+    xlines_lost       = 0;
+    xlost_pmu         = 0;
+    xissued_sampled   = 0;
+    share_drops       = 0;
+    xlookups_taken    = 0;
+    both_set_inserts  = 0;
     foreach (recent_oldest[i]) recent_oldest[i] = 0;
     prev_pf_valid     = 1'b0;
     prev_pf_ready     = 1'b0;
@@ -1129,6 +1731,12 @@ module tb_pfq;
     back_to_back("overload 16", 100, 16, 0, buffer_loss(100, 16, 0));
     back_to_back("overload 16/2", 100, 16, 1, buffer_loss(100, 16, 1));
     recent_case();
+    xlat_issue_case();
+    xlat_recent_case();
+    xlat_full_case();
+    xlat_same_set_case();
+    xlat_sampled_case();
+    xlat_stale_case();
 
     run_phase("mixed", 3000);
 
@@ -1157,11 +1765,13 @@ module tb_pfq;
 
     // Staleness behind a stalled port
     cfg.stale_limit <= 8'd12;
-    k_ready_pct = 10;
-    k_batch_pct = 40;
+    k_ready_pct     = 10;
+    k_mmu_ready_pct = 10;
+    k_batch_pct     = 40;
     run_phase("stale", 3000);
     cfg.stale_limit <= 8'd200;
-    k_ready_pct = 30;
+    k_ready_pct     = 30;
+    k_mmu_ready_pct = 5;
     run_phase("stale long", 3000);
     cfg.stale_limit <= 8'd0;
 
@@ -1181,6 +1791,7 @@ module tb_pfq;
 
     // Full queue
     k_ready_pct  = 5;
+    k_mmu_ready_pct = 5;
     k_batch_pct  = 70;
     k_batch_max  = 16;
     k_credit_pct = 90;
@@ -1230,6 +1841,8 @@ module tb_pfq;
     k_ready_pct      = 90;
     k_credit_pct     = 90;
     k_batch_pct      = 60;
+    k_xlat_pct       = 50;
+    k_room_pct       = 40;
     run_phase("mdpf", 4000);
     cfg.mdpf_wait <= 8'd16;
 
@@ -1272,6 +1885,35 @@ module tb_pfq;
 
     // Checks at the end
     checks++;
+    if (xpmu_count[0] != xlines_handled) fail("translation candidate count differs");
+    checks++;
+    if (xpmu_count[1] != xcount_by_outcome[PF_RECENT]) fail("translation recent count differs");
+    checks++;
+    if (xpmu_count[2] != xcount_by_outcome[PF_QUEUE_FULL]) begin
+      fail("translation queue-full count differs");
+    end
+    checks++;
+    if (xpmu_count[4] != xcount_by_outcome[PF_STALE] + xcount_by_outcome[PF_FLUSHED]) begin
+      fail("translation stale count differs");
+    end
+    checks++;
+    if (xpmu_count[5] != xcount_by_outcome[PF_ISSUED]) fail("translation issued count differs");
+    checks++;
+    if (xpmu_count[6] != share_drops) begin
+      fail($sformatf("share drops %0d, expected %0d", xpmu_count[6], share_drops));
+    end
+    checks++;
+    if (xlost_pmu != xlines_lost) begin
+      fail($sformatf("translation lost-line count %0d, expected %0d", xlost_pmu, xlines_lost));
+    end
+    checks++;
+    if (xcount_by_outcome[PF_ISSUED] == 0 || xcount_by_outcome[PF_RECENT] == 0 ||
+        xcount_by_outcome[PF_QUEUE_FULL] == 0 || xcount_by_outcome[PF_STALE] == 0 ||
+        xcount_by_outcome[PF_FLUSHED] == 0 || xlines_lost == 0 || share_drops == 0 ||
+        xlookups_taken == 0 || xissued_sampled == 0 || both_set_inserts == 0) begin
+      fail("a translation outcome was never reached");
+    end
+    checks++;
     if (pmu_count[0] != lines_handled) fail("candidate count differs");
     checks++;
     if (pmu_count[1] != count_by_outcome[PF_RECENT]) fail("recent count differs");
@@ -1291,7 +1933,7 @@ module tb_pfq;
            "lookup drops %0d, expected %0d", pmu_count[7], mdpf_drops_seen + lookup_q.size()));
     end
     checks++;
-    if (lines_handled != lines_offered) fail("lines offered and handled differ");
+    if (lines_handled + xlines_handled != lines_offered) fail("lines offered and handled differ");
     checks++;
     if (recent_behind_hit < 20) fail("too few lines recent behind a queued probe hit");
     checks++;
@@ -1302,11 +1944,18 @@ module tb_pfq;
              count_by_outcome[PF_ISSUED], count_by_outcome[PF_RECENT],
              count_by_outcome[PF_QUEUE_FULL], count_by_outcome[PF_PROBE_HIT],
              count_by_outcome[PF_STALE], count_by_outcome[PF_FLUSHED]);
+    $display("tb_pfq: translation issued %0d recent %0d full %0d stale %0d flushed %0d lost %0d",
+             xcount_by_outcome[PF_ISSUED], xcount_by_outcome[PF_RECENT],
+             xcount_by_outcome[PF_QUEUE_FULL], xcount_by_outcome[PF_STALE],
+             xcount_by_outcome[PF_FLUSHED], xlines_lost);
+    $display("tb_pfq: translation lookups %0d, share drops %0d, sampled transfers %0d, %0d",
+             xlookups_taken, share_drops, xissued_sampled, both_set_inserts);
     $display("tb_pfq: recent behind a queued probe hit %0d", recent_behind_hit);
     $display("tb_pfq: lookups %0d, metadata prefetches %0d, lookup drops %0d", lookups_taken,
              pmu_count[6], pmu_count[7]);
     $display("tb_pfq: prefetches of an off partition %0d withdrawn, %0d blocked", mdpf_withdrawn,
              mdpf_blocked);
+    reset_case();
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1);
     $finish;
