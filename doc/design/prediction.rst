@@ -505,7 +505,9 @@ Field                 Counter
 
 ``unit-pfq`` checks every record, probe request, prefetch and counter
 against a cycle model written from the issue rules, including the input
-buffer loss in the batch cycle. Its directed cases are listed below, with
+buffer loss in the batch cycle. The model keeps the translation queue with
+its presented line, and it requires ``mmu_pf_valid_o`` and ``mmu_pf_o`` to
+equal the presented line in every cycle. Its directed cases are listed below, with
 the losses measured by ``make unit-pfq``.
 
 ==================== ========================================================
@@ -519,6 +521,23 @@ overload 16/2        100 batches of 16 lines one cycle apart, 772 of 1,600
                      lines lost
 recent sets          all 64 ways hit, another partition misses, a fifth
                      line replaces only the oldest way of its set
+xlat issue           a page enqueued in cycle *t* is presented from *t* + 2,
+                     and a line held for 20 cycles keeps its payload
+xlat recent          a line and a page of equal value, and one page under
+                     two contexts, never match, while a page matches the
+                     filter and the presented line of its own context
+xlat full            12 pages against a held port, 8 kept and 4 dropped as
+                     queue full
+xlat same set        a data line and a page enter one full set at one edge,
+                     and only the two oldest ways are replaced
+xlat sampled         the lines behind a held page are flushed, the issue
+                     clock stops, and the page is taken in sampled mode
+                     without entering the filter
+xlat stale           3 lines go stale behind a held page, 3 more are
+                     flushed by a fence, and the held page is issued
+xlat reset           a presented page is withdrawn as reset falls, and a
+                     page offered in the first cycle after reset is
+                     presented two cycles later with ready held high
 ==================== ========================================================
 
 Random phases cover credits withheld, slow and hitting probes, staleness,
@@ -526,11 +545,17 @@ repeated lines, a full queue, buffer overflow, sampled periods, fences,
 metadata prefetch lookups against a busy filter, partitions disabled or
 fenced while their prefetches wait, and the probe switched off. The phase of
 disabled partitions fails unless at least five queued prefetches were
-withdrawn and two filter answers discarded.
+withdrawn and two filter answers discarded. A quarter of the random batches
+(half in the lookup phase) are translation batches over three contexts,
+with ``mmu_pf_ready_i`` and ``xlat_room_i`` driven at random. The run fails
+unless every translation outcome, a buffer loss, a share drop, a translation
+lookup, a transfer in sampled mode and a double insertion into one set were
+reached.
 
 Synthesis of ``wry_pfq`` alone with the flow of ``make synth DESIGN=wry_pfq``
 gives 81,767 cells and 9,562 um2, against 47,623 cells and 6,196 um2 for the
 one-lane stage. The worst setup slack at the slow corner is 1,380.5 ps
 between registers and 370.5 ps over all paths, where the worst path starts at
 an input port. This is a synthesis figure before placement, and the unit has
-not been laid out.
+not been laid out. The figures predate the translation queue, and the stage
+has not been synthesized since.
