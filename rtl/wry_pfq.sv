@@ -173,7 +173,7 @@ module wry_pfq
   // offered and held by pf_ready_i stays up in that cycle, since a raised
   // valid must not fall before its handshake. It is flushed from the next.
   assign pf_offer = pf_valid_q && (pf_held_q || !(sampled_i || part_fence_i[pf_q.part]));
-  assign issue = pf_offer && pf_ready_i;
+  assign issue    = pf_offer && pf_ready_i;
 
   assign head_drop = head_valid && !issue &&
                      ((head_state == ENT_HIT) || ent_flush_q[head_q] || head_stale);
@@ -502,8 +502,8 @@ module wry_pfq
       pf_q       <= '0;
     end else begin
       pf_valid_q <= (count_d != '0) && next_ready && !next_flush && !next_stale && (credit_d != '0);
-      pf_held_q <= pf_offer && !pf_ready_i;
-      pf_q <= next_pf;
+      pf_held_q  <= pf_offer && !pf_ready_i;
+      pf_q       <= next_pf;
     end
   end
 
