@@ -58,7 +58,6 @@ module wry_pctab
   // ===========================================================================
   // Sizes and local types
   // ===========================================================================
-  localparam int unsigned TRAIN_RESERVE = 2;
   localparam int unsigned BATCH_W = 3;
   localparam int unsigned PLRU_W = PC_WAYS - 1;
   localparam int unsigned STREAM_SPAN = MAX_HIST;
@@ -235,8 +234,6 @@ module wry_pctab
   // ===========================================================================
   // Stage B: key decision and predict
   // ===========================================================================
-  logic [REQ_CNT_W-1:0] req_count;
-  logic [REQ_CNT_W-1:0] req_free;
   logic                 sparse_reached;
   logic [SPARSE_W:0]    sparse_step;
   logic                 in_class;
@@ -246,15 +243,12 @@ module wry_pctab
   logic [       3:0]    hist_len;
   logic                 hist_ok;
   logic                 predict;
-  logic                 predict_room;
   logic                 predict_push;
   logic                 predict_shed;
-  logic                 stamp_ok;
   logic [ STAMP_W-1:0]  stamp_next;
   wry_md_req_t          predict_req;
   hist_slot_t           new_slot;
 
-  assign req_free       = REQ_CNT_W'(REQ_DEPTH) - req_count;
   assign sparse_step    = {1'b0, e_sparse} + 1'b1;
   assign sparse_reached = sparse_step >= {1'b0, cfg_i.sparsity};
   assign in_class       = wry_sample_class(b_ev_q.ev.line) == '0;
@@ -274,10 +268,7 @@ module wry_pctab
   assign new_slot.key      = is_key;
   assign new_slot.line     = b_ev_q.ev.line;
 
-  assign predict      = b_valid_q & is_key & ~sampled_i;
-  assign predict_room = (req_free != '0) & stamp_ok;
-  assign predict_push = predict & predict_room;
-  assign predict_shed = predict & ~predict_room;
+  assign predict = b_valid_q & is_key & ~sampled_i;
 
   always_comb begin
     predict_req             = '0;
@@ -298,87 +289,6 @@ module wry_pctab
     predict_req.pc.key_acc  = e_acc;
     predict_req.hist        = hist_len;
   end
-
-  // ===========================================================================
-  // Sampled-mode stamps
-  // ===========================================================================
-  // Every predict carries a stamp, and a row is stale in the combiner when
-  // its stamp differs from stamp_o. Sampled mode makes the stamp due, and the
-  // first predict after it takes a new value that no outstanding predict
-  // carries. Stamp 0 is never given, so stamp_o reads 0 while due and every
-  // row in flight is stale. A predict that finds no free value is shed.
-  localparam int unsigned STAMPS = 1 << STAMP_W;
-  localparam int unsigned OUTSTANDING_W = 7;
-
-  logic [OUTSTANDING_W-1:0] outstanding_q[NUM_PART][STAMPS];
-  logic [      STAMP_W-1:0] stamp_q;
-  logic                     stamp_due_q;
-  logic [       STAMPS-1:0] stamp_free;
-  logic [      STAMP_W-1:0] stamp_new;
-  logic                     stamp_new_ok;
-
-  always_comb begin
-    stamp_new    = '0;
-    stamp_new_ok = 1'b0;
-    for (int v = STAMPS - 1; v >= 1; v--) begin
-      stamp_free[v] = STAMP_W'(v) != stamp_q;
-      for (int p = 0; p < NUM_PART; p++) begin
-        if (outstanding_q[p][v] != '0) stamp_free[v] = 1'b0;
-      end
-      if (stamp_free[v]) begin
-        stamp_new    = STAMP_W'(v);
-        stamp_new_ok = 1'b1;
-      end
-    end
-    stamp_free[0] = 1'b0;
-  end
-
-  assign stamp_next = stamp_due_q ? stamp_new : stamp_q;
-  assign stamp_ok   = ~stamp_due_q | stamp_new_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stamp_q     <= STAMP_W'(1);
-      stamp_due_q <= 1'b0;
-    end else if (sampled_i) begin
-      stamp_due_q <= 1'b1;
-    end else if (predict_push) begin
-      stamp_q     <= stamp_next;
-      stamp_due_q <= 1'b0;
-    end
-  end
-
-  // Outstanding predicts per partition and stamp. A row leaves the count
-  // when the metadata cache hands it on, and a completed command clears the
-  // partition, whose discarded predicts return no row.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int p = 0; p < NUM_PART; p++) begin
-        for (int v = 0; v < STAMPS; v++) begin
-          outstanding_q[p][v] <= '0;
-        end
-      end
-    end else begin
-      for (int p = 0; p < NUM_PART; p++) begin
-        for (int v = 0; v < STAMPS; v++) begin
-          logic up;
-          logic down;
-          up   = predict_push && (predict_req.part == PART_W'(p)) && (stamp_next == STAMP_W'(v));
-          down = pred_done_i && (pred_done_part_i == PART_W'(p)) &&
-                 (pred_done_stamp_i == STAMP_W'(v));
-          if (walk_done_i[p]) begin
-            outstanding_q[p][v] <= '0;
-          end else if (up && !down) begin
-            outstanding_q[p][v] <= outstanding_q[p][v] + 1'b1;
-          end else if (down && !up) begin
-            outstanding_q[p][v] <= outstanding_q[p][v] - 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign stamp_o = stamp_due_q ? '0 : stamp_q;
 
   // ===========================================================================
   // Batch trigger
@@ -681,7 +591,6 @@ module wry_pctab
   logic        [ACC_W-1:0] train_acc;
   hist_slot_t              train_key;
   logic                    train;
-  logic                    train_room;
   logic                    train_push;
   logic                    train_shed;
   wry_md_req_t             train_req;
@@ -693,19 +602,6 @@ module wry_pctab
   // new before, whose rows must still be written.
   assign train      = b_valid_q & hist_ok & train_key.key &
                       (~sampled_i | train_key.is_new | train_key.in_class);
-
-  // The predict of the same access enters first and needs one free entry. A
-  // training needs two after it, so the last entry is kept for predicts.
-  // Both compares come from the count flops, and the predict only selects.
-  logic train_room_alone;
-  logic train_room_after;
-
-  assign train_room_alone = req_free >= REQ_CNT_W'(TRAIN_RESERVE);
-  assign train_room_after = req_free >= REQ_CNT_W'(TRAIN_RESERVE + 1);
-  assign train_room       = predict_push ? train_room_after : train_room_alone;
-
-  assign train_push = train & train_room;
-  assign train_shed = train & ~train_room;
 
   // Successor j sits at index i - H + 1 + j. The last one is the current line.
   always_comb begin
@@ -761,32 +657,43 @@ module wry_pctab
   assign flt_insert_o       = insert_q;
 
   // ===========================================================================
-  // Request queue
+  // Request queues
   // ===========================================================================
-  logic        [         1:0] req_in_valid;
-  wry_md_req_t [         1:0] req_in;
-  logic        [NUM_PART-1:0] req_busy;
+  logic [NUM_PART-1:0] req_busy;
+  logic [         1:0] share_shed;
 
-  assign req_in_valid[0] = predict_push | train_push;
-  assign req_in_valid[1] = predict_push & train_push;
-  assign req_in[0]       = predict_push ? predict_req : train_req;
-  assign req_in[1]       = train_req;
-
-  assign req_count_o = req_count;
-
-  wry_pctab_reqbuf #(
-      .DEPTH(REQ_DEPTH),
-      .CNT_W(REQ_CNT_W)
-  ) u_reqbuf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (req_in_valid),
-      .in_req_i   (req_in),
-      .out_valid_o(md_req_valid_o),
-      .out_ready_i(md_req_ready_i),
-      .out_o      (md_req_o),
-      .count_o    (req_count),
-      .part_busy_o(req_busy)
+  wry_pctab_req u_req (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sampled_i        (sampled_i),
+      .pred_done_i      (pred_done_i),
+      .pred_done_part_i (pred_done_part_i),
+      .pred_done_stamp_i(pred_done_stamp_i),
+      .walk_done_i      (walk_done_i),
+      .stamp_o          (stamp_o),
+      .stamp_next_o     (stamp_next),
+      .xlat_i           (b_ev_q.xlat),
+      .predict_i        (predict),
+      .train_i          (train),
+      .predict_req_i    (predict_req),
+      .train_req_i      (train_req),
+      .predict_push_o   (predict_push),
+      .predict_shed_o   (predict_shed),
+      .train_push_o     (train_push),
+      .train_shed_o     (train_shed),
+      .share_shed_o     (share_shed),
+      .md_req_valid_o   (md_req_valid_o),
+      .md_req_ready_i   (md_req_ready_i),
+      .md_req_o         (md_req_o),
+      .req_count_o      (req_count_o),
+      .xreq_valid_o     (xreq_valid_o),
+      .xreq_ready_i     (xreq_ready_i),
+      .xreq_o           (xreq_o),
+      .xlat_done_i      (xlat_done_i),
+      .xlat_mdpf_sent_i (xlat_mdpf_sent_i),
+      .xlat_room_o      (xlat_room_o),
+      .xlat_inflight_o  (xlat_inflight_o),
+      .part_busy_o      (req_busy)
   );
 
   // The stage after B issues nothing, but stays busy so that a command sees
@@ -858,7 +765,7 @@ module wry_pctab
         obs_q.shed_predict <= predict_shed;
         obs_q.shed_train   <= train_shed;
       end
-      pmu_q.access         <= b_valid_q;
+      pmu_q.access         <= b_valid_q & ~b_ev_q.xlat;
       pmu_q.key            <= b_valid_q & is_key;
       pmu_q.key_new        <= b_valid_q & make_new;
       pmu_q.predict        <= predict_push;
@@ -868,8 +775,8 @@ module wry_pctab
       pmu_q.shed_train_new <= train_shed & train_key.is_new;
       pmu_q.shed_batch     <= batch_shed;
       pmu_q.pc_alloc       <= b_alloc;
-      pmu_q.x_trained      <= 1'b0;
-      pmu_q.x_share_shed   <= '0;
+      pmu_q.x_trained      <= b_valid_q & b_ev_q.xlat;
+      pmu_q.x_share_shed   <= share_shed;
     end
   end
 
@@ -877,36 +784,16 @@ module wry_pctab
   assign obs_acc_o       = obs_q;
   assign pmu_o           = pmu_q;
 
-  // Translation requests
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_xlat;
-  assign unused_xlat     = xreq_ready_i ^ xlat_mdpf_sent_i ^ (^xlat_done_i);
-  // verilator lint_on UNUSEDSIGNAL
-  assign xreq_valid_o    = 1'b0;
-  assign xreq_o          = '0;
-  assign xlat_room_o     = 1'b1;
-  assign xlat_inflight_o = '0;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(a_one_way_hit, a_fire |-> $onehot0(a_way_hit))
   `WRY_ASSERT(a_member_known, b_valid_q |-> !$isunknown(flt_member_i))
   `WRY_ASSERT(a_ready_out_of_reset, ready_q |=> ev_ready_o)
-  `WRY_ASSERT(a_predict_before_train, (train_push && predict && stamp_ok) |-> predict_push)
   `WRY_ASSERT(a_trig_outside_sampled, trig_valid_o |-> !$past(sampled_i))
   `WRY_ASSERT(a_insert_with_training, flt_insert_valid_o |-> $past(train_push && train_key.is_new))
   `WRY_ASSERT(a_shed_has_request, obs_acc_valid_o |-> !(obs_acc_o.sampled && obs_acc_o.shed_predict))
-  `WRY_ASSERT(a_shed_predict_only_full,
-              (b_valid_q && predict_shed && stamp_ok) |-> (req_count == REQ_CNT_W'(REQ_DEPTH)))
   `WRY_ASSERT(a_slot_of_count, b_valid_q |-> (b_slot_q == e_acc[RING_IDX_W-1:0]))
-  `WRY_ASSERT(a_stamp_given, predict_push |-> (stamp_next != '0))
-  `WRY_ASSERT(a_stamp_done_known, pred_done_i |-> (pred_done_stamp_i != '0))
-  `WRY_ASSERT(a_stamp_no_overflow,
-              predict_push |-> (outstanding_q[predict_req.part][stamp_next] != '1))
-  `WRY_ASSERT(a_stamp_no_underflow,
-              (pred_done_i && !walk_done_i[pred_done_part_i]) |->
-              (outstanding_q[pred_done_part_i][pred_done_stamp_i] != '0))
   `WRY_ASSERT(a_trig_room, trig_valid_o |-> (trig_count_i < TRIG_CNT_W'(TRIG_DEPTH)))
   `WRY_ASSERT(a_shed_batch_full,
               batch_trig |-> (batch_shed == (int'(trig_count_i) + int'(trig_valid_q) >= TRIG_DEPTH)))

@@ -4,7 +4,7 @@
 
 PCTAB_OUT := $(UNIT_OUT)/pctab
 PCTAB_SRC := rtl/wry_pkg.sv rtl/wry_ram_1r1w.sv rtl/wry_keyflt.sv rtl/wry_pctab_reqbuf.sv \
-             rtl/wry_pctab_keys.sv rtl/wry_pctab.sv dv/unit/pctab/tb_pctab.sv
+             rtl/wry_pctab_keys.sv rtl/wry_pctab_req.sv rtl/wry_pctab.sv dv/unit/pctab/tb_pctab.sv
 
 .PHONY: unit-pctab
 
