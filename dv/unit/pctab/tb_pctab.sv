@@ -147,6 +147,11 @@ module tb_pctab;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned TRAIN_RESERVE = 2;
 
+  // Translation share: a translation predict or training is queued when the
+  // requests in flight at the start of the cycle, plus the translation
+  // requests pushed ahead of it in the cycle, number fewer than 4.
+  localparam int unsigned SHARE = 4;
+
   flt_model                       m_flt;
   bit                             m_valid         [PC_ENTRIES];
   bit              [PC_TAG_W-1:0] m_tag           [PC_ENTRIES];
@@ -230,13 +235,33 @@ module tb_pctab;
   int                             n_take_realloc;
 
   wry_md_req_t                    exp_req         [         $];
+  wry_md_req_t                    exp_xreq        [         $];
   logic                           exp_trig_valid;
   wry_batch_trig_t                exp_trig;
   logic                           exp_obs_valid;
   wry_obs_acc_t                   exp_obs;
   bit                             b_valid;
   wry_event_t                     b_ev;
+  // Translation traffic and the metadata cache's side of the share. Popped
+  // translation requests and sent metadata prefetches wait in x_out and
+  // x_mdpf_out until they are reported done, from the cycle after they
+  // started at the earliest.
+  int                             xlat_pct;
+  int                             xready_pct;
+  bit                             xready_wait_data;
+  int                             xdone_pct;
+  int                             xhold_permille;
+  int                             x_hold_left;
+  int                             mdpf_pct;
+  int                             x_out;
+  int                             x_mdpf_out;
+  int                             reset_permille;
   int                             m_free;
+  int                             m_inflight;
+  int                             m_xpush;
+  int                             exp_share_shed;
+  bit                             m_c_valid;
+  bit              [  PART_W-1:0] m_c_part;
   bit                             m_clear_pending;
   int                             n_clear;
   int                             n_clear_flag;
@@ -250,6 +275,27 @@ module tb_pctab;
   int                             n_err_record_shed_batch;
   int                             n_err_shed_pulse;
   int                             n_events;
+  int                             n_events_xlat;
+  int                             n_pmu_x_trained;
+  int                             n_pmu_share_shed;
+  int                             n_share_shed;
+  int                             n_share_shed_predict;
+  int                             n_share_shed_train;
+  int                             n_share_shed_train_new;
+  int                             n_share_shed_after_push;
+  int                             n_share_shed_with_done;
+  int                             n_push_with_done;
+  int                             n_xlat_predict;
+  int                             n_xlat_train;
+  int                             n_xlat_shed_stamp;
+  int                             n_xreq_taken;
+  int                             n_share_full_data_queued;
+  int                             n_data_full_xlat_queued;
+  int                             n_both_classes_one_hash;
+  int                             n_mdpf_sent;
+  int                             n_mdpf_refused;
+  int                             n_reset_in_flight;
+  int                             n_err_xlat;
   int                             n_keys;
   int                             n_new;
   int                             n_predict;
@@ -320,12 +366,45 @@ module tb_pctab;
     m_entry_of.delete();
     issued.delete();
     exp_req.delete();
+    exp_xreq.delete();
+    m_inflight     = 0;
+    m_xpush        = 0;
+    exp_share_shed = 0;
+    m_c_valid      = 1'b0;
+    m_c_part       = '0;
+    x_out          = 0;
+    x_mdpf_out     = 0;
+    x_hold_left    = 0;
     exp_trig_valid = 1'b0;
     exp_obs_valid  = 1'b0;
     b_valid        = 1'b0;
     m_free         = QUEUE_DEPTH;
     last_idx       = -1;
     m_clear_pending = 1'b0;
+  endfunction
+
+  // Totals that the PMU pulses are compared against. A reset right after the
+  // key stage loses the pulses of that access, so the totals are taken back.
+  int saved_totals[12];
+
+  function automatic void save_totals();
+    saved_totals = '{n_events, n_events_xlat, n_predict, n_train, n_alloc, n_shed_predict,
+                     n_shed_train, n_shed_train_new, n_keys, n_new, n_shed_batch, n_share_shed};
+  endfunction
+
+  function automatic void restore_totals();
+    n_events         = saved_totals[0];
+    n_events_xlat    = saved_totals[1];
+    n_predict        = saved_totals[2];
+    n_train          = saved_totals[3];
+    n_alloc          = saved_totals[4];
+    n_shed_predict   = saved_totals[5];
+    n_shed_train     = saved_totals[6];
+    n_shed_train_new = saved_totals[7];
+    n_keys           = saved_totals[8];
+    n_new            = saved_totals[9];
+    n_shed_batch     = saved_totals[10];
+    n_share_shed     = saved_totals[11];
   endfunction
 
   function automatic bit in_class(bit [LINE_W-1:0] line);
@@ -396,8 +475,10 @@ module tb_pctab;
       kline = m_hist_line[idx][k];
       if (sampled && m_hist_new[idx][k]) n_sampled_train_new++;
       if (sampled && in_class(kline)) n_sampled_train_class++;
-      if (m_free - int'(predict_pushed) >= int'(TRAIN_RESERVE)) begin
+      if (e.xlat ? (m_inflight + m_xpush < int'(SHARE)) :
+                   (m_free - int'(predict_pushed) >= int'(TRAIN_RESERVE))) begin
         r             = '0;
+        r.xlat        = e.xlat;
         r.op          = MD_TRAIN;
         r.part        = e.ev.part;
         r.ns          = e.ev.ns;
@@ -414,7 +495,15 @@ module tb_pctab;
         for (int j = 0; j < hist; j++) begin
           r.succ[j] = m_hist_line[idx][(i-hist+1+j)%RING_DEPTH];
         end
-        exp_req.push_back(r);
+        if (e.xlat) begin
+          exp_xreq.push_back(r);
+          m_xpush++;
+          n_xlat_train++;
+          if (m_free < int'(TRAIN_RESERVE)) n_data_full_xlat_queued++;
+        end else begin
+          exp_req.push_back(r);
+          if (m_inflight + m_xpush >= int'(SHARE)) n_share_full_data_queued++;
+        end
         n_train++;
         if (m_hist_new[idx][k]) begin
           exp_insert_valid = 1'b1;
@@ -431,6 +520,12 @@ module tb_pctab;
         shed = 1'b1;
         if (m_hist_new[idx][k]) n_shed_train_new++;
         else n_shed_train++;
+        if (e.xlat) begin
+          exp_share_shed++;
+          n_share_shed_train++;
+          if (m_hist_new[idx][k]) n_share_shed_train_new++;
+          if (predict_pushed) n_share_shed_after_push++;
+        end
       end
     end else if (i >= hist && m_hist_key[idx][k] && sampled) begin
       n_sampled_skip_member++;
@@ -447,6 +542,7 @@ module tb_pctab;
     bit            key;
     bit            is_new;
     bit            predict_pushed;
+    bit            room;
     bit            shed_predict;
     bit            shed_train;
     wry_flt_hash_t h;
@@ -518,8 +614,16 @@ module tb_pctab;
         if (free) stamp_new = v;
       end
       stamp_ok = !m_due || stamp_new != 0;
-      if (m_free >= 1 && !stamp_ok) n_shed_stamp++;
-      if (m_free >= 1 && stamp_ok) begin
+      room     = e.xlat ? m_inflight < int'(SHARE) : m_free >= 1;
+      if (room && !stamp_ok) begin
+        n_shed_stamp++;
+        if (e.xlat) n_xlat_shed_stamp++;
+      end
+      if (e.xlat && !room) begin
+        exp_share_shed++;
+        n_share_shed_predict++;
+      end
+      if (room && stamp_ok) begin
         if (m_due) begin
           m_stamp = stamp_new;
           m_due   = 1'b0;
@@ -527,6 +631,7 @@ module tb_pctab;
         m_out[e.ev.part][m_stamp]++;
         m_entry_of[int'(e.seq)] = m_entries;
         r             = '0;
+        r.xlat        = e.xlat;
         r.op          = MD_PREDICT;
         r.part        = e.ev.part;
         r.ns          = e.ev.ns;
@@ -541,7 +646,15 @@ module tb_pctab;
         r.pc.key_acc  = ACC_W'(i);
         r.hist        = cfg.hist;
         r.pc.stamp    = STAMP_W'(m_stamp);
-        exp_req.push_back(r);
+        if (e.xlat) begin
+          exp_xreq.push_back(r);
+          m_xpush++;
+          n_xlat_predict++;
+          if (m_free < 1) n_data_full_xlat_queued++;
+        end else begin
+          exp_req.push_back(r);
+          if (m_inflight >= int'(SHARE)) n_share_full_data_queued++;
+        end
         n_predict++;
         predict_pushed = 1'b1;
       end else begin
@@ -553,6 +666,7 @@ module tb_pctab;
     shed_train     = model_train(e, idx, i, predict_pushed);
 
     exp_obs_valid        = 1'b1;
+    exp_obs.xlat         = e.xlat;
     exp_obs.idx          = PC_IDX_W'(idx);
     exp_obs.seq          = e.seq;
     exp_obs.filter_clear = m_clear_pending;
@@ -591,6 +705,8 @@ module tb_pctab;
     end
     last_access_idx = idx;
     n_events++;
+    if (e.xlat) n_events_xlat++;
+    if (find_other_class(e) >= 0) n_both_classes_one_hash++;
   endfunction
 
   // ===========================================================================
@@ -620,6 +736,7 @@ module tb_pctab;
     e.ev.pc_hash = pcs[p];
     e.ev.part = parts[p];
     e.ev.ns = 1'b1;
+    if (xlat_pct != 0) e.xlat = $urandom_range(99) < xlat_pct;
     e.ev.line = ($urandom_range(99) < fresh_pct) ? LINE_W'({$urandom(), $urandom()}) :
         lines[$urandom_range(LINE_POOL-1)];
     e.seq = next_seq;
@@ -638,6 +755,14 @@ module tb_pctab;
       if (m_valid[set*PC_WAYS+w] && m_tag[set*PC_WAYS+w] == tag) return set * PC_WAYS + w;
     end
     return -1;
+  endfunction
+
+  // Entry of the other class with the same PC hash or context, or -1
+  function automatic int find_other_class(wry_event_t e);
+    wry_event_t other;
+    other      = e;
+    other.xlat = ~e.xlat;
+    return model_find(other);
   endfunction
 
   // A merge takes listed slots that are not taken, now and then two. It is
@@ -731,7 +856,9 @@ module tb_pctab;
                           pc_state[e].stream_live !== m_live[e] ||
                           (m_live[e] && pc_state[e].stream_base !== m_base[e]) ||
                           pc_state[e].part !== m_tag[e][2:1] ||
-                          pc_state[e].ns !== m_tag[e][0]))) begin
+                          pc_state[e].ns !== m_tag[e][0] ||
+                          pc_state[e].xlat !== m_tag[e][PC_TAG_W-1] ||
+                          pc_state[e].ctx_hi !== m_tag[e][PC_TAG_W-2:3]))) begin
         errors++;
         if (errors < 20)
           $display("%0t: pc_state[%0d] differs: %p, model gen %0d count %0d live %b base %0d",
@@ -783,6 +910,19 @@ module tb_pctab;
         $display("%0t: access record %b %p, expected %b %p", $time, obs_valid, obs,
                  exp_obs_valid, exp_obs);
     end
+    if (pmu.access !== (exp_obs_valid && !exp_obs.xlat) ||
+        pmu.x_trained !== (exp_obs_valid && exp_obs.xlat) ||
+        pmu.x_share_shed !== 2'(exp_share_shed)) begin
+      errors++;
+      n_err_xlat++;
+      if (errors < 20)
+        $display("%0t: pmu access %b x_trained %b x_share_shed %0d, expected record %b class %b shed %0d",
+                 $time, pmu.access, pmu.x_trained, pmu.x_share_shed, exp_obs_valid, exp_obs.xlat,
+                 exp_share_shed);
+    end
+    if (pmu.x_trained) n_pmu_x_trained++;
+    n_pmu_share_shed += int'(pmu.x_share_shed);
+    exp_share_shed = 0;
     m_trig_push    = exp_trig_valid;
     exp_trig_valid = 1'b0;
     exp_obs_valid  = 1'b0;
@@ -839,6 +979,35 @@ module tb_pctab;
         $display("%0t: request valid %b with %0d expected", $time, req_valid, exp_req.size());
     end
 
+    // Translation queue, count in flight and partitions busy
+    if (xreq_valid !== (exp_xreq.size() != 0) || xlat_inflight !== XSHARE_CNT_W'(m_inflight)) begin
+      errors++;
+      n_err_xlat++;
+      if (errors < 20)
+        $display("%0t: translation valid %b in flight %0d, expected %0d queued %0d in flight",
+                 $time, xreq_valid, xlat_inflight, exp_xreq.size(), m_inflight);
+    end
+    if (m_inflight != exp_xreq.size() + x_out + x_mdpf_out || m_inflight > int'(SHARE)) begin
+      errors++;
+      n_err_xlat++;
+      if (errors < 20)
+        $display("%0t: model in flight %0d, %0d queued %0d out %0d prefetches", $time, m_inflight,
+                 exp_xreq.size(), x_out, x_mdpf_out);
+    end
+    begin
+      logic [NUM_PART-1:0] busy;
+      busy = '0;
+      foreach (exp_req[q]) busy[exp_req[q].part] = 1'b1;
+      foreach (exp_xreq[q]) busy[exp_xreq[q].part] = 1'b1;
+      if (b_valid) busy[b_ev.ev.part] = 1'b1;
+      if (m_c_valid) busy[m_c_part] = 1'b1;
+      if (part_busy !== busy) begin
+        errors++;
+        n_err_xlat++;
+        if (errors < 20) $display("%0t: partitions busy %b, expected %b", $time, part_busy, busy);
+      end
+    end
+
     // Inputs of this cycle
     if (ev_fired) ev_valid = 1'b0;
     ev_fired = 1'b0;
@@ -852,6 +1021,28 @@ module tb_pctab;
     end else begin
       req_ready = $urandom_range(99) < ready_pct;
       if (!drain && $urandom_range(999) < stall_permille) stall_left = $urandom_range(400, 20);
+    end
+    xreq_ready     = 1'b0;
+    xlat_done      = '0;
+    xlat_mdpf_sent = 1'b0;
+    if (xlat_pct != 0) begin
+      int done;
+      xreq_ready = (!xready_wait_data || !req_valid) && $urandom_range(99) < xready_pct;
+      done       = 0;
+      if (x_hold_left != 0) begin
+        x_hold_left--;
+      end else begin
+        if (x_out + x_mdpf_out != 0 && $urandom_range(99) < xdone_pct)
+          done = $urandom_range(x_out + x_mdpf_out > 3 ? 3 : x_out + x_mdpf_out, 1);
+        if (x_out + x_mdpf_out == 4 && $urandom_range(3) == 0) done = 4;
+        if (drain) done = x_out + x_mdpf_out;
+        if (!drain && $urandom_range(999) < xhold_permille) x_hold_left = $urandom_range(60, 5);
+      end
+      for (int k = 0; k < done; k++) begin
+        if (x_mdpf_out != 0 && (x_out == 0 || $urandom_range(1) == 0)) x_mdpf_out--;
+        else x_out--;
+      end
+      xlat_done = XSHARE_CNT_W'(done);
     end
     keys_idx = PC_IDX_W'($urandom_range(PC_ENTRIES - 1));
     if (last_access_idx >= 0 && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(last_access_idx);
@@ -887,6 +1078,7 @@ module tb_pctab;
       busy = b_valid && b_ev.ev.part == PART_W'(p);
       foreach (exp_req[q]) if (exp_req[q].part == PART_W'(p)) busy = 1'b1;
       if (pick >= 0 && issued[pick].part == PART_W'(p)) busy = 1'b1;
+      foreach (exp_xreq[q]) if (exp_xreq[q].part == PART_W'(p)) busy = 1'b1;
       if (!busy) walk_done[p] = 1'b1;
     end
     flt_clear = !drain && $urandom_range(999) < clear_pct;
@@ -931,10 +1123,32 @@ module tb_pctab;
           issued.push_back('{part: r.part, stamp: r.pc.stamp, entry: m_entry_of[int'(r.seq)],
                              held: $urandom_range(99) == 0});
         end
-        if (req !== r) begin
+        if (req !== r || req.xlat) begin
           errors++;
           if (errors < 20) $display("%0t: request\n  got      %h\n  expected %h", $time, req, r);
         end
+      end
+    end
+    if (xreq_valid && xreq_ready) begin
+      if (exp_xreq.size() == 0) begin
+        errors++;
+        n_err_xlat++;
+        if (errors < 20) $display("%0t: unexpected translation request %h", $time, xreq);
+      end else begin
+        wry_md_req_t r;
+        r = exp_xreq.pop_front();
+        if (r.op == MD_PREDICT) begin
+          issued.push_back('{part: r.part, stamp: r.pc.stamp, entry: m_entry_of[int'(r.seq)],
+                             held: $urandom_range(99) == 0});
+        end
+        if (xreq !== r || !xreq.xlat) begin
+          errors++;
+          n_err_xlat++;
+          if (errors < 20)
+            $display("%0t: translation request\n  got      %h\n  expected %h", $time, xreq, r);
+        end
+        x_out++;
+        n_xreq_taken++;
       end
     end
 
@@ -955,7 +1169,34 @@ module tb_pctab;
       m_clear_pending   = 1'b1;
       n_clear++;
     end
+    save_totals();
+    m_xpush   = 0;
+    m_c_valid = b_valid;
+    if (b_valid) m_c_part = b_ev.ev.part;
     if (b_valid) model_key_stage(b_ev);
+    if (exp_share_shed != 0 && xlat_done != 0) n_share_shed_with_done++;
+    if (m_xpush != 0 && xlat_done != 0) n_push_with_done++;
+    n_share_shed += exp_share_shed;
+
+    // Room for a translation metadata prefetch in this cycle, which the
+    // sender uses at once
+    if (xlat_room !== (m_inflight + m_xpush < int'(SHARE))) begin
+      errors++;
+      n_err_xlat++;
+      if (errors < 20)
+        $display("%0t: translation room %b, %0d in flight and %0d pushed", $time, xlat_room,
+                 m_inflight, m_xpush);
+    end
+    if (xlat_pct != 0 && !drain && $urandom_range(99) < mdpf_pct) begin
+      if (m_inflight + m_xpush < int'(SHARE)) begin
+        xlat_mdpf_sent = 1'b1;
+        n_mdpf_sent++;
+      end else begin
+        n_mdpf_refused++;
+      end
+    end
+    m_inflight = m_inflight + m_xpush + int'(xlat_mdpf_sent) - int'(xlat_done);
+    x_mdpf_out += int'(xlat_mdpf_sent);
     if (sampled) m_trig_count = 0;
     else m_trig_count = m_trig_count + int'(m_trig_push) - int'(trig_pop);
     if (pick >= 0) begin
@@ -1011,19 +1252,32 @@ module tb_pctab;
 
     errors_start = errors;
     reset_dut(hist, sparsity, batch, rotate);
-    for (int c = 0; c < cycles; c++) cycle(1'b0);
+    for (int c = 0; c < cycles; c++) begin
+      cycle(1'b0);
+      // Reset with translation requests queued and in flight
+      if (reset_permille != 0 && m_inflight >= 2 && exp_xreq.size() != 0 &&
+          $urandom_range(999) < reset_permille) begin
+        n_reset_in_flight++;
+        restore_totals();
+        reset_dut(hist, sparsity, batch, rotate);
+      end
+    end
     drain = 0;
     stall_left = 0;
-    while ((ev_valid || b_valid || exp_req.size() != 0) && drain < DRAIN_LIMIT) begin
-      ready_pct = 100;
+    x_hold_left = 0;
+    while ((ev_valid || b_valid || exp_req.size() != 0 || exp_xreq.size() != 0) &&
+           drain < DRAIN_LIMIT) begin
+      ready_pct  = 100;
+      xready_pct = 100;
       cycle(1'b1);
       drain++;
     end
     cycle(1'b1);
     cycle(1'b1);
-    if (exp_req.size() != 0 || b_valid) begin
+    if (exp_req.size() != 0 || exp_xreq.size() != 0 || b_valid) begin
       errors++;
-      $display("%s: %0d requests never left", name, exp_req.size());
+      $display("%s: %0d requests and %0d translation requests never left", name, exp_req.size(),
+               exp_xreq.size());
     end
     if (errors == errors_start) passed++;
     else begin
@@ -1058,6 +1312,13 @@ module tb_pctab;
     stall_left      = 0;
     stall_permille  = 0;
     clear_pct       = 0;
+    xlat_pct        = 0;
+    xready_pct      = 0;
+    xready_wait_data = 1'b0;
+    xdone_pct       = 0;
+    xhold_permille  = 0;
+    mdpf_pct        = 0;
+    reset_permille  = 0;
     last_access_idx = -1;
     prev_fire_idx   = -1;
     ev_fired        = 1'b0;
@@ -1197,6 +1458,80 @@ module tb_pctab;
       passed++;
     end
 
+    // Translation accesses alone, at the same PCs as the data accesses before
+    // them, with completions held now and then so that the share fills
+    ready_pct      = 60;
+    event_pct      = 80;
+    fresh_pct      = 40;
+    same_pc_pct    = 50;
+    xlat_pct       = 100;
+    xready_pct     = 70;
+    xdone_pct      = 30;
+    xhold_permille = 20;
+    mdpf_pct       = 20;
+    run("translation share H4 S2 k2", 20000, 4, 2, 2, 300, passed, failed);
+    sampled_pct = 40;
+    run("translation share with mode changes H3 S1 k2", 20000, 3, 1, 2, 100, passed, failed);
+    sampled_pct = 0;
+    sampled     = 1'b0;
+
+    // Both classes from one set of PC hashes and contexts, with the data
+    // queue stalled at times while translation requests still leave
+    xlat_pct       = 50;
+    ready_pct      = 50;
+    stall_permille = 4;
+    xdone_pct      = 40;
+    mdpf_pct       = 15;
+    clear_pct      = 10;
+    run("mixed classes H4 S2 k2", 30000, 4, 2, 2, 200, passed, failed);
+    stall_permille = 0;
+    clear_pct      = 0;
+
+    // Translation requests admitted only behind an empty data queue, and
+    // resets while some of them are queued and in flight
+    xlat_pct         = 70;
+    ready_pct        = 80;
+    xready_pct       = 80;
+    xready_wait_data = 1'b1;
+    xdone_pct        = 20;
+    reset_permille   = 20;
+    run("resets in flight H2 S1 k1", 20000, 2, 1, 1, 50, passed, failed);
+    reset_permille   = 0;
+    xready_wait_data = 1'b0;
+    xlat_pct         = 0;
+
+    check_count("translation requests taken from the translation queue", n_xreq_taken, 5000,
+                passed, failed);
+    check_count("translation predicts shed by the share", n_share_shed_predict, 200, passed,
+                failed);
+    check_count("translation trainings shed by the share", n_share_shed_train, 200, passed,
+                failed);
+    check_count("new-key trainings shed by the share", n_share_shed_train_new, 50, passed,
+                failed);
+    check_count("trainings shed behind their own predict", n_share_shed_after_push, 50, passed,
+                failed);
+    check_count("sheds in a cycle with completions", n_share_shed_with_done, 50, passed, failed);
+    check_count("pushes in a cycle with completions", n_push_with_done, 200, passed, failed);
+    check_count("metadata prefetches sent", n_mdpf_sent, 500, passed, failed);
+    check_count("metadata prefetches refused for room", n_mdpf_refused, 200, passed, failed);
+    check_count("translation predicts shed for want of a stamp", n_xlat_shed_stamp, 10, passed,
+                failed);
+    check_count("data requests queued with the share full", n_share_full_data_queued, 100,
+                passed, failed);
+    check_count("translation requests queued with the data queue full",
+                n_data_full_xlat_queued, 100, passed, failed);
+    check_count("accesses beside an entry of the other class", n_both_classes_one_hash, 1000,
+                passed, failed);
+    check_count("resets with translation requests in flight", n_reset_in_flight, 10, passed,
+                failed);
+    if (n_pmu_x_trained != n_events_xlat || n_pmu_share_shed != n_share_shed) begin
+      failed++;
+      $display("translation pmu counts %0d %0d, expected %0d %0d", n_pmu_x_trained,
+               n_pmu_share_shed, n_events_xlat, n_share_shed);
+    end else begin
+      passed++;
+    end
+
     // Taken slots: read back as not listed, listed again once rewritten, and
     // takes that meet a key write in the merge cycle or in their own cycle
     check_count("key-slot takes", n_take, 10000, passed, failed);
@@ -1208,7 +1543,7 @@ module tb_pctab;
     check_count("takes of a slot written in their merge cycle", n_take_write_merge, 50, passed,
                 failed);
 
-    if (n_pmu_access != n_events || n_pmu_predict != n_predict || n_pmu_train != n_train ||
+    if (n_pmu_access != n_events - n_events_xlat || n_pmu_predict != n_predict || n_pmu_train != n_train ||
         n_pmu_alloc != n_alloc || n_pmu_shed_predict != n_shed_predict ||
         n_pmu_shed_train != n_shed_train || n_pmu_shed_train_new != n_shed_train_new ||
         n_pmu_key != n_keys || n_pmu_new != n_new || n_pmu_shed_batch != n_shed_batch) begin
@@ -1216,7 +1551,7 @@ module tb_pctab;
       $display("pmu counts %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                n_pmu_access, n_pmu_predict, n_pmu_train, n_pmu_alloc, n_pmu_shed_predict,
                n_pmu_shed_train, n_pmu_shed_train_new, n_pmu_key, n_pmu_new, n_pmu_shed_batch,
-               n_events, n_predict, n_train, n_alloc, n_shed_predict, n_shed_train,
+               n_events - n_events_xlat, n_predict, n_train, n_alloc, n_shed_predict, n_shed_train,
                n_shed_train_new, n_keys, n_new, n_shed_batch);
     end else begin
       passed++;
@@ -1245,8 +1580,20 @@ module tb_pctab;
     $display("tb_pctab: takes met by a write %0d in their cycle, %0d in their merge cycle",
              n_take_write_same, n_take_write_merge);
     $display("tb_pctab: %0d taken slots cleared by reallocation", n_take_realloc);
-    $display("tb_pctab: mismatches: key slots %0d, triggers %0d, access records %0d", n_err_keys,
-             n_err_trig, n_err_record);
+    $display("tb_pctab: %0d translation accesses, %0d predicts and %0d trainings queued, %0d taken",
+             n_events_xlat, n_xlat_predict, n_xlat_train, n_xreq_taken);
+    $display("tb_pctab: shed by the share %0d predicts, %0d trainings (%0d new keys, %0d behind their predict)",
+             n_share_shed_predict, n_share_shed_train, n_share_shed_train_new,
+             n_share_shed_after_push);
+    $display("tb_pctab: completions met %0d sheds and %0d pushes; %0d prefetches sent, %0d refused",
+             n_share_shed_with_done, n_push_with_done, n_mdpf_sent, n_mdpf_refused);
+    $display("tb_pctab: %0d translation predicts shed for a stamp, %0d resets in flight",
+             n_xlat_shed_stamp, n_reset_in_flight);
+    $display("tb_pctab: %0d data requests queued at a full share, %0d translation requests at a full data queue",
+             n_share_full_data_queued, n_data_full_xlat_queued);
+    $display("tb_pctab: %0d accesses beside an entry of the other class", n_both_classes_one_hash);
+    $display("tb_pctab: mismatches: key slots %0d, triggers %0d, access records %0d, translation %0d",
+             n_err_keys, n_err_trig, n_err_record, n_err_xlat);
     $display("tb_pctab: mismatches: record shed_batch %0d, batch shed pulses %0d",
              n_err_record_shed_batch, n_err_shed_pulse);
     $display("%0d passed, %0d failed", passed, failed);
