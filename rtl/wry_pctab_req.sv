@@ -145,13 +145,13 @@ module wry_pctab_req
   logic                    predict_room;
   logic                    train_room;
 
-  // Data requests: the last free entry is kept for predicts.
+  // Data queue room, with the last entry kept for predicts
   assign data_free         = REQ_CNT_W'(REQ_DEPTH) - data_count;
   assign data_predict_room = data_free != '0;
   assign data_train_alone  = data_free >= REQ_CNT_W'(TRAIN_RESERVE);
   assign data_train_after  = data_free >= REQ_CNT_W'(TRAIN_RESERVE + 1);
 
-  // Translation requests: places left in the share before this cycle's pushes
+  // Places left in the share before the pushes of this cycle
   assign share_free_one    = xlat_count_q < XSHARE_CNT_W'(XSHARE);
   assign share_free_two    = xlat_count_q < XSHARE_CNT_W'(XSHARE - 1);
   assign share_free_three  = xlat_count_q < XSHARE_CNT_W'(XSHARE - 2);
@@ -188,10 +188,8 @@ module wry_pctab_req
   // Data request queue
   // ===========================================================================
   logic        [         1:0] data_in_valid;
-  logic        [         1:0] xlat_in_valid;
   wry_md_req_t [         1:0] req_in;
   logic        [NUM_PART-1:0] data_busy;
-  logic        [NUM_PART-1:0] xlat_busy;
 
   assign req_in[0] = predict_push ? predict_req_i : train_req_i;
   assign req_in[1] = train_req_i;
@@ -220,7 +218,9 @@ module wry_pctab_req
   // Translation request queue
   // ===========================================================================
   // Only requests in flight are queued, so the share bounds the queue.
+  logic [             1:0] xlat_in_valid;
   logic [XSHARE_CNT_W-1:0] xlat_queued;
+  logic [    NUM_PART-1:0] xlat_busy;
 
   assign xlat_in_valid[0] = xlat_i & (predict_push | train_push);
   assign xlat_in_valid[1] = xlat_i & predict_push & train_push;

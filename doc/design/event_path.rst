@@ -57,7 +57,8 @@ Cycle Stage Step
             key list and history slot written, batch counter, predict,
             training and batch trigger queued or shed, filter insertion
             registered
-2     --    predict on ``md_req_valid_o`` when the queue was empty, then the
+2     --    predict on ``md_req_valid_o`` (``xreq_valid_o`` for a
+            translation access) when its queue was empty, then the
             training, ``flt_insert_valid_o``, ``trig_valid_o``,
             ``obs_acc_valid_o``, and ``pc_state_o`` shows the new count
 ===== ===== ==================================================================
@@ -72,9 +73,10 @@ and requests of the access carry the new generation.
 2.2 Latency and registered boundaries
 -------------------------------------
 
-``md_req_valid_o``, ``md_req_o``, ``flt_insert_valid_o``,
-``flt_insert_o``, ``stamp_o`` and every field of ``pc_state_o`` are flop
-outputs. The filter query is issued in the handshake cycle, so the key
+``md_req_valid_o``, ``md_req_o``, ``xreq_valid_o``, ``xreq_o``,
+``xlat_inflight_o``, ``flt_insert_valid_o``, ``flt_insert_o``, ``stamp_o``
+and every field of ``pc_state_o`` are flop outputs. ``xlat_room_o`` is
+combinational (2.5). The filter query is issued in the handshake cycle, so the key
 decision and the registered predict both finish in cycle 1 and the predict
 reaches the metadata cache in cycle 2. The history is read in cycle 0 for
 the same reason: the key that an access trains, and with it the filter
@@ -89,7 +91,7 @@ The per-entry fields and arrays are listed below.
 ======================= ======== ==================== =========================
 State                   Bits     Kind                 Cleared by
 ======================= ======== ==================== =========================
-valid, tag              1 + 15   flops                reset
+valid, tag              1 + 16   flops                reset
 generation              4        flops                never, +1 on allocation
 access counter A        8        flops                allocation
 warm flag               1        flops                allocation
@@ -135,16 +137,22 @@ path into the key decision starts at the insertion register as before. A
 shed training and a key whose entry is reallocated before age H insert
 nothing.
 
-2.5 Request queue and shedding
-------------------------------
+2.5 Request queues and shedding
+-------------------------------
 
-Requests leave through an 8-entry queue that takes up to two requests per
-cycle and issues one, in order. The predict of an access is queued ahead of
-its training. Room is judged from the entry count at the start of the cycle,
-so a request leaving in that cycle does not count as room.
+The queue-or-shed decision, both request queues, the count of translation
+requests in flight and the stamps of 2.8 are placed in wry_pctab_req. Stage B
+gives it the predict and training that the access makes, their payloads and
+the class of the access, and takes back whether each was queued or shed.
+Every request queue is a wry_pctab_reqbuf, which takes up to two requests
+per cycle and issues one, in order, with the predict of an access ahead of
+its training. Its valid and payload come from flops, so a request pushed in
+a cycle is offered from the next cycle on.
 
-The rules below decide, with *f* free entries at the start of a cycle,
-whether a request is queued or shed.
+Data requests use an 8-entry queue on ``md_req_valid_o``. Room is judged from
+the entry count at the start of the cycle, so a request leaving in that cycle
+does not count as room. The rules below decide, with *f* free entries at the
+start of a cycle, whether a data request is queued or shed.
 
 ============================= =============================== ==============
 Request                       Queued when                     Otherwise
@@ -158,15 +166,89 @@ training, member or new key   *f* ≥ 2, or *f* ≥ 3 when the     shed
 
 A predict is therefore shed at a full queue or when no stamp is free, and
 the last entry is kept for predicts. Only a predict shed for want of a stamp
-can be followed by a queued training of the same access. On the list walk the head of the queue waits for a miss
-register most of the time, and a predict that is queued brings the row that
-the key's own training hits H accesses later. Both training tests are
-compared from the count flops, and ``predict_push`` only selects one of
-them after the filter answer. The 8 entries are flops (about 3,400 bits),
-below the size at which the queue would move to a register-file macro.
-Shed requests are counted in ``pmu_o.shed_predict``,
-``pmu_o.shed_train`` (member keys) and ``pmu_o.shed_train_new`` (new keys).
-A shed access still enters the history and the key list.
+can be followed by a queued training of the same access. On the list walk the
+head of the queue waits for a miss register most of the time, and a predict
+that is queued brings the row that the key's own training hits H accesses
+later. Both training tests are compared from the count flops, and
+``predict_push`` only selects one of them after the filter answer. The 8
+entries are flops (about 3,400 bits), below the size at which the queue would
+move to a register-file macro.
+
+The predict and training of a translation access go to a 4-entry queue on
+``xreq_valid_o`` instead, and the free entries of the data queue do not
+apply to them. A 3-bit count holds the translation requests in flight. A
+push raises it, and so does ``xlat_mdpf_sent_i`` for a translation metadata
+prefetch sent by wry_pfq. ``xlat_done_i`` lowers it by the number of
+translation requests that the metadata cache completes in the cycle, at the
+edge that ends the cycle, so a completion gives room only from the next
+cycle. ``xlat_inflight_o`` is the count flop. With *n* in flight at the start
+of the cycle, a translation request is queued or shed as listed below.
+
+============================= =============================== ==============
+Request                       Queued when                     Otherwise
+============================= =============================== ==============
+predict                       *n* < 4 and a stamp is free     shed
+training, member or new key   *n* < 4, or *n* < 3 when the    shed by the
+                              predict of the same access was  share
+                              queued
+============================= =============================== ==============
+
+A translation predict at *n* = 4 is shed by the share, also when no stamp is
+free. One that finds a place in the share but no stamp is shed by the stamp
+rule and is not counted against the share. Only requests in flight are
+queued, so the queue cannot overflow. Data requests never wait for the
+share, and a full data queue does not shed a translation request.
+
+``xlat_room_o`` tells wry_pfq in the same cycle whether a translation
+metadata prefetch fits in the share, that is, whether *n* plus the
+translation requests pushed in the cycle is below 4. The predict push waits
+for the filter answer, so the output is built as a select between two
+compares of the count flop, one for a predict that takes a place and one for
+none. A training adds one place to both compares whether or not it is
+queued, because a training that is shed leaves the share full anyway. The
+filter answer therefore passes only the key decision and one select on its
+way to ``xlat_room_o``. ``xlat_mdpf_sent_i`` feeds only the count flop, so
+the two units form no loop.
+
+``md_req_valid_o`` is high exactly when the data queue held a request at the
+start of the cycle, and no request reaches it in its push cycle. The metadata
+cache can take ``md_req_valid_o`` low (or ``req_count_o`` zero) as the data
+queue being empty at the start of the cycle when it admits a translation
+request.
+
+Shed requests are counted in ``pmu_o.shed_predict``, ``pmu_o.shed_train``
+(member keys) and ``pmu_o.shed_train_new`` (new keys) for both classes, and a
+translation request shed by the share also in ``pmu_o.x_share_shed``, which
+counts 0 to 2 in a cycle. A shed access still enters the history and the
+key list, and a shed new-key training inserts nothing into the filter.
+``pmu_o.access`` pulses for a data access and ``pmu_o.x_trained`` for a
+translation access. Reset empties both queues and clears the count in
+flight.
+
+The assertions below cover the translation queue and the share.
+
+============================ ==================================================
+Assertion                    Property
+============================ ==================================================
+``a_xlat_share_max``         the count in flight is never above 4
+``a_xlat_share_next``        pushes and sends of a cycle, less its
+                             completions, never take the count above 4
+``a_xlat_done_in_flight``    no more requests complete than are in flight
+``a_xlat_queue_no_overflow`` the translation queue never takes a request
+                             beyond its 4 entries
+``a_xlat_queue_in_flight``   every queued translation request is counted in
+                             flight
+``a_xlat_room``              ``xlat_room_o`` equals the count plus the pushes
+                             of the cycle compared with 4, added as integers
+``a_xlat_mdpf_room``         a translation metadata prefetch is sent only
+                             with ``xlat_room_o`` high
+``a_xlat_share_shed``        a request is shed by the share only when the
+                             count plus the pushes ahead of it reach 4
+``a_data_no_share``          a data access pushes no translation request and
+                             sheds nothing by the share
+``a_data_valid_at_start``    ``md_req_valid_o`` is high exactly when the data
+                             queue count is nonzero
+============================ ==================================================
 
 2.6 Batch triggers
 ------------------
@@ -201,13 +283,15 @@ after stage B. Its fields are listed below.
 ================= ==============================================================
 Field             Value
 ================= ==============================================================
+``xlat``          class of the access, 1 for translation
 ``idx``           PC entry index, set × 4 + way
 ``seq``           sequence number of the access
 ``filter_clear``  1 on the first access decided after one or more filter
                   clears
 ``sampled``       1 when the access was processed in sampled mode
 ``shed_batch``    1 when the access triggered a batch and the trigger was shed
-``shed_predict``  1 when the access made a predict and it was shed
+``shed_predict``  1 when the access made a predict and it was shed, by either
+                  queue rule, the share or the stamp rule
 ``shed_train``    1 when the access made a training, of a member or a new key,
                   and it was shed
 ================= ==============================================================
@@ -215,9 +299,10 @@ Field             Value
 2.8 Sampled-mode stamps
 -----------------------
 
-Every predict carries a 2-bit stamp, and wry_combine discards a row whose
-stamp differs from ``stamp_o``. The PC table counts the outstanding predicts
-of each partition and stamp value in 7-bit counters. A count rises when a
+Every predict of either class carries a 2-bit stamp, and wry_combine
+discards a row whose stamp differs from ``stamp_o``. wry_pctab_req counts
+the outstanding predicts of each partition and stamp value in 7-bit
+counters. A count rises when a
 predict is queued and falls when its row leaves the metadata cache
 (``pred_done_i``, whether the combiner takes it or sampled mode drops it).
 A completed flush or invalidate clears the counts of its partition, because
@@ -298,6 +383,11 @@ cycle
 key take of an entry allocated in the      the flag is set on a slot that is
 merge cycle                                not valid, and the next key write
                                            into the slot clears it
+translation completion meets a push or a   the completion leaves the count at
+shed of the share in its cycle             the edge, so the push or shed is
+                                           judged with the count before it
+data and translation access with equal     two entries of one set with
+PC hash and context                        different tags, as for any two PCs
 ========================================== ====================================
 
 3. Key filter
