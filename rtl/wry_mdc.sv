@@ -89,7 +89,6 @@ module wry_mdc
   logic                           out_settled;
   logic          [ KEY_TAG_W-1:0] out_key_tag;
   logic          [      WB_W-1:0] out_wb_idx;
-  logic          [  NUM_PART-1:0] ifq_busy;
   logic          [  NUM_PART-1:0] resp_drain_busy;
   logic          [  NUM_PART-1:0] resp_busy;
   logic                           cap_valid;
@@ -126,6 +125,9 @@ module wry_mdc
   logic          [  NUM_PART-1:0] mh_fr_busy;
   logic                           mh_fill;
   logic                           mh_discard;
+  logic                           mh_discard_xlat;
+  logic                           mh_xlat_mdpf_done;
+  logic                           mh_row_train;
 
   // Writeback buffer
   logic                           wb_miss_hit;
@@ -153,15 +155,35 @@ module wry_mdc
   logic          [  NUM_PART-1:0] part_busy;
   logic          [  NUM_PART-1:0] part_busy_q;
 
+  // Updates in flight and result writes
+  logic                           ifq_push;
+  logic                           ifq_install;
+  logic          [  MDC_WAYS-1:0] ifq_ways;
+  logic          [  MDC_WAYS-1:0] settled_ways;
+  logic          [  MDC_WAYS-1:0] install_ways;
+  logic                           ifq_slot_busy;
+  logic                           settled_slot_busy;
+  logic                           ifq_full;
+  logic          [  NUM_PART-1:0] ifq_busy;
+  logic                           data_lookup;
+  logic                           res_done_xlat;
+  logic                           res_changed;
+  logic                           res_write;
+  logic          [MDC_SLOT_W-1:0] res_slot;
+  wry_row_t                       res_row;
+  logic                           res_held;
+  logic          [MDC_SLOT_W-1:0] res_held_slot;
+  wry_row_t                       res_held_row;
+  logic                           xrow_busy;
+  logic                           xrow_flight;
+
   // Data array
   logic                           arr_ce;
   logic                           arr_we;
   logic          [MDC_SLOT_W-1:0] arr_slot;
   wry_row_t                       arr_wdata;
   wry_row_t                       arr_rdata;
-  logic                           res_changed;
-  logic                           res_install;
-  logic                           res_write;
+  wry_row_t                       resp_upd_row;
 
   // ===========================================================================
   // Admission
@@ -171,6 +193,7 @@ module wry_mdc
   logic          [     CNT_W-1:0] unresolved;
   logic                           new_valid;
   wry_md_req_t                    new_req;
+  logic                           xreq_take;
   logic                           s1_mdpf;
   logic                           mdpf_enter;
   logic                           mdpf_short;
@@ -181,18 +204,39 @@ module wry_mdc
                       && (mh_free_cnt > unresolved)
                       && (WCNT_W'(mh_wait_free_cnt) > WCNT_W'(unresolved));
 
+  // Translation requests
+  // The data request queue is empty at the start of a cycle exactly when
+  // req_valid_i is low, because the PC table presents its head from flops.
+  // A translation request also waits while a training of its row is anywhere
+  // between admission and its result, to avoid a wait in S1 behind that
+  // update. Every term of the row check is read from flops.
+  logic [KEY_W-1:0] xreq_key;
+  logic             xrow_s1;
+  logic             xrow_hold;
+  logic             xrow_replay;
+
+  assign xreq_key    = {xreq_i.part, xreq_i.row};
+  assign xrow_s1     = s1_valid && (s1_op.kind == MDC_OP_REQ || s1_op.kind == MDC_OP_REPLAY)
+                    && s1_op.req.op == MD_TRAIN && s1_op.key == xreq_key;
+  assign xrow_hold   = hold_valid_q && hold_q.op == MD_TRAIN && {hold_q.part, hold_q.row} == xreq_key;
+  assign xrow_replay = rp_valid && rp_req.op == MD_TRAIN && {rp_req.part, rp_req.row} == xreq_key;
+  assign xrow_busy   = xrow_s1 || xrow_hold || xrow_replay || mh_row_train || xrow_flight;
+
+  assign xreq_ready_o = req_ready_o && !req_valid_i && !xrow_busy;
+  assign xreq_take    = xreq_valid_i && xreq_ready_o;
+
   // Metadata prefetches
   // A prefetch that cannot enter and could not get four MSHRs is dropped
   // here at once, to avoid waiting behind a PC-table request that waits for
   // an MSHR. The drop is held back while S1 holds a prefetch, which may drop
   // in the same cycle and would share the single counter pulse.
   assign s1_mdpf = s1_valid && s1_op.kind == MDC_OP_REQ && s1_op.req.op == MD_MDPF;
-  assign mdpf_enter = req_ready_o && !req_valid_i;
+  assign mdpf_enter = req_ready_o && !req_valid_i && !xreq_take;
   assign mdpf_short = mh_free_cnt < CNT_W'(MDPF_MIN_FREE_MSHR) + unresolved;
   assign mdpf_drop = mdpf_valid_i && !mdpf_enter && mdpf_short && !s1_mdpf;
   assign mdpf_ready_o = mdpf_enter || (mdpf_short && !s1_mdpf);
-  assign new_valid = (req_valid_i && req_ready_o) || (mdpf_valid_i && mdpf_enter);
-  assign new_req = req_valid_i ? req_i : mdpf_i;
+  assign new_valid = (req_valid_i && req_ready_o) || xreq_take || (mdpf_valid_i && mdpf_enter);
+  assign new_req   = req_valid_i ? req_i : xreq_take ? xreq_i : mdpf_i;
 
   // ===========================================================================
   // Stage 0: source select and tag read
@@ -264,11 +308,6 @@ module wry_mdc
   // ===========================================================================
   // Stage 1: tag compare, miss handling and data-array access
   // ===========================================================================
-  // A result that installs a deferred fill is written even when unchanged,
-  // but only a changed row makes the way dirty.
-  assign res_changed = upd_res_valid_i && (upd_res_i.outcome == UPD_CHANGED);
-  assign res_write   = res_changed || (upd_res_valid_i && res_install);
-
   // Load observation
   logic [     3:0] obs_hold;
   logic [MSHR_W:0] obs_mshr_predict;
@@ -302,10 +341,8 @@ module wry_mdc
       .slot_o            (s1_slot),
       .res_write_i       (res_write),
       .res_changed_i     (res_changed),
-      .res_install_o     (res_install),
-      .res_valid_i       (upd_res_valid_i),
-      .res_slot_i        (upd_res_i.slot),
-      .res_row_i         (upd_res_i.row),
+      .res_slot_i        (res_slot),
+      .res_row_i         (res_row),
       .fr_row_i          (fr_row),
       .pred_space_i      (pred_space),
       .upd_space_i       (upd_space),
@@ -340,7 +377,15 @@ module wry_mdc
       .walk_cmd_i        (walk_cmd),
       .walk_clear_o      (walk_clear),
       .walk_retry_o      (walk_retry),
-      .ifq_busy_o        (ifq_busy),
+      .ifq_push_o        (ifq_push),
+      .ifq_install_o     (ifq_install),
+      .ifq_ways_i        (ifq_ways),
+      .settled_ways_i    (settled_ways),
+      .install_ways_i    (install_ways),
+      .ifq_slot_busy_i   (ifq_slot_busy),
+      .settled_slot_busy_i(settled_slot_busy),
+      .ifq_full_i        (ifq_full),
+      .data_lookup_o     (data_lookup),
       .discard_o         (s1_discard),
       .wb_discard_o      (s1_wb_discard),
       .pmu_o             (pmu_s1),
@@ -348,12 +393,50 @@ module wry_mdc
   );
 
   // ===========================================================================
-  // Data array: a changed row from the update engine always takes the port
+  // Updates in flight and result writes
+  // ===========================================================================
+  wry_mdc_update u_update (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .push_i             (ifq_push),
+      .push_settled_i     (out_settled),
+      .push_install_i     (ifq_install),
+      .push_slot_i        (s1_slot),
+      .push_key_i         (s1_op.key),
+      .set_i              (s1_op.set),
+      .slot_i             (s1_op.slot),
+      .ways_o             (ifq_ways),
+      .settled_ways_o     (settled_ways),
+      .install_ways_o     (install_ways),
+      .slot_busy_o        (ifq_slot_busy),
+      .settled_slot_busy_o(settled_slot_busy),
+      .full_o             (ifq_full),
+      .row_key_i          (xreq_key),
+      .row_busy_o         (xrow_flight),
+      .res_valid_i        (upd_res_valid_i),
+      .res_xlat_i         (upd_res_i.xlat),
+      .res_changed_i      (upd_res_i.outcome == UPD_CHANGED),
+      .res_slot_i         (upd_res_i.slot),
+      .res_row_i          (upd_res_i.row),
+      .data_lookup_i      (data_lookup),
+      .done_xlat_o        (res_done_xlat),
+      .write_o            (res_write),
+      .changed_o          (res_changed),
+      .slot_o             (res_slot),
+      .row_o              (res_row),
+      .held_o             (res_held),
+      .held_slot_o        (res_held_slot),
+      .held_row_o         (res_held_row),
+      .busy_o             (ifq_busy)
+  );
+
+  // ===========================================================================
+  // Data array: a result write takes the port unless it yields
   // ===========================================================================
   assign arr_ce    = res_write || s1_rd || s1_wr;
   assign arr_we    = res_write || s1_wr;
-  assign arr_slot  = res_write ? upd_res_i.slot : s1_slot;
-  assign arr_wdata = res_write ? upd_res_i.row : fr_row;
+  assign arr_slot  = res_write ? res_slot : s1_slot;
+  assign arr_wdata = res_write ? res_row : fr_row;
 
   wry_mdc_data u_data (
       .clk_i     (clk_i),
@@ -384,8 +467,8 @@ module wry_mdc
       .fr_row_i         (fr_row),
       .arr_rdata_i      (arr_rdata),
       .res_write_i      (res_write),
-      .res_slot_i       (upd_res_i.slot),
-      .res_row_i        (upd_res_i.row),
+      .res_slot_i       (res_slot),
+      .res_row_i        (res_row),
       .pred_space_o     (pred_space),
       .upd_space_o      (upd_space),
       .pred_next_valid_o(pred_next_valid_o),
@@ -396,12 +479,16 @@ module wry_mdc
       .upd_valid_o      (upd_valid_o),
       .upd_ready_i      (upd_ready_i),
       .upd_cmd_o        (upd_cmd_o),
-      .upd_row_o        (upd_row_o),
+      .upd_row_o        (resp_upd_row),
       .cap_valid_o      (cap_valid),
       .cap_idx_o        (cap_idx),
       .drain_busy_o     (resp_drain_busy),
       .part_busy_o      (resp_busy)
   );
+
+  // A result held by a yield is not in the array yet, and the update engine
+  // forwards only from its output of this cycle and the last one.
+  assign upd_row_o = (res_held && res_held_slot == upd_cmd_o.slot) ? res_held_row : resp_upd_row;
 
   // ===========================================================================
   // Miss handling, writeback buffer and walker
@@ -420,6 +507,7 @@ module wry_mdc
       .alloc_key_i     (s1_op.key),
       .alloc_from_wb_i (mh_alloc_from_wb),
       .alloc_wb_idx_i  (wb_miss_idx),
+      .alloc_xlat_i    (s1_op.req.xlat),
       .wait_valid_i    (mh_wait),
       .wait_mshr_i     (mh_wait_mshr),
       .wait_req_i      (s1_op.req),
@@ -451,6 +539,10 @@ module wry_mdc
       .fr_busy_o       (mh_fr_busy),
       .fill_o          (mh_fill),
       .discard_o       (mh_discard),
+      .row_key_i       (xreq_key),
+      .row_train_o     (mh_row_train),
+      .discard_xlat_o  (mh_discard_xlat),
+      .xlat_mdpf_done_o(mh_xlat_mdpf_done),
       .obs_predict_o   (obs_mshr_predict),
       .obs_train_o     (obs_mshr_train),
       .obs_mdpf_o      (obs_mshr_mdpf)
@@ -585,15 +677,32 @@ module wry_mdc
 
   assign pmu_o = pmu_q;
 
-  // Translation requests
-  assign xreq_ready_o = 1'b0;
-  assign xlat_done_o  = '0;
+  // ===========================================================================
+  // Translation requests completed
+  // ===========================================================================
+  // A predict completes when its row is handed on, a training when its result
+  // leaves the write stage, a metadata prefetch at its hit, drop or install,
+  // and any of them when it is discarded.
+  logic [XSHARE_CNT_W-1:0] xlat_done;
+  logic                    xdone_s1;
+  logic                    xdone_pred;
+  logic                    xdone_mdpf;
+
+  assign xdone_s1 = s1_valid && s1_op.req.xlat && (s1_op.kind == MDC_OP_REQ || s1_op.kind == MDC_OP_REPLAY)
+                 && (s1_discard || (s1_mdpf && !mh_alloc));
+  assign xdone_pred = pred_valid_o && pred_ready_i && pred_o.xlat;
+  assign xdone_mdpf = mdpf_drop && mdpf_i.xlat;
+
+  assign xlat_done = XSHARE_CNT_W'(xdone_s1) + XSHARE_CNT_W'(xdone_pred) + XSHARE_CNT_W'(res_done_xlat)
+                   + XSHARE_CNT_W'(mh_discard_xlat) + XSHARE_CNT_W'(xdone_mdpf)
+                   + XSHARE_CNT_W'(mh_xlat_mdpf_done);
+  assign xlat_done_o = xlat_done;
 
   // Inputs and fields the cache does not use
   logic unused;
 
-  assign unused = ^{cfg_i, s1_op.set, s1_op.slot, upd_res_i.part, upd_res_i.seq, upd_res_i.all_present,
-                    upd_res_i.ins_dropped, upd_res_i.xlat, xreq_valid_i, xreq_i};
+  assign unused = ^{cfg_i, upd_res_i.part, upd_res_i.seq, upd_res_i.all_present,
+                    upd_res_i.ins_dropped};
 
   // ===========================================================================
   // Assertions
@@ -602,10 +711,33 @@ module wry_mdc
   `WRY_ASSERT(a_wb_disc_no_overflow, wb_disc_sum != '1)
   `WRY_ASSERT(a_hold_progress, hold_age_q < HOLD_CNT_W'(HOLD_BOUND))
   `WRY_ASSERT(a_mdpf_single_drop, !(mdpf_drop && pmu_s1.mdpf_drop))
+  `WRY_ASSERT(a_one_admission, !(req_valid_i && req_ready_o && xreq_take))
+  `WRY_ASSERT(a_xreq_data_first, xreq_take |-> !req_valid_i)
+  `WRY_ASSERT(a_xreq_row_free, xreq_take |-> !xrow_busy)
 
   // A fill is never requested while a write of its row is buffered or
   // outstanding; such a miss is served from the buffer.
   `WRY_ASSERT(a_fill_not_behind_write, (mh_alloc && !mh_alloc_from_wb) |-> !wb_miss_hit)
+
+  // Translation requests in the unit, for the completion count only
+`ifndef SYNTHESIS
+  localparam int unsigned XPIPE_W = 8;
+
+  logic [XPIPE_W-1:0] xlat_pipe_q;
+  logic [XPIPE_W-1:0] xlat_taken;
+
+  assign xlat_taken = XPIPE_W'(xreq_take) + XPIPE_W'(mdpf_valid_i && mdpf_ready_o && mdpf_i.xlat);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xlat_pipe_q <= '0;
+    end else begin
+      xlat_pipe_q <= xlat_pipe_q + xlat_taken - XPIPE_W'(xlat_done);
+    end
+  end
+
+  `WRY_ASSERT(a_xlat_done_bound, XPIPE_W'(xlat_done) <= xlat_pipe_q + xlat_taken)
+`endif
 
 `ifdef FORMAL
   f_fill_not_behind_write :

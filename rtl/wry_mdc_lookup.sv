@@ -28,8 +28,6 @@ module wry_mdc_lookup
   output logic     [MDC_SLOT_W-1:0] slot_o,
   input  logic                      res_write_i,
   input  logic                      res_changed_i,
-  output logic                      res_install_o,
-  input  logic                      res_valid_i,
   input  logic     [MDC_SLOT_W-1:0] res_slot_i,
   input  wry_row_t                  res_row_i,
   input  wry_row_t                  fr_row_i,
@@ -75,7 +73,17 @@ module wry_mdc_lookup
   output logic          walk_clear_o,
   output logic          walk_retry_o,
 
-  output logic         [NUM_PART-1:0] ifq_busy_o,
+  // Updates in flight
+  output logic                ifq_push_o,
+  output logic                ifq_install_o,
+  input  logic [MDC_WAYS-1:0] ifq_ways_i,
+  input  logic [MDC_WAYS-1:0] settled_ways_i,
+  input  logic [MDC_WAYS-1:0] install_ways_i,
+  input  logic                ifq_slot_busy_i,
+  input  logic                settled_slot_busy_i,
+  input  logic                ifq_full_i,
+  output logic                data_lookup_o,
+
   output logic                        discard_o,
   output logic                        wb_discard_o,
   output wry_pmu_mdc_t                pmu_o,
@@ -86,8 +94,6 @@ module wry_mdc_lookup
 
   localparam int unsigned ROW_HI_W = ROW_IDX_W - MDC_SET_W;
   localparam int unsigned PLRU_W = MDC_WAYS - 1;
-  localparam int unsigned IFQ_DEPTH = 8;
-  localparam int unsigned IFQ_W = $clog2(IFQ_DEPTH);
 
   // ===========================================================================
   // Pseudo-LRU tree: node 0 is the root, 1 and 2 the halves, 3 to 6 the pairs.
@@ -138,15 +144,7 @@ module wry_mdc_lookup
   logic         [MDC_SET_W-1:0]                 tw_set_q;
   wry_mdc_tag_t [ MDC_WAYS-1:0]                 tw_word_q;
 
-  logic         [IFQ_DEPTH-1:0]                 ifq_valid_q;
-  logic         [IFQ_DEPTH-1:0]                 ifq_settled_q;
-  logic         [IFQ_DEPTH-1:0]                 ifq_install_q;
-  logic         [IFQ_DEPTH-1:0][MDC_SLOT_W-1:0] ifq_slot_q;
-  logic         [IFQ_DEPTH-1:0][    PART_W-1:0] ifq_part_q;
-  logic         [    IFQ_W-1:0]                 ifq_wptr_q;
-  logic         [    IFQ_W-1:0]                 ifq_rptr_q;
   logic                                         ifq_push;
-  logic                                         ifq_full;
 
   logic                                         s1_fill_write;
   logic                                         tag_we;
@@ -222,11 +220,6 @@ module wry_mdc_lookup
   logic         [ MDC_WAYS-1:0] way_hit;
   logic                         hit;
   logic         [MDC_WAY_W-1:0] hit_way;
-  logic         [ MDC_WAYS-1:0] ifq_ways;
-  logic         [ MDC_WAYS-1:0] settled_ways;
-  logic         [ MDC_WAYS-1:0] install_ways;
-  logic                         ifq_slot_busy;
-  logic                         settled_slot_busy;
   logic                         fenced;
 
   // A tag write meets a read of the same set in the previous cycle, whose
@@ -256,34 +249,7 @@ module wry_mdc_lookup
   assign hit_key_tag = tags_now[hit_way].key_tag;
   assign key_owned   = tags_now[hit_way].live && (hit_key_tag == s1_q.req.key_tag);
 
-  // Ways of this set with an update in flight
-  always_comb begin
-    ifq_ways          = '0;
-    settled_ways      = '0;
-    install_ways      = '0;
-    ifq_slot_busy     = 1'b0;
-    settled_slot_busy = 1'b0;
-    for (int i = 0; i < IFQ_DEPTH; i++) begin
-      if (ifq_valid_q[i] && ifq_slot_q[i][MDC_SLOT_W-1:MDC_WAY_W] == s1_q.set) begin
-        ifq_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
-        if (ifq_settled_q[i]) begin
-          settled_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
-        end
-        if (ifq_install_q[i]) begin
-          install_ways[ifq_slot_q[i][MDC_WAY_W-1:0]] = 1'b1;
-        end
-      end
-      if (ifq_valid_q[i] && ifq_slot_q[i] == s1_q.slot) begin
-        ifq_slot_busy = 1'b1;
-        if (ifq_settled_q[i]) begin
-          settled_slot_busy = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign fenced   = part_fence_i[s1_q.key[KEY_W-1:ROW_IDX_W]];
-  assign ifq_full = &ifq_valid_q;
+  assign fenced = part_fence_i[s1_q.key[KEY_W-1:ROW_IDX_W]];
 
   // The first training replayed after a deferred fill writes the row
   logic s1_install;
@@ -312,7 +278,7 @@ module wry_mdc_lookup
   logic [ MDC_WAYS-1:0] vic_clean;
 
   always_comb begin
-    vic_allowed = ~ifq_ways;
+    vic_allowed = ~ifq_ways_i;
     vic_clean   = vic_allowed & ~(set_valid & set_dirty);
     if (!wb_free_valid_i && vic_clean != '0) begin
       vic_allowed = vic_clean;
@@ -420,7 +386,7 @@ module wry_mdc_lookup
             unique case (s1_q.req.op)
               // A key that does not own the row is answered from the tags
               MD_PREDICT: begin
-                if ((!key_owned || !res_write_i) && !ifq_ways[hit_way] && pred_space_i) begin
+                if ((!key_owned || !res_write_i) && !ifq_ways_i[hit_way] && pred_space_i) begin
                   s1_adv            = 1'b1;
                   s1_rd             = key_owned;
                   s1_touch          = 1'b1;
@@ -437,8 +403,8 @@ module wry_mdc_lookup
               // of the slot waits for that result, because the engine would
               // forward the empty row to it.
               MD_TRAIN: begin
-                if (!s1_q.req.new_key && !key_owned && !ifq_ways[hit_way]) begin
-                  if (!ifq_full && upd_space_i) begin
+                if (!s1_q.req.new_key && !key_owned && !ifq_ways_i[hit_way]) begin
+                  if (!ifq_full_i && upd_space_i) begin
                     s1_adv          = 1'b1;
                     s1_touch        = 1'b1;
                     out_load_o      = 1'b1;
@@ -448,7 +414,7 @@ module wry_mdc_lookup
                     ifq_push        = 1'b1;
                     pmu_o.train_hit = 1'b1;
                   end
-                end else if (!res_write_i && !settled_ways[hit_way] && !ifq_full && upd_space_i) begin
+                end else if (!res_write_i && !settled_ways_i[hit_way] && !ifq_full_i && upd_space_i) begin
                   s1_adv          = 1'b1;
                   s1_rd           = 1'b1;
                   s1_touch        = 1'b1;
@@ -495,7 +461,7 @@ module wry_mdc_lookup
             s1_unfill = s1_install;
             discard_o = 1'b1;
           end else if (s1_q.req.op == MD_TRAIN) begin
-            if ((s1_q.bypass || !res_write_i) && !ifq_full && upd_space_i) begin
+            if ((s1_q.bypass || !res_write_i) && !ifq_full_i && upd_space_i) begin
               s1_adv        = 1'b1;
               s1_rd         = !s1_q.bypass;
               out_load_o    = 1'b1;
@@ -504,7 +470,7 @@ module wry_mdc_lookup
               ifq_push      = 1'b1;
             end
           end else begin
-            if ((s1_q.bypass || (!res_write_i && !ifq_slot_busy)) && pred_space_i) begin
+            if ((s1_q.bypass || (!res_write_i && !ifq_slot_busy_i)) && pred_space_i) begin
               s1_adv        = 1'b1;
               s1_rd         = !s1_q.bypass;
               out_load_o    = 1'b1;
@@ -690,44 +656,14 @@ module wry_mdc_lookup
   end
 
   // ===========================================================================
-  // Updates in flight, from the lookup stage to the result
+  // Updates in flight
   // ===========================================================================
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ifq_valid_q   <= '0;
-      ifq_settled_q <= '0;
-      ifq_install_q <= '0;
-      ifq_slot_q    <= '0;
-      ifq_part_q  <= '0;
-      ifq_wptr_q  <= '0;
-      ifq_rptr_q  <= '0;
-    end else begin
-      if (res_valid_i) begin
-        ifq_valid_q[ifq_rptr_q] <= 1'b0;
-        ifq_rptr_q              <= ifq_rptr_q + IFQ_W'(1);
-      end
-      if (ifq_push) begin
-        ifq_valid_q[ifq_wptr_q]   <= 1'b1;
-        ifq_settled_q[ifq_wptr_q] <= out_settled_o;
-        ifq_install_q[ifq_wptr_q] <= s1_install;
-        ifq_slot_q[ifq_wptr_q]    <= s1_slot;
-        ifq_part_q[ifq_wptr_q]    <= s1_q.req.part;
-        ifq_wptr_q                <= ifq_wptr_q + IFQ_W'(1);
-      end
-    end
-  end
-
-  // An installing result is written whatever its outcome
-  assign res_install_o = ifq_valid_q[ifq_rptr_q] && ifq_install_q[ifq_rptr_q];
-
-  always_comb begin
-    ifq_busy_o = '0;
-    for (int i = 0; i < IFQ_DEPTH; i++) begin
-      if (ifq_valid_q[i]) begin
-        ifq_busy_o[ifq_part_q[i]] = 1'b1;
-      end
-    end
-  end
+  // A data predict or training here may read the array, so a translation
+  // result yields the port to it.
+  assign ifq_push_o    = ifq_push;
+  assign ifq_install_o = s1_install;
+  assign data_lookup_o = s1_valid_q && !s1_q.req.xlat && s1_q.req.op != MD_MDPF
+                       && (s1_q.kind == MDC_OP_REQ || (s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass));
 
   // ===========================================================================
   // Observation
@@ -744,7 +680,7 @@ module wry_mdc_lookup
     if (s1_held) begin
       if (res_write_i) begin
         obs_hold_o[0] = 1'b1;
-      end else if (ifq_full || !upd_space_i) begin
+      end else if (ifq_full_i || !upd_space_i) begin
         obs_hold_o[1] = 1'b1;
       end else if (!pred_space_i) begin
         obs_hold_o[2] = 1'b1;
@@ -757,22 +693,18 @@ module wry_mdc_lookup
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `WRY_ASSERT(a_ifq_no_overflow, ifq_push |-> !ifq_valid_q[ifq_wptr_q] || res_valid_i)
-  `WRY_ASSERT(a_ifq_no_underflow, res_valid_i |-> ifq_valid_q[ifq_rptr_q])
-  `WRY_ASSERT(a_ifq_in_order, res_valid_i |-> res_slot_i == ifq_slot_q[ifq_rptr_q])
   `WRY_ASSERT(a_array_one_access, !(res_write_i && (s1_rd || s1_wr)))
   `WRY_ASSERT(a_tag_read_clear, s0_take_i |-> !s0_stall_o)
   `WRY_ASSERT(a_replay_not_settled,
-              (s1_valid_q && s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass) |-> !settled_slot_busy)
+              (s1_valid_q && s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass) |-> !settled_slot_busy_i)
 
   // Fill installs
   logic s1_train;
 
   assign s1_train = s1_q.req.op == MD_TRAIN && s1_q.kind inside {MDC_OP_REQ, MDC_OP_REPLAY};
 
-  `WRY_ASSERT(a_install_written, (res_valid_i && res_install_o) |-> res_write_i)
-  `WRY_ASSERT(a_install_only_train, (rd_o && install_ways[s1_slot[MDC_WAY_W-1:0]]) |-> s1_train)
+  `WRY_ASSERT(a_install_only_train, (rd_o && install_ways_i[s1_slot[MDC_WAY_W-1:0]]) |-> s1_train)
   `WRY_ASSERT(a_settle_no_training,
-              (out_load_o && out_settled_o) |-> (!mh_lk_hit_i && !ifq_ways[hit_way]))
+              (out_load_o && out_settled_o) |-> (!mh_lk_hit_i && !ifq_ways_i[hit_way]))
 
 endmodule

@@ -25,6 +25,7 @@ module wry_mdc_miss
   input  logic        [ KEY_W-1:0] alloc_key_i,
   input  logic                     alloc_from_wb_i,
   input  logic        [  WB_W-1:0] alloc_wb_idx_i,
+  input  logic                     alloc_xlat_i,
   input  logic                     wait_valid_i,
   input  logic        [MSHR_W-1:0] wait_mshr_i,
   input  wry_md_req_t              wait_req_i,
@@ -61,10 +62,16 @@ module wry_mdc_miss
   output logic          fill_rsp_ready_o,
   input  wry_fill_rsp_t fill_rsp_i,
 
+  // Trainings of a row waiting on its fill
+  input  logic [KEY_W-1:0] row_key_i,
+  output logic             row_train_o,
+
   output logic [NUM_PART-1:0] part_busy_o,
   output logic [NUM_PART-1:0] fr_busy_o,
   output logic                fill_o,
   output logic                discard_o,
+  output logic                discard_xlat_o,
+  output logic                xlat_mdpf_done_o,
   output logic [ CNT_W-1:0]   obs_predict_o,
   output logic [ CNT_W-1:0]   obs_train_o,
   output logic [ CNT_W-1:0]   obs_mdpf_o
@@ -98,6 +105,7 @@ module wry_mdc_miss
   logic          [    NUM_MSHR-1:0]             mshr_need_req_q;
   logic          [    NUM_MSHR-1:0]             mshr_loaded_q;
   logic          [    NUM_MSHR-1:0]             mshr_train_q;
+  logic          [    NUM_MSHR-1:0]             mshr_xlat_mdpf_q;
   wry_md_op_e    [    NUM_MSHR-1:0]             mshr_op_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] head_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] tail_q;
@@ -106,6 +114,7 @@ module wry_mdc_miss
   logic          [REPLAY_DEPTH-1:0]             wslot_valid_q;
   logic          [REPLAY_DEPTH-1:0][PART_W-1:0] wslot_part_q;
   logic          [REPLAY_DEPTH-1:0]             wslot_train_q;
+  logic          [REPLAY_DEPTH-1:0]             wslot_xlat_q;
   logic          [REPLAY_DEPTH-1:0][WAIT_W-1:0] next_q;
 
   logic                                         fr_valid_q;
@@ -223,6 +232,12 @@ module wry_mdc_miss
   assign fr_release  = draining && !listed_q[fr_mshr_q] && !join_fr && !rp_valid_q && !fr_in_use_i;
   assign discard_o   = pop && pop_drop;
 
+  // Translation requests completed here: a dropped waiter, and a translation
+  // metadata prefetch whose fill is installed or discarded
+  assign discard_xlat_o   = discard_o && wslot_xlat_q[pop_idx];
+  assign xlat_mdpf_done_o = (fill_done_i && mshr_xlat_mdpf_q[fr_mshr_q])
+                          || ((fr_load_dram || fr_load_wb) && load_discard && mshr_xlat_mdpf_q[load_mshr]);
+
   assign rp_valid_o  = rp_valid_q;
   assign rp_bypass_o = rp_bypass_q;
   assign rp_slot_o   = {mshr_key_q[fr_mshr_q][MDC_SET_W-1:0], fr_way_q};
@@ -335,32 +350,35 @@ module wry_mdc_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mshr_valid_q    <= '0;
-      mshr_key_q      <= '0;
-      mshr_from_wb_q  <= '0;
-      mshr_wb_idx_q   <= '0;
-      mshr_need_req_q <= '0;
-      mshr_loaded_q   <= '0;
-      mshr_train_q    <= '0;
-      mshr_op_q       <= '0;
-      head_q          <= '0;
-      tail_q          <= '0;
-      listed_q        <= '0;
-      wslot_valid_q   <= '0;
-      wslot_part_q    <= '0;
-      wslot_train_q   <= '0;
-      next_q          <= '0;
+      mshr_valid_q     <= '0;
+      mshr_key_q       <= '0;
+      mshr_from_wb_q   <= '0;
+      mshr_wb_idx_q    <= '0;
+      mshr_need_req_q  <= '0;
+      mshr_loaded_q    <= '0;
+      mshr_train_q     <= '0;
+      mshr_xlat_mdpf_q <= '0;
+      mshr_op_q        <= '0;
+      head_q           <= '0;
+      tail_q           <= '0;
+      listed_q         <= '0;
+      wslot_valid_q    <= '0;
+      wslot_part_q     <= '0;
+      wslot_train_q    <= '0;
+      wslot_xlat_q     <= '0;
+      next_q           <= '0;
     end else begin
       // Allocation
       if (alloc_valid_i) begin
-        mshr_valid_q[free_idx_o]    <= 1'b1;
-        mshr_key_q[free_idx_o]      <= alloc_key_i;
-        mshr_from_wb_q[free_idx_o]  <= alloc_from_wb_i;
-        mshr_wb_idx_q[free_idx_o]   <= alloc_wb_idx_i;
-        mshr_need_req_q[free_idx_o] <= !alloc_from_wb_i;
-        mshr_loaded_q[free_idx_o]   <= 1'b0;
-        mshr_train_q[free_idx_o]    <= 1'b0;
-        mshr_op_q[free_idx_o]       <= wait_valid_i ? wait_req_i.op : MD_MDPF;
+        mshr_valid_q[free_idx_o]     <= 1'b1;
+        mshr_key_q[free_idx_o]       <= alloc_key_i;
+        mshr_from_wb_q[free_idx_o]   <= alloc_from_wb_i;
+        mshr_wb_idx_q[free_idx_o]    <= alloc_wb_idx_i;
+        mshr_need_req_q[free_idx_o]  <= !alloc_from_wb_i;
+        mshr_loaded_q[free_idx_o]    <= 1'b0;
+        mshr_train_q[free_idx_o]     <= 1'b0;
+        mshr_xlat_mdpf_q[free_idx_o] <= !wait_valid_i && alloc_xlat_i;
+        mshr_op_q[free_idx_o]        <= wait_valid_i ? wait_req_i.op : MD_MDPF;
       end
       if (freq_load) begin
         mshr_need_req_q[freq_sel] <= 1'b0;
@@ -382,6 +400,7 @@ module wry_mdc_miss
         wslot_valid_q[wfree_idx] <= 1'b1;
         wslot_part_q[wfree_idx]  <= wait_req_i.part;
         wslot_train_q[wfree_idx] <= (wait_req_i.op == MD_TRAIN);
+        wslot_xlat_q[wfree_idx]  <= wait_req_i.xlat;
       end
       if (pop) begin
         wslot_valid_q[pop_idx] <= 1'b0;
@@ -412,6 +431,17 @@ module wry_mdc_miss
           tail_q[wait_mshr_i]   <= wfree_idx;
           listed_q[wait_mshr_i] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // A list that has held a training keeps its flag until the MSHR is freed,
+  // so the check can also hold for a training already replayed.
+  always_comb begin
+    row_train_o = 1'b0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      if (mshr_valid_q[i] && mshr_train_q[i] && mshr_key_q[i] == row_key_i) begin
+        row_train_o = 1'b1;
       end
     end
   end
