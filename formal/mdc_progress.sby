@@ -20,7 +20,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D MDC_PROGRESS --blackboxed-module wry_mdc_data --top wry_mdc_formal wry_pkg.sv wry_ram_1r1w.sv wry_ram_1p.sv wry_mdc_data.sv wry_mdc_wb.sv wry_mdc_miss.sv wry_mdc_walk.sv wry_mdc_lookup.sv wry_mdc_resp.sv wry_mdc.sv wry_mdc_formal.sv
+read_slang -D FORMAL -D SYNTHESIS -D MDC_PROGRESS --blackboxed-module wry_mdc_data --top wry_mdc_formal wry_pkg.sv wry_ram_1r1w.sv wry_ram_1p.sv wry_mdc_data.sv wry_mdc_wb.sv wry_mdc_miss.sv wry_mdc_walk.sv wry_mdc_update.sv wry_mdc_lookup.sv wry_mdc_resp.sv wry_mdc.sv wry_mdc_formal.sv
 hierarchy -top wry_mdc_formal
 cutpoint -blackbox
 chformal -remove c:*f_mshr_one_per_row c:*f_wb_one_per_row c:*f_fill_not_behind_write c:*a_mshr_* c:*h_mshr_* c:*a_wb_* c:*h_wb_* c:*a_fill_* c:*h_fill_*
@@ -38,6 +38,7 @@ prep -top wry_mdc_formal
 ../rtl/wry_mdc_wb.sv
 ../rtl/wry_mdc_miss.sv
 ../rtl/wry_mdc_walk.sv
+../rtl/wry_mdc_update.sv
 ../rtl/wry_mdc_lookup.sv
 ../rtl/wry_mdc_resp.sv
 ../rtl/wry_mdc.sv

@@ -14,7 +14,7 @@ reach: depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D MDC_FILL_ORDER --blackboxed-module wry_mdc_data --top wry_mdc_formal wry_pkg.sv wry_ram_1r1w.sv wry_ram_1p.sv wry_mdc_data.sv wry_mdc_wb.sv wry_mdc_miss.sv wry_mdc_walk.sv wry_mdc_lookup.sv wry_mdc_resp.sv wry_mdc.sv wry_mdc_formal.sv
+read_slang -D FORMAL -D SYNTHESIS -D MDC_FILL_ORDER --blackboxed-module wry_mdc_data --top wry_mdc_formal wry_pkg.sv wry_ram_1r1w.sv wry_ram_1p.sv wry_mdc_data.sv wry_mdc_wb.sv wry_mdc_miss.sv wry_mdc_walk.sv wry_mdc_update.sv wry_mdc_lookup.sv wry_mdc_resp.sv wry_mdc.sv wry_mdc_formal.sv
 hierarchy -top wry_mdc_formal
 cutpoint -blackbox
 cutpoint wry_mdc_lookup/u_keys
@@ -31,6 +31,7 @@ prep -top wry_mdc_formal
 ../rtl/wry_mdc_wb.sv
 ../rtl/wry_mdc_miss.sv
 ../rtl/wry_mdc_walk.sv
+../rtl/wry_mdc_update.sv
 ../rtl/wry_mdc_lookup.sv
 ../rtl/wry_mdc_resp.sv
 ../rtl/wry_mdc.sv

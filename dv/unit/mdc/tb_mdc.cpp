@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -179,11 +180,14 @@ struct PredExp {
     unsigned part;
     unsigned pc_idx;
     bool fence_ok;
+    bool xlat;
 };
 
 struct UpdRec {
     unsigned slot;
     unsigned seq;
+    unsigned key;
+    bool xlat;
     Outcome out;
     Row result;
     uint64_t out_cycle;
@@ -272,6 +276,36 @@ class Env {
     std::deque<std::pair<unsigned, unsigned>> mdpf_q;
     bool mdpf_active = false;
     std::pair<unsigned, unsigned> mdpf_cur{};
+    bool mdpf_xlat = false;
+
+    // Translation requests, numbered apart from data requests
+    std::deque<Stim> xstim;
+    bool xstim_active = false;
+    Stim xcur{};
+    int xgap_left = 0;
+    unsigned xseq = 50000;
+    unsigned xlat_limit = 4;
+    uint64_t xlat_in = 0;
+    uint64_t xlat_done = 0;
+    uint64_t xreq_taken = 0;
+    std::map<unsigned, int> engine_rows;
+    uint64_t xreq_missed = 0;
+    std::vector<uint64_t> xreq_take_cycles;
+    std::vector<uint64_t> xdone_cycles;
+    std::vector<uint64_t> xpred_cycles;
+    std::vector<uint64_t> xres_cycles;
+    std::vector<uint64_t> xmdpf_cycles;
+
+    // Results waiting for their array write, for the yield checks
+    struct PendWrite {
+        unsigned slot;
+        bool xlat;
+        uint64_t presented;
+        int read_run;
+    };
+    std::deque<PendWrite> pend_writes;
+    std::vector<std::pair<uint64_t, uint64_t>> xwrite_delays;
+    std::vector<std::pair<uint64_t, uint64_t>> dwrite_delays;
     unsigned fence = 0;
     unsigned drop = 0;
     bool walk_pulse = false;
@@ -350,6 +384,24 @@ class Env {
         d.req_pc_idx_i = seq % PC_ENTRIES;
         d.req_succ_i = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
 
+        if (!xstim_active && !xstim.empty() && xlat_in - xlat_done < xlat_limit) {
+            xcur = xstim.front();
+            xstim.pop_front();
+            xstim_active = true;
+            xgap_left = xcur.gap;
+        }
+        bool xpresent = xstim_active && xgap_left == 0;
+        d.xreq_valid_i = xpresent;
+        d.xreq_op_i = xpresent ? xcur.op : 0;
+        d.xreq_part_i = xcur.part;
+        d.xreq_row_i = xcur.row;
+        d.xreq_key_tag_i = xcur.tag;
+        d.xreq_new_key_i = xcur.new_key >= 0 ? xcur.new_key : (xseq % 5) == 0;
+        d.xreq_epoch_i = xcur.epoch;
+        d.xreq_seq_i = xseq & 0xffff;
+        d.xreq_pc_idx_i = xseq % PC_ENTRIES;
+        d.xreq_succ_i = ((uint64_t)xseq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+
         if (!mdpf_active && !mdpf_q.empty()) {
             mdpf_cur = mdpf_q.front();
             mdpf_q.pop_front();
@@ -359,6 +411,7 @@ class Env {
         d.mdpf_part_i = mdpf_cur.first;
         d.mdpf_row_i = mdpf_cur.second;
         d.mdpf_seq_i = 0;
+        d.mdpf_xlat_i = mdpf_xlat;
 
         d.pred_ready_i = pct(k.pred_ready_pct);
         d.upd_ready_i = pct(k.upd_ready_pct);
@@ -374,6 +427,10 @@ class Env {
                 u.out_cycle = cycle;
                 d.upd_res_valid_i = 1;
                 d.upd_res_slot_i = u.slot;
+                d.upd_res_xlat_i = u.xlat;
+                engine_rows[u.key]--;
+                if (u.xlat) xres_cycles.push_back(cycle);
+                if (u.out == CHANGED) pend_writes.push_back(PendWrite{u.slot, u.xlat, cycle, 0});
                 d.upd_res_outcome_i = u.out;
                 row_to_wide(u.result, d.upd_res_row_i);
                 upd_pipe.pop_front();
@@ -424,42 +481,94 @@ class Env {
     // -------------------------------------------------------------------------
     // Sample handshakes at the rising edge
     // -------------------------------------------------------------------------
+    // Reference effect of a request at its handshake, in admission order
+    void accept(const Stim &c, unsigned s, bool new_key, uint64_t succ, unsigned pc_idx, bool xlat) {
+        unsigned key = key_of(c.part, c.row);
+        Row &r = ref_row(key);
+        bool fenced = (fence >> c.part) & 1;
+        if (c.op == OP_PREDICT) {
+            PredExp e;
+            e.row = decay(r, c.epoch);
+            e.tag_ok = row_tag(r) == c.tag;
+            e.live = row_live(r);
+            e.part = c.part;
+            e.pc_idx = pc_idx;
+            e.fence_ok = fenced;
+            e.xlat = xlat;
+            if (!fenced) pred_exp[s] = e;
+            if (!fenced) preds_out++;
+            accept_cycle[s] = cycle;
+        } else if (!fenced) {
+            bool discard = member_discard(r, new_key, c.tag);
+            train_before[s] = r;
+            train_key[s] = key;
+            train_tag_discard[s] = discard;
+            trains_out++;
+            if (!discard && train_outcome(s) == CHANGED) {
+                r = train_apply(r, s, c.epoch, c.tag, succ);
+                versions[key].push_back(r);
+            }
+        }
+    }
+
     void sample() {
         Vtb_mdc &d = *dut;
 
+        // Admission order and the row check of translation requests
+        bool xtake = d.xreq_valid_i && d.xreq_ready_o;
+        if (xtake && d.req_valid_i) fail("translation request admitted while the data queue held a request", std::to_string(xseq & 0xffff));
+        if (xtake && d.req_valid_i && d.req_ready_o) fail("two requests admitted in one cycle", "");
+        if (xtake && engine_rows[key_of(xcur.part, xcur.row)] > 0)
+            fail("translation request admitted while a training of its row is in the update engine", std::to_string(xseq & 0xffff));
+
         if (d.req_valid_i && d.req_ready_o) {
-            unsigned key = key_of(cur.part, cur.row);
-            unsigned s = seq & 0xffff;
-            Row &r = ref_row(key);
-            bool fenced = (fence >> cur.part) & 1;
-            if (cur.op == OP_PREDICT) {
-                PredExp e;
-                e.row = decay(r, cur.epoch);
-                e.tag_ok = row_tag(r) == cur.tag;
-                e.live = row_live(r);
-                e.part = cur.part;
-                e.pc_idx = seq % PC_ENTRIES;
-                e.fence_ok = fenced;
-                if (!fenced) pred_exp[s] = e;
-                if (!fenced) preds_out++;
-                accept_cycle[s] = cycle;
-            } else if (!fenced) {
-                bool discard = member_discard(r, d.req_new_key_i, cur.tag);
-                train_before[s] = r;
-                train_key[s] = key;
-                train_tag_discard[s] = discard;
-                trains_out++;
-                if (!discard && train_outcome(s) == CHANGED) {
-                    uint64_t succ = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
-                    r = train_apply(r, s, cur.epoch, cur.tag, succ);
-                    versions[key].push_back(r);
-                }
-            }
+            uint64_t succ = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+            accept(cur, seq & 0xffff, d.req_new_key_i, succ, seq % PC_ENTRIES, false);
             seq++;
             stim_active = false;
             last_progress = cycle;
         } else if (stim_active && gap_left > 0) {
             gap_left--;
+        }
+
+        if (xtake) {
+            uint64_t succ = ((uint64_t)xseq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+            accept(xcur, xseq & 0xffff, d.xreq_new_key_i, succ, xseq % PC_ENTRIES, true);
+            xseq++;
+            xstim_active = false;
+            xlat_in++;
+            xreq_taken++;
+            xreq_take_cycles.push_back(cycle);
+            last_progress = cycle;
+        } else if (xstim_active && xgap_left > 0) {
+            xgap_left--;
+        }
+        if (d.xreq_valid_i && !xtake && !d.req_valid_i && d.req_ready_o) xreq_missed++;
+        if (d.mdpf_valid_i && d.mdpf_ready_o && mdpf_xlat) {
+            xlat_in++;
+            xmdpf_cycles.push_back(cycle);
+        }
+
+        // Completion count of translation requests
+        if (d.xlat_done_o) {
+            xlat_done += d.xlat_done_o;
+            for (unsigned i = 0; i < d.xlat_done_o; i++) xdone_cycles.push_back(cycle);
+            last_progress = cycle;
+        }
+        if (xlat_done > xlat_in) fail("more translation requests completed than admitted", std::to_string(xlat_done) + " of " + std::to_string(xlat_in));
+
+        // Data-array port: a pending write of a changed result is taken in
+        // order, and only a translation write may wait behind data reads,
+        // for at most two cycles in a row
+        if (d.array_write_o && !pend_writes.empty() && pend_writes.front().slot == d.array_slot_o) {
+            PendWrite &w = pend_writes.front();
+            (w.xlat ? xwrite_delays : dwrite_delays).push_back({w.presented, cycle});
+            pend_writes.pop_front();
+        }
+        if (d.array_read_o && !pend_writes.empty()) {
+            PendWrite &w = pend_writes.front();
+            if (!w.xlat) fail("data result write yielded to a read", std::to_string(w.slot));
+            if (++w.read_run > 2) fail("translation write yielded more than two cycles", std::to_string(w.slot));
         }
 
         if (d.mdpf_valid_i && d.mdpf_ready_o) {
@@ -480,8 +589,10 @@ class Env {
                 bool row_ok = !e.tag_ok || (e.live ? got == e.row : !row_live(got) && row_tag(got) == row_tag(e.row));
                 if (!row_ok) fail("predict row mismatch", "seq " + std::to_string(s) + " got " + row_str(got) + " exp " + row_str(e.row));
                 if ((bool)d.pred_tag_ok_o != e.tag_ok) fail("predict tag_ok mismatch", std::to_string(s));
-                if (d.pred_part_o != e.part || d.pred_pc_idx_o != e.pc_idx) fail("predict header mismatch", std::to_string(s));
+                if (d.pred_part_o != e.part || d.pred_pc_idx_o != e.pc_idx || (bool)d.pred_xlat_o != e.xlat)
+                    fail("predict header mismatch", std::to_string(s));
                 if (d.pred_hit_o) hit_latency.push_back(cycle - accept_cycle[s]);
+                if (d.pred_xlat_o) xpred_cycles.push_back(cycle);
                 pred_exp.erase(it);
                 preds_out--;
             }
@@ -519,6 +630,9 @@ class Env {
             UpdRec u;
             u.slot = slot;
             u.seq = s;
+            u.xlat = d.upd_xlat_o;
+            u.key = train_key.count(s) ? train_key[s] : ~0u;
+            engine_rows[u.key]++;
             u.out = member_discard(base, d.upd_new_key_o, d.upd_key_tag_o) ? DISCARDED : train_outcome(s);
             u.result = u.out == CHANGED ? train_apply(base, s, d.upd_epoch_o, d.upd_key_tag_o, d.upd_succ_o) : base;
             u.out_cycle = std::max(cycle + (uint64_t)k.upd_lat, upd_last_out + 1);
@@ -590,7 +704,8 @@ class Env {
 
 
     bool idle() {
-        return stim.empty() && !stim_active && mdpf_q.empty() && !mdpf_active && preds_out == 0 && trains_out == 0 &&
+        return stim.empty() && !stim_active && xstim.empty() && !xstim_active && mdpf_q.empty() && !mdpf_active &&
+               preds_out == 0 && trains_out == 0 && xlat_done >= xlat_in &&
                upd_pipe.empty() && fills.empty() && !fill_rsp_active;
     }
 
@@ -1509,6 +1624,350 @@ static void test_wb_discard_overlap(Result &res) {
     report(res, e, ok);
 }
 
+// =============================================================================
+// Translation requests
+// =============================================================================
+// Expected values follow the rules for translation requests: one admission
+// per cycle with the data head first, a translation head taken only while no
+// data request waits and no training of its row is past the tag compare, a
+// translation write yielding to data reads for at most two cycles, and one
+// completion per translation request.
+static void next_xseq(Env &e, Outcome want) {
+    while (train_outcome(e.xseq & 0xffff) != want) e.xseq++;
+}
+
+static bool run_until(Env &e, const std::function<bool()> &done, uint64_t limit = 5000) {
+    uint64_t start = e.cycle;
+    while (!done()) {
+        e.step();
+        if (e.cycle - start > limit) {
+            e.fail("wait limit reached", "");
+            return false;
+        }
+    }
+    return true;
+}
+
+static void check_xlat_balance(Env &e) {
+    if (e.xlat_done != e.xlat_in)
+        e.fail("translation completions differ from admissions", std::to_string(e.xlat_done) + " of " + std::to_string(e.xlat_in));
+}
+
+// A burst of data predicts holds every translation request back, and an
+// idle data queue lets the head in at once
+static void test_xlat_admission(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.mem_lat_min = 60;
+    k.mem_lat_max = 60;
+    Env e("xlat_admission_data_first", 31, k);
+    for (unsigned i = 0; i < 24; i++) {
+        unsigned r = ((i % 4 + 1) << 7) | (20 + i);
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    for (unsigned i = 0; i < 4; i++) {
+        unsigned r = (3u << 7) | (60 + i);
+        e.xstim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    uint64_t last_data = 0;
+    bool ok = run_until(e, [&] {
+        if (e.stim.empty() && !e.stim_active && last_data == 0) last_data = e.cycle;
+        return e.xreq_taken == 4;
+    });
+    if (ok) ok = e.run();
+    if (e.xreq_take_cycles.empty() || e.xreq_take_cycles[0] < last_data)
+        e.fail("translation request taken during the data burst", "");
+    if (e.xreq_missed != 0) e.fail("translation head left waiting in a free cycle", std::to_string(e.xreq_missed));
+
+    // Data predicts with gaps share the cycles with translation predicts
+    for (unsigned i = 0; i < 32; i++) {
+        unsigned r = ((i % 4 + 1) << 7) | (20 + i % 24);
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, (int)(i % 3)});
+        unsigned x = (3u << 7) | (60 + i % 4);
+        e.xstim.push_back({OP_PREDICT, 0, x, default_tag(0, x), 0, 0});
+    }
+    if (ok) ok = e.run();
+    if (e.xreq_missed != 0) e.fail("translation head left waiting in a free cycle", std::to_string(e.xreq_missed));
+    check_xlat_balance(e);
+    printf("  translation requests taken %llu, first after the burst by %lld cycles\n",
+           (unsigned long long)e.xreq_taken, (long long)e.xreq_take_cycles[0] - (long long)last_data);
+    report(res, e, ok);
+}
+
+// A translation predict waits while a training of its row, of either class,
+// is in the update engine, and then hits without a wait in S1
+static void test_xlat_same_row(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.upd_lat = 30;
+    k.mem_lat_min = 60;
+    k.mem_lat_max = 60;
+    Env e("xlat_same_row_wait", 32, k);
+    unsigned r = (2u << 7) | 40;
+    unsigned key = key_of(0, r);
+    e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    bool ok = e.run();
+
+    for (int round = 0; round < 2 && ok; round++) {
+        // Round 0 trains the row with a data training, round 1 with a
+        // translation training
+        if (round == 0) {
+            e.stim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0, 0});
+        } else {
+            e.xstim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0, 0});
+        }
+        ok = run_until(e, [&] { return e.engine_rows[key] > 0; });
+        size_t taken = e.xreq_take_cycles.size();
+        e.hit_latency.clear();
+        e.xstim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+        size_t results = e.xres_cycles.size();
+        uint64_t result_cycle = 0;
+        if (ok) ok = run_until(e, [&] {
+            if (result_cycle == 0 && e.engine_rows[key] == 0) result_cycle = e.cycle - 1;
+            return e.xreq_take_cycles.size() > taken;
+        });
+        if (ok) ok = e.run();
+        (void)results;
+        uint64_t take = e.xreq_take_cycles.back();
+        if (take < result_cycle) e.fail("translation predict taken before the training result", std::to_string(round));
+        if (take > result_cycle + 4) e.fail("translation predict held after the training result", std::to_string(take - result_cycle));
+        if (e.hit_latency.size() != 1 || e.hit_latency[0] != 3) e.fail("translation predict waited in the lookup", std::to_string(round));
+        printf("  round %d: result at %llu, predict taken at %llu\n", round, (unsigned long long)result_cycle, (unsigned long long)take);
+    }
+    check_xlat_balance(e);
+    report(res, e, ok);
+}
+
+// A translation write yields to data reads twice and takes the port in the
+// third cycle; a data write and an unopposed translation write never wait
+static void test_xlat_write_yield(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.upd_lat = 10;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 40;
+    Env e("xlat_write_yield", 33, k);
+    std::vector<unsigned> rows;
+    for (unsigned i = 0; i < 8; i++) rows.push_back(((i + 1) << 7) | (90 + i));
+    unsigned x = (5u << 7) | 110;
+    for (unsigned r : rows) e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    e.xstim.push_back({OP_PREDICT, 0, x, default_tag(0, x), 0, 0});
+    bool ok = e.run();
+
+    // Translation training, then data predicts on every cycle
+    next_xseq(e, CHANGED);
+    e.xstim.push_back({OP_TRAIN, 0, x, default_tag(0, x), 0, 0, 0});
+    if (ok) ok = run_until(e, [&] { return e.xreq_taken == 2; });
+    for (int i = 0; i < 48; i++) {
+        unsigned r = rows[i % 8];
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    if (ok) ok = e.run();
+    if (e.xwrite_delays.size() != 1) e.fail("translation writes", std::to_string(e.xwrite_delays.size()));
+    else {
+        uint64_t delay = e.xwrite_delays[0].second - e.xwrite_delays[0].first;
+        printf("  translation write %llu cycles after its result, beside data reads\n", (unsigned long long)delay);
+        if (delay != 2) e.fail("translation write beside data reads", std::to_string(delay));
+    }
+
+    // Data training beside data reads
+    while (train_outcome(e.seq & 0xffff) != CHANGED) e.seq++;
+    e.stim.push_back({OP_TRAIN, 0, rows[0], default_tag(0, rows[0]), 0, 0, 0});
+    for (int i = 0; i < 48; i++) {
+        unsigned r = rows[1 + i % 7];
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    if (ok) ok = e.run();
+    if (e.dwrite_delays.empty()) e.fail("data write not seen", "");
+    else if (e.dwrite_delays.back().second != e.dwrite_delays.back().first)
+        e.fail("data write waited", std::to_string(e.dwrite_delays.back().second - e.dwrite_delays.back().first));
+
+    // Translation training with no data lookup
+    next_xseq(e, CHANGED);
+    e.xstim.push_back({OP_TRAIN, 0, x, default_tag(0, x), 0, 0, 0});
+    if (ok) ok = e.run();
+    if (e.xwrite_delays.size() != 2) e.fail("translation writes", std::to_string(e.xwrite_delays.size()));
+    else if (e.xwrite_delays[1].second != e.xwrite_delays[1].first)
+        e.fail("translation write waited with no data read", std::to_string(e.xwrite_delays[1].second - e.xwrite_delays[1].first));
+    check_xlat_balance(e);
+    report(res, e, ok);
+}
+
+// Each completion case of a translation request is counted once, in the
+// cycle it happens
+static void test_xlat_done(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.upd_lat = 6;
+    k.mem_lat_min = 50;
+    k.mem_lat_max = 50;
+    Env e("xlat_done_counts", 34, k);
+    unsigned a = (2u << 7) | 10;
+    unsigned b = (3u << 7) | 11;
+    bool ok = true;
+
+    // Predict handed to the combiner, after a miss and on a hit
+    for (int i = 0; i < 2 && ok; i++) {
+        size_t before = e.xdone_cycles.size();
+        e.xstim.push_back({OP_PREDICT, 0, a, default_tag(0, a), 0, 0});
+        ok = e.run();
+        if (e.xdone_cycles.size() != before + 1 || e.xdone_cycles.back() != e.xpred_cycles.back())
+            e.fail("predict completion", std::to_string(i));
+    }
+
+    // Trainings written, kept and discarded by the row update
+    const Outcome outcomes[3] = {CHANGED, UNCHANGED, DISCARDED};
+    for (int i = 0; i < 3 && ok; i++) {
+        size_t before = e.xdone_cycles.size();
+        unsigned tag = default_tag(0, a);
+        if (outcomes[i] == DISCARDED) tag ^= 0x5a5a5;
+        else next_xseq(e, outcomes[i]);
+        e.xstim.push_back({OP_TRAIN, 0, a, tag, 0, 0, 0});
+        ok = e.run();
+        if (e.xdone_cycles.size() != before + 1 || e.xdone_cycles.back() != e.xres_cycles.back())
+            e.fail("training completion", std::to_string(i));
+    }
+
+    // Training discarded by a fence of its partition
+    if (ok) {
+        size_t before = e.xdone_cycles.size();
+        size_t cmds = e.upd_hist.size();
+        unsigned fenced_before = e.pmu[PMU_FENCED_DISCARD];
+        e.fence = 2;
+        e.xstim.push_back({OP_TRAIN, 1, a, default_tag(1, a), 0, 0, 0});
+        ok = run_until(e, [&] { return e.xreq_taken > 0 && e.xstim.empty() && !e.xstim_active; });
+        for (int i = 0; i < 20; i++) e.step();
+        e.trains_out = 0;
+        e.fence = 0;
+        if (e.xdone_cycles.size() != before + 1 || e.xdone_cycles.back() > e.xreq_take_cycles.back() + 4)
+            e.fail("fenced training completion", "");
+        if (e.upd_hist.size() != cmds) e.fail("fenced training reached the update engine", "");
+        if (e.pmu[PMU_FENCED_DISCARD] != fenced_before + 1) e.fail("fenced discard count", "");
+    }
+
+    // Metadata prefetch that hits, that installs its row and that is dropped
+    e.mdpf_xlat = true;
+    if (ok) {
+        size_t before = e.xdone_cycles.size();
+        e.mdpf_q.push_back({0, a});
+        ok = e.run();
+        if (e.xdone_cycles.size() != before + 1 || e.xdone_cycles.back() > e.xmdpf_cycles.back() + 3)
+            e.fail("metadata prefetch hit completion", "");
+    }
+    if (ok) {
+        size_t before = e.xdone_cycles.size();
+        unsigned fills = e.fills_seen;
+        e.mdpf_q.push_back({0, b});
+        ok = e.run();
+        if (e.fills_seen != fills + 1) e.fail("metadata prefetch did not read its row", "");
+        if (e.xdone_cycles.size() != before + 1 || e.xdone_cycles.back() < e.xmdpf_cycles.back() + 50)
+            e.fail("metadata prefetch install completion",
+                   std::to_string(e.xdone_cycles.size() - before) + " at " + std::to_string(e.xdone_cycles.back()) + " sent " + std::to_string(e.xmdpf_cycles.back()));
+        size_t preds = e.xpred_cycles.size();
+        e.hit_latency.clear();
+        e.xstim.push_back({OP_PREDICT, 0, b, default_tag(0, b), 0, 0});
+        if (ok) ok = e.run();
+        if (e.xpred_cycles.size() != preds + 1 || e.hit_latency.size() != 1) e.fail("installed row not hit", "");
+    }
+    if (ok) {
+        // Slow reads hold MSHRs until fewer than a quarter are free
+        e.k.mem_lat_min = 400;
+        e.k.mem_lat_max = 400;
+        for (unsigned i = 0; i < NUM_MSHR - MDPF_MIN_FREE + 1; i++) {
+            unsigned r = ((i + 8) << 7) | (30 + i);
+            e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+        }
+        ok = run_until(e, [&] { return e.stim.empty() && !e.stim_active; });
+        for (int i = 0; i < 10; i++) e.step();
+        size_t before = e.xdone_cycles.size();
+        unsigned drops = e.pmu[PMU_MDPF_DROP];
+        e.mdpf_q.push_back({0, (40u << 7) | 50});
+        if (ok) ok = run_until(e, [&] { return e.mdpf_q.empty() && !e.mdpf_active; });
+        for (int i = 0; i < 6; i++) e.step();
+        if (e.pmu[PMU_MDPF_DROP] != drops + 1) e.fail("metadata prefetch not dropped", "");
+        if (e.xdone_cycles.size() != before + 1 || e.xdone_cycles.back() > e.xmdpf_cycles.back() + 3)
+            e.fail("dropped metadata prefetch completion", "");
+        if (ok) ok = e.run();
+    }
+    check_xlat_balance(e);
+    printf("  translation requests %llu, completions %llu\n", (unsigned long long)e.xlat_in, (unsigned long long)e.xlat_done);
+    report(res, e, ok);
+}
+
+// A read error on translation work drops it as a fence would, and the row is
+// not installed or trained
+static void test_xlat_bus_error(Result &res) {
+    Knobs k;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.mem_lat_min = 100;
+    k.mem_lat_max = 100;
+    Env e("xlat_bus_error", 35, k);
+    unsigned r = (2u << 7) | 80;
+    unsigned q = (3u << 7) | 81;
+    unsigned key = key_of(0, r);
+    Row before_row = e.ref_row(key);
+    size_t cmds = e.upd_hist.size();
+    e.xstim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    e.xstim.push_back({OP_TRAIN, 0, r, default_tag(0, r), 0, 0, 0});
+    e.mdpf_xlat = true;
+    e.mdpf_q.push_back({0, q});
+    bool ok = run_until(e, [&] { return e.xlat_in == 3 && e.fills_seen == 2; });
+    e.fill_err_next = true;
+    if (ok) ok = run_until(e, [&] { return e.fills.empty() && !e.fill_rsp_active; });
+    e.fill_err_next = false;
+    for (int i = 0; i < 30; i++) e.step();
+    if (e.pmu[PMU_FENCED_DISCARD] != 2) e.fail("fenced discards after a read error", std::to_string(e.pmu[PMU_FENCED_DISCARD]));
+    if (e.upd_hist.size() != cmds) e.fail("training of a failed read reached the update engine", "");
+    if (!e.xpred_cycles.empty()) e.fail("predict of a failed read answered", "");
+    check_xlat_balance(e);
+    if (e.dut->part_busy_o != 0) e.fail("busy after a read error", "");
+
+    // The rows were not installed, so the next predicts read memory again
+    e.pred_exp.clear();
+    e.train_before.clear();
+    e.preds_out = 0;
+    e.trains_out = 0;
+    e.ref[key] = before_row;
+    unsigned fills = e.fills_seen;
+    e.xstim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    e.xstim.push_back({OP_PREDICT, 0, q, default_tag(0, q), 0, 0});
+    if (ok) ok = e.run();
+    if (e.fills_seen != fills + 2) e.fail("row of a failed read was installed", std::to_string(e.fills_seen - fills));
+    check_xlat_balance(e);
+    report(res, e, ok);
+}
+
+// Random traffic of both classes on shared rows
+static void test_xlat_random(Result &res) {
+    Knobs k;
+    k.upd_lat = 3;
+    Env e("random_both_classes", 36, k);
+    random_stim(e, 4000, 40, 3, 2, 0, 2);
+    for (int i = 0; i < 1500; i++) {
+        Stim s;
+        s.op = e.pct(50) ? OP_PREDICT : OP_TRAIN;
+        s.part = e.rng() % 2;
+        s.row = pick_row(e.rng, 40, 3);
+        s.tag = e.pct(90) ? default_tag(s.part, s.row) : (e.rng() & 0xfffff);
+        s.epoch = 0;
+        s.gap = e.rnd(0, 3);
+        e.xstim.push_back(s);
+    }
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    check_xlat_balance(e);
+    size_t yielded = 0;
+    for (auto &w : e.xwrite_delays) yielded += w.second != w.first;
+    printf("  translation requests %llu, translation writes %zu, of which delayed %zu\n",
+           (unsigned long long)e.xlat_in, e.xwrite_delays.size(), yielded);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -1548,6 +2007,12 @@ int main(int argc, char **argv) {
     if (want("wb_discard_once")) test_wb_discard_once(res);
     if (want("fence_before_install")) test_fenced_install(res);
     if (want("wb_discard_overlap")) test_wb_discard_overlap(res);
+    if (want("xlat_admission")) test_xlat_admission(res);
+    if (want("xlat_same_row")) test_xlat_same_row(res);
+    if (want("xlat_write_yield")) test_xlat_write_yield(res);
+    if (want("xlat_done")) test_xlat_done(res);
+    if (want("xlat_bus_error")) test_xlat_bus_error(res);
+    if (want("random_both_classes")) test_xlat_random(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }

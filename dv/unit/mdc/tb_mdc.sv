@@ -23,17 +23,32 @@ module tb_mdc
   input  logic [ PC_IDX_W-1:0] req_pc_idx_i,
   input  logic [   LINE_W-1:0] req_succ_i,
 
+  input  logic                 xreq_valid_i,
+  output logic                 xreq_ready_o,
+  input  logic [          1:0] xreq_op_i,
+  input  logic [   PART_W-1:0] xreq_part_i,
+  input  logic [ROW_IDX_W-1:0] xreq_row_i,
+  input  logic [KEY_TAG_W-1:0] xreq_key_tag_i,
+  input  logic                 xreq_new_key_i,
+  input  logic [  EPOCH_W-1:0] xreq_epoch_i,
+  input  logic [    SEQ_W-1:0] xreq_seq_i,
+  input  logic [ PC_IDX_W-1:0] xreq_pc_idx_i,
+  input  logic [   LINE_W-1:0] xreq_succ_i,
+  output logic [          2:0] xlat_done_o,
+
   input  logic                 mdpf_valid_i,
   output logic                 mdpf_ready_o,
   input  logic [   PART_W-1:0] mdpf_part_i,
   input  logic [ROW_IDX_W-1:0] mdpf_row_i,
   input  logic [    SEQ_W-1:0] mdpf_seq_i,
+  input  logic                 mdpf_xlat_i,
 
   output logic                pred_next_valid_o,
   output logic [PC_IDX_W-1:0] pred_next_idx_o,
   output logic                pred_valid_o,
   input  logic                pred_ready_i,
   output logic [PC_IDX_W-1:0] pred_pc_idx_o,
+  output logic                pred_xlat_o,
   output logic [   SEQ_W-1:0] pred_seq_o,
   output logic [  PART_W-1:0] pred_part_o,
   output logic                pred_hit_o,
@@ -43,6 +58,7 @@ module tb_mdc
   output logic                  upd_valid_o,
   input  logic                  upd_ready_i,
   output logic [MDC_SLOT_W-1:0] upd_slot_o,
+  output logic                  upd_xlat_o,
   output logic [    PART_W-1:0] upd_part_o,
   output logic [ KEY_TAG_W-1:0] upd_key_tag_o,
   output logic                  upd_new_key_o,
@@ -52,6 +68,7 @@ module tb_mdc
   output logic [  ROW_BITS-1:0] upd_row_o,
   input  logic                  upd_res_valid_i,
   input  logic [MDC_SLOT_W-1:0] upd_res_slot_i,
+  input  logic                  upd_res_xlat_i,
   input  logic [           2:0] upd_res_outcome_i,
   input  logic [  ROW_BITS-1:0] upd_res_row_i,
 
@@ -84,10 +101,16 @@ module tb_mdc
   output wry_pmu_mdc_t        pmu_o,
 
   input  logic [MDC_SET_W-1:0] probe_set_i,
-  output logic [ MDC_WAYS-1:0] probe_valid_o
+  output logic [ MDC_WAYS-1:0] probe_valid_o,
+
+  // Data-array port, read through the hierarchy
+  output logic                  array_read_o,
+  output logic                  array_write_o,
+  output logic [MDC_SLOT_W-1:0] array_slot_o
 );
 
   wry_md_req_t   req;
+  wry_md_req_t   xreq;
   wry_md_req_t   mdpf;
   wry_pred_rsp_t pred;
   wry_upd_cmd_t  upd_cmd;
@@ -113,7 +136,20 @@ module tb_mdc
     req.pc.idx  = req_pc_idx_i;
     req.hist    = 4'd1;
     req.succ[0] = req_succ_i;
+    xreq         = '0;
+    xreq.xlat    = 1'b1;
+    xreq.op      = wry_md_op_e'(xreq_op_i);
+    xreq.part    = xreq_part_i;
+    xreq.row     = xreq_row_i;
+    xreq.key_tag = xreq_key_tag_i;
+    xreq.new_key = xreq_new_key_i;
+    xreq.epoch   = xreq_epoch_i;
+    xreq.seq     = xreq_seq_i;
+    xreq.pc.idx  = xreq_pc_idx_i;
+    xreq.hist    = 4'd1;
+    xreq.succ[0] = xreq_succ_i;
     mdpf        = '0;
+    mdpf.xlat   = mdpf_xlat_i;
     mdpf.op     = MD_MDPF;
     mdpf.part   = mdpf_part_i;
     mdpf.row    = mdpf_row_i;
@@ -124,6 +160,7 @@ module tb_mdc
   always_comb begin
     upd_res         = '0;
     upd_res.slot    = upd_res_slot_i;
+    upd_res.xlat    = upd_res_xlat_i;
     upd_res.outcome = wry_upd_outcome_e'(upd_res_outcome_i);
     upd_res.row     = wry_row_t'(upd_res_row_i);
     fill_rsp        = '0;
@@ -150,10 +187,10 @@ module tb_mdc
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready_o),
       .req_i            (req),
-      .xreq_valid_i     (1'b0),
-      .xreq_ready_o     (),
-      .xreq_i           ('0),
-      .xlat_done_o      (),
+      .xreq_valid_i     (xreq_valid_i),
+      .xreq_ready_o     (xreq_ready_o),
+      .xreq_i           (xreq),
+      .xlat_done_o      (xlat_done_o),
       .mdpf_valid_i     (mdpf_valid_i),
       .mdpf_ready_o     (mdpf_ready_o),
       .mdpf_i           (mdpf),
@@ -189,12 +226,14 @@ module tb_mdc
 
   // Responses and requests out
   assign pred_pc_idx_o   = pred.pc.idx;
+  assign pred_xlat_o     = pred.xlat;
   assign pred_seq_o      = pred.seq;
   assign pred_part_o     = pred.part;
   assign pred_hit_o      = pred.hit;
   assign pred_tag_ok_o   = pred.tag_ok;
   assign pred_row_o      = pred.row;
   assign upd_slot_o      = upd_cmd.slot;
+  assign upd_xlat_o      = upd_cmd.xlat;
   assign upd_part_o      = upd_cmd.part;
   assign upd_key_tag_o   = upd_cmd.key_tag;
   assign upd_new_key_o   = upd_cmd.new_key;
@@ -213,5 +252,8 @@ module tb_mdc
 
   // Valid bits of one set, read through the hierarchy
   assign probe_valid_o   = u_dut.u_lookup.valid_q[probe_set_i];
+  assign array_read_o    = u_dut.arr_ce && !u_dut.arr_we;
+  assign array_write_o   = u_dut.arr_we && u_dut.res_write;
+  assign array_slot_o    = u_dut.arr_slot;
 
 endmodule
