@@ -1,5 +1,5 @@
 // =============================================================================
-// wry_evin.sv : L2 event intake and skid buffer
+// wry_evin.sv : L2 and MMU event intake with skid buffers
 // =============================================================================
 
 module wry_evin
@@ -34,9 +34,10 @@ module wry_evin
 
   `include "wry_assert.svh"
 
-  localparam int unsigned SKID_DEPTH = 16;
-  localparam int unsigned SKID_PTR_W = $clog2(SKID_DEPTH);
-  localparam int unsigned SKID_CNT_W = SKID_PTR_W + 1;
+  localparam int unsigned SKID_DEPTH  = L2_SKID_DEPTH;
+  localparam int unsigned SKID_PTR_W  = $clog2(SKID_DEPTH);
+  localparam int unsigned SKID_CNT_W  = SKID_PTR_W + 1;
+  localparam int unsigned XSKID_PTR_W = $clog2(XSKID_DEPTH);
 
   // ===========================================================================
   // Handshake and classification
@@ -61,9 +62,9 @@ module wry_evin
     end
   end
 
-  assign ev_ready_o = ready_q;
+  assign ev_ready_o     = ready_q;
   assign mmu_ev_ready_o = ready_q;
-  assign accept = ev_valid_i & ready_q;
+  assign accept         = ev_valid_i & ready_q;
 
   assign is_reserved = ev_i.ev_type == EV_RESERVED;
   assign is_feedback = ev_i.ev_type == EV_PF_UNUSED;
@@ -77,21 +78,32 @@ module wry_evin
   assign class_secure = accept & ~is_reserved & ~is_feedback & ~is_disabled & is_secure;
   assign class_access = accept & ~is_reserved & ~is_feedback & ~is_disabled & ~is_secure;
 
-  assign acc_valid_o = accept;
-  assign acc_type_o = ev_i.ev_type;
-  assign acc_late_o = ev_i.late;
-  assign acc_xlat_o = 1'b0;
+  // ===========================================================================
+  // MMU handshake classification
+  // ===========================================================================
+  // cfg_i.xlat_en is the CTRL flop itself, so a handshake at the edge that
+  // ends a CTRL write still sees the old value.
+  logic x_accept;
+  logic x_filt_reserved;
+  logic x_filt_off;
+  logic x_queue;
+
+  assign x_accept        = mmu_ev_valid_i & ready_q;
+  assign x_filt_reserved = x_accept & (mmu_ev_i.ev_type == EV_RESERVED);
+  assign x_filt_off      = x_accept & (mmu_ev_i.ev_type != EV_RESERVED) & ~cfg_i.xlat_en;
+  assign x_queue         = x_accept & (mmu_ev_i.ev_type != EV_RESERVED) & cfg_i.xlat_en;
 
   // ===========================================================================
   // Sequence number and stamping
   // ===========================================================================
   logic       [SEQ_W-1:0] seq_q;
+  logic                   x_enter;
   wry_event_t             stamped;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q <= '0;
-    end else if (accept) begin
+    end else if (accept | x_enter) begin
       seq_q <= seq_q + 1'b1;
     end
   end
@@ -118,19 +130,14 @@ module wry_evin
   logic                        drop;
 
   assign skid_count_o = L2_SKID_CNT_W'(count_q);
-  assign skid_empty = count_q == '0;
-  assign skid_full  = count_q == SKID_CNT_W'(SKID_DEPTH);
+  assign skid_empty   = count_q == '0;
+  assign skid_full    = count_q == SKID_CNT_W'(SKID_DEPTH);
 
-  // An access in its handshake cycle flows straight through while the buffer
-  // is empty. The PC table issues its filter query in that cycle, which keeps
-  // the key decision one cycle ahead of its registered request.
-  assign ev_valid_o = ~skid_empty | class_access;
-  assign ev_o       = skid_empty ? stamped : skid_q[rd_ptr_q];
-  assign out_fire   = ev_valid_o & ev_ready_i;
-  assign bypass     = out_fire & skid_empty;
-  assign pop        = out_fire & ~skid_empty;
-  assign push       = class_access & ~bypass & (~skid_full | pop);
-  assign drop       = class_access & ~bypass & skid_full & ~pop;
+  assign out_fire = ev_valid_o & ev_ready_i;
+  assign bypass   = out_fire & skid_empty;
+  assign pop      = out_fire & ~skid_empty;
+  assign push     = class_access & ~bypass & (~skid_full | pop);
+  assign drop     = class_access & ~bypass & skid_full & ~pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,8 +163,106 @@ module wry_evin
   end
 
   // ===========================================================================
+  // Translation skid buffer
+  // ===========================================================================
+  wry_mmu_event_t [XSKID_DEPTH-1:0] xskid_q;
+  logic           [XSKID_PTR_W-1:0] x_rd_ptr_q;
+  logic           [XSKID_PTR_W-1:0] x_wr_ptr_q;
+  logic           [XSKID_CNT_W-1:0] x_count_q;
+  logic                             x_empty;
+  logic                             x_full;
+  logic                             free;
+  logic                             x_bypass;
+  logic                             x_pop;
+  logic                             x_push;
+  logic                             x_drop;
+
+  assign x_empty = x_count_q == '0;
+  assign x_full  = x_count_q == XSKID_CNT_W'(XSKID_DEPTH);
+
+  // The PC table holds ev_ready_i high in every cycle out of reset. It is
+  // part of the free test all the same, so that a translation event is never
+  // offered to a stalled PC table and ev_o needs no hold for it.
+  assign free     = skid_empty & ~accept & ev_ready_i;
+  assign x_enter  = free & (~x_empty | x_queue);
+  assign x_bypass = x_enter & x_empty;
+  assign x_pop    = x_enter & ~x_empty;
+  assign x_push   = x_queue & ~x_bypass & (~x_full | x_pop);
+  assign x_drop   = x_queue & x_full & ~x_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xskid_q    <= '0;
+      x_rd_ptr_q <= '0;
+      x_wr_ptr_q <= '0;
+      x_count_q  <= '0;
+    end else begin
+      if (x_pop) begin
+        x_rd_ptr_q <= x_rd_ptr_q + 1'b1;
+      end
+      if (x_push) begin
+        xskid_q[x_wr_ptr_q] <= mmu_ev_i;
+        x_wr_ptr_q          <= x_wr_ptr_q + 1'b1;
+      end
+      x_count_q <= x_count_q + XSKID_CNT_W'(x_push) - XSKID_CNT_W'(x_pop);
+    end
+  end
+
+  // ===========================================================================
+  // Pipeline entry of MMU events
+  // ===========================================================================
+  wry_mmu_event_t x_head;
+  logic           x_feedback;
+  logic           x_disabled;
+  logic           x_secure;
+  logic           x_access;
+  wry_event_t     x_stamped;
+
+  assign x_head = x_empty ? mmu_ev_i : xskid_q[x_rd_ptr_q];
+
+  assign x_feedback = x_head.ev_type == EV_PF_UNUSED;
+  assign x_disabled = ~cfg_i.enable | ~cfg_i.part_en[x_head.part] | part_fence_i[x_head.part];
+  assign x_secure   = ~x_head.ns & ~cfg_i.secure_train;
+  assign x_access   = ~x_feedback & ~x_disabled & ~x_secure;
+
+  assign x_stamped.xlat       = 1'b1;
+  assign x_stamped.ev.ev_type = x_head.ev_type;
+  assign x_stamped.ev.late    = x_head.late;
+  assign x_stamped.ev.line    = x_head.vpn;
+  assign x_stamped.ev.pc_hash = x_head.ctx;
+  assign x_stamped.ev.part    = x_head.part;
+  assign x_stamped.ev.ns      = x_head.ns;
+  assign x_stamped.seq        = seq_q;
+  assign x_stamped.epoch      = decay_epoch_i;
+
+  // ===========================================================================
+  // Output to the PC table
+  // ===========================================================================
+  // The L2 event keeps a single 2:1 select in front of ev_o. Everything
+  // behind it is chosen by flops, and ev_i is don't-care whenever an MMU
+  // event enters, because that cycle has no L2 handshake.
+  logic       l2_select;
+  wry_event_t held;
+
+  assign l2_select = skid_empty & ev_valid_i;
+  assign held      = skid_empty ? x_stamped : skid_q[rd_ptr_q];
+
+  // An access in its handshake cycle flows straight through while the buffer
+  // is empty. The PC table issues its filter query in that cycle, which keeps
+  // the key decision one cycle ahead of its registered request.
+  assign ev_valid_o = ~skid_empty | class_access | (x_enter & x_access);
+  assign ev_o       = l2_select ? stamped : held;
+
+  assign acc_valid_o = accept | x_enter;
+  assign acc_type_o  = ev_valid_i ? ev_i.ev_type : x_head.ev_type;
+  assign acc_late_o  = ev_valid_i ? ev_i.late : x_head.late;
+  assign acc_xlat_o  = x_enter;
+
+  // ===========================================================================
   // Partition busy
   // ===========================================================================
+  // MMU events still in the translation skid buffer are left out, so a flush
+  // does not wait for them. One that has entered is counted by the PC table.
   always_comb begin
     part_busy_o = '0;
     for (int i = 0; i < SKID_DEPTH; i++) begin
@@ -168,17 +273,23 @@ module wry_evin
   end
 
   // ===========================================================================
-  // PMU pulses
+  // PMU pulses and MMU observation
   // ===========================================================================
-  // Class pulses follow the handshake by one cycle. The drop pulse is held
-  // one cycle more, to two cycles after its handshake.
-  wry_pmu_evin_t pmu_q;
-  logic          drop_q;
+  // Class pulses follow the handshake or the pipeline entry by one cycle. The
+  // L2 drop pulse is held one cycle more, to two cycles after its handshake.
+  wry_pmu_evin_t    pmu_q;
+  logic             drop_q;
+  logic             entered_q;
+  logic [SEQ_W-1:0] entered_seq_q;
+  wry_obs_mmu_t     obs_mmu_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pmu_q  <= '0;
-      drop_q <= 1'b0;
+      pmu_q         <= '0;
+      drop_q        <= 1'b0;
+      entered_q     <= 1'b0;
+      entered_seq_q <= '0;
+      obs_mmu_q     <= '0;
     end else begin
       drop_q              <= drop;
       pmu_q.accepted      <= accept;
@@ -187,18 +298,29 @@ module wry_evin
       pmu_q.filt_disabled <= class_disabled;
       pmu_q.filt_secure   <= class_secure;
       pmu_q.drop_full     <= drop_q;
-      pmu_q.x_accepted      <= 1'b0;
-      pmu_q.x_filt_reserved <= 1'b0;
-      pmu_q.x_filt_off      <= 1'b0;
-      pmu_q.x_drop_full     <= 1'b0;
-      pmu_q.x_feedback      <= 1'b0;
-      pmu_q.x_filt_disabled <= 1'b0;
-      pmu_q.x_filt_secure   <= 1'b0;
+
+      pmu_q.x_accepted      <= x_accept;
+      pmu_q.x_filt_reserved <= x_filt_reserved;
+      pmu_q.x_filt_off      <= x_filt_off;
+      pmu_q.x_drop_full     <= x_drop;
+      pmu_q.x_feedback      <= x_enter & x_feedback;
+      pmu_q.x_filt_disabled <= x_enter & ~x_feedback & x_disabled;
+      pmu_q.x_filt_secure   <= x_enter & ~x_feedback & ~x_disabled & x_secure;
+
+      entered_q <= x_enter;
+      if (x_enter) begin
+        entered_seq_q <= seq_q;
+      end
+
+      obs_mmu_q.filtered <= pmu_q.x_filt_reserved | pmu_q.x_filt_off;
+      obs_mmu_q.dropped  <= pmu_q.x_drop_full;
+      obs_mmu_q.entered  <= entered_q;
+      obs_mmu_q.seq      <= entered_seq_q;
     end
   end
 
   assign pmu_o     = pmu_q;
-  assign obs_mmu_o = '0;
+  assign obs_mmu_o = obs_mmu_q;
 
   // ===========================================================================
   // Assertions
@@ -236,5 +358,19 @@ module wry_evin
               (accept_empty && !(cfg_i.enable && cfg_i.part_en[ev_i.part])) |-> !ev_valid_o)
   `WRY_ASSUME_STABLE(a_out_stable, ev_valid_o, ev_ready_i, ev_o)
   `WRY_ASSERT_KNOWN(a_out_valid_known, ev_valid_o)
+
+  `WRY_ASSERT(a_mmu_ready_with_l2, mmu_ev_ready_o == ev_ready_o)
+  `WRY_ASSERT(a_xskid_bound, x_count_q <= XSKID_CNT_W'(XSKID_DEPTH))
+  `WRY_ASSERT(a_xskid_wrap, (x_wr_ptr_q - x_rd_ptr_q) == XSKID_PTR_W'(x_count_q))
+  `WRY_ASSERT(a_xdrop_only_full, x_drop |-> (x_count_q == XSKID_CNT_W'(XSKID_DEPTH)) && !x_enter)
+  `WRY_ASSERT(a_xenter_free_only, x_enter |-> (count_q == '0) && !ev_valid_i && ev_ready_i)
+  `WRY_ASSERT(a_one_number, !(accept && x_enter))
+  `WRY_ASSERT(a_xlat_out_access,
+              (ev_valid_o && ev_o.xlat) |->
+              (ev_o.ev.ev_type inside {EV_DEMAND_MISS, EV_PF_HIT}) && cfg_i.enable &&
+              cfg_i.part_en[ev_o.ev.part] && !part_fence_i[ev_o.ev.part] &&
+              (ev_o.ev.ns || cfg_i.secure_train) && ev_ready_i)
+  `WRY_ASSERT(a_xlat_acc_flag, acc_xlat_o |-> acc_valid_o && !accept)
+  `WRY_ASSERT_KNOWN(a_xenter_known, x_enter)
 
 endmodule
