@@ -216,7 +216,7 @@ module wry_evin
   logic           x_disabled;
   logic           x_secure;
   logic           x_access;
-  wry_event_t     x_stamped;
+  wry_l2_event_t  x_event;
 
   assign x_head = x_empty ? mmu_ev_i : xskid_q[x_rd_ptr_q];
 
@@ -225,33 +225,37 @@ module wry_evin
   assign x_secure   = ~x_head.ns & ~cfg_i.secure_train;
   assign x_access   = ~x_feedback & ~x_disabled & ~x_secure;
 
-  assign x_stamped.xlat       = 1'b1;
-  assign x_stamped.ev.ev_type = x_head.ev_type;
-  assign x_stamped.ev.late    = x_head.late;
-  assign x_stamped.ev.line    = x_head.vpn;
-  assign x_stamped.ev.pc_hash = x_head.ctx;
-  assign x_stamped.ev.part    = x_head.part;
-  assign x_stamped.ev.ns      = x_head.ns;
-  assign x_stamped.seq        = seq_q;
-  assign x_stamped.epoch      = decay_epoch_i;
+  assign x_event.ev_type = x_head.ev_type;
+  assign x_event.late    = x_head.late;
+  assign x_event.line    = x_head.vpn;
+  assign x_event.pc_hash = x_head.ctx;
+  assign x_event.part    = x_head.part;
+  assign x_event.ns      = x_head.ns;
 
   // ===========================================================================
   // Output to the PC table
   // ===========================================================================
   // The L2 event keeps a single 2:1 select in front of ev_o. Everything
   // behind it is chosen by flops, and ev_i is don't-care whenever an MMU
-  // event enters, because that cycle has no L2 handshake.
-  logic       l2_select;
-  wry_event_t held;
+  // event enters, because that cycle has no L2 handshake. Both ports number
+  // from seq_q, so the stamp takes no select on ev_valid_i, which keeps the
+  // fanout of that input down.
+  logic          l2_select;
+  wry_l2_event_t held;
+  wry_event_t    skid_head;
 
+  assign skid_head = skid_q[rd_ptr_q];
   assign l2_select = skid_empty & ev_valid_i;
-  assign held      = skid_empty ? x_stamped : skid_q[rd_ptr_q];
+  assign held      = skid_empty ? x_event : skid_head.ev;
 
   // An access in its handshake cycle flows straight through while the buffer
   // is empty. The PC table issues its filter query in that cycle, which keeps
   // the key decision one cycle ahead of its registered request.
   assign ev_valid_o = ~skid_empty | class_access | (x_enter & x_access);
-  assign ev_o       = l2_select ? stamped : held;
+  assign ev_o.xlat  = skid_empty & ~ev_valid_i;
+  assign ev_o.ev    = l2_select ? ev_i : held;
+  assign ev_o.seq   = skid_empty ? seq_q : skid_head.seq;
+  assign ev_o.epoch = skid_empty ? decay_epoch_i : skid_head.epoch;
 
   assign acc_valid_o = accept | x_enter;
   assign acc_type_o  = ev_valid_i ? ev_i.ev_type : x_head.ev_type;
