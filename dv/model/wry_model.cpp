@@ -86,7 +86,24 @@ enum Pmu : unsigned {
   kPmuShedTrain      = 48,
   kPmuWbDiscard      = 49,
   kPmuShedTrainNew   = 50,
-  kPmuShedBatch      = 51
+  kPmuShedBatch      = 51,
+
+  kPmuXlatEvAccepted     = 64,
+  kPmuXlatEvFiltReserved = 65,
+  kPmuXlatEvFiltOff      = 66,
+  kPmuXlatEvDropFull     = 67,
+  kPmuXlatEvFeedback     = 68,
+  kPmuXlatEvFiltDisabled = 69,
+  kPmuXlatEvFiltSecure   = 70,
+  kPmuXlatEvTrained      = 71,
+  kPmuXlatPfCandidates   = 72,
+  kPmuXlatPfRecent       = 73,
+  kPmuXlatPfDropFull     = 74,
+  kPmuXlatPfDropStale    = 75,
+  kPmuXlatPfIssued       = 76,
+  kPmuXlatPfUseful       = 77,
+  kPmuXlatPfLate         = 78,
+  kPmuXlatShareShed      = 79
 };
 
 enum Walk : uint8_t { kWalkNone = 0, kWalkFlush = 1, kWalkInvalidate = 2 };
@@ -190,6 +207,8 @@ struct Model::Impl {
     bool     ns = true;
     uint32_t tag = 0;
     bool     live = true;
+    bool     xlat = false;
+    uint16_t ctx = 0;                  // PC hash, or the context identifier of a translation entry
 
     int64_t  count = 0;
     unsigned sparsity = 0;
@@ -576,6 +595,9 @@ struct Model::Impl {
     EpochStats& open = epoch_stats[completed_epochs];
     if (ev.type == kPrefetchHit) ++open.useful;
     if (ev.type == kUnused) ++open.unused;
+    if (ev.type == kPrefetchHit) ++class_open[0].useful;
+    if (ev.type == kPrefetchHit && ev.late) ++class_open[0].late;
+    if (ev.type == kUnused) ++class_open[0].unused;
 
     ++pmu[kPmuEvAccepted];
     if (ev.type == kPrefetchHit) {
@@ -634,19 +656,7 @@ struct Model::Impl {
       }
     }
 
-    // The event that completes an epoch is stamped with the epoch it ends,
-    // and EPOCH_LEN is compared as at least so that a lowered value takes
-    // effect at once. The specification leaves both open.
-    if (++epoch_events >= std::max(cfg.epoch_len, 1u)) {
-      epoch_events = 0;
-      EpochStats& ended = epoch_stats[completed_epochs];
-      ended.end_access = access_number;
-      ended.end_cycle = cycle;
-      ++completed_epochs;
-      EpochStats& next = epoch_stats[completed_epochs];
-      next.min_degree = degree;
-      trim_epochs();
-    }
+    end_of_event(cycle);
 
     if (dropped && cls != kClassDropped) {
       return note(Verdict::fail(format(
@@ -665,6 +675,23 @@ struct Model::Impl {
     }
     Verdict mode = settle_change(false);
     return legal.ok ? mode : legal;
+  }
+
+  // The event that completes an epoch is stamped with the epoch it ends,
+  // and EPOCH_LEN is compared as at least so that a lowered value takes
+  // effect at once. The specification leaves both open.
+  void end_of_event(uint64_t cycle) {
+    if (++epoch_events < std::max(cfg.epoch_len, 1u)) return;
+    epoch_events = 0;
+    EpochStats& ended = epoch_stats[completed_epochs];
+    ended.end_access = access_number;
+    ended.end_cycle = cycle;
+    ++completed_epochs;
+    EpochStats& next = epoch_stats[completed_epochs];
+    next.min_degree = degree;
+    trim_epochs();
+    xlat_epoch_end(cycle);
+    class_open[0] = ClassCounts();
   }
 
   // ===========================================================================
@@ -1008,7 +1035,7 @@ struct Model::Impl {
 
   std::shared_ptr<Alloc> lookup(const Event& ev) {
     unsigned set = pc_set(ev.pc_hash);
-    uint32_t tag = pc_tag(ev.pc_hash, ev.part, ev.ns);
+    uint32_t tag = pc_tag(ev.pc_hash, ev.part, ev.ns, ev.xlat);
     PcSet& pcset = sets[set];
 
     int hit = -1;
@@ -1030,6 +1057,8 @@ struct Model::Impl {
       alloc->way = unsigned(hit);
       alloc->part = ev.part & 3u;
       alloc->ns = ev.ns;
+      alloc->xlat = ev.xlat;
+      alloc->ctx = ev.pc_hash;
       alloc->tag = tag;
       way.valid = true;
       way.tag = tag;
@@ -1054,9 +1083,11 @@ struct Model::Impl {
     int64_t index = a.count;
     uint64_t line = ev.line & kLineMask;
     uint8_t part = ev.part & 3u;
-    ++pmu[kPmuEvTrained];
+    bool xlat = ev.xlat;
+    ++pmu[xlat ? kPmuXlatEvTrained : kPmuEvTrained];
+    if (xlat && mmu_pipeline > 0) --mmu_pipeline;
 
-    bool filter_hit = filter.query(line, part, ev.ns);
+    bool filter_hit = filter.query(line, part, ev.ns, xlat);
     Params legal;
     uint64_t legal_serial = 0;
     bool batch_varies = false;
@@ -1067,6 +1098,10 @@ struct Model::Impl {
     if (record.idx != a.idx()) {
       verdict = note(Verdict::fail(format("seq %u: obs_acc entry index expected %u, seen %u", seq,
                                           a.idx(), record.idx)));
+    }
+    if (record.xlat != xlat) {
+      verdict = pick(verdict, note(Verdict::fail(format("seq %u: obs_acc class %u, model expects %u", seq,
+                                                        unsigned(record.xlat), unsigned(xlat)))));
     }
 
     // Key decision. The counter test is "at least S" so that a lowered
@@ -1135,13 +1170,35 @@ struct Model::Impl {
     requests.trigger_known = !batch_varies;
     requests.predict = predicts_now;
     requests.stamp_possible = predicts_now && earlier_predict;
+    requests.xlat = xlat;
+
+    // Translation share: requests in flight at the start of the push cycle
+    // plus the translation pushes ahead in it. The record follows its
+    // decision by a cycle, so the counts of both cycles are accepted.
+    unsigned share_room = xlat ? share_free(record.cycle) : 0;
+    bool share_full_predict = xlat && predicts_now && share_room == 0;
+    if (xlat && predicts_now && record.shed_predict) {
+      bool stamp_legal = earlier_predict;
+      if (share_room > 0 && !stamp_legal) {
+        verdict = pick(verdict, note(Verdict::fail(format(
+            "seq %u: translation predict shed with %u of %u share entries free", seq, share_room, kXlatShare))));
+      }
+      if (share_full_predict) {
+        requests.share_shed = true;
+        ++pmu[kPmuXlatShareShed];
+      }
+    }
+    if (xlat && predicts_now && !record.shed_predict && share_full_predict && share_room_sure(record.cycle, 0)) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: translation predict queued with %u translation requests in flight", seq, kXlatShare))));
+    }
     if (predicts_now && !record.shed_predict) (sampled ? earlier_predict : period_predict) = true;
     if (predicts_now && record.shed_predict) {
       ++pmu[kPmuShedPredict];
     } else if (predicts_now) {
       if (stamp_due) ++stamp_periods;
       stamp_due = false;
-      uint32_t ri = row_index(line, ev.ns, m.part_size);
+      uint32_t ri = row_index(line, ev.ns, m.part_size, xlat);
       Predict p;
       p.alloc = alloc;
       p.index = index;
@@ -1149,7 +1206,7 @@ struct Model::Impl {
       p.seq = seq;
       p.part = part;
       p.row_index = ri;
-      p.key_tag = key_tag(line, ev.ns);
+      p.key_tag = key_tag(line, ev.ns, xlat);
       p.row = decay_row(row_state(part, ri).latest(), acc.epoch, build.decay);
       p.legal = legal;
       p.serial = legal_serial;
@@ -1182,7 +1239,24 @@ struct Model::Impl {
     // in the same cycle finds fewer than 2 free entries as well, or for want
     // of a stamp, which leaves the queue free for the training
     bool stamp_shed_legal = stamp_due && stamp_periods >= 3;
-    if (trains && !record.shed_train && predicts_now && record.shed_predict && !stamp_shed_legal) {
+    if (xlat && trains) {
+      unsigned ahead = predicts_now && !record.shed_predict ? 1 : 0;
+      bool full = share_room <= ahead;
+      if (record.shed_train && !full) {
+        verdict = pick(verdict, note(Verdict::fail(format(
+            "seq %u: translation training shed with share entries free", seq))));
+      }
+      if (record.shed_train && full) {
+        requests.share_shed = true;
+        ++pmu[kPmuXlatShareShed];
+      }
+      if (!record.shed_train && full && share_room_sure(record.cycle, ahead)) {
+        verdict = pick(verdict, note(Verdict::fail(format(
+            "seq %u: translation training queued past the share of %u", seq, kXlatShare))));
+      }
+      requests_out.back().share_shed = requests.share_shed;
+    }
+    if (!xlat && trains && !record.shed_train && predicts_now && record.shed_predict && !stamp_shed_legal) {
       verdict = pick(verdict, note(Verdict::fail(format(
           "seq %u: obs_acc sheds the predict at a full queue but queued the training of key seq "
           "%u of the same access, which needs 2 free entries",
@@ -1198,14 +1272,14 @@ struct Model::Impl {
       PendingTrain t;
       t.seq = seq;
       t.part = part;
-      t.input.key_tag = key_tag(k->line, ev.ns);
+      t.input.key_tag = key_tag(k->line, ev.ns, xlat);
       t.input.new_key = k->new_key;
       t.input.epoch = acc.epoch;
       for (int64_t j = index - hist + 1; j < index; ++j) t.input.succ.push_back(a.at(j).line);
       t.input.succ.push_back(line);
       t.prune_limit = m.prune_limit;
       t.thin_frac = m.thin_frac;
-      uint32_t ri = row_index(k->line, ev.ns, m.part_size);
+      uint32_t ri = row_index(k->line, ev.ns, m.part_size, xlat);
       RowState& state = row_state(part, ri);
       t.result = train_row(state.latest(), t.input, t.prune_limit, t.thin_frac, build);
       state.pending.push_back(t);
@@ -1213,7 +1287,7 @@ struct Model::Impl {
       ++pmu[kPmuTrainings];
 
       // Insertion of access i, seen from the next access on
-      if (k->new_key) filter.insert(k->line, part, ev.ns, m.rotate);
+      if (k->new_key) filter.insert(k->line, part, ev.ns, m.rotate, xlat);
       if (trace) std::fprintf(stderr, "model: seq %u train row %u:0x%x %s -> %s\n", seq, part, ri,
                               upd_name(t.result.outcome), t.result.row.str().c_str());
     }
@@ -2140,6 +2214,8 @@ struct Model::Impl {
         cfg.mdpf_en      = (value >> 3) & 1u;
         cfg.probe_en     = (value >> 4) & 1u;
         cfg.throttle_en  = (value >> 5) & 1u;
+        if (cfg.xlat_en != bool((value >> 6) & 1u)) note_xlat_en((value >> 6) & 1u, cycle);
+        cfg.xlat_en      = (value >> 6) & 1u;
         log_method();
         return true;
       case 0x008:
@@ -2150,6 +2226,7 @@ struct Model::Impl {
         cfg.thin_frac   = (value >> 16) & 0x7u;
         cfg.prune_limit = clamp((value >> 20) & 0xFu, 1, 11);
         use_degree(cfg.degree);
+        xlat_method_write(cycle);
         log_method();
         return true;
       case 0x00C:
@@ -2419,7 +2496,7 @@ struct Model::Impl {
         if (index >= a.count || a.leave_count(index) <= since) continue;
         auto key = a.key_lines.find(index);
         if (key == a.key_lines.end()) continue;
-        uint32_t ri = row_index(key->second, a.ns, cfg.part_size[a.part]);
+        uint32_t ri = row_index(key->second, a.ns, cfg.part_size[a.part], a.xlat);
         if (holds(current_row(a.part, ri), line)) return true;
         for (const auto& merged : a.merged_rows) {
           if (merged.first == index && holds(merged.second, line)) return true;
@@ -2489,6 +2566,427 @@ struct Model::Impl {
     return Verdict::pass();
   }
 
+  // ===========================================================================
+  // Translation class: MMU intake, share, degree and port
+  // ===========================================================================
+  struct MmuWait {
+    MmuEvent ev;
+    uint64_t cycle;                    // handshake cycle
+  };
+
+  struct CycleSeen {
+    uint64_t cycle;
+    bool     l2;
+    unsigned skid;
+    unsigned part_off;
+    bool     sampled;
+    unsigned degree;
+    unsigned xlat_inflight;
+  };
+
+  struct XlatEnd {
+    uint64_t cycle;                    // cycle the ending event took its number
+    uint64_t useful;
+    uint64_t unused;
+    bool     sampled_before;
+    bool     throttle;
+    unsigned ceiling;
+  };
+
+  // Handshakes not yet judged on obs_mmu_o, by cycle
+  std::deque<MmuWait> mmu_arrivals;
+  std::deque<MmuWait> xskid;
+  std::deque<CycleSeen> cycles_seen;
+  uint64_t mmu_first = 0;              // first cycle seen since reset
+  bool     mmu_started = false;
+  MmuClass last_mmu = kMmuQueued;
+  uint64_t mmu_pipeline = 0;           // entered and waiting for the PC table
+
+  // CTRL.XLAT_EN changes with the cycle of the write, oldest first
+  std::deque<std::pair<uint64_t, bool>> xlat_en_log;
+  bool     xlat_en_base = false;
+
+  // Epoch counts by class, open epoch
+  std::array<ClassCounts, 2> class_open{};
+
+  // Translation degree: value in force, the value before the last change
+  // and the cycle until which either is accepted
+  unsigned xdegree = 2;
+  unsigned xdegree_old = 2;
+  uint64_t xdegree_until = 0;
+  std::deque<XlatEnd> xlat_ends;
+  uint64_t method_write_cycle = 0;
+  bool     method_written = false;
+
+  // Translation requests: pushes of the current cycle and the share
+  uint64_t share_cycle = kNoCycle;
+  unsigned share_pushes = 0;
+  unsigned share_inflight = 0;
+
+  // Translation prefetch port
+  bool     xpf_presented = false;
+  XlatPf   xpf_payload;
+  std::deque<XlatPf> xlat_log;
+  std::deque<std::pair<uint64_t, XlatPf>> xpf_taken;  // transfers awaiting record 5
+  std::map<uint16_t, uint16_t> xlat_batch_ctx;       // seq of a translation batch to ctx
+
+  bool xlat_en_at(uint64_t cycle) const {
+    bool value = xlat_en_base;
+    for (const auto& [written, on] : xlat_en_log) {
+      if (written < cycle) value = on;
+    }
+    return value;
+  }
+
+  void note_xlat_en(bool on, uint64_t cycle) {
+    xlat_en_log.push_back({cycle, on});
+    while (xlat_en_log.size() > 16) {
+      xlat_en_base = xlat_en_log.front().second;
+      xlat_en_log.pop_front();
+    }
+  }
+
+  const CycleSeen* seen_at(uint64_t cycle) const {
+    for (const CycleSeen& c : cycles_seen) {
+      if (c.cycle == cycle) return &c;
+    }
+    return nullptr;
+  }
+
+  Verdict mmu_event(const MmuEvent& ev, uint64_t cycle) {
+    if (!mmu_arrivals.empty() && mmu_arrivals.back().cycle >= cycle) {
+      return note(Verdict::fail(format("MMU handshakes at cycles %llu and %llu: one per cycle, in order",
+                                       static_cast<unsigned long long>(mmu_arrivals.back().cycle),
+                                       static_cast<unsigned long long>(cycle))));
+    }
+    mmu_arrivals.push_back({ev, cycle});
+    ++pmu[kPmuXlatEvAccepted];
+    return Verdict::pass();
+  }
+
+  // Second classification and numbering of an MMU event that entered the
+  // pipeline in cycle, with obs_part_off_o of that cycle for rule 2
+  Verdict mmu_enter(const MmuWait& wait, uint64_t cycle, uint16_t seq_seen, unsigned part_off) {
+    const MmuEvent& ev = wait.ev;
+    uint64_t number = accepted++;
+    uint16_t seq = static_cast<uint16_t>(number & 0xFFFFu);
+    uint8_t epoch = stamp();
+    Verdict legal = late_flags();
+    if (seq != seq_seen) {
+      legal = note(Verdict::fail(format("cycle %llu: obs_mmu_o seq %u, model numbers the MMU event %u",
+                                        static_cast<unsigned long long>(cycle), seq_seen, seq)));
+    }
+
+    ClassCounts& open = class_open[1];
+    if (ev.type == kPrefetchHit) {
+      ++open.useful;
+      ++pmu[kPmuXlatPfUseful];
+      if (ev.late) {
+        ++open.late;
+        ++pmu[kPmuXlatPfLate];
+      }
+    }
+    if (ev.type == kUnused) ++open.unused;
+
+    uint8_t part = ev.part & 3u;
+    bool off = (part_off >> part) & 1u;
+    int64_t since = static_cast<int64_t>(cycle) - filter_change[part];
+    if (off != model_off(part) && since > kFilterSettle) {
+      legal = note(Verdict::fail(format(
+          "MMU seq %u: obs_part_off_o[%u] is %u at entry, model expects %u", seq, part, unsigned(off),
+          unsigned(model_off(part)))));
+    }
+
+    MmuClass cls;
+    if (ev.type == kUnused) {
+      cls = kMmuFeedback;
+      ++pmu[kPmuXlatEvFeedback];
+    } else if (off) {
+      cls = kMmuDisabled;
+      ++pmu[kPmuXlatEvFiltDisabled];
+    } else if (!ev.ns && !cfg.secure_train) {
+      cls = kMmuSecure;
+      ++pmu[kPmuXlatEvFiltSecure];
+    } else {
+      cls = kMmuAccess;
+    }
+    last_mmu = cls;
+
+    if (cls == kMmuAccess) {
+      Method method{cfg.hist,      cfg.sparsity, cfg.batch,           cfg.prune_limit,
+                    cfg.thin_frac, cfg.rotate,   cfg.part_size[part], cfg.order_ctx,
+                    method_serial};
+      pending_access.push_back(PendingAccess{ev.as_event(), seq, epoch, access_number++, method});
+      ++mmu_pipeline;
+    }
+    end_of_event(cycle);
+
+    if (!early_acc.empty() && cls == kMmuAccess) {
+      AccRecord record = early_acc.front();
+      early_acc.pop_front();
+      legal = pick(legal, on_acc(record));
+    }
+    Verdict mode = settle_change(false);
+    return legal.ok ? mode : legal;
+  }
+
+  // Judges the MMU port of cycle, two cycles behind, from obs_mmu_o
+  Verdict mmu_judge(uint64_t cycle, const MmuRecord& seen) {
+    const CycleSeen* at = seen_at(cycle);
+    if (at == nullptr) return Verdict::pass();
+    bool free_cycle = !at->l2 && at->skid == 0;
+
+    // Arrival of the cycle, first rules of section 4
+    const MmuWait* arrival = nullptr;
+    while (!mmu_arrivals.empty() && mmu_arrivals.front().cycle < cycle) {
+      Verdict lost = note(Verdict::fail(format("MMU handshake of cycle %llu was reported too late",
+                                               static_cast<unsigned long long>(mmu_arrivals.front().cycle))));
+      mmu_arrivals.pop_front();
+      return lost;
+    }
+    if (!mmu_arrivals.empty() && mmu_arrivals.front().cycle == cycle) arrival = &mmu_arrivals.front();
+
+    bool filtered = false, queued = false, dropped_legal = false;
+    if (arrival != nullptr) {
+      if (arrival->ev.type == kReserved) {
+        filtered = true;
+        last_mmu = kMmuReserved;
+      } else if (!xlat_en_at(cycle)) {
+        filtered = true;
+        last_mmu = kMmuOff;
+      } else {
+        queued = true;
+      }
+    }
+    if (seen.filtered != filtered) {
+      return note(Verdict::fail(format("cycle %llu: obs_mmu_o filtered is %u, model expects %u (%s)",
+                                       static_cast<unsigned long long>(cycle + 2), unsigned(seen.filtered),
+                                       unsigned(filtered),
+                                       arrival == nullptr ? "no MMU handshake"
+                                                          : arrival->ev.type == kReserved ? "reserved type"
+                                                                                          : "CTRL.XLAT_EN")));
+    }
+
+    // Entry of the oldest waiting event in a free cycle, bypass included
+    size_t waiting = xskid.size();
+    bool leaves = free_cycle && (waiting > 0 || queued);
+    if (queued && waiting >= kXlatSkidDepth && !leaves) dropped_legal = true;
+    if (seen.dropped && !dropped_legal) {
+      return note(Verdict::fail(format("cycle %llu: MMU event dropped with %zu of %u entries taken%s",
+                                       static_cast<unsigned long long>(cycle), waiting, kXlatSkidDepth,
+                                       leaves ? " and one leaving" : "")));
+    }
+    if (!seen.dropped && dropped_legal) {
+      return note(Verdict::fail(format("cycle %llu: MMU event at a full translation skid buffer not dropped",
+                                       static_cast<unsigned long long>(cycle))));
+    }
+    if (seen.entered != leaves) {
+      return note(Verdict::fail(format(
+          "cycle %llu: obs_mmu_o entered is %u, model expects %u (free %u, %zu waiting, arrival %u)",
+          static_cast<unsigned long long>(cycle), unsigned(seen.entered), unsigned(leaves),
+          unsigned(free_cycle), waiting, unsigned(queued))));
+    }
+
+    if (filtered) ++pmu[last_mmu == kMmuReserved ? kPmuXlatEvFiltReserved : kPmuXlatEvFiltOff];
+    if (seen.dropped) {
+      last_mmu = kMmuDropped;
+      ++pmu[kPmuXlatEvDropFull];
+    } else if (queued) {
+      xskid.push_back(*arrival);
+    }
+    if (arrival != nullptr) mmu_arrivals.pop_front();
+
+    Verdict result = Verdict::pass();
+    if (leaves) {
+      MmuWait oldest = xskid.front();
+      xskid.pop_front();
+      result = mmu_enter(oldest, cycle, seen.seq, at->part_off);
+    }
+    return result;
+  }
+
+  // Accepted MMU events equal the counted ones plus those in flight
+  Verdict mmu_accounting(uint64_t cycle) {
+    uint64_t counted = 0;
+    for (unsigned n = kPmuXlatEvFiltReserved; n <= kPmuXlatEvTrained; ++n) counted += pmu[n];
+    uint64_t in_flight = mmu_arrivals.size() + xskid.size() + mmu_pipeline;
+    if (pmu[kPmuXlatEvAccepted] != counted + in_flight) {
+      return note(Verdict::fail(format("cycle %llu: %llu MMU events accepted, %llu counted and %llu in flight",
+                                       static_cast<unsigned long long>(cycle),
+                                       static_cast<unsigned long long>(pmu[kPmuXlatEvAccepted]),
+                                       static_cast<unsigned long long>(counted),
+                                       static_cast<unsigned long long>(in_flight))));
+    }
+    if (xskid.size() + mmu_pipeline > kMmuInFlightMax) {
+      return note(Verdict::fail(format("cycle %llu: %llu MMU events in flight, at most %u",
+                                       static_cast<unsigned long long>(cycle),
+                                       static_cast<unsigned long long>(xskid.size() + mmu_pipeline),
+                                       kMmuInFlightMax)));
+    }
+    return Verdict::pass();
+  }
+
+  // Translation degree of section 7, judged kXlatDegreeLatency cycles
+  // after the epoch end against obs_degree_o bits 5:3
+  static constexpr uint64_t kXlatDegreeLatency = 6;
+  static constexpr uint64_t kXlatWriteSettle   = 8;
+
+  void xlat_epoch_end(uint64_t cycle) {
+    const ClassCounts& counts = class_open[1];
+    xlat_ends.push_back({cycle, counts.useful, counts.unused, sampled_now(), cfg.throttle_en, cfg.degree});
+    class_open = {};
+  }
+
+  bool sampled_now() const {
+    return cycles_seen.empty() ? false : cycles_seen.back().sampled;
+  }
+
+  Verdict xlat_degree_check(uint64_t cycle, unsigned shown) {
+    while (!xlat_ends.empty() && xlat_ends.front().cycle + kXlatDegreeLatency <= cycle) {
+      XlatEnd end = xlat_ends.front();
+      xlat_ends.pop_front();
+      if (!end.throttle) continue;
+      const CycleSeen* after = seen_at(end.cycle + kXlatDegreeLatency);
+      bool sampled_after = after != nullptr ? after->sampled : sampled_now();
+      unsigned next = xdegree;
+      if (!end.sampled_before && !sampled_after) {
+        uint64_t feedback = end.useful + end.unused;
+        if (feedback > 0 && 8 * end.useful < cfg.acc_low * feedback) {
+          next = std::max(1u, xdegree / 2);
+        } else {
+          next = std::min(std::max(xdegree * 2, 1u), std::max(end.ceiling, 1u));
+        }
+      } else if (end.sampled_before && !sampled_after) {
+        next = 1;
+      }
+      if (next != xdegree) {
+        xdegree_old = xdegree;
+        xdegree = next;
+        xdegree_until = end.cycle + kXlatDegreeLatency;
+      }
+    }
+    bool settling = cycle <= xdegree_until ||
+                    (method_written && cycle <= method_write_cycle + kXlatWriteSettle);
+    if (shown == xdegree || (settling && shown == xdegree_old)) return Verdict::pass();
+    if (settling && method_written && shown == std::max(1u, cfg.degree)) return Verdict::pass();
+    return note(Verdict::fail(format("cycle %llu: translation degree %u on obs_degree_o, model expects %u",
+                                     static_cast<unsigned long long>(cycle), shown, xdegree)));
+  }
+
+  void xlat_method_write(uint64_t cycle) {
+    xdegree_old = xdegree;
+    xdegree = std::max(1u, cfg.degree);
+    method_write_cycle = cycle;
+    method_written = true;
+  }
+
+  // Translation prefetch port: a presented payload holds until its transfer
+  Verdict xlat_port(const CycleView& view) {
+    if (view.in_reset) {
+      xpf_presented = false;
+      return Verdict::pass();
+    }
+    Verdict result = Verdict::pass();
+    if (xpf_presented && (!view.mmu_pf_valid || view.mmu_pf != xpf_payload)) {
+      result = note(Verdict::fail(format("cycle %llu: translation prefetch %010llx ctx %04x withdrawn or "
+                                         "changed before its transfer",
+                                         static_cast<unsigned long long>(view.cycle),
+                                         static_cast<unsigned long long>(xpf_payload.vpn), xpf_payload.ctx)));
+    }
+    xpf_presented = view.mmu_pf_valid && !view.mmu_pf_ready;
+    xpf_payload = view.mmu_pf;
+    if (view.mmu_pf_valid && view.mmu_pf_ready) {
+      xlat_log.push_back(view.mmu_pf);
+      if (xlat_log.size() > Model::kBatchesKept) xlat_log.pop_front();
+      xpf_taken.push_back({view.cycle, view.mmu_pf});
+      ++class_open[1].issued;
+      ++pmu[kPmuXlatPfIssued];
+    }
+    return result;
+  }
+
+  // Share entries free for a translation access whose record came in
+  // cycle, the larger of the decision cycle and the record cycle
+  unsigned share_free(uint64_t cycle) const {
+    unsigned best = 0;
+    bool any = false;
+    for (uint64_t c : {cycle - 1, cycle}) {
+      const CycleSeen* at = cycle == kNoCycle ? nullptr : seen_at(c);
+      if (at == nullptr) continue;
+      any = true;
+      best = std::max(best, kXlatShare - std::min(kXlatShare, at->xlat_inflight));
+    }
+    return any ? best : kXlatShare;
+  }
+
+  // The share is full in both candidate cycles with ahead pushes before it
+  bool share_room_sure(uint64_t cycle, unsigned ahead) const {
+    if (cycle == kNoCycle) return false;
+    for (uint64_t c : {cycle - 1, cycle}) {
+      const CycleSeen* at = seen_at(c);
+      if (at == nullptr || at->xlat_inflight + ahead < kXlatShare) return false;
+    }
+    return true;
+  }
+
+  Verdict on_cycle(const CycleView& view) {
+    see_cycle(view.cycle);
+    cycles_seen.push_back({view.cycle, view.l2_accepted, view.req.skid_count, view.part_off, view.sampled,
+                           (view.degree >> 3) & 7u, view.req.xlat_inflight});
+    while (cycles_seen.size() > 16) cycles_seen.pop_front();
+    if (!mmu_started) {
+      mmu_started = true;
+      mmu_first = view.cycle;
+    }
+
+    Verdict result = Verdict::pass();
+    if (view.in_reset) return xlat_port(view);
+
+    if (view.req.xlat_inflight > kXlatShare) {
+      result = pick(result, note(Verdict::fail(format("cycle %llu: %u translation requests in flight, at most %u",
+                                                      static_cast<unsigned long long>(view.cycle),
+                                                      view.req.xlat_inflight, kXlatShare))));
+    }
+    share_cycle = view.cycle;
+    share_pushes = 0;
+    share_inflight = view.req.xlat_inflight;
+
+    if (view.cycle >= mmu_first + 2) {
+      result = pick(result, mmu_judge(view.cycle - 2, view.mmu));
+    } else if (view.mmu.filtered || view.mmu.dropped || view.mmu.entered) {
+      result = pick(result, note(Verdict::fail(format("cycle %llu: obs_mmu_o record without an MMU cycle before it",
+                                                      static_cast<unsigned long long>(view.cycle)))));
+    }
+    result = pick(result, mmu_accounting(view.cycle));
+    result = pick(result, xlat_degree_check(view.cycle, (view.degree >> 3) & 7u));
+    result = pick(result, xlat_port(view));
+    return result;
+  }
+
+  void xlat_reset() {
+    mmu_arrivals.clear();
+    xskid.clear();
+    cycles_seen.clear();
+    mmu_started = false;
+    mmu_pipeline = 0;
+    last_mmu = kMmuQueued;
+    xlat_en_log.clear();
+    xlat_en_base = false;
+    class_open = {};
+    xdegree = cfg.degree;
+    xdegree_old = cfg.degree;
+    xdegree_until = 0;
+    xlat_ends.clear();
+    method_written = false;
+    share_cycle = kNoCycle;
+    share_pushes = 0;
+    share_inflight = 0;
+    xpf_presented = false;
+    xlat_log.clear();
+    xpf_taken.clear();
+    xlat_batch_ctx.clear();
+  }
+
   void reset() {
     Build keep_build = build;
     bool keep_trace = trace;
@@ -2555,6 +3053,7 @@ struct Model::Impl {
     write_bar.fill(kNoCycle);
     for (auto& rows_of : fence_rows) rows_of.clear();
     wb_exact = true;
+    xlat_reset();
     dram.swap(keep_dram);
   }
 };
@@ -2581,6 +3080,9 @@ bool Model::write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
 void Model::set_config(const Config& config) {
   impl_->cfg = config;
   impl_->use_degree(config.degree);
+  impl_->xdegree = impl_->xdegree_old = config.degree;
+  impl_->xlat_en_base = config.xlat_en;
+  impl_->xlat_en_log.clear();
 }
 
 Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, uint64_t cycle) {
@@ -2588,6 +3090,19 @@ Verdict Model::event(const Event& ev, bool dropped, bool sampled, int part_off, 
 }
 
 EventClass Model::last_class() const { return impl_->last_class; }
+
+Verdict Model::mmu_event(const MmuEvent& ev, uint64_t cycle) { return impl_->mmu_event(ev, cycle); }
+Verdict Model::on_cycle(const CycleView& view) { return impl_->on_cycle(view); }
+MmuClass Model::last_mmu_class() const { return impl_->last_mmu; }
+unsigned Model::xlat_degree() const { return impl_->xdegree; }
+
+ClassCounts Model::class_counts(unsigned cls) const { return impl_->class_open[cls & 1u]; }
+
+size_t Model::mmu_in_flight() const {
+  return impl_->mmu_arrivals.size() + impl_->xskid.size() + impl_->mmu_pipeline;
+}
+
+const std::deque<XlatPf>& Model::xlat_issued() const { return impl_->xlat_log; }
 
 void Model::set_sampled(bool sampled, uint64_t cycle) { impl_->set_sampled(sampled, cycle); }
 void Model::set_degree(unsigned degree, uint64_t cycle) { impl_->degree_seen(degree, cycle); }
@@ -2633,6 +3148,7 @@ bool Model::pmu_known(unsigned n) const {
     return m.wb_exact &&
            std::none_of(m.invalidating.begin(), m.invalidating.end(), [](bool busy) { return busy; });
   }
+  if (n >= kPmuXlatEvAccepted) return n <= kPmuXlatEvTrained || (n >= kPmuXlatPfIssued && n <= kPmuXlatPfLate);
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
          (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuShedTrainNew || n == kPmuShedBatch;
 }

@@ -32,8 +32,12 @@ constexpr unsigned kInputDepth    = 32;
 constexpr unsigned kRecentDepth   = 64;
 constexpr unsigned kFilterWords   = 512;
 constexpr unsigned kSkidDepth     = 16;
-constexpr unsigned kPmuCounters   = 52;
+constexpr unsigned kPmuCounters   = 80;
 constexpr unsigned kInFlightMax   = 24;
+constexpr unsigned kXlatSkidDepth = 8;
+constexpr unsigned kXlatShare     = 4;
+constexpr unsigned kXlatQueueDepth = 8;
+constexpr unsigned kMmuInFlightMax = 16;
 constexpr int64_t  kFilterSettle  = 8;
 constexpr uint64_t kClearAfterWalk   = 1;
 constexpr uint64_t kClearAfterEnable = 2;
@@ -54,8 +58,96 @@ struct Event {
   uint8_t  part    = 0;
   bool     ns      = true;
 
+  bool     xlat    = false;            // translation class, line is the VPN and pc_hash the ctx
+
   // Decode the packed wry_l2_event_t (60 bits, ns in bit 0)
   static Event from_bits(uint64_t bits);
+};
+
+// =============================================================================
+// MMU port
+// =============================================================================
+// wry_mmu_event_t has the layout of wry_l2_event_t
+struct MmuEvent {
+  uint8_t  type = kDemandMiss;
+  bool     late = false;
+  uint64_t vpn  = 0;
+  uint16_t ctx  = 0;
+  uint8_t  part = 0;
+  bool     ns   = true;
+
+  static MmuEvent from_bits(uint64_t bits);
+  Event as_event() const;
+};
+
+// Translation prefetch on mmu_pf_o, wry_xpf_t (57 bits)
+struct XlatPf {
+  uint64_t vpn  = 0;
+  uint16_t ctx  = 0;
+  uint8_t  part = 0;
+  bool     ns   = true;
+
+  static XlatPf from_bits(uint64_t bits);
+  uint64_t bits() const;
+  bool operator==(const XlatPf& other) const { return bits() == other.bits(); }
+  bool operator!=(const XlatPf& other) const { return bits() != other.bits(); }
+};
+
+// obs_mmu_o, wry_obs_mmu_t (19 bits)
+struct MmuRecord {
+  bool     filtered = false;           // event accepted two cycles earlier, rule 1 or 2 at handshake
+  bool     dropped  = false;           // event accepted two cycles earlier, full skid buffer
+  bool     entered  = false;           // an MMU event entered the pipeline two cycles earlier
+  uint16_t seq      = 0;
+
+  static MmuRecord from_bits(uint64_t bits);
+};
+
+// Fields of obs_req_o (21 bits) that the model reads, all at the start of the cycle
+struct ReqView {
+  unsigned count         = 0;          // data request queue, bits 6:3
+  unsigned xlat_inflight = 0;          // bits 15:13
+  unsigned skid_count    = 0;          // L2 skid buffer, bits 20:16
+
+  static ReqView from_bits(uint64_t bits);
+};
+
+// Ports and observations of one clock cycle that the translation checks need
+struct CycleView {
+  uint64_t  cycle        = 0;
+  bool      l2_accepted  = false;      // ev_valid_i && ev_ready_o in this cycle
+  ReqView   req;
+  MmuRecord mmu;
+  unsigned  part_off     = 0;          // obs_part_off_o
+  unsigned  degree       = 0;          // obs_degree_o, 6 bits
+  bool      sampled      = false;      // obs_sampled_o
+  bool      mmu_pf_valid = false;
+  bool      mmu_pf_ready = false;
+  XlatPf    mmu_pf;
+  bool      in_reset     = false;
+};
+
+// Classification of an MMU event, at its handshake and at pipeline entry
+enum MmuClass : uint8_t {
+  kMmuReserved = 0,
+  kMmuOff,
+  kMmuDropped,
+  kMmuQueued,
+  kMmuFeedback,
+  kMmuDisabled,
+  kMmuSecure,
+  kMmuAccess
+};
+
+// Epoch counts of one class (datasheet section 5.1 with the translation
+// class of the throttle)
+struct ClassCounts {
+  uint64_t issued    = 0;
+  uint64_t useful    = 0;
+  uint64_t late      = 0;
+  uint64_t unused    = 0;
+  uint64_t trainings = 0;
+  uint64_t matches   = 0;
 };
 
 // Classification of an accepted event, interface section 3
@@ -105,22 +197,24 @@ struct Row {
 // =============================================================================
 // Hashes of interface section 4.1, bit exact
 // =============================================================================
-uint32_t row_hash(uint64_t line, bool ns);
-uint32_t row_index(uint64_t line, bool ns, unsigned size);
-uint32_t key_tag(uint64_t line, bool ns);
+// Hashes with the class c of the translation specification, section 3. With
+// xlat false each one is the data hash.
+uint32_t row_hash(uint64_t line, bool ns, bool xlat = false);
+uint32_t row_index(uint64_t line, bool ns, unsigned size, bool xlat = false);
+uint32_t key_tag(uint64_t line, bool ns, bool xlat = false);
 
 struct FilterHash {
   uint32_t word = 0;
   std::array<uint8_t, 3> bitpos{};
 };
-FilterHash filter_hash(uint64_t line, uint8_t part, bool ns);
+FilterHash filter_hash(uint64_t line, uint8_t part, bool ns, bool xlat = false);
 
 // Sample class of sampled mode, 0 is the sampled class
 uint32_t sample_class(uint64_t line);
 bool in_sample_class(uint64_t line);
 
 uint32_t pc_set(uint16_t pc_hash);
-uint32_t pc_tag(uint16_t pc_hash, uint8_t part, bool ns);
+uint32_t pc_tag(uint16_t pc_hash, uint8_t part, bool ns, bool xlat = false);
 
 // Row decayed by (stamp - row.epoch) mod 16 halvings
 Row decay_row(const Row& row, uint8_t stamp, bool decay_enabled);
@@ -144,6 +238,7 @@ struct Build {
 struct Config {
   // CTRL
   bool     enable       = false;
+  bool     xlat_en      = false;
   bool     secure_train = false;
   bool     order_ctx    = false;
   bool     mdpf_en      = true;
@@ -193,6 +288,7 @@ struct MergeRecord {
   uint8_t  age     = 0;
   bool     hit     = false;
   uint8_t  outcome = kMergeDone;
+  bool     xlat    = false;
 
   static MergeRecord from_bits(uint64_t bits);       // wry_obs_merge_t
 };
@@ -208,8 +304,9 @@ struct BatchRecord {
   std::vector<uint64_t> lines;         // first line of the batch first
   unsigned lost        = 0;            // obs_pfdrop_count_o in the batch's cycle
   uint64_t cycle       = 0;            // harness cycle the record appeared
+  bool     xlat        = false;
 
-  static BatchRecord from_words(const uint32_t* words);  // wry_batch_t, 647 bits
+  static BatchRecord from_words(const uint32_t* words);  // wry_obs_batch_t, 648 bits
 };
 
 struct PfRecord {
@@ -220,8 +317,9 @@ struct PfRecord {
   uint8_t  outcome = kPfIssued;
   uint64_t cycle   = 0;                // harness cycle the record appeared
   int      index   = -1;               // record number in obs_pf_o, -1 when unknown
+  bool     xlat    = false;            // obs_pf_o bit 366 + index
 
-  static PfRecord from_bits(uint64_t bits);           // wry_obs_pf_t
+  static PfRecord from_bits(uint64_t bits);           // wry_obs_pf_rec_t
 };
 
 struct AccRecord {
@@ -233,8 +331,9 @@ struct AccRecord {
   bool     shed_predict = false;
   bool     shed_train   = false;
   uint64_t cycle        = ~uint64_t(0);  // harness cycle the record appeared, all ones when unknown
+  bool     xlat         = false;
 
-  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 27 bits
+  static AccRecord from_bits(uint64_t bits);          // wry_obs_acc_t, 28 bits
 };
 
 // One batch record and the prefetches the model paired with it. The trigger
@@ -260,6 +359,8 @@ struct AccRequests {
   bool     stamp_possible = false;
   bool     trigger        = false;     // a batch trigger in full mode
   bool     trigger_known  = true;      // no BATCH written in flight leaves it open
+  bool     xlat           = false;     // requests go to the translation request queue
+  bool     share_shed     = false;     // a shed request was shed by the translation share
 };
 
 // How the model judged the obs_merge records so far. A row merged into a
@@ -279,6 +380,7 @@ struct UpdRecord {
   uint16_t seq     = 0;
   uint8_t  part    = 0;
   uint8_t  outcome = kUpdWritten;
+  bool     xlat    = false;
 
   static UpdRecord from_bits(uint64_t bits);          // wry_obs_upd_t
 };
@@ -348,8 +450,8 @@ struct PcPlru {
 class KeyFilter {
  public:
   KeyFilter();
-  bool query(uint64_t line, uint8_t part, bool ns) const;
-  void insert(uint64_t line, uint8_t part, bool ns, unsigned rotate);
+  bool query(uint64_t line, uint8_t part, bool ns, bool xlat = false) const;
+  void insert(uint64_t line, uint8_t part, bool ns, unsigned rotate, bool xlat = false);
   void clear();
   unsigned active() const { return active_; }
   unsigned count() const { return count_; }
@@ -371,6 +473,8 @@ class KeyFilter {
 //   2. on_acc() for the obs_acc record of the cycle;
 //   3. the other observation records (on_upd, on_merge, on_batch, on_pf);
 //   4. set_sampled() and set_degree() when obs_sampled_o or obs_degree_o changed;
+//   4a. on_cycle() with the ports of the cycle, and mmu_event() for an MMU
+//      handshake of the cycle;
 //   5. register writes, commands, walk completion, bus errors and AXI writes.
 // event() classifies an event and queues an access. The access is processed
 // by on_acc(), in the mode and with the shed requests of its record. Every
@@ -448,9 +552,42 @@ class Model {
   // Without the cycle the flush of the issue stage is checked loosely.
   void set_sampled(bool sampled, uint64_t cycle = kNoCycle);
 
-  // obs_degree_o changed in cycle, the first cycle it shows the new value.
-  // A batch uses the degree shown three cycles before its record.
+  // Data degree (obs_degree_o bits 2:0) changed in cycle, the first cycle it
+  // shows the new value. A batch uses the degree of its class shown three
+  // cycles before its record.
   void set_degree(unsigned degree, uint64_t cycle = kNoCycle);
+
+  // ---------------------------------------------------------------------------
+  // MMU port and translation class
+  // ---------------------------------------------------------------------------
+  // One MMU handshake (mmu_ev_valid_i && mmu_ev_ready_o) in cycle. It must
+  // reach the model before on_cycle() of cycle + 2. Classifies the event at
+  // the handshake and places it in the translation skid buffer.
+  Verdict mmu_event(const MmuEvent& ev, uint64_t cycle);
+
+  // Ports of one cycle, called once per cycle after the event() calls of that
+  // cycle and before on_acc(). Judges obs_mmu_o (bit 18 exactly, bits 17
+  // and 16 for legality), numbers an entered MMU event, checks the
+  // translation degree of obs_degree_o bits 5:3, the translation share
+  // against obs_req_o bits 15:13, the mmu_pf port against the model's
+  // translation queue and the invariants of the MMU port.
+  Verdict on_cycle(const CycleView& view);
+
+  // Class the model gave to the last MMU event, at the handshake or entry
+  MmuClass last_mmu_class() const;
+
+  // Translation degree the model holds in force, 1 to 4
+  unsigned xlat_degree() const;
+
+  // Epoch counts of the open epoch, class 0 data and 1 translation
+  ClassCounts class_counts(unsigned cls) const;
+
+  // MMU events in the translation skid buffer and the event pipeline
+  size_t mmu_in_flight() const;
+
+  // Translation prefetches taken on the mmu_pf port so far, oldest first
+  // (the last kBatchesKept of them)
+  const std::deque<XlatPf>& xlat_issued() const;
 
   // ---------------------------------------------------------------------------
   // Observation records

@@ -57,6 +57,60 @@ Event Event::from_bits(uint64_t bits) {
   return ev;
 }
 
+MmuEvent MmuEvent::from_bits(uint64_t bits) {
+  Event fields = Event::from_bits(bits);
+  MmuEvent ev;
+  ev.type = fields.type;
+  ev.late = fields.late;
+  ev.vpn  = fields.line;
+  ev.ctx  = fields.pc_hash;
+  ev.part = fields.part;
+  ev.ns   = fields.ns;
+  return ev;
+}
+
+Event MmuEvent::as_event() const {
+  Event ev;
+  ev.type    = type;
+  ev.late    = late;
+  ev.line    = vpn;
+  ev.pc_hash = ctx;
+  ev.part    = part;
+  ev.ns      = ns;
+  ev.xlat    = true;
+  return ev;
+}
+
+XlatPf XlatPf::from_bits(uint64_t bits) {
+  XlatPf pf;
+  pf.ns   = bits & 1u;
+  pf.part = (bits >> 1) & 3u;
+  pf.ctx  = (bits >> 3) & 0xFFFFu;
+  pf.vpn  = (bits >> 19) & kLineMask;
+  return pf;
+}
+
+uint64_t XlatPf::bits() const {
+  return (vpn & kLineMask) << 19 | uint64_t(ctx) << 3 | uint64_t(part & 3u) << 1 | uint64_t(ns);
+}
+
+MmuRecord MmuRecord::from_bits(uint64_t bits) {
+  MmuRecord record;
+  record.seq      = bits & 0xFFFFu;
+  record.entered  = (bits >> 16) & 1u;
+  record.dropped  = (bits >> 17) & 1u;
+  record.filtered = (bits >> 18) & 1u;
+  return record;
+}
+
+ReqView ReqView::from_bits(uint64_t bits) {
+  ReqView view;
+  view.count         = (bits >> 3) & 0xFu;
+  view.xlat_inflight = (bits >> 13) & 7u;
+  view.skid_count    = (bits >> 16) & 0x1Fu;
+  return view;
+}
+
 MergeRecord MergeRecord::from_bits(uint64_t bits) {
   MergeRecord record;
   record.outcome = bits & 3u;
@@ -64,6 +118,7 @@ MergeRecord MergeRecord::from_bits(uint64_t bits) {
   record.age     = (bits >> 3) & 0xFFu;
   record.seq     = (bits >> 11) & 0xFFFFu;
   record.idx     = (bits >> 27) & 0x3Fu;
+  record.xlat    = (bits >> 33) & 1u;
   return record;
 }
 
@@ -76,6 +131,7 @@ BatchRecord BatchRecord::from_words(const uint32_t* words) {
   record.seq         = get_bits(words, 617, 16);
   record.acc         = get_bits(words, 633, 8);
   record.idx         = get_bits(words, 641, 6);
+  record.xlat        = get_bits(words, 647, 1);
   // A count above kMaxPick is kept for on_batch to refuse, and only the
   // lines the record holds are read
   unsigned count = std::min(record.count, kMaxPick);
@@ -103,6 +159,7 @@ AccRecord AccRecord::from_bits(uint64_t bits) {
   record.filter_clear = (bits >> 4) & 1u;
   record.seq          = (bits >> 5) & 0xFFFFu;
   record.idx          = (bits >> 21) & 0x3Fu;
+  record.xlat         = (bits >> 27) & 1u;
   return record;
 }
 
@@ -111,6 +168,7 @@ UpdRecord UpdRecord::from_bits(uint64_t bits) {
   record.outcome = bits & 7u;
   record.part    = (bits >> 3) & 3u;
   record.seq     = (bits >> 5) & 0xFFFFu;
+  record.xlat    = (bits >> 21) & 1u;
   return record;
 }
 
@@ -189,31 +247,31 @@ std::string Row::str() const {
 // =============================================================================
 // Hashes
 // =============================================================================
-uint32_t row_hash(uint64_t line, bool ns) {
+uint32_t row_hash(uint64_t line, bool ns, bool xlat) {
   uint64_t low    = line & 0x3FFFFu;
   uint64_t folded = ((line >> 18) & 0x1FFu) << 9 | ((line >> 27) & 0x1FFu);
-  uint64_t top    = uint64_t(ns) << 2 | ((line >> 36) & 3u);
+  uint64_t top    = uint64_t(xlat) << 3 | uint64_t(ns) << 2 | ((line >> 36) & 3u);
   return static_cast<uint32_t>(low ^ folded ^ top);
 }
 
-uint32_t row_index(uint64_t line, bool ns, unsigned size) {
-  if (size >= 18) return row_hash(line, ns);
-  return row_hash(line, ns) & ((1u << size) - 1u);
+uint32_t row_index(uint64_t line, bool ns, unsigned size, bool xlat) {
+  if (size >= 18) return row_hash(line, ns, xlat);
+  return row_hash(line, ns, xlat) & ((1u << size) - 1u);
 }
 
-uint32_t key_tag(uint64_t line, bool ns) {
+uint32_t key_tag(uint64_t line, bool ns, bool xlat) {
   uint64_t high  = (line >> 18) & 0xFFFFFu;
-  uint64_t mixed = (line & 0xFFu) << 12 | ((line >> 8) & 0x3FFu) << 2 | uint64_t(ns) << 1 | 1u;
+  uint64_t mixed = (line & 0xFFu) << 12 | ((line >> 8) & 0x3FFu) << 2 | uint64_t(ns) << 1 | uint64_t(!xlat);
   return static_cast<uint32_t>(high ^ mixed);
 }
 
-FilterHash filter_hash(uint64_t line, uint8_t part, bool ns) {
-  uint64_t x = uint64_t(part & 3u) << 39 | uint64_t(ns) << 38 | (line & kLineMask);
+FilterHash filter_hash(uint64_t line, uint8_t part, bool ns, bool xlat) {
+  uint64_t x = uint64_t(xlat) << 41 | uint64_t(part & 3u) << 39 | uint64_t(ns) << 38 | (line & kLineMask);
   auto field = [x](unsigned low, unsigned width) {
     return static_cast<uint32_t>((x >> low) & ((uint64_t(1) << width) - 1));
   };
   FilterHash hash;
-  hash.word      = field(0, 9) ^ field(9, 9) ^ field(18, 9) ^ field(27, 9) ^ field(36, 5);
+  hash.word      = field(0, 9) ^ field(9, 9) ^ field(18, 9) ^ field(27, 9) ^ field(36, 6);
   hash.bitpos[0] = field(0, 6) ^ field(18, 6) ^ field(35, 6);
   hash.bitpos[1] = field(6, 6) ^ field(24, 6) ^ (field(30, 5) << 1 | field(17, 1));
   hash.bitpos[2] = field(12, 6) ^ field(30, 6) ^ field(5, 6);
@@ -230,8 +288,8 @@ bool in_sample_class(uint64_t line) { return sample_class(line) == 0; }
 
 uint32_t pc_set(uint16_t pc_hash) { return pc_hash & 0xFu; }
 
-uint32_t pc_tag(uint16_t pc_hash, uint8_t part, bool ns) {
-  return uint32_t(pc_hash >> 4) << 3 | uint32_t(part & 3u) << 1 | uint32_t(ns);
+uint32_t pc_tag(uint16_t pc_hash, uint8_t part, bool ns, bool xlat) {
+  return uint32_t(xlat) << 15 | uint32_t(pc_hash >> 4) << 3 | uint32_t(part & 3u) << 1 | uint32_t(ns);
 }
 
 Row decay_row(const Row& row, uint8_t stamp, bool decay_enabled) {
@@ -503,8 +561,8 @@ void PcPlru::touch(unsigned way) {
 // =============================================================================
 KeyFilter::KeyFilter() { clear(); }
 
-bool KeyFilter::query(uint64_t line, uint8_t part, bool ns) const {
-  FilterHash hash = filter_hash(line, part, ns);
+bool KeyFilter::query(uint64_t line, uint8_t part, bool ns, bool xlat) const {
+  FilterHash hash = filter_hash(line, part, ns, xlat);
   uint64_t need = 0;
   for (uint8_t b : hash.bitpos) need |= uint64_t(1) << b;
   for (unsigned bank = 0; bank < 2; ++bank) {
@@ -514,8 +572,8 @@ bool KeyFilter::query(uint64_t line, uint8_t part, bool ns) const {
   return false;
 }
 
-void KeyFilter::insert(uint64_t line, uint8_t part, bool ns, unsigned rotate) {
-  FilterHash hash = filter_hash(line, part, ns);
+void KeyFilter::insert(uint64_t line, uint8_t part, bool ns, unsigned rotate, bool xlat) {
+  FilterHash hash = filter_hash(line, part, ns, xlat);
   uint64_t bits = 0;
   for (uint8_t b : hash.bitpos) bits |= uint64_t(1) << b;
 

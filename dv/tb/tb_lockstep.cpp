@@ -15,9 +15,11 @@ Lockstep::~Lockstep() = default;
 void Lockstep::start(const std::string& build) {
   impl_->model.reset(new wry::Model(wry::Build::from_name(build)));
   divergence_.clear();
-  batches_  = 0;
-  rows_     = 0;
-  accesses_ = 0;
+  batches_         = 0;
+  rows_            = 0;
+  accesses_        = 0;
+  xlat_prefetches_ = 0;
+  xlat_batches_    = 0;
 }
 
 void Lockstep::reset() { impl_->model->reset(); }
@@ -40,12 +42,34 @@ void Lockstep::event(uint64_t bits, bool dropped, bool sampled, unsigned part_of
   verdict(result.ok, result.what);
 }
 
+void Lockstep::mmu_event(uint64_t bits, uint64_t cycle) {
+  wry::Verdict result = impl_->model->mmu_event(wry::MmuEvent::from_bits(bits), cycle);
+  verdict(result.ok, result.what);
+}
+
 // =============================================================================
 // Observation records of one cycle
 // =============================================================================
 
 void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_changed, uint64_t cycle) {
   wry::Model& model = *impl_->model;
+
+  // MMU port, request counts and translation port ahead of the records
+  wry::CycleView view;
+  view.cycle        = cycle;
+  view.l2_accepted  = obs.l2_accepted;
+  view.req          = wry::ReqView::from_bits(obs.req);
+  view.mmu          = wry::MmuRecord::from_bits(obs.mmu);
+  view.part_off     = obs.part_off;
+  view.degree       = obs.degree > 7 ? obs.degree & 63u : obs.degree | (obs.xlat_degree & 7u) << 3;
+  view.sampled      = obs.sampled;
+  view.mmu_pf_valid = obs.mmu_pf_valid;
+  view.mmu_pf_ready = obs.mmu_pf_ready;
+  view.mmu_pf       = wry::XlatPf::from_bits(obs.mmu_pf);
+  view.in_reset     = obs.in_reset;
+  if (obs.mmu_pf_valid && obs.mmu_pf_ready && !obs.in_reset) xlat_prefetches_++;
+  wry::Verdict cycle_result = model.on_cycle(view);
+  verdict(cycle_result.ok, cycle_result.what);
 
   // Access record first, so the mode of the access is known to the rest
   if (obs.acc_valid) {
@@ -82,6 +106,7 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
     std::vector<uint64_t> expected;
     wry::Verdict result = model.on_batch(record, &expected);
     batches_++;
+    if (record.xlat) xlat_batches_++;
     if (!result.ok) {
       std::string seen, want;
       for (uint64_t line : record.lines) seen += strf(" %010llx", (unsigned long long)line);
@@ -96,11 +121,12 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
     wry::PfRecord record = wry::PfRecord::from_bits(bits);
     record.cycle = cycle;
     record.index = int(r);
+    record.xlat  = pf_record_xlat(obs.pf, r);
     wry::Verdict result = model.on_pf(record);
     verdict(result.ok, result.what);
   }
   if (sampled_changed) model.set_sampled(obs.sampled);
-  if (degree_changed) model.set_degree(obs.degree, cycle);
+  if (degree_changed) model.set_degree(obs.degree & 7u, cycle);
 }
 
 // =============================================================================
@@ -133,8 +159,9 @@ size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pend
 bool Lockstep::next_requests(AccessRequests* requests) {
   wry::AccRequests decided;
   if (!impl_->model->next_requests(&decided)) return false;
-  *requests = {decided.seq,     decided.predict,        decided.train,
-               decided.new_key, decided.stamp_possible, decided.trigger, decided.trigger_known};
+  *requests = {decided.seq,     decided.predict,        decided.train,         decided.new_key,
+               decided.stamp_possible, decided.trigger, decided.trigger_known, decided.xlat,
+               decided.share_shed};
   return true;
 }
 
@@ -163,3 +190,16 @@ RowBytes Lockstep::row(unsigned part, uint32_t index) const {
   impl_->model->row(uint8_t(part), index).to_bytes(data.data());
   return data;
 }
+
+// =============================================================================
+// Translation class
+// =============================================================================
+
+unsigned Lockstep::xlat_degree() const { return impl_->model->xlat_degree(); }
+
+ClassCounts Lockstep::class_counts(unsigned cls) const {
+  wry::ClassCounts c = impl_->model->class_counts(cls);
+  return {c.issued, c.useful, c.late, c.unused, c.trainings, c.matches};
+}
+
+size_t Lockstep::mmu_in_flight() const { return impl_->model->mmu_in_flight(); }

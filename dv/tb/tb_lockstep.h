@@ -23,13 +23,23 @@ struct ObsCycle {
   bool     batch_valid  = false;
   std::array<uint32_t, 21> batch{};
   bool     pf_valid     = false;
-  std::array<uint32_t, 10> pf{};
+  std::array<uint32_t, 12> pf{};
   bool     pfdrop_valid = false;
   unsigned pfdrop_count = 0;
   unsigned part_off     = 0;
   unsigned walk_done    = 0;
   bool     sampled      = false;
-  unsigned degree       = 0;
+  unsigned degree       = 0;        // obs_degree_o bits 2:0
+  unsigned xlat_degree  = 0;        // obs_degree_o bits 5:3
+
+  // Translation prefetching
+  bool     l2_accepted  = false;    // L2 handshake in this cycle
+  uint32_t req          = 0;        // obs_req_o, 21 bits
+  uint32_t mmu          = 0;        // obs_mmu_o, 19 bits
+  bool     mmu_pf_valid = false;
+  bool     mmu_pf_ready = false;
+  uint64_t mmu_pf       = 0;        // mmu_pf_o, 57 bits
+  bool     in_reset     = false;
 };
 
 // obs_acc fields, wry_obs_acc_t
@@ -41,12 +51,13 @@ struct AccFields {
   bool     shed_batch;
   bool     shed_predict;
   bool     shed_train;
+  bool     xlat;
 };
 
 inline AccFields acc_fields(uint64_t bits) {
   return {unsigned(get_bits(bits, 21, 6)), unsigned(get_bits(bits, 5, 16)), get_bits(bits, 4, 1) != 0,
           get_bits(bits, 3, 1) != 0,   get_bits(bits, 2, 1) != 0,
-          get_bits(bits, 1, 1) != 0,   get_bits(bits, 0, 1) != 0};
+          get_bits(bits, 1, 1) != 0,   get_bits(bits, 0, 1) != 0,   get_bits(bits, 27, 1) != 0};
 }
 
 // Requests of one processed access, as the model decided them
@@ -58,14 +69,23 @@ struct AccessRequests {
   bool     stamp_possible = false;  // a predict shed with entries free is legal
   bool     trigger        = false;  // a batch trigger in full mode
   bool     trigger_known  = true;   // no BATCH write in flight leaves it open
+  bool     xlat           = false;  // translation requests, outside the data request queue
+  bool     share_shed     = false;  // shed by the translation share
 };
 
-// obs_pf carries five records of 61 bits, each with its own valid bit
-constexpr unsigned kPfRecords    = 5;
+// obs_pf carries six records of 61 bits, each with its own valid bit, and
+// the class of record r in bit 366 + r. Record 5 is the translation queue.
+constexpr unsigned kPfRecords    = 6;
 constexpr unsigned kPfRecordBits = 61;
+constexpr unsigned kPfXlatLsb    = 366;
+constexpr unsigned kPfXlatRecord = 5;
 
-inline uint64_t pf_record(const std::array<uint32_t, 10>& words, unsigned record) {
+inline uint64_t pf_record(const std::array<uint32_t, 12>& words, unsigned record) {
   return get_wide_bits(words, kPfRecordBits * record, kPfRecordBits);
+}
+
+inline bool pf_record_xlat(const std::array<uint32_t, 12>& words, unsigned record) {
+  return get_wide_bits(words, kPfXlatLsb + record, 1) != 0;
 }
 
 inline bool pf_record_valid(uint64_t record) { return (record >> 60) & 1; }
@@ -74,6 +94,30 @@ inline bool pf_record_valid(uint64_t record) { return (record >> 60) & 1; }
 constexpr unsigned kBatchCountLsb = 608;
 constexpr unsigned kBatchMergeLsb = 613;
 constexpr unsigned kBatchIdxLsb   = 641;
+constexpr unsigned kBatchXlatLsb  = 647;
+
+// obs_mmu_o fields, wry_obs_mmu_t
+struct MmuFields {
+  bool     filtered;
+  bool     dropped;
+  bool     entered;
+  unsigned seq;
+};
+
+inline MmuFields mmu_fields(uint64_t bits) {
+  return {get_bits(bits, 18, 1) != 0, get_bits(bits, 17, 1) != 0, get_bits(bits, 16, 1) != 0,
+          unsigned(get_bits(bits, 0, 16))};
+}
+
+// Epoch counts of one class
+struct ClassCounts {
+  uint64_t issued    = 0;
+  uint64_t useful    = 0;
+  uint64_t late      = 0;
+  uint64_t unused    = 0;
+  uint64_t trainings = 0;
+  uint64_t matches   = 0;
+};
 
 class Lockstep {
 public:
@@ -89,6 +133,7 @@ public:
 
   // One cycle, in the order the model takes it
   void event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle);
+  void mmu_event(uint64_t bits, uint64_t cycle);
   void observe(const ObsCycle& obs, bool sampled_changed, bool degree_changed, uint64_t cycle);
   void row_write(uint64_t address, const RowBytes& data, bool applied);
   void walk_done(unsigned part, uint64_t cycle);
@@ -120,6 +165,13 @@ public:
 
   // Nothing but a training is still owed for the access of seq
   bool access_settled(unsigned seq);
+
+  // Translation class
+  unsigned xlat_degree() const;
+  ClassCounts class_counts(unsigned cls) const;
+  size_t mmu_in_flight() const;
+  uint64_t xlat_prefetches() const { return xlat_prefetches_; }
+  uint64_t xlat_batches() const { return xlat_batches_; }
 
   // First divergence, empty while in step
   const std::string& divergence() const { return divergence_; }
@@ -154,5 +206,7 @@ private:
   uint64_t              accesses_       = 0;
   uint64_t              key_row_lines_  = 0;
   uint64_t              key_row_misses_ = 0;
+  uint64_t              xlat_prefetches_ = 0;
+  uint64_t              xlat_batches_   = 0;
   std::string           key_row_first_;
 };

@@ -1000,7 +1000,8 @@ void test_acc_record() {
   reserved.type = kReserved;
   check_fails(model.event(reserved, false, false), "obs_acc record of a filtered event");
   check(model.pmu_known(4) && model.pmu_known(48) && model.pmu_known(49) && model.pmu_known(50) &&
-            model.pmu_known(51) && !model.pmu_known(13) && kPmuCounters == 52,
+            model.pmu_known(51) && !model.pmu_known(13) && kPmuCounters == 80 && model.pmu_known(64) &&
+            model.pmu_known(71) && !model.pmu_known(52),
         "shed and writeback-discard counters known, cache counters not");
 }
 
