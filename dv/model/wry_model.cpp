@@ -315,6 +315,8 @@ struct Model::Impl {
     uint64_t batch_cycle = 0;
     uint64_t handled     = 0;          // cycle the line was handled in
     unsigned lane        = 0;          // handling order within that cycle
+    bool     xlat        = false;
+    uint16_t ctx         = 0;          // context identifier of a translation line
   };
 
   struct SampledSpan {
@@ -379,6 +381,7 @@ struct Model::Impl {
   uint64_t input_cycle = 0;            // cycle whose start the input buffer shows
   std::deque<PfLine> handled;          // handled lines whose outcome is not yet known
   std::deque<PfLine> queue;
+  std::deque<PfLine> xqueue;           // translation queue, presented line first
   std::array<std::deque<PfLine>, kRecentSets> recent;
   std::deque<BatchIssues> batch_log;
   std::vector<SampledSpan> spans;
@@ -506,7 +509,12 @@ struct Model::Impl {
     use_degree(value);
   }
 
-  unsigned degree_of_batch(uint64_t record_cycle) const {
+  unsigned degree_of_batch(uint64_t record_cycle, bool xlat = false) const {
+    if (xlat) {
+      if (record_cycle == kNoCycle || record_cycle < kRankDepth) return xdegree;
+      const CycleSeen* at = seen_at(record_cycle - kRankDepth);
+      return at != nullptr && at->degree != 0 ? at->degree : xdegree;
+    }
     if (record_cycle == kNoCycle || degree_log.empty()) return degree;
     uint64_t ranked = record_cycle >= kRankDepth ? record_cycle - kRankDepth : 0;
     for (auto it = degree_log.rbegin(); it != degree_log.rend(); ++it) {
@@ -1673,7 +1681,7 @@ struct Model::Impl {
       count = mb.count;
 
       // Keep the branches whose pool gives the lines seen
-      unsigned degree_used = degree_of_batch(record.cycle);
+      unsigned degree_used = degree_of_batch(record.cycle, record.xlat);
       std::vector<Branch> kept;
       for (Branch& branch : owner->branches) {
         Pool pool = std::move(branch.pools.front());
@@ -1707,7 +1715,7 @@ struct Model::Impl {
                    static_cast<long long>(count), lines_str(record.lines).c_str(), record.lost);
     }
     ++pmu[kPmuBatches];
-    pmu[kPmuPfCandidates] += lines.size();
+    pmu[record.xlat ? kPmuXlatPfCandidates : kPmuPfCandidates] += lines.size();
 
     // First invariant: every line sits in a merged row of a recent key
     for (uint64_t line : lines) {
@@ -1726,7 +1734,12 @@ struct Model::Impl {
     // Lines lost at the input buffer are the lowest ranked and have no
     // obs_pf record
     Verdict buffered = Verdict::pass();
-    batch_lines(record, lines, a.part, a.ns, &buffered);
+    batch_lines(record, lines, a.part, a.ns, a.xlat, a.ctx, &buffered);
+    if (record.xlat != a.xlat) {
+      buffered = pick(buffered, note(Verdict::fail(format("seq %u: batch class %u, entry %u has class %u",
+                                                          record.seq, unsigned(record.xlat), a.idx(),
+                                                          unsigned(a.xlat)))));
+    }
 
     if (record.part != a.part || record.ns != a.ns) {
       return note(Verdict::fail(format(
@@ -1779,7 +1792,7 @@ struct Model::Impl {
         return option.batch == trigger.batch && option.order_ctx == trigger.order_ctx;
       });
       if (own != options.end()) std::rotate(options.begin(), own, own + 1);
-      unsigned degree_used = degree_of_batch(record.cycle);
+      unsigned degree_used = degree_of_batch(record.cycle, record.xlat);
       std::vector<Branch> kept;
       for (size_t b = 0; b < a.branches.size(); ++b) {
         bool match = false;
@@ -1812,7 +1825,13 @@ struct Model::Impl {
   // Issue stage, interface 4.9
   // ===========================================================================
   static bool same_line(const PfLine& a, uint64_t line, uint8_t part, bool ns) {
-    return a.line == line && a.part == part && a.ns == ns;
+    return a.line == line && a.part == part && a.ns == ns && !a.xlat;
+  }
+
+  // Recent-filter match of the translation specification, section 3
+  static bool same_entry(const PfLine& a, const PfLine& b) {
+    return a.line == b.line && a.part == b.part && a.ns == b.ns && a.xlat == b.xlat &&
+           (!a.xlat || a.ctx == b.ctx);
   }
 
   static unsigned recent_set(uint64_t line) {
@@ -1840,10 +1859,10 @@ struct Model::Impl {
 
   bool in_recent(const PfLine& l) const {
     for (const PfLine& r : recent[recent_set(l.line)]) {
-      if (same_line(r, l.line, l.part, l.ns)) return true;
+      if (same_entry(r, l)) return true;
     }
-    for (const PfLine& q : queue) {
-      if (same_line(q, l.line, l.part, l.ns)) return true;
+    for (const PfLine& q : l.xlat ? xqueue : queue) {
+      if (same_entry(q, l)) return true;
     }
     return false;
   }
@@ -1855,7 +1874,7 @@ struct Model::Impl {
     sampled_during(l.batch_cycle, l.handled, flush_maybe, &sure);
     if (sure) return kPfFlushed;
     if (in_recent(l)) return kPfRecent;
-    if (queue.size() >= kQueueDepth) return kPfQueueFull;
+    if (l.xlat ? xqueue.size() >= kXlatQueueDepth : queue.size() >= kQueueDepth) return kPfQueueFull;
     return kPfIssued;                  // stands for enqueued
   }
 
@@ -1878,7 +1897,7 @@ struct Model::Impl {
   }
 
   void batch_lines(const BatchRecord& record, const std::vector<uint64_t>& lines, uint8_t part,
-                   bool ns, Verdict* verdict) {
+                   bool ns, bool xlat, uint16_t ctx, Verdict* verdict) {
     see_cycle(record.cycle);
     if (record.cycle < input_cycle) {
       *verdict = pick(*verdict, note(Verdict::fail(format(
@@ -1892,7 +1911,7 @@ struct Model::Impl {
     size_t held = input.size();
     size_t total = held + lines.size();
     size_t lost = total > kInputDepth + kLanes ? total - (kInputDepth + kLanes) : 0;
-    pmu[kPmuPfDropFull] += lost;
+    pmu[xlat ? kPmuXlatPfDropFull : kPmuPfDropFull] += lost;
     if (record.lost != lost) {
       *verdict = pick(*verdict, note(Verdict::fail(format(
           "seq %u: batch of %zu lines meets %zu buffered lines and loses %zu, obs_pfdrop reports "
@@ -1915,6 +1934,8 @@ struct Model::Impl {
       l.ns = ns;
       l.seq = record.seq;
       l.batch_cycle = record.cycle;
+      l.xlat = xlat;
+      l.ctx = ctx;
       input.push_back(l);
     }
     advance_input(record.cycle + 1);
@@ -1936,7 +1957,7 @@ struct Model::Impl {
     uint8_t expected = handle_outcome(l, &flush_maybe);
     l.doomed = false;
     for (const SampledSpan& span : spans) l.doomed |= span.start > l.handled;
-    queue.push_back(l);
+    (l.xlat ? xqueue : queue).push_back(l);
     if (expected == kPfIssued) return Verdict::pass();
     return note(Verdict::fail(format(
         "seq %u: line 0x%llx handled in cycle %llu has no record, so it was enqueued; expected %s",
@@ -1967,7 +1988,8 @@ struct Model::Impl {
                              pf_name(record.outcome), static_cast<unsigned long long>(work));
     if (trace) std::fprintf(stderr, "model: %s\n", tag.c_str());
     auto matches = [&](const PfLine& l) {
-      return same_line(l, line, part, record.ns) && l.seq == record.seq;
+      return l.line == line && l.part == part && l.ns == record.ns && l.xlat == record.xlat &&
+             l.seq == record.seq;
     };
 
     // Records 0 to 3 name their line by handling order, because a trigger
@@ -2001,9 +2023,9 @@ struct Model::Impl {
       bool flush_maybe = false;
       uint8_t expected = handle_outcome(l, &flush_maybe);
       switch (record.outcome) {
-        case kPfRecent:    ++pmu[kPmuPfRecent]; break;
-        case kPfQueueFull: ++pmu[kPmuPfDropFull]; break;
-        default:           ++pmu[kPmuPfDropStale]; break;
+        case kPfRecent:    ++pmu[l.xlat ? kPmuXlatPfRecent : kPmuPfRecent]; break;
+        case kPfQueueFull: ++pmu[l.xlat ? kPmuXlatPfDropFull : kPmuPfDropFull]; break;
+        default:           ++pmu[l.xlat ? kPmuXlatPfDropStale : kPmuPfDropStale]; break;
       }
       bool legal = expected == record.outcome || (record.outcome == kPfFlushed && flush_maybe);
       if (!legal) {
@@ -2018,6 +2040,9 @@ struct Model::Impl {
     // The line that left the head of the queue, after the lines handled in
     // that cycle have entered it
     verdict = pick(verdict, settle(work + 1));
+    if (record.index == int(kXlatRecord) || record.xlat) {
+      return pick(verdict, xlat_leave(record, tag, work));
+    }
     auto head = std::find_if(queue.begin(), queue.end(), matches);
     if (head == queue.end()) {
       return note(Verdict::fail(tag + ": no such line is queued"));
@@ -2085,6 +2110,83 @@ struct Model::Impl {
       }
       default:
         verdict = pick(verdict, note(Verdict::fail(tag + ": unknown outcome")));
+        break;
+    }
+    return verdict;
+  }
+
+  // Record 5: the translation line that left the translation queue in work
+  static constexpr unsigned kXlatRecord = 5;
+
+  Verdict xlat_leave(const PfRecord& record, const std::string& tag, uint64_t work) {
+    if (record.index != int(kXlatRecord) || !record.xlat) {
+      return note(Verdict::fail(tag + format(": record %d class %u, the translation queue reports in "
+                                             "record 5 with class 1",
+                                             record.index, unsigned(record.xlat))));
+    }
+    auto matches = [&](const PfLine& l) {
+      return l.line == (record.line & kLineMask) && l.part == (record.part & 3u) && l.ns == record.ns &&
+             l.seq == record.seq;
+    };
+    auto it = std::find_if(xqueue.begin(), xqueue.end(), matches);
+    if (it == xqueue.end()) return note(Verdict::fail(tag + ": no such translation line is queued"));
+    size_t position = size_t(it - xqueue.begin());
+    PfLine l = *it;
+    xqueue.erase(it);
+    uint64_t waited = work >= l.handled ? work - l.handled : 0;
+    const CycleSeen* at = seen_at(work);
+    bool sampled_then = at != nullptr ? at->sampled : sampled;
+    Verdict verdict = Verdict::pass();
+
+    switch (record.outcome) {
+      case kPfIssued: {
+        if (position != 0) {
+          verdict = note(Verdict::fail(tag + ": taken ahead of an older translation line"));
+        }
+
+        // Translation prefetches are compared in their own order with the port
+        if (xpf_taken.empty() || xpf_taken.front().first != work) {
+          verdict = pick(verdict, note(Verdict::fail(tag + ": taken with no transfer on mmu_pf_o in that cycle")));
+        } else {
+          XlatPf want{l.line, l.ctx, l.part, l.ns};
+          XlatPf seen = xpf_taken.front().second;
+          xpf_taken.pop_front();
+          if (seen != want) {
+            verdict = pick(verdict, note(Verdict::fail(tag + format(
+                ": mmu_pf_o carried vpn %010llx ctx %04x part %u ns %u, model expects ctx %04x of the entry",
+                static_cast<unsigned long long>(seen.vpn), seen.ctx, seen.part, unsigned(seen.ns), l.ctx))));
+          }
+        }
+        if (!sampled_then) {
+          std::deque<PfLine>& set = recent[recent_set(l.line)];
+          set.push_back(l);
+          if (set.size() > kRecentWays) set.pop_front();
+        }
+        log_issue(l, work);
+        break;
+      }
+      case kPfStale:
+        ++pmu[kPmuXlatPfDropStale];
+        if (position > 1) verdict = note(Verdict::fail(tag + ": dropped behind the next translation line"));
+        if (cfg.stale_limit == 0 || waited + 1 < cfg.stale_limit) {
+          verdict = pick(verdict, note(Verdict::fail(tag + format(
+              ": stale after waiting %llu cycles, STALE_LIMIT is %u",
+              static_cast<unsigned long long>(waited), cfg.stale_limit))));
+        }
+        break;
+      case kPfFlushed: {
+        ++pmu[kPmuXlatPfDropStale];
+        bool sampled_maybe = false, sampled_sure = false;
+        sampled_during(l.handled, work, &sampled_maybe, &sampled_sure);
+        bool fenced_maybe = fence_during(l.part, l.handled, work, false);
+        if (position > 1) verdict = note(Verdict::fail(tag + ": dropped behind the next translation line"));
+        if (!l.doomed && !fenced_maybe && !sampled_maybe && !sampled_then) {
+          verdict = pick(verdict, note(Verdict::fail(tag + ": flushed, but no sampled mode or fence met it")));
+        }
+        break;
+      }
+      default:
+        verdict = note(Verdict::fail(tag + ": outcome not legal for the translation queue"));
         break;
     }
     return verdict;
@@ -2960,6 +3062,13 @@ struct Model::Impl {
     result = pick(result, mmu_accounting(view.cycle));
     result = pick(result, xlat_degree_check(view.cycle, (view.degree >> 3) & 7u));
     result = pick(result, xlat_port(view));
+    if (!xpf_taken.empty() && xpf_taken.front().first + 2 <= view.cycle) {
+      result = pick(result, note(Verdict::fail(format(
+          "cycle %llu: translation prefetch %010llx taken on mmu_pf_o without a record 5 in the next cycle",
+          static_cast<unsigned long long>(xpf_taken.front().first),
+          static_cast<unsigned long long>(xpf_taken.front().second.vpn)))));
+      xpf_taken.pop_front();
+    }
     return result;
   }
 
@@ -3020,6 +3129,7 @@ struct Model::Impl {
     input_cycle = 0;
     handled.clear();
     queue.clear();
+    xqueue.clear();
     for (auto& set : recent) set.clear();
     batch_log.clear();
     spans.clear();
