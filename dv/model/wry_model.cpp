@@ -290,6 +290,7 @@ struct Model::Impl {
   struct PendingTrain {
     uint16_t    seq;
     uint8_t     part;
+    bool        xlat = false;
     TrainInput  input;
     unsigned    prune_limit;
     unsigned    thin_frac;
@@ -727,9 +728,14 @@ struct Model::Impl {
     if (it == epoch_stats.end()) return true;
     const EpochStats& st = it->second;
     uint64_t feedback = st.useful + st.unused;
-    if (feedback > 0 && 8 * st.useful < cfg.acc_low * feedback && st.min_degree == 1) return true;
     uint64_t trainings = 0, matches = 0;
     window(e, &trainings, &matches);
+
+    // Low only with a data training in the epoch (translation section 7)
+    bool trained = trainings > 0 || cfg.low_without_training;
+    if (trained && feedback > 0 && 8 * st.useful < cfg.acc_low * feedback && st.min_degree == 1) {
+      return true;
+    }
     if (cfg.match_low > 0 && trainings > 0 && (cfg.match_low > 8 || matches < trainings)) {
       return true;
     }
@@ -1280,6 +1286,7 @@ struct Model::Impl {
       PendingTrain t;
       t.seq = seq;
       t.part = part;
+      t.xlat = xlat;
       t.input.key_tag = key_tag(k->line, ev.ns, xlat);
       t.input.new_key = k->new_key;
       t.input.epoch = acc.epoch;
@@ -1430,8 +1437,17 @@ struct Model::Impl {
     state.committed = t.result.row;
     if (t.result.outcome == kUpdWritten) state.dirty = true;
 
-    // Throttle counts of the open epoch
+    // Throttle counts of the open epoch. The mode rules count data trainings alone.
+    Verdict class_seen = Verdict::pass();
+    if (record.xlat != t.xlat) {
+      class_seen = note(Verdict::fail(format("seq %u: obs_upd class %u, the training has class %u", record.seq,
+                                             unsigned(record.xlat), unsigned(t.xlat))));
+    }
     if (t.result.outcome != kUpdDiscarded) {
+      ++class_open[t.xlat].trainings;
+      if (t.result.match) ++class_open[t.xlat].matches;
+    }
+    if (t.result.outcome != kUpdDiscarded && !t.xlat) {
       EpochStats& open = epoch_stats[completed_epochs];
       ++open.trainings;
       if (t.result.match) ++open.matches;
@@ -1455,7 +1471,7 @@ struct Model::Impl {
           part, ri, upd_name(t.result.outcome), upd_name(record.outcome),
           t.result.row.str().c_str())));
     }
-    return Verdict::pass();
+    return class_seen;
   }
 
   // ===========================================================================
@@ -1502,6 +1518,10 @@ struct Model::Impl {
     if (record.idx != a.idx()) {
       return note(Verdict::fail(format("seq %u: obs_merge entry index expected %u, seen %u",
                                        record.seq, a.idx(), record.idx)));
+    }
+    if (record.xlat != a.xlat) {
+      return note(Verdict::fail(format("seq %u: obs_merge class %u, entry %u has class %u", record.seq,
+                                       unsigned(record.xlat), a.idx(), unsigned(a.xlat))));
     }
 
     // The age wraps at 256 accesses (datasheet 4.7), so the count of the

@@ -271,6 +271,11 @@ struct Config {
   std::array<uint64_t, 4> part_base{};     // byte address, 64-byte aligned
   std::array<unsigned, 4> part_size{{18, 18, 18, 18}};
   std::array<bool, 4>     part_enable{};
+
+  // Mode rule of release 1.0, in which an epoch of low accuracy at data
+  // degree 1 is low without a training. The block no longer has it, and
+  // only the self-test sets it to reach sampled mode quickly.
+  bool     low_without_training = false;
 };
 
 // =============================================================================

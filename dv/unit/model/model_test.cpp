@@ -1168,6 +1168,7 @@ Config sampling_config(unsigned hist) {
   cfg.epoch_len = 2;
   cfg.decay_shift = 16;
   cfg.match_low = 0;
+  cfg.low_without_training = true;
   return cfg;
 }
 
