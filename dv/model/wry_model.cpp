@@ -2990,6 +2990,14 @@ struct Model::Impl {
     bool settling = cycle <= xdegree_until ||
                     (method_written && cycle <= method_write_cycle + kXlatWriteSettle);
     if (shown == xdegree || (settling && shown == xdegree_old)) return Verdict::pass();
+
+    // An epoch end not yet judged may already show its value
+    bool pending = false;
+    for (const XlatEnd& end : xlat_ends) pending |= end.throttle;
+    if (pending && (shown == 1 || shown == std::max(1u, xdegree / 2) ||
+                    shown == std::min(xdegree * 2, std::max(cfg.degree, 1u)))) {
+      return Verdict::pass();
+    }
     if (settling && method_written && shown == std::max(1u, cfg.degree)) return Verdict::pass();
     return note(Verdict::fail(format("cycle %llu: translation degree %u on obs_degree_o, model expects %u",
                                      static_cast<unsigned long long>(cycle), shown, xdegree)));

@@ -1799,6 +1799,441 @@ void test_recent_filter() {
 
 }  // namespace
 
+// =============================================================================
+// Translation class
+// =============================================================================
+void test_xlat_hashes() {
+  const uint64_t line = 0x2A5A5C3C3F1ull;
+
+  // Row hash: c sits above n, in bit 3
+  check(row_hash(line, true, true) == (row_hash(line, true, false) ^ 0x8u), "row hash class bit 3");
+  check(row_hash(line, false) == row_hash(line, false, false), "row hash data class unchanged");
+
+  // Key tag: ~c in bit 0
+  check(key_tag(line, true, false) == (key_tag(line, true, true) ^ 1u), "key tag class in bit 0");
+
+  // Filter word of {c, p, n, L}: c is bit 41, folded into word bit 5
+  FilterHash data = filter_hash(line, 2, true, false);
+  FilterHash xlat = filter_hash(line, 2, true, true);
+  check(xlat.word == (data.word ^ 0x20u), "filter word takes the class in bit 5");
+  check(xlat.bitpos == data.bitpos, "filter bits leave the class out");
+
+  // PC tag {c, h[15:4], p, n}
+  check(pc_tag(0xBEEF, 1, true, true) == (0x8000u | 0xBEEu << 3 | 1u << 1 | 1u), "PC tag with the class");
+  check(pc_tag(0xBEEF, 1, true, true) != pc_tag(0xBEEF, 1, true, false), "equal hash and ctx, different tags");
+  check(pc_set(0xBEEF) == 0xF, "PC set of a context");
+
+  // MMU event and translation prefetch layouts
+  uint64_t bits = uint64_t(1) << 58 | uint64_t(1) << 57 | (line & kLineMask) << 19 | uint64_t(0x1234) << 3 |
+                  uint64_t(2) << 1 | 1u;
+  MmuEvent ev = MmuEvent::from_bits(bits);
+  check(ev.type == kPrefetchHit && ev.late && ev.vpn == (line & kLineMask) && ev.ctx == 0x1234 && ev.part == 2 &&
+            ev.ns,
+        "MMU event fields");
+  XlatPf pf = XlatPf::from_bits(bits & ((uint64_t(1) << 57) - 1));
+  check(pf.vpn == ev.vpn && pf.ctx == ev.ctx && pf.bits() == (bits & ((uint64_t(1) << 57) - 1)),
+        "translation prefetch is bits 56:0 of the event");
+  MmuRecord mmu = MmuRecord::from_bits(uint64_t(1) << 18 | uint64_t(1) << 16 | 0xABCD);
+  check(mmu.filtered && !mmu.dropped && mmu.entered && mmu.seq == 0xABCD, "obs_mmu fields");
+  ReqView req = ReqView::from_bits(uint64_t(9) << 16 | uint64_t(4) << 13 | uint64_t(5) << 3);
+  check(req.skid_count == 9 && req.xlat_inflight == 4 && req.count == 5, "obs_req fields");
+
+  // Records widened at the top
+  check(AccRecord::from_bits(uint64_t(1) << 27).xlat, "obs_acc class bit 27");
+  check(UpdRecord::from_bits(uint64_t(1) << 21).xlat, "obs_upd class bit 21");
+  check(MergeRecord::from_bits(uint64_t(1) << 33).xlat, "obs_merge class bit 33");
+  uint32_t words[21] = {};
+  words[647 / 32] |= 1u << (647 % 32);
+  check(BatchRecord::from_words(words).xlat, "obs_batch class bit 647");
+}
+
+Config xlat_config() {
+  Config cfg;
+  cfg.enable = true;
+  cfg.xlat_en = true;
+  cfg.part_enable[0] = true;
+  cfg.sparsity = 1;
+  cfg.decay_shift = 16;
+  return cfg;
+}
+
+MmuEvent mmu_of(uint64_t vpn, uint8_t type = kDemandMiss, uint16_t ctx = 0x0042) {
+  MmuEvent ev;
+  ev.type = type;
+  ev.vpn = vpn;
+  ev.ctx = ctx;
+  return ev;
+}
+
+// One cycle of the ports as the harness passes them
+struct Ports {
+  bool      l2       = false;
+  unsigned  skid     = 0;
+  unsigned  inflight = 0;
+  MmuRecord mmu;
+  unsigned  degree   = 2 | 2 << 3;
+  bool      sampled  = false;
+  bool      pf_valid = false;
+  bool      pf_ready = false;
+  XlatPf    pf;
+};
+
+Ports with_mmu(const MmuRecord& mmu) {
+  Ports ports;
+  ports.mmu = mmu;
+  return ports;
+}
+
+Ports with_inflight(unsigned inflight, const MmuRecord& mmu = MmuRecord()) {
+  Ports ports;
+  ports.inflight = inflight;
+  ports.mmu = mmu;
+  return ports;
+}
+
+Ports with_degree(unsigned degree) {
+  Ports ports;
+  ports.degree = degree;
+  return ports;
+}
+
+Verdict tick(Model& model, uint64_t cycle, const Ports& ports) {
+  CycleView view;
+  view.cycle        = cycle;
+  view.l2_accepted  = ports.l2;
+  view.req.skid_count    = ports.skid;
+  view.req.xlat_inflight = ports.inflight;
+  view.mmu          = ports.mmu;
+  view.degree       = ports.degree;
+  view.sampled      = ports.sampled;
+  view.mmu_pf_valid = ports.pf_valid;
+  view.mmu_pf_ready = ports.pf_ready;
+  view.mmu_pf       = ports.pf;
+  return model.on_cycle(view);
+}
+
+MmuRecord entered(uint16_t seq) {
+  MmuRecord record;
+  record.entered = true;
+  record.seq = seq;
+  return record;
+}
+
+void test_xlat_intake() {
+  // Bypass of an empty buffer in a free cycle
+  {
+    Model model;
+    model.set_config(xlat_config());
+    for (uint64_t c = 0; c < 10; ++c) check_ok(tick(model, c, Ports()), "idle cycle");
+    check_ok(model.mmu_event(mmu_of(0x100), 10), "handshake in a free cycle");
+    check_ok(tick(model, 10, Ports()), "cycle 10");
+    check_ok(tick(model, 11, Ports()), "cycle 11");
+    Ports seen;
+    seen.mmu = entered(0);
+    check_ok(tick(model, 12, seen), "entered in its handshake cycle with seq 0");
+    check(model.last_mmu_class() == kMmuAccess && model.mmu_in_flight() == 1 && model.pmu(64) == 1,
+          "an access in the pipeline");
+    AccRecord record;
+    record.seq = 0;
+    record.xlat = true;
+    record.idx = 2 * kPcWays;
+    check_ok(model.on_acc(record), "processed as a translation access in PC set 2");
+    check(model.pmu(71) == 1 && model.pmu(7) == 0 && model.mmu_in_flight() == 0,
+          "counted in XLAT_EV_TRAINED, not EV_TRAINED");
+  }
+
+  // Entry missing in a free cycle, and entry in a busy cycle
+  {
+    Model model;
+    model.set_config(xlat_config());
+    for (uint64_t c = 0; c < 3; ++c) tick(model, c, Ports());
+    model.mmu_event(mmu_of(0x100), 3);
+    tick(model, 3, Ports());
+    tick(model, 4, Ports());
+    check_fails(tick(model, 5, Ports()), "no entry in a free cycle with an event waiting");
+  }
+  {
+    Model model;
+    model.set_config(xlat_config());
+    Ports busy;
+    busy.l2 = true;
+    for (uint64_t c = 0; c < 3; ++c) tick(model, c, busy);
+    model.mmu_event(mmu_of(0x100), 3);
+    tick(model, 3, busy);
+    tick(model, 4, busy);
+    Ports seen = busy;
+    seen.mmu = entered(0);
+    check_fails(tick(model, 5, seen), "entry in a cycle with an L2 handshake");
+  }
+  {
+    Model model;
+    model.set_config(xlat_config());
+    Ports skid;
+    skid.skid = 1;
+    for (uint64_t c = 0; c < 3; ++c) tick(model, c, skid);
+    model.mmu_event(mmu_of(0x100), 3);
+    tick(model, 3, skid);
+    tick(model, 4, Ports());
+    Ports seen;
+    seen.mmu = entered(0);
+    check_fails(tick(model, 5, seen), "entry with an access in the L2 skid buffer");
+  }
+
+  // Burst: eight wait, the ninth is dropped, then one enters per free cycle
+  {
+    Model model;
+    model.set_config(xlat_config());
+    Ports busy;
+    busy.l2 = true;
+    uint64_t c = 0;
+    for (; c < 2; ++c) tick(model, c, busy);
+    for (unsigned j = 0; j < 9; ++j) {
+      check_ok(model.mmu_event(mmu_of(0x200 + j), c), "burst handshake");
+      check_ok(tick(model, c, busy), "burst cycle " + std::to_string(c));
+      ++c;
+    }
+    Ports drop = busy;
+    drop.mmu.dropped = true;
+    check_ok(tick(model, c++, busy), "eighth event queued");
+    check_ok(tick(model, c++, drop), "ninth event dropped at a full buffer");
+    check(model.pmu(67) == 1 && model.last_mmu_class() == kMmuDropped, "drop counted");
+    for (unsigned j = 0; j < 8; ++j) {
+      Ports free_cycle;
+      if (j >= 2) free_cycle.mmu = entered(uint16_t(j - 2));
+      check_ok(tick(model, c++, free_cycle), "drain " + std::to_string(j));
+    }
+    for (unsigned j = 6; j < 8; ++j) check_ok(tick(model, c++, with_mmu(entered(uint16_t(j)))),
+                                               "drain tail");
+    check(model.mmu_in_flight() == 8, "eight accesses wait for the PC table");
+    check_ok(tick(model, c++, Ports()), "buffer empty");
+  }
+  {
+    Model model;
+    model.set_config(xlat_config());
+    Ports busy;
+    busy.l2 = true;
+    uint64_t c = 0;
+    for (unsigned j = 0; j < 9; ++j, ++c) {
+      model.mmu_event(mmu_of(0x200 + j), c);
+      tick(model, c, busy);
+    }
+    tick(model, c++, busy);
+    check_fails(tick(model, c, busy), "ninth event not dropped");
+  }
+  {
+    Model model;
+    model.set_config(xlat_config());
+    Ports busy;
+    busy.l2 = true;
+    uint64_t c = 0;
+    for (unsigned j = 0; j < 2; ++j, ++c) {
+      model.mmu_event(mmu_of(0x200 + j), c);
+      tick(model, c, busy);
+    }
+    Ports drop = busy;
+    drop.mmu.dropped = true;
+    check_fails(tick(model, c, drop), "drop with room in the buffer");
+  }
+
+  // Filtered at the handshake: reserved type, and XLAT_EN as before the edge
+  {
+    Model model;
+    model.set_config(xlat_config());
+    tick(model, 0, Ports());
+    tick(model, 1, Ports());
+    model.mmu_event(mmu_of(0x300, kReserved), 2);
+    tick(model, 2, Ports());
+    tick(model, 3, Ports());
+    Ports filtered;
+    filtered.mmu.filtered = true;
+    check_ok(tick(model, 4, filtered), "type 3 filtered");
+    check(model.pmu(65) == 1, "XLAT_EV_FILT_RESERVED");
+    check(model.write_reg(0x004, 0x38 | 1u, 5), "CTRL write clears XLAT_EN in cycle 5");
+    model.mmu_event(mmu_of(0x301), 5);
+    tick(model, 5, Ports());
+    model.mmu_event(mmu_of(0x302), 6);
+    tick(model, 6, Ports());
+    Ports first;
+    first.mmu = entered(0);
+    check_ok(tick(model, 7, first), "handshake at the write's edge sees XLAT_EN set");
+    check_fails(tick(model, 8, Ports()), "a handshake after it must be filtered");
+    check(model.pmu(66) == 0, "not counted when the record disagrees");
+  }
+  {
+    Model model;
+    model.set_config(xlat_config());
+    tick(model, 0, Ports());
+    tick(model, 1, Ports());
+    model.mmu_event(mmu_of(0x300, kReserved), 2);
+    tick(model, 2, Ports());
+    tick(model, 3, Ports());
+    check_fails(tick(model, 4, Ports()), "type 3 not reported filtered");
+  }
+
+  // Second classification at entry: type 2 is feedback and takes a number
+  {
+    Model model;
+    model.set_config(xlat_config());
+    tick(model, 0, Ports());
+    tick(model, 1, Ports());
+    model.mmu_event(mmu_of(0x400, kUnused), 2);
+    tick(model, 2, Ports());
+    tick(model, 3, Ports());
+    check_ok(tick(model, 4, with_mmu(entered(0))), "feedback enters");
+    check(model.last_mmu_class() == kMmuFeedback && model.pmu(68) == 1 && model.accepted() == 1 &&
+              model.mmu_in_flight() == 0,
+          "type 2 counted in XLAT_EV_FEEDBACK with a number");
+    check(model.class_counts(1).unused == 1 && model.class_counts(0).unused == 0, "translation unused count");
+    check_fails(tick(model, 5, with_mmu(entered(1))), "entry with nothing waiting");
+  }
+}
+
+// A translation access with a key issues a predict under the share
+void test_xlat_share() {
+  auto run = [](unsigned inflight, bool shed, Verdict* verdict) {
+    auto model = std::make_unique<Model>();
+    model->set_config(xlat_config());
+    for (uint64_t c = 0; c < 2; ++c) tick(*model, c, Ports());
+    model->mmu_event(mmu_of(0x500), 2);
+    for (uint64_t c = 2; c < 4; ++c) tick(*model, c, with_inflight(inflight));
+    tick(*model, 4, with_inflight(inflight, entered(0)));
+    tick(*model, 5, with_inflight(inflight));
+    AccRecord record;
+    record.seq = 0;
+    record.xlat = true;
+    record.idx = 2 * kPcWays;
+    record.shed_predict = shed;
+    record.cycle = 5;
+    *verdict = model->on_acc(record);
+    return model;
+  };
+  Verdict verdict;
+  auto full = run(4, true, &verdict);
+  check_ok(verdict, "predict shed with 4 translation requests in flight");
+  check(full->pmu(4) == 1 && !full->pmu_known(79), "counted in SHED_PREDICT, XLAT_SHARE_SHED not known exactly");
+  AccRequests requests;
+  check(full->next_requests(&requests) && requests.xlat && requests.share_shed && requests.predict,
+        "requests of a translation access");
+  run(3, true, &verdict);
+  check_fails(verdict, "predict shed with a share entry free");
+  run(4, false, &verdict);
+  check_fails(verdict, "predict queued past the share");
+  auto room = run(0, false, &verdict);
+  check_ok(verdict, "predict queued with the share free");
+  check(room->pmu(10) == 1, "a translation predict");
+  check_fails(tick(*room, 6, with_inflight(5)), "more than 4 translation requests in flight");
+}
+
+// Degree table of section 7, through epochs of two MMU events
+void test_xlat_degree() {
+  Config cfg = xlat_config();
+  cfg.epoch_len = 2;
+  cfg.degree = 4;
+  auto epoch = [](Model& model, uint64_t* c, uint8_t type, uint16_t* seq, unsigned shown, bool sampled) {
+    for (unsigned j = 0; j < 2; ++j) {
+      model.mmu_event(mmu_of(0x600 + *seq, type), *c);
+      Ports ports;
+      ports.degree = 4 | shown << 3;
+      ports.sampled = sampled;
+      tick(model, (*c)++, ports);
+      tick(model, (*c)++, ports);
+      ports.mmu = entered((*seq)++);
+      Verdict v = tick(model, (*c)++, ports);
+      if (!v.ok) return v;
+    }
+    return Verdict::pass();
+  };
+
+  // Unused prefetches only: halved in full mode
+  Model model;
+  model.set_config(cfg);
+  uint64_t c = 0;
+  uint16_t seq = 0;
+  tick(model, c++, with_degree(4 | 4 << 3));
+  tick(model, c++, with_degree(4 | 4 << 3));
+  check_ok(epoch(model, &c, kUnused, &seq, 4, false), "epoch of two unused translations");
+  for (unsigned j = 0; j < 6; ++j) tick(model, c++, with_degree(4 | 2 << 3));
+  check(model.xlat_degree() == 2, "translation degree halved to 2");
+  check_fails(tick(model, c++, with_degree(4 | 4 << 3)), "degree 4 after the halving");
+
+  // Useful prefetches: doubled, up to METHOD.DEGREE
+  Model up;
+  up.set_config(cfg);
+  c = 0;
+  seq = 0;
+  tick(up, c++, with_degree(4 | 4 << 3));
+  tick(up, c++, with_degree(4 | 4 << 3));
+  check_ok(epoch(up, &c, kUnused, &seq, 4, false), "halving epoch");
+  for (unsigned j = 0; j < 6; ++j) tick(up, c++, with_degree(4 | 2 << 3));
+  check_ok(epoch(up, &c, kPrefetchHit, &seq, 2, false), "epoch of useful translations");
+  for (unsigned j = 0; j < 6; ++j) tick(up, c++, with_degree(4 | 4 << 3));
+  check(up.xlat_degree() == 4, "translation degree doubled to 4");
+
+  // Sampled mode before and after: unchanged, and set to 1 on the return
+  Model stay;
+  stay.set_config(cfg);
+  c = 0;
+  seq = 0;
+  Ports sampled;
+  sampled.degree = 4 | 4 << 3;
+  sampled.sampled = true;
+  tick(stay, c++, sampled);
+  tick(stay, c++, sampled);
+  check_ok(epoch(stay, &c, kUnused, &seq, 4, true), "epoch in sampled mode");
+  for (unsigned j = 0; j < 6; ++j) check_ok(tick(stay, c++, sampled), "unchanged in sampled mode");
+  check(stay.xlat_degree() == 4, "sampled mode keeps the translation degree");
+  check_ok(epoch(stay, &c, kUnused, &seq, 4, true), "second sampled epoch");
+  for (unsigned j = 0; j < 6; ++j) tick(stay, c++, with_degree(1 | 1 << 3));
+  check(stay.xlat_degree() == 1, "return to full mode sets the translation degree to 1");
+
+  // METHOD write reloads it
+  check(stay.write_reg(0x008, 0x4 | 0x4 << 4 | 0x2 << 8 | 0x3 << 12 | 0x2 << 16 | 0x4 << 20, c),
+        "METHOD write");
+  check(stay.xlat_degree() == 3, "METHOD reloads the translation degree");
+}
+
+// Translation prefetch port: payload held, transfers need record 5
+void test_xlat_port() {
+  Model model;
+  model.set_config(xlat_config());
+  Ports held;
+  held.pf_valid = true;
+  held.pf.vpn = 0x777;
+  held.pf.ctx = 0x42;
+  check_ok(tick(model, 0, held), "presented");
+  check_ok(tick(model, 1, held), "held while ready is low");
+  Ports changed = held;
+  changed.pf.ctx = 0x43;
+  check_fails(tick(model, 2, changed), "payload changed before its transfer");
+
+  Model taken;
+  taken.set_config(xlat_config());
+  Ports transfer = held;
+  transfer.pf_ready = true;
+  check_ok(tick(taken, 0, transfer), "transfer");
+  check(taken.pmu(76) == 1 && taken.xlat_issued().size() == 1, "counted in XLAT_PF_ISSUED");
+  check_ok(tick(taken, 1, Ports()), "record 5 may follow");
+  check_fails(tick(taken, 2, Ports()), "transfer without a record 5");
+
+  Model stray;
+  stray.set_config(xlat_config());
+  PfRecord record{0x777, 0, true, 3, kPfIssued, 5};
+  record.index = 5;
+  record.xlat = true;
+  check_fails(stray.on_pf(record), "record 5 for a line the translation queue does not hold");
+  record.xlat = false;
+  check_fails(stray.on_pf(record), "record 5 of the data class");
+
+  Model reset;
+  reset.set_config(xlat_config());
+  check_ok(tick(reset, 0, held), "presented before reset");
+  CycleView in_reset;
+  in_reset.cycle = 1;
+  in_reset.in_reset = true;
+  check_ok(reset.on_cycle(in_reset), "withdrawn by reset");
+  check_ok(tick(reset, 2, Ports()), "nothing presented after reset");
+}
+
 int main() {
   test_hashes();
   test_row_layout();
@@ -1827,6 +2262,11 @@ int main() {
   test_queue_full();
   test_issue_flush();
   test_recent_filter();
+  test_xlat_hashes();
+  test_xlat_intake();
+  test_xlat_share();
+  test_xlat_degree();
+  test_xlat_port();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
