@@ -44,9 +44,9 @@ void DegreeCheck::write(uint32_t offset, uint32_t value, uint64_t edge) {
 
 // The epoch length is compared as at least, as the model does, so a lowered
 // EPOCH_LEN ends the open epoch at the next event
-void DegreeCheck::event(unsigned type, uint64_t edge) {
-  if (type == 1) useful_++;
-  if (type == 2) unused_++;
+void DegreeCheck::event(unsigned type, uint64_t edge, bool own_class) {
+  if (own_class && type == 1) useful_++;
+  if (own_class && type == 2) unused_++;
   if (++epoch_events_ < epoch_len_) return;
   End end;
   end.edge   = edge;

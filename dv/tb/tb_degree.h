@@ -14,8 +14,9 @@ public:
   // Accepted register writes, at the edge that completed them
   void write(uint32_t offset, uint32_t value, uint64_t edge);
 
-  // Accepted event, at its handshake edge
-  void event(unsigned type, uint64_t edge);
+  // Numbered event, at the edge it took its number. An event of the other
+  // class counts towards the epoch alone.
+  void event(unsigned type, uint64_t edge, bool own_class = true);
 
   // obs_sampled_o and obs_degree_o of the cycle that ends at edge, after the
   // events of that edge

@@ -23,6 +23,13 @@ const char* const kNames[kCount] = {
   "PF_LATE", "PF_UNUSED", "MODE_CHANGES", "SHED_TRAIN", "WB_DISCARD", "SHED_TRAIN_NEW",
   "SHED_BATCH",
 };
+
+const char* const kXNames[kXCount] = {
+  "XLAT_EV_ACCEPTED", "XLAT_EV_FILT_RESERVED", "XLAT_EV_FILT_OFF", "XLAT_EV_DROP_FULL", "XLAT_EV_FEEDBACK",
+  "XLAT_EV_FILT_DISABLED", "XLAT_EV_FILT_SECURE", "XLAT_EV_TRAINED", "XLAT_PF_CANDIDATES", "XLAT_PF_RECENT",
+  "XLAT_PF_DROP_FULL", "XLAT_PF_DROP_STALE", "XLAT_PF_ISSUED", "XLAT_PF_USEFUL", "XLAT_PF_LATE",
+  "XLAT_SHARE_SHED",
+};
 }  // namespace pmu
 
 std::string strf(const char* format, ...) {
@@ -93,8 +100,21 @@ PfFields pf_fields(uint64_t bits) {
   return {get_bits(bits, 3, 38), unsigned(get_bits(bits, 1, 2)), unsigned(get_bits(bits, 0, 1))};
 }
 
-// obs_pf: outcome [2:0], seq [18:3], pf [59:19]
+// obs_pf: outcome [2:0], seq [18:3], pf [59:19]. Record 5 and the class
+// bits lie above the five records the model reads.
 constexpr unsigned kObsPfOutcomeLsb = 0;
+constexpr unsigned kObsPfSeqLsb     = 3;
+constexpr unsigned kXlatRecord      = 5;
+constexpr unsigned kObsPfClassLsb   = 366;
+
+// obs_req: skid count [20:16], translation requests in flight [15:13]
+constexpr unsigned kReqSkidLsb      = 16;
+constexpr unsigned kReqXlatLsb      = 13;
+
+// obs_mmu: filtered [18], dropped [17], entered [16], seq [15:0]
+constexpr unsigned kXSkidDepth      = 8;
+constexpr unsigned kXShare          = 4;
+constexpr unsigned kXInFlightBound  = 16;
 constexpr unsigned kObsPfPfLsb      = 19;
 constexpr uint64_t kPfMask          = (1ull << 41) - 1;
 
@@ -135,6 +155,15 @@ struct Tb::Sample {
   uint32_t req = 0;
   uint32_t mdc = 0;
   ObsCycle obs;
+  bool     rst_high     = false;
+  bool     mmu_ev_valid = false;
+  bool     mmu_ev_ready = false;
+  bool     mmu_pf_valid = false;
+  bool     mmu_pf_ready = false;
+  uint64_t mmu_pf       = 0;
+  uint32_t obs_mmu      = 0;
+  unsigned xdegree      = 0;
+  std::array<uint32_t, 12> pf_words{};
 };
 
 Tb::Tb(const Options& options, int argc, char** argv) : options_(options), rng_(options.seed) {
@@ -170,7 +199,10 @@ Tb::Tb(const Options& options, int argc, char** argv) : options_(options), rng_(
     else errors_pending_.push_back({unsigned(part), now});
   };
   set_pace(options.pace);
-  by_seq_.assign(65536, SeqInfo{0, 0, 0, 0, 0});
+  by_seq_.assign(65536, SeqInfo{0, 0, 0, 0, 0, 0});
+  xlat_seq_.assign(65536, false);
+  mmu_.configure(options.mmu, options.seed);
+  set_xpace(options.xpace);
   lockstep_.start(options.build);
   lockstep_.trace(options.model_trace);
 
@@ -391,7 +423,13 @@ void Tb::stop_at(unsigned pass, unsigned phase) {
   at_stop_    = false;
 }
 
+bool Tb::mmu_traffic_done() const {
+  if (mmu_ev_valid_ || !mmu_pending_.empty() || !mmu_direct_.empty()) return false;
+  return !xtrace_ || mmu_paused_ || (xexhausted_ && !have_xahead_);
+}
+
 bool Tb::traffic_done() const {
+  if (!mmu_traffic_done()) return false;
   if (!direct_.empty() || ev_valid_ || !pending_.empty()) return false;
   if (paused_) return true;
   if (queued_ || !stream_busy_.empty()) return false;
@@ -400,7 +438,8 @@ bool Tb::traffic_done() const {
 
 bool Tb::quiet() const {
   return !ev_valid_ && direct_.empty() && accepted_.empty() && deferred_.empty() && mem_.idle() && probes_out_ == 0 &&
-         !pf_valid_seen_ && edge_ - last_activity_ >= 1;
+         !pf_valid_seen_ && !mmu_ev_valid_ && mmu_direct_.empty() && mmu_pending_.empty() && xskid_.empty() &&
+         xin_flight_.empty() && !xpf_held_ && edge_ - last_activity_ >= 1;
 }
 
 bool Tb::drain(unsigned quiet_cycles) {
@@ -496,11 +535,22 @@ void Tb::sample(Sample& s) {
   o.sampled     = t.obs_sampled_o;
   o.part_off    = t.obs_part_off_o;
   o.walk_done   = t.obs_walk_done_o;
-  o.degree      = t.obs_degree_o;
+  o.degree      = t.obs_degree_o & 7;
+  s.xdegree     = (t.obs_degree_o >> 3) & 7;
   s.req         = t.obs_req_o;
   s.mdc         = t.obs_mdc_o;
+  for (unsigned w = 0; w < s.pf_words.size(); w++) s.pf_words[w] = t.obs_pf_o[w];
 
-  meter_.sample({t.ev_valid_i && t.ev_ready_o, t.obs_req_o, t.obs_mdc_o, o.acc_valid, o.acc, o.merge_valid,
+  s.rst_high     = t.rst_ni;
+  s.mmu_ev_valid = t.mmu_ev_valid_i;
+  s.mmu_ev_ready = t.mmu_ev_ready_o;
+  s.mmu_pf_valid = t.mmu_pf_valid_o;
+  s.mmu_pf_ready = t.mmu_pf_ready_i;
+  s.mmu_pf       = t.mmu_pf_o;
+  s.obs_mmu      = t.obs_mmu_o;
+
+  bool data_acc = o.acc_valid && !get_bits(o.acc, 27, 1);
+  meter_.sample({t.ev_valid_i && t.ev_ready_o, t.obs_req_o, t.obs_mdc_o, data_acc, o.acc, o.merge_valid,
                  o.merge});
 }
 
@@ -544,6 +594,7 @@ void Tb::process(const Sample& s) {
       apb_degree_  = s.obs.degree;
       apb_sampled_before_ = sampled_;
       apb_degree_before_  = degree_;
+      apb_xdegree_before_ = xdegree_;
       if (in_rst && (!s.pslverr || s.prdata != 0)) {
         flag("apb: access in reset did not answer pslverr with zero data");
       }
@@ -567,6 +618,8 @@ void Tb::process(const Sample& s) {
       {s.axi.rready, "m_axi_rready_o high"},
       {s.irq, "irq_o high"},
       {s.psel && !s.pready, "pready_o low"},
+      {s.mmu_ev_ready, "mmu_ev_ready_o high"},
+      {s.mmu_pf_valid, "mmu_pf_valid_o high"},
     };
     for (const auto& output : quiet_outputs) {
       if (output.first && reset_reported_.insert(output.second).second) {
@@ -578,6 +631,7 @@ void Tb::process(const Sample& s) {
   if (in_rst) {
     pf_valid_seen_ = false;
     pf_port_seen   = PfPortSeen();
+    process_mmu(s, false, true);
     return;
   }
 
@@ -608,16 +662,20 @@ void Tb::process(const Sample& s) {
   }
   apply_deferred(edge_ - 2);
   if (s.obs.drop && !drop_matched) fail("obs_drop_o without an event accepted two cycles earlier");
-  if (s.ev_valid && s.ev_ready) {
-    unsigned seq = unsigned(counts_.accepted & 0xffff);
+  bool l2_handshake = s.ev_valid && s.ev_ready;
+  if (l2_handshake) {
+    unsigned seq = unsigned(numbered_++ & 0xffff);
+    xlat_seq_[seq]  = false;
+    last_event_seq_ = seq;
     accepted_.push_back({edge_, ev_bits_, s.obs.sampled, s.obs.part_off});
     if (counts_.accepted++ == 0) first_event_edge_ = edge_;
     if (options_.model_trace) fprintf(stderr, "tb: cycle %llu accepted seq %u\n", (unsigned long long)edge_, seq);
     const L2Event& event = ev_current_;
     counts_.by_type[event.type & 3]++;
     degree_check_.event(event.type & 3, edge_);
+    xdegree_check_.event(event.type & 3, edge_, false);
     if (event.type == 1 && event.late) counts_.late++;
-    by_seq_[seq] = {event.line, event.pass, event.part, event.ns, event.pc};
+    by_seq_[seq] = {event.line, event.pass, event.part, event.ns, event.pc, edge_};
     current_pass_ = std::max<unsigned>(current_pass_, event.pass);
     PassCounts& pass = pass_slot(event.pass);
     if (event.type == 0) pass.misses++;
@@ -639,8 +697,10 @@ void Tb::process(const Sample& s) {
     }
   }
 
+  process_mmu(s, l2_handshake, false);
   process_records(s);
   check_accounting();
+  process_xpf(s);
 
   // Prefetch port and credits
   if (s.pf_valid && credits_ <= 0) fail("pf_valid_o raised with no credit held");
@@ -768,7 +828,8 @@ void Tb::process(const Sample& s) {
   irq_ = s.irq;
 
   // Watchdog
-  bool waiting = ev_valid_ || !mem_.idle() || probes_out_ > 0 || !accepted_.empty();
+  bool waiting = ev_valid_ || mmu_ev_valid_ || !mem_.idle() || probes_out_ > 0 || !accepted_.empty() ||
+                 !xin_flight_.empty();
   if (!waiting || last_activity_ == edge_) last_progress_ = edge_;
   if (edge_ - last_progress_ > options_.watchdog && !watchdog_reported_) {
     watchdog_reported_ = true;
@@ -786,8 +847,37 @@ void Tb::process_records(const Sample& s) {
   bool sampled_changed = s.obs.sampled != sampled_;
   bool degree_changed  = s.obs.degree != degree_;
 
-  if (s.obs.acc_valid) {
+  bool xlat_acc = s.obs.acc_valid && get_bits(s.obs.acc, 27, 1);
+  if (xlat_acc) {
+    AccFields acc = acc_fields(s.obs.acc);
+    unsigned  in_flight = unsigned(get_bits(s.req, kReqXlatLsb, 3));
+    xcounts_.processed++;
+    if (acc.sampled) xcounts_.processed_sampled++;
+    xcounts_.shed_predict += acc.shed_predict;
+    xcounts_.shed_train += acc.shed_train;
+    counts_.shed_predict += acc.shed_predict;
+    counts_.shed_train += acc.shed_train;
+    counts_.shed_batch += acc.shed_batch;
+    if (acc.shed_predict || acc.shed_train) hit("translation request shed");
+    if (acc.sampled) hit("translation access in sampled mode");
+    if (!xlat_seq_[acc.seq]) {
+      fail(strf("obs_acc record of the translation class with seq %u, which no MMU event took", acc.seq));
+    } else if (xin_flight_.empty() || xin_flight_.front() != acc.seq) {
+      fail(strf("obs_acc record of the translation class with seq %u, where the oldest MMU access in flight is %s",
+                acc.seq, xin_flight_.empty() ? "none" : strf("seq %u", xin_flight_.front()).c_str()));
+    } else {
+      xin_flight_.pop_front();
+    }
+
+    // The share sheds a training only with 3 or more requests in flight,
+    // whichever of the access's two pushes goes first
+    if (acc.shed_train && in_flight + 1 < kXShare) {
+      fail(strf("translation training of seq %u shed with %u translation requests in flight", acc.seq, in_flight));
+    }
+  }
+  if (s.obs.acc_valid && !xlat_acc) {
     AccFields acc  = acc_fields(s.obs.acc);
+    if (xlat_seq_[acc.seq]) fail(strf("obs_acc record of the data class with seq %u, which an MMU event took", acc.seq));
     const SeqInfo& info = by_seq_[acc.seq];
     PassCounts& pass = pass_slot(info.pass);
     counts_.processed++;
@@ -799,6 +889,7 @@ void Tb::process_records(const Sample& s) {
     counts_.shed_predict += acc.shed_predict;
     counts_.shed_train += acc.shed_train;
     counts_.shed_batch += acc.shed_batch;
+    counts_.data_shed += acc.shed_predict + acc.shed_train + acc.shed_batch;
     pass.shed_predict += acc.shed_predict;
     pass.shed_train += acc.shed_train;
     if (acc.shed_predict) hit("predict shed");
@@ -828,10 +919,13 @@ void Tb::process_records(const Sample& s) {
   lockstep_.observe(s.obs, sampled_changed, degree_changed, edge_);
 
   // Request queue and miss registers, with the requests the model decided
-  queue_check_.sample(edge_, s.req, s.mdc, s.obs.acc_valid, s.obs.acc, mem_.reads_outstanding(),
+  // Translation requests never enter the data request queue
+  queue_check_.sample(edge_, s.req, s.mdc, s.obs.acc_valid && !xlat_acc, s.obs.acc, mem_.reads_outstanding(),
                       build_reg_ != 0 && !feature(0), s.obs.sampled);
   AccessRequests requests;
-  while (lockstep_.next_requests(&requests)) queue_check_.decided(requests);
+  while (lockstep_.next_requests(&requests)) {
+    if (!xlat_seq_[requests.seq & 0xffff]) queue_check_.decided(requests);
+  }
   if (!queue_check_.failure().empty() && !queue_reported_) {
     queue_reported_ = true;
     fail("queue: " + queue_check_.failure());
@@ -858,6 +952,11 @@ void Tb::process_records(const Sample& s) {
   // Degree changes against the epoch rules, first failure flagged
   degree_check_.sample(edge_, s.obs.sampled, s.obs.degree);
   if (degree_check_.failures() && !degree_reported_++) flag("degree: " + degree_check_.failure());
+  if (xlat_checked_) {
+    xdegree_check_.sample(edge_, s.obs.sampled, s.xdegree);
+    if (xdegree_check_.failures() && !xdegree_reported_++) flag("translation degree: " + xdegree_check_.failure());
+  }
+  xdegree_ = s.xdegree;
   sampled_ = s.obs.sampled;
   degree_  = s.obs.degree;
   if (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid || s.obs.drop ||
@@ -865,6 +964,8 @@ void Tb::process_records(const Sample& s) {
     last_activity_ = edge_;
   }
 
+  bool xlat_batch = s.obs.batch_valid && get_wide_bits(s.obs.batch, 647, 1);
+  if (xlat_batch) xcounts_.batches++;
   if (s.obs.batch_valid) {
     counts_.batches++;
     unsigned count = unsigned(get_wide_bits(s.obs.batch, kBatchCountLsb, 5));
@@ -915,6 +1016,16 @@ void Tb::process_records(const Sample& s) {
     if (!s.obs.pf_valid) fail(strf("obs_pf record %u valid with obs_pf_valid_o low", r));
     records++;
     unsigned outcome = unsigned(get_bits(bits, kObsPfOutcomeLsb, 3));
+    bool     xlat    = get_wide_bits(s.pf_words, kObsPfClassLsb + r, 1);
+    if (xlat && r == 4) fail("obs_pf head record of the data issue queue carries the translation class");
+    if (xlat) {
+      xcounts_.line_drops[outcome]++;
+      hit(std::string("translation ") + outcomes[outcome]);
+      if (outcome != 1 && outcome != 2 && outcome != 5) {
+        fail(strf("obs_pf record %u of a translation line has outcome %u", r, outcome));
+      }
+      continue;
+    }
     hit(outcomes[outcome]);
     counts_.pf_outcome[outcome]++;
     if (r < 4 && outcome != 1 && outcome != 2 && outcome != 5) {
@@ -925,6 +1036,7 @@ void Tb::process_records(const Sample& s) {
     }
     if (r == 4 && outcome == 0) issued_obs_.push_back({edge_, get_bits(bits, kObsPfPfLsb, 41)});
   }
+  if (pf_record_valid(get_wide_bits(s.pf_words, kPfRecordBits * kXlatRecord, kPfRecordBits))) records++;
   if (s.obs.pf_valid && !records) fail("obs_pf_valid_o high with no valid record");
   if (records > 1) hit("several obs_pf records in one cycle");
   if (s.obs.drop) hit("access dropped at a full skid buffer");
@@ -990,6 +1102,312 @@ uint64_t Tb::first_pf_after(uint64_t edge) const {
 }
 
 // =============================================================================
+// MMU event port and translation skid buffer
+// =============================================================================
+
+// The skid buffer is rebuilt from the ports. A cycle is free when no L2
+// event is accepted and obs_req_o shows the L2 skid buffer empty, and the
+// oldest waiting MMU event enters in every free cycle.
+void Tb::process_mmu(const Sample& s, bool l2_handshake, bool in_rst) {
+  if (in_rst) {
+    xskid_.clear();
+    mmu_seen_.clear();
+    xin_flight_.clear();
+    xpf_held_ = false;
+    xpf_taken_.clear();
+    return;
+  }
+
+  // An edge with rst_ni low is no transfer, whatever the MMU sampled
+  bool handshake = s.mmu_ev_valid && s.mmu_ev_ready && s.rst_high;
+  if (!s.mmu_ev_ready && !mmu_ready_reported_) {
+    mmu_ready_reported_ = true;
+    fail("mmu_ev_ready_o low while the block is out of reset");
+  }
+
+  // Counts at the start of the cycle
+  unsigned skid_l2   = unsigned(get_bits(s.req, kReqSkidLsb, 5));
+  unsigned in_flight = unsigned(get_bits(s.req, kReqXlatLsb, 3));
+  counts_.most_l2_skid = std::max<uint64_t>(counts_.most_l2_skid, skid_l2);
+  if (skid_l2 > 16) fail(strf("obs_req_o shows %u accesses in the L2 skid buffer of 16", skid_l2));
+  if (in_flight > kXShare) fail(strf("obs_req_o shows %u translation requests in flight, the share is 4", in_flight));
+  if (in_flight == kXShare) {
+    xcounts_.share_cycles++;
+    hit("translation share reached");
+  }
+  bool     free_cycle = !l2_handshake && skid_l2 == 0;
+  unsigned start      = unsigned(xskid_.size());
+  bool     leaves     = free_cycle && start > 0;
+  if (start >= kXSkidDepth) {
+    xcounts_.skid_full++;
+    hit("translation skid buffer full");
+  }
+
+  // First classification at the handshake
+  MmuSeen seen{edge_, false, false, false, 0};
+  if (handshake) {
+    const MmuEvent& event = mmu_current_;
+    if (xcounts_.accepted++ == 0) xcounts_.first_edge = edge_;
+    xcounts_.last_edge = edge_;
+    mmu_ev_valid_  = false;
+    last_activity_ = edge_;
+    if (event.type == 3) {
+      seen.filtered = true;
+      xcounts_.filt_reserved++;
+    } else if (!xlat_en_) {
+      seen.filtered = true;
+      xcounts_.filt_off++;
+      hit("MMU event filtered, translation off");
+    } else if (start >= kXSkidDepth && !leaves) {
+      seen.dropped = true;
+      xcounts_.drops++;
+      hit("MMU event dropped at a full translation skid buffer");
+    } else {
+      xskid_.push_back({event, edge_});
+    }
+  }
+
+  // Entry into the pipeline, with the second classification
+  if (free_cycle && !xskid_.empty()) {
+    XSkid    entry = xskid_.front();
+    unsigned seq   = unsigned(numbered_++ & 0xffff);
+    const MmuEvent& event = entry.event;
+    xskid_.pop_front();
+    seen.entered = true;
+    seen.seq     = uint16_t(seq);
+    xcounts_.entered++;
+    xcounts_.by_type[event.type & 3]++;
+    if (event.type == 1 && event.late) xcounts_.late++;
+    if (entry.edge != edge_) {
+      xcounts_.waited++;
+      xcounts_.wait_sum += edge_ - entry.edge;
+    }
+    degree_check_.event(event.type & 3, edge_, false);
+    xdegree_check_.event(event.type & 3, edge_, true);
+    xlat_seq_[seq] = true;
+    by_seq_[seq]   = {event.vpn, 0, event.part, event.ns, event.ctx, entry.edge};
+    if (event.type == 2) {
+      xcounts_.feedback++;
+    } else if ((s.obs.part_off >> (event.part & 3)) & 1) {
+      xcounts_.filt_disabled++;
+    } else if (!event.ns && !secure_train_) {
+      xcounts_.filt_secure++;
+    } else {
+      xcounts_.access_in++;
+      xin_flight_.push_back(uint16_t(seq));
+    }
+    if (!model_xlat_reported_) {
+      model_xlat_reported_ = true;
+      flag(strf("model: the reference model takes no MMU events, so the numbering from seq %u on and every "
+                "translation record are not compared with it", seq));
+    }
+  }
+
+  // Accounting of the MMU port
+  uint64_t held = xskid_.size() + xin_flight_.size();
+  xcounts_.most_in_flight = std::max(xcounts_.most_in_flight, held);
+  xcounts_.most_skid      = std::max<uint64_t>(xcounts_.most_skid, xskid_.size());
+  if (held > kXInFlightBound) {
+    fail(strf("%llu MMU events in flight, bound %u", (unsigned long long)held, kXInFlightBound));
+  }
+
+  // obs_mmu_o describes the cycle two edges back
+  mmu_seen_.push_back(seen);
+  while (!mmu_seen_.empty() && mmu_seen_.front().edge + 2 <= edge_) {
+    MmuSeen  old  = mmu_seen_.front();
+    uint32_t bits = s.obs_mmu;
+    mmu_seen_.pop_front();
+    if (old.edge + 2 != edge_) continue;
+    bool filtered = get_bits(bits, 18, 1), dropped = get_bits(bits, 17, 1), entered = get_bits(bits, 16, 1);
+    unsigned seq = unsigned(get_bits(bits, 0, 16));
+    if (filtered != old.filtered || dropped != old.dropped || entered != old.entered ||
+        (entered && seq != old.seq)) {
+      fail(strf("obs_mmu_o for cycle %llu is filtered %u dropped %u entered %u seq %u, the ports give filtered "
+                "%u dropped %u entered %u seq %u", (unsigned long long)old.edge, filtered, dropped, entered,
+                entered ? seq : 0u, old.filtered, old.dropped, old.entered, old.entered ? old.seq : 0u));
+    }
+  }
+}
+
+// =============================================================================
+// Translation prefetch port
+// =============================================================================
+
+void Tb::process_xpf(const Sample& s) {
+  uint64_t record  = get_wide_bits(s.pf_words, kPfRecordBits * kXlatRecord, kPfRecordBits);
+  bool     valid   = pf_record_valid(record);
+  unsigned outcome = unsigned(get_bits(record, kObsPfOutcomeLsb, 3));
+  unsigned seq     = unsigned(get_bits(record, kObsPfSeqLsb, 16));
+  bool     xclass  = get_wide_bits(s.pf_words, kObsPfClassLsb + kXlatRecord, 1);
+  if (valid && !xclass) fail("obs_pf record 5 valid without its class bit");
+  if (valid && !s.obs.pf_valid) fail("obs_pf record 5 valid with obs_pf_valid_o low");
+  if (valid) {
+    xcounts_.rec_outcome[outcome]++;
+    if (outcome != 0 && outcome != 4 && outcome != 5) fail(strf("obs_pf record 5 has outcome %u", outcome));
+    if (outcome == 4) hit("translation line stale");
+    if (outcome == 5) hit("translation line flushed");
+  }
+
+  // A transfer is reported in record 5 one cycle later
+  if (!xpf_taken_.empty() && xpf_taken_.front().first + 1 == edge_) {
+    XlatPrefetch taken    = xlat_prefetch_fields(xpf_taken_.front().second);
+    uint64_t     expected = taken.vpn << 3 | uint64_t(taken.part) << 1 | taken.ns;
+    if (!valid || outcome != 0 || get_bits(record, kObsPfPfLsb, 41) != expected) {
+      fail(strf("translation prefetch of page %010llx taken at cycle %llu, and obs_pf record 5 does not report it",
+                (unsigned long long)taken.vpn, (unsigned long long)xpf_taken_.front().first));
+    } else if (xkey_measure_ && xlat_seq_[seq] && !xlat_measured_[seq]) {
+      xlat_measured_[seq] = true;
+      uint64_t latency = xpf_taken_.front().first - by_seq_[seq].edge;
+      xcounts_.latency_sum += latency;
+      xcounts_.latency_count++;
+      xcounts_.latency_max = std::max(xcounts_.latency_max, latency);
+    }
+    xpf_taken_.pop_front();
+  } else if (valid && outcome == 0) {
+    fail("obs_pf record 5 reports a taken translation line with no transfer in the cycle before");
+  }
+
+  // Presented payload held until taken, outside reset
+  bool new_line = s.mmu_pf_valid && !(xpf_held_ && s.mmu_pf == xpf_bits_);
+  if (xpf_held_ && (!s.mmu_pf_valid || s.mmu_pf != xpf_bits_)) {
+    fail(strf("translation prefetch of page %010llx withdrawn or changed before mmu_pf_ready_i",
+              (unsigned long long)xlat_prefetch_fields(xpf_bits_).vpn));
+  }
+
+  // A line is presented in sampled mode only when it was examined in full mode
+  if (s.obs.sampled && new_line && sampled_) {
+    fail(strf("translation prefetch of page %010llx presented in sampled mode",
+              (unsigned long long)xlat_prefetch_fields(s.mmu_pf).vpn));
+  }
+  if (s.mmu_pf_valid && !s.mmu_pf_ready) {
+    xcounts_.pf_held++;
+    hit("translation prefetch held by mmu_pf_ready_i");
+  }
+  if (s.mmu_pf_valid && s.mmu_pf_ready) {
+    XlatPrefetch taken = xlat_prefetch_fields(s.mmu_pf);
+    xcounts_.pf_issued++;
+    xpf_taken_.push_back({edge_, s.mmu_pf});
+    mmu_.prefetch(taken, edge_, mmu_pending_);
+    last_activity_ = edge_;
+    hit(s.obs.sampled ? "translation prefetch taken in sampled mode" : "translation prefetch taken");
+  }
+  xpf_held_ = s.mmu_pf_valid && !s.mmu_pf_ready;
+  xpf_bits_ = s.mmu_pf;
+}
+
+// =============================================================================
+// MMU demand translations
+// =============================================================================
+
+void Tb::set_xpace(const std::string& pace) {
+  unsigned every = 0;
+  if (pace == "dep") {
+    xpace_kind_ = Pace::Dependent;
+  } else if (sscanf(pace.c_str(), "every:%u", &every) == 1 && every >= 1) {
+    xpace_kind_  = Pace::Every;
+    xpace_every_ = every;
+  } else {
+    fail("bad MMU pacing '" + pace + "' (dep or every:N)");
+  }
+  xpace_count_ = 0;
+}
+
+// Each context stream waits for its previous translation, in trace order
+void Tb::dispatch_mmu() {
+  if (mmu_reset_left_) {
+    mmu_reset_left_--;
+    mmu_ev_valid_ = false;
+    return;
+  }
+  if (!mmu_paused_ && mmu_pending_.size() < kMmuBacklog && xtrace_) {
+    bool slot = xpace_kind_ != Pace::Every || xpace_count_++ % xpace_every_ == 0;
+    if (slot && !have_xahead_ && !xexhausted_) {
+      if (xtrace_->next(xahead_)) have_xahead_ = true;
+      else xexhausted_ = true;
+    }
+    if (slot && have_xahead_) {
+      uint32_t  key   = uint32_t(xahead_.pc) | uint32_t(xahead_.part) << 16 | uint32_t(xahead_.ns) << 18;
+      uint64_t& ready = xstream_ready_[key];
+      if (xpace_kind_ == Pace::Every || ready <= edge_) {
+        uint64_t latency = mmu_.demand(xahead_, edge_, mmu_pending_);
+        ready        = edge_ + std::max<uint64_t>(1, latency);
+        have_xahead_ = false;
+      }
+    }
+  }
+  if (!mmu_ev_valid_) {
+    std::deque<MmuEvent>& source = mmu_direct_.empty() ? mmu_pending_ : mmu_direct_;
+    if (!source.empty()) {
+      mmu_current_  = source.front();
+      mmu_bits_     = mmu_event_bits(mmu_current_);
+      mmu_ev_valid_ = true;
+      source.pop_front();
+    }
+  }
+}
+
+void Tb::reset_mmu(unsigned cycles) {
+  mmu_.reset();
+  mmu_pending_.clear();
+  mmu_direct_.clear();
+  xstream_ready_.clear();
+  have_xahead_    = false;
+  mmu_ev_valid_   = false;
+  mmu_reset_left_ = cycles;
+  mmu_ready_in_   = false;
+  apply_pins();
+}
+
+XPmuSnapshot Tb::read_xpmu() {
+  XPmuSnapshot counters{};
+  for (unsigned n = 0; n < pmu::kXCount; n++) counters[n] = read(reg::kPmu + 4 * (pmu::kXFirst + n));
+  return counters;
+}
+
+// Translation counters with nothing in flight
+bool Tb::end_xchecks(const XPmuSnapshot& c) {
+  const XCounts& x = xcounts_;
+  const std::pair<unsigned, uint64_t> expected[] = {
+    {pmu::kXAccepted, x.accepted},         {pmu::kXFiltReserved, x.filt_reserved},
+    {pmu::kXFiltOff, x.filt_off},          {pmu::kXDropFull, x.drops},
+    {pmu::kXFeedback, x.feedback},         {pmu::kXFiltDisabled, x.filt_disabled},
+    {pmu::kXFiltSecure, x.filt_secure},    {pmu::kXTrained, x.processed},
+    {pmu::kXIssued, x.pf_issued},          {pmu::kXUseful, x.by_type[1]},
+    {pmu::kXLate, x.late},                 {pmu::kXRecent, x.line_drops[1]},
+  };
+  for (const auto& entry : expected) {
+    if (c[entry.first] != uint32_t(entry.second)) {
+      flag(strf("PMU %s is %u, the ports give %llu", pmu::kXNames[entry.first], c[entry.first],
+                (unsigned long long)entry.second));
+    }
+  }
+  uint64_t stale = x.rec_outcome[4] + x.rec_outcome[5] + x.line_drops[5];
+  if (c[pmu::kXDropStale] != uint32_t(stale)) {
+    flag(strf("PMU XLAT_PF_DROP_STALE is %u, obs_pf gives %llu stale or flushed translation lines",
+              c[pmu::kXDropStale], (unsigned long long)stale));
+  }
+  if (c[pmu::kXDropFullLine] < uint32_t(x.line_drops[2])) {
+    flag(strf("PMU XLAT_PF_DROP_FULL is %u, below the %llu queue-full records of obs_pf", c[pmu::kXDropFullLine],
+              (unsigned long long)x.line_drops[2]));
+  }
+  if (c[pmu::kXShareShed] < uint32_t(x.shed_train)) {
+    flag(strf("PMU XLAT_SHARE_SHED is %u, below the %llu translation trainings shed", c[pmu::kXShareShed],
+              (unsigned long long)x.shed_train));
+  }
+  uint64_t settled = uint64_t(c[pmu::kXFiltReserved]) + c[pmu::kXFiltOff] + c[pmu::kXDropFull] +
+                     c[pmu::kXFeedback] + c[pmu::kXFiltDisabled] + c[pmu::kXFiltSecure] + c[pmu::kXTrained];
+  if (uint32_t(settled) != c[pmu::kXAccepted]) {
+    flag(strf("accounting: XLAT_EV_ACCEPTED %u, counters 65 to 71 sum to %llu after drain", c[pmu::kXAccepted],
+              (unsigned long long)settled));
+  }
+  if (x.access_in != x.processed) {
+    flag(strf("accounting: %llu MMU accesses entered the pipeline, %llu obs_acc records of the translation class",
+              (unsigned long long)x.access_in, (unsigned long long)x.processed));
+  }
+  return !failed();
+}
+
+// =============================================================================
 // Inputs for the next cycle
 // =============================================================================
 
@@ -1026,6 +1444,12 @@ void Tb::drive() {
     probe_hit_in_ = rng_.chance(0.5);
   }
 
+  // MMU, which is not reset with the block
+  dispatch_mmu();
+  mmu_.drive(edge_ + 1);
+  mmu_ready_in_ = mmu_reset_left_ ? false : mmu_.pf_ready();
+  mmu_noise_    = rng_.next() & ((1ull << 60) - 1);
+
   // Metadata memory
   if (!rst_low_) mem_.drive(edge_);
   apply_pins();
@@ -1037,6 +1461,10 @@ void Tb::apply_pins() {
   t.scan_mode_i = 0;
   t.ev_valid_i = ev_valid_;
   t.ev_i       = ev_valid_ ? ev_bits_ : ev_noise_;
+
+  t.mmu_ev_valid_i = mmu_ev_valid_;
+  t.mmu_ev_i       = mmu_ev_valid_ ? mmu_bits_ : mmu_noise_;
+  t.mmu_pf_ready_i = mmu_ready_in_;
 
   t.pf_ready_i        = l2_.pf_ready();
   t.probe_req_ready_i = l2_.probe_ready();
@@ -1096,6 +1524,17 @@ void Tb::reset_assert() {
   degree_      = 0;
   degree_check_.reset();
   degree_reported_ = 0;
+  xdegree_check_.reset();
+  xdegree_reported_ = 0;
+  xcounts_     = XCounts();
+  numbered_    = 0;
+  xskid_.clear();
+  mmu_seen_.clear();
+  xin_flight_.clear();
+  xpf_held_    = false;
+  xpf_taken_.clear();
+  xlat_en_     = false;
+  xlat_measured_.assign(65536, false);
   status_read_edge_ = 0;
   walks_pending_ = 0;
   secure_train_ = false;
@@ -1177,6 +1616,10 @@ void Tb::check_status(uint32_t seen) {
               (seen >> 1) & 7u, unsigned(apb_sampled_before_), apb_degree_before_, unsigned(apb_sampled_),
               apb_degree_));
   }
+  if (((seen >> 17) & 7u) != apb_xdegree_before_) {
+    flag(strf("STATUS read at cycle %llu: XLAT_DEGREE %u, obs_degree_o bits 5:3 %u in the setup phase",
+              (unsigned long long)at, (seen >> 17) & 7u, apb_xdegree_before_));
+  }
   defer([this, seen, at] {
     uint32_t expected = lockstep_.status();
     if (at <= status_edge_ + kStatusSettle) return;
@@ -1200,7 +1643,10 @@ void Tb::write(uint32_t address, uint32_t value) {
   ApbResult result = apb(true, address, value);
   bool refused = result.error;
   uint64_t at = edge_;
-  if (!refused) degree_check_.write(address, value, at);
+  if (!refused) {
+    degree_check_.write(address, value, at);
+    xdegree_check_.write(address, value, at);
+  }
   if (address == reg::kCmd || (address >= 0x040 && address < 0x080)) status_edge_ = edge_;
   defer([this, address, value, refused, at] {
     bool refused_expected = !lockstep_.write_reg(address, value, at);
@@ -1226,6 +1672,8 @@ void Tb::write(uint32_t address, uint32_t value) {
   if (address == reg::kCtrl) {
     probe_on_     = feature(3) && ((value >> 4) & 1);
     secure_train_ = (value >> 1) & 1;
+    xlat_en_      = (value >> 6) & 1;
+    if (xlat_en_) xlat_checked_ = true;
   }
 
   // An invalidate fences the partition's writes from the next cycle on
@@ -1288,9 +1736,10 @@ void Tb::configure() {
   }
   for (unsigned p = 0; p < 4; p++) write(reg::kPartCfg + p * reg::kPartStride, size << 8 | 1);
 
+  bool xlat_on = o.xlat_en >= 0 ? o.xlat_en != 0 : !o.xgen.empty();
   uint32_t ctrl = 1u | uint32_t(o.secure > 0) << 1 | uint32_t(o.order_ctx) << 2 |
                   uint32_t(o.mdpf != 0) << 3 | uint32_t(o.probe != 0) << 4 |
-                  uint32_t(o.throttle != 0) << 5;
+                  uint32_t(o.throttle != 0) << 5 | uint32_t(xlat_on) << 6;
   write(reg::kCtrl, ctrl);
   log(strf("configured: METHOD %08x CTRL %02x BUILD %02x", method, ctrl, build_reg_));
 }

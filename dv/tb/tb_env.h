@@ -20,6 +20,7 @@
 #include "tb_l2.h"
 #include "tb_lockstep.h"
 #include "tb_meter.h"
+#include "tb_mmu.h"
 #include "tb_queue.h"
 #include "tb_trace.h"
 #include "tb_util.h"
@@ -66,9 +67,19 @@ enum : unsigned {
   kPfLate, kPfUnused, kModeChanges, kShedTrain, kWbDiscard, kShedTrainNew, kShedBatch, kCount
 };
 extern const char* const kNames[kCount];
+
+// Translation counters, numbered from 64
+enum : unsigned {
+  kXAccepted = 0, kXFiltReserved, kXFiltOff, kXDropFull, kXFeedback, kXFiltDisabled, kXFiltSecure,
+  kXTrained, kXCandidates, kXRecent, kXDropFullLine, kXDropStale, kXIssued, kXUseful, kXLate, kXShareShed,
+  kXCount
+};
+constexpr unsigned kXFirst = 64;
+extern const char* const kXNames[kXCount];
 }  // namespace pmu
 
-using PmuSnapshot = std::array<uint32_t, pmu::kCount>;
+using PmuSnapshot  = std::array<uint32_t, pmu::kCount>;
+using XPmuSnapshot = std::array<uint32_t, pmu::kXCount>;
 
 // =============================================================================
 // Options
@@ -121,6 +132,18 @@ struct Options {
   bool     keep_going  = false;  // every failure is recorded and the run goes on
   bool     verbose     = false;
   bool     model_trace = false;
+
+  // MMU ports
+  std::string xgen;                // demand translations, empty for none
+  std::string xpace  = "dep";
+  int      xlat_en     = -1;       // CTRL.XLAT_EN, set with --xgen by default
+  bool     xsame       = false;    // translations follow the data trace exactly
+  MmuConfig mmu;
+  unsigned min_xpf     = 0;        // translation prefetches the MMU must take
+  unsigned min_xdrops  = 0;        // MMU events dropped at a full translation skid buffer
+  unsigned min_xshare  = 0;        // cycles with 4 translation requests in flight
+  unsigned min_xshed   = 0;        // translation requests shed by the share
+  bool     no_xdrops   = false;    // any MMU event dropped fails the run
 };
 
 // =============================================================================
@@ -155,6 +178,7 @@ public:
   uint32_t read(uint32_t address);
   void write(uint32_t address, uint32_t value);
   PmuSnapshot read_pmu();
+  XPmuSnapshot read_xpmu();
   uint64_t last_apb_edge() const { return apb_edge_; }
 
   // ---------------------------------------------------------------------------
@@ -171,8 +195,16 @@ public:
   void set_trace(TraceGen* trace);
   void set_pace(const std::string& pace);
   void push_event(const L2Event& event) { direct_.push_back(event); }
+  void push_mmu_event(const MmuEvent& event) { mmu_direct_.push_back(event); }
+  void set_xtrace(TraceGen* trace) { xtrace_ = trace; xexhausted_ = false; }
+  void set_xpace(const std::string& pace);
+  void pause_mmu(bool on) { mmu_paused_ = on; }
+  // Reset of the MMU alone: it drops its events and holds both ports idle
+  void reset_mmu(unsigned cycles);
+  bool mmu_traffic_done() const;
   void hold_part(unsigned part, bool hold) { held_parts_ = hold ? (held_parts_ | (1u << part)) : (held_parts_ & ~(1u << part)); }
-  void pause(bool on) { paused_ = on; }
+  void pause(bool on) { paused_ = on; mmu_paused_ = on; }
+  void pause_l2(bool on) { paused_ = on; }
   bool traffic_done() const;
   bool quiet() const;
   bool drain(unsigned quiet_cycles = 64);
@@ -232,7 +264,54 @@ public:
     uint64_t credit_stall  = 0;  // cycles with a line ready and no credit
     uint64_t sampled_cycles = 0;
     uint64_t filter_clears = 0;  // obs_acc records with the filter-clear flag
+    uint64_t data_shed     = 0;  // requests of L2 accesses shed, any kind
+    uint64_t most_l2_skid  = 0;  // obs_req_o bits 20:16
   };
+
+  // MMU port counts since the last reset
+  struct XCounts {
+    uint64_t accepted      = 0;
+    uint64_t by_type[4]    = {0, 0, 0, 0};  // of the events that took a number
+    uint64_t late          = 0;
+    uint64_t filt_reserved = 0;
+    uint64_t filt_off      = 0;
+    uint64_t drops         = 0;
+    uint64_t entered       = 0;
+    uint64_t feedback      = 0;
+    uint64_t filt_disabled = 0;
+    uint64_t filt_secure   = 0;
+    uint64_t access_in     = 0;
+    uint64_t processed     = 0;  // obs_acc records of the translation class
+    uint64_t processed_sampled = 0;
+    uint64_t shed_predict  = 0;
+    uint64_t shed_train    = 0;
+    uint64_t pf_issued     = 0;
+    uint64_t pf_held       = 0;  // cycles presented with mmu_pf_ready_i low
+    uint64_t rec_outcome[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    uint64_t line_drops[8] = {0, 0, 0, 0, 0, 0, 0, 0};  // records 0 to 3
+    uint64_t share_cycles  = 0;  // cycles with 4 requests in flight
+    uint64_t skid_full     = 0;  // cycles starting with 8 events buffered
+    uint64_t waited        = 0;  // events that did not enter at their handshake
+    uint64_t wait_sum      = 0;
+    uint64_t batches       = 0;
+    uint64_t latency_sum   = 0;  // key-to-prefetch
+    uint64_t latency_count = 0;
+    uint64_t latency_max   = 0;
+    uint64_t most_in_flight = 0;
+    uint64_t most_skid     = 0;
+    uint64_t first_edge    = 0;  // first MMU handshake
+    uint64_t last_edge     = 0;
+  };
+  const XCounts& xcounts() const { return xcounts_; }
+  MmuModel& mmu() { return mmu_; }
+  unsigned xdegree() const { return xdegree_; }
+  bool xlat_enabled() const { return xlat_en_; }
+  uint64_t numbered() const { return numbered_; }
+  const DegreeCheck& xdegree_check() const { return xdegree_check_; }
+  bool xlat_checked() const { return xlat_checked_; }
+  // Key-to-prefetch latency is taken only while mmu_pf_ready_i stays high
+  void measure_xlat_latency(bool on) { xkey_measure_ = on; }
+  bool end_xchecks(const XPmuSnapshot& counters);
   const Counts& counts() const { return counts_; }
 
   // Per-pass figures, by the pass of the access that caused each record
@@ -266,6 +345,7 @@ public:
   // Edges of the last event and prefetch handshakes
   uint64_t last_event_edge() const { return last_event_edge_; }
   uint64_t first_event_edge() const { return first_event_edge_; }
+  unsigned last_event_seq() const { return last_event_seq_; }
   uint64_t last_pf_edge() const { return last_pf_edge_; }
   uint64_t first_pf_after(uint64_t edge) const;
 
@@ -324,6 +404,9 @@ private:
   void dispatch_dependent();
   bool pace_allows();
   void pack_event(const L2Event& event);
+  void process_mmu(const Sample& s, bool l2_handshake, bool in_rst);
+  void process_xpf(const Sample& s);
+  void dispatch_mmu();
   void invariant(unsigned number, const std::string& text);
   void check_status(uint32_t seen);
 
@@ -398,6 +481,7 @@ private:
   unsigned                  apb_degree_  = 0;      // obs_degree_o in the access phase
   bool                      apb_sampled_before_ = false;  // the same in the cycle before
   unsigned                  apb_degree_before_  = 0;
+  unsigned                  apb_xdegree_before_ = 0;
 
   // Prefetch port
   int                       credits_ = 16;
@@ -416,6 +500,7 @@ private:
   uint32_t                  irq_enable_   = 0;
   unsigned                  walks_pending_ = 0;
   uint64_t                  last_event_edge_ = 0;
+  unsigned                  last_event_seq_  = 0;
   uint64_t                  first_event_edge_ = 0;
   uint64_t                  last_pf_edge_    = 0;
   uint64_t                  last_progress_   = 0;
@@ -441,6 +526,7 @@ private:
     uint8_t  part;
     uint8_t  ns;
     uint16_t pc;
+    uint64_t edge;
   };
   std::vector<SeqInfo>      by_seq_;
   unsigned                  current_pass_ = 0;
@@ -519,6 +605,67 @@ private:
   bool                      probe_on_ = true;
 
   Counts                    counts_;
+  XCounts                   xcounts_;
+
+  // Shared event numbering: L2 events at the handshake, MMU events at
+  // pipeline entry
+  uint64_t                  numbered_ = 0;
+
+  // MMU model and its ports
+  MmuModel                  mmu_;
+  TraceGen*                 xtrace_ = nullptr;
+  bool                      xexhausted_ = false;
+  bool                      have_xahead_ = false;
+  Access                    xahead_{};
+  std::deque<MmuEvent>      mmu_pending_;
+  std::deque<MmuEvent>      mmu_direct_;
+  std::unordered_map<uint32_t, uint64_t> xstream_ready_;
+  Pace                      xpace_kind_ = Pace::Dependent;
+  unsigned                  xpace_every_ = 8;
+  uint64_t                  xpace_count_ = 0;
+  bool                      mmu_paused_ = false;
+  unsigned                  mmu_reset_left_ = 0;
+  bool                      mmu_ev_valid_ = false;
+  MmuEvent                  mmu_current_{};
+  uint64_t                  mmu_bits_ = 0;
+  uint64_t                  mmu_noise_ = 0;
+  bool                      mmu_ready_in_ = true;
+  static constexpr unsigned kMmuBacklog = 8;
+
+  // Translation skid buffer as the ports give it
+  struct XSkid {
+    MmuEvent event;
+    uint64_t edge;
+  };
+  std::deque<XSkid>         xskid_;
+  struct MmuSeen {
+    uint64_t edge;
+    bool     filtered;
+    bool     dropped;
+    bool     entered;
+    uint16_t seq;
+  };
+  std::deque<MmuSeen>       mmu_seen_;
+  std::deque<uint16_t>      xin_flight_;
+  std::vector<bool>         xlat_seq_;
+  bool                      xlat_en_ = false;
+  uint64_t                  xlat_en_edge_ = 0;
+  bool                      xlat_en_before_ = false;
+  bool                      xlat_checked_ = false;
+  bool                      model_xlat_reported_ = false;
+  bool                      mmu_ready_reported_ = false;
+  bool                      xkey_measure_ = false;
+  std::vector<bool>         xlat_measured_ = std::vector<bool>(65536, false);
+
+  // Translation prefetch port
+  bool                      xpf_held_ = false;
+  uint64_t                  xpf_bits_ = 0;
+  std::deque<std::pair<uint64_t, uint64_t>> xpf_taken_;  // (edge, payload)
+  std::deque<uint64_t>      xkey_edges_;                  // translation key handshakes, ready high
+
+  unsigned                  xdegree_ = 0;
+  DegreeCheck               xdegree_check_;
+  uint64_t                  xdegree_reported_ = 0;
   std::map<std::string, uint64_t> cover_;
   std::string               failure_;
   std::vector<std::string>  flags_;

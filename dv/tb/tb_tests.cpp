@@ -21,6 +21,7 @@ struct Window {
   PmuSnapshot pmu{};
   bool        pmu_read = false;
   Tb::Counts  counts;
+  Tb::XCounts xcounts;
   AxiStats    axi;
   L2Stats     l2;
 };
@@ -32,6 +33,7 @@ Window snapshot(Tb& tb) {
   window.pmu_read = !tb.failed();
   if (window.pmu_read) window.pmu = tb.read_pmu();
   window.counts = tb.counts();
+  window.xcounts = tb.xcounts();
   window.axi    = tb.mem().stats();
   window.l2     = tb.l2().stats();
   return window;
@@ -292,9 +294,12 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   tb.pause(true);
   if (!tb.failed()) tb.drain();
   PmuSnapshot final_counters{};
+  XPmuSnapshot xcounters{};
   if (!tb.failed()) {
     final_counters = tb.read_pmu();
     tb.end_checks(final_counters);
+    xcounters = tb.read_xpmu();
+    tb.end_xchecks(xcounters);
   }
 
   // A stopped run leaves accesses unreported, which is no divergence
@@ -322,7 +327,72 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
            c[pmu::kDataAccess], c[pmu::kBatches], c[pmu::kPfIssued], c[pmu::kShedPredict],
            c[pmu::kShedTrain], c[pmu::kShedTrainNew], c[pmu::kShedBatch], c[pmu::kWbDiscard]);
   }
+  if (!tb.failed() && (tb.xcounts().accepted || tb.xlat_checked())) {
+    const XPmuSnapshot& x = xcounters;
+    printf("pmu    translation:");
+    for (unsigned n = 0; n < pmu::kXCount; n++) printf(" %s %u", pmu::kXNames[n], x[n]);
+    printf("\n");
+  }
+
+  // Requirements of the translation options
+  const Tb::XCounts& x = tb.xcounts();
+  const std::pair<uint64_t, std::pair<unsigned, const char*>> wanted[] = {
+    {x.pf_issued, {o.min_xpf, "translation prefetches taken"}},
+    {x.drops, {o.min_xdrops, "MMU events dropped at a full translation skid buffer"}},
+    {x.share_cycles, {o.min_xshare, "cycles with 4 translation requests in flight"}},
+    {x.shed_predict + x.shed_train, {o.min_xshed, "translation requests shed"}},
+  };
+  for (const auto& entry : wanted) {
+    if (entry.first < entry.second.first) {
+      tb.flag(strf("%llu %s, at least %u required", (unsigned long long)entry.first, entry.second.second,
+                   entry.second.first));
+    }
+  }
+  if (o.no_xdrops && x.drops) tb.flag(strf("%llu MMU events dropped", (unsigned long long)x.drops));
+  bool xtraffic = !o.xgen.empty() || o.xsame;
+  if (xtraffic && !x.accepted) tb.flag("no MMU event accepted");
+  if (xtraffic && tb.xlat_enabled() && !x.entered) tb.flag("no MMU event entered the pipeline");
   if (counters) *counters = final_counters;
+}
+
+// Figures of the translation class, printed by every run with MMU traffic
+void print_xlat(Tb& tb) {
+  const Tb::XCounts& x = tb.xcounts();
+  if (!x.accepted && !tb.xlat_checked()) return;
+  const MmuStats& m = tb.mmu().stats();
+  uint64_t misses = x.by_type[0], useful = x.by_type[1], unused = x.by_type[2];
+  printf("xlat   MMU events accepted %llu, filtered reserved %llu, filtered off %llu, dropped %llu, entered %llu "
+         "(waited %llu, mean wait %.2f), feedback %llu, filtered disabled %llu secure %llu, processed %llu\n",
+         (unsigned long long)x.accepted, (unsigned long long)x.filt_reserved, (unsigned long long)x.filt_off,
+         (unsigned long long)x.drops, (unsigned long long)x.entered, (unsigned long long)x.waited,
+         ratio(double(x.wait_sum), double(x.waited)), (unsigned long long)x.feedback,
+         (unsigned long long)x.filt_disabled, (unsigned long long)x.filt_secure, (unsigned long long)x.processed);
+  printf("xlat   translations %llu, TLB hits %llu, walks %llu, prefetch buffer hits %llu (late %llu), evicted "
+         "unused %llu, prefetches taken %llu (redundant %llu), held by ready %llu cycles\n",
+         (unsigned long long)m.translations, (unsigned long long)m.tlb_hits, (unsigned long long)m.walks,
+         (unsigned long long)m.useful, (unsigned long long)m.late, (unsigned long long)m.unused,
+         (unsigned long long)m.prefetches, (unsigned long long)m.redundant, (unsigned long long)x.pf_held);
+  printf("xlat   lines taken %llu, stale %llu, flushed %llu at the queue; recent %llu, queue full %llu, flushed %llu "
+         "at the line check; batches %llu; requests shed %llu predicts %llu trainings; share reached %llu cycles; "
+         "skid buffer full %llu cycles, peak %llu; most in flight %llu\n",
+         (unsigned long long)x.rec_outcome[0], (unsigned long long)x.rec_outcome[4],
+         (unsigned long long)x.rec_outcome[5], (unsigned long long)x.line_drops[1],
+         (unsigned long long)x.line_drops[2], (unsigned long long)x.line_drops[5], (unsigned long long)x.batches,
+         (unsigned long long)x.shed_predict, (unsigned long long)x.shed_train, (unsigned long long)x.share_cycles,
+         (unsigned long long)x.skid_full, (unsigned long long)x.most_skid, (unsigned long long)x.most_in_flight);
+  std::string latency = x.latency_count
+    ? strf("mean %.2f max %llu over %llu batches", ratio(double(x.latency_sum), double(x.latency_count)),
+           (unsigned long long)x.latency_max, (unsigned long long)x.latency_count)
+    : std::string("not measured");
+  printf("figure xlat    coverage of TLB misses %.3f  accuracy %.3f  lateness %.3f  key-to-prefetch latency %s  "
+         "mode %s  degree %u  translation degree %u\n",
+         ratio(double(useful), double(misses + useful)), ratio(double(useful), double(useful + unused)),
+         ratio(double(x.late), double(useful)), latency.c_str(), tb.sampled() ? "sampled" : "full", tb.degree(),
+         tb.xdegree());
+  const DegreeCheck& degree = tb.xdegree_check();
+  printf("check  translation degree changes %llu, epoch ends judged %llu, returns judged %llu, %llu failures\n",
+         (unsigned long long)degree.changes(), (unsigned long long)degree.ends_judged(),
+         (unsigned long long)degree.exits_judged(), (unsigned long long)degree.failures());
 }
 
 void print_common(Tb& tb) {
@@ -367,6 +437,8 @@ void print_common(Tb& tb) {
   for (const auto& point : tb.cover()) {
     printf("cover  %-40s %llu\n", point.first.c_str(), (unsigned long long)point.second);
   }
+  print_xlat(tb);
+  if (!tb.xlat_checked()) printf("check  translation degree not checked, CTRL.XLAT_EN was never set\n");
   std::string divergence = tb.lockstep().divergence();
   printf("divergence %s\n", divergence.empty() ? "none" : divergence.c_str());
 }
@@ -689,9 +761,15 @@ int test_run(Tb& tb, const Options& o, bool efficiency_targets, bool warm = fals
 int test_throughput(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
+  std::unique_ptr<TraceGen> xtrace;
+  if (!o.xgen.empty()) {
+    xtrace = build_trace(tb, o.xgen, o.seed + 1);
+    if (!xtrace) return 1;
+  }
   tb.reset();
   tb.configure();
   tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
 
   // Warm the working set
   tb.set_pace("every:2");
@@ -724,14 +802,29 @@ int test_throughput(Tb& tb, const Options& o) {
     uint32_t hits    = after.pmu[pmu::kPredictHit] - before.pmu[pmu::kPredictHit];
     uint32_t misses  = after.pmu[pmu::kPredictMiss] - before.pmu[pmu::kPredictMiss];
     uint64_t sampled = after.counts.processed_sampled - before.counts.processed_sampled;
-    uint64_t shed    = (after.counts.shed_predict + after.counts.shed_train) -
-                    (before.counts.shed_predict + before.counts.shed_train);
+    uint64_t shed    = after.counts.data_shed - before.counts.data_shed;
+    uint64_t xdrops  = after.xcounts.drops - before.xcounts.drops;
+    uint64_t xevents = after.xcounts.accepted - before.xcounts.accepted;
+    uint64_t l2_skid = tb.counts().most_l2_skid;
     uint64_t shed_batch = after.counts.shed_batch - before.counts.shed_batch;
     uint32_t pmu_batch  = after.pmu[pmu::kShedBatch] - before.pmu[pmu::kShedBatch];
     printf("perf   %s: %llu events, %llu dropped (PMU %u), %llu requests shed, %llu batch triggers shed (PMU %u), "
            "predict hits %u misses %u, %llu accesses in sampled mode\n", leg.name, (unsigned long long)events,
            (unsigned long long)drops, pmu_drop, (unsigned long long)shed, (unsigned long long)shed_batch, pmu_batch,
            hits, misses, (unsigned long long)sampled);
+    if (xtrace) {
+      printf("perf   %s: %llu MMU events, %llu dropped, %llu translation prefetches taken, L2 skid buffer peak %llu\n",
+             leg.name, (unsigned long long)xevents, (unsigned long long)xdrops,
+             (unsigned long long)(after.xcounts.pf_issued - before.xcounts.pf_issued), (unsigned long long)l2_skid);
+      if (xevents == 0) tb.flag(strf("no MMU event accepted in the %s leg", leg.name));
+      if (sampled) {
+        target_not_measured(tb, std::string("MMU drops at ") + leg.name, "accesses were processed in sampled mode");
+        target_not_measured(tb, std::string("L2 skid peak at ") + leg.name, "accesses were processed in sampled mode");
+      } else {
+        report_target(tb, std::string("MMU drops at ") + leg.name, double(xdrops), "<=", 0, "events");
+        report_target(tb, std::string("L2 skid peak at ") + leg.name, double(l2_skid), "<=", 0, "accesses");
+      }
+    }
     if (events < 100000) tb.flag(strf("only %llu of 100000 events offered", (unsigned long long)events));
     if (pmu_drop != uint32_t(drops)) {
       tb.flag(strf("EV_DROP_FULL rose by %u, obs_drop_o pulsed %llu times", pmu_drop, (unsigned long long)drops));
@@ -788,14 +881,26 @@ bool find_processed(const Tb& tb, unsigned seq, size_t& from, uint64_t* line) {
 int test_latency(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
+  std::unique_ptr<TraceGen> xtrace;
+  if (!o.xgen.empty()) {
+    xtrace = build_trace(tb, o.xgen, o.seed + 1);
+    if (!xtrace) return 1;
+  }
   tb.reset();
   tb.configure();
   tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
 
   unsigned passes = trace->passes();
   tb.stop_at(passes - 1);
   run_traffic(tb);
-  tb.drain();
+  if (xtrace) {
+    tb.pause(true);
+    tb.drain();
+    tb.pause(false);
+  } else {
+    tb.drain();
+  }
   tb.keep_processed(true);
 
   // Accesses of the last pass one at a time
@@ -821,7 +926,7 @@ int test_latency(Tb& tb, const Options& o) {
 
     // The demand event comes last, after any unused-prefetch event
     uint64_t event_edge = tb.last_event_edge();
-    unsigned seq        = unsigned((accepted - 1) & 0xffff);
+    unsigned seq        = tb.last_event_seq();
     uint64_t line       = 0;
     wait_until(tb, [&] { return find_processed(tb, seq, processed_from, &line); }, kLatencySettle,
                strf("the obs_acc record of seq %u", seq));
@@ -859,7 +964,10 @@ int test_latency(Tb& tb, const Options& o) {
         by_merge += merge;
       }
     }
-    tb.drain(16);
+
+    // MMU events keep arriving, so the block is never quiet between accesses
+    if (xtrace) tb.run(32);
+    else tb.drain(16);
   }
 
   printf("perf   key events with the row on chip %u, with a prefetch %zu\n", keys_on_chip, samples.size());
@@ -894,7 +1002,7 @@ int test_latency(Tb& tb, const Options& o) {
 // Type 3 events up to the next epoch boundary. They are filtered at intake
 // and change nothing but the epoch count, so a phase starts a whole epoch.
 void align_to_epoch(Tb& tb, uint64_t epoch) {
-  uint64_t pad = (epoch - tb.counts().accepted % epoch) % epoch;
+  uint64_t pad = (epoch - tb.numbered() % epoch) % epoch;
   for (uint64_t i = 0; i < pad; i++) tb.push_event({3, false, 0x2a5a5a5a5ull + i, 0x0bad, 0, 1});
   uint64_t target = tb.counts().accepted + pad;
   wait_until(tb, [&] { return tb.counts().accepted >= target; }, 4 * pad + 1000, "epoch alignment");
@@ -1550,7 +1658,7 @@ int test_registers(Tb& tb, const Options&) {
     {reg::kEpochLen, 0x4000, "EPOCH_LEN"},  {reg::kDecay, 6, "DECAY"},
     {reg::kIssue, 0x00104010, "ISSUE"},     {reg::kThrottle, 0x312, "THROTTLE"},
     {reg::kIrqStatus, 0, "IRQ_STATUS"},     {reg::kIrqEnable, 0, "IRQ_ENABLE"},
-    {reg::kVersion, 0x00000100, "VERSION"},
+    {reg::kVersion, 0x00000101, "VERSION"},
   };
   unsigned checked = 0;
   for (const Reset& r : resets) {
@@ -1571,16 +1679,26 @@ int test_registers(Tb& tb, const Options&) {
     checked++;
     if (value) tb.flag(strf("PMU %s is %u after reset", pmu::kNames[n], value));
   }
+  for (unsigned n = 0; n < pmu::kXCount; n++) {
+    uint32_t value = tb.read(reg::kPmu + 4 * (pmu::kXFirst + n));
+    checked++;
+    if (value) tb.flag(strf("PMU %s is %u after reset", pmu::kXNames[n], value));
+  }
   uint32_t status = tb.read(reg::kStatus);
-  if (status & ~0xeu) tb.flag(strf("STATUS 0x%08x after reset, only DEGREE may be set", status));
+  if (status & ~0xe000eu) {
+    tb.flag(strf("STATUS 0x%08x after reset, only DEGREE and XLAT_DEGREE may be set", status));
+  }
   if (((status >> 1) & 7) != tb.degree()) {
     tb.flag(strf("STATUS.DEGREE %u differs from obs_degree_o %u", (status >> 1) & 7, tb.degree()));
+  }
+  if (((status >> 17) & 7) != tb.xdegree()) {
+    tb.flag(strf("STATUS.XLAT_DEGREE %u differs from obs_degree_o bits 5:3 %u", (status >> 17) & 7, tb.xdegree()));
   }
   uint32_t build = tb.read(reg::kBuild);
   if (build & ~0x1fu) tb.flag(strf("BUILD 0x%08x has bits above 4", build));
 
   // Unmapped addresses answer pslverr on reads and writes, and change nothing
-  std::vector<uint32_t> unmapped = {0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1D0, 0x1F8, 0x200, 0x400, 0xFFC};
+  std::vector<uint32_t> unmapped = {0x038, 0x03C, 0x080, 0x0C0, 0x0FC, 0x1D0, 0x1F8, 0x240, 0x400, 0xFFC};
   for (uint32_t offset : unmapped) {
     Tb::ApbResult r = tb.apb(false, offset, 0);
     Tb::ApbResult w = tb.apb(true, offset, 0xffffffff);
@@ -1591,7 +1709,8 @@ int test_registers(Tb& tb, const Options&) {
 
   // Read-only registers refuse writes
   for (uint32_t offset : {reg::kId, reg::kStatus, reg::kBuild, reg::kVersion, reg::kPmu,
-                          reg::kPmu + 4 * (pmu::kCount - 1)}) {
+                          reg::kPmu + 4 * (pmu::kCount - 1), reg::kPmu + 4 * pmu::kXFirst,
+                          reg::kPmu + 4 * (pmu::kXFirst + pmu::kXCount - 1)}) {
     uint32_t before = tb.read(offset);
     Tb::ApbResult w = tb.apb(true, offset, ~before);
     checked++;
@@ -1621,6 +1740,7 @@ int test_registers(Tb& tb, const Options&) {
     {reg::kThrottle, 0x00000765, 0x00000765, "THROTTLE"},
     {reg::kIrqEnable, 0x000000ff, 0x000000ff, "IRQ_ENABLE"},
     {reg::kCtrl, 0x0000003f, 0x0000003f, "CTRL"},
+    {reg::kCtrl, 0x0000007f, 0x0000007f, "CTRL with XLAT_EN"},
   };
   for (const Clamp& c : clamps) {
     tb.write(c.offset, c.written);
@@ -2483,6 +2603,288 @@ int test_burst(Tb& tb, const Options& o, bool many_pcs) {
 }
 
 // =============================================================================
+// Translation prefetching
+// =============================================================================
+
+// With xsame the MMU walks the data trace itself, so every page equals a
+// line and every context equals a PC hash
+std::unique_ptr<TraceGen> build_xtrace(Tb& tb, const Options& o) {
+  if (o.xsame) return build_trace(tb, o.xgen.empty() ? o.gen : o.xgen, o.seed);
+  if (o.xgen.empty()) {
+    tb.fail("translation test without --xgen or --xsame");
+    return nullptr;
+  }
+  return build_trace(tb, o.xgen, o.seed + 1);
+}
+
+std::unique_ptr<TraceGen> build_data(Tb& tb, const Options& o) {
+  if (o.gen == "none") return nullptr;
+  return build_trace(tb, o.gen, o.seed);
+}
+
+uint64_t xlat_in_flight(const Tb& tb) { return (uint64_t(tb.top().obs_req_o) >> 13) & 7; }
+bool     xlat_presented(const Tb& tb) { return tb.top().mmu_pf_valid_o; }
+
+void close_xlat(Tb& tb) {
+  tb.mmu().hold_ready(-1);
+  tb.pause(false);
+  run_traffic(tb);
+  finish_run(tb);
+  print_common(tb);
+}
+
+// Demand translations alone or beside a data trace
+int test_xlat(Tb& tb, const Options& o) {
+  auto trace = build_data(tb, o);
+  auto xtrace = build_xtrace(tb, o);
+  if (tb.failed() || !xtrace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.measure_xlat_latency(o.mmu.pf_ready >= 1.0);
+  tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
+  close_xlat(tb);
+  return 0;
+}
+
+// Events held across a block reset, and the MMU reset alone. Round 0 holds
+// the ready low until a line is presented and raises it at the reset edge.
+int test_xlat_reset(Tb& tb, const Options& o, bool presented_only) {
+  auto trace = build_data(tb, o);
+  auto xtrace = build_xtrace(tb, o);
+  if (tb.failed() || !xtrace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
+
+  const unsigned rounds = 3;
+  for (unsigned round = 0; round < rounds && !tb.failed(); round++) {
+    unsigned kind = presented_only ? 0 : round;
+    uint64_t target = tb.xcounts().entered + 400;
+    wait_until(tb, [&] { return tb.xcounts().entered >= target; }, 400000, "MMU events in traffic");
+    if (tb.failed()) break;
+
+    // MMU reset alone, with a line presented and the ready low
+    if (kind == 2) {
+      tb.mmu().hold_ready(0);
+      wait_until(tb, [&] { return xlat_presented(tb); }, 100000, "a translation prefetch presented");
+      uint64_t taken = tb.xcounts().pf_issued;
+      tb.log("MMU reset alone");
+      tb.reset_mmu(40);
+      tb.run(60);
+      tb.mmu().hold_ready(1);
+      tb.run(4);
+      if (tb.xcounts().pf_issued == taken) tb.flag("the line presented across the MMU reset was not taken after it");
+      tb.mmu().hold_ready(-1);
+      printf("check  MMU reset alone in round %u\n", round);
+      continue;
+    }
+
+    if (kind == 0) {
+      tb.mmu().hold_ready(0);
+      wait_until(tb, [&] { return xlat_presented(tb); }, 100000, "a translation prefetch presented");
+      if (tb.failed()) break;
+      tb.mmu().hold_ready(1);
+    }
+
+    // Reset with an MMU event waiting from the release on
+    uint64_t issued = tb.xcounts().pf_issued;
+    tb.set_reset_noise(true);
+    tb.reset_assert();
+    tb.push_mmu_event({0, false, 0x1a2b3c4d5ull + round, uint16_t(0x5a5 + round), 0, 1});
+    if (kind == 1) tb.push_event({0, false, 0x123456789ull + round, 0x4321, 0, 1});
+    else tb.pause_l2(true);
+    tb.run(5);
+    tb.set_reset_noise(false);
+    tb.reset_release();
+    tb.step();
+    uint64_t first = tb.now() + 3;
+    tb.run(4);
+    if (tb.xcounts().accepted == 0 || tb.xcounts().first_edge != first) {
+      tb.flag(strf("MMU event offered through reset was not accepted at the first edge out of reset (round %u, "
+                   "first handshake at edge %llu, expected %llu)", round,
+                   (unsigned long long)tb.xcounts().first_edge, (unsigned long long)first));
+    }
+    if (kind == 0 && tb.xcounts().pf_issued != 0) {
+      tb.flag(strf("a translation prefetch was taken across the reset (%llu before it)", (unsigned long long)issued));
+    }
+    printf("check  block reset in round %u, MMU handshake at edge %llu, %llu MMU events accepted after it\n", round,
+           (unsigned long long)tb.xcounts().first_edge, (unsigned long long)tb.xcounts().accepted);
+    tb.pause_l2(false);
+    tb.mmu().hold_ready(-1);
+    tb.configure();
+  }
+  close_xlat(tb);
+  return 0;
+}
+
+// Uncorrelated data puts the block into sampled mode beside a learned page
+// chase. The data then stops, and the block must stay in sampled mode and
+// take no new translation line until correlated data returns it.
+int test_xlat_mode_idle(Tb& tb, const Options& o) {
+  auto xtrace = build_xtrace(tb, o);
+  auto noise  = build_trace(tb, "random:count=200000:pcs=8", o.seed + 7);
+  auto walk   = build_trace(tb, "listwalk:nodes=1024:pcs=4:passes=40", o.seed + 9);
+  if (tb.failed() || !xtrace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.set_xtrace(xtrace.get());
+
+  // The chase learns first, with no data traffic
+  uint64_t learned = tb.xcounts().pf_issued + 64;
+  wait_until(tb, [&] { return tb.xcounts().pf_issued >= learned; }, 2000000, "the page chase to prefetch");
+  tb.set_trace(noise.get());
+  wait_until(tb, [&] { return tb.sampled(); }, 4000000, "sampled mode on uncorrelated data");
+  if (tb.failed()) {
+    close_xlat(tb);
+    return 0;
+  }
+
+  // Data idle for eight epochs of MMU events
+  tb.set_trace(nullptr);
+  tb.run(64);
+  uint64_t taken    = tb.xcounts().pf_issued;
+  uint64_t numbered = tb.numbered();
+  uint64_t epoch    = o.epoch_len > 0 ? uint64_t(o.epoch_len) : 0x4000;
+  bool     left     = false;
+  wait_until(tb, [&] { left |= !tb.sampled(); return left || tb.numbered() >= numbered + 8 * epoch; }, 4000000,
+             "eight epochs of MMU events with the data idle");
+  uint64_t during = tb.xcounts().pf_issued - taken;
+  printf("check  data idle: %llu events numbered, %s, %llu translation prefetches taken\n",
+         (unsigned long long)(tb.numbered() - numbered), left ? "full mode resumed" : "still sampled",
+         (unsigned long long)during);
+  if (left) tb.flag("the block left sampled mode with no data-class training");
+  if (during) tb.flag(strf("%llu translation prefetches taken in sampled mode with the data idle",
+                           (unsigned long long)during));
+
+  // Correlated data returns the block to full mode, and the chase prefetches
+  tb.set_trace(walk.get());
+  wait_until(tb, [&] { return !tb.sampled(); }, 4000000, "full mode on correlated data");
+  uint64_t again = tb.xcounts().pf_issued + 16;
+  wait_until(tb, [&] { return tb.xcounts().pf_issued >= again; }, 2000000, "translation prefetches after the return");
+  close_xlat(tb);
+  return 0;
+}
+
+// The ready is held low across a sampled-mode entry and past the staleness
+// limit. The presented line must stay, the lines behind it go, and the
+// line is taken when the ready rises.
+int test_xlat_ready_low(Tb& tb, const Options& o) {
+  auto xtrace = build_xtrace(tb, o);
+  auto walk   = build_data(tb, o);
+  auto noise  = build_trace(tb, "random:count=200000:pcs=8", o.seed + 7);
+  if (tb.failed() || !xtrace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.set_trace(walk.get());
+  tb.set_xtrace(xtrace.get());
+
+  uint64_t learned = tb.xcounts().pf_issued + 64;
+  wait_until(tb, [&] { return tb.xcounts().pf_issued >= learned; }, 2000000, "the page chase to prefetch");
+  tb.mmu().hold_ready(0);
+  wait_until(tb, [&] { return xlat_presented(tb); }, 200000, "a translation prefetch presented");
+  uint64_t dropped = tb.xcounts().rec_outcome[4] + tb.xcounts().rec_outcome[5];
+  tb.set_trace(noise.get());
+  wait_until(tb, [&] { return tb.sampled(); }, 4000000, "sampled mode with the ready low");
+  tb.run(200);
+  uint64_t issued = tb.xcounts().pf_issued;
+  if (!xlat_presented(tb)) tb.flag("no translation prefetch presented after the sampled-mode entry");
+  tb.mmu().hold_ready(1);
+  tb.run(2);
+  printf("check  ready low across the entry: %llu lines dropped behind the presented line, taken %s\n",
+         (unsigned long long)(tb.xcounts().rec_outcome[4] + tb.xcounts().rec_outcome[5] - dropped),
+         tb.xcounts().pf_issued > issued ? "in sampled mode" : "never");
+  if (tb.xcounts().pf_issued != issued + 1) {
+    tb.flag(strf("%llu translation prefetches taken when the ready rose in sampled mode, 1 expected",
+                 (unsigned long long)(tb.xcounts().pf_issued - issued)));
+  }
+  tb.run(64);
+  if (tb.xcounts().pf_issued != issued + 1) tb.flag("a translation prefetch was taken in sampled mode after the held one");
+  tb.set_trace(nullptr);
+  close_xlat(tb);
+  return 0;
+}
+
+// A bus error, then a flush and an invalidate of partition 0, each with
+// translation requests in flight and a line presented with the ready low
+int test_xlat_fence(Tb& tb, const Options& o) {
+  auto trace = build_data(tb, o);
+  auto xtrace = build_xtrace(tb, o);
+  if (tb.failed() || !xtrace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.write(reg::kIrqEnable, 0xff);
+  tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
+
+  wait_until(tb, [&] { return tb.irq(); }, 2000000, "the bus error interrupt");
+  if (tb.failed()) {
+    close_xlat(tb);
+    return 0;
+  }
+  unsigned errors = (tb.read(reg::kIrqStatus) >> 4) & 15;
+  unsigned part   = errors ? unsigned(__builtin_ctz(errors)) : 0;
+  printf("check  bus error on partition %u with %llu translation requests in flight\n", part,
+         (unsigned long long)xlat_in_flight(tb));
+  tb.expect_walk(part);
+  tb.write(reg::kIrqStatus, 1u << (4 + part));
+  wait_until(tb, [&] { return (tb.walks_done() >> part) & 1; }, 400000, "the invalidate after the error");
+  wait_until(tb, [&] { return ((tb.read(reg::kStatus) >> 8) & 15) == 0; }, 400000, "every partition idle");
+  tb.write(reg::kIrqStatus, 0xff);
+  tb.write(reg::kPartCfg + part * reg::kPartStride, (tb.part_size(part) << 8) | 1);
+  tb.clear_walks_done();
+
+  // Flush, then invalidate, of partition 0 with the ready low
+  const std::pair<uint32_t, const char*> commands[] = {{0x4, "flush"}, {0x8, "invalidate"}};
+  for (const auto& command : commands) {
+    if (tb.failed()) break;
+    tb.mmu().hold_ready(0);
+    wait_until(tb, [&] { return xlat_presented(tb) && xlat_in_flight(tb) > 0; }, 400000,
+               "translation requests in flight with a line presented");
+    if (tb.failed()) break;
+    uint64_t in_flight = xlat_in_flight(tb);
+    uint64_t issued    = tb.xcounts().pf_issued;
+    tb.expect_walk(0);
+    tb.write(reg::kCmd, command.first);
+    wait_until(tb, [&] { return tb.walks_done() & 1; }, 400000, std::string("the ") + command.second);
+    printf("check  %s of partition 0 with %llu translation requests in flight and the ready low, %s\n",
+           command.second, (unsigned long long)in_flight, tb.failed() ? "not completed" : "completed");
+    if (tb.xcounts().pf_issued != issued) tb.flag("a translation prefetch was taken with the ready low");
+    tb.clear_walks_done();
+    tb.mmu().hold_ready(-1);
+    tb.run(500);
+  }
+  close_xlat(tb);
+  return 0;
+}
+
+// XLAT_EN toggled while an MMU event arrives in every cycle. Bit 18 of
+// obs_mmu_o is checked for each event against the write edges.
+int test_xlat_enable_edge(Tb& tb, const Options& o) {
+  auto trace = build_data(tb, o);
+  auto xtrace = build_xtrace(tb, o);
+  if (tb.failed() || !xtrace) return 1;
+  tb.reset();
+  tb.configure();
+  tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
+  Rng rng(o.seed ^ 0xc7a1ull);
+  uint32_t ctrl = tb.read(reg::kCtrl);
+  unsigned toggles = 0;
+  for (; toggles < 64 && !tb.failed(); toggles++) {
+    tb.run(rng.range(8, 80));
+    ctrl ^= 1u << 6;
+    tb.write(reg::kCtrl, ctrl);
+  }
+  printf("check  XLAT_EN written %u times, %llu MMU events filtered off, %llu entered\n", toggles,
+         (unsigned long long)tb.xcounts().filt_off, (unsigned long long)tb.xcounts().entered);
+  if (!tb.xcounts().filt_off || !tb.xcounts().entered) tb.flag("XLAT_EN toggles did not both filter and pass events");
+  close_xlat(tb);
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -2491,6 +2893,11 @@ int run_test(Tb& tb, const Options& o) {
          (unsigned long long)o.seed);
   printf("config H %u, S %u, k %u, l %u, order %s, pace %s\n", o.hist, o.sparsity, o.batch, o.degree,
          o.order_ctx ? "context" : "confidence", o.pace.c_str());
+  if (!o.xgen.empty() || o.xsame) {
+    printf("config MMU gen %s, pace %s, ready %.2f, walks %u to %u cycles, TLB %u, buffer %u%s\n",
+           o.xsame ? "as the data trace" : o.xgen.c_str(), o.xpace.c_str(), o.mmu.pf_ready, o.mmu.walk_min,
+           o.mmu.walk_max, o.mmu.tlb_entries, o.mmu.buffer_entries, o.mmu.bypass ? ", TLB bypassed" : "");
+  }
 
   static const std::map<std::string, std::function<int(Tb&, const Options&)>> tests = {
     {"run",        [](Tb& t, const Options& p) { return test_run(t, p, false); }},
@@ -2515,6 +2922,13 @@ int run_test(Tb& tb, const Options& o) {
     {"fence_fill",   test_fence_fill},
     {"burst_loop",   [](Tb& t, const Options& p) { return test_burst(t, p, false); }},
     {"burst_pcs",    [](Tb& t, const Options& p) { return test_burst(t, p, true); }},
+    {"xlat",         test_xlat},
+    {"xlat_reset",   [](Tb& t, const Options& p) { return test_xlat_reset(t, p, false); }},
+    {"xlat_reset_presented", [](Tb& t, const Options& p) { return test_xlat_reset(t, p, true); }},
+    {"xlat_mode_idle", test_xlat_mode_idle},
+    {"xlat_ready_low", test_xlat_ready_low},
+    {"xlat_fence",   test_xlat_fence},
+    {"xlat_enable_edge", test_xlat_enable_edge},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {

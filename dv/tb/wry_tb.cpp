@@ -54,6 +54,19 @@ void usage() {
     "  --watchdog N         cycles without progress that fail a run (default 5000)\n"
     "  --max-cycles N       cycle limit\n"
     "  --target NAME        make target named beside every figure\n"
+    "  --xgen SPEC          demand translations of the MMU, with the generators above\n"
+    "                       (line as page number, PC as context identifier)\n"
+    "  --xsame              translations repeat the data trace, pages equal to lines\n"
+    "  --xpace SPEC         dep (default) or every:N for the MMU demands\n"
+    "  --xlat-en 0|1        CTRL.XLAT_EN, set with --xgen by default\n"
+    "  --mmu-ready P        mmu_pf_ready_i probability (default 1)\n"
+    "  --walk-lat MIN:MAX   page walk latency (default 20:200)\n"
+    "  --tlb-bypass         every translation misses the TLB\n"
+    "  --min-xpf N          fail unless the MMU takes at least N translation prefetches\n"
+    "  --min-xdrops N       fail unless at least N MMU events are dropped at a full skid buffer\n"
+    "  --min-xshare N       fail unless 4 translation requests are in flight in at least N cycles\n"
+    "  --min-xshed N        fail unless at least N translation requests are shed\n"
+    "  --no-xdrops          fail on any MMU event dropped\n"
     "  --keep-going         record every failure and run on\n"
     "  --verbose --model-trace\n");
 }
@@ -82,6 +95,9 @@ int main(int argc, char** argv) {
     if (arg == "--l2-bypass") { options.l2.bypass = true; continue; }
     if (arg == "--flush-check") { options.flush_check = true; continue; }
     if (arg == "--key-check") { options.key_check = true; continue; }
+    if (arg == "--xsame") { options.xsame = true; continue; }
+    if (arg == "--tlb-bypass") { options.mmu.bypass = true; continue; }
+    if (arg == "--no-xdrops") { options.no_xdrops = true; continue; }
     if (i + 1 >= argc) {
       fprintf(stderr, "wry_tb: %s needs a value\n", arg.c_str());
       bad = true;
@@ -143,6 +159,15 @@ int main(int argc, char** argv) {
     else if (arg == "--watchdog") options.watchdog = unsigned(number);
     else if (arg == "--max-cycles") options.max_cycles = uint64_t(number);
     else if (arg == "--target") options.target = value;
+    else if (arg == "--xgen") options.xgen = value;
+    else if (arg == "--xpace") options.xpace = value;
+    else if (arg == "--xlat-en") options.xlat_en = int(number);
+    else if (arg == "--mmu-ready") options.mmu.pf_ready = atof(value);
+    else if (arg == "--walk-lat") bad |= !parse_pair(value, options.mmu.walk_min, options.mmu.walk_max);
+    else if (arg == "--min-xpf") options.min_xpf = unsigned(number);
+    else if (arg == "--min-xdrops") options.min_xdrops = unsigned(number);
+    else if (arg == "--min-xshare") options.min_xshare = unsigned(number);
+    else if (arg == "--min-xshed") options.min_xshed = unsigned(number);
     else {
       fprintf(stderr, "wry_tb: unknown option %s\n", arg.c_str());
       bad = true;
