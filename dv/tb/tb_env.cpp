@@ -1330,6 +1330,9 @@ void Tb::dispatch_mmu() {
       uint64_t& ready = xstream_ready_[key];
       if (xpace_kind_ == Pace::Every || ready <= edge_) {
         uint64_t latency = mmu_.demand(xahead_, edge_, mmu_pending_);
+        if (rng_.chance(options_.xreserved)) {
+          mmu_pending_.push_back({3, false, xahead_.line ^ 1, xahead_.pc, xahead_.part, xahead_.ns});
+        }
         ready        = edge_ + std::max<uint64_t>(1, latency);
         have_xahead_ = false;
       }

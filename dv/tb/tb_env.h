@@ -144,6 +144,8 @@ struct Options {
   unsigned min_xshare  = 0;        // cycles with 4 translation requests in flight
   unsigned min_xshed   = 0;        // translation requests shed by the share
   bool     no_xdrops   = false;    // any MMU event dropped fails the run
+  bool     no_data_shed = false;   // a data request shed after the first pass fails the run
+  double   xreserved   = 0;        // share of MMU demands followed by a type 3 event
 };
 
 // =============================================================================

@@ -348,6 +348,13 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
                    entry.second.first));
     }
   }
+  if (o.no_data_shed) {
+    uint64_t shed = 0;
+    for (size_t pass = 1; pass < tb.passes().size(); pass++) {
+      shed += tb.passes()[pass].shed_predict + tb.passes()[pass].shed_train;
+    }
+    if (shed) tb.flag(strf("%llu data requests shed after the first pass", (unsigned long long)shed));
+  }
   if (o.no_xdrops && x.drops) tb.flag(strf("%llu MMU events dropped", (unsigned long long)x.drops));
   bool xtraffic = !o.xgen.empty() || o.xsame;
   if (xtraffic && !x.accepted) tb.flag("no MMU event accepted");
@@ -687,14 +694,37 @@ void print_passes(Tb& tb) {
   }
 }
 
+// With xsame the MMU walks the data trace itself, so every page equals a
+// line and every context equals a PC hash
+std::unique_ptr<TraceGen> build_xtrace(Tb& tb, const Options& o) {
+  if (o.xsame) return build_trace(tb, o.xgen.empty() ? o.gen : o.xgen, o.seed);
+  if (o.xgen.empty()) {
+    tb.fail("translation test without --xgen or --xsame");
+    return nullptr;
+  }
+  return build_trace(tb, o.xgen, o.seed + 1);
+}
+
+std::unique_ptr<TraceGen> build_data(Tb& tb, const Options& o) {
+  if (o.gen == "none") return nullptr;
+  return build_trace(tb, o.gen, o.seed);
+}
+
 int test_run(Tb& tb, const Options& o, bool efficiency_targets, bool warm = false) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
+  std::unique_ptr<TraceGen> xtrace;
+  if (!o.xgen.empty() || o.xsame) {
+    xtrace = build_xtrace(tb, o);
+    if (!xtrace) return 1;
+  }
   tb.reset();
   tb.configure();
   tb.keep_processed(o.key_check);
+  tb.measure_xlat_latency(o.mmu.pf_ready >= 1.0);
   Window begin = snapshot(tb);
   tb.set_trace(trace.get());
+  tb.set_xtrace(xtrace.get());
 
   unsigned passes = trace->passes();
   unsigned start  = passes > o.window ? passes - o.window : 0;
@@ -703,8 +733,10 @@ int test_run(Tb& tb, const Options& o, bool efficiency_targets, bool warm = fals
     if (warm) tb.set_pace("dep");
     tb.stop_at(start);
     run_traffic(tb);
+    tb.pause_mmu(true);
     if (!tb.failed()) tb.drain();
     if (!tb.failed()) steady = snapshot(tb);
+    tb.pause_mmu(false);
     tb.stop_at(0);
     if (warm) tb.set_pace(o.pace);
   } else if (warm) {
@@ -2606,29 +2638,12 @@ int test_burst(Tb& tb, const Options& o, bool many_pcs) {
 // Translation prefetching
 // =============================================================================
 
-// With xsame the MMU walks the data trace itself, so every page equals a
-// line and every context equals a PC hash
-std::unique_ptr<TraceGen> build_xtrace(Tb& tb, const Options& o) {
-  if (o.xsame) return build_trace(tb, o.xgen.empty() ? o.gen : o.xgen, o.seed);
-  if (o.xgen.empty()) {
-    tb.fail("translation test without --xgen or --xsame");
-    return nullptr;
-  }
-  return build_trace(tb, o.xgen, o.seed + 1);
-}
-
-std::unique_ptr<TraceGen> build_data(Tb& tb, const Options& o) {
-  if (o.gen == "none") return nullptr;
-  return build_trace(tb, o.gen, o.seed);
-}
-
 uint64_t xlat_in_flight(const Tb& tb) { return (uint64_t(tb.top().obs_req_o) >> 13) & 7; }
 bool     xlat_presented(const Tb& tb) { return tb.top().mmu_pf_valid_o; }
 
-void close_xlat(Tb& tb) {
+void close_xlat(Tb& tb, bool to_end = false) {
   tb.mmu().hold_ready(-1);
-  tb.pause(false);
-  run_traffic(tb);
+  if (to_end) run_traffic(tb);
   finish_run(tb);
   print_common(tb);
 }
@@ -2643,7 +2658,7 @@ int test_xlat(Tb& tb, const Options& o) {
   tb.measure_xlat_latency(o.mmu.pf_ready >= 1.0);
   tb.set_trace(trace.get());
   tb.set_xtrace(xtrace.get());
-  close_xlat(tb);
+  close_xlat(tb, true);
   return 0;
 }
 

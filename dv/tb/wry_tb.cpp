@@ -67,6 +67,8 @@ void usage() {
     "  --min-xshare N       fail unless 4 translation requests are in flight in at least N cycles\n"
     "  --min-xshed N        fail unless at least N translation requests are shed\n"
     "  --no-xdrops          fail on any MMU event dropped\n"
+    "  --no-data-shed       fail on any data request shed after the first pass\n"
+    "  --xreserved P        share of MMU demands followed by a type 3 event\n"
     "  --keep-going         record every failure and run on\n"
     "  --verbose --model-trace\n");
 }
@@ -98,6 +100,7 @@ int main(int argc, char** argv) {
     if (arg == "--xsame") { options.xsame = true; continue; }
     if (arg == "--tlb-bypass") { options.mmu.bypass = true; continue; }
     if (arg == "--no-xdrops") { options.no_xdrops = true; continue; }
+    if (arg == "--no-data-shed") { options.no_data_shed = true; continue; }
     if (i + 1 >= argc) {
       fprintf(stderr, "wry_tb: %s needs a value\n", arg.c_str());
       bad = true;
@@ -168,6 +171,7 @@ int main(int argc, char** argv) {
     else if (arg == "--min-xdrops") options.min_xdrops = unsigned(number);
     else if (arg == "--min-xshare") options.min_xshare = unsigned(number);
     else if (arg == "--min-xshed") options.min_xshed = unsigned(number);
+    else if (arg == "--xreserved") options.xreserved = atof(value);
     else {
       fprintf(stderr, "wry_tb: unknown option %s\n", arg.c_str());
       bad = true;
