@@ -32,6 +32,9 @@ L2 model           tag-only L2 that turns demands into events, paces
 AXI memory model   metadata DRAM with random timing, protocol checks,
                    the second invariant and write fences (3.2)
 APB driver         register programming and PMU reads (3.3)
+MMU model          TLB, prefetch buffer and walker that turn demand
+                   translations into MMU events and take translation
+                   prefetches (3.4)
 Lockstep adapter   passes every event and observation record to the
                    reference model in order (4.1)
 Tests              generator runs, directed tests and perf tests (5)
@@ -96,6 +99,27 @@ Option                      Meaning
                             key (4.5)
 ``--watchdog N``            cycles without progress that fail a run
 ``--keep-going``            record every failure and run on
+``--xgen SPEC``             demand translations of the MMU (2.3)
+``--xsame``                 translations repeat the data trace, so pages
+                            equal lines and contexts equal PC hashes
+``--xpace dep|every:N``     pacing of the demand translations
+``--xlat-en 0|1``           ``CTRL.XLAT_EN``, set by default with MMU
+                            traffic
+``--mmu-ready P``           ``mmu_pf_ready_i`` high with probability P
+``--walk-lat MIN:MAX``      page walk latency, 20 to 200 cycles by default
+``--tlb-bypass``            every translation misses the TLB
+``--xreserved P``           a type 3 MMU event after a share P of demands
+``--min-xpf N``             fewer than N translation prefetches taken fail
+                            the run
+``--min-xdrops N``          fewer than N MMU events dropped at a full
+                            translation skid buffer fail the run
+``--min-xshare N``          fewer than N cycles with 4 translation requests
+                            in flight fail the run
+``--min-xshed N``           fewer than N translation requests shed fail the
+                            run
+``--no-xdrops``             any MMU event dropped fails the run
+``--no-data-shed``          any data request shed after the first pass
+                            fails the run
 ==========================  ===============================================
 
 A run prints the port counts, the mode, the three invariants, the cover
@@ -181,6 +205,25 @@ Pace                 Offer
 ``random:P``         an event in a cycle with probability P
 ===================  ====================================================
 
+2.3 Translations
+----------------
+
+The MMU model takes demand translations (page number, context identifier,
+partition, NS) from the generators of section 2.1, which then produce page
+numbers in place of lines and context identifiers in place of PC hashes. A
+list walk is a page-level pointer chase, ``tree`` a search tree and ``hash``
+hash probes, each over pages drawn at random from the 38-bit page space.
+With ``--xsame`` the translations are the data trace itself, taken from the
+same generator and seed, so every page equals a line and every context
+identifier equals a PC hash. ``--gen none`` runs translations alone.
+
+With dependent pacing each context stream issues its next translation once
+the previous one is ready. A TLB hit is ready after 2 cycles, a walk after
+its walk latency, and a hit on a prefetched translation after the rest of
+its walk. ``every:N`` offers one translation every N cycles, and with
+``--tlb-bypass`` each of them gives one MMU event, which sets the MMU event
+rate of the perf tests. The MMU holds at most 8 events waiting for the port.
+
 3. Port models
 ==============
 
@@ -265,6 +308,36 @@ the four partitions (bases 4 GB apart, size 18 unless given), ``METHOD``,
 line, and reads ``STATUS``, ``IRQ_STATUS`` and the 51 PMU counters. Every
 write is mirrored to the model, which says whether the write must be refused,
 and the answer on ``pslverr_o`` is compared with it.
+
+3.4 MMU model
+-------------
+
+The MMU model holds a TLB of 64 entries with LRU replacement and a prefetch
+buffer of 16 entries in fill order, both keyed by page, context and
+partition. Each demand translation produces the events below. A TLB hit
+produces no event.
+
+=================================================  ======  ======================
+Case                                               Type    Note
+=================================================  ======  ======================
+TLB miss that walks the page table                 0       filled into the TLB
+TLB miss that hits the prefetch buffer             1       ``late`` while the
+                                                           prefetch walk runs
+prefetched translation evicted from the buffer     2       by a later prefetch
+unused
+=================================================  ======  ======================
+
+A prefetch taken on ``mmu_pf`` starts a walk of 20 to 200 cycles into the
+prefetch buffer. One of a translation already in the TLB or the buffer is
+counted as redundant and dropped. ``mmu_pf_ready_i`` is drawn in every cycle
+from ``--mmu-ready`` unless a test holds it.
+
+The MMU model is not reset with the block. An event it offers stays on
+``mmu_ev_i`` through a reset of the block and is taken at the first edge
+with ``mmu_ev_ready_o`` high, and no edge at which ``rst_ni`` is low counts
+as a transfer on either MMU port. A reset of the MMU alone drops its TLB,
+its buffer and the events it holds, and keeps both ports idle for the
+cycles of the reset.
 
 4. Checks
 =========
@@ -363,6 +436,12 @@ Number  Check                                           When
         plus those in flight, with 0 to 24 in flight
 ======  ==============================================  ==========================
 
+Accepted events are numbered as the block numbers them. An L2 event takes
+the next number at its handshake and an MMU event when it enters the
+pipeline, so the ``seq`` of every record is looked up in one table that
+holds both classes. The third invariant covers the L2 port alone. The MMU
+port has its own accounting (4.3).
+
 For the third invariant the harness classes every event at acceptance. Type 3
 is filtered, type 2 is feedback, a type 0 or 1 event of a partition that
 ``obs_part_off_o`` reports in that cycle is filtered by rule 3, a secure
@@ -395,6 +474,55 @@ no assertion of the design fails                   every cycle
 progress within the watchdog limit                 every cycle
 =================================================  ============================
 
+The MMU port is checked in every cycle as listed below. The harness keeps
+its own copy of the 8-entry translation skid buffer. A cycle is free when
+no L2 event is accepted in it and bits 20:16 of ``obs_req_o`` read zero,
+and the oldest MMU event enters the pipeline in every free cycle in which
+one waits. Events are classified at the handshake and at entry by the rules
+of the translation specification, with ``CTRL.XLAT_EN`` as last written
+before the edge and ``obs_part_off_o`` of the entry cycle.
+
+=================================================  ============================
+Check                                              When
+=================================================  ============================
+``mmu_ev_ready_o`` high out of reset, low with     every cycle
+``mmu_pf_valid_o`` in reset
+``obs_mmu_o`` bits 18, 17 and 16 and the ``seq``   every cycle, two cycles
+equal to the skid buffer copy                      after the events
+MMU events in flight (skid buffer and accesses     every cycle
+without their ``obs_acc`` record) at most 16
+``obs_acc`` records of the translation class in    every record
+entry order, on a ``seq`` an MMU event took, and
+records of the data class never on one
+a translation training shed only with 3 or more    every record
+translation requests in flight
+``obs_req_o`` bits 15:13 at most 4, bits 20:16 at  every cycle
+most 16
+a presented translation prefetch keeps its         every cycle out of reset
+payload until taken, and none is newly presented
+in a cycle of sampled mode that follows another
+every transfer on ``mmu_pf`` reported taken in     one cycle after the
+``obs_pf`` record 5 with its page, partition and   transfer
+NS, and no record 5 taken without one
+``obs_pf`` record 4 never of the translation       every cycle
+class, records 0 to 3 of that class only recent,
+queue full or flushed, record 5 only taken,
+stale or flushed
+=================================================  ============================
+
+The data request queue check of 4.1 takes only the ``obs_acc`` records of
+the data class, because translation requests never enter that queue. The
+epochs of the degree check count both classes by the cycle in which each
+event took its number. The data degree counts type 1 and type 2 L2 events,
+and the translation degree, checked in every run that sets
+``CTRL.XLAT_EN``, counts type 1 and type 2 MMU events against the same
+rules. ``STATUS.XLAT_DEGREE`` is compared with bits 5:3 of
+``obs_degree_o`` in the setup phase of every read.
+
+The reference model does not yet take MMU events. A run in which an MMU
+event takes a number therefore fails with a ``model`` line, because its
+numbering and its translation records cannot be compared.
+
 4.4 End of run
 --------------
 
@@ -426,6 +554,33 @@ Counter                                Expected
 ``BUS_ERRORS``                         error responses
 ``MODE_CHANGES``                       changes of ``obs_sampled_o``
 =====================================  ======================================
+
+The translation counters are read as well and compared with the counts
+below.
+
+=====================================  ======================================
+Counter                                Expected
+=====================================  ======================================
+``XLAT_EV_ACCEPTED``                   MMU events accepted at the port
+``XLAT_EV_FILT_RESERVED``,             events filtered at the handshake by
+``XLAT_EV_FILT_OFF``                   type 3 and by ``XLAT_EN``
+``XLAT_EV_DROP_FULL``                  events dropped at a full skid buffer
+``XLAT_EV_FEEDBACK``                   type 2 events that entered
+``XLAT_EV_FILT_DISABLED``,             events filtered at entry
+``XLAT_EV_FILT_SECURE``
+``XLAT_EV_TRAINED``                    ``obs_acc`` records of the class
+``XLAT_PF_ISSUED``                     transfers on ``mmu_pf``
+``XLAT_PF_USEFUL``, ``XLAT_PF_LATE``   type 1 events that entered, and those
+                                       with ``late``
+``XLAT_PF_RECENT``                     recent outcomes of the class
+``XLAT_PF_DROP_STALE``                 stale and flushed lines of the class
+``XLAT_PF_DROP_FULL``,                 at least the queue-full records and
+``XLAT_SHARE_SHED``                    the shed trainings of the class
+=====================================  ======================================
+
+With nothing in flight, ``XLAT_EV_ACCEPTED`` must equal the sum of counters
+65 to 71. ``EV_TRAINED`` counts the data class alone, and the shed counters
+count both classes.
 
 A read or write answered with an error may or may not count as a row read or
 written, so those four counters may fall short of the transaction count by the
@@ -674,7 +829,80 @@ perf_listwalk              main     targets 3 and 4, full mode from pass 9 on
 perf_throttle              main     target 5
 throttle_mid_epoch         main     target 5 with the uncorrelated phase started 8,192
                                     events into an epoch
+perf_throughput_xlat       main     target 1 with MMU events at one per 8 cycles,
+                                    under ``make test-all`` only
+perf_latency_xlat          main     target 2 with MMU events at one per 8 cycles,
+                                    under ``make test-all`` only
 =========================  =======  ==================================================
+
+5.2 Translation tests
+---------------------
+
+The translation tests run the MMU model of section 3.4 beside or without the
+L2 traffic. Each of them fails while the reference model takes no MMU
+events (4.3). Every run with MMU traffic prints the translation figures of
+section 8. The tests are listed below.
+
+=========================  ==================================================
+Test                       Purpose
+=========================  ==================================================
+xlat_chase                 page-level list walk of 4 contexts alone, at least
+                           256 translation prefetches taken
+xlat_tree                  search tree of pages alone
+xlat_hash                  hash probes of pages alone
+xlat_mixed                 hash probes of pages beside a data list walk, on
+                           all six builds
+xlat_mixed_alias           translations that repeat the data walk, so every
+                           context equals a PC hash and every page a line
+xlat_backpressure          ``mmu_pf_ready_i`` high in 20 % of cycles with a
+                           staleness limit of 16
+xlat_reset_mid             a block reset with an MMU event held through it
+                           and a line presented, one with an L2 event and an
+                           MMU event in the first cycle, and a reset of the
+                           MMU alone with a line presented
+xlat_off                   ``XLAT_EN`` clear, every MMU event filtered at the
+                           handshake and the data path in lockstep as in
+                           release 1.0, on all six builds
+xlat_share                 cold pages at one per 4 cycles with 300 to
+                           400-cycle memory, 4 translation requests in
+                           flight and a request shed by the share
+xlat_skid_full             MMU events in every cycle beside L2 bursts of 64,
+                           the translation skid buffer full and dropping
+xlat_mode_data_idle        uncorrelated data enters sampled mode beside a
+                           learned page chase, then the data stops. The
+                           block must stay in sampled mode and take no
+                           translation line for eight epochs, and return to
+                           full mode on a data list walk
+xlat_sampled_ready_low     the ready held low across a sampled-mode entry
+                           and past a staleness limit of 8, then raised. The
+                           presented line must be taken alone
+xlat_fence                 a bus error, then a flush and an invalidate of
+                           partition 0 with translation requests in flight
+                           and a line presented with the ready low, each
+                           completing
+xlat_lookup_full           both ports issuing at one event per two cycles at
+                           k 4, l 4 with slow memory (review case 129)
+xlat_recent_same_set       pages equal to lines issued together, so both
+                           classes enter one recent-filter set (case 130)
+xlat_epoch_numbering       ``EPOCH_LEN`` 64 with MMU events filtered as type 3
+                           and dropped at a full skid buffer (case 132)
+xlat_enable_edge           ``XLAT_EN`` toggled 64 times with an MMU event in
+                           every cycle (case 134)
+xlat_reset_presented       three block resets, each with a line presented and
+                           the ready raised at the reset edge (case 136)
+xlat_degree_epoch          ``degree_at_epoch_end`` beside a page chase, with
+                           both degrees checked (case 127)
+xlat_throttle              a learned data walk beside uncorrelated
+                           translations, in full mode from pass 2 (case 139)
+xlat_cold_share            a data walk beside cold translations at one per 32
+                           cycles, with no data request shed after the first
+                           pass (case 140)
+=========================  ==================================================
+
+``xlat_mode_data_idle`` waits at most 8 epochs of ``EPOCH_LEN`` 512 with
+the data idle. ``xlat_reset_mid`` checks that the event held through reset
+is taken at the first edge out of reset. That event is filtered by rule 2,
+because ``CTRL.XLAT_EN`` is clear after reset.
 
 ``sampled_fill`` runs the ``blend`` generator, in which every access of a
 list walk on one PC is followed by an access of a second PC to one of 64 hot
@@ -695,7 +923,9 @@ because the model takes the build from the harness. The builds of a test are
 named in its line of the test list, and most tests run on all six.
 ``decay_every_cycle`` does not run on ``no_decay`` and ``part_move_mdpf``
 does not run on ``no_mdpf``, because each needs the feature that the build
-leaves out. Sixteen tests run on the full build only. They are
+leaves out. The translation tests run on the full build only, except
+``xlat_mixed`` and ``xlat_off``, which run on all six. Apart from them,
+sixteen tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle`` and
 ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -723,7 +953,10 @@ sets a ``CTRL`` bit of a feature that is left out (``no_probe_ctrl`` on
 follows.
 
 ``make test``, which CI runs, runs every test of the list on the full build
-except ``cold_start`` and ``listwalk_k4_l4`` (``TB_RELEASE_ONLY``). On two
+except ``cold_start``, ``listwalk_k4_l4``, ``perf_throughput_xlat`` and
+``perf_latency_xlat`` (``TB_RELEASE_ONLY``). The two translation perf tests
+offer 200,000 L2 events or a 4-pass walk one access at a time, and each
+takes several minutes. On two
 processors ``cold_start`` alone would add about 500 s of CPU to the
 full-build runs, which are the longest chain of the target. A reduced build
 runs the smoke suite, the tests of its own feature and one in three of the
@@ -792,7 +1025,25 @@ bus error response                          AXI port
 partition command completed                 ``irq_o``
 ==========================================  ===================================
 
-The points of this table are kept one per line, by the name the testbench
+Runs with MMU traffic also print the points below. They are not yet points
+of the plan.
+
+==========================================  ===================================
+Cover point                                 Seen at
+==========================================  ===================================
+translation request shed, translation       ``obs_acc``
+access in sampled mode
+translation line recent, queue full,        ``obs_pf`` records 0 to 3 and 5
+flushed, stale
+translation prefetch taken, taken in        translation prefetch port
+sampled mode, held by ``mmu_pf_ready_i``
+MMU event filtered with translation off,    MMU event port
+dropped at a full translation skid buffer,
+translation skid buffer full
+translation share reached                   ``obs_req_o`` bits 15:13
+==========================================  ===================================
+
+The points of the first table are kept one per line, by the name the testbench
 prints, in ``dv/coverage/plan_points.txt``. The testbench also prints
 ``batch trigger shed`` for the batch shed flag of ``obs_acc``, which is not a
 point of the plan. ``make coverage`` sums them over
@@ -948,6 +1199,38 @@ Target  Requirement                                  Measurement
                                                      and entry is counted in events from the
                                                      start of the phase over ``EPOCH_LEN``.
 ======  ===========================================  ============================================
+
+``perf_throughput_xlat`` and ``perf_latency_xlat`` measure targets 1 and 2
+again with MMU events at one per 8 cycles, from a page chase of 4 contexts
+whose translations all miss the TLB. The chase runs through the warm passes,
+so rows of both classes are on chip. ``perf_throughput_xlat`` adds two
+figures to each leg, which must both be zero: MMU events dropped, and the
+peak of bits 20:16 of ``obs_req_o``, since an L2 event that waits in the L2
+skid buffer is delayed. Its shed requests are those of L2 accesses alone.
+``perf_latency_xlat`` keeps the MMU events flowing between the accesses it
+offers, so it settles each access for 32 cycles instead of draining.
+
+Every run with MMU traffic prints the translation figures below. No target
+is set for them.
+
+=================================  ==============================================
+Figure                             Definition
+=================================  ==============================================
+coverage of TLB misses             type 1 MMU events over type 0 and type 1 MMU
+                                   events, of those that took a number
+accuracy                           type 1 over type 1 and type 2 MMU events
+lateness                           type 1 MMU events with ``late`` over type 1
+key-to-prefetch latency            cycles from the MMU handshake of the event
+                                   whose ``seq`` an ``obs_pf`` record 5 names to
+                                   the first transfer of that ``seq``, taken
+                                   only in runs with ``mmu_pf_ready_i`` always
+                                   high
+mode and degree                    ``obs_sampled_o`` and both degrees at the end
+=================================  ==============================================
+
+The key-to-prefetch latency is taken over every first transfer of a
+``seq``. It does not yet tell keys whose row was on chip from the others,
+because the reference model does not attribute translation batches.
 
 Every generator and perf run prints the figures below over the whole run and,
 when the trace has more passes than the window, over the window. A list walk
