@@ -549,6 +549,15 @@ void Tb::sample(Sample& s) {
   s.mmu_pf       = t.mmu_pf_o;
   s.obs_mmu      = t.obs_mmu_o;
 
+  o.xlat_degree  = s.xdegree;
+  o.l2_accepted  = t.ev_valid_i && t.ev_ready_o;
+  o.req          = t.obs_req_o;
+  o.mmu          = t.obs_mmu_o;
+  o.mmu_pf_valid = t.mmu_pf_valid_o;
+  o.mmu_pf_ready = t.mmu_pf_ready_i;
+  o.mmu_pf       = t.mmu_pf_o;
+  o.in_reset     = !t.rst_ni;
+
   bool data_acc = o.acc_valid && !get_bits(o.acc, 27, 1);
   meter_.sample({t.ev_valid_i && t.ev_ready_o, t.obs_req_o, t.obs_mdc_o, data_acc, o.acc, o.merge_valid,
                  o.merge});
@@ -924,7 +933,7 @@ void Tb::process_records(const Sample& s) {
                       build_reg_ != 0 && !feature(0), s.obs.sampled);
   AccessRequests requests;
   while (lockstep_.next_requests(&requests)) {
-    if (!xlat_seq_[requests.seq & 0xffff]) queue_check_.decided(requests);
+    if (!requests.xlat) queue_check_.decided(requests);
   }
   if (!queue_check_.failure().empty() && !queue_reported_) {
     queue_reported_ = true;
@@ -1008,7 +1017,7 @@ void Tb::process_records(const Sample& s) {
     hit(outcomes[get_bits(s.obs.upd, 0, 3)]);
   }
   unsigned records = 0;
-  for (unsigned r = 0; r < kPfRecords; r++) {
+  for (unsigned r = 0; r < kXlatRecord; r++) {
     static const char* const outcomes[] = {"line issued", "line recent", "line queue full", "line probe hit",
                                            "line stale", "line flushed", "line outcome 6", "line outcome 7"};
     uint64_t bits = pf_record(s.obs.pf, r);
@@ -1147,6 +1156,7 @@ void Tb::process_mmu(const Sample& s, bool l2_handshake, bool in_rst) {
   MmuSeen seen{edge_, false, false, false, 0};
   if (handshake) {
     const MmuEvent& event = mmu_current_;
+    lockstep_.mmu_event(mmu_event_bits(event), edge_);
     if (xcounts_.accepted++ == 0) xcounts_.first_edge = edge_;
     xcounts_.last_edge = edge_;
     mmu_ev_valid_  = false;
@@ -1195,11 +1205,6 @@ void Tb::process_mmu(const Sample& s, bool l2_handshake, bool in_rst) {
     } else {
       xcounts_.access_in++;
       xin_flight_.push_back(uint16_t(seq));
-    }
-    if (!model_xlat_reported_) {
-      model_xlat_reported_ = true;
-      flag(strf("model: the reference model takes no MMU events, so the numbering from seq %u on and every "
-                "translation record are not compared with it", seq));
     }
   }
 

@@ -654,7 +654,6 @@ private:
   uint64_t                  xlat_en_edge_ = 0;
   bool                      xlat_en_before_ = false;
   bool                      xlat_checked_ = false;
-  bool                      model_xlat_reported_ = false;
   bool                      mmu_ready_reported_ = false;
   bool                      xkey_measure_ = false;
   std::vector<bool>         xlat_measured_ = std::vector<bool>(65536, false);
