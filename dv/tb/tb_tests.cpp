@@ -298,8 +298,12 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   if (!tb.failed()) {
     final_counters = tb.read_pmu();
     tb.end_checks(final_counters);
-    xcounters = tb.read_xpmu();
-    tb.end_xchecks(xcounters);
+    // Release 1.0 leaves 0x200 to 0x23C unmapped, so the translation
+    // counters are read only in runs that use translation
+    if (tb.xcounts().accepted || tb.xlat_checked()) {
+      xcounters = tb.read_xpmu();
+      tb.end_xchecks(xcounters);
+    }
   }
 
   // A stopped run leaves accesses unreported, which is no divergence
