@@ -519,9 +519,14 @@ and the translation degree, checked in every run that sets
 rules. ``STATUS.XLAT_DEGREE`` is compared with bits 5:3 of
 ``obs_degree_o`` in the setup phase of every read.
 
-The reference model does not yet take MMU events. A run in which an MMU
-event takes a number therefore fails with a ``model`` line, because its
-numbering and its translation records cannot be compared.
+Every MMU handshake is also passed to the reference model in its cycle,
+ahead of the observation records of the cycle two edges later, and the
+model judges the intake, the translation records and the translation
+degree on its own.
+
+The translation counters are read only in runs that set ``CTRL.XLAT_EN``
+or accept an MMU event, because a block without translation prefetching
+leaves their offsets unmapped.
 
 4.4 End of run
 --------------
@@ -839,9 +844,8 @@ perf_latency_xlat          main     target 2 with MMU events at one per 8 cycles
 ---------------------
 
 The translation tests run the MMU model of section 3.4 beside or without the
-L2 traffic. Each of them fails while the reference model takes no MMU
-events (4.3). Every run with MMU traffic prints the translation figures of
-section 8. The tests are listed below.
+L2 traffic, and every run with MMU traffic prints the translation figures
+of section 8. The tests are listed below.
 
 =========================  ==================================================
 Test                       Purpose
