@@ -928,13 +928,11 @@ void Tb::process_records(const Sample& s) {
   lockstep_.observe(s.obs, sampled_changed, degree_changed, edge_);
 
   // Request queue and miss registers, with the requests the model decided
-  // Translation requests never enter the data request queue
-  queue_check_.sample(edge_, s.req, s.mdc, s.obs.acc_valid && !xlat_acc, s.obs.acc, mem_.reads_outstanding(),
+  // Translation records take part in the trigger queue alone
+  queue_check_.sample(edge_, s.req, s.mdc, s.obs.acc_valid, s.obs.acc, mem_.reads_outstanding(),
                       build_reg_ != 0 && !feature(0), s.obs.sampled);
   AccessRequests requests;
-  while (lockstep_.next_requests(&requests)) {
-    if (!requests.xlat) queue_check_.decided(requests);
-  }
+  while (lockstep_.next_requests(&requests)) queue_check_.decided(requests);
   if (!queue_check_.failure().empty() && !queue_reported_) {
     queue_reported_ = true;
     fail("queue: " + queue_check_.failure());

@@ -49,6 +49,7 @@ void QueueCheck::sample(uint64_t cycle, uint32_t req, uint32_t mdc, bool acc_val
     now.shed_predict  = fields.shed_predict;
     now.shed_train    = fields.shed_train;
     now.shed_batch    = fields.shed_batch;
+    now.xlat          = get_bits(acc, 27, 1) != 0;
   }
   if (sampled && !sampled_) entry_cycle_ = cycle;
   sampled_ = sampled;
@@ -147,7 +148,15 @@ void QueueCheck::check(const Cycle& now, const Cycle& next) {
     }
   }
   check_triggers(now, next, now.acc_valid ? &requests : nullptr);
-  if (now.acc_valid) {
+
+  // Translation requests go to a queue of their own, but their row-update
+  // and row-output holds count as those of any request
+  if (now.acc_valid && now.xlat) {
+    xlat_records_++;
+    predicts_queued_  = predicts_queued_ || (requests.predict && !now.shed_predict);
+    trainings_queued_ = trainings_queued_ || (requests.train && !now.shed_train);
+  }
+  if (now.acc_valid && !now.xlat) {
     records_++;
     unsigned free = kEntries - now.count;
 
@@ -283,9 +292,10 @@ void QueueCheck::check_triggers(const Cycle& now, const Cycle& next, const Acces
 // -----------------------------------------------------------------------------
 
 void QueueCheck::print() const {
-  printf("queue  cycles checked %llu, obs_acc records %llu, predicts %llu, trainings %llu, peak %u, cycles at a "
-         "full queue %llu, pops %llu\n",
-         (unsigned long long)cycles_checked_, (unsigned long long)records_, (unsigned long long)predicts_,
+  printf("queue  cycles checked %llu, obs_acc records %llu (and %llu of the translation class), predicts %llu, "
+         "trainings %llu, peak %u, cycles at a full queue %llu, pops %llu\n",
+         (unsigned long long)cycles_checked_, (unsigned long long)records_, (unsigned long long)xlat_records_,
+         (unsigned long long)predicts_,
          (unsigned long long)trainings_, peak_, (unsigned long long)full_cycles_, (unsigned long long)pops_);
   printf("queue  cycles with the head waiting at admission %llu, required by a head not popped %llu\n",
          (unsigned long long)waits_, (unsigned long long)required_waits_);

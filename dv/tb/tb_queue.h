@@ -52,6 +52,7 @@ private:
     bool     shed_predict = false;
     bool     shed_train   = false;
     bool     shed_batch   = false;
+    bool     xlat         = false;
     unsigned trig_count   = 0;
     bool     trig_pending = false;
   };
@@ -73,6 +74,7 @@ private:
   // Figures of the run
   uint64_t cycles_checked_    = 0;
   uint64_t records_           = 0;
+  uint64_t xlat_records_      = 0;  // of the translation class, triggers only
   uint64_t predicts_          = 0;
   uint64_t trainings_         = 0;
   uint64_t shed_full_         = 0;  // predicts shed with no entry free
