@@ -1742,7 +1742,7 @@ void Tb::configure() {
   }
   for (unsigned p = 0; p < 4; p++) write(reg::kPartCfg + p * reg::kPartStride, size << 8 | 1);
 
-  bool xlat_on = o.xlat_en >= 0 ? o.xlat_en != 0 : !o.xgen.empty();
+  bool xlat_on = o.xlat_en >= 0 ? o.xlat_en != 0 : (!o.xgen.empty() || o.xsame);
   uint32_t ctrl = 1u | uint32_t(o.secure > 0) << 1 | uint32_t(o.order_ctx) << 2 |
                   uint32_t(o.mdpf != 0) << 3 | uint32_t(o.probe != 0) << 4 |
                   uint32_t(o.throttle != 0) << 5 | uint32_t(xlat_on) << 6;

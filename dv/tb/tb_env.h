@@ -136,7 +136,7 @@ struct Options {
   // MMU ports
   std::string xgen;                // demand translations, empty for none
   std::string xpace  = "dep";
-  int      xlat_en     = -1;       // CTRL.XLAT_EN, set with --xgen by default
+  int      xlat_en     = -1;       // CTRL.XLAT_EN, set with MMU traffic by default
   bool     xsame       = false;    // translations follow the data trace exactly
   MmuConfig mmu;
   unsigned min_xpf     = 0;        // translation prefetches the MMU must take
