@@ -1503,6 +1503,29 @@ module tb_pfq;
     expect_delta("data lines kept in the set", count_by_outcome[PF_RECENT] - recent_before, 3);
     expect_delta("page kept in the set", xcount_by_outcome[PF_RECENT] - xrecent_before, 1);
     expect_delta("data lines replaced", count_by_outcome[PF_ISSUED] - issued_before, 2);
+
+    // The page is the newer of the two, so the next insertion replaces the
+    // data line and keeps the page
+    lines.delete();
+    lines.push_back(line_in_set(6, 32));
+    directed_q.push_back(make_batch(lines));
+    drain("xlat set next");
+    recent_before  = count_by_outcome[PF_RECENT];
+    xrecent_before = xcount_by_outcome[PF_RECENT];
+    issued_before  = count_by_outcome[PF_ISSUED];
+    lines.delete();
+    lines.push_back(xlat_page);
+    directed_q.push_back(make_xbatch(lines, 16'h0E01));
+    drain("xlat set page");
+    lines.delete();
+    lines.push_back(data_line);
+    directed_q.push_back(make_batch(lines));
+    drain("xlat set data");
+    expect_delta("page kept after the next insertion", xcount_by_outcome[PF_RECENT] - xrecent_before,
+                 1);
+    expect_delta("data line replaced by the next insertion",
+                 count_by_outcome[PF_ISSUED] - issued_before, 1);
+    expect_delta("data line not recent", count_by_outcome[PF_RECENT] - recent_before, 0);
     cfg.probe_en <= 1'b1;
     $display("tb_pfq: %-14s %0d errors", "xlat same set", errors - errors_before);
   endtask
