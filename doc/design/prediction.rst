@@ -529,7 +529,8 @@ xlat recent          a line and a page of equal value, and one page under
 xlat full            12 pages against a held port, 8 kept and 4 dropped as
                      queue full
 xlat same set        a data line and a page enter one full set at one edge,
-                     and only the two oldest ways are replaced
+                     only the two oldest ways are replaced, and the next
+                     insertion replaces the data line and keeps the page
 xlat sampled         the lines behind a held page are flushed, the issue
                      clock stops, and the page is taken in sampled mode
                      without entering the filter
