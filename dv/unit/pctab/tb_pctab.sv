@@ -242,6 +242,7 @@ module tb_pctab;
   wry_obs_acc_t                   exp_obs;
   bit                             b_valid;
   wry_event_t                     b_ev;
+
   // Translation traffic and the metadata cache's side of the share. Popped
   // translation requests and sent metadata prefetches wait in x_out and
   // x_mdpf_out until they are reported done, from the cycle after they
@@ -256,6 +257,7 @@ module tb_pctab;
   int                             x_out;
   int                             x_mdpf_out;
   int                             reset_permille;
+
   int                             m_free;
   int                             m_inflight;
   int                             m_xpush;
@@ -1518,7 +1520,7 @@ module tb_pctab;
                 failed);
     check_count("data requests queued with the share full", n_share_full_data_queued, 100,
                 passed, failed);
-    check_count("translation requests queued with the data queue full",
+    check_count("translation requests queued where the data queue would shed",
                 n_data_full_xlat_queued, 100, passed, failed);
     check_count("accesses beside an entry of the other class", n_both_classes_one_hash, 1000,
                 passed, failed);
@@ -1589,7 +1591,7 @@ module tb_pctab;
              n_share_shed_with_done, n_push_with_done, n_mdpf_sent, n_mdpf_refused);
     $display("tb_pctab: %0d translation predicts shed for a stamp, %0d resets in flight",
              n_xlat_shed_stamp, n_reset_in_flight);
-    $display("tb_pctab: %0d data requests queued at a full share, %0d translation requests at a full data queue",
+    $display("tb_pctab: %0d data requests queued at a full share, %0d translation requests where the data queue would shed",
              n_share_full_data_queued, n_data_full_xlat_queued);
     $display("tb_pctab: %0d accesses beside an entry of the other class", n_both_classes_one_hash);
     $display("tb_pctab: mismatches: key slots %0d, triggers %0d, access records %0d, translation %0d",
