@@ -445,7 +445,7 @@ clears before one access set the flag once.
 The tests are SystemVerilog testbenches built with ``verilator --binary
 --assert`` on fixed seeds. The models are written from the specification and
 from the rules of this document. The ``unit-pctab`` row is from a run of
-``make unit-pctab`` after the batch shed and the taken flags were added. The
+``make unit-pctab`` after the translation request queue was added. The
 other rows give the results of the earlier run of ``make unit-keyflt
 unit-pctab unit-thr unit-combine`` (``unit-evin`` of the run before it), and
 those targets were not run again for this change.
@@ -464,7 +464,7 @@ Target           Checks                                                         
                  stale bits; ``clear_i`` with a same-cycle insertion; a clear
                  that drops a held insertion, then rotation after exactly
                  ROTATE insertions; filter lookups held off by event queries
-``unit-pctab``   every request, filter insertion, trigger, access record,       41 of 41
+``unit-pctab``   every request, filter insertion, trigger, access record,       60 of 60
                  stamp, shed pulse, ``pc_state_o``, ``keys_rd_data_o`` and
                  ``ev_ready_o`` on every cycle against a model with the rules
                  of 2.4 to 2.9, at four operating points; a model of the
@@ -485,7 +485,17 @@ Target           Checks                                                         
                  with gaps, with clears that drop the insertion of the
                  access before and several clears before one access; one PC
                  back to back with ready never low; PMU totals, shed
-                 batches included
+                 batches included; translation accesses alone and beside data
+                 accesses of equal PC hash and context, with the translation
+                 queue, the count in flight, ``xlat_room_o``, the partitions
+                 busy and the class PMU pulses checked on every cycle;
+                 completions held so that the share fills, sheds and pushes
+                 in cycles with completions, trainings shed behind their own
+                 predict, new-key trainings shed by the share, metadata
+                 prefetches sent and refused by the room, translation
+                 predicts shed for want of a stamp, translation requests
+                 admitted only behind an empty data queue, and resets with
+                 translation requests queued and in flight
 ``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
                  two low epochs running, exit at degree 1, the epoch after an
                  exit, decay epoch, clock enables and counter pulses
@@ -515,4 +525,27 @@ room                                         pulse checks, then ``a_trig_room``
 batch counter not reset by a shed            access record, shed pulse and
                                              trigger checks, then
                                              ``a_trig_room``
+============================================ ==================================
+
+The present testbench was also run against six copies of wry_pctab_req or
+wry_pctab, each with one rule of the translation share changed, as listed
+below. The first two copies were run with the simulation stopped at the first
+assertion error, and the other four to the end.
+
+============================================ ==================================
+Change                                       First failure
+============================================ ==================================
+training share test not moved by the         ``a_xlat_share_next``
+predict of the same access
+``xlat_room_o`` without the training of the  ``a_xlat_room``
+cycle
+completions taken from the count in their    access record, PMU pulse and
+own cycle                                    translation checks, 6 of 60 failed
+metadata prefetch sends left out of the      translation checks, 9 of 60
+count                                        failed
+shed new-key trainings inserted into the     filter insertion check, then
+filter                                       ``a_insert_with_training``, 15 of
+                                             60 failed
+translation requests also pushed into the    data queue count and request
+data queue                                   checks, 5 of 60 failed
 ============================================ ==================================
