@@ -546,6 +546,6 @@ count                                        failed
 shed new-key trainings inserted into the     filter insertion check, then
 filter                                       ``a_insert_with_training``, 15 of
                                              60 failed
-first request of a translation access also  data queue count and request
-pushed into the data queue                   checks, 5 of 60 failed
+first request of a translation access        data queue count and request
+also pushed into the data queue              checks, 5 of 60 failed
 ============================================ ==================================
