@@ -527,10 +527,10 @@ batch counter not reset by a shed            access record, shed pulse and
                                              ``a_trig_room``
 ============================================ ==================================
 
-The present testbench was also run against six copies of wry_pctab_req or
+The present testbench was also run against seven copies of wry_pctab_req or
 wry_pctab, each with one rule of the translation share changed, as listed
 below. The first two copies were run with the simulation stopped at the first
-assertion error, and the other four to the end.
+assertion error, and the other five to the end.
 
 ============================================ ==================================
 Change                                       First failure
@@ -548,4 +548,7 @@ filter                                       ``a_insert_with_training``, 15 of
                                              60 failed
 first request of a translation access        data queue count and request
 also pushed into the data queue              checks, 5 of 60 failed
+translation predict shed for want of a       PMU pulse check and
+stamp counted as shed by the share           ``a_xlat_share_shed``, 2 of 60
+                                             failed
 ============================================ ==================================
