@@ -21,9 +21,10 @@ The unit is split into the files below.
 ===================== =======================================================
 File                  Contents
 ===================== =======================================================
-``wry_mdc.sv``        admission, stage 0, data-array port, busy, PMU
-``wry_mdc_lookup.sv`` tag arrays, stage 1, valid, dirty and LRU state,
-                      updates in flight
+``wry_mdc.sv``        admission, stage 0, data-array port, busy, PMU,
+                      translation completion count
+``wry_mdc_lookup.sv`` tag arrays, stage 1, valid, dirty and LRU state
+``wry_mdc_update.sv`` updates in flight, result write stage
 ``wry_mdc_resp.sv``   stage 2, response queue, update queue
 ``wry_mdc_miss.sv``   miss registers, waiter lists, fill register, replay
 ``wry_mdc_wb.sv``     writeback buffer and the write port
@@ -49,7 +50,8 @@ Cycle Stage     Work
 ===== ========= ===============================================================
 
 S0 takes, in this order: a replay, a fill, a walker step, the hold register,
-a new request. A request accepted while S1 cannot take it goes into the hold
+a new request. A new request is the head of the data request queue, else the
+head of the translation request queue (4.6), else a metadata prefetch. A request accepted while S1 cannot take it goes into the hold
 register, and ``req_ready_o`` is low while the hold register is full. S0
 takes nothing in a cycle in which a changed row writes the tags of the set it
 would read, because the key-tag array returns undefined data on such a read.
@@ -87,6 +89,7 @@ MSHRs               16                flops
 Writeback buffer    8 x 512           flops
 Fill register       1 x 512           flops
 Updates in flight   8 slots           flops
+Held result         1 x 512           flops
 =================== ================= =========================================
 
 A slot is ``{set, way}``. Ways 2b and 2b+1 share bank b, and the address in a
@@ -276,6 +279,71 @@ further training replayed behind the same fill      1 read, and 1 write when
 A training that misses on an uncorrelated trace therefore costs one write,
 plus one read when its victim is dirty.
 
+4.6 Translation requests
+------------------------
+
+Translation requests (``xreq_i``, ``xlat`` set) pass the same pipeline as
+data requests and take one admission slot. The head of the translation
+request queue is taken only when all of the conditions below hold in the
+cycle.
+
+=================================== ==========================================
+Condition                           Source
+=================================== ==========================================
+``req_ready_o`` is high             hold register, free MSHR and waiter counts
+``req_valid_i`` is low              the PC table presents its data queue head
+                                    from flops, so this is the data queue
+                                    being empty at the start of the cycle
+no training of the same row is in   hold register, S1, replay register, an
+the unit                            MSHR whose list has held a training, the
+                                    updates in flight and the held result
+=================================== ==========================================
+
+Every term of the row check is read from flops and compared with the
+payload of the queue head, which also comes from flops. The row check is
+wider than required, because a training that is still in the hold register
+or in S1 also holds the translation head. Without that, a translation
+predict taken in the same cycle would reach S1 behind the training and wait
+there for its result. A metadata prefetch enters only in a cycle in which
+neither queue head is taken, and keeps its drop rule (4.3).
+
+A row-update result of a translation row yields the data-array port when S1
+holds a data predict or training, for at most ``XWRITE_YIELD`` (2)
+consecutive cycles, and is written in the next cycle. The yield is decided
+from flops, ahead of the tag compare, so it can also be given to a data
+lookup that then makes no read. The yielding result waits in the held result
+register of ``wry_mdc_update``. Only one result is held, so a held result is
+written in the cycle in which the next result arrives, and that result is
+held for one cycle in turn. Results therefore leave in order. Every consumer
+of a result (the array, the tag write, the dirty bit, the updates in flight,
+and the forwarding in S2 and the update queue) sees it in the cycle it
+leaves, not when it arrives. ``upd_row_o`` takes the held row when the
+command at the head of the update queue is of the held slot, because the
+engine forwards only from its output of this cycle and the last one.
+
+``xlat_done_o`` is the number of translation requests completing in the
+cycle, as the sum of the events below.
+
+=============================== =============================================
+Event                           Completion
+=============================== =============================================
+``pred_o`` handshake            predict handed to the combiner
+result leaves the write stage   training written, kept or discarded
+S1 discard of a fenced request  predict, training or metadata prefetch
+waiter dropped at the pop       predict or training of a fenced partition or
+                                a failed read
+S1 hit or drop                  metadata prefetch that hits, is counted as a
+                                hit on a pending MSHR, or is dropped
+fill written by its operation   metadata prefetch that allocated the MSHR
+fill discarded at its load      the same, after a read error or a fence
+admission drop                  metadata prefetch (``mdpf_i.xlat``)
+=============================== =============================================
+
+A metadata prefetch served from the writeback buffer completes when that
+fill is written, not at its S1 hit. A read error and a fence treat
+translation work as data work, so a translation row whose read failed is
+neither installed nor trained, and its waiters are dropped and counted.
+
 5. Ordering rules
 =================
 
@@ -303,9 +371,9 @@ The rules below give every read all earlier trainings of its row.
 * The victim is never a way with an update in flight. A way filled by a fill
   cannot be chosen again before its waiters are replayed, because fills are
   handled one at a time.
-* A changed row from ``wry_rowupd`` is written in the cycle it arrives and
-  sets the dirty bit. It has the data array that cycle, and an S1 access
-  waits.
+* A changed row from ``wry_rowupd`` is written in the cycle it leaves the
+  write stage (4.6) and sets the dirty bit. It has the data array that
+  cycle, and an S1 access waits.
 
 6. Writeback buffer
 ===================
@@ -420,6 +488,17 @@ Assertion                       Property
 ``a_wb_gone_once``              a kept row of a discarded refilled entry is
                                 not overwritten during the drop of its
                                 partition
+``a_one_admission``             no data and translation request taken in one
+                                cycle
+``a_xreq_data_first``           no translation request taken while
+                                ``req_valid_i`` is high
+``a_xreq_row_free``             no translation request taken while a training
+                                of its row is in the unit
+``a_result_not_lost``           a held result leaves when the next arrives
+``a_yield_bound``,              only a translation result yields, and never
+``a_yield_xlat_only``           more than ``XWRITE_YIELD`` cycles
+``a_xlat_done_bound``           ``xlat_done_o`` never exceeds the translation
+                                requests taken and not yet completed
 =============================== ===============================================
 
 The first three are also written, under ``FORMAL``, as clocked assertions of
@@ -453,6 +532,15 @@ settled training must carry a row that the member-key rule discards. Each
 random run ends with a flush walk of every partition, after which memory must
 equal the reference. A run with no progress for 20,000 cycles fails. Seeds
 are fixed.
+
+Translation requests are driven on their own port, at most 4 in flight. In
+every case the testbench fails a translation request taken while
+``req_valid_i`` is high, or while a training of its row is between its
+update command and its result, and a count on ``xlat_done_o`` beyond the
+translation requests taken. At the end of a case the two counts must be
+equal. A monitor on the data-array port fails a read while a changed data
+result waits for its write, and a third read in a row while a changed
+translation result waits.
 
 The cases run are listed below, and all of them pass.
 
@@ -512,6 +600,31 @@ overlapping drops                   a refilled and trained row of partition 0
                                     and one of partition 1 pass one buffer
                                     entry under two overlapping drops, and
                                     ``WB_DISCARD`` counts each once
+translation admission               24 data predicts back to back hold four
+                                    translation predicts, which are taken in
+                                    the first free cycles, and interleaved
+                                    traffic leaves no free cycle unused
+translation row wait                a translation predict waits while a data
+                                    and then a translation training of its
+                                    row is in the engine, is taken within 4
+                                    cycles of the result and hits in 3
+translation write yield             beside back-to-back data reads a
+                                    translation write is made 2 cycles after
+                                    its result, a data write at once, and a
+                                    translation write with no data lookup at
+                                    once
+translation completions             one count per predict (miss and hit), per
+                                    training written, kept or discarded, per
+                                    fenced training, and per metadata
+                                    prefetch that hits, installs or is
+                                    dropped, each in its cycle
+translation read error              a predict and a training waiting on a
+                                    failed read and a metadata prefetch of
+                                    another failed read are dropped and
+                                    counted, and both rows are read again
+random, both classes                4,000 data and 1,500 translation requests
+                                    on shared rows, with the reference store
+                                    and the final flush compare
 =================================== ==========================================
 
 ``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
@@ -553,6 +666,15 @@ repository.
   0.223. The cut of 3.8 times is still short of the eightfold cut of the
   specification (Wryneck-PF Interface and Method Datasheet, section 5.2).
 * Replays are not settled from the tags.
+* A translation result can yield to a data lookup in S1 that then makes no
+  read, because the yield is decided before the tag compare. Under
+  back-to-back results a held translation result is written when the next
+  result arrives, so it yields fewer than ``XWRITE_YIELD`` cycles, and the
+  results behind it are written one cycle late.
+* The row check that holds the translation head also counts trainings in
+  the hold register, in S1 and in MSHR lists that held a training since
+  their allocation, so a translation request can wait longer than the
+  specification requires.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
   predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs
   bound the rate of row reads. An MSHR is held mostly by its DRAM read, and
