@@ -70,6 +70,7 @@ module wry_mdc_update
   logic [IFQ_DEPTH-1:0][     KEY_W-1:0] ifq_key_q;
   logic [    IFQ_W-1:0]                 ifq_wptr_q;
   logic [    IFQ_W-1:0]                 ifq_rptr_q;
+  logic                                 done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,7 +161,6 @@ module wry_mdc_update
   logic                  cur_changed;
   logic                  cur_write;
   logic                  yield;
-  logic                  done;
 
   assign cur_valid   = hold_valid_q || res_valid_i;
   assign cur_xlat    = hold_valid_q ? hold_xlat_q : res_xlat_i;
