@@ -5,36 +5,152 @@ Event Path Design Notes
 1. Event intake
 ===============
 
-wry_evin takes one L2 event per cycle. ``ev_ready_o`` is a flop that is low
-in reset and high from the first cycle after it, so the L2 is never stalled.
-The event is classified and stamped with the sequence number and
+1.1 L2 events
+-------------
+
+wry_evin takes one L2 event and one MMU event per cycle. ``ev_ready_o`` and
+``mmu_ev_ready_o`` are driven by one flop that is low in reset and high from
+the first cycle after it, so neither the L2 nor the MMU is ever stalled. An L2
+event is classified and stamped with the sequence number and
 ``decay_epoch_i`` in its handshake cycle (cycle 0). While the skid buffer is
 empty, an access is offered to the PC table in that same cycle. Otherwise, or
 when the PC table does not take it, the access joins the tail of the 16-entry
 skid buffer, and the head is offered instead.
 
-The timing of the outputs is listed below, in cycles after the handshake.
-
-===================== ===== =================================================
-Output                Cycle Condition
-===================== ===== =================================================
-``acc_valid_o``       0     every accepted event, with its type and late flag
-``ev_valid_o``        0     access, skid buffer empty
-PMU class pulses      1     one per accepted event, by class
-``pmu_o.drop_full``   2     access that found the skid buffer full
-===================== ===== =================================================
-
 An access is dropped in its handshake cycle when the buffer holds 16 accesses
 and none leaves in that cycle. The drop pulse is delayed by one flop so that
-it appears two cycles after the handshake. ``part_busy_o`` is set for every
-partition with an access in the skid buffer. An access that passed straight
-through is counted as busy by the PC table from cycle 1 on.
+it appears two cycles after the handshake. ``skid_count_o`` is the count flop
+of the skid buffer, which is the number of accesses held at the start of the
+cycle.
+
+1.2 MMU events
+--------------
+
+An MMU event is filtered at its handshake when its type is 3 or
+``cfg_i.xlat_en`` is clear. ``cfg_i.xlat_en`` is the ``CTRL`` flop of
+wry_csr, so a handshake at the edge that ends the access cycle of a ``CTRL``
+write sees the old value. Every other MMU event is queued, unstamped, in the
+8-entry translation skid buffer, or dropped when the buffer holds 8 events
+and none leaves in the cycle.
+
+A cycle is free when no L2 event is accepted, the skid buffer count is zero
+and ``ev_ready_i`` is high. The PC table holds ``ev_ready_i`` high in every
+cycle out of reset, so the last term does not change which cycles are free
+in the block. It keeps an MMU event from being offered to a PC table that
+cannot take it, because that event has already taken its number and ``ev_o``
+could not be held for it. In a free cycle the oldest event of the
+translation skid buffer enters the pipeline, or, with the buffer empty, the
+event of the handshake. The entering event is classified again with
+``cfg_i`` and ``part_fence_i`` of that cycle, takes its number from the
+count shared with the L2 port and is stamped with ``decay_epoch_i``. Only an
+access is offered on ``ev_valid_o``, with ``ev_o.xlat`` set, the page number
+in ``ev_o.ev.line`` and the context identifier in ``ev_o.ev.pc_hash``.
+
+``part_busy_o`` is set for every partition with an access in the L2 skid
+buffer and ignores the translation skid buffer, so a flush or invalidate does
+not wait for MMU events that have not entered. An MMU access that enters is
+taken by the PC table in its entry cycle and counted as busy there from the
+next cycle on, as an L2 access that passed straight through. An MMU event
+that enters while its partition is fenced is filtered.
+
+1.3 Output timing
+-----------------
+
+The timing of the outputs is listed below, in cycles after the handshake of
+an L2 event or the pipeline entry of an MMU event.
+
+===================================== ===== ====================================
+Output                                Cycle Condition
+===================================== ===== ====================================
+``acc_valid_o``                       0     every accepted L2 event and every
+                                            MMU event that enters, with
+                                            ``acc_xlat_o`` for the latter
+``ev_valid_o``                        0     access, skid buffer empty, or MMU
+                                            access
+PMU class pulses                      1     one per accepted L2 event, by class
+``pmu_o.drop_full``                   2     access that found the skid buffer
+                                            full
+``x_accepted``, ``x_filt_reserved``,  1     after the MMU handshake
+``x_filt_off``, ``x_drop_full``
+``x_feedback``, ``x_filt_disabled``,  1     after the pipeline entry
+``x_filt_secure``
+``obs_mmu_o``                         2     bits 18 and 17 after the MMU
+                                            handshake, bits 16 to 0 after the
+                                            pipeline entry
+===================================== ===== ====================================
+
+1.4 State
+---------
+
+The state of the unit is listed below. Every flop is cleared by reset, so
+the events held in either buffer are lost without a count.
+
+========================= ======== ==============================================
+State                     Bits     Content
+========================= ======== ==============================================
+skid buffer               16 x 81  stamped L2 accesses, with valid bits
+translation skid buffer   8 x 60   MMU events as they arrived
+read and write pointers   4 + 3    one pair per buffer
+counts                    5 + 4    events held at the start of the cycle
+``seq_q``                 16       next number, shared by both ports
+PMU pulses                13       ``pmu_o``
+``obs_mmu_o`` stages      17 + 19  entry flag and number, then the record
+========================= ======== ==============================================
+
+1.5 Paths
+---------
 
 The pass-through puts the L2 event inputs on a combinational path to the
 filter read port and to the history read port of the PC table (event class,
-filter hash, tag match). The PC table's ready is a flop, so the path holds
-no more than the classification, the hash or the tag match, and the read
-address.
+filter hash, tag match). The PC table's ready is a flop, so the path holds no
+more than the classification, the hash or the tag match, and the read
+address. An MMU event that enters from an empty translation skid buffer takes
+the same path from ``mmu_ev_i``.
+
+``ev_o.ev`` is one 2:1 select between ``ev_i`` and a word chosen by flops
+alone (the skid head, the translation skid head or ``mmu_ev_i``). Its select
+is ``ev_valid_i`` with an empty skid buffer, because an MMU event can enter
+only when no L2 event is offered. ``ev_o.seq`` and ``ev_o.epoch`` come from
+``seq_q`` and ``decay_epoch_i`` for both ports and take no part in that
+select. The times below are from unit synthesis at ASAP7 (``make synth
+DESIGN=wry_evin``, slow corner, before placement, inputs at 625 ps).
+
+========================== ============== ==============
+Path                       Before the MMU With the MMU
+                           port (ps)      port (ps)
+========================== ============== ==============
+``ev_i`` to ``ev_o``       758.0          772.0
+``ev_valid_i`` to ``ev_o`` none           844.6
+``ev_i`` to ``ev_valid_o`` 959.3          890.0
+``mmu_ev_i`` to any output none           921.1
+========================== ============== ==============
+
+The L2 data now reaches ``ev_o`` about 87 ps later than before through the
+buffer tree of its select, which drives 60 bits. The PC table hashes the
+class bit from the same select in any case. The path of the top through the
+filter hash to the filter banks must therefore be timed again with the MMU
+port connected.
+
+1.6 Assertions
+--------------
+
+The assertions of the MMU port are listed below.
+
+========================== ========================================================
+Assertion                  Property
+========================== ========================================================
+``a_mmu_ready_with_l2``    ``mmu_ev_ready_o`` equals ``ev_ready_o``
+``a_xskid_bound``          the translation skid buffer holds at most 8 events
+``a_xskid_wrap``           the pointers differ by the count, modulo 8
+``a_xdrop_only_full``      a drop finds 8 events held and none entering
+``a_xenter_free_only``     an MMU event enters only with the skid buffer empty, no
+                           L2 event offered and the PC table ready
+``a_one_number``           no cycle numbers an event of each port
+``a_xlat_out_access``      an MMU event on ``ev_o`` is an access under the rules of
+                           its entry cycle
+``a_xlat_acc_flag``        ``acc_xlat_o`` comes with ``acc_valid_o`` and no L2
+                           handshake
+========================== ========================================================
 
 2. PC table
 ===========
