@@ -252,8 +252,8 @@ module wry_evin
   // is empty. The PC table issues its filter query in that cycle, which keeps
   // the key decision one cycle ahead of its registered request.
   assign ev_valid_o = ~skid_empty | class_access | (x_enter & x_access);
-  assign ev_o.xlat  = skid_empty & ~ev_valid_i;
-  assign ev_o.ev    = l2_select ? ev_i : held;
+  assign ev_o.xlat  = skid_empty ? ~ev_valid_i : skid_head.xlat;
+  assign ev_o.ev    = (ev_i & {$bits(ev_i){l2_select}}) | (held & {$bits(held){~l2_select}});
   assign ev_o.seq   = skid_empty ? seq_q : skid_head.seq;
   assign ev_o.epoch = skid_empty ? decay_epoch_i : skid_head.epoch;
 
