@@ -471,17 +471,28 @@ clears before one access set the flag once.
 The tests are SystemVerilog testbenches built with ``verilator --binary
 --assert`` on fixed seeds. The models are written from the specification and
 from the rules of this document. The ``unit-pctab`` row is from a run of
-``make unit-pctab`` after the batch shed and the taken flags were added. The
-other rows give the results of the earlier run of ``make unit-keyflt
-unit-pctab unit-thr unit-combine`` (``unit-evin`` of the run before it), and
-those targets were not run again for this change.
+``make unit-pctab`` after the batch shed and the taken flags were added, and
+the ``unit-evin`` row from a run of ``make unit-evin`` after the MMU port was
+added. The other rows give the results of the earlier run of ``make
+unit-keyflt unit-pctab unit-thr unit-combine``, and those targets were not
+run again for this change.
 
 ================ ============================================================== ========
 Target           Checks                                                         Result
 ================ ============================================================== ========
-``unit-evin``    every output on every cycle against a cycle model, order and   5 of 5
-                 loss scoring, skid fill and drop, pass-through with ready
-                 held high, resets in traffic and the first cycle after them
+``unit-evin``    every output on every cycle against a cycle model of both      12 of 12
+                 ports, order and loss scoring of each port, skid fill and
+                 drop, pass-through with ready held high, resets in traffic
+                 and the first cycle after them; an L2 and an MMU event in
+                 one cycle; MMU events at a full translation skid buffer with
+                 and without the oldest leaving; bursts of 32 L2 events with
+                 MMU events at one per 8 cycles and the 4 waiting events
+                 entering in the next 4 cycles; L2 events at one per two
+                 cycles with MMU events at one per 8 and one per 2 cycles and
+                 no drop; ``XLAT_EN`` cleared and set with events buffered; a
+                 fence over buffered MMU events with ``part_busy_o`` low; 60
+                 resets with MMU events buffered, each followed by an MMU
+                 event that enters in the first cycle
 ``unit-keyflt``  random queries, filter lookups and insertions of any word,     7 of 7
                  many of them into the word read in the same cycle, at ROTATE
                  1, 37 and 400; a word filled before its bank was cleared; a
