@@ -293,8 +293,16 @@ The model takes each cycle in the order below.
 3. The other observation records (``obs_upd``, ``obs_merge``, ``obs_batch``
    with its cycle, then the valid ``obs_pf`` records in record order, each
    with its cycle and record number).
-4. Changes of ``obs_sampled_o`` and ``obs_degree_o``.
+4. Changes of ``obs_sampled_o`` and of the data degree in ``obs_degree_o``
+   bits 2:0.
 5. Register writes, walk completions, bus errors and rows written on AXI.
+
+Ahead of step 2 the model also takes the ports of the cycle that the
+translation class needs: the L2 handshake of the cycle, ``obs_req_o``,
+``obs_mmu_o``, ``obs_part_off_o``, ``obs_degree_o`` and the ``mmu_pf`` port.
+Each MMU handshake is passed with its cycle, at the latest two cycles after
+it. The classes of the records are read from their top bits
+(*Wryneck-PF Translation Prefetching Specification*, section 9).
 
 Every ``obs_merge`` record is judged exactly at the access count that its
 age gives, which is the latest count congruent to *i* + 1 + age modulo 256
@@ -340,6 +348,51 @@ compared line by line, the prefetch outcomes against the model's batches less
 the drops it has checked, and every row written to memory against the row the
 model holds after the trainings reported so far. The first divergence stops
 the run and is printed with the batch or row concerned.
+
+The MMU intake is judged two cycles behind the ports, from the record of
+``obs_mmu_o`` that describes the cycle. A cycle is free when it has no L2
+handshake and ``obs_req_o`` bits 20:16 read 0. The model keeps its own copy
+of the translation skid buffer and checks the decisions listed below.
+
+==============================  =============================================
+Observation                     Check
+==============================  =============================================
+``obs_mmu_o`` bit 18            exactly, from the type and ``CTRL.XLAT_EN``
+                                as it stood before the handshake edge
+``obs_mmu_o`` bit 17            set exactly when 8 events wait and none
+                                leaves in the cycle
+``obs_mmu_o`` bit 16            set exactly in a free cycle with an event
+                                waiting or arriving, and the oldest takes the
+                                next number of the shared count
+second classification           rule 2 from ``obs_part_off_o`` of the entry
+                                cycle, then the secure rule
+MMU accounting                  ``XLAT_EV_ACCEPTED`` equals counters 65 to
+                                71 plus the events in flight, at most 16
+translation share               a translation request is shed only when
+                                ``obs_req_o`` bits 15:13 plus the translation
+                                pushes ahead of it reach 4, and is queued
+                                otherwise, and bits 15:13 never exceed 4
+translation degree              ``obs_degree_o`` bits 5:3 follow the table of
+                                the specification, section 7
+translation queue               record 5 takes the oldest line for a
+                                transfer and the next line for a stale or
+                                flushed drop, by the rules of section 6
+``mmu_pf`` port                 every transfer carries the line of the next
+                                record 5 transfer with the context identifier
+                                of its PC entry, and a presented payload
+                                holds until its transfer outside reset
+==============================  =============================================
+
+The count in flight is seen only at the start of a cycle, and the
+``obs_acc`` record follows the decision by a cycle. A translation shed is
+therefore accepted when either of the two cycles leaves no room, and a queued
+translation request fails only when both leave none. The return to full mode
+is taken from the fall of ``obs_sampled_o``, which sets the translation
+degree to 1, and an epoch end in full mode is judged 8 cycles after it,
+unless ``obs_sampled_o`` rose in between. Translation prefetches
+are compared in their own order, apart from the data prefetches. The mode
+rules count data trainings alone, so the model lets an epoch count as low
+only when a data training falls in its window.
 
 4.2 Invariants
 --------------
@@ -433,8 +486,8 @@ number of error responses. With nothing in flight, ``EV_ACCEPTED`` must equal
 the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the three filter counters and
 ``EV_DROP_FULL``.
 
-The model predicts counters 0 to 12, 24 to 38 and 44 to 51, and each is
-compared with it. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
+The model predicts counters 0 to 12, 24 to 38, 44 to 51, 64 to 71 and 76 to
+78, and each is compared with it. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
 model, which knows whether the shed training was of a new key.
 ``WB_DISCARD`` is predicted from a dirty flag that the model keeps for each
 row. A training that changes the row sets it, and a completed write whose data

@@ -2963,28 +2963,34 @@ struct Model::Impl {
     return cycles_seen.empty() ? false : cycles_seen.back().sampled;
   }
 
-  Verdict xlat_degree_check(uint64_t cycle, unsigned shown) {
-    while (!xlat_ends.empty() && xlat_ends.front().cycle + kXlatDegreeLatency <= cycle) {
+  // The return to full mode is taken from the fall of obs_sampled_o, which
+  // can come later than the epoch end that gave it. An end in full mode is
+  // judged once a rise of obs_sampled_o could no longer follow it.
+  Verdict xlat_degree_check(uint64_t cycle, unsigned shown, bool sampled_shown, bool sampled_before) {
+    if (sampled_before && !sampled_shown) {
+      xdegree_old = xdegree;
+      xdegree = 1;
+      xdegree_until = cycle + 1;
+      for (XlatEnd& end : xlat_ends) end.sampled_before = true;
+    }
+    while (!xlat_ends.empty() && xlat_ends.front().cycle + kXlatDegreeLatency + 2 <= cycle) {
       XlatEnd end = xlat_ends.front();
       xlat_ends.pop_front();
-      if (!end.throttle) continue;
-      const CycleSeen* after = seen_at(end.cycle + kXlatDegreeLatency);
-      bool sampled_after = after != nullptr ? after->sampled : sampled_now();
-      unsigned next = xdegree;
-      if (!end.sampled_before && !sampled_after) {
-        uint64_t feedback = end.useful + end.unused;
-        if (feedback > 0 && 8 * end.useful < cfg.acc_low * feedback) {
-          next = std::max(1u, xdegree / 2);
-        } else {
-          next = std::min(std::max(xdegree * 2, 1u), std::max(end.ceiling, 1u));
-        }
-      } else if (end.sampled_before && !sampled_after) {
-        next = 1;
+      if (!end.throttle || end.sampled_before) continue;
+      bool rose = false;
+      for (const CycleSeen& c : cycles_seen) rose |= c.cycle > end.cycle && c.cycle <= cycle && c.sampled;
+      if (rose) continue;
+      unsigned next;
+      uint64_t feedback = end.useful + end.unused;
+      if (feedback > 0 && 8 * end.useful < cfg.acc_low * feedback) {
+        next = std::max(1u, xdegree / 2);
+      } else {
+        next = std::min(std::max(xdegree * 2, 1u), std::max(end.ceiling, 1u));
       }
       if (next != xdegree) {
         xdegree_old = xdegree;
         xdegree = next;
-        xdegree_until = end.cycle + kXlatDegreeLatency;
+        xdegree_until = end.cycle + kXlatDegreeLatency + 2;
       }
     }
     bool settling = cycle <= xdegree_until ||
@@ -2992,12 +2998,16 @@ struct Model::Impl {
     if (shown == xdegree || (settling && shown == xdegree_old)) return Verdict::pass();
 
     // An epoch end not yet judged may already show its value
-    bool pending = false;
-    for (const XlatEnd& end : xlat_ends) pending |= end.throttle;
-    if (pending && (shown == 1 || shown == std::max(1u, xdegree / 2) ||
+    bool pending = false, pending_return = false;
+    for (const XlatEnd& end : xlat_ends) {
+      pending |= end.throttle && !end.sampled_before;
+      pending_return |= end.throttle && end.sampled_before && sampled_shown;
+    }
+    if (pending && (shown == std::max(1u, xdegree / 2) ||
                     shown == std::min(xdegree * 2, std::max(cfg.degree, 1u)))) {
       return Verdict::pass();
     }
+    if (pending_return && shown == 1) return Verdict::pass();
     if (settling && method_written && shown == std::max(1u, cfg.degree)) return Verdict::pass();
     return note(Verdict::fail(format("cycle %llu: translation degree %u on obs_degree_o, model expects %u",
                                      static_cast<unsigned long long>(cycle), shown, xdegree)));
@@ -3088,7 +3098,8 @@ struct Model::Impl {
                                                       static_cast<unsigned long long>(view.cycle)))));
     }
     result = pick(result, mmu_accounting(view.cycle));
-    result = pick(result, xlat_degree_check(view.cycle, (view.degree >> 3) & 7u));
+    bool sampled_before = cycles_seen.size() > 1 && cycles_seen[cycles_seen.size() - 2].sampled;
+    result = pick(result, xlat_degree_check(view.cycle, (view.degree >> 3) & 7u, view.sampled, sampled_before));
     result = pick(result, xlat_port(view));
     if (!xpf_taken.empty() && xpf_taken.front().first + 2 <= view.cycle) {
       result = pick(result, note(Verdict::fail(format(
@@ -3286,7 +3297,7 @@ bool Model::pmu_known(unsigned n) const {
     return m.wb_exact &&
            std::none_of(m.invalidating.begin(), m.invalidating.end(), [](bool busy) { return busy; });
   }
-  if (n >= kPmuXlatEvAccepted) return n <= kPmuXlatEvTrained || (n >= kPmuXlatPfIssued && n <= kPmuXlatPfLate);
+  if (n >= kPmuXlatEvAccepted) return n < kPmuXlatShareShed;
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
          (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuShedTrainNew || n == kPmuShedBatch;
 }

@@ -2234,6 +2234,128 @@ void test_xlat_port() {
   check_ok(tick(reset, 2, Ports()), "nothing presented after reset");
 }
 
+// A translation batch handled in cycle 10. BATCH 1 pools position 1 alone,
+// which holds entries 0, 4 and 8 of the row.
+constexpr uint64_t kXlatKey = 0x5000;
+
+Ports at_degree4(const MmuRecord& mmu = MmuRecord()) {
+  Ports ports;
+  ports.degree = 4 | 4 << 3;
+  ports.mmu = mmu;
+  return ports;
+}
+
+std::vector<uint64_t> xlat_batch(Model& probe, Model& model, Verdict* verdict) {
+  const uint8_t idx = static_cast<uint8_t>(pc_set(0x0042) * kPcWays);
+  for (Model* m : {&probe, &model}) {
+    Config cfg = xlat_config();
+    cfg.batch = 1;
+    cfg.degree = 4;
+    m->set_config(cfg);
+    Row row;
+    row.key_tag = key_tag(kXlatKey, true, true);
+    for (unsigned j = 0; j < 11; ++j) row.entry[j] = entry(0x700000 + 0x40 * j, 1 + j % 4, 1);
+    m->dram_write(64 * uint64_t(row_index(kXlatKey, true, 18, true)), row);
+
+    for (uint64_t c = 0; c < 2; ++c) tick(*m, c, at_degree4());
+    m->mmu_event(mmu_of(kXlatKey), 2);
+    tick(*m, 2, at_degree4());
+    tick(*m, 3, at_degree4());
+    tick(*m, 4, at_degree4(entered(0)));
+    AccRecord record;
+    record.seq = 0;
+    record.xlat = true;
+    record.idx = idx;
+    record.cycle = 5;
+    tick(*m, 5, at_degree4());
+    m->on_acc(record);
+    MergeRecord merge{idx, 0, 0, true, kMergeDone};
+    merge.xlat = true;
+    m->on_merge(merge);
+    for (uint64_t c = 6; c <= 10; ++c) tick(*m, c, at_degree4());
+  }
+  BatchRecord batch;
+  batch.idx = idx;
+  batch.acc = 1;
+  batch.after_merge = true;
+  batch.seq = 0;
+  batch.cycle = 10;
+  batch.xlat = true;
+  std::vector<uint64_t> lines;
+  probe.on_batch(batch, &lines);
+  batch.lines = lines;
+  *verdict = model.on_batch(batch);
+  tick(model, 11, at_degree4());
+  return lines;
+}
+
+PfRecord xlat_left(uint64_t line, uint8_t outcome, uint64_t cycle) {
+  PfRecord record{line, 0, true, 0, outcome, cycle};
+  record.index = 5;
+  record.xlat = true;
+  return record;
+}
+
+Ports transfer_of(uint64_t line, uint16_t ctx = 0x0042) {
+  Ports ports = at_degree4();
+  ports.pf_valid = true;
+  ports.pf_ready = true;
+  ports.pf.vpn = line;
+  ports.pf.ctx = ctx;
+  return ports;
+}
+
+void test_xlat_queue() {
+  Verdict verdict;
+  Model probe, model;
+  std::vector<uint64_t> lines = xlat_batch(probe, model, &verdict);
+  check_ok(verdict, "translation batch compared");
+  check(lines.size() == 3, "batch of three translation lines");
+  if (lines.size() < 3) return;
+  for (uint64_t line : lines) {
+    check(model.line_in_key_rows(static_cast<uint8_t>(pc_set(0x0042) * kPcWays), line),
+          "translation line in the row of its key");
+  }
+  check_ok(tick(model, 12, transfer_of(lines[0])), "first line taken on mmu_pf");
+  check_ok(model.on_pf(xlat_left(lines[0], kPfIssued, 13)), "record 5 reports the transfer");
+  check(model.pmu(76) == 1 && model.pmu(72) == 3, "issued and offered translation lines");
+  check_ok(tick(model, 13, at_degree4()), "no transfer");
+  check_fails(model.on_pf(xlat_left(lines[2], kPfIssued, 14)), "taken without a transfer");
+
+  Model probe2, ctx;
+  lines = xlat_batch(probe2, ctx, &verdict);
+  tick(ctx, 12, transfer_of(lines[0], 0x0043));
+  check_fails(ctx.on_pf(xlat_left(lines[0], kPfIssued, 13)), "transfer with another context identifier");
+
+  Model probe3, order;
+  lines = xlat_batch(probe3, order, &verdict);
+  tick(order, 12, transfer_of(lines[1]));
+  check_fails(order.on_pf(xlat_left(lines[1], kPfIssued, 13)), "taken ahead of an older line");
+
+  Model probe4, stale;
+  lines = xlat_batch(probe4, stale, &verdict);
+  tick(stale, 12, at_degree4());
+  check_fails(stale.on_pf(xlat_left(lines[0], kPfStale, 13)), "stale after 2 of 64 cycles");
+  Model probe5, flushed;
+  lines = xlat_batch(probe5, flushed, &verdict);
+  tick(flushed, 12, at_degree4());
+  check_fails(flushed.on_pf(xlat_left(lines[0], kPfFlushed, 13)), "flushed without sampled mode or fence");
+  Model probe6, sampled;
+  lines = xlat_batch(probe6, sampled, &verdict);
+  Ports in_sampled = at_degree4();
+  in_sampled.sampled = true;
+  tick(sampled, 12, in_sampled);
+  check_ok(sampled.on_pf(xlat_left(lines[0], kPfFlushed, 13)), "flushed in a sampled cycle");
+
+  // Queue full counts the translation queue alone
+  Model probe7, data_room;
+  lines = xlat_batch(probe7, data_room, &verdict);
+  PfRecord full{lines[0], 0, true, 0, kPfQueueFull, 11};
+  full.index = 0;
+  full.xlat = true;
+  check_fails(data_room.on_pf(full), "queue full with 3 of 8 translation entries taken");
+}
+
 int main() {
   test_hashes();
   test_row_layout();
@@ -2267,6 +2389,7 @@ int main() {
   test_xlat_share();
   test_xlat_degree();
   test_xlat_port();
+  test_xlat_queue();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
