@@ -2970,7 +2970,7 @@ struct Model::Impl {
     if (sampled_before && !sampled_shown) {
       xdegree_old = xdegree;
       xdegree = 1;
-      xdegree_until = cycle + 1;
+      xdegree_until = cycle + kXlatDegreeLatency;
       for (XlatEnd& end : xlat_ends) end.sampled_before = true;
     }
     while (!xlat_ends.empty() && xlat_ends.front().cycle + kXlatDegreeLatency + 2 <= cycle) {
