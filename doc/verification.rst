@@ -928,7 +928,10 @@ named in its line of the test list, and most tests run on all six.
 ``decay_every_cycle`` does not run on ``no_decay`` and ``part_move_mdpf``
 does not run on ``no_mdpf``, because each needs the feature that the build
 leaves out. The translation tests run on the full build only, except
-``xlat_mixed`` and ``xlat_off``, which run on all six. Apart from them,
+``xlat_mixed`` and ``xlat_off``, which run on all six. They are the last
+lines of the list, so that the share of the reduced builds below keeps the
+tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
+``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
 sixteen tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle`` and
@@ -994,7 +997,7 @@ Build         Feature tests
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
-is 329 runs at present against 180 in ``make test``. It is not part of CI and
+is 362 runs at present against 204 in ``make test``. It is not part of CI and
 must pass before a release.
 
 6. Cover points
