@@ -2752,9 +2752,9 @@ int test_xlat_mode_idle(Tb& tb, const Options& o) {
 
   // The chase learns first, with no data traffic
   uint64_t learned = tb.xcounts().pf_issued + 64;
-  wait_until(tb, [&] { return tb.xcounts().pf_issued >= learned; }, 2000000, "the page chase to prefetch");
+  wait_until(tb, [&] { return tb.xcounts().pf_issued >= learned; }, 400000, "the page chase to prefetch");
   tb.set_trace(noise.get());
-  wait_until(tb, [&] { return tb.sampled(); }, 4000000, "sampled mode on uncorrelated data");
+  wait_until(tb, [&] { return tb.sampled(); }, 400000, "sampled mode on uncorrelated data");
   if (tb.failed()) {
     close_xlat(tb);
     return 0;
@@ -2767,7 +2767,7 @@ int test_xlat_mode_idle(Tb& tb, const Options& o) {
   uint64_t numbered = tb.numbered();
   uint64_t epoch    = o.epoch_len > 0 ? uint64_t(o.epoch_len) : 0x4000;
   bool     left     = false;
-  wait_until(tb, [&] { left |= !tb.sampled(); return left || tb.numbered() >= numbered + 8 * epoch; }, 4000000,
+  wait_until(tb, [&] { left |= !tb.sampled(); return left || tb.numbered() >= numbered + 8 * epoch; }, 400000,
              "eight epochs of MMU events with the data idle");
   uint64_t during = tb.xcounts().pf_issued - taken;
   printf("check  data idle: %llu events numbered, %s, %llu translation prefetches taken\n",
@@ -2779,9 +2779,9 @@ int test_xlat_mode_idle(Tb& tb, const Options& o) {
 
   // Correlated data returns the block to full mode, and the chase prefetches
   tb.set_trace(walk.get());
-  wait_until(tb, [&] { return !tb.sampled(); }, 4000000, "full mode on correlated data");
+  wait_until(tb, [&] { return !tb.sampled(); }, 400000, "full mode on correlated data");
   uint64_t again = tb.xcounts().pf_issued + 16;
-  wait_until(tb, [&] { return tb.xcounts().pf_issued >= again; }, 2000000, "translation prefetches after the return");
+  wait_until(tb, [&] { return tb.xcounts().pf_issued >= again; }, 400000, "translation prefetches after the return");
   close_xlat(tb);
   return 0;
 }
@@ -2800,12 +2800,12 @@ int test_xlat_ready_low(Tb& tb, const Options& o) {
   tb.set_xtrace(xtrace.get());
 
   uint64_t learned = tb.xcounts().pf_issued + 64;
-  wait_until(tb, [&] { return tb.xcounts().pf_issued >= learned; }, 2000000, "the page chase to prefetch");
+  wait_until(tb, [&] { return tb.xcounts().pf_issued >= learned; }, 400000, "the page chase to prefetch");
   tb.mmu().hold_ready(0);
   wait_until(tb, [&] { return xlat_presented(tb); }, 200000, "a translation prefetch presented");
   uint64_t dropped = tb.xcounts().rec_outcome[4] + tb.xcounts().rec_outcome[5];
   tb.set_trace(noise.get());
-  wait_until(tb, [&] { return tb.sampled(); }, 4000000, "sampled mode with the ready low");
+  wait_until(tb, [&] { return tb.sampled(); }, 400000, "sampled mode with the ready low");
   tb.run(200);
   uint64_t issued = tb.xcounts().pf_issued;
   if (!xlat_presented(tb)) tb.flag("no translation prefetch presented after the sampled-mode entry");
