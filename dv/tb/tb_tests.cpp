@@ -2837,7 +2837,7 @@ int test_xlat_fence(Tb& tb, const Options& o) {
   tb.set_trace(trace.get());
   tb.set_xtrace(xtrace.get());
 
-  wait_until(tb, [&] { return tb.irq(); }, 2000000, "the bus error interrupt");
+  wait_until(tb, [&] { return tb.irq(); }, 400000, "the bus error interrupt");
   if (tb.failed()) {
     close_xlat(tb);
     return 0;
