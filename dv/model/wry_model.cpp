@@ -3047,16 +3047,16 @@ struct Model::Impl {
 
   // Share entries free for a translation access whose record came in
   // cycle, the larger of the decision cycle and the record cycle
+  // Fewest share places free in the two candidate cycles, so a shed is legal
+  // when either cycle shows the share full
   unsigned share_free(uint64_t cycle) const {
-    unsigned best = 0;
-    bool any = false;
+    unsigned least = kXlatShare;
     for (uint64_t c : {cycle - 1, cycle}) {
       const CycleSeen* at = cycle == kNoCycle ? nullptr : seen_at(c);
       if (at == nullptr) continue;
-      any = true;
-      best = std::max(best, kXlatShare - std::min(kXlatShare, at->xlat_inflight));
+      least = std::min(least, kXlatShare - std::min(kXlatShare, at->xlat_inflight));
     }
-    return any ? best : kXlatShare;
+    return least;
   }
 
   // The share is full in both candidate cycles with ahead pushes before it

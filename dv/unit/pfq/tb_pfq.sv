@@ -1872,7 +1872,7 @@ module tb_pfq;
     // Partitions disabled or fenced while their prefetches wait. A disabled
     // partition is never fenced here, as after its invalidate has completed.
     // A reduced queue holds fewer waiting prefetches, so it gets more rounds.
-    for (int i = 0; i < 48 * 16 / QUEUE_LINES; i++) begin
+    for (int i = 0; i < 96 * 16 / QUEUE_LINES; i++) begin
       k_flt_ready_pct  = 60;
       k_mdpf_ready_pct = 20;
       k_ready_pct      = 90;
