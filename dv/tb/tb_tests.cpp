@@ -2734,6 +2734,12 @@ int test_xlat_reset(Tb& tb, const Options& o, bool presented_only) {
     tb.mmu().hold_ready(-1);
     tb.configure();
   }
+
+  // CTRL.XLAT_EN is cleared by the reset, so traffic runs on after the last
+  // reconfiguration until translations enter the pipeline again
+  if (!tb.failed()) {
+    wait_until(tb, [&] { return tb.xcounts().entered >= 16; }, 400000, "MMU events after the last reset");
+  }
   close_xlat(tb);
   return 0;
 }
