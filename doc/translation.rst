@@ -3,8 +3,10 @@ Wryneck-PF Translation Prefetching Specification
 =================================================
 
 This document specifies translation prefetching, which release 1.0 does not
-contain. It is written as changes to the *Wryneck-PF Interface and Method
-Datasheet* and is merged into the datasheet when the feature is built.
+contain and version 1.1 (``VERSION`` 0x101) does. It is written as changes to
+the *Wryneck-PF Interface and Method Datasheet*. The register changes of
+sections 8 and 13.9 to 13.12 are merged into datasheet section 8, and the
+other sections still stand beside the datasheet.
 
 The engine learns, per address space, the order of the MMU's translation
 misses and sends translation prefetches to the MMU, which walks the page table

@@ -8,17 +8,18 @@ prefetches. The method is that of *Exploiting Historical Context in
 Irregular Data Prefetching* (sections 5 to 7), with lazy epoch decay in
 place of continuous forgetting.
 
-Revision b001c76 is the candidate for release 1.0, and later commits change
-documents and the hold repair setting of the `wry_mdmem` layout only. It
-passes every test and its whole-top synthesis meets timing at both corners,
-and the release waits for the layouts named under known issues. Translation
-prefetching for the MMU, the first item of the later work, is specified in
-its own document and not yet built.
+Revision b001c76 is the candidate for release 1.0. It passes every test and
+its whole-top synthesis meets timing at both corners, and the release waits
+for the layouts named under known issues. Main has since added translation
+prefetching for the MMU (`VERSION` 0x101): the engine also learns, per
+address space, the order of the MMU's translation misses and sends
+translation prefetches to the MMU. Its RTL, reference model and tests are
+built, and what is not yet measured or run is listed under known issues.
 
 ## Block diagram
 
 ```
-   L2 events                                                   prefetch, probe
+   L2 and MMU events                                  prefetch, probe, translation
        |                                                              ^
        v                                                              |
   +----------+   +-----------+   +------------+   +-------------+   +----------+
@@ -52,7 +53,8 @@ onto the ASAP7 SRAM and register-file macros when `WRY_ASAP7_MACROS` is
 defined.
 
 * Event intake with a 16-entry skid buffer, classification and counted
-  drops.
+  drops, and an MMU event port whose events wait in an 8-entry skid buffer
+  and enter the pipeline only in cycles that no L2 event needs.
 * 64-entry 4-way PC table with a 16-access history ring, key list and
   sparsity-based key sampling through a two-bank Bloom filter with rotation.
   The PC table never waits for the metadata cache. Its requests pass through
@@ -74,9 +76,15 @@ defined.
   trigger queue is full.
 * Issue stage that handles four batch lines a cycle, with a 16 x 4 recent
   filter, tag probe, credits, staleness and metadata prefetching.
+* Translation prefetching from the same engine. MMU events are accesses of
+  a translation class, with the page number as the line and the context
+  identifier as the PC hash. Translation requests wait in a 4-entry queue
+  of their own and hold at most 4 places of the metadata path, and
+  translation lines leave through an 8-line queue and a port of their own
+  with a degree of their own. Only data-class trainings decide the mode.
 * Epoch throttle with degree control and a key-class sampled mode (one key
   class in eight trains, no prediction), clock gating of the prediction path
-  with a scan test-mode input, and APB4 registers with 52 PMU counters and
+  with a scan test-mode input, and APB4 registers with 68 PMU counters and
   interrupts.
 
 Five features can be left out at build time: metadata prefetching
@@ -102,8 +110,8 @@ make lint elab test coverage formal mutants
 
 `make test` runs the unit tests and the top-level tests in lockstep with the
 reference model on all six builds. The full build runs every test of
-`dv/tests/cases/top_tests.txt` that names it, except `cold_start` and
-`listwalk_k4_l4`, and each reduced build runs a selection (*Wryneck-PF Top-Level Verification*,
+`dv/tests/cases/top_tests.txt` that names it, except `cold_start`,
+`listwalk_k4_l4`, `perf_throughput_xlat` and `perf_latency_xlat`, and each reduced build runs a selection (*Wryneck-PF Top-Level Verification*,
 section 5.1). The last line counts the passed and the unexpectedly failed
 runs, with the expected failures of `dv/tests/known_failures.txt` apart.
 `make tb BUILD=no_thin` builds the harness of one build into
@@ -123,7 +131,7 @@ The make targets are listed below.
 | `make coverage` | line and branch coverage of `rtl/` and the required cover points of the test plan, from the full-build runs of `make test` (*Wryneck-PF RTL Coverage*) | yes |
 | `make formal` | SymbiYosys proofs of the metadata cache (*Metadata Cache Formal Proofs*) | yes |
 | `make mutants` | the planted test faults of `dv/mutants/mutants.tsv`, with eqy proofs of the equivalent ones (*Wryneck-PF Mutants*) | yes |
-| `make test-all` | every top-level test, `cold_start` and `listwalk_k4_l4` included, on all six builds, with the unit tests | no, required before a release |
+| `make test-all` | every top-level test, `cold_start`, `listwalk_k4_l4`, `perf_throughput_xlat` and `perf_latency_xlat` included, on all six builds, with the unit tests | no, required before a release |
 | `make model` | Murphi models of the metadata ordering (Debian package rumur) | no |
 | `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of the top, a unit or a synthesis wrapper | no |
 | `make pnr` | OpenROAD layout of the units, one at a time, with routed timing at both corners | no |
