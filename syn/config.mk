@@ -53,8 +53,13 @@ export ADDER_MAP_FILE :=
 # 1,000 cells, most of them end-of-line keep-outs on M2 at cell pins, against
 # about 300 in the units that converged, so its cells are spread over the
 # whole core.
+#
+# At 0.48 over the common core the run of the release candidate stopped at
+# global routing, so the core of wry_rank is also made larger, to 30 %
+# utilization, and its cells are placed at 0.40.
 ifeq ($(DESIGN_NAME),wry_rank)
-export PLACE_DENSITY = 0.48
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.40
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
