@@ -55,11 +55,15 @@ export ADDER_MAP_FILE :=
 # whole core.
 #
 # At 0.48 over the common core the run of the release candidate stopped at
-# global routing, so the core of wry_rank is also made larger, to 30 %
-# utilization, and its cells are placed at 0.40.
+# global routing. On a core of 30 % utilization at a density of 0.40 the first
+# router pass still left about 820 violations per 1,000 cells, half of them
+# end-of-line keep-outs on M2, so each cell is also padded by one site on
+# either side to leave room for the pin access of its neighbour.
 ifeq ($(DESIGN_NAME),wry_rank)
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY    = 0.40
+export CORE_UTILIZATION                   = 30
+export PLACE_DENSITY                      = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
