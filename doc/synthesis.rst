@@ -1354,6 +1354,49 @@ violations at 30 %) when the runs of the candidate ended, so its routed figures 
 of 98b52f0 in section 8.2, whose RTL of the unit is the same but whose
 package and flow files are older.
 
+8.7 Large units on the release candidate
+----------------------------------------
+
+``wry_rank`` was laid out at the layout size set on the release candidate
+b001c76, with the flow files of e83a02a (``scripts/pnr.sh`` with
+``NUM_CORES=5``). It ran alone among the layouts for most of its detailed
+routing, beside edits, unit tests and single top-level tests on the other
+three cores. An earlier run on this revision at a placement density of 0.48
+stopped at global routing, and its log was not kept. The core of the unit
+was then made larger, to 30 % utilization (a die of 124.5 um square), and
+two runs followed. Both globally routed with no overflow on any layer.
+
+=====  ==============================  ======  ============  ====================  ==========
+Run    Placement                       Cells   First pass    Per 1,000 cells       Outcome
+=====  ==============================  ======  ============  ====================  ==========
+A      density 0.40, no padding        37,115  30,318        817                   stopped
+B      density 0.45, one site of       38,594  28,578        740                   routed
+       padding on either side
+=====  ==============================  ======  ============  ====================  ==========
+
+In both runs about half of the first-pass violations were end-of-line
+keep-outs on M2 (15,003 and 14,007), followed by end-of-line spacings and
+shorts on M2. Run A was stopped after its first pass, above the limit of
+about 500 violations per 1,000 cells, and run B was resumed from its
+floorplan at the new placement. The padding lowered the count by only
+6 %, so the M2 keep-outs are not set by the spacing of neighbouring cells.
+Run B was kept, because its second pass removed 67 % of the violations,
+against 55 % at the common density (section 8.5). Its passes left 28,578,
+9,477, 8,829, 447, 26, 1 and 0 violations. Detailed routing took 67 minutes
+and peaked at 16.9 GB. The result is listed below with slack in
+picoseconds.
+
+===============  ======  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+Unit             Size    Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted  Wall time  Revision  Result
+===============  ======  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+``wry_rank``     layout  36,775     4,694.8     251.3     33.4    1065.2      1.7    0         0    4,898 s  b001c76   pass
+===============  ======  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
+
+The wall time runs from placement to the routed timing, and the synthesis
+and floorplan of run A took a further 5 minutes. The setup slack at the slow
+corner fell from 815 ps before routing to 251.3 ps, because the larger core
+lengthens the wires of the comparison matrix.
+
 9. Gate-level checks
 ====================
 
