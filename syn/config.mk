@@ -53,8 +53,17 @@ export ADDER_MAP_FILE :=
 # 1,000 cells, most of them end-of-line keep-outs on M2 at cell pins, against
 # about 300 in the units that converged, so its cells are spread over the
 # whole core.
+#
+# At 0.48 over the common core the run of the release candidate stopped at
+# global routing. On a core of 30 % utilization at a density of 0.40 the first
+# router pass still left about 820 violations per 1,000 cells, half of them
+# end-of-line keep-outs on M2, so each cell is also padded by one site on
+# either side to leave room for the pin access of its neighbour.
 ifeq ($(DESIGN_NAME),wry_rank)
-export PLACE_DENSITY = 0.48
+export CORE_UTILIZATION                   = 30
+export PLACE_DENSITY                      = 0.45
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
