@@ -1506,5 +1506,43 @@ No.  Failing case                                 Severity  Fix                 
 Every fix above is now in the translation prefetching specification, which
 parses without warning in docutils. The fix of case 126 adds one admission
 condition beyond the review, so that no translation request waits in the
-lookup for an update of its own row. No test, model or synthesis was run for this section, because
-the RTL of the feature is not built.
+lookup for an update of its own row. The notes "not yet run" in the table
+give the state at that review, before the RTL was built.
+
+17.1 Runs on the built RTL
+--------------------------
+
+The cases were run again once the RTL, the model and the tests of the
+feature were built, each in lockstep with the model on the full build. The
+results are listed below. The two perf tests ran under ``make test-all``
+settings as single runs, and the rest in ``make test``.
+
+========  ==========================================  ==============================================
+Case      Test                                        Result
+========  ==========================================  ==============================================
+123       ``xlat_fence``                              pass, flush and invalidate complete with a line
+                                                      presented and the ready low
+124, 125  ``perf_throughput_xlat``                    fails without a measurement, its MMU trace is
+                                                      used up before the measured legs
+126, 137  ``perf_latency_xlat``                       pass, 12 cycles on each of 251 key events, no
+                                                      MMU event dropped
+127       ``xlat_degree_epoch``                       pass
+128, 138  ``xlat_sampled_ready_low``                  pass
+129       ``xlat_lookup_full``                        pass
+130       ``xlat_recent_same_set``                    pass
+131       ``xlat_mode_data_idle``                     fails, no return to full mode within 400,000
+                                                      cycles once correlated data resumes
+132       ``xlat_epoch_numbering``                    pass
+133       every lockstep test                         pass, records decoded with their class bits
+134       ``xlat_enable_edge``                        pass
+135       assertion ``a_xlat_share_max``              holds in every run
+136       ``xlat_reset_presented``                    pass
+139       ``xlat_throttle``                           fails, 451 of the 2,048 accesses of the second
+                                                      pass of a cold walk in sampled mode
+140       ``xlat_cold_share``                         pass, no data request shed
+========  ==========================================  ==============================================
+
+The three failing tests are listed as known failures. No copy of the RTL with
+the fault of a case planted was run against its test, so these tests are not
+yet shown to fail on the faults they guard against.
+

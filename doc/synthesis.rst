@@ -1325,6 +1325,7 @@ Unit             Size  Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC 
 ``wry_csr``      full  14,256     1,963.9     523.5     24.1     872.9      1.9    0         0    2,814 s  f37eddb   pass
 ``wry_mdmem``    full  13,370     2,255.1     712.4     17.1    1050.2     -0.8    0         0    3,856 s  f37eddb   fail
 ``wry_mdmem``    full  13,823     2,288.1     714.4     19.6    1048.7      4.2    0         0    2,082 s  f37eddb   pass
+``wry_keyflt``   full  15,142     4,046.1      14.8     70.3     635.4      4.6    0         0    1,239 s  b001c76   pass
 ===============  ====  ======  ==========  ========  =======  ========  =======  ===  ========  =========  ========  ======
 
 ``wry_thr`` and ``wry_evin`` give exactly the figures of section 8.2, as
@@ -1350,9 +1351,15 @@ and 5.2 GB (``wry_mdmem``).
 
 The layout of ``wry_keyflt`` was started on f37eddb after that of
 ``wry_csr`` and was still in its first pass of detailed routing (3,355
-violations at 30 %) when the runs of the candidate ended, so its routed figures remain those
-of 98b52f0 in section 8.2, whose RTL of the unit is the same but whose
-package and flow files are older.
+violations at 30 %) when the runs of the candidate ended. It was run again
+on b001c76 with two cores beside the layout of ``wry_rank`` (section 8.7).
+Its detailed router was stopped in the first pass, when the two routers
+together held 19.8 GB, and the run was resumed at detailed routing with four
+cores once ``wry_rank`` had finished. The router left 4,791 violations after
+its first pass and none after its seventh, and peaked at 6.8 GB. The wall
+time in the table covers detailed routing and the final steps, and the steps
+up to global routing took a further 8 minutes. The worst setup path at the
+slow corner has 14.8 ps of slack.
 
 8.7 Large units on the release candidate
 ----------------------------------------

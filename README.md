@@ -202,7 +202,7 @@ Verification*, section 11.6, the test and CI runs.
 | Top netlist against the model | `make gate-test` | netlist of that run, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
 | CI on 8 cores | `.ci/run` | b001c76 | pass in 914 s, limit 1,800 s |
 | CI on 2 cores | `taskset -c 0,1 .ci/run` | b001c76 | pass in 3,362 s, limit 6,000 s |
-| Layout per unit | `make pnr` | table below | 5 of 11 units routed with the candidate's RTL, 6 not |
+| Layout per unit | `make pnr` | table below | 6 of 11 units routed with the candidate's RTL, 5 not |
 
 The layout of each unit is listed below. A revision other than b001c76
 holds the same RTL of that unit, a row says where the package or the flow
@@ -215,7 +215,7 @@ picoseconds at 2.5 ns.
 | `wry_evin` | full | f37eddb | pass, 8,125 cells, setup 792.7 WC and 1022.1 BC, hold 37.2 WC and 4.4 BC, no DRC, 1,149 s |
 | `wry_mdmem` | full | f37eddb, flow of fd66153 | pass on the second attempt, resumed at global routing with a larger macro hold margin, 13,823 cells, setup 714.4 WC and 1048.7 BC, hold 19.6 WC and 4.2 BC, no DRC, 2,082 s. The first attempt failed BC hold by 0.8 ps |
 | `wry_csr` | full | f37eddb | pass, 14,256 cells, setup 523.5 WC and 872.9 BC, hold 24.1 WC and 1.9 BC, no DRC, 2,814 s |
-| `wry_keyflt` | full | 98b52f0 | pass with the unit's RTL and an earlier package and flow. Its run on the candidate was stopped in its first pass of detailed routing |
+| `wry_keyflt` | full | b001c76 | pass, 15,142 cells, setup 14.8 WC and 635.4 BC, hold 70.3 WC and 4.6 BC, no DRC, 1,239 s from detailed routing |
 | `wry_rank` | layout | b001c76, flow of e83a02a | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
 | `wry_pfq` | layout | b5d2984 | not routed, 12,778 violations after one router pass, with the unit's RTL and an earlier package and flow |
 | `wry_combine` | layout | none | not started |
@@ -226,15 +226,15 @@ picoseconds at 2.5 ns.
 ## Known issues
 
 Each item is a missed target, an unfinished check or a known weakness, with
-its reason. Three tests are expected failures, listed in
+its reason. Four tests are expected failures, listed in
 `dv/tests/known_failures.txt` and below, and no item is a hang or data
 corruption. Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
 * Five large units have no routed layout. `wry_rank` is routed on the candidate (*Wryneck-PF Synthesis and Timing*, section 8.7). `wry_pfq` was stopped after its first pass with 12,778 violations on an earlier revision, and `wry_rowupd`, `wry_mdc`, `wry_combine` and `wry_pctab` were not started, because each large layout needs two hours or more with five cores and up to 17 GB, which no session so far had left after the release checks (sections 8.4 to 8.7 of the same document).
-* `wry_keyflt` has no layout with the candidate's package and flow, because its run was stopped in its first pass of detailed routing, and its routed figures are of 98b52f0 (*Wryneck-PF Synthesis and Timing*, section 8.6).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
+* `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
 * `sampled_short_epoch` fails on the new translation degree check and is listed as a known failure. At an epoch end that closely follows a return to full mode the RTL doubles the translation degree, as an end in full mode does, and the model still counts that end in sampled mode and expects 1.
 * No unit changed for translation prefetching was synthesized at full size except `wry_csr` (733.4 ps of WC setup slack before layout), `wry_thr` (963.1 ps) and `wry_evin`, whose L2 event path to `ev_o` is 87 ps longer at unit level than before. The paths from the key-filter answer through `xlat_room_o` of the PC table into the metadata-prefetch send of `wry_pfq` and the admission of `wry_mdc`, and from the tag compare of `wry_mdc` through `xlat_done_o` into the count of the PC table, cross three units and are not timed. No whole-top or wrapper synthesis of the feature was run.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt`, no mutant rows drawn over their new lines, and no coverage run. The formal harness of `wry_mdc` ties the translation request port to zero. The translation figures of the workload table were not measured by `make test-all`.
