@@ -2952,6 +2952,7 @@ struct Model::Impl {
   // after the epoch end against obs_degree_o bits 5:3
   static constexpr uint64_t kXlatDegreeLatency = 6;
   static constexpr uint64_t kXlatWriteSettle   = 8;
+  static constexpr uint64_t kXlatApplyDelay    = 4;
 
   void xlat_epoch_end(uint64_t cycle) {
     const ClassCounts& counts = class_open[1];
@@ -2971,15 +2972,19 @@ struct Model::Impl {
       xdegree_old = xdegree;
       xdegree = 1;
       xdegree_until = cycle + kXlatDegreeLatency;
-      for (XlatEnd& end : xlat_ends) end.sampled_before = true;
     }
+
+    // An end is applied kXlatApplyDelay cycles after its event took its
+    // number, and obs_sampled_o shows the mode it gives one cycle later. An
+    // end applied in sampled mode, or one that enters it, keeps the degree,
+    // and a return was taken at the fall above.
     while (!xlat_ends.empty() && xlat_ends.front().cycle + kXlatDegreeLatency + 2 <= cycle) {
       XlatEnd end = xlat_ends.front();
       xlat_ends.pop_front();
-      if (!end.throttle || end.sampled_before) continue;
-      bool rose = false;
-      for (const CycleSeen& c : cycles_seen) rose |= c.cycle > end.cycle && c.cycle <= cycle && c.sampled;
-      if (rose) continue;
+      if (!end.throttle) continue;
+      const CycleSeen* applied = seen_at(end.cycle + kXlatApplyDelay);
+      const CycleSeen* after = seen_at(end.cycle + kXlatApplyDelay + 1);
+      if (applied == nullptr || after == nullptr || applied->sampled || after->sampled) continue;
       unsigned next;
       uint64_t feedback = end.useful + end.unused;
       if (feedback > 0 && 8 * end.useful < cfg.acc_low * feedback) {

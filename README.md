@@ -226,7 +226,7 @@ picoseconds at 2.5 ns.
 ## Known issues
 
 Each item is a missed target, an unfinished check or a known weakness, with
-its reason. Four tests are expected failures, listed in
+its reason. Three tests are expected failures, listed in
 `dv/tests/known_failures.txt` and below, and no item is a hang or data
 corruption. Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
@@ -235,7 +235,6 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
-* `sampled_short_epoch` fails on the new translation degree check and is listed as a known failure. At an epoch end that closely follows a return to full mode the RTL doubles the translation degree, as an end in full mode does, and the model still counts that end in sampled mode and expects 1.
 * No unit changed for translation prefetching was synthesized at full size except `wry_csr` (733.4 ps of WC setup slack before layout), `wry_thr` (963.1 ps) and `wry_evin`, whose L2 event path to `ev_o` is 87 ps longer at unit level than before. The paths from the key-filter answer through `xlat_room_o` of the PC table into the metadata-prefetch send of `wry_pfq` and the admission of `wry_mdc`, and from the tag compare of `wry_mdc` through `xlat_done_o` into the count of the PC table, cross three units and are not timed. No whole-top or wrapper synthesis of the feature was run.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt`, no mutant rows drawn over their new lines, and no coverage run. The formal harness of `wry_mdc` ties the translation request port to zero. The translation figures of the workload table were not measured by `make test-all`.
 * The model accepts a shed by the translation share when either of two candidate cycles of `obs_req_o` shows the share full, because it does not fix which cycle the record follows. It does not model the metadata-prefetch lookups of translation lines or predict `XLAT_SHARE_SHED`, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not.
