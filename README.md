@@ -182,6 +182,22 @@ and is not a fault (section 10.11 of the same document).
 | `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.202 | 0.988 | 0.712 |
 | `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.197 | 0.991 | 0.618 |
 
+The translation runs below come from the full build in a CI run of `make
+test` on bf16cb0. Coverage is type 1 MMU events over type 0 and type 1,
+accuracy type 1 over type 1 and type 2, and lateness the share of type 1
+events with `late`. The latency runs from the handshake of a translation
+key event to the first translation prefetch of its merge batch, over every
+key with a transfer, whether its row was on chip or not. No target is set
+for these figures.
+
+| Test | Workload | Coverage | Accuracy | Lateness | Latency mean, max (cycles) |
+|---|---|---|---|---|---|
+| `xlat_chase` | page chase of 1,024 pages, 4 contexts, 4 passes | 0.563 | 1.000 | 0.395 | 10.57, 12 |
+| `xlat_tree` | page-level tree lookups, 4 contexts | 0.438 | 0.229 | 0.519 | 10.51, 17 |
+| `xlat_hash` | page-level hash probes, 4 threads | 0.241 | 0.195 | 0.306 | 11.91, 21 |
+| `xlat_mixed` | the hash probes beside a data list walk | 0.243 | 0.199 | 0.309 | 12.27, 273 |
+| `xlat_mixed_alias` | pages and contexts equal to the lines and PC hashes of a data walk | 0.496 | 1.000 | 0.399 | 11.75, 325 |
+
 ## Sign-off
 
 The release checks are listed below with the revision each ran on. Where a
