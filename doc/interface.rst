@@ -1197,7 +1197,7 @@ Offset Name             Type Reset        Fields
 0x018  ISSUE            RW   0x00104010   see 8.4
 0x01C  THROTTLE         RW   0x00000312   [3:0] ACC_LOW, [7:4] MATCH_LOW,
                                           [11:8] MATCH_HIGH, in eighths
-0x020  STATUS           RO   0x00000000   see 8.5
+0x020  STATUS           RO   0x00040004   see 8.5
 0x024  IRQ_STATUS       W1C  0x00000000   [3:0] WALK_DONE per partition,
                                           [7:4] BUS_ERR per partition
 0x028  IRQ_ENABLE       RW   0x00000000   same bits as IRQ_STATUS
