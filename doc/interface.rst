@@ -48,8 +48,10 @@ The reset also serves as ARESETn of the metadata AXI port. Integration rules:
   write only once all of its beats have arrived, so a row in DRAM is never
   torn.
 * The L2's prefetch and probe port logic must be reset together with the
-  block, discarding credit returns and probe answers that are pending. A
-  credit pulse or probe answer that arrives in reset is ignored.
+  block, discarding credit returns and probe answers that are pending. The
+  L2 sends no credit pulse or probe answer before the fourth rising edge
+  after ``rst_ni`` rises, and one sent at the second edge or earlier is
+  ignored.
 
 1.2 Build options
 -----------------
