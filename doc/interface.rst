@@ -750,8 +750,8 @@ Mode    Condition                                             Action
 ======= ===================================================== =================
 full    this epoch is very low, or this epoch and the one     enter sampled mode
         before it are low
-full    useful + unused > 0 and 8 × useful < ACC_LOW ×        halve the degree
-        (useful + unused)
+full    useful + unused > 0 and 8 × useful < ACC_LOW ×        halve the degree,
+        (useful + unused)                                     down to 1
 full    otherwise                                             double the degree,
                                                               up to
                                                               ``METHOD.DEGREE``
@@ -769,7 +769,9 @@ The degree in force starts at ``METHOD.DEGREE`` and is reloaded by every
 accepted write of ``METHOD``, also one that leaves ``DEGREE`` unchanged. The decay epoch is the number of completed epochs
 shifted right by ``DECAY.SHIFT``, and its low four bits are stamped on every
 accepted event. The event that completes an epoch is stamped with the epoch
-it completes.
+it completes. A ``DECAY`` write changes the stamp of events accepted from the
+second cycle after its access cycle. An ``EPOCH_LEN`` write at or below the
+count of the open epoch ends that epoch with the next accepted event.
 
 5.2 Sampled mode
 ----------------
@@ -981,8 +983,9 @@ A bus error during a command starts its invalidate once that command
 completes. Enabling a partition clears the key filter.
 
 ``CTRL``, ``METHOD``, ``FILTER``, ``ISSUE`` and the throttle registers take
-effect for events accepted after the write. Writing them, enabling a
-partition or completing an invalidate while events are in flight is allowed.
+effect for events accepted after the write, except that a ``DECAY`` write
+changes the stamp one cycle later (5.1). Writing them, enabling a partition
+or completing an invalidate while events are in flight is allowed.
 Which in-flight events see the old register value is free, while the filter
 clear meets them at the point given in 4.3.
 Accesses already in the skid buffer when a partition is fenced still update

@@ -811,7 +811,7 @@ Mode    Condition                                             Action
 full    this epoch is very low, or this epoch and the one     enter sampled mode
         before it are low
 full    useful + unused > 0 and 8 × useful < ACC_LOW ×        halve the data
-        (useful + unused)                                     degree
+        (useful + unused)                                     degree, down to 1
 full    otherwise                                             double the data
                                                               degree, up to
                                                               ``METHOD.DEGREE``
@@ -831,7 +831,10 @@ accepted write of ``METHOD``, also one that leaves ``DEGREE`` unchanged. The
 decay epoch is the number of completed epochs shifted right by
 ``DECAY.SHIFT``, and its low four bits are stamped on every numbered event as
 it takes its number. The event that completes an epoch is stamped with the
-epoch it completes.
+epoch it completes. A ``DECAY`` write changes the stamp of events numbered
+from the second cycle after its access cycle. An ``EPOCH_LEN`` write at or
+below the count of the open epoch ends that epoch with the next numbered
+event.
 
 13.7 Partitions, flush and invalidate (datasheet section 6.2)
 -------------------------------------------------------------
