@@ -944,11 +944,13 @@ completion of either command also clears the key filter.
 
 A read or write response other than OKAY disables the partition of that
 transaction, sets ``IRQ_STATUS.BUS_ERR`` and ``STATUS.ERROR`` for it and
-starts an invalidate of that partition, which fences it as in 6.2. No write
-of the partition is issued on AW from the second cycle after the error
-response on, with the same exception for a raised ``m_axi_awvalid_o``. A
-row whose read has any beat with an error response is never installed,
-merged or trained, and every request waiting on it is discarded as fenced.
+starts an invalidate of that partition, which fences it as in 6.2. The
+response of a read is its last beat, so a read with an error on any beat is
+one error response, given with its last beat. No write of the partition is
+issued on AW from the second cycle after the error response on, with the
+same exception for a raised ``m_axi_awvalid_o``. A row whose read has an
+error on any beat is never installed, merged or trained, and every request
+waiting on it is discarded as fenced.
 A flush in progress on that partition then discards its remaining dirty rows
 instead of writing them, so it can complete and the invalidate can follow. The
 partition stays disabled until software enables it again.
@@ -958,11 +960,11 @@ partition stays disabled until software enables it again.
 
 A partition is *idle* when ``STATUS.BUSY`` of the partition reads 0, that
 is, when it is not fenced and no command of it is in progress or waiting. It
-is *clean* when an invalidate of it (by ``CMD`` or by a bus error) has
-completed while the partition was disabled, and it has not been enabled
-since. Every partition is clean after reset. Rows of a clean partition are
-neither cached nor in flight, so only a clean partition can be moved or
-resized.
+is *clean* when an invalidate of it (by a ``CMD`` of kind 2 or by a bus
+error) has completed while the partition was disabled, and it has not been
+enabled since. A flush does not make a partition clean. Every partition is
+clean after reset. Rows of a clean partition are neither cached nor in
+flight, so only a clean partition can be moved or resized.
 
 The partition registers and ``CMD`` accept writes under the conditions below.
 A write that does not meet its condition is refused as a whole.
@@ -979,8 +981,11 @@ other ``PART_CFG`` writes                       always
                                                 invalidate waiting
 =============================================== ================================
 
-A bus error during a command starts its invalidate once that command
-completes. Enabling a partition clears the key filter.
+A bus error counts in these conditions from the second cycle after its
+response, as in the AW rule of 6.3. A bus error during a command starts its
+invalidate once that command completes. A bus error during an invalidate of
+its own partition may start a further invalidate of it or none, and which of
+the two is free. Enabling a partition clears the key filter.
 
 ``CTRL``, ``METHOD``, ``FILTER``, ``ISSUE`` and the throttle registers take
 effect for events accepted after the write, except that a ``DECAY`` write
@@ -1021,7 +1026,8 @@ shed batch trigger                                   a request or a trigger
 accesses dropped at a full skid  ``obs_drop_o``       only while the skid
 buffer                                               buffer holds 16
 the cycle from which a bus error ``obs_part_off_o``  within 8 cycles of the
-or command fences a partition                        response or write
+or command fences a partition                        error response (6.3) or
+                                                     the ``CMD`` write
 mode and degree changes          ``obs_sampled_o``,  per 5.1
                                  ``obs_degree_o``
 the cycle a flush or invalidate  ``obs_walk_done_o`` only once the conditions
