@@ -180,7 +180,10 @@ nothing. The refusals are those of section 6.4 (partition registers) and of
 -------------
 
 ``irq_o`` is a level output, high while any bit of ``IRQ_STATUS`` and the
-same bit of ``IRQ_ENABLE`` are both set.
+same bit of ``IRQ_ENABLE`` are both set. A ``WALK_DONE`` bit is set from the
+cycle of its ``obs_walk_done_o`` pulse, and a ``BUS_ERR`` bit from the
+second cycle after the error response (6.3). A W1C write whose access cycle
+is the cycle before that leaves the bit set.
 
 2.7 Observation
 ---------------
@@ -1292,14 +1295,21 @@ Bits    Field        Meaning
 7:4     ENABLED      partition enable per partition
 11:8    BUSY         partition fenced or command in progress
 15:12   ERROR        bus error recorded per partition
-16      CMD_BUSY     a command is in progress
+16      CMD_BUSY     a command is in progress or a bus-error
+                     invalidate is waiting
 19:17   XLAT_DEGREE  translation degree in force
 ======= ============ ================================================
 
 ``ERROR`` of a partition is cleared when software enables the partition.
-``SAMPLED``, ``DEGREE`` and ``XLAT_DEGREE`` read as ``obs_sampled_o`` and
-bits 2:0 and 5:3 of ``obs_degree_o`` stood in the setup phase of the read,
-the cycle before its access phase.
+Every field reads as it stood in the setup phase of the read, the cycle
+before its access phase, and ``SAMPLED``, ``DEGREE`` and ``XLAT_DEGREE`` read
+as ``obs_sampled_o`` and bits 2:0 and 5:3 of ``obs_degree_o`` stood then. A
+``CMD`` write sets ``BUSY`` and ``CMD_BUSY`` from the cycle after its access
+cycle, and its completion clears them from the cycle of its
+``obs_walk_done_o`` pulse. A waiting bus-error invalidate keeps ``CMD_BUSY``
+and the ``BUSY`` bit of its partition set. A bus error changes ``BUSY``,
+``ENABLED``, ``ERROR`` and ``CMD_BUSY`` from the second cycle after its
+response.
 
 8.6 PMU counters
 ----------------
