@@ -1342,7 +1342,7 @@ n   Name                  Counts
 17  MDPF_HIT              metadata prefetches that hit
 18  MDPF_MISS             metadata prefetches that read DRAM
 19  MDPF_DROP_MSHR        metadata prefetches dropped for want of MSHRs
-20  FILLS                 rows read from DRAM
+20  FILLS                 rows read from DRAM without an error response
 21  WRITEBACKS            rows written to DRAM
 22  DATA_ACCESS           data-array row reads and writes
 23  FENCED_DISCARD        requests discarded by a fence
@@ -1365,9 +1365,11 @@ n   Name                  Counts
 40  MDPF_DROP_WAIT        metadata prefetch lookups dropped at a full lookup
                           queue, at the head while their partition is off, or
                           after ``ISSUE.MDPF_WAIT`` cycles
-41  DRAM_READ_BYTES       bytes read from DRAM (64 per row)
+41  DRAM_READ_BYTES       64 bytes for every read, with or without an error
+                          response
 42  DRAM_WRITE_BYTES      bytes written to DRAM (64 per row)
-43  BUS_ERRORS            error responses
+43  BUS_ERRORS            transactions with an error response (a read counts
+                          once, however many of its beats failed)
 44  PF_USEFUL             type 1 events
 45  PF_LATE               type 1 events with the late flag
 46  PF_UNUSED             type 2 events

@@ -607,9 +607,11 @@ Counter                                Expected
 ``SHED_BATCH``                         batch shed flags of ``obs_acc``
 ``PF_USEFUL``, ``PF_LATE``             type 1 events, and those with ``late``
 ``PF_ISSUED``                          prefetch transfers
-``FILLS``, ``DRAM_READ_BYTES``         read transactions, 64 bytes each
+``FILLS``                              read transactions without an error
+                                       response
+``DRAM_READ_BYTES``                    64 bytes for every read transaction
 ``WRITEBACKS``, ``DRAM_WRITE_BYTES``   write transactions, 64 bytes each
-``BUS_ERRORS``                         error responses
+``BUS_ERRORS``                         transactions with an error response
 ``MODE_CHANGES``                       changes of ``obs_sampled_o``
 =====================================  ======================================
 
