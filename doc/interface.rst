@@ -784,9 +784,14 @@ prefetch. Every access still enters its PC's history and the key decision
 (4.2), so a sampled training sees the lines that really followed its key, and
 the same keys are sampled on every pass of a loop. A sampled training costs
 no more data-array accesses than one in full mode, and sampled mode has no
-predict reads, so data-array accesses fall at least eightfold whenever key
-lines spread evenly over the eight classes. A trace whose lines fall mostly in
-the sampled class is cut less.
+predict reads, so data-array accesses fall at least eightfold when key lines
+spread evenly over the eight classes and the 16 miss registers do not bound
+full mode, as at the dependent pacing of ``perf_throttle``. At one event per
+two cycles with rows off chip, full mode is held to the rate of its miss
+registers and sheds most of its predicts and trainings, so the cut is
+smaller. The Wryneck-PF Top-Level Verification document, section 8, gives
+the measured figure. A trace whose lines fall mostly in the sampled class is
+cut less.
 
 A correlated workload that starts from reset looks uncorrelated on its first
 pass, because every key is new. Its second pass shows matches and returns
