@@ -207,8 +207,7 @@ stated.
 A command fences its partition at the write. Its walk is sent once two
 cycles have passed and the event path of the partition is idle, so that
 events accepted before the fence was visible are counted as busy. Completion
-clears the fence, sets ``WALK_DONE`` and, after an invalidate, clears the
-key filter.
+clears the fence, sets ``WALK_DONE`` and clears the key filter.
 
 A bus error disables and fences its partition at once and queues an
 invalidate, unless an invalidate of that partition is waiting for its walk.
