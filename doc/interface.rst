@@ -944,8 +944,9 @@ partition accepted before the fence has been processed by the PC table
 (so any filter insertion it makes comes before the clear), no request of the
 partition remains, every row of the partition has been written back or
 dropped, and no read or write of the partition is outstanding. Completion
-sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence. The
-completion of either command also clears the key filter.
+sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence, unless
+a bus-error invalidate of the partition is waiting, which keeps it fenced
+(6.3). The completion of either command also clears the key filter.
 
 6.3 Bus errors
 --------------
@@ -990,7 +991,9 @@ other ``PART_CFG`` writes                       always
 =============================================== ================================
 
 A bus error counts in these conditions from the second cycle after its
-response, as in the AW rule of 6.3. A bus error during a command starts its
+response, as in the AW rule of 6.3. A ``PART_CFG`` write that enables the
+partition in the cycle after the response is therefore accepted, and the
+error then disables the partition again and sets ``STATUS.ERROR``. A bus error during a command starts its
 invalidate once that command completes. A bus error during an invalidate of
 its own partition may start a further invalidate of it or none, and which of
 the two is free. Enabling a partition clears the key filter.
