@@ -1239,7 +1239,9 @@ Offset Name             Type Reset        Fields
 0x200  PMU[64..79]      RO   0            translation counters, see 8.6
 ====== ================ ==== ============ ================================
 
-A write of a field outside its legal range stores the nearest legal value.
+Every register, counters included, reads as it stood in the setup phase of
+the read. A write of a field outside its legal range stores the nearest legal
+value.
 ``FILTER.ROTATE`` ranges from 1 to 65,535, ``EPOCH_LEN`` from 1 to
 2^24 − 1 and ``PART_CFG.SIZE`` from 0 to 18.
 
