@@ -1178,6 +1178,260 @@ int test_throttle(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Perf 4 at a fixed port rate: sampled-mode saving
+// =============================================================================
+
+// The rate of --pace is judged against target 5, and the same trace at one
+// event per 4 and per 8 cycles is printed with no target. Each leg starts
+// from reset with a seed of its own, so its lines differ from those whose
+// rows an earlier leg left in DRAM.
+int test_throttle_rated(Tb& tb, const Options& o) {
+  unsigned rated = 0;
+  if (sscanf(o.pace.c_str(), "every:%u", &rated) != 1 || rated == 0) {
+    tb.fail("throttle_rated needs a fixed rate (--pace every:N), not '" + o.pace + "'");
+    return 1;
+  }
+  TraceSpec spec;
+  std::string error;
+  unsigned warm = spec.parse(o.gen, error) && spec.name == "phase" ? unsigned(spec.get("warm", 0)) : 0;
+  if (warm < 2) {
+    tb.fail("throttle_rated needs a phase trace with at least 2 warm passes");
+    return 1;
+  }
+  uint64_t epoch = uint64_t(o.epoch_len > 0 ? o.epoch_len : 0x4000);
+  constexpr uint64_t kPointEvents = 512;
+
+  struct Point {
+    Tb::Counts counts;
+    uint32_t   access  = 0;
+    bool       read    = false;
+    bool       sampled = false;
+    uint64_t   edge    = 0;
+  };
+  auto take_point = [&] {
+    Point point;
+    point.counts  = tb.counts();
+    point.sampled = tb.sampled();
+    point.edge    = tb.now();
+    point.read    = !tb.failed();
+    if (point.read) point.access = tb.read(reg::kPmu + 4 * pmu::kDataAccess);
+    return point;
+  };
+  auto window_of = [](const Point& point) {
+    Window window;
+    window.counts = point.counts;
+    window.pmu[pmu::kDataAccess] = point.access;
+    window.pmu_read = point.read;
+    return window;
+  };
+  auto rate_name = [](unsigned every) {
+    return every == 1 ? std::string("1 event per cycle") : strf("1 event per %u cycles", every);
+  };
+
+  // Step the trace to its stop, reading DATA_ACCESS every kPointEvents events
+  // and noting the first mode change
+  auto run_points = [&](std::vector<Point>& points, uint64_t& changed_at) {
+    uint64_t next    = tb.counts().accepted + kPointEvents;
+    uint64_t changes = tb.counts().mode_changes;
+    changed_at = 0;
+    points.push_back(take_point());
+    while (!tb.failed() && !tb.traffic_done()) {
+      tb.step();
+      tb.watch_status();
+      if (!changed_at && tb.counts().mode_changes != changes) changed_at = tb.counts().accepted;
+      if (tb.counts().accepted >= next) {
+        next += kPointEvents;
+        points.push_back(take_point());
+        if (!changed_at && tb.counts().mode_changes != changes) changed_at = tb.counts().accepted;
+      }
+    }
+  };
+
+  // Points from index first on that keep its mode
+  struct Span {
+    size_t first = 0;
+    size_t last  = 0;
+  };
+  auto span_from = [](const std::vector<Point>& points, size_t first) {
+    Span span{first, first};
+    while (span.last + 1 < points.size() &&
+           points[span.last + 1].counts.mode_changes == points[first].counts.mode_changes) {
+      span.last++;
+    }
+    return span;
+  };
+
+  struct Leg {
+    unsigned every;
+    uint64_t seed;
+    bool     judged;
+  };
+  std::vector<Leg> legs = {{rated, o.seed, true}};
+  for (unsigned every : {4u, 8u}) {
+    if (every != rated) legs.push_back({every, o.seed + legs.size(), false});
+  }
+
+  for (const Leg& leg : legs) {
+    if (tb.failed()) break;
+    std::string rate = rate_name(leg.every);
+    auto trace = build_trace(tb, o.gen, leg.seed);
+    if (!trace) return 1;
+    printf("perf   leg at %s, seed %llu\n", rate.c_str(), (unsigned long long)leg.seed);
+    tb.reset();
+    tb.configure();
+    tb.pause(false);
+    tb.set_pace(strf("every:%u", leg.every));
+    Window begin = snapshot(tb);
+    tb.set_trace(trace.get());
+
+    // Correlated phase, judged from its second pass on
+    tb.stop_at(1);
+    run_traffic(tb);
+    std::vector<Point> correlated;
+    uint64_t           correlated_change = 0;
+    tb.stop_at(0, 1);
+    run_points(correlated, correlated_change);
+    tb.drain();
+    correlated.push_back(take_point());
+
+    // Uncorrelated phase from an epoch boundary, read once more after the
+    // drain so that accesses still in flight at its last event count
+    align_to_epoch(tb, epoch);
+    Window             uncorrelated_begin = snapshot(tb);
+    uint64_t           phase_start        = tb.counts().accepted;
+    std::vector<Point> points;
+    uint64_t           enter_at = 0;
+    tb.stop_at(0, 2);
+    run_points(points, enter_at);
+    uint64_t phase_events = tb.counts().accepted - phase_start;
+    uint64_t phase_cycles = tb.now() - points.front().edge;
+    tb.drain();
+    points.push_back(take_point());
+    Window uncorrelated_end = snapshot(tb);
+    bool   entered = enter_at && !points.front().sampled;
+
+    // The same lists again
+    align_to_epoch(tb, epoch);
+    Window             resumed_begin     = snapshot(tb);
+    uint64_t           resume_start      = tb.counts().accepted;
+    bool               sampled_at_resume = tb.sampled();
+    std::vector<Point> resumed;
+    uint64_t           exit_at = 0;
+    tb.stop_at(0);
+    run_points(resumed, exit_at);
+    finish_run(tb);
+    tb.set_trace(nullptr);
+    if (leg.judged) print_common(tb);
+    Window end = snapshot(tb);
+
+    // Full mode runs from the start of the uncorrelated phase to its first
+    // mode change, and sampled mode from the first point after the entry to
+    // the next change or the end of the phase
+    Span full{0, 0}, sampled{0, 0};
+    if (!points.front().sampled) full = span_from(points, 0);
+    for (size_t i = 0; i < points.size(); i++) {
+      if (points[i].sampled) {
+        sampled = span_from(points, i);
+        break;
+      }
+    }
+    Figures full_figures    = figures_between(window_of(points[full.first]), window_of(points[full.last]));
+    Figures sampled_figures = figures_between(window_of(points[sampled.first]), window_of(points[sampled.last]));
+    if (full.first == full.last) full_figures = Figures();
+    if (sampled.first == sampled.last) sampled_figures = Figures();
+
+    // Correlated accesses per event over the intervals that stay in full mode
+    double correlated_access = 0, correlated_events = 0;
+    for (size_t i = 1; i < correlated.size(); i++) {
+      const Point& a = correlated[i - 1];
+      const Point& b = correlated[i];
+      if (a.sampled || a.counts.mode_changes != b.counts.mode_changes || !a.read || !b.read) continue;
+      correlated_access += double(uint32_t(b.access - a.access));
+      correlated_events += double(b.counts.accepted - a.counts.accepted);
+    }
+
+    std::string label = strf("@%u", leg.every);
+    print_figures(("correlated" + label).c_str(),
+                  figures_between(window_of(correlated.front()), window_of(correlated.back())));
+    print_figures(("full" + label).c_str(), full_figures);
+    print_figures(("sampled" + label).c_str(), sampled_figures);
+    print_figures(("resumed" + label).c_str(), figures_between(resumed_begin, end));
+    print_figures(("whole" + label).c_str(), figures_between(begin, end));
+    print_limits(("uncorrelated" + label).c_str(), uncorrelated_begin, uncorrelated_end);
+
+    double full_rate    = full_figures.access_per_event();
+    double sampled_rate = sampled_figures.access_per_event();
+    double cut          = sampled_rate > 0 ? full_rate / sampled_rate : 0.0;
+    double cycles_per_event = ratio(double(phase_cycles), double(phase_events));
+    auto   epochs = [&](uint64_t start, uint64_t at) { return double(at / epoch - start / epoch); };
+    auto   ends   = [&](uint64_t start, uint64_t at) {
+      uint64_t count = at / epoch - start / epoch;
+      return strf("%llu epoch %s", (unsigned long long)count, count == 1 ? "end" : "ends");
+    };
+    printf("perf   %s: uncorrelated phase of %llu events at 1 per %.3f cycles; full mode %.3f data-array accesses "
+           "per event over %llu events (correlated phase %.3f over %.0f), sampled mode %.3f over %llu events, "
+           "cut %.2f times\n",
+           rate.c_str(), (unsigned long long)phase_events, cycles_per_event, full_rate,
+           (unsigned long long)full_figures.events, ratio(correlated_access, correlated_events), correlated_events,
+           sampled_rate, (unsigned long long)sampled_figures.events, cut);
+    printf("perf   %s: sampled mode %s, full mode %s (epoch %llu events)\n", rate.c_str(),
+           entered ? ("after " + ends(phase_start, enter_at)).c_str() : "never entered",
+           exit_at ? ("again after " + ends(resume_start, exit_at)).c_str()
+                   : sampled_at_resume ? "never again" : "before the lists resumed",
+           (unsigned long long)epoch);
+
+    // A figure of an idle window or off the rate is no measurement
+    std::string unmeasured;
+    if (!entered) {
+      unmeasured = "sampled mode was never entered in the uncorrelated phase";
+    } else if (std::fabs(cycles_per_event - leg.every) > 0.01 * leg.every) {
+      unmeasured = strf("the uncorrelated phase ran at 1 event per %.3f cycles", cycles_per_event);
+    } else if (!full_figures.pmu_read || !sampled_figures.pmu_read) {
+      unmeasured = "DATA_ACCESS was not read";
+    } else if (!full_figures.events) {
+      unmeasured = "no event was accepted in full mode";
+    } else if (!full_figures.row_access) {
+      unmeasured = "no data-array access in full mode";
+    } else if (!sampled_figures.events) {
+      unmeasured = "no event was accepted in sampled mode";
+    } else if (!sampled_figures.row_access) {
+      unmeasured = "no data-array access in sampled mode";
+    }
+
+    if (!leg.judged) {
+      printf("perf   cut at %s: %s, no target at this rate\n", rate.c_str(),
+             unmeasured.empty() ? strf("%.2f times", cut).c_str() : ("not measured, " + unmeasured).c_str());
+      continue;
+    }
+    std::string at = " at " + rate;
+    if (!entered) {
+      target_not_measured(tb, "epochs to enter sampled mode" + at,
+                          points.front().sampled ? "the uncorrelated phase started in sampled mode"
+                                                 : "sampled mode was never entered");
+    } else {
+      report_target(tb, "epochs to enter sampled mode" + at, epochs(phase_start, enter_at), "<=", 2, "epochs");
+    }
+    if (!unmeasured.empty()) {
+      target_not_measured(tb, "data-array access cut in sampled mode" + at, unmeasured);
+    } else {
+      report_target(tb, "data-array access cut in sampled mode" + at, cut, ">=", 8, "times");
+    }
+    if (!sampled_at_resume) {
+      target_not_measured(tb, "epochs to return to full mode" + at,
+                          "the block was not in sampled mode when the lists resumed");
+    } else if (!exit_at) {
+      std::string name   = "epochs to return to full mode" + at;
+      std::string passed = ends(resume_start, tb.counts().accepted);
+      printf("target %-44s none in %s, MISSED  (make %s)\n", name.c_str(), passed.c_str(), o.target.c_str());
+      tb.flag(strf("target missed: %s, no return in %s", name.c_str(), passed.c_str()));
+    } else {
+      report_target(tb, "epochs to return to full mode" + at, epochs(resume_start, exit_at), "<=", 2, "epochs");
+    }
+  }
+  return 0;
+}
+
+// =============================================================================
 // Reset in mid-traffic, and with AXI writes pending
 // =============================================================================
 
@@ -2931,6 +3185,7 @@ int run_test(Tb& tb, const Options& o) {
     {"throughput", test_throughput},
     {"latency",    test_latency},
     {"throttle",   test_throttle},
+    {"throttle_rated", test_throttle_rated},
     {"reset",      [](Tb& t, const Options& p) { return test_reset(t, p, false); }},
     {"reset_axi",  [](Tb& t, const Options& p) { return test_reset(t, p, true); }},
     {"bus_error",  test_bus_error},
