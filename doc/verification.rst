@@ -887,6 +887,8 @@ perf_listwalk              main     targets 3 and 4, full mode from pass 9 on
 perf_throttle              main     target 5
 throttle_mid_epoch         main     target 5 with the uncorrelated phase started 8,192
                                     events into an epoch
+perf_throttle_rated        main     target 5 at one event per two cycles, with the cut
+                                    at one per 4 and per 8 cycles printed
 perf_throughput_xlat       main     target 1 with MMU events at one per 8 cycles,
                                     under ``make test-all`` only
 perf_latency_xlat          main     target 2 with MMU events at one per 8 cycles,
@@ -1245,7 +1247,8 @@ Target  Requirement                                  Measurement
                                                      over the same window.
 5       sampled mode within two epochs, data-array   ``perf_throttle``: 4 passes of a 4,096-node
         accesses cut at least eightfold, full mode   walk of 16 PCs, 65,536 uncorrelated lines,
-        within two epochs after correlation resumes  then 12 passes of the same walk. Each phase
+        within two epochs after correlation resumes  then 12 passes of the same walk, at
+                                                     dependent pacing. Each phase
                                                      starts on an epoch boundary, reached with
                                                      type 3 events, which change nothing but the
                                                      epoch count. Entry and return are counted in
@@ -1258,7 +1261,72 @@ Target  Requirement                                  Measurement
                                                      phase starts near the middle of an epoch,
                                                      and entry is counted in events from the
                                                      start of the phase over ``EPOCH_LEN``.
+                                                     ``perf_throttle_rated`` measures the same
+                                                     three targets at one event per two
+                                                     cycles, as described below.
 ======  ===========================================  ============================================
+
+With dependent pacing each of the 16 streams of ``perf_throttle`` waits 80
+to 200 cycles for the L2 answer to a miss, so its uncorrelated phase runs at
+about one event per 9 cycles. At seed 24 its 65,536 uncorrelated lines took
+about 593,000 cycles, read from the meter segments of a run of the harness of
+``make tb BUILD=full`` with the arguments of its line. This is far below the
+sustained rate of target 1, one event per two cycles, and the cut of 14.9
+times that the same run measured holds for this slower rate only.
+
+``perf_throttle_rated`` measures target 5 at one event per two cycles with
+fixed pacing, because the rate is that of the event port. ``EPOCH_LEN`` is
+2,048, ``CTRL`` is 0x39, and ``METHOD`` and ``THROTTLE`` keep their defaults.
+The L2 model holds 16 KB, so a list access misses unless it hits a prefetch,
+and the AXI model answers in 40 to 400 cycles with random ready and valid
+(3.2). Eight PCs walk eight lists of 128 lines four times, type 3 events pad
+the trace to an epoch boundary, and the same PCs then send 12,288
+uncorrelated lines, six epochs. After a second pad the lists are walked six
+more times. ``DATA_ACCESS`` is read every 512 events and once more after the
+uncorrelated phase has drained. Full mode is measured from the start of the
+uncorrelated phase to the last read before the entry, sampled mode from the
+first read after the entry for as long as ``obs_sampled_o`` stays high, and
+the cut is the ratio of their accesses per event. The full-mode figure of
+the correlated phase is taken over its passes 2 to 4 and has no target. A
+window with no accepted event or no data-array access, or one whose events
+did not arrive at the set rate, is not a measurement, which fails the test
+in the judged leg. After the judged leg the block is reset and the trace is
+run with the next seed at one event per 4 cycles and with the seed after
+that at one per 8 cycles, and the cuts of these legs are printed without a
+target.
+
+The figures below were measured on the full build, for seed 24 with ``make
+top-suite BUILD=full ONLY=perf_throttle_rated`` and for seeds 1 and 2 with
+the harness of ``make tb BUILD=full`` and the same arguments. Accesses per
+event are ``DATA_ACCESS`` over accepted events, and entry and return are
+counted in epoch ends from the start of their phase.
+
+=========  ====  ==========  ============  =======  =====  =====  ======
+Cycles     Seed  Full mode,  Full mode,    Sampled  Cut    Entry  Return
+per event        correlated  uncorrelated  mode
+=========  ====  ==========  ============  =======  =====  =====  ======
+2          24    0.619       0.131         0.038    3.43   1      1
+2          1     0.593       0.126         0.033    3.80   1      1
+2          2     0.625       0.124         0.034    3.62   1      1
+4          25    0.748       0.342         0.038    8.97   1      1
+4          2     0.742       0.333         0.045    7.37   1      1
+4          3     0.746       0.333         0.046    7.25   1      1
+8          26    0.751       0.511         0.047    10.90  1      1
+8          3     0.749       0.524         0.047    11.18  1      1
+8          4     0.752       0.519         0.051    10.16  1      1
+=========  ====  ==========  ============  =======  =====  =====  ======
+
+Entry and return took one epoch end in every leg. The cut misses the
+eightfold target at one event per two cycles, at 3.4 to 3.8 times, so
+``perf_throttle_rated`` fails and is listed as a known failure. At this rate
+full mode is held to the rate of the 16 miss registers and sheds most
+predicts and new-key trainings, so its access count is low, while sampled
+mode keeps its trainings. The shed counts agree with this. In the full-mode
+window of seed 24, 230 predicts and 467 new-key trainings were shed, and none
+in the leg of the same run at one event per 8 cycles, where full mode made
+0.511 accesses per event. The occupancy of the miss registers in the
+full-mode window alone was not measured. At one event per 4 cycles the cut
+is 7.3 to 9.0 times.
 
 ``perf_throughput_xlat`` and ``perf_latency_xlat`` measure targets 1 and 2
 again with MMU events at one per 8 cycles, from a page chase of 4 contexts
