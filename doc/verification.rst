@@ -192,7 +192,8 @@ first from a look-ahead of 2,048 accesses. Every generator test,
 ``perf_listwalk`` and ``perf_throttle`` use this pacing.
 
 The fixed-rate paces below are kept for the port-rate target
-(``perf_throughput``), for ``fixed_rate_stress`` and for the directed tests
+(``perf_throughput``), for the saving of sampled mode at the rated intake
+(``perf_throttle_rated``), for ``fixed_rate_stress`` and for the directed tests
 that need a given event rate. The L2 never stalls, so an event that finds
 ``ev_ready_o`` low fails the run.
 
@@ -989,10 +990,10 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-sixteen tests run on the full build only. They are
+seventeen tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
-``perf_latency``, ``perf_listwalk``, ``perf_throttle`` and
-``throttle_mid_epoch``, the probes ``input_buffer_loss``,
+``perf_latency``, ``perf_listwalk``, ``perf_throttle``,
+``perf_throttle_rated`` and ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
 ``one_row_partition``, ``secure_four_parts``, ``warm_every_cycle`` and
 ``prune_thin_limits`` of section 10.19, and the control probes
 ``probe_walk_fast_axi``, ``probe_inval_fast_axi``,

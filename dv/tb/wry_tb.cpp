@@ -18,6 +18,7 @@ void usage() {
   printf(
     "usage: wry_tb [options] [+verilator+...]\n"
     "  --test NAME          run (default), efficiency, throughput, latency, throttle,\n"
+    "                       throttle_rated,\n"
     "                       reset, reset_axi, bus_error, walk, invalidate, registers,\n"
     "                       method, part_move, relearn, burst_loop, burst_pcs\n"
     "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
