@@ -3326,6 +3326,14 @@ size_t Model::trainings_pending() const {
   return count;
 }
 
+size_t Model::dirty_rows(uint8_t part) const {
+  size_t count = 0;
+  for (const auto& entry : impl_->rows) {
+    if ((entry.first >> 32) == (part & 3u) && entry.second.dirty) count++;
+  }
+  return count;
+}
+
 uint64_t Model::accepted() const { return impl_->accepted; }
 uint8_t Model::stamped_epoch() const { return impl_->stamp(); }
 

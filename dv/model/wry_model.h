@@ -682,6 +682,10 @@ class Model {
   // Trainings issued and not yet reported on obs_upd
   size_t trainings_pending() const;
 
+  // Rows of a partition changed by a reported training since their content
+  // last reached DRAM
+  size_t dirty_rows(uint8_t part) const;
+
   const MergeCounts& merge_counts() const;
 
   uint64_t accepted() const;

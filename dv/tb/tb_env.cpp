@@ -401,6 +401,7 @@ bool Tb::next_event(L2Event& event) {
     direct_.pop_front();
     return true;
   }
+  if (events_held_) return false;
   for (;;) {
     if (pace_kind_ != Pace::Dependent) {
       while (pending_.empty() && !paused_) {
@@ -751,9 +752,22 @@ void Tb::process(const Sample& s) {
     }
     port.drop_due = false;
   }
-  if (port.held && (!s.pf_valid || pf_now != port.pf)) {
+  if (port.held && s.pf_valid && pf_now != port.pf) {
+    fail(strf("pf_o changed from line %010llx to %010llx with pf_valid_o held high and no transfer",
+              (unsigned long long)pf_fields(port.pf).line, (unsigned long long)pf_fields(pf_now).line));
+  }
+  if (port.held && !s.pf_valid) {
     port.drop_due = true;
     port.drop_pf  = port.pf;
+  }
+
+  // A line leaves the head as stale only in a cycle in which pf_valid_o is
+  // low, so its record never follows a cycle that offered it
+  uint64_t head_now = pf_record(s.obs.pf, 4);
+  if (port.held && s.obs.pf_valid && pf_record_valid(head_now) &&
+      get_bits(head_now, kObsPfOutcomeLsb, 3) == 4 && get_bits(head_now, kObsPfPfLsb, 41) == port.pf) {
+    fail(strf("prefetch %010llx dropped as stale at the head in a cycle in which pf_valid_o offered it",
+              (unsigned long long)pf_fields(port.pf).line));
   }
 
   // Sampled mode offers nothing but the request held when it began, and
@@ -1001,6 +1015,7 @@ void Tb::process_records(const Sample& s) {
     unsigned age     = unsigned(get_bits(s.obs.merge, 3, 8));
     hit(outcomes[outcome]);
     counts_.merges[outcome]++;
+    merges_seen_[uint16_t(get_bits(s.obs.merge, 11, 16))] = {edge_, outcome};
     if (outcome == 0) {
       if (hit_row) counts_.merge_hits++;
       else counts_.merge_age_sum += age;

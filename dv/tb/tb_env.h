@@ -207,6 +207,8 @@ public:
   void hold_part(unsigned part, bool hold) { held_parts_ = hold ? (held_parts_ | (1u << part)) : (held_parts_ & ~(1u << part)); }
   void pause(bool on) { paused_ = on; mmu_paused_ = on; }
   void pause_l2(bool on) { paused_ = on; }
+  // No L2 event is offered but directed ones, the L2 model's backlog included
+  void hold_events(bool on) { events_held_ = on; }
   bool traffic_done() const;
   bool quiet() const;
   bool drain(unsigned quiet_cycles = 64);
@@ -368,6 +370,16 @@ public:
     uint16_t seq;
   };
   void keep_processed(bool on) { keep_processed_ = on; }
+
+  // Last obs_merge record of the predict of each seq
+  struct MergeSeen {
+    uint64_t edge;
+    unsigned outcome;
+  };
+  const MergeSeen* merge_seen(uint16_t seq) const {
+    auto found = merges_seen_.find(seq);
+    return found == merges_seen_.end() ? nullptr : &found->second;
+  }
   const std::vector<Processed>& processed() const { return processed_; }
 
   // Filter clears seen at the ports, with the accesses in flight at each
@@ -440,6 +452,7 @@ private:
   bool                      probe_hit_in_ = false;
   unsigned                  held_parts_  = 0;
   bool                      paused_      = false;
+  bool                      events_held_ = false;
   enum class Pace { Every, Burst, Random, Dependent } pace_kind_ = Pace::Dependent;
   unsigned                  pace_a_ = 1;
   unsigned                  pace_b_ = 0;
@@ -537,6 +550,7 @@ private:
   bool                      keep_processed_ = false;
   uint32_t                  shed_new_seen_  = 0;
   std::vector<Processed>    processed_;
+  std::unordered_map<uint16_t, MergeSeen> merges_seen_;
 
   // Accesses accepted and not yet decided, and the filter clears
   struct InFlight {

@@ -138,6 +138,7 @@ void L2Model::drive(uint64_t edge) {
   }
 
   pf_ready_    = rng_.chance(config_.pf_ready);
+  if (ready_hold_ >= 0) pf_ready_ = ready_hold_ != 0;
   probe_ready_ = rng_.chance(config_.probe_ready);
 }
 

@@ -66,6 +66,8 @@ public:
   bool probe_valid() const { return probe_valid_; }
   bool probe_hit() const { return probe_hit_; }
   bool pf_ready() const { return pf_ready_; }
+  // pf_ready_i held at a level from the next cycle, -1 for the random rate
+  void hold_ready(int level) { ready_hold_ = level; }
   bool probe_ready() const { return probe_ready_; }
 
   // Port logic reset with the block
@@ -102,6 +104,7 @@ private:
   bool                  probe_valid_  = false;
   bool                  probe_hit_    = false;
   bool                  pf_ready_     = true;
+  int                   ready_hold_   = -1;
   bool                  probe_ready_  = true;
   L2Stats               stats_;
 };

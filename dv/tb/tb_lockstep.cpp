@@ -155,6 +155,7 @@ void Lockstep::finish() {
 bool Lockstep::pmu_known(unsigned index) const { return impl_->model->pmu_known(index); }
 
 size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pending(); }
+size_t Lockstep::dirty_rows(unsigned part) const { return impl_->model->dirty_rows(uint8_t(part)); }
 
 bool Lockstep::next_requests(AccessRequests* requests) {
   wry::AccRequests decided;

@@ -147,6 +147,7 @@ public:
   uint32_t pmu_slack(unsigned index) const;
   RowBytes row(unsigned part, uint32_t index) const;
   size_t trainings_pending() const;
+  size_t dirty_rows(unsigned part) const;
 
   // Requests of the next processed access not yet taken, false when none
   bool next_requests(AccessRequests* requests);
