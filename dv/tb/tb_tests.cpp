@@ -2910,6 +2910,406 @@ int test_xlat_enable_edge(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Both request classes on one row
+// =============================================================================
+
+// Partition 0 alone, of one row, so every key of both classes trains and
+// predicts that row. Each round sends three MMU misses of one context on
+// consecutive cycles, then 24 L2 misses of one PC, on lines drawn from a set
+// of 16. The model fails the run on an obs_upd record of the row that comes
+// ahead of an earlier training, and on a merge or batch that misses one.
+int test_row_order(Tb& tb, const Options& o) {
+  Rng rng(o.seed * 0x9e3779b9ull + 11);
+  tb.reset();
+  tb.configure();
+  for (unsigned part = 1; part < 4; part++) {
+    tb.write(reg::kPartCfg + part * reg::kPartStride, tb.part_size(part) << 8);
+  }
+
+  std::vector<uint64_t> lines;
+  while (lines.size() < 16) {
+    uint64_t line = rng.range(1, (1ull << 28) - 1);
+    if (std::find(lines.begin(), lines.end(), line) == lines.end()) lines.push_back(line);
+  }
+
+  constexpr unsigned kRounds = 20;
+  unsigned rounds = 0;
+  for (; rounds < kRounds && !tb.failed(); rounds++) {
+    for (unsigned n = 0; n < 3; n++) {
+      tb.push_mmu_event({0, false, lines[rng.range(0, 15)], 0x4321, 0, 1});
+    }
+    tb.run(3 + 6);
+    for (unsigned n = 0; n < 24; n++) tb.push_event({0, false, lines[rng.range(0, 15)], 0x1234, 0, 1});
+    tb.run(24 + rng.range(0, 40));
+  }
+  printf("check  %u rounds of 3 MMU and 24 L2 misses on one row, %llu trainings unreported at the end of "
+         "the traffic\n",
+         rounds, (unsigned long long)tb.lockstep().trainings_pending());
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
+// STALE_LIMIT lowered under an offered prefetch
+// =============================================================================
+
+bool pf_offered(const Tb& tb) { return tb.top().pf_valid_o; }
+uint64_t pf_offered_line(const Tb& tb) { return uint64_t(tb.top().pf_o) >> 3; }
+
+// Lines of a batch enqueued in the cycle shown, from the batch of the cycle
+// before and the drop records that follow it. Called once a cycle with the
+// input buffer empty, which holds while batches stay at four lines or fewer.
+struct EnqueueWatch {
+  unsigned batch_lines = 0;
+  unsigned sample(const Tb& tb) {
+    const Vwry_top& t = tb.top();
+    unsigned dropped = 0;
+    for (unsigned r = 0; r < 4; r++) dropped += unsigned(get_wide_bits(t.obs_pf_o, 61 * r + 60, 1));
+    unsigned entered = batch_lines > dropped ? batch_lines - dropped : 0;
+    batch_lines = t.obs_batch_valid_o ? unsigned(get_wide_bits(t.obs_batch_o, 608, 5)) : 0;
+    return entered;
+  }
+};
+
+// ISSUE is written with STALE_LIMIT 2, 3, 4 and 5 while a line has been
+// offered with pf_ready_i low for 30 to 50 cycles, and then with 12 once the
+// offered line has waited 55 cycles and a second line has just entered the
+// queue. The port checks fail the run when the offered line changes or is
+// dropped as stale while pf_valid_o is high.
+int test_stale_lower(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  Rng rng(o.seed + 5);
+  tb.reset();
+  tb.configure();
+  tb.set_trace(trace.get());
+  wait_until(tb, [&] { return tb.counts().pf_issued >= 64; }, 400000, "the walk to prefetch");
+
+  const unsigned limits[] = {2, 3, 4, 5, 12};
+  unsigned left_untaken = 0;
+  for (unsigned limit : limits) {
+    if (tb.failed()) break;
+    bool second = limit == 12;
+    uint64_t offered = 0, line = 0, issued = 0;
+    unsigned entered = 0;
+    if (!second) {
+      tb.l2().hold_ready(0);
+      tb.run(2);
+      wait_until(tb, [&] { return pf_offered(tb); }, 100000, "a prefetch offered");
+      if (tb.failed()) break;
+      offered = tb.now();
+      line    = pf_offered_line(tb);
+      issued  = tb.counts().pf_issued;
+      tb.run(rng.range(30, 50));
+    } else {
+      // Lines queued behind the offered one age with it and go stale too, so
+      // events are let in one at a time, and an attempt that leaves more
+      // than one line behind it is given up and tried again. Events are
+      // then let in until a line enters the queue.
+      bool placed = false;
+      EnqueueWatch watch;
+      unsigned in_queue = 0;
+      auto one_event = [&] {
+        uint64_t accepted = tb.counts().accepted;
+        tb.hold_events(false);
+        wait_until(tb, [&] { in_queue += watch.sample(tb); return tb.counts().accepted > accepted; }, 100000,
+                   "an event accepted");
+        tb.hold_events(true);
+        for (unsigned n = 0; n < 24 && !tb.failed() && !pf_offered(tb); n++) {
+          tb.step();
+          in_queue += watch.sample(tb);
+        }
+      };
+      for (unsigned attempt = 0; attempt < 64 && !placed && !tb.failed(); attempt++) {
+        tb.l2().hold_ready(-1);
+        tb.hold_events(true);
+        wait_until(tb, [&] { return !pf_offered(tb) && tb.now() - tb.last_pf_edge() > 64 && tb.quiet(); }, 100000,
+                   "the issue queue to empty");
+        tb.l2().hold_ready(0);
+        tb.run(2);
+        in_queue = 0;
+        watch    = EnqueueWatch{};
+        while (!tb.failed() && !pf_offered(tb)) one_event();
+        if (tb.failed()) break;
+        offered = tb.now();
+        line    = pf_offered_line(tb);
+        issued  = tb.counts().pf_issued;
+        while (!tb.failed() && tb.now() - offered < 50) {
+          tb.step();
+          in_queue += watch.sample(tb);
+        }
+        if (in_queue > 2) continue;
+        while (!tb.failed() && tb.now() - offered < 70 && !entered) {
+          uint64_t accepted = tb.counts().accepted;
+          tb.hold_events(false);
+          wait_until(tb, [&] { entered = watch.sample(tb); return tb.counts().accepted > accepted; }, 100000,
+                     "an event accepted");
+          tb.hold_events(true);
+          for (unsigned n = 0; n < 24 && !tb.failed() && !entered; n++) {
+            tb.step();
+            entered = watch.sample(tb);
+          }
+        }
+        placed = !tb.failed() && entered && tb.now() - offered >= 53 && pf_offered(tb) &&
+                pf_offered_line(tb) == line;
+        if (!placed) entered = 0;
+      }
+      if (!tb.failed() && !placed) tb.fail("no attempt placed a line behind the offered one after 53 cycles");
+      if (tb.failed()) break;
+    }
+    uint64_t waited = tb.now() - offered;
+    tb.write(reg::kIssue, 16u | limit << 8 | 16u << 16);
+    uint64_t written = tb.last_apb_edge();
+    tb.run(16);
+    bool still = pf_offered(tb) && pf_offered_line(tb) == line && tb.counts().pf_issued == issued;
+    printf("check  STALE_LIMIT %u written at cycle %llu with line %010llx offered since cycle %llu (%llu cycles)%s, "
+           "%s\n",
+           limit, (unsigned long long)written, (unsigned long long)line, (unsigned long long)offered,
+           (unsigned long long)waited,
+           second ? strf(", %u lines entered the queue just before", entered).c_str() : "",
+           still ? "still offered 16 cycles later" : "left the port");
+    if (still) tb.flag(strf("line offered %llu cycles still held 16 cycles after STALE_LIMIT %u was written",
+                            (unsigned long long)waited, limit));
+    if (!still) left_untaken++;
+
+    tb.l2().hold_ready(-1);
+    tb.hold_events(false);
+    run_events(tb, 200);
+    tb.write(reg::kIssue, 16u | 0u << 8 | 16u << 16);
+    run_events(tb, 200);
+  }
+  printf("check  %u of 5 offered lines left the port after the write\n", left_untaken);
+  tb.l2().hold_ready(-1);
+  tb.set_trace(nullptr);
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
+// Predict outstanding across 16 reallocations of its PC entry
+// =============================================================================
+
+// Tree pseudo-LRU of one PC table set, with every way valid
+struct PlruSet {
+  unsigned b0 = 0, b1 = 0, b2 = 0;
+  void touch(unsigned way) {
+    if (way < 2) {
+      b0 = 1;
+      b1 = (way & 1) ^ 1;
+    } else {
+      b0 = 0;
+      b2 = (way & 1) ^ 1;
+    }
+  }
+  unsigned victim() const { return b0 == 0 ? b1 : 2 + b2; }
+};
+
+// PC hashes 0x25, 0x35 and 0x45 take three ways of set 5, and 0x15 the
+// fourth with six accesses whose predicts read DRAM in 395 to 400 cycles.
+// PC hashes 0x645, 0x655 and so on then take the set's victim one access
+// at a time, until 0x15's way has been reallocated 15 times. The PC that
+// takes it for the 16th time repeats the six lines, so its key list holds
+// the lines of 0x15 at the same indices when the first row returns. That
+// row must be stale. With other_part the new owner is in partition 1, and
+// the rows in DRAM were trained by the six lines and flushed first, so they
+// hold the keys' tags.
+int test_realloc_wrap(Tb& tb, const Options& o, bool other_part) {
+  Rng rng(o.seed * 0x2545f491ull + 3);
+  tb.reset();
+  tb.configure();
+  tb.keep_processed(true);
+
+  // One access, offered once the one before it was processed
+  auto access = [&](uint16_t pc, uint64_t line, uint8_t part) {
+    size_t before = tb.processed().size();
+    tb.push_event({0, false, line, pc, part, 1});
+    wait_until(tb, [&] { return tb.processed().size() > before; }, 2000, "an access to be processed");
+    return tb.failed() ? Tb::Processed{} : tb.processed().back();
+  };
+
+  std::vector<uint64_t> lines;
+  while (lines.size() < 7) {
+    uint64_t line = rng.range(1, (1ull << 30) - 1);
+    if (std::find(lines.begin(), lines.end(), line) == lines.end()) lines.push_back(line);
+  }
+  uint64_t warm = lines.back();
+  lines.pop_back();
+
+  // Rows of the six lines trained with their tags, then written to DRAM
+  if (other_part) {
+    for (uint64_t line : lines) access(0x13, line, 0);
+    for (unsigned n = 0; n < o.hist; n++) access(0x13, rng.range(1, (1ull << 30) - 1), 0);
+    tb.drain();
+    if (!tb.failed()) flush_partition(tb, 0);
+  }
+
+  // The row of the line of the series accesses, brought on chip
+  access(0x17, warm, 0);
+  tb.drain();
+
+  PlruSet  plru;
+  unsigned set = 0, way = 0;
+  bool     same_set = true;
+  for (uint16_t pc : {0x25, 0x35, 0x45}) {
+    Tb::Processed seen = access(pc, rng.range(1, (1ull << 30) - 1), 0);
+    if (pc == 0x25) set = seen.idx / 4;
+    same_set &= seen.idx / 4 == set;
+    plru.touch(seen.idx % 4);
+  }
+  std::vector<uint16_t> first_seqs;
+  uint64_t first_processed = 0;
+  for (uint64_t line : lines) {
+    Tb::Processed seen = access(0x15, line, 0);
+    if (first_seqs.empty()) first_processed = seen.edge;
+    way = seen.idx % 4;
+    same_set &= seen.idx / 4 == set;
+    plru.touch(way);
+    first_seqs.push_back(seen.seq);
+  }
+  uint64_t predicted = tb.now();
+  if (!same_set) tb.flag("PC hashes 0x25, 0x35, 0x45 and 0x15 were not placed in one PC table set");
+
+  // The series, until the 16th allocation of the way
+  unsigned reallocations = 0, series = 0;
+  uint64_t first_reallocation = 0;
+  uint16_t owner = 0;
+  uint64_t repeated = 0;
+  while (!tb.failed() && series < 256) {
+    uint16_t pc = uint16_t(0x645 + 0x10 * series++);
+    if (plru.victim() == way && reallocations == 15) {
+      owner = pc;
+      for (uint64_t line : lines) {
+        Tb::Processed seen = access(pc, line, other_part ? 1 : 0);
+        if (!repeated) repeated = tb.now();
+        if (seen.idx != set * 4 + way) tb.flag(strf("PC hash 0x%03x left the way it was allocated", pc));
+        plru.touch(way);
+      }
+      break;
+    }
+    unsigned expected = plru.victim();
+    Tb::Processed seen = access(pc, warm, 0);
+    if (seen.idx / 4 != set || seen.idx % 4 != expected) {
+      tb.flag(strf("PC hash 0x%03x allocated entry %u, the pseudo-LRU victim is entry %u", pc, seen.idx,
+                   set * 4 + expected));
+      break;
+    }
+    if (expected == way && !reallocations) first_reallocation = tb.now();
+    if (expected == way) reallocations++;
+    plru.touch(expected);
+  }
+
+  // The row's record is judged in its cycle, ahead of the records it affects
+  const Tb::MergeSeen* merge = nullptr;
+  if (!first_seqs.empty()) {
+    wait_until(tb, [&] { return (merge = tb.merge_seen(first_seqs.front())) != nullptr; }, 4000,
+               "the row of the first predict");
+  }
+  printf("check  way %u of set %u: 0x15 predicted by cycle %llu, reallocated %u times, PC hash 0x%03x in "
+         "partition %u repeated the lines from cycle %llu; row of seq %u recorded %s\n",
+         way, set, (unsigned long long)predicted, reallocations + (owner ? 1 : 0), owner, other_part ? 1 : 0,
+         (unsigned long long)repeated, first_seqs.empty() ? 0 : first_seqs.front(),
+         merge ? strf("at cycle %llu with outcome %u", (unsigned long long)merge->edge, merge->outcome).c_str()
+               : "never");
+  if (!tb.failed() && !owner) tb.flag("the way of PC hash 0x15 was not allocated for the 16th time");
+  // The row cannot be decided before its read returns, which is at least
+  // the shortest read latency after its predict, so a way reallocated
+  // before that makes the row stale
+  if (!tb.failed() && merge && first_reallocation &&
+      first_reallocation < first_processed + o.axi.latency_min - 8 && merge->outcome != 1) {
+    tb.fail(strf("row of the predict of seq %u recorded with outcome %u, stale expected, as its entry was "
+                 "reallocated before its read could return",
+                 first_seqs.front(), merge->outcome));
+  }
+  if (!tb.failed() && merge && owner && merge->edge < repeated) {
+    tb.flag("the row of the first predict returned before the 16th owner repeated its line, so the case "
+            "was not reached");
+  }
+  tb.drain();
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
+// Flush with a write error, rows written and discarded
+// =============================================================================
+
+// Four rounds of random traffic on partition 0 of 64 rows, each drained and
+// followed by a flush of the partition whose first, second or third write is
+// answered with SLVERR. The error's invalidate discards the dirty rows whose
+// writes were not yet issued. In every round WRITEBACKS must count the writes
+// raised on AW, and the dirty rows at the command must equal those writes
+// plus WB_DISCARD.
+int test_flush_error(Tb& tb, const Options& o) {
+  Rng rng(o.seed + 9);
+  tb.reset();
+  tb.configure();
+  tb.write(reg::kIrqEnable, 0xff);
+  AxiConfig quiet = o.axi;
+  quiet.error_read  = -1;
+  quiet.error_write = -1;
+  quiet.error_rate  = 0.0;
+  tb.mem().configure(quiet, o.seed);
+
+  constexpr unsigned kRounds = 4;
+  unsigned discarding = 0;
+  for (unsigned round = 0; round < kRounds && !tb.failed(); round++) {
+    auto trace = build_trace(tb, o.gen, o.seed + 100 * round);
+    if (!trace) break;
+    tb.set_trace(trace.get());
+    run_traffic(tb);
+    tb.set_trace(nullptr);
+    tb.drain();
+    if (tb.failed()) break;
+
+    uint32_t writebacks = tb.read(reg::kPmu + 4 * pmu::kWritebacks);
+    uint32_t discards   = tb.read(reg::kPmu + 4 * pmu::kWbDiscard);
+    uint64_t aw         = tb.counts().aw;
+    uint64_t errors     = tb.counts().bus_errors;
+    size_t   dirty      = tb.lockstep().dirty_rows(0);
+    AxiConfig armed = quiet;
+    armed.error_write = long(tb.mem().stats().writes) + long(rng.range(1, 3));
+    tb.mem().configure(armed, o.seed + round);
+
+    tb.expect_walk(0);
+    tb.write(reg::kCmd, 0u | 1u << 2);
+    wait_until(tb, [&] { return tb.counts().bus_errors > errors && tb.irq(); }, 400000,
+               "the write error of the flush");
+    wait_until(tb, [&] { return ((tb.read(reg::kStatus) >> 8) & 15) == 0; }, 400000, "partition 0 idle");
+    tb.mem().configure(quiet, o.seed + round + 50);
+    tb.drain();
+    if (tb.failed()) break;
+
+    uint32_t written   = tb.read(reg::kPmu + 4 * pmu::kWritebacks) - writebacks;
+    uint32_t discarded = tb.read(reg::kPmu + 4 * pmu::kWbDiscard) - discards;
+    uint64_t raised    = tb.counts().aw - aw;
+    uint64_t failed    = tb.counts().bus_errors - errors;
+    printf("check  round %u: %zu dirty rows at the flush, %llu writes raised on AW (%llu answered with an "
+           "error), WRITEBACKS rose by %u, WB_DISCARD by %u\n",
+           round, dirty, (unsigned long long)raised, (unsigned long long)failed, written, discarded);
+    if (written > raised || written + failed < raised) {
+      tb.flag(strf("round %u: WRITEBACKS rose by %u, %llu writes were raised on AW with %llu errors", round,
+                   written, (unsigned long long)raised, (unsigned long long)failed));
+    }
+    if (raised + discarded != dirty) {
+      tb.flag(strf("round %u: %zu dirty rows at the flush, %llu written and %u discarded", round, dirty,
+                   (unsigned long long)raised, discarded));
+    }
+    if (discarded) discarding++;
+
+    tb.clear_walks_done();
+    tb.write(reg::kIrqStatus, 0xff);
+    tb.write(reg::kPartCfg, tb.part_size(0) << 8 | 1);
+  }
+  if (!tb.failed() && discarding == 0) tb.flag("no round discarded a dirty row, so the case was not reached");
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -2954,6 +3354,11 @@ int run_test(Tb& tb, const Options& o) {
     {"xlat_ready_low", test_xlat_ready_low},
     {"xlat_fence",   test_xlat_fence},
     {"xlat_enable_edge", test_xlat_enable_edge},
+    {"row_order",    test_row_order},
+    {"stale_lower",  test_stale_lower},
+    {"realloc_wrap", [](Tb& t, const Options& p) { return test_realloc_wrap(t, p, false); }},
+    {"realloc_wrap_part", [](Tb& t, const Options& p) { return test_realloc_wrap(t, p, true); }},
+    {"flush_error",  test_flush_error},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {
