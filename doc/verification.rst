@@ -881,6 +881,22 @@ probe_sampled_one_credit   main     ``sampled_short_epoch`` with one credit and
 probe_bus_error_slow_axi   main     ``bus_error_read`` with ``ARREADY``, ``AWREADY``
                                     and ``WREADY`` high in 10 % of cycles and R and B
                                     valid in 15 % (10.20)
+stale_limit_lowered        main     ``ISSUE`` written with ``STALE_LIMIT`` 2, 3, 4 and 5
+                                    while a line has been offered with ``pf_ready_i``
+                                    low for 30 to 50 cycles, then with 12 after 53 or
+                                    more cycles with a line just queued behind it
+                                    (10.22)
+realloc_wrap_16            main     a predict row that returns after its PC entry's
+                                    way was allocated 16 times, the last owner
+                                    listing its key's line at the same index, must
+                                    be stale (10.22)
+realloc_wrap_16_part       main     as ``realloc_wrap_16`` with the last owner in
+                                    partition 1 and the rows holding the keys' tags
+                                    (10.22)
+flush_write_error          main     four flushes of a 64-row partition, each with
+                                    one of its first three writes answered with
+                                    ``SLVERR``, ``WRITEBACKS`` and ``WB_DISCARD``
+                                    checked in each round (10.22)
 perf_throughput            main     target 1 (section 8)
 perf_latency               main     target 2
 perf_listwalk              main     targets 3 and 4, full mode from pass 9 on
@@ -954,6 +970,9 @@ xlat_throttle              a learned data walk beside uncorrelated
 xlat_cold_share            a data walk beside cold translations at one per 32
                            cycles, with no data request shed after the first
                            pass (case 140)
+row_order_classes          three MMU misses and 24 L2 misses a round on
+                           partition 0 of one row, so both classes train and
+                           predict one row (10.22)
 =========================  ==================================================
 
 ``xlat_mode_data_idle`` waits at most 8 epochs of ``EPOCH_LEN`` 512 with
@@ -985,7 +1004,7 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-sixteen tests run on the full build only. They are
+twenty tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle`` and
 ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -993,7 +1012,9 @@ sixteen tests run on the full build only. They are
 ``prune_thin_limits`` of section 10.19, and the control probes
 ``probe_walk_fast_axi``, ``probe_inval_fast_axi``,
 ``probe_sampled_one_credit`` and ``probe_bus_error_slow_axi`` of section
-10.20. Five more run on some builds only, as listed below.
+10.20, and ``stale_limit_lowered``, ``realloc_wrap_16``,
+``realloc_wrap_16_part`` and ``flush_write_error`` of section 10.22. Five
+more run on some builds only, as listed below.
 
 =========================  ==============================================
 Test                       Builds
@@ -1050,7 +1071,7 @@ Build         Feature tests
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
-is 362 runs at present against 204 in ``make test``. It is not part of CI and
+is 367 runs at present against 209 in ``make test``. It is not part of CI and
 must pass before a release.
 
 6. Cover points
@@ -2990,6 +3011,94 @@ were shed, 11 merged and 1,139 were stale, because their key had left the
 list of 8 before the row reached the combiner. 2,548 member trainings and
 1,146 of 10,240 triggers were shed. This rate is above the sustained intake
 of one event per 2 cycles, where ``perf_throughput`` sheds nothing.
+
+10.22 Row order, offered lines, reallocation and writeback counts
+----------------------------------------------------------------
+
+Five tests hold the design to rules of the datasheet that the earlier tests
+did not reach. They run on the full build.
+
+``row_order_classes`` enables partition 0 alone with ``PART_CFG.SIZE`` 0, so
+every key of both classes shares its one row. Each of 20 rounds sends three
+MMU misses of context 0x4321 on consecutive cycles, waits 6 cycles, sends 24
+L2 misses of PC hash 0x1234 at one per cycle and then waits 0 to 40 cycles,
+on lines drawn from a set of 16. The model applies the trainings of a row in
+event order whatever their class, so an ``obs_upd`` record that comes ahead of
+an earlier training of its row is a divergence, and every merge and batch is
+compared with rows that hold exactly the earlier trainings.
+
+``stale_limit_lowered`` learns a list walk with the probe off and
+``STALE_LIMIT`` 0, then holds ``pf_ready_i`` low once a line is offered.
+``ISSUE`` is written with ``STALE_LIMIT`` 2, 3, 4 and 5 in four rounds, after
+the line has been offered for 30 to 50 cycles. In the fifth round events are
+let in one at a time, so that at most one line waits behind the offered
+one, and once the offered line has waited 53 cycles events are let in until
+a line enters the queue. ``STALE_LIMIT`` 12 is then written. Two port checks
+were added for it and run in every test.
+
+* ``pf_o`` must not change while ``pf_valid_o`` stays high without a
+  transfer (datasheet section 2).
+* The head record must not report as stale a line that ``pf_valid_o``
+  offered in the cycle before, because a line leaves the head as stale only
+  in a cycle in which ``pf_valid_o`` is low (datasheet section 4.9).
+
+The test also fails when the offered line is still offered 16 cycles after
+the write.
+
+``realloc_wrap_16`` uses H 4, S 1 and 395 to 400-cycle memory. PC hashes
+0x25, 0x35 and 0x45 take three ways of one PC table set, and 0x15 the fourth
+with six accesses whose predicts read DRAM. PC hashes 0x645, 0x655 and so on
+then make one access each to a line whose row is on chip, each offered once
+the one before has its ``obs_acc`` record. The harness follows the tree
+pseudo-LRU of datasheet section 4.2 and fails the run when an allocation
+takes another way. The PC hash that takes the way of 0x15 for the 16th time
+repeats its six lines. The row of the first predict cannot return earlier
+than 395 cycles after the predict, and the way was first reallocated before
+that, so its ``obs_merge`` record must be stale, and the test checks this in
+the cycle of the record. ``realloc_wrap_16_part`` first trains the rows of
+the six lines by another PC and flushes partition 0, so the rows in DRAM
+hold the keys' tags, and the last owner makes its accesses in partition 1.
+Every batch is checked against the first invariant as in any run, which
+covers every prefetch issued.
+
+The model does not find this case by itself. A record of a reallocated
+entry that is not stale is judged on the old allocation, because the model
+does not know when the row returned.
+
+``flush_write_error`` runs four rounds on partition 0 of 64 rows
+(``PART_CFG.SIZE`` 6) with 2 to 12-cycle memory and ``AWREADY``, ``ARREADY``
+and ``WREADY`` high in 20 % of cycles. Each round runs 3,000 random accesses
+of 8 PCs, drains, flushes partition 0 and answers one of the first three
+writes after the command with ``SLVERR``, waits until every partition is
+idle and enables partition 0 again. In each round ``WRITEBACKS`` must rise by
+the writes raised on ``AW``, less at most the writes answered with an error,
+and the dirty rows of the partition at the command, from the dirty flag of
+the model, must equal the writes raised on ``AW`` plus the rise of
+``WB_DISCARD``.
+
+The five tests fail on the design of this revision, and each is listed in
+``dv/tests/known_failures.txt``. The reasons are listed below, from the runs
+of ``make top-suite BUILD=full`` with the five names.
+
+========================  ======================================================
+Test                      Failure
+========================  ======================================================
+``row_order_classes``     ``obs_upd`` record of seq 246 for row 0 ahead of the
+                          training of seq 244, which comes first in event
+                          order
+``stale_limit_lowered``   a line dropped as stale at the head in a cycle in
+                          which ``pf_valid_o`` offered it, in each of the five
+                          rounds with ``--keep-going``
+``realloc_wrap_16``       the row of the first predict recorded as a tag miss
+``realloc_wrap_16_part``  the row of the first predict recorded as merged
+``flush_write_error``     ``WRITEBACKS`` rose by 4 in a round that raised 3
+                          writes on ``AW``, and 60 rows were discarded of 64
+                          dirty rows
+========================  ======================================================
+
+In the fifth round of ``stale_limit_lowered`` the design let ``pf_valid_o``
+fall after the drop, so the check of ``pf_o`` against a change was not
+reached on this revision.
 
 11. Release checks and known issues
 ===================================
