@@ -3030,10 +3030,13 @@ compared with rows that hold exactly the earlier trainings.
 ``stale_limit_lowered`` learns a list walk with the probe off and
 ``STALE_LIMIT`` 0, then holds ``pf_ready_i`` low once a line is offered.
 ``ISSUE`` is written with ``STALE_LIMIT`` 2, 3, 4 and 5 in four rounds, after
-the line has been offered for 30 to 50 cycles. In the fifth round events are
-let in one at a time, so that at most one line waits behind the offered
-one, and once the offered line has waited 53 cycles events are let in until
-a line enters the queue. ``STALE_LIMIT`` 12 is then written. Two port checks
+the line has been offered for 30 to 50 cycles. In the fifth round the
+offered line must be alone in the queue. Events are let in one at a time,
+and a line that entered with the offered one (the merge and the trigger
+batch of one access at k 1) is offered once ``pf_ready_i`` has been high for
+one cycle. Once the offered line has waited 53 cycles, events are let in
+until a line enters the queue behind it, and ``STALE_LIMIT`` 12 is then
+written. Two port checks
 were added for it and run in every test.
 
 * ``pf_o`` must not change while ``pf_valid_o`` stays high without a
@@ -3088,7 +3091,9 @@ Test                      Failure
                           order
 ``stale_limit_lowered``   a line dropped as stale at the head in a cycle in
                           which ``pf_valid_o`` offered it, in each of the five
-                          rounds with ``--keep-going``
+                          rounds with ``--keep-going``, and in the fifth round
+                          ``pf_o`` changed to the line behind it with
+                          ``pf_valid_o`` high and no transfer
 ``realloc_wrap_16``       the row of the first predict recorded as a tag miss
 ``realloc_wrap_16_part``  the row of the first predict recorded as merged
 ``flush_write_error``     ``WRITEBACKS`` rose by 4 in a round that raised 3
@@ -3096,9 +3101,9 @@ Test                      Failure
                           dirty rows
 ========================  ======================================================
 
-In the fifth round of ``stale_limit_lowered`` the design let ``pf_valid_o``
-fall after the drop, so the check of ``pf_o`` against a change was not
-reached on this revision.
+The design's own assertions fail in the same runs: ``top_pf_fall_listed``
+in the first four rounds of ``stale_limit_lowered``, and ``top_pf_held`` and
+``pfq_pf_stable`` in its fifth.
 
 11. Release checks and known issues
 ===================================

@@ -3004,9 +3004,9 @@ int test_stale_lower(Tb& tb, const Options& o) {
       tb.run(rng.range(30, 50));
     } else {
       // Lines queued behind the offered one age with it and go stale too, so
-      // events are let in one at a time, and an attempt that leaves more
-      // than one line behind it is given up and tried again. Events are
-      // then let in until a line enters the queue.
+      // events are let in one at a time until the offered line is alone,
+      // and an attempt that leaves other lines behind it is given up and
+      // tried again. Events are then let in until a line enters the queue.
       bool placed = false;
       EnqueueWatch watch;
       unsigned in_queue = 0;
@@ -3031,7 +3031,29 @@ int test_stale_lower(Tb& tb, const Options& o) {
         in_queue = 0;
         watch    = EnqueueWatch{};
         while (!tb.failed() && !pf_offered(tb)) one_event();
+        for (unsigned n = 0; n < 8 && !tb.failed(); n++) {
+          tb.step();
+          in_queue += watch.sample(tb);
+        }
         if (tb.failed()) break;
+
+        // A batch line that entered with the offered one is taken out of
+        // the way by one transfer, and then becomes the offered line
+        if (in_queue == 2) {
+          uint64_t first = pf_offered_line(tb);
+          issued = tb.counts().pf_issued;
+          tb.l2().hold_ready(1);
+          tb.step();
+          in_queue += watch.sample(tb);
+          tb.l2().hold_ready(0);
+          for (unsigned n = 0; n < 4 && !tb.failed(); n++) {
+            tb.step();
+            in_queue += watch.sample(tb);
+          }
+          if (tb.counts().pf_issued != issued + 1 || !pf_offered(tb) || pf_offered_line(tb) == first) continue;
+          in_queue--;
+        }
+        if (in_queue != 1) continue;
         offered = tb.now();
         line    = pf_offered_line(tb);
         issued  = tb.counts().pf_issued;
@@ -3039,7 +3061,7 @@ int test_stale_lower(Tb& tb, const Options& o) {
           tb.step();
           in_queue += watch.sample(tb);
         }
-        if (in_queue > 2) continue;
+        if (in_queue != 1) continue;
         while (!tb.failed() && tb.now() - offered < 70 && !entered) {
           uint64_t accepted = tb.counts().accepted;
           tb.hold_events(false);
