@@ -3069,8 +3069,9 @@ entry that is not stale is judged on the old allocation, because the model
 does not know when the row returned.
 
 ``flush_write_error`` runs four rounds on partition 0 of 64 rows
-(``PART_CFG.SIZE`` 6) with 2 to 12-cycle memory and ``AWREADY``, ``ARREADY``
-and ``WREADY`` high in 20 % of cycles. Each round runs 3,000 random accesses
+(``PART_CFG.SIZE`` 6) with 4 to 20-cycle memory, ``AWREADY``, ``ARREADY``
+and ``WREADY`` high in half the cycles, and R and B valid as soon as they
+are due. Each round runs 3,000 random accesses
 of 8 PCs, drains, flushes partition 0 and answers one of the first three
 writes after the command with ``SLVERR``, waits until every partition is
 idle and enables partition 0 again. In each round ``WRITEBACKS`` must rise by
@@ -3096,10 +3097,17 @@ Test                      Failure
                           ``pf_valid_o`` high and no transfer
 ``realloc_wrap_16``       the row of the first predict recorded as a tag miss
 ``realloc_wrap_16_part``  the row of the first predict recorded as merged
-``flush_write_error``     ``WRITEBACKS`` rose by 4 in a round that raised 3
-                          writes on ``AW``, and 60 rows were discarded of 64
+``flush_write_error``     ``WRITEBACKS`` rose by 6 in a round that raised 5
+                          writes on ``AW``, and 58 rows were discarded of 64
                           dirty rows
 ========================  ======================================================
+
+The failure of ``flush_write_error`` depends on the timing of the error
+against the writes waiting for ``AW``. With the memory of its line, seeds 1,
+3, 4, 5 and 7 of 1 to 8 failed, and the line uses seed 1. The other four
+tests failed at every seed tried (1 to 5 for ``row_order_classes``,
+``realloc_wrap_16`` and ``realloc_wrap_16_part``, 1 to 3 for
+``stale_limit_lowered``).
 
 The design's own assertions fail in the same runs: ``top_pf_fall_listed``
 in the first four rounds of ``stale_limit_lowered``, and ``top_pf_held`` and
