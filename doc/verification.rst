@@ -3015,8 +3015,9 @@ of one event per 2 cycles, where ``perf_throughput`` sheds nothing.
 10.22 Row order, offered lines, reallocation and writeback counts
 ----------------------------------------------------------------
 
-Five tests hold the design to rules of the datasheet that the earlier tests
-did not reach. They run on the full build.
+Five tests hold the design to rules of the datasheet and the translation
+specification that the earlier tests did not reach. They run on the full
+build.
 
 ``row_order_classes`` enables partition 0 alone with ``PART_CFG.SIZE`` 0, so
 every key of both classes shares its one row. Each of 20 rounds sends three
@@ -3036,8 +3037,7 @@ and a line that entered with the offered one (the merge and the trigger
 batch of one access at k 1) is offered once ``pf_ready_i`` has been high for
 one cycle. Once the offered line has waited 53 cycles, events are let in
 until a line enters the queue behind it, and ``STALE_LIMIT`` 12 is then
-written. Two port checks
-were added for it and run in every test.
+written. Two port checks were added for it and run in every test.
 
 * ``pf_o`` must not change while ``pf_valid_o`` stays high without a
   transfer (datasheet section 2).
@@ -3071,10 +3071,10 @@ does not know when the row returned.
 ``flush_write_error`` runs four rounds on partition 0 of 64 rows
 (``PART_CFG.SIZE`` 6) with 4 to 20-cycle memory, ``AWREADY``, ``ARREADY``
 and ``WREADY`` high in half the cycles, and R and B valid as soon as they
-are due. Each round runs 3,000 random accesses
-of 8 PCs, drains, flushes partition 0 and answers one of the first three
-writes after the command with ``SLVERR``, waits until every partition is
-idle and enables partition 0 again. In each round ``WRITEBACKS`` must rise by
+are due. Each round runs 3,000 random accesses of 8 PCs, drains, flushes
+partition 0 and answers one of the first three writes after the command
+with ``SLVERR``, waits until every partition is idle and enables partition
+0 again. In each round ``WRITEBACKS`` must rise by
 the writes raised on ``AW``, less at most the writes answered with an error,
 and the dirty rows of the partition at the command, from the dirty flag of
 the model, must equal the writes raised on ``AW`` plus the rise of
@@ -3091,10 +3091,10 @@ Test                      Failure
                           training of seq 244, which comes first in event
                           order
 ``stale_limit_lowered``   a line dropped as stale at the head in a cycle in
-                          which ``pf_valid_o`` offered it, in each of the five
-                          rounds with ``--keep-going``, and in the fifth round
-                          ``pf_o`` changed to the line behind it with
-                          ``pf_valid_o`` high and no transfer
+                          which ``pf_valid_o`` offered it, in the first round.
+                          With ``--keep-going`` every round fails so, and in
+                          the fifth ``pf_o`` also changes to the line behind
+                          it with ``pf_valid_o`` high and no transfer
 ``realloc_wrap_16``       the row of the first predict recorded as a tag miss
 ``realloc_wrap_16_part``  the row of the first predict recorded as merged
 ``flush_write_error``     ``WRITEBACKS`` rose by 6 in a round that raised 5
