@@ -523,6 +523,10 @@ full, ``obs_pf_valid_o`` high exactly when a
 record is valid
 at most four probes outstanding, probe request     every cycle
 held until accepted, none without the probe
+``pf_o`` unchanged while ``pf_valid_o`` stays     every cycle
+high without a transfer
+no stale head record of a line that                every cycle
+``pf_valid_o`` offered in the cycle before
 ``obs_drop_o`` only two cycles after an event      every cycle
 no assertion of the design fails                   every cycle
 progress within the watchdog limit                 every cycle
