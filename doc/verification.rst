@@ -523,7 +523,7 @@ full, ``obs_pf_valid_o`` high exactly when a
 record is valid
 at most four probes outstanding, probe request     every cycle
 held until accepted, none without the probe
-``pf_o`` unchanged while ``pf_valid_o`` stays     every cycle
+``pf_o`` unchanged while ``pf_valid_o`` stays      every cycle
 high without a transfer
 no stale head record of a line that                every cycle
 ``pf_valid_o`` offered in the cycle before
