@@ -3088,7 +3088,7 @@ list of 8 before the row reached the combiner. 2,548 member trainings and
 of one event per 2 cycles, where ``perf_throughput`` sheds nothing.
 
 10.22 Row order, offered lines, reallocation and writeback counts
-----------------------------------------------------------------
+-----------------------------------------------------------------
 
 Five tests hold the design to rules of the datasheet and the translation
 specification that the earlier tests did not reach. They run on the full
