@@ -69,6 +69,7 @@ module wry_mdc_formal
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready),
       .req_i            (req_i),
+      .req_wait_i       (1'b0),
       .xreq_valid_i     (1'b0),
       .xreq_ready_o     (),
       .xreq_i           ('0),

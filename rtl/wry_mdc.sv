@@ -14,6 +14,7 @@ module wry_mdc
   input  logic                         req_valid_i,
   output logic                         req_ready_o,
   input  wry_md_req_t                  req_i,
+  input  logic                         req_wait_i,
   input  logic                         xreq_valid_i,
   output logic                         xreq_ready_o,
   input  wry_md_req_t                  xreq_i,
@@ -191,6 +192,8 @@ module wry_mdc
   // Every request in the hold register or the lookup stage has an MSHR and a
   // waiter slot reserved, so a new request is taken only with one more free.
   logic          [     CNT_W-1:0] unresolved;
+  logic                           admit_free;
+  logic                           data_head;
   logic                           new_valid;
   wry_md_req_t                    new_req;
   logic                           xreq_take;
@@ -200,9 +203,18 @@ module wry_mdc
   logic                           mdpf_drop;
 
   assign unresolved = CNT_W'(hold_valid_q) + CNT_W'(s1_valid && s1_op.kind == MDC_OP_REQ);
-  assign req_ready_o  = !hold_valid_q
-                      && (mh_free_cnt > unresolved)
-                      && (WCNT_W'(mh_wait_free_cnt) > WCNT_W'(unresolved));
+  assign admit_free = !hold_valid_q
+                    && (mh_free_cnt > unresolved)
+                    && (WCNT_W'(mh_wait_free_cnt) > WCNT_W'(unresolved));
+
+  // Row order across the two queues
+  // req_wait_i marks a data head with an older translation request of its
+  // row still queued. That head is held, and the translation head, which is
+  // older than every queued data request, goes in its place. The wait ends
+  // once the older translation requests are taken, and each of them is held
+  // only by work already inside, which never waits on admission.
+  assign data_head   = req_valid_i && !req_wait_i;
+  assign req_ready_o = admit_free && !req_wait_i;
 
   // Translation requests
   // The data request queue is empty at the start of a cycle exactly when
@@ -222,7 +234,7 @@ module wry_mdc
   assign xrow_replay = rp_valid && rp_req.op == MD_TRAIN && {rp_req.part, rp_req.row} == xreq_key;
   assign xrow_busy   = xrow_s1 || xrow_hold || xrow_replay || mh_row_train || xrow_flight;
 
-  assign xreq_ready_o = req_ready_o && !req_valid_i && !xrow_busy;
+  assign xreq_ready_o = admit_free && !data_head && !xrow_busy;
   assign xreq_take    = xreq_valid_i && xreq_ready_o;
 
   // Metadata prefetches
@@ -231,12 +243,12 @@ module wry_mdc
   // an MSHR. The drop is held back while S1 holds a prefetch, which may drop
   // in the same cycle and would share the single counter pulse.
   assign s1_mdpf = s1_valid && s1_op.kind == MDC_OP_REQ && s1_op.req.op == MD_MDPF;
-  assign mdpf_enter = req_ready_o && !req_valid_i && !xreq_take;
+  assign mdpf_enter = admit_free && !req_valid_i && !xreq_take;
   assign mdpf_short = mh_free_cnt < CNT_W'(MDPF_MIN_FREE_MSHR) + unresolved;
   assign mdpf_drop = mdpf_valid_i && !mdpf_enter && mdpf_short && !s1_mdpf;
   assign mdpf_ready_o = mdpf_enter || (mdpf_short && !s1_mdpf);
   assign new_valid = (req_valid_i && req_ready_o) || xreq_take || (mdpf_valid_i && mdpf_enter);
-  assign new_req   = req_valid_i ? req_i : xreq_take ? xreq_i : mdpf_i;
+  assign new_req   = data_head ? req_i : xreq_take ? xreq_i : mdpf_i;
 
   // ===========================================================================
   // Stage 0: source select and tag read
@@ -712,7 +724,8 @@ module wry_mdc
   `WRY_ASSERT(a_hold_progress, hold_age_q < HOLD_CNT_W'(HOLD_BOUND))
   `WRY_ASSERT(a_mdpf_single_drop, !(mdpf_drop && pmu_s1.mdpf_drop))
   `WRY_ASSERT(a_one_admission, !(req_valid_i && req_ready_o && xreq_take))
-  `WRY_ASSERT(a_xreq_data_first, xreq_take |-> !req_valid_i)
+  `WRY_ASSERT(a_xreq_data_first, xreq_take |-> (!req_valid_i || req_wait_i))
+  `WRY_ASSERT(a_data_not_past_xlat, (req_valid_i && req_ready_o) |-> !req_wait_i)
   `WRY_ASSERT(a_xreq_row_free, xreq_take |-> !xrow_busy)
 
   // A fill is never requested while a write of its row is buffered or

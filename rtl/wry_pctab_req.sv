@@ -27,6 +27,7 @@ module wry_pctab_req
     output logic                         md_req_valid_o,
     input  logic                         md_req_ready_i,
     output wry_md_req_t                  md_req_o,
+    output logic                         md_req_wait_o,
     output logic        [ REQ_CNT_W-1:0] req_count_o,
     output logic                         xreq_valid_o,
     input  logic                         xreq_ready_i,
@@ -280,6 +281,107 @@ module wry_pctab_req
   assign xlat_room_o   = predict_takes ? room_after : room_alone;
 
   // ===========================================================================
+  // Row order across the two queues
+  // ===========================================================================
+  // An access pushes into one queue only, so the translation requests queued
+  // when a data request is pushed are exactly the older ones. Each data entry
+  // keeps a mask of those with its partition and row, and a bit clears when
+  // its translation request leaves. The head waits while its mask is not
+  // empty. The pointers follow those of the two buffers.
+  localparam int unsigned DATA_PTR_W = $clog2(REQ_DEPTH);
+  localparam int unsigned XLAT_PTR_W = $clog2(XSHARE);
+  localparam int unsigned ROW_KEY_W  = PART_W + ROW_IDX_W;
+
+  logic [ ROW_KEY_W-1:0] xlat_key_q  [XSHARE];
+  logic [    XSHARE-1:0] xlat_held_q;
+  logic [XLAT_PTR_W-1:0] xlat_wr_ptr_q;
+  logic [XLAT_PTR_W-1:0] xlat_rd_ptr_q;
+  logic [    XSHARE-1:0] older_q     [REQ_DEPTH];
+  logic [DATA_PTR_W-1:0] data_wr_ptr_q;
+  logic [DATA_PTR_W-1:0] data_rd_ptr_q;
+  logic [           1:0] data_push_count;
+  logic                  data_pop;
+  logic                  xlat_pop;
+  logic [    XSHARE-1:0] xlat_left;
+  logic [    XSHARE-1:0] predict_older;
+  logic [    XSHARE-1:0] train_older;
+  logic [    XSHARE-1:0] older_in    [2];
+
+  assign data_push_count = 2'(data_in_valid[0]) + 2'(data_in_valid[1]);
+  assign data_pop        = md_req_valid_o & md_req_ready_i;
+  assign xlat_pop        = xreq_valid_o & xreq_ready_i;
+
+  // Translation requests still queued after this cycle
+  always_comb begin
+    xlat_left = xlat_held_q;
+    if (xlat_pop) xlat_left[xlat_rd_ptr_q] = 1'b0;
+  end
+
+  // Both requests of the access are compared, and the predict push only
+  // selects, to keep the filter answer off the compares.
+  always_comb begin
+    for (int x = 0; x < XSHARE; x++) begin
+      predict_older[x] = xlat_left[x] & (xlat_key_q[x] == {predict_req_i.part, predict_req_i.row});
+      train_older[x]   = xlat_left[x] & (xlat_key_q[x] == {train_req_i.part, train_req_i.row});
+    end
+  end
+
+  assign older_in[0] = predict_push ? predict_older : train_older;
+  assign older_in[1] = train_older;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int x = 0; x < XSHARE; x++) begin
+        xlat_key_q[x] <= '0;
+      end
+      xlat_held_q   <= '0;
+      xlat_wr_ptr_q <= '0;
+      xlat_rd_ptr_q <= '0;
+    end else begin
+      if (xlat_pop) begin
+        xlat_rd_ptr_q <= xlat_rd_ptr_q + 1'b1;
+      end
+      xlat_held_q <= xlat_left;
+      if (xlat_in_valid[0]) begin
+        xlat_key_q[xlat_wr_ptr_q]  <= {req_in[0].part, req_in[0].row};
+        xlat_held_q[xlat_wr_ptr_q] <= 1'b1;
+      end
+      if (xlat_in_valid[1]) begin
+        xlat_key_q[xlat_wr_ptr_q+1'b1]  <= {req_in[1].part, req_in[1].row};
+        xlat_held_q[xlat_wr_ptr_q+1'b1] <= 1'b1;
+      end
+      xlat_wr_ptr_q <= xlat_wr_ptr_q + XLAT_PTR_W'(xlat_push_count);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < REQ_DEPTH; d++) begin
+        older_q[d] <= '0;
+      end
+      data_wr_ptr_q <= '0;
+      data_rd_ptr_q <= '0;
+    end else begin
+      for (int d = 0; d < REQ_DEPTH; d++) begin
+        older_q[d] <= older_q[d] & xlat_left;
+      end
+      if (data_pop) begin
+        older_q[data_rd_ptr_q] <= '0;
+        data_rd_ptr_q          <= data_rd_ptr_q + 1'b1;
+      end
+      if (data_in_valid[0]) begin
+        older_q[data_wr_ptr_q] <= older_in[0];
+      end
+      if (data_in_valid[1]) begin
+        older_q[data_wr_ptr_q+1'b1] <= older_in[1];
+      end
+      data_wr_ptr_q <= data_wr_ptr_q + DATA_PTR_W'(data_push_count);
+    end
+  end
+
+  assign md_req_wait_o = |older_q[data_rd_ptr_q];
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(a_predict_before_train, (train_push && predict_i && stamp_ok) |-> predict_push)
@@ -312,5 +414,41 @@ module wry_pctab_req
   `WRY_ASSERT(a_data_no_share, !xlat_i |-> ((xlat_push_count == '0) && (share_shed_o == '0)))
   `WRY_ASSERT_KNOWN(a_xlat_done_known, xlat_done_i)
   `WRY_ASSERT_KNOWN(a_xlat_sent_known, xlat_mdpf_sent_i)
+  `WRY_ASSERT_KNOWN(a_wait_known, md_req_wait_o)
+
+`ifndef SYNTHESIS
+  // Row order, checked against the seq numbers in the two buffers
+  localparam logic [SEQ_W-1:0] SEQ_HALF = SEQ_W'(1) << (SEQ_W - 1);
+
+  logic head_older_xlat;
+  logic xlat_head_passes;
+
+  always_comb begin
+    head_older_xlat  = 1'b0;
+    xlat_head_passes = 1'b0;
+    for (int x = 0; x < XSHARE; x++) begin
+      if (u_xreqbuf.slot_valid_q[x] && u_xreqbuf.req_q[x].part == md_req_o.part &&
+          u_xreqbuf.req_q[x].row == md_req_o.row && (md_req_o.seq - u_xreqbuf.req_q[x].seq) != '0 &&
+          (md_req_o.seq - u_xreqbuf.req_q[x].seq) < SEQ_HALF) begin
+        head_older_xlat = 1'b1;
+      end
+    end
+    for (int d = 0; d < REQ_DEPTH; d++) begin
+      if (u_reqbuf.slot_valid_q[d] && u_reqbuf.req_q[d].part == xreq_o.part &&
+          u_reqbuf.req_q[d].row == xreq_o.row && (xreq_o.seq - u_reqbuf.req_q[d].seq) != '0 &&
+          (xreq_o.seq - u_reqbuf.req_q[d].seq) < SEQ_HALF) begin
+        xlat_head_passes = 1'b1;
+      end
+    end
+  end
+
+  // The head waits exactly while an older translation request of its row is
+  // queued, and then the translation head can go first without passing an
+  // older data request of its own row.
+  `WRY_ASSERT(a_wait_older_xlat, md_req_valid_o |-> (md_req_wait_o == head_older_xlat))
+  `WRY_ASSERT(a_wait_xlat_head_first, md_req_wait_o |-> (xreq_valid_o && !xlat_head_passes))
+  `WRY_ASSERT(a_wait_empty, !md_req_valid_o |-> !md_req_wait_o)
+  `WRY_ASSERT(a_xlat_keys_held, $countones(xlat_held_q) == 32'(xlat_queued))
+`endif
 
 endmodule

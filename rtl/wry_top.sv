@@ -197,6 +197,7 @@ module wry_top
   logic                             mreq_valid;
   logic                             mreq_ready;
   wry_md_req_t                      mreq;
+  logic                             mreq_wait;
   logic                             mdpf_valid;
   logic                             mdpf_ready;
   wry_md_req_t                      mdpf;
@@ -318,6 +319,7 @@ module wry_top
     .md_req_valid_o     (mreq_valid),
     .md_req_ready_i     (mreq_ready),
     .md_req_o           (mreq),
+    .md_req_wait_o      (mreq_wait),
     .req_count_o        (req_count),
     .xreq_valid_o       (xreq_valid),
     .xreq_ready_i       (xreq_ready),
@@ -372,6 +374,7 @@ module wry_top
     .req_valid_i      (mreq_valid),
     .req_ready_o      (mreq_ready),
     .req_i            (mreq),
+    .req_wait_i       (mreq_wait),
     .xreq_valid_i     (xreq_valid),
     .xreq_ready_o     (xreq_ready),
     .xreq_i           (xreq),

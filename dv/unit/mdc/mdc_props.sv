@@ -268,7 +268,7 @@ bind wry_mdc mdc_props u_mdc_props (
   .rst_ni         (rst_ni),
   .req_valid_i    ((req_valid_i && req_ready_o) || (xreq_valid_i && xreq_ready_o)),
   .req_ready_o    (1'b1),
-  .req_i          (req_valid_i ? req_i : xreq_i),
+  .req_i          ((req_valid_i && req_ready_o) ? req_i : xreq_i),
   .pred_valid_o   (pred_valid_o),
   .pred_ready_i   (pred_ready_i),
   .pred_o         (pred_o),

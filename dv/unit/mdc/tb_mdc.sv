@@ -22,6 +22,7 @@ module tb_mdc
   input  logic [    SEQ_W-1:0] req_seq_i,
   input  logic [ PC_IDX_W-1:0] req_pc_idx_i,
   input  logic [   LINE_W-1:0] req_succ_i,
+  input  logic                 req_wait_i,
 
   input  logic                 xreq_valid_i,
   output logic                 xreq_ready_o,
@@ -106,7 +107,12 @@ module tb_mdc
   // Data-array port, read through the hierarchy
   output logic                  array_read_o,
   output logic                  array_write_o,
-  output logic [MDC_SLOT_W-1:0] array_slot_o
+  output logic [MDC_SLOT_W-1:0] array_slot_o,
+
+  // Admission state, read through the hierarchy
+  output logic                  admit_free_o,
+  output logic                  xrow_busy_o,
+  output logic                  res_held_o
 );
 
   wry_md_req_t   req;
@@ -187,6 +193,7 @@ module tb_mdc
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready_o),
       .req_i            (req),
+      .req_wait_i       (req_wait_i),
       .xreq_valid_i     (xreq_valid_i),
       .xreq_ready_o     (xreq_ready_o),
       .xreq_i           (xreq),
@@ -255,5 +262,8 @@ module tb_mdc
   assign array_read_o    = u_dut.arr_ce && !u_dut.arr_we;
   assign array_write_o   = u_dut.arr_we && u_dut.res_write;
   assign array_slot_o    = u_dut.arr_slot;
+  assign admit_free_o    = u_dut.admit_free;
+  assign xrow_busy_o     = u_dut.xrow_busy;
+  assign res_held_o      = u_dut.res_held;
 
 endmodule
