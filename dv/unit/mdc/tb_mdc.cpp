@@ -159,6 +159,7 @@ struct Stim {
     unsigned epoch;
     int gap;
     int new_key = -1;
+    unsigned ev = 0;
 };
 
 struct Knobs {
@@ -296,12 +297,21 @@ class Env {
     std::vector<uint64_t> xres_cycles;
     std::vector<uint64_t> xmdpf_cycles;
 
+    // Event order of both classes. With the order model on, a data head
+    // waits while a translation request of its row with a lower event number
+    // is still to be admitted, as the PC table reports on req_wait_i.
+    bool order_model = false;
+    std::map<unsigned, unsigned> last_ev;
+    uint64_t data_held = 0;
+    uint64_t xlat_in_place = 0;
+
     // Results waiting for their array write, for the yield checks
     struct PendWrite {
         unsigned slot;
         bool xlat;
         uint64_t presented;
         int read_run;
+        bool behind_held;
     };
     std::deque<PendWrite> pend_writes;
     std::vector<std::pair<uint64_t, uint64_t>> xwrite_delays;
@@ -383,6 +393,7 @@ class Env {
         d.req_seq_i = seq & 0xffff;
         d.req_pc_idx_i = seq % PC_ENTRIES;
         d.req_succ_i = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+        d.req_wait_i = present && order_model && older_xlat_queued(cur);
 
         if (!xstim_active && !xstim.empty() && xlat_in - xlat_done < xlat_limit) {
             xcur = xstim.front();
@@ -430,7 +441,7 @@ class Env {
                 d.upd_res_xlat_i = u.xlat;
                 engine_rows[u.key]--;
                 if (u.xlat) xres_cycles.push_back(cycle);
-                if (u.out == CHANGED) pend_writes.push_back(PendWrite{u.slot, u.xlat, cycle, 0});
+                if (u.out == CHANGED) pend_writes.push_back(PendWrite{u.slot, u.xlat, cycle, 0, (bool)d.res_held_o});
                 d.upd_res_outcome_i = u.out;
                 row_to_wide(u.result, d.upd_res_row_i);
                 upd_pipe.pop_front();
@@ -511,17 +522,40 @@ class Env {
         }
     }
 
+    bool older_xlat_queued(const Stim &c) {
+        unsigned key = key_of(c.part, c.row);
+        if (xstim_active && key_of(xcur.part, xcur.row) == key && xcur.ev < c.ev) return true;
+        for (const Stim &x : xstim) {
+            if (key_of(x.part, x.row) == key && x.ev < c.ev) return true;
+        }
+        return false;
+    }
+
+    // Requests of one row must be admitted in event order
+    void check_event_order(const Stim &c, const char *cls) {
+        if (c.ev == 0) return;
+        unsigned key = key_of(c.part, c.row);
+        auto it = last_ev.find(key);
+        if (it != last_ev.end() && it->second > c.ev)
+            fail("request admitted after a younger request of its row", std::string(cls) + " event " + std::to_string(c.ev) + " after " + std::to_string(it->second));
+        last_ev[key] = c.ev;
+    }
+
     void sample() {
         Vtb_mdc &d = *dut;
 
         // Admission order and the row check of translation requests
         bool xtake = d.xreq_valid_i && d.xreq_ready_o;
-        if (xtake && d.req_valid_i) fail("translation request admitted while the data queue held a request", std::to_string(xseq & 0xffff));
+        if (xtake && d.req_valid_i && !d.req_wait_i) fail("translation request admitted while the data queue held a request", std::to_string(xseq & 0xffff));
+        if (d.req_valid_i && d.req_ready_o && d.req_wait_i) fail("data request admitted while it waits for a translation request", std::to_string(seq & 0xffff));
+        if (d.req_valid_i && d.req_wait_i) data_held++;
+        if (xtake && d.req_valid_i) xlat_in_place++;
         if (xtake && d.req_valid_i && d.req_ready_o) fail("two requests admitted in one cycle", "");
         if (xtake && engine_rows[key_of(xcur.part, xcur.row)] > 0)
             fail("translation request admitted while a training of its row is in the update engine", std::to_string(xseq & 0xffff));
 
         if (d.req_valid_i && d.req_ready_o) {
+            check_event_order(cur, "data");
             uint64_t succ = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
             accept(cur, seq & 0xffff, d.req_new_key_i, succ, seq % PC_ENTRIES, false);
             seq++;
@@ -532,6 +566,7 @@ class Env {
         }
 
         if (xtake) {
+            check_event_order(xcur, "translation");
             uint64_t succ = ((uint64_t)xseq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
             accept(xcur, xseq & 0xffff, d.xreq_new_key_i, succ, xseq % PC_ENTRIES, true);
             xseq++;
@@ -543,7 +578,8 @@ class Env {
         } else if (xstim_active && xgap_left > 0) {
             xgap_left--;
         }
-        if (d.xreq_valid_i && !xtake && !d.req_valid_i && d.req_ready_o) xreq_missed++;
+        if (d.xreq_valid_i && !xtake && (!d.req_valid_i || d.req_wait_i) && d.admit_free_o && !d.xrow_busy_o)
+            xreq_missed++;
         if (d.mdpf_valid_i && d.mdpf_ready_o && mdpf_xlat) {
             xlat_in++;
             xmdpf_cycles.push_back(cycle);
@@ -559,7 +595,8 @@ class Env {
 
         // Data-array port: a pending write of a changed result is taken in
         // order, and only a translation write may wait behind data reads,
-        // for at most two cycles in a row
+        // for at most two cycles in a row. A result that arrives while
+        // another is held is held for its first cycle, whatever its class.
         if (d.array_write_o && !pend_writes.empty() && pend_writes.front().slot == d.array_slot_o) {
             PendWrite &w = pend_writes.front();
             (w.xlat ? xwrite_delays : dwrite_delays).push_back({w.presented, cycle});
@@ -567,7 +604,8 @@ class Env {
         }
         if (d.array_read_o && !pend_writes.empty()) {
             PendWrite &w = pend_writes.front();
-            if (!w.xlat) fail("data result write yielded to a read", std::to_string(w.slot));
+            if (!w.xlat && !(w.behind_held && w.presented == cycle))
+                fail("data result write yielded to a read", std::to_string(w.slot));
             if (++w.read_run > 2) fail("translation write yielded more than two cycles", std::to_string(w.slot));
         }
 
@@ -1968,6 +2006,66 @@ static void test_xlat_random(Result &res) {
     report(res, e, ok);
 }
 
+// Three translation requests of a row, then 24 data requests of the same
+// row, in 20 rounds with every request queued at once. Each data head waits
+// for the older translation requests, which are taken in its place.
+static void test_xlat_order_one_row(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 400;
+    Env e("xlat_order_one_row", 37, k);
+    e.order_model = true;
+    unsigned ev = 1;
+    unsigned r = (1u << 7) | 5;
+    for (int round = 0; round < 20; round++) {
+        for (int i = 0; i < 3; i++) {
+            Stim x{i == 2 ? OP_PREDICT : OP_TRAIN, 0, r, default_tag(0, r), 0, 0, 0};
+            x.ev = ev++;
+            e.xstim.push_back(x);
+        }
+        for (int i = 0; i < 24; i++) {
+            Stim s{i % 2 ? OP_TRAIN : OP_PREDICT, 0, r, default_tag(0, r), 0, 0, 0};
+            s.ev = ev++;
+            e.stim.push_back(s);
+        }
+    }
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(1);
+    check_xlat_balance(e);
+    if (e.xreq_taken != 60) e.fail("translation requests taken", std::to_string(e.xreq_taken));
+    if (e.xlat_in_place < 20) e.fail("translation heads taken ahead of a held data head", std::to_string(e.xlat_in_place));
+    if (e.xreq_missed != 0) e.fail("translation head left waiting in a free cycle", std::to_string(e.xreq_missed));
+    printf("  data heads held %llu cycles, translation heads taken in their place %llu\n",
+           (unsigned long long)e.data_held, (unsigned long long)e.xlat_in_place);
+    report(res, e, ok);
+}
+
+// Both classes on a few rows, numbered in one event order
+static void test_xlat_order_random(Result &res) {
+    Knobs k;
+    k.upd_lat = 3;
+    Env e("random_order_both_classes", 38, k);
+    e.order_model = true;
+    for (unsigned ev = 1; ev <= 4000; ev++) {
+        Stim s;
+        s.op = e.pct(50) ? OP_PREDICT : OP_TRAIN;
+        s.part = e.rng() % 2;
+        s.row = pick_row(e.rng, 6, 2);
+        s.tag = e.pct(90) ? default_tag(s.part, s.row) : (e.rng() & 0xfffff);
+        s.epoch = 0;
+        s.gap = 0;
+        s.ev = ev;
+        (e.pct(30) ? e.xstim : e.stim).push_back(s);
+    }
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    check_xlat_balance(e);
+    if (e.xlat_in_place < 100) e.fail("translation heads taken ahead of a held data head", std::to_string(e.xlat_in_place));
+    printf("  data heads held %llu cycles, translation heads taken in their place %llu\n",
+           (unsigned long long)e.data_held, (unsigned long long)e.xlat_in_place);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -2013,6 +2111,8 @@ int main(int argc, char **argv) {
     if (want("xlat_done")) test_xlat_done(res);
     if (want("xlat_bus_error")) test_xlat_bus_error(res);
     if (want("random_both_classes")) test_xlat_random(res);
+    if (want("xlat_order_one_row")) test_xlat_order_one_row(res);
+    if (want("random_order_both_classes")) test_xlat_order_random(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }

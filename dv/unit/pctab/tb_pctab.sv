@@ -37,6 +37,7 @@ module tb_pctab;
   logic                             req_valid;
   logic                             req_ready;
   wry_md_req_t                      req;
+  logic                             req_wait;
   wry_pc_state_t   [PC_ENTRIES-1:0] pc_state;
   logic            [  PC_IDX_W-1:0] keys_idx;
   wry_key_slot_t   [ KEY_SLOTS-1:0] keys_data;
@@ -85,6 +86,7 @@ module tb_pctab;
       .md_req_valid_o    (req_valid),
       .md_req_ready_i    (req_ready),
       .md_req_o          (req),
+      .md_req_wait_o     (req_wait),
       .req_count_o       (req_count),
       .xreq_valid_o      (xreq_valid),
       .xreq_ready_i      (xreq_ready),
@@ -250,6 +252,7 @@ module tb_pctab;
   int                             xlat_pct;
   int                             xready_pct;
   bit                             xready_wait_data;
+  int                             row_size;
   int                             xdone_pct;
   int                             xhold_permille;
   int                             x_hold_left;
@@ -298,6 +301,9 @@ module tb_pctab;
   int                             n_mdpf_refused;
   int                             n_reset_in_flight;
   int                             n_err_xlat;
+  int                             n_err_order;
+  int                             n_data_held;
+  int                             n_xlat_in_place;
   int                             n_keys;
   int                             n_new;
   int                             n_predict;
@@ -835,11 +841,19 @@ module tb_pctab;
     cfg.batch        = 3'(batch);
     cfg.rotate_count = 16'(rotate);
     for (int p = 0; p < NUM_PART; p++) cfg.part_size[p] = 5'(10 + 2 * p + (p == 3 ? 2 : 0));
+    if (row_size >= 0) for (int p = 0; p < NUM_PART; p++) cfg.part_size[p] = 5'(row_size);
     m_flt = new(rotate);
     model_reset();
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
   endtask
+
+  // Seq a was taken before seq b, modulo the counter width
+  function automatic bit older_seq(input bit [SEQ_W-1:0] a, input bit [SEQ_W-1:0] b);
+    bit [SEQ_W-1:0] diff;
+    diff = b - a;
+    return diff != 0 && diff < (1 << (SEQ_W - 1));
+  endfunction
 
   // One cycle of traffic and checking. With drain set no new event starts.
   task automatic cycle(input bit drain);
@@ -1024,12 +1038,19 @@ module tb_pctab;
       req_ready = $urandom_range(99) < ready_pct;
       if (!drain && $urandom_range(999) < stall_permille) stall_left = $urandom_range(400, 20);
     end
+
+    // The metadata cache holds a data head that waits for an older
+    // translation request of its row, and may take the translation head then
+    if (req_valid && req_wait) begin
+      req_ready = 1'b0;
+      n_data_held++;
+    end
     xreq_ready     = 1'b0;
     xlat_done      = '0;
     xlat_mdpf_sent = 1'b0;
     if (xlat_pct != 0) begin
       int done;
-      xreq_ready = (!xready_wait_data || !req_valid) && $urandom_range(99) < xready_pct;
+      xreq_ready = (!xready_wait_data || !req_valid || req_wait) && $urandom_range(99) < xready_pct;
       done       = 0;
       if (x_hold_left != 0) begin
         x_hold_left--;
@@ -1112,6 +1133,35 @@ module tb_pctab;
     if (take_given.valid && $urandom_range(3) == 0) keys_idx = PC_IDX_W'(take_given.idx);
     else if (take_merge.valid && $urandom_range(7) == 0) keys_idx = PC_IDX_W'(take_merge.idx);
     #1;
+
+    // Row order across the two queues, from the queued requests of the model
+    if (req_valid && req_ready) begin
+      foreach (exp_xreq[q]) begin
+        if (exp_xreq[q].part == req.part && exp_xreq[q].row == req.row &&
+            older_seq(exp_xreq[q].seq, req.seq)) begin
+          errors++;
+          n_err_order++;
+          if (errors < 20)
+            $display("%0t: data request seq %0d passed translation request seq %0d of its row",
+                     $time, req.seq, exp_xreq[q].seq);
+          break;
+        end
+      end
+    end
+    if (xreq_valid && xreq_ready && xready_wait_data) begin
+      if (req_valid) n_xlat_in_place++;
+      foreach (exp_req[q]) begin
+        if (exp_req[q].part == xreq.part && exp_req[q].row == xreq.row &&
+            older_seq(exp_req[q].seq, xreq.seq)) begin
+          errors++;
+          n_err_order++;
+          if (errors < 20)
+            $display("%0t: translation request seq %0d passed data request seq %0d of its row",
+                     $time, xreq.seq, exp_req[q].seq);
+          break;
+        end
+      end
+    end
 
     // Request leaving now, ahead of this cycle's pushes
     if (req_valid && req_ready) begin
@@ -1317,6 +1367,7 @@ module tb_pctab;
     xlat_pct        = 0;
     xready_pct      = 0;
     xready_wait_data = 1'b0;
+    row_size        = -1;
     xdone_pct       = 0;
     xhold_permille  = 0;
     mdpf_pct        = 0;
@@ -1499,6 +1550,22 @@ module tb_pctab;
     reset_permille   = 20;
     run("resets in flight H2 S1 k1", 20000, 2, 1, 1, 50, passed, failed);
     reset_permille   = 0;
+
+    // Both classes on one row of each partition, as with PART_CFG.SIZE 0, so
+    // a data head often waits for an older translation request and the
+    // translation head is taken in its place
+    xlat_pct   = 40;
+    ready_pct  = 90;
+    xready_pct = 50;
+    xdone_pct  = 30;
+    mdpf_pct   = 10;
+    row_size   = 0;
+    run("both classes on one row H2 S1 k2", 20000, 2, 1, 2, 100, passed, failed);
+    row_size   = -1;
+    check_count("data heads held for a translation request of their row", n_data_held, 500,
+                passed, failed);
+    check_count("translation heads taken ahead of a held data head", n_xlat_in_place, 200,
+                passed, failed);
     xready_wait_data = 1'b0;
     xlat_pct         = 0;
 
@@ -1596,6 +1663,8 @@ module tb_pctab;
     $display("tb_pctab: %0d accesses beside an entry of the other class", n_both_classes_one_hash);
     $display("tb_pctab: mismatches: key slots %0d, triggers %0d, access records %0d, translation %0d",
              n_err_keys, n_err_trig, n_err_record, n_err_xlat);
+    $display("tb_pctab: %0d data heads held, %0d translation heads taken in their place, %0d order errors",
+             n_data_held, n_xlat_in_place, n_err_order);
     $display("tb_pctab: mismatches: record shed_batch %0d, batch shed pulses %0d",
              n_err_record_shed_batch, n_err_shed_pulse);
     $display("%0d passed, %0d failed", passed, failed);
