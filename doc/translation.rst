@@ -241,16 +241,21 @@ number fewer than 4. Otherwise it is dropped and counted in
 ``XLAT_SHARE_SHED`` alone.
 
 The metadata cache admits one request per cycle, and the head of the data
-request queue goes first. The head of the translation request queue is
+request queue goes first. It is held, however, while a translation request of
+the same partition and row that was pushed before it is still in the
+translation request queue, so the requests to a row are admitted in event
+order whatever their class. The head of the translation request queue is
 admitted only in a cycle in which the data request queue holds no request at
-the start of the cycle (bits 6:3 of ``obs_req_o`` read 0 for that cycle) and
-no training of the same row, of either class, has passed the tag compare
-without its result being written yet. The second condition keeps a translation
-request from waiting in the lookup stage for an update of its own row while
-data requests queue behind it. A row-update write of a translation row yields
-the data-array port to data lookup reads for at most 2 consecutive cycles and
-takes it in the third. Data requests take no part of the share and never wait
-for it.
+the start of the cycle (bits 6:3 of ``obs_req_o`` read 0 for that cycle) or
+its head is held in this way, and in which no training of the same row, of
+either class, has passed the tag compare without its result being written yet.
+A held data request waits for at most the 4 translation requests ahead of it,
+and each of them waits only for work that is already admitted. The row
+condition keeps a translation request from waiting in the lookup stage for an
+update of its own row while data requests queue behind it. A row-update write
+of a translation row yields the data-array port to data lookup reads for at
+most 2 consecutive cycles and takes it in the third. Data requests take no
+part of the share and never wait for it.
 
 The share bounds the translation requests in the metadata path at one time,
 and with them the miss registers and replay entries that translation work
@@ -558,9 +563,13 @@ page number equal to a line        Different filter words, key tags and
 both classes on one row            Requests to a row are applied in event
                                    order whatever their class (datasheet
                                    section 4.4).
-both classes at admission          The data request is admitted first. The
-                                   translation request waits until the data
-                                   request queue is empty (section 5).
+both classes at admission          The data request is admitted first,
+                                   unless a translation request of its row
+                                   was pushed before it and is still queued.
+                                   The translation head is then admitted
+                                   ahead of it. Otherwise the translation
+                                   request waits until the data request
+                                   queue is empty (section 5).
 both classes on the data array     A translation write yields the port to data
                                    reads for at most 2 consecutive cycles and
                                    takes it in the third (section 5).

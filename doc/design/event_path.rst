@@ -191,7 +191,8 @@ and requests of the access carry the new generation.
 
 ``md_req_valid_o``, ``md_req_o``, ``xreq_valid_o``, ``xreq_o``,
 ``xlat_inflight_o``, ``flt_insert_valid_o``, ``flt_insert_o``, ``stamp_o``
-and every field of ``pc_state_o`` are flop outputs. ``xlat_room_o`` is
+and every field of ``pc_state_o`` are flop outputs. ``md_req_wait_o`` is a
+flop selected by the read pointer flop, and ``xlat_room_o`` is
 combinational (2.5). The filter query is issued in the handshake cycle, so the key
 decision and the registered predict both finish in cycle 1 and the predict
 reaches the metadata cache in cycle 2. The history is read in cycle 0 for
@@ -332,6 +333,20 @@ cache can take ``md_req_valid_o`` low (or ``req_count_o`` zero) as the data
 queue being empty at the start of the cycle when it admits a translation
 request.
 
+``md_req_wait_o`` keeps the requests of one row in event order across the
+two queues. It is high while the head of the data queue has a translation
+request of its partition and row queued ahead of it, and the metadata cache
+then holds the data head and can take the translation head instead. Each
+data entry keeps a 4-bit mask of the translation entries that held its
+partition and row when it was pushed. An access pushes into one queue only,
+so these are exactly the older translation requests. A translation request
+that leaves in the push cycle is left out of the mask, and its bit is
+cleared in every entry when it leaves. The key compares are made against
+the predict and the training separately, and ``predict_push`` only selects
+between them after the filter answer. The translation keys and both read
+and write pointers are kept beside the two buffers, whose pointers they
+follow. ``md_req_wait_o`` is low while the data queue is empty.
+
 Shed requests are counted in ``pmu_o.shed_predict``, ``pmu_o.shed_train``
 (member keys) and ``pmu_o.shed_train_new`` (new keys) for both classes, and a
 translation request shed by the share also in ``pmu_o.x_share_shed``, which
@@ -364,7 +379,21 @@ Assertion                    Property
                              sheds nothing by the share
 ``a_data_valid_at_start``    ``md_req_valid_o`` is high exactly when the data
                              queue count is nonzero
+``a_wait_older_xlat``        with a data head, ``md_req_wait_o`` is high
+                             exactly when a translation request of its row
+                             with an older ``seq`` is queued
+``a_wait_xlat_head_first``   while ``md_req_wait_o`` is high, a translation
+                             head is presented and no queued data request of
+                             its row has an older ``seq``
+``a_wait_empty``             ``md_req_wait_o`` is low with the data queue
+                             empty
+``a_xlat_keys_held``         the kept translation keys number the requests in
+                             the translation queue
 ============================ ==================================================
+
+The first two compare ``seq`` modulo 2^16 from the contents of the two
+buffers, so they check the masks by a second route. They are compiled for
+simulation only.
 
 2.6 Batch triggers
 ------------------
@@ -561,7 +590,7 @@ clears before one access set the flag once.
 The tests are SystemVerilog testbenches built with ``verilator --binary
 --assert`` on fixed seeds. The models are written from the specification and
 from the rules of this document. The ``unit-pctab`` row is from a run of
-``make unit-pctab`` after the translation request queue was added, and the
+``make unit-pctab`` after the row order of 2.5 was added, and the
 ``unit-evin`` row from a run of ``make unit-evin`` after the MMU port was
 added. The other rows give the results of the earlier run of ``make
 unit-keyflt unit-pctab unit-thr unit-combine``, and those targets were not
@@ -591,7 +620,7 @@ Target           Checks                                                         
                  stale bits; ``clear_i`` with a same-cycle insertion; a clear
                  that drops a held insertion, then rotation after exactly
                  ROTATE insertions; filter lookups held off by event queries
-``unit-pctab``   every request, filter insertion, trigger, access record,       60 of 60
+``unit-pctab``   every request, filter insertion, trigger, access record,       63 of 63
                  stamp, shed pulse, ``pc_state_o``, ``keys_rd_data_o`` and
                  ``ev_ready_o`` on every cycle against a model with the rules
                  of 2.4 to 2.9, at four operating points; a model of the
@@ -621,8 +650,15 @@ Target           Checks                                                         
                  predict, new-key trainings shed by the share, metadata
                  prefetches sent and refused by the room, translation
                  predicts shed for want of a stamp, translation requests
-                 admitted only behind an empty data queue, and resets with
-                 translation requests queued and in flight
+                 admitted only behind an empty data queue, resets with
+                 translation requests queued and in flight; a consumer that
+                 holds a data head while ``md_req_wait_o`` is high, and a
+                 check at every pop that no data request passes an older
+                 translation request of its row and, where translation
+                 heads are taken only behind an empty or held data queue,
+                 none passes an older data request; both classes on one row
+                 of each partition, with at least 500 held heads and 200
+                 translation heads taken ahead of them
 ``unit-thr``     417 epochs against the epoch rule table, directed entry after  all
                  two low epochs running, exit at degree 1, the epoch after an
                  exit, decay epoch, clock enables and counter pulses
@@ -630,6 +666,12 @@ Target           Checks                                                         
                  stamp reads 0 after an exit, among the merge checks of the
                  combiner
 ================ ============================================================== ========
+
+``unit-pctab`` was also run against a copy of the PC table from before the
+row order, with ``md_req_wait_o`` read as 0 in a copy of the testbench. It
+failed 3 of 63 checks. The run of both classes on one row found 7,299 data
+requests that passed an older translation request of their row, and no head
+was held.
 
 ``unit-pctab`` was also run against the PC table of the revision before the
 batch shed and the taken flags, with the three new ports left open in a

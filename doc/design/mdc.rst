@@ -49,18 +49,21 @@ Cycle Stage     Work
 5     queue     ``pred_o`` or ``upd_cmd_o`` from a two-entry output queue
 ===== ========= ===============================================================
 
-S0 takes, in this order: a replay, a fill, a walker step, the hold register,
-a new request. A new request is the head of the data request queue, else the
-head of the translation request queue (4.6), else a metadata prefetch. A request accepted while S1 cannot take it goes into the hold
-register, and ``req_ready_o`` is low while the hold register is full. S0
-takes nothing in a cycle in which a changed row writes the tags of the set it
-would read, because the key-tag array returns undefined data on such a read.
+S0 takes, in this order: a replay, a fill, a walker step, the hold register, a
+new request. A new request is the head of the data request queue unless
+``req_wait_i`` holds it, else the head of the translation request queue (4.6),
+else a metadata prefetch. A request accepted while S1 cannot take it goes into
+the hold register, and ``req_ready_o`` is low while the hold register is full.
+S0 takes nothing in a cycle in which a changed row writes the tags of the set
+it would read, because the key-tag array returns undefined data on such a
+read.
 
 ``req_ready_o`` is a function of flops only, and the free MSHR and waiter
-counts it compares are kept as counters. A metadata prefetch enters the
-pipeline only in a cycle in which ``req_ready_o`` is high and ``req_valid_i``
-is low. In other cycles it is accepted and dropped at admission when fewer
-than ``MDPF_MIN_FREE_MSHR`` MSHRs are left over the reserved ones (4.3).
+counts it compares are kept as counters. ``req_wait_i``, which it also takes,
+is a select of flops in the PC table. A metadata prefetch enters the pipeline
+only in a cycle in which ``req_ready_o`` is high and ``req_valid_i`` is low.
+In other cycles it is accepted and dropped at admission when fewer than
+``MDPF_MIN_FREE_MSHR`` MSHRs are left over the reserved ones (4.3).
 
 S1 keeps its operation while it stalls and holds a copy of the tag word it
 read, into which the tag writes of its set are merged. ``pred_next_valid_o``
@@ -290,10 +293,13 @@ cycle.
 =================================== ==========================================
 Condition                           Source
 =================================== ==========================================
-``req_ready_o`` is high             hold register, free MSHR and waiter counts
-``req_valid_i`` is low              the PC table presents its data queue head
-                                    from flops, so this is the data queue
-                                    being empty at the start of the cycle
+``admit_free`` is high              hold register, free MSHR and waiter
+                                    counts, as for ``req_ready_o``
+``req_valid_i`` is low, or          the PC table presents its data queue head
+``req_wait_i`` is high              from flops, so this is the data queue
+                                    being empty at the start of the cycle,
+                                    or its head waiting for an older
+                                    translation request of its row
 no training of the same row is in   hold register, S1, replay register, an
 the unit                            MSHR whose list has held a training, the
                                     updates in flight and the held result
@@ -306,6 +312,27 @@ or in S1 also holds the translation head. Without that, a translation
 predict taken in the same cycle would reach S1 behind the training and wait
 there for its result. A metadata prefetch enters only in a cycle in which
 neither queue head is taken, and keeps its drop rule (4.3).
+
+Requests to one row are admitted in event order across the two queues.
+``req_wait_i`` is high while the head of the data request queue has a
+translation request of its partition and row queued ahead of it, in push
+order. wry_pctab_req keeps, for every data queue entry, a mask of the
+translation queue entries that were queued with the same partition and row
+when it was pushed, and clears a bit when that translation request leaves.
+Every access pushes into one queue only, so those are exactly the older
+translation requests. While ``req_wait_i`` is high, ``req_ready_o`` is low
+and the translation head can be taken in the cycle instead. That head is
+older than every queued data request, because both queues keep event
+order, so it passes no data request of its own row.
+
+The held data head always gets through. At most 4 translation requests are
+queued ahead of it, no new one is added to its mask after its push, and the
+translation head waits only for the hold register, the free MSHR and waiter
+counts and the trainings of its row already in the unit. All of these drain
+through fills, replays and results, which enter S0 ahead of admission. A
+metadata prefetch reads no row out and writes none, so its place among the
+requests of its row is free, and it still enters only while the data queue
+is empty.
 
 A row-update result of a translation row yields the data-array port when S1
 holds a data predict or training, for at most ``XWRITE_YIELD`` (2)
@@ -349,9 +376,10 @@ neither installed nor trained, and its waiters are dropped and counted.
 
 The rules below give every read all earlier trainings of its row.
 
-* Requests to one row are resolved in S1 in event order. While an MSHR holds
-  the row, every request joins its list, so none overtakes a waiter. The MSHR
-  of a deferred fill is held until its installing training has left S1.
+* Requests to one row are admitted in event order, whatever their class
+  (4.6), and resolved in S1 in that order. While an MSHR holds the row,
+  every request joins its list, so none overtakes a waiter. The MSHR of a
+  deferred fill is held until its installing training has left S1.
 * A training that hits is sent to ``wry_rowupd`` without a wait, unless a
   settled training of its slot is in flight (4.2). The engine forwards
   between its own updates and from results on its output in this cycle and
@@ -491,7 +519,10 @@ Assertion                       Property
 ``a_one_admission``             no data and translation request taken in one
                                 cycle
 ``a_xreq_data_first``           no translation request taken while
-                                ``req_valid_i`` is high
+                                ``req_valid_i`` is high and ``req_wait_i``
+                                low
+``a_data_not_past_xlat``        no data request taken while ``req_wait_i``
+                                is high
 ``a_xreq_row_free``             no translation request taken while a training
                                 of its row is in the unit
 ``a_result_not_lost``           a held result leaves when the next arrives
@@ -535,14 +566,21 @@ are fixed.
 
 Translation requests are driven on their own port, at most 4 in flight. In
 every case the testbench fails a translation request taken while
-``req_valid_i`` is high, or while a training of its row is between its
-update command and its result, and a count on ``xlat_done_o`` beyond the
-translation requests taken. At the end of a case the two counts must be
-equal. A monitor on the data-array port fails a read while a changed data
-result waits for its write, and a third read in a row while a changed
-translation result waits.
+``req_valid_i`` is high and ``req_wait_i`` low, a data request taken while
+``req_wait_i`` is high, a translation request taken while a training of its
+row is between its update command and its result, and a count on
+``xlat_done_o`` beyond the translation requests taken. At the end of a case
+the two counts must be equal. A monitor on the data-array port fails a read
+while a changed data result waits for its write, except in the cycle in
+which the result arrives behind a held one (section 10), and a third read in
+a row while a changed translation result waits. In the two order cases every
+request carries an event number, the testbench drives ``req_wait_i`` from
+its own queues of both classes, and a request taken after a younger request
+of its row fails.
 
-The cases run are listed below, and all of them pass.
+The cases run are listed below, and all of them pass in ``make unit-mdc``.
+The two order cases also ran against a copy of the RTL from before the row
+order, with ``req_wait_i`` left open, and failed with 483 and 2,780 errors.
 
 =================================== ==========================================
 Case                                Checks
@@ -625,6 +663,13 @@ translation read error              a predict and a training waiting on a
 random, both classes                4,000 data and 1,500 translation requests
                                     on shared rows, with the reference store
                                     and the final flush compare
+order on one row                    20 rounds of 3 translation requests and
+                                    24 data requests of one row, all queued
+                                    at once, with 40 to 400 cycle memory;
+                                    each data head waits and the translation
+                                    requests are taken in its place
+random order, both classes          4,000 requests in one event order, 30 %
+                                    translation, on 12 rows of 2 partitions
 =================================== ==========================================
 
 ``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
