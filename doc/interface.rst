@@ -1322,7 +1322,8 @@ n   Name                  Counts
 18  MDPF_MISS             metadata prefetches that read DRAM
 19  MDPF_DROP_MSHR        metadata prefetches dropped for want of MSHRs
 20  FILLS                 rows read from DRAM
-21  WRITEBACKS            rows written to DRAM
+21  WRITEBACKS            rows written to DRAM, that is writes issued on AW,
+                          counted at their response
 22  DATA_ACCESS           data-array row reads and writes
 23  FENCED_DISCARD        requests discarded by a fence
 24  UPD_CHANGED           trainings that wrote their row

@@ -252,9 +252,15 @@ module wry_mdc_wb
       if (out_load && issue_idx == WB_W'(i)) begin
         state_d[i] = WB_ISSUED;
       end
-      // The data stays while a miss that was served from it has not copied it
+      // The data stays while a miss that was served from it has not copied it.
+      // A write dropped before its AW goes back to pending, where the drop
+      // scan discards and counts it as it does a write never handed over.
       if (wb_rsp_valid_i && wb_rsp_i.id == WB_W'(i)) begin
-        state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
+        if (wb_rsp_i.dropped) begin
+          state_d[i] = WB_PENDING;
+        end else begin
+          state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
+        end
       end
       if (drop_entry[i]) begin
         state_d[i] = pinned_d[i] ? WB_DONE : WB_FREE;
@@ -316,9 +322,11 @@ module wry_mdc_wb
     end
   end
 
+  // A write counts as written at its response, since a write handed over can
+  // still be dropped before its AW
   assign wb_req_valid_o = out_valid_q && !out_drop;
   assign wb_req_o       = out_q;
-  assign writeback_o    = wb_req_valid_o && wb_req_ready_i;
+  assign writeback_o    = wb_rsp_valid_i && !wb_rsp_i.dropped;
 
   // A failed write frees its entry like any other; the partition is disabled
   // and invalidated elsewhere.
@@ -344,6 +352,9 @@ module wry_mdc_wb
   `WRY_ASSERT(a_wb_alloc_free, alloc_valid_i |-> state_q[alloc_idx_i] == WB_FREE)
   `WRY_ASSERT(a_wb_replace_open, replace_valid_i |-> state_q[replace_idx_i] == WB_PENDING)
   `WRY_ASSERT(a_wb_rsp_issued, wb_rsp_valid_i |-> state_q[wb_rsp_i.id] == WB_ISSUED)
+  `WRY_ASSERT(a_wb_rsp_drop_fenced,
+              (wb_rsp_valid_i && wb_rsp_i.dropped) |->
+              (part_drop_i[key_q[wb_rsp_i.id][KEY_W-1:ROW_IDX_W]] && data_ok_q[wb_rsp_i.id]))
   `WRY_ASSERT(a_wb_cap_pending, cap_valid_i |-> state_q[cap_idx_i] == WB_PENDING)
   `WRY_ASSERT(a_wb_done_pinned, state_q[vic_idx_o] == WB_DONE |-> pinned_q[vic_idx_o])
 

@@ -477,8 +477,8 @@ module wry_mdmem
   // ===========================================================================
   // B channel and write response
   // ===========================================================================
-  // A dropped write is answered as done in place of a B response, which
-  // waits one cycle.
+  // A dropped write is answered in place of a B response, flagged so that
+  // the buffer counts it as discarded and not as written.
   logic        wb_rsp_valid_q;
   wry_wb_rsp_t wb_rsp_q;
 
@@ -494,11 +494,13 @@ module wry_mdmem
 
   always_ff @(posedge clk_i) begin
     if (aw_drop) begin
-      wb_rsp_q.id  <= aw_id_q;
-      wb_rsp_q.err <= 1'b0;
+      wb_rsp_q.id      <= aw_id_q;
+      wb_rsp_q.err     <= 1'b0;
+      wb_rsp_q.dropped <= 1'b1;
     end else if (b_take) begin
-      wb_rsp_q.id  <= WB_W'(m_axi_bid_i);
-      wb_rsp_q.err <= b_error;
+      wb_rsp_q.id      <= WB_W'(m_axi_bid_i);
+      wb_rsp_q.err     <= b_error;
+      wb_rsp_q.dropped <= 1'b0;
     end
   end
 

@@ -295,9 +295,11 @@ package wry_pkg;
     wry_row_t                                data;
   } wry_wb_req_t;
 
+  // dropped marks a write withdrawn before its AW, which has no B response
   typedef struct packed {
     logic [WB_W-1:0]                         id;
     logic                                    err;
+    logic                                    dropped;
   } wry_wb_rsp_t;
 
   // ===========================================================================

@@ -163,8 +163,12 @@ and an assertion checks this.
 partition is high and its AWVALID has not yet risen, the write is dropped.
 AWVALID stays low, no W beat leaves, the write stops being tracked, so reads
 waiting on it go ahead, and ``wb_rsp_valid_o`` pulses in the next cycle with
-``err`` clear, as after an OKAY response. ``m_axi_bready_o`` is low in the
-drop cycle, so the two kinds of write response never meet. A write whose AWVALID
+``err`` clear and ``dropped`` set. ``m_axi_bready_o`` is low in the drop
+cycle, so the two kinds of write response never meet. The writeback buffer
+of ``wry_mdc`` returns a dropped write to its pending state, where the drop
+of its partition discards it and counts it in ``WB_DISCARD``. It counts
+``WRITEBACKS`` at a write response without ``dropped``, so the counter
+follows the writes issued on AW. A write whose AWVALID
 rose before the bit went high cannot be withdrawn under AXI and completes
 with its B response. Because the block holds one write at a time, that is
 the only write of the partition that can reach AW after the bit rises.
@@ -253,4 +257,32 @@ AW raised before the drop          the write completes with its B response
 drops under traffic                60,000 cycles with drop bits toggled at
                                    random, with both dropped writes and AWs
                                    raised before a drop seen
+================================== ==========================================
+
+Every write response must carry ``dropped`` exactly when the write never
+reached AW.
+
+``make unit-wb-count`` joins the writeback buffer of ``wry_mdc`` and
+``wry_mdmem`` with a scripted memory that answers every write 20 cycles
+after its last W beat. It counts AW handshakes, ``writeback_o`` and
+``discard_o`` pulses, and compares them after each case below. All cases
+pass. Against the former count at the hand-over, the run failed from the
+second case on, with ``WRITEBACKS`` one above the AW count and the dropped
+row not counted in ``WB_DISCARD``.
+
+================================== ==========================================
+Case                               Counts after the case
+================================== ==========================================
+write with an OKAY response        one AW, one written
+write taken by ``wry_mdmem`` and   no AW, not written, one discarded
+dropped before its AW
+AW raised before the drop, ready   one AW, one written, none discarded
+held low for three cycles
+write answered with SLVERR         one AW, one written
+AW raised and held, a second row   one AW and one written for the first,
+of the partition withdrawn from    one discarded for the second
+the request register by the drop
+row refilled from its entry,       one discarded for the row in all, no AW
+dropped before its AW and evicted
+again within the same drop
 ================================== ==========================================

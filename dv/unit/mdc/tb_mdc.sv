@@ -169,6 +169,7 @@ module tb_mdc
     fill_rsp.row    = wry_row_t'(fill_rsp_row_i);
     wb_rsp.id       = wb_rsp_id_i;
     wb_rsp.err      = wb_rsp_err_i;
+    wb_rsp.dropped  = 1'b0;
     walk_cmd.kind   = wry_walk_e'(walk_kind_i);
     walk_cmd.part   = walk_part_i;
   end

@@ -44,6 +44,10 @@ constexpr int kWbReqData = 0;
 constexpr int kWbReqRow  = 512;
 constexpr int kWbReqPart = 530;
 constexpr int kWbReqId   = 532;
+// wry_wb_rsp_t: id, err, dropped
+constexpr int kWbRspDropped = 0;
+constexpr int kWbRspErr     = 1;
+constexpr int kWbRspId      = 2;
 // wry_cfg_t part_base
 constexpr int kCfgPartBase = 20;
 // wry_pmu_mem_t
@@ -790,11 +794,16 @@ class Harness {
     }
 
     // Write responses, one cycle after B
-    int rsp_id = (top_->wb_rsp_o >> 1) & 7;
-    if (top_->wb_rsp_valid_o && !(top_->wb_rsp_o & 1) && wbs_.count(rsp_id) &&
-        !aw_issued_.count(rsp_id)) {
-      // A write dropped before its AW, answered as done
-      int id = (top_->wb_rsp_o >> 1) & 7;
+    int rsp_id = (top_->wb_rsp_o >> kWbRspId) & 7;
+    bool rsp_err = (top_->wb_rsp_o >> kWbRspErr) & 1;
+    bool rsp_dropped = (top_->wb_rsp_o >> kWbRspDropped) & 1;
+    if (top_->wb_rsp_valid_o && !rsp_err && wbs_.count(rsp_id) && !aw_issued_.count(rsp_id)) {
+      // A write dropped before its AW, answered with the dropped flag
+      int id = rsp_id;
+      if (!rsp_dropped) {
+        snprintf(buf, sizeof buf, "write id %d dropped before its AW without the dropped flag", id);
+        error(buf);
+      }
       const Writeback& wb = wbs_[id];
       uint64_t addr = addr_of(wb.part, wb.row);
       if (!((drop_prev_ >> wb.part) & 1)) {
@@ -821,8 +830,12 @@ class Harness {
         pending_b_.clear();
       }
     } else if (top_->wb_rsp_valid_o) {
-      int id = (top_->wb_rsp_o >> 1) & 7;
-      bool err = top_->wb_rsp_o & 1;
+      int id = rsp_id;
+      bool err = rsp_err;
+      if (rsp_dropped) {
+        snprintf(buf, sizeof buf, "write id %d answered on B carries the dropped flag", id);
+        error(buf);
+      }
       if (pending_b_.empty() || pending_b_.front().first != id || pending_b_.front().second != err) {
         snprintf(buf, sizeof buf, "write response id %d err %d unexpected", id, err);
         error(buf);

@@ -39,3 +39,18 @@ unit-mdmem: $(MDMEM_OUT)/Vwry_mdmem
 endif
 
 UNIT_TESTS += unit-mdmem
+
+# Writeback and discard counts of wry_mdc_wb in front of wry_mdmem
+WBCOUNT_OUT := $(UNIT_OUT)/wb_count
+WBCOUNT_SRC := rtl/wry_pkg.sv rtl/wry_ram_1r1w.sv rtl/wry_mdc_wb.sv rtl/wry_mdmem.sv \
+               $(MDMEM_DIR)/tb_wb_count.sv
+
+.PHONY: unit-wb-count
+unit-wb-count:
+	@mkdir -p $(WBCOUNT_OUT)
+	verilator --binary $(SIZE_DEFINES) --timing --assert -j 2 -Irtl -Wno-WIDTH --top-module tb_wb_count \
+	  --Mdir $(WBCOUNT_OUT) -o tb_wb_count $(WBCOUNT_SRC) > $(WBCOUNT_OUT)/build.log 2>&1 \
+	  || { tail -30 $(WBCOUNT_OUT)/build.log; exit 1; }
+	$(WBCOUNT_OUT)/tb_wb_count
+
+UNIT_TESTS += unit-wb-count
