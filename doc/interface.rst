@@ -50,6 +50,10 @@ The reset also serves as ARESETn of the metadata AXI port. Integration rules:
 * The L2's prefetch and probe port logic must be reset together with the
   block, discarding credit returns and probe answers that are pending. A
   credit pulse or probe answer that arrives in reset is ignored.
+* The AXI subordinate must end every read with its last R beat, and every
+  write with its B response, at most 4,096 cycles after the first cycle in
+  which the transaction's ``m_axi_arvalid_o`` or ``m_axi_awvalid_o`` is
+  high, because the merge rule of 4.7 depends on that bound.
 
 1.2 Build options
 -----------------

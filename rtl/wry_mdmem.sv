@@ -251,17 +251,34 @@ module wry_mdmem
   row_key_t               ar_key_q;
   logic     [PADDR_W-1:0] ar_addr_q;
 
+  // Reads take AR in round-robin order from the slot after the last one
+  // issued. A fixed order would let low slots hold back a high slot for as
+  // long as their own reads keep coming, and the generation of a PC entry
+  // relies on every read finishing within a bounded time.
+  logic [MSHR_W-1:0] ar_next_q;
+  logic [MSHR_W-1:0] ar_slot;
+
   always_comb begin
     for (int i = 0; i < NUM_MSHR; i++) begin
       rd_ready[i] = rd_busy_q[i] && !rd_issued_q[i] && (rd_wait_q[i] == '0);
     end
-    ar_sel = '0;
-    for (int i = NUM_MSHR - 1; i >= 0; i--) begin
-      if (rd_ready[i]) ar_sel = MSHR_W'(i);
+    ar_sel  = '0;
+    ar_slot = '0;
+    for (int n = NUM_MSHR - 1; n >= 0; n--) begin
+      ar_slot = ar_next_q + MSHR_W'(n);
+      if (rd_ready[ar_slot]) ar_sel = ar_slot;
     end
   end
 
   assign ar_load = (rd_ready != '0) && (!ar_valid_q || m_axi_arready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_next_q <= '0;
+    end else if (ar_load) begin
+      ar_next_q <= ar_sel + MSHR_W'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -634,6 +651,65 @@ module wry_mdmem
   assign check_fenced = check_fenced_q & ~(check_drop_q & ~part_drop_i);
 
   `WRY_ASSERT(a_aw_after_error, (m_axi_awvalid_o && !aw_shown_q) |-> !check_fenced[aw_key_q.part])
+`endif
+
+`ifndef SYNTHESIS
+  // Memory latency of the integration rules: each read ends with its last
+  // beat, and each write with its B response, at most MEM_LATENCY_MAX
+  // cycles after the first cycle of its ARVALID or AWVALID.
+  localparam int unsigned MEM_LATENCY_MAX = 4096;
+  localparam int unsigned MEM_AGE_W = $clog2(MEM_LATENCY_MAX + 2);
+
+  logic [NUM_MSHR-1:0]                rd_open;
+  logic [NUM_MSHR-1:0]                rd_timed_q;
+  logic [NUM_MSHR-1:0][MEM_AGE_W-1:0] rd_age_q;
+  logic [  NUM_WB-1:0]                wr_open;
+  logic [  NUM_WB-1:0]                wr_timed_q;
+  logic [  NUM_WB-1:0][MEM_AGE_W-1:0] wr_age_q;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      rd_open[i] = rd_timed_q[i] || (ar_valid_q && (ar_id_q == MSHR_W'(i)));
+    end
+    for (int w = 0; w < NUM_WB; w++) begin
+      wr_open[w] = wr_timed_q[w] || (m_axi_awvalid_o && (aw_id_q == WB_W'(w)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_timed_q <= '0;
+      rd_age_q   <= '0;
+      wr_timed_q <= '0;
+      wr_age_q   <= '0;
+    end else begin
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (r_last && (r_id == MSHR_W'(i))) begin
+          rd_timed_q[i] <= 1'b0;
+          rd_age_q[i]   <= '0;
+        end else if (rd_open[i]) begin
+          rd_timed_q[i] <= 1'b1;
+          if (rd_age_q[i] <= MEM_AGE_W'(MEM_LATENCY_MAX)) rd_age_q[i] <= rd_age_q[i] + 1'b1;
+        end
+      end
+      for (int w = 0; w < NUM_WB; w++) begin
+        if (b_take && (WB_W'(m_axi_bid_i) == WB_W'(w))) begin
+          wr_timed_q[w] <= 1'b0;
+          wr_age_q[w]   <= '0;
+        end else if (wr_open[w]) begin
+          wr_timed_q[w] <= 1'b1;
+          if (wr_age_q[w] <= MEM_AGE_W'(MEM_LATENCY_MAX)) wr_age_q[w] <= wr_age_q[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_MSHR; i++) begin : g_assert_read_latency
+    `WRY_ASSERT(a_read_latency_rule, rd_open[i] |-> (rd_age_q[i] <= MEM_AGE_W'(MEM_LATENCY_MAX)))
+  end
+  for (genvar w = 0; w < NUM_WB; w++) begin : g_assert_write_latency
+    `WRY_ASSERT(a_write_latency_rule, wr_open[w] |-> (wr_age_q[w] <= MEM_AGE_W'(MEM_LATENCY_MAX)))
+  end
 `endif
 
   // One tracked write per row, and no read issued over a write of its row

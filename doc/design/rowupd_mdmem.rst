@@ -119,9 +119,10 @@ carries epoch 0.
 wry_mdmem keeps one read slot per miss register, so ``fill_req_ready_o`` is
 high whenever the block is out of reset. A slot holds the partition and row,
 a mask of the writes it waits for, a beat count and an error flag. Ready
-slots are loaded into the AR register lowest index first, and the address is
-formed there as ``PART_BASE[part] + 64 * row``. ARVALID rises two cycles
-after the request at the earliest.
+slots are loaded into the AR register in round-robin order, starting from
+the slot after the one loaded last, so a ready read waits for at most 15
+others. The address is formed there as ``PART_BASE[part] + 64 * row``.
+ARVALID rises two cycles after the request at the earliest.
 
 R beats of different IDs may interleave. Each beat is written into the beat
 buffer, a 64 x 128 1R1W RAM addressed by ID and beat. ``m_axi_rready_o`` is
@@ -197,6 +198,13 @@ Pulse           Event
 
 In reset every valid and both ``m_axi_rready_o`` and ``m_axi_bready_o`` are
 low, and every slot, queue and tracking bit is cleared.
+
+In simulation the unit checks the memory latency rule of the datasheet
+(Wryneck-PF Interface and Method Datasheet, section 1.1). A counter per read
+slot and per write runs from the first cycle of the transaction's ARVALID or
+AWVALID, and ``a_read_latency_rule`` and ``a_write_latency_rule`` fail when a
+read has not had its last beat, or a write its B response, after 4,096
+cycles.
 
 3. Verification
 ===============
