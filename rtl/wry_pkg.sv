@@ -54,7 +54,9 @@ package wry_pkg;
   localparam int unsigned PC_IDX_W    = PC_SET_W + PC_WAY_W;
   localparam int unsigned PC_CTX_HI_W = PC_HASH_W - PC_SET_W;
   localparam int unsigned PC_TAG_W    = 1 + PC_CTX_HI_W + PART_W + 1;
-  localparam int unsigned GEN_W       = 4;
+  // An entry can be reallocated every cycle, and its generation must not
+  // wrap while a request of the entry is in flight, so it covers 2^20 cycles.
+  localparam int unsigned GEN_W       = 20;
   localparam int unsigned STAMP_W     = 2;
   localparam int unsigned ACC_W       = 8;
   localparam int unsigned RING_DEPTH  = 16;

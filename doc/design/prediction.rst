@@ -216,13 +216,10 @@ head is dropped without a pool, because a later allocation emptied the
 stream it was raised for. The trigger of an allocating access (possible when
 ``METHOD.BATCH`` is 1) therefore carries the new generation and is pooled.
 
-Because rows go first, a trigger behind ten others can wait about 11 × 33
-cycles while rows take the read port in every cycle. Sixteen allocations of
-one way take more than 40 accesses of its set under the tree pseudo-LRU, so
-the 4-bit generation can wrap under such a trigger, which then pools from
-the new owner's stream. This needs a set thrashed by new PCs whose accesses
-trigger no batch (``METHOD.BATCH`` 2 or more) while their rows, on chip,
-fill the read port, and no test reaches it.
+Because rows go first, a trigger behind fifteen others can wait about
+16 × 33 cycles while rows take the read port in every cycle. That is far
+below the 2^20 allocations after which the generation repeats (section 9), so
+a queued trigger never meets its own generation in a new owner.
 
 5. Ordering rules seen by the model
 ===================================
@@ -281,14 +278,13 @@ The data registers of the two units are listed below.
 =================== ====== ===========================================
 Stage               Bits   Contents
 =================== ====== ===========================================
-combine pool        2,120  header, 35 merged candidates, generation
-combine hold        592    one row response
-combine cut order   2,678  595 pair bits, 35 candidates, entry, base,
+combine pool        2,136  header, 35 merged candidates, generation
+combine hold        608    one row response
+combine cut order   2,694  595 pair bits, 35 candidates, entry, base,
                            generation
-combine write       1,410  24 stored candidates, entry, base,
+combine write       1,426  24 stored candidates, entry, base,
                            generation
-combine triggers    560    16 queued triggers, generations and live flags
-combine owner bits  64     low generation bit of every entry
+combine triggers    816    16 queued triggers, generations and live flags
 combine row turn    12     cycles the input row has waited, slots of
                            the last merge's key
 combine records     105    three merge records in delay
@@ -345,8 +341,11 @@ Test               Coverage
                    drawn afresh in every cycle, and each batch must take
                    the degree of its class from its pool cycle
 ``unit-combine``   hit at age 0 merged on arrival, late rows, a stale row
-                   after 16 reallocations (generation wrapped, key list
-                   emptied), a key that left the list, tag miss, the cut at
+                   after 16 reallocations with the key list emptied, rows
+                   with and without their tag that return after 16
+                   reallocations to an owner listing a key of the same line
+                   at the same index, a trigger queued across 16
+                   reallocations, a key that left the list, tag miss, the cut at
                    24 with ties kept in slot order in both orderings,
                    back-to-back merges of one PC, triggers under merge
                    traffic, a trigger that pools after a later merge of its
@@ -380,6 +379,13 @@ line-address ties and without id renumbering. Every copy failed. Against
 the combiner before the row turn, the row wait check failed in the existing
 trigger bursts and in the case with a trigger every cycle, where a row
 waited 778 cycles.
+
+The model of the PC table counts generations without a limit, and each row
+keeps the generation of its predict, so the width of the design's
+generation does not enter the expected values. Against the former 4-bit
+generation, the row with its tag merged into the new owner's stream, the
+row without it was recorded as a tag miss, and the queued trigger pooled
+from the new owner's stream, while the earlier cases passed.
 
 8. Issue stage
 ==============
@@ -586,3 +592,73 @@ between registers and 370.5 ps over all paths, where the worst path starts at
 an input port. This is a synthesis figure before placement, and the unit has
 not been laid out. The figures predate the translation queue, and the stage
 has not been synthesized since.
+
+9. Generation and memory latency
+================================
+
+Each PC entry keeps a 20-bit generation that moves on with every allocation
+of the entry. Predicts and triggers carry the generation of their access,
+and ``wry_combine`` compares it with the entry's generation when it takes
+the row or trigger. The compare recognizes every reallocation as long as the
+entry is allocated fewer than 2^20 times while the request is in flight.
+``wry_pctab`` allocates at most one entry per cycle, so that holds for every
+request judged within 2^20 (1,048,576) cycles of its access. The generation
+is only incremented, in stage B of ``wry_pctab``, and compared for equality,
+in ``wry_combine``. A trigger waits for at most about 528 cycles (section
+4). A row is handed to the combiner within ``ROW_WAIT_MAX`` cycles once it
+is offered.
+
+A data predict is bounded by the memory latency rule of the datasheet
+(Wryneck-PF Interface and Method Datasheet, section 1.1). Every read ends
+with its last beat, and every write with its B response, at most N = 4,096
+cycles after the first cycle of its ARVALID or AWVALID. The longest hold of
+an MSHR, from allocation to release, is then bounded as listed below. The
+figures are upper bounds read from the structure of the units (Metadata
+Cache (wry_mdc) Design Notes, sections 4.3 and 4.4), not measurements.
+
+============================================= =========================
+Step                                          Cycles at most
+============================================= =========================
+allocation to fill request                    2
+a write of the same row held by ``wry_mdmem`` N + 2
+AR behind at most 15 other reads              15N + 16
+the read                                      N
+beat buffer and row assembly, 16 rows ahead   96
+15 fills ahead in the fill register           15 (2N + 608)
+own fill and replay                           2N + 608
+total *H*                                     49N + 9,844 = 210,548
+============================================= =========================
+
+A write held by ``wry_mdmem`` is raised on AW in the cycle after it is taken,
+because the read of its row waits behind it. AR is taken in round-robin
+order. Each fill waits up to 2N + 8 cycles for a writeback entry, which is
+an AW held behind a read of its row and then its B response, and up to 600
+cycles for the replay of 32 waiters, handed to the combiner at one row per
+16 cycles at worst.
+
+A predict waits in the data request queue and at admission behind at most
+seven requests. Every MSHR and waiter slot that is busy when it starts to
+wait is free again within *H*, and there are 16 MSHRs and 32 waiter slots,
+so the predict is admitted within *H* + 8 cycles. Its own MSHR, or the one
+whose list it joins, is released within *H*, and the response queue and the
+row turn of the combiner add less than 100 cycles. A data predict is
+therefore judged within 2 *H* + 108 = 421,204 cycles, a factor of 2.5 below
+2^20. A 16-bit generation would have needed N below 466 cycles, under the
+1,500 cycles that some top-level tests use.
+
+The round-robin AR order of ``wry_mdmem`` is part of this bound. With a
+fixed priority, reads of low slots could hold back a high slot for as long
+as new misses kept them busy, however fast each read was answered.
+
+Limitations:
+
+* A translation predict waits in its own queue until the data request queue
+  is empty at the start of a cycle (Metadata Cache (wry_mdc) Design Notes,
+  section 4.6), and the latency rule puts no bound on that wait. Data
+  traffic that keeps the data queue occupied for 2^20 cycles while the
+  translation entry's set is thrashed could let a translation row merge into
+  a new owner that lists a key of the same line at the same index. No test
+  reaches it.
+* A memory slower than the rule voids the bound. ``wry_mdmem`` checks the
+  rule in simulation with the assertions ``a_read_latency_rule`` and
+  ``a_write_latency_rule``.

@@ -14,7 +14,8 @@ module tb_combine;
   localparam int NUM_PCS = 6;
   localparam int SUMCONF_MAX = (1 << SUMCONF_W) - 1;
   localparam int CTX_MAX = (1 << CTX_W) - 1;
-  localparam int GEN_MOD = 1 << GEN_W;
+  // Reallocations of the generation cases, a multiple of 16
+  localparam int REALLOC_SPAN = 16;
   localparam int ACC_MOD = 1 << ACC_W;
   localparam int LIVE_SPAN = MAX_HIST;
 
@@ -294,7 +295,9 @@ module tb_combine;
   // Coverage of the cases the test must reach
   int            cov_hit_age0 = 0;
   int            cov_late = 0;
-  int            cov_stale_gen_wrap = 0;
+  int            cov_stale_realloc = 0;
+  int            cov_stale_realloc_listed = 0;
+  int            cov_trig_realloc_span = 0;
   int            cov_stale_key = 0;
   int            cov_tag_miss = 0;
   int            cov_cut = 0;
@@ -338,7 +341,9 @@ module tb_combine;
   // ===========================================================================
   // Stimulus helpers
   // ===========================================================================
-  logic [LINE_W-1:0] wrap_key_line[int];
+  // The model keeps whole generations, and each row its predict's
+  bit                realloc_row   [int];
+  int                row_gen       [int];
 
   function automatic wry_row_t make_row(input int idx, input int style);
     wry_row_t row;
@@ -395,6 +400,7 @@ module tb_combine;
       r.rsp.hit         = latency <= 1;
       r.rsp.tag_ok      = tag_ok;
       r.rsp.row         = make_row(idx, style);
+      row_gen[int'(r.rsp.seq)] = ent[idx].gen;
       r.due             = cycle + latency;
       r.hint_mode       = rnd(10);
       row_queue.push_back(r);
@@ -407,6 +413,7 @@ module tb_combine;
   task automatic repeat_row(input int latency, input bit tag_ok, input bit stale);
     row_req_t r = row_queue[$];
     r.rsp.seq    = SEQ_W'(seq_next++);
+    row_gen[int'(r.rsp.seq)] = row_gen[int'(row_queue[$].rsp.seq)];
     r.rsp.hit    = latency <= 1;
     r.rsp.tag_ok = tag_ok;
     r.due        = cycle + latency;
@@ -421,7 +428,7 @@ module tb_combine;
     ent[idx].xlat     = rnd_class(2) == 1;
     ent[idx].ctx      = {PC_CTX_HI_W'(rnd_class(1 << PC_CTX_HI_W)), PC_SET_W'(idx / PC_WAYS)};
     ent[idx].valid    = 1;
-    ent[idx].gen      = (ent[idx].gen + 1) % GEN_MOD;
+    ent[idx].gen      = ent[idx].gen + 1;
     ent[idx].acc      = 0;
     ent[idx].live     = 0;
     ent[idx].key_next = 0;
@@ -603,7 +610,9 @@ module tb_combine;
   function automatic wry_merge_outcome_e judge_row(input wry_pred_rsp_t r, input entry_t e,
                                                    output int age);
     age = int'(ACC_W'(e.acc - 1 - longint'(r.pc.key_acc)));
-    if (!e.valid || e.gen != int'(r.pc.gen) || key_take_mask(r, e) == '0) return MERGE_STALE;
+    if (!e.valid || e.gen != row_gen[int'(r.seq)] || key_take_mask(r, e) == '0) begin
+      return MERGE_STALE;
+    end
     if (!r.tag_ok) return MERGE_TAG_MISS;
     return MERGE_DONE;
   endfunction
@@ -829,12 +838,16 @@ module tb_combine;
         if (must_merge.exists(seq)) fail($sformatf("seq %0d not merged with its slot free", seq));
         if (must_stale.exists(seq) && obs.outcome == MERGE_STALE) must_stale.delete(seq);
         listed = key_matches(r, e, 0) > 0;
-        if (outcome == MERGE_STALE && e.valid && e.gen == int'(r.pc.gen) && listed) begin
+        if (outcome == MERGE_STALE && e.valid && e.gen == row_gen[seq] && listed) begin
           cov_stale_taken++;
         end
         if (outcome == MERGE_STALE) begin
-          if (e.valid && e.gen == int'(r.pc.gen) && wrap_key_line.exists(seq)) cov_stale_gen_wrap++;
-          else if (e.valid && e.gen == int'(r.pc.gen)) cov_stale_key++;
+          if (realloc_row.exists(seq) && e.valid && e.gen - row_gen[seq] == REALLOC_SPAN) begin
+            if (listed) cov_stale_realloc_listed++;
+            else cov_stale_realloc++;
+          end else if (e.valid && e.gen == row_gen[seq]) begin
+            cov_stale_key++;
+          end
         end
         if (outcome == MERGE_TAG_MISS) cov_tag_miss++;
         if (e.valid && e.xlat != r.xlat) cov_stale_other_class++;
@@ -1051,10 +1064,10 @@ module tb_combine;
     repeat (3) step(100, 0, 0, 0, 0, 0, 0, 1);
     drain();
 
-    // Stale: generation wraps during the fill, key list emptied
+    // Stale: the entry is reallocated during the fill, key list emptied
     access (pc_of(2), 1, 40, 0, 1);
-    wrap_key_line[seq_next-1] = '1;
-    for (int n = 0; n < GEN_MOD; n++) begin
+    realloc_row[seq_next-1] = 1;
+    for (int n = 0; n < REALLOC_SPAN; n++) begin
       allocate(pc_of(2));
       step(0, 0, 0, 0, 0, 0, 0, 1);
     end
@@ -1184,6 +1197,46 @@ module tb_combine;
     must_stale[seq_next-1] = 1;
     drain();
 
+    // The cases below come last, so the random traffic above does not
+    // depend on them.
+
+    // Stale: the row returns after the entry was reallocated, and the last
+    // owner lists a key of the same line at the same index. The row is
+    // stale with its tag and without.
+    for (int tag_ok = 1; tag_ok >= 0; tag_ok--) begin
+      allocate(pc_of(2));
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+      access (pc_of(2), 1, 60, 0, tag_ok[0], 1, LINE_W'(38'h2345678 + tag_ok));
+      realloc_row[seq_next-1] = 1;
+      must_stale[seq_next-1]  = 1;
+      for (int n = 0; n < REALLOC_SPAN; n++) begin
+        allocate(pc_of(2));
+        step(0, 0, 0, 0, 0, 0, 0, 1);
+      end
+      access (pc_of(2), 1, 120, 0, 1, 1, LINE_W'(38'h2345678 + tag_ok));
+      must_merge[seq_next-1] = 1;
+      drain();
+    end
+    if (cov_stale_realloc_listed != 2) fail("rows of a reallocated entry with the key listed");
+
+    // A trigger waits behind two row streams while its entry is reallocated
+    begin
+      automatic int orphans = cov_trig_realloc;
+      access (pc_of(4), 0, 0, 0, 1);
+      trigger(pc_of(4));
+      for (int n = 0; n <= REALLOC_SPAN; n++) begin
+        access (pc_of(0), 1, 0, 0, 1);
+        access (pc_of(1), 1, 0, 0, 1);
+        if (n > 0) allocate(pc_of(4));
+        step(0, 0, 0, 0, 0, 0, 0, 1);
+      end
+      if (trigs_open.size() != 0 || cov_trig_realloc != orphans + 1) begin
+        fail("trigger of the reallocated entry not retired");
+      end
+      drain();
+      cov_trig_realloc_span = cov_trig_realloc - orphans;
+    end
+
     // Closing checks
     if (must_stale.size() != 0 || must_merge.size() != 0) begin
       fail($sformatf(
@@ -1199,8 +1252,10 @@ module tb_combine;
     end
     if (trigs_open.size() != 0) fail($sformatf("%0d triggers never pooled", trigs_open.size()));
     if (!idle) fail("not idle at the end");
-    $display("tb_combine: hits at age 0 %0d, late %0d, gen-wrap stale %0d, key stale %0d,",
-             cov_hit_age0, cov_late, cov_stale_gen_wrap, cov_stale_key);
+    $display("tb_combine: hits at age 0 %0d, late %0d, reallocated stale %0d, key stale %0d,",
+             cov_hit_age0, cov_late, cov_stale_realloc, cov_stale_key);
+    $display("  stale with the key listed after %0d reallocations %0d, triggers retired %0d",
+             REALLOC_SPAN, cov_stale_realloc_listed, cov_trig_realloc_span);
     $display("  tag miss %0d, cuts %0d (full-row ties %0d, kept ties %0d), back to back %0d,",
              cov_tag_miss, cov_cut, cov_cut_tie, cov_cut_slot_tie, cov_back_to_back);
     $display("  triggers %0d (after a later merge %0d, behind a dead stream %0d, behind a late",
@@ -1221,7 +1276,8 @@ module tb_combine;
              cov_class_pool[1][0]);
     $display("  records of a row whose entry now has the other class %0d",
              cov_stale_other_class);
-    if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_gen_wrap == 0 || cov_stale_key == 0 ||
+    if (cov_hit_age0 == 0 || cov_late == 0 || cov_stale_realloc == 0 || cov_stale_key == 0 ||
+        cov_stale_realloc_listed == 0 || cov_trig_realloc_span == 0 ||
         cov_tag_miss == 0 || cov_back_to_back == 0 || cov_trig == 0 || cov_trig_dead == 0 ||
         cov_trig_after_merge == 0 || cov_trig_write_behind == 0 || cov_shared_id == 0 ||
         cov_sampled_drop == 0 || cov_fast_merge == 0 || cov_old_rows == 0 || cov_due_rows == 0 ||
