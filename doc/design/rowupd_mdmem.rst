@@ -267,8 +267,8 @@ drops under traffic                60,000 cycles with drop bits toggled at
                                    raised before a drop seen
 ================================== ==========================================
 
-Every write response must carry ``dropped`` exactly when the write never
-reached AW.
+The test also requires ``dropped`` on exactly the write responses of writes
+that never reached AW.
 
 ``make unit-wb-count`` joins the writeback buffer of ``wry_mdc`` and
 ``wry_mdmem`` with a scripted memory that answers every write 20 cycles
