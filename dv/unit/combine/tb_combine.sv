@@ -14,7 +14,7 @@ module tb_combine;
   localparam int NUM_PCS = 6;
   localparam int SUMCONF_MAX = (1 << SUMCONF_W) - 1;
   localparam int CTX_MAX = (1 << CTX_W) - 1;
-  // Reallocations of the generation cases, a multiple of 16
+  // Reallocations in the generation cases
   localparam int REALLOC_SPAN = 16;
   localparam int ACC_MOD = 1 << ACC_W;
   localparam int LIVE_SPAN = MAX_HIST;
