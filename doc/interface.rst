@@ -52,6 +52,10 @@ The reset also serves as ARESETn of the metadata AXI port. Integration rules:
   L2 sends no credit pulse or probe answer before the fourth rising edge
   after ``rst_ni`` rises, and one sent at the second edge or earlier is
   ignored.
+* The AXI subordinate must end every read with its last R beat, and every
+  write with its B response, at most 4,096 cycles after the first cycle in
+  which the transaction's ``m_axi_arvalid_o`` or ``m_axi_awvalid_o`` is
+  high, because the merge rule of 4.7 depends on that bound.
 
 1.2 Build options
 -----------------
@@ -517,7 +521,10 @@ position falls below 1 is removed. Sampled mode entry empties every stream.
 
 A predict returns the decayed row to the PC entry that issued it. The row is
 merged only if the entry has not been reallocated since and its key list
-still holds the key with the same index; otherwise it is stale. Key indices
+still holds the key with the same index; otherwise it is stale. A
+reallocation is recognized in every row that returns within 2^20 cycles of
+its predict, and the memory latency rule of 1.1 keeps every data predict in
+flight for less than that. Key indices
 and access counters are held modulo 256, so a listed key of the same line
 whose index is congruent to *i* modulo 256 counts as the key. A row that
 returns 256 or more accesses of its PC after its predict can thus merge into
@@ -1353,7 +1360,8 @@ n   Name                  Counts
 18  MDPF_MISS             metadata prefetches that read DRAM
 19  MDPF_DROP_MSHR        metadata prefetches dropped for want of MSHRs
 20  FILLS                 rows read from DRAM without an error response
-21  WRITEBACKS            rows written to DRAM
+21  WRITEBACKS            rows written to DRAM, that is writes issued on AW,
+                          counted at their response
 22  DATA_ACCESS           data-array row reads and writes
 23  FENCED_DISCARD        requests discarded by a fence
 24  UPD_CHANGED           trainings that wrote their row
