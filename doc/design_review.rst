@@ -931,8 +931,8 @@ the stamp rule of 5.2 and step 1 of 4.2. For case 96 section 5.2 now gives
 the rule of ``wry_pctab``: three stamps, and a shed only when every stamp is
 in use, which needs outstanding predicts of two periods before the last one.
 Case 98 is closed by the generation compare of the merge (case 48). The
-generation has 4 bits, so a predict outstanding across 16 reallocations of
-its way could still meet it. The *Wryneck-PF Prediction Path Design Notes*
+generation had 4 bits at that time, so a predict outstanding across 16
+reallocations of its way could still meet it (case 143 of section 18). The *Wryneck-PF Prediction Path Design Notes*
 (section 4) state the same limit for a trigger that waits at the combiner.
 Cases 92, 93 and 95 were left open as known weaknesses, because 92 needed a
 design change and 93 and 95 needed new record fields. Cases 92 and 93 were

@@ -407,7 +407,9 @@ The rules below give every read all earlier trainings of its row.
 ===================
 
 An entry goes from pending to issued when it is copied to the write register,
-and is freed by its write response. An eviction of a row that is still
+and is freed by its write response. A response that ``wry_mdmem`` marks as
+dropped (the write was withdrawn before AW) returns the entry to pending, where
+the drop of section 7 discards it. An eviction of a row that is still
 pending replaces its data. An eviction of a row whose write is issued waits.
 Two writes of one row are therefore never outstanding, and no fill is
 requested for a row in the buffer.
@@ -454,7 +456,9 @@ handshaken                            entry freed, counted
 pending entry with its data captured  freed without a write, one per cycle,
                                       counted
 pending entry awaiting its data       freed in a later cycle, counted
-write already handshaken              completes
+handed to ``wry_mdmem``, AW not yet   withdrawn by ``wry_mdmem``, returned to
+raised                                pending, then discarded and counted
+write raised on AW                    completes
 ===================================== =========================================
 
 A freed entry that is pinned by a miss keeps its data in the done state until
