@@ -166,7 +166,11 @@ A row occupies 64 bytes in little-endian order: bit *i* of the row is bit
 * a read of a row is never issued while a write of that row is outstanding
   (issued on AW and not yet answered on B);
 * the address of a row of partition *p* with index *r* is
-  ``PART_BASE[p] + 64 * r``.
+  ``PART_BASE[p] + 64 * r``;
+* out of reset ``m_axi_rready_o`` is high, ``m_axi_bready_o`` is high except
+  in a cycle in which a write of a fenced partition is withdrawn before its
+  AW valid rises, and the W beats of a write are offered from the cycle in
+  which its AW valid rises.
 
 2.5 APB4 completer
 ------------------
@@ -967,8 +971,12 @@ issued on AW from the second cycle after the error response on, with the
 same exception for a raised ``m_axi_awvalid_o``. A row whose read has an
 error on any beat is never installed, merged or trained, and every request
 waiting on it is discarded as fenced.
-A flush in progress on that partition then discards its remaining dirty rows
-instead of writing them, so it can complete and the invalidate can follow. The
+From the second cycle after the error response, whether or not the invalidate
+has started, a dirty row of the partition that is evicted, or that waits in
+the writeback buffer with ``m_axi_awvalid_o`` not yet raised for it, is
+discarded and counted in ``WB_DISCARD``. A flush in progress on that partition
+thus discards its remaining dirty rows instead of writing them, so it can
+complete and the invalidate can follow. The
 partition stays disabled until software enables it again.
 
 6.4 Register writes that meet activity
@@ -1331,7 +1339,10 @@ response.
 8.6 PMU counters
 ----------------
 
-Each counter is 32 bits, counts up and wraps. Counter *n* is at offset
+Each counter is 32 bits, counts up and wraps. A ``PMU_CTRL`` clear zeroes
+every counter from the cycle after its access cycle and drops the increments
+still on their way to the counters, so an event within a few cycles before
+the clear may go uncounted. Counter *n* is at offset
 0x100 + 4 *n*, so counters 0 to 51 occupy 0x100 to 0x1CC and counters 64 to
 79 occupy 0x200 to 0x23C. Offsets 0x1D0 to 0x1F8 (indices 52 to 62) are
 unmapped. The counters are listed below.
@@ -1360,8 +1371,9 @@ n   Name                  Counts
 18  MDPF_MISS             metadata prefetches that read DRAM
 19  MDPF_DROP_MSHR        metadata prefetches dropped for want of MSHRs
 20  FILLS                 rows read from DRAM without an error response
-21  WRITEBACKS            rows written to DRAM, that is writes issued on AW,
-                          counted at their response
+21  WRITEBACKS            rows written to DRAM, counted at their B response,
+                          OKAY or not, so equal to the writes issued on AW
+                          once every write is answered
 22  DATA_ACCESS           data-array row reads and writes
 23  FENCED_DISCARD        requests discarded by a fence
 24  UPD_CHANGED           trainings that wrote their row
@@ -1385,7 +1397,7 @@ n   Name                  Counts
                           after ``ISSUE.MDPF_WAIT`` cycles
 41  DRAM_READ_BYTES       64 bytes for every read, with or without an error
                           response
-42  DRAM_WRITE_BYTES      bytes written to DRAM (64 per row)
+42  DRAM_WRITE_BYTES      bytes written to DRAM, 64 at every B response
 43  BUS_ERRORS            transactions with an error response (a read counts
                           once, however many of its beats failed)
 44  PF_USEFUL             type 1 events
@@ -1393,7 +1405,8 @@ n   Name                  Counts
 46  PF_UNUSED             type 2 events
 47  MODE_CHANGES          entries into and exits from sampled mode
 48  SHED_TRAIN            member-key trainings shed at the PC table
-49  WB_DISCARD            dirty rows discarded by an invalidate
+49  WB_DISCARD            dirty rows discarded by an invalidate or a bus
+                          error
 50  SHED_TRAIN_NEW        new-key trainings shed at the PC table
 51  SHED_BATCH            batch triggers shed at the PC table
 64  XLAT_EV_ACCEPTED      accepted MMU events
