@@ -361,6 +361,113 @@ module wry_mdc_formal
       !rst_ni || u_dut.mh_wait_free_cnt == wait_free_count);
 
   // ===========================================================================
+  // Waiter lists
+  // ===========================================================================
+  // The harness records for each waiter slot the MSHR whose list it joined
+  // and its place in that list, and for each list its length. The lists can
+  // then be checked slot by slot, which the induction needs to show that a
+  // pop always frees a valid slot.
+  localparam int unsigned WAIT_W = $clog2(REPLAY_DEPTH);
+  localparam int unsigned LEN_W  = WAIT_W + 1;
+  localparam int unsigned SUM_W  = LEN_W + MSHR_W + 1;
+
+  logic [REPLAY_DEPTH-1:0]              wslot_valid;
+  logic [REPLAY_DEPTH-1:0][ WAIT_W-1:0] wslot_next;
+  logic [    NUM_MSHR-1:0]              listed;
+  logic [    NUM_MSHR-1:0][ WAIT_W-1:0] list_head;
+  logic [    NUM_MSHR-1:0][ WAIT_W-1:0] list_tail;
+  logic                                 wait_push;
+  logic [      MSHR_W-1:0]              wait_mshr;
+  logic [      WAIT_W-1:0]              wait_slot;
+  logic                                 wait_pop;
+  logic [REPLAY_DEPTH-1:0][ MSHR_W-1:0] owner_q;
+  logic [REPLAY_DEPTH-1:0][  LEN_W-1:0] rank_q;
+  logic [    NUM_MSHR-1:0][  LEN_W-1:0] len_q;
+  logic [       SUM_W-1:0]              len_sum;
+
+  assign wslot_valid = u_dut.u_miss.wslot_valid_q;
+  assign wslot_next  = u_dut.u_miss.next_q;
+  assign listed      = u_dut.u_miss.listed_q;
+  assign list_head   = u_dut.u_miss.head_q;
+  assign list_tail   = u_dut.u_miss.tail_q;
+  assign wait_push   = u_dut.u_miss.wait_valid_i;
+  assign wait_mshr   = u_dut.u_miss.wait_mshr_i;
+  assign wait_slot   = u_dut.u_miss.wfree_idx;
+  assign wait_pop    = u_dut.u_miss.pop;
+
+  // A pop takes the head of the fill register's list, so every slot of that
+  // list moves up one place. A slot pushed in the same cycle is placed after
+  // the others.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+      rank_q  <= '0;
+      len_q   <= '0;
+    end else begin
+      for (int m = 0; m < NUM_MSHR; m++) begin
+        len_q[m] <= len_q[m] - LEN_W'(wait_pop && fr_mshr == MSHR_W'(m))
+                  + LEN_W'(wait_push && wait_mshr == MSHR_W'(m));
+      end
+      for (int s = 0; s < REPLAY_DEPTH; s++) begin
+        if (wait_pop && owner_q[s] == fr_mshr) begin
+          rank_q[s] <= rank_q[s] - LEN_W'(1);
+        end
+      end
+      if (wait_push) begin
+        owner_q[wait_slot] <= wait_mshr;
+        rank_q[wait_slot]  <= len_q[wait_mshr] - LEN_W'(wait_pop && fr_mshr == wait_mshr);
+      end
+    end
+  end
+
+  always_comb begin
+    len_sum = SUM_W'(u_dut.mh_wait_free_cnt);
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      len_sum = len_sum + SUM_W'(len_q[m]);
+    end
+  end
+
+  h_mshr_wait_len : assert property (@(posedge clk_i) !rst_ni || len_sum == SUM_W'(REPLAY_DEPTH));
+
+  // Each valid slot has a place in a live list that no other slot of the
+  // list holds, and every place but the last links to the one after it.
+  for (genvar s = 0; s < REPLAY_DEPTH; s++) begin : g_wait_slot
+    logic [MSHR_W-1:0] owner;
+    logic [WAIT_W-1:0] next;
+
+    assign owner = owner_q[s];
+    assign next  = wslot_next[s];
+
+    h_mshr_wait_slot : assert property (@(posedge clk_i)
+        !rst_ni || !wslot_valid[s] || (listed[owner] && rank_q[s] < len_q[owner]));
+    h_mshr_wait_next : assert property (@(posedge clk_i)
+        !rst_ni || !wslot_valid[s] || rank_q[s] == len_q[owner] - LEN_W'(1)
+        || (wslot_valid[next] && owner_q[next] == owner && rank_q[next] == rank_q[s] + LEN_W'(1)));
+
+    for (genvar t = s + 1; t < REPLAY_DEPTH; t++) begin : g_pair
+      h_mshr_wait_place : assert property (@(posedge clk_i)
+          !rst_ni || !(wslot_valid[s] && wslot_valid[t] && owner_q[s] == owner_q[t]
+                       && rank_q[s] == rank_q[t]));
+    end
+  end
+
+  // A listed MSHR is valid, its head holds the first place and its tail the
+  // last, and an MSHR that is not listed owns no slot.
+  for (genvar m = 0; m < NUM_MSHR; m++) begin : g_wait_list
+    logic [WAIT_W-1:0] head;
+    logic [WAIT_W-1:0] tail;
+
+    assign head = list_head[m];
+    assign tail = list_tail[m];
+
+    h_mshr_wait_list : assert property (@(posedge clk_i)
+        !rst_ni || (listed[m] ? (mshr_valid[m] && wslot_valid[head] && owner_q[head] == MSHR_W'(m)
+                                 && rank_q[head] == '0 && wslot_valid[tail]
+                                 && owner_q[tail] == MSHR_W'(m) && rank_q[tail] == len_q[m] - LEN_W'(1))
+                              : len_q[m] == '0));
+  end
+
+  // ===========================================================================
   // Writeback ordering
   // ===========================================================================
   a_wb_wr_id_free : assert property (@(posedge clk_i) !rst_ni || !(wb_req_valid && wr_out_q[wb_req.id]));

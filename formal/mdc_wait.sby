@@ -1,0 +1,28 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --blackboxed-module wry_mdc_data --top wry_mdc_formal wry_pkg.sv wry_ram_1r1w.sv wry_ram_1p.sv wry_mdc_data.sv wry_mdc_wb.sv wry_mdc_miss.sv wry_mdc_walk.sv wry_mdc_update.sv wry_mdc_lookup.sv wry_mdc_resp.sv wry_mdc.sv wry_mdc_formal.sv
+hierarchy -top wry_mdc_formal
+cutpoint -blackbox
+chformal -remove c:*f_wb_one_per_row c:*f_fill_not_behind_write c:*a_wb_* c:*h_wb_* c:*a_fill_* c:*h_fill_*
+prep -top wry_mdc_formal
+
+[files]
+../rtl/wry_pkg.sv
+../rtl/wry_assert.svh
+../rtl/wry_ram_1r1w.sv
+../rtl/wry_ram_1p.sv
+../rtl/wry_mdc_data.sv
+../rtl/wry_mdc_wb.sv
+../rtl/wry_mdc_miss.sv
+../rtl/wry_mdc_walk.sv
+../rtl/wry_mdc_update.sv
+../rtl/wry_mdc_lookup.sv
+../rtl/wry_mdc_resp.sv
+../rtl/wry_mdc.sv
+wry_mdc_formal.sv
