@@ -26,3 +26,4 @@ prep -top wry_mdc_formal
 ../rtl/wry_mdc_resp.sv
 ../rtl/wry_mdc.sv
 wry_mdc_formal.sv
+# package: MDC_SETS=2 MDC_SET_W=1 NUM_MSHR=4 MSHR_W=2 NUM_WB=2 WB_W=1 REPLAY_DEPTH=8 MDPF_MIN_FREE_MSHR=2
