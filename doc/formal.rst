@@ -13,13 +13,14 @@ and states the properties. It reads internal state by hierarchical reference,
 and the RTL is not changed for the proof. The properties already written in
 the RTL under ``FORMAL`` are proved with it.
 
-Three proof files share the harness. ``formal/mdc_order.sby`` proves
+Four proof files share the harness. ``formal/mdc_order.sby`` proves
 ordering and exclusive ownership (MSHR uniqueness and writeback ordering),
 ``formal/mdc_progress.sby`` proves progress and the accounting of requests
 under the fair environment of section 2.2, which it selects with the define
-``MDC_PROGRESS``, and ``formal/mdc_small.sby`` checks the two ordering rules
+``MDC_PROGRESS``, ``formal/mdc_small.sby`` checks the two ordering rules
 of the fill path (section 4.5), which it selects with the define
-``MDC_FILL_ORDER``.
+``MDC_FILL_ORDER``, and ``formal/mdc_wait.sby`` proves the reservation of
+waiter slots at admission (section 4.4).
 
 ``make formal`` runs every task of every ``.sby`` file in ``formal/`` under
 ``build/formal/`` and prints one line per property, with the copies made by a
@@ -242,6 +243,18 @@ Invariant                       Meaning
 ``h_mshr_free_count``           the free MSHR count equals the MSHRs not valid
 ``h_mshr_wait_free_count``      the free waiter count equals the slots not
                                 valid
+``h_mshr_wait_len``             the free waiter count and the lengths of all
+                                waiter lists add up to the number of slots
+``h_mshr_wait_slot``            a valid slot belongs to a listed MSHR, at a
+                                place below the length of its list
+``h_mshr_wait_next``            a valid slot that is not the last of its list
+                                links to a valid slot of that list at the next
+                                place
+``h_mshr_wait_place``           no two valid slots hold the same place of one
+                                list
+``h_mshr_wait_list``            a listed MSHR is valid, its head holds the
+                                first place and its tail the last, and an MSHR
+                                that is not listed has an empty list
 ``h_wb_wr_state``               an outstanding write belongs to an issued entry
                                 with the same key
 ``h_wb_issued``                 an issued entry is either in the write register
@@ -269,6 +282,13 @@ Invariant                       Meaning
 ``h_fill_from_buffer``          an unfilled MSHR served from the buffer points
                                 to a busy, pinned entry of its row with data
 =============================== ===============================================
+
+The list invariants, from ``h_mshr_wait_len`` to ``h_mshr_wait_list``,
+read the owner, the place and the list length of each waiter slot, which the
+harness records at every push and pop. ``h_mshr_wait_reserved`` and
+``h_mshr_wait_free_count`` are not inductive without them, because the free
+waiter count stays exact only if every pop frees a valid slot, and that
+depends on the shape of the lists.
 
 4.5 Fill order
 --------------
@@ -337,11 +357,11 @@ properties of 4.1, 4.2 and 4.4 run only in these proofs. The properties of
 
 The ordering tasks use ``smtbmc`` with Bitwuzla at full size. The tasks of
 ``formal/mdc_progress.sby`` use ``smtbmc`` with Yices, and those of
-``formal/mdc_small.sby`` use ``smtbmc`` with Bitwuzla, at the reduced sizes
-below (and the index widths that go with them), which the script writes
-into a copy of the package before the run. At full size the progress proof
-took about three minutes per step from depth 13 on, so depth 20 was out of
-reach for CI.
+``formal/mdc_small.sby`` and ``formal/mdc_wait.sby`` use ``smtbmc`` with
+Bitwuzla, at the reduced sizes below (and the index widths that go with
+them), which the script writes into a copy of the package before the run.
+At full size the progress proof took about three minutes per step from
+depth 13 on, so depth 20 was out of reach for CI.
 
 ========================== ======== ========
 Constant                   Full     Reduced
@@ -384,9 +404,11 @@ the writeback buffer to depth 16. An earlier run on a machine loaded three
 times over its cores did not finish it within 1,800 s. The run of the table
 above, on the RTL with the clean-victim choice of the metadata cache, took
 about 930 s for the whole of ``make formal`` on a machine loaded four times
-over its cores. ``h_mshr_wait_reserved`` and
-``h_mshr_wait_free_count`` are removed from the ``mshr`` task and are checked
-only in the ``fill`` task.
+over its cores. Every task of ``formal/mdc_order.sby`` and
+``formal/mdc_progress.sby`` removes ``h_mshr_wait_reserved``,
+``h_mshr_wait_free_count`` and the list invariants of 4.4, and the tasks of
+``formal/mdc_small.sby`` keep only the properties of 4.5. The waiter-slot
+invariants are proved only by the ``mdc_wait`` task (section 6.3).
 
 The progress proof covers every trace of 20 cycles from reset. The cover
 shows that the fastest miss is answered at step 14, so only requests taken in
@@ -447,6 +469,29 @@ that misses, is installed and is then followed by an answer of the same row
 needs about 15 steps by the pipeline depths, which was worked out and not
 checked, so that order is likely beyond the bound.
 
+6.3 Waiter-slot reservation
+---------------------------
+
+The ``mdc_wait`` task keeps the properties of 4.1 and every ``h_mshr_``
+invariant of 4.4, including the waiter-slot and list invariants, and proves
+them by k-induction at depth 2 at the reduced sizes of section 6 (4 MSHRs
+and 8 waiter slots). Run alone with ``FORMAL_ONLY=mdc_wait`` and
+``FORMAL_JOBS=1``, it passed in 24 s.
+
+At larger sizes the induction step did not end in the time tried, on a
+machine shared with other builds. With the same invariants in the full-size
+``mshr`` task it was stopped after 8 minutes with Bitwuzla and after 12
+minutes with Yices, and the ``mdc_wait`` task at full size was stopped by
+the 1,800 s limit of one task. At 8 MSHRs and 16 waiter slots it was stopped
+after 7 minutes with Bitwuzla. The full-size ``mshr`` task therefore leaves
+the waiter-slot invariants out.
+
+Two further runs at the reduced sizes show that the task can fail. On a
+copy of the RTL whose admission also accepts a request when the free waiter
+count only equals the reserved requests, the induction step fails on
+``h_mshr_wait_reserved``. With the list invariants removed from the task,
+it fails on ``h_mshr_wait_free_count``.
+
 7. Not covered
 ==============
 
@@ -470,6 +515,11 @@ The following are not covered by these proofs:
   order and the update merge are left to the unit testbench);
 * reset after the first cycle, so reset with fills or writes in flight;
 * states beyond the bound for the properties of the ``fill`` task;
+* the waiter-slot reservation and free count at full size (16 MSHRs and 32
+  waiter slots), which are proved only at 4 MSHRs and 8 slots (section 6.3).
+  At full size only the concurrent assertions of the RTL
+  (``a_wait_free_count``, ``a_wait_no_overflow``) check them, in
+  simulation;
 * an update engine with more than two updates in flight or with results out of
   order;
 * versions of the tracked row more than 15 evictions apart, because the
