@@ -486,6 +486,26 @@ the 1,800 s limit of one task. At 8 MSHRs and 16 waiter slots it was stopped
 after 7 minutes with Bitwuzla. The full-size ``mshr`` task therefore leaves
 the waiter-slot invariants out.
 
+``make formal`` with ``FORMAL_JOBS=2`` passed every task, ``mdc_wait``
+included, in 203 s of wall-clock time on eight cores shared with other
+builds (a load average of about 4). The times of the tasks are listed
+below.
+
+============================ ================================== ========
+Task                         Result                             Run time
+============================ ================================== ========
+``mdc_order_mshr``           proved, k-induction at depth 2     21 s
+``mdc_order_wb``             proved, k-induction at depth 2     12 s
+``mdc_order_fill``           bounded to depth 16                126 s
+``mdc_progress_progress``    bounded to depth 20                18 s
+``mdc_progress_once``        bounded to depth 15                18 s
+``mdc_progress_held``        bounded to depth 12                5 s
+``mdc_progress_cover``       reached at step 14                 15 s
+``mdc_small_fill``           bounded to depth 14                52 s
+``mdc_small_reach``          reached at steps 10 and 11         64 s
+``mdc_wait``                 proved, k-induction at depth 2     22 s
+============================ ================================== ========
+
 Two further runs at the reduced sizes show that the task can fail. On a
 copy of the RTL whose admission also accepts a request when the free waiter
 count only equals the reserved requests, the induction step fails on
