@@ -97,6 +97,8 @@ module wry_pfq
   // Issue, credits and probe tracking, on the free-running clock
   logic                                         pf_valid_q;
   logic                                         pf_held_q;
+  logic                                         head_stale_q;
+  logic       [            7:0]                 stale_limit_q;
   wry_pf_t                                      pf_q;
   logic       [   CREDIT_W-1:0]                 credit_q;
   logic       [   CREDIT_W-1:0]                 credit_d;
@@ -167,7 +169,12 @@ module wry_pfq
 
   assign head_valid = ent_valid_q[head_q];
   assign head_state = ent_state_q[head_q];
-  assign head_stale = (cfg_i.stale_limit != '0) && (ent_age_q[head_q] >= cfg_i.stale_limit);
+
+  // The stale verdict is registered with the request from the same compare,
+  // so an ISSUE write that lowers the limit cannot drop a line that is up on
+  // pf_valid_o. The head is judged by the limit of the previous cycle.
+  assign head_stale = head_stale_q;
+
   // A request first raised in the cycle sampled mode or a fence of its
   // partition begins is withdrawn, because that drops the line. One already
   // offered and held by pf_ready_i stays up in that cycle, since a raised
@@ -332,6 +339,7 @@ module wry_pfq
   ent_state_e              ptr_state;
   logic                    ptr_popped;
   logic                    ptr_skip;
+  logic                    ptr_at_offer;
   logic                    load_old;
   logic                    load_new;
   logic                    req_load;
@@ -353,8 +361,13 @@ module wry_pfq
   assign ptr_state = ent_state_q[probe_ptr_q];
   assign ptr_popped = pop && (probe_ptr_q == head_q) && ptr_valid;
   assign ptr_skip = ptr_valid && (ptr_state != ENT_UNPROBED);
+
+  // An unprobed head offered while the probe was off is not probed once the
+  // probe is switched on, because the probe would retire a line that is up
+  // on pf_valid_o. The pointer waits on it until it leaves.
+  assign ptr_at_offer = pf_valid_q && (probe_ptr_q == head_q);
   assign load_old    = probe_active && req_free && req_room && ptr_valid &&
-                       (ptr_state == ENT_UNPROBED) && !ptr_popped;
+                       (ptr_state == ENT_UNPROBED) && !ptr_popped && !ptr_at_offer;
   assign load_new    = probe_active && req_free && req_room && !ptr_valid && enqueue &&
                        (probe_ptr_q == tail_q);
   assign req_load = load_old || load_new;
@@ -472,10 +485,15 @@ module wry_pfq
   logic                 next_flush;
   logic    [ AGE_W-1:0] next_age;
   logic                 next_stale;
+  logic                 head_kept;
   wry_pf_t              next_pf;
 
   assign next_head   = head_q + SLOT_W'(pop);
   assign next_is_new = (count_q - COUNT_W'(pop)) == '0;
+
+  // A request held without a transfer stays ready, also when the probe is
+  // switched on under it.
+  assign head_kept   = pf_valid_q && !issue;
 
   always_comb begin
     if (next_is_new) begin
@@ -487,7 +505,7 @@ module wry_pfq
       next_pf = ent_q[next_head].pf;
       next_ready = (ent_state_q[next_head] == ENT_READY) ||
                    ((ent_state_q[next_head] == ENT_UNPROBED) && !probe_active) ||
-                   (rsp_apply && (rsp_slot == next_head) && !probe_rsp_hit_i);
+                   (rsp_apply && (rsp_slot == next_head) && !probe_rsp_hit_i) || head_kept;
       next_flush = ent_flush_q[next_head] || sampled_i || part_fence_i[next_pf.part];
       next_age = (ent_age_q[next_head] == '1) ? ent_age_q[next_head] : ent_age_q[next_head] + 1'b1;
     end
@@ -497,13 +515,18 @@ module wry_pfq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_valid_q <= 1'b0;
-      pf_held_q  <= 1'b0;
-      pf_q       <= '0;
+      pf_valid_q    <= 1'b0;
+      pf_held_q     <= 1'b0;
+      pf_q          <= '0;
+      head_stale_q  <= 1'b0;
+      stale_limit_q <= '0;
     end else begin
-      pf_valid_q <= (count_d != '0) && next_ready && !next_flush && !next_stale && (credit_d != '0);
-      pf_held_q  <= pf_offer && !pf_ready_i;
-      pf_q       <= next_pf;
+      pf_valid_q    <= (count_d != '0) && next_ready && !next_flush && !next_stale &&
+                       (credit_d != '0);
+      pf_held_q     <= pf_offer && !pf_ready_i;
+      pf_q          <= next_pf;
+      head_stale_q  <= next_stale;
+      stale_limit_q <= cfg_i.stale_limit;
     end
   end
 
@@ -520,11 +543,12 @@ module wry_pfq
   wry_pf_t                     xlat_drop_pf;
   logic            [SEQ_W-1:0] xlat_drop_seq;
 
+  // Translation lines are judged by the limit of the previous cycle as well
   wry_pfq_xlat u_xlat (
       .clk_i         (clk_i),
       .clk_gated_i   (clk_gated_i),
       .rst_ni        (rst_ni),
-      .stale_limit_i (cfg_i.stale_limit),
+      .stale_limit_i (stale_limit_q),
       .sampled_i     (sampled_i),
       .part_fence_i  (part_fence_i),
       .lookup_i      (lane_xpf),
@@ -743,7 +767,11 @@ module wry_pfq
       pfq_head_matches,
       pf_valid_o |-> (head_valid && (ent_q[head_q].pf == pf_o) && (head_state == ENT_READY || head_state == ENT_UNPROBED)))
   `WRY_ASSERT(pfq_pf_stable, (pf_valid_o && !pf_ready_i) |=> (!pf_valid_o || $stable(pf_o)))
-  `WRY_ASSERT(pfq_pf_fall_drops, (pf_valid_o && !pf_ready_i) |=> (pf_valid_o || head_drop))
+  `WRY_ASSERT(pfq_pf_fall_drops,
+              (pf_valid_o && !pf_ready_i) |=>
+                  (pf_valid_o || (head_drop && (head_outcome != PF_PROBE_HIT) &&
+                                  (ent_q[head_q].pf == $past(pf_o)))))
+  `WRY_ASSERT(pfq_offer_kept, pf_valid_q |-> !head_drop)
   `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
   `WRY_ASSERT(pfq_probe_off, (!probe_active && !probe_req_valid_o) |=> !probe_req_valid_o)
