@@ -32,6 +32,7 @@ module tb_pfq;
   logic                           pf_ready;
   wry_pf_t                        pf;
   logic                           pf_credit;
+  logic                           credit_load;
   logic                           mmu_pf_valid;
   logic                           mmu_pf_ready;
   wry_xpf_t                       mmu_pf;
@@ -73,7 +74,7 @@ module tb_pfq;
       .pf_ready_i        (pf_ready),
       .pf_o              (pf),
       .pf_credit_i       (pf_credit),
-      .credit_load_i     (1'b0),
+      .credit_load_i     (credit_load),
       .mmu_pf_valid_o    (mmu_pf_valid),
       .mmu_pf_ready_i    (mmu_pf_ready),
       .mmu_pf_o          (mmu_pf),
@@ -196,6 +197,7 @@ module tb_pfq;
     int               enq;
     bit               flushed;
     int               probe;
+    bit               bare;
   } entry_t;
 
   typedef struct {
@@ -248,6 +250,9 @@ module tb_pfq;
   int      next_id;
   int      model_credit;
   int      cfg_credit_seen;
+  int      limit_last;
+  int      limit_before;
+  bit      probe_last;
   rec_t    expect_rec;
   rec_t    expect_lane        [LANES];
   int      buffer_peak;
@@ -364,8 +369,13 @@ module tb_pfq;
     return 1'b0;
   endfunction
 
+  // Staleness in a cycle is judged by the limit of the cycle before
+  function automatic bit stale_by(int enq, int at, int limit);
+    return limit != 0 && (at - enq - 1) >= limit;
+  endfunction
+
   function automatic bit xq_stale(xentry_t e);
-    return cfg.stale_limit != 0 && (cycle - e.enq - 1) >= int'(cfg.stale_limit);
+    return stale_by(e.enq, cycle, limit_last);
   endfunction
 
   function automatic bit is_recent(wry_pf_t p);
@@ -391,7 +401,7 @@ module tb_pfq;
   endfunction
 
   function automatic bit is_stale(entry_t e);
-    return cfg.stale_limit != 0 && (cycle - e.enq - 1) >= int'(cfg.stale_limit);
+    return stale_by(e.enq, cycle, limit_last);
   endfunction
 
   function automatic bit probe_on();
@@ -475,9 +485,10 @@ module tb_pfq;
           PF_PROBE_HIT: if (queue_q[idx].probe != 4) fail("probe-hit drop without a hit");
           PF_FLUSHED: if (!queue_q[idx].flushed) fail("flush drop of an unmarked line");
           PF_STALE: begin
-            cycle--;
-            if (!is_stale(queue_q[idx])) fail("stale drop of a fresh line");
-            cycle++;
+            if (!stale_by(queue_q[idx].enq, cycle - 1, limit_before)) begin
+              fail("stale drop of a fresh line");
+            end
+            if (prev_pf_valid && prev_pf == head.pf) fail("stale drop of an offered line");
           end
           default: fail($sformatf("unexpected queue outcome %0d", head.outcome));
         endcase
@@ -575,6 +586,7 @@ module tb_pfq;
         e.enq     = cycle;
         e.flushed = 1'b0;
         e.probe   = 0;
+        e.bare    = 1'b0;
         queue_q.push_back(e);
       end
       if (expect_lane[lane].valid) count_by_outcome[expect_lane[lane].outcome]++;
@@ -595,6 +607,12 @@ module tb_pfq;
       fail("prefetch request withdrawn without a drop");
     end
 
+    // A line offered from the request of a cycle without the probe keeps its
+    // request when the probe is switched on, and is issued unprobed
+    if (pf_valid && !probe_last && queue_q.size() != 0 && queue_q[0].pf == pf) begin
+      queue_q[0].bare = 1'b1;
+    end
+
     // Issue
     if (issue) begin
       checks++;
@@ -604,7 +622,7 @@ module tb_pfq;
         entry_t e;
         e = queue_q.pop_front();
         if (e.pf != pf) fail($sformatf("issued %s, head is %s", pf_str(pf), pf_str(e.pf)));
-        if (probe_on() && e.probe != 3) fail("line issued before its probe missed");
+        if (probe_on() && e.probe != 3 && !e.bare) fail("line issued before its probe missed");
         if (e.flushed) fail("flushed line issued");
         if ((sampled || fence[e.pf.part]) &&
             !(prev_pf_valid && !prev_pf_ready && prev_pf == e.pf)) begin
@@ -685,10 +703,13 @@ module tb_pfq;
       end
     end
 
-    // Issue progress: an eligible head with a credit is offered within a cycle
+    // Issue progress: an eligible head with a credit is offered within a cycle.
+    // A line whose probe is in flight waits for the answer, also when the
+    // probe has been switched off.
     if (queue_q.size() != 0 && model_credit != 0 && !queue_q[0].flushed && !is_stale(
             queue_q[0]
-        ) && (!probe_on() || queue_q[0].probe == 3) && !sampled && fence == '0) begin
+        ) && (queue_q[0].probe == 3 || (!probe_on() && queue_q[0].probe == 0)) && !sampled &&
+        fence == '0) begin
       eligible_run++;
       if (eligible_run > 2 && !pf_valid) fail("eligible head not offered");
     end else begin
@@ -742,7 +763,7 @@ module tb_pfq;
 
     // Credits for the next cycle: a reload first, then the issue and the
     // returned credit of the same cycle
-    if (cfg.credits != cfg_credit_seen) model_credit = cfg.credits;
+    if (cfg.credits != cfg_credit_seen || credit_load) model_credit = cfg.credits;
     model_credit = model_credit + int'(pf_credit) - int'(issue);
     if (model_credit > 31) model_credit = 31;
     cfg_credit_seen = cfg.credits;
@@ -845,6 +866,9 @@ module tb_pfq;
     prev_pf_ready = pf_ready;
     prev_pf_valid = pf_valid;
     prev_pf       = pf;
+    limit_before  = limit_last;
+    limit_last    = int'(cfg.stale_limit);
+    probe_last    = cfg.probe_en;
   endfunction
 
   // Sampled history, for lines waiting in the buffer
@@ -1117,6 +1141,201 @@ module tb_pfq;
     $display("tb_pfq: %-14s %0d issued, %0d flushed, %0d errors", name,
              count_by_outcome[PF_ISSUED] - issued_before,
              count_by_outcome[PF_FLUSHED] - flushed_before, errors - errors_before);
+  endtask
+
+  // ===========================================================================
+  // ISSUE writes under a held request
+  // ===========================================================================
+  function automatic int queued_at(wry_pf_t p);
+    foreach (queue_q[i]) if (queue_q[i].pf == p) return queue_q[i].enq;
+    return -1;
+  endfunction
+
+  // An ISSUE write of the limit, 16 credits and MDPF_WAIT 16, seen by the
+  // unit from the next cycle with a reload pulse
+  task automatic issue_write(int limit, bit ready);
+    cfg.stale_limit <= 8'(limit);
+    cfg.credits     <= 5'd16;
+    cfg.mdpf_wait   <= 8'd16;
+    credit_load     <= 1'b1;
+    pf_ready        <= ready;
+    step();
+    credit_load <= 1'b0;
+  endtask
+
+  // One line, probe off and no limit, held by pf_ready low for a given number
+  // of cycles. The limit is then lowered, and pf_ready is high or low in the
+  // first cycle of the write. The line must stay up in that cycle and then
+  // fall with its drop. A second line, when asked for, is handled two cycles
+  // before the write and is offered after the drop.
+  task automatic lowered_case(string name, int limit, int held_for, bit second, bit ready_first);
+    wry_pf_t first;
+    wry_pf_t next;
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    int      waited;
+    errors_before = errors;
+    k_batches_on  = 1'b0;
+    k_ready_pct   = 0;
+    k_credit_pct  = 0;
+    cfg.stale_limit <= 8'd0;
+    repeat (4) step();
+
+    issued_before = count_by_outcome[PF_ISSUED];
+    stale_before  = count_by_outcome[PF_STALE];
+    first = '{line: LINE_W'(38'h32_0a56_ca9b + 64 * seq_q), part: 2'd1, ns: 1'b1};
+    next  = '{line: LINE_W'(38'h1a_8615_613d + 64 * seq_q), part: 2'd1, ns: 1'b1};
+    lines.push_back(first);
+    directed_q.push_back(make_batch(lines));
+    waited = 0;
+    while (!(pf_valid && pf == first) && waited < 20) begin
+      step();
+      waited++;
+    end
+    repeat (held_for - (second ? 3 : 1)) step();
+    if (second) begin
+      lines.delete();
+      lines.push_back(next);
+      directed_q.push_back(make_batch(lines));
+      repeat (2) step();
+    end
+
+    issue_write(limit, ready_first);
+    checks++;
+    if (!pf_valid || pf != first) fail($sformatf("%s: request not held in the write cycle", name));
+    step();
+    checks++;
+    if (!ready_first && pf_valid) fail($sformatf("%s: stale request still up", name));
+    if (second) begin
+      step();
+      checks++;
+      if (!pf_valid || pf != next) fail($sformatf("%s: second line not offered", name));
+    end
+    repeat (4) step();
+    drain(name);
+    k_batches_on = 1'b0;
+    cfg.stale_limit <= 8'd0;
+
+    checks++;
+    if (count_by_outcome[PF_ISSUED] - issued_before != int'(ready_first) + int'(second) ||
+        count_by_outcome[PF_STALE] - stale_before != int'(!ready_first)) begin
+      fail($sformatf("%s: %0d issued, %0d stale", name,
+                     count_by_outcome[PF_ISSUED] - issued_before,
+                     count_by_outcome[PF_STALE] - stale_before));
+    end
+    $display("tb_pfq: %-14s %0d issued, %0d stale, %0d errors", name,
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_STALE] - stale_before, errors - errors_before);
+  endtask
+
+  // A held line turns stale under a limit of 20 in the first cycle of a write
+  // that raises the limit. The request falls as the line is judged by the
+  // old limit, so the line must be dropped in that cycle.
+  task automatic raised_case(string name, int limit);
+    wry_pf_t first;
+    wry_pf_t lines[$];
+    int      stale_before;
+    int      errors_before;
+    int      enq;
+    int      waited;
+    errors_before = errors;
+    k_batches_on  = 1'b0;
+    k_ready_pct   = 0;
+    k_credit_pct  = 0;
+    cfg.stale_limit <= 8'd20;
+    repeat (4) step();
+
+    stale_before = count_by_outcome[PF_STALE];
+    first = '{line: LINE_W'(38'h07_7c00_0040 + 64 * seq_q), part: 2'd2, ns: 1'b1};
+    lines.push_back(first);
+    directed_q.push_back(make_batch(lines));
+    enq    = -1;
+    waited = 0;
+    while (enq < 0 && waited < 20) begin
+      step();
+      enq = queued_at(first);
+      waited++;
+    end
+    while (cycle < enq + 21) step();
+    checks++;
+    if (!pf_valid || pf != first) fail($sformatf("%s: request not up before the write", name));
+
+    issue_write(limit, 1'b0);
+    checks++;
+    if (pf_valid) fail($sformatf("%s: request up after the old limit", name));
+    repeat (4) step();
+    drain(name);
+    k_batches_on = 1'b0;
+    cfg.stale_limit <= 8'd0;
+
+    checks++;
+    if (count_by_outcome[PF_STALE] - stale_before != 1) begin
+      fail($sformatf("%s: %0d stale", name, count_by_outcome[PF_STALE] - stale_before));
+    end
+    $display("tb_pfq: %-14s %0d stale, %0d errors", name,
+             count_by_outcome[PF_STALE] - stale_before, errors - errors_before);
+  endtask
+
+  // Line x is probed, and its request is held while the probe is switched
+  // off, so line y behind it stays unprobed. The probe of x then hits, y is
+  // offered, and the probe is switched on with pf_ready low. y must stay up
+  // and is issued unprobed.
+  task automatic probe_on_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      hits_before;
+    int      errors_before;
+    int      waited;
+    errors_before     = errors;
+    k_batches_on      = 1'b0;
+    k_ready_pct       = 0;
+    k_credit_pct      = 0;
+    k_probe_ready_pct = 0;
+    k_hit_pct         = 100;
+    cfg.probe_en <= 1'b1;
+    repeat (4) step();
+
+    issued_before = count_by_outcome[PF_ISSUED];
+    hits_before   = count_by_outcome[PF_PROBE_HIT];
+    lines.push_back('{line: LINE_W'(38'h02_5100_0000 + 64 * seq_q), part: 2'd0, ns: 1'b1});
+    lines.push_back('{line: LINE_W'(38'h02_5100_1000 + 64 * seq_q), part: 2'd0, ns: 1'b1});
+    directed_q.push_back(make_batch(lines));
+    repeat (4) step();
+    cfg.probe_en <= 1'b0;
+    repeat (2) step();
+    k_probe_ready_pct = 100;
+    waited = 0;
+    while (!(pf_valid && pf == lines[1]) && waited < 40) begin
+      step();
+      waited++;
+    end
+    repeat (3) step();
+    checks++;
+    if (!pf_valid || pf != lines[1]) fail("probe on: second line not offered");
+
+    cfg.probe_en <= 1'b1;
+    repeat (6) begin
+      step();
+      checks++;
+      if (!pf_valid || pf != lines[1]) fail("probe on: request not held");
+    end
+    k_ready_pct = 100;
+    repeat (4) step();
+    drain("probe on");
+    k_batches_on = 1'b0;
+
+    checks++;
+    if (count_by_outcome[PF_ISSUED] - issued_before != 1 ||
+        count_by_outcome[PF_PROBE_HIT] - hits_before != 1) begin
+      fail($sformatf("probe on: %0d issued, %0d probe hits",
+                     count_by_outcome[PF_ISSUED] - issued_before,
+                     count_by_outcome[PF_PROBE_HIT] - hits_before));
+    end
+    $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "probe on",
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
   endtask
 
   // ===========================================================================
@@ -1714,6 +1933,10 @@ module tb_pfq;
     next_id           = 0;
     model_credit      = 0;
     cfg_credit_seen   = 0;
+    limit_last        = 0;
+    limit_before      = 0;
+    probe_last        = 1'b1;
+    credit_load       = 1'b0;
     expect_rec        = NO_REC;
     expect_xrec       = NO_REC;
     must_retire_id    = -1;
@@ -1904,6 +2127,18 @@ module tb_pfq;
     held_case("held sampled 0", 1'b0, 1'b0);
     held_case("held fence", 1'b1, 1'b1);
     held_case("held fence 0", 1'b1, 1'b0);
+
+    // ISSUE writes under a held request, probe still off
+    lowered_case("lowered 2", 2, 30, 1'b0, 1'b0);
+    lowered_case("lowered 3", 3, 37, 1'b0, 1'b0);
+    lowered_case("lowered 4", 4, 44, 1'b0, 1'b0);
+    lowered_case("lowered 5", 5, 50, 1'b0, 1'b0);
+    lowered_case("lowered 2 rdy", 2, 40, 1'b0, 1'b1);
+    lowered_case("lowered 12", 12, 55, 1'b1, 1'b0);
+    lowered_case("lowered 12 rdy", 12, 55, 1'b1, 1'b1);
+    raised_case("raised 60", 60);
+    raised_case("raised 0", 0);
+    probe_on_case();
     cfg.probe_en <= 1'b1;
 
     // Checks at the end
