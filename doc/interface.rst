@@ -118,7 +118,10 @@ Signal           Width Dir Meaning
 
 A request is raised only while the block holds a credit, and each transfer
 consumes one. ``pf_valid_o`` may fall without a transfer when the queued line
-becomes stale or is dropped by a partition fence or by sampled mode.
+becomes stale or is dropped by a partition fence or by sampled mode. The line
+is then dropped in the cycle in which ``pf_valid_o`` is first low. A line is
+never dropped in a cycle in which it is offered, whatever register write
+meets it (4.9).
 
 2.3 Tag probe
 -------------
@@ -636,14 +639,15 @@ the start of the cycle. A line leaving the queue in that cycle therefore
 still counts as queued, and makes no room until the next cycle. Each line
 takes the first outcome that applies:
 
-1. flushed, when the line is handled in sampled mode or waited in the input
-   buffer during a cycle of sampled mode;
-2. recent, when the same line, partition and NS are held in the recent
+1. Flushed, when the line is handled in sampled mode or waited in the input
+   buffer during a cycle of sampled mode. Sampled mode holds in a cycle
+   exactly when ``obs_sampled_o`` is high in it.
+2. Recent, when the same line, partition and NS are held in the recent
    filter, in the issue queue, or in a line enqueued earlier in the same
-   cycle;
-3. queue full, when the queued lines plus the lines enqueued earlier in the
-   same cycle number 16;
-4. otherwise the line is enqueued at the tail of the 16-entry issue queue.
+   cycle.
+3. Queue full, when the queued lines plus the lines enqueued earlier in the
+   same cycle number 16.
+4. Otherwise the line is enqueued at the tail of the 16-entry issue queue.
 
 The recent filter holds the last issued lines in the organisation below.
 
@@ -661,24 +665,37 @@ Reset           empty
 An issued line leaves the queue and enters the recent filter at the same
 clock edge, so the recent check never misses it.
 
-**Queue.** With the probe in use, queued lines are probed in queue order. A
-hit drops the line. A line is issued from the head of the queue once its
-probe has missed, or at once without the probe, and only while the block
-holds a credit. The credit count starts at ``ISSUE.CREDITS`` and is reloaded
-whenever ``ISSUE`` is written. Each issue takes a credit, each
-``pf_credit_i`` pulse returns one, and the count saturates at 31. In the
-cycle of a reload the count is first set to ``ISSUE.CREDITS``, and the issue
-and the credit pulse of that cycle are then applied to the reloaded value. A line that
-has waited ``ISSUE.STALE_LIMIT`` cycles or more in the queue is dropped as
-stale (0 disables the limit). Sampled mode entry drops every queued line as
-flushed. A queued line whose partition is fenced in any cycle while it waits
-is dropped as flushed when it reaches the head. A line already offered on
-``pf_valid_o`` is an exception, because a raised valid cannot fall before its
-handshake. A fence or a sampled-mode entry applies to it from the next cycle,
-so it is issued if ``pf_ready_i`` is high in the cycle the fence or sampled
-mode begins, and is dropped as flushed otherwise. A head line that is dropped
-takes the first of probe hit, flushed and stale that applies. One line at
-most leaves the head per cycle.
+**Queue.** With the probe in use, queued lines are probed in queue order. How
+far ahead of the head a line is probed is free. A hit drops the line. A line
+is issued from the head of the queue once its probe has missed, or at once
+without the probe, and only while the block holds a credit. A line offered on
+``pf_valid_o`` in the cycle after the access cycle of a ``CTRL`` write that
+sets ``PROBE_EN`` stays offered, and is issued without a probe if it is
+taken. The credit count starts at ``ISSUE.CREDITS`` and is reloaded whenever
+``ISSUE`` is written. Each issue takes a credit, each ``pf_credit_i`` pulse
+returns one, and the count saturates at 31. The reload takes effect in the
+cycle after the access cycle of the ``ISSUE`` write, and the issue and the
+credit pulse of that cycle are applied to the reloaded value, while those of
+the access cycle itself are not counted.
+
+A line handled in cycle *c* is stale from cycle *c* + 1 + ``STALE_LIMIT`` on,
+and can be issued up to cycle *c* + ``STALE_LIMIT``. A stale line is dropped
+as stale when it is at the head, and ``ISSUE.STALE_LIMIT`` 0 disables the
+limit. Staleness in a cycle is judged by the limit held in the cycle before,
+so a new limit applies from the second cycle after the access cycle of its
+write. A line offered when the limit is lowered therefore stays offered, and
+can be issued, in the cycle after the access cycle. If it is stale by the new
+limit, ``pf_valid_o`` falls and the line is dropped in the cycle after that.
+
+Sampled mode entry drops every queued line as flushed. A queued line whose
+partition is fenced in any cycle while it waits is dropped as flushed when it
+reaches the head. A line already offered on ``pf_valid_o`` is an exception,
+because a raised valid cannot fall before its handshake. A fence or a
+sampled-mode entry applies to it from the next cycle, so it is issued if
+``pf_ready_i`` is high in the cycle the fence or sampled mode begins, and is
+dropped as flushed otherwise. A head line that is dropped takes the first of
+probe hit, flushed and stale that applies. One line at most leaves the head
+per cycle.
 
 **Observation.** ``obs_pf_o`` carries five records, each with its own valid
 bit, and ``obs_pf_valid_o`` is high when any of them is valid. The records

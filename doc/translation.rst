@@ -288,8 +288,9 @@ and takes the first outcome below that applies.
 1. Flushed, when sampled mode holds in this cycle or held in a cycle while
    the line waited, or when its partition is fenced in this cycle or was
    fenced in a cycle while the line waited.
-2. Stale, when it has waited ``ISSUE.STALE_LIMIT`` cycles or more since it
-   was enqueued (0 disables the limit).
+2. Stale, when it was handled in cycle *c* and this is cycle *c* + 1 +
+   ``ISSUE.STALE_LIMIT`` or later (0 disables the limit). As for data lines,
+   the limit held in the cycle before applies.
 3. Presented from the next cycle, when no line is presented or the presented
    line is taken in this cycle.
 4. Otherwise it stays next.
