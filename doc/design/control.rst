@@ -52,15 +52,21 @@ The lost lines are added to ``PF_CANDIDATES`` and ``PF_DROP_FULL``.
 Lines leave the queue only from its head, in enqueue order. A probe hit
 marks its entry, and the entry is retired as a probe hit when it reaches the
 head. The head is dropped when it is marked by a probe hit, when it is
-marked flushed, or when it has waited ``ISSUE.STALE_LIMIT`` cycles or more.
-An entry is marked flushed in every cycle in which sampled mode is active or
-its partition is fenced, starting with the cycle it is enqueued. Each entry
-counts the edges since its enqueue, saturating at 255.
+marked flushed, or when it is stale. An entry is marked flushed in every
+cycle in which sampled mode is active or its partition is fenced, starting
+with the cycle it is enqueued. Each entry counts the edges since its enqueue,
+saturating at 255.
 
 ``pf_valid_o`` and ``pf_o`` are registered from the entry that heads the
 queue after the edge, so a request never names a line that is marked or
-stale. A request falls without a transfer only when its line is dropped in
-the next cycle.
+stale. The stale verdict of the head is registered at the same edge from the
+same compare, so the head is judged by the limit of the previous cycle and
+an ``ISSUE`` write cannot drop a line that is up on ``pf_valid_o``. The
+translation queue takes a copy of the limit registered at that edge, so both
+classes see a new limit from the same cycle. A request held without a
+transfer counts as ready when the next request is registered, so it stays up
+when the probe is switched on under it. A request falls without a transfer
+only when its line is dropped in the next cycle.
 
 One observation record leaves per cycle. An issue takes precedence, then a
 head drop, then a line dropped by the check, which waits a cycle when the
@@ -70,12 +76,13 @@ slot is taken. Records are registered, one cycle after the decision.
 ---------
 
 A pointer walks the queue in order and loads the probe request register,
-which is held until ``probe_req_ready_i``. Up to four probes are
-outstanding, counting the pending request. The slot of every accepted probe
-is pushed into a four-entry FIFO, and its entry stores the FIFO position. An
-answer applies only to an entry still waiting with that position, so an
-answer for a dropped line is consumed without effect. The probe request
-register, the FIFO and its count are clocked by ``clk_i``.
+which is held until ``probe_req_ready_i``. The pointer does not load the
+head while a request for it is up, and waits there until the head leaves.
+Up to four probes are outstanding, counting the pending request. The slot of
+every accepted probe is pushed into a four-entry FIFO, and its entry stores
+the FIFO position. An answer applies only to an entry still waiting with
+that position, so an answer for a dropped line is consumed without effect.
+The probe request register, the FIFO and its count are clocked by ``clk_i``.
 
 2.4 Credits
 -----------
