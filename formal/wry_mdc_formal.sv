@@ -73,6 +73,7 @@ module wry_mdc_formal
       .xreq_valid_i     (1'b0),
       .xreq_ready_o     (),
       .xreq_i           ('0),
+      .xreq_first_i     (1'b0),
       .xlat_done_o      (),
       .mdpf_valid_i     (mdpf_valid_i),
       .mdpf_ready_o     (mdpf_ready),

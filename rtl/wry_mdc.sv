@@ -18,6 +18,7 @@ module wry_mdc
   input  logic                         xreq_valid_i,
   output logic                         xreq_ready_o,
   input  wry_md_req_t                  xreq_i,
+  input  logic                         xreq_first_i,
   output logic      [XSHARE_CNT_W-1:0] xlat_done_o,
   input  logic                         mdpf_valid_i,
   output logic                         mdpf_ready_o,
@@ -213,8 +214,12 @@ module wry_mdc
   // older than every queued data request, goes in its place. The wait ends
   // once the older translation requests are taken, and each of them is held
   // only by work already inside, which never waits on admission.
-  assign data_head   = req_valid_i && !req_wait_i;
-  assign req_ready_o = admit_free && !req_wait_i;
+  // xreq_first_i marks a translation head that has waited XLAT_AGE cycles
+  // with no older data request of its row queued. The data head is then held
+  // even while the translation row is busy, so that younger trainings of the
+  // row cannot keep the translation head out.
+  assign data_head   = req_valid_i && !req_wait_i && !xreq_first_i;
+  assign req_ready_o = admit_free && !req_wait_i && !xreq_first_i;
 
   // Translation requests
   // The data request queue is empty at the start of a cycle exactly when
@@ -724,7 +729,9 @@ module wry_mdc
   `WRY_ASSERT(a_hold_progress, hold_age_q < HOLD_CNT_W'(HOLD_BOUND))
   `WRY_ASSERT(a_mdpf_single_drop, !(mdpf_drop && pmu_s1.mdpf_drop))
   `WRY_ASSERT(a_one_admission, !(req_valid_i && req_ready_o && xreq_take))
-  `WRY_ASSERT(a_xreq_data_first, xreq_take |-> (!req_valid_i || req_wait_i))
+  `WRY_ASSERT(a_xreq_data_first, xreq_take |-> (!req_valid_i || req_wait_i || xreq_first_i))
+  `WRY_ASSERT(a_xreq_first_valid, xreq_first_i |-> xreq_valid_i)
+  `WRY_ASSERT(a_xreq_first_taken, (xreq_first_i && admit_free && !xrow_busy) |-> xreq_take)
   `WRY_ASSERT(a_data_not_past_xlat, (req_valid_i && req_ready_o) |-> !req_wait_i)
   `WRY_ASSERT(a_xreq_row_free, xreq_take |-> !xrow_busy)
 

@@ -32,6 +32,7 @@ module wry_pctab_req
     output logic                         xreq_valid_o,
     input  logic                         xreq_ready_i,
     output wry_md_req_t                  xreq_o,
+    output logic                         xreq_first_o,
     input  logic      [XSHARE_CNT_W-1:0] xlat_done_i,
     input  logic                         xlat_mdpf_sent_i,
     output logic                         xlat_room_o,
@@ -42,6 +43,7 @@ module wry_pctab_req
   `include "wry_assert.svh"
 
   localparam int unsigned TRAIN_RESERVE = 2;
+  localparam int unsigned XLAT_AGE      = 32;
 
   logic predict_push;
   logic train_push;
@@ -381,6 +383,99 @@ module wry_pctab_req
 
   assign md_req_wait_o = |older_q[data_rd_ptr_q];
 
+  // Data requests older than each translation request
+  // The mirror of the masks above. Each translation entry keeps the queued
+  // data requests of its partition and row that were pushed before it, and
+  // a bit clears when its data request leaves. A data slot freed and reused
+  // in one cycle keeps no stale bit, because the pop clears it from every
+  // mask and a data push never sets one.
+  logic [ ROW_KEY_W-1:0] data_key_q  [REQ_DEPTH];
+  logic [ REQ_DEPTH-1:0] data_held_q;
+  logic [ REQ_DEPTH-1:0] newer_q     [XSHARE];
+  logic [ REQ_DEPTH-1:0] data_left;
+  logic [ REQ_DEPTH-1:0] predict_newer;
+  logic [ REQ_DEPTH-1:0] train_newer;
+  logic [ REQ_DEPTH-1:0] newer_in    [2];
+
+  always_comb begin
+    data_left = data_held_q;
+    if (data_pop) data_left[data_rd_ptr_q] = 1'b0;
+  end
+
+  always_comb begin
+    for (int d = 0; d < REQ_DEPTH; d++) begin
+      predict_newer[d] = data_left[d] & (data_key_q[d] == {predict_req_i.part, predict_req_i.row});
+      train_newer[d]   = data_left[d] & (data_key_q[d] == {train_req_i.part, train_req_i.row});
+    end
+  end
+
+  assign newer_in[0] = predict_push ? predict_newer : train_newer;
+  assign newer_in[1] = train_newer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int d = 0; d < REQ_DEPTH; d++) begin
+        data_key_q[d] <= '0;
+      end
+      data_held_q <= '0;
+    end else begin
+      data_held_q <= data_left;
+      if (data_in_valid[0]) begin
+        data_key_q[data_wr_ptr_q]  <= {req_in[0].part, req_in[0].row};
+        data_held_q[data_wr_ptr_q] <= 1'b1;
+      end
+      if (data_in_valid[1]) begin
+        data_key_q[data_wr_ptr_q+1'b1]  <= {req_in[1].part, req_in[1].row};
+        data_held_q[data_wr_ptr_q+1'b1] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int x = 0; x < XSHARE; x++) begin
+        newer_q[x] <= '0;
+      end
+    end else begin
+      for (int x = 0; x < XSHARE; x++) begin
+        newer_q[x] <= newer_q[x] & data_left;
+      end
+      if (xlat_pop) begin
+        newer_q[xlat_rd_ptr_q] <= '0;
+      end
+      if (xlat_in_valid[0]) begin
+        newer_q[xlat_wr_ptr_q] <= newer_in[0];
+      end
+      if (xlat_in_valid[1]) begin
+        newer_q[xlat_wr_ptr_q+1'b1] <= newer_in[1];
+      end
+    end
+  end
+
+  // Translation head age
+  // The count starts in the cycle a request becomes the head and saturates
+  // at XLAT_AGE. An aged head goes ahead of the data head unless an older
+  // data request of its row is still queued. Both terms are read from flops.
+  localparam int unsigned AGE_W = $clog2(XLAT_AGE + 1);
+
+  logic [AGE_W-1:0] xlat_age_q;
+  logic             xlat_aged;
+  logic             xlat_head_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xlat_age_q <= '0;
+    end else if (xlat_pop) begin
+      xlat_age_q <= '0;
+    end else if (xreq_valid_o && !xlat_aged) begin
+      xlat_age_q <= xlat_age_q + 1'b1;
+    end
+  end
+
+  assign xlat_aged      = xlat_age_q == AGE_W'(XLAT_AGE);
+  assign xlat_head_held = |newer_q[xlat_rd_ptr_q];
+  assign xreq_first_o   = xreq_valid_o & xlat_aged & ~xlat_head_held;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -415,6 +510,9 @@ module wry_pctab_req
   `WRY_ASSERT_KNOWN(a_xlat_done_known, xlat_done_i)
   `WRY_ASSERT_KNOWN(a_xlat_sent_known, xlat_mdpf_sent_i)
   `WRY_ASSERT_KNOWN(a_wait_known, md_req_wait_o)
+  `WRY_ASSERT_KNOWN(a_first_known, xreq_first_o)
+  `WRY_ASSERT(a_age_idle, !xreq_valid_o |-> (xlat_age_q == '0))
+  `WRY_ASSERT(a_holds_not_both, !(md_req_wait_o && xlat_head_held))
 
 `ifndef SYNTHESIS
   // Row order, checked against the seq numbers in the two buffers
@@ -449,6 +547,12 @@ module wry_pctab_req
   `WRY_ASSERT(a_wait_xlat_head_first, md_req_wait_o |-> (xreq_valid_o && !xlat_head_passes))
   `WRY_ASSERT(a_wait_empty, !md_req_valid_o |-> !md_req_wait_o)
   `WRY_ASSERT(a_xlat_keys_held, $countones(xlat_held_q) == 32'(xlat_queued))
+
+  // The translation head is held exactly while an older data request of its
+  // row is queued, so an aged head never passes one.
+  `WRY_ASSERT(a_xlat_held_older_data, xreq_valid_o |-> (xlat_head_held == xlat_head_passes))
+  `WRY_ASSERT(a_first_no_pass, xreq_first_o |-> !xlat_head_passes)
+  `WRY_ASSERT(a_data_keys_held, data_held_q == u_reqbuf.slot_valid_q)
 `endif
 
 endmodule

@@ -204,6 +204,7 @@ module wry_top
   logic                             xreq_valid;
   logic                             xreq_ready;
   wry_md_req_t                      xreq;
+  logic                             xreq_first;
   logic [XSHARE_CNT_W-1:0]          xlat_done;
   logic [XSHARE_CNT_W-1:0]          xlat_inflight;
   logic                             xlat_room;
@@ -324,6 +325,7 @@ module wry_top
     .xreq_valid_o       (xreq_valid),
     .xreq_ready_i       (xreq_ready),
     .xreq_o             (xreq),
+    .xreq_first_o       (xreq_first),
     .xlat_done_i        (xlat_done),
     .xlat_mdpf_sent_i   (mdpf_valid & mdpf_ready & mdpf.xlat),
     .xlat_room_o        (xlat_room),
@@ -378,6 +380,7 @@ module wry_top
     .xreq_valid_i     (xreq_valid),
     .xreq_ready_o     (xreq_ready),
     .xreq_i           (xreq),
+    .xreq_first_i     (xreq_first),
     .xlat_done_o      (xlat_done),
     .mdpf_valid_i     (mdpf_valid),
     .mdpf_ready_o     (mdpf_ready),

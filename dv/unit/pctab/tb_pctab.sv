@@ -56,6 +56,7 @@ module tb_pctab;
   logic                             xreq_valid;
   logic                             xreq_ready;
   wry_md_req_t                      xreq;
+  logic                             xreq_first;
   logic          [XSHARE_CNT_W-1:0] xlat_done;
   logic                             xlat_mdpf_sent;
   logic                             xlat_room;
@@ -91,6 +92,7 @@ module tb_pctab;
       .xreq_valid_o      (xreq_valid),
       .xreq_ready_i      (xreq_ready),
       .xreq_o            (xreq),
+      .xreq_first_o      (xreq_first),
       .xlat_done_i       (xlat_done),
       .xlat_mdpf_sent_i  (xlat_mdpf_sent),
       .xlat_room_o       (xlat_room),
@@ -304,6 +306,20 @@ module tb_pctab;
   int                             n_err_order;
   int                             n_data_held;
   int                             n_xlat_in_place;
+
+  // Translation head age, as the metadata cache sees it. x_head_age counts
+  // every cycle of the head, and x_head_free only those in which no older
+  // data request of its row is queued.
+  localparam int XLAT_AGE = 32;
+
+  int                             x_head_age;
+  int                             x_head_free;
+  int                             x_head_free_max;
+  int                             data_busy_run;
+  int                             data_busy_run_max;
+  int                             n_err_first;
+  int                             n_xlat_aged;
+  int                             n_xlat_aged_held;
   int                             n_keys;
   int                             n_new;
   int                             n_predict;
@@ -824,6 +840,9 @@ module tb_pctab;
     xlat_done        = '0;
     xlat_mdpf_sent   = 1'b0;
     keys_idx         = '0;
+    x_head_age       = 0;
+    x_head_free      = 0;
+    data_busy_run    = 0;
     swr_valid        = 1'b0;
     swr              = '0;
     sampled          = 1'b0;
@@ -1040,17 +1059,20 @@ module tb_pctab;
     end
 
     // The metadata cache holds a data head that waits for an older
-    // translation request of its row, and may take the translation head then
+    // translation request of its row, and may take the translation head then.
+    // It also holds the data head behind an aged translation head.
     if (req_valid && req_wait) begin
       req_ready = 1'b0;
       n_data_held++;
     end
+    if (xready_wait_data && xreq_first) req_ready = 1'b0;
     xreq_ready     = 1'b0;
     xlat_done      = '0;
     xlat_mdpf_sent = 1'b0;
     if (xlat_pct != 0) begin
       int done;
-      xreq_ready = (!xready_wait_data || !req_valid || req_wait) && $urandom_range(99) < xready_pct;
+      xreq_ready = (!xready_wait_data || !req_valid || req_wait || xreq_first) &&
+                   $urandom_range(99) < xready_pct;
       done       = 0;
       if (x_hold_left != 0) begin
         x_hold_left--;
@@ -1148,6 +1170,43 @@ module tb_pctab;
         end
       end
     end
+    // Aged translation head, from the model's queues
+    if (xreq_valid) begin
+      bit older_data;
+      bit first_exp;
+      older_data = 1'b0;
+      foreach (exp_req[q]) begin
+        if (exp_req[q].part == xreq.part && exp_req[q].row == xreq.row &&
+            older_seq(exp_req[q].seq, xreq.seq)) begin
+          older_data = 1'b1;
+        end
+      end
+      first_exp = x_head_age >= XLAT_AGE && !older_data;
+      if (xreq_first !== first_exp) begin
+        errors++;
+        n_err_first++;
+        if (errors < 20)
+          $display("%0t: translation head first %b, expected %b (age %0d, older data %b)", $time,
+                   xreq_first, first_exp, x_head_age, older_data);
+      end
+      if (x_head_age >= XLAT_AGE && older_data) n_xlat_aged_held++;
+      if (xreq_ready) begin
+        if (xreq_first && req_valid && !req_wait) n_xlat_aged++;
+        x_head_age  = 0;
+        x_head_free = 0;
+      end else begin
+        x_head_age++;
+        if (!older_data) x_head_free++;
+        if (xready_pct == 100 && x_head_free > x_head_free_max) x_head_free_max = x_head_free;
+      end
+    end else if (xreq_first !== 1'b0) begin
+      errors++;
+      n_err_first++;
+      if (errors < 20) $display("%0t: translation head first without a head", $time);
+    end
+    data_busy_run = req_valid ? data_busy_run + 1 : 0;
+    if (data_busy_run > data_busy_run_max) data_busy_run_max = data_busy_run;
+
     if (xreq_valid && xreq_ready && xready_wait_data) begin
       if (req_valid) n_xlat_in_place++;
       foreach (exp_req[q]) begin
@@ -1566,6 +1625,38 @@ module tb_pctab;
                 passed, failed);
     check_count("translation heads taken ahead of a held data head", n_xlat_in_place, 200,
                 passed, failed);
+
+    // A data queue that stays busy for thousands of cycles, so translation
+    // heads enter only by age, once with many rows and once with one row of
+    // each partition, where an aged head often waits for an older data
+    // request of its row
+    xlat_pct          = 50;
+    event_pct         = 100;
+    ready_pct         = 20;
+    xready_pct        = 100;
+    xdone_pct         = 30;
+    mdpf_pct          = 0;
+    x_head_free_max   = 0;
+    data_busy_run_max = 0;
+    run("aged translation heads behind busy data H2 S1 k2", 20000, 2, 1, 2, 100, passed, failed);
+    check_count("cycles of the longest busy data queue", data_busy_run_max, 2000, passed,
+                failed);
+    check_count("aged translation heads taken ahead of the data head", n_xlat_aged, 100, passed,
+                failed);
+    ready_pct  = 20;
+    xready_pct = 100;
+    row_size   = 0;
+    run("aged translation heads on one row H2 S1 k2", 20000, 2, 1, 2, 100, passed, failed);
+    row_size   = -1;
+    check_count("cycles of aged translation heads held by older data of their row",
+                n_xlat_aged_held, 100, passed, failed);
+    if (x_head_free_max > XLAT_AGE) begin
+      failed++;
+      $display("translation head waited %0d cycles with no older data request of its row",
+               x_head_free_max);
+    end else begin
+      passed++;
+    end
     xready_wait_data = 1'b0;
     xlat_pct         = 0;
 
@@ -1665,6 +1756,10 @@ module tb_pctab;
              n_err_keys, n_err_trig, n_err_record, n_err_xlat);
     $display("tb_pctab: %0d data heads held, %0d translation heads taken in their place, %0d order errors",
              n_data_held, n_xlat_in_place, n_err_order);
+    $display("tb_pctab: %0d aged translation heads taken ahead, %0d cycles held, %0d most free cycles",
+             n_xlat_aged, n_xlat_aged_held, x_head_free_max);
+    $display("tb_pctab: longest busy data queue %0d cycles, first errors %0d", data_busy_run_max,
+             n_err_first);
     $display("tb_pctab: mismatches: record shed_batch %0d, batch shed pulses %0d",
              n_err_record_shed_batch, n_err_shed_pulse);
     $display("%0d passed, %0d failed", passed, failed);
