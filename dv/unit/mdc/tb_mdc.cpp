@@ -38,6 +38,7 @@ static constexpr unsigned PC_ENTRIES     = 64;
 static constexpr unsigned NUM_MSHR       = 16;
 static constexpr unsigned NUM_WB_ENTRIES = 8;
 #endif
+static constexpr uint64_t XLAT_AGE       = 32;
 static constexpr unsigned MDPF_MIN_FREE  = NUM_MSHR / 4;
 
 // PMU increment bits, wry_pmu_mdc_t from its last field up
@@ -305,6 +306,18 @@ class Env {
     uint64_t data_held = 0;
     uint64_t xlat_in_place = 0;
 
+    // Translation head age, as the PC table reports it on xreq_first_i.
+    // xwait_free counts the cycles of the head with room, a free row and no
+    // older data request of its row still to be admitted.
+    bool age_model = false;
+    uint64_t xage = 0;
+    uint64_t xwait_free = 0;
+    uint64_t xwait_free_max = 0;
+    uint64_t xlat_aged = 0;
+    uint64_t xlat_aged_held = 0;
+    uint64_t data_run = 0;
+    uint64_t data_run_max = 0;
+
     // Results waiting for their array write, for the yield checks
     struct PendWrite {
         unsigned slot;
@@ -412,6 +425,7 @@ class Env {
         d.xreq_seq_i = xseq & 0xffff;
         d.xreq_pc_idx_i = xseq % PC_ENTRIES;
         d.xreq_succ_i = ((uint64_t)xseq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
+        d.xreq_first_i = xpresent && age_model && xage >= XLAT_AGE && !older_data_queued(xcur);
 
         if (!mdpf_active && !mdpf_q.empty()) {
             mdpf_cur = mdpf_q.front();
@@ -531,6 +545,15 @@ class Env {
         return false;
     }
 
+    bool older_data_queued(const Stim &c) {
+        unsigned key = key_of(c.part, c.row);
+        if (stim_active && key_of(cur.part, cur.row) == key && cur.ev < c.ev) return true;
+        for (const Stim &x : stim) {
+            if (key_of(x.part, x.row) == key && x.ev < c.ev) return true;
+        }
+        return false;
+    }
+
     // Requests of one row must be admitted in event order
     void check_event_order(const Stim &c, const char *cls) {
         if (c.ev == 0) return;
@@ -546,9 +569,25 @@ class Env {
 
         // Admission order and the row check of translation requests
         bool xtake = d.xreq_valid_i && d.xreq_ready_o;
-        if (xtake && d.req_valid_i && !d.req_wait_i) fail("translation request admitted while the data queue held a request", std::to_string(xseq & 0xffff));
+        if (xtake && d.req_valid_i && !d.req_wait_i && !d.xreq_first_i) fail("translation request admitted while the data queue held a request", std::to_string(xseq & 0xffff));
         if (d.req_valid_i && d.req_ready_o && d.req_wait_i) fail("data request admitted while it waits for a translation request", std::to_string(seq & 0xffff));
+        if (d.req_valid_i && d.req_ready_o && d.xreq_first_i) fail("data request admitted past an aged translation head", std::to_string(seq & 0xffff));
         if (d.req_valid_i && d.req_wait_i) data_held++;
+        if (d.xreq_valid_i) {
+            bool older_data = older_data_queued(xcur);
+            if (age_model && xage >= XLAT_AGE && older_data) xlat_aged_held++;
+            if (xtake) {
+                if (d.req_valid_i && !d.req_wait_i) xlat_aged++;
+                xage = 0;
+                xwait_free = 0;
+            } else {
+                xage++;
+                if (d.admit_free_o && !d.xrow_busy_o && !older_data) xwait_free++;
+                if (xwait_free > xwait_free_max) xwait_free_max = xwait_free;
+            }
+        }
+        data_run = d.req_valid_i ? data_run + 1 : 0;
+        if (data_run > data_run_max) data_run_max = data_run;
         if (xtake && d.req_valid_i) xlat_in_place++;
         if (xtake && d.req_valid_i && d.req_ready_o) fail("two requests admitted in one cycle", "");
         if (xtake && engine_rows[key_of(xcur.part, xcur.row)] > 0)
@@ -578,7 +617,7 @@ class Env {
         } else if (xstim_active && xgap_left > 0) {
             xgap_left--;
         }
-        if (d.xreq_valid_i && !xtake && (!d.req_valid_i || d.req_wait_i) && d.admit_free_o && !d.xrow_busy_o)
+        if (d.xreq_valid_i && !xtake && (!d.req_valid_i || d.req_wait_i || d.xreq_first_i) && d.admit_free_o && !d.xrow_busy_o)
             xreq_missed++;
         if (d.mdpf_valid_i && d.mdpf_ready_o && mdpf_xlat) {
             xlat_in++;
@@ -2066,6 +2105,83 @@ static void test_xlat_order_random(Result &res) {
     report(res, e, ok);
 }
 
+// Data requests to many rows of partition 0 with no gap, so the data queue
+// stays busy for thousands of cycles, and translation requests of partition
+// 1 beside them. Every translation head must be taken once it is aged.
+static void test_xlat_aged_busy_data(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 400;
+    Env e("xlat_aged_busy_data", 39, k);
+    e.age_model = true;
+    for (int i = 0; i < 3000; i++) {
+        Stim s{i % 2 ? OP_TRAIN : OP_PREDICT, 0, pick_row(e.rng, 400, 64), 0, 0, 0, 0};
+        s.tag = default_tag(0, s.row);
+        e.stim.push_back(s);
+    }
+    for (int i = 0; i < 60; i++) {
+        Stim x{i % 2 ? OP_TRAIN : OP_PREDICT, 1, pick_row(e.rng, 40, 16), 0, 0, 0, 0};
+        x.tag = default_tag(1, x.row);
+        e.xstim.push_back(x);
+    }
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(2);
+    check_xlat_balance(e);
+    if (e.xreq_taken != 60) e.fail("translation requests taken", std::to_string(e.xreq_taken));
+    if (e.xlat_aged < 50) e.fail("aged translation heads taken ahead of the data head", std::to_string(e.xlat_aged));
+    if (e.data_run_max < 2000) e.fail("longest busy data queue too short", std::to_string(e.data_run_max));
+    if (e.xwait_free_max > XLAT_AGE) e.fail("translation head waited beyond its age with room", std::to_string(e.xwait_free_max));
+    if (e.xreq_missed != 0) e.fail("translation head left waiting in a free cycle", std::to_string(e.xreq_missed));
+    printf("  longest busy data queue %llu cycles, aged heads taken %llu, most free cycles waited %llu\n",
+           (unsigned long long)e.data_run_max, (unsigned long long)e.xlat_aged,
+           (unsigned long long)e.xwait_free_max);
+    report(res, e, ok);
+}
+
+// A translation request of a row whose older data request of the same row
+// sits deep in a busy data queue. The head ages while that request is still
+// queued and is held until it is admitted, then goes ahead of the younger
+// data requests behind it.
+static void test_xlat_aged_held(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 40;
+    k.mem_lat_max = 400;
+    Env e("xlat_aged_held", 40, k);
+    e.age_model = true;
+    e.order_model = true;
+    unsigned ev = 1;
+    for (int round = 0; round < 10; round++) {
+        unsigned r = (1u << 7) | (3 + 11 * round);
+        for (int i = 0; i < 60; i++) {
+            Stim s{i % 2 ? OP_TRAIN : OP_PREDICT, 0, pick_row(e.rng, 400, 64), 0, 0, 0, 0};
+            s.tag = default_tag(0, s.row);
+            s.ev = ev++;
+            if (i == 40) s.row = r, s.tag = default_tag(0, r);
+            e.stim.push_back(s);
+        }
+        Stim x{OP_PREDICT, 0, r, default_tag(0, r), 0, 0, 0};
+        x.ev = ev++;
+        e.xstim.push_back(x);
+        for (int i = 0; i < 60; i++) {
+            Stim s{i % 2 ? OP_TRAIN : OP_PREDICT, 0, pick_row(e.rng, 400, 64), 0, 0, 0, 0};
+            s.tag = default_tag(0, s.row);
+            s.ev = ev++;
+            e.stim.push_back(s);
+        }
+    }
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(1);
+    check_xlat_balance(e);
+    if (e.xreq_taken != 10) e.fail("translation requests taken", std::to_string(e.xreq_taken));
+    if (e.xlat_aged_held < 100) e.fail("cycles of aged heads held by an older data request", std::to_string(e.xlat_aged_held));
+    if (e.xlat_aged < 5) e.fail("aged translation heads taken ahead of the data head", std::to_string(e.xlat_aged));
+    if (e.xwait_free_max > XLAT_AGE) e.fail("translation head waited beyond its age with room", std::to_string(e.xwait_free_max));
+    printf("  aged heads held %llu cycles, taken ahead %llu, most free cycles waited %llu\n",
+           (unsigned long long)e.xlat_aged_held, (unsigned long long)e.xlat_aged,
+           (unsigned long long)e.xwait_free_max);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -2113,6 +2229,8 @@ int main(int argc, char **argv) {
     if (want("random_both_classes")) test_xlat_random(res);
     if (want("xlat_order_one_row")) test_xlat_order_one_row(res);
     if (want("random_order_both_classes")) test_xlat_order_random(res);
+    if (want("xlat_aged_busy_data")) test_xlat_aged_busy_data(res);
+    if (want("xlat_aged_held")) test_xlat_aged_held(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }

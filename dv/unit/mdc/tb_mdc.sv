@@ -35,6 +35,7 @@ module tb_mdc
   input  logic [    SEQ_W-1:0] xreq_seq_i,
   input  logic [ PC_IDX_W-1:0] xreq_pc_idx_i,
   input  logic [   LINE_W-1:0] xreq_succ_i,
+  input  logic                 xreq_first_i,
   output logic [          2:0] xlat_done_o,
 
   input  logic                 mdpf_valid_i,
@@ -198,6 +199,7 @@ module tb_mdc
       .xreq_valid_i     (xreq_valid_i),
       .xreq_ready_o     (xreq_ready_o),
       .xreq_i           (xreq),
+      .xreq_first_i     (xreq_first_i),
       .xlat_done_o      (xlat_done_o),
       .mdpf_valid_i     (mdpf_valid_i),
       .mdpf_ready_o     (mdpf_ready_o),
