@@ -522,9 +522,10 @@ position falls below 1 is removed. Sampled mode entry empties every stream.
 A predict returns the decayed row to the PC entry that issued it. The row is
 merged only if the entry has not been reallocated since and its key list
 still holds the key with the same index; otherwise it is stale. A
-reallocation is recognized in every row that returns within 2^20 cycles of
-its predict, and the memory latency rule of 1.1 keeps every data predict in
-flight for less than that. Key indices
+reallocation is recognized in every row that is judged at the combiner
+within 2^20 cycles of the push of its predict into a request queue. The
+memory latency rule of 1.1 and the bounded wait of a translation request at
+admission keep every predict in flight for less than that. Key indices
 and access counters are held modulo 256, so a listed key of the same line
 whose index is congruent to *i* modulo 256 counts as the key. A row that
 returns 256 or more accesses of its PC after its predict can thus merge into

@@ -244,18 +244,47 @@ The metadata cache admits one request per cycle, and the head of the data
 request queue goes first. It is held, however, while a translation request of
 the same partition and row that was pushed before it is still in the
 translation request queue, so the requests to a row are admitted in event
-order whatever their class. The head of the translation request queue is
-admitted only in a cycle in which the data request queue holds no request at
-the start of the cycle (bits 6:3 of ``obs_req_o`` read 0 for that cycle) or
-its head is held in this way, and in which no training of the same row, of
-either class, has passed the tag compare without its result being written yet.
+order whatever their class. A translation head is *aged* once it has been
+the head for 32 cycles without being admitted, counted from the cycle in
+which it became the head. The head of the translation request queue is
+admitted in a cycle in which one of the conditions below holds.
+
+* The data request queue is empty at the start of the cycle (bits 6:3 of
+  ``obs_req_o`` read 0 for that cycle).
+* The data head is held for an older translation request of its row.
+* The translation head is aged, and no data request of the same partition
+  and row that was pushed before it is still in the data request queue. The
+  data head is then held, so an aged head passes only younger data requests
+  and requests of other rows.
+
+In every case the translation head also needs a free miss register and
+waiter slot, and no training of the same row, of either class, between
+admission and the write of its result. That covers a training in the hold
+register ahead of the lookup or in the lookup stage, a miss register whose
+waiter list has held a training, until the register is released after its
+fill, a training in the replay stage, and one in the row update until its
+row is written, kept or discarded. A training settled at the tag check still
+passes the row update and holds the row until its result. A training
+discarded at the tag check, as by a fence, holds nothing after it.
+
 A held data request waits for at most the 4 translation requests ahead of it,
-and each of them waits only for work that is already admitted. The row
-condition keeps a translation request from waiting in the lookup stage for an
-update of its own row while data requests queue behind it. A row-update write
-of a translation row yields the data-array port to data lookup reads for at
-most 2 consecutive cycles and takes it in the third. Data requests take no
-part of the share and never wait for it.
+and an aged translation head for at most the 8 data requests ahead of it.
+Every hold points at an older request and each admitted request waits only
+for work already inside, so the two holds cannot form a cycle. A translation
+head with a free miss register, waiter slot and row is therefore admitted
+within 32 cycles of becoming the head plus the admission of the older data
+requests of its row. The row condition keeps a translation request from
+waiting in the lookup stage for an update of its own row while data requests
+queue behind it. A row-update write of a translation row yields the
+data-array port to data lookup reads for at most 2 consecutive cycles and
+takes it in the third.
+
+Data requests take no part of the share and never wait for it. A data request
+can wait for an older translation request of its row, which is possible
+because a page number can have the row hash of a line, the class entering the
+row hash as one bit only. It can also wait behind an aged translation head.
+Either makes the data key event admitted a cycle or more later, so the
+latency figure of section 12 assumes that neither happens.
 
 The share bounds the translation requests in the metadata path at one time,
 and with them the miss registers and replay entries that translation work
@@ -564,12 +593,17 @@ both classes on one row            Requests to a row are applied in event
                                    order whatever their class (datasheet
                                    section 4.4).
 both classes at admission          The data request is admitted first,
-                                   unless a translation request of its row
-                                   was pushed before it and is still queued.
-                                   The translation head is then admitted
-                                   ahead of it. Otherwise the translation
-                                   request waits until the data request
-                                   queue is empty (section 5).
+                                   unless a translation request of the same
+                                   partition and row was pushed before it and
+                                   is still queued, or the translation head
+                                   is aged. The translation head is then
+                                   admitted ahead of it. Otherwise the
+                                   translation request waits until the data
+                                   request queue is empty at the start of
+                                   the cycle. In every case it also waits
+                                   while a training of its row is between
+                                   admission and the write of its result
+                                   (section 5).
 both classes on the data array     A translation write yields the port to data
                                    reads for at most 2 consecutive cycles and
                                    takes it in the third (section 5).

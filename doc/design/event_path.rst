@@ -347,6 +347,28 @@ between them after the filter answer. The translation keys and both read
 and write pointers are kept beside the two buffers, whose pointers they
 follow. ``md_req_wait_o`` is low while the data queue is empty.
 
+``xreq_first_o`` bounds the wait of the translation head. A 6-bit count
+starts at 0 in the cycle a request becomes the translation head, rises in
+every cycle in which it is not taken and stops at 32 (``XLAT_AGE``). The head
+is aged at 32, and ``xreq_first_o`` is high while it is aged and no data
+request of its partition and row that was pushed before it is still queued.
+The metadata cache then holds the data head and takes the translation head.
+For the second condition each translation entry keeps an 8-bit mask of the
+data entries that held its partition and row at its push, the mirror of the
+4-bit masks. A data request that leaves in the push cycle is left out, a
+bit is cleared in every mask when its data request leaves, and a data push
+sets no bit, so a slot freed and pushed again in one cycle carries no stale
+bit. The data keys are kept beside the data buffer as the translation keys
+are. The count and the masks are flops, and ``xreq_first_o`` is their AND
+after a 4-way select and an 8-input OR.
+
+Neither hold can wait on the other. A data head held by ``md_req_wait_o``
+waits for an older translation request, so the translation head is older
+than it and has no older data request of its row queued. A translation head
+held by its mask waits for an older data request, which reaches the data
+head and is admitted, because no older translation request of its row
+remains. Every hold points at an older request, so the holds form no cycle.
+
 Shed requests are counted in ``pmu_o.shed_predict``, ``pmu_o.shed_train``
 (member keys) and ``pmu_o.shed_train_new`` (new keys) for both classes, and a
 translation request shed by the share also in ``pmu_o.x_share_shed``, which
@@ -389,11 +411,25 @@ Assertion                    Property
                              empty
 ``a_xlat_keys_held``         the kept translation keys number the requests in
                              the translation queue
+``a_holds_not_both``         the data head and the translation head are never
+                             both held by an older request of the other class
+``a_age_idle``               the age count is 0 while no translation head is
+                             presented
+``a_xlat_held_older_data``   with a translation head, its mask is nonempty
+                             exactly when a data request of its row with an
+                             older ``seq`` is queued
+``a_first_no_pass``          ``xreq_first_o`` is never high while a data
+                             request of the head's row with an older ``seq``
+                             is queued
+``a_data_keys_held``         the kept data keys follow the valid slots of the
+                             data buffer
 ============================ ==================================================
 
-The first two compare ``seq`` modulo 2^16 from the contents of the two
-buffers, so they check the masks by a second route. They are compiled for
-simulation only.
+``a_wait_older_xlat``, ``a_wait_xlat_head_first``, ``a_xlat_held_older_data``
+and ``a_first_no_pass`` compare ``seq`` modulo 2^16 from the contents of the
+two buffers, so they check the masks by a second route. They are compiled
+for simulation only, as are ``a_wait_empty`` and the two assertions on the
+kept keys.
 
 2.6 Batch triggers
 ------------------

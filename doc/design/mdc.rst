@@ -296,10 +296,11 @@ Condition                           Source
 ``admit_free`` is high              hold register, free MSHR and waiter
                                     counts, as for ``req_ready_o``
 ``req_valid_i`` is low, or          the PC table presents its data queue head
-``req_wait_i`` is high              from flops, so this is the data queue
-                                    being empty at the start of the cycle,
-                                    or its head waiting for an older
-                                    translation request of its row
+``req_wait_i`` is high, or          from flops, so this is the data queue
+``xreq_first_i`` is high            being empty at the start of the cycle,
+                                    its head waiting for an older
+                                    translation request of its row, or the
+                                    translation head being aged
 no training of the same row is in   hold register, S1, replay register, an
 the unit                            MSHR whose list has held a training, the
                                     updates in flight and the held result
@@ -325,11 +326,30 @@ and the translation head can be taken in the cycle instead. That head is
 older than every queued data request, because both queues keep event
 order, so it passes no data request of its own row.
 
+``xreq_first_i`` is high when the translation head has been the head for
+32 cycles (``XLAT_AGE`` in wry_pctab_req, counted from the cycle it became
+the head) and no data request of its partition and row that was pushed
+before it is still queued. wry_pctab_req keeps, for every translation entry,
+the mirror mask over the 8 data entries, with the same care about a request
+leaving in the push cycle and a freed slot pushed again. While
+``xreq_first_i`` is high, ``req_ready_o`` is low, so the aged head passes
+only younger data requests and requests of other rows. The data head is held
+even while the row check holds the translation head, to keep younger
+trainings of that row from keeping it out. Both flags are read from flops
+in the PC table and enter ``req_ready_o`` and ``xreq_ready_o`` through one
+gate each.
+
 The held data head always gets through. At most 4 translation requests are
 queued ahead of it, no new one is added to its mask after its push, and the
 translation head waits only for the hold register, the free MSHR and waiter
 counts and the trainings of its row already in the unit. All of these drain
 through fills, replays and results, which enter S0 ahead of admission. A
+held translation head gets through in the same way, because at most 8 data
+requests are ahead of it and no new one is added to its mask after its push.
+Every hold points at an older request, and each admitted request waits only
+for work already inside, so no cycle of holds can form. A translation head
+with a free miss register, waiter slot and row therefore waits at most 32
+cycles plus the admission of the older data requests of its row. A
 metadata prefetch reads no row out and writes none, so its place among the
 requests of its row is free, and it still enters only while the data queue
 is empty.
@@ -524,7 +544,11 @@ Assertion                       Property
                                 cycle
 ``a_xreq_data_first``           no translation request taken while
                                 ``req_valid_i`` is high and ``req_wait_i``
-                                low
+                                and ``xreq_first_i`` are low
+``a_xreq_first_valid``          ``xreq_first_i`` only with a translation head
+``a_xreq_first_taken``          an aged translation head is taken in every
+                                cycle with ``admit_free`` high and its row
+                                free
 ``a_data_not_past_xlat``        no data request taken while ``req_wait_i``
                                 is high
 ``a_xreq_row_free``             no translation request taken while a training
@@ -724,6 +748,10 @@ repository.
   the hold register, in S1 and in MSHR lists that held a training since
   their allocation, so a translation request can wait longer than the
   specification requires.
+* An aged translation head holds the data head also while the row check
+  holds the translation head, so data admission can stop for as long as a
+  training of that row stays in the unit, which includes the memory latency
+  of a fill. This was reasoned from the admission logic and not measured.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
   predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs
   bound the rate of row reads. An MSHR is held mostly by its DRAM read, and
