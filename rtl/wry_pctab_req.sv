@@ -389,13 +389,13 @@ module wry_pctab_req
   // a bit clears when its data request leaves. A data slot freed and reused
   // in one cycle keeps no stale bit, because the pop clears it from every
   // mask and a data push never sets one.
-  logic [ ROW_KEY_W-1:0] data_key_q  [REQ_DEPTH];
-  logic [ REQ_DEPTH-1:0] data_held_q;
-  logic [ REQ_DEPTH-1:0] newer_q     [XSHARE];
-  logic [ REQ_DEPTH-1:0] data_left;
-  logic [ REQ_DEPTH-1:0] predict_newer;
-  logic [ REQ_DEPTH-1:0] train_newer;
-  logic [ REQ_DEPTH-1:0] newer_in    [2];
+  logic [ROW_KEY_W-1:0] data_key_q    [REQ_DEPTH];
+  logic [REQ_DEPTH-1:0] data_held_q;
+  logic [REQ_DEPTH-1:0] newer_q       [   XSHARE];
+  logic [REQ_DEPTH-1:0] data_left;
+  logic [REQ_DEPTH-1:0] predict_newer;
+  logic [REQ_DEPTH-1:0] train_newer;
+  logic [REQ_DEPTH-1:0] newer_in      [        2];
 
   always_comb begin
     data_left = data_held_q;
