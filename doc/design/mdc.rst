@@ -752,6 +752,11 @@ repository.
   holds the translation head, so data admission can stop for as long as a
   training of that row stays in the unit, which includes the memory latency
   of a fill. This was reasoned from the admission logic and not measured.
+* No worst-case bound in cycles has been derived for the admission of a
+  translation predict, or for a data predict that waits behind aged
+  translation heads, so the 2^20-cycle window of the generation check is not
+  shown to hold for them from the memory latency rule. The share of 4 limits
+  the aged heads that can be in flight at one time.
 * On the list walk of ``perf_listwalk`` (``make top-suite BUILD=full``),
   predicts and trainings miss in more than 99 % of cases, and the 16 MSHRs
   bound the rate of row reads. An MSHR is held mostly by its DRAM read, and
