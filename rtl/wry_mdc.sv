@@ -129,6 +129,17 @@ module wry_mdc
   logic                           mh_discard_xlat;
   logic                           mh_xlat_mdpf_done;
   logic                           mh_row_train;
+  logic                           fop_dirty;
+
+  // Write-around
+  logic                           around_ok;
+  logic                           around_busy;
+  logic                           fill_around;
+  logic                           around_drop;
+  logic                           around_wb;
+  logic                           ifq_around;
+  logic                           res_around;
+  logic                           res_around_changed;
 
   // Writeback buffer
   logic                           wb_miss_hit;
@@ -376,7 +387,12 @@ module wry_mdc
       .fill_done_o       (fill_done),
       .fill_way_o        (fill_way),
       .fill_defer_i      (fop_defer),
+      .fill_dirty_i      (fop_dirty),
       .fr_defer_i        (fr_defer),
+      .around_ok_i       (around_ok),
+      .around_busy_i     (around_busy),
+      .fill_around_o     (fill_around),
+      .around_drop_o     (around_drop),
       .wb_miss_hit_i     (wb_miss_hit),
       .wb_vic_hit_i      (wb_vic_hit),
       .wb_vic_idx_i      (wb_vic_idx),
@@ -391,6 +407,7 @@ module wry_mdc
       .walk_retry_o      (walk_retry),
       .ifq_push_o        (ifq_push),
       .ifq_install_o     (ifq_install),
+      .ifq_around_o      (ifq_around),
       .ifq_ways_i        (ifq_ways),
       .settled_ways_i    (settled_ways),
       .install_ways_i    (install_ways),
@@ -413,6 +430,7 @@ module wry_mdc
       .push_i             (ifq_push),
       .push_settled_i     (out_settled),
       .push_install_i     (ifq_install),
+      .push_around_i      (ifq_around),
       .push_slot_i        (s1_slot),
       .push_key_i         (s1_op.key),
       .set_i              (s1_op.set),
@@ -436,6 +454,8 @@ module wry_mdc
       .changed_o          (res_changed),
       .slot_o             (res_slot),
       .row_o              (res_row),
+      .around_done_o      (res_around),
+      .around_changed_o   (res_around_changed),
       .held_o             (res_held),
       .held_slot_o        (res_held_slot),
       .held_row_o         (res_held_row),
@@ -509,6 +529,7 @@ module wry_mdc
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .part_fence_i    (part_fence_i),
+      .sampled_i       (ls_allow_i),
       .lk_key_i        (s1_op.key),
       .lk_hit_o        (mh_lk_hit),
       .lk_idx_o        (mh_lk_idx),
@@ -529,9 +550,18 @@ module wry_mdc
       .fill_done_i     (fill_done),
       .fill_way_i      (fill_way),
       .fop_defer_o     (fop_defer),
+      .fop_dirty_o     (fop_dirty),
       .fr_defer_o      (fr_defer),
       .fr_row_o        (fr_row),
       .fr_in_use_i     (s1_valid && s1_op.kind == MDC_OP_REPLAY && s1_op.bypass),
+      .around_ok_o         (around_ok),
+      .fill_around_i       (fill_around),
+      .around_busy_o       (around_busy),
+      .around_drop_i       (around_drop),
+      .around_res_valid_i  (res_around),
+      .around_res_changed_i(res_around_changed),
+      .around_res_row_i    (res_row),
+      .around_wb_o         (around_wb),
       .rp_valid_o      (rp_valid),
       .rp_req_o        (rp_req),
       .rp_slot_o       (rp_slot),
@@ -560,6 +590,27 @@ module wry_mdc
       .obs_mdpf_o      (obs_mshr_mdpf)
   );
 
+  // A written-around row enters the buffer as an eviction would, with its
+  // data in the next cycle, while the fill register still holds it. The
+  // light-sleep allow of the data array is high exactly in sampled mode.
+  logic [KEY_W-1:0] wb_key;
+  logic             around_cap_q;
+  logic [ WB_W-1:0] around_idx_q;
+
+  assign wb_key = around_wb ? fop_key : vic_key;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      around_cap_q <= 1'b0;
+      around_idx_q <= '0;
+    end else begin
+      around_cap_q <= around_wb;
+      if (around_wb) begin
+        around_idx_q <= wb_free_idx;
+      end
+    end
+  end
+
   wry_mdc_wb u_wb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -567,20 +618,20 @@ module wry_mdc
       .miss_key_i     (s1_op.key),
       .miss_hit_o     (wb_miss_hit),
       .miss_idx_o     (wb_miss_idx),
-      .vic_key_i      (vic_key),
+      .vic_key_i      (wb_key),
       .vic_hit_o      (wb_vic_hit),
       .vic_idx_o      (wb_vic_idx),
       .vic_open_o     (wb_vic_open),
       .free_valid_o   (wb_free_valid),
       .free_idx_o     (wb_free_idx),
-      .alloc_valid_i  (wb_alloc),
+      .alloc_valid_i  (wb_alloc || around_wb),
       .alloc_idx_i    (wb_free_idx),
-      .alloc_key_i    (vic_key),
+      .alloc_key_i    (wb_key),
       .replace_valid_i(wb_replace),
       .replace_idx_i  (wb_vic_idx),
-      .cap_valid_i    (cap_valid),
-      .cap_idx_i      (cap_idx),
-      .cap_data_i     (arr_rdata),
+      .cap_valid_i    (cap_valid || around_cap_q),
+      .cap_idx_i      (around_cap_q ? around_idx_q : cap_idx),
+      .cap_data_i     (around_cap_q ? fr_row : arr_rdata),
       .pin_valid_i    (mh_alloc && mh_alloc_from_wb),
       .pin_idx_i      (wb_miss_idx),
       .unpin_valid_i  (wb_unpin_valid),
@@ -731,6 +782,11 @@ module wry_mdc
   // A fill is never requested while a write of its row is buffered or
   // outstanding; such a miss is served from the buffer.
   `WRY_ASSERT(a_fill_not_behind_write, (mh_alloc && !mh_alloc_from_wb) |-> !wb_miss_hit)
+
+  // A written-around row takes a free buffer entry while no eviction uses
+  // the buffer
+  `WRY_ASSERT(a_around_wb_free, around_wb |-> (wb_free_valid && !wb_alloc && !wb_replace && !cap_valid))
+  `WRY_ASSERT(a_around_cap_alone, around_cap_q |-> !cap_valid)
 
   // Translation requests in the unit, for the completion count only
 `ifndef SYNTHESIS

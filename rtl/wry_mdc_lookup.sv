@@ -55,7 +55,14 @@ module wry_mdc_lookup
   output logic                 fill_done_o,
   output logic [MDC_WAY_W-1:0] fill_way_o,
   input  logic                 fill_defer_i,
+  input  logic                 fill_dirty_i,
   input  logic                 fr_defer_i,
+
+  // Write-around
+  input  logic around_ok_i,
+  input  logic around_busy_i,
+  output logic fill_around_o,
+  output logic around_drop_o,
 
   // Writeback buffer
   input  logic             wb_miss_hit_i,
@@ -76,6 +83,7 @@ module wry_mdc_lookup
   // Updates in flight
   output logic                ifq_push_o,
   output logic                ifq_install_o,
+  output logic                ifq_around_o,
   input  logic [MDC_WAYS-1:0] ifq_ways_i,
   input  logic [MDC_WAYS-1:0] settled_ways_i,
   input  logic [MDC_WAYS-1:0] install_ways_i,
@@ -263,6 +271,10 @@ module wry_mdc_lookup
   // flight is never chosen. While the writeback buffer has no free entry, the
   // choice is narrowed to clean ways, because a dirty victim would hold the
   // stage until a write response frees an entry.
+  //
+  // A write-around takes its entry only when its result leaves, so the buffer
+  // is shown full to every other user until then.
+  logic                 wb_free;
   logic [ MDC_WAYS-1:0] vic_allowed;
   logic                 vic_found;
   logic                 vic_invalid_found;
@@ -277,10 +289,12 @@ module wry_mdc_lookup
 
   logic [ MDC_WAYS-1:0] vic_clean;
 
+  assign wb_free = wb_free_valid_i && !around_busy_i;
+
   always_comb begin
     vic_allowed = ~ifq_ways_i;
     vic_clean   = vic_allowed & ~(set_valid & set_dirty);
-    if (!wb_free_valid_i && vic_clean != '0) begin
+    if (!wb_free && vic_clean != '0) begin
       vic_allowed = vic_clean;
     end
     vic_found         = |vic_allowed;
@@ -321,9 +335,35 @@ module wry_mdc_lookup
   // while its write has not been issued. Otherwise it waits.
   logic wb_ok;
 
-  assign wb_ok         = wb_vic_hit_i ? wb_vic_open_i : wb_free_valid_i;
+  assign wb_ok         = !around_busy_i && (wb_vic_hit_i ? wb_vic_open_i : wb_free_valid_i);
   assign out_wb_idx_o  = wb_vic_hit_i ? wb_vic_idx_i : wb_free_idx_i;
   assign out_key_tag_o = hit_key_tag;
+
+  // Write-around way
+  // The fill is given a clean or invalid way whose valid bit is cleared, so
+  // that no update of another row uses the slot while the training is in the
+  // row update, where results are forwarded by slot. An invalid way is taken
+  // first, so a set gives up at most one cached row to write-arounds.
+  logic [ MDC_WAYS-1:0] around_allowed;
+  logic                 around_invalid_found;
+  logic [MDC_WAY_W-1:0] around_invalid_way;
+  logic [MDC_WAY_W-1:0] around_way;
+  logic                 around_go;
+
+  always_comb begin
+    around_allowed       = ~ifq_ways_i & ~(set_valid & set_dirty);
+    around_invalid_found = 1'b0;
+    around_invalid_way   = '0;
+    for (int w = MDC_WAYS - 1; w >= 0; w--) begin
+      if (around_allowed[w] && !set_valid[w]) begin
+        around_invalid_found = 1'b1;
+        around_invalid_way   = MDC_WAY_W'(w);
+      end
+    end
+    around_way = around_invalid_found ? around_invalid_way : plru_pick(set_plru, around_allowed);
+  end
+
+  assign around_go = around_ok_i && wb_free_valid_i && (around_allowed != '0) && !s1_evicted_q;
 
   // ===========================================================================
   // Stage 1 actions
@@ -335,6 +375,7 @@ module wry_mdc_lookup
   logic                  s1_evict;
   logic                  s1_walk_clear;
   logic                  s1_unfill;
+  logic                  s1_around;
   logic                  s1_touch;
   logic [ MDC_WAY_W-1:0] s1_touch_way;
 
@@ -347,6 +388,7 @@ module wry_mdc_lookup
     s1_fill_write      = 1'b0;
     s1_walk_clear      = 1'b0;
     s1_unfill          = 1'b0;
+    s1_around          = 1'b0;
     walk_retry_o       = 1'b0;
     s1_touch           = 1'b0;
     s1_touch_way       = hit_way;
@@ -482,10 +524,16 @@ module wry_mdc_lookup
 
         // Fill: evict a dirty victim, then write the tags, and the row unless
         // a training will install it. A dirty victim of a dropped partition is
-        // overwritten and counted instead.
+        // overwritten and counted instead. A write-around writes neither.
         MDC_OP_FILL: begin
           s1_slot = {s1_q.set, vic_way};
-          if (vic_found && !res_write_i) begin
+          if (around_go) begin
+            s1_slot     = {s1_q.set, around_way};
+            s1_adv      = 1'b1;
+            s1_around   = 1'b1;
+            fill_done_o = 1'b1;
+            fill_way_o  = around_way;
+          end else if (vic_found && !res_write_i) begin
             if (!s1_evicted_q && vic_dirty && !vic_drop) begin
               if (wb_ok) begin
                 s1_rd      = 1'b1;
@@ -529,6 +577,10 @@ module wry_mdc_lookup
       endcase
     end
   end
+
+  assign fill_around_o = s1_around;
+  assign around_drop_o = s1_valid_q && s1_q.kind == MDC_OP_REPLAY && s1_q.bypass && s1_q.req.op == MD_TRAIN
+                       && fenced && around_busy_i;
 
   assign wb_alloc_o   = s1_evict && !wb_vic_hit_i;
   assign wb_replace_o = s1_evict && wb_vic_hit_i;
@@ -637,7 +689,10 @@ module wry_mdc_lookup
       end
       if (s1_fill_write) begin
         valid_q[s1_q.set][vic_way] <= 1'b1;
-        dirty_q[s1_q.set][vic_way] <= 1'b0;
+        dirty_q[s1_q.set][vic_way] <= fill_dirty_i;
+      end
+      if (s1_around) begin
+        valid_q[s1_q.set][around_way] <= 1'b0;
       end
       if (s1_unfill) begin
         valid_q[s1_q.set][s1_q.slot[MDC_WAY_W-1:0]] <= 1'b0;
@@ -662,6 +717,7 @@ module wry_mdc_lookup
   // result yields the port to it.
   assign ifq_push_o    = ifq_push;
   assign ifq_install_o = s1_install;
+  assign ifq_around_o  = s1_q.kind == MDC_OP_REPLAY && s1_q.bypass && around_busy_i;
   assign data_lookup_o = s1_valid_q && !s1_q.req.xlat && s1_q.req.op != MD_MDPF
                        && (s1_q.kind == MDC_OP_REQ || (s1_q.kind == MDC_OP_REPLAY && !s1_q.bypass));
 
@@ -704,6 +760,8 @@ module wry_mdc_lookup
   assign s1_train = s1_q.req.op == MD_TRAIN && s1_q.kind inside {MDC_OP_REQ, MDC_OP_REPLAY};
 
   `WRY_ASSERT(a_install_only_train, (rd_o && install_ways_i[s1_slot[MDC_WAY_W-1:0]]) |-> s1_train)
+  `WRY_ASSERT(a_around_clean, s1_around |-> !(set_valid[around_way] && set_dirty[around_way]))
+  `WRY_ASSERT(a_around_no_install, s1_around |-> !s1_fill_write)
   `WRY_ASSERT(a_settle_no_training,
               (out_load_o && out_settled_o) |-> (!mh_lk_hit_i && !ifq_ways_i[hit_way]))
 

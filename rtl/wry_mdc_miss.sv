@@ -13,6 +13,7 @@ module wry_mdc_miss
   input logic                clk_i,
   input logic                rst_ni,
   input logic [NUM_PART-1:0] part_fence_i,
+  input logic                sampled_i,
 
   // Lookup and allocation from the lookup stage
   input  logic        [ KEY_W-1:0] lk_key_i,
@@ -37,9 +38,20 @@ module wry_mdc_miss
   input  logic                     fill_done_i,
   input  logic     [MDC_WAY_W-1:0] fill_way_i,
   output logic                     fop_defer_o,
+  output logic                     fop_dirty_o,
   output logic                     fr_defer_o,
   output wry_row_t                 fr_row_o,
   input  logic                     fr_in_use_i,
+
+  // Write-around of a sampled-mode training
+  output logic                     around_ok_o,
+  input  logic                     fill_around_i,
+  output logic                     around_busy_o,
+  input  logic                     around_drop_i,
+  input  logic                     around_res_valid_i,
+  input  logic                     around_res_changed_i,
+  input  wry_row_t                 around_res_row_i,
+  output logic                     around_wb_o,
 
   // Replays into the lookup pipeline
   output logic                         rp_valid_o,
@@ -106,6 +118,7 @@ module wry_mdc_miss
   logic          [    NUM_MSHR-1:0]             mshr_loaded_q;
   logic          [    NUM_MSHR-1:0]             mshr_train_q;
   logic          [    NUM_MSHR-1:0]             mshr_xlat_mdpf_q;
+  logic          [    NUM_MSHR-1:0]             mshr_lone_train_q;
   wry_md_op_e    [    NUM_MSHR-1:0]             mshr_op_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] head_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] tail_q;
@@ -126,6 +139,12 @@ module wry_mdc_miss
   logic                                         fr_defer_q;
   wry_row_t                                     fr_row_q;
   logic                                         train_seen_q;
+  logic                                         fr_around_q;
+  logic                                         around_popped_q;
+  logic                                         around_end_q;
+  logic                                         around_changed_q;
+  logic                                         fr_again_q;
+  logic                                         fr_again_dirty_q;
 
   logic                                         rp_valid_q;
   logic                                         rp_bypass_q;
@@ -203,8 +222,10 @@ module wry_mdc_miss
   assign fr_row_o = fr_row_q;
 
   // A fill with a training among its waiters leaves the data write to that
-  // training's result, so the row is written once, already trained.
-  assign fop_defer_o = mshr_train_q[fr_mshr_q];
+  // training's result, so the row is written once, already trained. A fill
+  // installed again after a write-around carries the trained row already.
+  assign fop_defer_o = mshr_train_q[fr_mshr_q] && !fr_again_q;
+  assign fop_dirty_o = fr_again_q && fr_again_dirty_q;
   assign fr_defer_o = fr_defer_q;
 
   // ===========================================================================
@@ -220,16 +241,20 @@ module wry_mdc_miss
   logic              join_fr;
   logic              fr_release;
   logic              pop_install;
+  logic              around_close;
+  logic              around_again;
 
   // The training that installs a deferred fill is never dropped here. If its
   // partition is fenced, S1 discards it and clears the valid bit of the way.
   assign draining    = fr_valid_q && (fr_discard_q || fr_filled_q);
   assign pop_idx     = head_q[fr_mshr_q];
-  assign pop         = draining && listed_q[fr_mshr_q] && (!rp_valid_q || rp_take_i);
+  assign pop         = draining && listed_q[fr_mshr_q] && (!rp_valid_q || rp_take_i)
+                    && !(fr_around_q && around_popped_q);
   assign pop_install = fr_defer_q && !train_seen_q && wslot_train_q[pop_idx];
   assign pop_drop    = fr_discard_q || (part_fence_i[wslot_part_q[pop_idx]] && !pop_install);
   assign join_fr     = wait_valid_i && (wait_mshr_i == fr_mshr_q);
-  assign fr_release  = draining && !listed_q[fr_mshr_q] && !join_fr && !rp_valid_q && !fr_in_use_i;
+  assign fr_release  = draining && !listed_q[fr_mshr_q] && !join_fr && !rp_valid_q && !fr_in_use_i
+                    && (!fr_around_q || around_end_q);
   assign discard_o   = pop && pop_drop;
 
   // Translation requests completed here: a dropped waiter, and a translation
@@ -237,6 +262,21 @@ module wry_mdc_miss
   assign discard_xlat_o   = discard_o && wslot_xlat_q[pop_idx];
   assign xlat_mdpf_done_o = (fill_done_i && mshr_xlat_mdpf_q[fr_mshr_q])
                           || ((fr_load_dram || fr_load_wb) && load_discard && mshr_xlat_mdpf_q[load_mshr]);
+
+  // ===========================================================================
+  // Write-around
+  // ===========================================================================
+  // In sampled mode a DRAM fill whose only waiter is one data training is not
+  // installed. The training is applied to the fill data, and a changed row
+  // goes to the writeback buffer in the cycle the miss register is freed, so
+  // the row is always found in the miss register or in the buffer. The fill
+  // register stays with the miss register until then. Requests that join in
+  // the meantime wait, and the trained row is then installed as a fill.
+  assign around_ok_o   = sampled_i && mshr_lone_train_q[fr_mshr_q] && !fr_again_q;
+  assign around_busy_o = fr_valid_q && fr_around_q;
+  assign around_close  = fr_valid_q && fr_around_q && around_end_q;
+  assign around_again  = around_close && (listed_q[fr_mshr_q] || join_fr);
+  assign around_wb_o   = around_close && !around_again && around_changed_q;
 
   assign rp_valid_o  = rp_valid_q;
   assign rp_bypass_o = rp_bypass_q;
@@ -268,6 +308,12 @@ module wry_mdc_miss
       train_seen_q <= 1'b0;
       rp_valid_q   <= 1'b0;
       rp_bypass_q  <= 1'b0;
+      fr_around_q      <= 1'b0;
+      around_popped_q  <= 1'b0;
+      around_end_q     <= 1'b0;
+      around_changed_q <= 1'b0;
+      fr_again_q       <= 1'b0;
+      fr_again_dirty_q <= 1'b0;
     end else begin
       if (fr_load_dram || fr_load_wb) begin
         fr_valid_q   <= 1'b1;
@@ -277,6 +323,7 @@ module wry_mdc_miss
         fr_filled_q  <= 1'b0;
         fr_defer_q   <= 1'b0;
         train_seen_q <= 1'b0;
+        fr_again_q   <= 1'b0;
       end else if (fr_release) begin
         fr_valid_q <= 1'b0;
       end
@@ -286,7 +333,37 @@ module wry_mdc_miss
       if (fill_done_i) begin
         fr_filled_q <= 1'b1;
         fr_way_q    <= fill_way_i;
-        fr_defer_q  <= fop_defer_o;
+        fr_defer_q  <= fop_defer_o && !fill_around_i;
+      end
+
+      // Write-around state
+      if (fr_load_dram || fr_load_wb) begin
+        fr_around_q <= 1'b0;
+      end else if (fill_done_i) begin
+        fr_around_q      <= fill_around_i;
+        around_popped_q  <= 1'b0;
+        around_end_q     <= 1'b0;
+        around_changed_q <= 1'b0;
+      end else if (around_again) begin
+        fr_around_q      <= 1'b0;
+        fr_again_q       <= 1'b1;
+        fr_again_dirty_q <= around_changed_q;
+        fr_issued_q      <= 1'b0;
+        fr_filled_q      <= 1'b0;
+        train_seen_q     <= 1'b0;
+      end
+      if (pop && fr_around_q) begin
+        around_popped_q <= 1'b1;
+        if (pop_drop) begin
+          around_end_q <= 1'b1;
+        end
+      end
+      if (around_drop_i) begin
+        around_end_q <= 1'b1;
+      end
+      if (around_res_valid_i) begin
+        around_end_q     <= 1'b1;
+        around_changed_q <= around_res_changed_i;
       end
 
       if (pop && !pop_drop) begin
@@ -301,12 +378,14 @@ module wry_mdc_miss
     end
   end
 
-  // Fill data has no reset
+  // Fill data has no reset. A written-around row is kept here, trained.
   always_ff @(posedge clk_i) begin
     if (fr_load_dram) begin
       fr_row_q <= fill_rsp_i.row;
     end else if (fr_load_wb) begin
       fr_row_q <= wbf_data_i;
+    end else if (around_res_valid_i && around_res_changed_i) begin
+      fr_row_q <= around_res_row_i;
     end
   end
 
@@ -358,6 +437,7 @@ module wry_mdc_miss
       mshr_loaded_q    <= '0;
       mshr_train_q     <= '0;
       mshr_xlat_mdpf_q <= '0;
+      mshr_lone_train_q <= '0;
       mshr_op_q        <= '0;
       head_q           <= '0;
       tail_q           <= '0;
@@ -379,6 +459,8 @@ module wry_mdc_miss
         mshr_train_q[free_idx_o]     <= 1'b0;
         mshr_xlat_mdpf_q[free_idx_o] <= !wait_valid_i && alloc_xlat_i;
         mshr_op_q[free_idx_o]        <= wait_valid_i ? wait_req_i.op : MD_MDPF;
+        mshr_lone_train_q[free_idx_o] <= wait_valid_i && wait_req_i.op == MD_TRAIN && !wait_req_i.xlat
+                                       && !alloc_from_wb_i;
       end
       if (freq_load) begin
         mshr_need_req_q[freq_sel] <= 1'b0;
@@ -390,9 +472,12 @@ module wry_mdc_miss
         mshr_valid_q[fr_mshr_q] <= 1'b0;
       end
 
-      // Lists that hold a training
+      // Lists that hold a training, and lists of more than one request
       if (wait_valid_i && wait_req_i.op == MD_TRAIN) begin
         mshr_train_q[wait_mshr_i] <= 1'b1;
+      end
+      if (wait_valid_i && !alloc_valid_i) begin
+        mshr_lone_train_q[wait_mshr_i] <= 1'b0;
       end
 
       // Waiter slots
@@ -521,6 +606,12 @@ module wry_mdc_miss
   `WRY_ASSERT(a_free_count, free_cnt_q == free_count(mshr_valid_q))
   `WRY_ASSERT(a_wait_free_count, wait_free_cnt_q == wait_free_count(wslot_valid_q))
   `WRY_ASSERT(a_fill_done_once, fill_done_i |-> (fr_valid_q && fr_issued_q && !fr_filled_q))
+
+  // A write-around ends with the miss register freed or the row installed
+  `WRY_ASSERT(a_around_closes, (around_close && !around_again) |-> fr_release)
+  `WRY_ASSERT(a_around_one_pop, (pop && fr_around_q) |-> !around_popped_q)
+  `WRY_ASSERT(a_around_dram_only, fill_around_i |-> !mshr_from_wb_q[fr_mshr_q])
+  `WRY_ASSERT(a_around_result_once, (around_res_valid_i || around_drop_i) |-> (around_busy_o && !around_end_q))
 
   // A deferred fill keeps its MSHR until its installing training has been
   // replayed, and that training is in its list

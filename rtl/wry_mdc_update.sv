@@ -14,6 +14,7 @@ module wry_mdc_update
   input logic                  push_i,
   input logic                  push_settled_i,
   input logic                  push_install_i,
+  input logic                  push_around_i,
   input logic [MDC_SLOT_W-1:0] push_slot_i,
   input logic [     KEY_W-1:0] push_key_i,
 
@@ -45,6 +46,8 @@ module wry_mdc_update
   output logic                  changed_o,
   output logic [MDC_SLOT_W-1:0] slot_o,
   output wry_row_t              row_o,
+  output logic                  around_done_o,
+  output logic                  around_changed_o,
 
   // Result held back by a yield
   output logic                  held_o,
@@ -66,6 +69,7 @@ module wry_mdc_update
   logic [IFQ_DEPTH-1:0]                 ifq_valid_q;
   logic [IFQ_DEPTH-1:0]                 ifq_settled_q;
   logic [IFQ_DEPTH-1:0]                 ifq_install_q;
+  logic [IFQ_DEPTH-1:0]                 ifq_around_q;
   logic [IFQ_DEPTH-1:0][MDC_SLOT_W-1:0] ifq_slot_q;
   logic [IFQ_DEPTH-1:0][     KEY_W-1:0] ifq_key_q;
   logic [    IFQ_W-1:0]                 ifq_wptr_q;
@@ -77,6 +81,7 @@ module wry_mdc_update
       ifq_valid_q   <= '0;
       ifq_settled_q <= '0;
       ifq_install_q <= '0;
+      ifq_around_q  <= '0;
       ifq_slot_q    <= '0;
       ifq_key_q     <= '0;
       ifq_wptr_q    <= '0;
@@ -90,6 +95,7 @@ module wry_mdc_update
         ifq_valid_q[ifq_wptr_q]   <= 1'b1;
         ifq_settled_q[ifq_wptr_q] <= push_settled_i;
         ifq_install_q[ifq_wptr_q] <= push_install_i;
+        ifq_around_q[ifq_wptr_q]  <= push_around_i;
         ifq_slot_q[ifq_wptr_q]    <= push_slot_i;
         ifq_key_q[ifq_wptr_q]     <= push_key_i;
         ifq_wptr_q                <= ifq_wptr_q + IFQ_W'(1);
@@ -160,6 +166,7 @@ module wry_mdc_update
   logic                  cur_xlat;
   logic                  cur_changed;
   logic                  cur_write;
+  logic                  cur_around;
   logic                  yield;
 
   assign cur_valid   = hold_valid_q || res_valid_i;
@@ -168,8 +175,10 @@ module wry_mdc_update
   assign slot_o      = hold_valid_q ? hold_slot_q : res_slot_i;
   assign row_o       = hold_valid_q ? hold_row_q : res_row_i;
 
-  // An installing result is written whatever its outcome
-  assign cur_write = cur_valid && (cur_changed || ifq_install_q[ifq_rptr_q]);
+  // An installing result is written whatever its outcome. A written-around
+  // result has no way of its own and goes to the miss handling instead.
+  assign cur_around = ifq_around_q[ifq_rptr_q];
+  assign cur_write  = cur_valid && !cur_around && (cur_changed || ifq_install_q[ifq_rptr_q]);
   assign yield     = cur_write && cur_xlat && data_lookup_i && (yield_count_q < YIELD_W'(XWRITE_YIELD))
                    && !(hold_valid_q && res_valid_i);
 
@@ -177,6 +186,9 @@ module wry_mdc_update
   assign done_xlat_o = done && cur_xlat;
   assign write_o     = cur_write && !yield;
   assign changed_o   = write_o && cur_changed;
+
+  assign around_done_o    = done && cur_around;
+  assign around_changed_o = cur_changed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,5 +230,7 @@ module wry_mdc_update
   `WRY_ASSERT(a_result_not_lost, (hold_valid_q && res_valid_i) |-> done)
   `WRY_ASSERT(a_yield_bound, yield |-> yield_count_q < YIELD_W'(XWRITE_YIELD))
   `WRY_ASSERT(a_yield_xlat_only, yield |-> cur_xlat)
+  `WRY_ASSERT(a_around_data_only, around_done_o |-> !cur_xlat)
+  `WRY_ASSERT(a_around_not_install, push_i |-> !(push_around_i && push_install_i))
 
 endmodule
