@@ -172,6 +172,7 @@ struct Knobs {
     int upd_ready_pct = 85;
     int upd_lat = 5;
     bool wb_block = false;
+    bool sampled = false;
 };
 
 struct PredExp {
@@ -374,7 +375,7 @@ class Env {
         Vtb_mdc &d = *dut;
         d.fence_i = fence;
         d.drop_i = drop;
-        d.ls_allow_i = 1;
+        d.ls_allow_i = k.sampled;
 
         if (!stim_active && !stim.empty()) {
             cur = stim.front();
@@ -441,7 +442,8 @@ class Env {
                 d.upd_res_xlat_i = u.xlat;
                 engine_rows[u.key]--;
                 if (u.xlat) xres_cycles.push_back(cycle);
-                if (u.out == CHANGED) pend_writes.push_back(PendWrite{u.slot, u.xlat, cycle, 0, (bool)d.res_held_o});
+                // A data training in sampled mode may be written around the array
+                if (u.out == CHANGED && (u.xlat || !k.sampled)) pend_writes.push_back(PendWrite{u.slot, u.xlat, cycle, 0, (bool)d.res_held_o});
                 d.upd_res_outcome_i = u.out;
                 row_to_wide(u.result, d.upd_res_row_i);
                 upd_pipe.pop_front();
@@ -2066,6 +2068,117 @@ static void test_xlat_order_random(Result &res) {
     report(res, e, ok);
 }
 
+// In sampled mode a training that misses is not installed. Its fill is
+// trained on the way, and only a changed row is written to memory. A predict
+// behind a changed row is served from the writeback buffer while the write is
+// outstanding, and one behind an unchanged row reads memory again.
+static void test_sampled_write_around(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 400;
+    k.mem_lat_max = 400;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.fill_req_ready_pct = 100;
+    k.sampled = true;
+    Env e("sampled_training_written_around", 61, k);
+    struct Case {
+        const char *what;
+        unsigned seq;
+        bool foreign;
+        bool changed;
+    };
+    // Seqs chosen for the stand-in outcome: 9k+4 unchanged, otherwise changed
+    const Case cases[] = {{"changed", 100, false, true},
+                          {"unchanged", 103 * 9 + 4, false, false},
+                          {"discarded", 300, true, false}};
+    unsigned set = 50;
+    bool ok = true;
+    for (const Case &c : cases) {
+        unsigned row = (9 << 7) | set++;
+        unsigned tag = default_tag(0, row);
+        e.seq = c.seq;
+        unsigned accesses = e.pmu[PMU_DATA_ACCESS];
+        unsigned writes = e.writes_seen;
+        unsigned fills = e.fills_seen;
+        e.stim.push_back({OP_TRAIN, 0, row, c.foreign ? tag ^ 0x33333 : tag, 1, 0, 0});
+        ok = e.run();
+        for (int i = 0; ok && i < 20; i++) e.step();
+        accesses = e.pmu[PMU_DATA_ACCESS] - accesses;
+        writes = e.writes_seen - writes;
+        e.stim.push_back({OP_PREDICT, 0, row, tag, 1, 0});
+        if (ok) ok = e.run();
+        fills = e.fills_seen - fills;
+        printf("  %s: data-array accesses %u, row writes %u, fills with the predict behind it %u\n", c.what,
+               accesses, writes, fills);
+        if (accesses != 0) e.fail("data-array accesses of a written-around training", c.what);
+        if (writes != (c.changed ? 1u : 0u)) e.fail("row writes of a written-around training", c.what);
+        if (fills != (c.changed ? 1u : 2u)) e.fail("fills of a written-around row and a predict behind it", c.what);
+        if (!ok) break;
+    }
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
+// A sampled training miss joined by another request. One that joins before
+// the fill is installed as in full mode. One that joins while the training
+// is in the row update waits, and the trained row is then installed, dirty
+// if the training changed it, with no row write until the flush. The join
+// time is swept because the window is a few tens of cycles wide.
+static void test_sampled_join(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 200;
+    k.mem_lat_max = 200;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.fill_req_ready_pct = 100;
+    k.upd_lat = 40;
+    k.sampled = true;
+    Env e("sampled_training_joined_by_another_request", 62, k);
+    bool ok = true;
+
+    // Joined before the fill: installed, and a later predict hits
+    unsigned row = (11 << 7) | 5;
+    unsigned tag = default_tag(0, row);
+    e.seq = 500;
+    e.stim.push_back({OP_TRAIN, 0, row, tag, 1, 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, row, tag, 1, 0});
+    ok = e.run();
+    e.stim.push_back({OP_PREDICT, 0, row, tag, 1, 0});
+    if (ok) ok = e.run();
+    if (ok && e.fills_seen != 1) e.fail("a row joined before its fill was not installed", std::to_string(e.fills_seen));
+    if (ok && e.writes_seen != 0) e.fail("a row joined before its fill was written around", "");
+
+    // Joined during the write-around, by a predict or by a training
+    unsigned installed[2] = {0, 0};
+    unsigned set = 20;
+    for (int joiner = 0; ok && joiner < 2; joiner++) {
+        for (int gap = 190; ok && gap <= 270; gap += 5) {
+            row = (12 << 7) | set++;
+            tag = default_tag(0, row);
+            // Both trainings change the row (seq mod 9 is 6 and 7)
+            e.seq = 600 + 9 * (unsigned)set;
+            unsigned accesses = e.pmu[PMU_DATA_ACCESS];
+            unsigned writes = e.writes_seen;
+            e.stim.push_back({OP_TRAIN, 0, row, tag, 1, 0, 0});
+            e.stim.push_back({joiner ? OP_TRAIN : OP_PREDICT, 0, row, tag, 1, gap, 0});
+            ok = e.run();
+            for (int i = 0; ok && i < 20; i++) e.step();
+            accesses = e.pmu[PMU_DATA_ACCESS] - accesses;
+            writes = e.writes_seen - writes;
+            // The install write, and for a training the write of its result. A
+            // join before the fill costs one more access, a read behind the
+            // installing training, and a join after the row was written around
+            // leaves a row write.
+            if (writes == 0 && accesses == 1u + (unsigned)joiner) installed[joiner]++;
+        }
+    }
+    printf("  rows installed after a write-around: joined by a predict %u, by a training %u\n", installed[0],
+           installed[1]);
+    if (ok && (installed[0] == 0 || installed[1] == 0)) e.fail("no join during a write-around was seen", "");
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -2113,6 +2226,14 @@ int main(int argc, char **argv) {
     if (want("random_both_classes")) test_xlat_random(res);
     if (want("xlat_order_one_row")) test_xlat_order_one_row(res);
     if (want("random_order_both_classes")) test_xlat_order_random(res);
+    if (want("sampled_training_written_around")) test_sampled_write_around(res);
+    if (want("sampled_training_joined")) test_sampled_join(res);
+    Knobs sampled = k;
+    sampled.sampled = true;
+    if (want("random_sampled")) test_random(res, "random_sampled", 63, 40, 3, sampled);
+    Knobs sampled_tight = tight;
+    sampled_tight.sampled = true;
+    if (want("random_sampled_backpressure")) test_random(res, "random_sampled_backpressure", 64, 60, 2, sampled_tight);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }
