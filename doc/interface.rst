@@ -793,16 +793,15 @@ count of the open epoch ends that epoch with the next accepted event.
 Sampled mode trains one key class in eight and makes no predict, batch or
 prefetch. Every access still enters its PC's history and the key decision
 (4.2), so a sampled training sees the lines that really followed its key, and
-the same keys are sampled on every pass of a loop. A sampled training costs
-no more data-array accesses than one in full mode, and sampled mode has no
-predict reads, so data-array accesses fall at least eightfold when key lines
-spread evenly over the eight classes and the 16 miss registers do not bound
-full mode, as at the dependent pacing of ``perf_throttle``. At one event per
-two cycles with rows off chip, full mode is held to the rate of its miss
-registers and sheds most of its predicts and trainings, so the cut is
-smaller. The Wryneck-PF Top-Level Verification document, section 8, gives
-the measured figure. A trace whose lines fall mostly in the sampled class is
-cut less.
+the same keys are sampled on every pass of a loop. A sampled training that
+misses the metadata cache is normally not installed (6.1), and then makes no
+data-array access. One that hits costs what it costs in full mode, and sampled
+mode has no predict reads. Data-array accesses therefore fall at least
+eightfold when key lines spread evenly over the eight classes, also at one
+event per two cycles with rows off chip, where full mode is held to the rate
+of its miss registers and sheds most of its predicts and trainings. The
+Wryneck-PF Top-Level Verification document, section 8, gives the measured
+figures. A trace whose lines fall mostly in the sampled class is cut less.
 
 A correlated workload that starts from reset looks uncorrelated on its first
 pass, because every key is new. Its second pass shows matches and returns
@@ -849,13 +848,19 @@ of different rows on the AXI port.
 A training that misses, or that finds a fill of its row outstanding, is
 applied to the fill data before the row is written to the data array, so a
 missed row is written once, already trained. Further trainings that wait on
-the same fill follow in order. A predict that waited on the fill ahead of
-every training takes the fill data as it arrived, and a later one takes the
-row with the earlier trainings applied. A request of a row with a training
-still waiting or in the row update is never answered from the key tag and
-live flag as they stood before that training, nor from data that lack it.
-``DATA_ACCESS`` counts one access per row read or written in the data
-array, so a missed row that is trained on its way in costs one write.
+the same fill follow in order. In sampled mode, a data training that misses
+and is the only request waiting on a fill from DRAM is normally not installed.
+A row that it changed goes to the writeback buffer and is written to memory,
+and an unchanged row is not written. A request of the row that arrives while
+such a training is applied waits for it, and the trained row is then
+installed. A predict that waited on the fill ahead of every training takes the
+fill data as it arrived, and a later one takes the row with the earlier
+trainings applied. A request of a row with a training still waiting or in the
+row update is never answered from the key tag and live flag as they stood
+before that training, nor from data that lack it. ``DATA_ACCESS`` counts one
+access per row read or written in the data array, so a missed row that is
+trained on its way in costs one write, and one that is not installed costs
+none.
 
 The ordering rules below keep every read of a row behind the trainings that
 entered before it, and were found necessary by model checking:

@@ -277,10 +277,12 @@ predict replayed ahead of every training            none
 predict replayed behind a training                  1 read
 further training replayed behind the same fill      1 read, and 1 write when
                                                     changed
+training miss written around in sampled mode (4.7)  none
 =================================================== ========================
 
-A training that misses on an uncorrelated trace therefore costs one write,
-plus one read when its victim is dirty.
+In full mode a training that misses on an uncorrelated trace therefore costs
+one write, plus one read when its victim is dirty. In sampled mode it costs
+none.
 
 4.6 Translation requests
 ------------------------
@@ -371,6 +373,60 @@ fill is written, not at its S1 hit. A read error and a fence treat
 translation work as data work, so a translation row whose read failed is
 neither installed nor trained, and its waiters are dropped and counted.
 
+4.7 Write-around in sampled mode
+--------------------------------
+
+While ``ls_allow_i`` is high, which is exactly while the block is in sampled
+mode, a DRAM fill whose only waiter is one data training is written around
+the data array. The mode is read when the fill operation reaches S1. Each
+MSHR keeps a flag that is set at its allocation by a data training and
+cleared when any further request joins its list. A fill from the writeback
+buffer, and a fill whose list holds a predict, a second request or a
+translation training, or that was allocated by a metadata prefetch, is
+installed as in 4.4.
+
+The fill operation takes a way of the set that is clean or invalid and has
+no update in flight, an invalid one first, and clears its valid bit. It
+writes no tag and no data and evicts nothing. The way gives the training its
+slot in ``wry_rowupd``, which forwards results by slot, and because the way
+is invalid no other row can be trained in it while the training is in
+flight. A set therefore gives up at most one cached row to write-arounds. If
+every way is dirty or in flight, or the writeback buffer has no free entry,
+the fill is installed as in 4.4.
+
+The training is replayed from the fill register as usual, and its
+update-in-flight entry is marked, so its result writes neither the array nor
+the tags and sets no dirty bit. The result is kept in the fill register. The
+fill register and the MSHR are held until the result returns, and no later
+waiter is popped before it. The outcomes are listed below.
+
+=========================================== ===================================
+Case at the result                          Action
+=========================================== ===================================
+no request joined, row changed              MSHR and fill register freed, the
+                                            row takes a free writeback entry
+                                            in the same cycle and its data
+                                            the cycle after
+no request joined, row unchanged or         MSHR and fill register freed,
+discarded                                   nothing written
+a request joined while the training was     the fill operation runs again with
+in flight                                   the trained row and installs it
+                                            without deferral (one write),
+                                            dirty if the training changed it,
+                                            and the waiters replay as in 4.4
+=========================================== ===================================
+
+Because the MSHR is freed in the cycle the entry is taken, a later request
+of the row finds it either in the MSHR or in the buffer. The written-around
+row then follows section 6 like an evicted row, so a miss on it is served
+from the buffer and a dropped partition discards and counts it once.
+
+From the fill operation until the entry is taken, S1 sees the writeback
+buffer as full. No other fill can reach S1 in that time, and a walker step
+that finds no entry leaves S1 and is issued again (section 7), so the entry
+the result needs stays free. A training dropped at the pop or discarded in
+S1 under a fence ends the write-around as an unchanged result does.
+
 5. Ordering rules
 =================
 
@@ -402,6 +458,9 @@ The rules below give every read all earlier trainings of its row.
 * A changed row from ``wry_rowupd`` is written in the cycle it leaves the
   write stage (4.6) and sets the dirty bit. It has the data array that
   cycle, and an S1 access waits.
+* A written-around row is held by its MSHR until it is in the writeback
+  buffer or installed, so requests of the row wait in the MSHR's list as for
+  any fill (4.7).
 
 6. Writeback buffer
 ===================
@@ -534,6 +593,19 @@ Assertion                       Property
 ``a_yield_xlat_only``           more than ``XWRITE_YIELD`` cycles
 ``a_xlat_done_bound``           ``xlat_done_o`` never exceeds the translation
                                 requests taken and not yet completed
+``a_around_clean``,             a write-around takes a clean or invalid way
+``a_around_no_install``         and writes no tag
+``a_around_dram_only``          no fill from the writeback buffer is written
+                                around
+``a_around_one_pop``            only the training is popped before the result
+``a_around_result_once``        one result or discard per write-around
+``a_around_closes``             the result frees the MSHR unless a request
+                                joined
+``a_around_wb_free``,           a written-around row takes a free entry in a
+``a_around_cap_alone``          cycle with no eviction, and its capture meets
+                                no other
+``a_around_data_only``,         a written-around result is a data result and
+``a_around_not_install``        never an installing one
 =============================== ===============================================
 
 The first three are also written, under ``FORMAL``, as clocked assertions of
@@ -580,7 +652,9 @@ which the result arrives behind a held one (section 10), and a third read in
 a row while a changed translation result waits. In the two order cases every
 request carries an event number, the testbench drives ``req_wait_i`` from
 its own queues of both classes, and a request taken after a younger request
-of its row fails.
+of its row fails. In the sampled-mode cases, where a data result can be
+written around, the port monitor watches translation results only. The
+other cases drive ``ls_allow_i`` low.
 
 The cases run are listed below, and all of them pass in ``make unit-mdc``.
 The two order cases also ran against a copy of the RTL from before the row
@@ -674,6 +748,19 @@ order on one row                    20 rounds of 3 translation requests and
                                     requests are taken in its place
 random order, both classes          4,000 requests in one event order, 30 %
                                     translation, on 12 rows of 2 partitions
+sampled training written around     a changed, an unchanged and a discarded
+                                    training that miss make no data-array
+                                    access, only the changed row is written,
+                                    and a predict behind it is served from
+                                    the buffer while the others read memory
+sampled training joined             a predict joined before the fill installs
+                                    the row, and a predict or a training that
+                                    joins while the training is in the engine
+                                    (join time swept, update latency 40) gets
+                                    the trained row installed dirty with no
+                                    row write
+random, sampled mode                the first two random cases with
+                                    ``ls_allow_i`` high
 =================================== ==========================================
 
 ``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
@@ -710,10 +797,17 @@ repository.
   data array although its row is replaced by forwarding, one read per such
   training (4.5).
 * On the uncorrelated phase of ``perf_throttle`` (``make top-suite
-  BUILD=full ONLY=perf_throttle``), the install path lowers the sampled-mode
-  cost from 0.086 to 0.058 row accesses per event, while full mode stays at
-  0.223. The cut of 3.8 times is still short of the eightfold cut of the
-  specification (Wryneck-PF Interface and Method Datasheet, section 5.2).
+  BUILD=full ONLY=perf_throttle``), write-around lowers the sampled-mode
+  cost to 0.007 row accesses per event against 0.953 in full mode, a cut of
+  131.8 times. At one event per two cycles (``make top-suite BUILD=full
+  ONLY=perf_throttle_rated``) the figures are 0.001 and 0.131, a cut of
+  141.6 times.
+* Rows trained in sampled mode are not kept in the cache, so after a return
+  to full mode their predicts miss where they used to hit. A changed row is
+  also written to memory at once rather than at its eviction.
+* A write-around holds the fill register until its training's result
+  returns, about eight cycles beyond an installed fill, and
+  ``fill_rsp_ready_o`` stays low meanwhile.
 * Replays are not settled from the tags.
 * A translation result can yield to a data lookup in S1 that then makes no
   read, because the yield is decided before the tag compare. Under
