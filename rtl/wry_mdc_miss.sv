@@ -48,9 +48,9 @@ module wry_mdc_miss
   input  logic                     fill_around_i,
   output logic                     around_busy_o,
   input  logic                     around_drop_i,
-  input  logic                     around_res_valid_i,
-  input  logic                     around_res_changed_i,
-  input  wry_row_t                 around_res_row_i,
+  input  logic                     res_around_i,
+  input  logic                     res_changed_i,
+  input  wry_row_t                 res_row_i,
   output logic                     around_wb_o,
 
   // Replays into the lookup pipeline
@@ -118,7 +118,7 @@ module wry_mdc_miss
   logic          [    NUM_MSHR-1:0]             mshr_loaded_q;
   logic          [    NUM_MSHR-1:0]             mshr_train_q;
   logic          [    NUM_MSHR-1:0]             mshr_xlat_mdpf_q;
-  logic          [    NUM_MSHR-1:0]             mshr_lone_train_q;
+  logic          [    NUM_MSHR-1:0]             mshr_one_train_q;
   wry_md_op_e    [    NUM_MSHR-1:0]             mshr_op_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] head_q;
   logic          [    NUM_MSHR-1:0][WAIT_W-1:0] tail_q;
@@ -272,7 +272,7 @@ module wry_mdc_miss
   // the row is always found in the miss register or in the buffer. The fill
   // register stays with the miss register until then. Requests that join in
   // the meantime wait, and the trained row is then installed as a fill.
-  assign around_ok_o   = sampled_i && mshr_lone_train_q[fr_mshr_q] && !fr_again_q;
+  assign around_ok_o   = sampled_i && mshr_one_train_q[fr_mshr_q] && !fr_again_q;
   assign around_busy_o = fr_valid_q && fr_around_q;
   assign around_close  = fr_valid_q && fr_around_q && around_end_q;
   assign around_again  = around_close && (listed_q[fr_mshr_q] || join_fr);
@@ -308,6 +308,7 @@ module wry_mdc_miss
       train_seen_q <= 1'b0;
       rp_valid_q   <= 1'b0;
       rp_bypass_q  <= 1'b0;
+
       fr_around_q      <= 1'b0;
       around_popped_q  <= 1'b0;
       around_end_q     <= 1'b0;
@@ -361,9 +362,9 @@ module wry_mdc_miss
       if (around_drop_i) begin
         around_end_q <= 1'b1;
       end
-      if (around_res_valid_i) begin
+      if (res_around_i) begin
         around_end_q     <= 1'b1;
-        around_changed_q <= around_res_changed_i;
+        around_changed_q <= res_changed_i;
       end
 
       if (pop && !pop_drop) begin
@@ -384,8 +385,8 @@ module wry_mdc_miss
       fr_row_q <= fill_rsp_i.row;
     end else if (fr_load_wb) begin
       fr_row_q <= wbf_data_i;
-    end else if (around_res_valid_i && around_res_changed_i) begin
-      fr_row_q <= around_res_row_i;
+    end else if (res_around_i && res_changed_i) begin
+      fr_row_q <= res_row_i;
     end
   end
 
@@ -437,7 +438,7 @@ module wry_mdc_miss
       mshr_loaded_q    <= '0;
       mshr_train_q     <= '0;
       mshr_xlat_mdpf_q <= '0;
-      mshr_lone_train_q <= '0;
+      mshr_one_train_q <= '0;
       mshr_op_q        <= '0;
       head_q           <= '0;
       tail_q           <= '0;
@@ -459,8 +460,8 @@ module wry_mdc_miss
         mshr_train_q[free_idx_o]     <= 1'b0;
         mshr_xlat_mdpf_q[free_idx_o] <= !wait_valid_i && alloc_xlat_i;
         mshr_op_q[free_idx_o]        <= wait_valid_i ? wait_req_i.op : MD_MDPF;
-        mshr_lone_train_q[free_idx_o] <= wait_valid_i && wait_req_i.op == MD_TRAIN && !wait_req_i.xlat
-                                       && !alloc_from_wb_i;
+        mshr_one_train_q[free_idx_o] <= wait_valid_i && wait_req_i.op == MD_TRAIN && !wait_req_i.xlat
+                                      && !alloc_from_wb_i;
       end
       if (freq_load) begin
         mshr_need_req_q[freq_sel] <= 1'b0;
@@ -477,7 +478,7 @@ module wry_mdc_miss
         mshr_train_q[wait_mshr_i] <= 1'b1;
       end
       if (wait_valid_i && !alloc_valid_i) begin
-        mshr_lone_train_q[wait_mshr_i] <= 1'b0;
+        mshr_one_train_q[wait_mshr_i] <= 1'b0;
       end
 
       // Waiter slots
@@ -611,7 +612,8 @@ module wry_mdc_miss
   `WRY_ASSERT(a_around_closes, (around_close && !around_again) |-> fr_release)
   `WRY_ASSERT(a_around_one_pop, (pop && fr_around_q) |-> !around_popped_q)
   `WRY_ASSERT(a_around_dram_only, fill_around_i |-> !mshr_from_wb_q[fr_mshr_q])
-  `WRY_ASSERT(a_around_result_once, (around_res_valid_i || around_drop_i) |-> (around_busy_o && !around_end_q))
+  `WRY_ASSERT(a_around_result_once,
+              (res_around_i || around_drop_i) |-> (around_busy_o && !around_end_q))
 
   // A deferred fill keeps its MSHR until its installing training has been
   // replayed, and that training is in its list
