@@ -19,6 +19,7 @@ hierarchy -top wry_mdc_formal
 cutpoint -blackbox
 cutpoint wry_mdc_lookup/u_keys
 chformal -assert -remove c:* c:*a_fill_one_install %d c:*a_fill_held_training %d
+chformal -remove c:*c_wb_around_capture
 reach: chformal -remove -assert
 prep -top wry_mdc_formal
 

@@ -120,6 +120,12 @@ module wry_mdc_formal
   am_reset_first : assume property (@(posedge clk_i) started_q || !rst_ni);
   am_reset_once : assume property (@(posedge clk_i) !started_q || rst_ni);
 
+  // Sampled mode is held off only where the writeback order is proved by
+  // induction, because the write-around is checked there to a bound.
+`ifdef MDC_SAMPLED_OFF
+  am_sampled_off : assume property (@(posedge clk_i) !ls_allow_i);
+`endif
+
   // The register block drops writes only of a fenced partition
   am_drop_fenced : assume property (@(posedge clk_i) (part_drop_i & ~part_fence_i) == '0);
 
@@ -238,7 +244,9 @@ module wry_mdc_formal
   // ===========================================================================
   // The data array is cut, so its read data is free. Each eviction of the
   // tracked row is made to read the next version number in the low data
-  // bits, and the buffer must then carry only the newest one.
+  // bits, and the buffer must then carry only the newest one. A
+  // written-around row is captured from the fill register a cycle after it
+  // takes its entry, and counts as an eviction of the version it carries.
   logic [KEY_W-1:0] track_key;
 
   always_ff @(posedge clk_i) begin
@@ -247,16 +255,18 @@ module wry_mdc_formal
     end
   end
 
+  logic             around_cap;
   logic             cap_valid;
   logic [ WB_W-1:0] cap_idx;
   logic             cap_tracked;
   logic [VER_W-1:0] cap_ver;
   logic [VER_W-1:0] ver_q;
 
-  assign cap_valid   = u_dut.cap_valid;
-  assign cap_idx     = u_dut.cap_idx;
+  assign around_cap  = u_dut.around_cap_q;
+  assign cap_valid   = u_dut.cap_valid || around_cap;
+  assign cap_idx     = around_cap ? u_dut.around_idx_q : u_dut.cap_idx;
   assign cap_tracked = cap_valid && u_dut.u_wb.key_q[cap_idx] == track_key;
-  assign cap_ver     = u_dut.arr_rdata[VER_W-1:0];
+  assign cap_ver     = around_cap ? u_dut.fr_row[VER_W-1:0] : u_dut.arr_rdata[VER_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -501,12 +511,45 @@ module wry_mdc_formal
                                      && out.data[VER_W-1:0] != ver_q)));
   h_wb_capture : assert property (@(posedge clk_i)
       !rst_ni || !cap_valid || (wb_state[cap_idx] == 2'd1 && !wb_data_ok[cap_idx]
-                                && u_dut.u_lookup.s1_valid_q && u_dut.u_lookup.s1_q.kind[1]));
+                                && (around_cap ? !u_dut.cap_valid
+                                               : u_dut.u_lookup.s1_valid_q && u_dut.u_lookup.s1_q.kind[1])));
 
   for (genvar i = 0; i < NUM_WB; i++) begin : g_wb_capture
     h_wb_no_data : assert property (@(posedge clk_i)
         !rst_ni || wb_state[i] != 2'd1 || wb_data_ok[i] || (cap_valid && cap_idx == WB_W'(i)));
   end
+
+  // ===========================================================================
+  // Sampled-mode write-around
+  // ===========================================================================
+  // While a write-around is open, its row is in no buffer entry and no
+  // eviction is being captured, so the entry it takes when its miss register
+  // is freed is the only one of the row.
+  logic              around_open;
+  logic [ KEY_W-1:0] around_key;
+  logic [NUM_WB-1:0] around_buffered;
+
+  assign around_open = fr_valid && u_dut.u_miss.fr_around_q;
+  assign around_key  = mshr_key[fr_mshr];
+
+  for (genvar i = 0; i < NUM_WB; i++) begin : g_wb_around
+    assign around_buffered[i] = wb_state[i] != 2'd0 && wb_entry_key[i] == around_key;
+  end
+
+  a_wb_around_mshr : assert property (@(posedge clk_i)
+      !rst_ni || !around_open || (mshr_valid[fr_mshr] && mshr_loaded[fr_mshr] && !mshr_from_wb[fr_mshr]
+                                  && u_dut.u_miss.fr_filled_q));
+  a_wb_around_alone : assert property (@(posedge clk_i)
+      !rst_ni || !around_open || (!u_dut.cap_valid && around_buffered == '0));
+  a_wb_around_end : assert property (@(posedge clk_i)
+      !rst_ni || !(around_open && u_dut.u_miss.around_end_q)
+      || (!u_dut.u_miss.rp_valid_q && !u_dut.u_miss.fr_in_use_i));
+
+  c_wb_around_capture : cover property (@(posedge clk_i) rst_ni && around_cap);
+
+`ifdef MDC_SAMPLED_OFF
+  h_wb_around_off : assert property (@(posedge clk_i) !rst_ni || !(around_open || around_cap));
+`endif
 
   // ===========================================================================
   // Fills against the writeback buffer
