@@ -29,7 +29,7 @@ cutpoint -blackbox
 cutpoint wry_mdc_lookup/u_keys
 mshr: chformal -remove c:*h_mshr_wait_* c:*f_wb_one_per_row c:*f_fill_not_behind_write c:*a_wb_* c:*h_wb_* c:*a_fill_* c:*h_fill_*
 fill: chformal -remove c:*h_mshr_free_count c:*h_mshr_wait_*
-wb: chformal -remove c:*f_mshr_one_per_row c:*f_fill_not_behind_write c:*a_mshr_* c:*h_mshr_* c:*a_fill_* c:*h_fill_*
+wb: chformal -remove c:*a_wb_around_* c:*f_mshr_one_per_row c:*f_fill_not_behind_write c:*a_mshr_* c:*h_mshr_* c:*a_fill_* c:*h_fill_*
 around: chformal -remove c:*f_mshr_one_per_row c:*f_fill_not_behind_write c:*a_mshr_* c:*h_mshr_* c:*a_fill_* c:*h_fill_*
 reach: chformal -remove -assert
 prep -top wry_mdc_formal
