@@ -14,7 +14,8 @@ and the RTL is not changed for the proof. The properties already written in
 the RTL under ``FORMAL`` are proved with it.
 
 Four proof files share the harness. ``formal/mdc_order.sby`` proves
-ordering and exclusive ownership (MSHR uniqueness and writeback ordering),
+ordering and exclusive ownership (MSHR uniqueness and writeback ordering)
+and bounds the writeback ordering of the sampled-mode write-around (4.6),
 ``formal/mdc_progress.sby`` proves progress and the accounting of requests
 under the fair environment of section 2.2, which it selects with the define
 ``MDC_PROGRESS``, ``formal/mdc_small.sby`` checks the two ordering rules
@@ -57,6 +58,8 @@ Input                   Assumption
 ``walk_valid_i``        only while no walk is in progress, never with kind 3
 ``part_drop_i``         only for a fenced partition
 ``part_fence_i``        free in every cycle
+``ls_allow_i``          free in every cycle, except in the ``wb`` task of
+                        ``formal/mdc_order.sby``, where it is low (6.4)
 ``upd_ready_i``         low while the engine model holds two updates
 ``upd_res_valid_i``     only while the engine model holds an update, with the
                         ``slot`` of the oldest one and a free ``outcome``
@@ -138,7 +141,9 @@ Request rows                only row bits 7 and 8 may be set, so every request
                             partitions) compete for its 8 ways
 Eviction versions           each eviction of one tracked key, chosen freely at
                             reset, reads the next version number in the low 4
-                            data bits
+                            data bits, and a written-around row of that key is
+                            captured from the fill register with the next
+                            version in the same bits
 =========================== ====================================================
 
 The walker still visits all 128 sets, and the induction starts from any state
@@ -265,8 +270,13 @@ Invariant                       Meaning
 ``h_wb_data_ok``                an issued or done entry holds its data
 ``h_wb_no_data``                a pending entry without data is captured in this
                                 cycle
-``h_wb_capture``                a capture goes to a pending entry without data
-                                while its fill or walker step is still in S1
+``h_wb_capture``                a capture goes to a pending entry without data,
+                                either an eviction while its fill or walker
+                                step is still in S1, or a written-around row
+                                in a cycle with no eviction capture
+``h_wb_around_off``             with ``ls_allow_i`` held low, no write-around
+                                is open and none is captured (``wb`` task
+                                only)
 ``h_wb_ver``                    a busy entry of the tracked row holds its newest
                                 version
 ``h_fill_s1_tags``              the tag word used in S1 equals the tag array
@@ -316,6 +326,32 @@ The data array is cut, so these properties follow the decisions and writes
 of the unit, not the row contents. The contents are compared by the unit
 testbench.
 
+4.6 Sampled-mode write-around
+-----------------------------
+
+In sampled mode a DRAM fill whose only waiter is one data training is not
+installed, and a changed row takes a free writeback entry in the cycle its
+MSHR is freed, with its data captured from the fill register one cycle later
+(Metadata Cache (wry_mdc) Design Notes, section 4.7). The harness counts
+that capture as a writeback capture of the row and version the fill register
+holds, so the properties of 4.2 and the ``h_wb_`` invariants apply to it as
+to an eviction. The properties below describe the write-around itself.
+
+=============================== ===============================================
+Property                        Meaning
+=============================== ===============================================
+``a_wb_around_mshr``            an open write-around belongs to a valid, loaded
+                                MSHR served from DRAM whose fill operation has
+                                run
+``a_wb_around_alone``           while a write-around is open, its row is in no
+                                writeback entry and no eviction is captured
+``a_wb_around_end``             once a write-around has its result or its
+                                discard, its training is neither waiting for
+                                replay nor in S1
+``c_wb_around_capture``         cover: a written-around row is captured into
+                                the writeback buffer
+=============================== ===============================================
+
 5. Simulation twins
 ===================
 
@@ -349,8 +385,8 @@ testbench answers reads after 40 to 400 cycles with random backpressure.
 Of the ordering properties, only the three ``f_`` properties have a concurrent
 twin in the RTL (``a_mshr_one_per_row``, ``a_wb_one_per_row``,
 ``a_fill_not_behind_write``) that runs in Verilator. The ``a_`` and ``h_``
-properties of 4.1, 4.2 and 4.4 run only in these proofs. The properties of
-4.5 have the twins in ``dv/unit/mdc/mdc_props.sv`` listed above.
+properties of 4.1, 4.2, 4.4 and 4.6 run only in these proofs. The properties
+of 4.5 have the twins in ``dv/unit/mdc/mdc_props.sv`` listed above.
 
 6. Results
 ==========
@@ -512,6 +548,74 @@ count only equals the reserved requests, the induction step fails on
 ``h_mshr_wait_reserved``. With the list invariants removed from the task,
 it fails on ``h_mshr_wait_free_count``.
 
+6.4 Sampled-mode write-around
+-----------------------------
+
+The induction of the writeback ordering does not close when ``ls_allow_i``
+is free. The step fails from unreachable states, for example one in which
+the update queue returns the result of a write-around whose training has
+not been replayed yet, or one in which the row of an open write-around is
+already buffered. Ruling these out needs invariants over the update queue,
+over the stages that carry a replay and over the fill path, where the
+``h_fill_`` invariants are themselves only bounded. Those invariants were
+not completed, so the writeback ordering is split over the three tasks of
+``formal/mdc_order.sby`` listed below.
+
+========== ============== ========================================= ============
+Task       ``ls_allow_i`` Properties                                Result
+========== ============== ========================================= ============
+``wb``     low            4.2 up to ``a_wb_wr_newest``, the         k-induction
+                          ``h_wb_`` invariants and                  at depth 2
+                          ``h_wb_around_off``
+``around`` free           the properties of ``wb`` without          bounded to
+                          ``h_wb_around_off``, and the assertions   depth 20
+                          of 4.6
+``reach``  free           ``c_wb_around_capture``                   cover, depth
+                                                                    20
+========== ============== ========================================= ============
+
+The ``wb`` task selects the assumption with the define ``MDC_SAMPLED_OFF``.
+The ``mshr`` and ``fill`` tasks and ``mdc_wait`` keep ``ls_allow_i`` free,
+so MSHR uniqueness and the waiter-slot reservation are proved by induction
+with the write-around included.
+
+A written-around row is first captured at step 16, so the ``around`` task
+follows a capture for at most four cycles (steps 16 to 19), and only for a
+write-around of the first trace cycles. The ``fill`` task (depth 16) does
+not reach a capture. The writeback ordering is therefore proved for every
+reachable state only while ``ls_allow_i`` is low, and with the write-around
+it is bounded to depth 20. The ``reach`` task writes no VCD trace, because
+writing the full-size trace took several minutes.
+
+``make formal FORMAL_JOBS=2`` passed every task on the RTL with the
+write-around in 329 s of wall-clock time, on a machine shared with other
+builds (a load average of 6 to 8). The times of the tasks are listed below.
+In that run the ``wb`` task still held the assertions of 4.6, which are
+trivially true there because no write-around is ever open. They were then
+removed from the task, which passed alone in 14 s.
+
+============================ ================================== ========
+Task                         Result                             Run time
+============================ ================================== ========
+``mdc_order_mshr``           proved, k-induction at depth 2     31 s
+``mdc_order_wb``             proved, k-induction at depth 2,    15 s
+                             ``ls_allow_i`` low
+``mdc_order_fill``           bounded to depth 16                147 s
+``mdc_order_around``         bounded to depth 20                131 s
+``mdc_order_reach``          reached at step 16                 56 s
+``mdc_progress_progress``    bounded to depth 20                20 s
+``mdc_progress_once``        bounded to depth 15                38 s
+``mdc_progress_held``        bounded to depth 12                6 s
+``mdc_progress_cover``       reached at step 14                 15 s
+``mdc_small_fill``           bounded to depth 14                65 s
+``mdc_small_reach``          reached at steps 10 and 11         84 s
+``mdc_wait``                 proved, k-induction at depth 2     24 s
+============================ ================================== ========
+
+In an earlier run of the ``around`` task at depth 24 on the same machine,
+steps 19 and 20 took 44 s and 91 s, and the run was stopped in step 21, so
+the depth was set to 20.
+
 7. Not covered
 ==============
 
@@ -543,4 +647,9 @@ The following are not covered by these proofs:
 * an update engine with more than two updates in flight or with results out of
   order;
 * versions of the tracked row more than 15 evictions apart, because the
-  version number has 4 bits.
+  version number has 4 bits;
+* the sampled-mode write-around in states beyond the bound. The writeback
+  ordering of 4.2 is proved by induction only with ``ls_allow_i`` held low,
+  and with the write-around it is bounded to the depth of the ``around``
+  task (section 6.4), so the write-around is not proved for every reachable
+  state.
