@@ -120,8 +120,9 @@ module wry_mdc_formal
   am_reset_first : assume property (@(posedge clk_i) started_q || !rst_ni);
   am_reset_once : assume property (@(posedge clk_i) !started_q || rst_ni);
 
-  // Sampled mode is held off only where the writeback order is proved by
-  // induction, because the write-around is checked there to a bound.
+  // The induction of the writeback order does not close with the
+  // write-around, so sampled mode is held off there and the write-around is
+  // checked to a bound by another task.
 `ifdef MDC_SAMPLED_OFF
   am_sampled_off : assume property (@(posedge clk_i) !ls_allow_i);
 `endif
