@@ -472,6 +472,8 @@ struct Model::Impl {
   static constexpr uint64_t kNoCycle = Model::kNoCycle;
   std::array<bool, 4>     invalidating{};
   std::array<bool, 4>     invalidate_next{};
+  std::array<bool, 4>     invalidate_free{};   // a further invalidate may follow or not
+  std::array<bool, 4>     walk_free{};         // the walk in force may not exist
   std::array<bool, 4>     clean{{true, true, true, true}};
   std::array<uint64_t, 4> write_bar{{kNoCycle, kNoCycle, kNoCycle, kNoCycle}};
   std::array<std::map<uint32_t, Row>, 4> fence_rows;
@@ -2513,10 +2515,13 @@ struct Model::Impl {
     // A flush that met a bus error discarded its remaining dirty rows, and
     // the invalidate of the error follows it
     bool follow = invalidate_next[part];
+    bool free   = invalidate_free[part] && !follow;
     invalidate_next[part] = false;
+    invalidate_free[part] = false;
+    walk_free[part]       = free;
     if (kind == kWalkInvalidate && !cfg.part_enable[part]) clean[part] = true;
-    walk[part] = follow ? uint8_t(kWalkInvalidate) : uint8_t(kWalkNone);
-    if (!follow) {
+    walk[part] = follow || free ? uint8_t(kWalkInvalidate) : uint8_t(kWalkNone);
+    if (!follow && !free) {
       invalidating[part] = false;
       write_bar[part] = kNoCycle;
       fence_rows[part].clear();
@@ -2572,6 +2577,44 @@ struct Model::Impl {
     return value | uint32_t(command) << 16;
   }
 
+  // BUSY of a partition whose further invalidate is free can read either way
+  uint32_t status_free() const {
+    uint32_t mask = 0;
+    for (uint8_t part = 0; part < 4; ++part) {
+      if (walk_free[part]) mask |= 1u << (8 + part);
+    }
+    return mask;
+  }
+
+  // A write refused only because of a free invalidate tells that the design
+  // runs none, so the model drops it before taking the write
+  bool write_free(uint32_t offset) const {
+    if (offset == 0x02C) {
+      return std::any_of(walk_free.begin(), walk_free.end(), [](bool free) { return free; });
+    }
+    if (offset >= 0x040 && offset < 0x080) return walk_free[(offset - 0x040) / 0x10];
+    return false;
+  }
+
+  void drop_free_walks(uint32_t offset) {
+    for (uint8_t part = 0; part < 4; ++part) {
+      bool hit = offset == 0x02C || (offset >= 0x040 && offset < 0x080 && (offset - 0x040) / 0x10 == part);
+      if (!hit || !walk_free[part]) continue;
+      walk_free[part]    = false;
+      walk[part]         = kWalkNone;
+      invalidating[part] = false;
+      write_bar[part]    = kNoCycle;
+      fence_rows[part].clear();
+      if (!fences[part].empty()) {
+        fences[part].back().open = false;
+        fences[part].back().end  = now;
+      }
+    }
+  }
+
+  // An error on a partition with a flush in force adds an invalidate after
+  // it. An error during an invalidate of the partition, running or waiting,
+  // may add one or none, so the model accepts both.
   void bus_error(uint8_t part, uint64_t cycle) {
     part &= 3u;
     wb_exact = false;
@@ -2580,10 +2623,15 @@ struct Model::Impl {
     error[part] = true;
     see_cycle(cycle);
     open_fence(part, cycle);
-    if (walk[part] != kWalkNone) {
-      invalidate_next[part] = true;
-    } else {
+    if (walk[part] == kWalkNone) {
       walk[part] = kWalkInvalidate;
+    } else if (walk_free[part]) {
+      walk_free[part] = false;
+      invalidate_free[part] = true;
+    } else if (walk[part] == kWalkInvalidate) {
+      if (!invalidate_next[part]) invalidate_free[part] = true;
+    } else {
+      invalidate_next[part] = true;
     }
     start_invalidate(part, cycle + 2);
   }
@@ -3203,6 +3251,8 @@ struct Model::Impl {
     change = ModeChange();
     invalidating = {};
     invalidate_next = {};
+    invalidate_free = {};
+    walk_free       = {};
     clean.fill(true);
     write_bar.fill(kNoCycle);
     for (auto& rows_of : fence_rows) rows_of.clear();
@@ -3289,6 +3339,9 @@ bool Model::decode_row_addr(uint64_t addr, uint8_t* part, uint32_t* row) const {
 Verdict Model::walk_done(uint8_t part, uint64_t cycle) { return impl_->walk_done(part, cycle); }
 void Model::bus_error(uint8_t part, uint64_t cycle) { impl_->bus_error(part, cycle); }
 uint32_t Model::status() const { return impl_->status(); }
+uint32_t Model::status_free() const { return impl_->status_free(); }
+bool Model::write_free(uint32_t offset) const { return impl_->write_free(offset); }
+void Model::drop_free_walks(uint32_t offset) { impl_->drop_free_walks(offset); }
 
 Verdict Model::finish() { return impl_->finish(); }
 

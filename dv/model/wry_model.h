@@ -644,6 +644,16 @@ class Model {
   // CMD_BUSY. SAMPLED and DEGREE are left 0.
   uint32_t status() const;
 
+  // STATUS bits that may read either way, the BUSY bits of partitions whose
+  // further invalidate after a bus error is free (interface 6.4)
+  uint32_t status_free() const;
+
+  // Whether the acceptance of a write at offset hangs on such a free
+  // invalidate. drop_free_walks(offset) takes them as not run, once the
+  // design has accepted the write.
+  bool write_free(uint32_t offset) const;
+  void drop_free_walks(uint32_t offset);
+
   // An error response on a transaction of part: the partition is disabled
   // and an invalidate starts, fencing it until walk_done(part)
   void bus_error(uint8_t part, uint64_t cycle = 0);

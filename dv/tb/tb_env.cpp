@@ -1619,7 +1619,8 @@ uint32_t Tb::read(uint32_t address) {
 // STATUS against the model. Fences and completions may reach STATUS a few
 // cycles away from their observation, so a read that close to a command,
 // completion, bus error or partition write is not compared. CMD_BUSY is
-// compared only where the model has no command at all.
+// compared only where the model has no command at all, and BUSY is not
+// compared for a partition whose further invalidate is free.
 //
 // SAMPLED and DEGREE are compared on every read with obs_sampled_o and
 // obs_degree_o of the setup phase, the cycle before the access phase, as
@@ -1644,7 +1645,7 @@ void Tb::check_status(uint32_t seen) {
   defer([this, seen, at] {
     uint32_t expected = lockstep_.status();
     if (at <= status_edge_ + kStatusSettle) return;
-    uint32_t mask = 0xFFF0;
+    uint32_t mask = 0xFFF0 & ~lockstep_.status_free();
     if (!(expected >> 16)) mask |= 1u << 16;
     if ((seen & mask) != (expected & mask)) {
       flag(strf("STATUS read at cycle %llu: 0x%05x, the model expected 0x%05x (bits 0x%05x compared)",
@@ -1670,7 +1671,7 @@ void Tb::write(uint32_t address, uint32_t value) {
   }
   if (address == reg::kCmd || (address >= 0x040 && address < 0x080)) status_edge_ = edge_;
   defer([this, address, value, refused, at] {
-    bool refused_expected = !lockstep_.write_reg(address, value, at);
+    bool refused_expected = !lockstep_.write_reg(address, value, at, refused);
     if (refused_expected != refused) {
       flag(strf("apb: write of 0x%08x to 0x%03x %s, the model expected %s", value, address,
                 refused ? "refused" : "accepted", refused_expected ? "a refusal" : "acceptance"));

@@ -30,11 +30,17 @@ void Lockstep::verdict(bool ok, const std::string& what) {
   if (!ok && divergence_.empty()) divergence_ = what.empty() ? "model check failed" : what;
 }
 
-bool Lockstep::write_reg(uint32_t offset, uint32_t value, uint64_t cycle) {
-  return impl_->model->write_reg(offset, value, cycle);
+bool Lockstep::write_reg(uint32_t offset, uint32_t value, uint64_t cycle, bool refused) {
+  bool accepted = impl_->model->write_reg(offset, value, cycle);
+  if (!accepted && !refused && impl_->model->write_free(offset)) {
+    impl_->model->drop_free_walks(offset);
+    accepted = impl_->model->write_reg(offset, value, cycle);
+  }
+  return accepted;
 }
 
 uint32_t Lockstep::status() const { return impl_->model->status(); }
+uint32_t Lockstep::status_free() const { return impl_->model->status_free(); }
 
 void Lockstep::event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle) {
   wry::Verdict result = impl_->model->event(wry::Event::from_bits(bits), dropped, sampled,

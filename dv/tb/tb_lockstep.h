@@ -128,8 +128,9 @@ public:
   void reset();
   void trace(bool on);
 
-  // Register writes, with the refusal the model expects
-  bool write_reg(uint32_t offset, uint32_t value, uint64_t cycle);
+  // Register writes, with the refusal the model expects. A write the design
+  // took settles any free invalidate it hangs on as not run.
+  bool write_reg(uint32_t offset, uint32_t value, uint64_t cycle, bool refused);
 
   // One cycle, in the order the model takes it
   void event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle);
@@ -139,6 +140,7 @@ public:
   void walk_done(unsigned part, uint64_t cycle);
   void bus_error(unsigned part, uint64_t cycle);
   uint32_t status() const;
+  uint32_t status_free() const;
 
   // End of run
   void finish();
