@@ -1000,6 +1000,16 @@ that returns within 16 cycles of a mode change is not counted. A predict of
 such a fill must be discarded without a record (interface 5.2), which the
 model checks.
 
+The sampled-mode write-around of the datasheet, section 6.1, moved the
+timing of fills and writebacks, and the earlier seeds of two directed tests
+then stayed in lockstep but no longer built their case. Seeds 33, 34, 35 and
+38 were tried for ``sampled_fill``. All four built the case on the design
+with the write-around, and 35 and 38 also on the design without it, so seed
+38 is used. Seeds 52 and 58 to 61 were tried for ``invalidate_errors``. All
+five built the case with the write-around, and 52, 58 and 61 also without
+it. Seed 52 is used, because with the write-around two error responses of
+partition 1 come during the invalidate of partition 0.
+
 5.1 Builds
 ----------
 
