@@ -1307,10 +1307,25 @@ Target  Requirement                                  Measurement
 With dependent pacing each of the 16 streams of ``perf_throttle`` waits 80
 to 200 cycles for the L2 answer to a miss, so its uncorrelated phase runs at
 about one event per 9 cycles. At seed 24 its 65,536 uncorrelated lines took
-about 593,000 cycles, read from the meter segments of a run of the harness of
+about 609,000 cycles, read from the meter segments of a run of the harness of
 ``make tb BUILD=full`` with the arguments of its line. This is far below the
-sustained rate of target 1, one event per two cycles, and the cut of 14.9
-times that the same run measured holds for this slower rate only.
+sustained rate of target 1, one event per two cycles, so the cut of that run
+holds for this slower rate only. Its figures are listed below.
+
+=======================================  =========================
+Figure                                   Seed 24
+=======================================  =========================
+full mode, uncorrelated phase            0.953 accesses per event
+                                         over 16,384 events
+sampled mode                             0.007 accesses per event
+                                         over 48,128 events
+cut                                      131.8
+entry, return                            1 epoch end each
+drops                                    0
+shed predicts, member and new-key        24, 82 and 8
+trainings (whole run)
+coverage (whole run)                     0.183
+=======================================  =========================
 
 ``perf_throttle_rated`` measures target 5 at one event per two cycles with
 fixed pacing, because the rate is that of the event port. ``EPOCH_LEN`` is
@@ -1333,38 +1348,40 @@ run with the next seed at one event per 4 cycles and with the seed after
 that at one per 8 cycles, and the cuts of these legs are printed without a
 target.
 
-The figures below were measured on the full build, for seed 24 with ``make
-top-suite BUILD=full ONLY=perf_throttle_rated`` and for seeds 1 and 2 with
-the harness of ``make tb BUILD=full`` and the same arguments. Accesses per
-event are ``DATA_ACCESS`` over accepted events, and entry and return are
-counted in epoch ends from the start of their phase.
+The figures below were measured on the full build with the harness of
+``make tb BUILD=full`` and the arguments of the ``perf_throttle_rated`` line,
+at seeds 24, 1 and 2. Each run holds three legs, the leg at one event per 4
+cycles taking the next seed and the leg at one per 8 cycles the seed after
+that. Accesses per event are ``DATA_ACCESS`` over accepted events, and entry
+and return are counted in epoch ends from the start of their phase.
 
-=========  ====  ==========  ============  =======  =====  =====  ======
-Cycles     Seed  Full mode,  Full mode,    Sampled  Cut    Entry  Return
+=========  ====  ==========  ============  =======  ======  =====  ======
+Cycles     Seed  Full mode,  Full mode,    Sampled  Cut     Entry  Return
 per event        correlated  uncorrelated  mode
-=========  ====  ==========  ============  =======  =====  =====  ======
-2          24    0.619       0.131         0.038    3.43   1      1
-2          1     0.593       0.126         0.033    3.80   1      1
-2          2     0.625       0.124         0.034    3.62   1      1
-4          25    0.748       0.342         0.038    8.97   1      1
-4          2     0.742       0.333         0.045    7.37   1      1
-4          3     0.746       0.333         0.046    7.25   1      1
-8          26    0.751       0.511         0.047    10.90  1      1
-8          3     0.749       0.524         0.047    11.18  1      1
-8          4     0.752       0.519         0.051    10.16  1      1
-=========  ====  ==========  ============  =======  =====  =====  ======
+=========  ====  ==========  ============  =======  ======  =====  ======
+2          24    0.619       0.131         0.001    141.65  1      1
+2          1     0.593       0.126         0.000    306.72  1      1
+2          2     0.625       0.124         0.001    200.58  1      1
+4          25    0.748       0.343         0.003    128.42  1      1
+4          2     0.748       0.344         0.010    34.57   1      1
+4          3     0.732       0.353         0.012    28.62   1      1
+8          26    0.752       0.530         0.015    35.39   1      1
+8          3     0.748       0.514         0.016    32.53   1      1
+8          4     0.753       0.518         0.017    31.13   1      1
+=========  ====  ==========  ============  =======  ======  =====  ======
 
-Entry and return took one epoch end in every leg. The cut misses the
-eightfold target at one event per two cycles, at 3.4 to 3.8 times, so
-``perf_throttle_rated`` fails and is listed as a known failure. At this rate
-full mode is held to the rate of the 16 miss registers and sheds most
-predicts and new-key trainings, so its access count is low, while sampled
-mode keeps its trainings. The shed counts agree with this. In the full-mode
-window of seed 24, 230 predicts and 467 new-key trainings were shed, and none
-in the leg of the same run at one event per 8 cycles, where full mode made
-0.511 accesses per event. The occupancy of the miss registers in the
-full-mode window alone was not measured. At one event per 4 cycles the cut
-is 7.3 to 9.0 times.
+Entry and return took one epoch end in every leg, and no leg dropped an
+event. The cut meets the eightfold target at one event per two cycles, at
+141.7 to 306.7 times, so ``perf_throttle_rated`` passes. In sampled mode a
+data training that misses is written around the data array (datasheet,
+section 6.1), so sampled mode makes almost no data-array access, while full
+mode at this rate is held to the rate of the 16 miss registers and sheds
+most predicts and new-key trainings. In the full-mode window of seed 24, 230
+predicts and 467 new-key trainings were shed, 240 and 468 at seed 1 and 241
+and 472 at seed 2, and none in the legs at one event per 8 cycles. Sampled
+mode shed nothing in any leg. The coverage of the correlated phase over its
+passes 2 to 4 was 0.118, 0.106 and 0.091 at one event per two cycles for
+seeds 24, 1 and 2.
 
 ``perf_throughput_xlat`` and ``perf_latency_xlat`` measure targets 1 and 2
 again with MMU events at one per 8 cycles, from a page chase of 4 contexts
