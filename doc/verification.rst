@@ -844,6 +844,14 @@ sampled_fill               main     ``EPOCH_LEN`` 1 with 1,500-cycle memory, so 
                                     issued in full mode return in full mode after
                                     several sampled-mode entries; at least one must
                                     span four or more entries
+write_around               main     a cold list walk of 8,192 nodes whose first pass
+                                    enters sampled mode, so trainings of rows off chip
+                                    are written around the cache, and whose later
+                                    passes predict those rows in full mode. A row
+                                    written in sampled mode within the largest read
+                                    latency and 200 cycles of its sampled-mode read
+                                    counts as written around. At least one must be
+                                    read again in full mode
 fence_fill                 main     96 flushes, each placed 0 to 23 cycles after a
                                     400-cycle fill of a row falls due, with two or
                                     more trainings of that row processed while the

@@ -2536,6 +2536,72 @@ int test_sampled_fill(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Sampled-mode write-around, then the same rows in full mode
+// =============================================================================
+
+// A row read and written again in sampled mode within the read latency and
+// 200 cycles is taken as written around. Pseudo-LRU keeps the newest way of
+// a set, so an installed row is rarely evicted that soon.
+int test_write_around(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  tb.reset();
+  tb.configure();
+
+  const uint64_t window = o.axi.latency_max + 200;
+  std::map<uint64_t, uint64_t> read_in_sampled;   // address, issue cycle
+  std::unordered_set<uint64_t> around;
+  uint64_t written_around = 0, read_again = 0, read_again_full = 0;
+
+  auto chained_read  = tb.mem().on_read;
+  auto chained_write = tb.mem().on_write;
+  tb.mem().on_read = [&](uint64_t address, uint64_t now) {
+    if (chained_read) chained_read(address, now);
+    if (around.count(address)) {
+      read_again++;
+      if (!tb.sampled()) read_again_full++;
+    }
+    if (tb.sampled()) {
+      read_in_sampled[address] = now;
+    } else {
+      read_in_sampled.erase(address);
+    }
+  };
+  tb.mem().on_write = [&](uint64_t address, const RowBytes& data, bool applied, uint64_t now) {
+    if (chained_write) chained_write(address, data, applied, now);
+    auto read = read_in_sampled.find(address);
+    if (read == read_in_sampled.end()) return;
+    if (applied && tb.sampled() && now - read->second <= window) {
+      written_around++;
+      around.insert(address);
+    }
+    read_in_sampled.erase(read);
+  };
+
+  tb.set_trace(trace.get());
+  run_traffic(tb);
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  finish_run(tb);
+  tb.mem().on_read  = chained_read;
+  tb.mem().on_write = chained_write;
+  print_common(tb);
+  print_passes(tb);
+
+  printf("check  rows written within %llu cycles of their read in sampled mode %llu (%zu rows), read again %llu, "
+         "of them in full mode %llu\n",
+         (unsigned long long)window, (unsigned long long)written_around, around.size(),
+         (unsigned long long)read_again, (unsigned long long)read_again_full);
+  if (!tb.failed() && written_around == 0) {
+    tb.flag("no row was written back within the read latency of its sampled-mode read");
+  }
+  if (!tb.failed() && read_again_full == 0) {
+    tb.flag("no row written around in sampled mode was read again in full mode");
+  }
+  return 0;
+}
+
+// =============================================================================
 // Fence just after a fill with trainings of its row held behind it
 // =============================================================================
 
@@ -3621,6 +3687,7 @@ int run_test(Tb& tb, const Options& o) {
     {"decay",      test_decay},
     {"part_move_mdpf", test_part_move_mdpf},
     {"sampled_fill", test_sampled_fill},
+    {"write_around", test_write_around},
     {"fence_fill",   test_fence_fill},
     {"burst_loop",   [](Tb& t, const Options& p) { return test_burst(t, p, false); }},
     {"burst_pcs",    [](Tb& t, const Options& p) { return test_burst(t, p, true); }},
