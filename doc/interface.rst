@@ -693,7 +693,11 @@ taken. The credit count starts at ``ISSUE.CREDITS`` and is reloaded whenever
 returns one, and the count saturates at 31. The reload takes effect in the
 cycle after the access cycle of the ``ISSUE`` write, and the issue and the
 credit pulse of that cycle are applied to the reloaded value, while those of
-the access cycle itself are not counted.
+the access cycle itself are not counted. The reloaded count takes no account
+of prefetches that the L2 still holds, so an ``ISSUE`` write while prefetches
+are outstanding, even one that leaves ``CREDITS`` unchanged, can let the L2
+receive more than ``CREDITS`` requests. Software must write ``ISSUE`` only
+while no prefetch is outstanding, or size the L2's buffer for the excess.
 
 A line handled in cycle *c* is stale from cycle *c* + 1 + ``STALE_LIMIT`` on,
 and can be issued up to cycle *c* + ``STALE_LIMIT``. A stale line is dropped
@@ -701,8 +705,9 @@ as stale when it is at the head, and ``ISSUE.STALE_LIMIT`` 0 disables the
 limit. Staleness in a cycle is judged by the limit held in the cycle before,
 so a new limit applies from the second cycle after the access cycle of its
 write. A line offered when the limit is lowered therefore stays offered, and
-can be issued, in the cycle after the access cycle. If it is stale by the new
-limit, ``pf_valid_o`` falls and the line is dropped in the cycle after that.
+can be issued, in the cycle after the access cycle, unless it is stale by the
+old limit in that cycle. If it is stale by the new limit, ``pf_valid_o``
+falls and the line is dropped in the cycle after that.
 
 Sampled mode entry drops every queued line as flushed. A queued line whose
 partition is fenced in any cycle while it waits is dropped as flushed when it
@@ -811,15 +816,18 @@ count of the open epoch ends that epoch with the next accepted event.
 Sampled mode trains one key class in eight and makes no predict, batch or
 prefetch. Every access still enters its PC's history and the key decision
 (4.2), so a sampled training sees the lines that really followed its key, and
-the same keys are sampled on every pass of a loop. A sampled training that
-misses the metadata cache is normally not installed (6.1), and then makes no
-data-array access. One that hits costs what it costs in full mode, and sampled
-mode has no predict reads. Data-array accesses therefore fall at least
-eightfold when key lines spread evenly over the eight classes, also at one
-event per two cycles with rows off chip, where full mode is held to the rate
-of its miss registers and sheds most of its predicts and trainings. The
-Wryneck-PF Top-Level Verification document, section 8, gives the measured
-figures. A trace whose lines fall mostly in the sampled class is cut less.
+the same keys are sampled on every pass of a loop. A data training that
+misses the metadata cache in sampled mode is written around the data array
+under the conditions of 6.1 and then makes no data-array access. A training
+that hits costs what it costs in full mode, a translation training is
+installed as in full mode, and sampled mode has no predict reads. On an
+uncorrelated trace whose key lines spread evenly over the eight classes and
+whose sampled-class rows miss the cache as often as the others, data-array
+accesses therefore fall at least eightfold, also at one event per two cycles
+with rows off chip, where full mode is held to the rate of its miss registers
+and sheds most of its predicts and trainings. Sampled-class rows that stay
+cached, and translation traffic, cut the saving. The Wryneck-PF Top-Level
+Verification document, section 8, gives the measured figures.
 
 A correlated workload that starts from reset looks uncorrelated on its first
 pass, because every key is new. Its second pass shows matches and returns
@@ -866,12 +874,20 @@ of different rows on the AXI port.
 A training that misses, or that finds a fill of its row outstanding, is
 applied to the fill data before the row is written to the data array, so a
 missed row is written once, already trained. Further trainings that wait on
-the same fill follow in order. In sampled mode, a data training that misses
-and is the only request waiting on a fill from DRAM is normally not installed.
-A row that it changed goes to the writeback buffer and is written to memory,
-and an unchanged row is not written. A request of the row that arrives while
-such a training is applied waits for it, and the trained row is then
-installed. A predict that waited on the fill ahead of every training takes the
+the same fill follow in order.
+
+A fill is *written around* the data array when, in the cycle in which it
+enters the lookup stage, ``obs_sampled_o`` is high, the only request that has
+waited on its miss register is one data training, a writeback entry is free,
+and its set has a way that is neither dirty nor held by an update in flight.
+The fill then takes that way as the training's slot, invalidates it (so a set
+gives up at most one clean row in this way) and writes neither tag nor data.
+Otherwise the row is installed as in full mode. A request of the row that
+joins the miss register before the trained row leaves the row update waits,
+and the trained row is then installed, dirty if it changed, and not written.
+Otherwise a changed row takes the free writeback entry in the cycle in which
+the miss register is freed, so a later request of the row finds it there, and
+an unchanged row is neither installed nor written. A predict that waited on the fill ahead of every training takes the
 fill data as it arrived, and a later one takes the row with the earlier
 trainings applied. A request of a row with a training still waiting or in the
 row update is never answered from the key tag and live flag as they stood
