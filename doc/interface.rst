@@ -531,8 +531,10 @@ merged only if the entry has not been reallocated since and its key list
 still holds the key with the same index; otherwise it is stale. A
 reallocation is recognized in every row that is judged at the combiner
 within 2^20 cycles of the push of its predict into a request queue. The
-memory latency rule of 1.1 and the bounded wait of a translation request at
-admission keep every predict in flight for less than that. Key indices
+memory latency rule of 1.1 keeps every data predict in flight for less than
+that. The wait of a translation predict at admission is bounded (Wryneck-PF
+Translation Prefetching Specification, section 5), but no derivation yet
+shows that bound below 2^20 cycles. Key indices
 and access counters are held modulo 256, so a listed key of the same line
 whose index is congruent to *i* modulo 256 counts as the key. A row that
 returns 256 or more accesses of its PC after its predict can thus merge into

@@ -652,13 +652,16 @@ as new misses kept them busy, however fast each read was answered.
 
 Limitations:
 
-* A translation predict waits in its own queue until the data request queue
-  is empty at the start of a cycle (Metadata Cache (wry_mdc) Design Notes,
-  section 4.6), and the latency rule puts no bound on that wait. Data
-  traffic that keeps the data queue occupied for 2^20 cycles while the
-  translation entry's set is thrashed could let a translation row merge into
-  a new owner that lists a key of the same line at the same index. No test
-  reaches it.
+* A translation head that has waited 32 cycles is admitted ahead of the
+  data head unless an older data request of its row is queued (Metadata
+  Cache (wry_mdc) Design Notes, section 4.6), so a translation predict no
+  longer waits without bound. Its bound has not been derived, and a crude
+  one (up to three translation requests ahead, each waiting for its age,
+  older data requests of its row, resources and a busy row, each within
+  *H*) comes to about 5 *H*, near 2^20. The 2 *H* + 108 figure above also
+  leaves out the wait of a data head behind at most 4 aged translation
+  heads, which adds at most one more *H* because the admissions ahead of
+  it fit within one hold time. No test reaches either case.
 * A memory slower than the rule voids the bound. ``wry_mdmem`` checks the
   rule in simulation with the assertions ``a_read_latency_rule`` and
   ``a_write_latency_rule``.
