@@ -787,9 +787,11 @@ random, sampled mode                the first two random cases with
                                     ``ls_allow_i`` high
 =================================== ==========================================
 
-``make formal`` proves the MSHR-uniqueness and writeback-ordering properties
-of ``formal/mdc_order.sby`` and bounds the two fill-order rules of
-``formal/mdc_small.sby``. The data array is cut, so its read data is free.
+``make formal`` proves the MSHR-uniqueness properties of
+``formal/mdc_order.sby`` and its writeback-ordering properties with
+``ls_allow_i`` low, checks the writeback ordering with the sampled-mode
+write-around only to depth 20, and bounds the two fill-order rules of
+``formal/mdc_small.sby`` (Metadata Cache Formal Proofs, section 6.4). The data array is cut, so its read data is free.
 The key-tag array is meant to be cut in the same way, but the cut is not
 made (Metadata Cache Formal Proofs, section 7), so the proofs read key tags
 from the array as written, starting from free contents. The outputs go to
@@ -861,8 +863,8 @@ repository.
   the measured window, 47,231 were dropped and 146 read DRAM, and the window
   coverage was 0.190.
 * The bounded ``fill`` task of ``formal/mdc_order.sby`` (depth 16) took
-  401 s and 647 s in two runs on a machine loaded three to four times over
-  its cores, within the 1,800 s limit of ``scripts/formal.sh``.
+  147 s in one ``make formal FORMAL_JOBS=2`` run on a loaded machine, within
+  the 1,800 s limit of ``scripts/formal.sh``.
 * The two fill-order rules are bounded only to depth 14 and only at the
   reduced sizes of ``formal/mdc_small.sby`` (Metadata Cache Formal Proofs,
   section 6.2). At full size they are checked in simulation only.
