@@ -1546,3 +1546,128 @@ The three failing tests are listed as known failures. No copy of the RTL with
 the fault of a case planted was run against its test, so these tests are not
 yet shown to fail on the faults they guard against.
 
+
+18. Defects after the translation build
+=======================================
+
+Cases 141 to 147 were read from the RTL and seen at the ports in
+simulation, or found in the constraints, and each was mended with a test
+that fails on the revision before the mend. Cases 148 to 154 come from a
+reviewer who had no part in the design and read only the requirements and
+the changed sections on admission order, memory latency and the writeback
+count. Cases 155 to 162 come from a second such reviewer, who read the
+changed sections on the sampled-mode write-around and the stale limit.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+141  Only partition 0 enabled at size 0, three    data corr Each data request carries a mask of the      ``row_order_classes``, unit cases
+     MMU events then 24 L2 misses per round. A    uption    older queued translation requests of its     ``xlat_order_one_row`` and
+     data training of the one row is admitted               partition and row, and the data head is held ``random_order_both_classes`` of
+     while an older translation training of the             while its mask is set, the translation head  ``wry_mdc``, the one-row run of
+     row still waits in the translation request             going in its place (translation              ``wry_pctab``. Pass.
+     queue, because that queue is served only               specification, section 5).
+     when the data queue is empty.
+142  A line is offered with the ready low and     protocol  The stale verdict of the head is registered  ``stale_limit_lowered`` and the limit,
+     ``ISSUE.STALE_LIMIT`` is lowered, or raised  violation with the request, so staleness is judged by  raised-limit and probe-on cases of the
+     to 12 with a second line queued. The head is           the limit of the cycle before and an offered ``wry_pfq`` unit test. Pass.
+     dropped as stale while offered, or the                 line is never dropped (datasheet sections
+     payload changes without a transfer.                    2.2 and 4.9). The probe enable under an
+                                                            offered line was mended the same way.
+143  A predict misses with 395 to 400-cycle reads data corr The generation is 20 bits, reads are issued  ``realloc_wrap_16`` and
+     while its PC way is reallocated 16 times.    uption    round robin, and datasheet section 1.1       ``realloc_wrap_16_part``, and the
+     The 4-bit generation wraps and the row is              bounds memory latency at 4,096 cycles, which reallocation cases of the ``wry_combine``
+     judged against the new owner.                          keeps every data predict in flight below     unit test. Pass. The translation bound is
+                                                            2^20 cycles (Wryneck-PF Prediction Path      open (case 149).
+                                                            Design Notes, section 9).
+144  A flush with ``BRESP`` SLVERR on one of its  counter   ``WRITEBACKS`` counts at the B response, and ``flush_write_error`` and ``make unit-wb-
+     first writes. A write handed to              error     a withdrawn write goes back to pending,      count``. Pass.
+     ``wry_mdmem`` and withdrawn before AW is               where it is discarded and counted in
+     counted in ``WRITEBACKS``.                             ``WB_DISCARD`` once.
+145  The synchronized reset is made a false path  timing    Recovery and removal are timed from a flop-  ``make pnr`` of the units laid out on the
+     in every unit layout, so its release is                launched reset input, with a false path only new constraints (README).
+     timed at no reset flop.                                on the synchronizer's own input (Wryneck-PF
+                                                            Synthesis and Timing, section 2).
+146  Input minimum delays assume 50 ps of hold    timing    Output minimum delays ask for the hold that  as case 145.
+     from the driving unit while outputs are                inputs assume, and every port has a driving
+     asked for none, and ports have no load or              cell and a load (Wryneck-PF Synthesis and
+     driver.                                                Timing, section 2).
+147  Eight PCs at one event per two cycles with   target    A sampled-mode data training that misses is  ``perf_throttle_rated`` (141.7 times) and
+     rows off chip. Full mode is held by its 16   missed    written around the data array (datasheet     ``write_around``. Pass.
+     miss registers and sampled mode keeps its              sections 5.2 and 6.1).
+     trainings, so the cut is 3.4 to 3.8 times
+     against 8.
+==== ============================================ ========= ============================================ ==========================================
+
+18.1 Review of admission order and memory latency
+-------------------------------------------------
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+148  A read of partition p fails while a flush of hang      None in the RTL, which drops p's rows from   No dedicated test. ``bus_error_read`` and
+     q runs and p's dirty rows wait in the                  the error on. Datasheet section 6.3 now says ``invalidate_errors`` run errors during
+     writeback buffer without AW. Read literally,           so.                                          walks.
+     p's rows are neither written nor discarded
+     until its invalidate starts, so the buffer
+     fills and the flush of q never ends.
+149  A translation predict is queued while an L2  hang      A translation head that has waited 32 cycles unit cases ``xlat_aged_busy_data`` and
+     walk keeps the data request queue busy. It             goes ahead of the data head unless an older  ``xlat_aged_held``, assertion
+     is never admitted, the share fills, and its            data request of its row is queued            ``a_xreq_first_taken``. Pass. No derived
+     row can return after 2^20 cycles.                      (translation specification, section 5).      bound below 2^20 for translation predicts.
+150  A flush of partition p while a translation   hang      Bounded by the mend of case 149.             as case 149. No top-level test.
+     request of p waits behind a busy data queue.
+     The request is discarded only at admission,
+     so the command stays open.
+151  A page V equal to L xor 8 shares the row of  target    Stated as an exception to the latency figure none, a known weakness.
+     data line L. A translation training of V     missed    (translation specification, section 5).
+     queued ahead of L's key predict delays it
+     past 12 cycles.
+152  A bus error during a flush of the same       ambiguity Datasheet section 6.3 and counter 49.        none beyond ``flush_write_error``.
+     partition with a walker row in the buffer
+     before AW. The text did not say whether the
+     flush writes it, and ``WB_DISCARD`` did not
+     count it.
+153  A ``PMU_CTRL`` clear between AW and B, or a  counter   Both count at the B response, OKAY or not,   ``flush_write_error``.
+     B with an error. ``WRITEBACKS`` and          error     and the clear rule of section 8.6 is stated.
+     ``DRAM_WRITE_BYTES`` timing was undefined.
+154  The latency rule of section 1.1 cannot be    ambiguity Section 2.4 states the block's readiness and none.
+     met if the block holds a ready low or delays           W timing.
+     W.
+==== ============================================ ========= ============================================ ==========================================
+
+18.2 Review of the write-around and the stale limit
+---------------------------------------------------
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+155  ``ISSUE`` written to change only             protocol  Not changed in the RTL. Datasheet section    none, a known weakness.
+     ``STALE_LIMIT`` while the L2 holds 16        violation 4.9 requires ``ISSUE`` writes only with no
+     prefetches. The count is reloaded to 16, so            prefetch outstanding.
+     the L2 can receive 17 on 16 slots.
+156  "Normally not installed" left open when a    ambiguity Datasheet section 6.1 gives the exact        ``write_around`` and the unit cases
+     training is written around (no free                    condition, judged when the fill enters the   ``sampled_training_written_around`` and
+     writeback entry, joins, mode change, clean             lookup stage.                                ``sampled_training_joined``. Pass.
+     or dirty install).
+157  A hot sampled-class key whose row stays      ambiguity Datasheet section 5.2 states the condition   ``perf_throttle_rated``.
+     cached beside fresh keys of the other                  of the claim.
+     classes. The eightfold cut does not follow.
+158  A second training of the row reaches the tag data corr None in the RTL, where the changed row takes unit case ``sampled_training_joined``,
+     compare after the first leaves the row       uption    its writeback entry in the cycle the miss    formal task ``mdc_order_around`` to depth
+     update and before its row is in the                    register is freed and a later request joins  20.
+     writeback buffer, and reads DRAM without it.           the miss register until then. Datasheet
+                                                            section 6.1 says so.
+159  A limit lowered from 10 to 5 with the        ambiguity Datasheet section 4.9: the line stays        ``wry_pfq`` unit test.
+     offered line stale by the old limit in the             offered unless it is stale by the old limit.
+     next cycle. Two readings.
+160  ``PROBE_EN`` set, cleared or toggled with    ambiguity Open.                                        none, a known weakness.
+     lines queued unprobed or a probe
+     outstanding.
+161  A fence of the partition of an offered line. ambiguity Open.                                        none, a known weakness.
+     The cycle in which the fence begins for the
+     issue queue is not tied to a port.
+162  The write-around condition differed between  ambiguity Section 5.2 cites 6.1 and states that        none.
+     datasheet sections 5.2 and 6.1, and the                translation trainings are installed.
+     translation class was not named.
+==== ============================================ ========= ============================================ ==========================================
