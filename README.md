@@ -15,6 +15,10 @@ prefetching for the MMU (`VERSION` 0x101): the engine also learns, per
 address space, the order of the MMU's translation misses and sends
 translation prefetches to the MMU. Its RTL, reference model and tests are
 built, and what is not yet measured or run is listed under known issues.
+Main has also mended the defects of *Design Review Record* section 18 and
+writes sampled-mode trainings around the data array, so the RTL of
+`wry_mdc`, `wry_mdmem`, `wry_pctab`, `wry_pfq` and `wry_combine` differs
+from the candidate.
 
 ## Block diagram
 
@@ -64,7 +68,9 @@ defined.
   live flag in the tag array, 16 MSHRs, a 32-entry replay queue, an 8-entry
   writeback buffer with forwarding, admission with reserved resources, and
   flush and invalidate walks. A training that misses is applied to the fill
-  data, so a missed row is written once.
+  data, so a missed row is written once, and in sampled mode such a row is
+  written around the data array straight to memory. Requests of one row are
+  admitted in event order across the two request classes.
 * Pipelined row update with decay, insert or increment, thinning before
   pruning, and same-row forwarding.
 * AXI4 manager with 16 reads and 8 writes outstanding, interleaved read
@@ -79,7 +85,8 @@ defined.
 * Translation prefetching from the same engine. MMU events are accesses of
   a translation class, with the page number as the line and the context
   identifier as the PC hash. Translation requests wait in a 4-entry queue
-  of their own and hold at most 4 places of the metadata path, and
+  of their own and hold at most 4 places of the metadata path, a head that
+  has waited 32 cycles goes ahead of the data requests of other rows, and
   translation lines leave through an 8-line queue and a port of their own
   with a degree of their own. Only data-class trainings decide the mode.
 * Epoch throttle with degree control and a key-class sampled mode (one key
@@ -154,7 +161,7 @@ rule comes from the *Design Review Record* (cases 62 and 67).
 | Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.338 | `make test-all` (`perf_listwalk`) |
 | Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test-all` (`perf_listwalk`) |
 | Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test-all` (`perf_throttle`, `throttle_mid_epoch`) |
-| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 14.9 times | `make test-all` (`perf_throttle`) |
+| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 131.8 times at dependent pacing (about 1 event per 9 cycles), 141.6 times at 1 event per 2 cycles | `make test` (`perf_throttle`, `perf_throttle_rated`), single runs with the RTL of 9c742e4 |
 | Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test-all` (`perf_throttle`) |
 | Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.5% of lines, 98.5% of branches, 43 of 43 points | `make coverage` (on the full-build runs of `make test-all`) |
 
@@ -261,7 +268,16 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * Predicts of false filter members take about 30 of 64.5 miss-register cycles per access on `perf_listwalk`, because the key tag is checked only once the fill returns (datasheet section 6.1.1).
 * Neither measured `FILTER.ROTATE` count is better on both long walks, so the default stays at 8,192 (section 10.13).
 * Predict sheds with entries free are accepted more loosely than datasheet section 5.2 allows, because the ports do not show when a predict of an earlier period of full mode completes (section 11.4, and *Design Review Record*, case 95).
-* A trigger or a predict that waits across 16 reallocations of its PC way could meet a new owner with the same 4-bit generation, and no test reaches it (*Design Review Record*, case 98).
+* The 20-bit PC-entry generation recognizes a reallocation for 2^20 cycles. The memory latency rule of datasheet section 1.1 keeps data predicts inside that, but no derivation yet shows a bound below 2^20 cycles for a translation predict, whose wait at admission is bounded only by the 32-cycle age rule and the work ahead of it (*Wryneck-PF Prediction Path Design Notes*, section 9). No test reaches it.
+* The reference model judges a merge record of a reallocated entry against the old allocation with no time limit, so only the own check of `realloc_wrap_16` and `realloc_wrap_16_part` catches a merge across a reallocation (section 10.22).
+* An aged translation head holds the data head even while its own row is busy, so data admission can stop for up to one fill. This was reasoned from the logic and not measured (*Metadata Cache (wry_mdc) Design Notes*, section 4.6).
+* A translation request of a page whose row equals a data line's row, such as a page equal to the line with bit 3 inverted, can delay that line's key predict past the 12-cycle latency figure. No directed test covers it (*Design Review Record*, case 151).
+* An `ISSUE` write while prefetches are outstanding reloads the credit count without regard to them, so the L2 can receive more than `CREDITS` requests. The datasheet (section 4.9) requires such writes only with no prefetch outstanding, and the RTL was not changed (*Design Review Record*, case 155).
+* The outcome of a `PROBE_EN` change with lines queued unprobed or a probe outstanding, and the cycle in which a fence begins for the issue queue, are not defined by the datasheet (*Design Review Record*, cases 160 and 161).
+* The model cannot see when a bus-error invalidate starts, so it accepts a second invalidate after an error that met a waiting one, which the datasheet does not allow, as well as the single one it does.
+* At the end of a run the harness accepts `FILLS` and `DRAM_READ_BYTES` short by up to the number of read errors, although datasheet section 8.6 now defines both exactly.
+* The sampled-mode write-around is checked by `make formal` only to depth 20 (task `mdc_order_around`), and the writeback-ordering induction assumes sampled mode off. The waiter-slot reservation of the miss registers is proved by induction only at the reduced sizes (task `mdc_wait`, 4 miss registers and 8 waiter slots), and at full size only the RTL's simulation assertions check it (*Metadata Cache Formal Proofs*, sections 6.4 and 7).
+* The RTL changed by the mends of *Design Review Record* section 18 and by the write-around was not synthesized as a whole: `wry_pctab` (373.6 ps of WC setup slack) and `wry_mdmem` (673.4 ps) were synthesized alone, `wry_mdc`, `wry_pfq` and `wry_combine` were not, and the synthesis wrappers leave the new admission outputs `md_req_wait_o` and `xreq_first_o` of the PC table unconnected, so their paths are not timed.
 * At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops, because most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
 * Which events in flight see a `METHOD` or `CTRL` write is free, and the model accepts either value, so a wrong choice there would pass (*Design Review Record*, case 110).
 * Of `obs_mdc_o` only the miss-register total and the hold bits are checked, because the datasheet gives no timing for the rest (section 10.18, *Design Review Record*, cases 84 and 88).
