@@ -201,7 +201,9 @@ keys="setup_slack setup_tns
   setup_input_slack setup_input_failing
   setup_output_slack setup_output_failing
   setup_feedthrough_slack setup_feedthrough_failing
+  setup_reset_slack setup_reset_failing
   hold_slack hold_tns hold_internal_slack hold_internal_failing
+  hold_reset_slack hold_reset_failing
   macro_address_slack macro_address_input_slack"
 declare -A result
 pids=()
@@ -233,6 +235,15 @@ for index in 0 1; do
     [ -n "$value" ] || fail "$key missing from $log"
     result[$corner.$key]=$value
   done
+
+  # Every reset flop must show a recovery and a removal check
+  async=$(awk '$1 == "wry_result" && $2 == "async_pins" { print $3 }' "$log")
+  [ -n "$async" ] || fail "async_pins missing from $log"
+  if [ "$async" -gt 0 ]; then
+    for key in setup_reset_slack hold_reset_slack; do
+      [ "${result[$corner.$key]}" != none ] || fail "no recovery or removal check at corner $corner, see $log"
+    done
+  fi
 
   # Worst setup path through each listed pin, from anywhere and from registers
   for pin in $through; do

@@ -10,18 +10,12 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 # -----------------------------------------------------------------------------
-# Reset exceptions
+# Reset release
 # -----------------------------------------------------------------------------
-# Reset nets are not buffered before placement, so their recovery and removal
-# checks, and any path through them, are left to the layout flow.
-set reset_nets [get_nets -quiet -hierarchical *rst_n*]
-if {[llength $reset_nets]} {
-  set_false_path -through $reset_nets
-}
+# Recovery and removal are checked at every asynchronous reset and set pin,
+# on the unbuffered reset net, so the figures before layout are pessimistic.
+set sta_recovery_removal_checks_enabled 1
 set async_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN"]
-if {[llength $async_pins]} {
-  set_false_path -to $async_pins
-}
 
 # -----------------------------------------------------------------------------
 # Path helpers
@@ -70,7 +64,13 @@ set macro_inputs [get_pins -quiet -of_objects $macros \
 set clock_gates [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"]
 
 set internal_from [concat [all_registers -clock_pins] $macro_clocks]
-set internal_to [concat [all_registers -data_pins] $macro_inputs \
+set internal_to {}
+foreach pin [all_registers -data_pins] {
+  if {[get_property $pin name] ni {RESETN SETN}} {
+    lappend internal_to $pin
+  }
+}
+set internal_to [concat $internal_to $macro_inputs \
   [get_pins -quiet -of_objects $clock_gates -filter "name == ENA"]]
 
 # One path group per class, so that the classes are sorted out in a single
@@ -80,7 +80,8 @@ foreach {class from to} [list \
   internal    $internal_from          $internal_to \
   input       [all_inputs -no_clocks] $internal_to \
   output      $internal_from          [all_outputs] \
-  feedthrough [all_inputs -no_clocks] [all_outputs]] {
+  feedthrough [all_inputs -no_clocks] [all_outputs] \
+  reset       [concat [all_inputs -no_clocks] $internal_from] $async_pins] {
   if {[llength $from] && [llength $to]} {
     group_path -name $class -from $from -to $to
     lappend classes $class
@@ -94,7 +95,7 @@ proc report_class_paths {delay count} {
 
   puts ""
   puts [format "%-6s %-11s %10s %6s %6s  %s" $kind class slack levels fanout path]
-  foreach class {internal input output feedthrough} {
+  foreach class {internal input output feedthrough reset} {
     if {[lsearch -exact $::classes $class] < 0} {
       set worst($class) none
       set failing($class) 0
@@ -131,7 +132,7 @@ proc report_class_paths {delay count} {
       -unique_paths_to_endpoint]]
   }
 
-  foreach class {internal input output feedthrough} {
+  foreach class {internal input output feedthrough reset} {
     puts "wry_result ${kind}_${class}_slack $worst($class)"
     puts "wry_result ${kind}_${class}_failing $failing($class)"
   }
@@ -309,6 +310,7 @@ if {[info exists ::env(WRY_THROUGH)]} {
 }
 
 puts ""
+puts "wry_result async_pins [llength $async_pins]"
 puts [format "wry_result setup_slack %.1f" [sta::worst_slack -max]]
 puts [format "wry_result setup_tns %.1f" [sta::total_negative_slack -max]]
 puts [format "wry_result hold_slack %.1f" [sta::worst_slack -min]]
