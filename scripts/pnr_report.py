@@ -6,8 +6,9 @@ import re
 import sys
 from pathlib import Path
 
-RESULT_KEYS = ["routed", "unrouted", "cells", "macros", "area_um2",
-               "WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]
+SLACK_KEYS = ["WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps",
+              "WC_recovery_ps", "WC_removal_ps", "BC_recovery_ps", "BC_removal_ps"]
+RESULT_KEYS = ["routed", "unrouted", "cells", "macros", "area_um2"] + SLACK_KEYS
 RUN_KEYS = ["revision", "size", "resumed", "wall_s"]
 DRC_LINE = re.compile(r"\s*(violation type:|srcs:|bbox|congestion|comment|id:)")
 NUMBER = re.compile(r"-?[0-9]+(\.[0-9]+)?$")
@@ -75,12 +76,12 @@ def unit_row(outdir, unit):
         problems.append(f"{result['unrouted']} unrouted nets")
     if drc:
         problems.append(f"{drc} DRC violations")
-    for key in ["WC_setup_ps", "WC_hold_ps", "BC_setup_ps", "BC_hold_ps"]:
+    for key in SLACK_KEYS:
         if float(result[key]) < 0:
             problems.append(f"negative {key}")
     row = [unit, run["revision"], run["size"], result["cells"], result["macros"],
-           result["area_um2"], result["WC_setup_ps"], result["WC_hold_ps"], result["BC_setup_ps"],
-           result["BC_hold_ps"], str(drc), result["unrouted"], run["wall_s"], run["resumed"]]
+           result["area_um2"], *[result[key] for key in SLACK_KEYS], str(drc),
+           result["unrouted"], run["wall_s"], run["resumed"]]
     return row, problems
 
 
@@ -89,15 +90,17 @@ def main():
         sys.exit("usage: pnr_report.py OUTDIR UNIT...")
     outdir = Path(sys.argv[1])
     header = ["unit", "revision", "size", "cells", "macros", "area_um2", "WC_setup", "WC_hold",
-              "BC_setup", "BC_hold", "drc", "unrouted", "wall_s", "resumed"]
-    line = "{:<12} {:>10} {:>6} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>5} {:>8} {:>7} {:>12}  {}"
+              "BC_setup", "BC_hold", "WC_recov", "WC_remov", "BC_recov", "BC_remov", "drc",
+              "unrouted", "wall_s", "resumed"]
+    line = ("{:<12} {:>10} {:>6} {:>8} {:>6} {:>9} {:>9} {:>8} {:>9} {:>8} {:>9} {:>8} {:>9}"
+            " {:>8} {:>5} {:>8} {:>7} {:>12}  {}")
     print(line.format(*header, "result"))
     failed = 0
     for unit in sys.argv[2:]:
         try:
             row, problems = unit_row(outdir, unit)
         except ValueError as error:
-            print(line.format(unit, *["-"] * 13, f"FAIL {error}"))
+            print(line.format(unit, *["-"] * (len(header) - 1), f"FAIL {error}"))
             failed += 1
             continue
         failed += bool(problems)

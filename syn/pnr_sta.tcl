@@ -12,6 +12,7 @@ foreach corner {WC BC} {
 read_sdc $::env(WRY_SDC)
 read_spef $::env(WRY_SPEF)
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 
 # -----------------------------------------------------------------------------
 # Size
@@ -54,18 +55,26 @@ foreach net [$block getNets] {
 # -----------------------------------------------------------------------------
 # Worst slack by corner
 # -----------------------------------------------------------------------------
-proc worst {delay corner} {
+proc worst {delay corner args} {
   set path_end [lindex [find_timing_paths -path_delay $delay -corner $corner \
-    -sort_by_slack] 0]
+    -sort_by_slack {*}$args] 0]
   if {$path_end eq ""} {
     return none
   }
   return [format %.1f [get_property $path_end slack]]
 }
 
+# Recovery and removal of the reset release
+set async_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN"]
+set to_async [expr {[llength $async_pins] ? [list -to $async_pins] : {}}]
+
 foreach corner {WC BC} {
   report_checks -path_delay max -corner $corner -fields {fanout cap slew}
   report_checks -path_delay min -corner $corner
+  if {[llength $async_pins]} {
+    report_checks -path_delay max -corner $corner {*}$to_async -fields {fanout cap slew}
+    report_checks -path_delay min -corner $corner {*}$to_async -fields {fanout cap slew}
+  }
 }
 
 puts ""
@@ -77,4 +86,8 @@ puts [format "wry_result area_um2 %.1f" $area]
 foreach corner {WC BC} {
   puts "wry_result ${corner}_setup_ps [worst max $corner]"
   puts "wry_result ${corner}_hold_ps [worst min $corner]"
+  foreach {kind delay} {recovery max removal min} {
+    set value [expr {[llength $async_pins] ? [worst $delay $corner {*}$to_async] : "none"}]
+    puts "wry_result ${corner}_${kind}_ps $value"
+  }
 }
