@@ -208,45 +208,104 @@ top and for every unit alone. The clock is given below.
 Constraint             Value     Applies to
 =====================  ========  ==========================================
 Clock period           2500 ps   ``clk_i`` (400 MHz)
-Clock uncertainty      50 ps     setup and hold
+Clock uncertainty      50 ps     setup, hold, recovery and removal
 =====================  ========  ==========================================
 
 2.1 Port budget
 ---------------
 
-The logic outside the block may use a quarter of the cycle before an input
-and after an output. The budget below is set on every port except the clock
-and is measured from the clock edge at the port. The maximum values are used
-for setup and the minimum values for hold.
+The logic outside a unit may use a quarter of the cycle before an input and
+after an output. The budget below is set on every port except the clock and
+is measured from the clock pin of one flop of the design (section 8.1), which
+sees the clock edge of the port while clocks are ideal. The maximum values
+are used for setup and the minimum values for hold.
 
-=========  ===========  ===========  ===================================
-Ports      Maximum      Minimum      Left inside the block (setup)
-=========  ===========  ===========  ===================================
-inputs     625 ps       50 ps        1825 ps to the first flop or macro
-outputs    625 ps       50 ps        1825 ps from the last flop or macro
-=========  ===========  ===========  ===================================
+=====================  ===========================  ===========================
+Constraint             Value                        Applies to
+=====================  ===========================  ===========================
+Input delay, maximum   625 ps                       every input
+Input delay, minimum   50 ps                        every input
+Output delay, maximum  625 ps                       every output
+Output delay, minimum  -50 ps                       every output
+Driving cell           ``BUFx2_ASAP7_75t_R``        every input but ``rst_ni``
+                                                    of a unit
+Driving cell           ``DFFASRHQNx1_ASAP7_75t_R``  ``rst_ni`` of a unit
+                       (``CLK`` to ``QN``)          (section 2.2)
+Load                   2.4 fF                       every output
+=====================  ===========================  ===========================
 
-An input that passes straight to an output has 1200 ps. Every figure here
-is net of the 50 ps clock uncertainty. A unit timed alone
-gets the same budget on its own ports, which is why the paths of section 6.2
-between units are timed again in the top run.
+The load is about four inputs of ``BUFx2`` (0.58 fF each at the fast corner).
+For setup, 1825 ps of the cycle are left inside a unit from an input to the
+first flop or macro, or from the last flop or macro to an output, and 1200 ps
+from an input straight to an output, each net of the uncertainty. A unit
+timed alone gets the same setup budget on its own ports, so the paths of
+section 6.2 between units are timed again in the top run.
 
-2.2 Exceptions
---------------
+The hold budgets compose across a unit boundary. An input assumes that a
+value launched at an edge changes no earlier than 50 ps after it. The
+minimum output delay of -50 ps asks every output to change no earlier than
+50 ps after the edge plus the 50 ps uncertainty, that is 100 ps. For a path
+from a flop of one unit to a flop of the next, the layout of the first unit
+therefore delivers at least 100 ps at its output, and the layout of the
+second meets hold as long as at least 50 ps arrive. The 50 ps between the
+two cover the skew between the reference flops of the two units, and the
+wire between the units only adds delay. The layout flow repairs both checks,
+so every unit output carries hold buffers where its own path is shorter than
+100 ps at the fast corner.
 
-The SDC holds two exceptions:
+2.2 Reset
+---------
 
-* Paths from ``rst_ni`` are false, because the reset is asynchronous and its
-  release is synchronized inside the block.
-* ``scan_mode_i`` is held at 0 by case analysis. The input only opens the two
-  clock gates (``wry_clk_gate``) in scan test and must be tied low in
-  functional operation, so it has no functional path to time. Its path to the
-  test enable of the gates is left to the scan insertion flow.
+``rst_ni`` of the top is asynchronous and enters only the reset synchronizer
+(``wry_rst_sync``, two flops). Paths from it are false, because its
+assertion has no timing relation to the clock and the synchronizer takes up
+the metastability of its release. This is the only exception on the reset.
 
-The timing script (``syn/sta.tcl``) adds two more, which the layout flow does
-not use. Reset nets are not buffered before placement, so every path through a
-net whose name contains ``rst_n`` is false, and the recovery and removal
-checks on the asynchronous ``RESETN`` and ``SETN`` pins are not made.
+The synchronizer output is launched by its second flop on ``clk_i`` and
+drives the asynchronous reset or set pin of every reset flop of the block,
+both in the glue of the top and through the ``rst_ni`` port of every unit.
+Its release is timed like data. It must meet the recovery check before the
+next edge and the removal check after the launching edge at every such pin,
+both within one cycle, so that every flop leaves reset at the same edge.
+The datasheet (*Wryneck-PF Interface and Method Datasheet*, section 1.1)
+relies on this for every port to behave as out of reset from the third
+rising edge after ``rst_ni`` rises.
+
+A unit or wrapper timed alone sees the synchronizer output at its own
+``rst_ni``. The port keeps the budget of section 2.1 and is driven by the
+flop cell of the synchronizer, and OpenSTA checks recovery and removal at
+both corners (``sta_recovery_removal_checks_enabled``). The maximum input
+delay of 625 ps is left for the reset tree of the top between the
+synchronizer and the unit, and the minimum of 50 ps is the earliest release
+that the removal checks of the unit assume. The top is not laid out, so its
+part of the tree is not timed against that budget.
+
+The timing script (``syn/sta.tcl``) adds no exception of its own. Before
+placement a reset net is not buffered, so one driver carries every reset pin
+of the design and the recovery figure is pessimistic. In the top run that
+driver is the synchronizer flop with every reset pin of the block as its
+load.
+
+2.3 Other exceptions
+--------------------
+
+``scan_mode_i`` is held at 0 by case analysis. The input only opens the two
+clock gates (``wry_clk_gate``) in scan test and must be tied low in
+functional operation, so it has no functional path to time. Its path to the
+test enable of the gates is left to the scan insertion flow.
+
+2.4 Earlier constraints
+-----------------------
+
+The runs of sections 6.1 to 6.10 and 8.2 to 8.7 were made with earlier
+constraints, which differ from those above in three ways. Paths from
+``rst_ni`` were false in every design, and the timing script also made
+every path through a reset net and every check at a ``RESETN`` or ``SETN``
+pin false, so no recovery or removal check was made. The minimum output
+delay was +50 ps, which with the uncertainty asked an output to hold for
+0 ps after the edge while every input assumed 50 ps. The ports had no
+driving cell and no load. The runs on the constraints above are those of
+sections 6.11 and 8.8.
 
 3. Paths by class
 =================
@@ -263,17 +322,23 @@ internal       flop, latch or macro output to flop, clock gate or macro input
 input          input port to flop, clock gate or macro input
 output         flop or macro output to output port
 feedthrough    input port to output port
+reset          input port, flop or macro output to ``RESETN`` or ``SETN``
 =============  ==============================================================
+
+In the reset class the setup lines are recovery checks and the hold lines are
+removal checks, and the summary gives them as ``setup_reset`` and
+``hold_reset``. ``make synth`` fails when a design has reset pins and either
+check is missing at either corner.
 
 Hold is checked with the full 50 ps uncertainty and no clock tree. At the fast
 corner an ASAP7 flop has a clock-to-output delay of about 38 ps and a hold time
 of about 9 ps, and the macros have a hold time of 50 ps. A flop that feeds
 itself through its enable multiplexer (about 13 ps short), or a flop or input
 that drives a macro pin directly (up to 50 ps short), therefore shows negative
-hold slack before layout. An input port that drives a flop through at most
-one cell is short by up to about 10 ps as well, because its minimum input
-delay of 50 ps only just covers the uncertainty. Such paths are left to the
-layout flow, which repairs hold by buffer insertion.
+hold slack before layout. A registered output is short by about 55 ps,
+because the minimum output delay asks for 100 ps after the edge (section
+2.1) and a flop with one inverter gives about 45 ps. Such paths are left to
+the layout flow, which repairs hold by buffer insertion.
 
 4. Unit boundaries and macro addresses
 ======================================
@@ -809,6 +874,40 @@ with 377.7 ps at the slow corner and 1060.4 ps at the fast one. The worst
 path through ``keys_rd_idx_o`` has 1057.1 ps at the slow corner, and
 1381.3 ps from registers.
 
+6.11 wry_thr on the composed constraints
+----------------------------------------
+
+``wry_thr`` was synthesized with the constraints of section 2 on revision
+94c1d12 (``make synth DESIGN=wry_thr``), as the check of the new SDC before
+the layouts of section 8.8. The SDC loaded with no warning at either corner.
+The results are listed below with slack in picoseconds. The RTL of the unit
+has changed since section 6.1, so its cell count differs from the count
+given there.
+
+==============================  ==========  ==========
+Figure                          WC          BC
+==============================  ==========  ==========
+Cells                           6,082
+Area (um2)                      869.3
+Setup, all paths                413.5       1224.6
+Setup, register to register     1253.1      1888.3
+Hold, all paths                 -6.1        -54.8
+Hold, outputs (failing)         -6.1 (12)   -54.8 (20)
+Hold, register to register      17.2        -19.2
+Recovery                        413.5       1224.6
+Removal                         698.3       319.1
+==============================  ==========  ==========
+
+Each of the 456 reset and set pins of the unit has a recovery and a removal
+check. The worst setup path of the unit at the slow corner is now the
+release of ``rst_ni``, which drives 228 flops through one unbuffered net
+with a slew of 2,298 ps. That slew lies far outside the Liberty tables,
+whose last index is 320 ps, so the recovery time of -355.8 ps is an
+extrapolation and the figure says nothing about the laid-out unit. The 20
+outputs that fail hold at the fast corner are the registered outputs of
+section 3, and the failing register paths are flops that feed themselves.
+Both are left to the layout flow.
+
 7. Paths to check
 =================
 
@@ -879,11 +978,13 @@ more than 40,000 cells at the layout size set (``WRY_SIZE=layout``), as below.
 the start of the run and the size set. The routed database is then timed at
 both corners with the extracted parasitics and propagated clocks
 (``syn/pnr_sta.tcl``), which also counts the unrouted nets, that is, the
-signal nets with two or more terminals and no wire. ``scripts/pnr_report.py``
-reads the results of every unit and fails the target when a report, a section
-or a summary line is missing or a line cannot be parsed, and when a unit has
-an unrouted net, any violation in the detailed router report, or negative
-setup or hold slack at either corner. A unit without a result is reported with
+signal nets with two or more terminals and no wire, and gives the worst
+recovery and removal slack to the ``RESETN`` and ``SETN`` pins at each
+corner. ``scripts/pnr_report.py`` reads the results of every unit and fails
+the target when a report, a section or a summary line is missing or a line
+cannot be parsed, and when a unit has an unrouted net, any violation in the
+detailed router report, or negative or missing setup, hold, recovery or
+removal slack at either corner. A unit without a result is reported with
 the last flow step it reached and, in detailed routing, the last violation
 count of the router. Cells exclude fill, tap and end cells, and area includes
 the macros.
@@ -1404,6 +1505,35 @@ and floorplan of run A took a further 5 minutes. The setup slack at the slow
 corner fell from 815 ps before routing to 251.3 ps, because the larger core
 lengthens the wires of the comparison matrix.
 
+8.8 Small units on the composed constraints
+-------------------------------------------
+
+The small units were laid out on the constraints of section 2 one at a time,
+in the order ``wry_thr``, ``wry_evin``, ``wry_keyflt`` and ``wry_csr``, each
+with the command below and two cores, while other builds shared the machine.
+
+.. code-block:: sh
+
+   make pnr-<unit> NUM_CORES=2
+
+The results read by ``scripts/pnr_report.py`` are listed below with slack
+in picoseconds. Recovery and removal are the worst checks at the reset pins.
+
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recovery  Removal   Recovery  Removal   DRC  Unrouted  Wall time  Revision  Result
+                                                                           WC        WC        BC        BC
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+``wry_thr``       6,417       918.3     670.2     31.3    1268.5      1.8    1433.0      41.7    1634.5      20.5    0         0      817 s  94c1d12   pass
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+
+In ``wry_thr`` the hold repairs took 431 buffers after clock tree synthesis
+and 214 after global routing. The worst hold path at the fast corner is the
+registered output ``sampled_o``, so the minimum output delay of section 2.1
+is met at every output. The reset input is buffered by the flow and reaches
+every reset pin with at least 20.5 ps of removal slack at the fast corner.
+Detailed routing left 1,618 violations after its first pass and none after
+its sixth, and the run peaked at 3.3 GB.
+
 9. Gate-level checks
 ====================
 
@@ -1600,6 +1730,18 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
+* Layouts on the constraints of section 2 of ``wry_mdmem`` and of the six
+  large units. Their layouts in sections 8.2 to 8.7 were made on the earlier
+  constraints of section 2.4, so they show neither recovery and removal nor
+  hold against the composed output budget.
+* Synthesis of the top and of the wrappers on the constraints of section 2.
+  The recovery and removal figures of the synchronizer output in the top are
+  therefore not known.
+* Timing of the reset tree of the top, between the synchronizer and the
+  ``rst_ni`` port of every unit, against the budget of section 2.2, and
+  timing of the paths between units in an assembled layout. The top is not
+  laid out, so hold between units rests on the composed budgets of section
+  2.1.
 
 The crossings of section 6.2 marked as not timed, and the 1.7 ps failure of
 section 6.1, belong to the top run of revision 4730ad9. Every path between
