@@ -1524,6 +1524,7 @@ Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recov
                                                                            WC        WC        BC        BC
 ===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
 ``wry_thr``       6,417       918.3     670.2     31.3    1268.5      1.8    1433.0      41.7    1634.5      20.5    0         0      817 s  94c1d12   pass
+``wry_evin``     12,185     1,630.2     644.3     39.5     946.7      1.0    1171.7      43.9    1492.3      26.3    0         0    1,444 s  94c1d12   pass
 ===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
 
 In ``wry_thr`` the hold repairs took 431 buffers after clock tree synthesis
@@ -1533,6 +1534,13 @@ is met at every output. The reset input is buffered by the flow and reaches
 every reset pin with at least 20.5 ps of removal slack at the fast corner.
 Detailed routing left 1,618 violations after its first pass and none after
 its sixth, and the run peaked at 3.3 GB.
+
+In ``wry_evin`` the hold repairs took 1,482 buffers after clock tree
+synthesis and 491 after global routing. The worst hold path at the fast
+corner runs from the flop ``seq_q[6]`` to the output ``ev_o[10]`` with 1.0 ps
+of slack, and the worst removal check is at a flop of the skid buffer.
+Detailed routing left 2,302 violations after its first pass and none after
+its fourth, and the run peaked at 4.3 GB.
 
 9. Gate-level checks
 ====================
