@@ -1525,6 +1525,7 @@ Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recov
 ===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
 ``wry_thr``       6,417       918.3     670.2     31.3    1268.5      1.8    1433.0      41.7    1634.5      20.5    0         0      817 s  94c1d12   pass
 ``wry_evin``     12,185     1,630.2     644.3     39.5     946.7      1.0    1171.7      43.9    1492.3      26.3    0         0    1,444 s  94c1d12   pass
+``wry_keyflt``   15,313     4,060.2      14.5     35.5     622.0      4.8    1191.7      35.5    1513.0      14.9    0         0    2,533 s  f1bb4bf   pass
 ===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
 
 In ``wry_thr`` the hold repairs took 431 buffers after clock tree synthesis
@@ -1541,6 +1542,15 @@ corner runs from the flop ``seq_q[6]`` to the output ``ev_o[10]`` with 1.0 ps
 of slack, and the worst removal check is at a flop of the skid buffer.
 Detailed routing left 2,302 violations after its first pass and none after
 its fourth, and the run peaked at 4.3 GB.
+
+``wry_keyflt`` was run on f1bb4bf, whose flow files are those of 94c1d12.
+The hold repairs took 1,018 buffers after clock tree synthesis and 1,285
+after global routing. The worst setup path at the slow corner is still the
+feedthrough from ``insert_i[19]`` to ``member_o``, with 14.5 ps of slack, and
+the worst hold path at the fast corner runs from the flop
+``word_valid_q[688]`` back to itself. Detailed routing left 4,925 violations
+after its first pass and none after its seventh. The run peaked at 6.2 GB,
+which is above the 6 GB set aside for one layout on the shared machine.
 
 9. Gate-level checks
 ====================
