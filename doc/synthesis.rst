@@ -282,9 +282,10 @@ part of the tree is not timed against that budget.
 
 The timing script (``syn/sta.tcl``) adds no exception of its own. Before
 placement a reset net is not buffered, so one driver carries every reset pin
-of the design and the recovery figure is pessimistic. In the top run that
-driver is the synchronizer flop with every reset pin of the block as its
-load.
+of the design. Its slew then lies far outside the Liberty tables, and the
+recovery and removal figures before layout are extrapolations (section
+6.11). In the top run that driver is the synchronizer flop with every reset
+pin of the block as its load.
 
 2.3 Other exceptions
 --------------------

@@ -12,8 +12,9 @@ read_sdc $::env(SDC_FILE)
 # -----------------------------------------------------------------------------
 # Reset release
 # -----------------------------------------------------------------------------
-# Recovery and removal are checked at every asynchronous reset and set pin,
-# on the unbuffered reset net, so the figures before layout are pessimistic.
+# Recovery and removal are checked at every asynchronous reset and set pin.
+# The reset net is not buffered yet, so its slew leaves the Liberty tables
+# and both figures are extrapolated until layout.
 set sta_recovery_removal_checks_enabled 1
 set async_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN"]
 
