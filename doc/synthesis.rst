@@ -1553,6 +1553,12 @@ the worst hold path at the fast corner runs from the flop
 after its first pass and none after its seventh. The run peaked at 6.2 GB,
 which is above the 6 GB set aside for one layout on the shared machine.
 
+The layout of ``wry_csr`` was started on 1cf21a2, whose flow files are those
+of 94c1d12, and had no result when this section was written. Its hold
+repairs took 1,138 buffers after clock tree synthesis and 1,982 after global
+routing, and its detailed router had left 4,331, 308 and 113 violations
+after its first three passes, at 6.4 GB.
+
 9. Gate-level checks
 ====================
 
@@ -1749,8 +1755,9 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
-* Layouts on the constraints of section 2 of ``wry_mdmem`` and of the six
-  large units. Their layouts in sections 8.2 to 8.7 were made on the earlier
+* A finished layout of ``wry_csr`` on the constraints of section 2
+  (section 8.8), and layouts on those constraints of ``wry_mdmem`` and of
+  the six large units. Their layouts in sections 8.2 to 8.7 were made on the earlier
   constraints of section 2.4, so they show neither recovery and removal nor
   hold against the composed output budget.
 * Synthesis of the top and of the wrappers on the constraints of section 2.
