@@ -1553,7 +1553,7 @@ the worst hold path at the fast corner runs from the flop
 after its first pass and none after its seventh. The run peaked at 6.2 GB,
 which is above the 6 GB set aside for one layout on the shared machine.
 
-The layout of ``wry_csr`` was started on 1cf21a2, whose flow files are those
+The layout of ``wry_csr`` was started on 05506f6, whose flow files are those
 of 94c1d12, and had no result when this section was written. Its hold
 repairs took 1,138 buffers after clock tree synthesis and 1,982 after global
 routing, and its detailed router had left 4,331, 308 and 113 violations
