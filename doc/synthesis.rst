@@ -1527,6 +1527,7 @@ Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recov
 ``wry_thr``       6,417       918.3     670.2     31.3    1268.5      1.8    1433.0      41.7    1634.5      20.5    0         0      817 s  94c1d12   pass
 ``wry_evin``     12,185     1,630.2     644.3     39.5     946.7      1.0    1171.7      43.9    1492.3      26.3    0         0    1,444 s  94c1d12   pass
 ``wry_keyflt``   15,313     4,060.2      14.5     35.5     622.0      4.8    1191.7      35.5    1513.0      14.9    0         0    2,533 s  f1bb4bf   pass
+``wry_csr``      19,226     2,526.7     496.0     23.5     874.3      1.8    1123.0      32.1    1483.7      20.3    0         0    2,017 s  05506f6   pass
 ===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
 
 In ``wry_thr`` the hold repairs took 431 buffers after clock tree synthesis
@@ -1553,11 +1554,14 @@ the worst hold path at the fast corner runs from the flop
 after its first pass and none after its seventh. The run peaked at 6.2 GB,
 which is above the 6 GB set aside for one layout on the shared machine.
 
-The layout of ``wry_csr`` was started on 05506f6, whose flow files are those
-of 94c1d12, and had no result when this section was written. Its hold
-repairs took 1,138 buffers after clock tree synthesis and 1,982 after global
-routing, and its detailed router had left 4,331, 308 and 113 violations
-after its first three passes, at 6.4 GB.
+``wry_csr`` was run on 05506f6, whose flow files are also those of
+94c1d12. The hold repairs took 1,138 buffers after clock tree synthesis and
+1,982 after global routing. Detailed routing left 4,331 violations after its
+first pass and none after its fifth, and the run peaked at 6.5 GB, also
+above the 6 GB set aside for one layout.
+
+All four units meet setup, hold, recovery and removal at both corners, with
+no router violation and no unrouted net.
 
 9. Gate-level checks
 ====================
@@ -1755,9 +1759,8 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
-* A finished layout of ``wry_csr`` on the constraints of section 2
-  (section 8.8), and layouts on those constraints of ``wry_mdmem`` and of
-  the six large units. Their layouts in sections 8.2 to 8.7 were made on the earlier
+* Layouts on the constraints of section 2 of ``wry_mdmem`` and of the six
+  large units. Their layouts in sections 8.2 to 8.7 were made on the earlier
   constraints of section 2.4, so they show neither recovery and removal nor
   hold against the composed output budget.
 * Synthesis of the top and of the wrappers on the constraints of section 2.
