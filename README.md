@@ -225,7 +225,7 @@ Verification*, section 11.6, the test and CI runs.
 | Top netlist against the model | `make gate-test` | netlist of that run, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
 | CI on 8 cores | `.ci/run` | b001c76 | pass in 914 s, limit 1,800 s |
 | CI on 2 cores | `taskset -c 0,1 .ci/run` | b001c76 | pass in 3,362 s, limit 6,000 s |
-| Layout per unit | `make pnr` | table below | 6 of 11 units routed with the candidate's RTL, 5 not |
+| Layout per unit | `make pnr` | table below | 4 of 11 units routed on the composed port and reset constraints, 2 more only on the earlier ones, 5 not routed |
 
 The layout of each unit is listed below. A revision other than b001c76
 holds the same RTL of that unit, a row says where the package or the flow
@@ -234,11 +234,11 @@ picoseconds at 2.5 ns.
 
 | Unit | Size | Revision | Result |
 |---|---|---|---|
-| `wry_thr` | full | d93a65b | pass, 4,718 cells, setup 797.6 WC and 1347.0 BC, hold 22.7 WC and 5.6 BC, no DRC, 1,199 s |
-| `wry_evin` | full | f37eddb | pass, 8,125 cells, setup 792.7 WC and 1022.1 BC, hold 37.2 WC and 4.4 BC, no DRC, 1,149 s |
+| `wry_thr` | full | 94c1d12, composed constraints | pass, 6,417 cells, setup 670.2 WC and 1268.5 BC, hold 31.3 WC and 1.8 BC, recovery 1433.0 WC and 1634.5 BC, removal 41.7 WC and 20.5 BC, no DRC, 817 s |
+| `wry_evin` | full | 94c1d12, composed constraints | pass, 12,185 cells, setup 644.3 WC and 946.7 BC, hold 39.5 WC and 1.0 BC, recovery 1171.7 WC and 1492.3 BC, removal 43.9 WC and 26.3 BC, no DRC, 1,444 s |
 | `wry_mdmem` | full | f37eddb, flow of fd66153 | pass on the second attempt, resumed at global routing with a larger macro hold margin, 13,823 cells, setup 714.4 WC and 1048.7 BC, hold 19.6 WC and 4.2 BC, no DRC, 2,082 s. The first attempt failed BC hold by 0.8 ps |
-| `wry_csr` | full | f37eddb | pass, 14,256 cells, setup 523.5 WC and 872.9 BC, hold 24.1 WC and 1.9 BC, no DRC, 2,814 s |
-| `wry_keyflt` | full | b001c76 | pass, 15,142 cells, setup 14.8 WC and 635.4 BC, hold 70.3 WC and 4.6 BC, no DRC, 1,239 s from detailed routing |
+| `wry_csr` | full | 05506f6, composed constraints | pass, 19,226 cells, setup 496.0 WC and 874.3 BC, hold 23.5 WC and 1.8 BC, recovery 1123.0 WC and 1483.7 BC, removal 32.1 WC and 20.3 BC, no DRC, 2,017 s |
+| `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
 | `wry_rank` | layout | b001c76, flow of e83a02a | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
 | `wry_pfq` | layout | b5d2984 | not routed, 12,778 violations after one router pass, with the unit's RTL and an earlier package and flow |
 | `wry_combine` | layout | none | not started |
@@ -254,6 +254,7 @@ its reason. Three tests are expected failures, listed in
 corruption. Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
+* Only `wry_thr`, `wry_evin`, `wry_keyflt` and `wry_csr` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8). `wry_mdmem` and `wry_rank` were laid out only on the earlier constraints, and the units whose RTL the mends of *Design Review Record* section 18 changed (`wry_mdc`, `wry_mdmem`, `wry_pctab`, `wry_pfq`, `wry_combine`) have no layout of that RTL. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, no top synthesis ran on the new constraints, and hold between units rests on the composed budgets alone, because the block is never laid out whole. The `wry_keyflt` and `wry_csr` layouts peaked at 6.2 and 6.5 GB.
 * Five large units have no routed layout. `wry_rank` is routed on the candidate (*Wryneck-PF Synthesis and Timing*, section 8.7). `wry_pfq` was stopped after its first pass with 12,778 violations on an earlier revision, and `wry_rowupd`, `wry_mdc`, `wry_combine` and `wry_pctab` were not started, because each large layout needs two hours or more with five cores and up to 17 GB, which no session so far had left after the release checks (sections 8.4 to 8.7 of the same document).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
