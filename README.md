@@ -260,7 +260,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
 * No unit changed for translation prefetching was synthesized at full size except `wry_csr` (733.4 ps of WC setup slack before layout), `wry_thr` (963.1 ps) and `wry_evin`, whose L2 event path to `ev_o` is 87 ps longer at unit level than before. The paths from the key-filter answer through `xlat_room_o` of the PC table into the metadata-prefetch send of `wry_pfq` and the admission of `wry_mdc`, and from the tag compare of `wry_mdc` through `xlat_done_o` into the count of the PC table, cross three units and are not timed. No whole-top or wrapper synthesis of the feature was run.
-* `.ci/run` on a clean clone of bf16cb0 passed in 2,577 s on 8 cores, above the 1,800 s that the specification allows, with `make test` at 2,432 s and `make mutants` at 2,527 s beside it. The unit testbenches that grew with translation prefetching take several minutes each to build, and the mutant rows rebuild them. The run on 2 cores was not made on this revision, and at b001c76 it took 3,362 s. The same run measured 99.5 % of lines, 98.7 % of branches and 43 of 43 cover points, on the plan that has no translation points yet.
+* `.ci/run` on a clean clone of 8d9f6c4 with an empty HOME passed in 3,885 s on 8 cores, above the 1,800 s that the specification allows: `make test` took 2,652 s (222 passed, 0 failed, 2 expected failures) and `make mutants` 3,844 s beside it, `make formal` 970 s. The unit testbench of `wry_pfq` takes about 25 minutes to verilate since it gained the held-request cases, and the mutant rows on `wry_pfq` rebuild it, so those rows take 1,500 to 1,650 s each. The run on 2 cores was not made, and it would exceed the 6,000 s that the specification allows. The same run measured 99.6 % of lines, 98.6 % of branches and 43 of 43 cover points, on a plan that has no translation points yet.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt` and no mutant rows drawn over their new lines. The formal harness of `wry_mdc` ties the translation request port to zero. The translation figures of the workload table were not measured by `make test-all`.
 * The model accepts a shed by the translation share when either of two candidate cycles of `obs_req_o` shows the share full, because it does not fix which cycle the record follows. It does not model the metadata-prefetch lookups of translation lines or predict `XLAT_SHARE_SHED`, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not.
 * `wry_thr` keeps per-epoch counts of the translation class only for useful and unused prefetches, because no rule reads its issued prefetches, trainings or matches.
