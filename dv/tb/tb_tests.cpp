@@ -3271,6 +3271,363 @@ int test_row_order(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Translation requests on the rows of data keys
+// =============================================================================
+
+// The class enters the row hash at bit 3, so a page equal to a line with bit
+// 3 inverted has the row of that line. Lines are drawn with bit 3 clear, so
+// no page is also a line.
+uint64_t aliasing_page(uint64_t line) { return line | 8; }
+
+std::vector<uint64_t> lines_on_own_rows(Rng& rng, size_t count, unsigned size, std::unordered_set<uint32_t>& rows) {
+  std::vector<uint64_t> lines;
+  while (lines.size() < count) {
+    uint64_t line = rng.range(1, (1ull << 28) - 1) & ~uint64_t(8);
+    if (rows.insert(spec_row_index(line, 1, size)).second) lines.push_back(line);
+  }
+  return lines;
+}
+
+uint32_t read_counter(Tb& tb, unsigned index) { return tb.read(reg::kPmu + 4 * index); }
+
+// Handshake edge of the first prefetch of the merge or trigger batches of
+// seq, as the model paired them, or 0 when none was issued
+uint64_t first_issue_of(Tb& tb, unsigned seq, uint64_t event_edge) {
+  uint64_t issue = ~uint64_t(0);
+  for (const Lockstep::BatchIssued& batch : tb.lockstep().batches_of(seq, event_edge)) {
+    if (batch.issued && batch.first_issue < issue) issue = batch.first_issue;
+  }
+  return issue == ~uint64_t(0) ? 0 : issue;
+}
+
+struct LatencyFigure {
+  uint64_t count = 0;
+  uint64_t sum   = 0;
+  uint64_t worst = 0;
+
+  void add(uint64_t cycles) {
+    count++;
+    sum += cycles;
+    worst = std::max(worst, cycles);
+  }
+  double mean() const { return ratio(double(sum), double(count)); }
+};
+
+// Slots of the measured accesses: an MMU event 0 to 10 cycles ahead of the
+// L2 event, then one without
+constexpr unsigned kAliasLeads    = 11;
+constexpr unsigned kAliasLines    = 96;
+constexpr unsigned kAliasPasses   = 3;
+constexpr unsigned kAliasMinimum  = 8;
+constexpr uint64_t kAliasLimit    = 12;
+constexpr uint16_t kAliasPc       = 0x1234;
+constexpr uint16_t kAliasContext  = 0x4321;
+
+// A context first trains the pages, so every page is a member key. The lines
+// of one PC then take the rows with their own tags, and the trainings of the
+// pages are discarded from then on. At H 2 the MMU event of page j + 2 trains
+// the row of line j, and each measured access of line j is led by it.
+int test_alias_latency(Tb& tb, const Options& o) {
+  if (o.hist != 2 || o.sparsity != 1 || o.throttle != 0) {
+    tb.fail("alias: the test needs --hist 2, --sparsity 1 and --throttle 0");
+    return 1;
+  }
+  Rng rng(o.seed * 0x9e3779b9ull + 23);
+  tb.reset();
+  tb.configure();
+  std::unordered_set<uint32_t> rows;
+  const std::vector<uint64_t> lines = lines_on_own_rows(rng, kAliasLines, tb.part_size(0), rows);
+  auto page_event = [&](size_t j) {
+    return MmuEvent{0, false, aliasing_page(lines[j % kAliasLines]), kAliasContext, 0, 1};
+  };
+  auto line_event = [&](size_t j) { return L2Event{0, false, lines[j % kAliasLines], kAliasPc, 0, 1}; };
+
+  // Pages, then lines, each settled before the next
+  for (size_t j = 0; j < 3 * kAliasLines + 2 && !tb.failed(); j++) {
+    tb.push_mmu_event(page_event(j));
+    tb.drain(8);
+  }
+  for (size_t j = 0; j < 3 * kAliasLines && !tb.failed(); j++) {
+    tb.push_event(line_event(j));
+    tb.drain(8);
+  }
+  tb.keep_processed(true);
+
+  // Measured passes, one access at a time
+  std::array<LatencyFigure, kAliasLeads + 1> by_slot{};
+  std::array<LatencyFigure, kAliasLeads + 1> to_merge{};
+  LatencyFigure led;
+  unsigned on_chip = 0, not_on_chip = 0, without_prefetch = 0, over = 0;
+  std::string first_over;
+  size_t processed_from = 0;
+  for (size_t j = 0; j < kAliasPasses * kAliasLines && !tb.failed(); j++) {
+    unsigned slot = unsigned(j % (kAliasLeads + 1));
+    bool     with_page = slot < kAliasLeads;
+    uint32_t keys_before   = read_counter(tb, pmu::kKeys);
+    uint32_t hits_before   = read_counter(tb, pmu::kPredictHit);
+    uint32_t misses_before = read_counter(tb, pmu::kPredictMiss);
+    uint64_t mmu_before    = tb.xcounts().accepted;
+    if (with_page) {
+      tb.push_mmu_event(page_event(j + 2));
+      tb.run(slot);
+    }
+    uint64_t accepted = tb.counts().accepted;
+    tb.push_event(line_event(j));
+    wait_until(tb, [&] { return tb.counts().accepted > accepted; }, 1000, "event acceptance");
+    if (tb.failed()) break;
+    uint64_t event_edge = tb.last_event_edge();
+    unsigned seq        = tb.last_event_seq();
+    if (with_page && (tb.xcounts().accepted != mmu_before + 1 || event_edge - tb.xcounts().last_edge != slot)) {
+      tb.fail(strf("alias: the MMU event of seq %u was to lead its L2 event by %u cycles", seq, slot));
+      break;
+    }
+
+    uint64_t line = 0;
+    wait_until(tb, [&] { return find_processed(tb, seq, processed_from, &line); }, kLatencySettle,
+               strf("the obs_acc record of seq %u", seq));
+    wait_until(tb, [&] { return tb.lockstep().access_settled(seq); }, kLatencySettle,
+               strf("the merge, batches and prefetches of seq %u", seq));
+    tb.drain(16);
+    if (tb.failed()) break;
+
+    // Every predict of the access and of its MMU event hit
+    uint32_t keys   = read_counter(tb, pmu::kKeys) - keys_before;
+    uint32_t hits   = read_counter(tb, pmu::kPredictHit) - hits_before;
+    uint32_t misses = read_counter(tb, pmu::kPredictMiss) - misses_before;
+    if (keys != 1u + with_page || hits != keys || misses != 0) {
+      not_on_chip++;
+      continue;
+    }
+    on_chip++;
+    const Tb::MergeSeen* merge = tb.merge_seen(uint16_t(seq));
+    if (merge) to_merge[slot].add(merge->edge - event_edge);
+    uint64_t issue = first_issue_of(tb, seq, event_edge);
+    if (!issue) {
+      without_prefetch++;
+      continue;
+    }
+    if (tb.first_pf_after(issue - 1) != issue) {
+      tb.fail(strf("alias: the model issued a prefetch of seq %u at cycle %llu, pf_o shows no handshake there", seq,
+                   (unsigned long long)issue));
+      break;
+    }
+    uint64_t latency = issue - event_edge;
+    by_slot[slot].add(latency);
+    if (with_page) led.add(latency);
+    if (latency > kAliasLimit && over++ == 0) {
+      first_over = strf("seq %u, line %010llx, MMU event %u cycles ahead, %llu cycles", seq,
+                        (unsigned long long)line, slot, (unsigned long long)latency);
+    }
+  }
+
+  printf("perf   key events with every predict hitting %u, others %u, with no prefetch issued %u\n", on_chip,
+         not_on_chip, without_prefetch);
+  for (unsigned slot = 0; slot <= kAliasLeads; slot++) {
+    const LatencyFigure& f = by_slot[slot];
+    std::string lead = slot < kAliasLeads ? strf("MMU event %2u cycles ahead", slot) : std::string("no MMU event");
+    printf("perf   latency with %-26s count %3llu mean %6.2f max %3llu; to the merge record mean %6.2f max %3llu\n",
+           lead.c_str(), (unsigned long long)f.count, f.mean(), (unsigned long long)f.worst, to_merge[slot].mean(),
+           (unsigned long long)to_merge[slot].worst);
+  }
+  printf("perf   latency with an MMU event on the row  count %llu mean %.2f max %llu, %u over %llu cycles%s%s\n",
+         (unsigned long long)led.count, led.mean(), (unsigned long long)led.worst, over,
+         (unsigned long long)kAliasLimit, over ? ", first " : "", first_over.c_str());
+
+  const char* name = "first prefetch after a key on a page's row";
+  unsigned thin = 0;
+  for (const LatencyFigure& f : by_slot) thin += f.count < kAliasMinimum;
+  if (tb.failed()) {
+    target_not_measured(tb, name, "the run stopped on a failure");
+  } else if (thin) {
+    target_not_measured(tb, name, strf("%u slots have fewer than %u key events with a prefetch", thin, kAliasMinimum));
+  } else {
+    report_target(tb, name, double(led.worst), "<=", double(kAliasLimit), "cycles");
+    report_target(tb, "first prefetch after a key, no MMU event", double(by_slot[kAliasLeads].worst), "<=",
+                  double(kAliasLimit), "cycles");
+  }
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// Four PCs of 32 lines each, with S 4 and H 4, so a quarter of the events are
+// keys. Rows are warmed at one event per 16 cycles.
+constexpr unsigned kAgedPcs      = 4;
+constexpr unsigned kAgedLines    = 32;
+constexpr unsigned kAgedWarm     = 4;
+constexpr unsigned kAgedPasses   = 3;
+constexpr unsigned kAgedTail     = 1000;
+constexpr uint16_t kAgedPc       = 0x1230;
+constexpr uint16_t kAgedContext  = 0x5678;
+constexpr unsigned kAgedMmuStart = 16;
+constexpr unsigned kAgedMmuGap   = 8;
+constexpr uint64_t kAgedMinBusy  = 100;
+
+struct AgedSeen {
+  uint64_t      events       = 0;
+  uint64_t      drops        = 0;
+  uint64_t      shed         = 0;
+  uint64_t      longest_wait = 0;
+  uint64_t      full_share   = 0;  // cycles with 4 translation requests in flight
+  unsigned      keys_hit     = 0;
+  unsigned      keys_missed  = 0;
+  unsigned      without_prefetch = 0;
+  LatencyFigure latency;           // to the first prefetch
+  LatencyFigure to_merge;          // to the obs_merge record
+  PmuSnapshot   pmu{};
+  uint32_t      share_shed   = 0;
+};
+
+// One event per 2 cycles for whole passes over the lines, with the MMU events
+// of pages at one per 8 cycles from cycle 16 on. Every cycle is sampled
+// until the tail ends, for the data head waiting at admission (obs_req_o
+// bits 6:3 and 2) and the hit flag of each data merge.
+AgedSeen aged_window(Tb& tb, const std::vector<uint64_t>& lines, const std::vector<MmuEvent>& pages) {
+  AgedSeen seen;
+  PmuSnapshot before = tb.read_pmu();
+  uint32_t share_before = tb.read(reg::kPmu + 4 * (pmu::kXFirst + pmu::kXShareShed));
+  Tb::Counts counts = tb.counts();
+
+  struct DataEvent {
+    uint64_t edge;
+    int      hit = -1;
+  };
+  std::unordered_map<unsigned, DataEvent> data;
+  uint64_t accepted = tb.counts().accepted;
+  uint64_t waiting  = 0;
+  uint64_t events   = uint64_t(kAgedPasses) * lines.size();
+  for (uint64_t cycle = 0; cycle < 2 * events + kAgedTail && !tb.failed(); cycle++) {
+    if (cycle % 2 == 0 && cycle / 2 < events) {
+      uint64_t j = cycle / 2;
+      tb.push_event({0, false, lines[(j % kAgedPcs) * kAgedLines + (j / kAgedPcs) % kAgedLines],
+                     uint16_t(kAgedPc + j % kAgedPcs), 0, 1});
+    }
+    if (cycle >= kAgedMmuStart && (cycle - kAgedMmuStart) % kAgedMmuGap == 0) {
+      uint64_t m = (cycle - kAgedMmuStart) / kAgedMmuGap;
+      if (m < pages.size()) tb.push_mmu_event(pages[m]);
+    }
+    tb.step();
+
+    if (tb.counts().accepted != accepted) {
+      accepted = tb.counts().accepted;
+      data[tb.last_event_seq()] = {tb.last_event_edge()};
+    }
+    const Vwry_top& top = tb.top();
+    uint64_t req = uint64_t(top.obs_req_o);
+    waiting = ((req >> 3) & 15) != 0 && ((req >> 2) & 1) ? waiting + 1 : 0;
+    seen.longest_wait = std::max(seen.longest_wait, waiting);
+    seen.full_share += xlat_in_flight(tb) == 4;
+    if (top.obs_merge_valid_o) {
+      uint64_t merge = uint64_t(top.obs_merge_o);
+      auto found = data.find(unsigned((merge >> 11) & 0xffff));
+      if (!((merge >> 33) & 1) && found != data.end()) found->second.hit = int((merge >> 2) & 1);
+    }
+  }
+  tb.drain(16);
+  if (tb.failed()) return seen;
+
+  seen.events = data.size();
+  seen.drops  = tb.counts().drops - counts.drops;
+  seen.shed   = tb.counts().data_shed - counts.data_shed;
+  for (const auto& entry : data) {
+    if (entry.second.hit < 0) continue;
+    if (!entry.second.hit) {
+      seen.keys_missed++;
+      continue;
+    }
+    seen.keys_hit++;
+    const Tb::MergeSeen* merge = tb.merge_seen(uint16_t(entry.first));
+    if (merge) seen.to_merge.add(merge->edge - entry.second.edge);
+    uint64_t issue = first_issue_of(tb, entry.first, entry.second.edge);
+    if (issue) seen.latency.add(issue - entry.second.edge);
+    else seen.without_prefetch++;
+  }
+  PmuSnapshot after = tb.read_pmu();
+  for (unsigned n = 0; n < pmu::kCount; n++) seen.pmu[n] = after[n] - before[n];
+  seen.share_shed = tb.read(reg::kPmu + 4 * (pmu::kXFirst + pmu::kXShareShed)) - share_before;
+  return seen;
+}
+
+void print_aged(const char* label, const AgedSeen& s) {
+  printf("perf   %-8s data events %llu, dropped %llu, requests shed %llu; data head waiting at admission for at most "
+         "%llu cycles in a row; 4 translation requests in flight for %llu cycles\n",
+         label, (unsigned long long)s.events, (unsigned long long)s.drops, (unsigned long long)s.shed,
+         (unsigned long long)s.longest_wait, (unsigned long long)s.full_share);
+  printf("perf   %-8s key predicts hit %u, missed %u; cycles from the handshake of a key that hit to its merge "
+         "record: count %llu mean %.2f max %llu\n",
+         label, s.keys_hit, s.keys_missed, (unsigned long long)s.to_merge.count, s.to_merge.mean(),
+         (unsigned long long)s.to_merge.worst);
+  printf("perf   %-8s to its first prefetch: count %llu mean %.2f max %llu, %u without a prefetch\n", label,
+         (unsigned long long)s.latency.count, s.latency.mean(), (unsigned long long)s.latency.worst,
+         s.without_prefetch);
+  printf("pmu    %-8s EV_DROP_FULL %u SHED_PREDICT %u SHED_TRAIN %u SHED_TRAIN_NEW %u SHED_BATCH %u "
+         "XLAT_SHARE_SHED %u\n",
+         label, s.pmu[pmu::kDropFull], s.pmu[pmu::kShedPredict], s.pmu[pmu::kShedTrain], s.pmu[pmu::kShedTrainNew],
+         s.pmu[pmu::kShedBatch], s.share_shed);
+}
+
+// A context makes a new key of a cold page, trains it while its predict waits
+// for the fill, and predicts it again, so the second predict heads the
+// translation queue until the fill returns. The same windows run without the
+// MMU events first.
+int test_aged_hold(Tb& tb, const Options& o) {
+  if (o.hist != 4 || o.sparsity != 4 || o.throttle != 0) {
+    tb.fail("aged: the test needs H 4, S 4 and --throttle 0");
+    return 1;
+  }
+  Rng rng(o.seed * 0x9e3779b9ull + 29);
+  tb.reset();
+  tb.configure();
+  std::unordered_set<uint32_t> rows;
+  const std::vector<uint64_t> lines = lines_on_own_rows(rng, kAgedPcs * kAgedLines, tb.part_size(0), rows);
+  std::vector<MmuEvent> pages;
+  for (uint64_t line : lines_on_own_rows(rng, 8, tb.part_size(0), rows)) {
+    pages.push_back({0, false, aliasing_page(line), kAgedContext, 0, 1});
+  }
+
+  // Three pages, the cold key, four pages of which the last trains the key,
+  // then the key again
+  pages.push_back(pages[3]);
+
+  // Warm rows
+  for (uint64_t j = 0; j < uint64_t(kAgedWarm) * lines.size() && !tb.failed(); j++) {
+    tb.push_event({0, false, lines[(j % kAgedPcs) * kAgedLines + (j / kAgedPcs) % kAgedLines],
+                   uint16_t(kAgedPc + j % kAgedPcs), 0, 1});
+    tb.run(16);
+  }
+  tb.drain(16);
+
+  AgedSeen alone = tb.failed() ? AgedSeen() : aged_window(tb, lines, {});
+  AgedSeen beside = tb.failed() ? AgedSeen() : aged_window(tb, lines, pages);
+  print_aged("alone", alone);
+  print_aged("beside", beside);
+
+  const std::pair<const char*, const AgedSeen*> windows[] = {{"alone", &alone}, {"beside an aged head", &beside}};
+  for (const auto& window : windows) {
+    const AgedSeen& s = *window.second;
+    std::string suffix = strf(" at one event per 2 cycles, %s", window.first);
+    if (tb.failed()) {
+      target_not_measured(tb, "data requests shed" + suffix, "the run stopped on a failure");
+    } else if (s.keys_missed || !s.keys_hit) {
+      target_not_measured(tb, "data requests shed" + suffix,
+                          strf("%u key predicts missed and %u hit, every data row must be on chip", s.keys_missed,
+                               s.keys_hit));
+    } else {
+      report_target(tb, "data events dropped" + suffix, double(s.pmu[pmu::kDropFull]), "<=", 0, "events");
+      report_target(tb, "data requests shed" + suffix, double(s.shed), "<=", 0, "requests");
+    }
+  }
+  if (!tb.failed() && beside.full_share < kAgedMinBusy) {
+    tb.flag(strf("aged: 4 translation requests were in flight for %llu cycles, at least %llu required for the "
+                 "head to age on its fill",
+                 (unsigned long long)beside.full_share, (unsigned long long)kAgedMinBusy));
+  }
+  finish_run(tb);
+  print_common(tb);
+  return 0;
+}
+
+// =============================================================================
 // STALE_LIMIT lowered under an offered prefetch
 // =============================================================================
 
@@ -3699,6 +4056,8 @@ int run_test(Tb& tb, const Options& o) {
     {"xlat_fence",   test_xlat_fence},
     {"xlat_enable_edge", test_xlat_enable_edge},
     {"row_order",    test_row_order},
+    {"alias_latency", test_alias_latency},
+    {"aged_hold",    test_aged_hold},
     {"stale_lower",  test_stale_lower},
     {"realloc_wrap", [](Tb& t, const Options& p) { return test_realloc_wrap(t, p, false); }},
     {"realloc_wrap_part", [](Tb& t, const Options& p) { return test_realloc_wrap(t, p, true); }},
