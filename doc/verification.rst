@@ -3223,6 +3223,135 @@ The design's own assertions fail in the same runs: ``top_pf_fall_listed``
 in the first four rounds of ``stale_limit_lowered``, and ``top_pf_held`` and
 ``pfq_pf_stable`` in its fifth.
 
+10.23 Translation requests on the rows of data keys
+---------------------------------------------------
+
+Two tests measure what the row-order rule of the translation specification
+(section 5) costs the data class, once where a translation request meets a
+data key on its row and once where an aged translation head meets data at
+admission. They run on the full build in lockstep with the model, so every
+prefetch is also checked.
+
+``xlat_alias_latency`` uses H 2, S 1 and 96 lines
+of one PC, each drawn with bit 3 clear and on a row of its own. The page of
+a line is the line with bit 3 set, which has the line's row index because the
+class enters the row hash at bit 3. One context first makes three passes over
+the pages, each event settled before the next, so every page is a member key
+whose row holds its tag. The PC then makes three passes over the lines, and
+their new-key trainings take the rows with the lines' tags, so every later
+training of a page is discarded at the tag check. In the three measured
+passes each access of line *j* is offered alone once the one before has
+settled. Eleven of every twelve are led by the MMU event of page *j* + 2, 0
+to 10 cycles ahead, whose access trains the page of line *j* on the row of
+the key event. The twelfth has no MMU event. A key event is measured when
+every predict of the pair hit (``KEYS``, ``PREDICT_HIT`` and
+``PREDICT_MISS``), from its handshake to the first issue of its merge or
+trigger batches, as ``perf_latency`` takes it. A slot with fewer than 8
+measured events is not a measurement.
+
+The translation specification (section 5) states that a data request can wait
+for an older translation request of its row, and that the latency figure of
+its section 12 assumes this does not happen. It gives no bound in cycles for
+the case, so the test holds every measured key event to the 12 cycles of
+target 2 (section 8).
+
+The figures of seed 1 are listed below, from ``make top-suite BUILD=full
+ONLY=xlat_alias_latency``.
+
+===================  ========  ====================  ====================
+MMU event ahead      Measured  First prefetch,       Merge record,
+                               mean and max          mean and max
+===================  ========  ====================  ====================
+0 cycles             24        12.00, 12             9.00, 9
+1                    24        12.38, 21             9.38, 18
+2                    21        20.00, 20             17.00, 17
+3                    24        19.00, 19             16.00, 16
+4                    18        18.00, 18             15.00, 15
+5                    18        17.00, 17             14.00, 14
+6                    21        16.00, 16             13.00, 13
+7                    24        15.00, 15             12.00, 12
+8                    24        14.00, 14             11.00, 11
+9                    24        13.00, 13             10.00, 10
+10                   21        12.00, 12             9.00, 9
+none                 21        12.00, 12             9.00, 9
+===================  ========  ====================  ====================
+
+With the MMU event 2 to 9 cycles ahead, the first prefetch came 22 cycles
+after the MMU handshake, which is 13 to 20 cycles after the key event. The
+merge record is late by the same amount, so the predict waited before its
+merge. With both events in one cycle the L2 event takes the lower number and
+no hold applies. With the MMU event one cycle ahead, 23 of the 24 events took
+12 cycles and one took 21, so in most of them the predict did not wait for
+the older training of its row. That training is discarded at the tag check,
+so the order changes no result and the model cannot see it. Seeds 2 and 3
+gave the same figures for every lead but one cycle ahead, where every event
+took 12 cycles, and a worst case of 20 cycles.
+
+``xlat_aged_hold`` uses H 4, S 4, memory of 300 to 400 cycles and prefetch
+fills of 10 to 20 cycles, so the credits of the prefetch port do not limit the
+issue. Four PCs walk 32 lines each, one line of each PC in turn, and four
+passes at one event per 16 cycles bring the rows of their keys on chip. Two
+windows of three passes at one event per 2 cycles follow. The first has no
+MMU event. In the second, nine MMU events of one context arrive at one per 8
+cycles from cycle 16. The fourth page is a cold new key, whose predict waits
+for its fill. The eighth access trains that key, which joins a training to
+the miss register, and the ninth repeats the page. Its predict then heads the
+translation request queue until the fill returns, and it is aged after 32
+cycles. Every cycle of a window is sampled for the data head waiting at
+admission (bits 6:3 and 2 of ``obs_req_o``) and for the hit flag of each data
+merge record.
+
+Each window is held to the intake target as section 8 measures target 1 and
+the translation specification (section 12) states it. No data event may be
+dropped (``EV_DROP_FULL``) and no request of an L2 event may be shed
+(``obs_acc``), and every key predict of the window must hit, or the window is
+not a measurement. The second window must also show 4 translation requests
+in flight for at least 100 cycles, so that the head is known to have waited
+on the fill.
+
+The figures of seed 1 are listed below, from ``make top-suite BUILD=full
+ONLY=xlat_aged_hold``.
+
+===============================================  ===========  ===========
+Figure                                           Alone        Beside
+===============================================  ===========  ===========
+data events                                      384          384
+data events dropped                              0            0
+requests of L2 events shed (obs_acc)             0            80
+``SHED_PREDICT`` and ``SHED_TRAIN``              0 and 0      39 and 41
+longest run of cycles with the data head         0            332
+waiting at admission
+cycles with 4 translation requests in flight     0            362
+key predicts that hit                            96           57
+key to merge record, mean and max cycles         9.00, 9      37.68, 341
+key to first prefetch, mean and max cycles       12.00, 12    12.00, 12
+keys that hit and issued no prefetch             0            6
+===============================================  ===========  ===========
+
+While the aged head waited for the fill, no data request was admitted for
+332 cycles. The request queue filled, and 39 predicts and 41 trainings of L2
+events were shed, with no event dropped. The first prefetch of the keys that
+hit stayed at 12 cycles because their trigger batches gave it, while their
+merges came up to 341 cycles after the key event. The translation
+specification states the intake target with rows of both classes on chip,
+which the second window breaks for one translation row, and its section 5
+holds the data head whenever the translation head is aged, whether or not
+that head can be admitted. The shed target is therefore broken on this
+stimulus. Seeds 2 and 3 shed 64 and 80 requests, after runs of 284 and 338
+cycles with the data head waiting.
+
+Both tests fail on the design of this revision and are listed in
+``dv/tests/known_failures.txt``, with the reasons below.
+
+========================  ======================================================
+Test                      Failure
+========================  ======================================================
+``xlat_alias_latency``    first prefetch after a key on a page's row at 21
+                          cycles, against 12
+``xlat_aged_hold``        80 requests of L2 events shed at one event per 2
+                          cycles beside the aged head, against none
+========================  ======================================================
+
 11. Release checks and known issues
 ===================================
 
