@@ -386,10 +386,21 @@ key's line at an index congruent to *i* whose flag is clear. It must be
 stale when its entry was reallocated or it matches none, a tag miss when its
 key tag differs, and merged otherwise, and a merged row sets the flag of
 every key it matched. A key that leaves the list takes its flag with it, so a
-new key in the slot starts clear. A stale record of a reallocated entry
-carries no age and is always accepted. The run prints how the records were
-judged on a ``model`` line, with the rows merged into a later key of their
-line and the rows stale because the slot had already taken a row.
+new key in the slot starts clear.
+
+The model numbers the allocations of the PC table without wrapping, and
+every predict keeps the number of the allocation that issued it. The records
+of one entry come in the order in which the combiner judged them (datasheet
+section 7), so a row recorded after an ``obs_merge`` or ``obs_batch`` record
+of a later allocation of its entry was judged after the reallocation. Such a
+row must be stale, and a merge or tag miss is a divergence. Between the
+``obs_acc`` record of the reallocation and the first record of the new
+allocation, the ports do not show whether a row was judged before the
+reallocation. A stale record in that window is accepted with its age
+ignored, and a merge or tag miss is judged on the old allocation as far as
+it went. The run prints how the records were judged on a ``model`` line,
+with the rows merged into a later key of their line and the rows stale
+because the slot had already taken a row.
 
 A drop in ``obs_pf`` records 0 to 3 is matched to the line handled in that
 position of its cycle. A trigger batch and a merge batch of one access can
@@ -3174,9 +3185,16 @@ hold the keys' tags, and the last owner makes its accesses in partition 1.
 Every batch is checked against the first invariant as in any run, which
 covers every prefetch issued.
 
-The model does not find this case by itself. A record of a reallocated
-entry that is not stale is judged on the old allocation, because the model
-does not know when the row returned.
+The model finds this case by itself as well (section 4.1). The
+reallocations of the last owners give ``obs_merge`` and ``obs_batch`` records
+before the row returns, so a merge or tag miss of the row is a divergence. On
+a copy of the tree whose package narrows the PC-entry generation to 4 bits,
+so that it wraps at the 16th reallocation, the model stopped both tests
+before their own check. ``realloc_wrap_16`` reported ``seq 4: tag miss at age
+5, stale expected: entry 23 was reallocated since the predict (allocation 5
+issued it, a record of allocation 69 came first)``, and
+``realloc_wrap_16_part`` reported the merge of the row of seq 15 at age 4 in
+the same words.
 
 ``flush_write_error`` runs four rounds on partition 0 of 64 rows
 (``PART_CFG.SIZE`` 6) with 4 to 20-cycle memory, ``AWREADY``, ``ARREADY``

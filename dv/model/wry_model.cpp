@@ -370,6 +370,12 @@ struct Model::Impl {
   std::array<PcSet, kPcSets> sets{};
   uint64_t alloc_serial = 0;
   std::array<std::deque<std::shared_ptr<Alloc>>, kPcSets * kPcWays> by_idx{};
+
+  // Newest allocation of each entry that has given an obs_merge or obs_batch
+  // record. Records of one entry come in the order the combiner took them,
+  // so a row recorded after a record of a later allocation was judged after
+  // the reallocation.
+  std::array<uint64_t, kPcSets * kPcWays> recorded_serial{};
   KeyFilter filter;
 
   std::deque<Predict> predicts;
@@ -1548,10 +1554,21 @@ struct Model::Impl {
       ++pmu[kPmuMergeStale];
     }
 
-    // A reallocated entry gives no age, and the model cannot tell whether
-    // the record was decided before the reallocation, so a stale record is
-    // legal and the others are judged on the old allocation as far as it
-    // went.
+    // Reallocation since the predict. A row recorded after a record of a
+    // later allocation of the entry was judged after the reallocation and
+    // must be stale. Otherwise a reallocated entry gives no age, so a stale
+    // record is legal and the others are judged on the old allocation as far
+    // as it went.
+    uint64_t& recorded = recorded_serial[a.idx()];
+    uint64_t later = recorded;
+    recorded = std::max(recorded, a.serial);
+    if (later > a.serial && record.outcome != kMergeStale) {
+      return note(Verdict::fail(format(
+          "seq %u: %s at age %u, stale expected: entry %u was reallocated since the predict "
+          "(allocation %llu issued it, a record of allocation %llu came first)",
+          record.seq, merge_name(record.outcome), record.age, a.idx(),
+          static_cast<unsigned long long>(a.serial), static_cast<unsigned long long>(later))));
+    }
     if (!a.live && record.outcome == kMergeStale) {
       ++merges.stale_moved;
       return Verdict::pass();
@@ -1730,6 +1747,7 @@ struct Model::Impl {
 
     Alloc& a = *owner;
     a.last_batch = count;
+    recorded_serial[a.idx()] = std::max(recorded_serial[a.idx()], a.serial);
     if (expected) *expected = lines;
     if (trace) {
       std::fprintf(stderr, "model: seq %u %s batch of entry %u at count %lld %s lost %u\n",
@@ -3212,6 +3230,7 @@ struct Model::Impl {
     sets = {};
     alloc_serial = 0;
     for (auto& list : by_idx) list.clear();
+    recorded_serial.fill(0);
     filter.clear();
     predicts.clear();
     rows.clear();
