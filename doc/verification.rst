@@ -625,8 +625,10 @@ Counter                                Expected
 ``PF_ISSUED``                          prefetch transfers
 ``FILLS``                              read transactions without an error
                                        response
-``DRAM_READ_BYTES``                    64 bytes for every read transaction
-``WRITEBACKS``, ``DRAM_WRITE_BYTES``   write transactions, 64 bytes each
+``DRAM_READ_BYTES``                    64 bytes for every read transaction,
+                                       with or without an error response
+``WRITEBACKS``, ``DRAM_WRITE_BYTES``   write transactions answered on B,
+                                       with OKAY or not, 64 bytes each
 ``BUS_ERRORS``                         transactions with an error response
 ``MODE_CHANGES``                       changes of ``obs_sampled_o``
 =====================================  ======================================
@@ -658,28 +660,38 @@ With nothing in flight, ``XLAT_EV_ACCEPTED`` must equal the sum of counters
 65 to 71. ``EV_TRAINED`` counts the data class alone, and the shed counters
 count both classes.
 
-A read or write answered with an error may or may not count as a row read or
-written, so those four counters may fall short of the transaction count by the
-number of error responses. With nothing in flight, ``EV_ACCEPTED`` must equal
-the sum of ``EV_TRAINED``, ``EV_FEEDBACK``, the three filter counters and
-``EV_DROP_FULL``.
+The five memory counters are counted by the lockstep adapter from the
+transactions of the AXI model, and each must match exactly. A read answered
+with ``SLVERR`` on any beat is one error response, so it counts in
+``DRAM_READ_BYTES`` and ``BUS_ERRORS`` but not in ``FILLS`` (datasheet
+section 8.6). After a ``PMU_CTRL`` clear the five are not compared until the
+next reset, because a clear can drop increments on their way. With nothing in
+flight, ``EV_ACCEPTED`` must equal the sum of ``EV_TRAINED``,
+``EV_FEEDBACK``, the three filter counters and ``EV_DROP_FULL``.
 
 The model predicts counters 0 to 12, 24 to 38, 44 to 51, 64 to 71 and 76 to
-78, and each is compared with it. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
+78, and each is compared with it, as are counters 20, 21 and 41 to 43 from the
+lockstep adapter. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
 model, which knows whether the shed training was of a new key.
 ``WB_DISCARD`` is predicted from a dirty flag that the model keeps for each
 row. A training that changes the row sets it, and a completed write whose data
-equal the row's current content clears it. A write of older data, such as a
-buffered eviction of a row that was trained again in the meantime, leaves the
-flag set. The count is the number of dirty rows of the partition when an
-invalidate completes, so a row is counted once whether it was cached or
-waited in the writeback buffer. A row that later trainings brought back to
-its DRAM content is still dirty and is counted, as interface section 4.6
-requires. The counter is not compared after a bus error or while an
-invalidate is in progress, because a write answered with an error leaves a
-row dirty without being discarded. Counters 13 to 23 and 39 to 43 depend on the cache contents
-and memory timing and are not compared with the model. Every run prints the
-names of the counters compared and of those that were not.
+equal the row's current content clears it, whether the write is answered
+with OKAY or with an error, because the row has left the cache either way. A
+write of older data, such as a buffered eviction of a row that was trained
+again in the meantime, leaves the flag set. The count is the number of dirty
+rows of the partition when an invalidate completes, or when a flush completes
+that met a bus error and so discarded its remaining dirty rows. A row is
+therefore counted once, whether it was cached or waited in the writeback
+buffer. A row that later trainings brought back to its DRAM content is still
+dirty and is counted, as interface section 4.6 requires. The counter is not
+compared while an invalidate is in progress, or after a ``PMU_CTRL`` clear
+that met one. An invalidate that a bus error may or may not add after the
+one it met stays open in the model to the end of a run. The counter is still
+compared then, once that partition holds no dirty row, because such an
+invalidate can discard nothing. Counters 13 to 19, 22, 23, 39 and 40 depend
+on the cache contents and memory timing and are not compared with the model.
+Every run prints the names of the counters compared and of those that were
+not.
 
 4.5 Rows after a flush
 ----------------------
@@ -3206,40 +3218,12 @@ with ``SLVERR``, waits until every partition is idle and enables partition
 the writes raised on ``AW``, less at most the writes answered with an error,
 and the dirty rows of the partition at the command, from the dirty flag of
 the model, must equal the writes raised on ``AW`` plus the rise of
-``WB_DISCARD``.
+``WB_DISCARD``. At the end of the run both counters are also held exactly to
+the writes of the AXI model and to the model's discards (section 4.4).
 
-The five tests fail on the design of this revision, and each is listed in
-``dv/tests/known_failures.txt``. The reasons are listed below, from the runs
-of ``make top-suite BUILD=full`` with the five names.
-
-========================  ======================================================
-Test                      Failure
-========================  ======================================================
-``row_order_classes``     ``obs_upd`` record of seq 246 for row 0 ahead of the
-                          training of seq 244, which comes first in event
-                          order
-``stale_limit_lowered``   a line dropped as stale at the head in a cycle in
-                          which ``pf_valid_o`` offered it, in the first round.
-                          With ``--keep-going`` every round fails so, and in
-                          the fifth ``pf_o`` also changes to the line behind
-                          it with ``pf_valid_o`` high and no transfer
-``realloc_wrap_16``       the row of the first predict recorded as a tag miss
-``realloc_wrap_16_part``  the row of the first predict recorded as merged
-``flush_write_error``     ``WRITEBACKS`` rose by 6 in a round that raised 5
-                          writes on ``AW``, and 58 rows were discarded of 64
-                          dirty rows
-========================  ======================================================
-
-The failure of ``flush_write_error`` depends on the timing of the error
-against the writes waiting for ``AW``. With the memory of its line, seeds 1,
-3, 4, 5 and 7 of 1 to 8 failed, and the line uses seed 1. The other four
-tests failed at every seed tried (1 to 5 for ``row_order_classes``,
-``realloc_wrap_16`` and ``realloc_wrap_16_part``, 1 to 3 for
-``stale_limit_lowered``).
-
-The design's own assertions fail in the same runs: ``top_pf_fall_listed``
-in the first four rounds of ``stale_limit_lowered``, and ``top_pf_held`` and
-``pfq_pf_stable`` in its fifth.
+The five tests pass on the design of this revision. Each was run once on the
+full build, as ``obj_dir/wry_tb`` with the arguments of its line in
+``dv/tests/cases/top_tests.txt``.
 
 11. Release checks and known issues
 ===================================

@@ -2515,11 +2515,10 @@ struct Model::Impl {
                                           expected->str().c_str(), data.str().c_str())));
     }
     // A write of older data, such as a buffered eviction of a row trained
-    // again since, leaves the row dirty
-    if (applied) {
-      dram[addr] = data;
-      if (data == state.committed) state.dirty = false;
-    }
+    // again since, leaves the row dirty. A write answered with an error has
+    // still taken the row out of the cache, so it is not discarded later.
+    if (applied) dram[addr] = data;
+    if (data == state.committed) state.dirty = false;
     return verdict;
   }
 
@@ -2550,15 +2549,16 @@ struct Model::Impl {
     }
 
     // Unreported trainings and predicts of the partition were fenced. An
-    // invalidate discards every dirty row, cached or in the writeback buffer.
-    // A row trained back to its DRAM content is still dirty and counted.
+    // invalidate discards every dirty row, cached or in the writeback buffer,
+    // and so does a flush that met a bus error. A row trained back to its
+    // DRAM content is still dirty and counted.
     Verdict verdict = Verdict::pass();
     for (auto& entry : rows) {
       if ((entry.first >> 32) != part) continue;
       RowState& state = entry.second;
       for (const PendingTrain& t : state.pending) unindex(t.part, t.seq, entry.first);
       state.pending.clear();
-      if (kind == kWalkInvalidate && state.dirty) ++pmu[kPmuWbDiscard];
+      if ((kind == kWalkInvalidate || follow) && state.dirty) ++pmu[kPmuWbDiscard];
       if (kind == kWalkFlush && !follow) {
         uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
         auto mem = dram.find(row_addr(part, index));
@@ -2635,7 +2635,6 @@ struct Model::Impl {
   // may add one or none, so the model accepts both.
   void bus_error(uint8_t part, uint64_t cycle) {
     part &= 3u;
-    wb_exact = false;
     mark_filter_change(1u << part, cycle);
     cfg.part_enable[part] = false;
     error[part] = true;
@@ -3380,6 +3379,16 @@ bool Model::pmu_known(unsigned n) const {
 }
 
 uint32_t Model::pmu_slack(unsigned) const { return 0; }
+
+bool Model::wb_discard_settled(uint32_t* count) const {
+  const Impl& m = *impl_;
+  *count = static_cast<uint32_t>(m.pmu[kPmuWbDiscard]);
+  if (!m.wb_exact) return false;
+  for (uint8_t part = 0; part < 4; ++part) {
+    if (m.invalidating[part] && (!m.walk_free[part] || dirty_rows(part) != 0)) return false;
+  }
+  return true;
+}
 
 uint32_t Model::pmu(unsigned n) const {
   if (n >= kPmuCounters || !pmu_known(n)) return 0;

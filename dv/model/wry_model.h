@@ -669,11 +669,16 @@ class Model {
 
   // PMU counter n (interface 8.6), low 32 bits. pmu_known(n) tells whether
   // the model knows it exactly at this point; the others return 0.
-  // WB_DISCARD is known only with no bus error since the last reset or
-  // counter clear and no invalidate in progress, because a failed write
-  // leaves a row dirty without being discarded.
+  // WB_DISCARD is known only with no invalidate in progress, and not at all
+  // after a counter clear that met an invalidate, until the next reset.
   uint32_t pmu(unsigned n) const;
   bool pmu_known(unsigned n) const;
+
+  // WB_DISCARD at the end of a run, true when it is exact. An invalidate
+  // that a bus error may or may not add after the one it met stays open in
+  // the model, but it can discard nothing once its partition holds no dirty
+  // row, so the count is exact then too.
+  bool wb_discard_settled(uint32_t* count) const;
 
   // How far the design's counter n may fall short of pmu(n). Every counter
   // the model knows is now exact, so this is 0.

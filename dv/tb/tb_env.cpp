@@ -187,12 +187,16 @@ Tb::Tb(const Options& options, int argc, char** argv) : options_(options), rng_(
 
   l2_.configure(options.l2, options.seed);
   mem_.configure(options.axi, options.seed);
-  mem_.on_read = [this](uint64_t, uint64_t) { counts_.ar++; };
+  mem_.on_read = [this](uint64_t address, uint64_t) {
+    counts_.ar++;
+    lockstep_.row_read(address);
+  };
   mem_.on_write = [this](uint64_t address, const RowBytes& data, bool applied, uint64_t) {
     rows_written_.push_back({address, data, applied});
   };
-  mem_.on_error = [this](uint64_t address, bool, uint64_t now) {
+  mem_.on_error = [this](uint64_t address, bool write, uint64_t now) {
     counts_.bus_errors++;
+    lockstep_.axi_error(write);
     hit("bus error response");
     int part = mem_.part_of(address);
     if (part < 0) fail(strf("axi: error response for %011llx outside every region", (unsigned long long)address));

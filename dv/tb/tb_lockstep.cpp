@@ -5,6 +5,25 @@
 
 #include "wry_model.h"
 
+namespace {
+
+// PMU counters of the memory transactions
+constexpr unsigned kPmuFills          = 20;
+constexpr unsigned kPmuWritebacks     = 21;
+constexpr unsigned kPmuDramReadBytes  = 41;
+constexpr unsigned kPmuDramWriteBytes = 42;
+constexpr unsigned kPmuBusErrors      = 43;
+constexpr unsigned kPmuWbDiscard      = 49;
+constexpr unsigned kPmuCtrlOffset     = 0x1FC;
+constexpr uint64_t kRowBytes          = 64;
+
+bool axi_counter(unsigned index) {
+  return index == kPmuFills || index == kPmuWritebacks || index == kPmuDramReadBytes ||
+         index == kPmuDramWriteBytes || index == kPmuBusErrors;
+}
+
+}  // namespace
+
 struct Lockstep::Impl {
   std::unique_ptr<wry::Model> model;
 };
@@ -20,9 +39,21 @@ void Lockstep::start(const std::string& build) {
   accesses_        = 0;
   xlat_prefetches_ = 0;
   xlat_batches_    = 0;
+  axi_reads_        = 0;
+  axi_read_errors_  = 0;
+  axi_writes_       = 0;
+  axi_write_errors_ = 0;
+  axi_exact_        = true;
 }
 
-void Lockstep::reset() { impl_->model->reset(); }
+void Lockstep::reset() {
+  impl_->model->reset();
+  axi_reads_        = 0;
+  axi_read_errors_  = 0;
+  axi_writes_       = 0;
+  axi_write_errors_ = 0;
+  axi_exact_        = true;
+}
 
 void Lockstep::trace(bool on) { impl_->model->set_trace(on); }
 
@@ -31,6 +62,10 @@ void Lockstep::verdict(bool ok, const std::string& what) {
 }
 
 bool Lockstep::write_reg(uint32_t offset, uint32_t value, uint64_t cycle, bool refused) {
+  // A clear may drop increments on their way, so the memory counts are not
+  // exact after it
+  if (offset == kPmuCtrlOffset && (value & 1u)) axi_exact_ = false;
+
   bool accepted = impl_->model->write_reg(offset, value, cycle);
   if (!accepted && !refused && impl_->model->write_free(offset)) {
     impl_->model->drop_free_walks(offset);
@@ -139,7 +174,12 @@ void Lockstep::observe(const ObsCycle& obs, bool sampled_changed, bool degree_ch
 // Memory, partitions and end of run
 // =============================================================================
 
+void Lockstep::row_read(uint64_t) { axi_reads_++; }
+
+void Lockstep::axi_error(bool write) { (write ? axi_write_errors_ : axi_read_errors_)++; }
+
 void Lockstep::row_write(uint64_t address, const RowBytes& data, bool applied) {
+  axi_writes_++;
   wry::Verdict result = impl_->model->on_row_write(address, wry::Row::from_bytes(data.data()), applied);
   rows_++;
   verdict(result.ok, result.what);
@@ -158,7 +198,12 @@ void Lockstep::finish() {
   if (divergence_.empty() && !impl_->model->divergence().empty()) divergence_ = impl_->model->divergence();
 }
 
-bool Lockstep::pmu_known(unsigned index) const { return impl_->model->pmu_known(index); }
+bool Lockstep::pmu_known(unsigned index) const {
+  if (axi_counter(index)) return axi_exact_;
+  uint32_t discarded = 0;
+  if (index == kPmuWbDiscard) return impl_->model->wb_discard_settled(&discarded);
+  return impl_->model->pmu_known(index);
+}
 
 size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pending(); }
 size_t Lockstep::dirty_rows(unsigned part) const { return impl_->model->dirty_rows(uint8_t(part)); }
@@ -183,14 +228,30 @@ std::vector<Lockstep::BatchIssued> Lockstep::batches_of(unsigned seq, uint64_t s
 
 bool Lockstep::access_settled(unsigned seq) { return impl_->model->access_settled(uint16_t(seq)); }
 
-uint32_t Lockstep::pmu(unsigned index) const { return impl_->model->pmu(index); }
+// A read counts as a fill only without an error response, and in
+// DRAM_READ_BYTES with or without one. Every write counts once answered.
+uint32_t Lockstep::pmu(unsigned index) const {
+  uint32_t discarded = 0;
+  if (index == kPmuWbDiscard) return impl_->model->wb_discard_settled(&discarded) ? discarded : 0;
+  if (!axi_counter(index)) return impl_->model->pmu(index);
+  if (!axi_exact_) return 0;
+  switch (index) {
+    case kPmuFills:          return uint32_t(axi_reads_ - axi_read_errors_);
+    case kPmuWritebacks:     return uint32_t(axi_writes_);
+    case kPmuDramReadBytes:  return uint32_t(kRowBytes * axi_reads_);
+    case kPmuDramWriteBytes: return uint32_t(kRowBytes * axi_writes_);
+    default:                 return uint32_t(axi_read_errors_ + axi_write_errors_);
+  }
+}
 
 Lockstep::MergeJudged Lockstep::merges_judged() const {
   const wry::MergeCounts& m = impl_->model->merge_counts();
   return {m.merged, m.alias_merged, m.stale_moved, m.stale_gone, m.stale_taken, m.tag_miss};
 }
 
-uint32_t Lockstep::pmu_slack(unsigned index) const { return impl_->model->pmu_slack(index); }
+uint32_t Lockstep::pmu_slack(unsigned index) const {
+  return axi_counter(index) ? 0 : impl_->model->pmu_slack(index);
+}
 
 RowBytes Lockstep::row(unsigned part, uint32_t index) const {
   RowBytes data{};

@@ -137,12 +137,17 @@ public:
   void mmu_event(uint64_t bits, uint64_t cycle);
   void observe(const ObsCycle& obs, bool sampled_changed, bool degree_changed, uint64_t cycle);
   void row_write(uint64_t address, const RowBytes& data, bool applied);
+  void row_read(uint64_t address);
+  void axi_error(bool write);
   void walk_done(unsigned part, uint64_t cycle);
   void bus_error(unsigned part, uint64_t cycle);
   uint32_t status() const;
   uint32_t status_free() const;
 
-  // End of run
+  // End of run. FILLS, WRITEBACKS, DRAM_READ_BYTES, DRAM_WRITE_BYTES and
+  // BUS_ERRORS come from the memory model's transactions, and are known once
+  // every transaction has been answered, unless PMU_CTRL cleared the
+  // counters since the last reset.
   void finish();
   bool pmu_known(unsigned index) const;
   uint32_t pmu(unsigned index) const;
@@ -212,4 +217,11 @@ private:
   uint64_t              xlat_prefetches_ = 0;
   uint64_t              xlat_batches_   = 0;
   std::string           key_row_first_;
+
+  // Memory model counts since the last reset
+  uint64_t              axi_reads_        = 0;
+  uint64_t              axi_read_errors_  = 0;
+  uint64_t              axi_writes_       = 0;
+  uint64_t              axi_write_errors_ = 0;
+  bool                  axi_exact_        = true;
 };
