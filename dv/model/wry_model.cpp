@@ -370,6 +370,12 @@ struct Model::Impl {
   std::array<PcSet, kPcSets> sets{};
   uint64_t alloc_serial = 0;
   std::array<std::deque<std::shared_ptr<Alloc>>, kPcSets * kPcWays> by_idx{};
+
+  // Newest allocation of each entry that has given an obs_merge or obs_batch
+  // record. Records of one entry come in the order the combiner took them,
+  // so a row recorded after a record of a later allocation was judged after
+  // the reallocation.
+  std::array<uint64_t, kPcSets * kPcWays> recorded_serial{};
   KeyFilter filter;
 
   std::deque<Predict> predicts;
@@ -1548,10 +1554,21 @@ struct Model::Impl {
       ++pmu[kPmuMergeStale];
     }
 
-    // A reallocated entry gives no age, and the model cannot tell whether
-    // the record was decided before the reallocation, so a stale record is
-    // legal and the others are judged on the old allocation as far as it
-    // went.
+    // Reallocation since the predict. A row recorded after a record of a
+    // later allocation of the entry was judged after the reallocation and
+    // must be stale. Otherwise a reallocated entry gives no age, so a stale
+    // record is legal and the others are judged on the old allocation as far
+    // as it went.
+    uint64_t& recorded = recorded_serial[a.idx()];
+    uint64_t later = recorded;
+    recorded = std::max(recorded, a.serial);
+    if (later > a.serial && record.outcome != kMergeStale) {
+      return note(Verdict::fail(format(
+          "seq %u: %s at age %u, stale expected: entry %u was reallocated since the predict "
+          "(allocation %llu issued it, a record of allocation %llu came first)",
+          record.seq, merge_name(record.outcome), record.age, a.idx(),
+          static_cast<unsigned long long>(a.serial), static_cast<unsigned long long>(later))));
+    }
     if (!a.live && record.outcome == kMergeStale) {
       ++merges.stale_moved;
       return Verdict::pass();
@@ -1730,6 +1747,7 @@ struct Model::Impl {
 
     Alloc& a = *owner;
     a.last_batch = count;
+    recorded_serial[a.idx()] = std::max(recorded_serial[a.idx()], a.serial);
     if (expected) *expected = lines;
     if (trace) {
       std::fprintf(stderr, "model: seq %u %s batch of entry %u at count %lld %s lost %u\n",
@@ -2497,11 +2515,10 @@ struct Model::Impl {
                                           expected->str().c_str(), data.str().c_str())));
     }
     // A write of older data, such as a buffered eviction of a row trained
-    // again since, leaves the row dirty
-    if (applied) {
-      dram[addr] = data;
-      if (data == state.committed) state.dirty = false;
-    }
+    // again since, leaves the row dirty. A write answered with an error has
+    // still taken the row out of the cache, so it is not discarded later.
+    if (applied) dram[addr] = data;
+    if (data == state.committed) state.dirty = false;
     return verdict;
   }
 
@@ -2532,15 +2549,16 @@ struct Model::Impl {
     }
 
     // Unreported trainings and predicts of the partition were fenced. An
-    // invalidate discards every dirty row, cached or in the writeback buffer.
-    // A row trained back to its DRAM content is still dirty and counted.
+    // invalidate discards every dirty row, cached or in the writeback buffer,
+    // and so does a flush that met a bus error. A row trained back to its
+    // DRAM content is still dirty and counted.
     Verdict verdict = Verdict::pass();
     for (auto& entry : rows) {
       if ((entry.first >> 32) != part) continue;
       RowState& state = entry.second;
       for (const PendingTrain& t : state.pending) unindex(t.part, t.seq, entry.first);
       state.pending.clear();
-      if (kind == kWalkInvalidate && state.dirty) ++pmu[kPmuWbDiscard];
+      if ((kind == kWalkInvalidate || follow) && state.dirty) ++pmu[kPmuWbDiscard];
       if (kind == kWalkFlush && !follow) {
         uint32_t index = static_cast<uint32_t>(entry.first & 0xFFFFFFFFu);
         auto mem = dram.find(row_addr(part, index));
@@ -2617,7 +2635,6 @@ struct Model::Impl {
   // may add one or none, so the model accepts both.
   void bus_error(uint8_t part, uint64_t cycle) {
     part &= 3u;
-    wb_exact = false;
     mark_filter_change(1u << part, cycle);
     cfg.part_enable[part] = false;
     error[part] = true;
@@ -3212,6 +3229,7 @@ struct Model::Impl {
     sets = {};
     alloc_serial = 0;
     for (auto& list : by_idx) list.clear();
+    recorded_serial.fill(0);
     filter.clear();
     predicts.clear();
     rows.clear();
@@ -3361,6 +3379,16 @@ bool Model::pmu_known(unsigned n) const {
 }
 
 uint32_t Model::pmu_slack(unsigned) const { return 0; }
+
+bool Model::wb_discard_settled(uint32_t* count) const {
+  const Impl& m = *impl_;
+  *count = static_cast<uint32_t>(m.pmu[kPmuWbDiscard]);
+  if (!m.wb_exact) return false;
+  for (uint8_t part = 0; part < 4; ++part) {
+    if (m.invalidating[part] && (!m.walk_free[part] || dirty_rows(part) != 0)) return false;
+  }
+  return true;
+}
 
 uint32_t Model::pmu(unsigned n) const {
   if (n >= kPmuCounters || !pmu_known(n)) return 0;
