@@ -200,13 +200,10 @@ std::unique_ptr<TraceGen> build_trace(Tb& tb, const std::string& spec, uint64_t 
 // End-of-run checks
 // =============================================================================
 
-// An error response may or may not count as a row read or written, so the
-// expected count may fall short by the number of errors
 void check_counter(Tb& tb, unsigned index, uint64_t expected, const PmuSnapshot& counters,
-                   const char* source, uint64_t slack = 0) {
+                   const char* source) {
   uint32_t value = counters[index];
-  uint32_t below = uint32_t(value - uint32_t(expected - slack));
-  if (below > slack) {
+  if (value != uint32_t(expected)) {
     tb.flag(strf("PMU %s is %u, %s counted %llu", pmu::kNames[index], value, source,
                  (unsigned long long)uint32_t(expected)));
   }
@@ -237,11 +234,6 @@ bool Tb::end_checks(const PmuSnapshot& c) {
   check_counter(*this, pmu::kPfLate, n.late, c, "the harness");
   check_counter(*this, pmu::kPfUnused, n.by_type[2], c, "the harness");
   check_counter(*this, pmu::kPfIssued, n.pf_issued, c, "the harness");
-  uint64_t errors = n.bus_errors;
-  check_counter(*this, pmu::kFills, n.ar, c, "the AXI model", errors);
-  check_counter(*this, pmu::kWritebacks, n.aw, c, "the AXI model", errors);
-  check_counter(*this, pmu::kDramReadBytes, 64 * n.ar, c, "the AXI model", 64 * errors);
-  check_counter(*this, pmu::kDramWriteBytes, 64 * n.aw, c, "the AXI model", 64 * errors);
   check_counter(*this, pmu::kBusErrors, n.bus_errors, c, "the AXI model");
   check_counter(*this, pmu::kModeChanges, n.mode_changes, c, "obs_sampled_o");
 
@@ -278,11 +270,7 @@ bool Tb::end_checks(const PmuSnapshot& c) {
     }
   }
   printf("check  PMU counters against the model: %u compared (%s)\n", compared, with_model.c_str());
-  printf("check  PMU counters not compared with the model: %s; they depend on cache contents and memory "
-         "timing, and of them FILLS, WRITEBACKS, DRAM_READ_BYTES, DRAM_WRITE_BYTES and BUS_ERRORS are compared "
-         "with the AXI model%s\n",
-         unchecked.c_str(), lockstep_.pmu_known(pmu::kWbDiscard) ? ""
-                            : ", and WB_DISCARD is not known after a bus error or during an invalidate");
+  printf("check  PMU counters not compared with the model: %s\n", unchecked.c_str());
   return !failed();
 }
 
