@@ -206,6 +206,7 @@ module wry_mdc
   logic          [     CNT_W-1:0] unresolved;
   logic                           admit_free;
   logic                           data_head;
+  logic                           xfirst_hold;
   logic                           new_valid;
   wry_md_req_t                    new_req;
   logic                           xreq_take;
@@ -226,11 +227,14 @@ module wry_mdc
   // once the older translation requests are taken, and each of them is held
   // only by work already inside, which never waits on admission.
   // xreq_first_i marks a translation head that has waited XLAT_AGE cycles
-  // with no older data request of its row queued. The data head is then held
-  // even while the translation row is busy, so that younger trainings of the
-  // row cannot keep the translation head out.
-  assign data_head   = req_valid_i && !req_wait_i && !xreq_first_i;
-  assign req_ready_o = admit_free && !req_wait_i && !xreq_first_i;
+  // with no older data request of its row queued. The data head is held for
+  // it only in a cycle in which it can go in, so data of other rows keeps
+  // flowing while its row is busy. The row frees within the memory latency,
+  // because req_wait_i holds the younger requests of the row and only work
+  // admitted before the head keeps it busy.
+  assign xfirst_hold = xreq_first_i && !xrow_busy;
+  assign data_head   = req_valid_i && !req_wait_i && !xfirst_hold;
+  assign req_ready_o = admit_free && !req_wait_i && !xfirst_hold;
 
   // Translation requests
   // The data request queue is empty at the start of a cycle exactly when
@@ -783,6 +787,9 @@ module wry_mdc
   `WRY_ASSERT(a_xreq_data_first, xreq_take |-> (!req_valid_i || req_wait_i || xreq_first_i))
   `WRY_ASSERT(a_xreq_first_valid, xreq_first_i |-> xreq_valid_i)
   `WRY_ASSERT(a_xreq_first_taken, (xreq_first_i && admit_free && !xrow_busy) |-> xreq_take)
+  `WRY_ASSERT(a_data_past_busy_xrow, (admit_free && !req_wait_i && xrow_busy) |-> req_ready_o)
+  `WRY_ASSERT(a_data_held_for_xreq,
+              (req_valid_i && admit_free && !req_wait_i && !req_ready_o) |-> xreq_take)
   `WRY_ASSERT(a_data_not_past_xlat, (req_valid_i && req_ready_o) |-> !req_wait_i)
   `WRY_ASSERT(a_xreq_row_free, xreq_take |-> !xrow_busy)
 

@@ -316,8 +316,17 @@ class Env {
     uint64_t xwait_free_max = 0;
     uint64_t xlat_aged = 0;
     uint64_t xlat_aged_held = 0;
+    uint64_t xtake_age = 0;
     uint64_t data_run = 0;
     uint64_t data_run_max = 0;
+
+    // Watched translation row. It counts as busy while the memory model has
+    // its fill outstanding or the stand-in update holds a training of it.
+    unsigned watch_key = ~0u;
+    uint64_t watch_held = 0;
+    uint64_t watch_data = 0;
+    uint64_t watch_wait = 0;
+    std::map<unsigned, uint64_t> result_cycle;
 
     // Results waiting for their array write, for the yield checks
     struct PendWrite {
@@ -455,6 +464,7 @@ class Env {
                 d.upd_res_slot_i = u.slot;
                 d.upd_res_xlat_i = u.xlat;
                 engine_rows[u.key]--;
+                result_cycle[u.key] = cycle;
                 if (u.xlat) xres_cycles.push_back(cycle);
                 // A data training in sampled mode may be written around the array
                 if (u.out == CHANGED && (u.xlat || !k.sampled)) pend_writes.push_back(PendWrite{u.slot, u.xlat, cycle, 0, (bool)d.res_held_o});
@@ -573,13 +583,21 @@ class Env {
         bool xtake = d.xreq_valid_i && d.xreq_ready_o;
         if (xtake && d.req_valid_i && !d.req_wait_i && !d.xreq_first_i) fail("translation request admitted while the data queue held a request", std::to_string(xseq & 0xffff));
         if (d.req_valid_i && d.req_ready_o && d.req_wait_i) fail("data request admitted while it waits for a translation request", std::to_string(seq & 0xffff));
-        if (d.req_valid_i && d.req_ready_o && d.xreq_first_i) fail("data request admitted past an aged translation head", std::to_string(seq & 0xffff));
+        if (d.req_valid_i && d.req_ready_o && d.xreq_first_i && !d.xrow_busy_o) fail("data request admitted past an aged translation head with a free row", std::to_string(seq & 0xffff));
+        if (d.req_valid_i && !d.req_wait_i && d.admit_free_o && !d.req_ready_o && !xtake) fail("data head held in a cycle with no translation request taken", std::to_string(seq & 0xffff));
+        if (d.xreq_valid_i && d.xreq_first_i && key_of(xcur.part, xcur.row) == watch_key &&
+            (rd_out[watch_key] > 0 || engine_rows[watch_key] > 0)) {
+            if (d.req_valid_i && !d.req_wait_i && d.admit_free_o && !d.req_ready_o) watch_held++;
+            if (d.req_valid_i && d.req_ready_o) watch_data++;
+            if (d.req_valid_i && d.req_wait_i) watch_wait++;
+        }
         if (d.req_valid_i && d.req_wait_i) data_held++;
         if (d.xreq_valid_i) {
             bool older_data = older_data_queued(xcur);
             if (age_model && xage >= XLAT_AGE && older_data) xlat_aged_held++;
             if (xtake) {
                 if (d.req_valid_i && !d.req_wait_i) xlat_aged++;
+                xtake_age = xage;
                 xage = 0;
                 xwait_free = 0;
             } else {
@@ -2184,6 +2202,96 @@ static void test_xlat_aged_held(Result &res) {
     report(res, e, ok);
 }
 
+// An aged translation predict of a row whose training misses in memory for
+// 400 cycles, beside a data queue that is never empty. Data predicts of other
+// rows, all cached, must keep going in while that fill is outstanding, and the
+// aged head must go in ahead of the data head once the training result
+// leaves. With a younger data request of the same row in the queue, that
+// request stays behind the translation predict.
+static void aged_busy_row(Env &e, unsigned row, int data_count, int same_row_at) {
+    e.age_model = true;
+    e.order_model = true;
+    for (unsigned i = 0; i < 32; i++) {
+        unsigned r = (1u << 7) | (10 + i);
+        e.stim.push_back({OP_PREDICT, 0, r, default_tag(0, r), 0, 0});
+    }
+    e.run();
+
+    unsigned ev = 1;
+    Stim t{OP_TRAIN, 0, row, default_tag(0, row), 0, 0, 0};
+    t.ev = ev++;
+    e.stim.push_back(t);
+    Stim x{OP_PREDICT, 0, row, default_tag(0, row), 0, 0};
+    x.ev = ev++;
+    e.xstim.push_back(x);
+    for (int i = 0; i < data_count; i++) {
+        unsigned r = i == same_row_at ? row : (1u << 7) | (10 + i % 32);
+        Stim s{OP_PREDICT, 0, r, default_tag(0, r), 0, 0};
+        s.ev = ev++;
+        e.stim.push_back(s);
+    }
+    e.watch_key = key_of(0, row);
+}
+
+static Knobs aged_busy_knobs() {
+    Knobs k;
+    k.mem_lat_min = 400;
+    k.mem_lat_max = 400;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.fill_req_ready_pct = 100;
+    return k;
+}
+
+static void test_xlat_aged_busy_row_flow(Result &res) {
+    Env e("xlat_aged_busy_row_data_flows", 41, aged_busy_knobs());
+    aged_busy_row(e, (2u << 7) | 60, 1000, -1);
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(1);
+    check_xlat_balance(e);
+    if (e.watch_held != 0) e.fail("cycles of the data head held beside an aged head of a busy row", std::to_string(e.watch_held));
+    if (e.watch_data < 300) e.fail("data requests admitted beside an aged head of a busy row", std::to_string(e.watch_data));
+    printf("  data requests admitted beside the aged head of a busy row %llu, data head held %llu cycles\n",
+           (unsigned long long)e.watch_data, (unsigned long long)e.watch_held);
+    report(res, e, ok);
+}
+
+static void test_xlat_aged_busy_row_first(Result &res) {
+    Env e("xlat_aged_busy_row_first_free", 42, aged_busy_knobs());
+    unsigned row = (2u << 7) | 61;
+    aged_busy_row(e, row, 1000, -1);
+    size_t taken = e.xreq_take_cycles.size();
+    uint64_t aged_before = e.xlat_aged;
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(1);
+    check_xlat_balance(e);
+    uint64_t free_cycle = e.result_cycle[key_of(0, row)];
+    uint64_t take = e.xreq_take_cycles.size() == taken + 1 ? e.xreq_take_cycles.back() : 0;
+    if (take == 0) e.fail("translation predict not taken once", std::to_string(e.xreq_take_cycles.size() - taken));
+    if (e.xlat_aged != aged_before + 1) e.fail("translation predict not taken as an aged head ahead of the data head", "");
+    if (take < free_cycle) e.fail("translation predict taken before the training result", std::to_string(free_cycle - take));
+    if (take > free_cycle + 4) e.fail("translation predict held after the training result", std::to_string(take - free_cycle));
+    if (e.xreq_missed != 0) e.fail("translation head left waiting in a free cycle", std::to_string(e.xreq_missed));
+    if (e.xtake_age < XLAT_AGE) e.fail("translation predict taken before it was aged", std::to_string(e.xtake_age));
+    printf("  training result at %llu, aged translation predict taken at %llu\n", (unsigned long long)free_cycle,
+           (unsigned long long)take);
+    report(res, e, ok);
+}
+
+static void test_xlat_aged_busy_row_order(Result &res) {
+    Env e("xlat_aged_busy_row_order", 43, aged_busy_knobs());
+    aged_busy_row(e, (2u << 7) | 62, 1000, 200);
+    bool ok = e.run();
+    if (ok) ok = e.flush_and_compare(1);
+    check_xlat_balance(e);
+    if (e.watch_wait < 50) e.fail("cycles of a younger data request of the row held beside the aged head", std::to_string(e.watch_wait));
+    if (e.watch_data < 120) e.fail("data requests admitted beside an aged head of a busy row", std::to_string(e.watch_data));
+    if (e.xlat_in_place != 1) e.fail("translation predict not taken in place of the held data head", std::to_string(e.xlat_in_place));
+    printf("  data requests admitted beside the aged head %llu, younger request of the row held %llu cycles\n",
+           (unsigned long long)e.watch_data, (unsigned long long)e.watch_wait);
+    report(res, e, ok);
+}
+
 // In sampled mode a training that misses is not installed. Its fill is
 // trained on the way, and only a changed row is written to memory. A predict
 // behind a changed row is served from the writeback buffer while the write is
@@ -2344,6 +2452,9 @@ int main(int argc, char **argv) {
     if (want("random_order_both_classes")) test_xlat_order_random(res);
     if (want("xlat_aged_busy_data")) test_xlat_aged_busy_data(res);
     if (want("xlat_aged_held")) test_xlat_aged_held(res);
+    if (want("xlat_aged_busy_row_data_flows")) test_xlat_aged_busy_row_flow(res);
+    if (want("xlat_aged_busy_row_first_free")) test_xlat_aged_busy_row_first(res);
+    if (want("xlat_aged_busy_row_order")) test_xlat_aged_busy_row_order(res);
     if (want("sampled_training_written_around")) test_sampled_write_around(res);
     if (want("sampled_training_joined")) test_sampled_join(res);
     Knobs sampled = k;
