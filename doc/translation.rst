@@ -252,23 +252,29 @@ admitted in a cycle in which one of the conditions below holds.
 * The data request queue is empty at the start of the cycle (bits 6:3 of
   ``obs_req_o`` read 0 for that cycle).
 * The data head is held for an older translation request of its row.
-* The translation head is aged, and no data request of the same partition
-  and row that was pushed before it is still in the data request queue. The
-  data head is then held, so an aged head passes only younger data requests
-  and requests of other rows.
+* The translation head is aged, no data request of the same partition and
+  row that was pushed before it is still in the data request queue, and the
+  row condition below is met. The data head is then held, so an aged head
+  passes only younger data requests and requests of other rows.
 
-In every case the translation head also needs a free miss register and
-waiter slot, and no training of the same row, of either class, between
-admission and the write of its result. That covers a training in the hold
-register ahead of the lookup or in the lookup stage, a miss register whose
-waiter list has held a training, until the register is released after its
-fill, a training in the replay stage, and one in the row update until its
+In every case the translation head also needs a free miss register and waiter
+slot, and no training of the same row, of either class, between admission and
+the write of its result (the row condition). That covers a training in the
+hold register ahead of the lookup or in the lookup stage, a miss register
+whose waiter list has held a training, until the register is released after
+its fill, a training in the replay stage, and one in the row update until its
 row is written, kept or discarded. A training settled at the tag check still
-passes the row update and holds the row until its result. A training
-discarded at the tag check, as by a fence, holds nothing after it.
+passes the row update and holds the row until its result. A training discarded
+at the tag check, as by a fence, holds nothing after it. While the row
+condition keeps an aged head out, the data head is not held for it, and data
+requests of other rows go on being admitted.
 
 A held data request waits for at most the 4 translation requests ahead of it,
 and an aged translation head for at most the 8 data requests ahead of it.
+An aged head kept out by the row condition waits only for trainings of its
+row admitted before it, because the younger requests of its row are behind
+it in either queue. Each of those completes within a fill, which the memory
+latency rule of datasheet section 1.1 bounds, and its row update.
 Every hold points at an older request and each admitted request waits only
 for work already inside, so the two holds cannot form a cycle. A translation
 head with a free miss register, waiter slot and row is therefore admitted
@@ -282,9 +288,10 @@ takes it in the third.
 Data requests take no part of the share and never wait for it. A data request
 can wait for an older translation request of its row, which is possible
 because a page number can have the row hash of a line, the class entering the
-row hash as one bit only. It can also wait behind an aged translation head.
-Either makes the data key event admitted a cycle or more later, so the
-latency figure of section 12 assumes that neither happens.
+row hash as one bit only. It can also give way to an aged translation head
+for the cycle in which that head is admitted. Either makes the data key event
+admitted a cycle or more later, so the latency figure of section 12 assumes
+that neither happens.
 
 The share bounds the translation requests in the metadata path at one time,
 and with them the miss registers and replay entries that translation work

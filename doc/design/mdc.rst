@@ -328,18 +328,21 @@ and the translation head can be taken in the cycle instead. That head is
 older than every queued data request, because both queues keep event
 order, so it passes no data request of its own row.
 
-``xreq_first_i`` is high when the translation head has been the head for
-32 cycles (``XLAT_AGE`` in wry_pctab_req, counted from the cycle it became
-the head) and no data request of its partition and row that was pushed
-before it is still queued. wry_pctab_req keeps, for every translation entry,
-the mirror mask over the 8 data entries, with the same care about a request
+``xreq_first_i`` is high when the translation head has been the head for 32
+cycles (``XLAT_AGE`` in wry_pctab_req, counted from the cycle it became the
+head) and no data request of its partition and row that was pushed before it
+is still queued. wry_pctab_req keeps, for every translation entry, the
+mirror mask over the 8 data entries, with the same care about a request
 leaving in the push cycle and a freed slot pushed again. While
-``xreq_first_i`` is high, ``req_ready_o`` is low, so the aged head passes
-only younger data requests and requests of other rows. The data head is held
-even while the row check holds the translation head, to keep younger
-trainings of that row from keeping it out. Both flags are read from flops
-in the PC table and enter ``req_ready_o`` and ``xreq_ready_o`` through one
-gate each.
+``xreq_first_i`` is high and the row check passes, ``req_ready_o`` is low,
+so the aged head passes only younger data requests and requests of other
+rows. It is taken in that cycle unless ``admit_free`` is low, which holds
+both heads. While the row check holds the aged head, the data head is not
+held, so data requests of other rows keep going in while a fill or update of
+the row is outstanding. The younger data requests of the row stay behind the
+aged head through ``req_wait_i``. Both flags are read from flops in the PC
+table. The row check reaches ``req_ready_o`` through one gate, as it reaches
+``xreq_ready_o``.
 
 The held data head always gets through. At most 4 translation requests are
 queued ahead of it, no new one is added to its mask after its push, and the
@@ -348,13 +351,18 @@ counts and the trainings of its row already in the unit. All of these drain
 through fills, replays and results, which enter S0 ahead of admission. A
 held translation head gets through in the same way, because at most 8 data
 requests are ahead of it and no new one is added to its mask after its push.
-Every hold points at an older request, and each admitted request waits only
-for work already inside, so no cycle of holds can form. A translation head
-with a free miss register, waiter slot and row therefore waits at most 32
-cycles plus the admission of the older data requests of its row. A
-metadata prefetch reads no row out and writes none, so its place among the
-requests of its row is free, and it still enters only while the data queue
-is empty.
+An aged head that the row check holds waits only for trainings of its row
+admitted before it, because the younger requests of the row wait behind it
+in either queue. Each of those ends within a fill, bounded by the memory
+latency rule (Wryneck-PF Interface and Method Datasheet, section 1.1), and
+its row update. The row then frees, the data head is held, and the aged head
+is taken at the first free MSHR and waiter slot. Every hold points at an
+older request, and each admitted request waits only for work already inside,
+so no cycle of holds can form. A translation head with a free miss register,
+waiter slot and row therefore waits at most 32 cycles plus the admission of
+the older data requests of its row. A metadata prefetch reads no row out and
+writes none, so its place among the requests of its row is free, and it
+still enters only while the data queue is empty.
 
 A row-update result of a translation row yields the data-array port when S1
 holds a data predict or training, for at most ``XWRITE_YIELD`` (2)
