@@ -604,8 +604,9 @@ both classes at admission          The data request is admitted first,
                                    unless a translation request of the same
                                    partition and row was pushed before it and
                                    is still queued, or the translation head
-                                   is aged. The translation head is then
-                                   admitted ahead of it. Otherwise the
+                                   is aged and its row is free. The
+                                   translation head is then admitted ahead
+                                   of it. Otherwise the
                                    translation request waits until the data
                                    request queue is empty at the start of
                                    the cycle. In every case it also waits

@@ -352,7 +352,8 @@ starts at 0 in the cycle a request becomes the translation head, rises in
 every cycle in which it is not taken and stops at 32 (``XLAT_AGE``). The head
 is aged at 32, and ``xreq_first_o`` is high while it is aged and no data
 request of its partition and row that was pushed before it is still queued.
-The metadata cache then holds the data head and takes the translation head.
+The metadata cache then holds the data head and takes the translation head
+in a cycle in which the row of the translation head is free.
 For the second condition each translation entry keeps an 8-bit mask of the
 data entries that held its partition and row at its push, the mirror of the
 4-bit masks. A data request that leaves in the push cycle is left out, a

@@ -618,6 +618,11 @@ Assertion                       Property
                                 free
 ``a_data_not_past_xlat``        no data request taken while ``req_wait_i``
                                 is high
+``a_data_past_busy_xrow``       the data head is never held for an aged
+                                translation head whose row is busy
+``a_data_held_for_xreq``        a data head held with admission room gives
+                                its cycle to a translation request that is
+                                taken
 ``a_xreq_row_free``             no translation request taken while a training
                                 of its row is in the unit
 ``a_result_not_lost``           a held result leaves when the next arrives
@@ -852,10 +857,6 @@ repository.
   the hold register, in S1 and in MSHR lists that held a training since
   their allocation, so a translation request can wait longer than the
   specification requires.
-* An aged translation head holds the data head also while the row check
-  holds the translation head, so data admission can stop for as long as a
-  training of that row stays in the unit, which includes the memory latency
-  of a fill. This was reasoned from the admission logic and not measured.
 * No worst-case bound in cycles has been derived for the admission of a
   translation predict, or for a data predict that waits behind aged
   translation heads, so the 2^20-cycle window of the generation check is not
