@@ -3311,47 +3311,38 @@ not a measurement. The second window must also show 4 translation requests
 in flight for at least 100 cycles, so that the head is known to have waited
 on the fill.
 
-The figures of seed 1 are listed below, from ``make top-suite BUILD=full
-ONLY=xlat_aged_hold``.
+The figures of seed 1 are listed below, from a single run of
+``xlat_aged_hold`` on the full build.
 
 ===============================================  ===========  ===========
 Figure                                           Alone        Beside
 ===============================================  ===========  ===========
 data events                                      384          384
 data events dropped                              0            0
-requests of L2 events shed (obs_acc)             0            80
-``SHED_PREDICT`` and ``SHED_TRAIN``              0 and 0      39 and 41
-longest run of cycles with the data head         0            332
+requests of L2 events shed (obs_acc)             0            0
+longest run of cycles with the data head         0            2
 waiting at admission
 cycles with 4 translation requests in flight     0            362
-key predicts that hit                            96           57
-key to merge record, mean and max cycles         9.00, 9      37.68, 341
-key to first prefetch, mean and max cycles       12.00, 12    12.00, 12
-keys that hit and issued no prefetch             0            6
+key predicts that hit                            96           96
+key to merge record, mean and max cycles         9.00, 9      9.09, 12
+key to first prefetch, mean and max cycles       12.00, 12    12.09, 15
 ===============================================  ===========  ===========
 
-While the aged head waited for the fill, no data request was admitted for
-332 cycles. The request queue filled, and 39 predicts and 41 trainings of L2
-events were shed, with no event dropped. The first prefetch of the keys that
-hit stayed at 12 cycles because their trigger batches gave it, while their
-merges came up to 341 cycles after the key event. The translation
-specification states the intake target with rows of both classes on chip,
-which the second window breaks for one translation row, and its section 5
-holds the data head whenever the translation head is aged, whether or not
-that head can be admitted. The shed target is therefore broken on this
-stimulus. Seeds 2 and 3 shed 64 and 80 requests, after runs of 284 and 338
-cycles with the data head waiting.
+While the aged head waits for its fill, data requests of other rows are
+admitted, and the head goes in at the first cycle its row is free, holding
+the data head for at most 2 cycles. A key event admitted behind it reaches
+its first prefetch up to 3 cycles later, which the translation
+specification (section 5) exempts from the latency figure and this test does
+not check.
 
-Both tests fail on the design of this revision and are listed in
-``dv/tests/known_failures.txt``, with the reasons below.
+``xlat_alias_latency`` fails on the design of this revision and is listed in
+``dv/tests/known_failures.txt``, with the reason below.
 
 ========================  ======================================================
 Test                      Failure
 ========================  ======================================================
 ``xlat_alias_latency``    first prefetch after a key on a page's row at 21
                           cycles, against 12
-``xlat_aged_hold``        80 requests of L2 events shed at one event per 2
-                          cycles beside the aged head, against none
 ========================  ======================================================
 
 11. Release checks and known issues
