@@ -363,7 +363,9 @@ module wry_mdc_lookup
     around_way = around_invalid_found ? around_invalid_way : plru_pick(set_plru, around_allowed);
   end
 
-  assign around_go = around_ok_i && wb_free_valid_i && (around_allowed != '0) && !s1_evicted_q;
+  // The write-around is decided in the fill's first cycle in S1 only. A fill
+  // that waits there is installed, even if an entry or a clean way frees later.
+  assign around_go = s1_first_q && around_ok_i && wb_free_valid_i && (around_allowed != '0);
 
   // ===========================================================================
   // Stage 1 actions
@@ -762,6 +764,7 @@ module wry_mdc_lookup
   `WRY_ASSERT(a_install_only_train, (rd_o && install_ways_i[s1_slot[MDC_WAY_W-1:0]]) |-> s1_train)
   `WRY_ASSERT(a_around_clean, s1_around |-> !(set_valid[around_way] && set_dirty[around_way]))
   `WRY_ASSERT(a_around_no_install, s1_around |-> !s1_fill_write)
+  `WRY_ASSERT(a_around_at_entry, s1_around |-> (s1_first_q && s1_adv))
   `WRY_ASSERT(a_settle_no_training,
               (out_load_o && out_settled_o) |-> (!mh_lk_hit_i && !ifq_ways_i[hit_way]))
 

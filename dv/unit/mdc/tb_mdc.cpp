@@ -2295,6 +2295,99 @@ static void test_sampled_join(Result &res) {
     report(res, e, ok);
 }
 
+// =============================================================================
+// Write-around decided at fill entry
+// =============================================================================
+// A sampled training miss whose fill enters S1 with every writeback entry
+// taken and a changed result on the array port. The fill must be installed,
+// although an entry frees in the next cycle while it still waits for the port.
+// Writes are held by the test, a hit training's result is released in the
+// entry cycle, and one write response in the same cycle.
+static unsigned changed_seq(unsigned s) {
+    while (train_outcome(s) != CHANGED) s++;
+    return s;
+}
+
+static void hold_writes(Env &e) {
+    for (WbPend &w : e.wbs) w.due = UINT64_MAX;
+}
+
+static void test_sampled_around_at_entry(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 200;
+    k.mem_lat_max = 200;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.fill_req_ready_pct = 100;
+    k.wb_req_ready_pct = 100;
+    Env e("sampled_around_decided_at_entry", 65, k);
+    bool ok = true;
+
+    // A cached row, installed in full mode
+    const unsigned hit_row = (3u << 7) | 70;
+    const unsigned hit_tag = default_tag(0, hit_row);
+    e.seq = changed_seq(1000);
+    e.stim.push_back({OP_TRAIN, 0, hit_row, hit_tag, 1, 0, 0});
+    ok = e.run();
+
+    // Every writeback entry taken by a written-around row
+    e.k.sampled = true;
+    for (unsigned i = 0; ok && i < NUM_WB_ENTRIES; i++) {
+        unsigned row = (4u << 7) | (80 + i);
+        e.seq = changed_seq(e.seq + 1);
+        e.stim.push_back({OP_TRAIN, 0, row, default_tag(0, row), 1, 0, 0});
+        ok = e.run();
+        hold_writes(e);
+    }
+    if (ok && e.wbs.size() != NUM_WB_ENTRIES) e.fail("writeback entries not all taken", std::to_string(e.wbs.size()));
+
+    // A hit training held in the engine, then the training miss
+    const unsigned set = 100;
+    const unsigned row = (5u << 7) | set;
+    e.probe_set = set % NUM_SETS;
+    e.k.upd_lat = 1000000;
+    e.seq = changed_seq(e.seq + 1);
+    e.stim.push_back({OP_TRAIN, 0, hit_row, hit_tag, 1, 0, 0});
+    e.seq = changed_seq(e.seq + 1);
+    e.stim.push_back({OP_TRAIN, 0, row, default_tag(0, row), 1, 0, 0});
+    uint64_t start = e.cycle;
+    while (ok && !e.dut->fill_first_o) {
+        e.step();
+        if (e.cycle - start > 2000) {
+            e.fail("fill did not reach the lookup stage", "");
+            ok = false;
+        }
+    }
+    if (ok && (e.upd_pipe.size() != 1 || e.wbs.size() != NUM_WB_ENTRIES))
+        e.fail("entry cycle not as planned", std::to_string(e.upd_pipe.size()) + " results, " + std::to_string(e.wbs.size()) + " writes");
+
+    // Entry cycle: the held result takes the port, and a write response
+    // frees an entry from the next cycle
+    unsigned accesses = 0;
+    unsigned writes = e.writes_seen;
+    if (ok) {
+        e.upd_hist[e.upd_pipe.front()].out_cycle = e.cycle;
+        e.k.upd_lat = 5;
+        e.wbs.front().due = e.cycle;
+        accesses = e.pmu[PMU_DATA_ACCESS];
+        ok = e.run();
+        accesses = e.pmu[PMU_DATA_ACCESS] - accesses;
+        writes = e.writes_seen - writes;
+    }
+    unsigned valid = count_ways(e.dut->probe_valid_o);
+    printf("  from the entry: data-array accesses %u, row writes %u, valid ways of the set %u\n", accesses, writes,
+           valid);
+
+    // The hit training's result write and the install
+    if (ok && accesses != 2) e.fail("data-array accesses from the fill entry", std::to_string(accesses));
+    if (ok && writes != 0) e.fail("row written to memory instead of installed", std::to_string(writes));
+    if (ok && valid != 1) e.fail("fill not installed in its set", std::to_string(valid));
+
+    for (WbPend &w : e.wbs) w.due = e.cycle;
+    if (ok) ok = e.flush_and_compare(1);
+    report(res, e, ok);
+}
+
 static std::string g_filter;
 
 int main(int argc, char **argv) {
@@ -2346,6 +2439,7 @@ int main(int argc, char **argv) {
     if (want("xlat_aged_held")) test_xlat_aged_held(res);
     if (want("sampled_training_written_around")) test_sampled_write_around(res);
     if (want("sampled_training_joined")) test_sampled_join(res);
+    if (want("sampled_around_decided_at_entry")) test_sampled_around_at_entry(res);
     Knobs sampled = k;
     sampled.sampled = true;
     if (want("random_sampled")) test_random(res, "random_sampled", 63, 40, 3, sampled);

@@ -113,7 +113,10 @@ module tb_mdc
   // Admission state, read through the hierarchy
   output logic                  admit_free_o,
   output logic                  xrow_busy_o,
-  output logic                  res_held_o
+  output logic                  res_held_o,
+
+  // Fill operation in its first lookup cycle, read through the hierarchy
+  output logic                  fill_first_o
 );
 
   wry_md_req_t   req;
@@ -268,5 +271,8 @@ module tb_mdc
   assign admit_free_o    = u_dut.admit_free;
   assign xrow_busy_o     = u_dut.xrow_busy;
   assign res_held_o      = u_dut.res_held;
+
+  assign fill_first_o = u_dut.u_lookup.s1_valid_q && u_dut.u_lookup.s1_first_q
+                      && u_dut.u_lookup.s1_q.kind == MDC_OP_FILL;
 
 endmodule
