@@ -878,25 +878,34 @@ applied to the fill data before the row is written to the data array, so a
 missed row is written once, already trained. Further trainings that wait on
 the same fill follow in order.
 
-A fill is *written around* the data array when, in the cycle in which it
-enters the lookup stage, ``obs_sampled_o`` is high, the only request that has
-waited on its miss register is one data training, a writeback entry is free,
-and its set has a way that is neither dirty nor held by an update in flight.
-The fill then takes that way as the training's slot, invalidates it (so a set
-gives up at most one clean row in this way) and writes neither tag nor data.
-Otherwise the row is installed as in full mode. A request of the row that
-joins the miss register before the trained row leaves the row update waits,
-and the trained row is then installed, dirty if it changed, and not written.
+A fill is *written around* the data array when all of the following hold in
+the cycle in which it enters the lookup stage:
+
+* ``obs_sampled_o`` is high;
+* its miss register was allocated by a data training, and no other request
+  has joined that miss register;
+* the row is read from DRAM, not from the writeback buffer;
+* a writeback entry is free;
+* its set has a way that is neither dirty nor held by an update in flight.
+
+Every other fill is installed as in full mode. This includes a fill whose
+miss register was allocated by a metadata prefetch and joined by one data
+training, and a fill that meets the conditions only in a later cycle while it
+waits in the lookup stage. A written-around fill takes the way above as the
+training's slot, invalidates it (so a set gives up at most one clean row in
+this way) and writes neither tag nor data. A request of the row that joins
+the miss register before the trained row leaves the row update waits, and the
+trained row is then installed, dirty if it changed, and not written.
 Otherwise a changed row takes the free writeback entry in the cycle in which
 the miss register is freed, so a later request of the row finds it there, and
-an unchanged row is neither installed nor written. A predict that waited on the fill ahead of every training takes the
-fill data as it arrived, and a later one takes the row with the earlier
-trainings applied. A request of a row with a training still waiting or in the
-row update is never answered from the key tag and live flag as they stood
-before that training, nor from data that lack it. ``DATA_ACCESS`` counts one
-access per row read or written in the data array, so a missed row that is
-trained on its way in costs one write, and one that is not installed costs
-none.
+an unchanged row is neither installed nor written. A predict that waited on
+the fill ahead of every training takes the fill data as it arrived, and a
+later one takes the row with the earlier trainings applied. A request of a
+row with a training still waiting or in the row update is never answered from
+the key tag and live flag as they stood before that training, nor from data
+that lack it. ``DATA_ACCESS`` counts one access per row read or written in
+the data array, so a missed row that is trained on its way in costs one
+write, and one that is not installed costs none.
 
 The ordering rules below keep every read of a row behind the trainings that
 entered before it, and were found necessary by model checking:

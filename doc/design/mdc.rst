@@ -397,13 +397,22 @@ neither installed nor trained, and its waiters are dropped and counted.
 --------------------------------
 
 While ``ls_allow_i`` is high, which is exactly while the block is in sampled
-mode, a DRAM fill whose only waiter is one data training is written around
-the data array. The mode is read when the fill operation reaches S1. Each
-MSHR keeps a flag that is set at its allocation by a data training and
-cleared when any further request joins its list. A fill from the writeback
-buffer, and a fill whose list holds a predict, a second request or a
-translation training, or that was allocated by a metadata prefetch, is
-installed as in 4.4.
+mode, a DRAM fill whose MSHR was allocated by a data training and joined by
+no other request is written around the data array. Each MSHR keeps a flag
+that is set at its allocation by a data training and cleared when any further
+request joins its list. A fill from the writeback buffer, a fill whose list
+holds a predict, a second request or a translation training, and a fill of
+an MSHR allocated by a metadata prefetch, even one that a single data
+training joined, are installed as in 4.4.
+
+The write-around is decided only in the first cycle of the fill operation in
+S1, from the mode, the flag, a free writeback entry and a clean or invalid
+way without an update in flight, as they stand in that cycle. A write-around leaves S1 in the cycle it is decided. A
+fill that is not written around in its first cycle is installed as in 4.4,
+however long it then waits for the array port or for a writeback entry, so
+an entry or a clean way that frees later, or sampled mode rising, does not
+change the decision (``a_around_at_entry``). A fill that runs again after a
+write-around is never written around.
 
 The fill operation takes a way of the set that is clean or invalid and has
 no update in flight, an invalid one first, and clears its valid bit. It
@@ -411,8 +420,8 @@ writes no tag and no data and evicts nothing. The way gives the training its
 slot in ``wry_rowupd``, which forwards results by slot, and because the way
 is invalid no other row can be trained in it while the training is in
 flight. A set therefore gives up at most one cached row to write-arounds. If
-every way is dirty or in flight, or the writeback buffer has no free entry,
-the fill is installed as in 4.4.
+in the first cycle every way is dirty or in flight, or the writeback buffer
+has no free entry, the fill is installed as in 4.4.
 
 The training is replayed from the fill register as usual, and its
 update-in-flight entry is marked, so its result writes neither the array nor
