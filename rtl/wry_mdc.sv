@@ -70,7 +70,6 @@ module wry_mdc
   wry_md_req_t                    hold_q;
   logic          [HOLD_CNT_W-1:0] hold_age_q;
   logic          [    DISC_W-1:0] disc_q;
-  logic          [    DISC_W-1:0] wb_disc_q;
 
   // Lookup stage
   logic                           s1_valid;
@@ -80,7 +79,6 @@ module wry_mdc
   logic                           s1_wr;
   logic          [MDC_SLOT_W-1:0] s1_slot;
   logic                           s1_discard;
-  logic                           s1_wb_discard;
   wry_pmu_mdc_t                   pmu_s1;
   logic                           pred_space;
   logic                           upd_space;
@@ -350,13 +348,13 @@ module wry_mdc
   assign obs_o.hold_out     = obs_hold[2];
   assign obs_o.hold_order   = obs_hold[3];
 
-  // Dirty victims and walk rows of a dropped partition go to the writeback
-  // buffer like any other, so that it discards and counts each row once.
+  // The lookup stage has no drop input. Dirty victims and walk rows of a
+  // dropped partition go to the writeback buffer like any other, so that it
+  // discards and counts each row once.
   wry_mdc_lookup u_lookup (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .part_fence_i      (part_fence_i),
-      .part_drop_i       ('0),
       .s0_valid_i        (s0_valid),
       .s0_take_i         (s0_take),
       .s0_op_i           (s0_op),
@@ -421,7 +419,6 @@ module wry_mdc
       .ifq_full_i        (ifq_full),
       .data_lookup_o     (data_lookup),
       .discard_o         (s1_discard),
-      .wb_discard_o      (s1_wb_discard),
       .pmu_o             (pmu_s1),
       .obs_hold_o        (obs_hold)
   );
@@ -710,16 +707,14 @@ module wry_mdc
   // ===========================================================================
   // Performance counters
   // ===========================================================================
-  // Discards of the lookup stage and of the replay engine or the writeback
-  // buffer can meet in one cycle, so each kind is counted out one per cycle
-  // from a small backlog.
+  // Fenced discards of the lookup stage and of the replay engine can meet in
+  // one cycle, so they are counted out one per cycle from a small backlog.
+  // The writeback buffer is the only source of buffer discards.
   logic         [DISC_W-1:0] disc_sum;
-  logic         [DISC_W-1:0] wb_disc_sum;
   wry_pmu_mdc_t              pmu_d;
   wry_pmu_mdc_t              pmu_q;
 
-  assign disc_sum    = disc_q + DISC_W'(s1_discard) + DISC_W'(mh_discard);
-  assign wb_disc_sum = wb_disc_q + DISC_W'(s1_wb_discard) + DISC_W'(wb_discard);
+  assign disc_sum = disc_q + DISC_W'(s1_discard) + DISC_W'(mh_discard);
 
   always_comb begin
     pmu_d                = pmu_s1;
@@ -728,18 +723,16 @@ module wry_mdc
     pmu_d.writeback      = wb_written;
     pmu_d.data_access    = arr_ce;
     pmu_d.fenced_discard = (disc_sum != '0);
-    pmu_d.wb_discard     = (wb_disc_sum != '0);
+    pmu_d.wb_discard     = wb_discard;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      disc_q    <= '0;
-      wb_disc_q <= '0;
-      pmu_q     <= '0;
+      disc_q <= '0;
+      pmu_q  <= '0;
     end else begin
-      disc_q    <= (disc_sum != '0) ? disc_sum - DISC_W'(1) : '0;
-      wb_disc_q <= (wb_disc_sum != '0) ? wb_disc_sum - DISC_W'(1) : '0;
-      pmu_q     <= pmu_d;
+      disc_q <= (disc_sum != '0) ? disc_sum - DISC_W'(1) : '0;
+      pmu_q  <= pmu_d;
     end
   end
 
@@ -776,7 +769,6 @@ module wry_mdc
   // Assertions
   // ===========================================================================
   `WRY_ASSERT(a_disc_no_overflow, disc_sum != '1)
-  `WRY_ASSERT(a_wb_disc_no_overflow, wb_disc_sum != '1)
   `WRY_ASSERT(a_hold_progress, hold_age_q < HOLD_CNT_W'(HOLD_BOUND))
   `WRY_ASSERT(a_mdpf_single_drop, !(mdpf_drop && pmu_s1.mdpf_drop))
   `WRY_ASSERT(a_one_admission, !(req_valid_i && req_ready_o && xreq_take))

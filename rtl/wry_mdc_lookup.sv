@@ -11,7 +11,6 @@ module wry_mdc_lookup
   input logic                clk_i,
   input logic                rst_ni,
   input logic [NUM_PART-1:0] part_fence_i,
-  input logic [NUM_PART-1:0] part_drop_i,
 
   // Stage 0 into stage 1
   input  logic        s0_valid_i,
@@ -93,7 +92,6 @@ module wry_mdc_lookup
   output logic                data_lookup_o,
 
   output logic                        discard_o,
-  output logic                        wb_discard_o,
   output wry_pmu_mdc_t                pmu_o,
   output logic         [         3:0] obs_hold_o
 );
@@ -281,8 +279,6 @@ module wry_mdc_lookup
   logic [MDC_WAY_W-1:0] vic_invalid_way;
   logic [MDC_WAY_W-1:0] vic_way;
   logic                 vic_dirty;
-  logic                 vic_drop;
-  logic                 walk_drop;
   logic [ MDC_WAYS-1:0] walk_match;
   logic [ MDC_WAYS-1:0] walk_dirty;
   logic [MDC_WAY_W-1:0] walk_way;
@@ -325,8 +321,6 @@ module wry_mdc_lookup
       vic_way = plru_pick(set_plru, vic_allowed);
     end
     vic_dirty = set_valid[vic_way] && set_dirty[vic_way];
-    vic_drop  = part_drop_i[tags_now[vic_way].tag[MDC_TAG_W-1:ROW_HI_W]];
-    walk_drop = part_drop_i[walk_cmd_i.part];
   end
 
   assign vic_key_o = {tags_now[vic_way].tag, s1_q.set};
@@ -395,7 +389,6 @@ module wry_mdc_lookup
     s1_touch           = 1'b0;
     s1_touch_way       = hit_way;
     discard_o          = 1'b0;
-    wb_discard_o       = 1'b0;
     out_load_o         = 1'b0;
     out_kind_o         = MDC_OUT_PRED;
     out_hit_o          = 1'b0;
@@ -525,8 +518,7 @@ module wry_mdc_lookup
         end
 
         // Fill: evict a dirty victim, then write the tags, and the row unless
-        // a training will install it. A dirty victim of a dropped partition is
-        // overwritten and counted instead. A write-around writes neither.
+        // a training will install it. A write-around writes neither.
         MDC_OP_FILL: begin
           s1_slot = {s1_q.set, vic_way};
           if (around_go) begin
@@ -536,7 +528,7 @@ module wry_mdc_lookup
             fill_done_o = 1'b1;
             fill_way_o  = around_way;
           end else if (vic_found && !res_write_i) begin
-            if (!s1_evicted_q && vic_dirty && !vic_drop) begin
+            if (!s1_evicted_q && vic_dirty) begin
               if (wb_ok) begin
                 s1_rd      = 1'b1;
                 s1_evict   = 1'b1;
@@ -550,7 +542,6 @@ module wry_mdc_lookup
               s1_touch      = 1'b1;
               s1_touch_way  = vic_way;
               fill_done_o   = 1'b1;
-              wb_discard_o  = !s1_evicted_q && vic_dirty;
             end
           end
         end
@@ -558,10 +549,9 @@ module wry_mdc_lookup
         // Walker: one dirty row per cycle, then clear the partition's ways.
         // A step with no writeback entry leaves the stage and is issued again,
         // because the writes that free entries can take hundreds of cycles.
-        // A flush of a dropped partition only clears, as an invalidate does.
         default: begin
           s1_slot = {s1_q.set, walk_way};
-          if (walk_cmd_i.kind == WALK_FLUSH && !walk_drop && |walk_dirty) begin
+          if (walk_cmd_i.kind == WALK_FLUSH && |walk_dirty) begin
             if (!wb_ok) begin
               s1_adv       = 1'b1;
               walk_retry_o = 1'b1;
