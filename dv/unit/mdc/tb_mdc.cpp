@@ -2341,14 +2341,15 @@ static void test_sampled_around_at_entry(Result &res) {
     }
     if (ok && e.wbs.size() != NUM_WB_ENTRIES) e.fail("writeback entries not all taken", std::to_string(e.wbs.size()));
 
-    // A hit training held in the engine, then the training miss
+    // A hit training held in the engine, then the training miss. Both change
+    // their rows.
     const unsigned set = 100;
     const unsigned row = (5u << 7) | set;
     e.probe_set = set % NUM_SETS;
     e.k.upd_lat = 1000000;
     e.seq = changed_seq(e.seq + 1);
+    while (train_outcome(e.seq + 1) != CHANGED) e.seq = changed_seq(e.seq + 1);
     e.stim.push_back({OP_TRAIN, 0, hit_row, hit_tag, 1, 0, 0});
-    e.seq = changed_seq(e.seq + 1);
     e.stim.push_back({OP_TRAIN, 0, row, default_tag(0, row), 1, 0, 0});
     uint64_t start = e.cycle;
     while (ok && !e.dut->fill_first_o) {
