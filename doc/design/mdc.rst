@@ -595,7 +595,7 @@ Assertion                       Property
                                 hold while not ready (``upd_row_o`` excepted
                                 as in section 5, ``wb_req`` when withdrawn)
 ``a_*_no_overflow``             response, update and in-flight queues, waiter
-                                slots, discard backlogs
+                                slots, discard backlog
 ``a_ifq_in_order``              results return in update order
 ``a_array_one_access``          one data-array access per cycle
 ``a_tag_read_clear``            no tag read is taken while its set is written
@@ -643,6 +643,8 @@ Assertion                       Property
 ``a_around_no_install``         and writes no tag
 ``a_around_dram_only``          no fill from the writeback buffer is written
                                 around
+``a_around_at_entry``           a write-around happens only in the first S1
+                                cycle of its fill and leaves S1 in that cycle
 ``a_around_one_pop``            only the training is popped before the result
 ``a_around_result_once``        one result or discard per write-around
 ``a_around_closes``             the result frees the MSHR unless a request
@@ -807,6 +809,18 @@ sampled training joined             a predict joined before the fill installs
                                     row write
 random, sampled mode                the first two random cases with
                                     ``ls_allow_i`` high
+write-around decided at entry       a sampled training miss whose fill enters
+                                    S1 with every writeback entry taken while
+                                    a result holds the array port, with an
+                                    entry freed in the next cycle, is
+                                    installed
+aged head, busy row                 data requests of other rows are admitted
+                                    while an aged translation head waits for a
+                                    training fill of its row
+aged head, row freed                the aged head is taken ahead of the data
+                                    head in the first cycle its row is free
+aged head, same row                 a younger data request of the aged head's
+                                    row stays behind it
 =================================== ==========================================
 
 ``make formal`` proves the MSHR-uniqueness properties of
