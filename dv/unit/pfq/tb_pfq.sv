@@ -961,13 +961,30 @@ module tb_pfq;
   // ===========================================================================
   // Sequencing
   // ===========================================================================
+  // The model and the stimulus run once per edge in their own process, and
+  // step() waits for it. Inlined into step(), they would be copied into each
+  // of its many call sites, which takes Verilator minutes to build.
+  bit   driver_on;
+  event stepped;
+
+  // A timed process rather than an always block, so that a waiting scenario
+  // resumes before the nonblocking writes of the edge land
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (driver_on) begin
+        if (sampled) sampled_cycles.push_back(cycle);
+        check_cycle();
+        sampled <= sampled_next;
+        drive_cycle();
+        cycle++;
+        ->stepped;
+      end
+    end
+  end
+
   task automatic step();
-    @(posedge clk);
-    if (sampled) sampled_cycles.push_back(cycle);
-    check_cycle();
-    sampled <= sampled_next;
-    drive_cycle();
-    cycle++;
+    @(stepped);
   endtask
 
   task automatic set_defaults();
@@ -1056,12 +1073,11 @@ module tb_pfq;
     b.count    = 5'd2;
     b.line[0]  = 38'h5_0000;
     b.line[1]  = 38'h5_0040;
-    @(posedge clk);
-    check_cycle();
-    drive_cycle();
+
+    // Batch driven by hand over the idle one of the step
+    step();
     batch_valid <= 1'b1;
     batch       <= b;
-    cycle++;
     start      = cycle;
     rise_probe = -1;
     rise_pf    = -1;
@@ -1539,12 +1555,11 @@ module tb_pfq;
     issued_before = xcount_by_outcome[PF_ISSUED];
     lines.push_back(page(1, 1));
     lines.push_back(page(2, 1));
-    @(posedge clk);
-    check_cycle();
-    drive_cycle();
+
+    // Batch driven by hand over the idle one of the step
+    step();
     batch_valid <= 1'b1;
     batch       <= make_xbatch(lines, 16'h0B01);
-    cycle++;
     start = cycle;
     rise  = -1;
     repeat (8) begin
@@ -1850,6 +1865,8 @@ module tb_pfq;
     checks++;
     if (!mmu_pf_valid) fail("reset case: no line presented");
 
+    // Edges from here on are driven by hand
+    driver_on = 1'b0;
     #2;
     mmu_pf_ready     <= 1'b1;
     flt_member_valid <= 1'b0;
@@ -1965,7 +1982,10 @@ module tb_pfq;
     req_id            = -1;
     rst_n             = 1'b0;
     repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+
+    // A nonblocking write keeps the driver off at this edge
+    rst_n     <= 1'b1;
+    driver_on <= 1'b1;
 
     latency_case();
 
