@@ -8,15 +8,11 @@ PFQ_SRC := rtl/wry_pkg.sv rtl/wry_pfq_lbuf.sv rtl/wry_pfq_recent.sv rtl/wry_pfq_
            rtl/wry_pfq.sv \
            dv/unit/pfq/tb_pfq.sv
 
-# The C++ stays unoptimized. At -Os the build took 675 s of CPU and at -O0
-# 157 s, while the test itself runs for about 4 s.
-PFQ_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
-
 .PHONY: unit-pfq
 
 unit-pfq:
 	@mkdir -p $(PFQ_OUT)
-	verilator --binary $(SIZE_DEFINES) --assert --timing --timescale 1ns/1ps -j 2 -Irtl -Wno-fatal $(PFQ_OPT) \
+	verilator --binary $(SIZE_DEFINES) --assert --timing --timescale 1ns/1ps -j 1 -Irtl -Wno-fatal \
 	  --top-module tb_pfq -Mdir $(PFQ_OUT) -o tb_pfq $(PFQ_SRC) >$(PFQ_OUT)/build.log 2>&1 \
 	  || { tail -30 $(PFQ_OUT)/build.log; exit 1; }
 	$(PFQ_OUT)/tb_pfq +verilator+seed+5
