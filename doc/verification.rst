@@ -1678,13 +1678,15 @@ tried, because the full-build runs are the longest part of the target.
 
 The unit tests are built once in ``make test`` and again in every mutant
 row, so their levels were measured too. The results are listed below, in CPU
-seconds of one build and one run.
+seconds of one build and one run. The ``unit-pfq`` testbench runs its
+per-cycle driver and checks in one clocked process, which its stimulus waits
+on, so they are compiled once rather than at each of its waits.
 
 ==================================  =======  =========  ========  ====
 Unit test                           Level    Build (s)  Run (s)   Used
 ==================================  =======  =========  ========  ====
-``unit-pfq``                        ``-Os``  675        0.7
-``unit-pfq``                        ``-O0``  157        3.8       yes
+``unit-pfq``                        default  32         0.5       yes
+``unit-pfq``                        ``-O0``  23         4.2
 ``unit-combine``, voting variant    ``-O1``  136        3.7
 ``unit-combine``, voting variant    ``-O0``  73         25.6      yes
 ``unit-mdc``                        ``-Os``  58         12.3      yes

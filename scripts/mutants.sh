@@ -213,7 +213,6 @@ weight() {
     unit-mdc)     base=50 ;;
     unit-rank)    base=40 ;;
     unit-pctab)   base=30 ;;
-    unit-pfq)     base=20 ;;
     *)            base=10 ;;
   esac
   if grep -q "^$id	" "$equiv" 2>/dev/null; then
