@@ -282,8 +282,13 @@ within 32 cycles of becoming the head plus the admission of the older data
 requests of its row. The row condition keeps a translation request from
 waiting in the lookup stage for an update of its own row while data requests
 queue behind it. A row-update write of a translation row yields the
-data-array port to data lookup reads for at most 2 consecutive cycles and
-takes it in the third.
+data-array port while a data predict or training is in the lookup stage, for
+at most 2 consecutive cycles, and takes it in the third. It never yields to a
+translation request, which waits for the port.
+
+Only the event order of the requests to one row and the bounds above are
+specified. Which of two requests of different rows is admitted first shows at
+the ports only in timing, and a test must not depend on it.
 
 Data requests take no part of the share and never wait for it. A data request
 can wait for an older translation request of its row, which is possible
@@ -604,9 +609,9 @@ both classes at admission          The data request is admitted first,
                                    unless a translation request of the same
                                    partition and row was pushed before it and
                                    is still queued, or the translation head
-                                   is aged and its row is free. The
-                                   translation head is then admitted ahead
-                                   of it. Otherwise the
+                                   is aged and may be admitted under
+                                   section 5. The translation head is then
+                                   admitted ahead of it. Otherwise the
                                    translation request waits until the data
                                    request queue is empty at the start of
                                    the cycle. In every case it also waits
@@ -731,7 +736,9 @@ Cycle Work
 ===== ==========================================================================
 
 Translation work takes none of these cycles from an L2 key event offered
-alone, once the work of the L2 event before it has left the metadata cache.
+alone, once the work of the L2 event before it has left the metadata cache,
+except in the two cases of section 5 in which its predict waits at admission
+for a translation request.
 The event enters the pipeline in cycle 1, because an MMU event enters only
 in a free cycle (section 4). Its predict waits in the data request queue,
 which holds no translation request, and is admitted in cycle 2 ahead of any
