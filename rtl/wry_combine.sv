@@ -79,6 +79,7 @@ module wry_combine
   logic                                wprev_valid_q;
   logic             [    PC_IDX_W-1:0] wprev_idx_q;
   logic             [    PC_IDX_W-1:0] wr_state_idx_q;
+  logic                                stream_we_nq;
 
   // Trigger streams live
   logic             [  TRIG_DEPTH-1:0] trig_live_q;
@@ -505,10 +506,20 @@ module wry_combine
   assign wr_en = wr_valid && pc_state_i[wr_state_idx_q].valid &&
                  pc_state_i[wr_state_idx_q].gen == wr_gen && !sampled_i;
 
-  // The macros are written on wr_valid alone, because the owner check is too
-  // late for the write enables of 22 macros. A stream dropped by that check
-  // belongs to no live entry, and a stream is read only while its entry is
-  // live, so the stored data is never used.
+  // The macros are written on a copy of wr_valid alone, because the owner
+  // check is too late for the write enables of 22 macros. A stream dropped by
+  // that check belongs to no live entry, and a stream is read only while its
+  // entry is live, so the stored data is never used. The copy keeps the macro
+  // pins off wr_valid, which feeds the forward and the pool. It is held
+  // inverted, so synthesis cannot merge it with the cut's write valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_we_nq <= 1'b1;
+    end else begin
+      stream_we_nq <= !(order_valid && !sampled_i);
+    end
+  end
+
   // The read enable is a superset of the read selects, two gate levels deep,
   // because it carries 22 macro pins. A read that no consumer takes is
   // harmless, since the data are used only in a read cycle.
@@ -522,7 +533,7 @@ module wry_combine
       .re_i   (stream_re),
       .raddr_i(read_idx_d),
       .rdata_o(ram_rdata),
-      .we_i   (wr_valid),
+      .we_i   (!stream_we_nq),
       .waddr_i(wr_idx),
       .wmask_i({STREAM_W{1'b1}}),
       .wdata_i(wr_stream)
@@ -629,6 +640,7 @@ module wry_combine
   `WRY_ASSERT(a_trig_count, trig_count_q <= TRIG_CNT_W'(TRIG_DEPTH))
   `WRY_ASSERT(a_state_idx_copy, state_idx_q == read_idx_q)
   `WRY_ASSERT(a_wr_state_idx_copy, wr_valid |-> wr_state_idx_q == wr_idx)
+  `WRY_ASSERT(a_stream_we_copy, wr_valid == !stream_we_nq)
   `WRY_ASSERT(a_read_idx_copy, reg_read_d |-> reg_idx_d == read_idx_d)
   `WRY_ASSERT(a_read_kind_copy, reg_read_d == (read_kind_d != READ_IDLE))
   `WRY_ASSERT(a_read_enabled, reg_read_d |-> stream_re)
