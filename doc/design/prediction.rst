@@ -596,72 +596,149 @@ has not been synthesized since.
 9. Generation and memory latency
 ================================
 
-Each PC entry keeps a 20-bit generation that moves on with every allocation
-of the entry. Predicts and triggers carry the generation of their access,
-and ``wry_combine`` compares it with the entry's generation when it takes
-the row or trigger. The compare recognizes every reallocation as long as the
-entry is allocated fewer than 2^20 times while the request is in flight.
-``wry_pctab`` allocates at most one entry per cycle, so that holds for every
-request judged within 2^20 (1,048,576) cycles of its access. The generation
-is only incremented, in stage B of ``wry_pctab``, and compared for equality,
-in ``wry_combine``. A trigger waits for at most about 528 cycles (section
-4). A row is handed to the combiner within ``ROW_WAIT_MAX`` cycles once it
-is offered.
+Each PC entry keeps a 20-bit generation (``GEN_W``) that moves on with every
+allocation of the entry. Predicts and triggers carry the generation of their
+access, and ``wry_combine`` compares it with the entry's generation when it
+takes the row or trigger. The generation is only incremented, in stage B of
+``wry_pctab``, and compared for equality. At most one entry is allocated per
+cycle, and the PC table never waits for the metadata cache, so allocations
+go on while a row is away. The compare therefore recognizes every
+reallocation for a row that is judged within 2^20 (1,048,576) cycles of
+its push, and for a trigger, which waits for about 528 cycles at most
+(section 4). A row whose predict was issued before a sampled period is
+dropped by its stamp whatever its generation, so only a wait inside one
+period of full mode counts.
 
-A data predict is bounded by the memory latency rule of the datasheet
-(Wryneck-PF Interface and Method Datasheet, section 1.1). Every read ends
-with its last beat, and every write with its B response, at most N = 4,096
-cycles after the first cycle of its ARVALID or AWVALID. The longest hold of
-an MSHR, from allocation to release, is then bounded as listed below. The
-figures are upper bounds read from the structure of the units (Metadata
-Cache (wry_mdc) Design Notes, sections 4.3 and 4.4), not measurements.
+No bound holds on that wait, for a data predict or for a translation
+predict. A predict that misses gets its row through the single fill
+register of ``wry_mdc``, and the fill register stays with its fill until
+the waiter list of the fill's miss register is empty. Requests of that row
+that reach S1 while the list drains are appended to it, so a row that is
+requested often enough keeps the fill register. Every other fill then waits
+in ``wry_mdmem``, although its read has ended within the memory latency rule
+(Wryneck-PF Interface and Method Datasheet, section 1.1).
 
-============================================= =========================
-Step                                          Cycles at most
-============================================= =========================
-allocation to fill request                    2
-a write of the same row held by ``wry_mdmem`` N + 2
-AR behind at most 15 other reads              15N + 16
-the read                                      N
-beat buffer and row assembly, 16 rows ahead   96
-15 fills ahead in the fill register           15 (2N + 608)
-own fill and replay                           2N + 608
-total *H*                                     49N + 9,844 = 210,548
-============================================= =========================
+9.1 Waits of a predict
+----------------------
 
-A write held by ``wry_mdmem`` is raised on AW in the cycle after it is taken,
-because the read of its row waits behind it. AR is taken in round-robin
-order. Each fill waits up to 2N + 8 cycles for a writeback entry, which is
-an AW held behind a read of its row and then its B response, and up to 600
-cycles for the replay of 32 waiters, handed to the combiner at one row per
-16 cycles at worst.
+The places where a predict or its row can wait are listed below, with what
+ends each wait. *N* is the 4,096-cycle limit of the memory latency rule.
 
-A predict waits in the data request queue and at admission behind at most
-seven requests. Every MSHR and waiter slot that is busy when it starts to
-wait is free again within *H*, and there are 16 MSHRs and 32 waiter slots,
-so the predict is admitted within *H* + 8 cycles. Its own MSHR, or the one
-whose list it joins, is released within *H*, and the response queue and the
-row turn of the combiner add less than 100 cycles. A data predict is
-therefore judged within 2 *H* + 108 = 421,204 cycles, a factor of 2.5 below
-2^20. A 16-bit generation would have needed N below 466 cycles, under the
-1,500 cycles that some top-level tests use.
+====================================== ========================================
+Wait                                   Ends when
+====================================== ========================================
+translation request queue              at most 3 older translation requests
+                                       (share of ``XSHARE``, 4) are admitted
+translation head not yet aged          32 cycles (``XLAT_AGE``), data
+                                       requests going first
+aged translation head, older data      at most 8 data requests (``REQ_DEPTH``)
+request of its row queued              are admitted
+translation head, training of its row  that training's miss register is
+in the unit                            released and its result written
+data request queue                     at most 7 older data requests and 4
+                                       translation requests are admitted
+admission                              an MSHR (``NUM_MSHR``, 16) and a waiter
+                                       slot (``REPLAY_DEPTH``, 32) are free,
+                                       which needs fills and replays
+hold register                          S0 is free of replays, fills and walker
+                                       steps (a walk takes at most every other
+                                       cycle)
+S1                                     room in the row output, an update slot,
+                                       the data-array port (``XWRITE_YIELD``,
+                                       2) and earlier updates of the slot
+AR and the read                        *N* from the first ARVALID cycle, with
+                                       at most 15 reads ahead in round-robin
+                                       order
+write of the same row ahead of the     *N* from the first AWVALID cycle
+read
+completed rows in ``wry_mdmem``        the fill register loads the rows ahead
+                                       in completion order
+fill register                          no limit (9.2)
+combiner input                         ``ROW_WAIT_MAX`` (16) cycles
+====================================== ========================================
 
-The round-robin AR order of ``wry_mdmem`` is part of this bound. With a
-fixed priority, reads of low slots could hold back a high slot for as long
-as new misses kept them busy, however fast each read was answered.
+``pf_ready_i``, ``mmu_pf_ready_i`` and the probe port have no path back to
+the rows, because ``wry_rank`` and ``wry_pfq`` take every batch and drop
+lines at their inputs. In sampled mode ``wry_top`` takes every row at the
+combiner port. A predict that a fence, a command or a bus error discards
+returns no row and is never judged. The AXI waits are set by the memory and
+bounded by the datasheet. The fill register wait is set by the events that
+the L2 sends, and nothing bounds it.
 
-Limitations:
+An aged translation head holds the data head, which also stops new appends
+of the kind shown in 9.2 while it waits. Once admitted, a translation
+predict waits as a data predict does, so the case below applies to both
+classes.
 
-* A translation head that has waited 32 cycles is admitted ahead of the
-  data head unless an older data request of its row is queued (Metadata
-  Cache (wry_mdc) Design Notes, section 4.6), so a translation predict no
-  longer waits without bound. Its bound has not been derived, and a crude
-  one (up to three translation requests ahead, each waiting for its age,
-  older data requests of its row, resources and a busy row, each within
-  *H*) comes to about 5 *H*, near 2^20. The 2 *H* + 108 figure above also
-  leaves out the wait of a data head behind at most 4 aged translation
-  heads, which adds at most one more *H* because the admissions ahead of
-  it fit within one hold time. No test reaches either case.
-* A memory slower than the rule voids the bound. ``wry_mdmem`` checks the
-  rule in simulation with the assertions ``a_read_latency_rule`` and
-  ``a_write_latency_rule``.
+9.2 Fill register hold
+----------------------
+
+A fill is released only in a cycle in which its list is empty, no popped
+waiter waits for S0, no bypassed replay is in S1 and no request joins the
+list. The replay engine pops one waiter per cycle through S0, and a
+request can enter S0 in each cycle without a replay, so a request of the
+row that reaches S1 every few cycles keeps the list from emptying. The
+case below shows it.
+
+1. A predict of row *R* misses and its read returns first, so the fill
+   register takes *R*.
+2. A predict of row *X* misses, and its read returns while *R* is in the
+   fill register.
+3. Predicts of *R* are then admitted at least once every 4 cycles. Each
+   joins *R*'s list and is replayed, and no request allocates a further
+   miss register, so admission stays open.
+
+The fill of *X* is not loaded while step 3 lasts, and the predict of *X* is
+answered only after it ends. In the PC table, step 3 is a key whose line is
+in the key filter and is accessed every 4 cycles, or keys of several lines
+in one row, and the free event cycles can allocate the entry of *X*'s
+predict again and again. This was reasoned from the PC table and not run at
+the top level. A directed run of the three steps on the unit
+testbench's wrapper of ``wry_mdc``, which is not part of ``make unit-mdc``,
+gave the results below with every ready input high and a read latency of
+100 cycles.
+
+============================== =============================================
+Predicts of *R* in step 3      Predict of *X* answered
+============================== =============================================
+none                           at cycle 118
+1,000 offered back to back     at cycle 2,090
+20,000 offered back to back    at cycle 40,089
+1,000, one every 4 cycles      at cycle 4,037
+1,000, one every 5 cycles      at cycle 144
+============================== =============================================
+
+Predicts offered back to back are taken about one every 2 cycles. In the
+three runs that keep the fill register, *X* is answered within 20 cycles of
+the last predict of *R*. The properties ``a_req_progress`` (4,096 cycles)
+and ``a_req_order_room`` of the unit testbench fail in the runs that last
+longer than 4,096 cycles. Fills from the writeback buffer are also loaded
+ahead of DRAM fills, so the fills that go ahead of a DRAM fill are not
+limited by the 16 miss registers either. Whether that order alone can hold a
+DRAM fill back without limit was not worked out.
+
+9.3 Miss register hold time
+---------------------------
+
+The memory latency rule alone does not bound the hold time of a miss
+register. A bound built from it, *H* = 49 *N* + 9,844 = 210,548 cycles,
+takes at most 15 fills ahead of a DRAM fill and lets each fill hold the
+fill register for at most 2 *N* + 608 cycles (a writeback entry and the
+replay of 32 waiters). 9.2 shows that neither limit holds, so *H* and the
+data predict figure of 2 *H* + 108 = 421,204 cycles built on it are not
+bounds. The round-robin AR order and the completion order of ``wry_mdmem``,
+on which the other terms of *H* rest, match the RTL, and the constants of
+those terms were not checked again.
+
+Even with *H* as a bound, the wait of a translation predict would not be
+shown below 2^20 cycles. Each of up to four translation heads, ahead of and
+including its own, can wait about *H* while the data requests ahead of it
+are admitted and about *H* more for the miss register of a training of its
+row, and the predict's own miss adds one *H*. That is about 9 *H*, against
+2^20.
+
+A bound would need the fill register to be released after a limited number
+of replays, and fills to load in the order in which they became ready. Both
+change ``wry_mdc``. A memory slower than the rule would void any such bound,
+and ``wry_mdmem`` checks the rule in simulation with the assertions
+``a_read_latency_rule`` and ``a_write_latency_rule``.
