@@ -279,6 +279,13 @@ queue behind it. A row-update write of a translation row yields the
 data-array port to data lookup reads for at most 2 consecutive cycles and
 takes it in the third.
 
+No bound holds on the time from the push of a translation predict to the
+return of its row, as for a data predict. A predict that misses can wait for
+the fill register of the metadata cache, which keeps its fill for as long as
+requests of that fill's row go on arriving. The rule of datasheet section
+4.7 that recognizes a reallocation of the PC entry therefore covers a
+translation predict only while its row returns within 2^20 cycles.
+
 Data requests take no part of the share and never wait for it. A data request
 can wait for an older translation request of its row, which is possible
 because a page number can have the row hash of a line, the class entering the
