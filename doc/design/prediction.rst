@@ -689,33 +689,48 @@ case below shows it.
    miss register, so admission stays open.
 
 The fill of *X* is not loaded while step 3 lasts, and the predict of *X* is
-answered only after it ends. In the PC table, step 3 is a key whose line is
-in the key filter and is accessed every 4 cycles, or keys of several lines
-in one row, and the free event cycles can allocate the entry of *X*'s
-predict again and again. This was reasoned from the PC table and not run at
-the top level. A directed run of the three steps on the unit
-testbench's wrapper of ``wry_mdc``, which is not part of ``make unit-mdc``,
-gave the results below with every ready input high and a read latency of
-100 cycles.
+answered only after it ends. In the PC table, step 3 can be one line that a
+different PC accesses each time, so that every access allocates a PC entry,
+is a key and issues a predict but no training. The entry of *X*'s predict is
+then allocated again as often as the other entries.
 
-============================== =============================================
-Predicts of *R* in step 3      Predict of *X* answered
-============================== =============================================
-none                           at cycle 118
-1,000 offered back to back     at cycle 2,090
-20,000 offered back to back    at cycle 40,089
-1,000, one every 4 cycles      at cycle 4,037
-1,000, one every 5 cycles      at cycle 144
-============================== =============================================
+The case was run at two levels, with the results below. Neither run is a
+make target. The unit runs drive the testbench wrapper of ``wry_mdc`` with
+every ready input high and a read latency of 100 cycles. The top-level runs
+use a copy of the testbench with an added trace generator, in which one line
+is accessed in turn by 509 PCs (``--l2-bypass``, ``--sparsity 1``,
+``--hist 1``, ``--throttle 0``, read latency 400 cycles), and a monitor of
+miss register hold times in a copy of ``wry_mdc_miss``.
+
+===== ===================================== =================================
+Level Step 3                                Wait of *X*
+===== ===================================== =================================
+unit  none                                  answered at cycle 118
+unit  1,000 predicts offered back to back   answered at cycle 2,090
+unit  20,000 predicts offered back to back  answered at cycle 40,089
+unit  1,000 predicts, one every 4 cycles    answered at cycle 4,037
+unit  1,000 predicts, one every 5 cycles    answered at cycle 144
+top   20,000 accesses, one every 2 cycles   miss register held 40,023 cycles
+top   60,000 accesses, one every 4 cycles   miss register held 240,011 cycles
+===== ===================================== =================================
 
 Predicts offered back to back are taken about one every 2 cycles. In the
-three runs that keep the fill register, *X* is answered within 20 cycles of
+unit runs that keep the fill register, *X* is answered within 20 cycles of
 the last predict of *R*. The properties ``a_req_progress`` (4,096 cycles)
-and ``a_req_order_room`` of the unit testbench fail in the runs that last
-longer than 4,096 cycles. Fills from the writeback buffer are also loaded
-ahead of DRAM fills, so the fills that go ahead of a DRAM fill are not
-limited by the 16 miss registers either. Whether that order alone can hold a
-DRAM fill back without limit was not worked out.
+and ``a_req_order_room`` of the unit testbench fail in the unit runs that
+last longer than 4,096 cycles. The top-level testbench passes both of its
+runs, because no check there limits the wait of a row. A top-level run of
+560,000 accesses, one every 2 cycles, fails at cycle 131,263 with a model
+divergence instead. The 16-bit ``seq`` of the accesses wraps while the row
+of *X* is out, so the lockstep model cannot follow a wait past 65,536
+accesses. In a top-level run whose first accesses also made trainings of
+*R*, the replays took S0 in every cycle and the list emptied 67 cycles
+after the fill was loaded.
+
+Fills from the writeback buffer are also loaded ahead of DRAM fills, so the
+fills that go ahead of a DRAM fill are not limited by the 16 miss registers
+either. Whether that order alone can hold a DRAM fill back without limit was
+not worked out.
 
 9.3 Miss register hold time
 ---------------------------
