@@ -700,7 +700,9 @@ every ready input high and a read latency of 100 cycles. The top-level runs
 use a copy of the testbench with an added trace generator, in which one line
 is accessed in turn by 509 PCs (``--l2-bypass``, ``--sparsity 1``,
 ``--hist 1``, ``--throttle 0``, read latency 400 cycles), and a monitor of
-miss register hold times in a copy of ``wry_mdc_miss``.
+miss register hold times in a copy of ``wry_mdc_miss``. In the translation
+run two pages are accessed 300 cycles apart (``--tlb-bypass``), and the
+predict of the second is *X*.
 
 ===== ===================================== =================================
 Level Step 3                                Wait of *X*
@@ -712,14 +714,16 @@ unit  1,000 predicts, one every 4 cycles    answered at cycle 4,037
 unit  1,000 predicts, one every 5 cycles    answered at cycle 144
 top   20,000 accesses, one every 2 cycles   miss register held 40,023 cycles
 top   60,000 accesses, one every 4 cycles   miss register held 240,011 cycles
+top   20,000 accesses, one every 2 cycles,  miss register of the translation
+      *X* a translation predict             predict held 39,620 cycles
 ===== ===================================== =================================
 
 Predicts offered back to back are taken about one every 2 cycles. In the
 unit runs that keep the fill register, *X* is answered within 20 cycles of
 the last predict of *R*. The properties ``a_req_progress`` (4,096 cycles)
 and ``a_req_order_room`` of the unit testbench fail in the unit runs that
-last longer than 4,096 cycles. The top-level testbench passes both of its
-runs, because no check there limits the wait of a row. A top-level run of
+last longer than 4,096 cycles. The top-level testbench passes all three of
+its runs, because no check there limits the wait of a row. A top-level run of
 560,000 accesses, one every 2 cycles, fails at cycle 131,263 with a model
 divergence instead. The 16-bit ``seq`` of the accesses wraps while the row
 of *X* is out, so the lockstep model cannot follow a wait past 65,536
