@@ -667,7 +667,7 @@ the L2 sends, and nothing bounds it.
 
 An aged translation head holds the data head, which also stops new appends
 of the kind shown in 9.2 while it waits. Once admitted, a translation
-predict waits as a data predict does, so the case below applies to both
+predict waits as a data predict does, so the case of 9.2 applies to both
 classes.
 
 9.2 Fill register hold
@@ -743,7 +743,8 @@ The memory latency rule alone does not bound the hold time of a miss
 register. A bound built from it, *H* = 49 *N* + 9,844 = 210,548 cycles,
 takes at most 15 fills ahead of a DRAM fill and lets each fill hold the
 fill register for at most 2 *N* + 608 cycles (a writeback entry and the
-replay of 32 waiters). 9.2 shows that neither limit holds, so *H* and the
+replay of 32 waiters). The hold of 9.2 breaks the second limit, and the
+loading of buffer fills ahead of DRAM fills breaks the first, so *H* and the
 data predict figure of 2 *H* + 108 = 421,204 cycles built on it are not
 bounds. The round-robin AR order and the completion order of ``wry_mdmem``,
 on which the other terms of *H* rest, match the RTL, and the constants of
@@ -751,10 +752,10 @@ those terms were not checked again.
 
 Even with *H* as a bound, the wait of a translation predict would not be
 shown below 2^20 cycles. Each of up to four translation heads, ahead of and
-including its own, can wait about *H* while the data requests ahead of it
-are admitted and about *H* more for the miss register of a training of its
-row, and the predict's own miss adds one *H*. That is about 9 *H*, against
-2^20.
+including its own, can wait about *H* while the older data requests of its
+row are admitted and about *H* more for the miss register of a training of
+its row, and the predict's own miss adds one *H*. That is about 9 *H*, or
+1.9 million cycles, above 2^20.
 
 A bound would need the fill register to be released after a limited number
 of replays, and fills to load in the order in which they became ready. Both
