@@ -131,6 +131,8 @@ module wry_mdc
   logic                           mh_xlat_mdpf_done;
   logic                           mh_row_train;
   logic                           fop_dirty;
+  logic                           fr_closed;
+  logic          [     KEY_W-1:0] fr_key;
 
   // Write-around
   logic                           around_ok;
@@ -275,6 +277,8 @@ module wry_mdc
   wry_mdc_op_t s0_op;
   logic        s0_take;
   logic        s0_stall;
+  logic        s0_go;
+  logic        s0_closed;
   logic        sel_rp;
   logic        sel_fop;
   logic        sel_walk;
@@ -287,7 +291,13 @@ module wry_mdc
   assign sel_hold = !sel_rp && !sel_fop && !sel_walk && hold_valid_q;
   assign sel_new  = !sel_rp && !sel_fop && !sel_walk && !hold_valid_q && new_valid;
   assign s0_valid = sel_rp || sel_fop || sel_walk || sel_hold || sel_new;
-  assign s0_take  = s0_valid && (!s1_valid || s1_adv) && !s0_stall;
+  assign s0_go    = s0_valid && (!s1_valid || s1_adv) && !s0_stall;
+  assign s0_take  = s0_go && !s0_closed;
+
+  // A request of the fill register's row waits in the hold register while
+  // the waiter list is closed. Only replays drain the list, and they go
+  // ahead of the hold register, so the wait ends without any admission.
+  assign s0_closed = (sel_hold || sel_new) && fr_closed && (s0_op.key == fr_key);
 
   always_comb begin
     s0_op = '0;
@@ -313,9 +323,9 @@ module wry_mdc
     end
   end
 
-  assign rp_take   = s0_take && sel_rp;
-  assign fop_take  = s0_take && sel_fop;
-  assign walk_take = s0_take && sel_walk;
+  assign rp_take   = s0_go && sel_rp;
+  assign fop_take  = s0_go && sel_fop;
+  assign walk_take = s0_go && sel_walk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,6 +569,8 @@ module wry_mdc
       .fr_defer_o      (fr_defer),
       .fr_row_o        (fr_row),
       .fr_in_use_i     (s1_valid && s1_op.kind == MDC_OP_REPLAY && s1_op.bypass),
+      .fr_closed_o     (fr_closed),
+      .fr_key_o        (fr_key),
       .around_ok_o     (around_ok),
       .fill_around_i   (fill_around),
       .around_busy_o   (around_busy),

@@ -42,6 +42,8 @@ module wry_mdc_miss
   output logic                     fr_defer_o,
   output wry_row_t                 fr_row_o,
   input  logic                     fr_in_use_i,
+  output logic                     fr_closed_o,
+  output logic     [    KEY_W-1:0] fr_key_o,
 
   // Write-around of a sampled-mode training
   output logic                     around_ok_o,
@@ -145,6 +147,7 @@ module wry_mdc_miss
   logic                                         around_changed_q;
   logic                                         fr_again_q;
   logic                                         fr_again_dirty_q;
+  logic          [       KEY_W-1:0]             fr_key_q;
 
   logic                                         rp_valid_q;
   logic                                         rp_bypass_q;
@@ -257,6 +260,15 @@ module wry_mdc_miss
                     && (!fr_around_q || around_end_q);
   assign discard_o   = pop && pop_drop;
 
+  // Closed waiter list
+  // Once the fill is in the array or discarded, no request of the row enters
+  // the lookup stage until the fill register is released, so the list only
+  // shrinks. A request already in S1 in the first closed cycle still joins.
+  // A write-around keeps the list open, because its joiners are installed
+  // with the trained row, and it ends with one update result.
+  assign fr_closed_o = draining && !fr_around_q;
+  assign fr_key_o    = fr_key_q;
+
   // Translation requests completed here: a dropped waiter, and a translation
   // metadata prefetch whose fill is installed or discarded
   assign discard_xlat_o   = discard_o && wslot_xlat_q[pop_idx];
@@ -315,10 +327,12 @@ module wry_mdc_miss
       around_changed_q <= 1'b0;
       fr_again_q       <= 1'b0;
       fr_again_dirty_q <= 1'b0;
+      fr_key_q         <= '0;
     end else begin
       if (fr_load_dram || fr_load_wb) begin
         fr_valid_q   <= 1'b1;
         fr_mshr_q    <= load_mshr;
+        fr_key_q     <= mshr_key_q[load_mshr];
         fr_discard_q <= load_discard;
         fr_issued_q  <= 1'b0;
         fr_filled_q  <= 1'b0;
@@ -607,6 +621,22 @@ module wry_mdc_miss
   `WRY_ASSERT(a_free_count, free_cnt_q == free_count(mshr_valid_q))
   `WRY_ASSERT(a_wait_free_count, wait_free_cnt_q == wait_free_count(wslot_valid_q))
   `WRY_ASSERT(a_fill_done_once, fill_done_i |-> (fr_valid_q && fr_issued_q && !fr_filled_q))
+
+  // A closed list takes no waiter after its first closed cycle
+`ifndef SYNTHESIS
+  logic closed_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_before_q <= 1'b0;
+    end else begin
+      closed_before_q <= fr_closed_o && !fr_release;
+    end
+  end
+
+  `WRY_ASSERT(a_closed_no_join, (fr_closed_o && closed_before_q) |-> !join_fr)
+  `WRY_ASSERT(a_closed_key, fr_valid_q |-> (fr_key_q == mshr_key_q[fr_mshr_q]))
+`endif
 
   // A write-around ends with the miss register freed or the row installed
   `WRY_ASSERT(a_around_closes, (around_close && !around_again) |-> fr_release)
