@@ -2297,6 +2297,98 @@ static void test_sampled_join(Result &res) {
 
 static std::string g_filter;
 
+// =============================================================================
+// Fill register hold under a stream of requests of its row
+// =============================================================================
+// Row A misses and its read returns first, then row B misses and its read
+// returns while A holds the fill register. Requests of A then keep arriving,
+// and B's returned fill must be taken within the bound of the design notes:
+// three cycles to install A, REPLAY_DEPTH plus two to drain its closed list
+// and one to load B. A training among the waiters adds up to one row update
+// turn per replay.
+#ifdef WRY_SIZE_LAYOUT
+static constexpr uint64_t REPLAY_SLOTS = 8;
+#else
+static constexpr uint64_t REPLAY_SLOTS = 32;
+#endif
+static constexpr uint64_t FILL_WAIT_BOUND = REPLAY_SLOTS + 6;
+static constexpr int UPDATE_TURN = 5;
+
+struct HotRowRun {
+    uint64_t wait = 0;
+    uint64_t answer = 0;
+    unsigned hot_taken = 0;
+};
+
+static HotRowRun hot_row_run(Env &e, unsigned hot, unsigned cold, int count, int gap, int train_every) {
+    HotRowRun r;
+    e.stim.push_back({OP_PREDICT, 0, hot, default_tag(0, hot), 0, 0, 0});
+    e.stim.push_back({OP_PREDICT, 0, cold, default_tag(0, cold), 0, 0, 0});
+    for (int i = 0; i < count; i++) {
+        bool train = train_every > 0 && i % train_every == train_every - 1;
+        e.stim.push_back({train ? OP_TRAIN : OP_PREDICT, 0, hot, default_tag(0, hot), 0, gap, 0});
+    }
+    unsigned first_seq = e.seq;
+    unsigned cold_seq = e.seq + 1;
+    uint64_t due = 0;
+    uint64_t start = e.cycle;
+    uint64_t limit = (uint64_t)count * (gap + 4) + 20000;
+    while (!e.idle() && e.cycle - start < limit) {
+        e.step();
+        bool cold_queued = false;
+        for (const FillPend &f : e.fills) {
+            if (f.row == cold) {
+                cold_queued = true;
+                due = f.due;
+            }
+        }
+        bool cold_shown = e.fill_rsp_active && e.fill_rsp_cur.row == cold;
+        if (due && !cold_queued && !cold_shown && r.wait == 0) r.wait = e.cycle - due;
+        if (r.answer == 0 && e.accept_cycle.count(cold_seq) && !e.pred_exp.count(cold_seq))
+            r.answer = e.cycle - e.accept_cycle[cold_seq];
+    }
+    if (!e.idle()) e.fail("hot row run did not finish", std::to_string(e.cycle - start));
+    r.hot_taken = e.seq - first_seq - 1;
+    for (int i = 0; i < 50; i++) e.step();
+    return r;
+}
+
+static void test_hot_row_fill_wait(Result &res) {
+    Knobs k;
+    k.mem_lat_min = 100;
+    k.mem_lat_max = 100;
+    k.pred_ready_pct = 100;
+    k.upd_ready_pct = 100;
+    k.fill_req_ready_pct = 100;
+    k.wb_req_ready_pct = 100;
+    Env e("hot_row_fill_wait", 71, k);
+    struct Case {
+        const char *what;
+        int count;
+        int gap;
+        int train_every;
+    };
+    const Case cases[] = {{"back-to-back predicts", 2000, 0, 0},
+                          {"one predict every 4 cycles", 1000, 3, 0},
+                          {"predicts and trainings", 2000, 0, 3}};
+    unsigned set = 30;
+    for (const Case &c : cases) {
+        unsigned hot = (5u << 7) | set;
+        unsigned cold = (9u << 7) | (set + 40);
+        set++;
+        HotRowRun r = hot_row_run(e, hot, cold, c.count, c.gap, c.train_every);
+        uint64_t bound = FILL_WAIT_BOUND + (c.train_every ? REPLAY_SLOTS * (uint64_t)(k.upd_lat + UPDATE_TURN) : 0);
+        printf("  %s: hot requests taken %u, fill of the other row waited %llu cycles (bound %llu), "
+               "its predict answered after %llu cycles\n",
+               c.what, r.hot_taken, (unsigned long long)r.wait, (unsigned long long)bound,
+               (unsigned long long)r.answer);
+        if (r.wait > bound) e.fail("returned fill held past its bound", c.what);
+        if ((int)r.hot_taken != c.count + 1) e.fail("hot row requests taken", std::to_string(r.hot_taken));
+    }
+    e.flush_and_compare(1);
+    report(res, e, true);
+}
+
 int main(int argc, char **argv) {
     Verilated::commandArgs(argc, argv);
     if (argc > 1 && argv[1][0] != '+') g_filter = argv[1];
@@ -2352,6 +2444,7 @@ int main(int argc, char **argv) {
     Knobs sampled_tight = tight;
     sampled_tight.sampled = true;
     if (want("random_sampled_backpressure")) test_random(res, "random_sampled_backpressure", 64, 60, 2, sampled_tight);
+    if (want("hot_row_fill_wait")) test_hot_row_fill_wait(res);
     printf("%d passed, %d failed\n", res.passed, res.failed);
     return res.failed ? 1 : 0;
 }

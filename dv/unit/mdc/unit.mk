@@ -8,6 +8,7 @@ MDC_RTL := rtl/wry_pkg.sv rtl/wry_ram_1p.sv rtl/wry_ram_1r1w.sv rtl/wry_mdc_data
            rtl/wry_mdc_wb.sv rtl/wry_mdc_miss.sv rtl/wry_mdc_walk.sv rtl/wry_mdc_update.sv rtl/wry_mdc_lookup.sv \
            rtl/wry_mdc_resp.sv rtl/wry_mdc.sv $(MDC_DIR)/tb_mdc.sv
 MDC_RTL += $(MDC_DIR)/mdc_props.sv
+MDC_RTL += $(MDC_DIR)/fill_hold_props.sv
 
 .PHONY: unit-mdc
 
