@@ -232,9 +232,60 @@ frees an entry, which takes 40 to 400 cycles on the reference memory. A fill
 waits at S1 for an entry only when every way it may take is dirty.
 
 The replay engine then pops the MSHR's waiter list in order, one per cycle,
-through the priority input. Requests that reach S1 while the list drains are
-appended to it. The MSHR and the fill register are freed when the list is
-empty and no bypassed replay is still in S1.
+through the priority input. The list is closed from the cycle after the fill
+operation has written the way, or after a discarded fill was loaded. A
+request of the row that is in S1 in the first closed cycle still joins the
+list, and no later request of the row enters S1 while the fill register
+holds it. Such a request waits in the hold register, which stops admission.
+It enters S0 after the release and finds the row installed, or misses as a
+new access of the row when the fill was discarded. Replays go ahead of the
+hold register in S0, so the drain needs no admission and the wait always
+ends. The MSHR and the fill register are freed when the list is empty and no
+bypassed replay is still in S1. A write-around keeps the list open until its
+training's result returns, because the requests that join it are installed
+with the trained row (4.7).
+
+The closed list bounds the time for which a fill holds the fill register.
+The cycles below are counted only when S1 is empty or advances and S0 is not
+stalled by a result write. In the other cycles S1 waits for room in the row
+output, an update slot, the data-array port or an earlier update of the
+slot, and the predict output, ``wry_rowupd`` and the writeback buffer end
+those waits, never a new request. The terms of the bound are given in the
+table below.
+
+========================== ======================== ============================
+Phase                      Counted cycles           Reason
+========================== ======================== ============================
+install                    3                        load, fill operation in S0,
+                                                    way written in S1
+drain, *N*                 ``REPLAY_DEPTH`` + 2     at most ``REPLAY_DEPTH``
+                           (34)                     waiters, one popped per
+                                                    cycle, then the last replay
+                                                    taken by S0 and leaving S1
+load of the next fill      1                        ``fill_rsp_ready_o`` rises
+                                                    after the release
+========================== ======================== ============================
+
+A fill at the head of ``fill_rsp_i`` therefore waits at most *M* =
+``REPLAY_DEPTH`` + 6 (38) counted cycles while no fill from the writeback
+buffer is pending. A dirty victim adds the wait for a buffer entry when every
+way the fill may take is dirty and the buffer is full, which a write
+response ends. A training among the waiters adds up to one row-update turn
+for each predict replayed after it, because that predict waits in S1 for the
+training's result. Fills from the writeback buffer still go first, and no
+limit on the number of them that can go ahead of a DRAM fill has been shown
+(section 10).
+
+``a_closed_no_join`` of ``wry_mdc_miss`` checks that no waiter joins a closed
+list after its first cycle, and ``a_fill_release_bound`` of the unit
+testbench checks *N* with the count above. The case ``hot_row_fill_wait`` of
+``make unit-mdc`` has a fill return while another row holds the fill
+register, with requests of that row offered without end. The returned fill
+waited 37 cycles under back-to-back predicts and 33 cycles under one predict
+every 4 cycles, against *M* = 38. With a training in every third request it
+waited 99 cycles. The case allows 10 cycles per replay there, the stand-in
+update latency of 5 cycles and 5 for the pipeline, and that allowance is not
+derived.
 
 Until the first training of the list, replays take the row from the fill
 register and make no data-array access, so such predicts get the fill data
@@ -806,6 +857,17 @@ repository.
   set for that cycle.
 * Fills are handled one at a time, and ``fill_rsp_ready_o`` is low while a
   fill's waiters are replayed.
+* A request of a row whose waiter list is closed stops admission in the hold
+  register until the list has drained, up to ``REPLAY_DEPTH`` + 2 counted
+  cycles (4.4), so requests of other rows wait behind it.
+* Fills from the writeback buffer are loaded ahead of DRAM fills, so a
+  stream of misses on rows held in the buffer can hold a DRAM fill back, and
+  no limit on that wait has been shown. The case was reasoned from the load
+  rule and not run. Loading a waiting DRAM fill first is not safe as it
+  stands. A DRAM fill that waits in S1 for a buffer entry holds S1, and an
+  entry pinned by a buffer fill queued behind it would never be freed. A
+  bound needs a DRAM fill loaded ahead of buffer fills only while enough
+  entries stay unpinned for its victim, which is not done.
 * A settled member training still passes through ``wry_rowupd``. Its
   ``UPD_DISCARDED`` result is the only source of its ``obs_upd`` record, of
   the engine's discard counter and of the result count that ``wry_thr``
