@@ -55,7 +55,8 @@ The reset also serves as ARESETn of the metadata AXI port. Integration rules:
 * The AXI subordinate must end every read with its last R beat, and every
   write with its B response, at most 4,096 cycles after the first cycle in
   which the transaction's ``m_axi_arvalid_o`` or ``m_axi_awvalid_o`` is
-  high, because the merge rule of 4.7 depends on that bound.
+  high. The merge rule of 4.7 needs that bound, although it does not by
+  itself keep every predict within the window of 4.7.
 
 1.2 Build options
 -----------------
@@ -531,10 +532,13 @@ merged only if the entry has not been reallocated since and its key list
 still holds the key with the same index; otherwise it is stale. A
 reallocation is recognized in every row that is judged at the combiner
 within 2^20 cycles of the push of its predict into a request queue. The
-memory latency rule of 1.1 keeps every data predict in flight for less than
-that. The wait of a translation predict at admission is bounded (Wryneck-PF
-Translation Prefetching Specification, section 5), but no derivation yet
-shows that bound below 2^20 cycles. Key indices
+memory latency rule of 1.1 bounds each read and write, and the metadata
+cache releases its fill register within a bounded time of each fill's
+install. A fill from memory is loaded only after every pending fill from
+the writeback buffer, however, and no limit on those has been shown, so no
+derivation yet keeps a data or translation predict in flight for less than
+2^20 cycles (Wryneck-PF Translation Prefetching Specification, section 5).
+Key indices
 and access counters are held modulo 256, so a listed key of the same line
 whose index is congruent to *i* modulo 256 counts as the key. A row that
 returns 256 or more accesses of its PC after its predict can thus merge into

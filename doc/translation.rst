@@ -279,12 +279,14 @@ queue behind it. A row-update write of a translation row yields the
 data-array port to data lookup reads for at most 2 consecutive cycles and
 takes it in the third.
 
-No bound holds on the time from the push of a translation predict to the
-return of its row, as for a data predict. A predict that misses can wait for
-the fill register of the metadata cache, which keeps its fill for as long as
-requests of that fill's row go on arriving. The rule of datasheet section
-4.7 that recognizes a reallocation of the PC entry therefore covers a
-translation predict only while its row returns within 2^20 cycles.
+No bound has been shown on the time from the push of a translation predict
+to the return of its row, as for a data predict. The metadata cache releases
+its fill register within a bounded number of cycles after each fill is
+installed, but a fill from memory is loaded only after every pending fill
+from the writeback buffer, and no limit on those has been shown. The rule of
+datasheet section 4.7 that recognizes a reallocation of the PC entry
+therefore covers a translation predict only while its row returns within
+2^20 cycles.
 
 Data requests take no part of the share and never wait for it. A data request
 can wait for an older translation request of its row, which is possible

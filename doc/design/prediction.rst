@@ -609,14 +609,15 @@ its push, and for a trigger, which waits for about 528 cycles at most
 dropped by its stamp whatever its generation, so only a wait inside one
 period of full mode counts.
 
-No bound holds on that wait, for a data predict or for a translation
-predict. A predict that misses gets its row through the single fill
-register of ``wry_mdc``, and the fill register stays with its fill until
-the waiter list of the fill's miss register is empty. Requests of that row
-that reach S1 while the list drains are appended to it, so a row that is
-requested often enough keeps the fill register. Every other fill then waits
-in ``wry_mdmem``, although its read has ended within the memory latency rule
-(Wryneck-PF Interface and Method Datasheet, section 1.1).
+No bound on that wait has been shown, for a data predict or for a
+translation predict. A predict that misses gets its row through the single
+fill register of ``wry_mdc``. The fill register is released within a
+bounded number of cycles after its fill is installed (9.2), but fills from
+the writeback buffer are loaded ahead of DRAM fills, and no limit on the
+number of them that go ahead of one DRAM fill has been shown (9.3). Such a
+DRAM fill waits in ``wry_mdmem``, although its read has ended within the
+memory latency rule (Wryneck-PF Interface and Method Datasheet, section
+1.1).
 
 9.1 Waits of a predict
 ----------------------
@@ -652,8 +653,13 @@ AR and the read                        *N* from the first ARVALID cycle, with
 write of the same row ahead of the     *N* from the first AWVALID cycle
 read
 completed rows in ``wry_mdmem``        the fill register loads the rows ahead
-                                       in completion order
-fill register                          no limit (9.2)
+                                       in completion order, after every
+                                       pending fill from the writeback
+                                       buffer, with no shown limit (9.3)
+fill register                          each fill ahead holds it at most
+                                       ``REPLAY_DEPTH`` + 6 (38) unstalled
+                                       cycles, and a dirty victim can add a
+                                       writeback-entry wait (9.2)
 combiner input                         ``ROW_WAIT_MAX`` (16) cycles
 ====================================== ========================================
 
@@ -662,79 +668,56 @@ the rows, because ``wry_rank`` and ``wry_pfq`` take every batch and drop
 lines at their inputs. In sampled mode ``wry_top`` takes every row at the
 combiner port. A predict that a fence, a command or a bus error discards
 returns no row and is never judged. The AXI waits are set by the memory and
-bounded by the datasheet. The fill register wait is set by the events that
-the L2 sends, and nothing bounds it.
+bounded by the datasheet. The number of fills from the writeback buffer
+that go ahead of a DRAM fill is set by the events that the L2 sends, and no
+limit on it has been shown.
 
-An aged translation head holds the data head, which also stops new appends
-of the kind shown in 9.2 while it waits. Once admitted, a translation
-predict waits as a data predict does, so the case of 9.2 applies to both
-classes.
+Once admitted, a translation predict waits as a data predict does, so 9.2
+and 9.3 apply to both classes.
 
 9.2 Fill register hold
 ----------------------
 
-A fill is released only in a cycle in which its list is empty, no popped
-waiter waits for S0, no bypassed replay is in S1 and no request joins the
-list. The replay engine pops one waiter per cycle through S0, and a
-request can enter S0 in each cycle without a replay, so a request of the
-row that reaches S1 every few cycles keeps the list from emptying. The
-case below shows it.
+The waiter list of a fill is closed once the fill is written into the array
+or discarded (Metadata Cache (wry_mdc) Design Notes, section 4.4). A request
+of the row that is in S1 in the first closed cycle still joins, and later
+requests of the row wait in the hold register until the release. The list
+therefore only shrinks, and the fill register is released at most
+``REPLAY_DEPTH`` + 2 (34) cycles after closing, counting the cycles in which
+S1 is empty or advances and S0 is not stalled by a result write. A fill at
+the head of ``fill_rsp_i`` waits at most ``REPLAY_DEPTH`` + 6 (38) such
+cycles for the fill ahead of it, while no fill from the writeback buffer is
+pending. The cycles not counted wait for the row output, the row update or
+a writeback entry, and no request of the row adds to them.
+
+The case below is ``hot_row_fill_wait`` of ``make unit-mdc``, which drives
+the testbench wrapper of ``wry_mdc`` with every ready input high and a read
+latency of 100 cycles.
 
 1. A predict of row *R* misses and its read returns first, so the fill
    register takes *R*.
 2. A predict of row *X* misses, and its read returns while *R* is in the
    fill register.
-3. Predicts of *R* are then admitted at least once every 4 cycles. Each
-   joins *R*'s list and is replayed, and no request allocates a further
-   miss register, so admission stays open.
+3. Requests of *R* are then offered without end, with no further miss.
 
-The fill of *X* is not loaded while step 3 lasts, and the predict of *X* is
-answered only after it ends. In the PC table, step 3 can be one line that a
-different PC accesses each time, so that every access allocates a PC entry,
-is a key and issues a predict but no training. The entry of *X*'s predict is
-then allocated again as often as the other entries.
+In the PC table, step 3 can be one line that a different PC accesses each
+time, so that every access allocates a PC entry, is a key and issues a
+predict but no training. The results of the case are given in the table
+below.
 
-The case was run at two levels, with the results below. Neither run is a
-make target. The unit runs drive the testbench wrapper of ``wry_mdc`` with
-every ready input high and a read latency of 100 cycles. The top-level runs
-use a copy of the testbench with an added trace generator, in which one line
-is accessed in turn by 509 PCs (``--l2-bypass``, ``--sparsity 1``,
-``--hist 1``, ``--throttle 0``, read latency 400 cycles), and a monitor of
-miss register hold times in a copy of ``wry_mdc_miss``. In the translation
-run two pages are accessed 300 cycles apart (``--tlb-bypass``), and the
-predict of the second is *X*.
+======================================== =========== ===================
+Step 3                                   Fill of *X* Predict of *X*
+                                         waited      answered after
+======================================== =========== ===================
+2,000 predicts offered back to back      37 cycles   147 cycles
+1,000 predicts, one every 4 cycles       33 cycles   143 cycles
+2,000 requests, every third a training   99 cycles   215 cycles
+======================================== =========== ===================
 
-===== ===================================== =================================
-Level Step 3                                Wait of *X*
-===== ===================================== =================================
-unit  none                                  answered at cycle 118
-unit  1,000 predicts offered back to back   answered at cycle 2,090
-unit  20,000 predicts offered back to back  answered at cycle 40,089
-unit  1,000 predicts, one every 4 cycles    answered at cycle 4,037
-unit  1,000 predicts, one every 5 cycles    answered at cycle 144
-top   20,000 accesses, one every 2 cycles   miss register held 40,023 cycles
-top   60,000 accesses, one every 4 cycles   miss register held 240,011 cycles
-top   20,000 accesses, one every 2 cycles,  miss register of the translation
-      *X* a translation predict             predict held 39,620 cycles
-===== ===================================== =================================
-
-Predicts offered back to back are taken about one every 2 cycles. In the
-unit runs that keep the fill register, *X* is answered within 20 cycles of
-the last predict of *R*. The properties ``a_req_progress`` (4,096 cycles)
-and ``a_req_order_room`` of the unit testbench fail in the unit runs that
-last longer than 4,096 cycles. The top-level testbench passes all three of
-its runs, because no check there limits the wait of a row. A top-level run of
-560,000 accesses, one every 2 cycles, fails at cycle 131,263 with a model
-divergence instead. The 16-bit ``seq`` of the accesses wraps while the row
-of *X* is out, so the lockstep model cannot follow a wait past 65,536
-accesses. In a top-level run whose first accesses also made trainings of
-*R*, the replays took S0 in every cycle and the list emptied 67 cycles
-after the fill was loaded.
-
-Fills from the writeback buffer are also loaded ahead of DRAM fills, so the
-fills that go ahead of a DRAM fill are not limited by the 16 miss registers
-either. Whether that order alone can hold a DRAM fill back without limit was
-not worked out.
+The predict of *X* is counted from its admission, so its figure includes the
+read latency. The replays of the third run wait in S1 for the results of
+the trainings among them. The top-level runs of this case were not repeated
+with the closed list.
 
 9.3 Miss register hold time
 ---------------------------
@@ -743,10 +726,11 @@ The memory latency rule alone does not bound the hold time of a miss
 register. A bound built from it, *H* = 49 *N* + 9,844 = 210,548 cycles,
 takes at most 15 fills ahead of a DRAM fill and lets each fill hold the
 fill register for at most 2 *N* + 608 cycles (a writeback entry and the
-replay of 32 waiters). The hold of 9.2 breaks the second limit, and the
-loading of buffer fills ahead of DRAM fills breaks the first, so *H* and the
-data predict figure of 2 *H* + 108 = 421,204 cycles built on it are not
-bounds. The round-robin AR order and the completion order of ``wry_mdmem``,
+replay of 32 waiters). The closed list of 9.2 fixes the waiters of a fill
+when it is installed, so the replay term is now bounded, although its
+constant was not checked again. The loading of buffer fills ahead of DRAM
+fills still breaks the first limit, so *H* and the data predict figure of
+2 *H* + 108 = 421,204 cycles built on it are not bounds. The round-robin AR order and the completion order of ``wry_mdmem``,
 on which the other terms of *H* rest, match the RTL, and the constants of
 those terms were not checked again.
 
@@ -757,8 +741,9 @@ row are admitted and about *H* more for the miss register of a training of
 its row, and the predict's own miss adds one *H*. That is about 9 *H*, or
 1.9 million cycles, above 2^20.
 
-A bound would need the fill register to be released after a limited number
-of replays, and fills to load in the order in which they became ready. Both
-change ``wry_mdc``. A memory slower than the rule would void any such bound,
+A bound would need fills to load in the order in which they became ready, or
+a DRAM fill to be loaded ahead of buffer fills after a limited wait. Either
+changes ``wry_mdc_miss`` and must keep a writeback entry free for the DRAM
+fill's victim (Metadata Cache (wry_mdc) Design Notes, section 10). A memory slower than the rule would void any such bound,
 and ``wry_mdmem`` checks the rule in simulation with the assertions
 ``a_read_latency_rule`` and ``a_write_latency_rule``.
