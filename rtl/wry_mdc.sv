@@ -297,7 +297,23 @@ module wry_mdc
   // A request of the fill register's row waits in the hold register while
   // the waiter list is closed. Only replays drain the list, and they go
   // ahead of the hold register, so the wait ends without any admission.
-  assign s0_closed = (sel_hold || sel_new) && fr_closed && (s0_op.key == fr_key);
+  // Each source is compared apart, so that the compare runs beside the
+  // admission select instead of after it.
+  logic hold_closed;
+  logic req_closed;
+  logic xreq_closed;
+  logic mdpf_closed;
+  logic new_closed;
+
+  assign hold_closed = {hold_q.part, hold_q.row} == fr_key;
+  assign req_closed  = {req_i.part, req_i.row} == fr_key;
+  assign xreq_closed = {xreq_i.part, xreq_i.row} == fr_key;
+  assign mdpf_closed = {mdpf_i.part, mdpf_i.row} == fr_key;
+  assign new_closed  = data_head ? req_closed : xreq_take ? xreq_closed : mdpf_closed;
+  assign s0_closed   = fr_closed && ((sel_hold && hold_closed) || (sel_new && new_closed));
+
+  `WRY_ASSERT(a_closed_row_held,
+              s0_closed == ((sel_hold || sel_new) && fr_closed && s0_op.key == fr_key))
 
   always_comb begin
     s0_op = '0;
