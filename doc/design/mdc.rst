@@ -862,9 +862,13 @@ repository.
   cycles (4.4), so requests of other rows wait behind it.
 * Fills from the writeback buffer are loaded ahead of DRAM fills, so a
   stream of misses on rows held in the buffer can hold a DRAM fill back, and
-  no limit on that wait has been shown. The case was reasoned from the load
-  rule and not run. Loading a waiting DRAM fill first is not safe as it
-  stands. A DRAM fill that waits in S1 for a buffer entry holds S1, and an
+  no limit on that wait has been derived. A probe on a copy of the unit
+  testbench, which is not a make target, trained 10 to 16 rows of one set in
+  turn with every ready input high, and a DRAM fill of another row returned
+  during the stream. It waited up to 968 cycles (read and write latency 100,
+  16 rows), against 38 for one fill ahead, and the wait ended in every run,
+  also in runs of 48,000 trainings. Loading a waiting DRAM fill first is not
+  safe as it stands. A DRAM fill that waits in S1 for a buffer entry holds S1, and an
   entry pinned by a buffer fill queued behind it would never be freed. A
   bound needs a DRAM fill loaded ahead of buffer fills only while enough
   entries stay unpinned for its victim, which is not done.
