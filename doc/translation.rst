@@ -290,6 +290,15 @@ Only the event order of the requests to one row and the bounds above are
 specified. Which of two requests of different rows is admitted first shows at
 the ports only in timing, and a test must not depend on it.
 
+No bound has been shown on the time from the push of a translation predict
+to the return of its row, as for a data predict. The metadata cache releases
+its fill register within a bounded number of cycles after each fill is
+installed, but a fill from memory is loaded only after every pending fill
+from the writeback buffer, and no limit on those has been shown. The rule of
+datasheet section 4.7 that recognizes a reallocation of the PC entry
+therefore covers a translation predict only while its row returns within
+2^20 cycles.
+
 Data requests take no part of the share and never wait for it. A data request
 can wait for an older translation request of its row, which is possible
 because a page number can have the row hash of a line, the class entering the
