@@ -7,17 +7,17 @@
 module wry_syn_combine_pctab
   import wry_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input wry_cfg_t                 cfg_i,
-    input logic                     sampled_i,
-    input logic                     clear_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input wry_cfg_t cfg_i,
+    input logic     sampled_i,
+    input logic     clear_i,
 
     // Rows handed on and completed commands
-    input logic                 pred_done_i,
-    input logic [ PART_W-1:0]   pred_done_part_i,
-    input logic [STAMP_W-1:0]   pred_done_stamp_i,
-    input logic [NUM_PART-1:0]  walk_done_i,
+    input logic                pred_done_i,
+    input logic [  PART_W-1:0] pred_done_part_i,
+    input logic [ STAMP_W-1:0] pred_done_stamp_i,
+    input logic [NUM_PART-1:0] walk_done_i,
 
     // Events and filter
     input  logic          ev_valid_i,
@@ -30,26 +30,26 @@ module wry_syn_combine_pctab
     output wry_flt_hash_t flt_insert_o,
 
     // Metadata requests and rows
-    output logic                         md_req_valid_o,
-    input  logic                         md_req_ready_i,
-    output wry_md_req_t                  md_req_o,
-    output logic                         md_req_wait_o,
-    output logic         [REQ_CNT_W-1:0] req_count_o,
-    input  logic                         pred_next_valid_i,
-    input  logic          [PC_IDX_W-1:0] pred_next_idx_i,
-    input  logic                         pred_valid_i,
-    output logic                         pred_ready_o,
-    input  wry_pred_rsp_t                pred_i,
+    output logic                          md_req_valid_o,
+    input  logic                          md_req_ready_i,
+    output wry_md_req_t                   md_req_o,
+    output logic                          md_req_wait_o,
+    output logic          [REQ_CNT_W-1:0] req_count_o,
+    input  logic                          pred_next_valid_i,
+    input  logic          [ PC_IDX_W-1:0] pred_next_idx_i,
+    input  logic                          pred_valid_i,
+    output logic                          pred_ready_o,
+    input  wry_pred_rsp_t                 pred_i,
 
     // Translation requests and share
-    output logic                          xreq_valid_o,
-    input  logic                          xreq_ready_i,
-    output wry_md_req_t                   xreq_o,
-    output logic                          xreq_first_o,
-    input  logic       [XSHARE_CNT_W-1:0] xlat_done_i,
-    input  logic                          xlat_mdpf_sent_i,
-    output logic                          xlat_room_o,
-    output logic       [XSHARE_CNT_W-1:0] xlat_inflight_o,
+    output logic                           xreq_valid_o,
+    input  logic                           xreq_ready_i,
+    output wry_md_req_t                    xreq_o,
+    output logic                           xreq_first_o,
+    input  logic        [XSHARE_CNT_W-1:0] xlat_done_i,
+    input  logic                           xlat_mdpf_sent_i,
+    output logic                           xlat_room_o,
+    output logic        [XSHARE_CNT_W-1:0] xlat_inflight_o,
 
     // Pool and status
     output logic                          pool_valid_o,

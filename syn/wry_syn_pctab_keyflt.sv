@@ -7,18 +7,18 @@
 module wry_syn_pctab_keyflt
   import wry_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input wry_cfg_t                 cfg_i,
-    input logic                     sampled_i,
-    input logic                     clear_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input wry_cfg_t cfg_i,
+    input logic     sampled_i,
+    input logic     clear_i,
 
     // Rows handed on and completed commands
-    input  logic                 pred_done_i,
-    input  logic [ PART_W-1:0]   pred_done_part_i,
-    input  logic [STAMP_W-1:0]   pred_done_stamp_i,
-    input  logic [NUM_PART-1:0]  walk_done_i,
-    output logic [STAMP_W-1:0]   stamp_o,
+    input  logic                pred_done_i,
+    input  logic [  PART_W-1:0] pred_done_part_i,
+    input  logic [ STAMP_W-1:0] pred_done_stamp_i,
+    input  logic [NUM_PART-1:0] walk_done_i,
+    output logic [ STAMP_W-1:0] stamp_o,
 
     // Events
     input  logic       ev_valid_i,
@@ -26,21 +26,21 @@ module wry_syn_pctab_keyflt
     input  wry_event_t ev_i,
 
     // Metadata requests
-    output logic                 md_req_valid_o,
-    input  logic                 md_req_ready_i,
-    output wry_md_req_t          md_req_o,
-    output logic                 md_req_wait_o,
-    output logic [REQ_CNT_W-1:0] req_count_o,
+    output logic                        md_req_valid_o,
+    input  logic                        md_req_ready_i,
+    output wry_md_req_t                 md_req_o,
+    output logic                        md_req_wait_o,
+    output logic        [REQ_CNT_W-1:0] req_count_o,
 
     // Translation requests and share
-    output logic                          xreq_valid_o,
-    input  logic                          xreq_ready_i,
-    output wry_md_req_t                   xreq_o,
-    output logic                          xreq_first_o,
-    input  logic       [XSHARE_CNT_W-1:0] xlat_done_i,
-    input  logic                          xlat_mdpf_sent_i,
-    output logic                          xlat_room_o,
-    output logic       [XSHARE_CNT_W-1:0] xlat_inflight_o,
+    output logic                           xreq_valid_o,
+    input  logic                           xreq_ready_i,
+    output wry_md_req_t                    xreq_o,
+    output logic                           xreq_first_o,
+    input  logic        [XSHARE_CNT_W-1:0] xlat_done_i,
+    input  logic                           xlat_mdpf_sent_i,
+    output logic                           xlat_room_o,
+    output logic        [XSHARE_CNT_W-1:0] xlat_inflight_o,
 
     // Streams and triggers
     output wry_pc_state_t   [PC_ENTRIES-1:0] pc_state_o,
