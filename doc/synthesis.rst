@@ -909,6 +909,98 @@ outputs that fail hold at the fast corner are the registered outputs of
 section 3, and the failing register paths are flops that feed themselves.
 Both are left to the layout flow.
 
+6.12 wry_mdc and wry_pfq on the composed constraints
+----------------------------------------------------
+
+The RTL of ``wry_mdc`` and ``wry_pfq`` has changed since their runs of
+section 6.10 (translation requests, the sampled-mode write-around of the
+metadata cache and the translation queue of the issue stage). Both units
+were synthesized alone at full size with the constraints of section 2, one
+after the other, with the commands below. The summaries name revision
+e08d916. The run of ``wry_mdc`` was started on its parent d0c77f6, whose RTL
+and flow files are the same. The machine ran other builds at a load average
+of 3 to 11.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_mdc NUM_CORES=1
+   make synth DESIGN=wry_pfq NUM_CORES=1
+
+The results are listed below with slack in picoseconds. Data paths are the
+internal, input, output and feedthrough classes of section 3, and the reset
+class gives the recovery and removal checks. Area includes the macros.
+
+==============================  ================  ================  ================  ================
+Figure                          ``wry_mdc`` WC    ``wry_mdc`` BC    ``wry_pfq`` WC    ``wry_pfq`` BC
+==============================  ================  ================  ================  ================
+Cells                           105,970                             111,780
+Area (um2)                      39,256                              13,300
+Macros                          20                                  0
+Check problems                  0                                   0
+Setup, all paths                -47503.1          -19000.9          -5198.6           -1144.3
+Setup, data paths               -230.9            531.9             158.8             948.2
+Setup, register to register     262.2             1443.3            496.5             1508.9
+Hold, all paths                 -6.1              -54.8             -12.1             -54.8
+Recovery                        -47503.1          -19000.9          -5198.6           -1144.3
+Removal                         25256.1           11487.6           3575.3            1627.6
+Wall time                       626 s                               1,081 s
+==============================  ================  ================  ================  ================
+
+``wry_mdc`` fails setup at the slow corner on its data paths, on the three
+bits of ``xlat_done_o``. The port is new since section 6.10 and carries the
+sum of the translation requests completed in the cycle. The sum is not
+registered and ends in the count of translation requests in flight of
+``wry_pctab``. The worst path is the feedthrough from ``part_fence_i[0]``
+to ``xlat_done_o[1]`` through 28 cells, which arrives 1,431 ps after the
+port against the 1,200 ps of section 2.1, with -230.9 ps. From registers,
+``u_lookup.op_o[17]`` reaches ``xlat_done_o[1]`` through 35 cells with
+-10.1 ps against the output budget. In the top the three bits continue into
+an adder of ``wry_pctab``, and no run has yet timed that path with both
+units. The sum also takes ``pred_ready_i``, which ``wry_combine`` drives
+through a few cells from its registers, so that path spans three units.
+
+The other data paths meet setup at both corners. The worst slow-corner
+paths of the data classes are listed below.
+
+=============  ===========  =======================  =========================  ======  ======
+Class          Unit         Start                    End                        Slack   Levels
+=============  ===========  =======================  =========================  ======  ======
+feedthrough    ``wry_mdc``  ``part_fence_i[0]``      ``xlat_done_o[1]``         -230.9      28
+output         ``wry_mdc``  ``u_lookup.op_o[17]``    ``xlat_done_o[1]``          -10.1      35
+input          ``wry_mdc``  ``part_fence_i[0]``      ``u_wb.gone_row_q[393]``    241.9      32
+internal       ``wry_mdc``  ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[748]``   262.2      36
+input          ``wry_pfq``  ``batch_i[39]``          ``idle_o``                  158.8      35
+internal       ``wry_pfq``  ``u_lbuf.head_q[2]``     ``idle_o``                  496.5      38
+=============  ===========  =======================  =========================  ======  ======
+
+The internal path of ``wry_mdc`` is the one of section 7 from the stage 1
+request into a dirty bit, with 262.2 ps against 140.8 ps there, and its
+input path from ``part_fence_i`` into the writeback buffer is not named in
+section 6, 7 or 8.3. In ``wry_pfq`` the worst path starts at ``batch_i`` as
+in section 7, where it ended at ``ent_flush_q[10]`` with 266.2 ps, and now
+ends at ``idle_o`` with 107.4 ps less. The register path from the head of
+the line buffer is not named in the earlier sections.
+
+The negative figures for all paths come from the recovery checks of the
+reset release. ``rst_ni`` drives the 8,127 reset flops of ``wry_mdc`` and
+the 1,154 of ``wry_pfq`` through one unbuffered net, with a slew of
+80,911 ps and 11,506 ps at the slow corner. These lie far outside the
+Liberty tables, as in section 6.11, so the recovery and removal figures are
+extrapolations and say nothing about the laid-out units.
+
+The negative hold slack is left to the hold repair of the layout flow. In
+``wry_mdc`` it comes from the registered outputs and the feedthrough from
+``xreq_first_i`` to ``req_ready_o``, which are shorter than the 100 ps of
+section 2.1 (-54.8 ps and -27.7 ps at the fast corner), and from the write
+data of the wait array macros (-47.6 ps). In ``wry_pfq`` it comes from the
+registered outputs, from flops that feed themselves (-12.8 ps) and from 13
+inputs that reach a flop with no cell between, the worst from
+``cfg_i[200]`` with -12.1 ps at the slow corner.
+
+Both units have more cells than in section 6.10, ``wry_mdc`` 105,970
+against 88,563 and ``wry_pfq`` 111,780 against 81,829. The layout size set
+of section 8.3 was not synthesized on this revision.
+
 7. Paths to check
 =================
 
