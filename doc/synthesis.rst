@@ -909,97 +909,145 @@ outputs that fail hold at the fast corner are the registered outputs of
 section 3, and the failing register paths are flops that feed themselves.
 Both are left to the layout flow.
 
-6.12 wry_mdc and wry_pfq on the composed constraints
-----------------------------------------------------
+6.12 wry_mdc, wry_pfq and wry_combine on the composed constraints
+-----------------------------------------------------------------
 
-The RTL of ``wry_mdc`` and ``wry_pfq`` has changed since their runs of
-section 6.10 (translation requests, the sampled-mode write-around of the
-metadata cache and the translation queue of the issue stage). Both units
-were synthesized alone at full size with the constraints of section 2, one
-after the other, with the commands below. The summaries name revision
-e08d916. The run of ``wry_mdc`` was started on its parent d0c77f6, whose RTL
-and flow files are the same. The machine ran other builds at a load average
-of 3 to 11.
+The RTL of ``wry_mdc``, ``wry_pfq`` and ``wry_combine`` and the package
+have changed since the runs of section 6.10 (translation requests, the
+sampled-mode write-around of the metadata cache, the translation queue of
+the issue stage and the translation fields of the pool header). The three
+units were synthesized alone at full size with the constraints of section
+2, one after the other, with the commands below. The summaries name
+revision e08d916. The run of ``wry_mdc`` was started on its parent d0c77f6,
+whose RTL and flow files are the same. The machine ran other builds at a
+load average of 3 to 11. The runs of section 6.10 used the earlier
+constraints of section 2.4, which differ from the present ones only at the
+ports and on the reset.
 
 .. code-block:: sh
 
    make synth DESIGN=wry_mdc NUM_CORES=1
    make synth DESIGN=wry_pfq NUM_CORES=1
+   make synth DESIGN=wry_combine NUM_CORES=1
 
-The results are listed below with slack in picoseconds. Data paths are the
-internal, input, output and feedthrough classes of section 3, and the reset
-class gives the recovery and removal checks. Area includes the macros.
+The ``make synth`` run of ``wry_combine`` was ended by a signal from outside
+the run while the cells were being mapped. The Yosys process ran on to its
+netlist, and the timing and summary steps of ``scripts/synth.sh`` were then
+run on that netlist from a copy of the script without its removal and
+synthesis steps, with ``WRY_REVISION=e08d916``. Its wall time below is the
+2,063 s of the Yosys log plus the 785 s of those steps.
 
-==============================  ================  ================  ================  ================
-Figure                          ``wry_mdc`` WC    ``wry_mdc`` BC    ``wry_pfq`` WC    ``wry_pfq`` BC
-==============================  ================  ================  ================  ================
-Cells                           105,970                             111,780
-Area (um2)                      39,256                              13,300
-Macros                          20                                  0
-Check problems                  0                                   0
-Setup, all paths                -47503.1          -19000.9          -5198.6           -1144.3
-Setup, data paths               -230.9            531.9             158.8             948.2
-Setup, register to register     262.2             1443.3            496.5             1508.9
-Hold, all paths                 -6.1              -54.8             -12.1             -54.8
-Recovery                        -47503.1          -19000.9          -5198.6           -1144.3
-Removal                         25256.1           11487.6           3575.3            1627.6
-Wall time                       626 s                               1,081 s
-==============================  ================  ================  ================  ================
+The units are listed below. Area includes the macros.
+
+=================  ========  ==========  ======  ==============  =========
+Unit                  Cells  Area (um2)  Macros  Check problems  Wall time
+=================  ========  ==========  ======  ==============  =========
+``wry_mdc``         105,970      39,256      20               0      626 s
+``wry_pfq``         111,780      13,300       0               0    1,081 s
+``wry_combine``     132,053      21,728      22               0    2,848 s
+=================  ========  ==========  ======  ==============  =========
+
+The worst slack of the same runs is listed below in picoseconds. Data paths
+are the internal, input, output and feedthrough classes of section 3, and
+all paths add the recovery checks of the reset class.
+
+=================  ========  ========  ========  ========  ========  =======  =======
+Unit               Setup WC  Setup WC  Setup WC  Setup BC  Setup BC  Hold WC  Hold BC
+                   all       data      reg-reg   all       data
+=================  ========  ========  ========  ========  ========  =======  =======
+``wry_mdc``        -47503.1    -230.9     262.2  -19000.9     531.9     -6.1    -54.8
+``wry_pfq``         -5198.6     158.8     496.5   -1144.3     948.2    -12.1    -54.8
+``wry_combine``       -78.4     -78.4     -78.4     893.8     893.8    -13.7    -54.0
+=================  ========  ========  ========  ========  ========  =======  =======
+
+The recovery and removal checks of the reset release are listed below in
+picoseconds.
+
+=================  ===========  ===========  ==========  ==========
+Unit               Recovery WC  Recovery BC  Removal WC  Removal BC
+=================  ===========  ===========  ==========  ==========
+``wry_mdc``           -47503.1     -19000.9     25256.1     11487.6
+``wry_pfq``            -5198.6      -1144.3      3575.3      1627.6
+``wry_combine``          930.5       1473.6       551.7       252.3
+=================  ===========  ===========  ==========  ==========
+
+The worst slow-corner paths of the data classes are listed below.
+
+=============  ===============  =======================  =========================  ======  ======
+Class          Unit             Start                    End                        Slack   Levels
+=============  ===============  =======================  =========================  ======  ======
+feedthrough    ``wry_mdc``      ``part_fence_i[0]``      ``xlat_done_o[1]``         -230.9      28
+output         ``wry_mdc``      ``u_lookup.op_o[17]``    ``xlat_done_o[1]``          -10.1      35
+input          ``wry_mdc``      ``part_fence_i[0]``      ``u_wb.gone_row_q[393]``    241.9      32
+internal       ``wry_mdc``      ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[748]``   262.2      36
+input          ``wry_pfq``      ``batch_i[39]``          ``idle_o``                  158.8      35
+internal       ``wry_pfq``      ``u_lbuf.head_q[2]``     ``idle_o``                  496.5      38
+internal       ``wry_combine``  ``u_cut.wr_valid_o``     ``pool_o[1184]``            -78.4      30
+input          ``wry_combine``  ``pc_state_i[2636]``     ``pool_o[1184]``            172.9      30
+feedthrough    ``wry_combine``  ``pc_state_i[1764]``     ``stream_wr_valid_o``       544.8      14
+=============  ===============  =======================  =========================  ======  ======
 
 ``wry_mdc`` fails setup at the slow corner on its data paths, on the three
 bits of ``xlat_done_o``. The port is new since section 6.10 and carries the
 sum of the translation requests completed in the cycle. The sum is not
 registered and ends in the count of translation requests in flight of
 ``wry_pctab``. The worst path is the feedthrough from ``part_fence_i[0]``
-to ``xlat_done_o[1]`` through 28 cells, which arrives 1,431 ps after the
-port against the 1,200 ps of section 2.1, with -230.9 ps. From registers,
-``u_lookup.op_o[17]`` reaches ``xlat_done_o[1]`` through 35 cells with
--10.1 ps against the output budget. In the top the three bits continue into
-an adder of ``wry_pctab``, and no run has yet timed that path with both
-units. The sum also takes ``pred_ready_i``, which ``wry_combine`` drives
-through a few cells from its registers, so that path spans three units.
+to ``xlat_done_o[1]``, which arrives 1,431 ps after the port against the
+1,200 ps of section 2.1. From registers, ``u_lookup.op_o[17]`` reaches the
+same bit with -10.1 ps against the output budget. In the top the three bits
+continue into an adder of ``wry_pctab``, and no run has yet timed that path
+with both units. The sum also takes ``pred_ready_i``, which ``wry_combine``
+drives through a few cells from its registers, so that path spans three
+units.
 
-The other data paths meet setup at both corners. The worst slow-corner
-paths of the data classes are listed below.
+``wry_combine`` fails setup at the slow corner between registers, by up to
+78.4 ps on 123 endpoints. Every one is a bit of the pool register
+(``pool_o``) reached from the write valid of the cut stage
+(``u_cut.wr_valid_o``). The flop drives one unsized ``INVx1`` whose output
+carries the write enables of the 22 stream macros, one gate towards the pool
+and one flop, 111 fF in all. The inverter takes 729 ps, and the next gate
+takes 255 ps more on the 1,569 ps slew. This is the kind of failure of
+section 6.9, where an ``INVx1`` on the stream write enable took 722 ps. The
+macros have been written on the write valid alone since revision f37eddb,
+and in section 6.10 the unit met setup with 275.0 ps. Its RTL has since
+gained only the translation fields of the pool header and the observation
+record, with the wider types of the package, so the failure again comes from
+the sizing of a net that carries macro pins, whose load the mapper does not
+see.
 
-=============  ===========  =======================  =========================  ======  ======
-Class          Unit         Start                    End                        Slack   Levels
-=============  ===========  =======================  =========================  ======  ======
-feedthrough    ``wry_mdc``  ``part_fence_i[0]``      ``xlat_done_o[1]``         -230.9      28
-output         ``wry_mdc``  ``u_lookup.op_o[17]``    ``xlat_done_o[1]``          -10.1      35
-input          ``wry_mdc``  ``part_fence_i[0]``      ``u_wb.gone_row_q[393]``    241.9      32
-internal       ``wry_mdc``  ``u_lookup.op_o[13]``    ``u_lookup.dirty_q[748]``   262.2      36
-input          ``wry_pfq``  ``batch_i[39]``          ``idle_o``                  158.8      35
-internal       ``wry_pfq``  ``u_lbuf.head_q[2]``     ``idle_o``                  496.5      38
-=============  ===========  =======================  =========================  ======  ======
+The other data paths meet setup at both corners. The internal path of
+``wry_mdc`` is the one of section 7 from the stage 1 request into a dirty
+bit, with 262.2 ps against 140.8 ps there, and its input path from
+``part_fence_i`` into the writeback buffer is not named in section 6, 7 or
+8.3. In ``wry_pfq`` the worst path starts at ``batch_i`` as in section 7,
+where it ended at ``ent_flush_q[10]`` with 266.2 ps, and now ends at
+``idle_o`` with 107.4 ps less. The register path from the head of the line
+buffer is not named in the earlier sections. The input path of
+``wry_combine`` from ``pc_state_i`` to the pool registers is the worst path
+of section 6.10, with 172.9 ps against 275.0 ps there.
 
-The internal path of ``wry_mdc`` is the one of section 7 from the stage 1
-request into a dirty bit, with 262.2 ps against 140.8 ps there, and its
-input path from ``part_fence_i`` into the writeback buffer is not named in
-section 6, 7 or 8.3. In ``wry_pfq`` the worst path starts at ``batch_i`` as
-in section 7, where it ended at ``ent_flush_q[10]`` with 266.2 ps, and now
-ends at ``idle_o`` with 107.4 ps less. The register path from the head of
-the line buffer is not named in the earlier sections.
-
-The negative figures for all paths come from the recovery checks of the
+The negative recovery figures of ``wry_mdc`` and ``wry_pfq`` come from the
 reset release. ``rst_ni`` drives the 8,127 reset flops of ``wry_mdc`` and
 the 1,154 of ``wry_pfq`` through one unbuffered net, with a slew of
 80,911 ps and 11,506 ps at the slow corner. These lie far outside the
 Liberty tables, as in section 6.11, so the recovery and removal figures are
-extrapolations and say nothing about the laid-out units.
+extrapolations and say nothing about the laid-out units. ``wry_combine``
+has 182 reset flops and meets both checks.
 
 The negative hold slack is left to the hold repair of the layout flow. In
-``wry_mdc`` it comes from the registered outputs and the feedthrough from
-``xreq_first_i`` to ``req_ready_o``, which are shorter than the 100 ps of
-section 2.1 (-54.8 ps and -27.7 ps at the fast corner), and from the write
-data of the wait array macros (-47.6 ps). In ``wry_pfq`` it comes from the
-registered outputs, from flops that feed themselves (-12.8 ps) and from 13
-inputs that reach a flop with no cell between, the worst from
+every unit it comes from the registered outputs and from feedthroughs of
+one or two cells, which are shorter than the 100 ps of section 2.1 (up to
+-54.8 ps at the fast corner), and from flops that drive the write data
+of macros through at most one cell, in the wait array of ``wry_mdc``
+(-47.6 ps) and the stream macros of ``wry_combine`` (-51.7 ps). In
+``wry_pfq`` it also comes from flops that feed themselves (-12.8 ps) and
+from 13 inputs that reach a flop with no cell between, the worst from
 ``cfg_i[200]`` with -12.1 ps at the slow corner.
 
-Both units have more cells than in section 6.10, ``wry_mdc`` 105,970
-against 88,563 and ``wry_pfq`` 111,780 against 81,829. The layout size set
-of section 8.3 was not synthesized on this revision.
+Each unit has more cells than in section 6.10, ``wry_mdc`` 105,970 against
+88,563, ``wry_pfq`` 111,780 against 81,829 and ``wry_combine`` 132,053
+against 123,921. The layout size set of section 8.3 was not synthesized on
+this revision.
 
 7. Paths to check
 =================
