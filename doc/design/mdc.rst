@@ -705,6 +705,10 @@ Assertion                       Property
                                 no other
 ``a_around_data_only``,         a written-around result is a data result and
 ``a_around_not_install``        never an installing one
+``a_closed_no_join``            no waiter joins a closed list after its first
+                                closed cycle
+``a_closed_key``,               the closed row is that of the fill register,
+``a_closed_row_held``           and a request of it waits in the hold register
 =============================== ===============================================
 
 The first three are also written, under ``FORMAL``, as clocked assertions of
@@ -860,6 +864,11 @@ sampled training joined             a predict joined before the fill installs
                                     row write
 random, sampled mode                the first two random cases with
                                     ``ls_allow_i`` high
+hot row beside a fill               a fill of another row returns while a
+                                    stream of predicts, or of predicts and
+                                    trainings, of the fill register's row
+                                    goes on, and is loaded within the bound
+                                    of 4.4 (``a_fill_release_bound``)
 write-around decided at entry       a sampled training miss whose fill enters
                                     S1 with every writeback entry taken while
                                     a result holds the array port, with an
