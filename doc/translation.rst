@@ -271,10 +271,14 @@ requests of other rows go on being admitted.
 
 A held data request waits for at most the 4 translation requests ahead of it,
 and an aged translation head for at most the 8 data requests ahead of it.
+These are counts, not times. The translation queue is served in order, so a
+data head held for a translation request of its row also waits while a
+translation request ahead of that one is kept out by the row condition, which
+can last a fill, and every data request behind it waits too.
 An aged head kept out by the row condition waits only for trainings of its
 row admitted before it, because the younger requests of its row are behind
-it in either queue. Each of those completes within a fill, which the memory
-latency rule of datasheet section 1.1 bounds, and its row update.
+it in either queue. Each of those completes once its fill is loaded and its
+row update is done, for which no bound has been shown (below).
 Every hold points at an older request and each admitted request waits only
 for work already inside, so the two holds cannot form a cycle. A translation
 head with a free miss register, waiter slot and row is therefore admitted
@@ -304,8 +308,9 @@ can wait for an older translation request of its row, which is possible
 because a page number can have the row hash of a line, the class entering the
 row hash as one bit only. It can also give way to an aged translation head
 for the cycle in which that head is admitted. Either makes the data key event
-admitted a cycle or more later, so the latency figure of section 12 assumes
-that neither happens.
+admitted later, by a cycle for the second and for as long as the translation
+request waits for the first, so the latency figure of section 12 and the
+intake target assume that neither happens.
 
 The share bounds the translation requests in the metadata path at one time,
 and with them the miss registers and replay entries that translation work
