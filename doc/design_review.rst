@@ -1576,10 +1576,9 @@ No.  Failing case                                 Severity  Fix                 
                                                             offered line was mended the same way.
 143  A predict misses with 395 to 400-cycle reads data corr The generation is 20 bits, reads are issued  ``realloc_wrap_16`` and
      while its PC way is reallocated 16 times.    uption    round robin, and datasheet section 1.1       ``realloc_wrap_16_part``, and the
-     The 4-bit generation wraps and the row is              bounds memory latency at 4,096 cycles, which reallocation cases of the ``wry_combine``
-     judged against the new owner.                          keeps every data predict in flight below     unit test. Pass. The translation bound is
-                                                            2^20 cycles (Wryneck-PF Prediction Path      open (case 149).
-                                                            Design Notes, section 9).
+     The 4-bit generation wraps and the row is              bounds memory latency at 4,096 cycles. No    reallocation cases of the ``wry_combine``
+     judged against the new owner.                          bound below 2^20 cycles is shown for a       unit test. Pass. The bound is open (cases
+                                                            predict of either class (cases 168 and 169). 168 and 169).
 144  A flush with ``BRESP`` SLVERR on one of its  counter   ``WRITEBACKS`` counts at the B response, and ``flush_write_error`` and ``make unit-wb-
      first writes. A write handed to              error     a withdrawn write goes back to pending,      count``. Pass.
      ``wry_mdmem`` and withdrawn before AW is               where it is discarded and counted in
@@ -1614,7 +1613,7 @@ No.  Failing case                                 Severity  Fix                 
 149  A translation predict is queued while an L2  hang      A translation head that has waited 32 cycles unit cases ``xlat_aged_busy_data`` and
      walk keeps the data request queue busy. It             goes ahead of the data head unless an older  ``xlat_aged_held``, assertion
      is never admitted, the share fills, and its            data request of its row is queued            ``a_xreq_first_taken``. Pass. No derived
-     row can return after 2^20 cycles.                      (translation specification, section 5).      bound below 2^20 for translation predicts.
+     row can return after 2^20 cycles.                      (translation specification, section 5).      bound below 2^20 (case 169).
 150  A flush of partition p while a translation   hang      Bounded by the mend of case 149.             as case 149. No top-level test.
      request of p waits behind a busy data queue.
      The request is discarded only at admission,
@@ -1670,4 +1669,116 @@ No.  Failing case                                 Severity  Fix                 
 162  The write-around condition differed between  ambiguity Section 5.2 cites 6.1 and states that        none.
      datasheet sections 5.2 and 6.1, and the                translation trainings are installed.
      translation class was not named.
+==== ============================================ ========= ============================================ ==========================================
+
+19. Defects after the row-order mend
+====================================
+
+Cases 163 to 169 were found by directed tests, a review of the RTL and a
+derivation of the wait of a predict, and cases 170 and 171 in the
+testbench. Cases 172 and 173 come from unit and top synthesis on the
+composed constraints. Each mended case has a test that fails on the revision
+before the mend.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+163  H 2, S 1, a page equal to a data key line    target    None in the RTL. The translation             ``xlat_alias_latency``, an expected
+     with bit 3 set, so both share a row. The MMU           specification (sections 5 and 12) exempts    failure.
+     event of the page arrives 1 to 9 cycles                the case from the latency figure, which the
+     before the L2 key event of the line, with              requirements do not.
+     both rows on chip. The data predict waits
+     for the older translation training of its
+     row, and the first prefetch leaves after 13
+     to 21 cycles.
+164  Data events at one per 2 cycles with rows on target    The data head is held for an aged            ``xlat_aged_hold`` and the unit cases
+     chip, beside an aged translation head whose            translation head only in a cycle in which    ``aged head, busy row``, ``aged head, row
+     own row waits for a fill. The data head is             that head is admitted (translation           freed`` and ``aged head, same row`` of
+     held for the aged head while the head cannot           specification, section 5).                   ``wry_mdc``. Pass.
+     enter, so no data request is admitted for
+     332 cycles and 80 are shed.
+165  A sampled-mode fill enters the lookup stage  counter   The write-around is decided in the fill's    unit case ``write-around decided at
+     with no writeback entry free while a result            first cycle in the lookup stage only         entry``. Pass.
+     holds the array port, and an entry frees in            (``a_around_at_entry``).
+     the next cycle. The fill is written around,
+     where the datasheet asks for an install.
+166  A miss register allocated by a metadata      ambiguity Datasheet section 6.1 names the register     none, wording.
+     prefetch that one data training joins. The             allocated by a data training with no other
+     datasheet read as if such a fill could be              request joined.
+     written around, and the RTL never does so.
+167  The lookup stage kept a drop input that the  style     The input, the constant terms and the empty  ``make unit-mdc`` with the same figures in
+     cache ties to zero, so its victim and walk             discard backlog are removed, with no change  every case, ``make formal``. Pass.
+     drop terms and a discard count were                    in behaviour.
+     constant, and two comments described logic
+     that no longer acted.
+168  A predict of row R misses and returns first, hang      The waiter list is closed once the fill is   unit case ``hot row beside a fill`` with
+     a predict of row X returns while R holds the           in the array, and later requests of the row  ``a_fill_release_bound``. Pass.
+     fill register, and predicts of R then arrive           wait in the hold register until the fill
+     at least once every 4 cycles. Every request            register is released (*Metadata Cache
+     of R joins the draining waiter list, so X's            (wry_mdc) Design Notes*, section 4.4).
+     fill waits 4,000 cycles at unit level and
+     240,000 at the top level.
+169  Trainings of 10 to 16 rows of one set in     target    Open. Loading the DRAM fill first can        none, a known weakness.
+     turn. Fills from the writeback buffer are              deadlock on a pinned buffer entry, so no
+     loaded ahead of DRAM fills, and a DRAM fill            limit is derived (same notes, section 10).
+     waited up to 968 cycles in a probe.
+170  The model judged a merge record of a PC      test gap  The model fails a merge or tag-miss record   ``realloc_wrap_16`` and
+     entry reallocated since its predict against            of an allocation older than one that has     ``realloc_wrap_16_part`` diverge in the
+     the old allocation with no limit, so only a            already given a record (*Wryneck-PF          model on a copy with a 4-bit generation.
+     test's own check saw a merge across a                  Top-Level Verification*, section 4.1).       Pass on the RTL.
+     reallocation.
+171  The harness accepted ``FILLS``,              test gap  The five memory counters are counted from    every bus-error test. Pass.
+     ``WRITEBACKS`` and the DRAM byte counts                the AXI model and compared exactly (same
+     short by the number of bus errors.                     document, section 4.4).
+172  ``make synth DESIGN=wry_combine``: the write timing    The macros take their write enable from an   ``make synth DESIGN=wry_combine``, 161.1
+     valid of the cut drives the write enables of           inverted register copy (*Wryneck-PF          ps. Pass.
+     the 22 stream macros through one unsized               Synthesis and Timing*, section 6.13).
+     inverter, and 123 pool bits fail by 78.4 ps.
+173  ``make synth DESIGN=wry_top``: the path from timing    Open. Not changed in the RTL (same document, none, a known issue.
+     ``ev_valid_i`` through the skid bypass of              section 6.13).
+     ``wry_evin`` to the history read address of
+     ``wry_pctab`` fails by 232.7 ps, on two
+     unsized drivers of macro address nets.
+==== ============================================ ========= ============================================ ==========================================
+
+19.1 Review of the admission rule
+---------------------------------
+
+Cases 174 to 179 come from a reviewer who had no part in the design and read
+only the requirements, the datasheet and the translation specification after
+the mend of case 164.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+174  A translation head aged under section 5 is   ambiguity Section 12 names the two exceptions of       none, wording.
+     admitted in the cycle in which an L2 key               section 5.
+     event's predict would go, so the predict
+     goes a cycle later, while section 12 of the
+     translation specification said translation
+     work took none of the 12 cycles.
+175  A translation request X of row Q waits for   target    Open. Section 5 states that the hold can     none, a known weakness, reasoned only.
+     its row's fill at the head of the                      last a fill. No test.
+     translation queue, and a predict Y of a page
+     on the row of an on-chip data key line L is
+     queued behind it. L's predict is held for Y,
+     so every data request waits about a fill,
+     and about 90 are shed.
+176  The admission table of section 10 admitted   ambiguity The table refers to section 5.               none, wording.
+     an aged translation head whenever its row
+     was free, without the older data request and
+     the miss register clauses of section 5,
+     which would admit it ahead of an older data
+     training of its row.
+177  The admission order of requests of different ambiguity Section 5 states that only the event order   none, wording.
+     rows is stated in terms of internal stages             of each row and the bounds are specified.
+     that the ports do not show.
+178  Section 5 claimed that the trainings an aged ambiguity Section 5 states that no bound has been      none, wording.
+     head waits for complete within a fill that             shown, as for case 169.
+     datasheet section 1.1 bounds.
+179  A translation row-update write and a         ambiguity Section 5 states that the write yields to a  none, wording.
+     translation read of the data array in one              data predict or training in the lookup stage
+     cycle. The yield named only data lookup                only, and that a translation request waits.
+     reads, with no winner for a translation
+     read.
 ==== ============================================ ========= ============================================ ==========================================
