@@ -306,7 +306,7 @@ pin false, so no recovery or removal check was made. The minimum output
 delay was +50 ps, which with the uncertainty asked an output to hold for
 0 ps after the edge while every input assumed 50 ps. The ports had no
 driving cell and no load. The runs on the constraints above are those of
-sections 6.11 and 8.8.
+sections 6.11 to 6.13, 8.8 and 8.9.
 
 3. Paths by class
 =================
@@ -1049,11 +1049,97 @@ Each unit has more cells than in section 6.10, ``wry_mdc`` 105,970 against
 against 123,921. The layout size set of section 8.3 was not synthesized on
 this revision.
 
+6.13 Top run on the composed constraints
+----------------------------------------
+
+The whole top was synthesized on revision 1161b4c, which holds the mends of
+the row order, the stale verdict, the generation, the writeback count and the
+aged translation head, with the command below. The run took 3,183 s beside
+one unit run and single tests, and the longest of its unit runs was that of
+``wry_combine`` (2,685 s).
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_top NUM_CORES=5
+
+The units are listed below with slack in picoseconds. Setup WC counts every
+class of section 3, so the units whose reset net carries thousands of flops
+show the extrapolated recovery figures of section 6.12.
+
+===============  ========  ==========  ======  =========  ========  ========  =======  =======
+Unit                Cells  Area (um2)  Macros  Setup WC   WC        Setup BC  Hold WC  Hold BC
+                                                          reg-reg
+===============  ========  ==========  ======  =========  ========  ========  =======  =======
+``wry_rank``      115,309      13,818       0      715.4    1181.8    1180.1    -17.7    -54.1
+``wry_combine``   132,053      21,728      22      -78.4     -78.4     893.8    -13.7    -54.0
+``wry_mdc``       105,083      39,284      20   -47503.1     203.2  -19000.9    -19.8    -54.8
+``wry_pctab``      75,450      14,674      19   -70718.5     379.9  -28801.8     -6.1    -54.8
+``wry_pfq``       111,780      13,300       0    -5198.6     496.5   -1144.3    -12.1    -54.8
+``wry_rowupd``     43,611       5,925       0     1010.9    1010.9    1574.0     -6.7    -54.1
+``wry_csr``        16,073       2,224       0   -14241.8    1676.6   -4961.0    -14.5    -54.8
+``wry_keyflt``     13,041       3,783       8    -4484.0    1478.3    -642.3     -3.3    -53.1
+``wry_mdmem``      11,134       2,051       2      540.9    1019.0    1043.9    -34.9    -54.8
+``wry_evin``       10,429       1,452       0    -7480.7    1862.7   -1813.5     -6.1    -54.8
+``wry_thr``         6,082         869       0      413.5    1253.1    1224.6     -6.1    -54.8
+``wry_top``       640,168     119,132      71  -165101.2     -78.4  -68901.8    -34.9    -54.8
+===============  ========  ==========  ======  =========  ========  ========  =======  =======
+
+The joined top fails setup at the slow corner in two places. Between
+registers, 123 bits of the pool register of ``wry_combine`` fail by up to
+78.4 ps from the write valid of the cut, as in section 6.12. Revision
+b639015 gives the stream macros a write enable from an inverted register
+copy of that valid, and ``make synth DESIGN=wry_combine NUM_CORES=1`` on
+that revision met setup with 161.1 ps at the slow corner (506.4 ps between
+registers) and 940.7 ps at the fast one, with 129,068 cells, in 2,408 s.
+
+From a port, ``ev_valid_i`` fails by 232.7 ps into ``b_way_q`` of
+``wry_pctab`` and by 99.8 ps into the read address of its history macros.
+The path leaves the 625 ps input budget through the skid bypass of
+``wry_evin`` and the way select of the PC table, 21 cells in all. Two of
+them carry the read addresses of 12 macros each, 55.5 fF, and are left at
+the smallest size (``AO21x1`` in ``wry_evin`` with 378 ps and ``AOI211x1``
+in ``wry_pctab`` with 544 ps, at slews of 787 and 1,151 ps). This is the kind
+of net of section 6.9, whose macro load the mapper does not see. The RTL was
+not changed for it, and no layout of ``wry_pctab`` has sized it.
+
+The worst boundary paths between units are listed below, from the boundary
+report of the same run, with slow-corner slack in picoseconds.
+
+==============================  ======  ==========================================
+Bus                             Slack   Path (cells by unit)
+==============================  ======  ==========================================
+``u_evin/ev_o``                 -232.7  ``ev_valid_i`` to ``b_way_q`` of the PC
+                                        table (``wry_evin`` 4, ``wry_pctab`` 17)
+``u_evin/ev_valid_o``             30.6  ``ev_valid_i`` to a filter macro write
+                                        mask (4, 4 and 15 cells)
+``u_mdc/xlat_done_o``            280.3  stage 1 of ``wry_mdc`` to the count of
+                                        translation requests in flight (40 and 4)
+``u_keyflt/member_o``            448.6  the filter insert of the PC table through
+                                        the filter, ``xlat_room_o``, the
+                                        metadata-prefetch send and the admission
+                                        of ``wry_mdc`` back to the PC table
+``u_pctab/xreq_o``               509.9  the translation queue head to the miss
+                                        registers (7 and 27)
+``u_mdc/xreq_ready_o``           658.2  the translation queue head through the
+                                        admission back to the PC table
+``u_pctab/md_req_wait_o``        997.5  the data queue head to the miss
+                                        registers (6 and 20)
+``u_mdc/req_ready_o``           1020.0  the translation queue head through the
+                                        data admission back to the PC table
+==============================  ======  ==========================================
+
+The sum ``xlat_done_o`` of ``wry_mdc``, which fails the output budget of the
+unit run in section 6.12, meets setup with 280.3 ps in the top, so that
+failure comes from the budget alone. The chains through three units named in
+section 6.12 and the admission outputs of the PC table are all timed here.
+The RTL of ``wry_mdc`` changed after this revision (the write-around entry
+rule and the closed waiter list), and no synthesis covers those changes.
+
 7. Paths to check
 =================
 
-No setup path over 2.5 ns was found in the units and the wrapper above. The
-paths below had the least margin in the unit runs of ``wry_keyflt`` on
+The paths that fail setup on the present RTL are those of sections 6.12 and
+6.13. The paths below had the least margin in the unit runs of ``wry_keyflt`` on
 revision 16875c2, ``wry_mdc`` on b1e0429, ``wry_pfq`` on 29f492d and
 ``wry_combine`` on ce04f16 (section 6.3). Later runs found less margin
 elsewhere, with 81.0 ps on the path into a filter macro in the joined top of
@@ -1702,6 +1788,48 @@ above the 6 GB set aside for one layout.
 
 All four units meet setup, hold, recovery and removal at both corners, with
 no router violation and no unrouted net.
+
+8.9 Changed units on the composed constraints
+---------------------------------------------
+
+``wry_mdmem`` and ``wry_pfq``, whose RTL the mends of the generation, the
+read order, the writeback count and the stale verdict changed, were laid out
+on revision d0c77f6, whose RTL of both units, package and flow files are
+those of the present revision. ``wry_mdmem`` ran at full size with two cores
+and ``wry_pfq`` at the layout size set with five, side by side.
+
+.. code-block:: sh
+
+   make pnr-wry_mdmem NUM_CORES=2
+   make pnr-wry_pfq SIZE=layout NUM_CORES=5
+
+The result of ``wry_mdmem`` is listed below with slack in picoseconds.
+
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recovery  Removal   Recovery  Removal   DRC  Unrouted  Wall time  Revision  Result
+                                                                           WC        WC        BC        BC
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+``wry_mdmem``    16,872     2,535.5     421.6     14.6    1035.6      5.6    1307.2      56.3    1551.2      38.0    0         0    2,321 s  d0c77f6   pass
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+
+Detailed routing of ``wry_mdmem`` left 3,622 violations after its first pass
+and none after its fifth, and peaked at 5.3 GB. The unit meets setup, hold,
+recovery and removal at both corners on its first attempt with the macro
+hold uncertainty of section 8.6.
+
+``wry_pfq`` was not routed. Its layout size set now synthesizes to 59,766
+cells, against 37,775 in section 8.4, because the translation queue, line
+buffer and recent-filter ports of the issue stage were added since, so it is
+above the 40,000 cells that the set was sized for. Global routing had no
+overflow on any layer and left 12.4 ps of setup slack missing at the slow
+corner in its estimate. The first pass of the detailed router took 23
+minutes and left 21,580 violations (about 360 per 1,000 cells) at a peak of
+17.7 GB. The second pass was killed by the kernel for lack of memory after
+37 minutes of routing, at 30 % with 16,683 violations and 19.4 GB, while
+unit tests and a synthesis run shared the machine. This is the second
+attempt at the unit after that of section 8.4, and neither routed it.
+``wry_combine``, ``wry_pctab``, ``wry_mdc``, ``wry_rank`` and ``wry_rowupd``
+were not laid out on the composed constraints.
 
 9. Gate-level checks
 ====================
