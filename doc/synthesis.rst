@@ -2027,13 +2027,16 @@ The following were not run or not finished:
 * The hold of the ``wry_combine`` flops that drive the write data of its
   stream macros after detailed routing. It was checked after the hold
   repairs of clock tree synthesis and global routing only (section 8.2).
-* Layouts on the constraints of section 2 of ``wry_mdmem`` and of the six
-  large units. Their layouts in sections 8.2 to 8.7 were made on the earlier
-  constraints of section 2.4, so they show neither recovery and removal nor
-  hold against the composed output budget.
-* Synthesis of the top and of the wrappers on the constraints of section 2.
-  The recovery and removal figures of the synchronizer output in the top are
-  therefore not known.
+* Layouts on the constraints of section 2 of the six large units. The
+  layout of ``wry_pfq`` in section 8.9 did not route, and the others in
+  sections 8.2 to 8.7 were made on the earlier constraints of section 2.4,
+  so they show neither recovery and removal nor hold against the composed
+  output budget.
+* Synthesis of the wrappers on the constraints of section 2, and synthesis
+  of ``wry_mdc`` after its write-around entry rule and closed waiter list.
+  The recovery and removal figures of the synchronizer output in the top run
+  of section 6.13 are extrapolations, because the reset net is not buffered
+  before layout.
 * Timing of the reset tree of the top, between the synchronizer and the
   ``rst_ni`` port of every unit, against the budget of section 2.2, and
   timing of the paths between units in an assembled layout. The top is not
