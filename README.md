@@ -69,8 +69,10 @@ defined.
   writeback buffer with forwarding, admission with reserved resources, and
   flush and invalidate walks. A training that misses is applied to the fill
   data, so a missed row is written once, and in sampled mode such a row is
-  written around the data array straight to memory. Requests of one row are
-  admitted in event order across the two request classes.
+  written around the data array straight to memory. The waiter list of a
+  returned fill closes once the row is installed, so no stream of requests
+  to one row holds other fills back. Requests of one row are admitted in
+  event order across the two request classes.
 * Pipelined row update with decay, insert or increment, thinning before
   pruning, and same-row forwarding.
 * AXI4 manager with 16 reads and 8 writes outstanding, interleaved read
@@ -86,7 +88,8 @@ defined.
   a translation class, with the page number as the line and the context
   identifier as the PC hash. Translation requests wait in a 4-entry queue
   of their own and hold at most 4 places of the metadata path, a head that
-  has waited 32 cycles goes ahead of the data requests of other rows, and
+  has waited 32 cycles goes ahead of the data requests of other rows once
+  its own row is free, and
   translation lines leave through an 8-line queue and a port of their own
   with a degree of their own. Only data-class trainings decide the mode.
 * Epoch throttle with degree control and a key-class sampled mode (one key
@@ -219,13 +222,14 @@ Verification*, section 11.6, the test and CI runs.
 | Code coverage | `make coverage` | b001c76, runs of `make test-all` | pass, 99.5% of lines, 98.5% of branches, 43 of 43 points |
 | Metadata ordering models | `make model` | d93a65b, same model files | pass, `mdc_mem` in 24 s and `mdc_pipe` in 62 s, within the 300 s limit |
 | Formal proofs | `make formal` | b001c76, in the CI runs | pass, every proof task |
-| Synthesis of the top | `make synth DESIGN=wry_top` | f37eddb, RTL and flow of b001c76 | pass, WC setup 135.1 ps, BC 950.7 ps, 555,542 cells, 2,638 s |
+| Synthesis of the top | `make synth DESIGN=wry_top` | 1161b4c, composed constraints | fail, WC setup -232.7 ps on the `ev_valid_i` path into the PC table and -78.4 ps between registers in `wry_combine`, BC setup met at 960.0 ps apart from the extrapolated reset release, 640,168 cells, 3,183 s |
+| Combiner after its mend | `make synth DESIGN=wry_combine` | b639015 | pass, WC setup 161.1 ps, BC 940.7 ps |
 | Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run | pass, WC setup 377.7 ps, BC 1060.4 ps |
-| Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of that run | pass, 22 of 22 control outputs known |
-| Top netlist against the model | `make gate-test` | netlist of that run, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
+| Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
+| Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
 | CI on 8 cores | `.ci/run` | b001c76 | pass in 914 s, limit 1,800 s |
 | CI on 2 cores | `taskset -c 0,1 .ci/run` | b001c76 | pass in 3,362 s, limit 6,000 s |
-| Layout per unit | `make pnr` | table below | 4 of 11 units routed on the composed port and reset constraints, 2 more only on the earlier ones, 5 not routed |
+| Layout per unit | `make pnr` | table below | 5 of 11 units routed on the composed port and reset constraints, 1 more only on the earlier ones, 5 not routed |
 
 The layout of each unit is listed below. A revision other than b001c76
 holds the same RTL of that unit, a row says where the package or the flow
@@ -236,11 +240,11 @@ picoseconds at 2.5 ns.
 |---|---|---|---|
 | `wry_thr` | full | 94c1d12, composed constraints | pass, 6,417 cells, setup 670.2 WC and 1268.5 BC, hold 31.3 WC and 1.8 BC, recovery 1433.0 WC and 1634.5 BC, removal 41.7 WC and 20.5 BC, no DRC, 817 s |
 | `wry_evin` | full | 94c1d12, composed constraints | pass, 12,185 cells, setup 644.3 WC and 946.7 BC, hold 39.5 WC and 1.0 BC, recovery 1171.7 WC and 1492.3 BC, removal 43.9 WC and 26.3 BC, no DRC, 1,444 s |
-| `wry_mdmem` | full | f37eddb, flow of fd66153 | pass on the second attempt, resumed at global routing with a larger macro hold margin, 13,823 cells, setup 714.4 WC and 1048.7 BC, hold 19.6 WC and 4.2 BC, no DRC, 2,082 s. The first attempt failed BC hold by 0.8 ps |
+| `wry_mdmem` | full | d0c77f6, composed constraints | pass, 16,872 cells, setup 421.6 WC and 1035.6 BC, hold 14.6 WC and 5.6 BC, recovery 1307.2 WC and 1551.2 BC, removal 56.3 WC and 38.0 BC, no DRC, 2,321 s |
 | `wry_csr` | full | 05506f6, composed constraints | pass, 19,226 cells, setup 496.0 WC and 874.3 BC, hold 23.5 WC and 1.8 BC, recovery 1123.0 WC and 1483.7 BC, removal 32.1 WC and 20.3 BC, no DRC, 2,017 s |
 | `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
 | `wry_rank` | layout | b001c76, flow of e83a02a | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
-| `wry_pfq` | layout | b5d2984 | not routed, 12,778 violations after one router pass, with the unit's RTL and an earlier package and flow |
+| `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first) |
 | `wry_combine` | layout | none | not started |
 | `wry_pctab` | layout | none | not started |
 | `wry_rowupd` | layout | none | not started |
@@ -249,17 +253,18 @@ picoseconds at 2.5 ns.
 ## Known issues
 
 Each item is a missed target, an unfinished check or a known weakness, with
-its reason. Three tests are expected failures, listed in
+its reason. Four tests are expected failures, listed in
 `dv/tests/known_failures.txt` and below, and no item is a hang or data
 corruption. Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
-* Only `wry_thr`, `wry_evin`, `wry_keyflt` and `wry_csr` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8). `wry_mdmem` and `wry_rank` were laid out only on the earlier constraints, and the units whose RTL the mends of *Design Review Record* section 18 changed (`wry_mdc`, `wry_mdmem`, `wry_pctab`, `wry_pfq`, `wry_combine`) have no layout of that RTL. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, no top synthesis ran on the new constraints, and hold between units rests on the composed budgets alone, because the block is never laid out whole. The `wry_keyflt` and `wry_csr` layouts peaked at 6.2 and 6.5 GB.
-* Five large units have no routed layout. `wry_rank` is routed on the candidate (*Wryneck-PF Synthesis and Timing*, section 8.7). `wry_pfq` was stopped after its first pass with 12,778 violations on an earlier revision, and `wry_rowupd`, `wry_mdc`, `wry_combine` and `wry_pctab` were not started, because each large layout needs two hours or more with five cores and up to 17 GB, which no session so far had left after the release checks (sections 8.4 to 8.7 of the same document).
-* `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
+* Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr` and `wry_mdmem` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2, 8.8 and 8.9). `wry_rank` was laid out only on the earlier constraints, and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
+* `wry_pfq` was not routed in two attempts. At the layout size set it now has 59,766 cells, above the 40,000 that the set was sized for, because the translation parts of the issue stage were added. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778.
+* `wry_rowupd`, `wry_mdc`, `wry_combine` and `wry_pctab` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which no session has had left beside its release checks (sections 8.4 to 8.7 of the same document).
+* `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` now (59,766), because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
-* No unit changed for translation prefetching was synthesized at full size except `wry_csr` (733.4 ps of WC setup slack before layout), `wry_thr` (963.1 ps) and `wry_evin`, whose L2 event path to `ev_o` is 87 ps longer at unit level than before. The paths from the key-filter answer through `xlat_room_o` of the PC table into the metadata-prefetch send of `wry_pfq` and the admission of `wry_mdc`, and from the tag compare of `wry_mdc` through `xlat_done_o` into the count of the PC table, cross three units and are not timed. No whole-top or wrapper synthesis of the feature was run.
+* The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` to the history read address of `wry_pctab` it misses by 232.7 ps, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run and were not synthesized, nor were the synthesis wrappers on the composed constraints.
 * `.ci/run` on a clean clone of 8d9f6c4 with an empty HOME passed in 3,885 s on 8 cores, above the 1,800 s that the specification allows: `make test` took 2,652 s (222 passed, 0 failed, 2 expected failures) and `make mutants` 3,844 s beside it, `make formal` 970 s. The unit testbench of `wry_pfq` takes about 25 minutes to verilate since it gained the held-request cases, and the mutant rows on `wry_pfq` rebuild it, so those rows take 1,500 to 1,650 s each. The run on 2 cores was not made, and it would exceed the 6,000 s that the specification allows. The same run measured 99.6 % of lines, 98.6 % of branches and 43 of 43 cover points, on a plan that has no translation points yet.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt` and no mutant rows drawn over their new lines. The formal harness of `wry_mdc` ties the translation request port to zero. The translation figures of the workload table were not measured by `make test-all`.
 * The model accepts a shed by the translation share when either of two candidate cycles of `obs_req_o` shows the share full, because it does not fix which cycle the record follows. It does not model the metadata-prefetch lookups of translation lines or predict `XLAT_SHARE_SHED`, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not.
@@ -269,16 +274,14 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * Predicts of false filter members take about 30 of 64.5 miss-register cycles per access on `perf_listwalk`, because the key tag is checked only once the fill returns (datasheet section 6.1.1).
 * Neither measured `FILTER.ROTATE` count is better on both long walks, so the default stays at 8,192 (section 10.13).
 * Predict sheds with entries free are accepted more loosely than datasheet section 5.2 allows, because the ports do not show when a predict of an earlier period of full mode completes (section 11.4, and *Design Review Record*, case 95).
-* The 20-bit PC-entry generation recognizes a reallocation for 2^20 cycles. The memory latency rule of datasheet section 1.1 keeps data predicts inside that, but no derivation yet shows a bound below 2^20 cycles for a translation predict, whose wait at admission is bounded only by the 32-cycle age rule and the work ahead of it (*Wryneck-PF Prediction Path Design Notes*, section 9). No test reaches it.
-* The reference model judges a merge record of a reallocated entry against the old allocation with no time limit, so only the own check of `realloc_wrap_16` and `realloc_wrap_16_part` catches a merge across a reallocation (section 10.22).
-* An aged translation head holds the data head even while its own row is busy, so data admission can stop for up to one fill. This was reasoned from the logic and not measured (*Metadata Cache (wry_mdc) Design Notes*, section 4.6).
-* A translation request of a page whose row equals a data line's row, such as a page equal to the line with bit 3 inverted, can delay that line's key predict past the 12-cycle latency figure. No directed test covers it (*Design Review Record*, case 151).
+* The 20-bit PC-entry generation recognizes a reallocation for 2^20 cycles, and no derivation shows a data or translation predict returning within that. The fill register is now released within a bounded time, but a fill from memory is loaded only after every pending fill from the writeback buffer, with no derived limit (968 cycles of wait seen in a unit probe), and a data head held for a translation request of its row waits for the translation requests ahead of it (*Wryneck-PF Prediction Path Design Notes*, section 9, and *Design Review Record*, cases 169 and 175). The top-level testbench does not check how long a row is out, and its 16-bit access number wraps after 65,536 accesses.
+* While the waiter list of a returned fill is closed, a request of its row waits in the hold register and stops admission for up to 34 cycles (*Metadata Cache (wry_mdc) Design Notes*, section 4.4). `smoke_listwalk` went from coverage 0.566 and accuracy 0.855 to 0.561 and 0.847 with this mend.
+* Between the `obs_acc` record of a reallocation and the first record of the new allocation, the model accepts a stale record of the old allocation as well as a merge or tag miss judged on it, because the ports do not show on which side of the reallocation a row was judged (*Wryneck-PF Top-Level Verification*, section 4.1).
+* A translation training on the row of a data key line, 1 to 9 cycles ahead of the key event, delays the line's first prefetch to 13 to 21 cycles. The translation specification (section 5) exempts the case from the 12-cycle figure, the requirements do not, and `xlat_alias_latency` fails on it (*Wryneck-PF Top-Level Verification*, section 10.23, and *Design Review Record*, case 163). A data head held for a translation request of its row also waits while a translation request ahead of that one waits for a fill, which stops data admission for about a fill and sheds data requests with every data row on chip. This was reasoned by a reviewer and has no test (case 175).
 * An `ISSUE` write while prefetches are outstanding reloads the credit count without regard to them, so the L2 can receive more than `CREDITS` requests. The datasheet (section 4.9) requires such writes only with no prefetch outstanding, and the RTL was not changed (*Design Review Record*, case 155).
 * The outcome of a `PROBE_EN` change with lines queued unprobed or a probe outstanding, and the cycle in which a fence begins for the issue queue, are not defined by the datasheet (*Design Review Record*, cases 160 and 161).
 * The model cannot see when a bus-error invalidate starts, so it accepts a second invalidate after an error that met a waiting one, which the datasheet does not allow, as well as the single one it does.
-* At the end of a run the harness accepts `FILLS` and `DRAM_READ_BYTES` short by up to the number of read errors, although datasheet section 8.6 now defines both exactly.
 * The sampled-mode write-around is checked by `make formal` only to depth 20 (task `mdc_order_around`), and the writeback-ordering induction assumes sampled mode off. The waiter-slot reservation of the miss registers is proved by induction only at the reduced sizes (task `mdc_wait`, 4 miss registers and 8 waiter slots), and at full size only the RTL's simulation assertions check it (*Metadata Cache Formal Proofs*, sections 6.4 and 7).
-* The RTL changed by the mends of *Design Review Record* section 18 and by the write-around was not synthesized as a whole: `wry_pctab` (373.6 ps of WC setup slack) and `wry_mdmem` (673.4 ps) were synthesized alone, `wry_mdc`, `wry_pfq` and `wry_combine` were not, and the synthesis wrappers leave the new admission outputs `md_req_wait_o` and `xreq_first_o` of the PC table unconnected, so their paths are not timed.
 * At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops, because most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
 * Which events in flight see a `METHOD` or `CTRL` write is free, and the model accepts either value, so a wrong choice there would pass (*Design Review Record*, case 110).
 * Of `obs_mdc_o` only the miss-register total and the hold bits are checked, because the datasheet gives no timing for the rest (section 10.18, *Design Review Record*, cases 84 and 88).
