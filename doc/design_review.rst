@@ -1782,3 +1782,51 @@ No.  Failing case                                 Severity  Fix                 
      reads, with no winner for a translation
      read.
 ==== ============================================ ========= ============================================ ==========================================
+
+
+19.2 Review of the closed waiter list
+-------------------------------------
+
+Cases 180 to 187 come from a reviewer who had no part in the design and read
+only the requirements, the datasheet, the translation specification and the
+design notes of the metadata cache after the mend of case 168. Case 180 was
+run, the others were reasoned.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+180  A conflict walk of 64 lines in one set with  test gap  The progress check allows 8,192 cycles, two  ``hold_slow_memory``, which fails on the
+     3,000-cycle memory, which datasheet section            write latencies of the memory rule.          earlier bound. Pass.
+     1.1 allows. A fill waits in S1 for a write
+     response to free a writeback entry, and
+     ``a_hold_progress`` fires after 1,024 cycles
+     of a full hold register.
+181  A write-around with a joined request, or a   ambiguity *Metadata Cache (wry_mdc) Design Notes*,     none, wording.
+     walker step in S1 when a fill is loaded. The           section 4.4, names both as outside *M*.
+     fill-wait bound *M* left out both.
+182  A request joins the waiter list in the cycle ambiguity None in the RTL, whose release needs no join ``a_closed_no_join``, reasoned.
+     in which the list could be released. The               in the cycle. Section 4.4 of the same notes
+     notes did not say whether the miss register            says so.
+     is kept.
+183  A translation head of a free row ages while  ambiguity Section 5 names the empty hold register in   none, wording.
+     a data request of a closed row waits in the            the bound.
+     hold register. The 32-cycle admission bound
+     of the translation specification ignored the
+     hold register.
+184  Translation rows off chip and MMU events at  target    Section 5 of the translation specification   none, a known weakness, reasoned.
+     one per 8 cycles. A translation request of a           lists the case among those outside the
+     closed row waits in the hold register when             latency figure. Not changed in the RTL.
+     an L2 key event's predict arrives, and its
+     first prefetch leaves after about 14 cycles.
+185  A predict that arrives after the waiter list ambiguity Datasheet section 6.1 states that a later    none, wording.
+     closed is a new lookup, which the                      request of any kind waits at admission and
+     datasheet's accounting of 6.1 did not                  then looks the row up as a new access.
+     describe, nor a metadata prefetch of a
+     closed row.
+186  A row judged at the combiner after 2^20      ambiguity Both measure it from the push of the predict none, a known weakness.
+     cycles, and the two documents measured the             to the judgement at the combiner. The
+     window to different events.                            missing bound stays open (case 169).
+187  The release of a deferred fill's miss        ambiguity Section 4.4 of the notes gives one release   none, wording.
+     register was stated twice with different               rule with every condition.
+     conditions.
+==== ============================================ ========= ============================================ ==========================================

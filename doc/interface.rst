@@ -880,7 +880,11 @@ of different rows on the AXI port.
 A training that misses, or that finds a fill of its row outstanding, is
 applied to the fill data before the row is written to the data array, so a
 missed row is written once, already trained. Further trainings that wait on
-the same fill follow in order.
+the same fill follow in order. Once the row is installed, or the fill is
+discarded, no further request joins the miss register. A request of the row
+that arrives later, of any kind, waits at admission, with every request
+behind it, until the requests that joined have been answered, and then looks
+the row up as a new access (a hit, or a miss of a discarded fill).
 
 A fill is *written around* the data array when all of the following hold in
 the cycle in which it enters the lookup stage:

@@ -282,7 +282,8 @@ row update is done, for which no bound has been shown (below).
 Every hold points at an older request and each admitted request waits only
 for work already inside, so the two holds cannot form a cycle. A translation
 head with a free miss register, waiter slot and row is therefore admitted
-within 32 cycles of becoming the head plus the admission of the older data
+within 32 cycles of becoming the head, with the hold register of the
+metadata cache empty, plus the admission of the older data
 requests of its row. The row condition keeps a translation request from
 waiting in the lookup stage for an update of its own row while data requests
 queue behind it. A row-update write of a translation row yields the
@@ -295,13 +296,13 @@ specified. Which of two requests of different rows is admitted first shows at
 the ports only in timing, and a test must not depend on it.
 
 No bound has been shown on the time from the push of a translation predict
-to the return of its row, as for a data predict. The metadata cache releases
+to the judgement of its row at the combiner, as for a data predict. The metadata cache releases
 its fill register within a bounded number of cycles after each fill is
 installed, but a fill from memory is loaded only after every pending fill
 from the writeback buffer, and no limit on those has been shown. The rule of
 datasheet section 4.7 that recognizes a reallocation of the PC entry
-therefore covers a translation predict only while its row returns within
-2^20 cycles.
+therefore covers a translation predict only while its row is judged at the
+combiner within 2^20 cycles of the push of its predict.
 
 Data requests take no part of the share and never wait for it. A data request
 can wait for an older translation request of its row, which is possible
@@ -309,8 +310,10 @@ because a page number can have the row hash of a line, the class entering the
 row hash as one bit only. It can also give way to an aged translation head
 for the cycle in which that head is admitted. Either makes the data key event
 admitted later, by a cycle for the second and for as long as the translation
-request waits for the first, so the latency figure of section 12 and the
-intake target assume that neither happens.
+request waits for the first. A request of either class whose row has a closed
+waiter list in the metadata cache also holds admission for both classes until
+that list has drained, a few cycles. The latency figure of section 12 and the
+intake target assume that none of these happens.
 
 The share bounds the translation requests in the metadata path at one time,
 and with them the miss registers and replay entries that translation work
@@ -751,7 +754,7 @@ Cycle Work
 
 Translation work takes none of these cycles from an L2 key event offered
 alone, once the work of the L2 event before it has left the metadata cache,
-except in the two cases of section 5 in which its predict waits at admission
+except in the cases of section 5 in which its predict waits at admission
 for a translation request.
 The event enters the pipeline in cycle 1, because an MMU event enters only
 in a free cycle (section 4). Its predict waits in the data request queue,

@@ -60,7 +60,10 @@ module wry_mdc
   localparam int unsigned CNT_W = MSHR_W + 1;
   localparam int unsigned WCNT_W = WAIT_W + 1;
   localparam int unsigned DISC_W = 6;
-  localparam int unsigned HOLD_BOUND = 1024;
+  // Progress check of the hold register. A fill can hold S1 until a write
+  // response frees a writeback entry, which the memory latency rule allows
+  // 4,096 cycles after the write is raised, so the check allows two of them.
+  localparam int unsigned HOLD_BOUND = 8192;
   localparam int unsigned HOLD_CNT_W = $clog2(HOLD_BOUND) + 1;
 
   // ===========================================================================

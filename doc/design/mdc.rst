@@ -240,8 +240,11 @@ holds it. Such a request waits in the hold register, which stops admission.
 It enters S0 after the release and finds the row installed, or misses as a
 new access of the row when the fill was discarded. Replays go ahead of the
 hold register in S0, so the drain needs no admission and the wait always
-ends. The MSHR and the fill register are freed when the list is empty and no
-bypassed replay is still in S1. A write-around keeps the list open until its
+ends. The MSHR and the fill register are freed in the first cycle in which
+the list is empty, no request joins it, no bypassed replay is still in S1
+and, for a deferred fill, the installing training has left S1, so a request
+that joins in the cycle of a possible release keeps both. A write-around
+keeps the list open until its
 training's result returns, because the requests that join it are installed
 with the trained row (4.7).
 
@@ -274,7 +277,11 @@ response ends. A training among the waiters adds up to one row-update turn
 for each predict replayed after it, because that predict waits in S1 for the
 training's result. Fills from the writeback buffer still go first, and no
 limit on the number of them that can go ahead of a DRAM fill has been shown
-(section 10).
+(section 10). *M* also leaves out a write-around in flight, which holds the
+fill register for its training's row-update turn and, when a request has
+joined, a second fill operation before the list closes, and a walker step
+already in S1 when the fill is loaded, which reads up to 8 dirty ways one per
+cycle.
 
 ``a_closed_no_join`` of ``wry_mdc_miss`` checks that no waiter joins a closed
 list after its first cycle, and ``a_fill_release_bound`` of the unit
@@ -661,7 +668,7 @@ Assertion                       Property
 ``a_install_listed``            that training is in the waiter list until then
 ``a_free_count``,               the free counters equal the free MSHRs and
 ``a_wait_free_count``           waiter slots
-``a_hold_progress``             the hold register empties within 1,024 cycles
+``a_hold_progress``             the hold register empties within 8,192 cycles
 ``a_mdpf_single_drop``          no admission drop in a cycle with an S1 drop
 ``a_walk_step_*``               one walker step in the pipeline at a time
 ``a_wb_gone_once``              a kept row of a discarded refilled entry is
