@@ -748,6 +748,9 @@ slot_one_row               main     one PC loops 256 lines whose rows share one
                                     metadata cache set, at one event per cycle with
                                     260-cycle fills, so a late row meets the next key
                                     of its line (10.21)
+hold_slow_memory           main     a conflict walk of 64 lines in one set with
+                                    3,000-cycle memory, so fills wait for write
+                                    responses within the memory latency rule
 shared_key                 main     two PCs sharing a key, training and predict of one
                                     row on consecutive cycles
 pc_set_thrash              main     five PCs on one PC-table set with slow fills
@@ -1013,6 +1016,10 @@ xlat_cold_share            a data walk beside cold translations at one per 32
 row_order_classes          three MMU misses and 24 L2 misses a round on
                            partition 0 of one row, so both classes train and
                            predict one row (10.22)
+xlat_alias_latency         translation trainings on the rows of data keys
+                           just ahead of the key events (10.23)
+xlat_aged_hold             data at one event per 2 cycles beside an aged
+                           translation head whose row waits for a fill (10.23)
 =========================  ==================================================
 
 ``xlat_mode_data_idle`` waits at most 8 epochs of ``EPOCH_LEN`` 512 with
