@@ -228,72 +228,50 @@ No text changed in that run.
 6. Results
 ==========
 
-The table below gives the status of every row in the runs recorded in
-revisions a1d5f38 and e355af9, and for M12 and M18 in revision 84ddfc0. Its
-line numbers are those of the mutant table of revision d0d821d and, for M12
-and M18, of 84ddfc0, and they are not the lines of the present tree. Later
-edits of the RTL moved many lines, and the mutant table holds the lines
-recorded since (M02 at line 649 and M28 at line 401, for example). The
-script applies each fault at the line nearest the recorded one that holds
-its old text (section 2).
+The table below gives every row in the CI run of revision 0ac72da, where
+``make mutants`` ran with ``MUTANT_JOBS=4`` on 8 cores beside ``make test``
+and ``make formal`` and passed with ``30 passed, 0 failed`` in 885 s. These
+are deliberate test bugs, applied to copies of the tree. The column "Line"
+is the line recorded in the mutant table, and "Now at" the line of the
+present tree at which the script found the old text (section 2). The column
+"Time" is the wall time of the row, from the copy to the end of the test or
+the proof.
 
-The rows were run by ``scripts/mutants.sh`` with its defaults on a machine
-with 8 cores (``MUTANT_JOBS=4``), except that M01, M06, M12, M18, M24, M25
-and M29 ran in a second call of the script at the same time (``MUTANT_ONLY``
-with those ids, ``MUTANT_JOBS=2``). The machine was shared with other builds
-and held a load average of 27 to 50 throughout, so the times below are
-longer than on an idle machine. The column "Time" is the wall time of the
-row, from the copy to the end of the test or the proof. The column
-"Previous run" is the status this document reported before.
+=== ======================== ======= ============ ================ ======== ========
+Id  Line                     Kind    Test         Status           Time (s) Now at
+=== ======================== ======= ============ ================ ======== ========
+M01 wry_rowupd.sv:522        control unit-rowupd  KILLED                129
+M02 wry_mdc_lookup.sv:616    data    unit-mdc     SURVIVED, waived       93 660
+M04 wry_mdc_lookup.sv:239    control unit-mdc     KILLED                 79 245
+M05 wry_combine_cut.sv:189   control unit-combine KILLED                 52
+M06 wry_mdmem.sv:475         data    unit-mdmem   KILLED                 13 492
+M07 wry_combine.sv:157       control unit-combine KILLED                 52 158
+M08 wry_mdc_resp.sv:157      data    unit-mdc     KILLED                198
+M09 wry_pfq_mdpf.sv:114      control unit-pfq     KILLED                 73
+M10 wry_mdc_lookup.sv:602    control unit-mdc     EQUIVALENT, eqy       145 646
+M11 wry_combine_merge.sv:129 data    unit-combine SURVIVED, waived      156
+M12 wry_mdmem.sv:535         data    unit-mdmem   KILLED                 11 554
+M13 wry_rank.sv:102          data    unit-rank    EQUIVALENT, eqy        51
+M14 wry_mdc.sv:522           control unit-mdc     KILLED                103 588
+M15 wry_pfq_mdpf.sv:148      data    unit-pfq     KILLED                 82
+M16 wry_mdc_miss.sv:191      control unit-mdc     KILLED                174 213
+M17 wry_rank.sv:125          control unit-rank    KILLED                 13
+M18 wry_mdmem.sv:521         data    unit-mdmem   KILLED                 10 540
+M19 wry_pfq.sv:568           control unit-pfq     KILLED                 67 592
+M20 wry_mdc_miss.sv:145      data    unit-mdc     KILLED                182 167
+M21 wry_pfq_mdpf.sv:155      data    unit-pfq     KILLED                 61
+M22 wry_mdc_wb.sv:128        data    unit-mdc     EQUIVALENT, eqy       136
+M23 wry_rank_matrix.sv:22    data    unit-rank    EQUIVALENT, eqy        47
+M24 wry_mdmem.sv:577         control unit-mdmem   KILLED                 11 596
+M25 wry_thr.sv:371           control unit-thr     KILLED                 59
+M26 wry_mdc_miss.sv:230      control unit-mdc     KILLED                 98 257
+M27 wry_pfq_mdpf.sv:127      control unit-pfq     KILLED                 53
+M28 wry_pctab.sv:343         data    unit-pctab   EQUIVALENT, eqy       836 345
+M29 wry_mdmem.sv:244         data    unit-mdmem   KILLED                 12
+M30 wry_pfq_mdpf.sv:222      data    unit-pfq     KILLED                 44
+M31 wry_rank.sv:241          control unit-rank    KILLED                 15
+=== ======================== ======= ============ ================ ======== ========
 
-=== ======================== ======= ============ ================ ======== ==================
-Id  Line                     Kind    Test         This run         Time (s) Previous run
-=== ======================== ======= ============ ================ ======== ==================
-M01 wry_rowupd.sv:519        control unit-rowupd  KILLED               1984 KILLED
-M02 wry_mdc_lookup.sv:629    data    unit-mdc     SURVIVED, waived      276 SURVIVED, waived
-M04 wry_mdc_lookup.sv:239    control unit-mdc     KILLED                304 KILLED
-M05 wry_combine_cut.sv:189   control unit-combine KILLED               1249 KILLED
-M06 wry_mdmem.sv:479         data    unit-mdmem   KILLED                 23 KILLED
-M07 wry_combine.sv:140       control unit-combine KILLED               1226 KILLED
-M08 wry_mdc_resp.sv:156      data    unit-mdc     KILLED                605 KILLED
-M09 wry_pfq_mdpf.sv:86       control unit-pfq     KILLED               2076 not run
-M10 wry_mdc_lookup.sv:615    control unit-mdc     EQUIVALENT, eqy      1177 EQUIVALENT, eqy
-M11 wry_combine_merge.sv:129 data    unit-combine SURVIVED, waived     1234 not run
-M12 wry_mdmem.sv:535         data    unit-mdmem   KILLED                 13 KILLED, old line
-M13 wry_rank.sv:101          data    unit-rank    EQUIVALENT, eqy       905 TIMEOUT
-M14 wry_mdc.sv:399           control unit-mdc     KILLED                395 KILLED
-M15 wry_pfq_mdpf.sv:103      data    unit-pfq     KILLED               2042 not run
-M16 wry_mdc_miss.sv:174      control unit-mdc     KILLED                476 KILLED
-M17 wry_rank.sv:118          control unit-rank    KILLED                383 not run
-M18 wry_mdmem.sv:521         data    unit-mdmem   KILLED                 13 not run
-M19 wry_pfq.sv:463           control unit-pfq     KILLED               1972 not run
-M20 wry_mdc_miss.sv:128      data    unit-mdc     KILLED                543 KILLED
-M21 wry_pfq_mdpf.sv:110      data    unit-pfq     KILLED               1781 not run
-M22 wry_mdc_wb.sv:118        data    unit-mdc     EQUIVALENT, eqy      1026 SURVIVED
-M23 wry_rank_matrix.sv:22    data    unit-rank    EQUIVALENT, eqy       865 EQUIVALENT, eqy
-M24 wry_mdmem.sv:585         control unit-mdmem   KILLED                228 not run
-M25 wry_thr.sv:311           control unit-thr     KILLED                266 KILLED
-M26 wry_mdc_miss.sv:204      control unit-mdc     KILLED                507 not run
-M27 wry_pfq_mdpf.sv:119      control unit-pfq     KILLED, later         260 not run
-M28 wry_pctab.sv:310         data    unit-pctab   EQUIVALENT, eqy      2591 proof not finished
-M29 wry_mdmem.sv:247         data    unit-mdmem   KILLED                261 not run
-M30 wry_pfq_mdpf.sv:165      data    unit-pfq     KILLED, later         264 not run
-M31 wry_rank.sv:234          control unit-rank    KILLED                367 KILLED
-=== ======================== ======= ============ ================ ======== ==================
-
-The proofs of M10, M13, M22, M23 and M28 passed, so every row that ran is
-killed, proved equivalent or one of the two waivers. M27 and M30 had not
-ended in this run.
-
-``make mutants`` was then run whole on a clean clone of revision d0d821d,
-with ``MUTANT_JOBS=3`` and at the lowest priority beside other runs on the
-8-core machine. It ended with ``30 passed, 0 failed`` in 2,080 s. Every row
-had the status of the table above, and M27 and M30 were killed. The longest
-rows were the ``unit-pfq`` rows M09, M15 and M19 (about 1,170 s each while
-the machine was busiest) and M28 (396 s). On two cores ``make mutants``
-passed in 3,645 s in the CI run of revision 84ddfc0 (*Wryneck-PF Top-Level
-Verification*, section 11.1).
-
-Once M12 and M18 were redrawn, the five ``unit-mdmem`` rows were run alone
-(``MUTANT_ONLY=M06,M12,M18,M24,M29 MUTANT_JOBS=3 scripts/mutants.sh``) and all
-five were killed, in 6 to 13 s each.
+Every row is killed, proved equivalent or one of the two waivers of section
+4. The longest row is the proof of M28 (836 s). The ``unit-pfq`` rows take
+44 to 82 s, since the testbench of ``wry_pfq`` builds in about 30 s.

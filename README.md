@@ -151,22 +151,22 @@ The make targets are listed below.
 ## Measured results
 
 Every figure below was measured on the full build by the make target named
-beside it, in the run of `make test-all` on b001c76, and `make test` in CI
-gives the same figures. The targets are the requirements' figures, except the cold walk, whose no-drop
-rule comes from the *Design Review Record* (cases 62 and 67).
+beside it, in the CI run of `make test` on 0ac72da. The targets are the
+requirements' figures, except the cold walk, whose no-drop rule comes from
+the *Design Review Record* (cases 62 and 67).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test-all` (`perf_throughput`) |
-| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test-all` (`perf_throughput`) |
-| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test-all` (`drops_rows_off_chip`) |
-| Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles on each of 256 key events | `make test-all` (`perf_latency`) |
-| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.338 | `make test-all` (`perf_listwalk`) |
-| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.6% | `make test-all` (`perf_listwalk`) |
-| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test-all` (`perf_throttle`, `throttle_mid_epoch`) |
-| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 131.8 times at dependent pacing (about 1 event per 9 cycles), 141.6 times at 1 event per 2 cycles | `make test` (`perf_throttle`, `perf_throttle_rated`), single runs with the RTL of 9c742e4 |
-| Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test-all` (`perf_throttle`) |
-| Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.5% of lines, 98.5% of branches, 43 of 43 points | `make coverage` (on the full-build runs of `make test-all`) |
+| Burst intake | 1 event per cycle in bursts of 32, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test` (`perf_throughput`) |
+| Sustained intake | 1 event per 2 cycles over 100,000 events, no drops and no sheds, rows on chip | 0 drops, 0 sheds, 0 batch triggers shed | `make test` (`perf_throughput`) |
+| Cold walk, rows off chip | 1 event per 2 cycles, no drops, sheds counted | 0 drops, 6,031 sheds | `make test` (`drops_rows_off_chip`) |
+| Latency | first prefetch within 12 cycles of a key event, row on chip | 12 cycles on each of 256 key events | `make test` (`perf_latency`) |
+| Row accesses | at most 1.0 data-array row access per event, H 4, S 4, list walk | 0.339 | `make test` (`perf_listwalk`) |
+| Metadata traffic | metadata DRAM bytes under 40% of demand-miss bytes | 29.7% | `make test` (`perf_listwalk`) |
+| Throttle entry | sampled mode within 2 epochs of an uncorrelated trace | 1 epoch, 1.5 epochs from mid-epoch | `make test` (`perf_throttle`, `throttle_mid_epoch`) |
+| Throttle saving | data-array accesses cut at least 8 times in sampled mode | 140.6 times at dependent pacing (about 1 event per 9 cycles), 141.6 times at 1 event per 2 cycles | `make test` (`perf_throttle`, `perf_throttle_rated`) |
+| Throttle exit | full mode within 2 epochs after correlation resumes | 1 epoch | `make test` (`perf_throttle`) |
+| Code coverage | 90% of the lines and of the branches of `rtl/`, every required cover point | 99.6% of lines, 98.6% of branches, 43 of 43 points | `make coverage` (on the full-build runs of `make test`) |
 
 The list-walk figures are counted over the last 8 of 16 passes of
 `listwalk:nodes=65536:pcs=32` at the default operating point, with dependent
@@ -174,26 +174,25 @@ timing, all in full mode (*Wryneck-PF Top-Level Verification*, section 8).
 
 ## Workloads
 
-The prefetch figures of some workloads are listed below, from the same run
-of `make test-all`, over whole runs except for the two list-walk windows.
-Coverage, accuracy and lateness are defined in *Wryneck-PF Top-Level
-Verification*, section 8. `cold_start` and `listwalk_k4_l4` run under
-`make test-all` only. Lateness on list walks follows from dependent timing
+The prefetch figures of some workloads are listed below, from the same CI
+run, over whole runs except for the two list-walk windows. Coverage,
+accuracy and lateness are defined in *Wryneck-PF Top-Level Verification*,
+section 8. `cold_start` and `listwalk_k4_l4` run under `make test-all` only,
+and their figures are of the run of `make test-all` on b001c76. Lateness on list walks follows from dependent timing
 and is not a fault (section 10.11 of the same document).
 
 | Test | Workload | Coverage | Accuracy | Lateness |
 |---|---|---|---|---|
-| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.566 | 0.855 | 0.716 |
-| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.576 | 0.891 | 0.709 |
+| `smoke_listwalk` | 2,048-node walk, 4 PCs | 0.561 | 0.847 | 0.704 |
+| `listwalk_ctx` | 4,096-node walk, 8 PCs, context ordering | 0.575 | 0.891 | 0.705 |
 | `tree_search` | binary tree lookups | 0.505 | 0.432 | 0.457 |
 | `hash_chain` | hash chains | 0.486 | 0.392 | 0.488 |
 | `aliased` | lines followed by different lines per predecessor | 0.665 | 0.753 | 0.709 |
 | `cold_start` | 65,536-node walk from reset, 32 PCs, 4 passes | 0.222 | 0.972 | 0.566 |
-| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.202 | 0.988 | 0.712 |
+| `perf_listwalk` window | 65,536-node walk, 32 PCs | 0.203 | 0.987 | 0.712 |
 | `listwalk_k4_l4` window | the same walk at batch 4 and degree 4 | 0.197 | 0.991 | 0.618 |
 
-The translation runs below come from the full build in a CI run of `make
-test` on bf16cb0. Coverage is type 1 MMU events over type 0 and type 1,
+The translation runs below come from the full build in the same CI run. Coverage is type 1 MMU events over type 0 and type 1,
 accuracy type 1 over type 1 and type 2, and lateness the share of type 1
 events with `late`. The latency runs from the handshake of a translation
 key event to the first translation prefetch of its merge batch, over every
@@ -219,15 +218,15 @@ Verification*, section 11.6, the test and CI runs.
 | Check | Make target | Revision | Result |
 |---|---|---|---|
 | Every test on all six builds | `make test-all` | b001c76 | pass, 12 unit targets and 329 top-level runs, none failed |
-| Code coverage | `make coverage` | b001c76, runs of `make test-all` | pass, 99.5% of lines, 98.5% of branches, 43 of 43 points |
+| Code coverage | `make coverage` | 0ac72da, runs of `make test` in CI | pass, 99.6% of lines, 98.6% of branches, 43 of 43 points |
 | Metadata ordering models | `make model` | d93a65b, same model files | pass, `mdc_mem` in 24 s and `mdc_pipe` in 62 s, within the 300 s limit |
-| Formal proofs | `make formal` | b001c76, in the CI runs | pass, every proof task |
+| Formal proofs | `make formal` | 0ac72da, in the CI run | pass, every proof task |
 | Synthesis of the top | `make synth DESIGN=wry_top` | 1161b4c, composed constraints | fail, WC setup -232.7 ps on the `ev_valid_i` path into the PC table and -78.4 ps between registers in `wry_combine`, BC setup met at 960.0 ps apart from the extrapolated reset release, 640,168 cells, 3,183 s |
 | Combiner after its mend | `make synth DESIGN=wry_combine` | b639015 | pass, WC setup 161.1 ps, BC 940.7 ps |
 | Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run | pass, WC setup 377.7 ps, BC 1060.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
-| CI on 8 cores | `.ci/run` | b001c76 | pass in 914 s, limit 1,800 s |
+| CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s |
 | CI on 2 cores | `taskset -c 0,1 .ci/run` | b001c76 | pass in 3,362 s, limit 6,000 s |
 | Layout per unit | `make pnr` | table below | 5 of 11 units routed on the composed port and reset constraints, 1 more only on the earlier ones, 5 not routed |
 
@@ -265,7 +264,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
 * The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` to the history read address of `wry_pctab` it misses by 232.7 ps, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run and were not synthesized, nor were the synthesis wrappers on the composed constraints.
-* `.ci/run` on a clean clone of 8d9f6c4 with an empty HOME passed in 3,885 s on 8 cores, above the 1,800 s that the specification allows: `make test` took 2,652 s (222 passed, 0 failed, 2 expected failures) and `make mutants` 3,844 s beside it, `make formal` 970 s. The unit testbench of `wry_pfq` takes about 25 minutes to verilate since it gained the held-request cases, and the mutant rows on `wry_pfq` rebuild it, so those rows take 1,500 to 1,650 s each. The run on 2 cores was not made, and it would exceed the 6,000 s that the specification allows. The same run measured 99.6 % of lines, 98.6 % of branches and 43 of 43 cover points, on a plan that has no translation points yet.
+* `make test-all` was not run on the present RTL, so `cold_start`, `listwalk_k4_l4`, `perf_throughput_xlat`, `perf_latency_xlat` and the other runs outside the CI selection were last run on b001c76 or singly. The coverage plan has no translation points yet.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt` and no mutant rows drawn over their new lines. The formal harness of `wry_mdc` ties the translation request port to zero. The translation figures of the workload table were not measured by `make test-all`.
 * The model accepts a shed by the translation share when either of two candidate cycles of `obs_req_o` shows the share full, because it does not fix which cycle the record follows. It does not model the metadata-prefetch lookups of translation lines or predict `XLAT_SHARE_SHED`, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not.
 * `wry_thr` keeps per-epoch counts of the translation class only for useful and unused prefetches, because no rule reads its issued prefetches, trainings or matches.
