@@ -44,7 +44,7 @@ Variable                 Default        Meaning
 ``MUTANT_ONLY``          (all)          comma-separated ids to run
 ======================== ============== =========================================
 
-Every unit testbench builds with ``verilator -j 2``, so the default number of
+Every unit testbench but that of ``wry_pfq`` builds with ``verilator -j 2``, so the default number of
 rows keeps the machine about fully loaded. ``.ci/run`` starts the target
 beside ``make test`` and ``make formal`` at nice 5, with ``MUTANT_JOBS`` at
 half the processors (one on 2 cores), because the longest rows would
