@@ -253,8 +253,10 @@ picoseconds at 2.5 ns.
 
 Each item is a missed target, an unfinished check or a known weakness, with
 its reason. Four tests are expected failures, listed in
-`dv/tests/known_failures.txt` and below, and no item is a hang or data
-corruption. Sections without a
+`dv/tests/known_failures.txt` and below. No item is a hang or data
+corruption seen in a run. The reallocation window of 2^20 cycles has no
+derived bound, so a merge into a reallocated PC entry is not excluded by
+proof (the item on the generation below). Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
 * Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr` and `wry_mdmem` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2, 8.8 and 8.9). `wry_rank` was laid out only on the earlier constraints, and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
