@@ -210,9 +210,8 @@ for these figures.
 
 ## Sign-off
 
-The release checks are listed below with the revision each ran on. Where a
-check ran on another revision, the files it read are those of b001c76
-unless the row says otherwise. *Wryneck-PF Synthesis and Timing* gives the
+The release checks are listed below with the revision each ran on, and
+main may have changed the files a check reads since that revision. *Wryneck-PF Synthesis and Timing* gives the
 synthesis, layout and gate-level runs, and *Wryneck-PF Top-Level
 Verification*, section 11.6, the test and CI runs.
 
