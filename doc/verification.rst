@@ -3362,7 +3362,33 @@ Test                      Failure
 
 ``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test``,
 ``make formal`` and ``make mutants`` side by side, then ``make coverage``.
-Clean clones of the two revisions below were run with an empty home folder,
+The latest runs were made on clean clones with an empty home folder, on all
+8 cores for revision 0ac72da and on cores 0 and 1 (``taskset -c 0,1``) for
+revision 970f7ec, which adds the test ``hold_slow_memory``, a larger bound of
+the assertion ``a_hold_progress`` and documents. The wall times of the steps
+are listed below.
+
+==================  ============  ============
+Step                0ac72da,      970f7ec,
+                    8 cores       2 cores
+==================  ============  ============
+``make lint``       20 s          44 s
+``make elab``       24 s          52 s
+``make test``       1,160 s       3,584 s
+``make formal``     942 s         1,973 s
+``make mutants``    885 s         2,573 s
+``make coverage``   1 s           1 s
+whole run           1,209 s       3,683 s
+==================  ============  ============
+
+In the 8-core run ``make test`` passed 223 runs with 3 expected failures and
+none unexpected, ``make coverage`` measured 99.6 % of the lines and 98.6 % of
+the branches of ``rtl/`` and hit all 43 required cover points, ``make
+formal`` passed every task, and ``make mutants`` passed all 30 rows. The
+testbench of ``wry_pfq`` now builds in about 30 s, where it took about 25
+minutes in the run of 8d9f6c4 (3,885 s in all). The 2-core run passed with 224 runs, 3 expected failures and none unexpected, within the 100 minutes of section 10.5.
+
+Earlier runs are kept below. Clean clones of the two revisions below were run with an empty home folder,
 and both runs passed. The six-core run used six cores of the shared machine
 while the other two ran the two-core run. The two-core run was held to cores
 0 and 1 (``taskset -c 0,1``), and every other process of the machine was kept
