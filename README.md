@@ -213,7 +213,7 @@ for these figures.
 The release checks are listed below with the revision each ran on, and
 main may have changed the files a check reads since that revision. *Wryneck-PF Synthesis and Timing* gives the
 synthesis, layout and gate-level runs, and *Wryneck-PF Top-Level
-Verification*, section 11.6, the test and CI runs.
+Verification*, sections 11.1 and 11.6, the test and CI runs.
 
 | Check | Make target | Revision | Result |
 |---|---|---|---|
