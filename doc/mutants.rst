@@ -257,7 +257,7 @@ M15 wry_pfq_mdpf.sv:148      data    unit-pfq     KILLED                 82
 M16 wry_mdc_miss.sv:191      control unit-mdc     KILLED                174 213
 M17 wry_rank.sv:125          control unit-rank    KILLED                 13
 M18 wry_mdmem.sv:521         data    unit-mdmem   KILLED                 10 540
-M19 wry_pfq.sv:568           control unit-pfq     KILLED                 67 592
+M19 wry_pfq.sv:587           control unit-pfq     KILLED                 67 592
 M20 wry_mdc_miss.sv:145      data    unit-mdc     KILLED                182 167
 M21 wry_pfq_mdpf.sv:155      data    unit-pfq     KILLED                 61
 M22 wry_mdc_wb.sv:128        data    unit-mdc     EQUIVALENT, eqy       136

@@ -35,7 +35,6 @@ module wry_csr
     output logic           [NUM_PART-1:0] part_drop_o,
     input  logic           [NUM_PART-1:0] part_busy_i,
     output logic                          flt_clear_o,
-    output logic                          credit_load_o,
     output logic                          method_load_o,
     output logic                          walk_valid_o,
     output wry_walk_cmd_t                 walk_cmd_o,
@@ -419,16 +418,13 @@ module wry_csr
       walk_valid_o  <= 1'b0;
       walk_cmd_o    <= '0;
       flt_clear_o   <= 1'b0;
-      credit_load_o <= 1'b0;
       method_load_o <= 1'b0;
       clean_q       <= '1;
     end else begin
       walk_valid_o  <= walk_issue;
       flt_clear_o   <= (enable_rise != '0) || walk_end;
 
-      // Every ISSUE write reloads the credits and every METHOD write the
-      // degree, even with unchanged values.
-      credit_load_o <= wr_ok && (paddr_i == ADDR_ISSUE);
+      // Every METHOD write reloads the degree, even with unchanged values.
       method_load_o <= wr_ok && (paddr_i == ADDR_METHOD);
 
       if (cmd_active_q && (cmd_settle_q != 2'(SETTLE_CYCLES))) begin

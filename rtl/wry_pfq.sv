@@ -20,7 +20,6 @@ module wry_pfq
     input  logic                           pf_ready_i,
     output wry_pf_t                        pf_o,
     input  logic                           pf_credit_i,
-    input  logic                           credit_load_i,
     output logic                           mmu_pf_valid_o,
     input  logic                           mmu_pf_ready_i,
     output wry_xpf_t                       mmu_pf_o,
@@ -54,12 +53,9 @@ module wry_pfq
   localparam int unsigned AGE_W = 8;
   localparam int unsigned PROBE_ID_W = $clog2(MAX_PROBES);
   localparam int unsigned PROBE_CNT_W = PROBE_ID_W + 1;
-  localparam int unsigned CREDIT_SUM_W = CREDIT_W + 1;
   localparam int unsigned PACK_SLOTS = PFQ_LANES;
   localparam int unsigned LANE_IDX_W = $clog2(PFQ_LANES);
   localparam int unsigned HEAD_REC = PFQ_LANES;
-
-  localparam logic [CREDIT_W-1:0] CREDIT_MAX = '1;
 
   typedef enum logic [2:0] {
     ENT_UNPROBED  = 3'd0,
@@ -100,9 +96,8 @@ module wry_pfq
   logic                                         head_stale_q;
   logic       [            7:0]                 stale_limit_q;
   wry_pf_t                                      pf_q;
-  logic       [   CREDIT_W-1:0]                 credit_q;
-  logic       [   CREDIT_W-1:0]                 credit_d;
-  logic       [   CREDIT_W-1:0]                 cfg_credits_q;
+  logic       [   CREDIT_W-1:0]                 outst_q;
+  logic       [   CREDIT_W-1:0]                 outst_d;
   logic                                         probe_req_valid_q;
   wry_pf_t                                      probe_req_q;
   logic       [     SLOT_W-1:0]                 probe_req_slot_q;
@@ -163,6 +158,8 @@ module wry_pfq
   logic            head_stale;
   logic            head_drop;
   wry_pf_outcome_e head_outcome;
+  logic            credit_held;
+  logic            credit_next;
   logic            pf_offer;
   logic            issue;
   logic            pop;
@@ -179,7 +176,14 @@ module wry_pfq
   // partition begins is withdrawn, because that drops the line. One already
   // offered and held by pf_ready_i stays up in that cycle, since a raised
   // valid must not fall before its handshake. It is flushed from the next.
-  assign pf_offer = pf_valid_q && (pf_held_q || !(sampled_i || part_fence_i[pf_q.part]));
+  //
+  // A request is offered only while the block holds a credit under the
+  // CREDITS value of this cycle. The request register was loaded under the
+  // value of the cycle before, so an ISSUE write that lowers CREDITS to the
+  // prefetches outstanding withdraws even a held request. The line stays
+  // queued and is raised again once a credit returns.
+  assign pf_offer = pf_valid_q && credit_held &&
+                    (pf_held_q || !(sampled_i || part_fence_i[pf_q.part]));
   assign issue    = pf_offer && pf_ready_i;
 
   assign head_drop = head_valid && !issue &&
@@ -444,33 +448,24 @@ module wry_pfq
   // ===========================================================================
   // Credits
   // ===========================================================================
-  logic                    credit_reload;
-  logic [    CREDIT_W-1:0] credit_base;
-  logic [CREDIT_SUM_W-1:0] credit_sum;
+  // The block counts the prefetches outstanding, transferred and not yet
+  // returned by a credit pulse, and holds a credit while they are fewer than
+  // CREDITS. An ISSUE write therefore changes the credits held only through
+  // a new CREDITS value, and the outstanding prefetches never exceed the
+  // value in force. A transfer needs a credit, so the count stays below 32.
+  // A credit pulse with nothing outstanding returns nothing and is ignored.
+  logic credit_ret;
 
-  // A reload replaces the count first, and the issue and the returned credit
-  // of the same cycle then apply to the reloaded value. The register resets
-  // to zero, so the first cycle after reset loads the count as well.
-  assign credit_reload = credit_load_i || (cfg_i.credits != cfg_credits_q);
-  assign credit_base = credit_reload ? cfg_i.credits : credit_q;
-  assign credit_sum    = CREDIT_SUM_W'(credit_base) + CREDIT_SUM_W'(pf_credit_i) -
-                         CREDIT_SUM_W'(issue);
-
-  always_comb begin
-    if (credit_sum > CREDIT_SUM_W'(CREDIT_MAX)) begin
-      credit_d = CREDIT_MAX;
-    end else begin
-      credit_d = credit_sum[CREDIT_W-1:0];
-    end
-  end
+  assign credit_ret  = pf_credit_i && (outst_q != '0);
+  assign outst_d     = outst_q + CREDIT_W'(issue) - CREDIT_W'(credit_ret);
+  assign credit_held = outst_q < cfg_i.credits;
+  assign credit_next = outst_d < cfg_i.credits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q      <= '0;
-      cfg_credits_q <= '0;
+      outst_q <= '0;
     end else begin
-      credit_q      <= credit_d;
-      cfg_credits_q <= cfg_i.credits;
+      outst_q <= outst_d;
     end
   end
 
@@ -522,7 +517,7 @@ module wry_pfq
       stale_limit_q <= '0;
     end else begin
       pf_valid_q    <= (count_d != '0) && next_ready && !next_flush && !next_stale &&
-                       (credit_d != '0);
+                       credit_next;
       pf_held_q     <= pf_offer && !pf_ready_i;
       pf_q          <= next_pf;
       head_stale_q  <= next_stale;
@@ -745,37 +740,26 @@ module wry_pfq
     end
   end
 
-`ifndef SYNTHESIS
-  function automatic int reloaded_credits(input logic [CREDIT_W-1:0] credits, input logic returned,
-                                          input logic issued);
-    reloaded_credits = int'(credits) + int'(returned) - int'(issued);
-    if (reloaded_credits > int'(CREDIT_MAX)) reloaded_credits = int'(CREDIT_MAX);
-  endfunction
-
-  int reload_expect_q;
-
-  always_ff @(posedge clk_i) begin
-    reload_expect_q <= reloaded_credits(cfg_i.credits, pf_credit_i, issue);
-  end
-`endif
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `WRY_ASSERT(pfq_credit_held, pf_valid_o |-> (credit_q != '0))
+  // A raised request is withdrawn for want of a credit only after a CREDITS
+  // change.
+  `WRY_ASSERT(pfq_credit_withdraw, (pf_valid_q && !credit_held) |-> $changed(cfg_i.credits))
   `WRY_ASSERT(
       pfq_head_matches,
       pf_valid_o |-> (head_valid && (ent_q[head_q].pf == pf_o) && (head_state == ENT_READY || head_state == ENT_UNPROBED)))
   `WRY_ASSERT(pfq_pf_stable, (pf_valid_o && !pf_ready_i) |=> (!pf_valid_o || $stable(pf_o)))
   `WRY_ASSERT(pfq_pf_fall_drops,
               (pf_valid_o && !pf_ready_i) |=>
-                  (pf_valid_o || (head_drop && (head_outcome != PF_PROBE_HIT) &&
-                                  (ent_q[head_q].pf == $past(pf_o)))))
+                  (pf_valid_o || !credit_held ||
+                   (head_drop && (head_outcome != PF_PROBE_HIT) &&
+                    (ent_q[head_q].pf == $past(pf_o)))))
   `WRY_ASSERT(pfq_offer_kept, pf_valid_q |-> !head_drop)
   `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
   `WRY_ASSERT(pfq_probe_off, (!probe_active && !probe_req_valid_o) |=> !probe_req_valid_o)
-  `WRY_ASSERT(pfq_credit_reload, credit_load_i |=> (int'(credit_q) == reload_expect_q))
   `WRY_ASSERT(pfq_count_match, count_q == COUNT_W'($countones(ent_valid_q)))
   `WRY_ASSERT(pfq_count_bound, count_q <= COUNT_W'(PFQ_DEPTH))
   `WRY_ASSERT(pfq_lanes_in_order, $onehot0(pack_valid + 1'b1))

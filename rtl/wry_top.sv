@@ -157,7 +157,6 @@ module wry_top
   logic [NUM_PART-1:0]              busy_mdc;
   // verilator lint_on UNUSEDSIGNAL
   logic                             flt_clear;
-  logic                             credit_load;
   logic                             method_load;
 
   logic                             walk_valid;
@@ -575,7 +574,6 @@ module wry_top
     .pf_ready_i          (pf_ready_i),
     .pf_o                (pf_o),
     .pf_credit_i         (pf_credit_i),
-    .credit_load_i       (credit_load),
     .mmu_pf_valid_o      (mmu_pf_valid_o),
     .mmu_pf_ready_i      (mmu_pf_ready_i),
     .mmu_pf_o            (mmu_pf_o),
@@ -658,7 +656,6 @@ module wry_top
     .part_drop_o   (part_drop),
     .part_busy_i   (busy_evin | busy_pctab),
     .flt_clear_o   (flt_clear),
-    .credit_load_o (credit_load),
     .method_load_o (method_load),
     .walk_valid_o  (walk_valid),
     .walk_cmd_o    (walk_cmd),

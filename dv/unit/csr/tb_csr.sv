@@ -32,7 +32,6 @@ module tb_csr;
   logic          [NUM_PART-1:0] drop;
   logic          [NUM_PART-1:0] part_busy;
   logic                         flt_clear;
-  logic                         credit_load;
   logic                         method_load;
   logic                         walk_valid;
   wry_walk_cmd_t                walk_cmd;
@@ -72,7 +71,6 @@ module tb_csr;
       .part_drop_o    (drop),
       .part_busy_i    (part_busy),
       .flt_clear_o    (flt_clear),
-      .credit_load_o  (credit_load),
       .method_load_o  (method_load),
       .walk_valid_o   (walk_valid),
       .walk_cmd_o     (walk_cmd),
@@ -105,13 +103,11 @@ module tb_csr;
   int failed;
   int walks;
   int clears;
-  int loads;
   int method_loads;
 
   always @(posedge clk) begin
     if (walk_valid) walks++;
     if (flt_clear) clears++;
-    if (credit_load) loads++;
     if (method_load) method_loads++;
   end
 
@@ -434,11 +430,6 @@ module tb_csr;
     wr(12'h008, 32'h0042_2244, 0, "METHOD restore");
     wr(12'h018, 32'h0010_4010, 0, "ISSUE restore");
     repeat (2) @(posedge clk);
-    loads = 0;
-    wr(12'h018, 32'h0010_4010, 0, "ISSUE written unchanged");
-    wr(12'h004, 32'h0000_0038, 0, "CTRL written");
-    repeat (2) @(posedge clk);
-    check(loads == 1, "one credit reload per ISSUE write, none for CTRL");
     method_loads = 0;
     wr(12'h008, 32'h0042_2244, 0, "METHOD written unchanged");
     wr(12'h008, 32'h0042_2344, 0, "METHOD with a new BATCH and the same DEGREE");
