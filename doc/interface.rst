@@ -128,7 +128,8 @@ consumes one. ``pf_valid_o`` may fall without a transfer when the queued line
 becomes stale or is dropped by a partition fence or by sampled mode. The line
 is then dropped in the cycle in which ``pf_valid_o`` is first low. A line is
 never dropped in a cycle in which it is offered, whatever register write
-meets it (4.9).
+meets it. ``pf_valid_o`` also falls, and the line stays queued, when an
+``ISSUE`` write lowers ``CREDITS`` to the prefetches outstanding (4.9).
 
 2.3 Tag probe
 -------------
@@ -694,16 +695,22 @@ is issued from the head of the queue once its probe has missed, or at once
 without the probe, and only while the block holds a credit. A line offered on
 ``pf_valid_o`` in the cycle after the access cycle of a ``CTRL`` write that
 sets ``PROBE_EN`` stays offered, and is issued without a probe if it is
-taken. The credit count starts at ``ISSUE.CREDITS`` and is reloaded whenever
-``ISSUE`` is written. Each issue takes a credit, each ``pf_credit_i`` pulse
-returns one, and the count saturates at 31. The reload takes effect in the
-cycle after the access cycle of the ``ISSUE`` write, and the issue and the
-credit pulse of that cycle are applied to the reloaded value, while those of
-the access cycle itself are not counted. The reloaded count takes no account
-of prefetches that the L2 still holds, so an ``ISSUE`` write while prefetches
-are outstanding, even one that leaves ``CREDITS`` unchanged, can let the L2
-receive more than ``CREDITS`` requests. Software must write ``ISSUE`` only
-while no prefetch is outstanding, or size the L2's buffer for the excess.
+taken.
+
+**Credits.** A prefetch is outstanding from its transfer until a
+``pf_credit_i`` pulse returns it, and each pulse returns one outstanding
+prefetch. A pulse while none is outstanding returns nothing and is ignored.
+The block holds ``CREDITS`` less the prefetches outstanding, and none when
+that is zero or less, so the prefetches outstanding never exceed
+``CREDITS``, also across ``ISSUE`` writes. An ``ISSUE`` write that leaves
+``CREDITS`` unchanged changes nothing of the credits held. A new
+``CREDITS`` value applies from the cycle after the access cycle of its
+write: from that cycle a request is offered only while the prefetches
+outstanding are fewer than the new value. A request offered when the write
+leaves no credit is withdrawn in that cycle, so ``pf_valid_o`` falls without
+a transfer even if it was held. The line is not dropped: it stays at the
+head and is offered again once a credit returns, unless it has become stale
+or been flushed by then.
 
 A line handled in cycle *c* is stale from cycle *c* + 1 + ``STALE_LIMIT`` on,
 and can be issued up to cycle *c* + ``STALE_LIMIT``. A stale line is dropped
@@ -1362,7 +1369,7 @@ Bits    Field        Reset Range   Meaning
 ====== ============ ===== ========== ========================================
 Bits   Field        Reset Range      Meaning
 ====== ============ ===== ========== ========================================
-4:0    CREDITS      16    1 to 31    credit count loaded on write and reset
+4:0    CREDITS      16    1 to 31    prefetches the L2 may hold at a time
 15:8   STALE_LIMIT  64    0 to 255   cycles a queued line may wait, 0 none
 23:16  MDPF_WAIT    16    1 to 255   cycles a filter lookup may wait
 ====== ============ ===== ========== ========================================

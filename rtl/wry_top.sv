@@ -730,18 +730,22 @@ module wry_top
 `ifndef SYNTHESIS
   logic                    pf_wait_q;
   wry_pf_t                 pf_wait_line_q;
+  logic [    CREDIT_W-1:0] pf_out_q;
   logic [PROBES_OUT_W-1:0] probes_out_q;
 
-  // Probe answers with no probe outstanding are ignored, so they are not
-  // counted.
+  // Probe answers and credit pulses with nothing outstanding are ignored, so
+  // they are not counted.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       pf_wait_q      <= 1'b0;
       pf_wait_line_q <= '0;
+      pf_out_q       <= '0;
       probes_out_q   <= '0;
     end else begin
       pf_wait_q      <= pf_valid_o && !pf_ready_i;
       pf_wait_line_q <= pf_o;
+      pf_out_q       <= pf_out_q + CREDIT_W'(pf_valid_o && pf_ready_i) -
+                        CREDIT_W'(pf_credit_i && (pf_out_q != '0));
       probes_out_q   <= probes_out_q + PROBES_OUT_W'(probe_req_valid_o && probe_req_ready_i) -
                         PROBES_OUT_W'(probe_rsp_valid_i && (probes_out_q != '0));
     end
@@ -750,8 +754,9 @@ module wry_top
 
   `WRY_ASSERT(top_ev_ready_reset, !rst_n |-> !ev_ready_o)
   `WRY_ASSERT(top_pf_held, (pf_wait_q && pf_valid_o) |-> (pf_o == pf_wait_line_q))
+  `WRY_ASSERT(top_pf_credit, pf_valid_o |-> (pf_out_q < cfg.credits))
   `WRY_ASSERT(top_pf_fall_listed,
-              (pf_wait_q && !pf_valid_o) |=> (obs_pf_valid_o && obs_pf_o.rec[HEAD_REC].valid &&
+              (pf_wait_q && !pf_valid_o && (pf_out_q < cfg.credits)) |=> (obs_pf_valid_o && obs_pf_o.rec[HEAD_REC].valid &&
                                               (obs_pf_o.rec[HEAD_REC].pf == $past(pf_wait_line_q)) &&
                                               (obs_pf_o.rec[HEAD_REC].outcome inside
                                                {PF_STALE, PF_FLUSHED})))
