@@ -48,10 +48,11 @@ The reset also serves as ARESETn of the metadata AXI port. Integration rules:
   write only once all of its beats have arrived, so a row in DRAM is never
   torn.
 * The L2's prefetch and probe port logic must be reset together with the
-  block, discarding credit returns and probe answers that are pending. The
-  L2 sends no credit pulse or probe answer before the fourth rising edge
-  after ``rst_ni`` rises, and one sent at the second edge or earlier is
-  ignored.
+  block, discarding credit returns and probe answers that are pending.
+  Prefetches outstanding at reset are abandoned, and the L2 frees their
+  entries and sends no credit pulse for them. The L2 sends no credit pulse or
+  probe answer before the fourth rising edge after ``rst_ni`` rises, and one
+  sent at the second edge or earlier is ignored.
 * The AXI subordinate must end every read with its last R beat, and every
   write with its B response, at most 4,096 cycles after the first cycle in
   which the transaction's ``m_axi_arvalid_o`` or ``m_axi_awvalid_o`` is
@@ -120,16 +121,21 @@ Signal           Width Dir Meaning
 ``pf_o.line``    38    out line to prefetch
 ``pf_o.part``    2     out partition of the PC that predicted it
 ``pf_o.ns``      1     out security state of that PC
-``pf_credit_i``  1     in  one pulse returns one credit
+``pf_credit_i``  1     in  high for one cycle per returned prefetch
 ================ ===== === ================================================
 
 A request is raised only while the block holds a credit, and each transfer
-consumes one. ``pf_valid_o`` may fall without a transfer when the queued line
-becomes stale or is dropped by a partition fence or by sampled mode. The line
-is then dropped in the cycle in which ``pf_valid_o`` is first low. A line is
-never dropped in a cycle in which it is offered, whatever register write
-meets it. ``pf_valid_o`` also falls, and the line stays queued, when an
-``ISSUE`` write lowers ``CREDITS`` to the prefetches outstanding (4.9).
+consumes one. The L2 raises ``pf_credit_i`` for exactly one cycle for every
+request it has taken, once it has freed the request's entry, and in no other
+cycle. The cycle may come at the earliest after the transfer cycle, and two
+returns may come in consecutive cycles.
+
+``pf_valid_o`` may fall without a transfer when the offered line becomes
+stale or is dropped by a partition fence or by sampled mode. The line is then
+dropped in the cycle in which ``pf_valid_o`` is first low. ``pf_valid_o``
+also falls when an ``ISSUE`` write leaves the block no credit, and the line
+then stays queued (4.9). A line is never dropped in a cycle in which it is
+offered, whatever register write meets it.
 
 2.3 Tag probe
 -------------
@@ -698,19 +704,27 @@ sets ``PROBE_EN`` stays offered, and is issued without a probe if it is
 taken.
 
 **Credits.** A prefetch is outstanding from its transfer until a
-``pf_credit_i`` pulse returns it, and each pulse returns one outstanding
-prefetch. A pulse while none is outstanding returns nothing and is ignored.
-The block holds ``CREDITS`` less the prefetches outstanding, and none when
-that is zero or less, so the prefetches outstanding never exceed
-``CREDITS``, also across ``ISSUE`` writes. An ``ISSUE`` write that leaves
-``CREDITS`` unchanged changes nothing of the credits held. A new
-``CREDITS`` value applies from the cycle after the access cycle of its
-write: from that cycle a request is offered only while the prefetches
-outstanding are fewer than the new value. A request offered when the write
-leaves no credit is withdrawn in that cycle, so ``pf_valid_o`` falls without
-a transfer even if it was held. The line is not dropped: it stays at the
-head and is offered again once a credit returns, unless it has become stale
-or been flushed by then.
+``pf_credit_i`` return. The count of outstanding prefetches in a cycle takes
+the transfers and returns of earlier cycles, and a return while none is
+outstanding is ignored. The block holds a credit while the prefetches
+outstanding are fewer than the ``CREDITS`` value in force, and every transfer
+is made under that condition. An ``ISSUE`` write that leaves ``CREDITS``
+unchanged therefore changes nothing of the credits held. A new ``CREDITS``
+value is in force from the cycle after the access cycle of its write, and a
+transfer in the access cycle itself is judged by the old value.
+
+Raising ``CREDITS`` lets requests be offered again once the register holds
+the new value. Lowering it below the prefetches outstanding cannot recall
+them, so the L2 may hold up to the largest ``CREDITS`` value in force since
+its oldest outstanding prefetch was transferred, and no request is offered
+until the count falls below the new value. A request offered when a write
+leaves no credit is withdrawn in the cycle after the access cycle, so
+``pf_valid_o`` falls without a transfer even if it was held. The line is not
+dropped in that cycle. It stays at the head and is offered again after the
+block holds a credit, unless it has become stale or been flushed by then. A
+withdrawn line that was never probed is probed before it is offered again
+while ``PROBE_EN`` is set. Credit returns are counted on the free-running
+clock, also while the clock of the issue queue is stopped.
 
 A line handled in cycle *c* is stale from cycle *c* + 1 + ``STALE_LIMIT`` on,
 and can be issued up to cycle *c* + ``STALE_LIMIT``. A stale line is dropped
@@ -719,16 +733,18 @@ limit. Staleness in a cycle is judged by the limit held in the cycle before,
 so a new limit applies from the second cycle after the access cycle of its
 write. A line offered when the limit is lowered therefore stays offered, and
 can be issued, in the cycle after the access cycle, unless it is stale by the
-old limit in that cycle. If it is stale by the new limit, ``pf_valid_o``
-falls and the line is dropped in the cycle after that.
+old limit in that cycle or withdrawn for want of a credit. If it is stale by
+the new limit, ``pf_valid_o`` falls and the line is dropped in the cycle
+after that. The age of a queued line saturates at 255 cycles, so a limit
+written while it waits is judged against its whole wait.
 
 Sampled mode entry drops every queued line as flushed. A queued line whose
 partition is fenced in any cycle while it waits is dropped as flushed when it
 reaches the head. A line already offered on ``pf_valid_o`` is an exception,
-because a raised valid cannot fall before its handshake. A fence or a
-sampled-mode entry applies to it from the next cycle, so it is issued if
-``pf_ready_i`` is high in the cycle the fence or sampled mode begins, and is
-dropped as flushed otherwise. A head line that is dropped takes the first of
+because a line is never dropped in a cycle in which it is offered. A fence or
+a sampled-mode entry applies to it from the next cycle, so it is issued if it
+is still offered and ``pf_ready_i`` is high in the cycle the fence or sampled
+mode begins, and is dropped as flushed otherwise. A head line that is dropped takes the first of
 probe hit, flushed and stale that applies. One line at most leaves the head
 per cycle.
 
@@ -862,7 +878,8 @@ needs outstanding predicts of two earlier periods besides the last one, the
 predict is shed, reported and counted as a shed predict (4.2), and the next
 predict tries again. The clocks of the
 prediction units stop once their pipelines are empty, the clock of the issue
-queue once no probe is outstanding, and the metadata data arrays are held in
+queue once no probe is outstanding (credit returns are counted on the
+free-running clock), and the metadata data arrays are held in
 light sleep while idle.
 
 6. Metadata memory
@@ -1345,7 +1362,8 @@ Bit Field          Reset Meaning
 4   PROBE_EN       1     tag probe in use
 5   THROTTLE_EN    1     epoch rules of 5.1 in use
 6   XLAT_EN        0     MMU events are taken, by rule 2 at the
-                         handshake (9.4)
+                         handshake (translation
+                         specification, 4)
 === ============== ===== ==============================================
 
 8.3 METHOD
@@ -1369,7 +1387,7 @@ Bits    Field        Reset Range   Meaning
 ====== ============ ===== ========== ========================================
 Bits   Field        Reset Range      Meaning
 ====== ============ ===== ========== ========================================
-4:0    CREDITS      16    1 to 31    prefetches the L2 may hold at a time
+4:0    CREDITS      16    1 to 31    prefetches outstanding at most (4.9)
 15:8   STALE_LIMIT  64    0 to 255   cycles a queued line may wait, 0 none
 23:16  MDPF_WAIT    16    1 to 255   cycles a filter lookup may wait
 ====== ============ ===== ========== ========================================
@@ -1475,7 +1493,8 @@ n   Name                  Counts
 50  SHED_TRAIN_NEW        new-key trainings shed at the PC table
 51  SHED_BATCH            batch triggers shed at the PC table
 64  XLAT_EV_ACCEPTED      accepted MMU events
-65  XLAT_EV_FILT_RESERVED MMU events filtered by rule 1 at the handshake (9.4)
+65  XLAT_EV_FILT_RESERVED MMU events filtered by rule 1 at the handshake
+                          (translation specification, 4)
 66  XLAT_EV_FILT_OFF      MMU events filtered by rule 2 at the handshake
 67  XLAT_EV_DROP_FULL     MMU events dropped at a full translation skid buffer
 68  XLAT_EV_FEEDBACK      type 2 MMU events that took a number, which are the
@@ -1494,7 +1513,7 @@ n   Name                  Counts
                           number
 79  XLAT_SHARE_SHED       translation requests shed, and translation metadata
                           prefetches dropped, because 4 translation requests
-                          were in flight (9.5)
+                          were in flight (translation specification, 5)
 === ===================== =====================================================
 
 Counters 0 to 3, 5 to 7, 33 to 38 and 44 to 46 count the data class alone,
