@@ -3435,4 +3435,39 @@ const std::deque<BatchIssues>& Model::batch_issues() const { return impl_->batch
 
 bool Model::access_settled(uint16_t seq) { return impl_->access_settled(seq); }
 
+// =============================================================================
+// Prefetch credits
+// =============================================================================
+
+void CreditLedger::reset() { *this = CreditLedger(); }
+
+void CreditLedger::write_issue(uint32_t value) { written_ = std::min(std::max(value & 0x1Fu, 1u), 31u); }
+
+// A pulse returns a prefetch outstanding at the start of its cycle, so a
+// pulse that meets a transfer with none outstanding returns nothing.
+Verdict CreditLedger::step(uint64_t cycle, bool valid, bool ready, bool pulse) {
+  withdraws_ = false;
+  if (written_) {
+    withdraws_ = written_ != credits_ && outstanding_ >= written_;
+    credits_ = written_;
+    written_ = 0;
+  }
+
+  unsigned start = outstanding_;
+  Verdict verdict = Verdict::pass();
+  if (start >= credits_) ++withheld_;
+  if (valid && start >= credits_) {
+    verdict = Verdict::fail(format("cycle %llu: pf_valid_o high with %u prefetches outstanding, CREDITS %u",
+                                   static_cast<unsigned long long>(cycle), start, credits_));
+  }
+
+  if (valid && ready) ++outstanding_;
+  if (pulse) {
+    if (start) --outstanding_;
+    else ++ignored_;
+  }
+  most_ = std::max(most_, outstanding_);
+  return verdict;
+}
+
 }  // namespace wry

@@ -469,6 +469,38 @@ class KeyFilter {
 };
 
 // =============================================================================
+// Prefetch credits
+// =============================================================================
+// Stepped once a cycle out of reset with the prefetch port of that cycle. A
+// CREDITS value written in an access cycle is taken at the next step.
+class CreditLedger {
+ public:
+  void reset();
+  void write_issue(uint32_t value);
+  Verdict step(uint64_t cycle, bool valid, bool ready, bool pulse);
+
+  unsigned credits() const { return credits_; }
+  unsigned outstanding() const { return outstanding_; }
+  unsigned most_outstanding() const { return most_; }
+
+  // The step just taken is the first of a new CREDITS value that leaves no
+  // credit, so an offer held into it is withdrawn
+  bool withdraws() const { return withdraws_; }
+
+  uint64_t withheld() const { return withheld_; }
+  uint64_t ignored_pulses() const { return ignored_; }
+
+ private:
+  unsigned credits_     = 16;
+  unsigned written_     = 0;
+  unsigned outstanding_ = 0;
+  unsigned most_        = 0;
+  bool     withdraws_   = false;
+  uint64_t withheld_    = 0;
+  uint64_t ignored_     = 0;
+};
+
+// =============================================================================
 // Lockstep model
 // =============================================================================
 //

@@ -126,6 +126,8 @@ struct PfPortSeen {
   bool     sampled  = false;
   bool     drop_due = false;           // head drop record expected in this cycle
   uint64_t drop_pf  = 0;
+  bool     withdrawn = false;          // offer withdrawn by a CREDITS write, line still queued
+  uint64_t withdrawn_pf = 0;
 };
 
 PfPortSeen pf_port_seen;
@@ -716,16 +718,31 @@ void Tb::process(const Sample& s) {
   check_accounting();
   process_xpf(s);
 
-  // Prefetch port and credits
-  if (s.pf_valid && credits_ <= 0) fail("pf_valid_o raised with no credit held");
-  if (credits_ <= 0) {
+  // Prefetch port and credits. The model keeps its own ledger, and the
+  // prefetches the L2 holds are counted here apart from it.
+  bool credits_changed = false;
+  if (credits_due_) {
+    credits_changed = credits_due_ != credits_now_;
+    credits_now_    = credits_due_;
+    credits_due_    = 0;
+  }
+  unsigned holding  = l2_holding_;
+  bool     withdraw = credits_changed && holding >= credits_now_;
+  lockstep_.pf_port(s.pf_valid, s.pf_ready, s.credit, edge_);
+  if (s.pf_valid && holding >= credits_now_) {
+    fail(strf("pf_valid_o raised with no credit held: the L2 holds %u prefetches, CREDITS %u", holding,
+              credits_now_));
+  }
+  if (holding >= credits_now_) {
     hit("credits exhausted");
     counts_.credit_stall++;
   }
   if (s.pf_valid && !s.pf_ready) hit("prefetch held by pf_ready_i");
   if (s.pf_valid && s.pf_ready) {
     PfFields pf = pf_fields(s.pf);
-    credits_--;
+    l2_holding_++;
+    most_held_    = std::max(most_held_, l2_holding_);
+    last_pf_line_ = pf.line;
     counts_.pf_issued++;
     pass_slot(current_pass_).issued++;
     issued_port_.push_back({edge_, s.pf & ((1ull << 41) - 1)});
@@ -736,7 +753,12 @@ void Tb::process(const Sample& s) {
     if (pf_edges_.size() > 256) pf_edges_.pop_front();
   }
   pf_valid_seen_ = s.pf_valid;
-  if (s.credit) credits_ = std::min(31, credits_ + 1);
+  if (s.credit && holding > 0) {
+    l2_holding_--;
+    counts_.credits_back++;
+    credit_edges_.push_back(edge_);
+    if (credit_edges_.size() > 256) credit_edges_.pop_front();
+  }
 
   // Held request. It may leave pf_o without a handshake only as a drop of
   // its line at the head, seen in the obs_pf head record one cycle later.
@@ -760,9 +782,33 @@ void Tb::process(const Sample& s) {
     fail(strf("pf_o changed from line %010llx to %010llx with pf_valid_o held high and no transfer",
               (unsigned long long)pf_fields(port.pf).line, (unsigned long long)pf_fields(pf_now).line));
   }
-  if (port.held && !s.pf_valid) {
+  if (port.held && !s.pf_valid && withdraw) {
+    port.withdrawn    = true;
+    port.withdrawn_pf = port.pf;
+    counts_.pf_withdrawn++;
+    hit("offer withdrawn by a CREDITS write");
+  } else if (port.held && !s.pf_valid) {
     port.drop_due = true;
     port.drop_pf  = port.pf;
+  }
+
+  // A withdrawn line stays at the head, so it is the next line offered
+  // unless a head record drops it first
+  if (port.withdrawn) {
+    uint64_t head    = pf_record(s.obs.pf, 4);
+    unsigned outcome = unsigned(get_bits(head, kObsPfOutcomeLsb, 3));
+    if (s.obs.pf_valid && pf_record_valid(head) && get_bits(head, kObsPfPfLsb, 41) == port.withdrawn_pf &&
+        (outcome == 3 || outcome == 4 || outcome == 5)) {
+      port.withdrawn = false;
+      hit("withdrawn line dropped at the head");
+    } else if (s.pf_valid) {
+      if (pf_now != port.withdrawn_pf) {
+        fail(strf("prefetch %010llx offered while the withdrawn line %010llx was not dropped",
+                  (unsigned long long)pf_fields(pf_now).line, (unsigned long long)pf_fields(port.withdrawn_pf).line));
+      }
+      if (!port.held) hit("withdrawn line offered again");
+      port.withdrawn = false;
+    }
   }
 
   // A line leaves the head as stale only in a cycle in which pf_valid_o is
@@ -1123,6 +1169,13 @@ void Tb::complete_walk(unsigned part) {
 uint64_t Tb::first_pf_after(uint64_t edge) const {
   for (uint64_t pf_edge : pf_edges_) {
     if (pf_edge > edge) return pf_edge;
+  }
+  return 0;
+}
+
+uint64_t Tb::first_credit_after(uint64_t edge) const {
+  for (uint64_t credit_edge : credit_edges_) {
+    if (credit_edge > edge) return credit_edge;
   }
   return 0;
 }
@@ -1544,7 +1597,10 @@ void Tb::reset_assert() {
   in_flight_.clear();
   enabled_parts_ = 0;
   clears_seen_.clear();
-  credits_     = int(credit_reload_ = 16);
+  l2_holding_  = 0;
+  most_held_   = 0;
+  credits_now_ = 16;
+  credits_due_ = 0;
   sampled_     = false;
   degree_      = 0;
   degree_check_.reset();
@@ -1690,9 +1746,8 @@ void Tb::write(uint32_t address, uint32_t value) {
     enabled_parts_ = (value & 1) ? (enabled_parts_ | 1u << part) : (enabled_parts_ & ~(1u << part));
   }
   if (address == reg::kIssue) {
-    unsigned credits = std::clamp<unsigned>(value & 31, 1, 31);
-    credit_reload_ = credits;
-    credits_       = int(credits);
+    credits_due_ = std::clamp<unsigned>(value & 31, 1, 31);
+    lockstep_.issue_write(value);
   }
   if (address == reg::kIrqEnable) irq_enable_ = value & 0xff;
   if (address == reg::kCtrl) {

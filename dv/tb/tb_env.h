@@ -109,6 +109,7 @@ struct Options {
   long     credits     = -1;
   long     stale       = -1;
   long     mdpf_wait   = -1;
+  long     issue_write = -1;     // ISSUE value of the credit tests
   long     epoch_len   = -1;
   long     rotate      = -1;
   long     decay_shift = -1;
@@ -265,7 +266,9 @@ public:
     uint64_t merge_age_sum = 0;  // of rows merged from DRAM
     uint64_t merge_too_old = 0;  // merged at an age past the history length
     uint64_t pf_outcome[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-    uint64_t credit_stall  = 0;  // cycles with a line ready and no credit
+    uint64_t credit_stall  = 0;  // cycles with no credit held
+    uint64_t credits_back  = 0;  // credit pulses that returned a prefetch
+    uint64_t pf_withdrawn  = 0;  // offers withdrawn by a CREDITS write
     uint64_t sampled_cycles = 0;
     uint64_t filter_clears = 0;  // obs_acc records with the filter-clear flag
     uint64_t data_shed     = 0;  // requests of L2 accesses shed, any kind
@@ -351,7 +354,14 @@ public:
   uint64_t first_event_edge() const { return first_event_edge_; }
   unsigned last_event_seq() const { return last_event_seq_; }
   uint64_t last_pf_edge() const { return last_pf_edge_; }
+  uint64_t last_pf_line() const { return last_pf_line_; }
   uint64_t first_pf_after(uint64_t edge) const;
+  uint64_t first_credit_after(uint64_t edge) const;
+
+  // Prefetches the L2 holds as counted at the ports, and CREDITS in force
+  unsigned l2_holding() const { return l2_holding_; }
+  unsigned most_held() const { return most_held_; }
+  unsigned credits_in_force() const { return credits_now_; }
 
   // Row indices of the accesses accepted for a partition
   const std::unordered_set<uint32_t>& rows_touched(unsigned part) const { return rows_touched_[part & 3]; }
@@ -499,8 +509,11 @@ private:
   unsigned                  apb_xdegree_before_ = 0;
 
   // Prefetch port
-  int                       credits_ = 16;
-  unsigned                  credit_reload_ = 16;
+  unsigned                  l2_holding_  = 0;
+  unsigned                  most_held_   = 0;
+  unsigned                  credits_now_ = 16;
+  unsigned                  credits_due_ = 0;      // written, in force from the next cycle
+  uint64_t                  last_pf_line_ = 0;
   unsigned                  probes_out_ = 0;
   bool                      probe_wait_ = false;
   uint64_t                  probe_last_ = 0;
@@ -598,6 +611,7 @@ private:
   ApbResult                 apb_result_;
 
   std::deque<uint64_t>      pf_edges_;
+  std::deque<uint64_t>      credit_edges_;
   std::array<std::unordered_set<uint32_t>, 4> rows_touched_;
 
   // The three invariants, each counted on its own

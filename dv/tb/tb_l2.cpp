@@ -106,6 +106,10 @@ void L2Model::prefetch(uint64_t line, uint8_t part, uint8_t ns, uint64_t now,
     fresh.part       = part;
     fresh.ns         = ns;
   }
+
+  // The credit is drawn apart only when asked for, so that runs without it
+  // keep their random sequence
+  if (config_.credit_max) done = now + rng_.range(config_.credit_min, config_.credit_max);
   credit_edges_.push_back(done);
 }
 

@@ -42,6 +42,8 @@ struct L2Config {
   unsigned fill_max       = 200;
   unsigned hit_latency    = 12;  // a demand hit, as seen by the next dependent access
   unsigned probe_latency  = 1;
+  unsigned credit_min     = 0;  // credit return after the transfer, 0 with the fill
+  unsigned credit_max     = 0;
   double   pf_ready       = 1.0;
   double   probe_ready    = 1.0;
   bool     bypass         = false;  // every demand is a miss event

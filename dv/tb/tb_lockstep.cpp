@@ -26,6 +26,7 @@ bool axi_counter(unsigned index) {
 
 struct Lockstep::Impl {
   std::unique_ptr<wry::Model> model;
+  wry::CreditLedger           credits;
 };
 
 Lockstep::Lockstep() : impl_(new Impl) {}
@@ -48,6 +49,7 @@ void Lockstep::start(const std::string& build) {
 
 void Lockstep::reset() {
   impl_->model->reset();
+  impl_->credits.reset();
   axi_reads_        = 0;
   axi_read_errors_  = 0;
   axi_writes_       = 0;
@@ -73,6 +75,15 @@ bool Lockstep::write_reg(uint32_t offset, uint32_t value, uint64_t cycle, bool r
   }
   return accepted;
 }
+
+void Lockstep::issue_write(uint32_t value) { impl_->credits.write_issue(value); }
+
+void Lockstep::pf_port(bool valid, bool ready, bool pulse, uint64_t cycle) {
+  wry::Verdict result = impl_->credits.step(cycle, valid, ready, pulse);
+  verdict(result.ok, result.what);
+}
+
+const wry::CreditLedger& Lockstep::credits() const { return impl_->credits; }
 
 uint32_t Lockstep::status() const { return impl_->model->status(); }
 uint32_t Lockstep::status_free() const { return impl_->model->status_free(); }

@@ -119,6 +119,10 @@ struct ClassCounts {
   uint64_t matches   = 0;
 };
 
+namespace wry {
+class CreditLedger;
+}
+
 class Lockstep {
 public:
   Lockstep();
@@ -131,6 +135,12 @@ public:
   // Register writes, with the refusal the model expects. A write the design
   // took settles any free invalidate it hangs on as not run.
   bool write_reg(uint32_t offset, uint32_t value, uint64_t cycle, bool refused);
+
+  // Prefetch port at port timing, ahead of the deferred register writes. An
+  // accepted ISSUE write is given at the end of its access cycle.
+  void issue_write(uint32_t value);
+  void pf_port(bool valid, bool ready, bool pulse, uint64_t cycle);
+  const wry::CreditLedger& credits() const;
 
   // One cycle, in the order the model takes it
   void event(uint64_t bits, bool dropped, bool sampled, unsigned part_off, uint64_t cycle);

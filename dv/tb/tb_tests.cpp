@@ -10,6 +10,7 @@
 
 #include "Vwry_top.h"
 #include "tb_env.h"
+#include "wry_model.h"
 
 namespace {
 
@@ -425,6 +426,11 @@ void print_common(Tb& tb) {
          (unsigned long long)(m.stale_moved + m.stale_gone + m.stale_taken), (unsigned long long)m.stale_moved,
          (unsigned long long)m.stale_gone, (unsigned long long)m.stale_taken, (unsigned long long)m.tag_miss);
   tb.print_invariants();
+  const wry::CreditLedger& ledger = tb.lockstep().credits();
+  printf("check  credits: CREDITS %u at the end, the L2 held at most %u prefetches (model ledger %u), %llu "
+         "credits returned, %llu offers withdrawn by a CREDITS write, %llu credit pulses with none outstanding\n",
+         tb.credits_in_force(), tb.most_held(), ledger.most_outstanding(), (unsigned long long)n.credits_back,
+         (unsigned long long)n.pf_withdrawn, (unsigned long long)ledger.ignored_pulses());
   const DegreeCheck& degree = tb.degree_check();
   printf("check  STATUS read %llu times, SAMPLED and DEGREE compared on each; degree changes %llu, epoch ends "
          "judged %llu, returns to full mode judged %llu, against the rules of 5.1, %llu failures\n",
@@ -3997,6 +4003,184 @@ int test_flush_error(Tb& tb, const Options& o) {
 }
 
 // =============================================================================
+// Credits across ISSUE writes
+// =============================================================================
+
+struct CreditWrite {
+  uint32_t value    = 0;
+  uint64_t edge     = 0;   // access cycle of the write
+  unsigned before   = 0;   // CREDITS in force before it
+  unsigned after    = 0;
+  unsigned holding  = 0;   // prefetches the L2 holds once it applies
+  uint64_t issued   = 0;
+};
+
+CreditWrite write_credits(Tb& tb, uint32_t value) {
+  CreditWrite w;
+  w.value   = value;
+  w.before  = tb.credits_in_force();
+  w.after   = std::clamp<unsigned>(value & 31, 1, 31);
+  tb.write(reg::kIssue, value);
+  w.edge    = tb.last_apb_edge();
+  w.holding = tb.l2_holding();
+  w.issued  = tb.counts().pf_issued;
+  printf("check  ISSUE 0x%08x written at cycle %llu, CREDITS %u to %u, the L2 holding %u prefetches\n", value,
+         (unsigned long long)w.edge, w.before, w.after, w.holding);
+  return w;
+}
+
+// The walk runs until the L2 holds count prefetches. The credit latency of
+// these tests keeps every credit thousands of cycles away, so a return
+// before that point leaves the case unbuilt and fails the run.
+bool start_credit_walk(Tb& tb, const Options& o, TraceGen* trace, Window& begin, unsigned count,
+                       bool idle_port) {
+  if (o.issue_write < 0) {
+    tb.fail("the credit tests need --issue-write");
+    return false;
+  }
+  tb.reset();
+  tb.configure();
+  begin = snapshot(tb);
+  tb.set_trace(trace);
+  wait_until(tb, [&] { return tb.l2_holding() >= count && (!idle_port || !pf_offered(tb)); }, 100000,
+             strf("the L2 to hold %u prefetches", count));
+  if (!tb.failed() && tb.counts().credits_back) {
+    tb.fail(strf("%llu credits returned before the L2 held %u prefetches",
+                 (unsigned long long)tb.counts().credits_back, count));
+  }
+  return !tb.failed();
+}
+
+void finish_credit_walk(Tb& tb, const Window& begin) {
+  tb.l2().hold_ready(-1);
+  run_traffic(tb);
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  Window end = snapshot(tb);
+  finish_run(tb);
+  print_common(tb);
+  print_passes(tb);
+  print_figures("whole", figures_between(begin, end));
+  print_limits("whole", begin, end);
+}
+
+// ISSUE is written with a value that keeps CREDITS once the L2 holds CREDITS
+// prefetches. No transfer may follow until a credit returns, and transfers
+// must resume after it.
+int test_credit_hold(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  Window begin;
+  unsigned credits = o.credits >= 0 ? std::clamp<unsigned>(unsigned(o.credits), 1, 31) : 16;
+  if (start_credit_walk(tb, o, trace.get(), begin, credits, true)) {
+    CreditWrite w = write_credits(tb, uint32_t(o.issue_write));
+    if (w.after != w.before) tb.fail("credit_hold writes a value that changes CREDITS");
+
+    uint64_t returned = 0, resumed = 0;
+    while (!tb.failed() && !resumed && !tb.traffic_done()) {
+      tb.step();
+      if (!returned) returned = tb.first_credit_after(w.edge);
+      resumed = tb.first_pf_after(w.edge);
+    }
+    if (!tb.failed()) {
+      printf("check  first credit returned at cycle %llu, first transfer after the write at cycle %llu\n",
+             (unsigned long long)returned, (unsigned long long)resumed);
+      if (!resumed) tb.fail("the walk ended with no transfer after the write");
+      else if (!returned || resumed <= returned) {
+        tb.fail(strf("transfer at cycle %llu after the ISSUE write at cycle %llu, before any credit returned",
+                     (unsigned long long)resumed, (unsigned long long)w.edge));
+      }
+    }
+  }
+  finish_credit_walk(tb, begin);
+  return 0;
+}
+
+// CREDITS is lowered below the prefetches the L2 holds while a line is
+// offered with pf_ready_i low. The offer must be withdrawn in the cycle after
+// the access cycle, and the same line must be the first one taken, once the
+// L2 holds fewer than the new CREDITS. The test list runs it with
+// STALE_LIMIT 0, so the line cannot go stale in the wait.
+int test_credit_lower(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  Window begin;
+  unsigned credits = o.credits >= 0 ? std::clamp<unsigned>(unsigned(o.credits), 1, 31) : 16;
+  unsigned after   = std::clamp<unsigned>(unsigned(o.issue_write) & 31, 1, 31);
+  unsigned target  = credits > after + 2 ? credits - 2 : after;
+  if (after >= credits) tb.fail("credit_lower needs --issue-write below CREDITS");
+  if (!tb.failed() && start_credit_walk(tb, o, trace.get(), begin, target, false)) {
+    tb.l2().hold_ready(0);
+    tb.run(2);
+    wait_until(tb, [&] { return pf_offered(tb); }, 20000, "a prefetch offered with pf_ready_i low");
+  }
+  if (!tb.failed()) {
+    uint64_t line      = pf_offered_line(tb);
+    uint64_t withdrawn = tb.counts().pf_withdrawn;
+    CreditWrite w = write_credits(tb, uint32_t(o.issue_write));
+    tb.step();
+    if (!tb.failed() && tb.counts().pf_withdrawn != withdrawn + 1) {
+      tb.fail(strf("line %010llx offered across the write was not withdrawn in the cycle after the access cycle",
+                   (unsigned long long)line));
+    }
+    tb.l2().hold_ready(-1);
+    wait_until(tb, [&] { return tb.counts().pf_issued > w.issued; }, 20000, "the first transfer after the write");
+    if (!tb.failed()) {
+      uint64_t taken   = tb.last_pf_edge();
+      uint64_t first   = tb.first_credit_after(w.edge);
+      unsigned holding = tb.l2_holding();
+      printf("check  line %010llx withdrawn at cycle %llu; first credit returned at cycle %llu, first transfer at "
+             "cycle %llu (line %010llx), the L2 holding %u after it\n",
+             (unsigned long long)line, (unsigned long long)(w.edge + 1), (unsigned long long)first,
+             (unsigned long long)taken, (unsigned long long)tb.last_pf_line(), holding);
+      if (tb.last_pf_line() != line) {
+        tb.fail(strf("first transfer after the withdrawal carried line %010llx, not the withdrawn line %010llx",
+                     (unsigned long long)tb.last_pf_line(), (unsigned long long)line));
+      }
+    }
+  }
+  finish_credit_walk(tb, begin);
+  return 0;
+}
+
+// CREDITS is raised while the L2 holds the old CREDITS prefetches and lines
+// wait in the queue. The transfers the new value allows must follow ahead of
+// any credit return.
+int test_credit_raise(Tb& tb, const Options& o) {
+  auto trace = build_trace(tb, o.gen, o.seed);
+  if (!trace) return 1;
+  Window begin;
+  unsigned credits = o.credits >= 0 ? std::clamp<unsigned>(unsigned(o.credits), 1, 31) : 16;
+  unsigned after   = std::clamp<unsigned>(unsigned(o.issue_write) & 31, 1, 31);
+  if (after <= credits) tb.fail("credit_raise needs --issue-write above CREDITS");
+  if (!tb.failed() && start_credit_walk(tb, o, trace.get(), begin, credits, true)) {
+    tb.run(200);
+    if (tb.counts().credits_back) tb.fail("a credit returned before the write");
+  }
+  if (!tb.failed()) {
+    CreditWrite w = write_credits(tb, uint32_t(o.issue_write));
+    unsigned allowed = after - w.holding;
+    auto done = [&] {
+      return tb.counts().pf_issued - w.issued >= allowed || tb.first_credit_after(w.edge) != 0;
+    };
+    wait_until(tb, done, 4000, "the transfers of the new CREDITS or a credit return");
+    if (!tb.failed()) {
+      uint64_t taken = tb.counts().pf_issued - w.issued;
+      uint64_t first = tb.first_pf_after(w.edge);
+      printf("check  %llu transfers after the write ahead of the first credit return, the first at cycle %llu "
+             "(%llu cycles after the access cycle)\n",
+             (unsigned long long)taken, (unsigned long long)first, (unsigned long long)(first - w.edge));
+      if (taken < allowed) {
+        tb.fail(strf("%llu of the %u transfers the new CREDITS allows came before the first credit returned",
+                     (unsigned long long)taken, allowed));
+      }
+    }
+  }
+  finish_credit_walk(tb, begin);
+  return 0;
+}
+
+// =============================================================================
 // Dispatch
 // =============================================================================
 
@@ -4050,6 +4234,9 @@ int run_test(Tb& tb, const Options& o) {
     {"realloc_wrap", [](Tb& t, const Options& p) { return test_realloc_wrap(t, p, false); }},
     {"realloc_wrap_part", [](Tb& t, const Options& p) { return test_realloc_wrap(t, p, true); }},
     {"flush_error",  test_flush_error},
+    {"credit_hold",  test_credit_hold},
+    {"credit_lower", test_credit_lower},
+    {"credit_raise", test_credit_raise},
   };
   auto found = tests.find(o.test);
   if (found == tests.end()) {

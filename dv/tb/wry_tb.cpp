@@ -22,7 +22,7 @@ void usage() {
     "                       reset, reset_axi, bus_error, walk, invalidate, registers,\n"
     "                       method, part_move, relearn, burst_loop, burst_pcs,\n"
     "                       row_order, stale_lower, realloc_wrap, realloc_wrap_part,\n"
-    "                       flush_error\n"
+    "                       flush_error, credit_hold, credit_lower, credit_raise\n"
     "  --gen SPEC           trace, e.g. listwalk:nodes=65536:pcs=32:passes=16\n"
     "                       generators: listwalk interleave tree hash alias selfloop\n"
     "                       shared random phase conflict blend stagger\n"
@@ -31,6 +31,7 @@ void usage() {
     "  --thin-frac N --prune-limit N\n"
     "  --throttle 0|1 --mdpf 0|1 --probe 0|1 --secure 0|1   CTRL bits\n"
     "  --credits N --stale N --mdpf-wait N                  ISSUE fields\n"
+    "  --issue-write N      ISSUE value that the credit tests write\n"
     "  --epoch-len N --rotate N --decay-shift N --part-size N\n"
     "  --pace SPEC          dep (default), every:N, burst:N:GAP or random:P\n"
     "  --hit-lat N          L2 hit latency seen by a dependent access (default 12)\n"
@@ -42,6 +43,7 @@ void usage() {
     "  --l2-bypass          every demand is a miss event\n"
     "  --pf-lat MIN:MAX     prefetch fill latency (default 80:200)\n"
     "  --probe-lat N        probe answer latency (default 1)\n"
+    "  --credit-lat MIN:MAX credit return after a prefetch transfer (default with the fill)\n"
     "  --pf-ready P --probe-ready P\n"
     "  --window N           passes counted as steady state (default 8)\n"
     "  --full-from N        fail unless pass N (1-based) and later run in full mode and prefetch\n"
@@ -132,6 +134,7 @@ int main(int argc, char** argv) {
     else if (arg == "--credits") options.credits = number;
     else if (arg == "--stale") options.stale = number;
     else if (arg == "--mdpf-wait") options.mdpf_wait = number;
+    else if (arg == "--issue-write") options.issue_write = number;
     else if (arg == "--epoch-len") options.epoch_len = number;
     else if (arg == "--rotate") options.rotate = number;
     else if (arg == "--decay-shift") options.decay_shift = number;
@@ -151,6 +154,7 @@ int main(int argc, char** argv) {
     else if (arg == "--l2-kb") options.l2.kbytes = unsigned(number);
     else if (arg == "--pf-lat") bad |= !parse_pair(value, options.l2.fill_min, options.l2.fill_max);
     else if (arg == "--probe-lat") options.l2.probe_latency = unsigned(number);
+    else if (arg == "--credit-lat") bad |= !parse_pair(value, options.l2.credit_min, options.l2.credit_max);
     else if (arg == "--hit-lat") options.l2.hit_latency = unsigned(number);
     else if (arg == "--pf-ready") options.l2.pf_ready = atof(value);
     else if (arg == "--probe-ready") options.l2.probe_ready = atof(value);
