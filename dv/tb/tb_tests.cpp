@@ -4051,10 +4051,14 @@ bool start_credit_walk(Tb& tb, const Options& o, TraceGen* trace, Window& begin,
   return !tb.failed();
 }
 
+// With STALE_LIMIT 0 lines stay queued until credits return, so the run
+// ends only once the L2 holds nothing and no line is offered.
 void finish_credit_walk(Tb& tb, const Window& begin) {
   tb.l2().hold_ready(-1);
   run_traffic(tb);
   tb.pause(true);
+  wait_until(tb, [&] { return tb.l2_holding() == 0 && !pf_offered(tb) && tb.now() - tb.last_pf_edge() > 16; },
+             40000, "every credit to return");
   if (!tb.failed()) tb.drain();
   Window end = snapshot(tb);
   finish_run(tb);
