@@ -84,6 +84,10 @@ Option                      Meaning
 ``--axi-err KIND:N``        answer the Nth read or write with SLVERR
 ``--probe-lat N``           probe answer latency, 1 (the next cycle) by
                             default
+``--credit-lat MIN:MAX``    credit return after a prefetch transfer, with
+                            the fill by default (3.1)
+``--issue-write N``         ``ISSUE`` value written by the credit tests
+                            (10.24)
 ``--window N``              passes counted as steady state, 8 by default
 ``--full-from N``           pass N (counted from 1) and every later pass must
                             be processed in full mode and issue prefetches
@@ -246,7 +250,8 @@ eviction of a prefetched line not used  2       by a demand or a prefetch
 
 A prefetch transfer allocates the line as prefetched, and its fill completes
 80 to 200 cycles later. Each completed prefetch returns one ``pf_credit_i``
-pulse, at most one per cycle. A prefetch of a line already present is counted
+pulse, at most one per cycle. With ``--credit-lat`` the credit is returned
+after a latency of its own, drawn apart from the fill. A prefetch of a line already present is counted
 as redundant and also returns its credit. Probes are answered in order, one
 per cycle, after the probe latency. A line present or in flight is a hit.
 ``pf_ready_i`` and ``probe_req_ready_i`` can be lowered at random.
@@ -428,6 +433,15 @@ in different cycles. The model refuses partition and ``CMD`` writes by the
 rules of interface 6.4, and every refusal it expects must come with
 ``pslverr_o``.
 
+The model also keeps a ledger of the prefetch credits (datasheet section
+4.9). It takes the prefetch port in every cycle, and an ``ISSUE`` write at
+the end of its access cycle, apart from the event order above. A prefetch is
+outstanding from its transfer until a ``pf_credit_i`` pulse returns it, and a
+pulse with none outstanding at the start of its cycle returns nothing.
+``pf_valid_o`` high while the prefetches outstanding are not fewer than
+``CREDITS`` is a divergence. The harness counts the prefetches that the L2
+holds on its own (4.3).
+
 Each record is checked for legality and compared with the model. Batches are
 compared line by line, the prefetch outcomes against the model's batches less
 the drops it has checked, and every row written to memory against the row the
@@ -524,8 +538,14 @@ Check                                              When
 ``ev_ready_o`` high whenever out of reset          every cycle
 outputs quiet and APB answering ``pslverr`` with   every cycle in reset
 zero data while in reset (interface 1.1)
-``pf_valid_o`` only while a credit is held,        every cycle
-counted from ``ISSUE.CREDITS`` and the pulses
+``pf_valid_o`` only while the L2 holds fewer       every cycle
+prefetches than ``CREDITS`` (datasheet 4.9),
+counted at the ports
+a fall of ``pf_valid_o`` without a transfer        every cycle
+dropped by the head record of the next cycle,
+unless it is the withdrawal of 10.24
+a withdrawn line offered next, unless the head     every cycle
+record drops it first
 every prefetch transfer matches the next           every transfer, within 64
 issued head record of ``obs_pf``                   cycles
 ``obs_pf`` records 0 to 3 only recent, queue       every cycle
@@ -938,6 +958,17 @@ flush_write_error          main     four flushes of a 64-row partition, each wit
                                     one of its first three writes answered with
                                     ``SLVERR``, ``WRITEBACKS`` and ``WB_DISCARD``
                                     checked in each round (10.22)
+credits_kept_issue_same    main     ``ISSUE`` written with its own value while the L2
+                                    holds 16 prefetches, no transfer until a credit
+                                    returns (10.24)
+credits_kept_stale_write   main     as ``credits_kept_issue_same``, the write changing
+                                    ``STALE_LIMIT`` alone (10.24)
+credits_lowered_withdraw   main     ``CREDITS`` lowered from 16 to 4 with 14 prefetches
+                                    outstanding and a line offered and held, which is
+                                    withdrawn and taken first once fewer than 4 are
+                                    outstanding (10.24)
+credits_raised_resume      main     ``CREDITS`` raised from 4 to 8 with 4 outstanding,
+                                    4 transfers ahead of any credit return (10.24)
 perf_throughput            main     target 1 (section 8)
 perf_latency               main     target 2
 perf_listwalk              main     targets 3 and 4, full mode from pass 9 on
@@ -1061,7 +1092,7 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-twenty-one tests run on the full build only. They are
+twenty-five tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle``,
 ``perf_throttle_rated`` and ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -1069,9 +1100,10 @@ twenty-one tests run on the full build only. They are
 ``prune_thin_limits`` of section 10.19, and the control probes
 ``probe_walk_fast_axi``, ``probe_inval_fast_axi``,
 ``probe_sampled_one_credit`` and ``probe_bus_error_slow_axi`` of section
-10.20, and ``stale_limit_lowered``, ``realloc_wrap_16``,
-``realloc_wrap_16_part`` and ``flush_write_error`` of section 10.22. Five
-more run on some builds only, as listed below.
+10.20, ``stale_limit_lowered``, ``realloc_wrap_16``,
+``realloc_wrap_16_part`` and ``flush_write_error`` of section 10.22, and the
+four credit tests of section 10.24. Five more run on some builds only, as
+listed below.
 
 =========================  ==============================================
 Test                       Builds
@@ -1128,7 +1160,7 @@ Build         Feature tests
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
-is 367 runs at present against 209 in ``make test``. It is not part of CI and
+is 376 runs at present against 218 in ``make test``. It is not part of CI and
 must pass before a release.
 
 6. Cover points
@@ -1183,8 +1215,10 @@ translation share reached                   ``obs_req_o`` bits 15:13
 
 The points of the first table are kept one per line, by the name the testbench
 prints, in ``dv/coverage/plan_points.txt``. The testbench also prints
-``batch trigger shed`` for the batch shed flag of ``obs_acc``, which is not a
-point of the plan. ``make coverage`` sums them over
+``batch trigger shed`` for the batch shed flag of ``obs_acc``, and ``offer
+withdrawn by a CREDITS write``, ``withdrawn line offered again`` and
+``withdrawn line dropped at the head`` for the withdrawal of 10.24, which are
+not points of the plan. ``make coverage`` sums them over
 the full-build runs and fails when one of them stays at zero. The runs of the
 other builds are not counted. Line and branch coverage of the RTL and the
 cover properties bound into the design are described in *Wryneck-PF RTL
