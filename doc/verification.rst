@@ -3388,6 +3388,147 @@ Test                      Failure
                           cycles, against 12
 ========================  ======================================================
 
+10.24 Credits across ISSUE writes
+---------------------------------
+
+The block holds ``CREDITS`` less the prefetches outstanding, and an
+``ISSUE`` write changes that only through a new ``CREDITS`` value
+(datasheet sections 2.2 and 4.9). Four tests hold the design to this rule
+with prefetches outstanding at the write. They run on the full build with
+``CTRL`` 0x29, so the probe is off and metadata prefetching and the throttle
+are on. Two PCs walk lists of 120 lines for 8 passes at one event per 3
+cycles through a 4 KB L2, so every pass misses. ``pf_ready_i`` is high
+except where a test lowers it, and the L2 model returns each credit 2,500 to
+3,000 cycles after its transfer (``--credit-lat 2500:3000``). The first pass
+trains the rows, and the prefetches of the second pass take every credit
+within a few hundred cycles, so each write meets the credits outstanding. A
+credit that returns before the test reaches its write point fails the run,
+because the case would not be built.
+
+The writes and the checks of each test are listed below.
+
+============================  ==========  ==========  =================================
+Test                          ISSUE       Written     Written when
+                              before
+============================  ==========  ==========  =================================
+``credits_kept_issue_same``   0x00104010  0x00104010  the L2 holds 16 prefetches and
+                                                      ``pf_valid_o`` is low
+``credits_kept_stale_write``  0x00104010  0x00104110  as above
+``credits_lowered_withdraw``  0x00100010  0x00100004  the L2 holds 14 or 15 prefetches
+                                                      and a line is offered with
+                                                      ``pf_ready_i`` held low
+``credits_raised_resume``     0x00100004  0x00100008  the L2 holds 4 prefetches and has
+                                                      held them for 200 cycles
+============================  ==========  ==========  =================================
+
+The two tests that keep ``CREDITS`` require that no prefetch is transferred
+between the write and the first credit pulse after it, and that transfers
+resume once a credit has returned. ``credits_lowered_withdraw`` requires that
+``pf_valid_o`` falls in the cycle after the access cycle of the write, that
+the first line transferred afterwards is the withdrawn line, and that it is
+transferred only once the L2 holds fewer than 4 prefetches. ``STALE_LIMIT``
+is 0 in that test, so the withdrawn line cannot go stale while it waits for
+credits, and it waits about 2,900 cycles. ``credits_raised_resume`` requires
+4 transfers after the write ahead of the first credit return, which is the
+room the new value gives. Its queue also runs with ``STALE_LIMIT`` 0, so
+lines are waiting at the write. The two tests with ``STALE_LIMIT`` 0 end only
+once every credit has returned and the queue has emptied.
+
+Every test also runs the credit checks that hold in every run. The harness
+counts the prefetches that the L2 holds at the ports and fails a cycle in
+which ``pf_valid_o`` is high while that count is not below ``CREDITS`` in
+force, and the credit ledger of the model judges the same cycle from its own
+count (4.1). A new ``CREDITS`` value is in force from the cycle after the
+access cycle of its write. A fall of ``pf_valid_o`` without a transfer is
+accepted without a head drop record only in that cycle, when the new value
+leaves no credit and differs from the old one. The withdrawn line must then
+be the next line offered, unless a head record drops it as stale or flushed
+first, which the model judges as any head drop.
+
+Each test was first run on the RTL of the revision before the credit change
+(523d2eb), with the harness of this revision, and then on the RTL of this
+revision. The results are listed below.
+
+============================  ==================================================  ======
+Test                          Revision 523d2eb                                    This
+                                                                                  RTL
+============================  ==================================================  ======
+``credits_kept_issue_same``   FAIL at cycle 1054, ``pf_valid_o`` raised with the  PASS
+                              L2 holding 16 prefetches, 4 cycles after the write
+``credits_kept_stale_write``  FAIL at cycle 1135, the same with 16 held           PASS
+``credits_lowered_withdraw``  FAIL at cycle 1004, the offer held in the cycle     PASS
+                              after the access cycle with 14 held and
+                              ``CREDITS`` 4
+``credits_raised_resume``     FAIL at cycle 1238, ``pf_valid_o`` raised with 8    PASS
+                              held and ``CREDITS`` 8
+============================  ==================================================  ======
+
+The model ledger reported the same cycle as a divergence in each failure.
+On this revision the runs gave the results below, from
+``make top-suite BUILD=full``. Cycles are the harness edges.
+
+============================  ========================================================
+Test                          Result
+============================  ========================================================
+``credits_kept_issue_same``   written at cycle 1050, first credit returned at 3575,
+                              first transfer after the write at 3576
+``credits_kept_stale_write``  written at cycle 1102, first credit returned at 3595,
+                              first transfer after the write at 3596
+``credits_lowered_withdraw``  written at cycle 1003 with 14 held, offer withdrawn at
+                              1004, first credit returned at 3470, the withdrawn line
+                              transferred first at 3872 with 3 held before it
+``credits_raised_resume``     written at cycle 1232, 4 transfers before the first
+                              credit return, the first at 1234, in the second cycle
+                              after the access cycle
+============================  ========================================================
+
+The L2 held at most 16, 16, 14 and 8 prefetches in the four runs, and no
+credit pulse came with none outstanding. The runs take 2 to 3 s each. Their
+figures are listed below for completeness and are no measurement of the
+prefetcher, because the credits admit 16 prefetches in about 2,700 cycles
+against some 900 misses, and a prefetched line is demanded a few events
+after its transfer, well inside its 80 to 200-cycle fill, so every useful
+prefetch is late. Every access was processed in full
+mode and none was dropped.
+
+============================  ========  ========  ========  =====  ============
+Test                          Coverage  Accuracy  Lateness  Drops  Full mode
+============================  ========  ========  ========  =====  ============
+``credits_kept_issue_same``   0.003     0.188     1.000     0      1.000
+``credits_kept_stale_write``  0.001     0.062     1.000     0      1.000
+``credits_lowered_withdraw``  0.003     0.147     1.000     0      1.000
+``credits_raised_resume``     0.002     0.094     1.000     0      1.000
+============================  ========  ========  ========  =====  ============
+
+The tests of the credits and the prefetch port that were already in the
+list, with the smoke tests and a few main tests, were run again on the full
+build with the harness of this revision, all with ``make top-suite
+BUILD=full TB_JOBS=1``. Every run passed, as listed below.
+
+============================  ======  ========  ========  ========  ==========
+Test                          Time    Coverage  Accuracy  Lateness  Full mode
+============================  ======  ========  ========  ========  ==========
+``smoke_listwalk``            40.5 s  0.561     0.847     0.704     1.000
+``smoke_interleave``          2.0 s   0.049     0.407     1.000     1.000
+``slow_ports``                73.1 s  0.000     0.000     0.000     1.000
+``probe_sampled_one_credit``  41.2 s  0.011     0.958     0.662     0.184
+``reset_mid_traffic``         12.2 s  not printed
+``stale_limit_lowered``       21.1 s  not printed
+``pf_port_stalled``           33.1 s  not printed
+``no_probe_ctrl``             58.2 s  0.567     0.987     0.730     1.000
+``listwalk_ctx``              49.4 s  0.575     0.891     0.705     1.000
+``tree_search``               24.1 s  0.505     0.432     0.457     1.000
+``method_rewrite``            69.6 s  not printed
+``registers``                 0.2 s   not printed
+============================  ======  ========  ========  ========  ==========
+
+No run dropped an access. ``probe_sampled_one_credit`` processed most of
+its accesses in sampled mode by design, so its figures are no measurement.
+``slow_ports`` transferred no prefetch, as in section 10.3, because every
+line goes stale at ``STALE_LIMIT`` 8 before its probe answer returns after
+20 cycles. It never used up its 2 credits, so it does not reach the credit
+rule.
+
 11. Release checks and known issues
 ===================================
 
