@@ -3512,17 +3512,18 @@ Test                          Time    Coverage  Accuracy  Lateness  Full mode
 ``smoke_interleave``          2.0 s   0.049     0.407     1.000     1.000
 ``slow_ports``                73.1 s  0.000     0.000     0.000     1.000
 ``probe_sampled_one_credit``  41.2 s  0.011     0.958     0.662     0.184
-``reset_mid_traffic``         12.2 s  not printed
-``stale_limit_lowered``       21.1 s  not printed
-``pf_port_stalled``           33.1 s  not printed
+``reset_mid_traffic``         12.2 s  none
+``stale_limit_lowered``       21.1 s  none
+``pf_port_stalled``           33.1 s  none
 ``no_probe_ctrl``             58.2 s  0.567     0.987     0.730     1.000
 ``listwalk_ctx``              49.4 s  0.575     0.891     0.705     1.000
 ``tree_search``               24.1 s  0.505     0.432     0.457     1.000
-``method_rewrite``            69.6 s  not printed
-``registers``                 0.2 s   not printed
+``method_rewrite``            69.6 s  none
+``registers``                 0.2 s   none
 ============================  ======  ========  ========  ========  ==========
 
-No run dropped an access. ``probe_sampled_one_credit`` processed most of
+A test marked none prints no whole-run figure. No run dropped an access.
+``probe_sampled_one_credit`` processed most of
 its accesses in sampled mode by design, so its figures are no measurement.
 ``slow_ports`` transferred no prefetch, as in section 10.3, because every
 line goes stale at ``STALE_LIMIT`` 8 before its probe answer returns after
