@@ -3524,7 +3524,8 @@ Test                          Time    Coverage  Accuracy  Lateness  Full mode
 
 A test marked none prints no whole-run figure. No run dropped an access.
 ``probe_sampled_one_credit`` processed most of
-its accesses in sampled mode by design, so its figures are no measurement.
+its accesses in sampled mode by design, so its figures are no measurement,
+and ``method_rewrite`` processed 73 % of its accesses in sampled mode.
 ``slow_ports`` transferred no prefetch, as in section 10.3, because every
 line goes stale at ``STALE_LIMIT`` 8 before its probe answer returns after
 20 cycles. It never used up its 2 credits, so it does not reach the credit
