@@ -84,6 +84,10 @@ Option                      Meaning
 ``--axi-err KIND:N``        answer the Nth read or write with SLVERR
 ``--probe-lat N``           probe answer latency, 1 (the next cycle) by
                             default
+``--credit-lat MIN:MAX``    credit return after a prefetch transfer, with
+                            the fill by default (3.1)
+``--issue-write N``         ``ISSUE`` value written by the credit tests
+                            (10.24)
 ``--window N``              passes counted as steady state, 8 by default
 ``--full-from N``           pass N (counted from 1) and every later pass must
                             be processed in full mode and issue prefetches
@@ -246,7 +250,8 @@ eviction of a prefetched line not used  2       by a demand or a prefetch
 
 A prefetch transfer allocates the line as prefetched, and its fill completes
 80 to 200 cycles later. Each completed prefetch returns one ``pf_credit_i``
-pulse, at most one per cycle. A prefetch of a line already present is counted
+pulse, at most one per cycle. With ``--credit-lat`` the credit is returned
+after a latency of its own, drawn apart from the fill. A prefetch of a line already present is counted
 as redundant and also returns its credit. Probes are answered in order, one
 per cycle, after the probe latency. A line present or in flight is a hit.
 ``pf_ready_i`` and ``probe_req_ready_i`` can be lowered at random.
@@ -428,6 +433,15 @@ in different cycles. The model refuses partition and ``CMD`` writes by the
 rules of interface 6.4, and every refusal it expects must come with
 ``pslverr_o``.
 
+The model also keeps a ledger of the prefetch credits (datasheet section
+4.9). It takes the prefetch port in every cycle, and an ``ISSUE`` write at
+the end of its access cycle, apart from the event order above. A prefetch is
+outstanding from its transfer until a ``pf_credit_i`` pulse returns it, and a
+pulse with none outstanding at the start of its cycle returns nothing.
+``pf_valid_o`` high while the prefetches outstanding are not fewer than
+``CREDITS`` is a divergence. The harness counts the prefetches that the L2
+holds on its own (4.3).
+
 Each record is checked for legality and compared with the model. Batches are
 compared line by line, the prefetch outcomes against the model's batches less
 the drops it has checked, and every row written to memory against the row the
@@ -524,8 +538,14 @@ Check                                              When
 ``ev_ready_o`` high whenever out of reset          every cycle
 outputs quiet and APB answering ``pslverr`` with   every cycle in reset
 zero data while in reset (interface 1.1)
-``pf_valid_o`` only while a credit is held,        every cycle
-counted from ``ISSUE.CREDITS`` and the pulses
+``pf_valid_o`` only while the L2 holds fewer       every cycle
+prefetches than ``CREDITS`` (datasheet 4.9),
+counted at the ports
+a fall of ``pf_valid_o`` without a transfer        every cycle
+dropped by the head record of the next cycle,
+unless it is the withdrawal of 10.24
+a withdrawn line offered next, unless the head     every cycle
+record drops it first
 every prefetch transfer matches the next           every transfer, within 64
 issued head record of ``obs_pf``                   cycles
 ``obs_pf`` records 0 to 3 only recent, queue       every cycle
@@ -938,6 +958,17 @@ flush_write_error          main     four flushes of a 64-row partition, each wit
                                     one of its first three writes answered with
                                     ``SLVERR``, ``WRITEBACKS`` and ``WB_DISCARD``
                                     checked in each round (10.22)
+credits_kept_issue_same    main     ``ISSUE`` written with its own value while the L2
+                                    holds 16 prefetches, no transfer until a credit
+                                    returns (10.24)
+credits_kept_stale_write   main     as ``credits_kept_issue_same``, the write changing
+                                    ``STALE_LIMIT`` alone (10.24)
+credits_lowered_withdraw   main     ``CREDITS`` lowered from 16 to 4 with 14 prefetches
+                                    outstanding and a line offered and held, which is
+                                    withdrawn and taken first once fewer than 4 are
+                                    outstanding (10.24)
+credits_raised_resume      main     ``CREDITS`` raised from 4 to 8 with 4 outstanding,
+                                    4 transfers ahead of any credit return (10.24)
 perf_throughput            main     target 1 (section 8)
 perf_latency               main     target 2
 perf_listwalk              main     targets 3 and 4, full mode from pass 9 on
@@ -1061,7 +1092,7 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-twenty-one tests run on the full build only. They are
+twenty-five tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle``,
 ``perf_throttle_rated`` and ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -1069,9 +1100,10 @@ twenty-one tests run on the full build only. They are
 ``prune_thin_limits`` of section 10.19, and the control probes
 ``probe_walk_fast_axi``, ``probe_inval_fast_axi``,
 ``probe_sampled_one_credit`` and ``probe_bus_error_slow_axi`` of section
-10.20, and ``stale_limit_lowered``, ``realloc_wrap_16``,
-``realloc_wrap_16_part`` and ``flush_write_error`` of section 10.22. Five
-more run on some builds only, as listed below.
+10.20, ``stale_limit_lowered``, ``realloc_wrap_16``,
+``realloc_wrap_16_part`` and ``flush_write_error`` of section 10.22, and the
+four credit tests of section 10.24. Five more run on some builds only, as
+listed below.
 
 =========================  ==============================================
 Test                       Builds
@@ -1128,7 +1160,7 @@ Build         Feature tests
 of a build is kept in ``TB_FEATURE_<build>`` of ``dv/tb/tb.mk``, and a name
 there that the test list does not hold fails the target. ``make test-all``
 runs every test of the list on all six builds, ``cold_start`` included, which
-is 367 runs at present against 209 in ``make test``. It is not part of CI and
+is 376 runs at present against 218 in ``make test``. It is not part of CI and
 must pass before a release.
 
 6. Cover points
@@ -1183,8 +1215,10 @@ translation share reached                   ``obs_req_o`` bits 15:13
 
 The points of the first table are kept one per line, by the name the testbench
 prints, in ``dv/coverage/plan_points.txt``. The testbench also prints
-``batch trigger shed`` for the batch shed flag of ``obs_acc``, which is not a
-point of the plan. ``make coverage`` sums them over
+``batch trigger shed`` for the batch shed flag of ``obs_acc``, and ``offer
+withdrawn by a CREDITS write``, ``withdrawn line offered again`` and
+``withdrawn line dropped at the head`` for the withdrawal of 10.24, which are
+not points of the plan. ``make coverage`` sums them over
 the full-build runs and fails when one of them stays at zero. The runs of the
 other builds are not counted. Line and branch coverage of the RTL and the
 cover properties bound into the design are described in *Wryneck-PF RTL
@@ -3353,6 +3387,149 @@ Test                      Failure
 ``xlat_alias_latency``    first prefetch after a key on a page's row at 21
                           cycles, against 12
 ========================  ======================================================
+
+10.24 Credits across ISSUE writes
+---------------------------------
+
+The block holds ``CREDITS`` less the prefetches outstanding, and an
+``ISSUE`` write changes that only through a new ``CREDITS`` value
+(datasheet sections 2.2 and 4.9). Four tests hold the design to this rule
+with prefetches outstanding at the write. They run on the full build with
+``CTRL`` 0x29, so the probe is off and metadata prefetching and the throttle
+are on. Two PCs walk lists of 120 lines for 8 passes at one event per 3
+cycles through a 4 KB L2, so every pass misses. ``pf_ready_i`` is high
+except where a test lowers it, and the L2 model returns each credit 2,500 to
+3,000 cycles after its transfer (``--credit-lat 2500:3000``). The first pass
+trains the rows, and the prefetches of the second pass take every credit
+within a few hundred cycles, so each write meets the credits outstanding. A
+credit that returns before the test reaches its write point fails the run,
+because the case would not be built.
+
+The writes and the checks of each test are listed below.
+
+============================  ==========  ==========  =================================
+Test                          ISSUE       Written     Written when
+                              before
+============================  ==========  ==========  =================================
+``credits_kept_issue_same``   0x00104010  0x00104010  the L2 holds 16 prefetches and
+                                                      ``pf_valid_o`` is low
+``credits_kept_stale_write``  0x00104010  0x00104110  as above
+``credits_lowered_withdraw``  0x00100010  0x00100004  the L2 holds 14 or 15 prefetches
+                                                      and a line is offered with
+                                                      ``pf_ready_i`` held low
+``credits_raised_resume``     0x00100004  0x00100008  the L2 holds 4 prefetches and has
+                                                      held them for 200 cycles
+============================  ==========  ==========  =================================
+
+The two tests that keep ``CREDITS`` require that no prefetch is transferred
+between the write and the first credit pulse after it, and that transfers
+resume once a credit has returned. ``credits_lowered_withdraw`` requires that
+``pf_valid_o`` falls in the cycle after the access cycle of the write, that
+the first line transferred afterwards is the withdrawn line, and that it is
+transferred only once the L2 holds fewer than 4 prefetches. ``STALE_LIMIT``
+is 0 in that test, so the withdrawn line cannot go stale while it waits for
+credits, and it waits about 2,900 cycles. ``credits_raised_resume`` requires
+4 transfers after the write ahead of the first credit return, which is the
+room the new value gives. Its queue also runs with ``STALE_LIMIT`` 0, so
+lines are waiting at the write. The two tests with ``STALE_LIMIT`` 0 end only
+once every credit has returned and the queue has emptied.
+
+Every test also runs the credit checks that hold in every run. The harness
+counts the prefetches that the L2 holds at the ports and fails a cycle in
+which ``pf_valid_o`` is high while that count is not below ``CREDITS`` in
+force, and the credit ledger of the model judges the same cycle from its own
+count (4.1). A new ``CREDITS`` value is in force from the cycle after the
+access cycle of its write. A fall of ``pf_valid_o`` without a transfer is
+accepted without a head drop record only in that cycle, when the new value
+leaves no credit and differs from the old one. The withdrawn line must then
+be the next line offered, unless a head record drops it as stale or flushed
+first, which the model judges as any head drop.
+
+Each test was first run on the RTL of the revision before the credit change
+(523d2eb), with the harness of this revision, and then on the RTL of this
+revision. The results are listed below.
+
+============================  ==================================================  ======
+Test                          Revision 523d2eb                                    This
+                                                                                  RTL
+============================  ==================================================  ======
+``credits_kept_issue_same``   FAIL at cycle 1054, ``pf_valid_o`` raised with the  PASS
+                              L2 holding 16 prefetches, 4 cycles after the write
+``credits_kept_stale_write``  FAIL at cycle 1135, the same with 16 held           PASS
+``credits_lowered_withdraw``  FAIL at cycle 1004, the offer held in the cycle     PASS
+                              after the access cycle with 14 held and
+                              ``CREDITS`` 4
+``credits_raised_resume``     FAIL at cycle 1238, ``pf_valid_o`` raised with 8    PASS
+                              held and ``CREDITS`` 8
+============================  ==================================================  ======
+
+The model ledger reported the same cycle as a divergence in each failure.
+On this revision the runs gave the results below, from
+``make top-suite BUILD=full``. Cycles are the harness edges.
+
+============================  ========================================================
+Test                          Result
+============================  ========================================================
+``credits_kept_issue_same``   written at cycle 1050, first credit returned at 3575,
+                              first transfer after the write at 3576
+``credits_kept_stale_write``  written at cycle 1102, first credit returned at 3595,
+                              first transfer after the write at 3596
+``credits_lowered_withdraw``  written at cycle 1003 with 14 held, offer withdrawn at
+                              1004, first credit returned at 3470, the withdrawn line
+                              transferred first at 3872 with 3 held before it
+``credits_raised_resume``     written at cycle 1232, 4 transfers before the first
+                              credit return, the first at 1234, in the second cycle
+                              after the access cycle
+============================  ========================================================
+
+The L2 held at most 16, 16, 14 and 8 prefetches in the four runs, and no
+credit pulse came with none outstanding. The runs take 2 to 3 s each. Their
+figures are listed below for completeness and are no measurement of the
+prefetcher, because the credits admit 16 prefetches in about 2,700 cycles
+against some 900 misses, and a prefetched line is demanded a few events
+after its transfer, well inside its 80 to 200-cycle fill, so every useful
+prefetch is late. Every access was processed in full
+mode and none was dropped.
+
+============================  ========  ========  ========  =====  ============
+Test                          Coverage  Accuracy  Lateness  Drops  Full mode
+============================  ========  ========  ========  =====  ============
+``credits_kept_issue_same``   0.003     0.188     1.000     0      1.000
+``credits_kept_stale_write``  0.001     0.062     1.000     0      1.000
+``credits_lowered_withdraw``  0.003     0.147     1.000     0      1.000
+``credits_raised_resume``     0.002     0.094     1.000     0      1.000
+============================  ========  ========  ========  =====  ============
+
+The tests of the credits and the prefetch port that were already in the
+list, with the smoke tests and a few main tests, were run again on the full
+build with the harness of this revision, all with ``make top-suite
+BUILD=full TB_JOBS=1``. Every run passed, as listed below.
+
+============================  ======  ========  ========  ========  ==========
+Test                          Time    Coverage  Accuracy  Lateness  Full mode
+============================  ======  ========  ========  ========  ==========
+``smoke_listwalk``            40.5 s  0.561     0.847     0.704     1.000
+``smoke_interleave``          2.0 s   0.049     0.407     1.000     1.000
+``slow_ports``                73.1 s  0.000     0.000     0.000     1.000
+``probe_sampled_one_credit``  41.2 s  0.011     0.958     0.662     0.184
+``reset_mid_traffic``         12.2 s  none
+``stale_limit_lowered``       21.1 s  none
+``pf_port_stalled``           33.1 s  none
+``no_probe_ctrl``             58.2 s  0.567     0.987     0.730     1.000
+``listwalk_ctx``              49.4 s  0.575     0.891     0.705     1.000
+``tree_search``               24.1 s  0.505     0.432     0.457     1.000
+``method_rewrite``            69.6 s  none
+``registers``                 0.2 s   none
+============================  ======  ========  ========  ========  ==========
+
+A test marked none prints no whole-run figure. No run dropped an access.
+``probe_sampled_one_credit`` processed most of
+its accesses in sampled mode by design, so its figures are no measurement,
+and ``method_rewrite`` processed 73 % of its accesses in sampled mode.
+``slow_ports`` transferred no prefetch, as in section 10.3, because every
+line goes stale at ``STALE_LIMIT`` 8 before its probe answer returns after
+20 cycles. It never used up its 2 credits, so it does not reach the credit
+rule.
 
 11. Release checks and known issues
 ===================================
