@@ -32,7 +32,6 @@ module tb_pfq;
   logic                           pf_ready;
   wry_pf_t                        pf;
   logic                           pf_credit;
-  logic                           credit_load;
   logic                           mmu_pf_valid;
   logic                           mmu_pf_ready;
   wry_xpf_t                       mmu_pf;
@@ -74,7 +73,6 @@ module tb_pfq;
       .pf_ready_i        (pf_ready),
       .pf_o              (pf),
       .pf_credit_i       (pf_credit),
-      .credit_load_i     (credit_load),
       .mmu_pf_valid_o    (mmu_pf_valid),
       .mmu_pf_ready_i    (mmu_pf_ready),
       .mmu_pf_o          (mmu_pf),
@@ -248,8 +246,11 @@ module tb_pfq;
   int      errors;
   int      checks;
   int      next_id;
-  int      model_credit;
-  int      cfg_credit_seen;
+  int      model_outst;
+  int      credits_last;
+  int      withdrawals;
+  int      idle_pulses;
+  bit      exact_offer;
   int      limit_last;
   int      limit_before;
   bit      probe_last;
@@ -414,6 +415,7 @@ module tb_pfq;
   function automatic void check_cycle();
     rec_t next_rec;
     bit   issue;
+    bit   credit_held;
     int   idx;
 
     next_rec = NO_REC;
@@ -541,7 +543,11 @@ module tb_pfq;
     end
 
     // Credits
-    if (pf_valid && model_credit == 0) fail("prefetch request without a credit");
+    credit_held = model_outst < int'(cfg.credits);
+    if (pf_valid && !credit_held) begin
+      fail($sformatf("prefetch request with %0d outstanding of %0d credits", model_outst,
+                     cfg.credits));
+    end
 
     // Lines handled in this cycle, checked against the queue and filter as
     // they stand before this edge
@@ -601,10 +607,36 @@ module tb_pfq;
     end
 
     // A request withdrawn without a transfer must be dropped at once, also
-    // in the first cycle of sampled mode
+    // in the first cycle of sampled mode. A new CREDITS value that leaves no
+    // credit withdraws it too, and then the line stays at the head.
     if (prev_pf_valid && !prev_pf_ready && !pf_valid &&
         (must_retire_id < 0 || queue_q[0].pf != prev_pf)) begin
-      fail("prefetch request withdrawn without a drop");
+      if (!credit_held && queue_q.size() != 0 && queue_q[0].pf == prev_pf) begin
+        withdrawals++;
+        if (int'(cfg.credits) == credits_last) begin
+          fail("request withdrawn for want of a credit without a CREDITS change");
+        end
+      end else begin
+        fail("prefetch request withdrawn without a drop");
+      end
+    end
+
+    // Exact offer, for directed cases run without the probe, sampled mode
+    // and fences. The request register is loaded under the CREDITS value of
+    // the cycle before, so a raised value is seen one cycle later.
+    if (exact_offer) begin
+      bit      want;
+      wry_pf_t head;
+      head = queue_q.size() != 0 ? queue_q[0].pf : wry_pf_t'('0);
+      want = queue_q.size() != 0 && queue_q[0].enq < cycle && !queue_q[0].flushed &&
+             !is_stale(queue_q[0]) && queue_q[0].probe != 4 &&
+             (queue_q[0].probe == 3 || (!probe_on() && queue_q[0].probe == 0)) && credit_held &&
+             model_outst < credits_last;
+      checks++;
+      if (pf_valid != want || (want && pf != head)) begin
+        fail($sformatf("request %0d %s, expected %0d %s with %0d outstanding of %0d credits",
+                       pf_valid, pf_str(pf), want, pf_str(head), model_outst, cfg.credits));
+      end
     end
 
     // A line offered from the request of a cycle without the probe keeps its
@@ -705,10 +737,11 @@ module tb_pfq;
 
     // Issue progress: an eligible head with a credit is offered within a cycle.
     // A line whose probe is in flight waits for the answer, also when the
-    // probe has been switched off.
-    if (queue_q.size() != 0 && model_credit != 0 && !queue_q[0].flushed && !is_stale(
-            queue_q[0]
-        ) && (queue_q[0].probe == 3 || (!probe_on() && queue_q[0].probe == 0)) && !sampled &&
+    // probe has been switched off. The credit must be held under the CREDITS
+    // value of the cycle before as well, since the request is registered.
+    if (queue_q.size() != 0 && credit_held && model_outst < credits_last &&
+        !queue_q[0].flushed && !is_stale(queue_q[0]) &&
+        (queue_q[0].probe == 3 || (!probe_on() && queue_q[0].probe == 0)) && !sampled &&
         fence == '0) begin
       eligible_run++;
       if (eligible_run > 2 && !pf_valid) fail("eligible head not offered");
@@ -761,12 +794,11 @@ module tb_pfq;
       if (sampled || fence[queue_q[i].pf.part]) queue_q[i].flushed = 1'b1;
     end
 
-    // Credits for the next cycle: a reload first, then the issue and the
-    // returned credit of the same cycle
-    if (cfg.credits != cfg_credit_seen || credit_load) model_credit = cfg.credits;
-    model_credit = model_credit + int'(pf_credit) - int'(issue);
-    if (model_credit > 31) model_credit = 31;
-    cfg_credit_seen = cfg.credits;
+    // Prefetches outstanding in the next cycle. A pulse returns one only if
+    // one was outstanding at the start of the cycle.
+    if (pf_credit && model_outst != 0) model_outst--;
+    else if (pf_credit) idle_pulses++;
+    if (issue) model_outst++;
 
     // Metadata prefetch of a disabled partition
     checks++;
@@ -868,6 +900,7 @@ module tb_pfq;
     prev_pf       = pf;
     limit_before  = limit_last;
     limit_last    = int'(cfg.stale_limit);
+    credits_last  = int'(cfg.credits);
     probe_last    = cfg.probe_en;
   endfunction
 
@@ -1168,15 +1201,13 @@ module tb_pfq;
   endfunction
 
   // An ISSUE write of the limit, 16 credits and MDPF_WAIT 16, seen by the
-  // unit from the next cycle with a reload pulse
+  // unit from the next cycle
   task automatic issue_write(int limit, bit ready);
     cfg.stale_limit <= 8'(limit);
     cfg.credits     <= 5'd16;
     cfg.mdpf_wait   <= 8'd16;
-    credit_load     <= 1'b1;
     pf_ready        <= ready;
     step();
-    credit_load <= 1'b0;
   endtask
 
   // One line, probe off and no limit, held by pf_ready low for a given number
@@ -1352,6 +1383,366 @@ module tb_pfq;
     $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "probe on",
              count_by_outcome[PF_ISSUED] - issued_before,
              count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
+  endtask
+
+  // ===========================================================================
+  // Credits across ISSUE writes
+  // ===========================================================================
+  // pf_ready and pf_credit are driven for the cycle that begins at the edge
+  // just taken. The knobs stay at zero, so these writes win over the driver.
+  task automatic cycle_with(bit ready, bit credit);
+    pf_ready  <= ready;
+    pf_credit <= credit;
+    step();
+  endtask
+
+  function automatic void expect_offer(string name, bit valid, wry_pf_t line = '0);
+    checks++;
+    if (pf_valid != valid || (valid && pf != line)) begin
+      fail($sformatf("%s: request %0d %s, expected %0d %s", name, pf_valid, pf_str(pf), valid,
+                     pf_str(line)));
+    end
+  endfunction
+
+  function automatic wry_pf_t credit_line(int n);
+    return '{line: LINE_W'(38'h2c_4400_0000 + 38'h1040 * (64 * seq_q + n)), part: 2'd1, ns: 1'b1};
+  endfunction
+
+  task automatic credit_lines(int n, output wry_pf_t lines[$]);
+    lines.delete();
+    for (int i = 0; i < n; i++) lines.push_back(credit_line(i));
+    directed_q.push_back(make_batch(lines));
+  endtask
+
+  // Pulses until nothing is outstanding
+  task automatic return_credits();
+    int n;
+    n = 0;
+    while (model_outst != 0 && n < 40) begin
+      cycle_with(1'b0, 1'b1);
+      n++;
+    end
+    cycle_with(1'b0, 1'b0);
+  endtask
+
+  // Steps with pf_ready high and no pulse until the model holds the given
+  // number outstanding
+  task automatic issue_until(int outst);
+    int n;
+    n = 0;
+    while (model_outst < outst && n < 40) begin
+      cycle_with(1'b1, 1'b0);
+      n++;
+    end
+  endtask
+
+  task automatic credit_setup(int credits);
+    exact_offer  = 1'b1;
+    k_batches_on = 1'b0;
+    k_ready_pct  = 0;
+    k_credit_pct = 0;
+    cfg.probe_en    <= 1'b0;
+    cfg.stale_limit <= 8'd0;
+    cfg.credits     <= 5'(credits);
+    repeat (2) cycle_with(1'b0, 1'b0);
+    return_credits();
+  endtask
+
+  task automatic credit_done(string name, int errors_before, int issued_before, int issued,
+                             int stale_before, int stale);
+    exact_offer = 1'b0;
+    return_credits();
+    cfg.credits     <= 5'd16;
+    cfg.stale_limit <= 8'd0;
+    cfg.mdpf_wait   <= 8'd16;
+    drain(name);
+    k_batches_on = 1'b0;
+    expect_delta({name, ": issued"}, count_by_outcome[PF_ISSUED] - issued_before, issued);
+    expect_delta({name, ": stale"}, count_by_outcome[PF_STALE] - stale_before, stale);
+    $display("tb_pfq: %-14s %0d issued, %0d stale, %0d errors", name,
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_STALE] - stale_before, errors - errors_before);
+  endtask
+
+  // CREDITS 4 with four prefetches outstanding. Two writes of other ISSUE
+  // fields, one with the fifth line waiting for a credit and one with it
+  // held, change neither.
+  task automatic credit_same_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    int      withdrawn_before;
+    errors_before    = errors;
+    issued_before    = count_by_outcome[PF_ISSUED];
+    stale_before     = count_by_outcome[PF_STALE];
+    withdrawn_before = withdrawals;
+    credit_setup(4);
+
+    credit_lines(5, lines);
+    issue_until(4);
+    repeat (4) cycle_with(1'b1, 1'b0);
+    expect_offer("credit same", 1'b0);
+
+    cfg.stale_limit <= 8'd100;
+    cfg.mdpf_wait   <= 8'd20;
+    repeat (8) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit same, waiting line after the write", 1'b0);
+    end
+
+    cycle_with(1'b0, 1'b1);
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit same, after one returned credit", 1'b1, lines[4]);
+    cfg.stale_limit <= 8'd0;
+    cfg.mdpf_wait   <= 8'd16;
+    repeat (8) begin
+      cycle_with(1'b0, 1'b0);
+      expect_offer("credit same, held line after the write", 1'b1, lines[4]);
+    end
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit same, issue", 1'b1, lines[4]);
+    expect_delta("credit same: withdrawals", withdrawals - withdrawn_before, 0);
+    credit_done("credit same", errors_before, issued_before, 5, stale_before, 0);
+  endtask
+
+  // Three outstanding under CREDITS 3, so the fourth line waits. CREDITS 4
+  // raises it, and CREDITS 3, written while it is held and pf_ready is high,
+  // withdraws it. CREDITS 2 then needs two returned credits before the same
+  // line is offered again.
+  task automatic credit_lower_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    int      withdrawn_before;
+    errors_before = errors;
+    issued_before = count_by_outcome[PF_ISSUED];
+    stale_before  = count_by_outcome[PF_STALE];
+    credit_setup(3);
+
+    credit_lines(4, lines);
+    issue_until(3);
+    repeat (3) cycle_with(1'b1, 1'b0);
+    expect_offer("credit lower, fourth line", 1'b0);
+
+    cfg.credits <= 5'd4;
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit lower, first cycle of CREDITS 4", 1'b0);
+    repeat (4) begin
+      cycle_with(1'b0, 1'b0);
+      expect_offer("credit lower, held under CREDITS 4", 1'b1, lines[3]);
+    end
+
+    withdrawn_before = withdrawals;
+    cfg.credits <= 5'd3;
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit lower, first cycle of CREDITS 3", 1'b0);
+    expect_delta("credit lower: withdrawals", withdrawals - withdrawn_before, 1);
+    repeat (5) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit lower, withdrawn", 1'b0);
+    end
+
+    cfg.credits <= 5'd2;
+    cycle_with(1'b0, 1'b1);
+    expect_offer("credit lower, first pulse", 1'b0);
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit lower, two outstanding of 2", 1'b0);
+    cycle_with(1'b0, 1'b1);
+    expect_offer("credit lower, second pulse", 1'b0);
+    repeat (3) begin
+      cycle_with(1'b0, 1'b0);
+      expect_offer("credit lower, offered again", 1'b1, lines[3]);
+    end
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit lower, issue", 1'b1, lines[3]);
+    credit_done("credit lower", errors_before, issued_before, 4, stale_before, 0);
+  endtask
+
+  // As above under STALE_LIMIT 30, with no credit returned. The withdrawn
+  // line is dropped as stale when it ages, and a later line is issued.
+  task automatic credit_stale_case();
+    wry_pf_t lines[$];
+    wry_pf_t later[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    int      enq;
+    errors_before = errors;
+    issued_before = count_by_outcome[PF_ISSUED];
+    stale_before  = count_by_outcome[PF_STALE];
+    credit_setup(2);
+    cfg.stale_limit <= 8'd30;
+    cycle_with(1'b0, 1'b0);
+
+    credit_lines(3, lines);
+    issue_until(2);
+    enq = queued_at(lines[2]);
+    cfg.credits <= 5'd3;
+    repeat (3) cycle_with(1'b0, 1'b0);
+    expect_offer("credit stale, held under CREDITS 3", 1'b1, lines[2]);
+    cfg.credits <= 5'd2;
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit stale, first cycle of CREDITS 2", 1'b0);
+    while (cycle < enq + 40) cycle_with(1'b1, 1'b0);
+    checks++;
+    if (queued_at(lines[2]) >= 0) fail("credit stale: withdrawn line not dropped as stale");
+    expect_delta("credit stale: stale", count_by_outcome[PF_STALE] - stale_before, 1);
+
+    cycle_with(1'b0, 1'b1);
+    credit_lines(1, later);
+    repeat (3) begin
+      cycle_with(1'b0, 1'b0);
+    end
+    expect_offer("credit stale, later line", 1'b1, later[0]);
+    cycle_with(1'b1, 1'b0);
+    credit_done("credit stale", errors_before, issued_before, 3, stale_before, 1);
+  endtask
+
+  // CREDITS 2 to 5 with two outstanding and pf_ready high. The waiting line
+  // is offered from the second cycle of the new value, two more follow, and
+  // the sixth line waits for a returned credit.
+  task automatic credit_raise_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    int      issued_at;
+    errors_before = errors;
+    issued_before = count_by_outcome[PF_ISSUED];
+    stale_before  = count_by_outcome[PF_STALE];
+    credit_setup(2);
+
+    credit_lines(6, lines);
+    issue_until(2);
+    repeat (2) cycle_with(1'b1, 1'b0);
+    expect_offer("credit raise, third line", 1'b0);
+
+    cfg.credits <= 5'd5;
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit raise, first cycle of CREDITS 5", 1'b0);
+    for (int i = 2; i < 5; i++) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit raise, issue", 1'b1, lines[i]);
+    end
+    repeat (3) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit raise, five outstanding", 1'b0);
+    end
+    cycle_with(1'b1, 1'b1);
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit raise, after a returned credit", 1'b1, lines[5]);
+    credit_done("credit raise", errors_before, issued_before, 6, stale_before, 0);
+  endtask
+
+  // Pulses with nothing outstanding return nothing, also in the cycle of an
+  // issue
+  task automatic credit_idle_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    int      ignored_before;
+    errors_before  = errors;
+    issued_before  = count_by_outcome[PF_ISSUED];
+    stale_before   = count_by_outcome[PF_STALE];
+    credit_setup(2);
+
+    ignored_before = idle_pulses;
+    repeat (12) cycle_with(1'b0, 1'b1);
+    expect_delta("credit idle: pulses ignored", idle_pulses - ignored_before, 12);
+    credit_lines(4, lines);
+    issue_until(2);
+    repeat (4) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit idle, two outstanding of 2", 1'b0);
+    end
+    return_credits();
+
+    // CREDITS 1 with a pulse in every cycle. The pulse of the issue cycle
+    // returns nothing, so the lines go every other cycle.
+    cfg.credits <= 5'd1;
+    cycle_with(1'b0, 1'b0);
+    cycle_with(1'b1, 1'b1);
+    expect_offer("credit idle, issue with a pulse", 1'b1, lines[2]);
+    cycle_with(1'b1, 1'b1);
+    expect_offer("credit idle, one outstanding of 1", 1'b0);
+    cycle_with(1'b1, 1'b1);
+    expect_offer("credit idle, next issue", 1'b1, lines[3]);
+    credit_done("credit idle", errors_before, issued_before, 4, stale_before, 0);
+  endtask
+
+  // New CREDITS values in cycles that also issue or would issue, and that
+  // return a credit
+  task automatic credit_same_cycle_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    errors_before = errors;
+    issued_before = count_by_outcome[PF_ISSUED];
+    stale_before  = count_by_outcome[PF_STALE];
+    credit_setup(3);
+
+    credit_lines(4, lines);
+    issue_until(2);
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit cycle, held", 1'b1, lines[2]);
+
+    // CREDITS 2 with pf_ready high and a pulse: withdrawn, then issued in the
+    // next cycle on the returned credit
+    cfg.credits <= 5'd2;
+    cycle_with(1'b1, 1'b1);
+    expect_offer("credit cycle, lowered with a pulse", 1'b0);
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit cycle, issue after the pulse", 1'b1, lines[2]);
+    cycle_with(1'b1, 1'b1);
+    expect_offer("credit cycle, two outstanding of 2", 1'b0);
+
+    // CREDITS 4 in the cycle of an issue and a pulse
+    cfg.credits <= 5'd4;
+    cycle_with(1'b1, 1'b1);
+    expect_offer("credit cycle, raised with an issue and a pulse", 1'b1, lines[3]);
+    checks++;
+    if (model_outst != 1) fail($sformatf("credit cycle: %0d outstanding", model_outst));
+    credit_done("credit cycle", errors_before, issued_before, 4, stale_before, 0);
+  endtask
+
+  // 31 outstanding under CREDITS 31, then CREDITS 1. Only the last of 31
+  // returned credits lets the waiting line go.
+  task automatic credit_full_case();
+    wry_pf_t lines[$];
+    wry_pf_t last;
+    int      issued_before;
+    int      stale_before;
+    int      errors_before;
+    errors_before = errors;
+    issued_before = count_by_outcome[PF_ISSUED];
+    stale_before  = count_by_outcome[PF_STALE];
+    credit_setup(31);
+
+    for (int b = 0; b < 8; b++) begin
+      credit_lines(4, lines);
+      repeat (4) cycle_with(1'b1, 1'b0);
+    end
+    last = lines[3];
+    issue_until(31);
+    repeat (6) cycle_with(1'b1, 1'b0);
+    expect_offer("credit full, 31 outstanding", 1'b0);
+    expect_delta("credit full: issued", count_by_outcome[PF_ISSUED] - issued_before, 31);
+
+    cfg.credits <= 5'd1;
+    repeat (30) begin
+      cycle_with(1'b0, 1'b1);
+      expect_offer("credit full, returning", 1'b0);
+    end
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit full, one outstanding of 1", 1'b0);
+    cycle_with(1'b0, 1'b1);
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit full, last line", 1'b1, last);
+    credit_done("credit full", errors_before, issued_before, 32, stale_before, 0);
   endtask
 
   // ===========================================================================
@@ -1948,12 +2339,14 @@ module tb_pfq;
     errors            = 0;
     checks            = 0;
     next_id           = 0;
-    model_credit      = 0;
-    cfg_credit_seen   = 0;
+    model_outst       = 0;
+    credits_last      = 16;
+    withdrawals       = 0;
+    idle_pulses       = 0;
+    exact_offer       = 1'b0;
     limit_last        = 0;
     limit_before      = 0;
     probe_last        = 1'b1;
-    credit_load       = 1'b0;
     expect_rec        = NO_REC;
     expect_xrec       = NO_REC;
     must_retire_id    = -1;
@@ -2014,7 +2407,7 @@ module tb_pfq;
     k_credit_pct = 60;
     run_phase("credits", 400);
 
-    // Reloads in cycles that also issue and return credits
+    // New CREDITS values in cycles that also issue and return credits
     k_credit_pct = 50;
     for (int n = 0; n < 400; n++) begin
       cfg.credits <= (n % 2 == 0) ? 5'd1 : 5'd2;
@@ -2135,6 +2528,24 @@ module tb_pfq;
                      mdpf_withdrawn, mdpf_blocked));
     end
 
+    // CREDITS lowered and raised under held requests
+    begin
+      int withdrawn_before;
+      withdrawn_before = withdrawals;
+      k_ready_pct  = 20;
+      k_credit_pct = 25;
+      for (int n = 0; n < 120; n++) begin
+        cfg.credits <= (n % 2 == 0) ? 5'd2 : 5'd6;
+        repeat (7) step();
+      end
+      cfg.credits <= 5'd16;
+      run_phase("credit writes", 200);
+      checks++;
+      if (withdrawals - withdrawn_before < 3) fail("credit writes: too few requests withdrawn");
+      $display("tb_pfq: %-14s %0d requests withdrawn", "credit writes",
+               withdrawals - withdrawn_before);
+    end
+
     // Probe off, switched while the queue is empty
     k_batches_on = 1'b0;
     repeat (4) step();
@@ -2158,6 +2569,15 @@ module tb_pfq;
     lowered_case("lowered 12 rdy", 12, 55, 1'b1, 1'b1);
     raised_case("raised 60", 60);
     raised_case("raised 0", 0);
+
+    // Credits across ISSUE writes, probe still off
+    credit_same_case();
+    credit_lower_case();
+    credit_stale_case();
+    credit_raise_case();
+    credit_idle_case();
+    credit_same_cycle_case();
+    credit_full_case();
     probe_on_case();
     cfg.probe_en <= 1'b1;
 
