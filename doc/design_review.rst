@@ -418,9 +418,9 @@ No.  Failing case                                 Severity  Fix                 
      issued in the cycle its partition becomes              entry apply to a raised valid from the next  directed case
      fenced, while section 4.9 drops every fenced           cycle.
      line.
-59   A credit reload in the cycle of an issue or  protocol  The count is reloaded first, then the issue  ``make unit-pfq`` reloads in cycles that
-     a credit pulse loses that issue or pulse, so           and the pulse of the cycle apply (section    issue and return credits; assertion
-     the block can send one request more than the           4.9).                                        ``pfq_credit_reload``
+59   A credit reload in the cycle of an issue or  protocol  The count is reloaded first, then the issue  ``make unit-pfq`` cases credit cycle,
+     a credit pulse loses that issue or pulse, so           and the pulse of the cycle apply (section    credit same and credit lower; assertion
+     the block can send one request more than the           4.9).                                        ``pfq_credit_withdraw``
      L2 has room for.
 60   No assertion checks the port rules of        test      ``wry_top`` checks ``ev_ready_o`` in reset,  top runs with assertions on. Not covered:
      section 2 or the APB protocol, and several             a held ``pf_valid_o`` that falls only with a the RAM wrappers, clock gate, reset
