@@ -571,16 +571,46 @@ xlat stale           3 lines go stale behind a held page, 3 more are
 xlat reset           a presented page is withdrawn as reset falls, and a
                      page offered in the first cycle after reset is
                      presented two cycles later with ready held high
+credit same          writes of ``STALE_LIMIT`` and ``MDPF_WAIT`` with 4 of
+                     4 credits outstanding neither offer the waiting fifth
+                     line nor withdraw it once it is held
+credit lower         ``CREDITS`` lowered to the count withdraws a held line
+                     with ``pf_ready_i`` high, without a record, and the
+                     line comes back after two returned credits under
+                     ``CREDITS`` 2
+credit stale         a withdrawn line is dropped as stale under
+                     ``STALE_LIMIT`` 30, and a later line is issued
+credit raise         ``CREDITS`` 2 to 5 with 2 outstanding issues three lines
+                     from the second cycle of the new value, then one per
+                     returned credit
+credit idle          12 pulses with nothing outstanding return nothing, and
+                     under ``CREDITS`` 1 with a pulse in every cycle the
+                     lines go every other cycle
+credit cycle         ``CREDITS`` lowered in a cycle with ``pf_ready_i`` high
+                     and a pulse, and raised in a cycle with a transfer and
+                     a pulse
+credit full          31 outstanding under ``CREDITS`` 31, then ``CREDITS``
+                     1, and only the 31st returned credit lets the last
+                     line go
+credit probe         a line held while the probe is switched on and then
+                     withdrawn by ``CREDITS`` 1 comes back on the returned
+                     credit without a probe
 ==================== ========================================================
 
-Random phases cover credits withheld, slow and hitting probes, staleness,
-repeated lines, a full queue, buffer overflow, sampled periods, fences,
-metadata prefetch lookups against a busy filter, partitions disabled or
-fenced while their prefetches wait, and the probe switched off. The phase of
-disabled partitions fails unless at least five queued prefetches were
-withdrawn and two filter answers discarded. A quarter of the random batches
-(half in the lookup phase) are translation batches over three contexts,
-with ``mmu_pf_ready_i`` and ``xlat_room_i`` driven at random. The run fails
+In the credit cases the model gives the exact cycle of every request from
+the prefetches outstanding and the ``CREDITS`` values of the present and the
+previous cycle.
+
+Random phases cover credits withheld, ``CREDITS`` lowered and raised under
+held requests, slow and hitting probes, staleness, repeated lines, a full
+queue, buffer overflow, sampled periods, fences, metadata prefetch lookups
+against a busy filter, partitions disabled or fenced while their prefetches
+wait, and the probe switched off. The phase of disabled partitions fails
+unless at least five queued prefetches were withdrawn and two filter answers
+discarded, and the phase of ``CREDITS`` writes fails unless at least three
+held requests were withdrawn. A quarter of the random batches (half in the
+lookup phase) are translation batches over three contexts, with
+``mmu_pf_ready_i`` and ``xlat_room_i`` driven at random. The run fails
 unless every translation outcome, a buffer loss, a share drop, a translation
 lookup, a transfer in sampled mode and a double insertion into one set were
 reached.

@@ -621,28 +621,31 @@ module tb_pfq;
       end
     end
 
-    // Exact offer, for directed cases run without the probe, sampled mode
-    // and fences. The request register is loaded under the CREDITS value of
-    // the cycle before, so a raised value is seen one cycle later.
+    // A line offered in the first cycle with the probe switched on is issued
+    // unprobed, also after a CREDITS write has withdrawn it. A line offered
+    // only while the probe was off is probed like any other.
+    if (pf_valid && probe_on() && !probe_last && queue_q.size() != 0 && queue_q[0].pf == pf) begin
+      queue_q[0].bare = 1'b1;
+    end
+
+    // Exact offer, for directed cases without sampled mode, fences or a
+    // change of PROBE_EN under a waiting head. The request register is
+    // loaded under the CREDITS value of the cycle before, so a raised value
+    // is seen one cycle later.
     if (exact_offer) begin
       bit      want;
       wry_pf_t head;
       head = queue_q.size() != 0 ? queue_q[0].pf : wry_pf_t'('0);
       want = queue_q.size() != 0 && queue_q[0].enq < cycle && !queue_q[0].flushed &&
              !is_stale(queue_q[0]) && queue_q[0].probe != 4 &&
-             (queue_q[0].probe == 3 || (!probe_on() && queue_q[0].probe == 0)) && credit_held &&
+             (queue_q[0].probe == 3 || queue_q[0].bare || (!probe_on() && queue_q[0].probe == 0)) &&
+             credit_held &&
              model_outst < credits_last;
       checks++;
       if (pf_valid != want || (want && pf != head)) begin
         fail($sformatf("request %0d %s, expected %0d %s with %0d outstanding of %0d credits",
                        pf_valid, pf_str(pf), want, pf_str(head), model_outst, cfg.credits));
       end
-    end
-
-    // A line offered from the request of a cycle without the probe keeps its
-    // request when the probe is switched on, and is issued unprobed
-    if (pf_valid && !probe_last && queue_q.size() != 0 && queue_q[0].pf == pf) begin
-      queue_q[0].bare = 1'b1;
     end
 
     // Issue
@@ -754,7 +757,7 @@ module tb_pfq;
       int first;
       first = -1;
       foreach (queue_q[i]) begin
-        if (first < 0 && queue_q[i].probe == 0) first = i;
+        if (first < 0 && queue_q[i].probe == 0 && !queue_q[i].bare) first = i;
       end
       checks++;
       if (!probe_on()) fail("probe request while the probe is off");
@@ -1745,6 +1748,77 @@ module tb_pfq;
     credit_done("credit full", errors_before, issued_before, 32, stale_before, 0);
   endtask
 
+  // A line held across a CTRL write that sets PROBE_EN is withdrawn by
+  // CREDITS 1 and must come back on the returned credit without a probe.
+  // It was queued unprobed behind a line whose probe hits, as in the probe
+  // on case, and every probe hits.
+  task automatic credit_probe_case();
+    wry_pf_t first[$];
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      hits_before;
+    int      errors_before;
+    int      withdrawn_before;
+    int      waited;
+    errors_before     = errors;
+    issued_before     = count_by_outcome[PF_ISSUED];
+    hits_before       = count_by_outcome[PF_PROBE_HIT];
+    withdrawn_before  = withdrawals;
+    credit_setup(2);
+    credit_lines(1, first);
+    issue_until(1);
+
+    // Line 1 stays unprobed behind the held probe request of line 0
+    exact_offer       = 1'b0;
+    k_probe_ready_pct = 0;
+    k_hit_pct         = 100;
+    cfg.probe_en <= 1'b1;
+    repeat (2) cycle_with(1'b0, 1'b0);
+    credit_lines(2, lines);
+    repeat (5) cycle_with(1'b0, 1'b0);
+    cfg.probe_en <= 1'b0;
+    repeat (2) cycle_with(1'b0, 1'b0);
+    k_probe_ready_pct = 100;
+    waited = 0;
+    while (!(pf_valid && pf == lines[1]) && waited < 40) begin
+      cycle_with(1'b0, 1'b0);
+      waited++;
+    end
+    expect_offer("credit probe, held with the probe off", 1'b1, lines[1]);
+
+    exact_offer = 1'b1;
+    cfg.probe_en <= 1'b1;
+    repeat (3) begin
+      cycle_with(1'b0, 1'b0);
+      expect_offer("credit probe, held with the probe on", 1'b1, lines[1]);
+    end
+
+    cfg.credits <= 5'd1;
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit probe, first cycle of CREDITS 1", 1'b0);
+    expect_delta("credit probe: withdrawals", withdrawals - withdrawn_before, 1);
+    repeat (10) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit probe, withdrawn", 1'b0);
+    end
+    cycle_with(1'b0, 1'b1);
+    cycle_with(1'b0, 1'b0);
+    expect_offer("credit probe, after the returned credit", 1'b1, lines[1]);
+    cycle_with(1'b1, 1'b0);
+    expect_offer("credit probe, issue", 1'b1, lines[1]);
+
+    exact_offer = 1'b0;
+    return_credits();
+    cfg.credits <= 5'd16;
+    drain("credit probe");
+    k_batches_on = 1'b0;
+    expect_delta("credit probe: issued", count_by_outcome[PF_ISSUED] - issued_before, 2);
+    expect_delta("credit probe: probe hits", count_by_outcome[PF_PROBE_HIT] - hits_before, 1);
+    $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "credit probe",
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
+  endtask
+
   // ===========================================================================
   // Directed batches
   // ===========================================================================
@@ -2578,6 +2652,7 @@ module tb_pfq;
     credit_idle_case();
     credit_same_cycle_case();
     credit_full_case();
+    credit_probe_case();
     probe_on_case();
     cfg.probe_en <= 1'b1;
 
