@@ -66,7 +66,8 @@ translation queue takes a copy of the limit registered at that edge, so both
 classes see a new limit from the same cycle. A request held without a
 transfer counts as ready when the next request is registered, so it stays up
 when the probe is switched on under it. A request falls without a transfer
-only when its line is dropped in the next cycle.
+when its line is dropped in the next cycle, or when a new ``CREDITS`` value
+leaves no credit (2.4).
 
 One observation record leaves per cycle. An issue takes precedence, then a
 head drop, then a line dropped by the check, which waits a cycle when the
@@ -77,7 +78,10 @@ slot is taken. Records are registered, one cycle after the decision.
 
 A pointer walks the queue in order and loads the probe request register,
 which is held until ``probe_req_ready_i``. The pointer does not load the
-head while a request for it is up, and waits there until the head leaves.
+head while a request for it is up. An unprobed head can be up with the probe
+on only when the probe was switched on under it, and it is then marked ready
+at the edge. The pointer passes it, and the line is never probed, also when
+a ``CREDITS`` write withdraws it later.
 Up to four probes are outstanding, counting the pending request. The slot of
 every accepted probe is pushed into a four-entry FIFO, and its entry stores
 the FIFO position. An answer applies only to an entry still waiting with
@@ -87,10 +91,39 @@ The probe request register, the FIFO and its count are clocked by ``clk_i``.
 2.4 Credits
 -----------
 
-The credit count is reloaded from ``ISSUE.CREDITS`` on every accepted write
-of ``ISSUE``, marked by a one-cycle pulse from ``wry_csr``, and in the first
-cycle after reset. An issue and a returned credit in the reload cycle apply
-to the reloaded value, so neither is lost.
+The unit counts the prefetches outstanding in ``outst_q``, five bits on
+``clk_i``. A transfer adds one and a ``pf_credit_i`` pulse takes one away. A
+pulse that finds the count at zero returns nothing and is ignored, also in
+the cycle of a transfer. A credit is held while the count is below
+``ISSUE.CREDITS``. An ``ISSUE`` write therefore acts on the credits only
+through a new ``CREDITS`` value, and ``wry_csr`` sends no pulse for it. Every
+transfer needs a credit, so the count never exceeds 31.
+
+Two compares use the count. The request register is loaded at each edge
+only if a credit is held after the edge, judged by the count after the
+transfer and the pulse of the cycle against the ``CREDITS`` value of that
+cycle. The offer is then gated by the credit held in the present cycle,
+against the present ``CREDITS`` value. The table below gives the effect of
+each event. For a write, *t* is the first cycle of the new value, which is
+the cycle after the access cycle.
+
+=====================  ========================================================
+Event in cycle *t*     Request
+=====================  ========================================================
+Credit pulse           offered from *t* + 1 if the pulse brings the count below
+                       ``CREDITS``
+``CREDITS`` raised     offered from *t* + 1 if the count is below the new value
+``CREDITS`` lowered    withdrawn in *t* if the count is not below the new
+                       value, even when held by ``pf_ready_i``
+=====================  ========================================================
+
+A withdrawal is not a drop. The line stays at the head without a record and
+is judged for staleness and flushes like any waiting head. Only a new
+``CREDITS`` value can withdraw a request, because without a transfer the
+count cannot rise, and ``pfq_credit_withdraw`` asserts this. The present
+compare takes registers only and sits beside the fence lookup in front of
+``pf_valid_o``. The compare for the request register follows the transfer,
+in parallel with the head selection that the transfer already drives.
 
 2.5 Metadata prefetch
 ---------------------
@@ -232,11 +265,13 @@ assertions on.
 Test        Checks
 =========== ===============================================================
 unit-pfq    every line of every batch against an issue model of the
-            interface rules, in phases for credits, slow probes with hits,
-            staleness, recent hits, repeats of queued probe hits, full
-            queue, batches larger than the free buffer, sampled periods,
-            fences, lookups against a busy filter and the probe switched
-            off, plus the three-cycle latency case
+            interface rules, in phases for credits, ``CREDITS`` writes
+            under held requests, slow probes with hits, staleness, recent
+            hits, repeats of queued probe hits, full queue, batches larger
+            than the free buffer, sampled periods, fences, lookups against
+            a busy filter and the probe switched off, plus the three-cycle
+            latency case and cases of ``CREDITS`` writes checked to the
+            cycle
 unit-thr    454 epochs of both classes against the epoch rule table,
             directed entry after two low epochs running, exit at degree 1
             and the epoch after an exit, epochs without a data training
