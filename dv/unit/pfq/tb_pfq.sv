@@ -624,7 +624,8 @@ module tb_pfq;
     // A line offered in the first cycle with the probe switched on is issued
     // unprobed, also after a CREDITS write has withdrawn it. A line offered
     // only while the probe was off is probed like any other.
-    if (pf_valid && probe_on() && !probe_last && queue_q.size() != 0 && queue_q[0].pf == pf) begin
+    if (pf_valid && probe_on() && !probe_last && queue_q.size() != 0 &&
+        queue_q[0].pf == pf) begin
       queue_q[0].bare = 1'b1;
     end
 
@@ -638,9 +639,9 @@ module tb_pfq;
       head = queue_q.size() != 0 ? queue_q[0].pf : wry_pf_t'('0);
       want = queue_q.size() != 0 && queue_q[0].enq < cycle && !queue_q[0].flushed &&
              !is_stale(queue_q[0]) && queue_q[0].probe != 4 &&
-             (queue_q[0].probe == 3 || queue_q[0].bare || (!probe_on() && queue_q[0].probe == 0)) &&
-             credit_held &&
-             model_outst < credits_last;
+             (queue_q[0].probe == 3 || queue_q[0].bare ||
+              (!probe_on() && queue_q[0].probe == 0)) &&
+             credit_held && model_outst < credits_last;
       checks++;
       if (pf_valid != want || (want && pf != head)) begin
         fail($sformatf("request %0d %s, expected %0d %s with %0d outstanding of %0d credits",
