@@ -368,8 +368,7 @@ module wry_pfq
 
   // An unprobed head offered while the probe was off is not probed once the
   // probe is switched on, because the probe would retire a line that is up
-  // on pf_valid_o. The pointer waits on it for that cycle, and passes it once
-  // the head is marked ready at the edge.
+  // on pf_valid_o. The pointer waits on it until it leaves.
   assign ptr_at_offer = pf_valid_q && (probe_ptr_q == head_q);
   assign load_old    = probe_active && req_free && req_room && ptr_valid &&
                        (ptr_state == ENT_UNPROBED) && !ptr_popped && !ptr_at_offer;
@@ -421,13 +420,6 @@ module wry_pfq
           (ent_state_q[probe_req_slot_q] == ENT_REQUESTED)) begin
         ent_state_q[probe_req_slot_q]    <= ENT_PROBING;
         ent_probe_id_q[probe_req_slot_q] <= probe_wr_q;
-      end
-
-      // An unprobed head that is up when the probe is switched on is taken
-      // past the probe for good. A CREDITS write can withdraw it, and it must
-      // then come back on a returned credit rather than be probed.
-      if (pf_valid_q && probe_active && (head_state == ENT_UNPROBED)) begin
-        ent_state_q[head_q] <= ENT_READY;
       end
 
       // Retire and enqueue

@@ -79,9 +79,8 @@ slot is taken. Records are registered, one cycle after the decision.
 A pointer walks the queue in order and loads the probe request register,
 which is held until ``probe_req_ready_i``. The pointer does not load the
 head while a request for it is up. An unprobed head can be up with the probe
-on only when the probe was switched on under it, and it is then marked ready
-at the edge. The pointer passes it, and the line is never probed, also when
-a ``CREDITS`` write withdraws it later.
+on only when the probe was switched on under it. The pointer waits at it
+while it is up, and probes it once a ``CREDITS`` write withdraws it.
 Up to four probes are outstanding, counting the pending request. The slot of
 every accepted probe is pushed into a four-entry FIFO, and its entry stores
 the FIFO position. An answer applies only to an entry still waiting with

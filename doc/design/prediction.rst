@@ -593,8 +593,8 @@ credit full          31 outstanding under ``CREDITS`` 31, then ``CREDITS``
                      1, and only the 31st returned credit lets the last
                      line go
 credit probe         a line held while the probe is switched on and then
-                     withdrawn by ``CREDITS`` 1 comes back on the returned
-                     credit without a probe
+                     withdrawn by ``CREDITS`` 1 is probed before it can be
+                     offered again, and dropped on the hit
 ==================== ========================================================
 
 In the credit cases the model gives the exact cycle of every request from

@@ -613,6 +613,7 @@ module tb_pfq;
         (must_retire_id < 0 || queue_q[0].pf != prev_pf)) begin
       if (!credit_held && queue_q.size() != 0 && queue_q[0].pf == prev_pf) begin
         withdrawals++;
+        queue_q[0].bare = 1'b0;
         if (int'(cfg.credits) == credits_last) begin
           fail("request withdrawn for want of a credit without a CREDITS change");
         end
@@ -622,8 +623,9 @@ module tb_pfq;
     end
 
     // A line offered in the first cycle with the probe switched on is issued
-    // unprobed, also after a CREDITS write has withdrawn it. A line offered
-    // only while the probe was off is probed like any other.
+    // unprobed while it stays offered. Once a CREDITS write withdraws it, or
+    // when it was offered only while the probe was off, it is probed like
+    // any other.
     if (pf_valid && probe_on() && !probe_last && queue_q.size() != 0 &&
         queue_q[0].pf == pf) begin
       queue_q[0].bare = 1'b1;
@@ -1750,9 +1752,9 @@ module tb_pfq;
   endtask
 
   // A line held across a CTRL write that sets PROBE_EN is withdrawn by
-  // CREDITS 1 and must come back on the returned credit without a probe.
-  // It was queued unprobed behind a line whose probe hits, as in the probe
-  // on case, and every probe hits.
+  // CREDITS 1, so it is probed before it can be offered again, and every
+  // probe hits. It was queued unprobed behind a line whose probe hits, as in
+  // the probe on case.
   task automatic credit_probe_case();
     wry_pf_t first[$];
     wry_pf_t lines[$];
@@ -1803,18 +1805,18 @@ module tb_pfq;
       expect_offer("credit probe, withdrawn", 1'b0);
     end
     cycle_with(1'b0, 1'b1);
-    cycle_with(1'b0, 1'b0);
-    expect_offer("credit probe, after the returned credit", 1'b1, lines[1]);
-    cycle_with(1'b1, 1'b0);
-    expect_offer("credit probe, issue", 1'b1, lines[1]);
+    repeat (10) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("credit probe, probed after the returned credit", 1'b0);
+    end
 
     exact_offer = 1'b0;
     return_credits();
     cfg.credits <= 5'd16;
     drain("credit probe");
     k_batches_on = 1'b0;
-    expect_delta("credit probe: issued", count_by_outcome[PF_ISSUED] - issued_before, 2);
-    expect_delta("credit probe: probe hits", count_by_outcome[PF_PROBE_HIT] - hits_before, 1);
+    expect_delta("credit probe: issued", count_by_outcome[PF_ISSUED] - issued_before, 1);
+    expect_delta("credit probe: probe hits", count_by_outcome[PF_PROBE_HIT] - hits_before, 2);
     $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "credit probe",
              count_by_outcome[PF_ISSUED] - issued_before,
              count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
