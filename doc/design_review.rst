@@ -418,10 +418,10 @@ No.  Failing case                                 Severity  Fix                 
      issued in the cycle its partition becomes              entry apply to a raised valid from the next  directed case
      fenced, while section 4.9 drops every fenced           cycle.
      line.
-59   A credit reload in the cycle of an issue or  protocol  The count is reloaded first, then the issue  ``make unit-pfq`` cases credit cycle,
-     a credit pulse loses that issue or pulse, so           and the pulse of the cycle apply (section    credit same and credit lower; assertion
-     the block can send one request more than the           4.9).                                        ``pfq_credit_withdraw``
-     L2 has room for.
+59   A credit reload in the cycle of an issue or  protocol  No reload remains. The unit counts the       ``make unit-pfq`` cases credit cycle,
+     a credit pulse loses that issue or pulse, so           prefetches outstanding, and a transfer and a credit same and credit lower; assertion
+     the block can send one request more than the           pulse in the cycle of a write both count     ``pfq_credit_withdraw``
+     L2 has room for.                                       (case 188).
 60   No assertion checks the port rules of        test      ``wry_top`` checks ``ev_ready_o`` in reset,  top runs with assertions on. Not covered:
      section 2 or the APB protocol, and several             a held ``pf_valid_o`` that falls only with a the RAM wrappers, clock gate, reset
      modules carry none.                                    stale or flushed head record, at most four   synchronizer and the combinational ranking
@@ -1641,9 +1641,9 @@ No.  Failing case                                 Severity  Fix                 
 ==== ============================================ ========= ============================================ ==========================================
 No.  Failing case                                 Severity  Fix                                          Covered by
 ==== ============================================ ========= ============================================ ==========================================
-155  ``ISSUE`` written to change only             protocol  Not changed in the RTL. Datasheet section    none, a known weakness.
-     ``STALE_LIMIT`` while the L2 holds 16        violation 4.9 requires ``ISSUE`` writes only with no
-     prefetches. The count is reloaded to 16, so            prefetch outstanding.
+155  ``ISSUE`` written to change only             protocol  Mended as case 188.                          ``credits_kept_stale_write``. Pass.
+     ``STALE_LIMIT`` while the L2 holds 16        violation
+     prefetches. The count is reloaded to 16, so
      the L2 can receive 17 on 16 slots.
 156  "Normally not installed" left open when a    ambiguity Datasheet section 6.1 gives the exact        ``write_around`` and the unit cases
      training is written around (no free                    condition, judged when the fill enters the   ``sampled_training_written_around`` and
@@ -1829,4 +1829,90 @@ No.  Failing case                                 Severity  Fix                 
 187  The release of a deferred fill's miss        ambiguity Section 4.4 of the notes gives one release   none, wording.
      register was stated twice with different               rule with every condition.
      conditions.
+==== ============================================ ========= ============================================ ==========================================
+
+20. Credits across register writes
+==================================
+
+Case 188 was found by a directed top-level run. Cases 189 to 205 come from
+a reviewer who had no part in the design and read only the requirements and
+the datasheet after the mend of case 188. Case 200 was also found by the unit
+test of ``wry_pfq``. The cases were reasoned, and the test named beside each
+was run on the mended RTL.
+
+==== ============================================ ========= ============================================ ==========================================
+No.  Failing case                                 Severity  Fix                                          Covered by
+==== ============================================ ========= ============================================ ==========================================
+188  ``CTRL`` 0x29, ``ISSUE`` at its reset value, protocol  ``wry_pfq`` counts the prefetches            ``credits_kept_issue_same`` and
+     credits returned 2,500 to 3,000 cycles after violation outstanding and holds a credit while they    ``credits_kept_stale_write``, which fail
+     each transfer. After 16 transfers with no              are fewer than ``CREDITS``, so an ``ISSUE``  on the revision before the mend, the
+     credit back, ``ISSUE`` is written with its             write changes the credits held only through  credit cases of ``make unit-pfq``,
+     own value, or with a new ``STALE_LIMIT``               a new ``CREDITS`` value. The reload pulse of assertions ``top_pf_credit`` and
+     only. The count is reloaded to 16, and the             ``wry_csr`` is removed. Datasheet sections   ``pfq_credit_withdraw``. Pass.
+     L2 receives 16 more prefetches on 16                   2.2 and 4.9 state the rule.
+     credits.
+189  ``CREDITS`` lowered below the prefetches     ambiguity Datasheet section 4.9 states that every      ``credits_lowered_withdraw``, which fails
+     outstanding, or lowered in the access cycle            transfer is made below the value in force,   on the revision before the mend. Pass.
+     of a transfer. The datasheet said the                  and that the L2 may hold up to the largest
+     prefetches outstanding never exceed                    value in force since its oldest outstanding
+     ``CREDITS``, which no design can keep.                 prefetch was transferred.
+190  A credit pulse in the cycle of a transfer    ambiguity Datasheet section 2.2 lets the L2 return a   none, wording.
+     with none outstanding. Judged before the               prefetch at the earliest in the cycle after
+     transfer, it is ignored and one credit is              its transfer, and section 4.9 counts
+     lost for good.                                         transfers and returns of earlier cycles.
+191  ``pf_credit_i`` high in two consecutive      ambiguity Datasheet section 2.2 counts every cycle in  unit cases credit idle (a pulse in every
+     cycles. Read as one pulse, a credit leaks.             which the input is high as one return.       cycle) and credit full. Pass.
+192  The L2 keeps a credit for good. Nothing      ambiguity Datasheet section 2.2 requires exactly one   none, wording.
+     obliged it to return one per request, so no            return for every request taken, once its
+     progress can be stated.                                entry is freed.
+193  A reset while the L2 holds ``CREDITS``       ambiguity Datasheet section 1.1 makes the L2 abandon   ``reset_mid_traffic``, whose L2 model is
+     prefetches. The block restarts with none               the prefetches outstanding at reset and send reset with the block. Pass.
+     outstanding, and late returns of the old               no pulse for them.
+     prefetches would count against new ones.
+194  Credit returns while the clock of the issue  test gap  None in the RTL, which counts returns on the ``perf_throttle`` (case 7). Pass.
+     queue is stopped in sampled mode.                      free-running clock. Datasheet sections 4.9
+                                                            and 5.2 say so.
+195  Section 2.2 named only a ``CREDITS`` write   ambiguity Datasheet section 2.2 names any ``ISSUE``    none, wording.
+     down to the prefetches outstanding, not one            write that leaves no credit.
+     below them, as a cause of a fall.
+196  A credit return in the cycle after the       ambiguity Datasheet section 4.9: the count of a cycle  unit case credit cycle. Pass.
+     access cycle of a lowering write. Whether              takes the returns of earlier cycles only, so
+     the offered line transfers or is withdrawn             the line is withdrawn.
+     was not stated.
+197  A withdrawn line was offered again "once a   ambiguity Datasheet section 4.9: the line is offered   unit cases credit lower and credit raise,
+     credit returns", too early after a large cut           again after the block holds a credit.        ``credits_raised_resume``. Pass.
+     and too late after a second write that
+     raises ``CREDITS``.
+198  One ``ISSUE`` write lowers ``CREDITS`` and   ambiguity Datasheet section 4.9: the withdrawal comes  unit case credit stale, with the two
+     ``STALE_LIMIT`` together. The stale rule               first, and the line is dropped as stale in   fields in separate writes. The single
+     kept the line offered in the cycle after the           the cycle after.                             write is reasoned.
+     access cycle, the credit rule withdrew it.
+199  Withdrawal in the cycle a fence of the       ambiguity Datasheet section 4.9: the line is issued    none, reasoned.
+     line's partition or sampled mode begins. The           only if it is still offered, and is flushed
+     fence rule issued the line, the credit rule            otherwise.
+     withdrew it.
+200  A line offered unprobed, then ``PROBE_EN``   ambiguity Datasheet section 4.9: a withdrawn line      unit case credit probe. Pass.
+     set, then withdrawn for want of a credit.              never probed is probed before it is offered
+     Issued unprobed or probed first was free.              again while ``PROBE_EN`` is set. The RTL
+                                                            does so.
+201  A flush of a partition while a line of       ambiguity None. Datasheet section 6.2 counts requests  none, wording.
+     another partition waits at the head without            of the metadata path, not issue-queue lines,
+     a credit.                                              and a fenced line is dropped when it reaches
+                                                            the head.
+202  A head line waits over 256 cycles with       test gap  None in the RTL, whose age saturates at 255. none, reasoned.
+     ``STALE_LIMIT`` 0, then a limit is written.            Datasheet section 4.9 says so.
+     An age kept modulo 256 would let it issue.
+203  No port check covers the credit rule, and a  test gap  ``wry_top`` counts the prefetches            assertion ``top_pf_credit`` and the
+     withdrawal leaves no record.                           outstanding at the ports and checks every    harness count of every top-level run.
+                                                            offer against ``CREDITS``. The harness keeps Pass.
+                                                            its own count of the prefetches the L2
+                                                            holds.
+204  The 12-cycle latency target says nothing of  target    None. The latency figure is measured with    none, wording.
+     credits. With every credit out, a key's                credits held (``perf_latency``), as the
+     first prefetch waits for a return.                     requirements' figure assumes an L2 that
+                                                            takes the prefetch.
+205  Counters 64 to 79 and ``CTRL.XLAT_EN`` cited ambiguity The citations name sections 4 and 5 of the   none, wording.
+     datasheet sections 9.4 and 9.5, which do not           translation specification, which also states
+     exist, and whether translation prefetches              that the MMU port has no credits.
+     take credits was not stated.
 ==== ============================================ ========= ============================================ ==========================================
