@@ -15,10 +15,10 @@ prefetching for the MMU (`VERSION` 0x101): the engine also learns, per
 address space, the order of the MMU's translation misses and sends
 translation prefetches to the MMU. Its RTL, reference model and tests are
 built, and what is not yet measured or run is listed under known issues.
-Main has also mended the defects of *Design Review Record* section 18 and
-writes sampled-mode trainings around the data array, so the RTL of
-`wry_mdc`, `wry_mdmem`, `wry_pctab`, `wry_pfq` and `wry_combine` differs
-from the candidate.
+Main has also mended the defects of *Design Review Record* sections 18 to
+20 and writes sampled-mode trainings around the data array, so the RTL of
+`wry_mdc`, `wry_mdmem`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_csr`
+differs from the candidate.
 
 ## Block diagram
 
@@ -278,7 +278,6 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * While the waiter list of a returned fill is closed, a request of its row waits in the hold register and stops admission for up to 34 counted cycles (*Metadata Cache (wry_mdc) Design Notes*, section 4.4). With translation rows off chip, such a wait can delay an L2 key event's predict, so its first prefetch leaves after about 14 cycles, which was reasoned by a reviewer and not run (*Design Review Record*, case 184). `smoke_listwalk` went from coverage 0.566 and accuracy 0.855 to 0.561 and 0.847 with this mend.
 * Between the `obs_acc` record of a reallocation and the first record of the new allocation, the model accepts a stale record of the old allocation as well as a merge or tag miss judged on it, because the ports do not show on which side of the reallocation a row was judged (*Wryneck-PF Top-Level Verification*, section 4.1).
 * A translation training on the row of a data key line, 1 to 9 cycles ahead of the key event, delays the line's first prefetch to 13 to 21 cycles. The translation specification (section 5) exempts the case from the 12-cycle figure, the requirements do not, and `xlat_alias_latency` fails on it (*Wryneck-PF Top-Level Verification*, section 10.23, and *Design Review Record*, case 163). A data head held for a translation request of its row also waits while a translation request ahead of that one waits for a fill, which stops data admission for about a fill and sheds data requests with every data row on chip. This was reasoned by a reviewer and has no test (case 175).
-* An `ISSUE` write while prefetches are outstanding reloads the credit count without regard to them, so the L2 can receive more than `CREDITS` requests. The datasheet (section 4.9) requires such writes only with no prefetch outstanding, and the RTL was not changed (*Design Review Record*, case 155).
 * The outcome of a `PROBE_EN` change with lines queued unprobed or a probe outstanding, and the cycle in which a fence begins for the issue queue, are not defined by the datasheet (*Design Review Record*, cases 160 and 161).
 * The model cannot see when a bus-error invalidate starts, so it accepts a second invalidate after an error that met a waiting one, which the datasheet does not allow, as well as the single one it does.
 * The sampled-mode write-around is checked by `make formal` only to depth 20 (task `mdc_order_around`), and the writeback-ordering induction assumes sampled mode off. The waiter-slot reservation of the miss registers is proved by induction only at the reduced sizes (task `mdc_wait`, 4 miss registers and 8 waiter slots), and at full size only the RTL's simulation assertions check it (*Metadata Cache Formal Proofs*, sections 6.4 and 7).
