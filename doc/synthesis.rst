@@ -1133,14 +1133,81 @@ unit run in section 6.12, meets setup with 280.3 ps in the top, so that
 failure comes from the budget alone. The chains through three units named in
 section 6.12 and the admission outputs of the PC table are all timed here.
 The RTL of ``wry_mdc`` changed after this revision (the write-around entry
-rule and the closed waiter list), and no synthesis covers those changes.
+rule and the closed waiter list), and section 6.14 gives the unit run on
+those changes.
+
+6.14 wry_mdc after the closed waiter list
+-----------------------------------------
+
+``wry_mdc`` was synthesized alone at full size on revision 32a8ecb, which
+holds the write-around decided at fill entry, the closed waiter list of a
+drained fill and the closed-row compare per request source. The run used the
+command below on the shared machine, beside a layout, and took 1,962 s of
+wall time. Its largest process held 0.96 GB.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_mdc NUM_CORES=1
+
+The figures are listed below against the run of section 6.12 (e08d916), with
+slack in picoseconds. Data paths and all paths are as defined there.
+
+==========================  ===========  ===========
+Figure                      e08d916      32a8ecb
+==========================  ===========  ===========
+Cells                           105,970      103,270
+Area (um2)                       39,256       39,077
+Macros                               20           20
+Check problems                        0            0
+Setup WC, all paths            -47503.1     -47588.1
+Setup WC, data paths             -230.9       -240.9
+Setup WC, reg-reg                 262.2        132.6
+Setup BC, all paths            -19000.9     -19036.8
+Setup BC, data paths              531.9        520.2
+Hold WC                            -6.1         -6.1
+Hold BC                           -54.8        -54.8
+Recovery WC                    -47503.1     -47588.1
+Recovery BC                    -19000.9     -19036.8
+Removal WC                      25256.1      25299.6
+Removal BC                      11487.6      11507.4
+==========================  ===========  ===========
+
+The worst slow-corner paths of the data classes are listed below.
+
+=============  ========================  =========================  ======  ======
+Class          Start                     End                        Slack   Levels
+=============  ========================  =========================  ======  ======
+feedthrough    ``xreq_i[442]``           ``xlat_done_o[1]``         -240.9      27
+output         ``u_lookup.op_o[12]``     ``xlat_done_o[1]``          -85.5      36
+internal       ``u_lookup.op_o[17]``     ``u_lookup.dirty_q[778]``   132.6      37
+input          ``xreq_i[442]``           ``u_miss.train_seen_q``     167.0      28
+=============  ========================  =========================  ======  ======
+
+The unit still fails setup at the slow corner only on ``xlat_done_o``, on
+three feedthrough endpoints and two output endpoints. The worst path now
+starts at the translation request ``xreq_i`` and not at ``part_fence_i``,
+and reaches the port 1,441 ps after its input against the 1,200 ps of
+section 2.1. In the top run of section 6.13 the sum met setup with 280.3 ps
+on the earlier RTL, and the present RTL of ``wry_mdc`` has not been timed
+in the top.
+
+The worst register path lost 129.6 ps against section 6.12. On it an unsized ``INVx1`` drives
+``u_lookup.addr_wmask[26]``, which carries 13 write-mask pins of the tag
+array and 9 gates (72.1 fF), and it takes 482 ps at a slew of 1,020 ps. This
+is the kind of net of section 6.9, whose macro load the mapper does not
+see. ``wry_mdc`` has not been laid out on the composed constraints.
+
+The recovery and removal figures come from one unbuffered reset net, now
+with 8,141 reset pins, and are extrapolations as in section 6.12. The
+negative hold slack is of the kinds of section 6.12 and is left to the
+layout flow.
 
 7. Paths to check
 =================
 
-The paths that fail setup on the present RTL are those of sections 6.12 and
-6.13. The paths below had the least margin in the unit runs of ``wry_keyflt`` on
-revision 16875c2, ``wry_mdc`` on b1e0429, ``wry_pfq`` on 29f492d and
+The paths that fail setup on the present RTL are those of sections 6.12,
+6.13 and 6.14. The paths below had the least margin in the unit runs of
+``wry_keyflt`` on revision 16875c2, ``wry_mdc`` on b1e0429, ``wry_pfq`` on 29f492d and
 ``wry_combine`` on ce04f16 (section 6.3). Later runs found less margin
 elsewhere, with 81.0 ps on the path into a filter macro in the joined top of
 section 6.7 and 107.8 ps on the feedthrough of ``wry_combine`` in section
@@ -2032,11 +2099,10 @@ The following were not run or not finished:
   sections 8.2 to 8.7 were made on the earlier constraints of section 2.4,
   so they show neither recovery and removal nor hold against the composed
   output budget.
-* Synthesis of the wrappers on the constraints of section 2, and synthesis
-  of ``wry_mdc`` after its write-around entry rule and closed waiter list.
-  The recovery and removal figures of the synchronizer output in the top run
-  of section 6.13 are extrapolations, because the reset net is not buffered
-  before layout.
+* Synthesis of the wrappers on the constraints of section 2, and a top run
+  with the present RTL of ``wry_mdc`` (section 6.14). The recovery and
+  removal figures of the synchronizer output in the top run of section 6.13
+  are extrapolations, because the reset net is not buffered before layout.
 * Timing of the reset tree of the top, between the synchronizer and the
   ``rst_ni`` port of every unit, against the budget of section 2.2, and
   timing of the paths between units in an assembled layout. The top is not
