@@ -1202,6 +1202,48 @@ with 8,141 reset pins, and are extrapolations as in section 6.12. The
 negative hold slack is of the kinds of section 6.12 and is left to the
 layout flow.
 
+6.15 wry_pfq after the credit change
+------------------------------------
+
+``wry_pfq`` was synthesized alone at full size with ``make synth
+DESIGN=wry_pfq NUM_CORES=1`` after revision 18f905b, in which a compare of
+the prefetches outstanding with ``CREDITS`` gates ``pf_valid_o`` and the
+issue. The summary names 7c9c62a, whose RTL is that of 32a8ecb. The run
+took 2,146 s beside a layout. The figures are listed below against section
+6.12, with slack in picoseconds.
+
+==========================  ===========  ===========
+Figure                      e08d916      7c9c62a
+==========================  ===========  ===========
+Cells                           111,780      112,326
+Area (um2)                       13,300       13,344
+Setup WC, all paths             -5198.6      -5168.3
+Setup WC, data paths              158.8        214.4
+Setup WC, reg-reg                 496.5        526.4
+Setup BC, all paths             -1144.3      -1131.5
+Setup BC, data paths              948.2        947.8
+Hold WC                           -12.1        -11.8
+Hold BC                           -54.8        -54.8
+==========================  ===========  ===========
+
+The credit paths at the slow corner are listed below.
+
+=================  =======================  =================  ======  ======
+Class              Start                    End                Slack   Levels
+=================  =======================  =================  ======  ======
+output             ``outst_q[0]``           ``pf_valid_o``     1511.4       6
+feedthrough        ``cfg_i[204]``           ``pf_valid_o``     1003.6       4
+input              ``batch_i[47]``          ``idle_o``          214.4      34
+internal           ``u_lbuf.head_q[1]``     ``ent_flush_q[5]``  526.4      39
+=================  =======================  =================  ======  ======
+
+``pf_valid_o`` meets its port budgets with more than 1 ns of slack from the
+outstanding count and from ``CREDITS`` (``cfg_i[204]``). No data path of the
+unit fails setup at either corner, and the worst is again an input path from
+``batch_i``. The issue path from ``pf_ready_i`` was not reported on its own.
+The negative setup figure over all paths is the extrapolated recovery of
+section 6.12.
+
 7. Paths to check
 =================
 
@@ -2100,7 +2142,8 @@ The following were not run or not finished:
   so they show neither recovery and removal nor hold against the composed
   output budget.
 * Synthesis of the wrappers on the constraints of section 2, and a top run
-  with the present RTL of ``wry_mdc`` (section 6.14). The recovery and
+  with the present RTL of ``wry_mdc`` (section 6.14). The resizer check of
+  the ``ev_valid_i`` path of section 6.13 was not run for lack of time. The recovery and
   removal figures of the synchronizer output in the top run of section 6.13
   are extrapolations, because the reset net is not buffered before layout.
 * Timing of the reset tree of the top, between the synchronizer and the
