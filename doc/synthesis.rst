@@ -1228,14 +1228,14 @@ Hold BC                           -54.8        -54.8
 
 The credit paths at the slow corner are listed below.
 
-=================  =======================  =================  ======  ======
-Class              Start                    End                Slack   Levels
-=================  =======================  =================  ======  ======
-output             ``outst_q[0]``           ``pf_valid_o``     1511.4       6
-feedthrough        ``cfg_i[204]``           ``pf_valid_o``     1003.6       4
-input              ``batch_i[47]``          ``idle_o``          214.4      34
-internal           ``u_lbuf.head_q[1]``     ``ent_flush_q[5]``  526.4      39
-=================  =======================  =================  ======  ======
+=================  =======================  ==================  ======  ======
+Class              Start                    End                 Slack   Levels
+=================  =======================  ==================  ======  ======
+output             ``outst_q[0]``           ``pf_valid_o``      1511.4       6
+feedthrough        ``cfg_i[204]``           ``pf_valid_o``      1003.6       4
+input              ``batch_i[47]``          ``idle_o``           214.4      34
+internal           ``u_lbuf.head_q[1]``     ``ent_flush_q[5]``   526.4      39
+=================  =======================  ==================  ======  ======
 
 ``pf_valid_o`` meets its port budgets with more than 1 ns of slack from the
 outstanding count and from ``CREDITS`` (``cfg_i[204]``). No data path of the
