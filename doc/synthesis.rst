@@ -1937,8 +1937,59 @@ minutes and left 21,580 violations (about 360 per 1,000 cells) at a peak of
 37 minutes of routing, at 30 % with 16,683 violations and 19.4 GB, while
 unit tests and a synthesis run shared the machine. This is the second
 attempt at the unit after that of section 8.4, and neither routed it.
-``wry_combine``, ``wry_pctab``, ``wry_mdc``, ``wry_rank`` and ``wry_rowupd``
-were not laid out on the composed constraints.
+``wry_combine``, ``wry_mdc``, ``wry_rank`` and ``wry_rowupd`` were not laid
+out on the composed constraints, and ``wry_pctab`` was not routed (section
+8.10).
+
+8.10 Credit count on the composed constraints
+---------------------------------------------
+
+The credit count of the issue stage removed the reload output of
+``wry_csr``, so that unit was laid out again at full size on revision
+18f905b, whose RTL of ``wry_csr``, package and flow files are those of the
+present revision. ``wry_pctab`` was laid out at the layout size set on
+523d2eb, whose RTL of the unit and package is that of the present revision.
+The two ran side by side, with two and five cores.
+
+.. code-block:: sh
+
+   make pnr-wry_csr NUM_CORES=2
+   make pnr-wry_pctab SIZE=layout NUM_CORES=5
+
+The result of ``wry_csr`` is listed below with slack in picoseconds.
+
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recovery  Removal   Recovery  Removal   DRC  Unrouted  Wall time  Revision  Result
+                                                                           WC        WC        BC        BC
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+``wry_csr``      18,950     2,526.6     591.0     20.7     897.2      0.2    1101.7      20.7    1456.3      10.4    0         0    5,749 s  18f905b   pass
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+
+``wry_csr`` meets setup, hold, recovery and removal at both corners, with no
+router violation and no unrouted net. Its hold slack at the fast corner is
+0.2 ps, against 1.8 ps in section 8.8, so detailed routing took nearly all
+of the 10 ps margin of the repair after global routing.
+
+``wry_pctab`` was not routed. It was stopped at 2 minutes into the first
+pass of the detailed router, with no violation reported at 10 % and 8.0 GB
+held, so that the CI runs of the revision could use the machine. The steps
+before it are listed below, with the setup and hold slack of the slow corner
+as each step estimates it, in picoseconds.
+
+=================  ==========  =============  ========  ========  ==============
+Step               Wall time   Instances      Setup WC  Hold WC   Hold buffers
+=================  ==========  =============  ========  ========  ==============
+Placement          28 min      63,803            132.6     -41.7
+Clock tree         12 min      73,521            120.8       0.0           8,795
+Global routing     51 min      77,897             66.8       8.3           4,374
+=================  ==========  =============  ========  ========  ==============
+
+Instances count every standard cell, tap cells and hold buffers included.
+Global routing had no overflow on any layer and peaked at 2.2 GB. The hold
+repairs took 13,169 buffers, about a third of the synthesized cells, and the
+repair after global routing ended at its 10 ps margin on
+``pc_state_o[85]``. Synthesis and floorplan took a further 13 minutes,
+including 6 minutes of macro placement.
 
 9. Gate-level checks
 ====================

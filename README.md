@@ -240,12 +240,12 @@ picoseconds at 2.5 ns.
 | `wry_thr` | full | 94c1d12, composed constraints | pass, 6,417 cells, setup 670.2 WC and 1268.5 BC, hold 31.3 WC and 1.8 BC, recovery 1433.0 WC and 1634.5 BC, removal 41.7 WC and 20.5 BC, no DRC, 817 s |
 | `wry_evin` | full | 94c1d12, composed constraints | pass, 12,185 cells, setup 644.3 WC and 946.7 BC, hold 39.5 WC and 1.0 BC, recovery 1171.7 WC and 1492.3 BC, removal 43.9 WC and 26.3 BC, no DRC, 1,444 s |
 | `wry_mdmem` | full | d0c77f6, composed constraints | pass, 16,872 cells, setup 421.6 WC and 1035.6 BC, hold 14.6 WC and 5.6 BC, recovery 1307.2 WC and 1551.2 BC, removal 56.3 WC and 38.0 BC, no DRC, 2,321 s |
-| `wry_csr` | full | 05506f6, composed constraints | pass, 19,226 cells, setup 496.0 WC and 874.3 BC, hold 23.5 WC and 1.8 BC, recovery 1123.0 WC and 1483.7 BC, removal 32.1 WC and 20.3 BC, no DRC, 2,017 s |
+| `wry_csr` | full | 18f905b, composed constraints | pass, 18,950 cells, setup 591.0 WC and 897.2 BC, hold 20.7 WC and 0.2 BC, recovery 1101.7 WC and 1456.3 BC, removal 20.7 WC and 10.4 BC, no DRC, 5,749 s |
 | `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
 | `wry_rank` | layout | b001c76, flow of e83a02a | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
-| `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first) |
+| `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since. |
 | `wry_combine` | layout | none | not started |
-| `wry_pctab` | layout | none | not started |
+| `wry_pctab` | layout | 523d2eb, composed constraints | not routed, stopped in the first router pass for the CI runs. Global route without overflow, setup 66.8 WC and hold 8.3 in its estimate, 13,169 hold buffers |
 | `wry_rowupd` | layout | none | not started |
 | `wry_mdc` | layout | none | not started |
 
@@ -261,7 +261,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 
 * Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr` and `wry_mdmem` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2, 8.8 and 8.9). `wry_rank` was laid out only on the earlier constraints, and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
 * `wry_pfq` was not routed in two attempts. At the layout size set it now has 59,766 cells, above the 40,000 that the set was sized for, because the translation parts of the issue stage were added. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778.
-* `wry_rowupd`, `wry_mdc`, `wry_combine` and `wry_pctab` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which no session has had left beside its release checks (sections 8.4 to 8.7 of the same document).
+* `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which no session has had left beside its release checks (sections 8.4 to 8.7 of the same document). `wry_pctab` reached detailed routing after about 2 hours and was stopped in the first router pass, so that the CI runs of the revision could use the machine (section 8.10 of the same document).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` now (59,766), because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
