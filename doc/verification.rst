@@ -3539,11 +3539,22 @@ rule.
 
 ``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test``,
 ``make formal`` and ``make mutants`` side by side, then ``make coverage``.
-The latest runs were made on clean clones with an empty home folder, on all
-8 cores for revision 0ac72da and on cores 0 and 1 (``taskset -c 0,1``) for
+The latest run was made on a clean clone of revision 3c8c1fb, which holds
+the credit count of the issue stage and its four tests, with an empty home
+folder, on cores 2 to 7 (``taskset -c 2-7``) while a run of the same
+revision used cores 0 and 1. It passed in 2,643 s: lint 30 s, elaboration
+51 s, ``make test`` 2,472 s with 228 runs passed, 3 expected failures and
+none unexpected, ``make formal`` 2,555 s, ``make mutants`` 1,791 s with all
+30 rows as expected, and ``make coverage`` 4 s with 99.6 % of the lines,
+98.7 % of the branches and 43 of 43 cover points. The two-core run was
+stopped after 46 minutes, with 30 of its 218 top-level runs done, so that a
+run on all 8 cores could start, and that run had not ended when the session
+closed. Neither limit of section 10.5 is therefore measured on this
+revision. The runs before it were made on clean clones with an empty home
+folder, on all 8 cores for revision 0ac72da and on cores 0 and 1 for
 revision 970f7ec, which adds the test ``hold_slow_memory``, a larger bound of
-the assertion ``a_hold_progress`` and documents. The wall times of the steps
-are listed below.
+the assertion ``a_hold_progress`` and documents. Their wall times are listed
+below.
 
 ==================  ============  ============
 Step                0ac72da,      970f7ec,

@@ -226,8 +226,8 @@ Verification*, sections 11.1 and 11.6, the test and CI runs.
 | Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run | pass, WC setup 377.7 ps, BC 1060.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
-| CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s |
+| CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s. On 3c8c1fb, with the credit count, a run on 6 cores beside a 2-core run passed in 2,643 s, and the 8-core run had not ended when the session closed |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured on 3c8c1fb, whose 2-core run was stopped for time |
 | Layout per unit | `make pnr` | table below | 5 of 11 units routed on the composed port and reset constraints, 1 more only on the earlier ones, 5 not routed |
 
 The layout of each unit is listed below. A revision other than b001c76
