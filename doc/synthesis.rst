@@ -201,8 +201,8 @@ File                  Contents
 
 Every port is on ``clk_i``. When ``wry_pfq`` is timed alone, its
 ``clk_gated_i`` port carries the same clock. The SDC
-(``syn/constraints.sdc``) is the one the layout flow reads as well, for the
-top and for every unit alone. The clock is given below.
+(``syn/constraints.sdc``) is read by synthesis for the top and for every
+unit alone, and by the layout flow for every unit. The clock is given below.
 
 =====================  ========  ==========================================
 Constraint             Value     Applies to
@@ -235,6 +235,9 @@ Load                   2.4 fF                       every output
 =====================  ===========================  ===========================
 
 The load is about four inputs of ``BUFx2`` (0.58 fF each at the fast corner).
+No input transition is given, so every driving cell is timed from a 0 ps
+transition at its own input. The clock ports carry no driving cell and no
+transition.
 For setup, 1825 ps of the cycle are left inside a unit from an input to the
 first flop or macro, or from the last flop or macro to an output, and 1200 ps
 from an input straight to an output, each net of the uncertainty. A unit
@@ -251,7 +254,9 @@ second meets hold as long as at least 50 ps arrive. The 50 ps between the
 two cover the skew between the reference flops of the two units, and the
 wire between the units only adds delay. The layout flow repairs both checks,
 so every unit output carries hold buffers where its own path is shorter than
-100 ps at the fast corner.
+100 ps at the fast corner. Note that the 50 ps is an allowance and not a
+measured skew. The top is not laid out, so neither that skew nor any path
+between units is timed after layout.
 
 2.2 Reset
 ---------
@@ -306,7 +311,7 @@ pin false, so no recovery or removal check was made. The minimum output
 delay was +50 ps, which with the uncertainty asked an output to hold for
 0 ps after the edge while every input assumed 50 ps. The ports had no
 driving cell and no load. The runs on the constraints above are those of
-sections 6.11 to 6.13, 8.8 and 8.9.
+sections 6.11 to 6.15 and 8.8 to 8.10.
 
 3. Paths by class
 =================
@@ -329,7 +334,8 @@ reset          input port, flop or macro output to ``RESETN`` or ``SETN``
 In the reset class the setup lines are recovery checks and the hold lines are
 removal checks, and the summary gives them as ``setup_reset`` and
 ``hold_reset``. ``make synth`` fails when a design has reset pins and either
-check is missing at either corner.
+check is missing at either corner. It does not check that every reset pin
+has a check of its own.
 
 Hold is checked with the full 50 ps uncertainty and no clock tree. At the fast
 corner an ASAP7 flop has a clock-to-output delay of about 38 ps and a hold time
@@ -1317,9 +1323,11 @@ both corners with the extracted parasitics and propagated clocks
 signal nets with two or more terminals and no wire, and gives the worst
 recovery and removal slack to the ``RESETN`` and ``SETN`` pins at each
 corner. ``scripts/pnr_report.py`` reads the results of every unit and fails
-the target when a report, a section or a summary line is missing or a line
-cannot be parsed, and when a unit has an unrouted net, any violation in the
-detailed router report, or negative or missing setup, hold, recovery or
+the target when a report or a summary line is missing, or when a line of
+the run record, a result line of the routed timing or a line of the router's
+violation report cannot be parsed. The other lines of the routed timing log,
+warnings included, are not read. It also fails the target when a unit has
+an unrouted net, any violation in the detailed router report, or negative or missing setup, hold, recovery or
 removal slack at either corner. A unit without a result is reported with
 the last flow step it reached and, in detailed routing, the last violation
 count of the router. Cells exclude fill, tap and end cells, and area includes
@@ -1349,11 +1357,16 @@ below.
 ======================  =====================  ===============================
 Setting                 Value                  Step
 ======================  =====================  ===============================
-Core utilization        40 %                   floorplan
-Placement density       0.55                   global placement
+Core utilization        40 % (30 % in          floorplan
+                        ``wry_rank``)
+Placement density       0.55 (0.45 in          global placement
+                        ``wry_rank``)
+Cell padding            one site either side   global and detailed placement
+                        in ``wry_rank`` only
 Hold margin             0 ps                   repair after clock tree
 Hold margin             10 ps                  repair after global routing
-Macro hold uncertainty  70 ps                  repair after global routing
+Macro hold uncertainty  70 ps (110 ps in       repair after global routing
+                        ``wry_mdmem``)
 Port delay reference    clock pin of one flop  every step
 ======================  =====================  ===============================
 
@@ -1388,8 +1401,8 @@ two buffers each. The repair then stopped at its buffer limit in ``wry_evin``
 endpoints).
 
 The clock pins of the macros are given a hold uncertainty of 70 ps in place
-of 50 ps for the repair after global routing, which covers every path into
-a macro input. The insertion delay of a macro clock pin moves against that of
+of 50 ps (110 ps in ``wry_mdmem``, section 8.6) for the repair after global
+routing, which covers every path into a macro input. The insertion delay of a macro clock pin moves against that of
 the flops between the global-route estimate and extraction, and the repair
 only sees the estimate. The extra uncertainty is set by
 ``syn/pnr_macro_hold.tcl`` at the start of the step and removed before its
@@ -1733,12 +1746,13 @@ of its first count after its second pass.
 The run was stopped after pass 1, after 72 minutes of detailed routing, so
 that the whole-top synthesis, the gate-level checks and the CI runs of the
 release revision could run on the free machine. At the rate of pass 1 the
-router was estimated to need another two to three hours. ``wry_rank`` is
-now placed at a density of 0.48 in place of 0.55 (``syn/config.mk``), which
+router was estimated to need another two to three hours. After this
+attempt ``wry_rank`` was placed at a density of 0.48 in place of 0.55, which
 spreads its cells over the whole core and lowers the local pin density by
 about 15 %. Its setup slack before routing (815 ps at WC) leaves room for
-the longer wires. The new setting has not been run. ``wry_pfq``, whose
-first pass left a count close to those of the converged units, keeps the
+the longer wires. The run at that density stopped at global routing, and the
+settings of ``wry_rank`` in ``syn/config.mk`` are now those of section 8.7.
+``wry_pfq``, whose first pass left a count close to those of the converged units, keeps the
 common settings.
 
 
@@ -1868,8 +1882,8 @@ Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recov
 In ``wry_thr`` the hold repairs took 431 buffers after clock tree synthesis
 and 214 after global routing. The worst hold path at the fast corner is the
 registered output ``sampled_o``, so the minimum output delay of section 2.1
-is met at every output. The reset input is buffered by the flow and reaches
-every reset pin with at least 20.5 ps of removal slack at the fast corner.
+is met at every output. The reset input is buffered by the flow, and the
+worst removal check at the fast corner has 20.5 ps of slack.
 Detailed routing left 1,618 violations after its first pass and none after
 its sixth, and the run peaked at 3.3 GB.
 
@@ -1903,9 +1917,10 @@ no router violation and no unrouted net.
 
 ``wry_mdmem`` and ``wry_pfq``, whose RTL the mends of the generation, the
 read order, the writeback count and the stale verdict changed, were laid out
-on revision d0c77f6, whose RTL of both units, package and flow files are
-those of the present revision. ``wry_mdmem`` ran at full size with two cores
-and ``wry_pfq`` at the layout size set with five, side by side.
+on revision d0c77f6, whose RTL of ``wry_mdmem``, package and flow files are
+those of the present revision. The credit count has changed the RTL of
+``wry_pfq`` since (section 6.15). ``wry_mdmem`` ran at full size with two
+cores and ``wry_pfq`` at the layout size set with five, side by side.
 
 .. code-block:: sh
 

@@ -3548,8 +3548,8 @@ none unexpected, ``make formal`` 2,555 s, ``make mutants`` 1,791 s with all
 30 rows as expected, and ``make coverage`` 4 s with 99.6 % of the lines,
 98.7 % of the branches and 43 of 43 cover points. The two-core run was
 stopped after 46 minutes, with 30 of its 218 top-level runs done, so that a
-run on all 8 cores could start, and that run had not ended when the session
-closed. Neither limit of section 10.5 is therefore measured on this
+run on all 8 cores could start, and that run has no recorded result.
+Neither limit of section 10.5 is therefore measured on this
 revision. The runs before it were made on clean clones with an empty home
 folder, on all 8 cores for revision 0ac72da and on cores 0 and 1 for
 revision 970f7ec, which adds the test ``hold_slow_memory``, a larger bound of

@@ -213,7 +213,8 @@ for these figures.
 The release checks are listed below with the revision each ran on, and
 main may have changed the files a check reads since that revision. *Wryneck-PF Synthesis and Timing* gives the
 synthesis, layout and gate-level runs, and *Wryneck-PF Top-Level
-Verification*, sections 11.1 and 11.6, the test and CI runs.
+Verification*, sections 11.1 and 11.6, the test and CI runs. The run of
+`make test-all` on 3093a08 is recorded in this table only.
 
 | Check | Make target | Revision | Result |
 |---|---|---|---|
@@ -221,19 +222,20 @@ Verification*, sections 11.1 and 11.6, the test and CI runs.
 | Code coverage | `make coverage` | 0ac72da, runs of `make test` in CI | pass, 99.6% of lines, 98.6% of branches, 43 of 43 points |
 | Metadata ordering models | `make model` | d93a65b, same model files | pass, `mdc_mem` in 24 s and `mdc_pipe` in 62 s, within the 300 s limit |
 | Formal proofs | `make formal` | 0ac72da, in the CI run | pass, every proof task |
-| Synthesis of the top | `make synth DESIGN=wry_top` | 1161b4c, composed constraints | fail, WC setup -232.7 ps on the `ev_valid_i` path into the PC table and -78.4 ps between registers in `wry_combine`, BC setup met at 960.0 ps apart from the extrapolated reset release, 640,168 cells, 3,183 s |
+| Synthesis of the top | `make synth DESIGN=wry_top` | 1161b4c, composed constraints | fail, WC setup -232.7 ps on the `ev_valid_i` path into the PC table and -78.4 ps between registers in `wry_combine`, BC setup met at 960.0 ps apart from the reset release. Over all paths setup is -165101.2 ps WC and -68901.8 ps BC, from the recovery checks of the unbuffered reset net, whose figures are extrapolations. 640,168 cells, 3,183 s |
 | Combiner after its mend | `make synth DESIGN=wry_combine` | b639015 | pass, WC setup 161.1 ps, BC 940.7 ps |
-| Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run | pass, WC setup 377.7 ps, BC 1060.4 ps |
+| Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run, earlier constraints | pass, WC setup 377.7 ps, BC 1060.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
-| CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s. On 3c8c1fb, with the credit count, a run on 6 cores beside a 2-core run passed in 2,643 s, and the 8-core run had not ended when the session closed |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured on 3c8c1fb, whose 2-core run was stopped for time |
+| CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s. On 3c8c1fb, with the credit count, a run on 6 cores beside a 2-core run passed in 2,643 s, and the 8-core run that followed has no recorded result |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured on 3c8c1fb, whose 2-core run was stopped after 46 minutes so that an 8-core run could start |
 | Layout per unit | `make pnr` | table below | 5 of 11 units routed on the composed port and reset constraints, 1 more only on the earlier ones, 5 not routed |
 
-The layout of each unit is listed below. A revision other than b001c76
-holds the same RTL of that unit, a row says where the package or the flow
-files differ, and main may have changed a unit since. Slack is in
-picoseconds at 2.5 ns.
+The layout of each unit is listed below, as measured by `make pnr-<unit>`.
+The RTL of the unit at the revision of its row is that of main unless the
+row says otherwise. The package of 94c1d12 and f1bb4bf differs from that of
+main only in types that `wry_thr`, `wry_evin` and `wry_keyflt` do not use.
+Slack is in picoseconds at 2.5 ns.
 
 | Unit | Size | Revision | Result |
 |---|---|---|---|
@@ -242,7 +244,7 @@ picoseconds at 2.5 ns.
 | `wry_mdmem` | full | d0c77f6, composed constraints | pass, 16,872 cells, setup 421.6 WC and 1035.6 BC, hold 14.6 WC and 5.6 BC, recovery 1307.2 WC and 1551.2 BC, removal 56.3 WC and 38.0 BC, no DRC, 2,321 s |
 | `wry_csr` | full | 18f905b, composed constraints | pass, 18,950 cells, setup 591.0 WC and 897.2 BC, hold 20.7 WC and 0.2 BC, recovery 1101.7 WC and 1456.3 BC, removal 20.7 WC and 10.4 BC, no DRC, 5,749 s |
 | `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
-| `wry_rank` | layout | b001c76, flow of e83a02a | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
+| `wry_rank` | layout | b001c76, flow of e83a02a, earlier constraints, RTL changed since (translation degree) | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
 | `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since. |
 | `wry_combine` | layout | none | not started |
 | `wry_pctab` | layout | 523d2eb, composed constraints | not routed, stopped in the first router pass for the CI runs. Global route without overflow, setup 66.8 WC and hold 8.3 in its estimate, 13,169 hold buffers |
@@ -259,9 +261,9 @@ derived bound, so a merge into a reallocated PC entry is not excluded by
 proof (the item on the generation below). Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
-* Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr` and `wry_mdmem` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2, 8.8 and 8.9). `wry_rank` was laid out only on the earlier constraints, and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
+* Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr` and `wry_mdmem` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.10). `wry_rank` was laid out only on the earlier constraints, and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
 * `wry_pfq` was not routed in two attempts. At the layout size set it now has 59,766 cells, above the 40,000 that the set was sized for, because the translation parts of the issue stage were added. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778.
-* `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which no session has had left beside its release checks (sections 8.4 to 8.7 of the same document). `wry_pctab` reached detailed routing after about 2 hours and was stopped in the first router pass, so that the CI runs of the revision could use the machine (section 8.10 of the same document).
+* `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which the shared machine has not had free beside the release checks (sections 8.4 to 8.7 of the same document). `wry_pctab` reached detailed routing after about 2 hours and was stopped in the first router pass, so that the CI runs of the revision could use the machine (section 8.10 of the same document).
 * `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` now (59,766), because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
 * Translation prefetching is built, and of its top-level tests `xlat_throttle` and `xlat_mode_data_idle` fail and are listed in `dv/tests/known_failures.txt`. In `xlat_throttle` a cold list walk beside uncorrelated translations still runs 451 of the 2,048 accesses of its second pass in sampled mode, where the test requires full mode from that pass. The walk alone was not run for comparison, and `cold_start` reaches full mode only in its third pass. In `xlat_mode_data_idle` the block does not return to full mode within 400,000 cycles once correlated data resumes. Both are open, and no RTL or model fault has been found for either (*Design Review Record*, section 17.1).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
