@@ -1327,8 +1327,8 @@ the target when a report or a summary line is missing, or when a line of
 the run record, a result line of the routed timing or a line of the router's
 violation report cannot be parsed. The other lines of the routed timing log,
 warnings included, are not read. It also fails the target when a unit has
-an unrouted net, any violation in the detailed router report, or negative or missing setup, hold, recovery or
-removal slack at either corner. A unit without a result is reported with
+an unrouted net, any violation in the detailed router report, or negative
+or missing setup, hold, recovery or removal slack at either corner. A unit without a result is reported with
 the last flow step it reached and, in detailed routing, the last violation
 count of the router. Cells exclude fill, tap and end cells, and area includes
 the macros.
