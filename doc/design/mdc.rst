@@ -85,7 +85,7 @@ Item                Size              Kind
 Data array          1,024 x 512       4 banks, each 2 x ``wry_ram_1p`` 256 x 256
 Address tags        128 x (8 x 13)    ``wry_ram_1r1w``, two 128 x 64 macros
 Key tags            128 x (8 x 21)    ``wry_ram_1r1w``, three 128 x 64 macros
-Waiter requests     32 x 428          ``wry_ram_1r1w``
+Waiter requests     32 x 447          ``wry_ram_1r1w``
 Valid, dirty        1,024 each        flops
 Pseudo-LRU          128 x 7           flops
 MSHRs               16                flops
