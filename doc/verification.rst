@@ -1039,8 +1039,8 @@ xlat_reset_presented       three block resets, each with a line presented and
                            the ready raised at the reset edge (case 136)
 xlat_degree_epoch          ``degree_at_epoch_end`` beside a page chase, with
                            both degrees checked (case 127)
-xlat_throttle              a learned data walk beside uncorrelated
-                           translations, in full mode from pass 2 (case 139)
+xlat_throttle              a data walk from reset beside uncorrelated
+                           translations, in full mode from pass 3 (case 139)
 xlat_cold_share            a data walk beside cold translations at one per 32
                            cycles, with no data request shed after the first
                            pass (case 140)
@@ -1054,8 +1054,30 @@ xlat_aged_hold             data at one event per 2 cycles beside an aged
 =========================  ==================================================
 
 ``xlat_mode_data_idle`` waits at most 8 epochs of ``EPOCH_LEN`` 512 with
-the data idle. ``xlat_reset_mid`` checks that the event held through reset
-is taken at the first edge out of reset. That event is filtered by rule 2,
+the data idle, counted once the noise accesses that the harness has already
+drawn (up to 2,048) have all been offered, and fails if an L2 event is
+accepted in that time. Its data walk runs through a 16 KB L2, because with
+the default 2 MB L2 the walk of 1,024 lines misses only on its first pass.
+The block then saw 1,024 L2 events of the walk, all of new keys, and no data
+training after them, so the return rule of datasheet section 5.1 could not
+fire. With the 16 KB L2 the second pass of the walk returns the block to full
+mode at the end of the epoch after the one in which that pass begins.
+
+``xlat_throttle`` starts its walk from reset, so it requires full mode from
+the third pass, as datasheet section 5.2 gives for a correlated workload from
+reset. The first pass has only new keys and enters sampled mode, and the
+second pass returns the block to full mode at the first epoch end whose
+sampled trainings reach ``MATCH_HIGH``. With seed 99 the first epoch holds
+1,270 accesses of the walk and 778 MMU events, its 312 data trainings have
+no match and the block enters sampled mode. The second holds the last 778
+accesses of the first pass and the first 451 of the second, with 12 matches
+in 32 sampled trainings, which meets ``MATCH_HIGH`` 3, so the first 451
+accesses of the second pass are processed in sampled mode and the last two
+passes in full mode. With seeds 100 to 102 the return comes one epoch
+later, within the second pass.
+
+``xlat_reset_mid`` checks that the event held through reset is taken at the
+first edge out of reset. That event is filtered by rule 2,
 because ``CTRL.XLAT_EN`` is clear after reset.
 
 ``sampled_fill`` runs the ``blend`` generator, in which every access of a

@@ -443,6 +443,10 @@ bool Tb::traffic_done() const {
   return at_stop_ || exhausted_ || !trace_;
 }
 
+bool Tb::l2_traffic_done() const {
+  return direct_.empty() && !ev_valid_ && pending_.empty() && queued_ == 0;
+}
+
 bool Tb::quiet() const {
   return !ev_valid_ && direct_.empty() && accepted_.empty() && deferred_.empty() && mem_.idle() && probes_out_ == 0 &&
          !pf_valid_seen_ && !mmu_ev_valid_ && mmu_direct_.empty() && mmu_pending_.empty() && xskid_.empty() &&

@@ -211,6 +211,8 @@ public:
   // No L2 event is offered but directed ones, the L2 model's backlog included
   void hold_events(bool on) { events_held_ = on; }
   bool traffic_done() const;
+  // No L2 event offered, waiting or still to come from accesses already drawn
+  bool l2_traffic_done() const;
   bool quiet() const;
   bool drain(unsigned quiet_cycles = 64);
   // Hold the trace before the first access of a pass or phase (0 for none)

@@ -3080,15 +3080,22 @@ int test_xlat_mode_idle(Tb& tb, const Options& o) {
     return 0;
   }
 
-  // Data idle for eight epochs of MMU events
+  // Data idle for eight epochs of MMU events. The harness has already drawn
+  // up to 2,048 accesses of the noise trace, so the count starts once they
+  // have all been offered.
   tb.set_trace(nullptr);
+  wait_until(tb, [&] { return tb.l2_traffic_done(); }, 400000, "the data accesses already drawn");
   tb.run(64);
   uint64_t taken    = tb.xcounts().pf_issued;
   uint64_t numbered = tb.numbered();
+  uint64_t accepted = tb.counts().accepted;
   uint64_t epoch    = o.epoch_len > 0 ? uint64_t(o.epoch_len) : 0x4000;
   bool     left     = false;
-  wait_until(tb, [&] { left |= !tb.sampled(); return left || tb.numbered() >= numbered + 8 * epoch; }, 400000,
+  wait_until(tb, [&] { left |= !tb.sampled(); return left || tb.numbered() >= numbered + 8 * epoch; }, 1000000,
              "eight epochs of MMU events with the data idle");
+  if (tb.counts().accepted != accepted) {
+    tb.flag(strf("%llu L2 events accepted in the idle phase", (unsigned long long)(tb.counts().accepted - accepted)));
+  }
   uint64_t during = tb.xcounts().pf_issued - taken;
   printf("check  data idle: %llu events numbered, %s, %llu translation prefetches taken\n",
          (unsigned long long)(tb.numbered() - numbered), left ? "full mode resumed" : "still sampled",
