@@ -1530,19 +1530,25 @@ Case      Test                                        Result
 128, 138  ``xlat_sampled_ready_low``                  pass
 129       ``xlat_lookup_full``                        pass
 130       ``xlat_recent_same_set``                    pass
-131       ``xlat_mode_data_idle``                     fails, no return to full mode within 400,000
-                                                      cycles once correlated data resumes
+131       ``xlat_mode_data_idle``                     pass once the data walk runs through a 16 KB
+                                                      L2 (see below)
 132       ``xlat_epoch_numbering``                    pass
 133       every lockstep test                         pass, records decoded with their class bits
 134       ``xlat_enable_edge``                        pass
 135       assertion ``a_xlat_share_max``              holds in every run
 136       ``xlat_reset_presented``                    pass
-139       ``xlat_throttle``                           fails, 451 of the 2,048 accesses of the second
-                                                      pass of a cold walk in sampled mode
+139       ``xlat_throttle``                           pass once full mode is required from the third
+                                                      pass (see below)
 140       ``xlat_cold_share``                         pass, no data request shed
 ========  ==========================================  ==============================================
 
-The three failing tests are listed as known failures. No copy of the RTL with
+Both failures of the first runs were in the tests. In ``xlat_mode_data_idle``
+the data walk of 1,024 lines ran through the default 2 MB L2 and so reached
+the block on its first pass only, with no data training afterwards. In
+``xlat_throttle`` the walk starts from reset, and datasheet section 5.2 gives
+full mode for such a walk from its third pass, not its second. Both tests were
+corrected and pass with the RTL unchanged (*Wryneck-PF Top-Level Verification*,
+section 5.2). ``perf_throughput_xlat`` stays a known failure. No copy of the RTL with
 the fault of a case planted was run against its test, so these tests are not
 yet shown to fail on the faults they guard against.
 
