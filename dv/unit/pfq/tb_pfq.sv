@@ -9,7 +9,7 @@ module tb_pfq;
   localparam int unsigned LBUF_LINES = LBUF_DEPTH;
   localparam int unsigned LANES = PFQ_LANES;
   localparam int unsigned QUEUE_LINES = PFQ_DEPTH;
-  localparam int unsigned XLAT_LINES = 8;
+  localparam int unsigned XLAT_LINES = XPFQ_DEPTH;
   localparam int unsigned XLAT_REC = LANES + 1;
   localparam int unsigned SETS = RECENT_SETS;
   localparam int unsigned WAYS = RECENT_WAYS;
@@ -1472,9 +1472,11 @@ module tb_pfq;
 
   // CREDITS 4 with four prefetches outstanding. Two writes of other ISSUE
   // fields, one with the fifth line waiting for a credit and one with it
-  // held, change neither.
+  // held, change neither. The fifth line comes in its own batch, because the
+  // queue of the layout size set holds only four.
   task automatic credit_same_case();
     wry_pf_t lines[$];
+    wry_pf_t more[$];
     int      issued_before;
     int      stale_before;
     int      errors_before;
@@ -1485,8 +1487,10 @@ module tb_pfq;
     withdrawn_before = withdrawals;
     credit_setup(4);
 
-    credit_lines(5, lines);
+    credit_lines(4, lines);
     issue_until(4);
+    credit_lines(1, more);
+    lines.push_back(more[0]);
     repeat (4) cycle_with(1'b1, 1'b0);
     expect_offer("credit same", 1'b0);
 
@@ -1611,6 +1615,7 @@ module tb_pfq;
   // the sixth line waits for a returned credit.
   task automatic credit_raise_case();
     wry_pf_t lines[$];
+    wry_pf_t more[$];
     int      issued_before;
     int      stale_before;
     int      errors_before;
@@ -1620,8 +1625,12 @@ module tb_pfq;
     stale_before  = count_by_outcome[PF_STALE];
     credit_setup(2);
 
-    credit_lines(6, lines);
+    // The last two lines follow the first two issues, so that four lines
+    // at most wait in the queue
+    credit_lines(4, lines);
     issue_until(2);
+    credit_lines(2, more);
+    lines = {lines, more};
     repeat (2) cycle_with(1'b1, 1'b0);
     expect_offer("credit raise, third line", 1'b0);
 
@@ -1728,7 +1737,9 @@ module tb_pfq;
     stale_before  = count_by_outcome[PF_STALE];
     credit_setup(31);
 
+    // Each batch enters once the lines before it have issued
     for (int b = 0; b < 8; b++) begin
+      issue_until(4 * b);
       credit_lines(4, lines);
       repeat (4) cycle_with(1'b1, 1'b0);
     end
@@ -1918,7 +1929,7 @@ module tb_pfq;
     for (int way = 0; way < WAYS; way++) begin
       for (int set = 0; set < SETS; set += 4) begin
         lines.delete();
-        for (int i = 0; i < 4; i++) lines.push_back(line_in_set(set + i, way));
+        for (int i = 0; i < 4 && set + i < SETS; i++) lines.push_back(line_in_set(set + i, way));
         directed_q.push_back(make_batch(lines));
         repeat (8) step();
       end
@@ -1938,7 +1949,7 @@ module tb_pfq;
       directed_q.push_back(make_batch(lines));
     end
     lines.delete();
-    lines.push_back(line_in_set(3, 0));
+    lines.push_back(line_in_set(0, 0));
     lines[0].part = 2'd1;
     directed_q.push_back(make_batch(lines));
     drain("recent hits");
@@ -2110,8 +2121,8 @@ module tb_pfq;
     $display("tb_pfq: %-14s %0d errors", "xlat recent", errors - errors_before);
   endtask
 
-  // Twelve pages against a held port: eight are kept, the presented one
-  // among them
+  // Twelve pages against a held port: the queue keeps as many as it holds,
+  // the presented one among them
   task automatic xlat_full_case();
     wry_pf_t lines[$];
     int      full_before;
@@ -2131,8 +2142,9 @@ module tb_pfq;
     checks++;
     if (xq_q.size() + int'(xpres_valid) != XLAT_LINES) fail("translation queue not full");
     drain("xlat full");
-    expect_delta("translation queue full", xcount_by_outcome[PF_QUEUE_FULL] - full_before, 4);
-    expect_delta("translation issued", xcount_by_outcome[PF_ISSUED] - issued_before, 8);
+    expect_delta("translation queue full", xcount_by_outcome[PF_QUEUE_FULL] - full_before,
+                 12 - XLAT_LINES);
+    expect_delta("translation issued", xcount_by_outcome[PF_ISSUED] - issued_before, XLAT_LINES);
     $display("tb_pfq: %-14s %0d errors", "xlat full", errors - errors_before);
   endtask
 
@@ -2517,13 +2529,14 @@ module tb_pfq;
     k_credit_pct = 60;
     run_phase("recent", 4000);
 
-    // Repeats of lines whose probe hit while they wait behind the head
+    // Repeats of lines whose probe hit while they wait behind the head. A
+    // shorter queue holds fewer such lines, so the phase runs longer.
     k_addr_range = 48;
     k_batch_pct  = 60;
     k_credit_pct = 60;
     k_ready_pct  = 30;
     k_hit_pct    = 50;
-    run_phase("recent hit", 3000);
+    run_phase("recent hit", 3000 * 16 / QUEUE_LINES);
 
     // Full queue
     k_ready_pct  = 5;
