@@ -1547,9 +1547,10 @@ Constant          Full          Layout       Units
 ``NUM_MSHR``      16            4            ``wry_mdc``, ``wry_mdmem``
 ``NUM_WB``        8             2            ``wry_mdc``, ``wry_mdmem``
 ``REPLAY_DEPTH``  32            8            ``wry_mdc``
-``PFQ_DEPTH``     16            8            ``wry_pfq``
+``PFQ_DEPTH``     16            4            ``wry_pfq``
+``XPFQ_DEPTH``    8             4            ``wry_pfq``
 ``LBUF_DEPTH``    32            16           ``wry_pfq``
-``RECENT_SETS``   16 (64)       4 (16)       ``wry_pfq``
+``RECENT_SETS``   16 (64)       2 (8)        ``wry_pfq``
 ``MDC_SETS``      128 (1,024)   16 (128)     ``wry_mdc``, ``wry_rowupd``
 ================  ============  ===========  ===============================
 
@@ -1644,9 +1645,11 @@ the ones that count for timing. The differences by unit are:
   (496.7 ps). The replay queue and the data array are macros of the same
   shape at both sizes, and the tag arrays are register files of 64 words in
   place of 128.
-* ``wry_pfq`` checks 4 lanes against 8 queue entries in place of 16 and
-  selects the recent set from 4 in place of 16, one and two levels fewer.
-  Each lane takes its line from 16 buffer slots in place of 32.
+* ``wry_pfq`` checks 4 lanes against 4 issue queue entries in place of 16
+  and 4 translation queue entries in place of 8, and selects the recent set
+  from 2 in place of 16. Each lane takes its line from 16 buffer slots in
+  place of 32. The set of revision 8564e7f, timed in the table above, had 8
+  queue entries and 4 recent sets.
 * ``wry_pctab`` keeps its per-entry state for 16 PCs in place of 64, and its
   macros stay 64 words deep, because the register-file wrapper pads a
   shallower array to the macro.
@@ -1660,6 +1663,117 @@ corner. Apart from the width of the slot compare, its logic is the same at
 both sizes. A run of ``make synth DESIGN=wry_rowupd WRY_SIZE=layout`` on
 revision ea8a0d2, whose layout set left the unit at full size, gave the
 44,110 cells and 954.4 ps of the top run.
+
+The three units below were synthesized again at the layout size set on the
+constraints of section 2, one run at a time with one core beside a layout.
+``wry_combine`` and ``wry_rank`` ran on revision d0db969. ``wry_pfq`` ran on
+d0db969 with the earlier set and on e3d180a, which holds the present set.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_pfq WRY_SIZE=layout NUM_CORES=1
+
+The figures are listed below with slack in picoseconds. Setup is the worst
+slack of the data paths (the internal, input, output and feedthrough classes
+of section 3), because the recovery checks of ``wry_pfq`` on its unbuffered
+reset net are the extrapolations of section 6.12. Reg-reg is the internal
+class at the slow corner. Flops count every flip-flop cell, and area
+includes the macros.
+
+===============  ========  ======  =====  ==========  ======  ========  ========  ========  =======  =========
+Unit             Revision  Cells   Flops  Area (um2)  Macros  Setup WC  WC        Setup BC  Hold BC  Wall time
+                                                                        reg-reg
+===============  ========  ======  =====  ==========  ======  ========  ========  ========  =======  =========
+``wry_combine``  d0db969   38,479  4,023     6,549.7       6     280.9     754.6     942.3    -54.0      138 s
+``wry_rank``     d0db969   36,183  2,474     4,542.7       0     844.9    1355.7    1180.1    -54.1      208 s
+``wry_pfq``      d0db969   60,267  4,487     7,067.2       0     263.4     583.4     942.4    -54.8      300 s
+``wry_pfq``      e3d180a   42,057  3,379     4,968.0       0     275.3     603.2     876.9    -54.8      144 s
+===============  ========  ======  =====  ==========  ======  ========  ========  ========  =======  =========
+
+The largest process of the four runs held 0.56 GB. ``wry_combine`` has 3,538
+cells more than on 8564e7f. Its RTL has changed since, and the package has
+widened the PC entry generation from 4 to 20 bits (``GEN_W``). It stays
+below 40,000 cells and meets setup at both corners. Its worst slow-corner
+path runs from ``pc_state_i[664]`` into ``pool_o[123]``, and its worst
+register path from ``state_idx_q[1]`` into the same bit. ``wry_rank`` meets
+setup at both corners. Every negative hold slack is of the kinds of section
+6.12 and is left to the layout flow.
+
+The cell mix of the same runs is listed below, with the pins of each cell
+taken from its Liberty. The many-pin cells are ``AO222``, ``OA222``,
+``AO32``, ``AO33``, ``OA33`` and ``MAJ``, and cell area leaves out the
+macros. ``wry_keyflt`` was synthesized at full size on e3d180a (``make synth
+DESIGN=wry_keyflt NUM_CORES=1``) for comparison, because its router
+converged on the common floorplan (section 8.8).
+
+===============  ========  ======  =========  ============  ===============  ==============
+Unit             Revision  Cells   Pins per   Pins per um2  Many-pin cells   Cells of six
+                                   cell       of cell area                   pins or more
+===============  ========  ======  =========  ============  ===============  ==============
+``wry_combine``  d0db969   38,479       3.62          27.0    2,220 (5.8 %)   3,333 (8.7 %)
+``wry_rank``     d0db969   36,183       4.11          32.7   8,931 (24.7 %)  9,999 (27.6 %)
+``wry_pfq``      e3d180a   42,057       3.49          29.5      809 (1.9 %)   1,536 (3.7 %)
+``wry_keyflt``   e3d180a   13,041       3.74          30.8      231 (1.8 %)     455 (3.5 %)
+===============  ========  ======  =========  ============  ===============  ==============
+
+``wry_combine`` has a quarter of the share of many-pin cells of ``wry_rank``
+and fewer pins per cell and per area of cells than ``wry_keyflt``, so it
+keeps the common floorplan settings of section 8.1. It has not been laid
+out on these settings.
+
+The cells of ``wry_pfq`` were split by part in runs that keep every
+submodule as its own module, with the command below on the same two
+revisions. Logic is then not optimized across the submodule boundaries, so
+these runs count 57,396 and 41,722 cells, four of them the submodule
+instances, against 60,267 and 42,057 in the flat runs above.
+
+.. code-block:: sh
+
+   SYNTH_HIERARCHICAL=1 make synth DESIGN=wry_pfq WRY_SIZE=layout NUM_CORES=1 OUT=build/hier
+
+The parts are listed below. The issue queue row is the logic of ``wry_pfq``
+outside its submodules, which also holds the probe tracking, the credit
+count, the request register and the observation record.
+
+=============================================  ========  =======  ========  =======
+Part                                           d0db969   d0db969  e3d180a   e3d180a
+                                               cells     flops    cells     flops
+=============================================  ========  =======  ========  =======
+Line buffer (``wry_pfq_lbuf``)                   18,040    1,213    18,601    1,213
+Recent filter (``wry_pfq_recent``)               13,613      952     6,511      476
+Issue queue (``wry_pfq``)                        12,143    1,125     8,071      828
+Translation queue (``wry_pfq_xlat``)             10,327      748     5,175      413
+Metadata-prefetch lookups (``wry_pfq_mdpf``)      3,269      450     3,360      450
+Total                                            57,392    4,488    41,718    3,380
+=============================================  ========  =======  ========  =======
+
+The set of e3d180a shrinks the issue queue and the translation queue to 4
+entries, the fewest that take the four lanes of one cycle, and the recent
+filter to 2 sets of 4 ways. The unit falls from 60,267 to 42,057 cells and
+stays 2,057 cells above 40,000. The line buffer is the largest part, and no
+size of the set reduces it further, because its lane rotation shifts a batch
+of 16 lines by the low four bits of its tail pointer and so needs at least
+16 slots (``MAX_PICK``). A set of 4 recent sets of 2 ways in place of 2 sets
+of 4 ways was synthesized on an uncommitted copy of the tree and gave 42,850
+cells, so the ways were kept.
+
+The reduced ``wry_pfq`` meets setup on its data paths at both corners. Its
+worst slow-corner path runs from ``batch_i[53]`` into ``idle_o`` and its worst
+register path from ``u_lbuf.head_q[0]`` into the same flop, where the earlier
+set ended both in the translation queue (``u_xlat.ent_q``). Recovery at the
+slow corner fails by up to 3081.4 ps on every one of its 805 reset flops,
+against 3833.6 ps on 929 before, the extrapolation of section 6.12.
+
+``make unit-pfq SIZE=layout`` passes on e3d180a with 538,857 checks and
+``make unit-pfq`` with 340,704. The testbench takes the translation queue
+depth from the package. Its credit cases feed the lines that must wait in
+the issue queue in a later batch, once the earlier lines have issued. Its
+recent-filter case fills no more sets than the set count, and its phase of
+repeats behind a probe hit runs for 3,000 cycles times 16 over the queue
+depth. Every case then holds at both sizes. ``make lint-one`` and
+``make elab-one`` pass at both sizes on the same revision. No other unit
+reads ``PFQ_DEPTH``, ``XPFQ_DEPTH`` or ``RECENT_SETS``, so the layout set of
+every other unit is unchanged.
 
 8.4 Third layout attempt
 ------------------------
