@@ -15,6 +15,19 @@ export CCACHE_DIR       ?= $(abspath $(OUT))/ccache
 export CCACHE_BASEDIR   := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 
+# Verilator writes every C++ file as its own compile unit instead of joining
+# them into one unit per build job, and ccache takes precompiled headers. A
+# planted fault then changes only the few files that hold the changed logic,
+# so the tree and every mutant copy of one testbench compile the rest once.
+# The generated code is the same either way. Compiled alone and cold, the
+# unit-mdc files took 20 s against 40 s grouped, and those of unit-pfq and
+# unit-pctab 41% and 21% more than grouped, while a second copy of unit-mdc
+# or unit-pfq took 9 s or 8 s.
+ifeq ($(filter --output-groups,$(VERILATOR_TEST_FLAGS)),)
+export VERILATOR_TEST_FLAGS := $(strip $(VERILATOR_TEST_FLAGS) --output-groups 0)
+endif
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+
 RTL_F    := rtl/wry.f
 TOP      := wry_top
 
@@ -90,8 +103,8 @@ UNIT_TESTS :=
 -include dv/tb/tb.mk
 
 # The full build comes first so that its harness, and perf_listwalk after it,
-# start ahead of the rest.
-test: $(TB_RESULTS) $(addprefix unit-status-,$(UNIT_TESTS))
+# start ahead of the rest. The longest unit targets follow it.
+test: $(TB_TEST_ORDER)
 	@$(TB_TALLY) --units "$(UNIT_TESTS)" --unit-status $(TB_STATUS)
 
 # Every test of the list on every build, which must pass before a release

@@ -9,6 +9,7 @@ out="$root/${FORMAL_OUT:-build/formal}"
 task_limit="${FORMAL_TASK_LIMIT:-1800}"
 jobs="${FORMAL_JOBS:-1}"
 only="${FORMAL_ONLY:-}"
+first="${FORMAL_FIRST:-mdc_order_around mdc_small_reach mdc_order_fill mdc_order_reach mdc_small_fill mdc_progress_once}"
 export TMPDIR=/tmp
 
 if ! command -v sby >/dev/null 2>&1; then
@@ -137,6 +138,7 @@ PY
 # Every task of every proof
 # ---------------------------------------------------------------------------
 names=()
+declare -A task_file task_name
 for sby_file in "$root"/formal/*.sby; do
   file="$(basename "$sby_file")"
   tasks=$(cd "$root/formal" && sby --dumptasks "$file")
@@ -147,9 +149,23 @@ for sby_file in "$root"/formal/*.sby; do
       continue
     fi
     names+=("$name")
-    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
-    (run_task "$file" "$task" > "$out/$name.report"; echo $? > "$out/$name.rc") &
+    task_file[$name]="$file"
+    task_name[$name]="$task"
   done
+done
+
+# The longest tasks start first, so that none of them starts last and runs
+# alone. The rest follow in file order.
+order=()
+for name in $first "${names[@]}"; do
+  [ -n "${task_file[$name]+set}" ] || continue
+  [[ " ${order[*]} " == *" $name "* ]] && continue
+  order+=("$name")
+done
+
+for name in "${order[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+  (run_task "${task_file[$name]}" "${task_name[$name]}" > "$out/$name.report"; echo $? > "$out/$name.rc") &
 done
 wait
 

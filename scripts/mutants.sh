@@ -205,14 +205,15 @@ PY
 # Rows, the longest first
 # ---------------------------------------------------------------------------
 # Rows with a proof start first, then the tests by their usual length, so
-# that no long row is left alone at the end.
+# that no long row is left alone at the end. The wry_pctab testbench takes
+# 430 s or more of one core to build, so its row starts ahead of every other.
 weight() {
   local id="$1" test="$2" base
   case "$test" in
+    unit-pctab)   base=70 ;;
     unit-combine) base=60 ;;
     unit-mdc)     base=50 ;;
     unit-rank)    base=40 ;;
-    unit-pctab)   base=30 ;;
     *)            base=10 ;;
   esac
   if grep -q "^$id	" "$equiv" 2>/dev/null; then

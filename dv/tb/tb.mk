@@ -176,13 +176,23 @@ top-suite: $(TB_OUT)/$(BUILD)/wry_tb $(TB_BIN_DIR)/wry_tb
 # Tally of make test
 # -----------------------------------------------------------------------------
 # Each unit target runs in a sub-make whose status is recorded, for the same
-# reason as the runners above.
-TB_STATUS    := $(OUT)/unit/status
+# reason as the runners above. The unit targets start once the full harness
+# is built, at the priority of make formal and make mutants beside make test,
+# and the longest go first. The wry_pctab testbench alone takes about 400 s
+# of CPU to build on two processors, which held back the end of make test
+# when the unit targets waited for every harness at nice 10.
+TB_STATUS     := $(OUT)/unit/status
+TB_UNIT_NICE  := nice -n 5
+TB_UNIT_FIRST := unit-pctab unit-combine unit-rowupd unit-mdc
+TB_TEST_ORDER := $(TB_OUT)/full/results.tsv \
+                 $(addprefix unit-status-,$(foreach unit,$(TB_UNIT_FIRST),$(filter $(unit),$(UNIT_TESTS)))) \
+                 $(filter-out $(TB_OUT)/full/results.tsv,$(TB_RESULTS)) \
+                 $(addprefix unit-status-,$(filter-out $(TB_UNIT_FIRST),$(UNIT_TESTS)))
 
-unit-status-%: | $(addprefix harness-,$(BUILDS))
+unit-status-%: | harness-full
 	@mkdir -p $(TB_STATUS)
 	@rm -f $(TB_STATUS)/$*
-	@if nice -n 10 $(MAKE) --no-print-directory $*; then status=PASS; else status=FAIL; fi; \
+	@if $(TB_UNIT_NICE) $(MAKE) --no-print-directory $*; then status=PASS; else status=FAIL; fi; \
 	 echo $$status > $(TB_STATUS)/$*
 
 TB_TALLY = python3 $(TB_DIR)/run_tests.py --summary --list $(TB_LIST) --known $(TB_KNOWN) $(TB_SELECT) --bins $(TB_OUT) \
