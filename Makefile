@@ -22,7 +22,10 @@ export CCACHE_NOHASHDIR := 1
 # The generated code is the same either way. Compiled alone and cold, the
 # unit-mdc files took 20 s against 40 s grouped, and those of unit-pfq and
 # unit-pctab 41% and 21% more than grouped, while a second copy of unit-mdc
-# or unit-pfq took 9 s or 8 s.
+# or unit-pfq took 9 s or 8 s. The option reaches every call through
+# VERILATOR_TEST_FLAGS, which the verilator wrapper script appends to its
+# arguments although it does not document the variable. A wrapper that
+# ignores it builds the same code, only slower.
 ifeq ($(filter --output-groups,$(VERILATOR_TEST_FLAGS)),)
 export VERILATOR_TEST_FLAGS := $(strip $(VERILATOR_TEST_FLAGS) --output-groups 0)
 endif

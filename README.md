@@ -244,7 +244,7 @@ Slack is in picoseconds at 2.5 ns.
 | `wry_mdmem` | full | d0c77f6, composed constraints | pass, 16,872 cells, setup 421.6 WC and 1035.6 BC, hold 14.6 WC and 5.6 BC, recovery 1307.2 WC and 1551.2 BC, removal 56.3 WC and 38.0 BC, no DRC, 2,321 s |
 | `wry_csr` | full | 18f905b, composed constraints | pass, 18,950 cells, setup 591.0 WC and 897.2 BC, hold 20.7 WC and 0.2 BC, recovery 1101.7 WC and 1456.3 BC, removal 20.7 WC and 10.4 BC, no DRC, 5,749 s |
 | `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
-| `wry_rank` | layout | b001c76, flow of e83a02a, earlier constraints, RTL changed since (translation degree) | pass, 36,775 cells on a core of 30 % utilization with padded cells, setup 251.3 WC and 1065.2 BC, hold 33.4 WC and 1.7 BC, no DRC, 4,898 s from placement |
+| `wry_rank` | layout | d0db969, composed constraints | pass, 39,590 cells on a core of 30 % utilization with padded cells, setup 178.6 WC and 1023.3 BC, hold 39.9 WC and 3.8 BC, recovery 1734.0 WC and 1773.4 BC, removal 49.0 WC and 22.2 BC, no DRC, 4,664 s |
 | `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since. |
 | `wry_combine` | layout | none | not started |
 | `wry_pctab` | layout | 523d2eb, composed constraints | not routed, stopped in the first router pass for the CI runs. Global route without overflow, setup 66.8 WC and hold 8.3 in its estimate, 13,169 hold buffers |
