@@ -408,6 +408,7 @@ struct Model::Impl {
 
   std::array<uint64_t, kPmuCounters> pmu{};
   MergeCounts merges;
+  std::array<uint64_t, 4> trainings_behind_other_class{};
 
   // Accesses waiting for their obs_acc record, and records ahead of their event
   static constexpr size_t kEarlyMax = 4;
@@ -1305,6 +1306,9 @@ struct Model::Impl {
       uint32_t ri = row_index(k->line, ev.ns, m.part_size, xlat);
       RowState& state = row_state(part, ri);
       t.result = train_row(state.latest(), t.input, t.prune_limit, t.thin_frac, build);
+      unsigned other = 0;
+      for (const PendingTrain& older : state.pending) other += older.xlat != xlat;
+      if (other) ++trainings_behind_other_class[std::min(other, 4u) - 1];
       state.pending.push_back(t);
       train_index[train_key(part, seq)].push_back(row_key(part, ri));
       ++pmu[kPmuTrainings];
@@ -3255,6 +3259,7 @@ struct Model::Impl {
     unflagged_seen = false;
     pmu.fill(0);
     merges = MergeCounts();
+    trainings_behind_other_class = {};
     pending_access.clear();
     early_acc.clear();
     access_number = 0;
@@ -3366,6 +3371,8 @@ Verdict Model::finish() { return impl_->finish(); }
 const std::string& Model::divergence() const { return impl_->first_divergence; }
 
 const MergeCounts& Model::merge_counts() const { return impl_->merges; }
+
+std::array<uint64_t, 4> Model::trainings_behind_other_class() const { return impl_->trainings_behind_other_class; }
 
 bool Model::pmu_known(unsigned n) const {
   if (n == kPmuWbDiscard) {

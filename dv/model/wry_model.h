@@ -735,6 +735,10 @@ class Model {
 
   const MergeCounts& merge_counts() const;
 
+  // Trainings queued while 1, 2, 3, or 4 and more trainings of the other
+  // class on their row were still without their obs_upd record
+  std::array<uint64_t, 4> trainings_behind_other_class() const;
+
   uint64_t accepted() const;
   uint8_t  stamped_epoch() const;      // decay epoch the next event will carry
 

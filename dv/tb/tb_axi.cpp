@@ -205,6 +205,7 @@ void AxiMem::edge(const AxiPins& pins, uint64_t now) {
     Write write = writes_[size_t(b_current_)];
     writes_.erase(writes_.begin() + b_current_);
     b_current_ = -1;
+    stats_.responses++;
     apply_write(write);
     if (write.error) {
       stats_.errors++;

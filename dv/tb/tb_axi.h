@@ -69,6 +69,7 @@ struct AxiStats {
   uint64_t reads         = 0;
   uint64_t writes        = 0;
   uint64_t errors        = 0;
+  uint64_t responses     = 0;  // B handshakes
   unsigned max_reads     = 0;
   unsigned max_writes    = 0;
   uint64_t interleaved   = 0;  // R beats that switched ID mid-burst

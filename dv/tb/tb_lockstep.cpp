@@ -217,6 +217,9 @@ bool Lockstep::pmu_known(unsigned index) const {
 }
 
 size_t Lockstep::trainings_pending() const { return impl_->model->trainings_pending(); }
+std::array<uint64_t, 4> Lockstep::trainings_behind_other_class() const {
+  return impl_->model->trainings_behind_other_class();
+}
 size_t Lockstep::dirty_rows(unsigned part) const { return impl_->model->dirty_rows(uint8_t(part)); }
 
 bool Lockstep::next_requests(AccessRequests* requests) {

@@ -164,6 +164,7 @@ public:
   uint32_t pmu_slack(unsigned index) const;
   RowBytes row(unsigned part, uint32_t index) const;
   size_t trainings_pending() const;
+  std::array<uint64_t, 4> trainings_behind_other_class() const;
   size_t dirty_rows(unsigned part) const;
 
   // Requests of the next processed access not yet taken, false when none

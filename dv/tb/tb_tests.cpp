@@ -3260,6 +3260,18 @@ int test_row_order(Tb& tb, const Options& o) {
          "the traffic\n",
          rounds, (unsigned long long)tb.lockstep().trainings_pending());
   finish_run(tb);
+
+  // Trainings queued behind unreported trainings of the other class, by how
+  // many of those were ahead. Without them the order rule is not exercised.
+  std::array<uint64_t, 4> behind = tb.lockstep().trainings_behind_other_class();
+  printf("check  trainings queued behind 1, 2, 3 and 4 or more unreported trainings of the other class on the "
+         "row: %llu %llu %llu %llu\n",
+         (unsigned long long)behind[0], (unsigned long long)behind[1], (unsigned long long)behind[2],
+         (unsigned long long)behind[3]);
+  if (!tb.failed() && (behind[0] < 8 || behind[1] + behind[2] + behind[3] < 8)) {
+    tb.flag("fewer than 8 trainings queued behind one, or behind more than one, unreported training of the other "
+            "class, so the order rule was not exercised");
+  }
   print_common(tb);
   return 0;
 }
@@ -3754,7 +3766,33 @@ int test_stale_lower(Tb& tb, const Options& o) {
     uint64_t waited = tb.now() - offered;
     tb.write(reg::kIssue, 16u | limit << 8 | 16u << 16);
     uint64_t written = tb.last_apb_edge();
-    tb.run(16);
+
+    // The line has waited longer than every new limit, and STALE_LIMIT was
+    // 0 before. It must stay offered in the cycle after the access cycle,
+    // fall in the next one and be dropped as stale there.
+    bool sampled   = tb.top().obs_sampled_o;
+    bool kept      = pf_offered(tb) && pf_offered_line(tb) == line;
+    tb.step();
+    bool fell      = !pf_offered(tb);
+    sampled       |= tb.top().obs_sampled_o;
+    tb.step();
+    uint64_t head  = get_wide_bits(tb.top().obs_pf_o, 61 * 4, 61);
+    bool     stale = tb.top().obs_pf_valid_o && ((head >> 60) & 1) && (head & 7) == 4 &&
+                     ((head >> 22) & ((1ull << 38) - 1)) == line;
+    sampled       |= tb.top().obs_sampled_o;
+    if (!tb.failed() && !sampled) {
+      if (!kept) {
+        tb.flag(strf("line %010llx not offered in the cycle after the access cycle of the STALE_LIMIT %u write",
+                     (unsigned long long)line, limit));
+      } else if (!fell || !stale) {
+        tb.flag(strf("line %010llx, %llu cycles old, %s in the second cycle after the access cycle of the "
+                     "STALE_LIMIT %u write",
+                     (unsigned long long)line, (unsigned long long)waited,
+                     fell ? "not dropped as stale" : "still offered", limit));
+      }
+    }
+    if (sampled) printf("check  STALE_LIMIT %u write met sampled mode, its timing not judged\n", limit);
+    tb.run(14);
     bool still = pf_offered(tb) && pf_offered_line(tb) == line && tb.counts().pf_issued == issued;
     printf("check  STALE_LIMIT %u written at cycle %llu with line %010llx offered since cycle %llu (%llu cycles)%s, "
            "%s\n",
@@ -3800,14 +3838,14 @@ struct PlruSet {
 };
 
 // PC hashes 0x25, 0x35 and 0x45 take three ways of set 5, and 0x15 the
-// fourth with six accesses whose predicts read DRAM in 395 to 400 cycles.
-// PC hashes 0x645, 0x655 and so on then take the set's victim one access
-// at a time, until 0x15's way has been reallocated 15 times. The PC that
-// takes it for the 16th time repeats the six lines, so its key list holds
-// the lines of 0x15 at the same indices when the first row returns. That
-// row must be stale. With other_part the new owner is in partition 1, and
-// the rows in DRAM were trained by the six lines and flushed first, so they
-// hold the keys' tags.
+// fourth with six accesses whose predicts read DRAM. PC hashes 0x645,
+// 0x655 and so on then take the set's victim one access at a time, until
+// 0x15's way has been reallocated --reallocs less one times (15 by
+// default). The PC that takes it next repeats the six lines, so its key
+// list holds the lines of 0x15 at the same indices when the first row
+// returns. That row must be stale. With other_part the new owner is in
+// partition 1, and the rows in DRAM were trained by the six lines and
+// flushed first, so they hold the keys' tags.
 int test_realloc_wrap(Tb& tb, const Options& o, bool other_part) {
   Rng rng(o.seed * 0x2545f491ull + 3);
   tb.reset();
@@ -3864,14 +3902,18 @@ int test_realloc_wrap(Tb& tb, const Options& o, bool other_part) {
   uint64_t predicted = tb.now();
   if (!same_set) tb.flag("PC hashes 0x25, 0x35, 0x45 and 0x15 were not placed in one PC table set");
 
-  // The series, until the 16th allocation of the way
+  // The series, until the allocation of the way given by --reallocs
+  if (o.reallocs < 1 || o.reallocs > 1024) {
+    tb.fail("realloc_wrap: --reallocs must be 1 to 1024");
+    return 1;
+  }
   unsigned reallocations = 0, series = 0;
   uint64_t first_reallocation = 0;
   uint16_t owner = 0;
   uint64_t repeated = 0;
-  while (!tb.failed() && series < 256) {
+  while (!tb.failed() && series < 8 * o.reallocs + 64) {
     uint16_t pc = uint16_t(0x645 + 0x10 * series++);
-    if (plru.victim() == way && reallocations == 15) {
+    if (plru.victim() == way && reallocations == o.reallocs - 1) {
       owner = pc;
       for (uint64_t line : lines) {
         Tb::Processed seen = access(pc, line, other_part ? 1 : 0);
@@ -3905,7 +3947,9 @@ int test_realloc_wrap(Tb& tb, const Options& o, bool other_part) {
          (unsigned long long)repeated, first_seqs.empty() ? 0 : first_seqs.front(),
          merge ? strf("at cycle %llu with outcome %u", (unsigned long long)merge->edge, merge->outcome).c_str()
                : "never");
-  if (!tb.failed() && !owner) tb.flag("the way of PC hash 0x15 was not allocated for the 16th time");
+  if (!tb.failed() && !owner) {
+    tb.flag(strf("the way of PC hash 0x15 was not allocated %u times", o.reallocs));
+  }
   // The row cannot be decided before its read returns, which is at least
   // the shortest read latency after its predict, so a way reallocated
   // before that makes the row stale
@@ -3916,7 +3960,7 @@ int test_realloc_wrap(Tb& tb, const Options& o, bool other_part) {
                  first_seqs.front(), merge->outcome));
   }
   if (!tb.failed() && merge && owner && merge->edge < repeated) {
-    tb.flag("the row of the first predict returned before the 16th owner repeated its line, so the case "
+    tb.flag("the row of the first predict returned before the last owner repeated its line, so the case "
             "was not reached");
   }
   tb.drain();
@@ -3948,6 +3992,7 @@ int test_flush_error(Tb& tb, const Options& o) {
 
   constexpr unsigned kRounds = 4;
   unsigned discarding = 0;
+  uint64_t writeback_reads = 0, writeback_reads_open = 0;
   for (unsigned round = 0; round < kRounds && !tb.failed(); round++) {
     auto trace = build_trace(tb, o.gen, o.seed + 100 * round);
     if (!trace) break;
@@ -3968,8 +4013,29 @@ int test_flush_error(Tb& tb, const Options& o) {
 
     tb.expect_walk(0);
     tb.write(reg::kCmd, 0u | 1u << 2);
-    wait_until(tb, [&] { return tb.counts().bus_errors > errors && tb.irq(); }, 400000,
-               "the write error of the flush");
+
+    // WRITEBACKS counts at B, so a read never shows more than the B
+    // responses up to its access cycle, even with writes raised on AW
+    uint64_t responses = tb.mem().stats().responses;
+    uint64_t command   = tb.now();
+    while (!tb.failed() && !(tb.counts().bus_errors > errors && tb.irq())) {
+      if (tb.now() - command > 400000) {
+        tb.fail("timed out after 400000 cycles waiting for the write error of the flush");
+        break;
+      }
+      uint64_t raised_before = tb.counts().aw - aw;
+      uint32_t counted       = tb.read(reg::kPmu + 4 * pmu::kWritebacks) - writebacks;
+      uint64_t answered      = tb.mem().stats().responses - responses;
+      writeback_reads++;
+      if (raised_before > answered) writeback_reads_open++;
+      if (counted > answered) {
+        tb.flag(strf("round %u: WRITEBACKS read %u at cycle %llu with %llu writes raised on AW and %llu answered "
+                     "on B",
+                     round, counted, (unsigned long long)tb.last_apb_edge(),
+                     (unsigned long long)(tb.counts().aw - aw), (unsigned long long)answered));
+        break;
+      }
+    }
     wait_until(tb, [&] { return ((tb.read(reg::kStatus) >> 8) & 15) == 0; }, 400000, "partition 0 idle");
     tb.mem().configure(quiet, o.seed + round + 50);
     tb.drain();
@@ -3997,6 +4063,12 @@ int test_flush_error(Tb& tb, const Options& o) {
     tb.write(reg::kPartCfg, tb.part_size(0) << 8 | 1);
   }
   if (!tb.failed() && discarding == 0) tb.flag("no round discarded a dirty row, so the case was not reached");
+  printf("check  WRITEBACKS read %llu times during the flushes, %llu of them with a write raised on AW at least "
+         "2 cycles before and not yet answered\n",
+         (unsigned long long)writeback_reads, (unsigned long long)writeback_reads_open);
+  if (!tb.failed() && writeback_reads_open == 0) {
+    tb.flag("no WRITEBACKS read met a write raised on AW and not yet answered, so the count at B was not checked");
+  }
   finish_run(tb);
   print_common(tb);
   return 0;
@@ -4128,7 +4200,11 @@ int test_credit_lower(Tb& tb, const Options& o) {
                    (unsigned long long)line));
     }
     tb.l2().hold_ready(-1);
-    wait_until(tb, [&] { return tb.counts().pf_issued > w.issued; }, 20000, "the first transfer after the write");
+    uint64_t freed = 0;
+    wait_until(tb, [&] {
+      if (!freed && tb.l2_holding() < after) freed = tb.now();
+      return tb.counts().pf_issued > w.issued;
+    }, 20000, "the first transfer after the write");
     if (!tb.failed()) {
       uint64_t taken   = tb.last_pf_edge();
       uint64_t first   = tb.first_credit_after(w.edge);
@@ -4140,6 +4216,15 @@ int test_credit_lower(Tb& tb, const Options& o) {
       if (tb.last_pf_line() != line) {
         tb.fail(strf("first transfer after the withdrawal carried line %010llx, not the withdrawn line %010llx",
                      (unsigned long long)tb.last_pf_line(), (unsigned long long)line));
+      }
+
+      // The first credit held again must take the line, ahead of a later
+      // credit return, as the raised value does in credit_raise
+      uint64_t next_return = freed ? tb.first_credit_after(freed) : 0;
+      if (!tb.failed() && (!freed || (next_return && next_return < taken))) {
+        tb.fail(strf("withdrawn line transferred at cycle %llu, after the credit return at cycle %llu that followed "
+                     "the one leaving the L2 under CREDITS %u at cycle %llu",
+                     (unsigned long long)taken, (unsigned long long)next_return, after, (unsigned long long)freed));
       }
     }
   }
