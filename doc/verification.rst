@@ -945,8 +945,9 @@ probe_bus_error_slow_axi   main     ``bus_error_read`` with ``ARREADY``, ``AWREA
 stale_limit_lowered        main     ``ISSUE`` written with ``STALE_LIMIT`` 2, 3, 4 and 5
                                     while a line has been offered with ``pf_ready_i``
                                     low for 30 to 50 cycles, then with 12 after 53 or
-                                    more cycles with a line just queued behind it
-                                    (10.22)
+                                    more cycles with a line just queued behind it, the
+                                    line offered in the cycle after the access cycle
+                                    and dropped as stale in the next (10.22)
 realloc_wrap_16            main     a predict row that returns after its PC entry's
                                     way was allocated 16 times, the last owner
                                     listing its key's line at the same index, must
@@ -954,10 +955,16 @@ realloc_wrap_16            main     a predict row that returns after its PC entr
 realloc_wrap_16_part       main     as ``realloc_wrap_16`` with the last owner in
                                     partition 1 and the rows holding the keys' tags
                                     (10.22)
+realloc_wrap_128           main     as ``realloc_wrap_16`` with 128 allocations of the
+                                    way and 2,600 to 2,700-cycle memory (10.22)
+realloc_wrap_128_part      main     as ``realloc_wrap_16_part`` with 128 allocations
+                                    of the way and 2,600 to 2,700-cycle memory (10.22)
 flush_write_error          main     four flushes of a 64-row partition, each with
                                     one of its first three writes answered with
                                     ``SLVERR``, ``WRITEBACKS`` and ``WB_DISCARD``
-                                    checked in each round (10.22)
+                                    checked in each round, and ``WRITEBACKS`` read
+                                    during each flush against the B responses
+                                    (10.22)
 credits_kept_issue_same    main     ``ISSUE`` written with its own value while the L2
                                     holds 16 prefetches, no transfer until a credit
                                     returns (10.24)
@@ -966,7 +973,8 @@ credits_kept_stale_write   main     as ``credits_kept_issue_same``, the write ch
 credits_lowered_withdraw   main     ``CREDITS`` lowered from 16 to 4 with 14 prefetches
                                     outstanding and a line offered and held, which is
                                     withdrawn and taken first once fewer than 4 are
-                                    outstanding (10.24)
+                                    outstanding, ahead of the next credit return
+                                    (10.24)
 credits_raised_resume      main     ``CREDITS`` raised from 4 to 8 with 4 outstanding,
                                     4 transfers ahead of any credit return (10.24)
 perf_throughput            main     target 1 (section 8)
@@ -1092,7 +1100,7 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-twenty-five tests run on the full build only. They are
+twenty-seven tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle``,
 ``perf_throttle_rated`` and ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -1101,7 +1109,8 @@ twenty-five tests run on the full build only. They are
 ``probe_walk_fast_axi``, ``probe_inval_fast_axi``,
 ``probe_sampled_one_credit`` and ``probe_bus_error_slow_axi`` of section
 10.20, ``stale_limit_lowered``, ``realloc_wrap_16``,
-``realloc_wrap_16_part`` and ``flush_write_error`` of section 10.22, and the
+``realloc_wrap_16_part``, ``realloc_wrap_128``, ``realloc_wrap_128_part``
+and ``flush_write_error`` of section 10.22, and the
 four credit tests of section 10.24. Five more run on some builds only, as
 listed below.
 
@@ -3202,7 +3211,14 @@ L2 misses of PC hash 0x1234 at one per cycle and then waits 0 to 40 cycles,
 on lines drawn from a set of 16. The model applies the trainings of a row in
 event order whatever their class, so an ``obs_upd`` record that comes ahead of
 an earlier training of its row is a divergence, and every merge and batch is
-compared with rows that hold exactly the earlier trainings.
+compared with rows that hold exactly the earlier trainings. The model counts
+the trainings queued while trainings of the other class on their row were
+still without an ``obs_upd`` record, by how many of those were ahead, and the
+test fails unless at least 8 were queued behind exactly one and at least 8
+behind more than one. The ports do not show whether such an earlier training
+still waited in its queue or had been admitted, so the count bounds the cases
+from above. Seeds 1, 2 and 3 gave 17, 15 and 21 behind one and 25, 23 and 34
+behind more than one.
 
 ``stale_limit_lowered`` learns a list walk with the probe off and
 ``STALE_LIMIT`` 0, then holds ``pf_ready_i`` low once a line is offered.
@@ -3221,8 +3237,13 @@ written. Two port checks were added for it and run in every test.
   offered in the cycle before, because a line leaves the head as stale only
   in a cycle in which ``pf_valid_o`` is low (datasheet section 4.9).
 
-The test also fails when the offered line is still offered 16 cycles after
-the write.
+Every offered line has waited longer than the new limit when it is written,
+and the limit before was 0. The test therefore requires the line to be
+offered in the cycle after the access cycle, ``pf_valid_o`` to be low in the
+cycle after that and the head record of the next cycle to drop the line as
+stale, so a new limit applied a cycle early or late fails the run. A write
+that meets sampled mode is not judged and is printed as such. The test also
+fails when the offered line is still offered 16 cycles after the write.
 
 ``realloc_wrap_16`` uses H 4, S 1 and 395 to 400-cycle memory. PC hashes
 0x25, 0x35 and 0x45 take three ways of one PC table set, and 0x15 the fourth
@@ -3251,6 +3272,17 @@ issued it, a record of allocation 69 came first)``, and
 ``realloc_wrap_16_part`` reported the merge of the row of seq 15 at age 4 in
 the same words.
 
+Sixteen allocations find only a generation narrowed to 4 bits or fewer.
+``realloc_wrap_128`` and ``realloc_wrap_128_part`` run the same cases with
+the 128th allocation of the way as the last owner (``--reallocs 128``) and
+memory of 2,600 to 2,700 cycles, within the 4,096 cycles of datasheet section
+1.1, so a generation compared on 7 bits or fewer would give a merge or tag
+miss where the model expects a stale row. On seed 1 the series took about
+2,050 cycles, and the row of the first predict was recorded stale about 2,660
+cycles after the predict in both. A wider narrowing
+cannot be reached, because 256 allocations take about 4,100 cycles at the
+rate of the series, beyond the latency bound.
+
 ``flush_write_error`` runs four rounds on partition 0 of 64 rows
 (``PART_CFG.SIZE`` 6) with 4 to 20-cycle memory, ``AWREADY``, ``ARREADY``
 and ``WREADY`` high in half the cycles, and R and B valid as soon as they
@@ -3264,9 +3296,20 @@ the model, must equal the writes raised on ``AW`` plus the rise of
 ``WB_DISCARD``. At the end of the run both counters are also held exactly to
 the writes of the AXI model and to the model's discards (section 4.4).
 
+Both of those checks read the counters with nothing in flight, where a count
+at ``AW`` and a count at B give the same value. While each flush runs,
+``WRITEBACKS`` is therefore read over APB again and again until the write
+error is seen, and every read must show no more than the B responses up to
+its access cycle. The test fails unless at least one read met a write raised
+on ``AW`` at least 2 cycles before its access cycle and not yet answered. On
+seed 1, 58 of 82 reads did.
+
 The five tests pass on the design of this revision. Each was run once on the
 full build, as ``obj_dir/wry_tb`` with the arguments of its line in
-``dv/tests/cases/top_tests.txt``.
+``dv/tests/cases/top_tests.txt``. The checks of the row count, the stale
+timing and the ``WRITEBACKS`` reads, and the two tests of 128 allocations,
+came later and pass in the same way. They were not run on a copy of the RTL
+with the faults they guard against.
 
 10.23 Translation requests on the rows of data keys
 ---------------------------------------------------
@@ -3426,7 +3469,8 @@ between the write and the first credit pulse after it, and that transfers
 resume once a credit has returned. ``credits_lowered_withdraw`` requires that
 ``pf_valid_o`` falls in the cycle after the access cycle of the write, that
 the first line transferred afterwards is the withdrawn line, and that it is
-transferred only once the L2 holds fewer than 4 prefetches. ``STALE_LIMIT``
+transferred only once the L2 holds fewer than 4 prefetches, and before the
+credit return that follows the one that brought the count below 4. ``STALE_LIMIT``
 is 0 in that test, so the withdrawn line cannot go stale while it waits for
 credits, and it waits about 2,900 cycles. ``credits_raised_resume`` requires
 4 transfers after the write ahead of the first credit return, which is the
