@@ -970,6 +970,8 @@ credits_kept_issue_same    main     ``ISSUE`` written with its own value while t
                                     returns (10.24)
 credits_kept_stale_write   main     as ``credits_kept_issue_same``, the write changing
                                     ``STALE_LIMIT`` alone (10.24)
+credits_kept_mdpf_write    main     as ``credits_kept_issue_same``, the write changing
+                                    ``MDPF_WAIT`` alone (10.24)
 credits_lowered_withdraw   main     ``CREDITS`` lowered from 16 to 4 with 14 prefetches
                                     outstanding and a line offered and held, which is
                                     withdrawn and taken first once fewer than 4 are
@@ -1100,7 +1102,7 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-twenty-seven tests run on the full build only. They are
+twenty-eight tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle``,
 ``perf_throttle_rated`` and ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -1111,7 +1113,7 @@ twenty-seven tests run on the full build only. They are
 10.20, ``stale_limit_lowered``, ``realloc_wrap_16``,
 ``realloc_wrap_16_part``, ``realloc_wrap_128``, ``realloc_wrap_128_part``
 and ``flush_write_error`` of section 10.22, and the
-four credit tests of section 10.24. Five more run on some builds only, as
+five credit tests of section 10.24. Five more run on some builds only, as
 listed below.
 
 =========================  ==============================================
@@ -3436,7 +3438,7 @@ Test                      Failure
 
 The block holds ``CREDITS`` less the prefetches outstanding, and an
 ``ISSUE`` write changes that only through a new ``CREDITS`` value
-(datasheet sections 2.2 and 4.9). Four tests hold the design to this rule
+(datasheet sections 2.2 and 4.9). Five tests hold the design to this rule
 with prefetches outstanding at the write. They run on the full build with
 ``CTRL`` 0x29, so the probe is off and metadata prefetching and the throttle
 are on. Two PCs walk lists of 120 lines for 8 passes at one event per 3
@@ -3457,6 +3459,7 @@ Test                          ISSUE       Written     Written when
 ``credits_kept_issue_same``   0x00104010  0x00104010  the L2 holds 16 prefetches and
                                                       ``pf_valid_o`` is low
 ``credits_kept_stale_write``  0x00104010  0x00104110  as above
+``credits_kept_mdpf_write``   0x00104010  0x00204010  as above
 ``credits_lowered_withdraw``  0x00100010  0x00100004  the L2 holds 14 or 15 prefetches
                                                       and a line is offered with
                                                       ``pf_ready_i`` held low
@@ -3464,7 +3467,7 @@ Test                          ISSUE       Written     Written when
                                                       held them for 200 cycles
 ============================  ==========  ==========  =================================
 
-The two tests that keep ``CREDITS`` require that no prefetch is transferred
+The three tests that keep ``CREDITS`` require that no prefetch is transferred
 between the write and the first credit pulse after it, and that transfers
 resume once a credit has returned. ``credits_lowered_withdraw`` requires that
 ``pf_valid_o`` falls in the cycle after the access cycle of the write, that
@@ -3489,9 +3492,10 @@ leaves no credit and differs from the old one. The withdrawn line must then
 be the next line offered, unless a head record drops it as stale or flushed
 first, which the model judges as any head drop.
 
-Each test was first run on the RTL of the revision before the credit change
-(523d2eb), with the harness of this revision, and then on the RTL of this
-revision. The results are listed below.
+Each of the first four tests was first run on the RTL of the revision before
+the credit change (523d2eb), with the harness of this revision, and then on
+the RTL of this revision. The results are listed below.
+``credits_kept_mdpf_write`` came later and was run on this RTL alone.
 
 ============================  ==================================================  ======
 Test                          Revision 523d2eb                                    This
@@ -3518,6 +3522,8 @@ Test                          Result
                               first transfer after the write at 3576
 ``credits_kept_stale_write``  written at cycle 1102, first credit returned at 3595,
                               first transfer after the write at 3596
+``credits_kept_mdpf_write``   written at cycle 1034, first credit returned at 3539,
+                              first transfer after the write at 3540
 ``credits_lowered_withdraw``  written at cycle 1003 with 14 held, offer withdrawn at
                               1004, first credit returned at 3470, the withdrawn line
                               transferred first at 3872 with 3 held before it
