@@ -3285,6 +3285,15 @@ cycles after the predict in both. A wider narrowing
 cannot be reached, because 256 allocations take about 4,100 cycles at the
 rate of the series, beyond the latency bound.
 
+The unit test of ``wry_combine`` drives the generation of each PC entry
+itself, so it covers every bit. For each of the 20 bits it takes one
+reallocation whose generation differs from that of the predict in that bit
+alone, with the new owner listing the predict's line at the same index, and
+requires the row to be stale and the new owner's own row to merge. With the
+testbench changed for a trial to drive only the low 4 bits of the generation,
+the cases of bits 4 to 19 failed, and with the unchanged testbench all 20
+pass in both variants of the test.
+
 ``flush_write_error`` runs four rounds on partition 0 of 64 rows
 (``PART_CFG.SIZE`` 6) with 4 to 20-cycle memory, ``AWREADY``, ``ARREADY``
 and ``WREADY`` high in half the cycles, and R and B valid as soon as they

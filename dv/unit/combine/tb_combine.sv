@@ -297,6 +297,7 @@ module tb_combine;
   int            cov_late = 0;
   int            cov_stale_realloc = 0;
   int            cov_stale_realloc_listed = 0;
+  int            cov_stale_gen_bit = 0;
   int            cov_trig_realloc_span = 0;
   int            cov_stale_key = 0;
   int            cov_tag_miss = 0;
@@ -1219,6 +1220,30 @@ module tb_combine;
     end
     if (cov_stale_realloc_listed != 2) fail("rows of a reallocated entry with the key listed");
 
+    // Stale across one reallocation whose generation differs from the
+    // predict's in a single bit, for every bit of the generation. The
+    // generation is moved forward so that the bit is clear at the predict.
+    for (int b = 0; b < GEN_W; b++) begin
+      automatic logic [LINE_W-1:0] line = LINE_W'(38'h3456789 + b);
+      ent[pc_of(2)].gen = (((ent[pc_of(2)].gen >> (b + 1)) + 1) << (b + 1)) - 1;
+      allocate(pc_of(2));
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+      access (pc_of(2), 1, 60, 0, 1, 1, line);
+      realloc_row[seq_next-1] = 1;
+      must_stale[seq_next-1]  = 1;
+      ent[pc_of(2)].gen = ent[pc_of(2)].gen + (1 << b) - 1;
+      allocate(pc_of(2));
+      step(0, 0, 0, 0, 0, 0, 0, 1);
+      access (pc_of(2), 1, 120, 0, 1, 1, line);
+      must_merge[seq_next-1] = 1;
+      drain();
+      if (must_stale.exists(seq_next - 2)) begin
+        fail($sformatf("row not stale across a generation differing in bit %0d", b));
+      end else begin
+        cov_stale_gen_bit++;
+      end
+    end
+
     // A trigger waits behind two row streams while its entry is reallocated
     begin
       automatic int orphans = cov_trig_realloc;
@@ -1256,6 +1281,7 @@ module tb_combine;
              cov_hit_age0, cov_late, cov_stale_realloc, cov_stale_key);
     $display("  stale with the key listed after %0d reallocations %0d, triggers retired %0d",
              REALLOC_SPAN, cov_stale_realloc_listed, cov_trig_realloc_span);
+    $display("  stale across a generation differing in one bit %0d of %0d", cov_stale_gen_bit, GEN_W);
     $display("  tag miss %0d, cuts %0d (full-row ties %0d, kept ties %0d), back to back %0d,",
              cov_tag_miss, cov_cut, cov_cut_tie, cov_cut_slot_tie, cov_back_to_back);
     $display("  triggers %0d (after a later merge %0d, behind a dead stream %0d, behind a late",
