@@ -3292,7 +3292,12 @@ alone, with the new owner listing the predict's line at the same index, and
 requires the row to be stale and the new owner's own row to merge. With the
 testbench changed for a trial to drive only the low 4 bits of the generation,
 the cases of bits 4 to 19 failed, and with the unchanged testbench all 20
-pass in both variants of the test.
+pass in both variants of the test. The unit test of ``wry_mdc`` gives every
+data and translation request a generation from a hash of its number and
+compares the generation of every predict response with it, and each random
+case must have set every one of the 20 bits in some predict. A trial with the
+top bit of the response cleared in the testbench failed at the first
+predict.
 
 ``flush_write_error`` runs four rounds on partition 0 of 64 rows
 (``PART_CFG.SIZE`` 6) with 4 to 20-cycle memory, ``AWREADY``, ``ARREADY``

@@ -24,6 +24,7 @@
 static constexpr int ROW_WORDS   = 16;
 static constexpr int ENTRY_BITS  = 44;
 static constexpr int LINE_BITS   = 38;
+static constexpr int GEN_BITS    = 20;
 static constexpr int KEY_TAG_LSB = 484;
 static constexpr int EPOCH_LSB   = 504;
 static constexpr int NUM_WAYS    = 8;
@@ -182,6 +183,7 @@ struct PredExp {
     bool live;
     unsigned part;
     unsigned pc_idx;
+    uint32_t pc_gen;
     bool fence_ok;
     bool xlat;
 };
@@ -289,6 +291,8 @@ class Env {
     unsigned xseq = 50000;
     unsigned xlat_limit = 4;
     uint64_t xlat_in = 0;
+    uint64_t gens_checked = 0;
+    uint32_t gen_bits_seen = 0;
     uint64_t xlat_done = 0;
     uint64_t xreq_taken = 0;
     std::map<unsigned, int> engine_rows;
@@ -415,6 +419,7 @@ class Env {
         d.req_epoch_i = cur.epoch;
         d.req_seq_i = seq & 0xffff;
         d.req_pc_idx_i = seq % PC_ENTRIES;
+        d.req_pc_gen_i = pc_gen_of(seq);
         d.req_succ_i = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
         d.req_wait_i = present && order_model && older_xlat_queued(cur);
 
@@ -434,6 +439,7 @@ class Env {
         d.xreq_epoch_i = xcur.epoch;
         d.xreq_seq_i = xseq & 0xffff;
         d.xreq_pc_idx_i = xseq % PC_ENTRIES;
+        d.xreq_pc_gen_i = pc_gen_of(xseq ^ 0x5a5a5);
         d.xreq_succ_i = ((uint64_t)xseq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
         d.xreq_first_i = xpresent && age_model && xage >= XLAT_AGE && !older_data_queued(xcur);
 
@@ -519,7 +525,13 @@ class Env {
     // Sample handshakes at the rising edge
     // -------------------------------------------------------------------------
     // Reference effect of a request at its handshake, in admission order
-    void accept(const Stim &c, unsigned s, bool new_key, uint64_t succ, unsigned pc_idx, bool xlat) {
+    // Generation of the PC entry carried by a request. Every bit of it is
+    // set in some requests, so a bit lost on the way back is seen.
+    static uint32_t pc_gen_of(uint64_t n) {
+        return uint32_t((n * 0x9e3779b97f4a7c15ull) >> 44) & ((1u << GEN_BITS) - 1);
+    }
+
+    void accept(const Stim &c, unsigned s, bool new_key, uint64_t succ, unsigned pc_idx, uint32_t pc_gen, bool xlat) {
         unsigned key = key_of(c.part, c.row);
         Row &r = ref_row(key);
         bool fenced = (fence >> c.part) & 1;
@@ -530,6 +542,7 @@ class Env {
             e.live = row_live(r);
             e.part = c.part;
             e.pc_idx = pc_idx;
+            e.pc_gen = pc_gen;
             e.fence_ok = fenced;
             e.xlat = xlat;
             if (!fenced) pred_exp[s] = e;
@@ -616,7 +629,7 @@ class Env {
         if (d.req_valid_i && d.req_ready_o) {
             check_event_order(cur, "data");
             uint64_t succ = ((uint64_t)seq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
-            accept(cur, seq & 0xffff, d.req_new_key_i, succ, seq % PC_ENTRIES, false);
+            accept(cur, seq & 0xffff, d.req_new_key_i, succ, seq % PC_ENTRIES, pc_gen_of(seq), false);
             seq++;
             stim_active = false;
             last_progress = cycle;
@@ -627,7 +640,7 @@ class Env {
         if (xtake) {
             check_event_order(xcur, "translation");
             uint64_t succ = ((uint64_t)xseq * 0x9e3779b1ull) & ((1ull << LINE_BITS) - 1);
-            accept(xcur, xseq & 0xffff, d.xreq_new_key_i, succ, xseq % PC_ENTRIES, true);
+            accept(xcur, xseq & 0xffff, d.xreq_new_key_i, succ, xseq % PC_ENTRIES, pc_gen_of(xseq ^ 0x5a5a5), true);
             xseq++;
             xstim_active = false;
             xlat_in++;
@@ -688,6 +701,13 @@ class Env {
                 if ((bool)d.pred_tag_ok_o != e.tag_ok) fail("predict tag_ok mismatch", std::to_string(s));
                 if (d.pred_part_o != e.part || d.pred_pc_idx_o != e.pc_idx || (bool)d.pred_xlat_o != e.xlat)
                     fail("predict header mismatch", std::to_string(s));
+                if (d.pred_pc_gen_o != e.pc_gen) {
+                    fail("predict generation mismatch", "seq " + std::to_string(s) + " got " + std::to_string(d.pred_pc_gen_o) +
+                         " exp " + std::to_string(e.pc_gen));
+                } else {
+                    gens_checked++;
+                    gen_bits_seen |= e.pc_gen;
+                }
                 if (d.pred_hit_o) hit_latency.push_back(cycle - accept_cycle[s]);
                 if (d.pred_xlat_o) xpred_cycles.push_back(cycle);
                 pred_exp.erase(it);
@@ -898,6 +918,9 @@ static void test_random(Result &res, const char *name, uint32_t seed, int rows, 
     random_stim(e, 6000, rows, sets, 2, 8, 2);
     bool ok = e.run();
     if (ok) ok = e.flush_and_compare(2);
+    printf("  [%s] %llu predict generations compared, bits seen 0x%05x\n", name, (unsigned long long)e.gens_checked,
+           e.gen_bits_seen);
+    if (e.gen_bits_seen != (1u << GEN_BITS) - 1) e.fail("not every generation bit was set in a predict", name);
     report(res, e, ok);
 }
 

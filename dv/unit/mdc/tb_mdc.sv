@@ -21,6 +21,7 @@ module tb_mdc
   input  logic [  EPOCH_W-1:0] req_epoch_i,
   input  logic [    SEQ_W-1:0] req_seq_i,
   input  logic [ PC_IDX_W-1:0] req_pc_idx_i,
+  input  logic [    GEN_W-1:0] req_pc_gen_i,
   input  logic [   LINE_W-1:0] req_succ_i,
   input  logic                 req_wait_i,
 
@@ -34,6 +35,7 @@ module tb_mdc
   input  logic [  EPOCH_W-1:0] xreq_epoch_i,
   input  logic [    SEQ_W-1:0] xreq_seq_i,
   input  logic [ PC_IDX_W-1:0] xreq_pc_idx_i,
+  input  logic [    GEN_W-1:0] xreq_pc_gen_i,
   input  logic [   LINE_W-1:0] xreq_succ_i,
   input  logic                 xreq_first_i,
   output logic [          2:0] xlat_done_o,
@@ -50,6 +52,7 @@ module tb_mdc
   output logic                pred_valid_o,
   input  logic                pred_ready_i,
   output logic [PC_IDX_W-1:0] pred_pc_idx_o,
+  output logic [   GEN_W-1:0] pred_pc_gen_o,
   output logic                pred_xlat_o,
   output logic [   SEQ_W-1:0] pred_seq_o,
   output logic [  PART_W-1:0] pred_part_o,
@@ -144,6 +147,7 @@ module tb_mdc
     req.epoch   = req_epoch_i;
     req.seq     = req_seq_i;
     req.pc.idx  = req_pc_idx_i;
+    req.pc.gen  = req_pc_gen_i;
     req.hist    = 4'd1;
     req.succ[0] = req_succ_i;
     xreq         = '0;
@@ -156,6 +160,7 @@ module tb_mdc
     xreq.epoch   = xreq_epoch_i;
     xreq.seq     = xreq_seq_i;
     xreq.pc.idx  = xreq_pc_idx_i;
+    xreq.pc.gen  = xreq_pc_gen_i;
     xreq.hist    = 4'd1;
     xreq.succ[0] = xreq_succ_i;
     mdpf        = '0;
@@ -239,6 +244,7 @@ module tb_mdc
 
   // Responses and requests out
   assign pred_pc_idx_o   = pred.pc.idx;
+  assign pred_pc_gen_o   = pred.pc.gen;
   assign pred_xlat_o     = pred.xlat;
   assign pred_seq_o      = pred.seq;
   assign pred_part_o     = pred.part;
