@@ -95,6 +95,10 @@ Option                      Meaning
 ``--min-shed N``            fewer than N shed requests fail the run
 ``--min-taken N``           fewer than N rows that the model judges stale
                             at a taken key-list slot fail the run
+``--min-pf N``              fewer than N prefetches taken by the L2 fail the
+                            run
+``--reallocs N``            in ``realloc_wrap``, the owner of the Nth
+                            reallocation of the way repeats the lines (16)
 ``--phase-offset N``        in the throttle test, start the uncorrelated
                             phase N events into an epoch
 ``--flush-check``           flush every partition at the end and compare
@@ -759,7 +763,12 @@ random_lines               main     uncorrelated lines, every key new
 params_k4_l4               main     k 4, l 4, H 6, S 2
 no_probe_ctrl              main     probe and metadata prefetch off in ``CTRL``
 slow_ports                 main     2 credits, staleness 8, slow probe answers and
-                                    ready
+                                    ready. On the full build every line goes stale
+                                    before its 20-cycle probe answer, so no prefetch
+                                    is taken and the credits and the ready are not
+                                    reached (10.22)
+slow_ports_issue           main     ``slow_ports`` with staleness 40, at least 1,000
+                                    prefetches taken (10.22)
 fixed_rate_stress          main     list walk of 8 PCs at one event per cycle
 self_successor             main     a key that is its own successor, S 1
 replay_slow_fill           main     repeated training of rows whose fill is
@@ -1102,7 +1111,7 @@ leaves out. The translation tests run on the full build only, except
 lines of the list, so that the share of the reduced builds below keeps the
 tests it had, and ``make test`` runs ``xlat_mixed`` on ``no_thin`` and
 ``no_vote`` and ``xlat_off`` on ``no_decay``. Apart from them,
-twenty-eight tests run on the full build only. They are
+twenty-nine tests run on the full build only. They are
 ``cold_start``, ``listwalk_k4_l4``, the target tests ``perf_throughput``,
 ``perf_latency``, ``perf_listwalk``, ``perf_throttle``,
 ``perf_throttle_rated`` and ``throttle_mid_epoch``, the probes ``input_buffer_loss``,
@@ -1111,8 +1120,8 @@ twenty-eight tests run on the full build only. They are
 ``probe_walk_fast_axi``, ``probe_inval_fast_axi``,
 ``probe_sampled_one_credit`` and ``probe_bus_error_slow_axi`` of section
 10.20, ``stale_limit_lowered``, ``realloc_wrap_16``,
-``realloc_wrap_16_part``, ``realloc_wrap_128``, ``realloc_wrap_128_part``
-and ``flush_write_error`` of section 10.22, and the
+``realloc_wrap_16_part``, ``realloc_wrap_128``, ``realloc_wrap_128_part``,
+``flush_write_error`` and ``slow_ports_issue`` of section 10.22, and the
 five credit tests of section 10.24. Five more run on some builds only, as
 listed below.
 
@@ -3319,6 +3328,17 @@ error is seen, and every read must show no more than the B responses up to
 its access cycle. The test fails unless at least one read met a write raised
 on ``AW`` at least 2 cycles before its access cycle and not yet answered. On
 seed 1, 58 of 82 reads did.
+
+On the full build ``slow_ports`` takes no prefetch at all, so its 2 credits
+and its ``pf_ready_i`` of 0.3 test nothing there. With ``STALE_LIMIT`` 8 and
+probe answers 20 cycles after the request, all 11,195 queued lines of seed 10
+were dropped as stale, the credits were never exhausted and ``pf_ready_i``
+never held a request. ``slow_ports_issue`` runs the same walk with
+``STALE_LIMIT`` 40 and requires at least 1,000 prefetches taken
+(``--min-pf 1000``). On seed 10 the L2 took 2,377, the block was without a
+credit in 146,494 cycles, ``pf_ready_i`` held a request in 5,659 and 8,520
+lines went stale. ``slow_ports`` is kept as it is for the reduced builds,
+where the ``no_probe`` build runs it without the probe.
 
 The five tests pass on the design of this revision. Each was run once on the
 full build, as ``obj_dir/wry_tb`` with the arguments of its line in

@@ -125,6 +125,7 @@ struct Options {
   unsigned min_shed_batch = 0;   // shed batch triggers the run must see
   unsigned min_head_waits = 0;   // cycles in which obs_req_o must show the head waiting at admission
   unsigned min_taken   = 0;      // rows the model must judge stale at a taken key-list slot
+  unsigned min_pf      = 0;      // prefetches the L2 must take
   unsigned reallocs    = 16;     // allocation of the PC way that repeats the lines in realloc_wrap
   long     phase_offset = -1;    // events into an epoch at which the throttle test's second phase starts
   bool     flush_check = false;  // flush and compare every row in DRAM at the end

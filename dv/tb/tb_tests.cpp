@@ -305,6 +305,10 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
   if (shed < o.min_shed) {
     tb.flag(strf("%llu requests shed, at least %u required", (unsigned long long)shed, o.min_shed));
   }
+  if (tb.counts().pf_issued < o.min_pf) {
+    tb.flag(strf("%llu prefetches taken by the L2, at least %u required", (unsigned long long)tb.counts().pf_issued,
+                 o.min_pf));
+  }
   uint64_t taken = tb.lockstep().merges_judged().stale_taken;
   if (taken < o.min_taken) {
     tb.flag(strf("%llu rows judged stale at a taken key-list slot, at least %u required",

@@ -53,6 +53,7 @@ void usage() {
     "  --min-head-waits N   fail unless obs_req_o must show the request queue head waiting at\n"
     "                       admission (a head not popped) in at least N cycles\n"
     "  --min-taken N        fail unless the model judges at least N rows stale at a taken key-list slot\n"
+    "  --min-pf N           fail unless the L2 takes at least N prefetches\n"
     "  --reallocs N         realloc_wrap: the owner of the Nth reallocation of the way repeats the lines (16)\n"
     "  --phase-offset N     throttle test: the uncorrelated phase starts N events into an epoch\n"
     "  --flush-check        flush every partition at the end, compare DRAM with the model\n"
@@ -166,6 +167,7 @@ int main(int argc, char** argv) {
     else if (arg == "--min-shed-batch") options.min_shed_batch = unsigned(number);
     else if (arg == "--min-head-waits") options.min_head_waits = unsigned(number);
     else if (arg == "--min-taken") options.min_taken = unsigned(number);
+    else if (arg == "--min-pf") options.min_pf = unsigned(number);
     else if (arg == "--reallocs") options.reallocs = unsigned(number);
     else if (arg == "--phase-offset") options.phase_offset = number;
     else if (arg == "--watchdog") options.watchdog = unsigned(number);
