@@ -3337,8 +3337,8 @@ never held a request. ``slow_ports_issue`` runs the same walk with
 ``STALE_LIMIT`` 40 and requires at least 1,000 prefetches taken
 (``--min-pf 1000``). On seed 10 the L2 took 2,377, the block was without a
 credit in 146,494 cycles, ``pf_ready_i`` held a request in 5,659 and 8,520
-lines went stale. ``slow_ports`` is kept as it is for the reduced builds,
-where the ``no_probe`` build runs it without the probe.
+lines went stale. ``slow_ports`` is kept as it is, and its runs on the
+reduced builds, the ``no_probe`` build among them, were not measured for this.
 
 The five tests pass on the design of this revision. Each was run once on the
 full build, as ``obj_dir/wry_tb`` with the arguments of its line in
