@@ -1633,9 +1633,9 @@ No.  Failing case                                 Severity  Fix                 
      before AW. The text did not say whether the
      flush writes it, and ``WB_DISCARD`` did not
      count it.
-153  A ``PMU_CTRL`` clear between AW and B, or a  counter   Both count at the B response, OKAY or not,   ``flush_write_error``.
-     B with an error. ``WRITEBACKS`` and          error     and the clear rule of section 8.6 is stated.
-     ``DRAM_WRITE_BYTES`` timing was undefined.
+153  A ``PMU_CTRL`` clear between AW and B, or a  counter   Both count at the B response, OKAY or not,   ``flush_write_error`` for the error B and
+     B with an error. ``WRITEBACKS`` and          error     and the clear rule of section 8.6 is stated. the count at B. No test writes
+     ``DRAM_WRITE_BYTES`` timing was undefined.                                                          ``PMU_CTRL`` between AW and B.
 154  The latency rule of section 1.1 cannot be    ambiguity Section 2.4 states the block's readiness and none.
      met if the block holds a ready low or delays           W timing.
      W.
