@@ -277,8 +277,9 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * Predict sheds with entries free are accepted more loosely than datasheet section 5.2 allows, because the ports do not show when a predict of an earlier period of full mode completes (section 11.4, and *Design Review Record*, case 95).
 * The 20-bit PC-entry generation recognizes a reallocation for 2^20 cycles, and no derivation shows a data or translation predict returning within that. The fill register is now released within a bounded time, but a fill from memory is loaded only after every pending fill from the writeback buffer, with no derived limit (968 cycles of wait seen in a unit probe), and a data head held for a translation request of its row waits for the translation requests ahead of it (*Wryneck-PF Prediction Path Design Notes*, section 9, and *Design Review Record*, cases 169 and 175). The top-level testbench does not check how long a row is out, and its 16-bit access number wraps after 65,536 accesses.
 * While the waiter list of a returned fill is closed, a request of its row waits in the hold register and stops admission for up to 34 counted cycles (*Metadata Cache (wry_mdc) Design Notes*, section 4.4). With translation rows off chip, such a wait can delay an L2 key event's predict, so its first prefetch leaves after about 14 cycles, which was reasoned by a reviewer and not run (*Design Review Record*, case 184). `smoke_listwalk` went from coverage 0.566 and accuracy 0.855 to 0.561 and 0.847 with this mend.
+* `row_order_classes` checks the order of trainings across the two request classes on every record, but its rounds give only about 2 merges in 540 accesses, so the order of predicts against earlier trainings on one row is checked on few rows (section 10.22).
 * Between the `obs_acc` record of a reallocation and the first record of the new allocation, the model accepts a stale record of the old allocation as well as a merge or tag miss judged on it, because the ports do not show on which side of the reallocation a row was judged (*Wryneck-PF Top-Level Verification*, section 4.1).
-* A translation training on the row of a data key line, 1 to 9 cycles ahead of the key event, delays the line's first prefetch to 13 to 21 cycles. The translation specification (section 5) exempts the case from the 12-cycle figure, the requirements do not, and `xlat_alias_latency` fails on it (*Wryneck-PF Top-Level Verification*, section 10.23, and *Design Review Record*, case 163). A data head held for a translation request of its row also waits while a translation request ahead of that one waits for a fill, which stops data admission for about a fill and sheds data requests with every data row on chip. This was reasoned by a reviewer and has no test (case 175).
+* A translation training on the row of a data key line, 1 to 9 cycles ahead of the key event, delays the line's first prefetch to 13 to 21 cycles. The translation specification (section 5) exempts the case from the 12-cycle figure, the requirements do not, and `xlat_alias_latency` fails on it (*Wryneck-PF Top-Level Verification*, section 10.23, and *Design Review Record*, case 163). Its expected failure is matched on the reason without the measured latency, so a longer delay of that first prefetch would still count as the expected failure. A data head held for a translation request of its row also waits while a translation request ahead of that one waits for a fill, which stops data admission for about a fill and sheds data requests with every data row on chip. This was reasoned by a reviewer and has no test (case 175).
 * The outcome of a `PROBE_EN` change with lines queued unprobed or a probe outstanding, and the cycle in which a fence begins for the issue queue, are not defined by the datasheet (*Design Review Record*, cases 160 and 161).
 * The model cannot see when a bus-error invalidate starts, so it accepts a second invalidate after an error that met a waiting one, which the datasheet does not allow, as well as the single one it does.
 * The sampled-mode write-around is checked by `make formal` only to depth 20 (task `mdc_order_around`), and the writeback-ordering induction assumes sampled mode off. The waiter-slot reservation of the miss registers is proved by induction only at the reduced sizes (task `mdc_wait`, 4 miss registers and 8 waiter slots), and at full size only the RTL's simulation assertions check it (*Metadata Cache Formal Proofs*, sections 6.4 and 7).
