@@ -229,7 +229,7 @@ Verification*, sections 11.1 and 11.6, the test and CI runs. The run of
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
 | CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s. On 3c8c1fb, with the credit count, a run on 6 cores beside a 2-core run passed in 2,643 s, and the 8-core run that followed has no recorded result |
 | CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured on 3c8c1fb, whose 2-core run was stopped after 46 minutes so that an 8-core run could start |
-| Layout per unit | `make pnr` | table below | 5 of 11 units routed on the composed port and reset constraints, 1 more only on the earlier ones, 5 not routed |
+| Layout per unit | `make pnr` | table below | 6 of 11 units routed on the composed port and reset constraints, 5 not routed |
 
 The layout of each unit is listed below, as measured by `make pnr-<unit>`.
 The RTL of the unit at the revision of its row is that of main unless the
@@ -245,7 +245,7 @@ Slack is in picoseconds at 2.5 ns.
 | `wry_csr` | full | 18f905b, composed constraints | pass, 18,950 cells, setup 591.0 WC and 897.2 BC, hold 20.7 WC and 0.2 BC, recovery 1101.7 WC and 1456.3 BC, removal 20.7 WC and 10.4 BC, no DRC, 5,749 s |
 | `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
 | `wry_rank` | layout | d0db969, composed constraints | pass, 39,590 cells on a core of 30 % utilization with padded cells, setup 178.6 WC and 1023.3 BC, hold 39.9 WC and 3.8 BC, recovery 1734.0 WC and 1773.4 BC, removal 49.0 WC and 22.2 BC, no DRC, 4,664 s |
-| `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since. |
+| `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since, and the present layout set synthesizes to 42,057 cells. |
 | `wry_combine` | layout | none | not started |
 | `wry_pctab` | layout | 523d2eb, composed constraints | not routed, stopped in the first router pass for the CI runs. Global route without overflow, setup 66.8 WC and hold 8.3 in its estimate, 13,169 hold buffers |
 | `wry_rowupd` | layout | none | not started |
@@ -261,10 +261,10 @@ derived bound, so a merge into a reallocated PC entry is not excluded by
 proof (the item on the generation below). Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
-* Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr` and `wry_mdmem` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.10). `wry_rank` was laid out only on the earlier constraints, and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
-* `wry_pfq` was not routed in two attempts. At the layout size set it now has 59,766 cells, above the 40,000 that the set was sized for, because the translation parts of the issue stage were added. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778.
+* Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr`, `wry_mdmem` and `wry_rank` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.11), and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
+* `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
 * `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which the shared machine has not had free beside the release checks (sections 8.4 to 8.7 of the same document). `wry_pctab` reached detailed routing after about 2 hours and was stopped in the first router pass, so that the CI runs of the revision could use the machine (section 8.10 of the same document).
-* `wry_mdc` (47,005 cells) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` now (59,766), because they carry whole rows through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3).
+* `wry_mdc` (47,005 cells on 042c86a) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` (42,057), because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3). `wry_mdc` has gained the held result of the row update and wider requests since, and has not been synthesized at the layout size set on the present RTL. Its flops, counted from the RTL, grow from 8,105 to 8,906, which puts it above 50,000 cells if the ratio of cells to flops holds.
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
 * The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` and the way select of `wry_pctab` it misses by 232.7 ps into the way register `b_way_q` and by 99.8 ps into the history read address, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. One history read port serves the L2 access of a cycle and the MMU event that enters only when no L2 access does, so the port stays on that address. Looking both candidates up in the PC table and selecting at the end would make it the last select before the macro pins, with no change at the ports. This was worked out from the RTL and not built. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run. `make synth DESIGN=wry_mdc` on 32a8ecb meets setup between registers with 132.6 ps at the slow corner and fails the unit output budget of `xlat_done_o` by 240.9 ps, a sum that met setup in the top run on the earlier RTL and has not been timed in a top run since (section 6.14). The synthesis wrappers were not run on the composed constraints.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt` and no mutant rows drawn over their new lines. The formal harness of `wry_mdc` ties the translation request port to zero.
