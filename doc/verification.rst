@@ -1066,6 +1066,7 @@ xlat_throttle              a data walk from reset beside uncorrelated
 xlat_throttle_dense        a data walk from reset at one access per 16
                            cycles beside uncorrelated translations at one per
                            2 cycles, in full mode from pass 3 (case 139)
+xlat_throttle_dense_99     the same with seed 99, an expected failure
 xlat_cold_share            a data walk beside cold translations at one per 32
                            cycles, with no data request shed after the first
                            pass (case 140)
@@ -1118,8 +1119,9 @@ walk below ``MATCH_LOW``. Seeds 99 to 101 were tried on the full-build
 harness (``make tb``). With seed 99 the design processes 227 accesses of the
 third pass in sampled mode, after 6 mode changes, which datasheet section 5.2
 does not allow for a correlated workload from reset. The cause is not yet
-known. Seeds 100 and 101 give full mode from the third pass, and seed 100 is
-used.
+known. This run is kept as ``xlat_throttle_dense_99`` and listed in
+``dv/tests/known_failures.txt``. Seeds 100 and 101 give full mode from the
+third pass.
 
 ``xlat_reset_mid`` checks that the event held through reset is taken at the
 first edge out of reset. That event is filtered by rule 2,

@@ -254,7 +254,7 @@ Slack is in picoseconds at 2.5 ns.
 ## Known issues
 
 Each item is a missed target, an unfinished check or a known weakness, with
-its reason. Two tests are expected failures, listed in
+its reason. Three tests are expected failures, listed in
 `dv/tests/known_failures.txt` and below. No item is a hang or data
 corruption seen in a run. The reallocation window of 2^20 cycles has no
 derived bound, so a merge into a reallocated PC entry is not excluded by
@@ -265,6 +265,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
 * `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which the shared machine has not had free beside the release checks (sections 8.4 to 8.7 of the same document). `wry_pctab` reached detailed routing after about 2 hours and was stopped in the first router pass, so that the CI runs of the revision could use the machine (section 8.10 of the same document).
 * `wry_mdc` (47,005 cells on 042c86a) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` (42,057), because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3). `wry_mdc` has gained the held result of the row update and wider requests since, and has not been synthesized at the layout size set on the present RTL. Its flops, counted from the RTL, grow from 8,105 to 8,906, which puts it above 50,000 cells if the ratio of cells to flops holds.
+* `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles changes mode 6 times and still processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The same arguments with seed 100 or 101 give full mode from the third pass. The cause is not known (section 5.2).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
 * The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` and the way select of `wry_pctab` it misses by 232.7 ps into the way register `b_way_q` and by 99.8 ps into the history read address, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. One history read port serves the L2 access of a cycle and the MMU event that enters only when no L2 access does, so the port stays on that address. Looking both candidates up in the PC table and selecting at the end would make it the last select before the macro pins, with no change at the ports. This was worked out from the RTL and not built. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run. `make synth DESIGN=wry_mdc` on 32a8ecb meets setup between registers with 132.6 ps at the slow corner and fails the unit output budget of `xlat_done_o` by 240.9 ps, a sum that met setup in the top run on the earlier RTL and has not been timed in a top run since (section 6.14). The synthesis wrappers were not run on the composed constraints.
 * The translation parts have no cover points in `dv/coverage/plan_points.txt` and no mutant rows drawn over their new lines. The formal harness of `wry_mdc` ties the translation request port to zero.
