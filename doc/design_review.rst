@@ -1548,9 +1548,17 @@ the block on its first pass only, with no data training afterwards. In
 ``xlat_throttle`` the walk starts from reset, and datasheet section 5.2 gives
 full mode for such a walk from its third pass, not its second. Both tests were
 corrected and pass with the RTL unchanged (*Wryneck-PF Top-Level Verification*,
-section 5.2). ``perf_throughput_xlat`` stays a known failure. No copy of the RTL with
-the fault of a case planted was run against its test, so these tests are not
-yet shown to fail on the faults they guard against.
+section 5.2). ``perf_throughput_xlat`` stays a known failure.
+
+For cases 131 and 139 six faults of the mode rule were planted, one at a
+time, on scratch copies of the RTL (never in the product) and run against
+the two tests on the full build. Translation trainings counted with their
+matches, or without them, fail both tests through the model's check of each
+mode change. Two faults passed both: translation trainings counted in the
+rate with their matches left out and the empty-epoch rule kept to data, and
+a translation queue that ignores sampled mode. ``xlat_throttle_dense`` and
+``xlat_sampled_queued`` were added for them, and each fails on its fault and
+passes on the RTL. The faults of the other cases were not planted.
 
 
 18. Defects after the translation build
