@@ -48,8 +48,9 @@ Every unit testbench but that of ``wry_pfq`` builds with ``verilator -j 2``, so 
 rows keeps the machine about fully loaded. ``.ci/run`` starts the target
 beside ``make test`` and ``make formal`` at nice 5, with ``MUTANT_JOBS`` at
 half the processors (one on 2 cores), because the longest rows would
-otherwise end after the rest of the run. ``make formal`` gets a quarter of the
-processors, and the runner of the full build in ``make test`` keeps half as
+otherwise end after the rest of the run. The ``unit-pctab`` row starts first,
+since its testbench takes the longest to build. ``make formal`` gets three
+eighths of the processors, and the runner of the full build in ``make test`` keeps half as
 run slots of its own beside the ``-j`` limit of make (*Wryneck-PF Top-Level
 Verification*, section 10.5). Every copy compiles through ccache with the
 cache of the tree (``CCACHE_DIR``, ``build/ccache`` by default), so the

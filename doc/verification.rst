@@ -1745,12 +1745,17 @@ discard. ``perf_throttle`` misses the saving of 10.2.
 on 2 cores, and CI stops it at 120 minutes. It runs ``make lint`` and
 ``make elab`` first. ``make test``, ``make formal`` and ``make mutants`` then
 run at the same time, and ``make coverage`` follows ``make test``.
-``make formal`` and ``make mutants`` run at nice 5, with a quarter and half
-of the processors (``FORMAL_JOBS`` and ``MUTANT_JOBS``, one each on 2 cores).
-The mutants get the larger share because their longest rows would otherwise
-end after everything else. In ``make test`` the reduced builds and the unit
-targets run at nice 10 and share the ``-j`` limit of make through its
-jobserver. The runner of the full build keeps half the processors as run
+``make formal`` and ``make mutants`` run at nice 5, with three eighths and
+half of the processors (``FORMAL_JOBS`` and ``MUTANT_JOBS``, one each on 2
+cores). Formal starts its three longest tasks first and the mutants their
+``unit-pctab`` row, because those would otherwise end after everything else.
+In ``make test`` the reduced builds run at nice 10, and the unit targets at
+nice 5 as soon as the full harness is built, the four longest
+(``unit-pctab``, ``unit-combine``, ``unit-rowupd`` and ``unit-mdc``) first.
+All share the ``-j`` limit of make through its jobserver. Verilator writes
+every generated C++ file as its own compile unit, so the tree and each
+mutant copy of a testbench take the files that a fault leaves unchanged
+from ccache. The runner of the full build keeps half the processors as run
 slots of its own beside that limit (``--reserved`` of
 ``dv/tb/run_tests.py``, set in ``dv/tb/tb.mk``), because with jobserver
 tokens alone the other runners and the unit targets took nearly every free
@@ -3673,18 +3678,22 @@ rule.
 
 ``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test``,
 ``make formal`` and ``make mutants`` side by side, then ``make coverage``.
-The latest run was made on a clean clone of revision 3c8c1fb, which holds
-the credit count of the issue stage and its four tests, with an empty home
-folder, on cores 2 to 7 (``taskset -c 2-7``) while a run of the same
-revision used cores 0 and 1. It passed in 2,643 s: lint 30 s, elaboration
-51 s, ``make test`` 2,472 s with 228 runs passed, 3 expected failures and
-none unexpected, ``make formal`` 2,555 s, ``make mutants`` 1,791 s with all
-30 rows as expected, and ``make coverage`` 4 s with 99.6 % of the lines,
-98.7 % of the branches and 43 of 43 cover points. The two-core run was
-stopped after 46 minutes, with 30 of its 218 top-level runs done, so that a
-run on all 8 cores could start, and that run has no recorded result.
-Neither limit of section 10.5 is therefore measured on this
-revision. The runs before it were made on clean clones with an empty home
+The latest run was made on a clean clone of revision 8068b30 with an empty
+home folder, on all 8 cores of the machine while a layout was stopped and
+one single top-level run of another tree used part of one core. It passed
+in 1,221 s: lint 21 s, elaboration 21 s, ``make test`` 1,174 s with 234 runs
+passed, 1 expected failure and none unexpected, ``make formal`` 943 s,
+``make mutants`` 1,039 s with all 30 rows as expected, and ``make
+coverage`` 2 s with 99.6 % of the lines, 98.7 % of the branches and 43 of 43
+cover points. The steps used about 8,600 s of CPU in all (``make test``
+5,676 s, ``make mutants`` 1,760 s, ``make formal`` 944 s, lint and
+elaboration 222 s). The commits after 8068b30 add the tests
+``xlat_sampled_queued``, ``xlat_throttle_dense`` and
+``xlat_throttle_dense_99`` and change documents. No two-core run was made on
+these revisions, so the 100-minute limit is not measured on them. From the
+CPU time above a two-core run needs at least 4,300 s. The run before, on
+3c8c1fb on cores 2 to 7 beside a two-core run, passed in 2,643 s.
+The runs before it were made on clean clones with an empty home
 folder, on all 8 cores for revision 0ac72da and on cores 0 and 1 for
 revision 970f7ec, which adds the test ``hold_slow_memory``, a larger bound of
 the assertion ``a_hold_progress`` and documents. Their wall times are listed
