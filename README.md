@@ -227,8 +227,8 @@ Verification*, sections 11.1 and 11.6, the test and CI runs. The run of
 | Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run, earlier constraints | pass, WC setup 377.7 ps, BC 1060.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
-| CI on 8 cores | `.ci/run` | 0ac72da | pass in 1,209 s, limit 1,800 s. On 3c8c1fb, with the credit count, a run on 6 cores beside a 2-core run passed in 2,643 s, and the 8-core run that followed has no recorded result |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured on 3c8c1fb, whose 2-core run was stopped after 46 minutes so that an 8-core run could start |
+| CI on 8 cores | `.ci/run` | 8068b30 | pass in 1,221 s, limit 1,800 s, with 234 runs passed and 1 expected failure in `make test`. Later commits add three translation tests and documents |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured since. The 8-core run of 8068b30 used about 8,600 s of CPU, so a 2-core run needs at least 4,300 s |
 | Layout per unit | `make pnr` | table below | 6 of 11 units routed on the composed port and reset constraints, 5 not routed |
 
 The layout of each unit is listed below, as measured by `make pnr-<unit>`.
