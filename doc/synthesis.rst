@@ -2120,6 +2120,39 @@ repair after global routing ended at its 10 ps margin on
 ``pc_state_o[85]``. Synthesis and floorplan took a further 13 minutes,
 including 6 minutes of macro placement.
 
+8.11 Large units on one revision
+--------------------------------
+
+The large units were laid out one at a time at the layout size set, each with
+five cores while only single unit tests, single top-level runs and unit
+synthesis runs shared the machine. ``wry_rank`` ran on revision d0db969,
+whose RTL of the unit, package and flow files are those of the present
+revision apart from the layout set of ``wry_pfq`` (section 8.3), which
+``wry_rank`` does not read.
+
+.. code-block:: sh
+
+   make pnr-wry_rank WRY_SIZE=layout NUM_CORES=5
+
+The result is listed below with slack in picoseconds.
+
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+Unit             Cells   Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Recovery  Removal   Recovery  Removal   DRC  Unrouted  Wall time  Revision  Result
+                                                                           WC        WC        BC        BC
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+``wry_rank``     39,590     4,918.4     178.6     39.9    1023.3      3.8    1734.0      49.0    1773.4      22.2    0         0    4,664 s  d0db969   pass
+===============  ======  ==========  ========  =======  ========  =======  ========  ========  ========  ========  ===  ========  =========  ========  ======
+
+``wry_rank`` meets setup, hold, recovery and removal at both corners, with
+no router violation and no unrouted net, on the sparse floorplan of section
+8.1. The steps before detailed routing took 15 minutes, and the hold repairs
+took 2,575 buffers after clock tree synthesis and 1,433 after global
+routing. The detailed router left 29,505 violations after its first pass,
+10,255 after the second, 9,429, 430 and 14 after the next three and none
+after the sixth, in 60 minutes at a peak of 17.4 GB. Its worst slow-corner
+setup path runs from the input ``cfg_i[265]`` into ``s1_cand_q[936]`` with
+178.6 ps, against 251.3 ps on the earlier constraints (section 8.7).
+
 9. Gate-level checks
 ====================
 
