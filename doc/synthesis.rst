@@ -2066,9 +2066,7 @@ minutes and left 21,580 violations (about 360 per 1,000 cells) at a peak of
 37 minutes of routing, at 30 % with 16,683 violations and 19.4 GB, while
 unit tests and a synthesis run shared the machine. This is the second
 attempt at the unit after that of section 8.4, and neither routed it.
-``wry_combine``, ``wry_mdc``, ``wry_rank`` and ``wry_rowupd`` were not laid
-out on the composed constraints, and ``wry_pctab`` was not routed (section
-8.10).
+``wry_rank`` is laid out on the composed constraints in section 8.11.
 
 8.10 Credit count on the composed constraints
 ---------------------------------------------
