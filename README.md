@@ -247,7 +247,7 @@ Slack is in picoseconds at 2.5 ns.
 | `wry_rank` | layout | d0db969, composed constraints | pass, 39,590 cells on a core of 30 % utilization with padded cells, setup 178.6 WC and 1023.3 BC, hold 39.9 WC and 3.8 BC, recovery 1734.0 WC and 1773.4 BC, removal 49.0 WC and 22.2 BC, no DRC, 4,664 s |
 | `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since, and the present layout set synthesizes to 42,057 cells. |
 | `wry_combine` | layout | none | not started |
-| `wry_pctab` | layout | 523d2eb, composed constraints | not routed, stopped in the first router pass for the CI runs. Global route without overflow, setup 66.8 WC and hold 8.3 in its estimate, 13,169 hold buffers |
+| `wry_pctab` | layout | f096ca6, composed constraints | fail, routed with no DRC and no unrouted net, 66,327 cells, setup 92.5 WC and 687.0 BC, hold 32.8 WC and -14.4 BC on the output `pc_state_o[856]`, recovery 938.7 WC and 1354.1 BC, removal 118.0 WC and 46.5 BC, 8,225 s with a stop of 22 minutes |
 | `wry_rowupd` | layout | none | not started |
 | `wry_mdc` | layout | none | not started |
 
@@ -263,7 +263,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 
 * Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr`, `wry_mdmem` and `wry_rank` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.11), and `wry_mdc`, `wry_pctab`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
 * `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
-* `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs two hours or more with five cores and up to 20 GB, which the shared machine has not had free beside the release checks (sections 8.4 to 8.7 of the same document). `wry_pctab` reached detailed routing after about 2 hours and was stopped in the first router pass, so that the CI runs of the revision could use the machine (section 8.10 of the same document).
+* `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
 * `wry_mdc` (47,005 cells on 042c86a) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` (42,057), because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3). `wry_mdc` has gained the held result of the row update and wider requests since, and has not been synthesized at the layout size set on the present RTL. Its flops, counted from the RTL, grow from 8,105 to 8,906, which puts it above 50,000 cells if the ratio of cells to flops holds.
 * `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles changes mode 6 times and still processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The same arguments with seed 100 or 101 give full mode from the third pass. The cause is not known (section 5.2).
 * `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
