@@ -88,5 +88,13 @@ export HOLD_SLACK_MARGIN = $(if $(filter do-5_1_grt,$(MAKECMDGOALS)),10,0)
 # candidate an input that the repair left 30 ps above zero at the sign-off
 # uncertainty ended 0.8 ps short after extraction.
 export WRY_MACRO_HOLD_UNCERTAINTY = $(if $(filter wry_mdmem,$(DESIGN_NAME)),110,70)
+
+# The hold repair of wry_combine after global routing stalls on about twenty
+# stream-macro write-data pins at -20 ps against the raised uncertainty. From
+# its 330th iteration it inserted one buffer an iteration with no change in
+# slack or total, and it would have run for hours to the buffer limit, so its
+# iterations are capped. Those pins then meet the 50 ps of sign-off with
+# about zero margin before detailed routing.
+export WRY_REPAIR_MAX_ITER        = $(if $(filter wry_combine,$(DESIGN_NAME)),600,)
 export PRE_GLOBAL_ROUTE_TCL       = $(WRY_ROOT)/syn/pnr_macro_hold.tcl
 export POST_GLOBAL_ROUTE_TCL      = $(WRY_ROOT)/syn/pnr_macro_hold.tcl

@@ -23,7 +23,22 @@ if {![info exists ::wry_macro_clock_pins]} {
   }
   puts "wry: hold uncertainty $::env(WRY_MACRO_HOLD_UNCERTAINTY) ps on\
     [llength $::wry_macro_clock_pins] macro clock pins"
+
+  # Iteration cap of the repair after global routing
+  if {[info exists ::env(WRY_REPAIR_MAX_ITER)] && $::env(WRY_REPAIR_MAX_ITER) ne ""
+      && [info commands wry_repair_timing] eq ""} {
+    rename repair_timing wry_repair_timing
+    proc repair_timing {args} {
+      set cap $::env(WRY_REPAIR_MAX_ITER)
+      wry_repair_timing -max_passes $cap -max_iterations $cap {*}$args
+    }
+    puts "wry: repair capped at $::env(WRY_REPAIR_MAX_ITER) iterations"
+  }
 } else {
+  if {[info commands wry_repair_timing] ne ""} {
+    rename repair_timing {}
+    rename wry_repair_timing repair_timing
+  }
   if {[llength $::wry_macro_clock_pins]} {
     unset_clock_uncertainty -hold $::wry_macro_clock_pins
   }
