@@ -592,6 +592,27 @@ module tb_thr;
     run_epoch(100, 100);
     check(!sampled, "exit after the very low entry");
 
+    // Both match thresholds met exactly, at the reset THROTTLE value
+    cfg.acc_low    <= 4'd2;
+    cfg.match_low  <= 4'd1;
+    cfg.match_high <= 4'd3;
+    run_epoch(100, 100);
+    run_epoch(100, 0, 2);
+    run_epoch(100, 0, 2);
+    check(!sampled, "match rate of exactly MATCH_LOW keeps full mode");
+    run_epoch(100, 0, 1);
+    check(!sampled, "one epoch under MATCH_LOW keeps full mode");
+    run_epoch(100, 0, 1);
+    check(sampled, "two epochs under MATCH_LOW enter sampled mode");
+    run_epoch(100, 0, 5);
+    check(sampled, "match rate under MATCH_HIGH keeps sampled mode");
+    run_epoch(100, 0, 6);
+    check(!sampled && degree == 3'd1, "match rate of exactly MATCH_HIGH returns to full mode");
+    cfg.acc_low    <= 4'd3;
+    cfg.match_low  <= 4'd2;
+    cfg.match_high <= 4'd5;
+    run_epoch(100, 100);
+
     // Accuracy alone at degree 1 is low, given a data training
     run_epoch(100, 100);
     run_epoch(100, 100);
