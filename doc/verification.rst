@@ -1111,17 +1111,69 @@ sampled mode presents them in sampled mode, and the harness fails the run.
 
 ``xlat_throttle_dense`` runs so many uncorrelated translation trainings
 beside the walk that a match rate taken over both classes would stay below
-``MATCH_LOW``. With only data trainings counted the block is in full mode
-from pass 3, and with translation trainings counted in the rate it stays in
-sampled mode from the first pass on. ``xlat_throttle`` cannot show this,
-because its translation trainings are too few to pull the rate of the learned
-walk below ``MATCH_LOW``. Seeds 99 to 101 were tried on the full-build
-harness (``make tb``). With seed 99 the design processes 227 accesses of the
-third pass in sampled mode, after 6 mode changes, which datasheet section 5.2
-does not allow for a correlated workload from reset. The cause is not yet
-known. This run is kept as ``xlat_throttle_dense_99`` and listed in
-``dv/tests/known_failures.txt``. Seeds 100 and 101 give full mode from the
-third pass.
+``MATCH_LOW``, and the block would then stay in sampled mode from the first
+pass on. ``xlat_throttle`` cannot show this, because its translation
+trainings are too few to pull the rate of the learned walk below
+``MATCH_LOW``.
+
+Seeds 99 to 101 were run on the full-build harness (``make tb``) with
+``--model-trace``, which files every data training in its epoch. The counts
+at every epoch end were also read from a copy of ``wry_thr`` that prints them,
+and the figures below are those of the copy. At a few epoch ends of each run
+they differ from the filed counts by one training, which the model files an
+epoch early. The rules of datasheet section 5.1, applied to the counts of the
+copy by a separate script, give the mode and the degree that the copy shows at
+all 43 epoch ends of each run.
+
+MMU events count towards ``EPOCH_LEN`` as L2 events do (Wryneck-PF Translation
+Prefetching Specification, section 4), so an epoch of 2,048 events holds about
+227 accesses of the walk and a pass spans 9 epochs. Only the first epoch of
+pass 1 runs in full mode. It has no match and is very low, and the rest of
+pass 1 makes keys of the sampled class alone. With seed 99, 299 of the 397
+keys of pass 2 are therefore new and cannot match, and an epoch of full mode
+in pass 2 matches at about the share of the sampled class. That share is one
+in eight, which is also the reset value of ``MATCH_LOW``, so such epochs fall
+on either side of the threshold by chance. The epochs of seed 99 are listed
+below, with the data trainings and matches of each and the result under
+datasheet section 5.1 at ``THROTTLE`` 0x312.
+
+=======  =======  =========  =======  ======================================
+Epoch    Mode     Trainings  Matches  Result
+=======  =======  =========  =======  ======================================
+0        full     49         0        very low, sampled mode entered
+1 to 8   sampled  45         0        sampled mode kept
+9        sampled  7          6        full mode resumed in pass 2
+10       full     52         15       first epoch after a return
+11       full     58         5        low
+12       full     58         6        low, sampled mode entered
+13       sampled  8          6        full mode resumed
+14       full     53         8        first epoch after a return
+15       full     57         6        low
+16       full     56         2        low, sampled mode entered
+17       sampled  7          2        sampled mode kept (8 × 2 < 3 × 7)
+18       sampled  4          4        full mode resumed in pass 3
+=======  =======  =========  =======  ======================================
+
+Epoch 18 is the first epoch of pass 3 and holds the 227 accesses of that pass
+that are processed in sampled mode. From epoch 19 on every epoch is in full
+mode and not low. Seeds 100 and 101 also enter sampled mode again in pass 2,
+once each, and return within it (4 mode changes, 455 and 454 accesses of
+pass 2 in sampled mode). Both keep full mode from pass 3 by a margin of one
+match. Epoch 16 of seed 100 has 7 matches in 56 trainings, exactly
+``MATCH_LOW``, and epoch 17 of seed 101 has 8 in 58. With one match fewer,
+seed 100 would enter sampled mode at the end of epoch 16 as seed 99 does, and
+seed 101 at the end of epoch 17, which would put the first epoch of pass 3 in
+sampled mode.
+
+``wry_thr`` therefore keeps the rules of datasheet section 5.1 in the three
+runs, and the model accepts every mode change of them. The statement of
+datasheet section 5.2 that a correlated workload from reset stays in full mode
+from its third pass does not follow from those rules when the first epoch
+covers only a part of the first pass. This is an open question of the
+specification, and the test keeps the expectation of section 5.2.
+``xlat_throttle_dense_99`` therefore stays listed in
+``dv/tests/known_failures.txt``, and ``xlat_throttle_dense`` passes by the
+margin of one match.
 
 ``xlat_reset_mid`` checks that the event held through reset is taken at the
 first edge out of reset. That event is filtered by rule 2,
