@@ -1195,23 +1195,33 @@ struct Model::Impl {
     requests.stamp_possible = predicts_now && earlier_predict;
     requests.xlat = xlat;
 
-    // Translation share: requests in flight at the start of the push cycle
-    // plus the translation pushes ahead in it. The record follows its
-    // decision by a cycle, so the counts of both cycles are accepted.
-    unsigned share_room = xlat ? share_free(record.cycle) : 0;
-    bool share_full_predict = xlat && predicts_now && share_room == 0;
-    if (xlat && predicts_now && record.shed_predict) {
-      bool stamp_legal = earlier_predict;
-      if (share_room > 0 && !stamp_legal) {
+    // Translation share, from obs_req_o bits 15:13 beside the record, which
+    // show the start of the decision cycle. A record without a cycle is not
+    // judged, and its sheds may or may not be the share's.
+    unsigned share_room = kXlatShare;
+    bool share_judged = xlat && record.cycle != Model::kNoCycle;
+    if (share_judged) {
+      const CycleSeen* at = seen_at(record.cycle);
+      if (at == nullptr) {
         verdict = pick(verdict, note(Verdict::fail(format(
-            "seq %u: translation predict shed with %u of %u share entries free", seq, share_room, kXlatShare))));
-      }
-      if (share_full_predict) {
-        requests.share_shed = true;
-        ++pmu[kPmuXlatShareShed];
+            "seq %u: translation access without the obs_req_o of its record cycle", seq))));
+      } else {
+        share_room = kXlatShare - std::min(kXlatShare, at->xlat_inflight);
       }
     }
-    if (xlat && predicts_now && !record.shed_predict && share_full_predict && share_room_sure(record.cycle, 0)) {
+    if (xlat && !share_judged) {
+      share_unjudged += unsigned(predicts_now && record.shed_predict) + unsigned(record.shed_train);
+    }
+    bool share_full_predict = xlat && predicts_now && share_room == 0;
+    if (share_judged && predicts_now && record.shed_predict && !share_full_predict && !earlier_predict) {
+      verdict = pick(verdict, note(Verdict::fail(format(
+          "seq %u: translation predict shed with %u of %u share entries free", seq, share_room, kXlatShare))));
+    }
+    if (share_full_predict && record.shed_predict) {
+      requests.share_shed = true;
+      ++pmu[kPmuXlatShareShed];
+    }
+    if (share_full_predict && !record.shed_predict) {
       verdict = pick(verdict, note(Verdict::fail(format(
           "seq %u: translation predict queued with %u translation requests in flight", seq, kXlatShare))));
     }
@@ -1262,7 +1272,7 @@ struct Model::Impl {
     // in the same cycle finds fewer than 2 free entries as well, or for want
     // of a stamp, which leaves the queue free for the training
     bool stamp_shed_legal = stamp_due && stamp_periods >= 3;
-    if (xlat && trains) {
+    if (share_judged && trains) {
       unsigned ahead = predicts_now && !record.shed_predict ? 1 : 0;
       bool full = share_room <= ahead;
       if (record.shed_train && !full) {
@@ -1273,11 +1283,15 @@ struct Model::Impl {
         requests.share_shed = true;
         ++pmu[kPmuXlatShareShed];
       }
-      if (!record.shed_train && full && share_room_sure(record.cycle, ahead)) {
+      if (!record.shed_train && full) {
         verdict = pick(verdict, note(Verdict::fail(format(
             "seq %u: translation training queued past the share of %u", seq, kXlatShare))));
       }
       requests_out.back().share_shed = requests.share_shed;
+    }
+    if (xlat && record.cycle != Model::kNoCycle) {
+      unsigned pushed = unsigned(predicts_now && !record.shed_predict) + unsigned(trains && !record.shed_train);
+      share_pushed(record.cycle - 1, pushed);
     }
     if (!xlat && trains && !record.shed_train && predicts_now && record.shed_predict && !stamp_shed_legal) {
       verdict = pick(verdict, note(Verdict::fail(format(
@@ -2205,6 +2219,7 @@ struct Model::Impl {
           std::deque<PfLine>& set = recent[recent_set(l.line)];
           set.push_back(l);
           if (set.size() > kRecentWays) set.pop_front();
+          xlat_lookup(l, work);
         }
         log_issue(l, work);
         break;
@@ -2357,6 +2372,7 @@ struct Model::Impl {
         cfg.enable       = value & 1u;
         cfg.secure_train = (value >> 1) & 1u;
         cfg.order_ctx    = (value >> 2) & 1u;
+        if (cfg.mdpf_en != bool((value >> 3) & 1u)) mdpf_en_cycle = cycle;
         cfg.mdpf_en      = (value >> 3) & 1u;
         cfg.probe_en     = (value >> 4) & 1u;
         cfg.throttle_en  = (value >> 5) & 1u;
@@ -2413,6 +2429,8 @@ struct Model::Impl {
       case 0x1FC:
         if (value & 1u) {
           pmu.fill(0);
+          lookup_counts.share_maybe = 0;
+          share_unjudged = 0;
           wb_exact = std::none_of(invalidating.begin(), invalidating.end(),
                                   [](bool busy) { return busy; });
         }
@@ -2809,11 +2827,6 @@ struct Model::Impl {
   uint64_t method_write_cycle = 0;
   bool     method_written = false;
 
-  // Translation requests: pushes of the current cycle and the share
-  uint64_t share_cycle = kNoCycle;
-  unsigned share_pushes = 0;
-  unsigned share_inflight = 0;
-
   // Translation prefetch port
   bool     xpf_presented = false;
   XlatPf   xpf_payload;
@@ -3119,29 +3132,108 @@ struct Model::Impl {
     return result;
   }
 
-  // Share entries free for a translation access whose record came in
-  // cycle, the larger of the decision cycle and the record cycle
-  // Fewest share places free in the two candidate cycles, so a shed is legal
-  // when either cycle shows the share full
-  unsigned share_free(uint64_t cycle) const {
-    unsigned least = kXlatShare;
-    for (uint64_t c : {cycle - 1, cycle}) {
-      const CycleSeen* at = cycle == kNoCycle ? nullptr : seen_at(c);
-      if (at == nullptr) continue;
-      least = std::min(least, kXlatShare - std::min(kXlatShare, at->xlat_inflight));
-    }
-    return least;
+  // ===========================================================================
+  // Share ledger and metadata-prefetch lookups of translation lines
+  // ===========================================================================
+  // The block reports neither the cycle of a lookup nor whether it sent or
+  // dropped the prefetch, so each lookup is given a window of cycles in which
+  // its prefetch can be sent. A member whose window meets a cycle with the
+  // share full may have been dropped and counted in XLAT_SHARE_SHED.
+  static constexpr uint64_t kLookupSlack  = 4;
+  static constexpr uint64_t kShareSettle  = 8;
+  static constexpr size_t   kShareLogKept = 320;
+
+  struct ShareCycle {
+    uint64_t cycle;
+    unsigned inflight;                 // at the start of the cycle
+    unsigned pushes;                   // translation requests queued in it
+  };
+
+  struct XlatLookup {
+    uint64_t issued;                   // cycle of the transfer
+    uint64_t last;                     // last cycle its prefetch can be sent in
+    uint64_t line;
+    uint8_t  part;
+    bool     ns;
+    bool     member;                   // a member at some check in its window
+  };
+
+  std::deque<ShareCycle> share_log;
+  std::deque<XlatLookup> xlookups;
+  uint64_t mdpf_en_cycle = kNoCycle;   // last CTRL write that changed MDPF_EN
+  XlatLookupCounts lookup_counts;
+  uint64_t share_unjudged = 0;         // translation sheds of records without a cycle
+
+  void share_seen(uint64_t cycle, unsigned inflight) {
+    if (!share_log.empty() && share_log.back().cycle >= cycle) return;
+    share_log.push_back({cycle, inflight, 0});
+    while (share_log.size() > kShareLogKept) share_log.pop_front();
   }
 
-  // The share is full in both candidate cycles with ahead pushes before it
-  bool share_room_sure(uint64_t cycle, unsigned ahead) const {
-    if (cycle == kNoCycle) return false;
-    for (uint64_t c : {cycle - 1, cycle}) {
-      const CycleSeen* at = seen_at(c);
-      if (at == nullptr || at->xlat_inflight + ahead < kXlatShare) return false;
+  void share_pushed(uint64_t cycle, unsigned pushes) {
+    for (auto it = share_log.rbegin(); it != share_log.rend(); ++it) {
+      if (it->cycle == cycle) {
+        it->pushes += pushes;
+        return;
+      }
+      if (it->cycle < cycle) break;
     }
-    return true;
   }
+
+  // A cycle missing from the ledger counts as full
+  bool share_full_during(uint64_t first, uint64_t last) const {
+    uint64_t expect = first;
+    for (const ShareCycle& c : share_log) {
+      if (c.cycle < first) continue;
+      if (c.cycle > last) break;
+      if (c.cycle != expect) return true;
+      if (c.inflight + c.pushes >= kXlatShare) return true;
+      ++expect;
+    }
+    return expect <= last;
+  }
+
+  // Transfer of a translation line, taken in cycle in full mode
+  void xlat_lookup(const PfLine& l, uint64_t cycle) {
+    bool enabled = cfg.mdpf_en || (mdpf_en_cycle != kNoCycle && now <= mdpf_en_cycle + kFilterSettle);
+    int64_t since = static_cast<int64_t>(cycle) - filter_change[l.part];
+    if (!build.mdpf || !enabled) return;
+    if (model_off(l.part) && since > kFilterSettle) return;
+    XlatLookup lookup{cycle, cycle + cfg.mdpf_wait + kLookupSlack, l.line, l.part, l.ns, false};
+    lookup.member = filter.query(l.line, l.part, l.ns, true);
+    ++lookup_counts.lookups;
+    xlookups.push_back(lookup);
+    if (trace) {
+      std::fprintf(stderr, "model: translation lookup of 0x%llx row %u:0x%x%s\n",
+                   static_cast<unsigned long long>(l.line), l.part,
+                   row_index(l.line, l.ns, cfg.part_size[l.part], true), lookup.member ? " member" : "");
+    }
+  }
+
+  // Queries the open lookups again and closes those whose window has passed
+  void xlat_lookups_step(uint64_t cycle) {
+    for (XlatLookup& lookup : xlookups) {
+      if (!lookup.member && cycle <= lookup.last + 2) {
+        lookup.member = filter.query(lookup.line, lookup.part, lookup.ns, true);
+      }
+    }
+    while (!xlookups.empty() && xlookups.front().last + kShareSettle < cycle) {
+      const XlatLookup& lookup = xlookups.front();
+      if (lookup.member) ++lookup_counts.members;
+      if (lookup.member && share_full_during(lookup.issued, lookup.last)) {
+        ++lookup_counts.share_maybe;
+        if (trace) {
+          std::fprintf(stderr, "model: translation metadata prefetch of 0x%llx may be dropped by the share\n",
+                       static_cast<unsigned long long>(lookup.line));
+        }
+      }
+      xlookups.pop_front();
+    }
+  }
+
+  // Lookups whose prefetch may have been dropped by the share, the open
+  // ones included
+  uint64_t share_drops_possible() const { return lookup_counts.share_maybe + xlookups.size() + share_unjudged; }
 
   Verdict on_cycle(const CycleView& view) {
     see_cycle(view.cycle);
@@ -3161,9 +3253,8 @@ struct Model::Impl {
                                                       static_cast<unsigned long long>(view.cycle),
                                                       view.req.xlat_inflight, kXlatShare))));
     }
-    share_cycle = view.cycle;
-    share_pushes = 0;
-    share_inflight = view.req.xlat_inflight;
+    if (view.cycle > 0) share_seen(view.cycle - 1, view.req.xlat_inflight);
+    xlat_lookups_step(view.cycle);
 
     if (view.cycle >= mmu_first + 2) {
       result = pick(result, mmu_judge(view.cycle - 2, view.mmu));
@@ -3200,9 +3291,11 @@ struct Model::Impl {
     xdegree_until = 0;
     xlat_ends.clear();
     method_written = false;
-    share_cycle = kNoCycle;
-    share_pushes = 0;
-    share_inflight = 0;
+    share_log.clear();
+    xlookups.clear();
+    lookup_counts = XlatLookupCounts();
+    share_unjudged = 0;
+    mdpf_en_cycle = kNoCycle;
     xpf_presented = false;
     xlat_log.clear();
     xpf_taken.clear();
@@ -3380,12 +3473,16 @@ bool Model::pmu_known(unsigned n) const {
     return m.wb_exact &&
            std::none_of(m.invalidating.begin(), m.invalidating.end(), [](bool busy) { return busy; });
   }
-  if (n >= kPmuXlatEvAccepted) return n < kPmuXlatShareShed;
+  if (n >= kPmuXlatEvAccepted) return n <= kPmuXlatShareShed;
   return n <= kPmuPcAlloc || (n >= kPmuUpdChanged && n <= kPmuPfIssued) ||
          (n >= kPmuPfUseful && n <= kPmuShedTrain) || n == kPmuShedTrainNew || n == kPmuShedBatch;
 }
 
-uint32_t Model::pmu_slack(unsigned) const { return 0; }
+uint32_t Model::pmu_slack(unsigned n) const {
+  return n == kPmuXlatShareShed ? static_cast<uint32_t>(impl_->share_drops_possible()) : 0;
+}
+
+XlatLookupCounts Model::xlat_lookups() const { return impl_->lookup_counts; }
 
 bool Model::wb_discard_settled(uint32_t* count) const {
   const Impl& m = *impl_;
@@ -3399,6 +3496,7 @@ bool Model::wb_discard_settled(uint32_t* count) const {
 
 uint32_t Model::pmu(unsigned n) const {
   if (n >= kPmuCounters || !pmu_known(n)) return 0;
+  if (n == kPmuXlatShareShed) return static_cast<uint32_t>(impl_->pmu[n] + impl_->share_drops_possible());
   return static_cast<uint32_t>(impl_->pmu[n]);
 }
 

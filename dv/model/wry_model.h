@@ -368,6 +368,14 @@ struct AccRequests {
   bool     share_shed     = false;     // a shed request was shed by the translation share
 };
 
+// Metadata-prefetch lookups of translation lines taken in full mode, and how
+// many of their prefetches the translation share may have dropped
+struct XlatLookupCounts {
+  uint64_t lookups     = 0;
+  uint64_t members     = 0;              // a filter member within its window
+  uint64_t share_maybe = 0;              // a member whose window met a full share
+};
+
 // How the model judged the obs_merge records so far. A row merged into a
 // later key of its line at a congruent index is an alias merge, and a stale
 // row of an entry that was not reallocated is either without a listed key of
@@ -700,7 +708,8 @@ class Model {
   const std::string& divergence() const;
 
   // PMU counter n (interface 8.6), low 32 bits. pmu_known(n) tells whether
-  // the model knows it exactly at this point; the others return 0.
+  // the model knows it at this point, exactly or within pmu_slack(n); the
+  // others return 0.
   // WB_DISCARD is known only with no invalidate in progress, and not at all
   // after a counter clear that met an invalidate, until the next reset.
   uint32_t pmu(unsigned n) const;
@@ -712,9 +721,13 @@ class Model {
   // row, so the count is exact then too.
   bool wb_discard_settled(uint32_t* count) const;
 
-  // How far the design's counter n may fall short of pmu(n). Every counter
-  // the model knows is now exact, so this is 0.
+  // How far the design's counter n may fall short of pmu(n). Only
+  // XLAT_SHARE_SHED has any, one for every translation metadata prefetch that
+  // the share may have dropped, and is exact when that is none.
   uint32_t pmu_slack(unsigned n) const;
+
+  // Metadata-prefetch lookups of translation lines since reset
+  XlatLookupCounts xlat_lookups() const;
 
   // Current row of (part, index) after every training issued so far
   Row row(uint8_t part, uint32_t index) const;

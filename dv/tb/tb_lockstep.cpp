@@ -17,6 +17,13 @@ constexpr unsigned kPmuWbDiscard      = 49;
 constexpr unsigned kPmuCtrlOffset     = 0x1FC;
 constexpr uint64_t kRowBytes          = 64;
 
+const char* const kXlatCounterNames[Lockstep::kXlatCounters] = {
+  "XLAT_EV_ACCEPTED",      "XLAT_EV_FILT_RESERVED", "XLAT_EV_FILT_OFF",    "XLAT_EV_DROP_FULL",
+  "XLAT_EV_FEEDBACK",      "XLAT_EV_FILT_DISABLED", "XLAT_EV_FILT_SECURE", "XLAT_EV_TRAINED",
+  "XLAT_PF_CANDIDATES",    "XLAT_PF_RECENT",        "XLAT_PF_DROP_FULL",   "XLAT_PF_DROP_STALE",
+  "XLAT_PF_ISSUED",        "XLAT_PF_USEFUL",        "XLAT_PF_LATE",        "XLAT_SHARE_SHED",
+};
+
 bool axi_counter(unsigned index) {
   return index == kPmuFills || index == kPmuWritebacks || index == kPmuDramReadBytes ||
          index == kPmuDramWriteBytes || index == kPmuBusErrors;
@@ -285,3 +292,33 @@ ClassCounts Lockstep::class_counts(unsigned cls) const {
 }
 
 size_t Lockstep::mmu_in_flight() const { return impl_->model->mmu_in_flight(); }
+
+bool Lockstep::check_xlat_counters(const std::array<uint32_t, kXlatCounters>& counters) {
+  const wry::Model& model = *impl_->model;
+  std::string first;
+  for (unsigned j = 0; j < kXlatCounters; j++) {
+    unsigned n        = kXlatCounterFirst + j;
+    uint32_t expected = model.pmu(n);
+    uint32_t slack    = model.pmu_slack(n);
+    uint32_t seen     = counters[j];
+    std::string what;
+    if (!model.pmu_known(n)) {
+      what = strf("PMU %s is %u and the model does not know it", kXlatCounterNames[j], seen);
+    } else if (seen > expected || expected - seen > slack) {
+      what = slack ? strf("PMU %s is %u, the model expects %u to %u", kXlatCounterNames[j], seen, expected - slack,
+                          expected)
+                   : strf("PMU %s is %u, the model expects %u", kXlatCounterNames[j], seen, expected);
+    }
+    if (!what.empty() && first.empty()) first = what;
+  }
+
+  wry::XlatLookupCounts lookups = model.xlat_lookups();
+  uint32_t shed  = model.pmu(kXlatCounterFirst + 15);
+  uint32_t slack = model.pmu_slack(kXlatCounterFirst + 15);
+  printf("check  translation PMU counters against the model: %u compared, XLAT_SHARE_SHED %u, model %u to %u "
+         "(%llu lookups, %llu members, %llu may meet a full share)\n",
+         kXlatCounters, counters[15], shed - slack, shed, (unsigned long long)lookups.lookups,
+         (unsigned long long)lookups.members, (unsigned long long)lookups.share_maybe);
+  verdict(first.empty(), first);
+  return first.empty();
+}

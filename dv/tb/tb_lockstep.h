@@ -186,6 +186,14 @@ public:
   bool access_settled(unsigned seq);
 
   // Translation class
+  static constexpr unsigned kXlatCounterFirst = 64;
+  static constexpr unsigned kXlatCounters     = 16;
+
+  // Counters 64 to 79 as read once the run has drained, against the model.
+  // XLAT_SHARE_SHED is held to the range the model gives. Returns false on
+  // a mismatch, which is also kept as the divergence.
+  bool check_xlat_counters(const std::array<uint32_t, kXlatCounters>& counters);
+
   unsigned xlat_degree() const;
   ClassCounts class_counts(unsigned cls) const;
   size_t mmu_in_flight() const;
