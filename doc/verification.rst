@@ -471,10 +471,11 @@ second classification           rule 2 from ``obs_part_off_o`` of the entry
                                 cycle, then the secure rule
 MMU accounting                  ``XLAT_EV_ACCEPTED`` equals counters 65 to
                                 71 plus the events in flight, at most 16
-translation share               a translation request is shed only when
-                                ``obs_req_o`` bits 15:13 plus the translation
-                                pushes ahead of it reach 4, and is queued
-                                otherwise, and bits 15:13 never exceed 4
+translation share               a translation request is shed exactly
+                                when ``obs_req_o`` bits 15:13 in the cycle of
+                                its ``obs_acc`` record plus the translation
+                                pushes ahead of it reach 4, and bits 15:13
+                                never exceed 4
 translation degree              ``obs_degree_o`` bits 5:3 follow the table of
                                 the specification, section 7
 translation queue               record 5 takes the oldest line for a
@@ -486,16 +487,31 @@ translation queue               record 5 takes the oldest line for a
                                 holds until its transfer outside reset
 ==============================  =============================================
 
-The count in flight is seen only at the start of a cycle, and the
-``obs_acc`` record follows the decision by a cycle. A translation shed is
-therefore accepted when either of the two cycles leaves no room, and a queued
-translation request fails only when both leave none. The return to full mode
+The ``obs_acc`` record and the ``obs_req_o`` value beside it both describe
+the cycle in which the PC table decided the access (datasheet section 7),
+and bits 15:13 give the translation requests in flight at the start of that
+cycle (specification, section 9). The share is judged on that one value, and
+a record of the class without it is a divergence. The return to full mode
 is taken from the fall of ``obs_sampled_o``, which sets the translation
 degree to 1, and an epoch end in full mode is judged 8 cycles after it,
 unless ``obs_sampled_o`` rose in between. Translation prefetches
 are compared in their own order, apart from the data prefetches. The mode
 rules count data trainings alone, so the model lets an epoch count as low
 only when a data training falls in its window.
+
+Each transfer on ``mmu_pf`` in full mode gives the model a metadata-prefetch
+lookup of the page number with class 1 (specification, section 6), when
+metadata prefetching is built in and ``CTRL.MDPF_EN`` is set. A partition that
+is off at the transfer, with no change of that state in the 8 cycles before,
+gives none. The block reports neither the cycle of a lookup nor whether its
+prefetch was sent, so each lookup is given a window from its transfer to
+``ISSUE.MDPF_WAIT`` + 4 cycles after it. The lookup is a member when the
+model's filter holds the page number at a check in any cycle of the window. A
+member may have had its prefetch dropped by the share when a cycle of its
+window starts with requests in flight that, with the translation requests
+queued in it, reach 4. A cycle missing from the model's record counts as such
+a cycle. The model keeps no row for these prefetches, because a metadata
+prefetch reads its row without changing it.
 
 4.2 Invariants
 --------------
@@ -684,6 +700,14 @@ With nothing in flight, ``XLAT_EV_ACCEPTED`` must equal the sum of counters
 65 to 71. ``EV_TRAINED`` counts the data class alone, and the shed counters
 count both classes.
 
+The lockstep adapter also compares counters 64 to 79 with the model once the
+run has drained (``Lockstep::check_xlat_counters``). ``XLAT_SHARE_SHED`` must
+lie between the translation requests shed by the share and that number plus
+the lookups whose prefetch may have been dropped (4.1), and it is compared
+exactly when there are none. The end of a run in the harness does not yet
+call this comparison, so the runs of ``make test`` compare these counters
+only with the counts above.
+
 The five memory counters are counted by the lockstep adapter from the
 transactions of the AXI model, and each must match exactly. A read answered
 with ``SLVERR`` on any beat is one error response, so it counts in
@@ -693,9 +717,10 @@ next reset, because a clear can drop increments on their way. With nothing in
 flight, ``EV_ACCEPTED`` must equal the sum of ``EV_TRAINED``,
 ``EV_FEEDBACK``, the three filter counters and ``EV_DROP_FULL``.
 
-The model predicts counters 0 to 12, 24 to 38, 44 to 51, 64 to 71 and 76 to
-78, and each is compared with it, as are counters 20, 21 and 41 to 43 from the
-lockstep adapter. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
+The model predicts counters 0 to 12, 24 to 38 and 44 to 51, and each is
+compared with it, as are counters 20, 21 and 41 to 43 from the lockstep
+adapter. It also predicts counters 64 to 79, which are compared as given
+above. ``SHED_TRAIN`` and ``SHED_TRAIN_NEW`` are told apart by the
 model, which knows whether the shed training was of a new key.
 ``WB_DISCARD`` is predicted from a dirty flag that the model keeps for each
 row. A training that changes the row sets it, and a completed write whose data
