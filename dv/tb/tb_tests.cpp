@@ -292,6 +292,7 @@ void finish_run(Tb& tb, PmuSnapshot* counters = nullptr) {
     if (tb.xcounts().accepted || tb.xlat_checked()) {
       xcounters = tb.read_xpmu();
       tb.end_xchecks(xcounters);
+      tb.lockstep().check_xlat_counters(xcounters);
     }
   }
 

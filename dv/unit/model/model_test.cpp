@@ -2110,7 +2110,8 @@ void test_xlat_share() {
   Verdict verdict;
   auto full = run(4, true, &verdict);
   check_ok(verdict, "predict shed with 4 translation requests in flight");
-  check(full->pmu(4) == 1 && !full->pmu_known(79), "counted in SHED_PREDICT, XLAT_SHARE_SHED not known exactly");
+  check(full->pmu(4) == 1 && full->pmu_known(79) && full->pmu(79) == 1 && full->pmu_slack(79) == 0,
+        "counted in SHED_PREDICT and exactly once in XLAT_SHARE_SHED");
   AccRequests requests;
   check(full->next_requests(&requests) && requests.xlat && requests.share_shed && requests.predict,
         "requests of a translation access");
