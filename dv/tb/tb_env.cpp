@@ -1006,13 +1006,14 @@ void Tb::process_records(const Sample& s) {
     fail("queue: " + queue_check_.failure());
   }
 
-  // New-key sheds, told apart by the model
+  // New-key sheds, told apart by the model. The pass figures are of the data
+  // class, whose trainings alone they count.
   uint32_t shed_new = lockstep_.pmu(pmu::kShedTrainNew);
   if (shed_new > shed_new_seen_) {
     uint32_t added = shed_new - shed_new_seen_;
     unsigned pass = s.obs.acc_valid ? by_seq_[acc_fields(s.obs.acc).seq].pass : current_pass_;
     counts_.shed_train_new += added;
-    pass_slot(pass).shed_train_new += added;
+    if (!xlat_acc) pass_slot(pass).shed_train_new += added;
     hit("new-key training shed", added);
   }
   shed_new_seen_ = shed_new;
