@@ -792,6 +792,67 @@ int test_run(Tb& tb, const Options& o, bool efficiency_targets, bool warm = fals
 // Perf 1: event rate with rows on chip
 // =============================================================================
 
+// A page chase beside the walk needs two whole passes of its own before the
+// legs, and the data walk keeps running until then
+constexpr unsigned kWarmPasses = 2;
+
+// Data warm passes, with the MMU trace running beside them. The warm-up ends
+// on the data stop point, never on the end of the MMU trace, because a run
+// to the end of the MMU trace leaves only MMU events flowing for millions of
+// cycles and no MMU event for the legs.
+unsigned warm_throughput(Tb& tb, TraceGen& trace, TraceGen* xtrace) {
+  unsigned passes = kWarmPasses;
+  unsigned most   = trace.passes() / 4;
+  tb.set_pace("every:2");
+  tb.stop_at(passes);
+  while (!tb.failed()) {
+    if (xtrace) {
+      while (!tb.failed() && !(tb.at_stop() && tb.l2_traffic_done())) {
+        tb.step();
+        tb.watch_status();
+      }
+    } else {
+      run_traffic(tb);
+    }
+    if (!xtrace || xtrace->pass() >= kWarmPasses || tb.failed()) break;
+    if (passes >= most) {
+      tb.fail(strf("warm-up: the MMU trace finished %u of %u passes in %u data passes", xtrace->pass(),
+                   kWarmPasses, passes));
+      break;
+    }
+    tb.stop_at(++passes);
+  }
+  if (xtrace) tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  tb.stop_at(0);
+  return passes;
+}
+
+struct LegRun {
+  uint64_t cycles       = 0;
+  uint64_t translations = 0;
+  uint64_t skid_peak    = 0;
+};
+
+// Offer the leg, taking the L2 skid peak of bits 20:16 of obs_req_o over
+// the leg alone
+LegRun run_leg(Tb& tb, uint64_t events) {
+  LegRun   run;
+  uint64_t start        = tb.now();
+  uint64_t translations = tb.mmu().stats().translations;
+  uint64_t target       = tb.counts().accepted + events;
+  tb.pause(false);
+  while (!tb.failed() && tb.counts().accepted < target && !tb.traffic_done()) {
+    tb.step();
+    run.skid_peak = std::max<uint64_t>(run.skid_peak, (uint32_t(tb.top().obs_req_o) >> 16) & 31);
+  }
+  run.cycles       = tb.now() - start;
+  run.translations = tb.mmu().stats().translations - translations;
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  return run;
+}
+
 int test_throughput(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
@@ -800,17 +861,24 @@ int test_throughput(Tb& tb, const Options& o) {
     xtrace = build_trace(tb, o.xgen, o.seed + 1);
     if (!xtrace) return 1;
   }
+  unsigned xevery = 0;
+  if (xtrace && sscanf(o.xpace.c_str(), "every:%u", &xevery) != 1) {
+    tb.fail("throughput: MMU events need a fixed pace (--xpace every:N)");
+    return 1;
+  }
   tb.reset();
   tb.configure();
   tb.set_trace(trace.get());
   tb.set_xtrace(xtrace.get());
 
   // Warm the working set
-  tb.set_pace("every:2");
-  tb.stop_at(2);
-  run_traffic(tb);
-  tb.drain();
-  tb.stop_at(0);
+  uint64_t warm_start = tb.now();
+  unsigned warm       = warm_throughput(tb, *trace, xtrace.get());
+  if (!tb.failed()) {
+    printf("perf   warm-up: %u data passes, %llu events, %llu MMU events, %llu cycles, %s mode at the end\n",
+           warm, (unsigned long long)tb.counts().accepted, (unsigned long long)tb.xcounts().accepted,
+           (unsigned long long)(tb.now() - warm_start), tb.sampled() ? "sampled" : "full");
+  }
 
   struct Leg {
     const char* pace;
@@ -823,10 +891,7 @@ int test_throughput(Tb& tb, const Options& o) {
     if (tb.failed()) break;
     Window before = snapshot(tb);
     tb.set_pace(leg.pace);
-    tb.pause(false);
-    run_events(tb, 100000);
-    tb.pause(true);
-    tb.drain();
+    LegRun run = run_leg(tb, 100000);
     if (tb.failed()) break;
     Window after = snapshot(tb);
     print_figures(leg.label, figures_between(before, after));
@@ -839,26 +904,44 @@ int test_throughput(Tb& tb, const Options& o) {
     uint64_t shed    = after.counts.data_shed - before.counts.data_shed;
     uint64_t xdrops  = after.xcounts.drops - before.xcounts.drops;
     uint64_t xevents = after.xcounts.accepted - before.xcounts.accepted;
-    uint64_t l2_skid = tb.counts().most_l2_skid;
+    uint64_t xsampled = after.xcounts.processed_sampled - before.xcounts.processed_sampled;
     uint64_t shed_batch = after.counts.shed_batch - before.counts.shed_batch;
     uint32_t pmu_batch  = after.pmu[pmu::kShedBatch] - before.pmu[pmu::kShedBatch];
+    bool     full_mode  = sampled == 0 && xsampled == 0;
     printf("perf   %s: %llu events, %llu dropped (PMU %u), %llu requests shed, %llu batch triggers shed (PMU %u), "
-           "predict hits %u misses %u, %llu accesses in sampled mode\n", leg.name, (unsigned long long)events,
-           (unsigned long long)drops, pmu_drop, (unsigned long long)shed, (unsigned long long)shed_batch, pmu_batch,
-           hits, misses, (unsigned long long)sampled);
+           "predict hits %u misses %u, %llu accesses in sampled mode, %llu cycles\n", leg.name,
+           (unsigned long long)events, (unsigned long long)drops, pmu_drop, (unsigned long long)shed,
+           (unsigned long long)shed_batch, pmu_batch, hits, misses, (unsigned long long)sampled,
+           (unsigned long long)run.cycles);
     if (xtrace) {
-      printf("perf   %s: %llu MMU events, %llu dropped, %llu translation prefetches taken, L2 skid buffer peak %llu\n",
-             leg.name, (unsigned long long)xevents, (unsigned long long)xdrops,
-             (unsigned long long)(after.xcounts.pf_issued - before.xcounts.pf_issued), (unsigned long long)l2_skid);
+      printf("perf   %s: %llu translations, %llu MMU events, %llu dropped, %llu translation accesses in sampled "
+             "mode, %llu translation predicts and %llu trainings shed, %llu translation prefetches taken, L2 skid "
+             "buffer peak %llu\n",
+             leg.name, (unsigned long long)run.translations, (unsigned long long)xevents,
+             (unsigned long long)xdrops, (unsigned long long)xsampled,
+             (unsigned long long)(after.xcounts.shed_predict - before.xcounts.shed_predict),
+             (unsigned long long)(after.xcounts.shed_train - before.xcounts.shed_train),
+             (unsigned long long)(after.xcounts.pf_issued - before.xcounts.pf_issued),
+             (unsigned long long)run.skid_peak);
       if (xevents == 0) tb.flag(strf("no MMU event accepted in the %s leg", leg.name));
-      if (sampled) {
+
+      // One translation per pace slot, so a short count means the MMU trace
+      // ran dry or the MMU port held events back
+      if ((run.translations + 1) * xevery < run.cycles) {
+        tb.flag(strf("%llu translations in the %llu cycles of the %s leg, below one per %u cycles",
+                     (unsigned long long)run.translations, (unsigned long long)run.cycles, leg.name, xevery));
+      }
+      if (!full_mode) {
         target_not_measured(tb, std::string("MMU drops at ") + leg.name, "accesses were processed in sampled mode");
         target_not_measured(tb, std::string("L2 skid peak at ") + leg.name, "accesses were processed in sampled mode");
       } else {
         report_target(tb, std::string("MMU drops at ") + leg.name, double(xdrops), "<=", 0, "events");
-        report_target(tb, std::string("L2 skid peak at ") + leg.name, double(l2_skid), "<=", 0, "accesses");
+        report_target(tb, std::string("L2 skid peak at ") + leg.name, double(run.skid_peak), "<=", 0, "accesses");
       }
     }
+    printf("perf   %s: mode %s\n", leg.name,
+           full_mode ? "full throughout" : strf("sampled for %llu data and %llu translation accesses",
+                                                (unsigned long long)sampled, (unsigned long long)xsampled).c_str());
     if (events < 100000) tb.flag(strf("only %llu of 100000 events offered", (unsigned long long)events));
     if (pmu_drop != uint32_t(drops)) {
       tb.flag(strf("EV_DROP_FULL rose by %u, obs_drop_o pulsed %llu times", pmu_drop, (unsigned long long)drops));
@@ -872,7 +955,7 @@ int test_throughput(Tb& tb, const Options& o) {
     for (unsigned kind = 0; kind < 3; kind++) {
       static const char* const prefixes[] = {"drops at ", "sheds at ", "batch sheds at "};
       std::string name = std::string(prefixes[kind]) + leg.name;
-      if (sampled) {
+      if (!full_mode) {
         target_not_measured(tb, name, "accesses were processed in sampled mode");
       } else if (hits + misses == 0 || misses * 20 > hits + misses) {
         target_not_measured(tb, name, strf("rows were not on chip (predict hit rate %.3f)", ratio(hits, hits + misses)));
