@@ -3670,6 +3670,68 @@ line goes stale at ``STALE_LIMIT`` 8 before its probe answer returns after
 20 cycles. It never used up its 2 credits, so it does not reach the credit
 rule.
 
+10.25 Intake beside MMU events
+------------------------------
+
+The throughput test warms the walk at one event per two cycles for two
+passes. When an MMU trace is given, the walk goes on in whole passes until
+the page chase has also made two passes, and the warm-up ends on the data
+stop point. Both sources are then paused for the drain, so the MMU trace is
+not run to its end and keeps flowing at its pace through both legs. A
+warm-up that runs until the MMU trace is used up leaves only MMU events
+flowing for millions of cycles and none for the legs.
+
+A leg fails when it accepts no MMU event, when it makes fewer translations
+than one per pace interval of the MMU trace, or when any access of either
+class is processed in sampled mode. A figure taken in sampled mode is
+reported as not measured. The L2 skid peak is taken over each leg alone.
+The shed target counts requests of L2 accesses, and translation requests
+shed by the share are printed beside it.
+
+The legs of seed 21 are listed below, from runs of the harness of ``make tb
+BUILD=full`` with the arguments of each test line. ``perf_throughput_xlat``
+warmed for 8 data passes (8,192 events, 2,057 MMU events, 16,573 cycles)
+and ``perf_throughput`` for 2 passes (2,048 events, 4,535 cycles). Both
+ended the warm-up in full mode, and both tests passed.
+
+============================  ===========  ===========  ===========  ===========
+Figure                        ``perf_throughput_xlat``  ``perf_throughput``
+----------------------------  ------------------------  ------------------------
+                              burst        every:2      burst        every:2
+============================  ===========  ===========  ===========  ===========
+events                        100,000      100,000      100,001      100,000
+cycles                        199,969      200,000      199,968      200,000
+translations                  24,996       25,000       none         none
+MMU events accepted           31,978       36,299       none         none
+MMU events dropped            0            0            none         none
+events dropped                0            0            0            0
+L2 requests shed              0            0            0            0
+batch triggers shed           0            0            0            0
+translation predicts shed     138          123          none         none
+translation trainings shed    456          478          none         none
+translation prefetches taken  16,244       23,987       none         none
+L2 skid peak                  0            0            0            0
+predict hits, misses          30,704, 394  30,759, 366  24,996, 6    24,995, 0
+mode                          full         full         full         full
+============================  ===========  ===========  ===========  ===========
+
+Every intake target was met in both legs with MMU events at one per 8
+cycles, and no data request was shed at the peak of a burst. ``PREDICT_HIT``
+and ``PREDICT_MISS`` count predicts of both classes (*Wryneck-PF Translation
+Prefetching Specification*, section 8), so the hit rate that decides whether
+rows are on chip is taken over both. No figure of the test shows on its own
+that the rows of the page chase are on chip, apart from the translation
+prefetches taken.
+
+``perf_latency_xlat`` was run once with the harness of revision f8f138f,
+whose latency test is unchanged here, and passed. It measured 250 key events with the row on chip, each with a first prefetch 12
+cycles after its handshake, and dropped no MMU event. Its warm-up still runs
+until the MMU trace is used up, so its figure is not a measurement beside
+MMU events. The 102,400 translations of its trace at one per 8 cycles end
+near cycle 819,250, while the measured pass runs from cycle 819,326 to
+873,919, and every translation of the trace was processed
+(``XLAT_EV_TRAINED`` 102,400).
+
 11. Release checks and known issues
 ===================================
 
