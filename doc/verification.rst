@@ -3723,6 +3723,13 @@ rows are on chip is taken over both. No figure of the test shows on its own
 that the rows of the page chase are on chip, apart from the translation
 prefetches taken.
 
+The ``perf_throughput_xlat`` line also passed at seeds 22 and 1, with both
+legs in full mode and no MMU event dropped or L2 request shed. Two runs
+with a shorter page chase showed that the new checks fail the test. A chase
+of 20 passes ran dry in the burst leg and failed on 18,430 translations in
+199,969 cycles, and a chase of one pass failed the warm-up after 100 data
+passes.
+
 ``perf_latency_xlat`` was run once with the harness of revision f8f138f,
 whose latency test is unchanged here, and passed. It measured 250 key events with the row on chip, each with a first prefetch 12
 cycles after its handshake, and dropped no MMU event. Its warm-up still runs
