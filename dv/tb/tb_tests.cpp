@@ -983,6 +983,7 @@ int test_throughput(Tb& tb, const Options& o) {
 // default DRAM read.
 constexpr uint64_t kLatencySettle  = 4000;
 constexpr size_t   kLatencyMinimum = 32;
+constexpr uint64_t kLatencyLimit   = 12;
 
 // obs_acc record of seq among those kept since index from
 bool find_processed(const Tb& tb, unsigned seq, size_t& from, uint64_t* line) {
@@ -995,6 +996,31 @@ bool find_processed(const Tb& tb, unsigned seq, size_t& from, uint64_t* line) {
   return false;
 }
 
+// The walk is warmed up to its last pass. With an MMU trace beside it the
+// warm-up ends on the data stop point, never on the end of the MMU trace,
+// so that MMU events still flow through the measured pass. The page chase
+// goes on alone until it has made two passes, and both sources are paused
+// for the drain.
+void warm_latency(Tb& tb, unsigned passes, TraceGen* xtrace) {
+  tb.stop_at(passes - 1);
+  if (!xtrace) {
+    run_traffic(tb);
+    tb.drain();
+    return;
+  }
+  while (!tb.failed() && !(tb.at_stop() && tb.l2_traffic_done())) {
+    tb.step();
+    tb.watch_status();
+  }
+  while (!tb.failed() && xtrace->pass() < kWarmPasses && !tb.mmu_traffic_done()) {
+    tb.step();
+    tb.watch_status();
+  }
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  tb.pause(false);
+}
+
 int test_latency(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
@@ -1003,29 +1029,43 @@ int test_latency(Tb& tb, const Options& o) {
     xtrace = build_trace(tb, o.xgen, o.seed + 1);
     if (!xtrace) return 1;
   }
+  unsigned xevery = 0;
+  if (xtrace && sscanf(o.xpace.c_str(), "every:%u", &xevery) != 1) {
+    tb.fail("latency: MMU events need a fixed pace (--xpace every:N)");
+    return 1;
+  }
   tb.reset();
   tb.configure();
   tb.set_trace(trace.get());
   tb.set_xtrace(xtrace.get());
 
-  unsigned passes = trace->passes();
-  tb.stop_at(passes - 1);
-  run_traffic(tb);
-  if (xtrace) {
-    tb.pause(true);
-    tb.drain();
-    tb.pause(false);
-  } else {
-    tb.drain();
+  // Warm-up
+  uint64_t warm_start = tb.now();
+  warm_latency(tb, trace->passes(), xtrace.get());
+  if (xtrace && !tb.failed()) {
+    unsigned chased = tb.mmu_traffic_done() ? xtrace->passes() : xtrace->pass();
+    printf("perf   warm-up: %u data passes, %llu events, %llu MMU events, MMU trace passes done %u, %llu cycles, %s "
+           "mode at the end\n", trace->passes() - 1, (unsigned long long)tb.counts().accepted,
+           (unsigned long long)tb.xcounts().accepted, chased, (unsigned long long)(tb.now() - warm_start),
+           tb.sampled() ? "sampled" : "full");
+    if (chased < kWarmPasses) {
+      tb.flag(strf("warm-up: the MMU trace made %u of %u passes", chased, kWarmPasses));
+    }
   }
   tb.keep_processed(true);
+  uint64_t          pass_start     = tb.now();
+  uint64_t          translations   = tb.mmu().stats().translations;
+  const Tb::Counts  counts_before  = tb.counts();
+  const Tb::XCounts xcounts_before = tb.xcounts();
 
   // Accesses of the last pass one at a time
   std::vector<uint64_t> samples;
   unsigned keys_on_chip = 0;
   unsigned without_prefetch = 0;
   unsigned by_merge = 0;
+  unsigned keys_missed = 0;
   size_t   processed_from = 0;
+  std::string slow;
   while (!tb.failed()) {
     Access access;
     if (!trace->next(access)) break;
@@ -1033,8 +1073,9 @@ int test_latency(Tb& tb, const Options& o) {
     tb.l2().demand(access, tb.now(), events);
     if (events.empty()) continue;
 
-    uint32_t keys_before = tb.read(reg::kPmu + 4 * pmu::kKeys);
-    uint32_t hits_before = tb.read(reg::kPmu + 4 * pmu::kPredictHit);
+    uint32_t keys_before   = tb.read(reg::kPmu + 4 * pmu::kKeys);
+    uint32_t hits_before   = tb.read(reg::kPmu + 4 * pmu::kPredictHit);
+    uint32_t misses_before = xtrace ? tb.read(reg::kPmu + 4 * pmu::kPredictMiss) : 0;
     uint64_t first = tb.counts().accepted;
     for (const L2Event& event : events) tb.push_event(event);
     uint64_t accepted = first + events.size();
@@ -1057,9 +1098,21 @@ int test_latency(Tb& tb, const Options& o) {
                strf("the merge, batches and prefetches of seq %u", seq));
     if (tb.failed()) break;
 
-    uint32_t keys = tb.read(reg::kPmu + 4 * pmu::kKeys) - keys_before;
-    uint32_t hits = tb.read(reg::kPmu + 4 * pmu::kPredictHit) - hits_before;
-    if (keys == 1 && hits == 1) {
+    uint32_t keys    = tb.read(reg::kPmu + 4 * pmu::kKeys) - keys_before;
+    uint32_t hits    = tb.read(reg::kPmu + 4 * pmu::kPredictHit) - hits_before;
+    bool     on_chip = keys == 1 && hits == 1;
+
+    // KEYS and PREDICT_HIT count both classes. Beside MMU events a data key
+    // is taken as on chip when its predict was merged and no predict of
+    // either class missed meanwhile.
+    if (xtrace) {
+      uint32_t misses = tb.read(reg::kPmu + 4 * pmu::kPredictMiss) - misses_before;
+      const Tb::MergeSeen* merge = tb.merge_seen(uint16_t(seq));
+      bool predicted = merge && merge->edge >= event_edge;
+      on_chip = predicted && hits > 0 && misses == 0;
+      keys_missed += predicted && misses > 0;
+    }
+    if (on_chip) {
       keys_on_chip++;
 
       // First issue over the trigger and merge batches of the access
@@ -1079,6 +1132,11 @@ int test_latency(Tb& tb, const Options& o) {
       } else {
         samples.push_back(issue - event_edge);
         by_merge += merge;
+        if (issue - event_edge > kLatencyLimit && slow.empty()) {
+          slow = strf("seq %u, line %010llx, handshake at cycle %llu, first prefetch at cycle %llu%s", seq,
+                      (unsigned long long)access.line, (unsigned long long)event_edge, (unsigned long long)issue,
+                      merge ? " from the merge batch" : "");
+        }
       }
     }
 
@@ -1087,11 +1145,52 @@ int test_latency(Tb& tb, const Options& o) {
     else tb.drain(16);
   }
 
+  // Measured pass
+  uint64_t cycles = tb.now() - pass_start;
+  translations    = tb.mmu().stats().translations - translations;
+  if (xtrace) {
+    tb.pause(true);
+    if (!tb.failed()) tb.drain();
+  }
+  const Tb::XCounts& x = tb.xcounts();
+  uint64_t sampled    = tb.counts().processed_sampled - counts_before.processed_sampled;
+  uint64_t xsampled   = x.processed_sampled - xcounts_before.processed_sampled;
+  uint64_t xevents    = x.accepted - xcounts_before.accepted;
+  bool     full_mode  = sampled == 0 && xsampled == 0;
+  bool     mmu_flowed = true;
   printf("perf   key events with the row on chip %u, with a prefetch %zu\n", keys_on_chip, samples.size());
   printf("perf   latency measured on %zu key events (%u led by the merge batch), %u issued no prefetch\n",
          samples.size(), by_merge, without_prefetch);
+  if (xtrace) {
+    printf("perf   measured pass: %llu cycles, %llu translations, %llu MMU events accepted, %llu dropped, %llu "
+           "translation prefetches taken, %u data keys left out for a predict miss of either class\n",
+           (unsigned long long)cycles, (unsigned long long)translations, (unsigned long long)xevents,
+           (unsigned long long)(x.drops - xcounts_before.drops),
+           (unsigned long long)(x.pf_issued - xcounts_before.pf_issued), keys_missed);
+    if (xevents == 0) {
+      tb.flag("no MMU event accepted in the measured pass");
+      mmu_flowed = false;
+    }
+
+    // One translation per pace slot, so a short count means the MMU trace
+    // ran dry or the MMU port held events back
+    if ((translations + 1) * xevery < cycles) {
+      tb.flag(strf("%llu translations in the %llu cycles of the measured pass, below one per %u cycles",
+                   (unsigned long long)translations, (unsigned long long)cycles, xevery));
+      mmu_flowed = false;
+    }
+  }
+  printf("perf   measured pass: mode %s\n",
+         full_mode ? "full throughout" : strf("sampled for %llu data and %llu translation accesses",
+                                              (unsigned long long)sampled, (unsigned long long)xsampled).c_str());
+
   if (tb.failed()) {
     target_not_measured(tb, "first prefetch after a key event", "the run stopped on a failure");
+  } else if (!full_mode) {
+    target_not_measured(tb, "first prefetch after a key event", "accesses were processed in sampled mode");
+  } else if (!mmu_flowed) {
+    target_not_measured(tb, "first prefetch after a key event",
+                        strf("MMU events fell short of one per %u cycles in the measured pass", xevery));
   } else if (samples.size() < kLatencyMinimum) {
     target_not_measured(tb, "first prefetch after a key event",
                         strf("only %zu key events with the row on chip issued a prefetch, %zu required",
@@ -1102,9 +1201,11 @@ int test_latency(Tb& tb, const Options& o) {
     double   mean  = 0;
     for (uint64_t s : samples) mean += double(s);
     mean /= double(samples.size());
-    printf("perf   latency cycles min %llu mean %.2f max %llu\n", (unsigned long long)best, mean,
-           (unsigned long long)worst);
-    report_target(tb, "first prefetch after a key event", double(worst), "<=", 12, "cycles");
+    size_t over = std::count_if(samples.begin(), samples.end(), [](uint64_t s) { return s > kLatencyLimit; });
+    printf("perf   latency cycles min %llu mean %.2f max %llu, %zu over %llu cycles%s%s\n", (unsigned long long)best,
+           mean, (unsigned long long)worst, over, (unsigned long long)kLatencyLimit, slow.empty() ? "" : ", first ",
+           slow.c_str());
+    report_target(tb, "first prefetch after a key event", double(worst), "<=", double(kLatencyLimit), "cycles");
   }
   tb.set_trace(nullptr);
   finish_run(tb);
