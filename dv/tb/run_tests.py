@@ -190,10 +190,10 @@ class Slots:
 # =============================================================================
 # One run
 # =============================================================================
-def run_one(binary, build, name, timeout, arguments, plusargs, logs):
+def run_one(binary, build, name, timeout, arguments, plusargs, logs, target="test"):
     os.makedirs(logs, exist_ok=True)
     log_path = os.path.join(logs, name + ".log")
-    command = [binary] + arguments + ["--target", "test"] + plusargs
+    command = [binary] + arguments + ["--target", target] + plusargs
     start = time.time()
     timed_out = threading.Event()
     cpu = 0.0
@@ -271,6 +271,7 @@ def run(args, builds):
         tests = [test for test in tests if test[1] in args.only.split(",")]
     known = read_known(args.known)
     plusargs = shlex.split(args.plusargs)
+    release_only = {name for name in args.release_only.split(",") if name}
     if args.results and os.path.exists(args.results):
         os.remove(args.results)
     if args.cover_dir:
@@ -295,7 +296,8 @@ def run(args, builds):
             binary = os.path.abspath(os.path.join(args.bins, build, "wry_tb"))
             logs = os.path.join(args.logs, build, "logs")
             extra = [f"+wry_cov_file={os.path.abspath(args.cover_dir)}/{name}.dat"] if args.cover_dir else []
-            result = run_one(binary, build, name, timeout, arguments, plusargs + extra, logs)
+            target = "test-all" if name in release_only else "test"
+            result = run_one(binary, build, name, timeout, arguments, plusargs + extra, logs, target)
         finally:
             slots.release(token)
         build, name, passed, reason, begin, elapsed, cpu, figures = result
