@@ -3730,14 +3730,79 @@ of 20 passes ran dry in the burst leg and failed on 18,430 translations in
 199,969 cycles, and a chase of one pass failed the warm-up after 100 data
 passes.
 
-``perf_latency_xlat`` was run once with the harness of revision f8f138f,
-whose latency test is unchanged here, and passed. It measured 250 key events with the row on chip, each with a first prefetch 12
-cycles after its handshake, and dropped no MMU event. Its warm-up still runs
-until the MMU trace is used up, so its figure is not a measurement beside
-MMU events. The 102,400 translations of its trace at one per 8 cycles end
-near cycle 819,250, while the measured pass runs from cycle 819,326 to
-873,919, and every translation of the trace was processed
-(``XLAT_EV_TRAINED`` 102,400).
+The latency test warms the walk for three passes at its own pace. With an
+MMU trace, the warm-up ends on the data stop point and the page chase goes
+on alone until it has made two passes, as in the throughput test. Both
+sources are then paused for the drain, and MMU events flow at their pace
+through the measured pass. The test fails when the measured pass accepts no
+MMU event, when it makes fewer translations than one per pace interval of
+the MMU trace, or when any access of either class in it is processed in
+sampled mode, and the latency target is then reported as not measured.
+
+``KEYS`` and ``PREDICT_HIT`` count both classes, so beside MMU events a
+data key is measured when the ``obs_merge`` record of its predict was seen
+and ``PREDICT_MISS`` did not rise between the counter reads around the
+access. A data key whose window held a predict miss of either class is left
+out and counted. Without MMU events the key selection of section 8 is
+unchanged. The first access of the measured pass stays in the look-ahead of
+the harness at the stop point and is never offered, so both tests offer
+1,023 of the 1,024 accesses of that pass.
+
+The measured passes of seed 22 are listed below, from runs of the harness
+of ``make tb BUILD=full`` with the arguments of each test line
+(``perf_latency_xlat`` runs under ``make test-all`` and ``perf_latency``
+under ``make test``). The warm-up
+of ``perf_latency_xlat`` took 16,747 cycles (3,072 events and 2,053 MMU
+events) and its measured pass 58,524 cycles. Both tests passed.
+
+=====================================  =====================  ================
+Figure                                 ``perf_latency_xlat``  ``perf_latency``
+=====================================  =====================  ================
+key events with the row on chip        247                    256
+key events with a prefetch             247                    256
+latency min, mean, max (cycles)        12, 12.00, 12          12, 12.00, 12
+translations                           7,315                  none
+MMU events accepted                    10,218                 none
+MMU events dropped                     0                      none
+data keys left out for a predict miss  10                     none
+mode                                   full                   full
+=====================================  =====================  ================
+
+An earlier form of the change ended the warm-up on the data stop point
+without the further chase, when the chase had made one pass (12,625
+cycles). That run of seed 22 measured 242 key events and missed the target
+at 13 cycles, with no MMU event dropped and full mode throughout.
+
+The ``perf_latency_xlat`` line was also run at seeds 1, 2, 3, 21 and 23.
+Seeds 1 and 21 passed. Seeds 2, 3 and 23 missed the target at 13 cycles on
+one key event each, listed below. In each case the first prefetch came from
+the merge batch.
+
+====  ===============  =====  ============  =================  ==============
+Seed  Keys measured    seq    Line          Handshake (cycle)  First prefetch
+====  ===============  =====  ============  =================  ==============
+2     248              5748   0x2836a3fdb0  20,747             20,760
+3     243              5515   0x1cf5e7abd4  19,378             19,391
+23    233              6006   0x03c5f1214d  22,841             22,854
+====  ===============  =====  ============  =================  ==============
+
+The model trace of seed 2 (``--model-trace``) shows the access of seq 5748
+processed 2 cycles after its handshake, its predict row merged 10 cycles
+after the handshake and its first line issued 3 cycles after the merge. The
+key of seq 5715 in the same pass was merged 9 cycles after its handshake
+and issued at 12. A translation access with a new key (seq 5745) made a
+predict 16 cycles ahead of the handshake of seq 5748. What held the merge for the
+extra cycle was not established. These seeds are not in the test list, and
+the miss is not listed as a known failure because the test line passes.
+
+Two runs with a shorter page chase showed that the new checks fail the
+test. A chase of 4 passes ran dry in the measured pass and failed on 2,047
+translations in 57,940 cycles. A chase of one pass failed the warm-up (1
+of 2 passes) and accepted no MMU event in the measured pass. Both reported
+the target as not measured. No run entered sampled mode, so the
+sampled-mode check was not seen to fail a run. The target lines of the
+tests left out of the CI scope name ``make test-all``, the target that runs
+them.
 
 11. Release checks and known issues
 ===================================
