@@ -3747,6 +3747,140 @@ line goes stale at ``STALE_LIMIT`` 8 before its probe answer returns after
 20 cycles. It never used up its 2 credits, so it does not reach the credit
 rule.
 
+10.25 Intake beside MMU events
+------------------------------
+
+The throughput test warms the walk at one event per two cycles for two
+passes. When an MMU trace is given, the walk goes on in whole passes until
+the page chase has also made two passes, and the warm-up ends on the data
+stop point. Both sources are then paused for the drain, so the MMU trace is
+not run to its end and keeps flowing at its pace through both legs. A
+warm-up that runs until the MMU trace is used up leaves only MMU events
+flowing for millions of cycles and none for the legs.
+
+A leg fails when it accepts no MMU event, when it makes fewer translations
+than one per pace interval of the MMU trace, or when any access of either
+class is processed in sampled mode. A figure taken in sampled mode is
+reported as not measured. The L2 skid peak is taken over each leg alone.
+The shed target counts requests of L2 accesses, and translation requests
+shed by the share are printed beside it.
+
+The legs of seed 21 are listed below, from runs of the harness of ``make tb
+BUILD=full`` with the arguments of each test line. ``perf_throughput_xlat``
+warmed for 8 data passes (8,192 events, 2,057 MMU events, 16,573 cycles)
+and ``perf_throughput`` for 2 passes (2,048 events, 4,535 cycles). Both
+ended the warm-up in full mode, and both tests passed.
+
+============================  ===========  ===========  ===========  ===========
+Figure                        ``perf_throughput_xlat``  ``perf_throughput``
+----------------------------  ------------------------  ------------------------
+                              burst        every:2      burst        every:2
+============================  ===========  ===========  ===========  ===========
+events                        100,000      100,000      100,001      100,000
+cycles                        199,969      200,000      199,968      200,000
+translations                  24,996       25,000       none         none
+MMU events accepted           31,978       36,299       none         none
+MMU events dropped            0            0            none         none
+events dropped                0            0            0            0
+L2 requests shed              0            0            0            0
+batch triggers shed           0            0            0            0
+translation predicts shed     138          123          none         none
+translation trainings shed    456          478          none         none
+translation prefetches taken  16,244       23,987       none         none
+L2 skid peak                  0            0            0            0
+predict hits, misses          30,704, 394  30,759, 366  24,996, 6    24,995, 0
+mode                          full         full         full         full
+============================  ===========  ===========  ===========  ===========
+
+Every intake target was met in both legs with MMU events at one per 8
+cycles, and no data request was shed at the peak of a burst. ``PREDICT_HIT``
+and ``PREDICT_MISS`` count predicts of both classes (*Wryneck-PF Translation
+Prefetching Specification*, section 8), so the hit rate that decides whether
+rows are on chip is taken over both. No figure of the test shows on its own
+that the rows of the page chase are on chip, apart from the translation
+prefetches taken.
+
+The ``perf_throughput_xlat`` line also passed at seeds 22 and 1, with both
+legs in full mode and no MMU event dropped or L2 request shed. Two runs
+with a shorter page chase showed that the new checks fail the test. A chase
+of 20 passes ran dry in the burst leg and failed on 18,430 translations in
+199,969 cycles, and a chase of one pass failed the warm-up after 100 data
+passes.
+
+The latency test warms the walk for three passes at its own pace. With an
+MMU trace, the warm-up ends on the data stop point and the page chase goes
+on alone until it has made two passes, as in the throughput test. Both
+sources are then paused for the drain, and MMU events flow at their pace
+through the measured pass. The test fails when the measured pass accepts no
+MMU event, when it makes fewer translations than one per pace interval of
+the MMU trace, or when any access of either class in it is processed in
+sampled mode, and the latency target is then reported as not measured.
+
+``KEYS`` and ``PREDICT_HIT`` count both classes, so beside MMU events a
+data key is measured when the ``obs_merge`` record of its predict was seen
+and ``PREDICT_MISS`` did not rise between the counter reads around the
+access. A data key whose window held a predict miss of either class is left
+out and counted. Without MMU events the key selection of section 8 is
+unchanged. The first access of the measured pass stays in the look-ahead of
+the harness at the stop point and is never offered, so both tests offer
+1,023 of the 1,024 accesses of that pass.
+
+The measured passes of seed 22 are listed below, from runs of the harness
+of ``make tb BUILD=full`` with the arguments of each test line
+(``perf_latency_xlat`` runs under ``make test-all`` and ``perf_latency``
+under ``make test``). The warm-up
+of ``perf_latency_xlat`` took 16,747 cycles (3,072 events and 2,053 MMU
+events) and its measured pass 58,524 cycles. Both tests passed.
+
+=====================================  =====================  ================
+Figure                                 ``perf_latency_xlat``  ``perf_latency``
+=====================================  =====================  ================
+key events with the row on chip        247                    256
+key events with a prefetch             247                    256
+latency min, mean, max (cycles)        12, 12.00, 12          12, 12.00, 12
+translations                           7,315                  none
+MMU events accepted                    10,218                 none
+MMU events dropped                     0                      none
+data keys left out for a predict miss  10                     none
+mode                                   full                   full
+=====================================  =====================  ================
+
+An earlier form of the change ended the warm-up on the data stop point
+without the further chase, when the chase had made one pass (12,625
+cycles). That run of seed 22 measured 242 key events and missed the target
+at 13 cycles, with no MMU event dropped and full mode throughout.
+
+The ``perf_latency_xlat`` line was also run at seeds 1, 2, 3, 21 and 23.
+Seeds 1 and 21 passed. Seeds 2, 3 and 23 missed the target at 13 cycles on
+one key event each, listed below. In each case the first prefetch came from
+the merge batch.
+
+====  ===============  =====  ============  =================  ==============
+Seed  Keys measured    seq    Line          Handshake (cycle)  First prefetch
+====  ===============  =====  ============  =================  ==============
+2     248              5748   0x2836a3fdb0  20,747             20,760
+3     243              5515   0x1cf5e7abd4  19,378             19,391
+23    233              6006   0x03c5f1214d  22,841             22,854
+====  ===============  =====  ============  =================  ==============
+
+The model trace of seed 2 (``--model-trace``) shows the access of seq 5748
+processed 2 cycles after its handshake, its predict row merged 10 cycles
+after the handshake and its first line issued 3 cycles after the merge. The
+key of seq 5715 in the same pass was merged 9 cycles after its handshake
+and issued at 12. A translation access with a new key (seq 5745) made a
+predict 16 cycles ahead of the handshake of seq 5748. What held the merge for the
+extra cycle was not established. These seeds are not in the test list, and
+the miss is not listed as a known failure because the test line passes.
+
+Two runs with a shorter page chase showed that the new checks fail the
+test. A chase of 4 passes ran dry in the measured pass and failed on 2,047
+translations in 57,940 cycles. A chase of one pass failed the warm-up (1
+of 2 passes) and accepted no MMU event in the measured pass. Both reported
+the target as not measured. No run entered sampled mode, so the
+sampled-mode check was not seen to fail a run. The target lines of the
+tests left out of the CI scope name ``make test-all``, the target that runs
+them.
+
 11. Release checks and known issues
 ===================================
 

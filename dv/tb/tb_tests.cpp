@@ -793,6 +793,67 @@ int test_run(Tb& tb, const Options& o, bool efficiency_targets, bool warm = fals
 // Perf 1: event rate with rows on chip
 // =============================================================================
 
+// A page chase beside the walk needs two whole passes of its own before the
+// legs, and the data walk keeps running until then
+constexpr unsigned kWarmPasses = 2;
+
+// Data warm passes, with the MMU trace running beside them. The warm-up ends
+// on the data stop point, never on the end of the MMU trace, because a run
+// to the end of the MMU trace leaves only MMU events flowing for millions of
+// cycles and no MMU event for the legs.
+unsigned warm_throughput(Tb& tb, TraceGen& trace, TraceGen* xtrace) {
+  unsigned passes = kWarmPasses;
+  unsigned most   = trace.passes() / 4;
+  tb.set_pace("every:2");
+  tb.stop_at(passes);
+  while (!tb.failed()) {
+    if (xtrace) {
+      while (!tb.failed() && !(tb.at_stop() && tb.l2_traffic_done())) {
+        tb.step();
+        tb.watch_status();
+      }
+    } else {
+      run_traffic(tb);
+    }
+    if (!xtrace || xtrace->pass() >= kWarmPasses || tb.failed()) break;
+    if (passes >= most) {
+      tb.fail(strf("warm-up: the MMU trace finished %u of %u passes in %u data passes", xtrace->pass(),
+                   kWarmPasses, passes));
+      break;
+    }
+    tb.stop_at(++passes);
+  }
+  if (xtrace) tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  tb.stop_at(0);
+  return passes;
+}
+
+struct LegRun {
+  uint64_t cycles       = 0;
+  uint64_t translations = 0;
+  uint64_t skid_peak    = 0;
+};
+
+// Offer the leg, taking the L2 skid peak of bits 20:16 of obs_req_o over
+// the leg alone
+LegRun run_leg(Tb& tb, uint64_t events) {
+  LegRun   run;
+  uint64_t start        = tb.now();
+  uint64_t translations = tb.mmu().stats().translations;
+  uint64_t target       = tb.counts().accepted + events;
+  tb.pause(false);
+  while (!tb.failed() && tb.counts().accepted < target && !tb.traffic_done()) {
+    tb.step();
+    run.skid_peak = std::max<uint64_t>(run.skid_peak, (uint32_t(tb.top().obs_req_o) >> 16) & 31);
+  }
+  run.cycles       = tb.now() - start;
+  run.translations = tb.mmu().stats().translations - translations;
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  return run;
+}
+
 int test_throughput(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
@@ -801,17 +862,24 @@ int test_throughput(Tb& tb, const Options& o) {
     xtrace = build_trace(tb, o.xgen, o.seed + 1);
     if (!xtrace) return 1;
   }
+  unsigned xevery = 0;
+  if (xtrace && sscanf(o.xpace.c_str(), "every:%u", &xevery) != 1) {
+    tb.fail("throughput: MMU events need a fixed pace (--xpace every:N)");
+    return 1;
+  }
   tb.reset();
   tb.configure();
   tb.set_trace(trace.get());
   tb.set_xtrace(xtrace.get());
 
   // Warm the working set
-  tb.set_pace("every:2");
-  tb.stop_at(2);
-  run_traffic(tb);
-  tb.drain();
-  tb.stop_at(0);
+  uint64_t warm_start = tb.now();
+  unsigned warm       = warm_throughput(tb, *trace, xtrace.get());
+  if (!tb.failed()) {
+    printf("perf   warm-up: %u data passes, %llu events, %llu MMU events, %llu cycles, %s mode at the end\n",
+           warm, (unsigned long long)tb.counts().accepted, (unsigned long long)tb.xcounts().accepted,
+           (unsigned long long)(tb.now() - warm_start), tb.sampled() ? "sampled" : "full");
+  }
 
   struct Leg {
     const char* pace;
@@ -824,10 +892,7 @@ int test_throughput(Tb& tb, const Options& o) {
     if (tb.failed()) break;
     Window before = snapshot(tb);
     tb.set_pace(leg.pace);
-    tb.pause(false);
-    run_events(tb, 100000);
-    tb.pause(true);
-    tb.drain();
+    LegRun run = run_leg(tb, 100000);
     if (tb.failed()) break;
     Window after = snapshot(tb);
     print_figures(leg.label, figures_between(before, after));
@@ -840,26 +905,44 @@ int test_throughput(Tb& tb, const Options& o) {
     uint64_t shed    = after.counts.data_shed - before.counts.data_shed;
     uint64_t xdrops  = after.xcounts.drops - before.xcounts.drops;
     uint64_t xevents = after.xcounts.accepted - before.xcounts.accepted;
-    uint64_t l2_skid = tb.counts().most_l2_skid;
+    uint64_t xsampled = after.xcounts.processed_sampled - before.xcounts.processed_sampled;
     uint64_t shed_batch = after.counts.shed_batch - before.counts.shed_batch;
     uint32_t pmu_batch  = after.pmu[pmu::kShedBatch] - before.pmu[pmu::kShedBatch];
+    bool     full_mode  = sampled == 0 && xsampled == 0;
     printf("perf   %s: %llu events, %llu dropped (PMU %u), %llu requests shed, %llu batch triggers shed (PMU %u), "
-           "predict hits %u misses %u, %llu accesses in sampled mode\n", leg.name, (unsigned long long)events,
-           (unsigned long long)drops, pmu_drop, (unsigned long long)shed, (unsigned long long)shed_batch, pmu_batch,
-           hits, misses, (unsigned long long)sampled);
+           "predict hits %u misses %u, %llu accesses in sampled mode, %llu cycles\n", leg.name,
+           (unsigned long long)events, (unsigned long long)drops, pmu_drop, (unsigned long long)shed,
+           (unsigned long long)shed_batch, pmu_batch, hits, misses, (unsigned long long)sampled,
+           (unsigned long long)run.cycles);
     if (xtrace) {
-      printf("perf   %s: %llu MMU events, %llu dropped, %llu translation prefetches taken, L2 skid buffer peak %llu\n",
-             leg.name, (unsigned long long)xevents, (unsigned long long)xdrops,
-             (unsigned long long)(after.xcounts.pf_issued - before.xcounts.pf_issued), (unsigned long long)l2_skid);
+      printf("perf   %s: %llu translations, %llu MMU events, %llu dropped, %llu translation accesses in sampled "
+             "mode, %llu translation predicts and %llu trainings shed, %llu translation prefetches taken, L2 skid "
+             "buffer peak %llu\n",
+             leg.name, (unsigned long long)run.translations, (unsigned long long)xevents,
+             (unsigned long long)xdrops, (unsigned long long)xsampled,
+             (unsigned long long)(after.xcounts.shed_predict - before.xcounts.shed_predict),
+             (unsigned long long)(after.xcounts.shed_train - before.xcounts.shed_train),
+             (unsigned long long)(after.xcounts.pf_issued - before.xcounts.pf_issued),
+             (unsigned long long)run.skid_peak);
       if (xevents == 0) tb.flag(strf("no MMU event accepted in the %s leg", leg.name));
-      if (sampled) {
+
+      // One translation per pace slot, so a short count means the MMU trace
+      // ran dry or the MMU port held events back
+      if ((run.translations + 1) * xevery < run.cycles) {
+        tb.flag(strf("%llu translations in the %llu cycles of the %s leg, below one per %u cycles",
+                     (unsigned long long)run.translations, (unsigned long long)run.cycles, leg.name, xevery));
+      }
+      if (!full_mode) {
         target_not_measured(tb, std::string("MMU drops at ") + leg.name, "accesses were processed in sampled mode");
         target_not_measured(tb, std::string("L2 skid peak at ") + leg.name, "accesses were processed in sampled mode");
       } else {
         report_target(tb, std::string("MMU drops at ") + leg.name, double(xdrops), "<=", 0, "events");
-        report_target(tb, std::string("L2 skid peak at ") + leg.name, double(l2_skid), "<=", 0, "accesses");
+        report_target(tb, std::string("L2 skid peak at ") + leg.name, double(run.skid_peak), "<=", 0, "accesses");
       }
     }
+    printf("perf   %s: mode %s\n", leg.name,
+           full_mode ? "full throughout" : strf("sampled for %llu data and %llu translation accesses",
+                                                (unsigned long long)sampled, (unsigned long long)xsampled).c_str());
     if (events < 100000) tb.flag(strf("only %llu of 100000 events offered", (unsigned long long)events));
     if (pmu_drop != uint32_t(drops)) {
       tb.flag(strf("EV_DROP_FULL rose by %u, obs_drop_o pulsed %llu times", pmu_drop, (unsigned long long)drops));
@@ -873,7 +956,7 @@ int test_throughput(Tb& tb, const Options& o) {
     for (unsigned kind = 0; kind < 3; kind++) {
       static const char* const prefixes[] = {"drops at ", "sheds at ", "batch sheds at "};
       std::string name = std::string(prefixes[kind]) + leg.name;
-      if (sampled) {
+      if (!full_mode) {
         target_not_measured(tb, name, "accesses were processed in sampled mode");
       } else if (hits + misses == 0 || misses * 20 > hits + misses) {
         target_not_measured(tb, name, strf("rows were not on chip (predict hit rate %.3f)", ratio(hits, hits + misses)));
@@ -901,6 +984,7 @@ int test_throughput(Tb& tb, const Options& o) {
 // default DRAM read.
 constexpr uint64_t kLatencySettle  = 4000;
 constexpr size_t   kLatencyMinimum = 32;
+constexpr uint64_t kLatencyLimit   = 12;
 
 // obs_acc record of seq among those kept since index from
 bool find_processed(const Tb& tb, unsigned seq, size_t& from, uint64_t* line) {
@@ -913,6 +997,31 @@ bool find_processed(const Tb& tb, unsigned seq, size_t& from, uint64_t* line) {
   return false;
 }
 
+// The walk is warmed up to its last pass. With an MMU trace beside it the
+// warm-up ends on the data stop point, never on the end of the MMU trace,
+// so that MMU events still flow through the measured pass. The page chase
+// goes on alone until it has made two passes, and both sources are paused
+// for the drain.
+void warm_latency(Tb& tb, unsigned passes, TraceGen* xtrace) {
+  tb.stop_at(passes - 1);
+  if (!xtrace) {
+    run_traffic(tb);
+    tb.drain();
+    return;
+  }
+  while (!tb.failed() && !(tb.at_stop() && tb.l2_traffic_done())) {
+    tb.step();
+    tb.watch_status();
+  }
+  while (!tb.failed() && xtrace->pass() < kWarmPasses && !tb.mmu_traffic_done()) {
+    tb.step();
+    tb.watch_status();
+  }
+  tb.pause(true);
+  if (!tb.failed()) tb.drain();
+  tb.pause(false);
+}
+
 int test_latency(Tb& tb, const Options& o) {
   auto trace = build_trace(tb, o.gen, o.seed);
   if (!trace) return 1;
@@ -921,29 +1030,43 @@ int test_latency(Tb& tb, const Options& o) {
     xtrace = build_trace(tb, o.xgen, o.seed + 1);
     if (!xtrace) return 1;
   }
+  unsigned xevery = 0;
+  if (xtrace && sscanf(o.xpace.c_str(), "every:%u", &xevery) != 1) {
+    tb.fail("latency: MMU events need a fixed pace (--xpace every:N)");
+    return 1;
+  }
   tb.reset();
   tb.configure();
   tb.set_trace(trace.get());
   tb.set_xtrace(xtrace.get());
 
-  unsigned passes = trace->passes();
-  tb.stop_at(passes - 1);
-  run_traffic(tb);
-  if (xtrace) {
-    tb.pause(true);
-    tb.drain();
-    tb.pause(false);
-  } else {
-    tb.drain();
+  // Warm-up
+  uint64_t warm_start = tb.now();
+  warm_latency(tb, trace->passes(), xtrace.get());
+  if (xtrace && !tb.failed()) {
+    unsigned chased = tb.mmu_traffic_done() ? xtrace->passes() : xtrace->pass();
+    printf("perf   warm-up: %u data passes, %llu events, %llu MMU events, MMU trace passes done %u, %llu cycles, %s "
+           "mode at the end\n", trace->passes() - 1, (unsigned long long)tb.counts().accepted,
+           (unsigned long long)tb.xcounts().accepted, chased, (unsigned long long)(tb.now() - warm_start),
+           tb.sampled() ? "sampled" : "full");
+    if (chased < kWarmPasses) {
+      tb.flag(strf("warm-up: the MMU trace made %u of %u passes", chased, kWarmPasses));
+    }
   }
   tb.keep_processed(true);
+  uint64_t          pass_start     = tb.now();
+  uint64_t          translations   = tb.mmu().stats().translations;
+  const Tb::Counts  counts_before  = tb.counts();
+  const Tb::XCounts xcounts_before = tb.xcounts();
 
   // Accesses of the last pass one at a time
   std::vector<uint64_t> samples;
   unsigned keys_on_chip = 0;
   unsigned without_prefetch = 0;
   unsigned by_merge = 0;
+  unsigned keys_missed = 0;
   size_t   processed_from = 0;
+  std::string slow;
   while (!tb.failed()) {
     Access access;
     if (!trace->next(access)) break;
@@ -951,8 +1074,9 @@ int test_latency(Tb& tb, const Options& o) {
     tb.l2().demand(access, tb.now(), events);
     if (events.empty()) continue;
 
-    uint32_t keys_before = tb.read(reg::kPmu + 4 * pmu::kKeys);
-    uint32_t hits_before = tb.read(reg::kPmu + 4 * pmu::kPredictHit);
+    uint32_t keys_before   = tb.read(reg::kPmu + 4 * pmu::kKeys);
+    uint32_t hits_before   = tb.read(reg::kPmu + 4 * pmu::kPredictHit);
+    uint32_t misses_before = xtrace ? tb.read(reg::kPmu + 4 * pmu::kPredictMiss) : 0;
     uint64_t first = tb.counts().accepted;
     for (const L2Event& event : events) tb.push_event(event);
     uint64_t accepted = first + events.size();
@@ -975,9 +1099,21 @@ int test_latency(Tb& tb, const Options& o) {
                strf("the merge, batches and prefetches of seq %u", seq));
     if (tb.failed()) break;
 
-    uint32_t keys = tb.read(reg::kPmu + 4 * pmu::kKeys) - keys_before;
-    uint32_t hits = tb.read(reg::kPmu + 4 * pmu::kPredictHit) - hits_before;
-    if (keys == 1 && hits == 1) {
+    uint32_t keys    = tb.read(reg::kPmu + 4 * pmu::kKeys) - keys_before;
+    uint32_t hits    = tb.read(reg::kPmu + 4 * pmu::kPredictHit) - hits_before;
+    bool     on_chip = keys == 1 && hits == 1;
+
+    // KEYS and PREDICT_HIT count both classes. Beside MMU events a data key
+    // is taken as on chip when its predict was merged and no predict of
+    // either class missed meanwhile.
+    if (xtrace) {
+      uint32_t misses = tb.read(reg::kPmu + 4 * pmu::kPredictMiss) - misses_before;
+      const Tb::MergeSeen* merge = tb.merge_seen(uint16_t(seq));
+      bool predicted = merge && merge->edge >= event_edge;
+      on_chip = predicted && hits > 0 && misses == 0;
+      keys_missed += predicted && misses > 0;
+    }
+    if (on_chip) {
       keys_on_chip++;
 
       // First issue over the trigger and merge batches of the access
@@ -997,6 +1133,11 @@ int test_latency(Tb& tb, const Options& o) {
       } else {
         samples.push_back(issue - event_edge);
         by_merge += merge;
+        if (issue - event_edge > kLatencyLimit && slow.empty()) {
+          slow = strf("seq %u, line %010llx, handshake at cycle %llu, first prefetch at cycle %llu%s", seq,
+                      (unsigned long long)access.line, (unsigned long long)event_edge, (unsigned long long)issue,
+                      merge ? " from the merge batch" : "");
+        }
       }
     }
 
@@ -1005,11 +1146,52 @@ int test_latency(Tb& tb, const Options& o) {
     else tb.drain(16);
   }
 
+  // Measured pass
+  uint64_t cycles = tb.now() - pass_start;
+  translations    = tb.mmu().stats().translations - translations;
+  if (xtrace) {
+    tb.pause(true);
+    if (!tb.failed()) tb.drain();
+  }
+  const Tb::XCounts& x = tb.xcounts();
+  uint64_t sampled    = tb.counts().processed_sampled - counts_before.processed_sampled;
+  uint64_t xsampled   = x.processed_sampled - xcounts_before.processed_sampled;
+  uint64_t xevents    = x.accepted - xcounts_before.accepted;
+  bool     full_mode  = sampled == 0 && xsampled == 0;
+  bool     mmu_flowed = true;
   printf("perf   key events with the row on chip %u, with a prefetch %zu\n", keys_on_chip, samples.size());
   printf("perf   latency measured on %zu key events (%u led by the merge batch), %u issued no prefetch\n",
          samples.size(), by_merge, without_prefetch);
+  if (xtrace) {
+    printf("perf   measured pass: %llu cycles, %llu translations, %llu MMU events accepted, %llu dropped, %llu "
+           "translation prefetches taken, %u data keys left out for a predict miss of either class\n",
+           (unsigned long long)cycles, (unsigned long long)translations, (unsigned long long)xevents,
+           (unsigned long long)(x.drops - xcounts_before.drops),
+           (unsigned long long)(x.pf_issued - xcounts_before.pf_issued), keys_missed);
+    if (xevents == 0) {
+      tb.flag("no MMU event accepted in the measured pass");
+      mmu_flowed = false;
+    }
+
+    // One translation per pace slot, so a short count means the MMU trace
+    // ran dry or the MMU port held events back
+    if ((translations + 1) * xevery < cycles) {
+      tb.flag(strf("%llu translations in the %llu cycles of the measured pass, below one per %u cycles",
+                   (unsigned long long)translations, (unsigned long long)cycles, xevery));
+      mmu_flowed = false;
+    }
+  }
+  printf("perf   measured pass: mode %s\n",
+         full_mode ? "full throughout" : strf("sampled for %llu data and %llu translation accesses",
+                                              (unsigned long long)sampled, (unsigned long long)xsampled).c_str());
+
   if (tb.failed()) {
     target_not_measured(tb, "first prefetch after a key event", "the run stopped on a failure");
+  } else if (!full_mode) {
+    target_not_measured(tb, "first prefetch after a key event", "accesses were processed in sampled mode");
+  } else if (!mmu_flowed) {
+    target_not_measured(tb, "first prefetch after a key event",
+                        strf("MMU events fell short of one per %u cycles in the measured pass", xevery));
   } else if (samples.size() < kLatencyMinimum) {
     target_not_measured(tb, "first prefetch after a key event",
                         strf("only %zu key events with the row on chip issued a prefetch, %zu required",
@@ -1020,9 +1202,11 @@ int test_latency(Tb& tb, const Options& o) {
     double   mean  = 0;
     for (uint64_t s : samples) mean += double(s);
     mean /= double(samples.size());
-    printf("perf   latency cycles min %llu mean %.2f max %llu\n", (unsigned long long)best, mean,
-           (unsigned long long)worst);
-    report_target(tb, "first prefetch after a key event", double(worst), "<=", 12, "cycles");
+    size_t over = std::count_if(samples.begin(), samples.end(), [](uint64_t s) { return s > kLatencyLimit; });
+    printf("perf   latency cycles min %llu mean %.2f max %llu, %zu over %llu cycles%s%s\n", (unsigned long long)best,
+           mean, (unsigned long long)worst, over, (unsigned long long)kLatencyLimit, slow.empty() ? "" : ", first ",
+           slow.c_str());
+    report_target(tb, "first prefetch after a key event", double(worst), "<=", double(kLatencyLimit), "cycles");
   }
   tb.set_trace(nullptr);
   finish_run(tb);
