@@ -119,7 +119,7 @@ tb: $(TB_BIN_DIR)/wry_tb
 # the main tests. The full build runs everything but TB_RELEASE_ONLY.
 TB_SCOPE            ?= ci
 TB_SHARE            := 3
-TB_RELEASE_ONLY     := cold_start listwalk_k4_l4 perf_throughput_xlat perf_latency_xlat
+TB_RELEASE_ONLY     := cold_start listwalk_k4_l4
 TB_FEATURE_no_mdpf  := registers no_probe_ctrl replay_slow_fill pc_set_thrash mshr_new_keys drops_rows_off_chip
 TB_FEATURE_no_thin  := registers aliased alias_burst_k4 params_k4_l4 self_successor rows_same_set
 TB_FEATURE_no_decay := registers row_aging decay_every_cycle sampled_short_epoch method_rewrite rows_same_set
