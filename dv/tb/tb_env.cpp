@@ -936,6 +936,10 @@ void Tb::process_records(const Sample& s) {
     counts_.shed_train += acc.shed_train;
     counts_.shed_batch += acc.shed_batch;
     if (acc.shed_predict || acc.shed_train) hit("translation request shed");
+    if (acc.shed_train) hit("translation training shed");
+    if (acc.shed_predict && (in_flight >= kXShare || xin_flight_last_ >= kXShare)) {
+      hit("translation predict shed with the share full");
+    }
     if (acc.sampled) hit("translation access in sampled mode");
     if (!xlat_seq_[acc.seq]) {
       fail(strf("obs_acc record of the translation class with seq %u, which no MMU event took", acc.seq));
@@ -1031,7 +1035,11 @@ void Tb::process_records(const Sample& s) {
     xdegree_check_.sample(edge_, s.obs.sampled, s.xdegree);
     if (xdegree_check_.failures() && !xdegree_reported_++) flag("translation degree: " + xdegree_check_.failure());
   }
+  if (s.xdegree != xdegree_ && xdegree_ != 0) {
+    hit(s.xdegree < xdegree_ ? "translation degree lowered" : "translation degree raised");
+  }
   xdegree_ = s.xdegree;
+  xin_flight_last_ = unsigned(get_bits(s.req, kReqXlatLsb, 3));
   sampled_ = s.obs.sampled;
   degree_  = s.obs.degree;
   if (s.obs.upd_valid || s.obs.merge_valid || s.obs.batch_valid || s.obs.pf_valid || s.obs.drop ||
@@ -1082,6 +1090,7 @@ void Tb::process_records(const Sample& s) {
                                            "training outcome 3", "training outcome 4", "training outcome 5",
                                            "training outcome 6", "training outcome 7"};
     hit(outcomes[get_bits(s.obs.upd, 0, 3)]);
+    if (get_bits(s.obs.upd, 21, 1)) hit(std::string("translation ") + outcomes[get_bits(s.obs.upd, 0, 3)]);
   }
   unsigned records = 0;
   for (unsigned r = 0; r < kXlatRecord; r++) {
@@ -1198,6 +1207,7 @@ void Tb::process_mmu(const Sample& s, bool l2_handshake, bool in_rst) {
     xin_flight_.clear();
     xpf_held_ = false;
     xpf_taken_.clear();
+    xin_flight_last_ = 0;
     return;
   }
 
@@ -1235,9 +1245,11 @@ void Tb::process_mmu(const Sample& s, bool l2_handshake, bool in_rst) {
     xcounts_.last_edge = edge_;
     mmu_ev_valid_  = false;
     last_activity_ = edge_;
+    if (event.type < 3) hit(strf("MMU event of type %u accepted", unsigned(event.type)));
     if (event.type == 3) {
       seen.filtered = true;
       xcounts_.filt_reserved++;
+      hit("MMU event filtered, reserved type");
     } else if (!xlat_en_) {
       seen.filtered = true;
       xcounts_.filt_off++;
@@ -1274,11 +1286,15 @@ void Tb::process_mmu(const Sample& s, bool l2_handshake, bool in_rst) {
       xcounts_.feedback++;
     } else if ((s.obs.part_off >> (event.part & 3)) & 1) {
       xcounts_.filt_disabled++;
+      hit("MMU event filtered, partition disabled or fenced");
     } else if (!event.ns && !secure_train_) {
       xcounts_.filt_secure++;
+      hit("MMU event filtered, secure");
     } else {
       xcounts_.access_in++;
       xin_flight_.push_back(uint16_t(seq));
+      if (!event.ns) hit("secure MMU access queued");
+      if (event.part != 0) hit("MMU access of partition 1 to 3 queued");
     }
   }
 
@@ -1471,6 +1487,12 @@ bool Tb::end_xchecks(const XPmuSnapshot& c) {
   if (c[pmu::kXDropFullLine] < uint32_t(x.line_drops[2])) {
     flag(strf("PMU XLAT_PF_DROP_FULL is %u, below the %llu queue-full records of obs_pf", c[pmu::kXDropFullLine],
               (unsigned long long)x.line_drops[2]));
+  }
+  // Every shed translation request counts at most once in XLAT_SHARE_SHED,
+  // so the excess is a lower bound on metadata prefetches dropped there
+  uint64_t requests_shed = x.shed_predict + x.shed_train;
+  if (c[pmu::kXShareShed] > requests_shed) {
+    hit("translation metadata prefetch dropped by the share", c[pmu::kXShareShed] - requests_shed);
   }
   if (c[pmu::kXShareShed] < uint32_t(x.shed_train)) {
     flag(strf("PMU XLAT_SHARE_SHED is %u, below the %llu translation trainings shed", c[pmu::kXShareShed],

@@ -697,6 +697,7 @@ private:
   std::deque<uint64_t>      xkey_edges_;                  // translation key handshakes, ready high
 
   unsigned                  xdegree_ = 0;
+  unsigned                  xin_flight_last_ = 0;  // obs_req_o bits 15:13 of the last sample
   DegreeCheck               xdegree_check_;
   uint64_t                  xdegree_reported_ = 0;
   std::map<std::string, uint64_t> cover_;

@@ -215,6 +215,11 @@ void check_counter(Tb& tb, unsigned index, uint64_t expected, const PmuSnapshot&
 bool Tb::end_checks(const PmuSnapshot& c) {
   const Counts& n = counts_;
 
+  // Without L2 events every metadata prefetch is of a translation row
+  if (!n.accepted && xcounts_.accepted && c[pmu::kMdpfSent]) {
+    hit("translation metadata prefetch sent", c[pmu::kMdpfSent]);
+  }
+
   // Counts the harness makes at the ports
   check_counter(*this, pmu::kAccepted, n.accepted, c, "the harness");
   check_counter(*this, pmu::kDropFull, n.drops, c, "obs_drop_o");
@@ -442,6 +447,9 @@ void print_common(Tb& tb) {
          (unsigned long long)degree.ends_judged(), (unsigned long long)degree.exits_judged(),
          (unsigned long long)degree.failures());
   if (a.interleaved) tb.hit("read beats interleaved across IDs", a.interleaved);
+  std::array<uint64_t, 4> behind = tb.lockstep().trainings_behind_other_class();
+  uint64_t mixed = behind[0] + behind[1] + behind[2] + behind[3];
+  if (mixed) tb.hit("training queued behind the other class on its row", mixed);
   if (a.overlap_reads) tb.hit("read issued with a write in flight", a.overlap_reads);
   for (const auto& point : tb.cover()) {
     printf("cover  %-40s %llu\n", point.first.c_str(), (unsigned long long)point.second);
