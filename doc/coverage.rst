@@ -99,6 +99,58 @@ Top-Level Verification*, section 6, kept by their printed names in
 ``dv/coverage/plan_points.txt``. Points that the testbench prints but the plan
 does not list are reported with their counts and not judged.
 
+The translation points of the plan are counted at the MMU ports, the
+observation outputs and the PMU as listed below. A point of the data class
+such as ``training written`` counts records of both classes.
+
+======================================================= ==============================================
+Port cover point                                        Condition
+======================================================= ==============================================
+``MMU event of type 0 accepted`` (also types 1 and 2)   a transfer on the MMU event port of that type
+``MMU event filtered, reserved type``                   a transfer of type 3
+``MMU event filtered, translation off``                 a transfer with ``CTRL.XLAT_EN`` clear
+``MMU event dropped at a full translation skid buffer`` a transfer dropped at 8 buffered events, as
+                                                        the testbench rebuilds the buffer
+``translation skid buffer full``                        a cycle that starts with 8 buffered events
+``MMU event filtered, partition disabled or fenced``    rule 2 at pipeline entry
+``MMU event filtered, secure``                          rule 3 at pipeline entry
+``secure MMU access queued``                            an MMU access with ``ns`` 0 queued for the PC
+                                                        table
+``MMU access of partition 1 to 3 queued``               an MMU access of a partition above 0 queued
+``translation share reached``                           ``obs_req_o`` bits 15:13 read 4
+``translation request shed``                            a translation ``obs_acc`` record with a shed
+                                                        predict or training
+``translation training shed``                           the same record with a shed training, which
+                                                        only the share sheds
+``translation predict shed with the share full``        a shed translation predict while bits 15:13
+                                                        read 4 in the cycle of its record or the one
+                                                        before
+``translation access in sampled mode``                  a translation ``obs_acc`` record in sampled
+                                                        mode
+``translation training written``                        an ``obs_upd`` record with bit 21 set and
+                                                        outcome 0, and likewise ``unchanged`` (1) and
+                                                        ``discarded`` (2)
+``training queued behind the other class on its row``   a training pushed while a training of the
+                                                        other class on its partition and row has no
+                                                        ``obs_upd`` record yet, as the model tracks it
+``translation metadata prefetch sent``                  ``MDPF_SENT`` at the end of a run without L2
+                                                        events
+``translation metadata prefetch dropped by the share``  ``XLAT_SHARE_SHED`` above the translation
+                                                        predicts and trainings shed, counted by the
+                                                        excess, which is a lower bound
+``translation line recent`` (also queue full)           ``obs_pf`` record 0 to 3 of a translation line
+                                                        with outcome 1 or 2
+``translation line stale`` (also flushed)               outcome 4 or 5 in record 5, flushed also in
+                                                        records 0 to 3
+``translation prefetch taken``                          a transfer on ``mmu_pf_valid_o`` with
+                                                        ``obs_sampled_o`` low
+``translation prefetch taken in sampled mode``          the same with ``obs_sampled_o`` high
+``translation prefetch held by mmu_pf_ready_i``         a cycle with ``mmu_pf_valid_o`` high and
+                                                        ``mmu_pf_ready_i`` low
+``translation degree lowered`` (also raised)            a change of ``obs_degree_o`` bits 5:3, from
+                                                        any cause
+======================================================= ==============================================
+
 4. Results
 ==========
 
@@ -185,3 +237,62 @@ The lines and branches not reached are the credit-sum saturation in
 ``else`` branches and a line of ``wry_csr``, and single branches of
 ``wry_combine_merge``, ``wry_rank`` and the read-during-write model of
 ``wry_ram_1r1w``. The full list is printed by the target.
+
+4.2 Translation cover points
+----------------------------
+
+``make coverage`` has not been run since the translation points were added,
+so the figures of sections 4 and 4.1 do not include them. Each translation
+test of the full build was run alone instead, with the runner of
+``make top-suite`` (``dv/tb/run_tests.py --only <test>``) on the instrumented
+full harness of revision dda5175. The 29 runs were every full-build test
+whose arguments drive the MMU port, except ``perf_throughput_xlat`` and
+``perf_latency_xlat``, which ``make test`` leaves out. They include the two
+expected failures ``xlat_throttle_dense_99`` and ``xlat_alias_latency``, whose
+logs the target also reads. Every translation point of the plan was hit, with
+the sums below and the run with the most hits.
+
+======================================================= ======= ==== ===================================
+Port cover point                                          Count Runs Most hits in
+======================================================= ======= ==== ===================================
+``MMU event of type 0 accepted``                        242,208   29 ``xlat_throttle_dense_99`` (80,000)
+``MMU event of type 1 accepted``                         18,260   13 ``xlat_degree_epoch`` (7,273)
+``MMU event of type 2 accepted``                         15,982    4 ``xlat_tree`` (7,799)
+``MMU event filtered, reserved type``                       314    1 ``xlat_epoch_numbering`` (314)
+``MMU event filtered, translation off``                   4,420    4 ``xlat_off`` (3,072)
+``MMU event dropped at a full translation skid buffer``   3,854    2 ``xlat_skid_full`` (2,040)
+``translation skid buffer full``                          6,208    2 ``xlat_skid_full`` (3,993)
+``MMU event filtered, partition disabled or fenced``        233    1 ``xlat_fence`` (233)
+``MMU event filtered, secure``                              512    1 ``xlat_secure_filtered`` (512)
+``secure MMU access queued``                                768    1 ``xlat_secure_part`` (768)
+``MMU access of partition 1 to 3 queued``                   768    1 ``xlat_secure_part`` (768)
+``translation share reached``                           320,166   26 ``xlat_throttle_dense`` (123,636)
+``translation request shed``                             35,723   20 ``xlat_throttle_dense`` (15,621)
+``translation training shed``                            35,372   20 ``xlat_throttle_dense`` (15,557)
+``translation predict shed with the share full``         30,467   18 ``xlat_throttle_dense`` (13,599)
+``translation access in sampled mode``                   48,185    8 ``xlat_throttle_dense_99`` (21,846)
+``translation training written``                         16,766   27 ``xlat_throttle`` (4,212)
+``translation training unchanged``                        2,101    5 ``xlat_degree_epoch`` (1,496)
+``translation training discarded``                          608    8 ``xlat_throttle`` (320)
+``training queued behind the other class on its row``        42    1 ``row_order_classes`` (42)
+``translation metadata prefetch sent``                    8,286    5 ``xlat_tree`` (4,959)
+``translation metadata prefetch dropped by the share``       18    5 ``xlat_mixed`` (10)
+``translation line recent``                              13,982   15 ``xlat_tree`` (6,064)
+``translation line queue full``                           1,550    4 ``xlat_sampled_queued`` (518)
+``translation line stale``                                  691    2 ``xlat_sampled_ready_low`` (532)
+``translation line flushed``                                 10    2 ``xlat_sampled_queued`` (7)
+``translation prefetch taken``                           36,652   17 ``xlat_tree`` (10,820)
+``translation prefetch taken in sampled mode``                2    2 ``xlat_sampled_ready_low`` (1)
+``translation prefetch held by mmu_pf_ready_i``         174,951    5 ``xlat_sampled_ready_low`` (72,440)
+``translation degree lowered``                               15    8 ``xlat_throttle_dense_99`` (3)
+``translation degree raised``                                19    8 ``xlat_degree_epoch`` (7)
+======================================================= ======= ==== ===================================
+
+Two points were reached by no test of the list before the tests
+``xlat_secure_part`` and ``xlat_secure_filtered`` were added for them. They
+send the MMU events of a secure context in partition 1 with
+``CTRL.SECURE_TRAIN`` set and clear. Six points are reached by one test each
+(``xlat_epoch_numbering``, ``xlat_fence``, ``row_order_classes``,
+``xlat_secure_filtered`` and, for two points, ``xlat_secure_part``), and ``translation prefetch taken in sampled mode`` was hit only
+twice. The same runs hit the waived point ``batch of 16 lines`` 16 times in
+``xlat_degree_epoch``.
