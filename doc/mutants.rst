@@ -64,6 +64,18 @@ and ``wry_combine`` are compiled at ``-O0``. For ``wry_pfq`` this cut the
 build from 675 s to 157 s of CPU for a run of about 4 s, and for each variant
 of ``wry_combine`` build and run together fell from 140 s to 99 s.
 
+Rows M32 to M35 lie on translation lines of the issue stage. They were drawn
+with the candidate rule and the ``shuf`` order of ``scripts/mutant_draw.py``,
+limited to the translation lines of ``wry_pfq*.sv``, ``wry_evin.sv`` and
+``wry_pctab_req.sv`` outside their assertion sections, with loop bounds left
+out and two control and two data rows taken. Every row rebuilds its
+testbench, so the four rows must stay within 8 minutes of one core, and the
+draw was then limited to the files that ``unit-pfq`` tests. In a trial on one
+core, ``unit-evin`` killed faults on ``wry_evin.sv`` lines 93 (``ne-to-eq``)
+and 223 (``eq-to-ne``), but took 409 and 429 s, so neither row was kept. No
+row of ``wry_pctab_req.sv`` was run, because the ``wry_pctab`` testbench alone
+takes 430 s or more of one core to build.
+
 Each row ends with one of the statuses below. The target passes only when
 every row is killed, proved equivalent or waived, and at most two rows are
 waived.
@@ -236,7 +248,10 @@ are deliberate test bugs, applied to copies of the tree. The column "Line"
 is the line recorded in the mutant table, and "Now at" the line of the
 present tree at which the script found the old text (section 2). The column
 "Time" is the wall time of the row, from the copy to the end of the test or
-the proof.
+the proof. Rows M32 to M35 were not part of that run. Each was run alone on
+revision 2b23a77 with ``MUTANT_ONLY=<id> MUTANT_JOBS=1 scripts/mutants.sh`` at
+nice 5, held to one core with ``taskset`` on a machine whose eight cores were
+all busy, and its time comes from that run.
 
 === ======================== ======= ============ ================ ======== ========
 Id  Line                     Kind    Test         Status           Time (s) Now at
@@ -271,8 +286,16 @@ M28 wry_pctab.sv:343         data    unit-pctab   EQUIVALENT, eqy       836 345
 M29 wry_mdmem.sv:244         data    unit-mdmem   KILLED                 12
 M30 wry_pfq_mdpf.sv:222      data    unit-pfq     KILLED                 44
 M31 wry_rank.sv:241          control unit-rank    KILLED                 15
+M32 wry_pfq_xlat.sv:91       control unit-pfq     KILLED                142
+M33 wry_pfq_xlat.sv:159      control unit-pfq     KILLED                126
+M34 wry_pfq.sv:283           data    unit-pfq     KILLED                 65
+M35 wry_pfq_xlat.sv:143      data    unit-pfq     KILLED                116
 === ======================== ======= ============ ================ ======== ========
 
 Every row is killed, proved equivalent or one of the two waivers of section
 4. The longest row is the proof of M28 (836 s). The ``unit-pfq`` rows take
-44 to 82 s, since the testbench of ``wry_pfq`` builds in about 30 s.
+44 to 82 s in the CI run, since the testbench of ``wry_pfq`` builds in about
+30 s there. Rows M32 to M35 took 449 s together on one core. M32 and M34 were
+caught by assertions of the design (``recent_no_duplicate_xlat`` and
+``xpfq_push_in_order``), and M33 and M35 by the testbench, whose model expected
+a translation line dropped as flushed and as stale in record 5 of ``obs_pf``.
