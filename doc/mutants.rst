@@ -286,8 +286,8 @@ M28 wry_pctab.sv:343         data    unit-pctab   EQUIVALENT, eqy       836 345
 M29 wry_mdmem.sv:244         data    unit-mdmem   KILLED                 12
 M30 wry_pfq_mdpf.sv:222      data    unit-pfq     KILLED                 44
 M31 wry_rank.sv:241          control unit-rank    KILLED                 15
-M32 wry_pfq_xlat.sv:91       control unit-pfq     KILLED                142
-M33 wry_pfq_xlat.sv:159      control unit-pfq     KILLED                126
+M32 wry_pfq_xlat.sv:91       control unit-pfq     KILLED                127
+M33 wry_pfq_xlat.sv:159      control unit-pfq     KILLED                 74
 M34 wry_pfq.sv:283           data    unit-pfq     KILLED                 65
 M35 wry_pfq_xlat.sv:143      data    unit-pfq     KILLED                116
 === ======================== ======= ============ ================ ======== ========
@@ -295,7 +295,8 @@ M35 wry_pfq_xlat.sv:143      data    unit-pfq     KILLED                116
 Every row is killed, proved equivalent or one of the two waivers of section
 4. The longest row is the proof of M28 (836 s). The ``unit-pfq`` rows take
 44 to 82 s in the CI run, since the testbench of ``wry_pfq`` builds in about
-30 s there. Rows M32 to M35 took 449 s together on one core. M32 and M34 were
-caught by assertions of the design (``recent_no_duplicate_xlat`` and
+30 s there. Rows M32 to M35 took 382 s together on one core. Earlier runs of
+the same rows M32 and M33, on the same busy machine, took 142 and 126 s. M32
+and M34 were caught by assertions of the design (``recent_no_duplicate_xlat`` and
 ``xpfq_push_in_order``), and M33 and M35 by the testbench, whose model expected
 a translation line dropped as flushed and as stale in record 5 of ``obs_pf``.
