@@ -297,7 +297,8 @@ Every row is killed, proved equivalent or one of the two waivers of section
 44 to 82 s in the CI run, since the testbench of ``wry_pfq`` builds in about
 30 s there. Rows M32 to M35 took 382 s together on one core. Earlier runs of
 the same rows M32 and M33, on the same busy machine, took 142 and 126 s. M34
-was caught only by the design assertion ``xpfq_push_in_order``. The testbench
+stopped at the design assertion ``xpfq_push_in_order`` before the testbench
+reported a difference. The testbench
 caught the other three in record 5 of ``obs_pf``, where its model expected no
 line for M32, which also fails ``recent_no_duplicate_xlat``, and a translation
 line dropped as flushed for M33 and as stale for M35.
