@@ -96,8 +96,8 @@ module wry_pfq
   logic                                         head_stale_q;
   logic       [            7:0]                 stale_limit_q;
   wry_pf_t                                      pf_q;
-  logic       [   CREDIT_W-1:0]                 outst_q;
-  logic       [   CREDIT_W-1:0]                 outst_d;
+  logic       [   CREDIT_W-1:0]                 outstanding_q;
+  logic       [   CREDIT_W-1:0]                 outstanding_d;
   logic                                         probe_req_valid_q;
   wry_pf_t                                      probe_req_q;
   logic       [     SLOT_W-1:0]                 probe_req_slot_q;
@@ -172,16 +172,9 @@ module wry_pfq
   // pf_valid_o. The head is judged by the limit of the previous cycle.
   assign head_stale = head_stale_q;
 
-  // A request first raised in the cycle sampled mode or a fence of its
-  // partition begins is withdrawn, because that drops the line. One already
-  // offered and held by pf_ready_i stays up in that cycle, since a raised
-  // valid must not fall before its handshake. It is flushed from the next.
-  //
-  // A request is offered only while the block holds a credit under the
-  // CREDITS value of this cycle. The request register was loaded under the
-  // value of the cycle before, so an ISSUE write that lowers CREDITS to the
-  // prefetches outstanding withdraws even a held request. The line stays
-  // queued and is raised again once a credit returns.
+  // A held request stays up in the first cycle of sampled mode or a fence,
+  // because a raised valid must not fall before its handshake. The credit
+  // check uses the CREDITS of this cycle, so a lowered value can withdraw it.
   assign pf_offer = pf_valid_q && credit_held &&
                     (pf_held_q || !(sampled_i || part_fence_i[pf_q.part]));
   assign issue    = pf_offer && pf_ready_i;
@@ -366,9 +359,9 @@ module wry_pfq
   assign ptr_popped = pop && (probe_ptr_q == head_q) && ptr_valid;
   assign ptr_skip = ptr_valid && (ptr_state != ENT_UNPROBED);
 
-  // An unprobed head offered while the probe was off is not probed once the
-  // probe is switched on, because the probe would retire a line that is up
-  // on pf_valid_o. The pointer waits on it until it leaves.
+  // The pointer holds at an unprobed head while pf_valid_q is high, because
+  // a probe hit would retire a line that is up on pf_valid_o. A head that is
+  // withdrawn for want of a credit is probed once pf_valid_q falls.
   assign ptr_at_offer = pf_valid_q && (probe_ptr_q == head_q);
   assign load_old    = probe_active && req_free && req_room && ptr_valid &&
                        (ptr_state == ENT_UNPROBED) && !ptr_popped && !ptr_at_offer;
@@ -429,7 +422,7 @@ module wry_pfq
       for (int slot = 0; slot < PACK_SLOTS; slot++) begin
         if (pack_valid[slot]) begin
           ent_valid_q[tail_q+SLOT_W'(slot)] <= 1'b1;
-          ent_state_q[tail_q+SLOT_W'(slot)] <= probe_active ? ENT_UNPROBED : ENT_READY;
+          ent_state_q[tail_q+SLOT_W'(slot)] <= ENT_UNPROBED;
           ent_age_q[tail_q+SLOT_W'(slot)]   <= '0;
           ent_flush_q[tail_q+SLOT_W'(slot)] <= sampled_i || part_fence_i[pack[slot].pf.part];
         end
@@ -448,24 +441,20 @@ module wry_pfq
   // ===========================================================================
   // Credits
   // ===========================================================================
-  // The block counts the prefetches outstanding, transferred and not yet
-  // returned by a credit pulse, and holds a credit while they are fewer than
-  // CREDITS. An ISSUE write therefore changes the credits held only through
-  // a new CREDITS value, and the outstanding prefetches never exceed the
-  // value in force. A transfer needs a credit, so the count stays below 32.
-  // A credit pulse with nothing outstanding returns nothing and is ignored.
+  // A lowered CREDITS can leave more prefetches outstanding than its value,
+  // up to 31. A pulse with none outstanding is ignored.
   logic credit_ret;
 
-  assign credit_ret  = pf_credit_i && (outst_q != '0);
-  assign outst_d     = outst_q + CREDIT_W'(issue) - CREDIT_W'(credit_ret);
-  assign credit_held = outst_q < cfg_i.credits;
-  assign credit_next = outst_d < cfg_i.credits;
+  assign credit_ret    = pf_credit_i && (outstanding_q != '0);
+  assign outstanding_d = outstanding_q + CREDIT_W'(issue) - CREDIT_W'(credit_ret);
+  assign credit_held   = outstanding_q < cfg_i.credits;
+  assign credit_next   = outstanding_d < cfg_i.credits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      outst_q <= '0;
+      outstanding_q <= '0;
     end else begin
-      outst_q <= outst_d;
+      outstanding_q <= outstanding_d;
     end
   end
 
@@ -486,9 +475,9 @@ module wry_pfq
   assign next_head   = head_q + SLOT_W'(pop);
   assign next_is_new = (count_q - COUNT_W'(pop)) == '0;
 
-  // A request held without a transfer stays ready, also when the probe is
-  // switched on under it.
-  assign head_kept   = pf_valid_q && !issue;
+  // An offered head stays ready while it waits, also when the probe is
+  // switched on under it. A withdrawn one is judged by its probe state again.
+  assign head_kept   = pf_offer && !issue;
 
   always_comb begin
     if (next_is_new) begin
@@ -758,6 +747,11 @@ module wry_pfq
                     (ent_q[head_q].pf == $past(pf_o)))))
   `WRY_ASSERT(pfq_offer_kept, pf_valid_q |-> !head_drop)
   `WRY_ASSUME_STABLE(pfq_probe_stable, probe_req_valid_o, probe_req_ready_i, probe_req_o)
+
+  // An answer in the cycle of its own request handshake finds no probe
+  // outstanding and is ignored, so every later answer would land on the line
+  // before its own.
+  `WRY_ASSERT(pfq_probe_rsp_expected, probe_rsp_valid_i |-> (probe_count_q != '0))
   `WRY_ASSERT(pfq_probe_limit, probe_count_q <= PROBE_CNT_W'(MAX_PROBES))
   `WRY_ASSERT(pfq_probe_off, (!probe_active && !probe_req_valid_o) |=> !probe_req_valid_o)
   `WRY_ASSERT(pfq_count_match, count_q == COUNT_W'($countones(ent_valid_q)))
