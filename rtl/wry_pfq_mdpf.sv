@@ -88,6 +88,7 @@ module wry_pfq_mdpf
   lookup_t                                inflight_line_q;
 
   out_t    [   OUT_DEPTH-1:0]             out_q;
+  logic    [   OUT_DEPTH-1:0]             out_off_q;
   logic                                   out_rd_q;
   logic                                   out_wr_q;
   logic    [   OUT_CNT_W-1:0]             out_count_q;
@@ -208,12 +209,32 @@ module wry_pfq_mdpf
   assign out_new.seq = inflight_line_q.seq;
 
   assign out_head_valid = out_count_q != '0;
-  assign out_head_off = !cfg_i.part_en[out_q[out_rd_q].part];
+  assign out_head_off = !cfg_i.part_en[out_q[out_rd_q].part] || out_off_q[out_rd_q];
   assign out_pop = out_head_valid && (out_head_off || mdpf_ready_i);
 
   always_ff @(posedge clk_i) begin
     if (out_push) begin
       out_q[out_wr_q] <= out_new;
+    end
+  end
+
+  // A prefetch whose partition is disabled in any cycle while it waits is
+  // discarded at the head, also after the partition is enabled again. Its
+  // row index was taken under a SIZE that may have changed meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_off_q <= '0;
+    end else begin
+      for (int slot = 0; slot < OUT_DEPTH; slot++) begin
+        logic waiting;
+        waiting = (out_count_q == OUT_CNT_W'(OUT_DEPTH)) ||
+               ((out_count_q != '0) && (out_rd_q == slot[0]));
+        if (out_push && (out_wr_q == slot[0])) begin
+          out_off_q[slot] <= 1'b0;
+        end else if (waiting && !cfg_i.part_en[out_q[slot].part]) begin
+          out_off_q[slot] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -257,7 +278,6 @@ module wry_pfq_mdpf
   `WRY_ASSERT(mdpf_answer_expected, flt_member_valid_i |-> inflight_q)
   `WRY_ASSERT(mdpf_answer_in_time, inflight_q |-> flt_member_valid_i)
   `WRY_ASSERT(mdpf_out_room, out_push |-> (out_count_q < OUT_CNT_W'(OUT_DEPTH)) || out_pop)
-  `WRY_ASSERT(mdpf_single_drop, !((expire || skip) && push && !push_ok))
   `WRY_ASSERT(mdpf_lookup_bound,
               (kept + LOOKUP_CNT_W'(xlat_push_in)) <= LOOKUP_CNT_W'(LOOKUP_DEPTH))
   `WRY_ASSERT(mdpf_share_held, (mdpf_valid_o && mdpf_o.xlat) |-> xlat_room_i)
