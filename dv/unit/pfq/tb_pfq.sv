@@ -185,6 +185,7 @@ module tb_pfq;
     wry_pf_t pf;
     bit      xlat;
     int      at;
+    bit      off;
   } lookup_t;
 
   // Probe state: 0 none, 1 requested, 2 outstanding, 3 missed, 4 hit
@@ -671,7 +672,7 @@ module tb_pfq;
         count_by_outcome[PF_ISSUED]++;
         recent_insert(e.pf);
         if (cfg.mdpf_en && part_on(e.pf.part)) begin
-          lookup_q.push_back('{pf: e.pf, xlat: 1'b0, at: cycle});
+          lookup_q.push_back('{pf: e.pf, xlat: 1'b0, at: cycle, off: 1'b0});
           lookup_at_q.push_back(cycle);
         end
       end
@@ -707,7 +708,7 @@ module tb_pfq;
           if (issue && recent_set(pf) == recent_set(xpf_line(taken.xpf))) both_set_inserts++;
           recent_insert(xpf_line(taken.xpf), 1'b1, taken.xpf.ctx);
           if (cfg.mdpf_en && part_on(taken.xpf.part)) begin
-            lookup_q.push_back('{pf: xpf_line(taken.xpf), xlat: 1'b1, at: cycle});
+            lookup_q.push_back('{pf: xpf_line(taken.xpf), xlat: 1'b1, at: cycle, off: 1'b0});
             lookup_at_q.push_back(cycle);
           end
         end
@@ -812,7 +813,7 @@ module tb_pfq;
       fail($sformatf("metadata prefetch offered for partition %0d while disabled", mdpf.part));
     end
     if (mdpf_valid && mdpf.xlat && !xlat_room) fail("translation metadata prefetch without room");
-    if (mdpf_exp_q.size() != 0 && !cfg.part_en[mdpf_exp_q[0].pf.part]) begin
+    if (mdpf_exp_q.size() != 0 && (!cfg.part_en[mdpf_exp_q[0].pf.part] || mdpf_exp_q[0].off)) begin
       void'(mdpf_exp_q.pop_front());
       mdpf_withdrawn++;
     end else if (mdpf_exp_q.size() != 0 && mdpf_exp_q[0].at < cycle && mdpf_exp_q[0].xlat &&
@@ -828,7 +829,8 @@ module tb_pfq;
     if (flt_answer_pending) begin
       if (ref_member(ref_flt_hash(flt_answer_pf.pf, flt_answer_pf.xlat))) begin
         if (cfg.part_en[flt_answer_pf.pf.part]) begin
-          mdpf_exp_q.push_back('{pf: flt_answer_pf.pf, xlat: flt_answer_pf.xlat, at: cycle});
+          mdpf_exp_q.push_back('{pf: flt_answer_pf.pf, xlat: flt_answer_pf.xlat, at: cycle,
+                                 off: 1'b0});
         end
         else mdpf_blocked++;
       end
@@ -868,6 +870,10 @@ module tb_pfq;
     end
     if (mdpf_valid && mdpf_ready) begin
       checks++;
+      if (int'(mdpf.row) >= (1 << int'(cfg.part_size[mdpf.part]))) begin
+        fail($sformatf("metadata prefetch of row %0d outside the %0d rows of partition %0d",
+                       mdpf.row, 1 << int'(cfg.part_size[mdpf.part]), mdpf.part));
+      end
       if (mdpf_exp_q.size() == 0) begin
         fail("metadata prefetch with no member lookup");
       end else begin
@@ -881,6 +887,12 @@ module tb_pfq;
           fail($sformatf("metadata prefetch fields wrong for %s class %0d", pf_str(p), m.xlat));
         end
       end
+    end
+
+    // A partition disabled while its prefetches wait loses them all, also
+    // when it is enabled again before they reach the head
+    foreach (mdpf_exp_q[i]) begin
+      if (!cfg.part_en[mdpf_exp_q[i].pf.part]) mdpf_exp_q[i].off = 1'b1;
     end
 
     // Counter pulses
@@ -1765,8 +1777,9 @@ module tb_pfq;
   // A line held across a CTRL write that sets PROBE_EN is withdrawn by
   // CREDITS 1, so it is probed before it can be offered again, and every
   // probe hits. It was queued unprobed behind a line whose probe hits, as in
-  // the probe on case.
-  task automatic credit_probe_case();
+  // the probe on case. With pulse_first the credit returns in the first
+  // cycle of CREDITS 1, which must not raise the line again unprobed.
+  task automatic credit_probe_case(string name, bit pulse_first);
     wry_pf_t first[$];
     wry_pf_t lines[$];
     int      issued_before;
@@ -1798,39 +1811,166 @@ module tb_pfq;
       cycle_with(1'b0, 1'b0);
       waited++;
     end
-    expect_offer("credit probe, held with the probe off", 1'b1, lines[1]);
+    expect_offer({name, ", held with the probe off"}, 1'b1, lines[1]);
 
     exact_offer = 1'b1;
     cfg.probe_en <= 1'b1;
     repeat (3) begin
       cycle_with(1'b0, 1'b0);
-      expect_offer("credit probe, held with the probe on", 1'b1, lines[1]);
+      expect_offer({name, ", held with the probe on"}, 1'b1, lines[1]);
     end
 
     cfg.credits <= 5'd1;
-    cycle_with(1'b1, 1'b0);
-    expect_offer("credit probe, first cycle of CREDITS 1", 1'b0);
-    expect_delta("credit probe: withdrawals", withdrawals - withdrawn_before, 1);
-    repeat (10) begin
-      cycle_with(1'b1, 1'b0);
-      expect_offer("credit probe, withdrawn", 1'b0);
+    cycle_with(1'b1, pulse_first);
+    expect_offer({name, ", first cycle of CREDITS 1"}, 1'b0);
+    expect_delta({name, ": withdrawals"}, withdrawals - withdrawn_before, 1);
+    if (!pulse_first) begin
+      repeat (10) begin
+        cycle_with(1'b1, 1'b0);
+        expect_offer({name, ", withdrawn"}, 1'b0);
+      end
+      cycle_with(1'b0, 1'b1);
     end
-    cycle_with(1'b0, 1'b1);
     repeat (10) begin
       cycle_with(1'b1, 1'b0);
-      expect_offer("credit probe, probed after the returned credit", 1'b0);
+      expect_offer({name, ", probed after the returned credit"}, 1'b0);
     end
 
     exact_offer = 1'b0;
     return_credits();
     cfg.credits <= 5'd16;
-    drain("credit probe");
+    drain(name);
     k_batches_on = 1'b0;
-    expect_delta("credit probe: issued", count_by_outcome[PF_ISSUED] - issued_before, 1);
-    expect_delta("credit probe: probe hits", count_by_outcome[PF_PROBE_HIT] - hits_before, 2);
-    $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "credit probe",
+    expect_delta({name, ": issued"}, count_by_outcome[PF_ISSUED] - issued_before, 1);
+    expect_delta({name, ": probe hits"}, count_by_outcome[PF_PROBE_HIT] - hits_before, 2);
+    $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", name,
              count_by_outcome[PF_ISSUED] - issued_before,
              count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
+  endtask
+
+  // Two lines queued with the probe off under CREDITS 2. The first is issued
+  // and the second is held when PROBE_EN is set, then withdrawn by CREDITS 1.
+  // After a returned credit it is probed, hits, and is dropped unissued.
+  task automatic withdrawn_unprobed_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      hits_before;
+    int      errors_before;
+    int      withdrawn_before;
+    errors_before    = errors;
+    issued_before    = count_by_outcome[PF_ISSUED];
+    hits_before      = count_by_outcome[PF_PROBE_HIT];
+    withdrawn_before = withdrawals;
+    credit_setup(2);
+
+    credit_lines(2, lines);
+    issue_until(1);
+    repeat (2) cycle_with(1'b0, 1'b0);
+    expect_offer("withdrawn unprobed, held with the probe off", 1'b1, lines[1]);
+
+    k_probe_ready_pct = 100;
+    k_hit_pct         = 100;
+    cfg.probe_en <= 1'b1;
+    repeat (3) begin
+      cycle_with(1'b0, 1'b0);
+      expect_offer("withdrawn unprobed, held with the probe on", 1'b1, lines[1]);
+    end
+
+    cfg.credits <= 5'd1;
+    cycle_with(1'b1, 1'b0);
+    expect_offer("withdrawn unprobed, first cycle of CREDITS 1", 1'b0);
+    expect_delta("withdrawn unprobed: withdrawals", withdrawals - withdrawn_before, 1);
+    repeat (3) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("withdrawn unprobed, withdrawn", 1'b0);
+    end
+    cycle_with(1'b0, 1'b1);
+    repeat (10) begin
+      cycle_with(1'b1, 1'b0);
+      expect_offer("withdrawn unprobed, after the returned credit", 1'b0);
+    end
+
+    exact_offer = 1'b0;
+    return_credits();
+    cfg.credits <= 5'd16;
+    drain("withdrawn unprobed");
+    k_batches_on = 1'b0;
+    expect_delta("withdrawn unprobed: issued", count_by_outcome[PF_ISSUED] - issued_before, 1);
+    expect_delta("withdrawn unprobed: probe hits",
+                 count_by_outcome[PF_PROBE_HIT] - hits_before, 1);
+    $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "withdrawn unprobed",
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
+  endtask
+
+  // ===========================================================================
+  // Metadata prefetch across a partition resize
+  // ===========================================================================
+  // First member line of a partition from a fixed base whose row at SIZE 10
+  // is at least min_row
+  function automatic wry_pf_t member_line(int part, int min_row);
+    for (int n = 0; n < 4096; n++) begin
+      wry_pf_t p;
+      p = '{line: LINE_W'(38'h31_2000_0000 + 38'h2c0 * n), part: PART_W'(part), ns: 1'b1};
+      if (ref_member(ref_flt_hash(p, 1'b0)) && int'(ref_row(p, 10, 1'b0)) >= min_row) return p;
+    end
+    fail("mdpf resize: no member line found");
+    return '0;
+  endfunction
+
+  // A partition 1 prefetch at row 16 or above under SIZE 10 waits behind a
+  // held partition 0 prefetch. Partition 1 is disabled for 300 cycles, set
+  // to SIZE 4 and enabled again, so its rows are 0 to 15. The waiting
+  // prefetch must be discarded at the head and only the other one sent.
+  task automatic mdpf_resize_case();
+    wry_pf_t  head[$];
+    wry_pf_t  behind[$];
+    wry_cfg_t saved;
+    int       errors_before;
+    int       sent_before;
+    int       withdrawn_before;
+    int       waited;
+    errors_before    = errors;
+    saved            = cfg;
+    quiet();
+    k_hit_pct         = 0;
+    k_probe_ready_pct = 100;
+    k_flt_ready_pct   = 100;
+    k_mdpf_ready_pct  = 0;
+    cfg.part_size[1] <= 5'd10;
+    repeat (4) step();
+
+    sent_before      = pmu_count[6];
+    withdrawn_before = mdpf_withdrawn;
+    head.push_back(member_line(0, 0));
+    behind.push_back(member_line(1, 16));
+    directed_q.push_back(make_batch(head));
+    directed_q.push_back(make_batch(behind));
+    waited = 0;
+    while (mdpf_exp_q.size() < 2 && waited < 60) begin
+      step();
+      waited++;
+    end
+    expect_delta("mdpf resize: prefetches waiting", mdpf_exp_q.size(), 2);
+
+    cfg.part_en[1] <= 1'b0;
+    repeat (300) step();
+    cfg.part_size[1] <= 5'd4;
+    step();
+    cfg.part_en[1] <= 1'b1;
+    repeat (2) step();
+    k_mdpf_ready_pct = 100;
+    repeat (8) step();
+
+    expect_delta("mdpf resize: sent", pmu_count[6] - sent_before, 1);
+    expect_delta("mdpf resize: discarded", mdpf_withdrawn - withdrawn_before, 1);
+    drain("mdpf resize");
+    k_batches_on = 1'b0;
+    cfg.part_size <= saved.part_size;
+    repeat (2) step();
+    $display("tb_pfq: %-14s row %0d at SIZE 10, %0d sent, %0d discarded, %0d errors",
+             "mdpf resize", ref_row(behind[0], 10, 1'b0), pmu_count[6] - sent_before,
+             mdpf_withdrawn - withdrawn_before, errors - errors_before);
   endtask
 
   // ===========================================================================
@@ -2668,8 +2808,11 @@ module tb_pfq;
     credit_idle_case();
     credit_same_cycle_case();
     credit_full_case();
-    credit_probe_case();
+    credit_probe_case("credit probe", 1'b0);
+    credit_probe_case("credit pulse", 1'b1);
+    withdrawn_unprobed_case();
     probe_on_case();
+    mdpf_resize_case();
     cfg.probe_en <= 1'b1;
 
     // Checks at the end
