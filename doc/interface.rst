@@ -153,9 +153,10 @@ Signal                Width Dir Meaning
 ``probe_rsp_hit_i``   1     in  the line is present or in flight in the L2
 ===================== ===== === ==========================================
 
-Answers return in request order, any number of cycles after the request. At
-most four probes are outstanding. An answer with no probe outstanding is
-ignored.
+Answers return in request order. An answer comes at least one cycle after
+the handshake of its request, and can come any number of cycles later. At
+most four probes are outstanding. An answer must not come while no probe is
+outstanding, and the block ignores such an answer.
 
 2.4 Metadata AXI4 manager
 -------------------------
@@ -701,7 +702,8 @@ is issued from the head of the queue once its probe has missed, or at once
 without the probe, and only while the block holds a credit. A line offered on
 ``pf_valid_o`` in the cycle after the access cycle of a ``CTRL`` write that
 sets ``PROBE_EN`` stays offered, and is issued without a probe if it is
-taken.
+taken. Every other line that is still queued unprobed when ``PROBE_EN`` is
+set is probed before it is offered.
 
 **Credits.** A prefetch is outstanding from its transfer until a
 ``pf_credit_i`` return. The count of outstanding prefetches in a cycle takes
@@ -788,7 +790,9 @@ counted in ``MDPF_DROP_MSHR``. A metadata prefetch of a partition that is
 disabled or fenced when its lookup is made is never sent, and one whose
 partition is fenced by the time it reaches the metadata cache is discarded
 as fenced (``FENCED_DISCARD``), so no row of a partition is read while its
-mapping may change.
+mapping may change. A metadata prefetch whose partition is disabled in any
+cycle after its lookup is never sent, even when the partition is enabled
+again before the prefetch reaches the metadata cache, and it is not counted.
 
 5. Throttling and power
 =======================
