@@ -29,22 +29,26 @@ File                  Contents
 2.1 Line handling
 -----------------
 
-Each batch is written whole into a 32-line buffer in one cycle. A rotator
-places line *j* on a lane congruent to its slot, so a slot always takes the
-same lane. When the buffer is empty the first line is checked in the cycle
-the batch arrives. One line is checked per cycle, in batch order, against
-the 64-entry recent filter and the 16 queue entries. An entry whose probe hit
-still matches until the head drops it.
+Each batch is written into a 32-line buffer in the cycle it arrives. A
+rotator places line *j* on a lane congruent to its slot, so a slot always
+takes the same lane. Four lanes check up to four lines per cycle, the
+buffered lines first and then the lines of the arriving batch, so a batch
+that meets an empty buffer is checked in the cycle it arrives. Each lane
+checks its line against the 64-entry recent filter, the queue of its class
+and the lines that earlier lanes enqueue in the same cycle. An entry whose
+probe hit still matches until the head drops it.
 
 A checked line is dropped as flushed while sampled mode is active or was
 active since the line arrived, as recent when it matches, and as queue full
-when the queue holds 16 entries. Otherwise it is enqueued.
+when the queue entries and the lines enqueued by earlier lanes number 16.
+Otherwise it is enqueued.
 
-The buffer is sized for bursts. Its room is taken as 32 less the lines held
-at the start of the cycle, so a line that leaves in the batch cycle still
-takes room. A batch that finds too little room keeps its first lines and loses
-the rest, and ``obs_drop_count_o`` gives their number in the batch cycle.
-The lost lines are added to ``PF_CANDIDATES`` and ``PF_DROP_FULL``.
+The buffer is sized for bursts. Its room is 36 − *B*, where *B* is the
+number of lines held at the start of the cycle, because the four lanes free
+their slots at the same edge. A batch that finds too little room keeps its
+first lines and loses the rest, and ``obs_drop_count_o`` gives their number
+in the batch cycle. The lost lines are added to ``PF_CANDIDATES`` and
+``PF_DROP_FULL``.
 
 2.2 Queue and retirement
 ------------------------
@@ -63,34 +67,46 @@ stale. The stale verdict of the head is registered at the same edge from the
 same compare, so the head is judged by the limit of the previous cycle and
 an ``ISSUE`` write cannot drop a line that is up on ``pf_valid_o``. The
 translation queue takes a copy of the limit registered at that edge, so both
-classes see a new limit from the same cycle. A request held without a
-transfer counts as ready when the next request is registered, so it stays up
-when the probe is switched on under it. A request falls without a transfer
-when its line is dropped in the next cycle, or when a new ``CREDITS`` value
-leaves no credit (2.4).
+classes see a new limit from the same cycle. A request that is offered and
+not taken counts as ready when the next request is registered, so it stays
+up when the probe is switched on under it. A request falls without a
+transfer when its line is dropped in the next cycle, or when a new
+``CREDITS`` value leaves no credit (2.4). A withdrawn request is judged again
+by the probe state of its entry.
 
-One observation record leaves per cycle. An issue takes precedence, then a
-head drop, then a line dropped by the check, which waits a cycle when the
-slot is taken. Records are registered, one cycle after the decision.
+Each lane has its own observation record for a line it drops, and the head
+has one for an issue or a head drop, so no record waits for another. The
+translation queue adds a sixth record. Records are registered, one cycle
+after the decision.
 
 2.3 Probe
 ---------
 
 A pointer walks the queue in order and loads the probe request register,
-which is held until ``probe_req_ready_i``. The pointer does not load the
-head while a request for it is up. An unprobed head can be up with the probe
-on only when the probe was switched on under it. The pointer waits at it
-while it is up, and probes it once a ``CREDITS`` write withdraws it.
+which is held until ``probe_req_ready_i``. Every line is queued unprobed,
+whatever the state of ``PROBE_EN``. While the probe is off, an unprobed
+head is ready at once and the pointer stays at the oldest unprobed line, so
+the lines still queued when the probe is switched on are probed before their
+offer. An unprobed head can be up with the probe on only when the probe was
+switched on under it. The pointer does not load the head while
+``pf_valid_q`` is high, and probes it once a ``CREDITS`` write has withdrawn
+it and ``pf_valid_q`` has fallen.
+
 Up to four probes are outstanding, counting the pending request. The slot of
 every accepted probe is pushed into a four-entry FIFO, and its entry stores
 the FIFO position. An answer applies only to an entry still waiting with
 that position, so an answer for a dropped line is consumed without effect.
 The probe request register, the FIFO and its count are clocked by ``clk_i``.
+An answer in the cycle of its own request handshake would find the count at
+zero and be ignored, and every later answer would then land on the line
+before its own. *Wryneck-PF Interface and Method Datasheet*, section 2.3,
+therefore requires the answer at least one cycle later, and the assertion
+``pfq_probe_rsp_expected`` fails on an answer with no probe outstanding.
 
 2.4 Credits
 -----------
 
-The unit counts the prefetches outstanding in ``outst_q``, five bits on
+The unit counts the prefetches outstanding in ``outstanding_q``, five bits on
 ``clk_i``. A transfer adds one and a ``pf_credit_i`` pulse takes one away. A
 pulse that finds the count at zero returns nothing and is ignored, also in
 the cycle of a transfer. A credit is held while the count is below
@@ -132,6 +148,14 @@ filter when the two-entry request queue towards the metadata cache has room
 for the answer. A lookup that has waited ``ISSUE.MDPF_WAIT`` cycles, or that
 finds the lookup queue full, is dropped and counted. A member answer builds
 the request with the row index of the partition size in force at that time.
+
+Each entry of the request queue keeps a flag that is set in any cycle in
+which its partition is disabled. A flagged entry is discarded at the head
+without a count, as is an entry whose partition is disabled when it reaches
+the head. The flag covers a partition that is disabled, resized and enabled
+again while the entry waits, because its row index may lie outside the new
+size. A ``SIZE`` write is accepted only while the partition is disabled, so
+no resize escapes the flag.
 
 2.6 Clocks and latency
 ----------------------

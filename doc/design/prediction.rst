@@ -462,7 +462,14 @@ clear, while a prefetch still waits in the request queue. A filter answer of
 a disabled partition is therefore discarded, and a queued prefetch at the
 head is withdrawn in the cycle its partition is disabled, even when its
 request was already raised. The cache samples the request only in the cycle
-it takes it, so the withdrawal is safe. Neither discard is counted.
+it takes it, so the withdrawal is safe.
+
+A prefetch behind the head carries a flag that is set in any cycle its
+partition is disabled, and it is discarded when it reaches the head, also
+after the partition is enabled again. Its row index was fixed at the filter
+answer, and a partition can be resized only while it is disabled, so the
+flag keeps a row index of an old ``SIZE`` from the port. None of these
+discards is counted.
 
 Requests of the PC table need no such check. The walk of an invalidate starts
 only after the event path holds no work of the partition, and a disabled
@@ -539,7 +546,9 @@ Field                 Counter
 against a cycle model written from the issue rules, including the input
 buffer loss in the batch cycle. The model keeps the translation queue with
 its presented line, and it requires ``mmu_pf_valid_o`` and ``mmu_pf_o`` to
-equal the presented line in every cycle. Its directed cases are listed below, with
+equal the presented line in every cycle. It also fails any metadata
+prefetch whose row lies outside the ``SIZE`` of its partition in the cycle
+it is sent. Its directed cases are listed below, with
 the losses measured by ``make unit-pfq``.
 
 ==================== ========================================================
@@ -595,6 +604,16 @@ credit full          31 outstanding under ``CREDITS`` 31, then ``CREDITS``
 credit probe         a line held while the probe is switched on and then
                      withdrawn by ``CREDITS`` 1 is probed before it can be
                      offered again, and dropped on the hit
+credit pulse         as credit probe, with the credit returned in the first
+                     cycle of ``CREDITS`` 1
+withdrawn unprobed   two lines queued with the probe off under ``CREDITS``
+                     2, the first issued and the second held while the probe
+                     is switched on, then withdrawn by ``CREDITS`` 1, probed
+                     after a returned credit and dropped on the hit
+mdpf resize          a partition 1 prefetch of row 739 at ``SIZE`` 10 waits
+                     behind a held partition 0 prefetch while partition 1 is
+                     disabled for 300 cycles and enabled at ``SIZE`` 4, and
+                     only the partition 0 prefetch is sent
 ==================== ========================================================
 
 In the credit cases the model gives the exact cycle of every request from
