@@ -1929,4 +1929,22 @@ No.  Failing case                                 Severity  Fix                 
      datasheet sections 9.4 and 9.5, which do not           translation specification, which also states
      exist, and whether translation prefetches              that the MMU port has no credits.
      take credits was not stated.
+206  ``CREDITS`` 2, lines A and B queued with     protocol  Every line is queued unprobed, and only a    unit cases withdrawn unprobed and credit
+     ``PROBE_EN`` clear, A issued and B held when violation head that is up on ``pf_valid_o`` stays      pulse of ``make unit-pfq``, which fail on
+     ``PROBE_EN`` is set, then ``CREDITS`` 1 and            ready without its probe. Datasheet section   the revision before the mend. Pass.
+     one returned credit. B was offered again and           4.9 states that the lines still queued
+     issued with no probe, because a line queued            unprobed when ``PROBE_EN`` is set are probed
+     with the probe off was marked ready. A                 before their offer, which settles that part
+     credit pulse in the first cycle of a lowered           of case 160.
+     ``CREDITS`` also raised an unprobed head
+     again without its probe.
+207  A partition 0 metadata prefetch is held at   data      Each entry of the request queue of           unit case mdpf resize of ``make
+     the port, and a partition 1 prefetch of row            ``wry_pfq_mdpf`` keeps a flag set in any     unit-pfq``, which fails on the revision
+     739 at ``SIZE`` 10 waits behind it.                    cycle its partition is disabled, and a       before the mend. Pass.
+     Partition 1 is disabled for 300 cycles, set            flagged entry is discarded at the head
+     to ``SIZE`` 4 and enabled again. The waiting           without a count. A ``SIZE`` write needs a
+     prefetch was sent as row 739, outside rows 0           disabled partition (datasheet section 6.4).
+     to 15 of the partition, because only the               Datasheet section 4.9 states the rule.
+     head was checked and the row index is fixed
+     at the filter answer.
 ==== ============================================ ========= ============================================ ==========================================
