@@ -228,7 +228,7 @@ module wry_pfq_mdpf
       for (int slot = 0; slot < OUT_DEPTH; slot++) begin
         logic waiting;
         waiting = (out_count_q == OUT_CNT_W'(OUT_DEPTH)) ||
-               ((out_count_q != '0) && (out_rd_q == slot[0]));
+                  ((out_count_q != '0) && (out_rd_q == slot[0]));
         if (out_push && (out_wr_q == slot[0])) begin
           out_off_q[slot] <= 1'b0;
         end else if (waiting && !cfg_i.part_en[out_q[slot].part]) begin
