@@ -91,10 +91,12 @@ export WRY_MACRO_HOLD_UNCERTAINTY = $(if $(filter wry_mdmem,$(DESIGN_NAME)),110,
 
 # The hold repair of wry_combine after global routing stalls on about twenty
 # stream-macro write-data pins at -20 ps against the raised uncertainty. From
-# its 330th iteration it inserted one buffer an iteration with no change in
-# slack or total, and it would have run for hours to the buffer limit, so its
-# iterations are capped. Those pins then meet the 50 ps of sign-off with
-# about zero margin before detailed routing.
-export WRY_REPAIR_MAX_ITER        = $(if $(filter wry_combine,$(DESIGN_NAME)),600,)
+# its 330th iteration, with about 750 buffers in, it inserted one buffer an
+# iteration with no change in slack or total, and it would have run for hours
+# to the default limit of 20 %. Neither an iteration nor a pass limit of the
+# repair ends that loop, so the buffers it may insert are capped. Those pins
+# then meet the 50 ps of sign-off with about zero margin before detailed
+# routing.
+export WRY_HOLD_MAX_BUFFER_PERCENT = $(if $(filter wry_combine,$(DESIGN_NAME)),2.5,)
 export PRE_GLOBAL_ROUTE_TCL       = $(WRY_ROOT)/syn/pnr_macro_hold.tcl
 export POST_GLOBAL_ROUTE_TCL      = $(WRY_ROOT)/syn/pnr_macro_hold.tcl

@@ -24,15 +24,14 @@ if {![info exists ::wry_macro_clock_pins]} {
   puts "wry: hold uncertainty $::env(WRY_MACRO_HOLD_UNCERTAINTY) ps on\
     [llength $::wry_macro_clock_pins] macro clock pins"
 
-  # Iteration cap of the repair after global routing
-  if {[info exists ::env(WRY_REPAIR_MAX_ITER)] && $::env(WRY_REPAIR_MAX_ITER) ne ""
+  # Buffer cap of the repair after global routing
+  if {[info exists ::env(WRY_HOLD_MAX_BUFFER_PERCENT)] && $::env(WRY_HOLD_MAX_BUFFER_PERCENT) ne ""
       && [info commands wry_repair_timing] eq ""} {
     rename repair_timing wry_repair_timing
     proc repair_timing {args} {
-      set cap $::env(WRY_REPAIR_MAX_ITER)
-      wry_repair_timing -max_passes $cap -max_iterations $cap {*}$args
+      wry_repair_timing -max_buffer_percent $::env(WRY_HOLD_MAX_BUFFER_PERCENT) {*}$args
     }
-    puts "wry: repair capped at $::env(WRY_REPAIR_MAX_ITER) iterations"
+    puts "wry: hold repair capped at $::env(WRY_HOLD_MAX_BUFFER_PERCENT) % of the instances in buffers"
   }
 } else {
   if {[info commands wry_repair_timing] ne ""} {
