@@ -15,12 +15,14 @@ export WRY_UNITS = wry_rank wry_combine wry_mdc wry_pctab wry_pfq wry_rowupd \
 
 # Synthesis-only wrappers, each built from its units as the top is
 export WRY_WRAPPERS                     = wry_syn_pctab_keyflt wry_syn_evin_keyflt \
-                                          wry_syn_combine_pctab
+                                          wry_syn_combine_pctab wry_syn_evin_pctab
 export WRY_UNITS_wry_syn_pctab_keyflt   = wry_pctab wry_keyflt
 export WRY_THROUGH_wry_syn_pctab_keyflt = u_keyflt/member_o
 export WRY_UNITS_wry_syn_evin_keyflt    = wry_pctab wry_keyflt wry_evin
 export WRY_UNITS_wry_syn_combine_pctab  = wry_combine wry_pctab
 export WRY_THROUGH_wry_syn_combine_pctab = u_combine/keys_rd_idx_o*
+export WRY_UNITS_wry_syn_evin_pctab     = wry_pctab wry_evin
+export WRY_THROUGH_wry_syn_evin_pctab   = u_evin/ev_o*
 
 export VERILOG_FILES        = $(addprefix $(WRY_ROOT)/,$(shell cat $(WRY_ROOT)/rtl/wry.f)) \
                               $(if $(filter $(DESIGN_NAME),$(WRY_WRAPPERS)),$(WRY_ROOT)/syn/$(DESIGN_NAME).sv)
