@@ -1250,6 +1250,80 @@ unit fails setup at either corner, and the worst is again an input path from
 The negative setup figure over all paths is the extrapolated recovery of
 section 6.12.
 
+6.16 Event valid path
+---------------------
+
+In the top run of section 6.13 the L2 valid ``ev_valid_i`` failed setup into
+the way register ``b_way_q`` and the history read address of ``wry_pctab``.
+Two nets of that path carried the read address pins of the 11 history
+macros: a set bit of ``ev_o``, driven by an ``AO21x1`` in ``wry_evin``, and a
+bit of the way select, driven by an ``AOI211x1`` in ``wry_pctab``. Revision
+8cfbe00 takes the history read address from the set and way ANDed with the
+ready flop of the PC table. The macros are read only while that flop is high,
+so no cycle behaves differently. The gated address differs from the ungated
+one while the flop is low, so synthesis cannot merge the two and the macro
+pins load a net of their own. No port changed, and ``wry_evin`` is
+unchanged.
+
+The path is timed by the wrapper ``wry_syn_evin_pctab``, which holds
+``wry_evin`` and ``wry_pctab`` connected as in ``wry_top``. The filter
+answer ``flt_member_i`` is a port of the wrapper, and the pins of section 1.2
+are ``u_evin/ev_o*``. The wrapper was run with the command below, first on a
+copy of 0e8772e, whose RTL of both units is that of the top run, and then on
+8cfbe00 with the netlist of ``wry_evin`` taken from the first run
+(``WRY_REUSE``). The runs took 744 s and 955 s beside a layout.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_syn_evin_pctab NUM_CORES=1
+
+The figures of the two runs are listed below, with slack in picoseconds.
+Data paths are the classes other than reset.
+
+==================================  ===========  ===========
+Figure                              0e8772e      8cfbe00
+==================================  ===========  ===========
+Cells                                    85,879       85,996
+Area (um2)                               16,127       16,154
+``ev_valid_i`` to ``b_way_q``, WC        -232.7        824.9
+``ev_valid_i`` to history, WC             -99.8        500.3
+``ev_valid_i`` to ``b_way_q``, BC         960.0       1354.5
+``ev_valid_i`` to history, BC             974.8       1187.9
+Setup WC, data paths                     -232.7        387.0
+Setup WC, reg-reg                         141.9        387.0
+Setup BC, data paths                      890.6        881.2
+Setup BC, reg-reg                        1460.4       1658.7
+Hold WC                                    -6.1         -6.1
+Hold BC                                   -54.8        -54.8
+==================================  ===========  ===========
+
+The first run gives the two failing figures of section 6.13 exactly. On
+8cfbe00 the worst path from ``ev_valid_i`` at both corners ends at the history
+read address, and the set bit of ``ev_o`` now takes 25.6 ps in ``wry_evin``
+against 378.3 ps. The last cell of that path is the ``AND3x1`` of the gate,
+which drives the 11 macro pins (55.0 fF) in 387.7 ps, because the mapper still
+does not see their load. The worst path between registers in both units is
+now inside ``wry_pctab``, from the ring slot register to the forward register
+of the ring.
+
+The unit runs of ``wry_pctab`` made by the same two wrapper runs are listed
+below with slow-corner slack.
+
+==============================  ===========  ===========
+Figure                          0e8772e      8cfbe00
+==============================  ===========  ===========
+Cells                                75,450       75,567
+Setup WC, input                       172.7        680.6
+Setup WC, reg-reg                     379.9        387.0
+History read address, WC              305.6        680.6
+==============================  ===========  ===========
+
+The whole top was not synthesized again, and the routed layout of
+``wry_pctab`` in section 8.11 is of the earlier RTL. A lookup of the L2 event
+and the held word side by side with a final select on the valid was not
+built, because ``wry_pctab`` receives only the selected word on ``ev_i`` and
+would need both words at new ports.
+
 7. Paths to check
 =================
 

@@ -107,6 +107,12 @@ more than the classification, the hash or the tag match, and the read
 address. An MMU event that enters from an empty translation skid buffer takes
 the same path from ``mmu_ev_i``.
 
+The history read address of the PC table is the set and the chosen way ANDed
+with the PC table's ready flop. The history is read only while that flop is
+high, and the gate keeps the address pins of the history macros off the set
+bits of ``ev_i`` and off the way select that loads ``b_way_q``
+(*Wryneck-PF Synthesis and Timing*, section 6.16).
+
 ``ev_o.ev`` is one 2:1 select between ``ev_i`` and a word chosen by flops
 alone (the skid head, the translation skid head or ``mmu_ev_i``). Its select
 is ``ev_valid_i`` with an empty skid buffer, because an MMU event can enter
