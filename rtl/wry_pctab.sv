@@ -550,11 +550,10 @@ module wry_pctab
 
   assign b_slot_idx = b_slot_q;
 
-  // The read address is gated by ready_q so that it stays a net apart from
-  // the set bits of ev_i and from a_way, which reaches b_way_q. Otherwise the
-  // address pins of every history macro load those two nets, and the mapper
-  // leaves their drivers at the smallest size because it does not see macro
-  // pin loads. The macros are read only while ready_q is high.
+  // The read address is gated by ready_q so that the macro address pins load
+  // a net of their own, because the mapper does not see that load and would
+  // leave the set bits of ev_i and a_way on unsized drivers. The macros are
+  // read only while ready_q is high.
   logic [PC_IDX_W-1:0] hist_raddr;
 
   assign hist_raddr = {a_set, a_way} & {PC_IDX_W{ready_q}};
