@@ -1307,7 +1307,9 @@ now inside ``wry_pctab``, from the ring slot register to the forward register
 of the ring.
 
 The unit runs of ``wry_pctab`` made by the same two wrapper runs are listed
-below with slow-corner slack.
+below with slow-corner slack. ``make synth DESIGN=wry_pctab NUM_CORES=1`` on
+be2ba56, which changes only a comment of 8cfbe00, gave the same figures in
+541 s.
 
 ==============================  ===========  ===========
 Figure                          0e8772e      8cfbe00
