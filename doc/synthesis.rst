@@ -1287,8 +1287,10 @@ Cells                                    85,879       85,996
 Area (um2)                               16,127       16,154
 ``ev_valid_i`` to ``b_way_q``, WC        -232.7        824.9
 ``ev_valid_i`` to history, WC             -99.8        500.3
+``ev_valid_i`` to query valid, WC         574.7        565.5
 ``ev_valid_i`` to ``b_way_q``, BC         960.0       1354.5
 ``ev_valid_i`` to history, BC             974.8       1187.9
+``ev_valid_i`` to query valid, BC         913.3        909.5
 Setup WC, data paths                     -232.7        387.0
 Setup WC, reg-reg                         141.9        387.0
 Setup BC, data paths                      890.6        881.2
@@ -1297,14 +1299,16 @@ Hold WC                                    -6.1         -6.1
 Hold BC                                   -54.8        -54.8
 ==================================  ===========  ===========
 
-The first run gives the two failing figures of section 6.13 exactly. On
-8cfbe00 the worst path from ``ev_valid_i`` at both corners ends at the history
-read address, and the set bit of ``ev_o`` now takes 25.6 ps in ``wry_evin``
-against 378.3 ps. The last cell of that path is the ``AND3x1`` of the gate,
-which drives the 11 macro pins (55.0 fF) in 387.7 ps, because the mapper still
-does not see their load. The worst path between registers in both units is
-now inside ``wry_pctab``, from the ring slot register to the forward register
-of the ring.
+The query valid is the output ``flt_query_valid_o`` of the wrapper, timed
+against the 625 ps output budget. The first run gives the two failing
+figures of section 6.13 exactly. On 8cfbe00 the worst path from
+``ev_valid_i`` ends at the history read address at the slow corner and at the
+query valid at the fast corner. On the slow-corner path the set bit of
+``ev_o`` now takes 25.6 ps in ``wry_evin`` against 378.3 ps, and the last cell
+is the ``AND3x1`` of the gate, which drives the 11 macro pins (55.0 fF) in
+387.7 ps because the mapper still does not see their load. The worst path
+between registers in both units is now inside ``wry_pctab``, from the ring
+slot register to the forward register of the ring.
 
 The unit runs of ``wry_pctab`` made by the same two wrapper runs are listed
 below with slow-corner slack. ``make synth DESIGN=wry_pctab NUM_CORES=1`` on
