@@ -550,13 +550,21 @@ module wry_pctab
 
   assign b_slot_idx = b_slot_q;
 
+  // The read address is gated by ready_q so that the macro address pins load
+  // a net of their own, because the mapper does not see that load and would
+  // leave the set bits of ev_i and a_way on unsized drivers. The macros are
+  // read only while ready_q is high.
+  logic [PC_IDX_W-1:0] hist_raddr;
+
+  assign hist_raddr = {a_set, a_way} & {PC_IDX_W{ready_q}};
+
   wry_ram_1r1w #(
       .DEPTH(PC_ENTRIES),
       .WIDTH(RING_W)
   ) u_hist (
       .clk_i  (clk_i),
       .re_i   (a_fire),
-      .raddr_i({a_set, a_way}),
+      .raddr_i(hist_raddr),
       .rdata_o(ring_rdata),
       .we_i   (b_valid_q),
       .waddr_i(b_idx),
