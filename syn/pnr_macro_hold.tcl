@@ -28,8 +28,15 @@ if {![info exists ::wry_macro_clock_pins]} {
   if {[info exists ::env(WRY_HOLD_MAX_BUFFER_PERCENT)] && $::env(WRY_HOLD_MAX_BUFFER_PERCENT) ne ""
       && [info commands wry_repair_timing] eq ""} {
     rename repair_timing wry_repair_timing
+    # The repair raises RSZ-0060 once the cap is reached, with its buffers
+    # already in place, so that error alone is taken as the end of the repair.
     proc repair_timing {args} {
-      wry_repair_timing -max_buffer_percent $::env(WRY_HOLD_MAX_BUFFER_PERCENT) {*}$args
+      if {[catch {wry_repair_timing -max_buffer_percent $::env(WRY_HOLD_MAX_BUFFER_PERCENT) {*}$args} message]} {
+        if {![string match "*RSZ-0060*" $message]} {
+          error $message
+        }
+        puts "wry: hold repair ended at its buffer cap"
+      }
     }
     puts "wry: hold repair capped at $::env(WRY_HOLD_MAX_BUFFER_PERCENT) % of the instances in buffers"
   }
