@@ -247,7 +247,8 @@ test of the full build was run alone instead, with the runner of
 ``make top-suite`` (``dv/tb/run_tests.py --only <test>``) on the instrumented
 full harness of revision dda5175. The 29 runs were every full-build test
 whose arguments drive the MMU port, except ``perf_throughput_xlat`` and
-``perf_latency_xlat``, which ``make test`` leaves out. They include the two
+``perf_latency_xlat``, which ran under ``make test-all`` only at that
+revision. They include the two
 expected failures ``xlat_throttle_dense_99`` and ``xlat_alias_latency``, whose
 logs the target also reads. Every translation point of the plan was hit, with
 the sums below and the run with the most hits.

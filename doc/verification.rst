@@ -1270,10 +1270,7 @@ sets a ``CTRL`` bit of a feature that is left out (``no_probe_ctrl`` on
 follows.
 
 ``make test``, which CI runs, runs every test of the list on the full build
-except ``cold_start``, ``listwalk_k4_l4``, ``perf_throughput_xlat`` and
-``perf_latency_xlat`` (``TB_RELEASE_ONLY``). The two translation perf tests
-offer 200,000 L2 events or a 4-pass walk one access at a time, and each
-takes several minutes. On two
+except ``cold_start`` and ``listwalk_k4_l4`` (``TB_RELEASE_ONLY``). On two
 processors ``cold_start`` alone would add about 500 s of CPU to the
 full-build runs, which are the longest chain of the target. A reduced build
 runs the smoke suite, the tests of its own feature and one in three of the
@@ -3827,8 +3824,7 @@ the harness at the stop point and is never offered, so both tests offer
 
 The measured passes of seed 22 are listed below, from runs of the harness
 of ``make tb BUILD=full`` with the arguments of each test line
-(``perf_latency_xlat`` runs under ``make test-all`` and ``perf_latency``
-under ``make test``). The warm-up
+(both run under ``make test``). The warm-up
 of ``perf_latency_xlat`` took 16,747 cycles (3,072 events and 2,053 MMU
 events) and its measured pass 58,524 cycles. Both tests passed.
 
@@ -3869,17 +3865,16 @@ after the handshake and its first line issued 3 cycles after the merge. The
 key of seq 5715 in the same pass was merged 9 cycles after its handshake
 and issued at 12. A translation access with a new key (seq 5745) made a
 predict 16 cycles ahead of the handshake of seq 5748. What held the merge for the
-extra cycle was not established. These seeds are not in the test list, and
-the miss is not listed as a known failure because the test line passes.
+extra cycle was not established. The seed 2 line is in the test list as
+``perf_latency_xlat_2``, an expected failure.
 
 Two runs with a shorter page chase showed that the new checks fail the
 test. A chase of 4 passes ran dry in the measured pass and failed on 2,047
 translations in 57,940 cycles. A chase of one pass failed the warm-up (1
 of 2 passes) and accepted no MMU event in the measured pass. Both reported
 the target as not measured. No run entered sampled mode, so the
-sampled-mode check was not seen to fail a run. The target lines of the
-tests left out of the CI scope name ``make test-all``, the target that runs
-them.
+sampled-mode check was not seen to fail a run. Both translation perf tests
+run under ``make test``, in about 105 s and 17 s.
 
 11. Release checks and known issues
 ===================================

@@ -120,8 +120,8 @@ make lint elab test coverage formal mutants
 
 `make test` runs the unit tests and the top-level tests in lockstep with the
 reference model on all six builds. The full build runs every test of
-`dv/tests/cases/top_tests.txt` that names it, except `cold_start`,
-`listwalk_k4_l4`, `perf_throughput_xlat` and `perf_latency_xlat`, and each reduced build runs a selection (*Wryneck-PF Top-Level Verification*,
+`dv/tests/cases/top_tests.txt` that names it, except `cold_start` and
+`listwalk_k4_l4`, and each reduced build runs a selection (*Wryneck-PF Top-Level Verification*,
 section 5.1). The last line counts the passed and the unexpectedly failed
 runs, with the expected failures of `dv/tests/known_failures.txt` apart.
 `make tb BUILD=no_thin` builds the harness of one build into
@@ -141,7 +141,7 @@ The make targets are listed below.
 | `make coverage` | line and branch coverage of `rtl/` and the required cover points of the test plan, from the full-build runs of `make test` (*Wryneck-PF RTL Coverage*) | yes |
 | `make formal` | SymbiYosys proofs of the metadata cache (*Metadata Cache Formal Proofs*) | yes |
 | `make mutants` | the planted test faults of `dv/mutants/mutants.tsv`, with eqy proofs of the equivalent ones (*Wryneck-PF Mutants*) | yes |
-| `make test-all` | every top-level test, `cold_start`, `listwalk_k4_l4`, `perf_throughput_xlat` and `perf_latency_xlat` included, on all six builds, with the unit tests | no, required before a release |
+| `make test-all` | every top-level test, `cold_start` and `listwalk_k4_l4` included, on all six builds, with the unit tests | no, required before a release |
 | `make model` | Murphi models of the metadata ordering (Debian package rumur) | no |
 | `make synth DESIGN=<unit>` | ASAP7 synthesis and timing of the top, a unit or a synthesis wrapper | no |
 | `make pnr` | OpenROAD layout of the units, one at a time, with routed timing at both corners | no |
@@ -265,11 +265,11 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
 * `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
 * `wry_mdc` (47,005 cells on 042c86a) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` (42,057), because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3). `wry_mdc` has gained the held result of the row update and wider requests since, and has not been synthesized at the layout size set on the present RTL. Its flops, counted from the RTL, grow from 8,105 to 8,906, which puts it above 50,000 cells if the ratio of cells to flops holds.
-* `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles changes mode 6 times and still processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The same arguments with seed 100 or 101 give full mode from the third pass. The cause is not known (section 5.2).
-* `perf_throughput_xlat` (`make test-all` only) fails without a measurement, so the intake targets with MMU events at one per 8 cycles are not measured. Its MMU trace of 819,200 translations is used up in the warm-up, which the block spends in sampled mode while only MMU events flow, so no MMU event meets the measured legs and the burst leg is processed partly in sampled mode. `perf_latency_xlat` meets the latency target beside MMU events: 12 cycles on each of 251 key events, no MMU event dropped (a single run with the settings of `make test-all`).
+* `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The RTL and the model both keep the rules of datasheet section 5.1 at every epoch end. MMU events count towards `EPOCH_LEN`, so an epoch holds only about 227 walk accesses, the walk learns one key in eight while it is in sampled mode, and in full mode the second pass then matches at about the reset `MATCH_LOW` of one in eight. Each epoch falls on either side of the threshold by chance, and seeds 100 and 101 pass by one match. The claim of section 5.2 does not follow from the rules of section 5.1 when an epoch covers less than a pass, and neither was changed (section 5.2).
+* `perf_latency_xlat_2` fails and is listed in `dv/tests/known_failures.txt`. With MMU events at one per 8 cycles through the measured pass, the latency target is met at seeds 22, 1 and 21 (12 cycles on each of 247 keys at seed 22), and missed by one cycle on one key each at seeds 2, 3 and 23, whose merge comes 10 cycles after the key event against 9. A translation access with a new key made a predict 16 cycles before the late key of seed 2. The cause is not established (section 10.25).
 * The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` and the way select of `wry_pctab` it misses by 232.7 ps into the way register `b_way_q` and by 99.8 ps into the history read address, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. One history read port serves the L2 access of a cycle and the MMU event that enters only when no L2 access does, so the port stays on that address. Looking both candidates up in the PC table and selecting at the end would make it the last select before the macro pins, with no change at the ports. This was worked out from the RTL and not built. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run. `make synth DESIGN=wry_mdc` on 32a8ecb meets setup between registers with 132.6 ps at the slow corner and fails the unit output budget of `xlat_done_o` by 240.9 ps, a sum that met setup in the top run on the earlier RTL and has not been timed in a top run since (section 6.14). The synthesis wrappers were not run on the composed constraints.
-* The translation parts have no cover points in `dv/coverage/plan_points.txt` and no mutant rows drawn over their new lines. The formal harness of `wry_mdc` ties the translation request port to zero.
-* The model accepts a shed by the translation share when either of two candidate cycles of `obs_req_o` shows the share full, because it does not fix which cycle the record follows. It does not model the metadata-prefetch lookups of translation lines or predict `XLAT_SHARE_SHED`, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not.
+* The translation cover points are counted from the ports and from the model, and some are bounds: a translation predict shed with the share full uses the two-cycle rule of the model, "metadata prefetch dropped by the share" is a lower bound, "metadata prefetch sent" counts only in runs without L2 events, and six points rest on one test each (*Wryneck-PF RTL Coverage*, section 4.2). The planted faults drawn over translation lines (M32 to M35) are all in `wry_pfq`, because rows in `wry_evin` took about 7 minutes each and none was run in `wry_pctab_req`.
+* The model predicts `XLAT_SHARE_SHED` as a range, exact only when no metadata-prefetch lookup of a translation line could have met a full share, because the ports show neither the cycle of a lookup nor whether its prefetch was sent. The lookup window of `MDPF_WAIT` plus 4 cycles and the 8-cycle settle of a partition change are margins of the model, not figures of the specification. Data-line lookups and the counters `MDPF_SENT`, `MDPF_DROP_WAIT`, `MDPF_HIT` and `MDPF_MISS` are not modelled, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not (section 4.4).
 * `wry_thr` keeps per-epoch counts of the translation class only for useful and unused prefetches, because no rule reads its issued prefetches, trainings or matches.
 * Cold walks bound by metadata reads learn next to nothing, because the last request-queue entry is kept for predicts and almost every new-key training is shed (section 11.3).
 * Bursts of keys at one event per cycle shed trainings from the sixth access and some predicts, because the 8-entry request queue has no margin at its peak, and no test bounds the predict sheds (section 10.17).
