@@ -1522,10 +1522,11 @@ Case      Test                                        Result
 ========  ==========================================  ==============================================
 123       ``xlat_fence``                              pass, flush and invalidate complete with a line
                                                       presented and the ready low
-124, 125  ``perf_throughput_xlat``                    fails without a measurement, its MMU trace is
-                                                      used up before the measured legs
-126, 137  ``perf_latency_xlat``                       pass, 12 cycles on each of 251 key events, no
-                                                      MMU event dropped
+124, 125  ``perf_throughput_xlat``                    pass once MMU events flow through both
+                                                      measured legs (see below)
+126, 137  ``perf_latency_xlat``                       pass at seed 22 once MMU events flow through
+                                                      the measured pass, and one key at 13 cycles
+                                                      at seeds 2, 3 and 23 (``perf_latency_xlat_2``)
 127       ``xlat_degree_epoch``                       pass
 128, 138  ``xlat_sampled_ready_low``                  pass
 129       ``xlat_lookup_full``                        pass
@@ -1548,7 +1549,12 @@ the block on its first pass only, with no data training afterwards. In
 ``xlat_throttle`` the walk starts from reset, and datasheet section 5.2 gives
 full mode for such a walk from its third pass, not its second. Both tests were
 corrected and pass with the RTL unchanged (*Wryneck-PF Top-Level Verification*,
-section 5.2). ``perf_throughput_xlat`` stays a known failure.
+section 5.2). The first runs of ``perf_throughput_xlat`` and
+``perf_latency_xlat`` measured no MMU event at all, because the warm-up ran
+until the MMU trace was used up. Both tests now end the warm-up on the data
+stop point and fail a leg that sees no MMU event, fewer than one per
+``--xpace`` interval, or an access in sampled mode (*Wryneck-PF Top-Level
+Verification*, section 10.25).
 
 For cases 131 and 139 six faults of the mode rule were planted, one at a
 time, on scratch copies of the RTL (never in the product) and run against
