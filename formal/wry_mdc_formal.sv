@@ -15,6 +15,10 @@ module wry_mdc_formal
   input logic                           ls_allow_i,
   input logic                           req_valid_i,
   input wry_md_req_t                    req_i,
+  input logic                           req_wait_i,
+  input logic                           xreq_valid_i,
+  input wry_md_req_t                    xreq_i,
+  input logic                           xreq_first_i,
   input logic                           mdpf_valid_i,
   input wry_md_req_t                    mdpf_i,
   input logic                           pred_ready_i,
@@ -37,11 +41,16 @@ module wry_mdc_formal
   localparam int unsigned KEY_W     = PART_W + ROW_IDX_W;
   localparam int unsigned ENG_DEPTH = 2;
   localparam int unsigned VER_W     = 4;
+  localparam int unsigned XLAT_AGE  = 32;
+  localparam int unsigned AGE_W     = $clog2(XLAT_AGE + 1);
+  localparam int unsigned FLIGHT_W  = XSHARE_CNT_W + 1;
 
   // ===========================================================================
   // Device under test
   // ===========================================================================
   logic                         req_ready;
+  logic                         xreq_ready;
+  logic     [XSHARE_CNT_W-1:0]  xlat_done;
   logic                         mdpf_ready;
   logic                         pred_next_valid;
   logic          [PC_IDX_W-1:0] pred_next_idx;
@@ -69,12 +78,12 @@ module wry_mdc_formal
       .req_valid_i      (req_valid_i),
       .req_ready_o      (req_ready),
       .req_i            (req_i),
-      .req_wait_i       (1'b0),
-      .xreq_valid_i     (1'b0),
-      .xreq_ready_o     (),
-      .xreq_i           ('0),
-      .xreq_first_i     (1'b0),
-      .xlat_done_o      (),
+      .req_wait_i       (req_wait_i),
+      .xreq_valid_i     (xreq_valid_i),
+      .xreq_ready_o     (xreq_ready),
+      .xreq_i           (xreq_i),
+      .xreq_first_i     (xreq_first_i),
+      .xlat_done_o      (xlat_done),
       .mdpf_valid_i     (mdpf_valid_i),
       .mdpf_ready_o     (mdpf_ready),
       .mdpf_i           (mdpf_i),
@@ -135,19 +144,101 @@ module wry_mdc_formal
   // few sets those bits select.
   am_req_row : assume property (@(posedge clk_i) (req_i.row & ~ROW_FREE) == '0);
   am_mdpf_row : assume property (@(posedge clk_i) (mdpf_i.row & ~ROW_FREE) == '0);
+  am_xreq_row : assume property (@(posedge clk_i) (xreq_i.row & ~ROW_FREE) == '0);
   am_req_op : assume property (@(posedge clk_i) req_i.op == MD_PREDICT || req_i.op == MD_TRAIN);
+  am_xreq_op : assume property (@(posedge clk_i) xreq_i.op == MD_PREDICT || xreq_i.op == MD_TRAIN);
   am_mdpf_op : assume property (@(posedge clk_i) mdpf_i.op == MD_MDPF);
 
+  // Each access pushes into the queue of its own class
+  am_req_data : assume property (@(posedge clk_i) !req_i.xlat);
+  am_xreq_xlat : assume property (@(posedge clk_i) xreq_i.xlat);
+
   // Handshakes
+  logic req_take;
+  logic xreq_take;
+  logic mdpf_take;
   logic upd_take;
   logic fill_req_take;
   logic fill_rsp_take;
   logic wb_req_take;
 
+  assign req_take      = req_valid_i && req_ready;
+  assign xreq_take     = xreq_valid_i && xreq_ready;
+  assign mdpf_take     = mdpf_valid_i && mdpf_ready;
   assign upd_take      = upd_valid && upd_ready_i;
   assign fill_req_take = fill_req_valid && fill_req_ready_i;
   assign fill_rsp_take = fill_rsp_valid_i && fill_rsp_ready;
   assign wb_req_take   = wb_req_valid && wb_req_ready_i;
+
+  // ===========================================================================
+  // Translation request port
+  // ===========================================================================
+  // The PC table presents both queue heads and both order flags from flops
+  // (Wryneck-PF Translation Prefetching Specification, section 5).
+  logic [KEY_W-1:0]         req_key;
+  logic [KEY_W-1:0]         xreq_key;
+  logic                     xreq_wait_q;
+  wry_md_req_t              xreq_last_q;
+  logic                     xfirst_wait_q;
+  logic [AGE_W-1:0]         xhead_age_q;
+  logic [FLIGHT_W-1:0]      xlat_flight_q;
+  logic [FLIGHT_W-1:0]      xlat_taken;
+  logic                     mdpf_xlat_take;
+
+  assign req_key        = {req_i.part, req_i.row};
+  assign xreq_key       = {xreq_i.part, xreq_i.row};
+  assign mdpf_xlat_take = mdpf_take && mdpf_i.xlat;
+  assign xlat_taken     = FLIGHT_W'(xreq_take) + FLIGHT_W'(mdpf_xlat_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xreq_wait_q   <= 1'b0;
+      xfirst_wait_q <= 1'b0;
+      xhead_age_q   <= '0;
+      xlat_flight_q <= '0;
+    end else begin
+      xreq_wait_q   <= xreq_valid_i && !xreq_ready;
+      xfirst_wait_q <= xreq_first_i && !xreq_ready;
+      xlat_flight_q <= xlat_flight_q + xlat_taken - FLIGHT_W'(xlat_done);
+      if (xreq_take) begin
+        xhead_age_q <= '0;
+      end else if (xreq_valid_i && xhead_age_q != AGE_W'(XLAT_AGE)) begin
+        xhead_age_q <= xhead_age_q + AGE_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    xreq_last_q <= xreq_i;
+  end
+
+  // The translation head is a queue entry, so it stays with its payload
+  // until it is taken (section 5).
+  am_xreq_held : assume property (@(posedge clk_i)
+      !xreq_wait_q || (xreq_valid_i && xreq_i == xreq_last_q));
+
+  // The head is aged 32 cycles after it became the head, and the flag then
+  // only rises, because the mask of older data requests only clears
+  // (section 5).
+  am_xfirst_valid : assume property (@(posedge clk_i) !xreq_first_i || xreq_valid_i);
+  am_xfirst_aged : assume property (@(posedge clk_i) !xreq_first_i || xhead_age_q == AGE_W'(XLAT_AGE));
+  am_xfirst_held : assume property (@(posedge clk_i) !xfirst_wait_q || xreq_first_i);
+
+  // req_wait_i marks a data head with an older translation request of its
+  // row still queued, so the translation queue is not empty. Of two heads of
+  // one row the older goes first, so an aged head of that row finds the
+  // data head held (sections 5 and 10).
+  am_wait_queued : assume property (@(posedge clk_i) !req_wait_i || (req_valid_i && xreq_valid_i));
+  am_xfirst_row : assume property (@(posedge clk_i)
+      !(xreq_first_i && req_valid_i && req_key == xreq_key) || req_wait_i);
+
+  // Share of the translation class. The PC table counts the queued requests
+  // with those inside the unit, and the head is one of them. A translation
+  // metadata prefetch is presented only with room beside the queued ones
+  // (section 5).
+  am_xreq_share : assume property (@(posedge clk_i) !xreq_valid_i || xlat_flight_q < FLIGHT_W'(XSHARE));
+  am_mdpf_share : assume property (@(posedge clk_i)
+      !(mdpf_valid_i && mdpf_i.xlat) || xlat_flight_q + FLIGHT_W'(xreq_valid_i) < FLIGHT_W'(XSHARE));
 
   // ===========================================================================
   // Walker
@@ -172,6 +263,7 @@ module wry_mdc_formal
   // ===========================================================================
   logic [ENG_DEPTH-1:0][MDC_SLOT_W-1:0] eng_slot_q;
   logic [ENG_DEPTH-1:0][     SEQ_W-1:0] eng_seq_q;
+  logic [ENG_DEPTH-1:0]                 eng_xlat_q;
   logic [          1:0]                 eng_cnt_q;
   logic                                 eng_rptr_q;
   logic                                 eng_wptr_q;
@@ -180,6 +272,7 @@ module wry_mdc_formal
     if (!rst_ni) begin
       eng_slot_q <= '0;
       eng_seq_q  <= '0;
+      eng_xlat_q <= '0;
       eng_cnt_q  <= '0;
       eng_rptr_q <= 1'b0;
       eng_wptr_q <= 1'b0;
@@ -188,6 +281,7 @@ module wry_mdc_formal
       if (upd_take) begin
         eng_slot_q[eng_wptr_q] <= upd_cmd.slot;
         eng_seq_q[eng_wptr_q]  <= upd_cmd.seq;
+        eng_xlat_q[eng_wptr_q] <= upd_cmd.xlat;
         eng_wptr_q             <= !eng_wptr_q;
       end
       if (upd_res_valid_i) begin
@@ -200,6 +294,8 @@ module wry_mdc_formal
   am_eng_res_held : assume property (@(posedge clk_i) !upd_res_valid_i || eng_cnt_q != '0);
   am_eng_res_slot : assume property (@(posedge clk_i)
       !upd_res_valid_i || upd_res_i.slot == eng_slot_q[eng_rptr_q]);
+  am_eng_res_xlat : assume property (@(posedge clk_i)
+      !upd_res_valid_i || upd_res_i.xlat == eng_xlat_q[eng_rptr_q]);
 
   // ===========================================================================
   // Reads and writes outstanding at the memory port
@@ -301,6 +397,8 @@ module wry_mdc_formal
   wry_wb_req_t                         out;
   logic                                fr_valid;
   logic [  MSHR_W-1:0]                 fr_mshr;
+  logic                                s1_request;
+  wry_md_req_t                         pop_req;
 
   assign mshr_valid    = u_dut.u_miss.mshr_valid_q;
   assign mshr_key      = u_dut.u_miss.mshr_key_q;
@@ -316,6 +414,9 @@ module wry_mdc_formal
   assign out           = u_dut.u_wb.out_q;
   assign fr_valid      = u_dut.u_miss.fr_valid_q;
   assign fr_mshr       = u_dut.u_miss.fr_mshr_q;
+  assign s1_request    = u_dut.s1_valid
+                       && (u_dut.s1_op.kind == MDC_OP_REQ || u_dut.s1_op.kind == MDC_OP_REPLAY);
+  assign pop_req       = wry_md_req_t'(u_dut.u_miss.u_wait_ram.mem[u_dut.u_miss.pop_idx]);
 
   for (genvar i = 0; i < NUM_WB; i++) begin : g_wb_view
     assign wb_state[i]     = u_dut.u_wb.state_q[i];
@@ -682,7 +783,6 @@ module wry_mdc_formal
     end
   end
 
-  logic        req_take;
   logic        req_tracked_row;
   logic        train_take;
   logic        pred_take;
@@ -690,17 +790,11 @@ module wry_mdc_formal
   logic        train_open_q;
   logic        pred_behind_q;
   logic        train_end;
-  wry_md_req_t pop_req;
-  logic        s1_request;
   logic        pred_answer;
 
-  assign req_take        = req_valid_i && req_ready;
   assign req_tracked_row = {req_i.part, req_i.row} == track_key;
   assign train_take      = req_take && req_i.seq == train_seq;
   assign pred_take       = req_take && req_i.seq == pred_seq;
-  assign pop_req         = wry_md_req_t'(u_dut.u_miss.u_wait_ram.mem[u_dut.u_miss.pop_idx]);
-  assign s1_request      = u_dut.s1_valid
-                         && (u_dut.s1_op.kind == MDC_OP_REQ || u_dut.s1_op.kind == MDC_OP_REPLAY);
 
   assign train_end = (upd_res_valid_i && eng_seq_q[eng_rptr_q] == train_seq)
                    || (u_dut.s1_discard && s1_request && u_dut.s1_op.req.seq == train_seq)
@@ -717,6 +811,8 @@ module wry_mdc_formal
       !pred_take || (req_i.op == MD_PREDICT && req_tracked_row && train_open_q && !pred_behind_q));
   am_seq_apart : assume property (@(posedge clk_i) train_seq != pred_seq);
   am_mdpf_seq : assume property (@(posedge clk_i) mdpf_i.seq != train_seq && mdpf_i.seq != pred_seq);
+  // Both classes number their events from one count
+  am_xreq_seq : assume property (@(posedge clk_i) xreq_i.seq != train_seq && xreq_i.seq != pred_seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -869,6 +965,8 @@ module wry_mdc_formal
   assign track_take = req_valid_i && req_ready && req_i.seq == track_seq;
 
   am_track_once : assume property (@(posedge clk_i) !(track_take && track_seen_q));
+  // Both classes number their events from one count
+  am_track_xreq : assume property (@(posedge clk_i) xreq_i.seq != track_seq);
 
   assign answer_pred = pred_valid && pred_ready_i && pred.seq == track_seq;
   assign answer_upd  = upd_take && upd_cmd.seq == track_seq;
@@ -912,6 +1010,128 @@ module wry_mdc_formal
       !rst_ni || !track_seen_q || track_done_q || track_age_q < AGE_W'(PROGRESS_BOUND));
 
   c_req_miss_answered : cover property (@(posedge clk_i) rst_ni && track_done_q && track_missed_q);
+`endif
+
+`ifdef MDC_XLAT
+  // ===========================================================================
+  // One admission a cycle
+  // ===========================================================================
+  // A metadata prefetch handshaken beside a queue head is dropped at
+  // admission. The drop shows on pmu_o a cycle later, and the prefetch
+  // chosen by mdpf_seq must then never reach S1.
+  logic [SEQ_W-1:0] mdpf_seq;
+  logic [SEQ_W-1:0] xtrain_seq;
+
+  always_ff @(posedge clk_i) begin
+    if (!started_q) begin
+      mdpf_seq   <= track_pred_seq_i;
+      xtrain_seq <= track_seq_i;
+    end
+  end
+
+  logic mdpf_beside;
+  logic mdpf_beside_q;
+  logic mdpf_seen_q;
+  logic mdpf_gone_q;
+
+  assign mdpf_beside = mdpf_take && (req_take || xreq_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mdpf_beside_q <= 1'b0;
+      mdpf_seen_q   <= 1'b0;
+      mdpf_gone_q   <= 1'b0;
+    end else begin
+      mdpf_beside_q <= mdpf_beside;
+      if (mdpf_take && mdpf_i.seq == mdpf_seq) begin
+        mdpf_seen_q <= 1'b1;
+        mdpf_gone_q <= mdpf_beside;
+      end
+    end
+  end
+
+  am_mdpf_seq_once : assume property (@(posedge clk_i) !(mdpf_take && mdpf_i.seq == mdpf_seq && mdpf_seen_q));
+  am_mdpf_seq_req : assume property (@(posedge clk_i) req_i.seq != mdpf_seq && xreq_i.seq != mdpf_seq);
+
+  a_xlat_one_admission : assert property (@(posedge clk_i) !rst_ni || !(req_take && xreq_take));
+  a_xlat_mdpf_dropped : assert property (@(posedge clk_i) !rst_ni || !mdpf_beside_q || pmu.mdpf_drop);
+  a_xlat_mdpf_not_in : assert property (@(posedge clk_i)
+      !rst_ni || !(mdpf_gone_q && s1_request && u_dut.s1_op.req.seq == mdpf_seq));
+
+  c_xlat_mdpf_beside : cover property (@(posedge clk_i) rst_ni && mdpf_beside && xreq_take);
+  c_xlat_data_wait : cover property (@(posedge clk_i) rst_ni && xreq_take && req_valid_i && req_wait_i);
+
+  // ===========================================================================
+  // Translation head behind a training of its row
+  // ===========================================================================
+  // One training of either class is chosen by its seq. It is in the unit
+  // from its handshake until its result leaves the write stage, or until it
+  // is discarded in S1 or at the pop of its waiter list. A result that
+  // yields waits in the held register of the write stage, and leaves at the
+  // latest in the cycle the next result arrives.
+  logic             xtrain_take;
+  logic             xtrain_seen_q;
+  logic             xtrain_open_q;
+  logic             xtrain_held_q;
+  logic [KEY_W-1:0] xtrain_key_q;
+  logic             xtrain_result;
+  logic             xtrain_discard;
+  logic             xtrain_held;
+  logic             xtrain_inside;
+
+  assign xtrain_take = (req_take && req_i.seq == xtrain_seq) || (xreq_take && xreq_i.seq == xtrain_seq);
+
+  assign xtrain_result  = upd_res_valid_i && eng_seq_q[eng_rptr_q] == xtrain_seq;
+  assign xtrain_discard = (u_dut.s1_discard && s1_request && u_dut.s1_op.req.seq == xtrain_seq)
+                        || (u_dut.mh_discard && pop_req.seq == xtrain_seq);
+  assign xtrain_held    = xtrain_held_q && u_dut.u_update.held_o;
+  assign xtrain_inside  = xtrain_open_q || xtrain_held;
+
+  am_xtrain_req : assume property (@(posedge clk_i)
+      !(req_take && req_i.seq == xtrain_seq) || (req_i.op == MD_TRAIN && !xtrain_seen_q));
+  am_xtrain_xreq : assume property (@(posedge clk_i)
+      !(xreq_take && xreq_i.seq == xtrain_seq) || (xreq_i.op == MD_TRAIN && !xtrain_seen_q));
+  am_xtrain_mdpf : assume property (@(posedge clk_i) mdpf_i.seq != xtrain_seq && mdpf_seq != xtrain_seq);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xtrain_seen_q <= 1'b0;
+      xtrain_open_q <= 1'b0;
+      xtrain_held_q <= 1'b0;
+      xtrain_key_q  <= '0;
+    end else begin
+      if (xtrain_take) begin
+        xtrain_seen_q <= 1'b1;
+        xtrain_open_q <= 1'b1;
+        xtrain_key_q  <= req_take ? req_key : xreq_key;
+      end else if (xtrain_result || xtrain_discard) begin
+        xtrain_open_q <= 1'b0;
+      end
+      xtrain_held_q <= (xtrain_open_q && xtrain_result) || (xtrain_held && !upd_res_valid_i);
+    end
+  end
+
+  a_xlat_row_free : assert property (@(posedge clk_i)
+      !rst_ni || !(xreq_take && xtrain_inside && xreq_key == xtrain_key_q));
+
+  c_xlat_row_wait : cover property (@(posedge clk_i)
+      rst_ni && xreq_valid_i && !xreq_ready && xtrain_inside && xreq_key == xtrain_key_q);
+  c_xlat_row_held : cover property (@(posedge clk_i)
+      rst_ni && xreq_valid_i && xtrain_held && xreq_key == xtrain_key_q);
+  c_xlat_row_after : cover property (@(posedge clk_i)
+      rst_ni && xreq_take && xtrain_seen_q && !xtrain_inside && xreq_key == xtrain_key_q);
+
+  // ===========================================================================
+  // Translation requests in flight
+  // ===========================================================================
+  // A prefetch dropped at admission completes in its handshake cycle, so the
+  // completions of a cycle are compared with the count including the takes
+  // of that cycle.
+  a_xlat_done_taken : assert property (@(posedge clk_i)
+      !rst_ni || FLIGHT_W'(xlat_done) <= xlat_flight_q + xlat_taken);
+  a_xlat_share : assert property (@(posedge clk_i) !rst_ni || xlat_flight_q <= FLIGHT_W'(XSHARE));
+
+  c_xlat_share_full : cover property (@(posedge clk_i) rst_ni && xlat_flight_q == FLIGHT_W'(XSHARE));
 `endif
 
   // Outputs the properties do not use
