@@ -20,8 +20,10 @@ and bounds the writeback ordering of the sampled-mode write-around (4.6),
 under the fair environment of section 2.2, which it selects with the define
 ``MDC_PROGRESS``, ``formal/mdc_small.sby`` checks the two ordering rules
 of the fill path (section 4.5), which it selects with the define
-``MDC_FILL_ORDER``, and ``formal/mdc_wait.sby`` proves the reservation of
-waiter slots at admission (section 4.4).
+``MDC_FILL_ORDER``, ``formal/mdc_wait.sby`` proves the reservation of
+waiter slots at admission (section 4.4), and ``formal/mdc_xlat.sby`` checks
+the admission and the completion count of translation requests (section
+4.7), which it selects with the define ``MDC_XLAT``.
 
 ``make formal`` runs every task of every ``.sby`` file in ``formal/`` under
 ``build/formal/`` and prints one line per property, with the copies made by a
@@ -53,8 +55,20 @@ assumptions below.
 Input                   Assumption
 ======================= =========================================================
 ``rst_ni``              low in the first cycle and high from then on
-``req_i``               ``op`` is a predict or a training, ``row`` as in 3
-``mdpf_i``              ``op`` is a metadata prefetch, ``row`` as in 3
+``req_i``               ``op`` is a predict or a training, ``xlat`` is clear,
+                        ``row`` as in 3
+``req_wait_i``          only while ``req_valid_i`` and ``xreq_valid_i`` are high,
+                        and high while ``xreq_first_i`` is high and both heads
+                        have one partition and row
+``xreq_valid_i``        held until ``xreq_ready_o`` is high, and only while
+                        fewer than 4 translation requests are inside the unit
+``xreq_i``              unchanged while ``xreq_valid_i`` is held, ``op`` is a
+                        predict or a training, ``xlat`` is set, ``row`` as in 3
+``xreq_first_i``        only with ``xreq_valid_i`` once the head has been valid
+                        for 32 cycles, and then high until the head is taken
+``mdpf_i``              ``op`` is a metadata prefetch, ``row`` as in 3, and
+                        ``xlat`` only while the translation requests inside
+                        the unit and a valid ``xreq_i`` number fewer than 4
 ``walk_valid_i``        only while no walk is in progress, never with kind 3
 ``part_drop_i``         only for a fenced partition
 ``part_fence_i``        free in every cycle
@@ -62,7 +76,8 @@ Input                   Assumption
                         ``formal/mdc_order.sby``, where it is low (6.4)
 ``upd_ready_i``         low while the engine model holds two updates
 ``upd_res_valid_i``     only while the engine model holds an update, with the
-                        ``slot`` of the oldest one and a free ``outcome``
+                        ``slot`` and ``xlat`` of the oldest one and a free
+                        ``outcome``
 ``fill_rsp_valid_i``    only for an ``id`` whose read was handshaken and not yet
                         answered
 ``wb_rsp_valid_i``      only for an ``id`` whose write was handshaken and not yet
@@ -70,6 +85,16 @@ Input                   Assumption
 other inputs            free in every cycle, including every ready, ``err`` and
                         all row data
 ======================= =========================================================
+
+The translation rules are those the PC table keeps (Wryneck-PF Translation
+Prefetching Specification, sections 5 and 10). The translation requests inside
+the unit are counted by the harness from the handshakes on ``xreq_i`` and of
+metadata prefetches with ``xlat`` set, less ``xlat_done_o``. The PC table also
+counts its queued requests against the share of 4, and a valid head is one of
+them, which gives the two share rules above. The age of the head is counted
+by the harness as in ``wry_pctab_req``. Because the data port carries a free
+request in every cycle, the data head is not a queue, and ``req_wait_i`` is
+tied to it only by the rules above.
 
 The update engine model is a two-entry queue of the slots handed over on
 ``upd_cmd_o``, as ``wry_rowupd`` holds two updates in flight. The memory port
@@ -125,6 +150,25 @@ Input                   Assumption
                         any other request
 ``mdpf_i.seq``          never either value
 ======================= =========================================================
+
+2.4 Translation checks
+----------------------
+
+The translation task keeps the assumptions of 2.1 and adds the ones below.
+Both seq values are chosen freely at reset.
+
+======================= =========================================================
+Input                   Assumption
+======================= =========================================================
+``req_i.seq``,          the training value is carried by at most one request,
+``xreq_i.seq``          which is a training of either class, and the prefetch
+                        value by none
+``mdpf_i.seq``          the prefetch value is carried by at most one handshake,
+                        and the training value by none
+======================= =========================================================
+
+In the progress and fill-order tasks no translation request carries a
+tracked seq, because both classes take their numbers from one count.
 
 3. Reductions
 =============
@@ -352,6 +396,54 @@ Property                        Meaning
                                 the writeback buffer
 =============================== ===============================================
 
+4.7 Translation requests
+------------------------
+
+The properties below describe the translation class at admission (Wryneck-PF
+Translation Prefetching Specification, sections 5 and 10). A training is in
+the unit from its handshake until its result leaves the write stage of
+``wry_mdc_update``, including the cycles it is held there by a yield, or until
+it is discarded in S1 or at the pop of its waiter list.
+
+=============================== ===============================================
+Property                        Meaning
+=============================== ===============================================
+``a_xlat_one_admission``        no data and translation request are taken in
+                                one cycle
+``a_xlat_mdpf_dropped``         a metadata prefetch taken in a cycle with a
+                                data or translation request is counted as
+                                dropped on ``pmu_o`` in the next cycle
+``a_xlat_mdpf_not_in``          such a prefetch, when it carries the tracked
+                                value, never reaches S1
+``a_xlat_row_free``             no translation request is taken while the
+                                tracked training of its partition and row is
+                                in the unit
+``a_xlat_done_taken``           ``xlat_done_o`` never exceeds the translation
+                                requests inside the unit plus those taken in
+                                the cycle, so the count never goes below zero
+``a_xlat_share``                the count never exceeds 4
+``c_xlat_mdpf_beside``          cover: a prefetch is dropped beside a
+                                translation request
+``c_xlat_data_wait``            cover: a translation request is taken while
+                                the data head waits for it
+``c_xlat_row_wait``             cover: a translation request waits while the
+                                tracked training of its row is in the unit
+``c_xlat_row_held``             cover: the same, with the training's result
+                                held by a yield
+``c_xlat_row_after``            cover: a translation request of the row is
+                                taken after the tracked training has left
+``c_xlat_share_full``           cover: 4 translation requests are inside
+=============================== ===============================================
+
+The environment presents a translation request only with room in the share,
+so ``a_xlat_share`` follows from the assumptions once ``a_xlat_done_taken``
+holds. It checks the harness count, and the RTL is held to its completions
+by ``a_xlat_done_taken`` alone.
+
+The rule of ``a_xlat_row_free`` is the one of the specification. The row
+check of the RTL is wider (Metadata Cache (wry_mdc) Design Notes, section
+4.6), and the wider terms are not checked.
+
 5. Simulation twins
 ===================
 
@@ -386,15 +478,18 @@ Of the ordering properties, only the three ``f_`` properties have a concurrent
 twin in the RTL (``a_mshr_one_per_row``, ``a_wb_one_per_row``,
 ``a_fill_not_behind_write``) that runs in Verilator. The ``a_`` and ``h_``
 properties of 4.1, 4.2, 4.4 and 4.6 run only in these proofs. The properties
-of 4.5 have the twins in ``dv/unit/mdc/mdc_props.sv`` listed above.
+of 4.5 have the twins in ``dv/unit/mdc/mdc_props.sv`` listed above. The
+RTL states three rules of 4.7 in its own terms (``a_one_admission``,
+``a_xreq_row_free`` against its own row check, ``a_xlat_done_bound``), and
+these run in simulation only, because the proofs define ``SYNTHESIS``.
 
 6. Results
 ==========
 
 The ordering tasks use ``smtbmc`` with Bitwuzla at full size. The tasks of
 ``formal/mdc_progress.sby`` use ``smtbmc`` with Yices, and those of
-``formal/mdc_small.sby`` and ``formal/mdc_wait.sby`` use ``smtbmc`` with
-Bitwuzla, at the reduced sizes below (and the index widths that go with
+``formal/mdc_small.sby``, ``formal/mdc_wait.sby`` and ``formal/mdc_xlat.sby``
+use ``smtbmc`` with Bitwuzla, at the reduced sizes below (and the index widths that go with
 them), which the script writes into a copy of the package before the run.
 At full size the progress proof took about three minutes per step from
 depth 13 on, so depth 20 was out of reach for CI.
@@ -616,6 +711,49 @@ In an earlier run of the ``around`` task at depth 24 on the same machine,
 steps 19 and 20 took 44 s and 91 s, and the run was stopped in step 21, so
 the depth was set to 20.
 
+6.5 Translation port driven
+---------------------------
+
+With the translation port driven as in 2.1, every task was run alone with
+``FORMAL_ONLY`` and ``FORMAL_JOBS=1`` on a machine shared with a synthesis
+and a layout run. The run times below are the elapsed times reported by
+SymbiYosys and are given only as a guide.
+
+============================ ================================== ========
+Task                         Result                             Run time
+============================ ================================== ========
+``mdc_order_mshr``           proved, k-induction at depth 2     119 s
+``mdc_order_wb``             proved, k-induction at depth 2,    32 s
+                             ``ls_allow_i`` low
+``mdc_order_fill``           bounded to depth 16                346 s
+``mdc_order_around``         @AROUND@
+``mdc_order_reach``          reached at step 16                 105 s
+``mdc_progress_progress``    bounded to depth 20                56 s
+``mdc_progress_once``        bounded to depth 15                257 s
+``mdc_progress_held``        bounded to depth 12                23 s
+``mdc_progress_cover``       reached at step 14                 43 s
+``mdc_small_fill``           bounded to depth 14                153 s
+``mdc_small_reach``          reached at step 11                 318 s
+``mdc_wait``                 proved, k-induction at depth 2     56 s
+``mdc_xlat_admit``           proved, k-induction at depth 2     @ADMIT@
+``mdc_xlat_flight``          bounded to depth 11                @FLIGHT@
+``mdc_xlat_reach``           @REACH@
+============================ ================================== ========
+
+The three ``mdc_xlat`` tasks run at the reduced sizes of section 6 with
+Bitwuzla. The ``admit`` task proves ``a_xlat_one_admission`` and
+``a_xlat_mdpf_dropped``, and the ``flight`` task bounds every property of
+4.7. With Yices the ``flight`` task took 31 s to step 10 and 12 minutes to
+step 12, and it was stopped at the 1,800 s limit in step 12. With Bitwuzla
+step 11 took about 50 s and step 12 did not end within the 240 s limit
+set for the trial, so the depth is 11, below the depths of the other
+bounded tasks, to keep the three tasks near 1 minute in all.
+
+The other tasks took 2 to 7 times as long as in the last table of 6.4,
+which was a run of two jobs under another load. No run of the harness with
+the port tied was made under the same load, so the part of the driven port
+in that rise is not known.
+
 7. Not covered
 ==============
 
@@ -648,6 +786,15 @@ The following are not covered by these proofs:
   order;
 * versions of the tracked row more than 15 evictions apart, because the
   version number has 4 bits;
+* an aged translation head in the bounded tasks. ``xreq_first_i`` needs a
+  head that has been valid for 32 cycles, which is beyond every bound, so it
+  is high only in the induction tasks (``mshr``, ``wb``, ``mdc_wait`` and
+  ``mdc_xlat_admit``);
+* the translation properties of 4.7 other than ``a_xlat_one_admission`` and
+  ``a_xlat_mdpf_dropped`` beyond depth 11, at full size, and the order of
+  the requests to one row across the two classes;
+* a data request queue. The data port takes a free request in every cycle,
+  so ``req_wait_i`` is tied to the data head only by the rules of 2.1;
 * the sampled-mode write-around in states beyond the bound. The writeback
   ordering of 4.2 is proved by induction only with ``ls_allow_i`` held low,
   and with the write-around it is bounded to the depth of the ``around``

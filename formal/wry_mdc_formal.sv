@@ -42,7 +42,7 @@ module wry_mdc_formal
   localparam int unsigned ENG_DEPTH = 2;
   localparam int unsigned VER_W     = 4;
   localparam int unsigned XLAT_AGE  = 32;
-  localparam int unsigned AGE_W     = $clog2(XLAT_AGE + 1);
+  localparam int unsigned XAGE_W    = $clog2(XLAT_AGE + 1);
   localparam int unsigned FLIGHT_W  = XSHARE_CNT_W + 1;
 
   // ===========================================================================
@@ -50,7 +50,7 @@ module wry_mdc_formal
   // ===========================================================================
   logic                         req_ready;
   logic                         xreq_ready;
-  logic     [XSHARE_CNT_W-1:0]  xlat_done;
+  logic      [XSHARE_CNT_W-1:0] xlat_done;
   logic                         mdpf_ready;
   logic                         pred_next_valid;
   logic          [PC_IDX_W-1:0] pred_next_idx;
@@ -175,15 +175,15 @@ module wry_mdc_formal
   // ===========================================================================
   // The PC table presents both queue heads and both order flags from flops
   // (Wryneck-PF Translation Prefetching Specification, section 5).
-  logic [KEY_W-1:0]         req_key;
-  logic [KEY_W-1:0]         xreq_key;
-  logic                     xreq_wait_q;
-  wry_md_req_t              xreq_last_q;
-  logic                     xfirst_wait_q;
-  logic [AGE_W-1:0]         xhead_age_q;
-  logic [FLIGHT_W-1:0]      xlat_flight_q;
-  logic [FLIGHT_W-1:0]      xlat_taken;
-  logic                     mdpf_xlat_take;
+  logic        [   KEY_W-1:0] req_key;
+  logic        [   KEY_W-1:0] xreq_key;
+  logic                       xreq_wait_q;
+  wry_md_req_t                xreq_last_q;
+  logic                       xfirst_wait_q;
+  logic        [  XAGE_W-1:0] xhead_age_q;
+  logic        [FLIGHT_W-1:0] xlat_flight_q;
+  logic        [FLIGHT_W-1:0] xlat_taken;
+  logic                       mdpf_xlat_take;
 
   assign req_key        = {req_i.part, req_i.row};
   assign xreq_key       = {xreq_i.part, xreq_i.row};
@@ -202,8 +202,8 @@ module wry_mdc_formal
       xlat_flight_q <= xlat_flight_q + xlat_taken - FLIGHT_W'(xlat_done);
       if (xreq_take) begin
         xhead_age_q <= '0;
-      end else if (xreq_valid_i && xhead_age_q != AGE_W'(XLAT_AGE)) begin
-        xhead_age_q <= xhead_age_q + AGE_W'(1);
+      end else if (xreq_valid_i && xhead_age_q != XAGE_W'(XLAT_AGE)) begin
+        xhead_age_q <= xhead_age_q + XAGE_W'(1);
       end
     end
   end
@@ -217,11 +217,11 @@ module wry_mdc_formal
   am_xreq_held : assume property (@(posedge clk_i)
       !xreq_wait_q || (xreq_valid_i && xreq_i == xreq_last_q));
 
-  // The head is aged 32 cycles after it became the head, and the flag then
-  // only rises, because the mask of older data requests only clears
-  // (section 5).
+  // The head is aged 32 cycles after it became the head. Once raised, the
+  // flag stays high until the head is taken, because the mask of older data
+  // requests only clears (section 5).
   am_xfirst_valid : assume property (@(posedge clk_i) !xreq_first_i || xreq_valid_i);
-  am_xfirst_aged : assume property (@(posedge clk_i) !xreq_first_i || xhead_age_q == AGE_W'(XLAT_AGE));
+  am_xfirst_aged : assume property (@(posedge clk_i) !xreq_first_i || xhead_age_q == XAGE_W'(XLAT_AGE));
   am_xfirst_held : assume property (@(posedge clk_i) !xfirst_wait_q || xreq_first_i);
 
   // req_wait_i marks a data head with an older translation request of its
