@@ -417,7 +417,7 @@ Property                        Meaning
                                 value, never reaches S1
 ``a_xlat_row_free``             no translation request is taken while the
                                 tracked training of its partition and row is
-                                in the unit
+                                in the unit (bounded only, see 6.5)
 ``a_xlat_done_taken``           ``xlat_done_o`` never exceeds the translation
                                 requests inside the unit plus those taken in
                                 the cycle, so the count never goes below zero
@@ -726,7 +726,7 @@ Task                         Result                             Run time
 ``mdc_order_wb``             proved, k-induction at depth 2,    32 s
                              ``ls_allow_i`` low
 ``mdc_order_fill``           bounded to depth 16                346 s
-``mdc_order_around``         @AROUND@
+``mdc_order_around``         bounded to depth 20                404 s
 ``mdc_order_reach``          reached at step 16                 105 s
 ``mdc_progress_progress``    bounded to depth 20                56 s
 ``mdc_progress_once``        bounded to depth 15                257 s
@@ -735,9 +735,10 @@ Task                         Result                             Run time
 ``mdc_small_fill``           bounded to depth 14                153 s
 ``mdc_small_reach``          reached at step 11                 318 s
 ``mdc_wait``                 proved, k-induction at depth 2     56 s
-``mdc_xlat_admit``           proved, k-induction at depth 2     @ADMIT@
-``mdc_xlat_flight``          bounded to depth 11                @FLIGHT@
-``mdc_xlat_reach``           @REACH@
+``mdc_xlat_admit``           proved, k-induction at depth 2     7 s
+``mdc_xlat_flight``          bounded to depth 11                32 s
+``mdc_xlat_reach``           every cover reached, the last at   50 s
+                             step 15
 ============================ ================================== ========
 
 The three ``mdc_xlat`` tasks run at the reduced sizes of section 6 with
@@ -747,7 +748,24 @@ Bitwuzla. The ``admit`` task proves ``a_xlat_one_admission`` and
 step 12, and it was stopped at the 1,800 s limit in step 12. With Bitwuzla
 step 11 took about 50 s and step 12 did not end within the 240 s limit
 set for the trial, so the depth is 11, below the depths of the other
-bounded tasks, to keep the three tasks near 1 minute in all.
+bounded tasks. The three tasks add 89 s to ``make formal`` at the default
+``FORMAL_JOBS``.
+
+Every request misses after reset, so results come late in a trace, and the
+``reach`` task first finds a training result held by a yield at step 15.
+Two faults planted in a copy of ``wry_mdc.sv`` passed the ``flight`` task
+(33 s and 36 s). One left the updates in flight out of the row check, and
+the other counted a translation predict as completed while ``pred_o`` was
+valid without ``pred_ready_i``. The bound of 11 steps is therefore too
+short for the part of ``a_xlat_row_free`` after a training leaves S1 for
+the update path, and for the completions of ``xlat_done_o`` at ``pred_o``.
+The row rule is checked only while the training is in the hold register,
+in S1 or in a waiter list, and the count only over the completions that
+occur that early, such as discards in S1 and metadata prefetches dropped or
+hit. A run of the properties of 4.7 under the fair environment of 2.2, with
+Yices and depth 16, ended step 12 after 68 s and was stopped in step 13, so
+that environment was not kept. The ``reach`` task writes no VCD trace,
+because writing its last trace took more than 4 minutes.
 
 The other tasks took 2 to 7 times as long as in the last table of 6.4,
 which was a run of two jobs under another load. No run of the harness with
@@ -788,11 +806,13 @@ The following are not covered by these proofs:
   version number has 4 bits;
 * an aged translation head in the bounded tasks. ``xreq_first_i`` needs a
   head that has been valid for 32 cycles, which is beyond every bound, so it
-  is high only in the induction tasks (``mshr``, ``wb``, ``mdc_wait`` and
+  can be high only in the induction tasks (``mshr``, ``wb``, ``mdc_wait`` and
   ``mdc_xlat_admit``);
 * the translation properties of 4.7 other than ``a_xlat_one_admission`` and
-  ``a_xlat_mdpf_dropped`` beyond depth 11, at full size, and the order of
-  the requests to one row across the two classes;
+  ``a_xlat_mdpf_dropped`` beyond depth 11 and at full size. Two planted
+  faults show that this bound misses the row rule after a training leaves
+  S1 and the completions at ``pred_o`` (6.5);
+* the order of the requests to one row across the two classes;
 * a data request queue. The data port takes a free request in every cycle,
   so ``req_wait_i`` is tied to the data head only by the rules of 2.1;
 * the sampled-mode write-around in states beyond the bound. The writeback

@@ -11,7 +11,8 @@ admit: depth 2
 flight: mode bmc
 flight: depth 11
 reach: mode cover
-reach: depth 11
+reach: depth 16
+reach: vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -35,7 +35,8 @@ module wry_mdc_formal
   input wry_walk_cmd_t                  walk_cmd_i,
   input logic          [ROW_IDX_W+1:0]  track_key_i,
   input logic          [    SEQ_W-1:0]  track_seq_i,
-  input logic          [    SEQ_W-1:0]  track_pred_seq_i
+  input logic          [    SEQ_W-1:0]  track_pred_seq_i,
+  input logic          [    SEQ_W-1:0]  track_xtrain_seq_i
 );
 
   localparam int unsigned KEY_W     = PART_W + ROW_IDX_W;
@@ -1025,7 +1026,7 @@ module wry_mdc_formal
   always_ff @(posedge clk_i) begin
     if (!started_q) begin
       mdpf_seq   <= track_pred_seq_i;
-      xtrain_seq <= track_seq_i;
+      xtrain_seq <= track_xtrain_seq_i;
     end
   end
 
@@ -1138,6 +1139,6 @@ module wry_mdc_formal
   logic unused;
 
   assign unused = ^{mdpf_ready, pred_next_valid, pred_next_idx, pred_valid, pred, upd_row,
-                    part_busy, pmu, ls_allow_i, track_pred_seq_i};
+                    part_busy, pmu, ls_allow_i, track_pred_seq_i, track_xtrain_seq_i};
 
 endmodule
