@@ -269,6 +269,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `perf_latency_xlat_2` fails and is listed in `dv/tests/known_failures.txt`. With MMU events at one per 8 cycles through the measured pass, the latency target is met at seeds 22, 1 and 21 (12 cycles on each of 247 keys at seed 22), and missed by one cycle on one key each at seeds 2, 3 and 23, whose merge comes 10 cycles after the key event against 9. A translation access with a new key made a predict 16 cycles before the late key of seed 2. The cause is not established (section 10.25).
 * The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` and the way select of `wry_pctab` it misses by 232.7 ps into the way register `b_way_q` and by 99.8 ps into the history read address, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. One history read port serves the L2 access of a cycle and the MMU event that enters only when no L2 access does, so the port stays on that address. Looking both candidates up in the PC table and selecting at the end would make it the last select before the macro pins, with no change at the ports. This was worked out from the RTL and not built. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run. `make synth DESIGN=wry_mdc` on 32a8ecb meets setup between registers with 132.6 ps at the slow corner and fails the unit output budget of `xlat_done_o` by 240.9 ps, a sum that met setup in the top run on the earlier RTL and has not been timed in a top run since (section 6.14). The synthesis wrappers were not run on the composed constraints.
 * The translation cover points are counted from the ports and from the model, and some are bounds: a translation predict shed with the share full uses the two-cycle rule of the model, "metadata prefetch dropped by the share" is a lower bound, "metadata prefetch sent" counts only in runs without L2 events, and six points rest on one test each (*Wryneck-PF RTL Coverage*, section 4.2). The planted faults drawn over translation lines (M32 to M35) are all in `wry_pfq`, because rows in `wry_evin` took about 7 minutes each and none was run in `wry_pctab_req`.
+* The formal harness of `wry_mdc` drives the translation request port under the rules of the PC table, and every earlier task passes with it. The new translation task `mdc_xlat` proves one admission a cycle by induction, but bounds the row check and the count of translation requests in flight to depth 11 only, and two faults planted on scratch copies (the updates-in-flight term of the row check removed, a translation predict counted done without `pred_ready_i`) pass it. The order of one row across the two classes is not checked formally (*Metadata Cache Formal Proofs*, section 6.5).
 * The model predicts `XLAT_SHARE_SHED` as a range, exact only when no metadata-prefetch lookup of a translation line could have met a full share, because the ports show neither the cycle of a lookup nor whether its prefetch was sent. The lookup window of `MDPF_WAIT` plus 4 cycles and the 8-cycle settle of a partition change are margins of the model, not figures of the specification. Data-line lookups and the counters `MDPF_SENT`, `MDPF_DROP_WAIT`, `MDPF_HIT` and `MDPF_MISS` are not modelled, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not (section 4.4).
 * `wry_thr` keeps per-epoch counts of the translation class only for useful and unused prefetches, because no rule reads its issued prefetches, trainings or matches.
 * Cold walks bound by metadata reads learn next to nothing, because the last request-queue entry is kept for predicts and almost every new-key training is shed (section 11.3).
