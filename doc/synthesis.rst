@@ -2231,9 +2231,9 @@ after the sixth, in 60 minutes at a peak of 17.4 GB. Its worst slow-corner
 setup path runs from the input ``cfg_i[265]`` into ``s1_cand_q[936]`` with
 178.6 ps, against 251.3 ps on the earlier constraints (section 8.7).
 
-``wry_pctab`` was laid out after it on revision f096ca6, whose RTL of the
-unit, package and flow files are those of the present revision, with the
-same command and ``WRY_SIZE=layout``. The run was stopped for 22 minutes
+``wry_pctab`` was laid out after it on revision f096ca6, with the same
+command and ``WRY_SIZE=layout``. The present RTL of the unit differs from
+that revision in the history read address of section 6.16 only. The run was stopped for 22 minutes
 during global routing while the CI run of section 11.1 of *Wryneck-PF
 Top-Level Verification* used the machine, and its wall time includes that
 stop. It routed with no violation left after its seventh pass (19,228, 2,821, 1,998, 88, 10, 10 and 0), in 61 minutes at a peak of 23.4 GB, and has 66,327 cells and 19 macros. Setup is met with 92.5 ps at the slow corner and 687.0 ps at the fast one, recovery with 938.7 and 1354.1 ps and removal with 118.0 and 46.5 ps, and slow-corner hold with 32.8 ps. Fast-corner hold fails by 14.4 ps on the registered output ``pc_state_o[856]``, whose flop reaches the port through an inverter and an output buffer 84.5 ps after its clock, against the 100 ps that the output minimum delay of section 2.1 asks after the reference flop's clock. ``scripts/pnr_report.py`` therefore fails the unit (wall time 8,225 s). This is the third attempt at the unit, and the first that routed it.

@@ -247,7 +247,7 @@ Slack is in picoseconds at 2.5 ns.
 | `wry_rank` | layout | d0db969, composed constraints | pass, 39,590 cells on a core of 30 % utilization with padded cells, setup 178.6 WC and 1023.3 BC, hold 39.9 WC and 3.8 BC, recovery 1734.0 WC and 1773.4 BC, removal 49.0 WC and 22.2 BC, no DRC, 4,664 s |
 | `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since, and the present layout set synthesizes to 42,057 cells. |
 | `wry_combine` | layout | none | not started |
-| `wry_pctab` | layout | f096ca6, composed constraints | fail, routed with no DRC and no unrouted net, 66,327 cells, setup 92.5 WC and 687.0 BC, hold 32.8 WC and -14.4 BC on the output `pc_state_o[856]`, recovery 938.7 WC and 1354.1 BC, removal 118.0 WC and 46.5 BC, 8,225 s with a stop of 22 minutes |
+| `wry_pctab` | layout | f096ca6, composed constraints, RTL before the history read address of *Wryneck-PF Synthesis and Timing* section 6.16 | fail, routed with no DRC and no unrouted net, 66,327 cells, setup 92.5 WC and 687.0 BC, hold 32.8 WC and -14.4 BC on the output `pc_state_o[856]`, recovery 938.7 WC and 1354.1 BC, removal 118.0 WC and 46.5 BC, 8,225 s with a stop of 22 minutes |
 | `wry_rowupd` | layout | none | not started |
 | `wry_mdc` | layout | none | not started |
 
