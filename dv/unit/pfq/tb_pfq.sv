@@ -100,6 +100,64 @@ module tb_pfq;
   );
 
   // ===========================================================================
+  // Stage built without the probe, driven only by its own case
+  // ===========================================================================
+  logic       bare_batch_valid;
+  wry_batch_t bare_batch;
+  logic       bare_pf_valid;
+  logic       bare_pf_ready;
+  wry_pf_t    bare_pf;
+  logic       bare_credit;
+  logic       bare_probe_valid;
+  int         bare_probes = 0;
+
+  wry_pfq #(
+      .MDPF_EN (1'b1),
+      .PROBE_EN(1'b0)
+  ) u_bare (
+      .clk_i             (clk),
+      .clk_gated_i       (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .sampled_i         (1'b0),
+      .part_fence_i      ('0),
+      .batch_valid_i     (bare_batch_valid),
+      .batch_i           (bare_batch),
+      .pf_valid_o        (bare_pf_valid),
+      .pf_ready_i        (bare_pf_ready),
+      .pf_o              (bare_pf),
+      .pf_credit_i       (bare_credit),
+      .mmu_pf_valid_o    (),
+      .mmu_pf_ready_i    (1'b1),
+      .mmu_pf_o          (),
+      .xlat_room_i       (1'b1),
+      .probe_req_valid_o (bare_probe_valid),
+      .probe_req_ready_i (1'b1),
+      .probe_req_o       (),
+      .probe_rsp_valid_i (1'b0),
+      .probe_rsp_hit_i   (1'b0),
+      .flt_query_valid_o (),
+      .flt_query_ready_i (1'b0),
+      .flt_query_o       (),
+      .flt_member_valid_i(1'b0),
+      .flt_member_i      (1'b0),
+      .mdpf_valid_o      (),
+      .mdpf_ready_i      (1'b0),
+      .mdpf_o            (),
+      .idle_o            (),
+      .probe_idle_o      (),
+      .obs_valid_o       (),
+      .obs_o             (),
+      .obs_drop_valid_o  (),
+      .obs_drop_count_o  (),
+      .pmu_o             ()
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && bare_probe_valid) bare_probes <= bare_probes + 1;
+  end
+
+  // ===========================================================================
   // Clocks, with the gate rule of the throttle unit
   // ===========================================================================
   logic sampled_next;
@@ -270,6 +328,7 @@ module tb_pfq;
   int      mdpf_drops_seen;
   int      mdpf_withdrawn;
   int      mdpf_blocked;
+  int      mdpf_off_share;
   int      count_by_outcome   [6];
   int      pmu_count          [8];
   int      lines_offered;
@@ -814,6 +873,9 @@ module tb_pfq;
     end
     if (mdpf_valid && mdpf.xlat && !xlat_room) fail("translation metadata prefetch without room");
     if (mdpf_exp_q.size() != 0 && (!cfg.part_en[mdpf_exp_q[0].pf.part] || mdpf_exp_q[0].off)) begin
+      if (mdpf_exp_q[0].at < cycle && mdpf_exp_q[0].xlat && !xlat_room && mdpf_ready) begin
+        mdpf_off_share++;
+      end
       void'(mdpf_exp_q.pop_front());
       mdpf_withdrawn++;
     end else if (mdpf_exp_q.size() != 0 && mdpf_exp_q[0].at < cycle && mdpf_exp_q[0].xlat &&
@@ -1974,6 +2036,433 @@ module tb_pfq;
   endtask
 
   // ===========================================================================
+  // Withdrawal next to a drop
+  // ===========================================================================
+  // CREDITS 1 withdraws the held second line in its last cycle before it is
+  // stale, or in the single cycle of a fence of its partition. The line is
+  // kept in the withdrawal cycle and dropped at the head in the next one.
+  task automatic withdrawn_drop_case(string name, bit use_fence);
+    wry_pf_t         lines[$];
+    wry_pf_outcome_e outcome;
+    int              issued_before;
+    int              stale_before;
+    int              dropped_before;
+    int              errors_before;
+    int              withdrawn_before;
+    int              enq;
+    outcome          = use_fence ? PF_FLUSHED : PF_STALE;
+    errors_before    = errors;
+    issued_before    = count_by_outcome[PF_ISSUED];
+    stale_before     = count_by_outcome[PF_STALE];
+    dropped_before   = count_by_outcome[outcome];
+    withdrawn_before = withdrawals;
+    credit_setup(2);
+    cfg.stale_limit <= use_fence ? 8'd0 : 8'd20;
+    repeat (2) cycle_with(1'b0, 1'b0);
+
+    credit_lines(2, lines);
+    issue_until(1);
+    repeat (3) cycle_with(1'b0, 1'b0);
+    expect_offer({name, ", held"}, 1'b1, lines[1]);
+    enq = queued_at(lines[1]);
+
+    if (!use_fence) begin
+      while (cycle < enq + 20) cycle_with(1'b0, 1'b0);
+      expect_offer({name, ", last fresh cycle next"}, 1'b1, lines[1]);
+    end else begin
+      fence <= 4'b0010;
+    end
+    cfg.credits <= 5'd1;
+    cycle_with(1'b0, 1'b0);
+    fence <= '0;
+    expect_offer({name, ", withdrawal cycle"}, 1'b0);
+    expect_delta({name, ": withdrawals"}, withdrawals - withdrawn_before, 1);
+    cycle_with(1'b0, 1'b0);
+    checks++;
+    if (obs.rec[LANES].valid) fail({name, ": line dropped in the withdrawal cycle"});
+    cycle_with(1'b0, 1'b0);
+    checks++;
+    if (!obs.rec[LANES].valid || obs.rec[LANES].pf != lines[1] ||
+        obs.rec[LANES].outcome != outcome) begin
+      fail({name, ": line not dropped in the cycle after the withdrawal"});
+    end
+    expect_delta({name, ": dropped"}, count_by_outcome[outcome] - dropped_before, 1);
+    credit_done(name, errors_before, issued_before, 1, stale_before, use_fence ? 0 : 1);
+  endtask
+
+  // ===========================================================================
+  // PROBE_EN cleared under probes
+  // ===========================================================================
+  // Line A's probe is taken and answers a hit after 30 cycles, and B's request
+  // is up and not taken when PROBE_EN is cleared. B's request is held to its
+  // handshake and answers a miss, A waits for its answer, and PROBE_EN is set
+  // again before that answer. A must not be probed again and is dropped on
+  // the hit, B is issued, and C behind them is probed and issued.
+  task automatic probe_clear_case();
+    wry_pf_t lines[$];
+    int      issued_before;
+    int      hits_before;
+    int      errors_before;
+    int      waited;
+    errors_before = errors;
+    quiet();
+    k_ready_pct       = 0;
+    k_probe_min       = 30;
+    k_probe_max       = 30;
+    k_hit_pct         = 100;
+    k_probe_ready_pct = 100;
+    cfg.probe_en    <= 1'b1;
+    cfg.stale_limit <= 8'd0;
+    repeat (2) step();
+
+    issued_before = count_by_outcome[PF_ISSUED];
+    hits_before   = count_by_outcome[PF_PROBE_HIT];
+    for (int i = 0; i < 3; i++) begin
+      lines.push_back('{line: LINE_W'(38'h07_3300_0000 + 38'h1000 * i + 64 * seq_q), part: 2'd0,
+                        ns: 1'b1});
+    end
+    directed_q.push_back(make_batch(lines));
+    waited = 0;
+    while (!(probe_req_valid && probe_req == lines[0] && probe_req_ready) && waited < 20) begin
+      step();
+      waited++;
+    end
+    k_probe_ready_pct = 0;
+    probe_req_ready <= 1'b0;
+    repeat (3) step();
+    checks++;
+    if (!probe_req_valid || probe_req != lines[1] || probe_req_ready) begin
+      fail("probe clear: second request not waiting");
+    end
+
+    cfg.probe_en <= 1'b0;
+    repeat (6) begin
+      step();
+      checks++;
+      if (!probe_req_valid || probe_req != lines[1]) fail("probe clear: request not held");
+      if (pf_valid) fail("probe clear: head offered before its answer");
+    end
+    k_hit_pct         = 0;
+    k_probe_ready_pct = 100;
+    probe_req_ready <= 1'b1;
+    repeat (4) step();
+    checks++;
+    if (probe_req_valid) fail("probe clear: request raised with the probe off");
+
+    cfg.probe_en <= 1'b1;
+    k_ready_pct = 100;
+    repeat (40) step();
+    drain("probe clear");
+    k_batches_on = 1'b0;
+    expect_delta("probe clear: issued", count_by_outcome[PF_ISSUED] - issued_before, 2);
+    expect_delta("probe clear: probe hits", count_by_outcome[PF_PROBE_HIT] - hits_before, 1);
+    $display("tb_pfq: %-14s %0d issued, %0d probe hits, %0d errors", "probe clear",
+             count_by_outcome[PF_ISSUED] - issued_before,
+             count_by_outcome[PF_PROBE_HIT] - hits_before, errors - errors_before);
+  endtask
+
+  // ===========================================================================
+  // Withdrawn line in a stage built without the probe
+  // ===========================================================================
+  // PROBE_EN set, STALE_LIMIT 0 and CREDITS 2. A is issued, B is held and
+  // withdrawn by CREDITS 1, and one returned credit must bring B back.
+  task automatic bare_withdrawn_case();
+    wry_pf_t lines[$];
+    int      errors_before;
+    int      issued;
+    int      waited;
+    errors_before = errors;
+    quiet();
+    cfg.probe_en    <= 1'b1;
+    cfg.stale_limit <= 8'd0;
+    cfg.credits     <= 5'd2;
+    repeat (2) step();
+
+    lines.push_back('{line: LINE_W'(38'h1b_7700_0000 + 64 * seq_q), part: 2'd2, ns: 1'b1});
+    lines.push_back('{line: LINE_W'(38'h1b_7700_2000 + 64 * seq_q), part: 2'd2, ns: 1'b1});
+    bare_batch       <= make_batch(lines);
+    bare_batch_valid <= 1'b1;
+    bare_pf_ready    <= 1'b0;
+    step();
+    bare_batch_valid <= 1'b0;
+    waited = 0;
+    while (!(bare_pf_valid && bare_pf == lines[0]) && waited < 20) begin
+      step();
+      waited++;
+    end
+    issued = 0;
+    bare_pf_ready <= 1'b1;
+    step();
+    issued += int'(bare_pf_valid && bare_pf_ready);
+    bare_pf_ready <= 1'b0;
+    repeat (3) step();
+    checks++;
+    if (issued != 1 || !bare_pf_valid || bare_pf != lines[1]) begin
+      fail("bare withdrawn: first line not issued or second not held");
+    end
+
+    cfg.credits <= 5'd1;
+    repeat (6) begin
+      step();
+      checks++;
+      if (bare_pf_valid) fail("bare withdrawn: request kept without a credit");
+    end
+    bare_credit <= 1'b1;
+    step();
+    bare_credit <= 1'b0;
+    waited = 0;
+    while (!bare_pf_valid && waited < 10) begin
+      step();
+      waited++;
+    end
+    checks++;
+    if (!bare_pf_valid || bare_pf != lines[1] || waited != 1) begin
+      fail($sformatf("bare withdrawn: line not offered in the cycle after the credit (%0d)",
+                     waited));
+    end
+    bare_pf_ready <= 1'b1;
+    step();
+    issued += int'(bare_pf_valid && bare_pf_ready && bare_pf == lines[1]);
+    bare_pf_ready <= 1'b0;
+    bare_credit   <= 1'b1;
+    step();
+    bare_credit <= 1'b0;
+    cfg.credits <= 5'd16;
+    repeat (4) step();
+    expect_delta("bare withdrawn: issued", issued, 2);
+    expect_delta("bare withdrawn: probe requests", bare_probes, 0);
+    $display("tb_pfq: %-14s offered again %0d cycle after the credit, %0d issued, %0d errors",
+             "bare withdrawn", waited, issued, errors - errors_before);
+  endtask
+
+  // ===========================================================================
+  // Metadata prefetch across mode and register changes
+  // ===========================================================================
+  // Member lines of a partition, told apart by their upper bits
+  function automatic void member_lines(int part, int base, int count, output wry_pf_t lines[$]);
+    lines.delete();
+    for (int n = 0; n < 4096 && lines.size() < count; n++) begin
+      wry_pf_t p;
+      p = '{line: LINE_W'(38'h0e_5000_0000 + 38'h100_0000 * base + 38'h2c0 * n),
+            part: PART_W'(part), ns: 1'b1};
+      if (ref_member(ref_flt_hash(p, 1'b0))) lines.push_back(p);
+    end
+  endfunction
+
+  task automatic wait_issued(int want, int issued_before);
+    int waited;
+    waited = 0;
+    while (count_by_outcome[PF_ISSUED] - issued_before < want && waited < 40) begin
+      step();
+      waited++;
+    end
+  endtask
+
+  // Two lookups wait for a busy filter when MDPF_EN is cleared, and a third
+  // line is issued after the clear. The two are queried and sent, the third
+  // gets no lookup.
+  task automatic mdpf_clear_case();
+    wry_pf_t lines[$];
+    wry_pf_t later[$];
+    int      errors_before;
+    int      issued_before;
+    int      sent_before;
+    int      taken_before;
+    int      drops_before;
+    errors_before = errors;
+    quiet();
+    k_flt_ready_pct  = 0;
+    k_mdpf_ready_pct = 0;
+    cfg.probe_en  <= 1'b0;
+    cfg.mdpf_wait <= 8'd200;
+    repeat (2) step();
+
+    issued_before = count_by_outcome[PF_ISSUED];
+    sent_before   = pmu_count[6];
+    drops_before  = pmu_count[7];
+    taken_before  = lookups_taken;
+    member_lines(0, 1, 3, lines);
+    later.push_back(lines.pop_back());
+    directed_q.push_back(make_batch(lines));
+    wait_issued(2, issued_before);
+    cfg.mdpf_en <= 1'b0;
+    step();
+    directed_q.push_back(make_batch(later));
+    wait_issued(3, issued_before);
+    repeat (4) step();
+    expect_delta("mdpf clear: issued", count_by_outcome[PF_ISSUED] - issued_before, 3);
+
+    k_flt_ready_pct = 100;
+    repeat (12) step();
+    expect_delta("mdpf clear: lookups", lookups_taken - taken_before, 2);
+    expect_delta("mdpf clear: prefetches waiting", mdpf_exp_q.size(), 2);
+    k_mdpf_ready_pct = 100;
+    repeat (6) step();
+    expect_delta("mdpf clear: sent", pmu_count[6] - sent_before, 2);
+    expect_delta("mdpf clear: lookup drops", pmu_count[7] - drops_before, 0);
+    cfg.mdpf_en   <= 1'b1;
+    cfg.mdpf_wait <= 8'd16;
+    drain("mdpf clear");
+    k_batches_on = 1'b0;
+    $display("tb_pfq: %-14s %0d lookups, %0d sent, %0d errors", "mdpf clear",
+             lookups_taken - taken_before, pmu_count[6] - sent_before, errors - errors_before);
+  endtask
+
+  // A prefetch waits at the port while its partition is fenced and disabled
+  // together, and is discarded without a count after both are lifted. A
+  // second one whose partition is only fenced is sent under the fence.
+  task automatic mdpf_fence_off_case();
+    wry_pf_t lines[$];
+    wry_pf_t second[$];
+    int      errors_before;
+    int      issued_before;
+    int      sent_before;
+    int      drops_before;
+    int      withdrawn_before;
+    int      sent_fenced;
+    errors_before = errors;
+    quiet();
+    k_flt_ready_pct  = 100;
+    k_mdpf_ready_pct = 0;
+    cfg.probe_en <= 1'b0;
+    repeat (2) step();
+
+    issued_before    = count_by_outcome[PF_ISSUED];
+    sent_before      = pmu_count[6];
+    drops_before     = pmu_count[7];
+    withdrawn_before = mdpf_withdrawn;
+    member_lines(2, 2, 2, lines);
+    second.push_back(lines.pop_back());
+    directed_q.push_back(make_batch(lines));
+    wait_issued(1, issued_before);
+    repeat (6) step();
+    expect_delta("mdpf fence off: prefetches waiting", mdpf_exp_q.size(), 1);
+
+    fence <= 4'b0100;
+    cfg.part_en[2] <= 1'b0;
+    repeat (5) step();
+    fence <= '0;
+    cfg.part_en[2] <= 1'b1;
+    repeat (2) step();
+    k_mdpf_ready_pct = 100;
+    repeat (6) step();
+    expect_delta("mdpf fence off: sent", pmu_count[6] - sent_before, 0);
+    expect_delta("mdpf fence off: discarded", mdpf_withdrawn - withdrawn_before, 1);
+    expect_delta("mdpf fence off: lookup drops", pmu_count[7] - drops_before, 0);
+
+    k_mdpf_ready_pct = 0;
+    directed_q.push_back(make_batch(second));
+    wait_issued(2, issued_before);
+    repeat (6) step();
+    expect_delta("mdpf fence off: second waiting", mdpf_exp_q.size(), 1);
+    fence <= 4'b0100;
+    step();
+    k_mdpf_ready_pct = 100;
+    sent_fenced = 0;
+    repeat (4) begin
+      step();
+      sent_fenced += int'(mdpf_valid && mdpf_ready && fence[2]);
+    end
+    fence <= '0;
+    expect_delta("mdpf fence off: sent under the fence", sent_fenced, 1);
+    drain("mdpf fence off");
+    k_batches_on = 1'b0;
+    $display("tb_pfq: %-14s %0d discarded, %0d sent under the fence, %0d errors",
+             "mdpf fence off", mdpf_withdrawn - withdrawn_before, sent_fenced,
+             errors - errors_before);
+  endtask
+
+  // A translation prefetch waits at the port with the share full, and its
+  // partition is disabled in the cycle the cache would take it. It is
+  // discarded without a share drop.
+  task automatic mdpf_share_off_case();
+    wry_pf_t pages[$];
+    int      errors_before;
+    int      shed_before;
+    int      off_before;
+    int      waited;
+    errors_before = errors;
+    quiet();
+    k_flt_ready_pct  = 100;
+    k_mdpf_ready_pct = 0;
+    k_room_pct       = 0;
+    repeat (2) step();
+
+    shed_before = xpmu_count[6];
+    off_before  = mdpf_off_share;
+    for (int n = 9000; n < 13096 && pages.size() == 0; n++) begin
+      if (ref_member(ref_flt_hash(page(n, 1), 1'b1))) pages.push_back(page(n, 1));
+    end
+    directed_q.push_back(make_xbatch(pages, 16'h0A01));
+    waited = 0;
+    while (mdpf_exp_q.size() == 0 && waited < 40) begin
+      step();
+      waited++;
+    end
+    repeat (2) step();
+    expect_delta("share off: prefetches waiting", mdpf_exp_q.size(), 1);
+
+    cfg.part_en[1] <= 1'b0;
+    mdpf_ready <= 1'b1;
+    k_mdpf_ready_pct = 100;
+    step();
+    cfg.part_en[1] <= 1'b1;
+    repeat (4) step();
+    expect_delta("share off: share drops", xpmu_count[6] - shed_before, 0);
+    expect_delta("share off: discarded with the share full", mdpf_off_share - off_before, 1);
+    drain("share off");
+    k_batches_on = 1'b0;
+    $display("tb_pfq: %-14s %0d share drops, %0d discarded, %0d errors", "share off",
+             xpmu_count[6] - shed_before, mdpf_off_share - off_before, errors - errors_before);
+  endtask
+
+  // A member line held at the port is issued in the first cycle of sampled
+  // mode. Its lookup is made and its metadata prefetch sent in sampled mode.
+  task automatic mdpf_sampled_case();
+    wry_pf_t lines[$];
+    int      errors_before;
+    int      issued_before;
+    int      sent_sampled;
+    int      held;
+    int      waited;
+    errors_before = errors;
+    quiet();
+    k_ready_pct      = 0;
+    k_flt_ready_pct  = 0;
+    k_mdpf_ready_pct = 100;
+    cfg.probe_en <= 1'b0;
+    repeat (2) step();
+
+    issued_before = count_by_outcome[PF_ISSUED];
+    member_lines(3, 3, 1, lines);
+    directed_q.push_back(make_batch(lines));
+    held   = 0;
+    waited = 0;
+    while (held < 3 && waited < 40) begin
+      step();
+      held = (pf_valid && pf == lines[0]) ? held + 1 : 0;
+      waited++;
+    end
+    k_ready_pct  = 100;
+    sampled_next = 1'b1;
+    step();
+    k_ready_pct     = 0;
+    k_flt_ready_pct = 100;
+    sent_sampled    = 0;
+    repeat (20) begin
+      step();
+      sent_sampled += int'(mdpf_valid && mdpf_ready && sampled);
+    end
+    sampled_next = 1'b0;
+    expect_delta("mdpf sampled: issued", count_by_outcome[PF_ISSUED] - issued_before, 1);
+    expect_delta("mdpf sampled: sent in sampled mode", sent_sampled, 1);
+    drain("mdpf sampled");
+    k_batches_on = 1'b0;
+    $display("tb_pfq: %-14s %0d issued, %0d sent in sampled mode, %0d errors", "mdpf sampled",
+             count_by_outcome[PF_ISSUED] - issued_before, sent_sampled, errors - errors_before);
+  endtask
+
+  // ===========================================================================
   // Directed batches
   // ===========================================================================
   function automatic wry_batch_t make_batch(wry_pf_t lines[$]);
@@ -2582,6 +3071,11 @@ module tb_pfq;
     buffer_peak       = 0;
     mdpf_withdrawn    = 0;
     mdpf_blocked      = 0;
+    mdpf_off_share    = 0;
+    bare_batch_valid  = 1'b0;
+    bare_batch        = '0;
+    bare_pf_ready     = 1'b0;
+    bare_credit       = 1'b0;
     foreach (expect_lane[i]) expect_lane[i] = NO_REC;
     foreach (recent_valid[i, j]) recent_valid[i][j] = 1'b0;
     foreach (recent_xlat[i, j]) recent_xlat[i][j] = 1'b0;
@@ -2813,6 +3307,14 @@ module tb_pfq;
     withdrawn_unprobed_case();
     probe_on_case();
     mdpf_resize_case();
+    withdrawn_drop_case("withdrawn stale", 1'b0);
+    withdrawn_drop_case("withdrawn fence", 1'b1);
+    probe_clear_case();
+    bare_withdrawn_case();
+    mdpf_clear_case();
+    mdpf_fence_off_case();
+    mdpf_sampled_case();
+    mdpf_share_off_case();
     cfg.probe_en <= 1'b1;
 
     // Checks at the end
@@ -2887,6 +3389,7 @@ module tb_pfq;
              pmu_count[6], pmu_count[7]);
     $display("tb_pfq: prefetches of an off partition %0d withdrawn, %0d blocked", mdpf_withdrawn,
              mdpf_blocked);
+    $display("tb_pfq: translation prefetches off with the share full %0d", mdpf_off_share);
     reset_case();
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1);
