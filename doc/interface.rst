@@ -140,8 +140,10 @@ offered, whatever register write meets it.
 2.3 Tag probe
 -------------
 
-With the probe built in and enabled (``CTRL.PROBE_EN``), every queued line is
-probed once at the L2 before it is issued.
+With the probe built in and enabled (``CTRL.PROBE_EN``), the block asks the
+L2 whether a queued line is already present before it issues the line. A
+line is probed at most once, and it is issued without a probe only in the
+cases that 4.9 gives for a change of ``PROBE_EN``.
 
 ===================== ===== === ==========================================
 Signal                Width Dir Meaning
@@ -153,10 +155,23 @@ Signal                Width Dir Meaning
 ``probe_rsp_hit_i``   1     in  the line is present or in flight in the L2
 ===================== ===== === ==========================================
 
-Answers return in request order. An answer comes at least one cycle after
-the handshake of its request, and can come any number of cycles later. At
-most four probes are outstanding. An answer must not come while no probe is
-outstanding, and the block ignores such an answer.
+Answers return in request order. A probe is outstanding from the rising
+edge at which its request transfers until the rising edge at which its
+answer is sampled. For a request that transfers in cycle *h*, the answer
+can come in cycle *h* + 1 at the earliest, and any number of cycles later.
+At most four probes are outstanding. The L2 must not raise
+``probe_rsp_valid_i`` while no probe is outstanding, which includes cycle
+*h* of the only outstanding request. Such an answer breaks the protocol and
+is flagged by an assertion of the block.
+
+The requirements' latency target of 12 cycles from a key event to its first
+prefetch holds only under the port conditions below, the first two with
+the probe in use:
+
+* ``probe_req_ready_i`` is high in the first cycle of the probe request;
+* the answer comes in cycle *h* + 1;
+* the block holds a credit when the request is raised;
+* ``pf_ready_i`` is high in the first cycle of the request.
 
 2.4 Metadata AXI4 manager
 -------------------------
@@ -696,14 +711,25 @@ Reset           empty
 An issued line leaves the queue and enters the recent filter at the same
 clock edge, so the recent check never misses it.
 
-**Queue.** With the probe in use, queued lines are probed in queue order. How
-far ahead of the head a line is probed is free. A hit drops the line. A line
+**Queue.** While the probe is in use (built in and ``PROBE_EN`` set), queued
+lines are probed in queue order. How far ahead of the head a line is probed
+is free. A hit drops the line. A line
 is issued from the head of the queue once its probe has missed, or at once
 without the probe, and only while the block holds a credit. A line offered on
 ``pf_valid_o`` in the cycle after the access cycle of a ``CTRL`` write that
 sets ``PROBE_EN`` stays offered, and is issued without a probe if it is
 taken. Every other line that is still queued unprobed when ``PROBE_EN`` is
 set is probed before it is offered.
+
+A write that clears ``PROBE_EN`` in access cycle *a* stops new probe
+requests, and the last one can be raised in cycle *a* + 1. A raised request
+is held until its handshake. Every probe whose request transfers, before or
+after the clear, is outstanding until its answer, and the answer applies as
+usual, so a hit drops the line and a miss lets it be issued. Such a line is
+not offered before its answer. Lines still queued unprobed can be offered
+without a probe from cycle *a* + 2 on. When ``PROBE_EN`` is set again, a
+line whose probe request was raised is not probed again, and the lines
+still unprobed are probed before they are offered.
 
 **Credits.** A prefetch is outstanding from its transfer until a
 ``pf_credit_i`` return. The count of outstanding prefetches in a cycle takes
@@ -721,11 +747,17 @@ them, so the L2 may hold up to the largest ``CREDITS`` value in force since
 its oldest outstanding prefetch was transferred, and no request is offered
 until the count falls below the new value. A request offered when a write
 leaves no credit is withdrawn in the cycle after the access cycle, so
-``pf_valid_o`` falls without a transfer even if it was held. The line is not
-dropped in that cycle. It stays at the head and is offered again after the
-block holds a credit, unless it has become stale or been flushed by then. A
-withdrawn line that was never probed is probed before it is offered again
-while ``PROBE_EN`` is set. Credit returns are counted on the free-running
+``pf_valid_o`` falls without a transfer even if it was held. The withdrawal
+itself drops nothing. The line stays at the head and is offered again after
+the block holds a credit, unless it has become stale, been flushed or been
+hit by its probe by then. A line that is stale in the cycle after the
+withdrawal, or whose fence or sampled mode begins in the withdrawal cycle,
+is dropped in the cycle after the withdrawal, which is the cycle of its drop
+without the withdrawal (2.2). A withdrawn line that was never probed is
+probed before it is offered again while the probe is in use (built in and
+``PROBE_EN`` set). In a block built without the probe it is offered again
+unprobed, whatever ``PROBE_EN`` reads. Credit returns are counted on the
+free-running
 clock, also while the clock of the issue queue is stopped.
 
 A line handled in cycle *c* is stale from cycle *c* + 1 + ``STALE_LIMIT`` on,
@@ -790,9 +822,30 @@ counted in ``MDPF_DROP_MSHR``. A metadata prefetch of a partition that is
 disabled or fenced when its lookup is made is never sent, and one whose
 partition is fenced by the time it reaches the metadata cache is discarded
 as fenced (``FENCED_DISCARD``), so no row of a partition is read while its
-mapping may change. A metadata prefetch whose partition is disabled in any
-cycle after its lookup is never sent, even when the partition is enabled
-again before the prefetch reaches the metadata cache, and it is not counted.
+mapping may change. A lookup is made in the cycle the key filter takes its
+query. A metadata prefetch whose partition is disabled after its lookup and
+before the metadata cache takes it is never sent, even when the partition is
+enabled again in between. This discard is not counted, and it comes before
+the fence and the translation share, so the prefetch is counted neither in
+``FENCED_DISCARD`` nor in ``XLAT_SHARE_SHED``, also when its partition is
+fenced as well or the share is full in the cycle its partition is disabled.
+A member answer of a disabled partition and a non-member answer are not
+counted either, so no sum of the metadata prefetch counters equals the
+number of lookups.
+
+Metadata prefetches wait in issue order in a queue of two entries until the
+metadata cache takes them, without a time limit, because the cache serves
+the requests of the PC table first. While both entries are taken no query
+is made, and waiting lookups expire after ``ISSUE.MDPF_WAIT`` cycles. A
+prefetch that waits here is not yet in flight, so a partition command does
+not wait for it (6.2).
+
+A write that clears ``MDPF_EN`` stops the lookups of the lines issued after
+its access cycle. Lookups already queued are still made, dropped or expired,
+and their metadata prefetches are sent, as with ``MDPF_EN`` set. In sampled
+mode a translation line taken by the MMU gets no lookup, but a data line
+issued in the first cycle of sampled mode does, so metadata prefetches can
+be sent in sampled mode (5.2).
 
 5. Throttling and power
 =======================
@@ -868,7 +921,11 @@ the block to full mode, and from its third pass it stays there.
 
 Entering sampled mode drops every queued prefetch and every waiting batch
 trigger and empties every stream, and rows that return for predicts are
-discarded without an observation record. Merges and batches in flight are
+discarded without an observation record. A line already offered on
+``pf_valid_o`` is the exception of 4.9. Key lookups and metadata prefetches
+already queued in the issue stage, and the lookup of a line issued in the
+first cycle of sampled mode, still complete, so a metadata prefetch can be
+sent in sampled mode. Merges and batches in flight are
 discarded, so a trigger whose batch record has not appeared by the cycle in
 which ``obs_sampled_o`` rises gives no batch. The row of a predict
 issued before the most recent entry into sampled mode is also discarded
@@ -1040,7 +1097,11 @@ before its handshake. The command completes once every access of the
 partition accepted before the fence has been processed by the PC table
 (so any filter insertion it makes comes before the clear), no request of the
 partition remains, every row of the partition has been written back or
-dropped, and no read or write of the partition is outstanding. Completion
+dropped, and no read or write of the partition is outstanding. A metadata
+prefetch that still waits in the issue stage is not in flight, and the
+command does not wait for it. If the command completes first, the prefetch
+is sent later as usual, unless its partition was disabled meanwhile (4.9).
+Completion
 sets ``IRQ_STATUS.WALK_DONE`` for the partition and clears the fence, unless
 a bus-error invalidate of the partition is waiting, which keeps it fenced
 (6.3). The completion of either command also clears the key filter.

@@ -46,7 +46,7 @@ Otherwise it is enqueued.
 The buffer is sized for bursts. Its room is 36 − *B*, where *B* is the
 number of lines held at the start of the cycle, because the four lanes free
 their slots at the same edge. A batch that finds too little room keeps its
-first lines and loses the rest, and ``obs_drop_count_o`` gives their number
+first lines and loses the rest, and ``obs_pfdrop_count_o`` gives their number
 in the batch cycle. The lost lines are added to ``PF_CANDIDATES`` and
 ``PF_DROP_FULL``.
 
@@ -92,6 +92,16 @@ switched on under it. The pointer does not load the head while
 ``pf_valid_q`` is high, and probes it once a ``CREDITS`` write has withdrawn
 it and ``pf_valid_q`` has fallen.
 
+Only the pointer load looks at ``PROBE_EN``. Once it is cleared, a raised
+request is still held until ``probe_req_ready_i``, the handshake still moves
+its entry to probing, and answers still apply, so a requested or probing
+entry waits for its answer and never becomes unprobed again. An unprobed
+head is ready from the first edge at which ``PROBE_EN`` reads clear, and the
+pointer waits at the oldest unprobed line for the probe to be switched on
+again. A block built with the ``PROBE_EN`` parameter at 0 ties
+``probe_active`` low, so every head is ready without a probe and a withdrawn
+head is offered again unprobed.
+
 Up to four probes are outstanding, counting the pending request. The slot of
 every accepted probe is pushed into a four-entry FIFO, and its entry stores
 the FIFO position. An answer applies only to an entry still waiting with
@@ -133,7 +143,12 @@ Credit pulse           offered from *t* + 1 if the pulse brings the count below
 =====================  ========================================================
 
 A withdrawal is not a drop. The line stays at the head without a record and
-is judged for staleness and flushes like any waiting head. Only a new
+is judged for staleness and flushes like any waiting head. The head can
+never be dropped while ``pf_valid_q`` is high (``pfq_offer_kept``), because
+the register is loaded only for a head that is neither marked nor stale.
+A head withdrawn in the cycle a fence begins, or in its last fresh cycle, is
+therefore dropped one cycle later, as it would be without the withdrawal.
+Only a new
 ``CREDITS`` value can withdraw a request, because without a transfer the
 count cannot rise, and ``pfq_credit_withdraw`` asserts this. The present
 compare takes registers only and sits beside the fence lookup in front of
@@ -156,6 +171,16 @@ the head. The flag covers a partition that is disabled, resized and enabled
 again while the entry waits, because its row index may lie outside the new
 size. A ``SIZE`` write is accepted only while the partition is disabled, so
 no resize escapes the flag.
+
+A disabled partition is checked ahead of the share, so
+``share_drop_o`` stays low for a head whose partition is disabled in that
+cycle. Neither discard is counted, because ``mdpf_drop`` is two bits wide and
+already carries up to three drops per cycle. ``MDPF_EN`` gates only the push
+into the lookup queue, so lookups and requests already queued drain after it
+is cleared. The unit runs on ``clk_i`` and ignores sampled mode, so a lookup
+of a line issued in the first cycle of sampled mode, or queued before it, is
+made in sampled mode. The request queue has no time limit and the partition
+commands of ``wry_csr`` do not wait for it.
 
 2.6 Clocks and latency
 ----------------------
