@@ -469,7 +469,14 @@ partition is disabled, and it is discarded when it reaches the head, also
 after the partition is enabled again. Its row index was fixed at the filter
 answer, and a partition can be resized only while it is disabled, so the
 flag keeps a row index of an old ``SIZE`` from the port. None of these
-discards is counted.
+discards is counted, and a translation prefetch discarded in a cycle in
+which the share is full is not counted as a share drop either.
+
+The request queue waits for the cache without a time limit, and no
+partition command waits for it. Clearing ``MDPF_EN`` stops only new
+lookups, and the unit does not see sampled mode, so the lookup of a data
+line issued in the first cycle of sampled mode is made and its prefetch can
+be sent in sampled mode.
 
 Requests of the PC table need no such check. The walk of an invalidate starts
 only after the event path holds no work of the partition, and a disabled
@@ -614,6 +621,34 @@ mdpf resize          a partition 1 prefetch of row 739 at ``SIZE`` 10 waits
                      behind a held partition 0 prefetch while partition 1 is
                      disabled for 300 cycles and enabled at ``SIZE`` 4, and
                      only the partition 0 prefetch is sent
+withdrawn stale      a held line withdrawn by ``CREDITS`` 1 in its last
+                     cycle before it is stale under ``STALE_LIMIT`` 20 has
+                     no record for the withdrawal cycle and is dropped as
+                     stale in the next cycle
+withdrawn fence      as withdrawn stale, with a fence of the line's
+                     partition in the withdrawal cycle, and the line is
+                     dropped as flushed in the next cycle
+probe clear          ``PROBE_EN`` cleared with a request up and an answer
+                     pending 30 cycles, then set again before the answer,
+                     and the request is held 6 cycles to its handshake, the
+                     pending hit drops its line, no line is probed twice,
+                     2 issued and 1 probe hit
+bare withdrawn       a second ``wry_pfq`` built with ``PROBE_EN`` 0 under
+                     ``CTRL.PROBE_EN`` 1 and ``STALE_LIMIT`` 0 offers a
+                     withdrawn line again in the cycle after a returned
+                     credit, with no probe request
+mdpf clear           ``MDPF_EN`` cleared with 2 lookups queued, both are
+                     queried and sent, and a line issued after the clear
+                     gets no lookup
+mdpf fence off       a prefetch whose partition is fenced and disabled
+                     together is discarded without a count, and one whose
+                     partition is only fenced is sent under the fence
+mdpf sampled         a held member line issued in the first cycle of sampled
+                     mode gets its lookup, and its prefetch is sent in
+                     sampled mode
+share off            a translation prefetch with the share full and its
+                     partition disabled in the cycle the cache would take it
+                     is discarded with no share drop
 ==================== ========================================================
 
 In the credit cases the model gives the exact cycle of every request from
