@@ -1947,4 +1947,67 @@ No.  Failing case                                 Severity  Fix                 
      to 15 of the partition, because only the               Datasheet section 4.9 states the rule.
      head was checked and the row index is fixed
      at the filter answer.
+208  A metadata prefetch whose partition is       ambiguity None in the RTL, which discards the prefetch unit cases mdpf fence off and mdpf resize
+     fenced and disabled. Section 4.9 gave two              at its port without a count once its         of ``make unit-pfq``. Pass.
+     outcomes, and "disabled in any cycle after             partition is disabled before the cache takes
+     its lookup" also covered a prefetch already            it, fenced or not. Datasheet section 4.9
+     sent.                                                  states this outcome.
+209  ``PROBE_EN`` cleared with a probe request    ambiguity None in the RTL. The raised request is held  unit case probe clear. Pass.
+     up, an answer pending and lines queued. The            to its handshake, answers still apply,
+     outcome was not stated.                                unprobed lines can be offered from the
+                                                            second cycle after the access cycle, and a
+                                                            requested line is not probed again after a
+                                                            later set. Datasheet section 4.9 says so.
+210  A block built without the probe under        ambiguity None in the RTL, which offers the line again unit case bare withdrawn, on a second
+     ``CTRL.PROBE_EN`` 1 and ``STALE_LIMIT`` 0.             unprobed. Datasheet section 4.9 names the    ``wry_pfq`` built with ``PROBE_EN`` 0.
+     Read literally, section 4.9 left a withdrawn           probe in use, built in and ``PROBE_EN`` set. Pass.
+     line waiting for a probe that is never made.
+211  A withdrawal in the cycle in which the line  ambiguity None in the RTL. Datasheet section 4.9: the  unit cases withdrawn stale and withdrawn
+     goes stale or sampled mode begins. Section             withdrawal drops nothing, and a stale or     fence. Pass. Sampled mode sets the same
+     2.2 dropped the line in the first cycle with           flushed line is dropped in the next cycle,   flush mark as a fence and is reasoned.
+     ``pf_valid_o`` low, and section 4.9 kept it.           as without the withdrawal. A probe hit joins
+                                                            the outcomes.
+212  Metadata prefetch discards for a disabled    ambiguity None in the RTL. A count needs a wider       unit case share off, counter 79 unchanged.
+     partition are not counted, and a translation           ``mdpf_drop`` field in the PMU bundle        Pass. The counters do not add up to the
+     prefetch meeting a full share in the cycle             outside the issue stage, so the discards     lookups, a known weakness.
+     its partition is disabled could count in               stay uncounted. Datasheet section 4.9 states
+     ``XLAT_SHARE_SHED`` or not.                            this, and that the disable comes first with
+                                                            no share drop.
+213  How long a metadata prefetch may wait after  ambiguity None in the RTL. The request queue has no    unit case mdpf resize, a prefetch held
+     its lookup, and whether a queued one holds a           time limit, and the command completion of    over 300 cycles and sent. Pass. The
+     flush of datasheet section 6.2.                        ``wry_csr`` does not look at the issue       command side is reasoned from the RTL, no
+                                                            stage, so no command waits for it. Datasheet hang.
+                                                            sections 4.9 and 6.2 say so.
+214  Section 2.3 probed every queued line before  ambiguity Section 2.3 probes a line at most once and   none, wording.
+     its issue, against the unprobed issues of              refers to the cases of section 4.9.
+     section 4.9.
+215  When a probe is outstanding, and whether the ambiguity Section 2.3 counts a probe from its          none, wording.
+     block ignoring an answer with none                     handshake edge to the edge its answer is
+     outstanding was a guarantee.                           sampled, with the earliest answer in cycle
+                                                            *h* + 1. An answer with none outstanding is
+                                                            an L2 violation, which
+                                                            ``pfq_probe_rsp_expected`` flags.
+216  Section 5.2 makes no prefetch in sampled     ambiguity None in the RTL. Datasheet sections 4.9 and  unit case mdpf sampled. Pass.
+     mode, yet a data line issued in its first              5.2 state that queued lookups and that
+     cycle gets a lookup.                                   lookup complete, so a metadata prefetch can
+                                                            be sent in sampled mode.
+217  The 12-cycle latency needs the probe         target    None. Datasheet section 2.3 lists the port   none, wording.
+     answered at the earliest cycle and the ports           conditions. The figure is unchanged.
+     ready, which the datasheet did not say.
+218  The issue design notes named                 ambiguity The notes name the top-level port.           none, wording.
+     ``obs_drop_count_o`` for the top-level port
+     ``obs_pfdrop_count_o``.
+219  ``MDPF_EN`` cleared with lookups or metadata ambiguity None in the RTL, which gates only the push   unit case mdpf clear. Pass.
+     prefetches queued. The outcome was not                 into the lookup queue. Datasheet section
+     stated.                                                4.9: queued lookups are made, dropped or
+                                                            expired, and their prefetches are sent.
 ==== ============================================ ========= ============================================ ==========================================
+
+20.1 Review of the issue stage after the probe and flag mends
+-------------------------------------------------------------
+
+Cases 208 to 219 come from a reviewer who had no part in the design and read
+only the specification after the mends of cases 206 and 207. Each case was
+checked against the RTL, which needed no change, and the datasheet now
+states the outcome the RTL gives. The unit cases named in the table were
+added to ``make unit-pfq`` and run on the current RTL.
