@@ -160,9 +160,10 @@ edge at which its request transfers until the rising edge at which its
 answer is sampled. For a request that transfers in cycle *h*, the answer
 can come in cycle *h* + 1 at the earliest, and any number of cycles later.
 At most four probes are outstanding. The L2 must not raise
-``probe_rsp_valid_i`` while no probe is outstanding, which includes cycle
-*h* of the only outstanding request. Such an answer breaks the protocol and
-is flagged by an assertion of the block.
+``probe_rsp_valid_i`` while no probe is outstanding. A request that
+transfers in cycle *h* is not yet outstanding in that cycle, so its own
+answer must not come in cycle *h*. Such an answer breaks the protocol and is
+flagged by an assertion of the block.
 
 The requirements' latency target of 12 cycles from a key event to its first
 prefetch holds only under the port conditions below, the first two with
@@ -725,8 +726,8 @@ A write that clears ``PROBE_EN`` in access cycle *a* stops new probe
 requests, and the last one can be raised in cycle *a* + 1. A raised request
 is held until its handshake. Every probe whose request transfers, before or
 after the clear, is outstanding until its answer, and the answer applies as
-usual, so a hit drops the line and a miss lets it be issued. Such a line is
-not offered before its answer. Lines still queued unprobed can be offered
+usual, so a hit drops the line and a miss lets it be issued. A line whose
+probe request was raised is not offered before its answer. Lines still queued unprobed can be offered
 without a probe from cycle *a* + 2 on. When ``PROBE_EN`` is set again, a
 line whose probe request was raised is not probed again, and the lines
 still unprobed are probed before they are offered.
