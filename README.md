@@ -282,7 +282,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `row_order_classes` checks the order of trainings across the two request classes on every record, but its rounds give only about 2 merges in 540 accesses, so the order of predicts against earlier trainings on one row is checked on few rows (section 10.22).
 * Between the `obs_acc` record of a reallocation and the first record of the new allocation, the model accepts a stale record of the old allocation as well as a merge or tag miss judged on it, because the ports do not show on which side of the reallocation a row was judged (*Wryneck-PF Top-Level Verification*, section 4.1).
 * A translation training on the row of a data key line, 1 to 9 cycles ahead of the key event, delays the line's first prefetch to 13 to 21 cycles. The translation specification (section 5) exempts the case from the 12-cycle figure, the requirements do not, and `xlat_alias_latency` fails on it (*Wryneck-PF Top-Level Verification*, section 10.23, and *Design Review Record*, case 163). Its expected failure is matched on the reason without the measured latency, so a longer delay of that first prefetch would still count as the expected failure. A data head held for a translation request of its row also waits while a translation request ahead of that one waits for a fill, which stops data admission for about a fill and sheds data requests with every data row on chip. This was reasoned by a reviewer and has no test (case 175).
-* The outcome of a `PROBE_EN` change with lines queued unprobed or a probe outstanding, and the cycle in which a fence begins for the issue queue, are not defined by the datasheet (*Design Review Record*, cases 160 and 161).
+* A metadata prefetch discarded because its partition was disabled while it waited, and a filter answer for a disabled partition, are counted nowhere, so no sum of the metadata-prefetch counters matches the lookups, and a queued metadata prefetch has no wait limit behind PC-table requests (datasheet section 4.9, *Design Review Record*, section 20.1). A withdrawal in the first cycle of sampled mode was reasoned and not run, and the no_probe rule of section 4.9 is checked on a second issue stage in the unit test of `wry_pfq`, not on the no_probe build of the top. The cycle in which a fence begins for the issue queue is not defined by the datasheet (case 161).
 * The model cannot see when a bus-error invalidate starts, so it accepts a second invalidate after an error that met a waiting one, which the datasheet does not allow, as well as the single one it does.
 * The sampled-mode write-around is checked by `make formal` only to depth 20 (task `mdc_order_around`), and the writeback-ordering induction assumes sampled mode off. The waiter-slot reservation of the miss registers is proved by induction only at the reduced sizes (task `mdc_wait`, 4 miss registers and 8 waiter slots), and at full size only the RTL's simulation assertions check it (*Metadata Cache Formal Proofs*, sections 6.4 and 7).
 * At k 1 and one event per cycle, above the sustained intake rate, prediction all but stops, because most predicts are shed or find their key gone from the list, and triggers are shed (section 10.21).
