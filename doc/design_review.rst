@@ -1680,7 +1680,8 @@ No.  Failing case                                 Severity  Fix                 
 159  A limit lowered from 10 to 5 with the        ambiguity Datasheet section 4.9: the line stays        ``wry_pfq`` unit test.
      offered line stale by the old limit in the             offered unless it is stale by the old limit.
      next cycle. Two readings.
-160  ``PROBE_EN`` set, cleared or toggled with    ambiguity Open.                                        none, a known weakness.
+160  ``PROBE_EN`` set, cleared or toggled with    ambiguity Closed by datasheet 4.9 (cases 206, 209).    unit cases ``withdrawn unprobed``
+                                                                                                         and ``probe clear`` of ``unit-pfq``.
      lines queued unprobed or a probe
      outstanding.
 161  A fence of the partition of an offered line. ambiguity Open.                                        none, a known weakness.
@@ -2017,3 +2018,4 @@ only the specification after the mends of cases 206 and 207. Each case was
 checked against the RTL, which needed no change, and the datasheet now
 states the outcome the RTL gives. The unit cases named in the table were
 added to ``make unit-pfq`` and run on the current RTL.
+
