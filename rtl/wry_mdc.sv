@@ -265,10 +265,17 @@ module wry_mdc
   // here at once, to avoid waiting behind a PC-table request that waits for
   // an MSHR. The drop is held back while S1 holds a prefetch, which may drop
   // in the same cycle and would share the single counter pulse.
+  // The drop reads the row check directly and not through xreq_take, because
+  // data_head is low whenever admit_free is high and req_valid_i is low.
+  logic mdpf_hold;
+  logic mdpf_gate;
+
   assign s1_mdpf = s1_valid && s1_op.kind == MDC_OP_REQ && s1_op.req.op == MD_MDPF;
   assign mdpf_enter = admit_free && !req_valid_i && !xreq_take;
   assign mdpf_short = mh_free_cnt < CNT_W'(MDPF_MIN_FREE_MSHR) + unresolved;
-  assign mdpf_drop = mdpf_valid_i && !mdpf_enter && mdpf_short && !s1_mdpf;
+  assign mdpf_hold  = !admit_free || req_valid_i;
+  assign mdpf_gate  = mdpf_valid_i && mdpf_short && !s1_mdpf;
+  assign mdpf_drop  = mdpf_gate && (mdpf_hold || (xreq_valid_i && !xrow_busy));
   assign mdpf_ready_o = mdpf_enter || (mdpf_short && !s1_mdpf);
   assign new_valid = (req_valid_i && req_ready_o) || xreq_take || (mdpf_valid_i && mdpf_enter);
   assign new_req   = data_head ? req_i : xreq_take ? xreq_i : mdpf_i;
@@ -298,6 +305,13 @@ module wry_mdc
   assign s0_valid = sel_rp || sel_fop || sel_walk || sel_hold || sel_new;
   assign s0_go    = s0_valid && (!s1_valid || s1_adv) && !s0_stall;
   assign s0_take  = s0_go && !s0_closed;
+
+  // The replay take compares the replay set with the result write itself.
+  // Through s0_stall it would wait for the source select of a new request,
+  // and with it for the row check of the translation head.
+  logic rp_stall;
+
+  assign rp_stall = res_write && (res_slot[MDC_SLOT_W-1:MDC_WAY_W] == rp_slot[MDC_SLOT_W-1:MDC_WAY_W]);
 
   // A request of the fill register's row waits in the hold register while
   // the waiter list is closed. Only replays drain the list, and they go
@@ -344,7 +358,7 @@ module wry_mdc
     end
   end
 
-  assign rp_take   = s0_go && sel_rp;
+  assign rp_take   = sel_rp && (!s1_valid || s1_adv) && !rp_stall;
   assign fop_take  = s0_go && sel_fop;
   assign walk_take = s0_go && sel_walk;
 
@@ -783,15 +797,39 @@ module wry_mdc
   logic                    xdone_s1;
   logic                    xdone_pred;
   logic                    xdone_mdpf;
+  logic                    xdone_mdpf_busy;
+  logic                    xdone_mdpf_free;
+  logic [XSHARE_CNT_W-1:0] xdone_early;
+  logic [XSHARE_CNT_W-1:0] xdone_plus1;
+  logic [XSHARE_CNT_W-1:0] xdone_plus2;
+  logic [XSHARE_CNT_W-1:0] xdone_low;
+  logic [XSHARE_CNT_W-1:0] xdone_high;
+  logic [XSHARE_CNT_W-1:0] xdone_busy;
+  logic [XSHARE_CNT_W-1:0] xdone_free;
 
   assign xdone_s1 = s1_valid && s1_op.req.xlat && (s1_op.kind == MDC_OP_REQ || s1_op.kind == MDC_OP_REPLAY)
                  && (s1_discard || (s1_mdpf && !mh_alloc));
   assign xdone_pred = pred_valid_o && pred_ready_i && pred_o.xlat;
   assign xdone_mdpf = mdpf_drop && mdpf_i.xlat;
 
-  assign xlat_done = XSHARE_CNT_W'(xdone_s1) + XSHARE_CNT_W'(xdone_pred) + XSHARE_CNT_W'(res_done_xlat)
-                   + XSHARE_CNT_W'(mh_discard_xlat) + XSHARE_CNT_W'(xdone_mdpf)
-                   + XSHARE_CNT_W'(mh_xlat_mdpf_done);
+  // Sum, latest terms last
+  // The waiter drop follows the replay take and the admission drop follows
+  // the row check of the translation head, so both are added by selects
+  // after the other four terms. The sum is formed for both values of the
+  // row check, which then selects it at the port.
+  assign xdone_mdpf_busy = mdpf_gate && mdpf_i.xlat && mdpf_hold;
+  assign xdone_mdpf_free = mdpf_gate && mdpf_i.xlat && (mdpf_hold || xreq_valid_i);
+
+  assign xdone_early = XSHARE_CNT_W'(xdone_pred) + XSHARE_CNT_W'(res_done_xlat)
+                     + XSHARE_CNT_W'(mh_xlat_mdpf_done) + XSHARE_CNT_W'(xdone_s1);
+  assign xdone_plus1 = xdone_early + XSHARE_CNT_W'(1);
+  assign xdone_plus2 = xdone_early + XSHARE_CNT_W'(2);
+
+  assign xdone_low  = mh_discard_xlat ? xdone_plus1 : xdone_early;
+  assign xdone_high = mh_discard_xlat ? xdone_plus2 : xdone_plus1;
+  assign xdone_busy = xdone_mdpf_busy ? xdone_high : xdone_low;
+  assign xdone_free = xdone_mdpf_free ? xdone_high : xdone_low;
+  assign xlat_done  = xrow_busy ? xdone_busy : xdone_free;
   assign xlat_done_o = xlat_done;
 
   // Inputs and fields the cache does not use
@@ -815,6 +853,11 @@ module wry_mdc
               (req_valid_i && admit_free && !req_wait_i && !req_ready_o) |-> xreq_take)
   `WRY_ASSERT(a_data_not_past_xlat, (req_valid_i && req_ready_o) |-> !req_wait_i)
   `WRY_ASSERT(a_xreq_row_free, xreq_take |-> !xrow_busy)
+  `WRY_ASSERT(a_rp_take_go, rp_take == (s0_go && sel_rp))
+  `WRY_ASSERT(a_xlat_done_sum,
+              xlat_done == XSHARE_CNT_W'(xdone_s1) + XSHARE_CNT_W'(xdone_pred) + XSHARE_CNT_W'(res_done_xlat)
+                         + XSHARE_CNT_W'(mh_discard_xlat) + XSHARE_CNT_W'(xdone_mdpf)
+                         + XSHARE_CNT_W'(mh_xlat_mdpf_done))
 
   // A fill is never requested while a write of its row is buffered or
   // outstanding; such a miss is served from the buffer.
