@@ -129,7 +129,6 @@ module wry_mdc
   logic                           mh_fill;
   logic                           mh_discard;
   logic                           mh_discard_xlat;
-  logic                           mh_discard_xlat_ready;
   logic                           mh_xlat_mdpf_done;
   logic                           mh_row_train;
   logic                           fop_dirty;
@@ -636,7 +635,6 @@ module wry_mdc
       .row_key_i       (xreq_key),
       .row_train_o     (mh_row_train),
       .discard_xlat_o  (mh_discard_xlat),
-      .discard_xlat_ready_o(mh_discard_xlat_ready),
       .xlat_mdpf_done_o(mh_xlat_mdpf_done),
       .obs_predict_o   (obs_mshr_predict),
       .obs_train_o     (obs_mshr_train),
@@ -804,18 +802,10 @@ module wry_mdc
   logic [XSHARE_CNT_W-1:0] xdone_early;
   logic [XSHARE_CNT_W-1:0] xdone_plus1;
   logic [XSHARE_CNT_W-1:0] xdone_plus2;
-  logic                    xdrop_adv;
-  logic                    xdrop_stay;
-  logic [XSHARE_CNT_W-1:0] xdone_adv_low;
-  logic [XSHARE_CNT_W-1:0] xdone_adv_high;
-  logic [XSHARE_CNT_W-1:0] xdone_stay_low;
-  logic [XSHARE_CNT_W-1:0] xdone_stay_high;
-  logic [XSHARE_CNT_W-1:0] xdone_adv_busy;
-  logic [XSHARE_CNT_W-1:0] xdone_adv_free;
-  logic [XSHARE_CNT_W-1:0] xdone_stay_busy;
-  logic [XSHARE_CNT_W-1:0] xdone_stay_free;
-  logic [XSHARE_CNT_W-1:0] xdone_adv;
-  logic [XSHARE_CNT_W-1:0] xdone_stay;
+  logic [XSHARE_CNT_W-1:0] xdone_low;
+  logic [XSHARE_CNT_W-1:0] xdone_high;
+  logic [XSHARE_CNT_W-1:0] xdone_busy;
+  logic [XSHARE_CNT_W-1:0] xdone_free;
 
   assign xdone_s1 = s1_valid && s1_op.req.xlat && (s1_op.kind == MDC_OP_REQ || s1_op.kind == MDC_OP_REPLAY)
                  && (s1_discard || (s1_mdpf && !mh_alloc));
@@ -823,35 +813,23 @@ module wry_mdc
   assign xdone_mdpf = mdpf_drop && mdpf_i.xlat;
 
   // Sum, latest terms last
-  // The waiter drop follows the replay take, and with it the S1 advance, and
-  // the admission drop follows the row check of the translation head. The
-  // other four terms are added first. The waiter drop is formed for both
-  // values of the S1 advance and the admission drop for both values of the
-  // row check, and those two select the sum at the port.
+  // The waiter drop follows the replay take and the admission drop follows
+  // the row check of the translation head, so both are added by selects
+  // after the other four terms. The sum is formed for both values of the
+  // row check, which then selects it at the port.
   assign xdone_mdpf_busy = mdpf_gate && mdpf_i.xlat && mdpf_hold;
   assign xdone_mdpf_free = mdpf_gate && mdpf_i.xlat && (mdpf_hold || xreq_valid_i);
-
-  assign xdrop_adv  = mh_discard_xlat_ready && (!rp_valid || !rp_stall);
-  assign xdrop_stay = mh_discard_xlat_ready && (!rp_valid || (!s1_valid && !rp_stall));
 
   assign xdone_early = XSHARE_CNT_W'(xdone_pred) + XSHARE_CNT_W'(res_done_xlat)
                      + XSHARE_CNT_W'(mh_xlat_mdpf_done) + XSHARE_CNT_W'(xdone_s1);
   assign xdone_plus1 = xdone_early + XSHARE_CNT_W'(1);
   assign xdone_plus2 = xdone_early + XSHARE_CNT_W'(2);
 
-  assign xdone_adv_low   = xdrop_adv ? xdone_plus1 : xdone_early;
-  assign xdone_adv_high  = xdrop_adv ? xdone_plus2 : xdone_plus1;
-  assign xdone_stay_low  = xdrop_stay ? xdone_plus1 : xdone_early;
-  assign xdone_stay_high = xdrop_stay ? xdone_plus2 : xdone_plus1;
-
-  assign xdone_adv_busy  = xdone_mdpf_busy ? xdone_adv_high : xdone_adv_low;
-  assign xdone_adv_free  = xdone_mdpf_free ? xdone_adv_high : xdone_adv_low;
-  assign xdone_stay_busy = xdone_mdpf_busy ? xdone_stay_high : xdone_stay_low;
-  assign xdone_stay_free = xdone_mdpf_free ? xdone_stay_high : xdone_stay_low;
-
-  assign xdone_adv  = xrow_busy ? xdone_adv_busy : xdone_adv_free;
-  assign xdone_stay = xrow_busy ? xdone_stay_busy : xdone_stay_free;
-  assign xlat_done = s1_adv ? xdone_adv : xdone_stay;
+  assign xdone_low  = mh_discard_xlat ? xdone_plus1 : xdone_early;
+  assign xdone_high = mh_discard_xlat ? xdone_plus2 : xdone_plus1;
+  assign xdone_busy = xdone_mdpf_busy ? xdone_high : xdone_low;
+  assign xdone_free = xdone_mdpf_free ? xdone_high : xdone_low;
+  assign xlat_done  = xrow_busy ? xdone_busy : xdone_free;
   assign xlat_done_o = xlat_done;
 
   // Inputs and fields the cache does not use

@@ -85,7 +85,6 @@ module wry_mdc_miss
   output logic                fill_o,
   output logic                discard_o,
   output logic                discard_xlat_o,
-  output logic                discard_xlat_ready_o,
   output logic                xlat_mdpf_done_o,
   output logic [ CNT_W-1:0]   obs_predict_o,
   output logic [ CNT_W-1:0]   obs_train_o,
@@ -275,11 +274,6 @@ module wry_mdc_miss
   assign discard_xlat_o   = discard_o && wslot_xlat_q[pop_idx];
   assign xlat_mdpf_done_o = (fill_done_i && mshr_xlat_mdpf_q[fr_mshr_q])
                           || ((fr_load_dram || fr_load_wb) && load_discard && mshr_xlat_mdpf_q[load_mshr]);
-
-  // The waiter drop as it would be with the replay register free or taken,
-  // so that the cache can add the replay take last
-  assign discard_xlat_ready_o = draining && listed_q[fr_mshr_q] && !(fr_around_q && around_popped_q)
-                              && pop_drop && wslot_xlat_q[pop_idx];
 
   // ===========================================================================
   // Write-around
