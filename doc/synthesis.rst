@@ -1208,6 +1208,8 @@ with 8,141 reset pins, and are extrapolations as in section 6.12. The
 negative hold slack is of the kinds of section 6.12 and is left to the
 layout flow.
 
+Section 6.16 gives the unit after the rewrite of this path.
+
 6.15 wry_pfq after the credit change
 ------------------------------------
 
@@ -1249,6 +1251,123 @@ unit fails setup at either corner, and the worst is again an input path from
 ``batch_i``. The issue path from ``pf_ready_i`` was not reported on its own.
 The negative setup figure over all paths is the extrapolated recovery of
 section 6.12.
+
+6.16 wry_mdc after the admission rewrite
+----------------------------------------
+
+Revision 5497171 rewrites the logic of ``wry_mdc`` that feeds
+``xlat_done_o`` with no change in any cycle. The admission drop of a
+metadata prefetch reads the row check of the translation head directly, as
+``mdpf_valid_i && mdpf_short && !s1_mdpf && (!admit_free || req_valid_i ||
+(xreq_valid_i && !xrow_busy))``, because the data head is low whenever
+``admit_free`` is high and ``req_valid_i`` is low. The waiter drop of the
+miss handling and the admission drop are added after the other four terms,
+and the sum is formed for both values of the row check, which selects it at
+the port. The replay take compares the replay set with the result write
+itself and no longer passes the stall of S0, which follows the source select
+of a new request. An equivalence check in Yosys proved every output and
+register input of the new top level of the unit equal to that of 32a8ecb,
+with the lookup stage included and the other submodules cut at their ports.
+
+The unit was synthesized alone at full size with the command below, beside
+a layout. The summary names 5497171-dirty, because an edit of the design
+notes was not yet committed, and the RTL is that of 5497171. The run took
+1,608 s, and its Yosys process held 0.43 GB.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_mdc NUM_CORES=1 OUT=build
+
+A second form, on revision 524a941, also formed the waiter drop for both
+values of the S1 advance and selected the sum by it last. It was run with
+the same command in 1,497 s and was taken back, because it missed the
+budget by more and lost 44.6 ps between registers. The figures are listed
+below against section 6.14, with slack in picoseconds.
+
+==========================  ===========  ===========  ===========
+Figure                      32a8ecb      5497171      524a941
+==========================  ===========  ===========  ===========
+Cells                           103,270      103,085      105,532
+Area (um2)                       39,077       39,073       39,214
+Macros                               20           20           20
+Check problems                        0            0            0
+Setup WC, all paths            -47588.1     -47588.1     -47588.1
+Setup WC, data paths             -240.9        -48.1        -59.0
+Setup WC, reg-reg                 132.6        199.3        154.7
+Setup WC, output                  -85.5         -4.1          3.7
+Setup BC, all paths            -19036.8     -19036.8     -19036.8
+Setup BC, data paths              520.2        600.4        602.8
+Hold WC                            -6.1         -6.1         -6.1
+Hold BC                           -54.8        -54.8        -54.8
+Recovery WC                    -47588.1     -47588.1     -47588.1
+Removal WC                      25299.6      25299.6      25299.6
+==========================  ===========  ===========  ===========
+
+The worst slow-corner paths of 5497171 are listed below.
+
+=============  ========================  ==================================  ======  ============
+Class          Start                     End                                 Slack   Levels
+=============  ========================  ==================================  ======  ============
+feedthrough    ``part_fence_i[2]``       ``xlat_done_o[1]``                  -48.1   28
+output         ``u_lookup.op_o[11]``     ``xlat_done_o[1]``                   -4.1   35
+internal       ``u_lookup.op_o[11]``     ``u_lookup.u_keys`` macro           199.3   not recorded
+input          ``part_fence_i[2]``       ``u_miss.train_seen_q``             217.5   not recorded
+=============  ========================  ==================================  ======  ============
+
+The unit still fails setup at the slow corner on ``xlat_done_o``, on one
+feedthrough endpoint and one output endpoint, by far less than in section
+6.14. No path from ``xreq_i`` is among the three worst feedthrough paths,
+which all start at ``part_fence_i[2]``. The worst path
+now leaves ``part_fence_i[2]`` through the fence of the S1 request, the S1
+advance, the replay take and the pop of the waiter list, and reaches the
+port 1,248 ps after its input against the 1,200 ps of section 2.1. The
+register path from the S1 set (``u_lookup.op_o[11]``) joins it at the S1
+advance. From the gate where the two paths meet, whose loads include the
+hold register and the stage registers as those of the S1 advance do, 14
+cells lead to the port, where the RTL has four gates and three selects.
+ABC maps for the clock period and does not see the port budgets, so these
+paths are mapped for area. The second form showed that the mapper rebuilds
+the sum whichever form the RTL gives.
+
+No change that keeps every cycle was found to meet the budget in these
+runs. Registering the waiter drop in the count would take the S1 advance
+off the path, but ``xlat_done_o`` would then report a waiter dropped at the pop one cycle
+late. The count of translation requests in flight in ``wry_pctab`` would
+hold that request one cycle longer, which can delay the admission of a
+translation request by a cycle, and the datasheet timing of the port, the
+model and the checks of the count would have to follow. This was not built.
+The recovery, removal and hold figures are of the kinds of section 6.14.
+
+The layout size set of section 8.3 was synthesized on revision 4bb1fdb,
+whose RTL is that of 5497171, with the command below. The summary names
+4bb1fdb-dirty, because the edits of this document were not yet committed.
+The run took 468 s.
+
+.. code-block:: sh
+
+   make synth DESIGN=wry_mdc WRY_SIZE=layout NUM_CORES=1 OUT=build/layout
+
+Its figures are listed below against the run of section 8.3 (042c86a), with
+slack in picoseconds.
+
+==========================  ===========  ===========
+Figure                      042c86a      4bb1fdb
+==========================  ===========  ===========
+Cells                            47,005       58,295
+Flops                             8,108        8,909
+Area (um2)                 not listed         32,726
+Macros                               20           20
+Setup WC, data paths              496.7        182.9
+Setup WC, reg-reg                 530.1        668.3
+Setup BC, data paths              952.8        716.5
+Hold WC                    not listed           -6.1
+Hold BC                    not listed          -54.8
+==========================  ===========  ===========
+
+At the layout size set the unit is above 50,000 cells and meets setup on
+every data path at both corners. The worst path is again the feedthrough
+from ``part_fence_i[2]`` to ``xlat_done_o[1]``. The recovery figures come
+from one unbuffered net to 4,113 reset pins, as at full size.
 
 7. Paths to check
 =================

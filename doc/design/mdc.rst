@@ -454,6 +454,14 @@ fill discarded at its load      the same, after a read error or a fence
 admission drop                  metadata prefetch (``mdpf_i.xlat``)
 =============================== =============================================
 
+The sum is formed for both values of the row check of the translation head
+and selected by it at the port, so that in the RTL the row check reaches
+``xlat_done_o`` through one select. The waiter dropped at the pop and
+the admission drop are added after the other terms, because they follow the
+replay take and the row check. The replay take compares the set of the
+replay register with a result write on its own, and not through the stall
+of S0, which would follow the source select of a new request.
+
 A metadata prefetch served from the writeback buffer completes when that
 fill is written, not at its S1 hit. A read error and a fence treat
 translation work as data work, so a translation row whose read failed is
@@ -692,6 +700,10 @@ Assertion                       Property
                                 taken
 ``a_xreq_row_free``             no translation request taken while a training
                                 of its row is in the unit
+``a_rp_take_go``                the replay take equals a replay in S0 that
+                                goes ahead
+``a_xlat_done_sum``             ``xlat_done_o`` equals the plain sum of its
+                                six terms
 ``a_result_not_lost``           a held result leaves when the next arrives
 ``a_yield_bound``,              only a translation result yields, and never
 ``a_yield_xlat_only``           more than ``XWRITE_YIELD`` cycles
