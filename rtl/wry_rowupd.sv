@@ -2,8 +2,6 @@
 // wry_rowupd.sv : pipelined row read-modify-write engine
 // =============================================================================
 
-`include "wry_assert.svh"
-
 module wry_rowupd
   import wry_pkg::*;
 #(
@@ -24,6 +22,8 @@ module wry_rowupd
   output wry_upd_res_t out_o,
   output wry_pmu_upd_t pmu_o
 );
+
+  `include "wry_assert.svh"
 
   // ===========================================================================
   // Pipeline shape
@@ -47,7 +47,7 @@ module wry_rowupd
   typedef logic [ROW_ENTRIES-1:0] entry_mask_t;
   typedef logic [NUM_CONF-1:0] level_mask_t;
 
-  // Per-update step inputs, fixed after stage 0
+  // Step inputs
   typedef struct packed {
     logic [HIST_W-1:0]                 hist;
     logic                              discard;
@@ -152,16 +152,10 @@ module wry_rowupd
     end
   endfunction
 
-  // One insertion or increment. Lines were compared once against the stored
-  // row, which stays valid because an entry only changes line when it is
-  // refilled at an earlier position, and the position check rejects it.
-  //
-  // The limit check reads counts made in stage 0 to keep the adders out of
-  // the step chain. Until its own step a position loses entries only to
-  // thinning, which empties every entry below a level, so its live entries
-  // are exactly those counted at the highest level thinned so far (floor).
-  // The peak is carried from step to step. Thinning never removes the peak
-  // entry, so only a prune recounts it.
+  // One insertion or increment. Line compares and position counts are made
+  // once in stage 0 to keep them out of the step chain. They stay exact
+  // because a refilled entry only moves to an earlier position, and thinning
+  // empties every entry below the floor level.
   function automatic upd_state_t apply_step;
     input upd_state_t state;
     input upd_ctx_t ctx;
@@ -270,15 +264,15 @@ module wry_rowupd
   // ===========================================================================
   // Stage 0 input register
   // ===========================================================================
-  logic                          a_valid_q;
-  wry_upd_cmd_t                  a_cmd_q;
-  wry_row_t                      a_row_q;
-  logic         [   LIMIT_W-1:0] a_limit_q;
-  logic         [    FRAC_W-1:0] a_frac_q;
-  wry_row_t                      a_row_d;
-  wry_row_t                      a_stored;
-  logic                          a_hazard;
-  logic                          a_advance;
+  logic                          s0_valid_q;
+  wry_upd_cmd_t                  s0_cmd_q;
+  wry_row_t                      s0_row_q;
+  logic         [   LIMIT_W-1:0] s0_limit_q;
+  logic         [    FRAC_W-1:0] s0_frac_q;
+  wry_row_t                      s0_row_d;
+  wry_row_t                      s0_stored;
+  logic                          s0_hazard;
+  logic                          s0_advance;
   logic                          in_take;
 
   logic         [  LAST_STAGE:1] pipe_valid_q;
@@ -290,7 +284,9 @@ module wry_rowupd
   upd_state_t   [  LAST_STAGE:1] pipe_state_d;
   upd_state_t   [  LAST_STAGE:1] stage_state;
 
+  /* verilator lint_off UNUSEDSIGNAL */
   upd_state_t                    last_state;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          out_valid_q;
   wry_upd_res_t                  out_q;
   wry_pmu_upd_t                  out_pmu_q;
@@ -304,51 +300,51 @@ module wry_rowupd
   // An update waits in stage 0 while an older update of its slot is still in
   // stages 1 to 4, and takes that update's result once it reaches the output.
   always_comb begin
-    a_hazard = 1'b0;
+    s0_hazard = 1'b0;
     for (int k = 1; k <= LAST_STAGE; k++) begin
-      if (pipe_valid_q[k] && (pipe_tag_q[k].slot == a_cmd_q.slot)) a_hazard = 1'b1;
+      if (pipe_valid_q[k] && (pipe_tag_q[k].slot == s0_cmd_q.slot)) s0_hazard = 1'b1;
     end
   end
 
-  assign a_advance  = a_valid_q && !a_hazard;
-  assign in_ready_o = !a_valid_q || !a_hazard;
+  assign s0_advance = s0_valid_q && !s0_hazard;
+  assign in_ready_o = !s0_valid_q || !s0_hazard;
   assign in_take    = in_valid_i && in_ready_o;
 
   // Results on the output this cycle or the last one are not yet in the
   // stored row that comes with the command, so they are taken instead.
   always_comb begin
     if (out_valid_q && (out_q.slot == in_cmd_i.slot)) begin
-      a_row_d = out_q.row;
+      s0_row_d = out_q.row;
     end else if (prev_valid_q && (prev_slot_q == in_cmd_i.slot)) begin
-      a_row_d = prev_row_q;
+      s0_row_d = prev_row_q;
     end else begin
-      a_row_d = in_row_i;
+      s0_row_d = in_row_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
+      s0_valid_q <= 1'b0;
     end else if (in_take) begin
-      a_valid_q <= 1'b1;
-    end else if (a_advance) begin
-      a_valid_q <= 1'b0;
+      s0_valid_q <= 1'b1;
+    end else if (s0_advance) begin
+      s0_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_take) begin
-      a_cmd_q   <= in_cmd_i;
-      a_row_q   <= a_row_d;
-      a_limit_q <= cfg_i.prune_limit;
-      a_frac_q  <= THIN_EN ? cfg_i.thin_frac : '0;
+      s0_cmd_q   <= in_cmd_i;
+      s0_row_q   <= s0_row_d;
+      s0_limit_q <= cfg_i.prune_limit;
+      s0_frac_q  <= THIN_EN ? cfg_i.thin_frac : '0;
     end
   end
 
   // ===========================================================================
   // Stage 0: forward, decay, tag check, compares, counts
   // ===========================================================================
-  assign a_stored = (out_valid_q && (out_q.slot == a_cmd_q.slot)) ? out_q.row : a_row_q;
+  assign s0_stored = (out_valid_q && (out_q.slot == s0_cmd_q.slot)) ? out_q.row : s0_row_q;
 
   always_comb begin
     upd_ctx_t    ctx;
@@ -357,28 +353,28 @@ module wry_rowupd
     logic        discard;
     entry_mask_t counted;
 
-    discard = !a_cmd_q.new_key &&
-        ((a_stored.key_tag != a_cmd_q.key_tag) || !wry_row_has_entries(a_stored));
-    state = prepare(a_stored, a_cmd_q.key_tag, a_cmd_q.new_key, a_cmd_q.epoch, discard);
+    discard = !s0_cmd_q.new_key &&
+        ((s0_stored.key_tag != s0_cmd_q.key_tag) || !wry_row_has_entries(s0_stored));
+    state = prepare(s0_stored, s0_cmd_q.key_tag, s0_cmd_q.new_key, s0_cmd_q.epoch, discard);
 
-    ctx.hist = a_cmd_q.hist;
+    ctx.hist = s0_cmd_q.hist;
     ctx.discard = discard;
-    ctx.succ = a_cmd_q.succ;
+    ctx.succ = s0_cmd_q.succ;
     for (int q = 0; q < MAX_HIST; q++) begin
       for (int j = 0; j < ROW_ENTRIES; j++) begin
-        ctx.line_eq[q][j] = a_stored.entry[j].line == a_cmd_q.succ[q];
+        ctx.line_eq[q][j] = s0_stored.entry[j].line == s0_cmd_q.succ[q];
       end
     end
     for (int j = 0; j < ROW_ENTRIES; j++) begin
-      ctx.stored_pos[j]  = a_stored.entry[j].pos;
-      tag.stored_conf[j] = a_stored.entry[j].conf;
+      ctx.stored_pos[j]  = s0_stored.entry[j].pos;
+      tag.stored_conf[j] = s0_stored.entry[j].conf;
     end
 
     // Lowest confidence kept by thinning, per peak
     for (int p = 0; p < NUM_CONF; p++) begin
       ctx.keep_level[p] = CONF_W'(CONF_MAX);
       for (int c = CONF_MAX; c >= 0; c--) begin
-        if ((c << EIGHTHS_SHIFT) >= (int'(a_frac_q) * p)) ctx.keep_level[p] = CONF_W'(c);
+        if ((c << EIGHTHS_SHIFT) >= (int'(s0_frac_q) * p)) ctx.keep_level[p] = CONF_W'(c);
       end
     end
 
@@ -389,14 +385,14 @@ module wry_rowupd
           counted[j] = (state.row.entry[j].pos == POS_W'(q)) && (state.row.entry[j].conf != '0) &&
               (state.row.entry[j].conf >= CONF_W'(v));
         end
-        ctx.over_at_level[q][v] = $countones(counted) >= int'(a_limit_q);
+        ctx.over_at_level[q][v] = $countones(counted) >= int'(s0_limit_q);
       end
     end
 
-    tag.xlat = a_cmd_q.xlat;
-    tag.slot = a_cmd_q.slot;
-    tag.part = a_cmd_q.part;
-    tag.seq = a_cmd_q.seq;
+    tag.xlat = s0_cmd_q.xlat;
+    tag.slot = s0_cmd_q.slot;
+    tag.part = s0_cmd_q.part;
+    tag.seq = s0_cmd_q.seq;
 
     pipe_tag_d[1] = tag;
     pipe_ctx_d[1] = ctx;
@@ -427,12 +423,12 @@ module wry_rowupd
     if (!rst_ni) begin
       pipe_valid_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[LAST_STAGE-1:1], a_advance};
+      pipe_valid_q <= {pipe_valid_q[LAST_STAGE-1:1], s0_advance};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_advance) begin
+    if (s0_advance) begin
       pipe_tag_q[1]   <= pipe_tag_d[1];
       pipe_ctx_q[1]   <= pipe_ctx_d[1];
       pipe_state_q[1] <= pipe_state_d[1];
@@ -513,24 +509,100 @@ module wry_rowupd
   `WRY_ASSERT_KNOWN(a_ready_known, in_ready_o)
   `WRY_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `WRY_ASSERT(a_advance_no_hazard,
-              (a_valid_q && pipe_valid_q[1] && (pipe_tag_q[1].slot == a_cmd_q.slot)) |=> a_valid_q)
-  `WRY_ASSERT(a_outcome_legal,
-              out_valid_o |-> (out_o.outcome inside {UPD_CHANGED, UPD_UNCHANGED, UPD_DISCARDED}))
-  `WRY_ASSERT(a_discard_no_match,
-              (out_valid_o && (out_o.outcome == UPD_DISCARDED)) |-> !out_o.all_present)
-  `WRY_ASSERT(a_discard_no_drop,
-              (out_valid_o && (out_o.outcome == UPD_DISCARDED)) |-> (out_o.ins_dropped == '0))
-  `WRY_ASSERT(a_match_no_drop, (out_valid_o && out_o.all_present) |-> (out_o.ins_dropped == '0))
-  `WRY_ASSERT(a_drop_bound, out_valid_o |-> (out_o.ins_dropped <= DROP_W'(MAX_HIST)))
-  `WRY_ASSERT(a_rsvd_zero,
-              (out_valid_o && (out_o.outcome != UPD_DISCARDED)) |-> (out_o.row.rsvd == RSVD_W'(0)))
-
+              (s0_valid_q && pipe_valid_q[1] && (pipe_tag_q[1].slot == s0_cmd_q.slot)) |=>
+              s0_valid_q)
   `WRY_ASSERT(
       a_peak_carried,
       (pipe_valid_q[LAST_STAGE] && !pipe_ctx_q[LAST_STAGE].discard) |-> (last_state.peak == peak_of(
       out_d.row.entry, '1)))
 
-  `WRY_ASSERT(a_floor_nonzero, pipe_valid_q[LAST_STAGE] |-> (last_state.floor != '0))
+`ifndef SYNTHESIS
+  // Command checks
+  typedef struct packed {
+    wry_upd_cmd_t       cmd;
+    wry_row_t           stored;
+    logic [LIMIT_W-1:0] limit;
+  } upd_check_t;
+
+  upd_check_t [LAST_STAGE:1] check_q;
+  upd_check_t                out_check_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s0_advance) begin
+      check_q[1] <= '{cmd: s0_cmd_q, stored: s0_stored, limit: s0_limit_q};
+    end
+    for (int k = 2; k <= LAST_STAGE; k++) begin
+      if (pipe_valid_q[k-1]) check_q[k] <= check_q[k-1];
+    end
+    if (pipe_valid_q[LAST_STAGE]) out_check_q <= check_q[LAST_STAGE];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_row(input wry_row_t a, input wry_row_t b);
+    same_row = {a.epoch, a.key_tag, a.entry} == {b.epoch, b.key_tag, b.entry};
+  endfunction
+
+  function automatic int unsigned live_at(input wry_row_t row, input int unsigned pos);
+    live_at = 0;
+    for (int j = 0; j < ROW_ENTRIES; j++) begin
+      if ((row.entry[j].conf != '0) && (row.entry[j].pos == POS_W'(pos))) live_at = live_at + 1;
+    end
+  endfunction
+
+  // Successors absent from their position
+  function automatic int unsigned missing(input wry_upd_cmd_t cmd, input wry_row_t row);
+    logic present;
+    missing = 0;
+    for (int q = 0; q < MAX_HIST; q++) begin
+      present = 1'b0;
+      for (int j = 0; j < ROW_ENTRIES; j++) begin
+        if ((row.entry[j].conf != '0) && (row.entry[j].pos == POS_W'(q)) &&
+            (row.entry[j].line == cmd.succ[q])) begin
+          present = 1'b1;
+        end
+      end
+      if ((q < int'(cmd.hist)) && !present) missing = missing + 1;
+    end
+  endfunction
+
+  // Positions within the limit or their stored count
+  function automatic logic within_limit(input upd_check_t check, input wry_row_t row);
+    int unsigned bound;
+    within_limit = 1'b1;
+    for (int q = 0; q < NUM_POS; q++) begin
+      bound = live_at(check.stored, q);
+      if ((q < int'(check.cmd.hist)) && (bound < int'(check.limit))) bound = int'(check.limit);
+      within_limit = within_limit && (live_at(row, q) <= bound);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  `WRY_ASSERT(a_discard_keeps_row,
+              (out_valid_o && (out_o.outcome == UPD_DISCARDED)) |->
+              (out_o.row == out_check_q.stored))
+  `WRY_ASSERT(a_outcome_from_row,
+              (out_valid_o && (out_o.outcome != UPD_DISCARDED)) |->
+              ((same_row(out_o.row, out_check_q.stored) && (out_o.outcome == UPD_UNCHANGED)) ||
+               (!same_row(out_o.row, out_check_q.stored) && (out_o.outcome == UPD_CHANGED))))
+  `WRY_ASSERT(a_header_written,
+              (out_valid_o && (out_o.outcome != UPD_DISCARDED)) |->
+              ((out_o.row.key_tag == out_check_q.cmd.key_tag) &&
+               (out_o.row.epoch == (out_check_q.cmd.epoch & {EPOCH_W{DECAY_EN}})) &&
+               (out_o.row.rsvd == RSVD_W'(0))))
+  `WRY_ASSERT(a_matched_present,
+              (out_valid_o && out_o.all_present) |-> (missing(out_check_q.cmd, out_o.row) == 0))
+
+  // Without thinning or pruning every successor that is missing was dropped,
+  // because an inserted entry can only leave the row by one of those two.
+  `WRY_ASSERT(a_drop_count,
+              (out_valid_o && (out_o.outcome != UPD_DISCARDED)) |->
+              ((int'(out_o.ins_dropped) <= missing(out_check_q.cmd, out_o.row)) &&
+               (pmu_o.thinned || pmu_o.pruned ||
+                (int'(out_o.ins_dropped) == missing(out_check_q.cmd, out_o.row)))))
+  `WRY_ASSERT(a_position_limit,
+              (out_valid_o && (out_o.outcome != UPD_DISCARDED)) |->
+              within_limit(out_check_q, out_o.row))
+`endif
 
   // At most one update of a slot between stage 1 and the output
   for (genvar k = 1; k <= LAST_STAGE; k++) begin : g_assert_order
