@@ -76,8 +76,8 @@ module wry_combine
   logic                                obs_valid_q;
   wry_obs_merge_t                      obs_q;
   logic             [   KEY_SLOTS-1:0] key_match_q;
-  logic                                wprev_valid_q;
-  logic             [    PC_IDX_W-1:0] wprev_idx_q;
+  logic                                last_write_valid_q;
+  logic             [    PC_IDX_W-1:0] last_write_idx_q;
   logic             [    PC_IDX_W-1:0] wr_state_idx_q;
   logic                                stream_we_nq;
 
@@ -118,7 +118,7 @@ module wry_combine
   assign forward = wr_valid && wr_idx == read_idx_q && wr_gen == state.gen && state.valid;
   assign hazard  = (pool_valid_q && pool_write_q && pool_q.hdr.idx == read_idx_q) ||
                    (order_valid && order_idx == read_idx_q) ||
-                   (wprev_valid_q && wprev_idx_q == read_idx_q);
+                   (last_write_valid_q && last_write_idx_q == read_idx_q);
 
   assign ram_stream = ram_rdata;
   assign stream = forward ? wr_stream : ram_stream;
@@ -286,7 +286,7 @@ module wry_combine
   end
 
   // ===========================================================================
-  // Hold register for a row that arrived without its stream read
+  // Hold register
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,11 +407,9 @@ module wry_combine
   assign sel_trig   = !sel_hold && !sel_urgent && !sel_row && !sel_next && trig_next;
 
   // The stream macros take the priority mux below, and the index registers
-  // and the key array of the PC table take the AND-OR copy after it. Each
-  // bit of the macro address carries 22 macro pins, which the mapper does not
-  // size for, so the registers are kept off that net. The macro copy takes
-  // the next row's index in an idle cycle, where its value is unused, so the
-  // two differ in function and synthesis cannot merge them.
+  // and the PC-table key read take the AND-OR copy after it, because each
+  // macro address bit drives 22 pins that the mapper does not size for. The
+  // copies differ in idle cycles, so synthesis cannot merge them.
   always_comb begin
     read_kind_d = READ_IDLE;
     read_idx_d  = pred_next_idx_i;
@@ -506,12 +504,10 @@ module wry_combine
   assign wr_en = wr_valid && pc_state_i[wr_state_idx_q].valid &&
                  pc_state_i[wr_state_idx_q].gen == wr_gen && !sampled_i;
 
-  // The macros are written on a copy of wr_valid alone, because the owner
-  // check is too late for the write enables of 22 macros. A stream dropped by
-  // that check belongs to no live entry, and a stream is read only while its
-  // entry is live, so the stored data is never used. The copy keeps the macro
-  // pins off wr_valid, which feeds the forward and the pool. It is held
-  // inverted, so synthesis cannot merge it with the cut's write valid.
+  // The macros are written on a copy of wr_valid without the owner check,
+  // which is too late for 22 write enables. A stream that the check drops
+  // belongs to no live entry and is never read. The copy is held inverted to
+  // keep synthesis from merging it with the cut's write valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_we_nq <= 1'b1;
@@ -541,11 +537,11 @@ module wry_combine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wprev_valid_q <= 1'b0;
-      wprev_idx_q   <= '0;
+      last_write_valid_q <= 1'b0;
+      last_write_idx_q   <= '0;
     end else begin
-      wprev_valid_q <= wr_valid;
-      wprev_idx_q   <= wr_idx;
+      last_write_valid_q <= wr_valid;
+      last_write_idx_q   <= wr_idx;
     end
   end
 
@@ -601,14 +597,17 @@ module wry_combine
   endfunction
 
 `ifndef SYNTHESIS
-  // Rows taken at the port against rows merged or dropped
+  // Checker state
   logic [      1:0] rows_pending_q;
   logic             sampled_last_q;
   logic [GEN_W-1:0] trig_gen_lag;
 
-  // Cycles the offered row has waited, up to the bound
+  // Offered row age
   localparam int unsigned ROW_AGE_W = $clog2(ROW_WAIT_MAX + 1);
   logic [ROW_AGE_W-1:0] row_age_q;
+
+  // Old rows taken
+  logic [RANK_DEPTH:0] old_taken_q;
 
   assign trig_gen_lag = pc_state_i[trig_i.idx].gen - trig_i.gen;
 
@@ -617,9 +616,11 @@ module wry_combine
       rows_pending_q <= '0;
       sampled_last_q <= 1'b0;
       row_age_q      <= '0;
+      old_taken_q    <= '0;
     end else begin
       rows_pending_q <= sampled_i ? '0 : rows_pending_q + 2'(row_in) - 2'(take_row) - 2'(take_hold);
       sampled_last_q <= sampled_i;
+      old_taken_q    <= {old_taken_q[RANK_DEPTH-1:0], (take_row || take_hold) && row_old};
       if (sampled_i || !pred_valid_i || pred_ready_o) begin
         row_age_q <= '0;
       end else if (row_age_q != ROW_AGE_W'(ROW_WAIT_MAX)) begin
@@ -644,10 +645,11 @@ module wry_combine
   `WRY_ASSERT(a_read_idx_copy, reg_read_d |-> reg_idx_d == read_idx_d)
   `WRY_ASSERT(a_read_kind_copy, reg_read_d == (read_kind_d != READ_IDLE))
   `WRY_ASSERT(a_read_enabled, reg_read_d |-> stream_re)
-  `WRY_ASSERT(a_hold_free, to_hold |-> !hold_valid_q)
+  `WRY_ASSERT(a_hold_read,
+              hold_valid_q |-> (read_kind_q == READ_HOLD && read_idx_q == hold_q.pc.idx))
   `WRY_ASSERT(a_rows_balanced, rows_pending_q == 2'(hold_valid_q))
   `WRY_ASSERT(a_trig_owner_recent, trig_push |-> (trig_gen_lag inside {GEN_W'(0), GEN_W'(1)}))
-  `WRY_ASSERT(a_write_spacing, !(wr_valid && wprev_valid_q && wr_idx == wprev_idx_q))
+  `WRY_ASSERT(a_write_spacing, !(wr_valid && last_write_valid_q && wr_idx == last_write_idx_q))
 
   // The PC table marks a taken slot at the edge after the take. A merged
   // row's pool-stage hazard keeps every read of its entry from being judged
@@ -657,8 +659,8 @@ module wry_combine
   `WRY_ASSERT(a_stream_write_sane, wr_en |-> stream_sane(wr_stream))
   `WRY_ASSERT(a_no_output_after_sampled,
               sampled_last_q |-> !(pool_valid_o || obs_valid_o || stream_wr_valid_o))
-  `WRY_ASSERT(a_old_row_silent,
-              ((take_row || take_hold) && row_old) |=> !(obs_valid_q || pool_write_q))
+  `WRY_ASSERT(a_old_row_no_batch, old_taken_q[0] |-> !(pool_valid_o || key_take_valid_o))
+  `WRY_ASSERT(a_old_row_no_record, old_taken_q[RANK_DEPTH] |-> !obs_valid_o)
   `WRY_ASSERT_KNOWN(a_ready_known, pred_ready_o)
   `WRY_ASSERT_KNOWN(a_pool_valid_known, pool_valid_o)
 

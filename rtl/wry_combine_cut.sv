@@ -29,7 +29,7 @@ module wry_combine_cut
   localparam int unsigned CAND_W = $bits(wry_cand_t);
   localparam int unsigned SEARCH_W = 1 << STREAM_ID_W;
 
-  // Index of the lowest set bit, as a tree of log depth
+  // Lowest set bit
   function automatic logic [STREAM_ID_W-1:0] lowest_set(input logic [STREAM_CANDS-1:0] bits);
     logic [SEARCH_W-1:0]                  found;
     logic [SEARCH_W-1:0][STREAM_ID_W-1:0] index;
@@ -110,7 +110,7 @@ module wry_combine_cut
   );
 
   // ===========================================================================
-  // Line ids renumbered to the first slot of each line
+  // Line id renumbering
   // ===========================================================================
   // Ids stay below STREAM_CANDS in the array, which leaves the ids from
   // STREAM_CANDS up free for the new lines of the next merge.
