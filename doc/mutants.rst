@@ -217,6 +217,12 @@ M12   its line (the write slot of a second error in one cycle) is gone since
       subtract
 M18   its line (the read pointer of the error queue) is gone for the same
       reason, and the row now clears the mask bit of a failed write
+M01   its line, a continuation line of an assertion of ``wry_rowupd.sv``, is
+      gone since that assertion was replaced. The row was drawn again with
+      the candidate list and seed of ``mutant_draw.py``, keeping the first
+      ``eq-to-ne`` control line of ``wry_rowupd.sv`` outside its assertions,
+      and now breaks the slot compare that forwards the previous result
+M07   recorded line brought up to 158, where the text already stood
 ===== ======================================================================
 
 In every moved or renamed row the operator and the fault are those of the
@@ -241,12 +247,12 @@ the proof.
 === ======================== ======= ============ ================ ======== ========
 Id  Line                     Kind    Test         Status           Time (s) Now at
 === ======================== ======= ============ ================ ======== ========
-M01 wry_rowupd.sv:522        control unit-rowupd  KILLED                129
+M01 wry_rowupd.sv:318        control unit-rowupd  KILLED                175
 M02 wry_mdc_lookup.sv:616    data    unit-mdc     SURVIVED, waived       93 660
 M04 wry_mdc_lookup.sv:239    control unit-mdc     KILLED                 79 245
 M05 wry_combine_cut.sv:189   control unit-combine KILLED                 52
 M06 wry_mdmem.sv:475         data    unit-mdmem   KILLED                 13 492
-M07 wry_combine.sv:157       control unit-combine KILLED                 52 158
+M07 wry_combine.sv:158       control unit-combine KILLED                 52
 M08 wry_mdc_resp.sv:157      data    unit-mdc     KILLED                198
 M09 wry_pfq_mdpf.sv:114      control unit-pfq     KILLED                 73
 M10 wry_mdc_lookup.sv:602    control unit-mdc     EQUIVALENT, eqy       145 646
@@ -272,6 +278,11 @@ M29 wry_mdmem.sv:244         data    unit-mdmem   KILLED                 12
 M30 wry_pfq_mdpf.sv:222      data    unit-pfq     KILLED                 44
 M31 wry_rank.sv:241          control unit-rank    KILLED                 15
 === ======================== ======= ============ ================ ======== ========
+
+The M01 row is the redrawn row of section 5, run by ``scripts/mutants.sh``
+alone (``MUTANT_ONLY=M01 MUTANT_JOBS=1``) on one core of a loaded machine at
+271ae56, and its status and time are of that run. The model comparison of the
+testbench failed in 4 of the 16 cases on each of the three builds.
 
 Every row is killed, proved equivalent or one of the two waivers of section
 4. The longest row is the proof of M28 (836 s). The ``unit-pfq`` rows take
