@@ -1348,9 +1348,9 @@ No.   Failing case                                  Severity   Fix              
 120   An ``obs_batch`` count of 17 to 31 over 16    test       Test. The model keeps the 5-bit count and     every test with batches. The refusal was
       correct lines compares equal, because the                refuses a count above 16.                     shown with a program outside the tree.
       decoder clamps the count to 16.
-121   Mutants M01 and M24 sit on continuation       test       none. The table keeps every drawn row, so     M01 is killed only by its own changed
-      lines of assertions, which the drawing                   both stay.                                    assertion, which says nothing of the
-      script does not skip, so a kill shows only                                                             test's strength.
+121   Mutants M01 and M24 sit on continuation       test       M01 redrawn over the result forward of        M01 killed by the model comparison of
+      lines of assertions, which the drawing                   wry_rowupd once its assertion was replaced.   unit-rowupd. M24 is killed only by its own
+      script does not skip, so a kill shows only               M24 stays.                                    changed assertion.
       that the changed assertion fires.
 122   ``perf_latency`` counts only key events with  test       Test. Each access of the last pass is         top ``perf_latency`` (256 key events, 12
       a prefetch within 48 cycles and needs 8 of               offered alone and settled before the next.    cycles each). A planted stage of delay on

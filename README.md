@@ -264,10 +264,10 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr`, `wry_mdmem` and `wry_rank` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.11), `wry_pctab` is routed but misses fast-corner hold at one output, and `wry_mdc`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
 * `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
 * `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
-* `wry_mdc` (47,005 cells on 042c86a) and `wry_rowupd` (44,107) stay above 40,000 cells at the layout size set, as does `wry_pfq` (42,057), because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, section 8.3). `wry_mdc` has gained the held result of the row update and wider requests since, and has not been synthesized at the layout size set on the present RTL. Its flops, counted from the RTL, grow from 8,105 to 8,906, which puts it above 50,000 cells if the ratio of cells to flops holds.
+* `wry_mdc` (58,295 cells at the layout size set, `make synth DESIGN=wry_mdc WRY_SIZE=layout` on 5497171), `wry_rowupd` (44,107) and `wry_pfq` (42,057) stay above 40,000 cells at the layout size set, because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, sections 8.3 and 6.17).
 * `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The RTL and the model both keep the rules of datasheet section 5.1 at every epoch end. MMU events count towards `EPOCH_LEN`, so an epoch holds only about 227 walk accesses, the walk learns one key in eight while it is in sampled mode, and in full mode the second pass then matches at about the reset `MATCH_LOW` of one in eight. Each epoch falls on either side of the threshold by chance, and seeds 100 and 101 pass by one match. The claim of section 5.2 does not follow from the rules of section 5.1 when an epoch covers less than a pass, and neither was changed (section 5.2).
 * `perf_latency_xlat_2` fails and is listed in `dv/tests/known_failures.txt`. With MMU events at one per 8 cycles through the measured pass, the latency target is met at seeds 22, 1 and 21 (12 cycles on each of 247 keys at seed 22), and missed by one cycle on one key each at seeds 2, 3 and 23, whose merge comes 10 cycles after the key event against 9. A translation access with a new key made a predict 16 cycles before the late key of seed 2. The cause is not established (section 10.25).
-* The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) fails setup at the slow corner. From the port `ev_valid_i` through the skid bypass of `wry_evin` and the way select of `wry_pctab` it misses by 232.7 ps into the way register `b_way_q` and by 99.8 ps into the history read address, on two cells left at the smallest size that carry the read addresses of 12 macros each (55.5 fF, 378 and 544 ps). The RTL was not changed for it. One history read port serves the L2 access of a cycle and the MMU event that enters only when no L2 access does, so the port stays on that address. Looking both candidates up in the PC table and selecting at the end would make it the last select before the macro pins, with no change at the ports. This was worked out from the RTL and not built. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015, where the unit alone meets setup with 161.1 ps (*Wryneck-PF Synthesis and Timing*, sections 6.12 and 6.13). The write-around entry rule and the closed waiter list of `wry_mdc` came after that run. `make synth DESIGN=wry_mdc` on 32a8ecb meets setup between registers with 132.6 ps at the slow corner and fails the unit output budget of `xlat_done_o` by 240.9 ps, a sum that met setup in the top run on the earlier RTL and has not been timed in a top run since (section 6.14). The synthesis wrappers were not run on the composed constraints.
+* The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) failed setup at the slow corner, and the top was not synthesized again since. Its worst path, from the port `ev_valid_i` through the skid bypass of `wry_evin` into the way register `b_way_q` (-232.7 ps) and the history read address (-99.8 ps) of `wry_pctab`, is mended: the history macros now take an address of their own, gated by the PC table's ready, so the way select no longer drives 12 macro pins. The wrapper of the two units (`make synth DESIGN=wry_syn_evin_pctab`) gives 500.3 ps from `ev_valid_i` at the slow corner against -232.7 ps before (*Wryneck-PF Synthesis and Timing*, section 6.16). The margin rests on the mapper not merging the gated address with the ungated one. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015 (sections 6.12 and 6.13). `make synth DESIGN=wry_mdc` fails the unit output budget of `xlat_done_o` by 48.1 ps after a rewrite of the same function (-240.9 ps before), on the feedthrough from `part_fence_i` through the stage-1 advance and the waiter drop. The mapper works to the clock period and does not see the port budgets, and registering the waiter-drop term would report a dropped waiter one cycle late, which was not built (section 6.17). The synthesis wrappers other than that of `wry_evin` and `wry_pctab` were not run on the composed constraints.
 * The translation cover points are counted from the ports and from the model, and some are bounds: a translation predict shed with the share full uses the two-cycle rule of the model, "metadata prefetch dropped by the share" is a lower bound, "metadata prefetch sent" counts only in runs without L2 events, and six points rest on one test each (*Wryneck-PF RTL Coverage*, section 4.2). The planted faults drawn over translation lines (M32 to M35) are all in `wry_pfq`, because rows in `wry_evin` took about 7 minutes each and none was run in `wry_pctab_req`.
 * The formal harness of `wry_mdc` drives the translation request port under the rules of the PC table, and every earlier task passes with it. The new translation task `mdc_xlat` proves one admission a cycle by induction, but bounds the row check and the count of translation requests in flight to depth 11 only, and two faults planted on scratch copies (the updates-in-flight term of the row check removed, a translation predict counted done without `pred_ready_i`) pass it. The order of one row across the two classes is not checked formally (*Metadata Cache Formal Proofs*, section 6.5).
 * The model predicts `XLAT_SHARE_SHED` as a range, exact only when no metadata-prefetch lookup of a translation line could have met a full share, because the ports show neither the cycle of a lookup nor whether its prefetch was sent. The lookup window of `MDPF_WAIT` plus 4 cycles and the 8-cycle settle of a partition change are margins of the model, not figures of the specification. Data-line lookups and the counters `MDPF_SENT`, `MDPF_DROP_WAIT`, `MDPF_HIT` and `MDPF_MISS` are not modelled, and the key-to-prefetch latency counts the first transfer of every translation key, whether its row was on chip or not (section 4.4).
@@ -296,5 +296,5 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `make model` was timed only on a loaded machine, and `mdc_mem` is cut to one row per partition (*Wryneck-PF Metadata Ordering Model Checks*, sections 2.2 and 4).
 * Some units declare local enums and structs for state that crosses no port (*Design Review Record*, case 105).
 * The ASAP7 macros have no light-sleep pin, so sampled mode saves array accesses but no leakage (*Wryneck-PF Synthesis and Timing*, section 5).
-* `make mutants` waives M02 and M11, whose changes are free values under the specification, and M01 and M24 sit on continuation lines of assertions, so their kills say nothing of the tests (*Wryneck-PF Mutants*, section 4, and *Design Review Record*, case 121).
+* `make mutants` waives M02 and M11, whose changes are free values under the specification. M24 sits on a continuation line of an assertion and M05 in a function that only assertions call, so their kills say nothing of the tests (*Wryneck-PF Mutants*, sections 4 and 5, and *Design Review Record*, case 121).
 * Three port cover points are waived at the top level and driven by unit tests instead (`dv/coverage/plan_points.txt`).
