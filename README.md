@@ -225,6 +225,8 @@ Verification*, sections 11.1 and 11.6, the test and CI runs. The run of
 | Synthesis of the top | `make synth DESIGN=wry_top` | 1161b4c, composed constraints | fail, WC setup -232.7 ps on the `ev_valid_i` path into the PC table and -78.4 ps between registers in `wry_combine`, BC setup met at 960.0 ps apart from the reset release. Over all paths setup is -165101.2 ps WC and -68901.8 ps BC, from the recovery checks of the unbuffered reset net, whose figures are extrapolations. 640,168 cells, 3,183 s |
 | Combiner after its mend | `make synth DESIGN=wry_combine` | b639015 | pass, WC setup 161.1 ps, BC 940.7 ps |
 | Combiner and PC table | `make synth DESIGN=wry_syn_combine_pctab` | f37eddb, unit netlists of the top run, earlier constraints | pass, WC setup 377.7 ps, BC 1060.4 ps |
+| Event input and PC table | `make synth DESIGN=wry_syn_evin_pctab` | 8cfbe00 | pass from `ev_valid_i`, WC setup 500.3 ps, BC 909.5 ps, reg-reg 387.0 ps WC |
+| Metadata cache after the admission rewrite | `make synth DESIGN=wry_mdc` | 5497171 | fail, WC setup -48.1 ps on the `xlat_done_o` output budget, reg-reg 199.3 ps WC, BC 600.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
 | CI on 8 cores | `.ci/run` | 8068b30 | pass in 1,221 s, limit 1,800 s, with 234 runs passed and 1 expected failure in `make test`. Later commits add three translation tests and documents |
