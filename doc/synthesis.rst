@@ -1608,6 +1608,15 @@ only sees the estimate. The extra uncertainty is set by
 SDC is written, so detailed routing and the routed timing use the clock
 uncertainty of section 2.
 
+The hold repair after global routing of ``wry_combine`` is capped at 2.5 % of
+the instances in buffers (``WRY_HOLD_MAX_BUFFER_PERCENT``). About twenty
+write-data pins of its stream macros stay at -20.0 ps against the raised
+uncertainty, and from its 330th iteration, with about 750 buffers in, the
+repair inserted one buffer an iteration with no change in slack or total. It
+would have run for hours to the default cap of 20 %, and neither an
+iteration nor a pass limit of ``repair_timing`` ends that loop. The repair
+raises RSZ-0060 at the cap, which ``syn/pnr_macro_hold.tcl`` takes as its end.
+
 8.2 Results
 -----------
 
