@@ -3865,8 +3865,14 @@ after the handshake and its first line issued 3 cycles after the merge. The
 key of seq 5715 in the same pass was merged 9 cycles after its handshake
 and issued at 12. A translation access with a new key (seq 5745) made a
 predict 16 cycles ahead of the handshake of seq 5748. What held the merge for the
-extra cycle was not established. The seed 2 line is in the test list as
-``perf_latency_xlat_2``, an expected failure.
+extra cycle was not established from the model trace. A trace of the RTL
+showed that the key loses one cycle at admission to ``wry_mdc`` to translation
+work of other rows already inside. At seeds 2 and 23 the fill of a
+translation miss takes stage 0 in cycle 2 of the key, and at seed 3 a
+translation result takes the data-array port and stalls a translation
+training in stage 1, so the predict waits one cycle in the hold register. No
+translation request of the key's own row was involved. The seed 2 line is in
+the test list as ``perf_latency_xlat_2``, an expected failure.
 
 Two runs with a shorter page chase showed that the new checks fail the
 test. A chase of 4 passes ran dry in the measured pass and failed on 2,047

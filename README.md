@@ -268,7 +268,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 * `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
 * `wry_mdc` (58,295 cells at the layout size set, `make synth DESIGN=wry_mdc WRY_SIZE=layout` on 5497171), `wry_rowupd` (44,107) and `wry_pfq` (42,057) stay above 40,000 cells at the layout size set, because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, sections 8.3 and 6.17).
 * `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The RTL and the model both keep the rules of datasheet section 5.1 at every epoch end. MMU events count towards `EPOCH_LEN`, so an epoch holds only about 227 walk accesses, the walk learns one key in eight while it is in sampled mode, and in full mode the second pass then matches at about the reset `MATCH_LOW` of one in eight. Each epoch falls on either side of the threshold by chance, and seeds 100 and 101 pass by one match. The claim of section 5.2 does not follow from the rules of section 5.1 when an epoch covers less than a pass, and neither was changed (section 5.2).
-* `perf_latency_xlat_2` fails and is listed in `dv/tests/known_failures.txt`. With MMU events at one per 8 cycles through the measured pass, the latency target is met at seeds 22, 1 and 21 (12 cycles on each of 247 keys at seed 22), and missed by one cycle on one key each at seeds 2, 3 and 23, whose merge comes 10 cycles after the key event against 9. A translation access with a new key made a predict 16 cycles before the late key of seed 2. The cause is not established (section 10.25).
+* `perf_latency_xlat_2` fails and is listed in `dv/tests/known_failures.txt`. With MMU events at one per 8 cycles through the measured pass, the latency target is met at seeds 22, 1 and 21 (12 cycles on each of 247 keys at seed 22), and missed by one cycle on one key each at seeds 2, 3 and 23 (two keys at 14 at seed 5), about one key in 240. The key loses a cycle at admission to `wry_mdc` through translation work of other rows already inside: at seeds 2 and 23 the fill of a translation miss takes stage 0 in cycle 2, and at seed 3 a translation result takes the data-array port and stalls a translation training in stage 1, so the predict waits in the hold register. Traces of other seeds showed a translation result writing the tags of the key's set, replays of a translation fill, and a translation training parked in the hold register. This contradicts the claim of section 12 of the *Wryneck-PF Translation Prefetching Specification* that translation work takes none of the 12 cycles outside the cases of its section 5. A trial on a scratch copy (fills and replays yield stage 0 to a data head of another row for up to 2 cycles, a translation result also yields the array port to a waiting data head, and a translation head that is not aged is not taken while stage 0 has a replay, fill or walker step pending) gave 12 cycles at seeds 1 to 5, 21, 22 and 23, but changes the stage-0 order and was neither synthesized nor reviewed, so it was not built (section 10.25).
 * The top synthesis on the composed constraints (`make synth DESIGN=wry_top` on 1161b4c) failed setup at the slow corner, and the top was not synthesized again since. Its worst path, from the port `ev_valid_i` through the skid bypass of `wry_evin` into the way register `b_way_q` (-232.7 ps) and the history read address (-99.8 ps) of `wry_pctab`, is mended: the history macros now take an address of their own, gated by the PC table's ready, so the way select no longer drives 12 macro pins. The wrapper of the two units (`make synth DESIGN=wry_syn_evin_pctab`) gives 500.3 ps from `ev_valid_i` at the slow corner against -232.7 ps before (*Wryneck-PF Synthesis and Timing*, section 6.16). The margin rests on the mapper not merging the gated address with the ungated one. The 78.4 ps between registers in `wry_combine` of the same run is mended on b639015 (sections 6.12 and 6.13). `make synth DESIGN=wry_mdc` fails the unit output budget of `xlat_done_o` by 48.1 ps after a rewrite of the same function (-240.9 ps before), on the feedthrough from `part_fence_i` through the stage-1 advance and the waiter drop. The mapper works to the clock period and does not see the port budgets, and registering the waiter-drop term would report a dropped waiter one cycle late, which was not built (section 6.17). The synthesis wrappers other than that of `wry_evin` and `wry_pctab` were not run on the composed constraints.
 * The translation cover points are counted from the ports and from the model, and some are bounds: a translation predict shed with the share full uses the two-cycle rule of the model, "metadata prefetch dropped by the share" is a lower bound, "metadata prefetch sent" counts only in runs without L2 events, and six points rest on one test each (*Wryneck-PF RTL Coverage*, section 4.2). The planted faults drawn over translation lines (M32 to M35) are all in `wry_pfq`, because rows in `wry_evin` took about 7 minutes each and none was run in `wry_pctab_req`.
 * The formal harness of `wry_mdc` drives the translation request port under the rules of the PC table, and every earlier task passes with it. The new translation task `mdc_xlat` proves one admission a cycle by induction, but bounds the row check and the count of translation requests in flight to depth 11 only, and two faults planted on scratch copies (the updates-in-flight term of the row check removed, a translation predict counted done without `pred_ready_i`) pass it. The order of one row across the two classes is not checked formally (*Metadata Cache Formal Proofs*, section 6.5).
