@@ -2366,6 +2366,22 @@ during global routing while the CI run of section 11.1 of *Wryneck-PF
 Top-Level Verification* used the machine, and its wall time includes that
 stop. It routed with no violation left after its seventh pass (19,228, 2,821, 1,998, 88, 10, 10 and 0), in 61 minutes at a peak of 23.4 GB, and has 66,327 cells and 19 macros. Setup is met with 92.5 ps at the slow corner and 687.0 ps at the fast one, recovery with 938.7 and 1354.1 ps and removal with 118.0 and 46.5 ps, and slow-corner hold with 32.8 ps. Fast-corner hold fails by 14.4 ps on the registered output ``pc_state_o[856]``, whose flop reaches the port through an inverter and an output buffer 84.5 ps after its clock, against the 100 ps that the output minimum delay of section 2.1 asks after the reference flop's clock. ``scripts/pnr_report.py`` therefore fails the unit (wall time 8,225 s). This is the third attempt at the unit, and the first that routed it.
 
+``wry_combine`` was started on revision f8f138f with the same command and
+``WRY_SIZE=layout``. Its RTL differs from the present one only in internal
+names, comments and simulation checks, which an equivalence check of the two
+at full size proved equal. The steps up to clock tree synthesis took 28
+minutes. The hold repair after global routing then stalled on about twenty
+write-data pins of the stream macros at -20.0 ps against the raised macro
+uncertainty. The run was stopped after 1,720 iterations and resumed from clock
+tree synthesis with the buffer cap of section 8.1, where the repair ended at
+1,170 buffers with those pins unchanged (they meet the 50 ps of sign-off with
+about zero margin in the estimate). Setup was met in the repair with 3.7 ps.
+The first pass of detailed routing left 20,318 violations in 23 minutes at a
+peak of 14.8 GB, and the second pass had 13,074 left at 60 % when the run
+was stopped for the CI run of section 11.1 of *Wryneck-PF Top-Level
+Verification*, because the machine could not hold both. The unit therefore
+has no routed result. ``wry_rowupd`` and ``wry_mdc`` were not started.
+
 9. Gate-level checks
 ====================
 

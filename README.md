@@ -231,7 +231,7 @@ Verification*, sections 11.1 and 11.6, the test and CI runs. The run of
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
 | CI on 8 cores | `.ci/run` | 8068b30 | pass in 1,221 s, limit 1,800 s, with 234 runs passed and 1 expected failure in `make test`. Later commits add three translation tests and documents |
 | CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured since. The 8-core run of 8068b30 used about 8,600 s of CPU, so a 2-core run needs at least 4,300 s |
-| Layout per unit | `make pnr` | table below | 6 of 11 units pass on the composed port and reset constraints, `wry_pctab` routed with a fast-corner hold miss of 14.4 ps, 4 not routed |
+| Layout per unit | `make pnr` | table below | 6 of 11 units pass on the composed port and reset constraints, `wry_pctab` routed with a fast-corner hold miss of 14.4 ps, 4 not routed (`wry_combine` stopped in detailed routing) |
 
 The layout of each unit is listed below, as measured by `make pnr-<unit>`.
 The RTL of the unit at the revision of its row is that of main unless the
@@ -248,7 +248,7 @@ Slack is in picoseconds at 2.5 ns.
 | `wry_keyflt` | full | f1bb4bf, composed constraints | pass, 15,313 cells, setup 14.5 WC and 622.0 BC, hold 35.5 WC and 4.8 BC, recovery 1191.7 WC and 1513.0 BC, removal 35.5 WC and 14.9 BC, no DRC, 2,533 s |
 | `wry_rank` | layout | d0db969, composed constraints | pass, 39,590 cells on a core of 30 % utilization with padded cells, setup 178.6 WC and 1023.3 BC, hold 39.9 WC and 3.8 BC, recovery 1734.0 WC and 1773.4 BC, removal 49.0 WC and 22.2 BC, no DRC, 4,664 s |
 | `wry_pfq` | layout | d0c77f6, composed constraints | not routed in two attempts, 59,766 cells, killed for memory in the second router pass at 19.4 GB with 16,683 violations (21,580 after the first). The credit count changed the RTL since, and the present layout set synthesizes to 42,057 cells. |
-| `wry_combine` | layout | none | not started |
+| `wry_combine` | layout | f8f138f, composed constraints, RTL equal in logic to main (names, comments and simulation checks differ) | not routed in its first attempt, stopped in the second pass of detailed routing at 13,074 violations (20,318 after the first pass, 14.8 GB) for the CI run. Its hold repair after global routing was capped at 1,170 buffers with about twenty macro write-data pins at -20.0 ps against the raised macro uncertainty |
 | `wry_pctab` | layout | f096ca6, composed constraints, RTL before the history read address of *Wryneck-PF Synthesis and Timing* section 6.16 | fail, routed with no DRC and no unrouted net, 66,327 cells, setup 92.5 WC and 687.0 BC, hold 32.8 WC and -14.4 BC on the output `pc_state_o[856]`, recovery 938.7 WC and 1354.1 BC, removal 118.0 WC and 46.5 BC, 8,225 s with a stop of 22 minutes |
 | `wry_rowupd` | layout | none | not started |
 | `wry_mdc` | layout | none | not started |
@@ -265,7 +265,7 @@ document name are those of *Wryneck-PF Top-Level Verification*.
 
 * Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr`, `wry_mdmem` and `wry_rank` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.11), `wry_pctab` is routed but misses fast-corner hold at one output, and `wry_mdc`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
 * `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
-* `wry_rowupd`, `wry_mdc` and `wry_combine` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
+* `wry_rowupd` and `wry_mdc` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_combine` was started once and stopped in its second pass of detailed routing, so that the CI run could use the machine. Its hold repair after global routing stalled on about twenty write-data pins of the stream macros and is now capped (section 8.1), and those pins meet the sign-off uncertainty with about zero margin before detailed routing, so fast-corner hold at them is at risk. `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
 * `wry_mdc` (58,295 cells at the layout size set, `make synth DESIGN=wry_mdc WRY_SIZE=layout` on 5497171), `wry_rowupd` (44,107) and `wry_pfq` (42,057) stay above 40,000 cells at the layout size set, because they carry whole rows or batches through stage registers and queues (*Wryneck-PF Synthesis and Timing*, sections 8.3 and 6.17).
 * `xlat_throttle_dense_99` fails and is listed in `dv/tests/known_failures.txt`. Beside uncorrelated translations at one per 2 cycles, a data walk from reset at one access per 16 cycles processes 227 of the 2,048 accesses of its third pass in sampled mode, where datasheet section 5.2 gives full mode from that pass. The RTL and the model both keep the rules of datasheet section 5.1 at every epoch end. MMU events count towards `EPOCH_LEN`, so an epoch holds only about 227 walk accesses, the walk learns one key in eight while it is in sampled mode, and in full mode the second pass then matches at about the reset `MATCH_LOW` of one in eight. Each epoch falls on either side of the threshold by chance, and seeds 100 and 101 pass by one match. The claim of section 5.2 does not follow from the rules of section 5.1 when an epoch covers less than a pass, and neither was changed (section 5.2).
 * `perf_latency_xlat_2` fails and is listed in `dv/tests/known_failures.txt`. With MMU events at one per 8 cycles through the measured pass, the latency target is met at seeds 22, 1 and 21 (12 cycles on each of 247 keys at seed 22), and missed by one cycle on one key each at seeds 2, 3 and 23 (two keys at 14 at seed 5), about one key in 240. The key loses a cycle at admission to `wry_mdc` through translation work of other rows already inside: at seeds 2 and 23 the fill of a translation miss takes stage 0 in cycle 2, and at seed 3 a translation result takes the data-array port and stalls a translation training in stage 1, so the predict waits in the hold register. Traces of other seeds showed a translation result writing the tags of the key's set, replays of a translation fill, and a translation training parked in the hold register. This contradicts the claim of section 12 of the *Wryneck-PF Translation Prefetching Specification* that translation work takes none of the 12 cycles outside the cases of its section 5. A trial on a scratch copy (fills and replays yield stage 0 to a data head of another row for up to 2 cycles, a translation result also yields the array port to a waiting data head, and a translation head that is not aged is not taken while stage 0 has a replay, fill or walker step pending) gave 12 cycles at seeds 1 to 5, 21, 22 and 23, but changes the stage-0 order and was neither synthesized nor reviewed, so it was not built (section 10.25).
