@@ -5,7 +5,7 @@ Wryneck-PF Mutants
 1. Design
 =========
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults in the
+The mutant table ``dv/mutants/mutants.tsv`` holds 34 one-line faults in the
 RTL. Every row is a deliberate test fault. It gives the file and the line, the
 operator, whether the line is control or data logic, the make target of the
 unit test that is expected to catch it, and the old and the new text. A fault
