@@ -3888,6 +3888,16 @@ run under ``make test``, in about 105 s and 17 s.
 11.1 CI runs
 ------------
 
+``.ci/run`` on a clean clone of 0a8ca48 with an empty HOME on 8 cores passed
+in 1,992 s, over the specification's 1,800 s: ``make test`` 1,924 s (240
+passed, 0 failed, 3 expected failures), ``make formal`` 1,897 s,
+``make mutants`` 1,793 s with all 34 rows as the table expects, and coverage
+of 99.6 % of lines, 98.7 % of branches and 74 of 74 points, with about
+15,200 s of CPU in all. An earlier run of the same tree beside a stopped
+layout that held 16 GB took 2,316 s and failed, because ``mdc_order_fill``
+and ``mdc_order_around`` reached the 1,800 s limit of a formal task. The
+2-core run was not made.
+
 ``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test``,
 ``make formal`` and ``make mutants`` side by side, then ``make coverage``.
 The latest run was made on a clean clone of revision 8068b30 with an empty

@@ -229,8 +229,8 @@ Verification*, sections 11.1 and 11.6, the test and CI runs. The run of
 | Metadata cache after the admission rewrite | `make synth DESIGN=wry_mdc` | 5497171 | fail, WC setup -48.1 ps on the `xlat_done_o` output budget, reg-reg 199.3 ps WC, BC 600.4 ps |
 | Reset check of the top netlist | `make gate DESIGN=wry_top` | netlist of the top run of f37eddb | pass, 22 of 22 control outputs known |
 | Top netlist against the model | `make gate-test` | netlist of the top run of f37eddb, harness of b001c76 | pass, `smoke_listwalk` in 151,882 cycles, 596 s of simulation |
-| CI on 8 cores | `.ci/run` | 8068b30 | pass in 1,221 s, limit 1,800 s, with 234 runs passed and 1 expected failure in `make test`. Later commits add three translation tests and documents |
-| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured since. The 8-core run of 8068b30 used about 8,600 s of CPU, so a 2-core run needs at least 4,300 s |
+| CI on 8 cores | `.ci/run` | 0a8ca48 | pass in 1,992 s, over the limit of 1,800 s, with 240 runs passed and 3 expected failures in `make test` (1,924 s), `make formal` 1,897 s, `make mutants` 1,793 s with 34 rows as expected, coverage 99.6 % of lines, 98.7 % of branches, 74 of 74 points. About 15,200 s of CPU. Later commits change documents only |
+| CI on 2 cores | `taskset -c 0,1 .ci/run` | 970f7ec | pass in 3,683 s, limit 6,000 s. Not measured since. The 8-core run of 0a8ca48 used about 15,200 s of CPU, so a 2-core run now needs at least 7,600 s and misses the limit |
 | Layout per unit | `make pnr` | table below | 6 of 11 units pass on the composed port and reset constraints, `wry_pctab` routed with a fast-corner hold miss of 14.4 ps, 4 not routed (`wry_combine` stopped in detailed routing) |
 
 The layout of each unit is listed below, as measured by `make pnr-<unit>`.
@@ -263,6 +263,7 @@ derived bound, so a merge into a reallocated PC entry is not excluded by
 proof (the item on the generation below). Sections without a
 document name are those of *Wryneck-PF Top-Level Verification*.
 
+* `.ci/run` takes 1,992 s on 8 cores (revision 0a8ca48), over the specification's 30 minutes, and at least 7,600 s on 2 cores from its CPU time, over its 100 minutes (not measured). The translation perf tests, the freed translation port of the formal harness (the fill and write-around bounds took about 17 and 19 minutes of their 30-minute task limit) and four more mutant rows added to it.
 * Only `wry_thr`, `wry_evin`, `wry_keyflt`, `wry_csr`, `wry_mdmem` and `wry_rank` are laid out on the composed port budgets and the timed reset release (*Wryneck-PF Synthesis and Timing*, sections 2 and 8.8 to 8.11), `wry_pctab` is routed but misses fast-corner hold at one output, and `wry_mdc`, `wry_pfq`, `wry_combine` and `wry_rowupd` have no routed layout. The top's reset tree from the synchronizer to each unit is not timed against the unit input budget, and hold between units rests on the composed budgets alone, because the block is never laid out whole.
 * `wry_pfq` was not routed in two attempts on the earlier layout size set. That set had grown to 59,766 cells with the translation parts of the issue stage, above the 40,000 that it was sized for. On d0c77f6 its global route had no overflow, the first router pass left 21,580 violations at 17.7 GB, and the second pass was killed for lack of memory at 19.4 GB with 16,683 violations left (section 8.9 of the same document). The first attempt, on an earlier revision, was stopped after its first pass with 12,778. The present set has 4 issue and translation queue entries and 2 recent sets and synthesizes to 42,057 cells (section 8.3). It has not been laid out.
 * `wry_rowupd` and `wry_mdc` were never started in layout, because each large layout needs one to two hours or more with five cores and up to 23 GB, and the machine ran one at a time beside the release checks (sections 8.4 to 8.7 and 8.11 of the same document). `wry_combine` was started once and stopped in its second pass of detailed routing, so that the CI run could use the machine. Its hold repair after global routing stalled on about twenty write-data pins of the stream macros and is now capped (section 8.1), and those pins meet the sign-off uncertainty with about zero margin before detailed routing, so fast-corner hold at them is at risk. `wry_pctab` routed on its third attempt with no violation but fails hold at the fast corner by 14.4 ps on the registered output `pc_state_o[856]`, whose flop reaches the port 84.5 ps after its clock against the 100 ps that the composed output budget asks. No repair of it was run (section 8.11).
